@@ -1,0 +1,800 @@
+=====================================
+Tanager-WCOJ Microarchitecture
+=====================================
+
+1 Design
+========
+
+Tanager-WCOJ runs leapfrog triejoin for up to four graph-pattern queries at
+once over CSR adjacency lists in HBM. The host places a 64-byte descriptor in
+a ring and writes the ring's producer index. The block fetches the descriptor
+and its plan, copies the plan into every unit, and cuts the root variable's
+key range into chunks. Each chunk runs as a depth-first search in one iterator
+context. A context advances by issuing one operation at a time into its lane's
+pipeline, which reads a line through the shared adjacency cache and then runs
+a galloping seek step or a block compare on it. Results leave as packed tuples
+or an exact count through one AXI4 write port, and a completion record ends
+every query.
+
+The block diagram below shows the units and the paths between them. Every
+unit also receives the plan broadcast and the per-query active, epoch and kill
+signals. These, the read counts from tg_mem to tg_regs and the error events
+from tg_out are left out of the drawing.
+
+::
+
+       AXI4-Lite slave                                   irq
+             |                                            ^
+     +-------v--------------------------------------------+-----+
+     | tg_regs   registers, doorbells, counters, interrupt      |
+     +---+-------------------+----------------------------------+
+         | settings          | abort
+     +---v-----+  kill,   +--v------+  error events
+     | tg_cmd  |<---------| tg_err  |<--------------+
+     +-+--+--+-+  status  +---------+               |
+       |  |  ^                                      |
+       |  |  | drained  +---------+  work items  +-+-------------+
+       |  |  +----------| tg_disp |------------->| tg_lane       |
+       |  |             |         |<-------------|  x LANES      |
+       |  |             +----^----+  idle, busy  | tg_ctx        |
+       |  |                  |                   | tg_seek       |
+       |  |                  | chunk finish      | tg_isect      |
+       |  |                  |                   | list checker  |
+       |  |                  |                   +--+----+----+--+
+       |  |                  |         line reads   |    |    |
+       |  |                  |         +------------v-+  |    |
+       |  |                  |         | tg_cache     |  |    |
+       |  |                  |         +------+-------+  |    |
+       |  |                  |  misses, fills |  streams |    |
+       |  | plan reads       |         +------v----------v-+  |
+       |  +--------------------------->| tg_mem            |  |
+       |                     |         +---------+---------+  |
+       | flush, records      |                   |            | results
+       |                +----+-----+             |            |
+       +--------------->| tg_out   |<-------------------------+
+                        +----+-----+             |
+                             |                   |
+                     AXI4 write master   4 x AXI4 read masters
+
+1.1 Built and planned features
+------------------------------
+
+The specification covers the full feature set of the requirements. This
+release builds part of it, and the sections below mark every planned part
+with *(not built)*. The table below gives the state of each feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Feature
+     - State
+     - Notes
+   * - Descriptor fetch, validation, plan load, completion records
+     - Built
+     - Section 6
+   * - Root chunking across lanes and queries
+     - Built
+     - Section 9.1
+   * - Contexts, galloping seek, block intersection, inequality filters
+     - Built
+     - Section 7
+   * - Adjacency cache and read ports
+     - Built
+     - Section 8
+   * - Tuple and count forms, unordered
+     - Built
+     - Section 10.1
+   * - Query errors, host abort and kill
+     - Built
+     - Section 12
+   * - Range splitting of busy contexts
+     - Not built
+     - Section 9.2. Work items carry only a root key range.
+   * - Leaf merge stream engine
+     - Not built
+     - Section 7.4. The stream interface is wired to every lane.
+   * - Ordered mode
+     - Not built
+     - Section 10.3
+   * - Grouped counts
+     - Not built
+     - Section 10.2
+   * - LIMIT
+     - Not built
+     - Section 10.1
+   * - Label bitmap
+     - See section 7
+     - Section 7.2
+
+2 Clock and reset
+=================
+
+The block has one clock, ``clk``, at 575 MHz (1.74 ns) at the ASAP7 slow
+corner, and one synchronous active-low reset, ``rst_n``, shared with the AXI
+peers. Reset clears every control state, abandons every query and every
+transaction in flight, and leaves every VALID and READY output low while it is
+asserted. Because the AXI peers are reset with the block, no response to an
+earlier transaction is expected after reset. A register access in the first
+cycle after reset completes normally. Plan tables, frame RAMs and data paths
+carry no reset, and every read of them is qualified by a reset control bit
+(a slot's active bit, a context's state, a line's valid bit), so nothing
+relies on initial values.
+
+3 Build parameters
+==================
+
+The build is set by five defines that the package ``tg_pkg`` reads. One file
+list per build under ``rtl/`` sets them and includes ``rtl/tg_sources.f``.
+The default build is the shipped one, and the pnr build is the one that the
+layout flow takes. The builds are listed below.
+
+=============== ======= ===== ===== ==== ====== === =======================
+Define          Default lane1 lane2 ctx4 block4 pnr Meaning
+=============== ======= ===== ===== ==== ====== === =======================
+TG_LANES        8       1     2     1    1      2   Lanes
+TG_CTX_PER_LANE 32      32    32    4    32     8   Contexts per lane
+TG_BLOCK_IDS    16      16    16    16   4      16  IDs per compare block
+TG_CACHE_KIB    512     64    64    64   64     64  Cache data in KiB
+TG_STREAM_LINES 128     128   128   128  128    64  Lines per stream buffer
+=============== ======= ===== ===== ==== ====== === =======================
+
+The file lists are ``rtl/tg_default.f``, ``rtl/tg_lane1.f``,
+``rtl/tg_lane2.f``, ``rtl/tg_ctx4.f``, ``rtl/tg_block4.f`` and
+``rtl/tg_pnr.f``. The parameters below are fixed in every build.
+
+============== ===== ====================================================
+Parameter      Value Meaning
+============== ===== ====================================================
+LEVELS         6     Join variables, and stack depths per context
+QUERIES        4     Query slots
+RELATIONS      8     Relations per query
+ATOMS          4     Atoms per variable
+MAX_OPENS      4     Atoms that one variable may select
+CACHE_BANKS    16    Cache banks
+CACHE_WAYS     8     Ways per set
+CACHE_MSHRS    16    Miss holding registers per bank
+MSHR_WAITERS   4     Requests waiting on one MSHR
+READ_PORTS     4     AXI4 read masters
+PORT_TAGS      64    Outstanding bursts per read port
+BURST_MAX      8     Longest read burst, in lines
+STREAMS        2     Stream buffers per lane
+RESULT_CREDITS 2     Result credits per query and lane
+SEEK_RATIO     16    List length ratio above which an atom gallops
+CMD_READS      8     Outstanding descriptor and plan reads
+============== ===== ====================================================
+
+The cache holds CACHE_KIB x 16 lines in CACHE_LINES / 128 sets per bank,
+which is 64 sets in the default build and 8 in a 64 KiB build. A line is 64
+bytes, or LINE_IDS = 16 vertex IDs, in every build. Keys are 32 bits, and a
+key bound that can exceed 0xFFFFFFFF (for example x+1) is carried with 33
+bits. List positions are 40 bits, and counts are 64 bits.
+
+4 Units
+=======
+
+Every unit is a module tree with the ``tg_`` prefix. Units connect through
+SystemVerilog interfaces with modports, and ``tg_top`` has flat ports only.
+The units are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Unit
+     - Count
+     - Job
+   * - tg_regs
+     - 1
+     - AXI4-Lite registers, ring indices, doorbell, abort, interrupt, per-query
+       cycle, read and count registers, per-lane busy counters
+   * - tg_cmd
+     - 1
+     - Descriptor fetch and validation, plan fetch and broadcast, query slot
+       allocation and epochs, query end and completion records
+   * - tg_err
+     - 1
+     - Per-query error status (first error wins), host abort, kill fan-out
+   * - tg_disp
+     - 1
+     - Root cursors, chunk hand-out across queries and lanes, live-chunk
+       counts, drain detection
+   * - tg_lane
+     - LANES
+     - One lane: tg_ctx, tg_seek, tg_isect and the list checker
+   * - tg_ctx
+     - per lane
+     - Context RAMs and summaries, scheduler, depth-first search, operation
+       issue and write-back, result entries
+   * - tg_seek
+     - per lane
+     - One galloping step per operation: compares across a line and a priority
+       encoder, in three stages
+   * - tg_isect
+     - per lane
+     - All-pairs compare of a candidate block and a list line, in three stages
+   * - list checker
+     - per lane
+     - Strict order of every list line and against the iterator's last key,
+       offset bounds, error events to tg_err
+   * - tg_cache
+     - 1
+     - 16-bank, 8-way, non-blocking, read-only cache with a lane crossbar and
+       16 MSHRs per bank
+   * - tg_mem
+     - 1
+     - Four read ports, 64 tags per port, 4 KiB burst split, fill and command
+       read routing, stream prefetch, read counts
+   * - tg_out
+     - 1
+     - Result intake and credits, tuple packer, counts, output ring writes,
+       flush, completion record writes, chunk finish notices
+
+Each unit that needs the plan keeps its own copy in a ``tg_plan_table``, which
+the plan broadcast writes before the slot turns active.
+
+5 Internal interfaces
+=====================
+
+Every interface file is in ``rtl/common``, and every interface carries a
+``mon`` modport where a checker watches its handshakes. A transfer on a
+valid and ready pair happens in a cycle where both are high. Channels with
+valid only (plan, error events, finish notices, read counts, fills to the
+lane) are accepted in the cycle they are valid. The interfaces are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Interface
+     - Modports
+     - What travels on it
+   * - tg_csr_if
+     - regs, cmd, out, err, cache
+     - Settings from tg_regs (enable, ring bases and sizes, producer and
+       consumer indices, abort, invalidate), and status back (descriptor
+       consumer and completion producer indices, slot states, statuses and
+       tags, completion event, fatal flag, output producer indices, counts,
+       invalidate busy, lane busy)
+   * - tg_plan_if
+     - cmd, unit
+     - Plan records (query, relation or variable) broadcast by tg_cmd, one per
+       cycle
+   * - tg_ctl_if
+     - cmd, err, unit
+     - Per slot, active and epoch from tg_cmd, and kill with the first error's
+       status and address from tg_err
+   * - tg_cmd_rd_if
+     - cmd, mem, mon
+     - Descriptor and plan line reads under CMD_READS tags, with a flag that
+       says whether the line counts toward a query's reads, and their data
+       with an error flag
+   * - tg_work_if
+     - disp, lane, mon
+     - Work items to one lane (query, epoch, chunk, root key range
+       [lo, hi)), and the lane's idle context count and busy flag
+   * - tg_line_if
+     - lane, cache, mon
+     - One line read per lane per cycle (line, query, tag), and one response
+       per lane per cycle (tag, OK, RETRY or MEMERR, data)
+   * - tg_fill_if
+     - cache, mem, mon
+     - Four miss channels from the cache (line, query, bank, MSHR) and four
+       fill channels back (bank, MSHR, error flag, data)
+   * - tg_stream_if
+     - lane, mem, mon
+     - Stream open (stream, query, first line, length), close, and per-stream
+       line data with an error flag, for the merge stream engine
+   * - tg_result_if
+     - lane, out, mon
+     - Result entries from one lane (block, count or finish, with query,
+       epoch, chunk, depth, bound prefix, keys, mask and count), and credits
+       returned per query
+   * - tg_finish_if
+     - out, disp
+     - Chunk finish notices, sent by tg_out once it holds every result of
+       the chunk
+   * - tg_flush_if
+     - cmd, out
+     - Flush of one query (last partial line, wait for write responses) and
+       its answer (tuples counted, LIMIT reached, write error), and
+       completion record writes with their write response
+   * - tg_err_if
+     - src, err
+     - Error events (query, status code, address) from each lane and from
+       tg_out
+   * - tg_read_count_if
+     - mem, regs
+     - Per read port, the query and the number of lines of each burst
+       issued, for the read counters
+
+A few per-query signals are flat wires in ``tg_top``, listed below.
+
+=========== ========== ======= ========================================================
+Signal      From       To      Meaning
+=========== ========== ======= ========================================================
+drained     tg_disp    tg_cmd  The query's cursor is used up and no chunk is live
+out_stalled tg_out     tg_disp The query's output is back-pressured
+quiet       every unit tg_cmd  AND of the quiet flags of tg_disp, tg_out and every lane
+lane_busy   tg_lane    tg_regs Any context of the lane holds work
+=========== ========== ======= ========================================================
+
+6 Query life cycle
+==================
+
+tg_cmd fetches descriptor DESC_CONS while the block is enabled, the ring is
+not empty and a query slot is free. A descriptor is validated field by field,
+and a fault is answered by a completion record without taking a slot. An
+accepted descriptor takes the lowest free slot, whose epoch then changes.
+tg_cmd reads the plan lines, validates them, and broadcasts the query,
+relation and variable records to every plan table. The slot then turns
+active, and tg_disp starts handing out its root range.
+
+The slot states below are seen in Q_STATE.
+
+========= ===== ==========================================================
+State     Value Meaning
+========= ===== ==========================================================
+QS_FREE   0     No query
+QS_LOAD   1     Plan being read, validated and broadcast
+QS_RUN    2     Search running
+QS_DRAIN  3     Killed by an error or abort, waiting for every unit to go quiet
+QS_FLUSH  4     tg_out writing the last line and collecting write responses
+QS_RECORD 5     Completion record being written
+========= ===== ==========================================================
+
+A query ends normally when tg_disp reports it drained. A killed query ends
+when every unit reports it quiet. In both cases tg_cmd asks tg_out to flush
+the query, then writes the completion record through tg_out's write port and
+frees the slot when the record's write response returns. An error response on
+a completion record write sets the fatal status and its interrupt.
+
+7 Lane operation
+================
+
+7.1 Contexts and frames
+-----------------------
+
+A context holds one search. Its stack has one frame per depth, and each
+depth's frames sit in a RAM of their own per lane, so one operation can read
+or write the frames of several depths in a cycle. A frame holds the bound key,
+the driver atom, the candidate block (BLOCK_IDS keys, their driver position
+and a survivor mask), and for each atom its list's begin, end and current
+position. A binding that opens a list for a later depth writes the list's
+begin and end into that depth's frame. Every entry to a depth restarts each of
+its atoms at its list's begin, because a list opened two or more depths up is
+reused by every sibling binding in between. Positions and keys never decrease
+within one entry of a depth. A summary per context in flops (state, depth,
+splittable depth, remaining work) feeds the scheduler, so nothing searches a
+RAM.
+
+7.2 Search step
+---------------
+
+At each depth the driver is the atom with the shortest list when the depth is
+entered, and it stays fixed for that entry. The bounds that the greater-than
+and less-than masks give clip the driver's range. One step loads the driver's
+next block of candidates into the frame. Each other atom in turn resolves the
+unresolved candidates against its list. An atom whose list is more than
+SEEK_RATIO = 16 times longer than the driver's remainder gallops to the first
+unresolved candidate (seek mode), and any other atom advances one line (merge
+mode). One compare resolves every candidate up to the last key of the list
+line. Candidates that survive every atom and the not-equal mask are bound in
+key order.
+
+A binding opens every list that it selects. A key at or above a relation's N
+selects an empty list with no read, and any other key reads its two offsets.
+A binding is rejected when one of its lists is empty. At the last depth the
+survivors leave as one result block (bound prefix, keys and mask), or add to
+the context's count, and otherwise the context descends. When the variable
+has a label bitmap, a binding reads the bitmap line of its key first.
+
+7.3 Galloping seek
+------------------
+
+A seek starts from the iterator's current line. Its exponential phase probes
+lines 1 and 2 ahead as a pair, then 4 and 8, then 16 and 32, and so on, until
+a probed line's last key reaches the target. A binary search between the last
+two probes follows, one line at a time. A pair costs two reads, and at most
+one probe per seek is wasted. tg_seek compares a line against the target in
+parallel and priority-encodes the first slot at or above it, in three
+stages.
+
+7.4 Pipeline
+------------
+
+The scheduler issues one operation per cycle. An operation reads its frames,
+forms one line address (two for a paired probe), sends it to the cache and
+returns, in any order, to tg_seek or tg_isect and then to write-back. The
+line tag names the context and, for a paired probe, which of the two lines it
+is, and a paired probe waits for both lines. Each context has one operation
+in flight, so 32 contexts cover the hit loop of about 13 cycles and keep many
+misses outstanding. A response of RETRY makes the context re-issue the same
+operation later. A miss costs the context the memory latency plus at most 16
+cycles. Every line that reaches the lane passes the list checker before it is
+used.
+
+*(not built)* A leaf depth with exactly two atoms, both lists at least 8 lines
+long and in merge mode and no label bitmap, goes to the lane's merge stream
+engine when the engine is free. tg_mem then streams both lists in order into
+the lane's two stream buffers with bursts of up to 8 lines, and the engine
+advances one line per cycle. Each stream buffer sustains one write and one
+read per cycle. The advance decision is a single 32-bit compare of the two
+lines' last keys, and the 16-by-16 compare runs behind it in three stages.
+The engine applies the bounds and the not-equal mask, sends result blocks, or
+in count form one count when the stream ends. A stream is never split, and
+one that stalls on output gives the shared compare array back to the lane's
+step operations.
+
+8 Memory system
+===============
+
+8.1 Adjacency cache
+-------------------
+
+tg_cache serves line reads from the lanes. It has 16 banks selected by line
+address bits [3:0] (byte address bits [9:6]), 8 ways with tree pseudo-LRU,
+and one-port tag and data SRAM macros, so each bank does one lookup or one
+fill per cycle. A crossbar, registered on both sides, takes one request per
+lane per cycle and returns one response per lane per cycle. A lookup that
+misses allocates an MSHR or joins one for the same line as one of its
+MSHR_WAITERS waiters. A bank with no free MSHR or waiter slot answers RETRY,
+so a full bank never blocks a lane. Fills win over lookups. A fill with a read
+error is not installed, and every waiter gets MEMERR. INVALIDATE clears every
+line while no slot is busy. The cache is read-only, and the host must not
+change graph memory that a running query may read.
+
+8.2 Read ports
+--------------
+
+tg_mem owns the four read ports. Its requesters are cache misses as
+single-line bursts, so seek reads stay at one line, tg_cmd's descriptor and
+plan reads, and *(not built)* stream prefetch in bursts of up to 8 lines. A
+burst never crosses a 4 KiB boundary. Each port has 64 tags, and every
+outstanding burst has its own AXI ID. A request goes to the port with the
+most free tags. Beats of different IDs may interleave and return in any
+order, and tg_mem counts beats per tag and routes each one to its cache bank,
+stream buffer or tg_cmd. Space for every beat is reserved before its AR is
+issued, so the R channels drain. Every AR is attributed to its query for the
+read counters, and descriptor reads are not counted.
+
+9 Work distribution
+===================
+
+9.1 Root chunks
+---------------
+
+tg_disp holds a root cursor per query. It hands out root chunks in root-key
+order. A chunk covers a power-of-two number of keys, the root range shifted
+down to about four chunks per context and at least one key. Each chunk goes to
+the lane with the most idle contexts, which the lane reports on its work
+interface. New work goes to the active query that holds the fewest contexts,
+and never to a query whose output is back-pressured, so a stalled query cannot
+take over the contexts. The dispatcher keeps one idle context in the block
+for each query slot that holds none, so a later query can always start.
+
+tg_disp counts the live chunks of each query. A chunk is live from its
+hand-out until tg_out reports that it holds the chunk's finish entry. A query
+is drained when its cursor is used up and no chunk is live. Every slot
+carries an epoch that changes when the slot is reused, and every unit drops
+an arrival whose epoch is not current.
+
+9.2 Range splitting *(not built)*
+---------------------------------
+
+Once a query's root range is used up, an idle lane's request for work is
+answered with a split of a busy context. tg_disp reserves the target context,
+allocates the new chunk identifier and counts the chunk live when it sends
+the split request, and releases both on a refusal. It asks the lane that
+advertises the most remaining work, and that lane's tg_ctx picks the donor
+from its summaries.
+
+The donor splits at its shallowest depth that still has work beyond the
+current key, and never deeper while a shallower depth has work left, because
+ordered mode depends on it. It hands over, in this order of preference:
+
+1. the upper half of the driver positions beyond the current block, rounded
+   to a line boundary when they span two lines or more, with its own current
+   positions in the other lists as lower bounds,
+2. every driver position beyond the current block, when they span less,
+3. the resolved survivors of the current block after the current key, as
+   keys and mask, which the recipient binds without comparing again.
+
+A block that is still being resolved is not handed over. A donor with nothing
+else at that depth, or whose current key is the last at every depth, refuses.
+At the root, positions are keys. The split is atomic with respect to the
+donor's own operations, and every driver position and survivor belongs to
+exactly one context, so every tuple is found once. The work item carries the
+query and epoch, the chunk and order identifiers, the group slot, the split
+depth, the bound prefix, every list opened for that depth and below (begin,
+end and lower bound), and the range or survivors handed over.
+
+The donor's result channel carries the split's registration (insert the new
+chunk after the donor's chunk, add a sharer to the group slot) ahead of any
+later result or finish of the donor. The work item is released to the
+recipient only after tg_out has acknowledged the registration, and a
+registration needs no result credit. Each iterator keeps its last key in its
+frame. A recipient that starts beyond a list's begin first reads the ID just
+before its start and checks the order across the boundary, so a duplicate or
+a disorder at a split boundary is caught as it would be without the split.
+
+A work item or split reply dropped for a killed query is answered to its lane
+as no work, which frees the reserved context, and counts as finished. A split
+request pending at a killed query's donor is answered as refused.
+
+10 Results and ordering
+=======================
+
+10.1 Tuples and counts
+----------------------
+
+A result entry (block, count or finish) goes from a lane to tg_out only
+against a credit of its query. Each lane starts with RESULT_CREDITS credits
+per query, and tg_out returns one when it has taken an entry. In tuple form
+the packer writes nvars x 4 bytes per tuple densely, so tuples may straddle
+lines. It takes up to 64 bytes of tuples per cycle and fills one line per
+cycle whatever the tuple size. The last partial line is written at the flush
+with byte strobes covering only complete tuples. tg_out counts every tuple
+it writes, so the count equals the tuples emitted. In count form the contexts
+accumulate their counts and send one count entry when a chunk ends, and
+tg_out adds it to the query's total. Every 64-bit add is split into two
+registered 32-bit halves.
+
+A context sends a finish entry on the same channel after the chunk's last
+result, so tg_out sees every result of a chunk before its finish and only
+then sends the chunk finish notice to tg_disp.
+
+*(not built)* LIMIT applies to tuple form only. The packer writes exactly
+LIMIT tuples and then ends the query with status LIMIT, through the same
+kill and drain as an abort.
+
+10.2 Grouped counts *(not built)*
+---------------------------------
+
+In grouped form a context reports (root key, count) when it leaves a root
+key, with a non-zero count or as a sharer of a split key. A root key shared
+by a split has a group slot, where its partial counts meet in tg_out. The key
+is reported once, by the chunk that held it first, after every sharer has
+reported.
+
+10.3 Ordered mode *(not built)*
+-------------------------------
+
+Ordered mode, for tuples or groups, commits chunks in lexicographic order.
+tg_out keeps the chunks of each query in a linked list. Root chunks are
+appended, and a split's chunk is inserted right after its donor's chunk when
+the registration arrives. The shallowest-first split rule makes this order
+exact. tg_out broadcasts each query's head chunk. Each query and lane pair
+then has two kinds of credit. A head credit lets the head chunk's results go
+straight to the packer. A window credit is granted only against reserved
+space in a shared SRAM reorder window, of which no query holds more than
+half. A context with a non-head result and no window credit waits in its own
+state, off the lane's shared result path, until a credit arrives or its
+chunk becomes head. The intake keeps head and window traffic apart, so a
+non-head result never sits in front of the head's. When the head finishes,
+the next chunk's buffered results drain before its live ones flow.
+
+11 Flow-control rules
+=====================
+
+The rules below keep the block free of deadlock and keep one query from
+blocking another. The last column marks the rules that belong to features
+not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 43 12
+
+   * - Rule
+     - Reason
+     - State
+   * - Space for every read beat is reserved before its AR is issued, and
+       fills win bank arbitration
+     - Read data never waits for a lane, so the R channels drain
+     - Built
+   * - A bank without a free MSHR or waiter slot answers RETRY
+     - A cold bank never stalls a lane or the crossbar
+     - Built
+   * - Results move on per-query, per-lane credits
+     - A full output ring stalls only its own query's contexts, and the
+       lane's result path stays free for the others
+     - Built
+   * - No new chunk goes to a back-pressured query, and new work goes to the
+       active query with the fewest contexts
+     - A stalled query cannot take over the contexts
+     - Built
+   * - One idle context is kept for each query slot that holds none
+     - A query that holds every context cannot keep a later query from
+       starting when its ring fills
+     - Built
+   * - A chunk's finish entry follows its last result on the same channel,
+       and tg_out forwards the finish to tg_disp
+     - A query is never reported drained while a result is still in flight
+     - Built
+   * - A slot is reused only after every unit is quiet for it, and arrivals
+       with an old epoch are dropped
+     - A new query never sees an old query's responses
+     - Built
+   * - Kill also ends contexts that wait for credits, and output without
+       ring space is dropped after an abort or error
+     - Aborting a query whose ring is full completes without the host
+       freeing space
+     - Built
+   * - A split's target context is reserved before the split is requested,
+       and every dropped item or reply frees it
+     - A split never loses work or a context
+     - Not built
+   * - The split's registration travels ahead of the donor's later results,
+       and the work item is released only after tg_out acknowledges it,
+       with no credit needed for a registration
+     - The order list and group slots are complete before either side of
+       the split sends a result
+     - Not built
+   * - Head credits are kept apart from window credits, and each query may
+       use at most half of the reorder window
+     - Non-head chunks cannot starve the head, and every query's head moves
+       once the host frees ring space
+     - Not built
+   * - A stream that stalls keeps only its own buffer
+     - The other contexts of the lane keep running
+     - Not built
+
+12 Errors and aborts
+====================
+
+A query error stops that query with a status, and the other queries keep
+running. tg_err keeps the first error of each query, which decides its status
+and error address. The errors are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 16 52
+
+   * - Error
+     - Detected by
+     - Effect
+   * - Bad descriptor or plan field, or a read error on either
+     - tg_cmd
+     - Completion record with status DESC_FAULT and a fault code, no slot
+       used
+   * - RRESP SLVERR or DECERR on a list, offset or bitmap read
+     - tg_mem, reported by the lane
+     - The line is not installed, and every waiter's query ends with
+       MEM_ERROR
+   * - BRESP error on an output line
+     - tg_out
+     - The query ends with WRITE_ERROR
+   * - BRESP error on a completion record
+     - tg_out, reported to tg_cmd
+     - Fatal status and interrupt
+   * - A list line not strictly increasing, in itself or against the
+       iterator's last key
+     - List checker
+     - The query ends with LIST_ORDER
+   * - Offsets decreasing, an offset above E, or upper offset bits set
+     - List checker
+     - The query ends with BOUNDS, and no read is issued outside the
+       relation
+   * - Host abort through Q_ABORT
+     - tg_regs, tg_err
+     - The query ends with ABORTED
+
+A key at or above a relation's N is not an error and selects an empty list.
+
+Ending a query raises kill for its slot, which every unit sees. Contexts of
+that query stop at their next write-back, including contexts that wait for a
+result credit. Queued work items are dropped, tg_out discards its pending
+results, and reads in flight complete and are discarded. After an abort or
+error, output that finds no ring space is dropped rather than waited for,
+and the completion record reports the number of tuples completely written.
+When every unit reports the query quiet, tg_cmd asks tg_out to flush, tg_out
+writes the last line and waits for its write responses, and tg_cmd writes
+the completion record.
+
+13 Budgets
+==========
+
+The budgets below were recomputed for the default build. The requirement
+targets are measured by the testbench under the stated conditions, and this
+section gives the reasoning only. The table lists each target with its
+budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Target
+     - Budget
+   * - Four lanes, each streaming two 16,384-ID lists from memory at
+       160-cycle latency without backpressure, use at least 70% of the four
+       read ports' bandwidth
+     - The test runs in count form, so the write port plays no part. The
+       eight lists are 8,192 lines, which the four ports move in 2,048
+       cycles at one line per port per cycle. The target allows 2,926 cycles
+       from the first list read request to the last read beat. Each lane's
+       stream engine consumes about one line per cycle, so four lanes can
+       ask for all four ports. Two stream buffers of 128 lines per lane
+       cover a 170-cycle loop at 1.5 lines per cycle. With the pipeline fill
+       of about 170 cycles the expected use is about 92%. The budget rests
+       on the merge stream engine, which is not built. Without it each list
+       pair is walked by one context with one line in flight, far below the
+       target.
+   * - A seek-bound query on a cold cache, latency uniform from 120 to 200
+       cycles with the memory model's default backpressure, sustains at
+       least 1.2 line reads per cycle, counting only reads whose data was
+       used
+     - The loop is the mean latency of 160 cycles plus at most 16, or 176
+       cycles. With one miss per context, 256 contexts spread binomially over
+       16 banks of 16 MSHRs leave an expected 24.6 contexts on RETRY, so
+       about 231 misses are outstanding, or 1.31 reads per cycle. Paired
+       exponential probes raise the demand above 256, so the banks stay
+       nearly full, and about 250 outstanding misses give 1.42 reads per
+       cycle. The one wasted probe per seek is not counted.
+   * - A seek across a gap of g IDs costs at most
+       2*max(0, ceil(log2(g/16)))+2 line reads
+     - The bound is read with max(0, ...) because the plain formula
+       2*ceil(log2(g/16))+2 gives zero for gaps of 5 to 8 IDs and a
+       negative count for gaps of 4 IDs or fewer, while a seek that leaves
+       its line costs at least one read. A target d lines ahead, with
+       d <= ceil(g/16), costs ceil(log2(d)) probes to pass it and
+       ceil(log2(d))-1 binary steps back, and the paired probes waste at
+       most one more. A check of every gap up to 16,384 IDs at every start
+       slot finds no case above the bound.
+   * - Triangle listing on the R-MAT graph of 4,096 vertices and 65,536 edges
+       with one hub joined to a quarter of the vertices keeps all eight lanes
+       busy at least 85% of the run
+     - The root range of 4,096 keys gives about four chunks per context, or
+       chunks of 4 keys. A lane is busy in a cycle while any of its contexts
+       holds work, and the run is measured from the doorbell to the
+       completion record. The test also reports each lane's issue rate and
+       the fraction of cycles stalled on output. The budget rests on range
+       splitting, which spreads the hub's depth-1 range over all lanes. That
+       is not built, so the hub's chunk runs in one context and the last
+       part of the run can leave lanes idle.
+
+Every pipeline stage holds at most about one 32-bit add or compare, which
+takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
+each, and the crossbars are registered on both sides.
+
+14 On-chip storage
+==================
+
+The storage of the default build is listed below. RAMs are built through
+``tg_ram_1p`` and ``tg_ram_1r1w``, which map arrays over 4,096 bits to SRAM
+or register-file macros and smaller ones to flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - Storage
+     - Size
+     - Total
+   * - Cache data
+     - 8,192 lines of 64 bytes in 16 banks
+     - 512 KiB
+   * - Cache tags
+     - 8,192 entries of a 32-bit tag and a valid bit
+     - about 33 KiB
+   * - Frames
+     - 6 depths x 32 frames x about 1,082 bits (key, driver, 512-bit block,
+       driver position, mask, four atoms of 120 bits) per lane, about
+       25 KiB per lane
+     - about 203 KiB
+   * - Stream buffers *(not built)*
+     - 2 x 128 lines of 64 bytes per lane
+     - 128 KiB
+   * - Plan tables
+     - about 9,300 bits per copy in flops, one copy in each unit that needs
+       the plan
+     - about 1.1 KiB per copy
+   * - Reorder window *(not built)*
+     - Sized with ordered mode
+     -
+
+15 Unit design
+==============
+
+The sections below describe each unit in detail, and each is authoritative
+on its own unit.
