@@ -1,0 +1,209 @@
+================================
+Tanager-WCOJ Design Review
+================================
+
+1 Findings
+==========
+
+The architecture was reviewed before design work by working concrete cases
+through it step by step: operations that meet on the same state, full queues,
+errors and resets in mid-operation, and every budget recomputed. Each finding
+below was shown with a failing case and fixed in the specification. The last
+column names the test or run that covers the case, or says that none does
+yet and what is needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - In a triangle query with a < b < c, a = 0 opens the list of 0 for depth
+       2. For b = 1 that iterator gallops to key 40, and for b = 2 it cannot
+       go back, so (0, 2, 5) is missed. Every list inherited from two depths
+       up in a 4-clique fails the same way.
+     - High, wrong results
+     - Each frame keeps the begin of every list. Each entry to a depth
+       restarts its atoms at their begin, and the list checker's last key
+       restarts with them.
+     - Not covered yet. Needs triangle and 4-clique graphs where sibling
+       bindings reuse a list opened two depths up, checked against the
+       reference model and sparse matrix counts.
+   * - 2
+     - With one candidate block per context, descending to depth 2
+       overwrites the block of depth 1, so the next b is bound from c keys.
+     - High, wrong results
+     - Every frame holds its own block, driver position and survivor mask.
+     - Not covered yet. Needs a triangle tuple test with several survivors
+       per depth-1 block and an exact multiset check.
+   * - 3
+     - A 4-clique is split at depth 2 while positions 3 to 6 lie in one line.
+       The donor keeps 3 and 4 and gives away 5 and 6, but its own iterator
+       on E(0, c) already stands at 6, so (0, 1, 5, d) is lost.
+     - High, lost tuples
+     - A split hands over the upper half of the positions beyond the current
+       block, or all of them when they span less, or the resolved survivors
+       of the current block as keys and mask. A block still being resolved is
+       never handed over.
+     - Not covered yet, because splitting is not built. Needs a directed
+       split of a range inside one line and a random split storm with the
+       exactly-once check.
+   * - 4
+     - An ordered query runs on one lane of four contexts. Chunks that are
+       not at the head fill the query's window share and hold every credit,
+       so the head chunk's next block gets none and the query hangs.
+     - High, hang
+     - Head credits are kept apart from window credits for each query and
+       lane. A window credit is granted only against reserved window space,
+       tg_out broadcasts the head chunk, and non-head traffic never queues
+       in front of the head's.
+     - Not covered yet, because ordered mode is not built. Needs an ordered
+       tuple query on the ctx4 build with a small window, a slow host and a
+       cycle watchdog.
+   * - 5
+     - A donor finishes before tg_out has registered its split chunk. tg_out
+       retires the donor's chunk and moves the head on, so the split's tuples
+       come out late, group counts are reported twice, and the live-chunk
+       count can reach zero early.
+     - High, wrong order, early completion
+     - tg_disp allocates the chunk and group slot and counts the chunk live
+       when it sends the split request, and releases them on a refusal. The
+       donor's result channel carries the registration ahead of its later
+       results. Every sharer reports when it leaves the key, even with a zero
+       count.
+     - Not covered yet, because splitting is not built. Needs ordered and
+       grouped queries whose donor finishes right after a split, and the
+       split and ordered-commit protocol model.
+   * - 6
+     - Query 0's ring is full and its contexts stall at their first result.
+       tg_disp keeps handing it chunks until it holds all 256 contexts, and
+       query 1 stops.
+     - High, hang across queries
+     - No new chunk or split goes to a back-pressured query, and new work
+       goes to the active query that holds the fewest contexts.
+     - Not covered yet. Needs two queries, one of whose rings the host never
+       consumes, where the other must complete.
+   * - 7
+     - In a path query R(x, y), S(y, z) where S has fewer source vertices
+       than R, opening S at a y at or above its N was a bounds error, so a
+       valid query failed. An empty relation failed on every binding.
+     - High, wrong status
+     - A key at or above N selects an empty list without a read. Only
+       decreasing offsets, an offset above E or set upper offset bits are
+       bounds errors.
+     - Not covered yet. Needs a path query over relations of different N,
+       and an empty relation.
+   * - 8
+     - A host abort arrives while a split work item is queued. The item is
+       dropped, its reserved context never hears back, and the live-chunk
+       count never reaches zero. An item in transit at the kill can also
+       start under the slot's next query.
+     - High, hang and stale data
+     - A dropped item or reply is answered to its lane as no work, which
+       frees the reserved context, and counts as finished. A pending split
+       request is refused. Slots carry an epoch, and arrivals with an old
+       epoch are dropped.
+     - Not covered yet. Needs an abort during a split storm on the ctx4
+       build, then a new query in the same slot. The epoch part can be
+       covered before splitting is built.
+   * - 9
+     - In the seek-bound budget, 16 MSHRs per bank under binomial load leave
+       about 25 contexts on retry, so one miss per context gives about 1.31
+       line reads per cycle at a 160-cycle mean, and less with backpressure.
+     - High, target at risk
+     - Paired exponential probes raise the demand above the MSHR count. The
+       loop overhead beyond memory latency is at most 16 cycles. The test
+       states its latency and backpressure and counts only reads whose data
+       was used.
+     - Not covered yet. Needs the seek-bound target test.
+   * - 10
+     - In tuple form the streaming target cannot be met, because each match
+       makes an 8-byte tuple and a packer of four tuples per cycle limits the
+       streams. A count update per line compare would swamp one accumulator,
+       and a one-port stream buffer gives half a line per cycle.
+     - High, target at risk
+     - The streaming target is measured in count form. Counts accumulate in
+       the stream engine and are sent at the end of the stream, 64-bit adds
+       are split into two registered halves, and each stream buffer takes
+       one read and one write per cycle.
+     - Not covered yet, because the stream engine is not built. Needs the
+       streaming target test and a stream buffer run at full rate in the
+       memory-system testbench.
+   * - 11
+     - Binding x writes frames at depths 1 and 2 in one operation, which one
+       frame RAM per lane cannot do, and frame storage was undercounted.
+     - Medium, cannot be built as described
+     - Each depth has its own frame RAM in each lane, and the storage is
+       restated at about 26 KiB per lane.
+     - Not covered yet. Needs full-size synthesis with the macro count in
+       its report.
+   * - 12
+     - Counting a lane as busy while any context holds work also counts a
+       lane that is stalled on output.
+     - Medium, measurement
+     - Kept, because the target is about load balance and a lane with no
+       work still counts idle. The run is measured from doorbell to
+       completion record, the test also reports issue rate and output-stall
+       fraction, and the packer runs at one line per cycle to keep output
+       stalls small.
+     - Not covered yet. Needs the triangle balance test.
+   * - 13
+     - The seek bound 2*ceil(log2(g/16))+2 is zero or negative for gaps of 8
+       IDs or fewer, while any seek that leaves its line costs at least one
+       read.
+     - Medium, cannot be measured as written
+     - The specification reads the bound as 2*max(0, ceil(log2(g/16)))+2
+       and says so.
+     - Not covered yet. Needs the tg_seek testbench over gaps from 1 to
+       2^20 IDs at every start slot, and a top-level seek count.
+
+2 Split, dispatch and abort cases
+=================================
+
+A second pass over the split, dispatch and abort rules found the cases
+below. Each is closed by the rule in the second column, which the
+specification adopts. Where the rule belongs to a feature that is not built,
+the case stands in the test plan for that feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 38 26
+
+   * - #
+     - Failing case
+     - Rule adopted
+     - Covered by
+   * - A
+     - A split's recipient reaches tg_out before the split is registered
+       there, so counts are lost or tuples come out of order.
+     - The work item is released to the recipient only after tg_out has
+       acknowledged the split's registration. A registration needs no result
+       credit.
+     - Not covered yet, because splitting is not built.
+   * - B
+     - A query that already holds every context fills its ring and blocks
+       every other query from starting.
+     - tg_disp keeps one idle context in the block for each query slot that
+       holds none, so a later query can always start.
+     - Not covered yet. Needs a query with a stalled ring that holds every
+       context, then a second query that must complete.
+   * - C
+     - A duplicate or a disorder that falls exactly on a split boundary is
+       missed, because neither side of the split sees both keys.
+     - Each iterator keeps its last key in its frame. A recipient that starts
+       beyond a list's begin first reads the ID just before its start and
+       checks the order across the boundary.
+     - Not covered yet, because splitting is not built.
+   * - D
+     - An abort of a query whose output ring is full never completes,
+       because its contexts and packer wait for ring space that the host will
+       not free.
+     - Kill also ends contexts and streams that wait for credits. After an
+       abort or error, output without ring space is dropped, and the
+       completion record reports the number of tuples completely written.
+     - Not covered yet. Needs an abort of a tuple query whose ring the host
+       never consumes.
