@@ -232,6 +232,42 @@ Offset Bytes Field       Description
 0x30   16    reserved    Zero
 ====== ===== =========== ======================================================
 
+4.7 Result order and LIMIT
+--------------------------
+
+Every tuple of the result (section 4.4) is written exactly once, and the
+count equals the number of tuples in the result. In unordered mode the order
+of tuples, and of group records, is free. In ordered mode (descriptor flag
+bit 0) tuples are written in increasing lexicographic order of
+``(k0, ..., k(nvars-1))``, and group records in increasing root key order.
+
+A non-zero limit L applies to tuple form only. When the result holds L
+tuples or more, the query writes exactly L of them and ends with status
+LIMIT, and otherwise it writes every tuple and ends with OK. A query that
+writes exactly L tuples ends with LIMIT. In ordered mode the L tuples are
+the first L in order, and in unordered mode they are any L tuples of the
+result.
+
+4.8 Grouped count output
+------------------------
+
+In grouped form the query writes one 16-byte group record for every root key
+``k0`` that has at least one tuple in the result, packed four to a line in
+the output ring as in section 4.5. The record is laid out as below.
+
+====== ===== ========= =======================================================
+Offset Bytes Field     Description
+====== ===== ========= =======================================================
+0x00   4     key       Root key k0
+0x04   4     reserved  Zero
+0x08   8     count     Number of tuples of the result whose root key is k0
+====== ===== ========= =======================================================
+
+The last line of the query is written with byte strobes covering only
+complete records. Each root key is reported once, however the work was
+divided. The completion record's count field holds the number of group
+records written.
+
 5 Registers
 ===========
 
@@ -380,4 +416,9 @@ Output ring full                        Only that query stalls; others run on
 Completion ring full                    Records wait in order; running queries go on
 Register writes during a query          Ring base and size registers must not change while ENABLE is set or a slot is busy; the effect otherwise is undefined
 INVALIDATE while a slot is busy         Ignored
+Abort or error with the ring full       The query completes without the host advancing OUT_CONS. Output that finds no ring space after the abort or error is dropped, and the completion record's count is the number of tuples completely written
+Ring full in a query holding all work   A query started later still gets a context and completes, because one idle context is kept for each slot that holds none
+Work of one chunk split between lanes   Not visible: every tuple is written exactly once, the count is exact, and the order of section 4.7 holds. A split's work starts only after the output unit has registered the split
+List disorder at a split boundary       The query ends with LIST_ORDER, as it would without the split, because the receiving side also checks the ID just before its start
+Host write to graph memory in a query   Not allowed. Reads of a changed line may return old or new data until the next INVALIDATE
 ======================================= =======================================
