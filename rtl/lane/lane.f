@@ -1,0 +1,3 @@
+tg_lane_pkg.sv
+tg_seek.sv
+tg_isect.sv

@@ -1,0 +1,140 @@
+// ============================================================================
+// tg_isect.sv : All-pairs compare of a candidate and a list block
+// ============================================================================
+
+module tg_isect
+  import tg_pkg::*;
+  import tg_lane_pkg::*;
+(
+  input  logic              clk,
+  input  logic              rst_n,
+  input  logic              in_valid,
+  input  isect_in_t         in,
+  input  logic [LINE_W-1:0] line,
+  output logic              out_valid,
+  output isect_out_t        out
+);
+
+  typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
+
+  // ==========================================================================
+  // Stage 1: block extract, valid positions, equality array
+  // ==========================================================================
+  block_t            keys;
+  logic [POS_W-1:0]  last_pos;
+  logic [BLK_W-1:0]  last_block;
+  logic [SLOT_W-1:0] end_slot;
+  logic [BLK_W-1:0]  from_block;
+  logic [SLOT_W-1:0] from_slot;
+  logic              at_end;
+
+  always_comb begin
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      keys[i] = line[KEY_W*((int'(in.block[SUB_W-1:0]) & (BLOCKS_LINE - 1))*BLOCK_IDS+i)+:KEY_W];
+    end
+    last_pos   = in.end_pos - POS_W'(1);
+    last_block = last_pos[POS_W-1:SLOT_W];
+    end_slot   = last_pos[SLOT_W-1:0];
+    from_block = in.from_pos[POS_W-1:SLOT_W];
+    from_slot  = in.from_pos[SLOT_W-1:0];
+    at_end     = (in.block == last_block);
+  end
+
+  logic                                s1_valid;
+  block_t                              s1_keys;
+  block_t                              s1_cand;
+  logic [BLOCK_IDS-1:0]                s1_unres;
+  logic [BLOCK_IDS-1:0]                s1_list_valid;
+  logic [BLOCK_IDS-1:0][BLOCK_IDS-1:0] s1_equal;
+  logic                                s1_end;
+  logic [SLOT_W-1:0]                   s1_last_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_keys      <= keys;
+    s1_cand      <= in.cand;
+    s1_unres     <= in.unres;
+    s1_end       <= at_end;
+    s1_last_slot <= at_end ? end_slot : SLOT_W'(BLOCK_IDS - 1);
+    for (int j = 0; j < BLOCK_IDS; j++) begin
+      s1_list_valid[j] <= (!at_end || (SLOT_W'(j) <= end_slot))
+                       && ((in.block != from_block) || (SLOT_W'(j) >= from_slot));
+    end
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      for (int j = 0; j < BLOCK_IDS; j++) begin
+        s1_equal[i][j] <= (in.cand[i] == keys[j]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: match reduction, last key
+  // ==========================================================================
+  logic                 s2_valid;
+  block_t               s2_cand;
+  logic [BLOCK_IDS-1:0] s2_unres;
+  logic [BLOCK_IDS-1:0] s2_match;
+  logic                 s2_end;
+  logic [KEY_W-1:0]     s2_last_key;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_cand     <= s1_cand;
+    s2_unres    <= s1_unres;
+    s2_end      <= s1_end;
+    s2_last_key <= s1_keys[s1_last_slot];
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      s2_match[i] <= s1_unres[i] && |(s1_equal[i] & s1_list_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: resolution and next seek key
+  // ==========================================================================
+  logic [BLOCK_IDS-1:0] resolved;
+  logic [BLOCK_IDS-1:0] open;
+  logic [KEY_W-1:0]     next_key;
+
+  always_comb begin
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      resolved[i] = s2_unres[i] && (s2_end || (s2_cand[i] <= s2_last_key));
+    end
+    open     = s2_unres & ~resolved;
+    next_key = '0;
+    for (int i = BLOCK_IDS - 1; i >= 0; i--) begin
+      if (open[i]) next_key = s2_cand[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out.match      <= s2_match;
+    out.resolved   <= resolved;
+    out.next_valid <= |open;
+    out.next_key   <= next_key;
+    out.list_end   <= s2_end;
+    out.last_key   <= s2_last_key;
+  end
+
+endmodule

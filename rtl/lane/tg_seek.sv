@@ -1,0 +1,355 @@
+// ============================================================================
+// tg_seek.sv : One galloping seek step over one or two blocks
+// ============================================================================
+
+module tg_seek
+  import tg_pkg::*;
+  import tg_lane_pkg::*;
+(
+  input  logic              clk,
+  input  logic              rst_n,
+  input  logic              in_valid,
+  input  seek_in_t          in,
+  input  logic [LINE_W-1:0] line_a,
+  input  logic [LINE_W-1:0] line_b,
+  output logic              out_valid,
+  output seek_out_t         out
+);
+
+  typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
+
+  function automatic block_t extract(input logic [LINE_W-1:0] line, input logic [SUB_W-1:0] index);
+    block_t keys;
+    int     sub;
+    sub = int'(index) & (BLOCKS_LINE - 1);
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      keys[i] = line[KEY_W*(sub*BLOCK_IDS+i)+:KEY_W];
+    end
+    return keys;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] first_set(input logic [BLOCK_IDS-1:0] mask);
+    logic [SLOT_W-1:0] slot;
+    slot = '0;
+    for (int i = BLOCK_IDS - 1; i >= 0; i--) begin
+      if (mask[i]) slot = SLOT_W'(i);
+    end
+    return slot;
+  endfunction
+
+  function automatic logic [BLK_W-1:0] pow2(input int unsigned exponent);
+    logic [BLK_W-1:0] value;
+    value = '0;
+    if (exponent < BLK_W) value[exponent] = 1'b1;
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Stage 1: key compares, last block, gallop offsets
+  // ==========================================================================
+  block_t               keys_a;
+  block_t               keys_b;
+  logic [POS_W-1:0]     last_pos;
+  logic [BLK_W-1:0]     last_block;
+  logic [SLOT_W-1:0]    end_slot;
+  logic [SLOT_W-1:0]    from_slot;
+  logic [BLK_W-1:0]     gallop_origin;
+  logic [STEP_W-1:0]    gallop_step;
+  logic [BLK_W-1:0]     half_span;
+
+  always_comb begin
+    keys_a        = extract(line_a, in.state.probe_a[SUB_W-1:0]);
+    keys_b        = extract(line_b, in.state.probe_b[SUB_W-1:0]);
+    last_pos      = in.end_pos - POS_W'(1);
+    last_block    = last_pos[POS_W-1:SLOT_W];
+    end_slot      = last_pos[SLOT_W-1:0];
+    from_slot     = in.from_pos[SLOT_W-1:0];
+    gallop_origin = (in.state.phase == SEEK_CHECK) ? in.state.probe_a : in.state.origin;
+    gallop_step   = (in.state.phase == SEEK_CHECK) ? '0 : in.state.step + STEP_W'(1);
+    half_span     = in.state.span >> 1;
+  end
+
+  logic                 s1_valid;
+  seek_state_t          s1_state;
+  logic [POS_W-1:0]     s1_end_pos;
+  logic [POS_W-1:0]     s1_from_pos;
+  block_t               s1_keys_a;
+  block_t               s1_keys_b;
+  logic [BLOCK_IDS-1:0] s1_ge_a;
+  logic [BLOCK_IDS-1:0] s1_ge_b;
+  logic [BLOCK_IDS-1:0] s1_valid_a;
+  logic [BLOCK_IDS-1:0] s1_valid_b;
+  logic                 s1_last_a;
+  logic                 s1_last_b;
+  logic [BLK_W-1:0]     s1_last_block;
+  logic [SLOT_W-1:0]    s1_from_slot;
+  logic [STEP_W-1:0]    s1_next_step;
+  logic [BLK_W-1:0]     s1_next_origin;
+  logic [BLK_W-1:0]     s1_next_a;
+  logic [BLK_W-1:0]     s1_next_b;
+  logic [BLK_W-1:0]     s1_low_a;
+  logic [BLK_W-1:0]     s1_span_b;
+  logic [BLK_W-1:0]     s1_half;
+  logic [BLK_W-1:0]     s1_rest;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_state       <= in.state;
+    s1_end_pos     <= in.end_pos;
+    s1_from_pos    <= in.from_pos;
+    s1_keys_a      <= keys_a;
+    s1_keys_b      <= keys_b;
+    s1_last_a      <= (in.state.probe_a == last_block);
+    s1_last_b      <= (in.state.probe_b == last_block);
+    s1_last_block  <= last_block;
+    s1_from_slot   <= from_slot;
+    s1_next_step   <= gallop_step;
+    s1_next_origin <= gallop_origin;
+    s1_next_a      <= gallop_origin + pow2(2 * int'(gallop_step));
+    s1_next_b      <= gallop_origin + pow2(2 * int'(gallop_step) + 1);
+    s1_low_a       <= (in.state.step == '0) ? in.state.origin
+                    : in.state.origin + pow2(2 * int'(in.state.step) - 1);
+    s1_span_b      <= in.state.probe_b - in.state.probe_a;
+    s1_half        <= half_span;
+    s1_rest        <= in.state.span - half_span;
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      s1_ge_a[i]    <= ({1'b0, keys_a[i]} >= in.target);
+      s1_ge_b[i]    <= ({1'b0, keys_b[i]} >= in.target);
+      s1_valid_a[i] <= ((in.state.probe_a != last_block) || (SLOT_W'(i) <= end_slot))
+                    && ((in.state.phase != SEEK_CHECK) || (SLOT_W'(i) >= from_slot));
+      s1_valid_b[i] <= (in.state.probe_b != last_block) || (SLOT_W'(i) <= end_slot);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: masks, priority encode, spans and clipped probes
+  // ==========================================================================
+  logic [BLOCK_IDS-1:0] ge_a;
+  logic [BLOCK_IDS-1:0] ge_b;
+
+  assign ge_a = s1_ge_a & s1_valid_a;
+  assign ge_b = s1_ge_b & s1_valid_b;
+
+  logic                 s2_valid;
+  seek_state_t          s2_state;
+  logic [POS_W-1:0]     s2_end_pos;
+  logic [POS_W-1:0]     s2_from_pos;
+  block_t               s2_keys_a;
+  block_t               s2_keys_b;
+  logic [BLOCK_IDS-1:0] s2_ge_a;
+  logic [BLOCK_IDS-1:0] s2_valid_a;
+  logic                 s2_any_a;
+  logic                 s2_any_b;
+  logic                 s2_first_a;
+  logic                 s2_first_b;
+  logic [SLOT_W-1:0]    s2_slot_a;
+  logic [SLOT_W-1:0]    s2_slot_b;
+  logic                 s2_last_a;
+  logic                 s2_last_b;
+  logic [SLOT_W-1:0]    s2_from_slot;
+  logic [STEP_W-1:0]    s2_next_step;
+  logic [BLK_W-1:0]     s2_next_origin;
+  logic [BLK_W-1:0]     s2_next_a;
+  logic [BLK_W-1:0]     s2_next_b;
+  logic                 s2_next_pair;
+  logic [BLK_W-1:0]     s2_low_a;
+  logic [BLK_W-1:0]     s2_span_a;
+  logic [BLK_W-1:0]     s2_span_b;
+  logic [BLK_W-1:0]     s2_half;
+  logic [BLK_W-1:0]     s2_rest;
+  logic [BLK_W-1:0]     s2_up_lo;
+  logic [BLK_W-1:0]     s2_up_probe;
+  logic [BLK_W-1:0]     s2_mid_lo;
+  logic [BLK_W-1:0]     s2_mid_probe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_state       <= s1_state;
+    s2_end_pos     <= s1_end_pos;
+    s2_from_pos    <= s1_from_pos;
+    s2_keys_a      <= s1_keys_a;
+    s2_keys_b      <= s1_keys_b;
+    s2_ge_a        <= ge_a;
+    s2_valid_a     <= s1_valid_a;
+    s2_any_a       <= |ge_a;
+    s2_any_b       <= |ge_b;
+    s2_first_a     <= ge_a[0];
+    s2_first_b     <= ge_b[0];
+    s2_slot_a      <= first_set(ge_a);
+    s2_slot_b      <= first_set(ge_b);
+    s2_last_a      <= s1_last_a;
+    s2_last_b      <= s1_last_b;
+    s2_from_slot   <= s1_from_slot;
+    s2_next_step   <= s1_next_step;
+    s2_next_origin <= s1_next_origin;
+    s2_next_a      <= (s1_next_a < s1_last_block) ? s1_next_a : s1_last_block;
+    s2_next_b      <= (s1_next_b < s1_last_block) ? s1_next_b : s1_last_block;
+    s2_next_pair   <= (s1_next_a < s1_last_block);
+    s2_low_a       <= s1_low_a;
+    s2_span_a      <= s1_state.probe_a - s1_low_a;
+    s2_span_b      <= s1_span_b;
+    s2_half        <= s1_half;
+    s2_rest        <= s1_rest;
+    s2_up_lo       <= s1_state.lo + BLK_W'(1);
+    s2_up_probe    <= s1_state.lo + (s1_half >> 1);
+    s2_mid_lo      <= s1_state.probe_a + BLK_W'(1);
+    s2_mid_probe   <= s1_state.probe_a + (s1_rest >> 1);
+  end
+
+  // ==========================================================================
+  // Stage 3: step decision
+  // ==========================================================================
+  seek_out_t  result;
+  logic       decide;
+  logic [BLK_W-1:0]  decide_block;
+  logic [BLK_W-1:0]  decide_low;
+  logic [BLK_W-1:0]  decide_span;
+  logic              decide_first;
+  logic [SLOT_W-1:0] decide_slot;
+  block_t            decide_keys;
+
+  always_comb begin
+    result             = '0;
+    result.keys_a      = s2_keys_a;
+    result.valid_a     = s2_valid_a;
+    result.ge_a        = s2_ge_a;
+    result.next        = s2_state;
+    result.next.pair   = 1'b0;
+    decide             = 1'b0;
+    decide_block       = s2_state.probe_a;
+    decide_low         = s2_low_a;
+    decide_span        = s2_span_a;
+    decide_first       = s2_first_a;
+    decide_slot        = s2_slot_a;
+    decide_keys        = s2_keys_a;
+
+    unique case (s2_state.phase)
+      SEEK_CHECK: begin
+        if (s2_any_a) begin
+          result.result      = SEEK_FOUND;
+          result.pos         = {s2_state.probe_a, s2_slot_a};
+          result.prior_valid = (s2_slot_a > s2_from_slot);
+          result.prior_key   = s2_keys_a[s2_slot_a-SLOT_W'(1)];
+        end else if (s2_last_a) begin
+          result.result = SEEK_END;
+          result.pos    = s2_end_pos;
+        end else begin
+          result.result        = SEEK_NEXT;
+          result.next.phase    = SEEK_GALLOP;
+          result.next.step     = s2_next_step;
+          result.next.origin   = s2_next_origin;
+          result.next.probe_a  = s2_next_a;
+          result.next.probe_b  = s2_next_b;
+          result.next.pair     = s2_next_pair;
+        end
+      end
+
+      SEEK_GALLOP: begin
+        if (s2_any_a) begin
+          decide = 1'b1;
+        end else if (s2_state.pair && s2_any_b) begin
+          decide       = 1'b1;
+          decide_block = s2_state.probe_b;
+          decide_low   = s2_state.probe_a;
+          decide_span  = s2_span_b;
+          decide_first = s2_first_b;
+          decide_slot  = s2_slot_b;
+          decide_keys  = s2_keys_b;
+        end else if (s2_state.pair ? s2_last_b : s2_last_a) begin
+          result.result = SEEK_END;
+          result.pos    = s2_end_pos;
+        end else begin
+          result.result        = SEEK_NEXT;
+          result.next.phase    = SEEK_GALLOP;
+          result.next.step     = s2_next_step;
+          result.next.origin   = s2_next_origin;
+          result.next.probe_a  = s2_next_a;
+          result.next.probe_b  = s2_next_b;
+          result.next.pair     = s2_next_pair;
+        end
+
+        if (decide) begin
+          if (!decide_first) begin
+            result.result      = SEEK_FOUND;
+            result.pos         = {decide_block, decide_slot};
+            result.prior_valid = 1'b1;
+            result.prior_key   = decide_keys[decide_slot-SLOT_W'(1)];
+          end else if (decide_span == BLK_W'(1)) begin
+            result.result = SEEK_FOUND;
+            result.pos    = {decide_block, SLOT_W'(0)};
+          end else begin
+            result.result       = SEEK_NEXT;
+            result.next.phase   = SEEK_BINARY;
+            result.next.lo      = decide_low;
+            result.next.span    = decide_span;
+            result.next.probe_a = decide_low + (decide_span >> 1);
+          end
+        end
+      end
+
+      SEEK_BINARY: begin
+        if (!s2_any_a) begin
+          if (s2_rest == BLK_W'(1)) begin
+            result.result = SEEK_FOUND;
+            result.pos    = {s2_mid_lo, SLOT_W'(0)};
+          end else begin
+            result.result       = SEEK_NEXT;
+            result.next.lo      = s2_state.probe_a;
+            result.next.span    = s2_rest;
+            result.next.probe_a = s2_mid_probe;
+          end
+        end else if (s2_first_a) begin
+          if (s2_half == BLK_W'(1)) begin
+            result.result = SEEK_FOUND;
+            result.pos    = {s2_up_lo, SLOT_W'(0)};
+          end else begin
+            result.result       = SEEK_NEXT;
+            result.next.lo      = s2_state.lo;
+            result.next.span    = s2_half;
+            result.next.probe_a = s2_up_probe;
+          end
+        end else begin
+          result.result      = SEEK_FOUND;
+          result.pos         = {s2_state.probe_a, s2_slot_a};
+          result.prior_valid = 1'b1;
+          result.prior_key   = s2_keys_a[s2_slot_a-SLOT_W'(1)];
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= s2_valid;
+    end
+  end
+
+  // The iterator position is kept to the output for the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [POS_W-1:0] out_from_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    out          <= result;
+    out_from_pos <= s2_from_pos;
+  end
+
+endmodule
