@@ -1,0 +1,53 @@
+// ============================================================================
+// tg_common_bind.sv : Checker binds for the shared wrappers
+// ============================================================================
+
+bind tg_fifo tg_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
+
+bind tg_skid tg_handshake_chk #(
+    .WIDTH          (WIDTH),
+    .VALID_RESET_LOW(1'b1),
+    .READY_RESET_LOW(1'b0)
+) u_out_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(out_valid),
+    .ready(out_ready),
+    .data (out_data)
+);
+
+bind tg_ram_1p tg_ram_chk #(
+    .WORDS(WORDS)
+) u_ram_chk (
+    .clk   (clk),
+    .enable(ce),
+    .addr  (addr)
+);
+
+bind tg_ram_1r1w tg_ram_chk #(
+    .WORDS(WORDS)
+) u_write_chk (
+    .clk   (clk),
+    .enable(we),
+    .addr  (waddr)
+);
+
+bind tg_ram_1r1w tg_ram_chk #(
+    .WORDS(WORDS)
+) u_read_chk (
+    .clk   (clk),
+    .enable(re),
+    .addr  (raddr)
+);

@@ -1,0 +1,85 @@
+// ============================================================================
+// tg_fifo_chk.sv : FIFO occupancy and output handshake rules
+// ============================================================================
+
+module tg_fifo_chk #(
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               in_valid,
+    input logic               in_ready,
+    input logic               out_valid,
+    input logic               out_ready,
+    input logic [  WIDTH-1:0] out_data,
+    input logic [COUNT_W-1:0] count
+);
+
+  // Longest wait from a stored word to out_valid, in the RAM form
+  localparam int FILL_CYCLES = 3;
+
+  logic               push;
+  logic               pop;
+  logic [COUNT_W-1:0] expected_count;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_count <= '0;
+    end else begin
+      expected_count <= expected_count + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  // ==========================================================================
+  // Occupancy
+  // ==========================================================================
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> count < COUNT_W'(DEPTH))
+  else $error("%m: ready while full");
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0)
+  else $error("%m: valid while empty");
+
+  a_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+  else $error("%m: count %0d above depth", count);
+
+  a_count_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) count == expected_count)
+  else $error("%m: count %0d, transfers give %0d", count, expected_count);
+
+  a_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> ##[0:FILL_CYCLES] out_valid)
+  else $error("%m: stored words never reach the output");
+
+  a_in_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_ready))
+  else $error("%m: in_ready is unknown");
+
+  // ==========================================================================
+  // Output handshake
+  // ==========================================================================
+  tg_handshake_chk #(
+      .WIDTH          (WIDTH),
+      .VALID_RESET_LOW(1'b1),
+      .READY_RESET_LOW(1'b0)
+  ) u_out_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(out_valid),
+      .ready(out_ready),
+      .data (out_data)
+  );
+
+  // Input ready stays low in reset, so nothing is taken while the FIFO clears
+  a_in_ready_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !in_ready)
+  else $error("%m: in_ready asserted in reset");
+
+endmodule
