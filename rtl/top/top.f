@@ -1,0 +1,2 @@
+// Top-level wiring
+tg_top.sv
