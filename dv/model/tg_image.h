@@ -1,0 +1,14 @@
+/* ============================================================================
+ * tg_image.h : shared memory image for the top-level testbench
+ * ============================================================================ */
+#ifndef TG_IMAGE_H
+#define TG_IMAGE_H
+
+#include <stdint.h>
+
+uint8_t  tg_image_byte(uint64_t addr);
+uint32_t tg_image_u32(uint64_t addr);
+uint64_t tg_image_u64(uint64_t addr);
+void     tg_image_put_byte(uint64_t addr, uint8_t value);
+
+#endif

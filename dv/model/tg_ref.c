@@ -1,0 +1,434 @@
+/* ============================================================================
+ * tg_ref.c : leapfrog triejoin reference model and tuple scoreboard
+ * ============================================================================ */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include "svdpi.h"
+#include "tg_image.h"
+
+#define MAX_VARS    6
+#define MAX_RELS    8
+#define MAX_ATOMS   4
+#define MAX_QUERIES 256
+#define KEY_SPACE   (1ull << 32)
+#define POS_MASK    ((1ull << 40) - 1)
+
+enum { ST_OK, ST_LIMIT, ST_ABORTED, ST_MEM_ERROR, ST_WRITE_ERROR, ST_LIST_ORDER, ST_BOUNDS, ST_DESC_FAULT };
+
+/* ============================================================================
+ * Query records
+ * ============================================================================ */
+typedef struct {
+  uint64_t off_base, nbr_base, n, e;
+} relation_t;
+
+typedef struct {
+  int      natoms;
+  int      rel[MAX_ATOMS];
+  int      src[MAX_ATOMS];
+  uint8_t  gt_mask, lt_mask, ne_mask;
+  int      has_label;
+  uint64_t label_base, label_n;
+} variable_t;
+
+typedef struct {
+  uint64_t begin, end;
+} list_t;
+
+typedef struct {
+  int        status;
+  int        fault;
+  int        form, flags, nvars, nrel;
+  uint64_t   limit;
+  uint64_t   count;
+  relation_t rel[MAX_RELS];
+  variable_t var[MAX_VARS];
+  uint32_t   key[MAX_VARS];
+  list_t     open[MAX_VARS][MAX_ATOMS];
+  uint64_t   err_addr;
+  uint32_t  *tuples;
+  uint64_t   tuple_cap;
+  int        keep_tuples;
+  uint8_t   *stream;
+  uint64_t   stream_len, stream_cap;
+} query_t;
+
+static query_t queries[MAX_QUERIES];
+static int     query_count;
+
+static uint8_t  b8(uint64_t a) { return tg_image_byte(a); }
+static uint64_t u64(uint64_t a) { return tg_image_u64(a); }
+
+/* ============================================================================
+ * Descriptor validation
+ * ============================================================================ */
+static int validate(query_t *q, uint64_t desc, int read_error) {
+  int      opcode     = b8(desc + 0x00);
+  int      plan_lines = b8(desc + 0x05);
+  uint64_t root_lo    = u64(desc + 0x10);
+  uint64_t root_hi    = u64(desc + 0x18);
+  uint64_t plan       = u64(desc + 0x20);
+  uint64_t out_base   = u64(desc + 0x28);
+  int      out_log2   = b8(desc + 0x30);
+  int      vars       = q->nvars > MAX_VARS ? MAX_VARS : q->nvars;
+  int      rels       = q->nrel > MAX_RELS ? MAX_RELS : q->nrel;
+
+  if (opcode != 0x01) return 1;
+  if (q->form > 2) return 2;
+  if (q->nvars < 1 || q->nvars > MAX_VARS) return 3;
+  if (q->nrel < 1 || q->nrel > MAX_RELS) return 4;
+  if (plan_lines != 4 + (q->nvars + 1) / 2) return 5;
+
+  for (int v = 0; v < vars; v++)
+    for (int i = 0; i < q->var[v].natoms && i < MAX_ATOMS; i++)
+      if (q->var[v].rel[i] >= q->nrel) return 6;
+  for (int v = 0; v < vars; v++)
+    for (int i = 0; i < q->var[v].natoms && i < MAX_ATOMS; i++)
+      if (q->var[v].src[i] >= v) return 7;
+  for (int v = 0; v < vars; v++) {
+    int natoms = q->var[v].natoms;
+    if (v == 0 ? natoms != 0 : (natoms < 1 || natoms > MAX_ATOMS)) return 8;
+  }
+  if (q->form != 1 && out_log2 > 24) return 9;
+  if (q->form != 0 && q->limit != 0) return 10;
+
+  int misaligned = (plan | out_base) & 63;
+  for (int r = 0; r < rels; r++) misaligned |= (q->rel[r].off_base | q->rel[r].nbr_base) & 63;
+  for (int v = 0; v < vars; v++)
+    if (q->var[v].has_label) misaligned |= q->var[v].label_base & 63;
+  if (misaligned) return 11;
+  if ((q->flags & 2) && !(root_lo <= root_hi && root_hi <= KEY_SPACE)) return 12;
+  if (read_error) return 13;
+  for (int v = 0; v < vars; v++) {
+    uint8_t later = (uint8_t)~((1u << v) - 1);
+    if ((q->var[v].gt_mask | q->var[v].lt_mask | q->var[v].ne_mask) & later) return 14;
+  }
+  int opens[MAX_VARS] = {0};
+  for (int v = 0; v < vars; v++)
+    for (int i = 0; i < q->var[v].natoms && i < MAX_ATOMS; i++)
+      if (q->var[v].src[i] < MAX_VARS && ++opens[q->var[v].src[i]] > 4) return 15;
+  return 0;
+}
+
+/* ============================================================================
+ * Join
+ * ============================================================================ */
+static void fail(query_t *q, int status, uint64_t addr) {
+  if (q->status == ST_OK) {
+    q->status   = status;
+    q->err_addr = addr;
+  }
+}
+
+static uint32_t list_key(query_t *q, int r, uint64_t position) {
+  return tg_image_u32(q->rel[r].nbr_base + 4 * position);
+}
+
+static void emit(query_t *q) {
+  if (q->keep_tuples) {
+    if (q->count == q->tuple_cap) {
+      q->tuple_cap = q->tuple_cap ? 2 * q->tuple_cap : 1024;
+      q->tuples    = realloc(q->tuples, q->tuple_cap * q->nvars * sizeof(uint32_t));
+    }
+    memcpy(q->tuples + q->count * q->nvars, q->key, q->nvars * sizeof(uint32_t));
+  }
+  q->count++;
+}
+
+static int passes(query_t *q, int v, uint32_t k) {
+  variable_t *var = &q->var[v];
+  for (int j = 0; j < v; j++) {
+    if (((var->gt_mask >> j) & 1) && !(k > q->key[j])) return 0;
+    if (((var->lt_mask >> j) & 1) && !(k < q->key[j])) return 0;
+    if (((var->ne_mask >> j) & 1) && k == q->key[j]) return 0;
+  }
+  if (var->has_label) {
+    if ((uint64_t)k >= var->label_n) return 0;
+    if (!((b8(var->label_base + k / 8) >> (k % 8)) & 1)) return 0;
+  }
+  return 1;
+}
+
+static void descend(query_t *q, int v);
+
+/* Bind key k to variable v: open every list that the binding selects. */
+static void bind(query_t *q, int v, uint32_t k) {
+  int empty = 0;
+  q->key[v] = k;
+  for (int w = v + 1; w < q->nvars; w++)
+    for (int i = 0; i < q->var[w].natoms; i++) {
+      if (q->var[w].src[i] != v) continue;
+      relation_t *rel  = &q->rel[q->var[w].rel[i]];
+      list_t     *list = &q->open[w][i];
+      if ((uint64_t)k >= rel->n) {
+        list->begin = list->end = 0;
+        empty       = 1;
+        continue;
+      }
+      uint64_t slot  = rel->off_base + 8 * (uint64_t)k;
+      uint64_t begin = u64(slot), end = u64(slot + 8);
+      if ((begin >> 40) || (end >> 40)) fail(q, ST_BOUNDS, (begin >> 40) ? slot : slot + 8);
+      else if (end < begin || end > rel->e) fail(q, ST_BOUNDS, slot);
+      if (q->status != ST_OK) return;
+      list->begin = begin;
+      list->end   = end;
+      empty |= begin == end;
+    }
+  if (empty) return;
+  if (v == q->nvars - 1) emit(q);
+  else descend(q, v + 1);
+}
+
+static uint64_t seek(query_t *q, int r, uint64_t position, uint64_t end, uint32_t target) {
+  uint64_t step = 1;
+  while (position + step < end && list_key(q, r, position + step) < target) step *= 2;
+  uint64_t low = position, high = position + step < end ? position + step : end;
+  while (low < high) {
+    uint64_t mid = low + (high - low) / 2;
+    if (list_key(q, r, mid) < target) low = mid + 1;
+    else high = mid;
+  }
+  return low;
+}
+
+static void descend(query_t *q, int v) {
+  variable_t *var = &q->var[v];
+
+  /* order check over every list of this depth */
+  for (int i = 0; i < var->natoms; i++) {
+    list_t *list = &q->open[v][i];
+    for (uint64_t p = list->begin + 1; p < list->end; p++)
+      if (list_key(q, var->rel[i], p) <= list_key(q, var->rel[i], p - 1)) {
+        fail(q, ST_LIST_ORDER, q->rel[var->rel[i]].nbr_base + 4 * p);
+        return;
+      }
+  }
+
+  /* driver is the shortest list */
+  int driver = 0;
+  for (int i = 1; i < var->natoms; i++)
+    if (q->open[v][i].end - q->open[v][i].begin < q->open[v][driver].end - q->open[v][driver].begin) driver = i;
+
+  uint64_t position[MAX_ATOMS];
+  for (int i = 0; i < var->natoms; i++) position[i] = q->open[v][i].begin;
+
+  for (; position[driver] < q->open[v][driver].end; position[driver]++) {
+    uint32_t k     = list_key(q, var->rel[driver], position[driver]);
+    int      found = 1;
+    for (int i = 0; i < var->natoms && found; i++) {
+      if (i == driver) continue;
+      position[i] = seek(q, var->rel[i], position[i], q->open[v][i].end, k);
+      found       = position[i] < q->open[v][i].end && list_key(q, var->rel[i], position[i]) == k;
+    }
+    if (found && passes(q, v, k)) bind(q, v, k);
+    if (q->status != ST_OK) return;
+  }
+}
+
+static void run_root(query_t *q, uint64_t desc) {
+  uint64_t low = 0, high = KEY_SPACE;
+  if (q->flags & 2) {
+    low  = u64(desc + 0x10);
+    high = u64(desc + 0x18);
+  }
+  for (int w = 1; w < q->nvars; w++)
+    for (int i = 0; i < q->var[w].natoms; i++)
+      if (q->var[w].src[i] == 0 && q->rel[q->var[w].rel[i]].n < high) high = q->rel[q->var[w].rel[i]].n;
+  if (high - low > (1ull << 28) && high > low) {
+    fprintf(stderr, "tg_ref: root range of %llu keys is too large for the model\n",
+            (unsigned long long)(high - low));
+    exit(2);
+  }
+  for (uint64_t k = low; k < high && q->status == ST_OK; k++)
+    if (passes(q, 0, (uint32_t)k)) bind(q, 0, (uint32_t)k);
+}
+
+/* ============================================================================
+ * DPI entry points
+ * ============================================================================ */
+/* Run the query whose descriptor sits at desc. read_error tells the model that
+ * the descriptor or plan read will answer an error. Returns a handle. */
+int tg_ref_run(long long desc, int read_error) {
+  if (query_count == MAX_QUERIES) {
+    fprintf(stderr, "tg_ref: too many queries\n");
+    exit(2);
+  }
+  query_t *q = &queries[query_count];
+  free(q->tuples);
+  free(q->stream);
+  memset(q, 0, sizeof(*q));
+
+  q->form  = b8(desc + 0x01);
+  q->flags = b8(desc + 0x02);
+  q->nvars = b8(desc + 0x03);
+  q->nrel  = b8(desc + 0x04);
+  q->limit = u64(desc + 0x08);
+  uint64_t plan = u64(desc + 0x20);
+  for (int r = 0; r < MAX_RELS; r++) {
+    q->rel[r].off_base = u64(plan + 32 * r + 0x00);
+    q->rel[r].nbr_base = u64(plan + 32 * r + 0x08);
+    q->rel[r].n        = u64(plan + 32 * r + 0x10);
+    q->rel[r].e        = u64(plan + 32 * r + 0x18);
+  }
+  for (int v = 0; v < MAX_VARS; v++) {
+    uint64_t    record = plan + 256 + 32 * v;
+    variable_t *var    = &q->var[v];
+    var->natoms  = b8(record + 0x00);
+    var->gt_mask = b8(record + 0x01);
+    var->lt_mask = b8(record + 0x02);
+    var->ne_mask = b8(record + 0x03);
+    for (int i = 0; i < MAX_ATOMS; i++) {
+      var->rel[i] = b8(record + 0x04 + i) & 7;
+      var->src[i] = (b8(record + 0x04 + i) >> 4) & 7;
+    }
+    var->has_label  = b8(record + 0x08) & 1;
+    var->label_base = u64(record + 0x10);
+    var->label_n    = u64(record + 0x18);
+  }
+
+  q->fault = validate(q, desc, read_error);
+  if (q->fault) q->status = ST_DESC_FAULT;
+  else {
+    q->keep_tuples = q->form == 0;
+    run_root(q, desc);
+  }
+  return query_count++;
+}
+
+void tg_ref_reset(void) { query_count = 0; }
+
+int       tg_ref_status(int h) { return queries[h].status; }
+int       tg_ref_fault(int h) { return queries[h].fault; }
+int       tg_ref_nvars(int h) { return queries[h].nvars; }
+long long tg_ref_count(int h) { return (long long)queries[h].count; }
+long long tg_ref_err_addr(int h) { return (long long)queries[h].err_addr; }
+
+/* ============================================================================
+ * Scoreboard
+ * ============================================================================ */
+void tg_sb_line(int h, long long addr) {
+  query_t *q = &queries[h];
+  if (q->stream_len + 64 > q->stream_cap) {
+    q->stream_cap = q->stream_cap ? 2 * q->stream_cap : 4096;
+    q->stream     = realloc(q->stream, q->stream_cap);
+  }
+  for (int b = 0; b < 64; b++) q->stream[q->stream_len++] = tg_image_byte((uint64_t)addr + b);
+}
+
+long long tg_sb_lines(int h) { return (long long)(queries[h].stream_len / 64); }
+
+static int nvars_sorting;
+
+static int tuple_order(const void *a, const void *b) {
+  const uint32_t *x = a, *y = b;
+  for (int v = 0; v < nvars_sorting; v++)
+    if (x[v] != y[v]) return x[v] < y[v] ? -1 : 1;
+  return 0;
+}
+
+static void print_tuple(const char *what, const uint32_t *t, int nvars) {
+  fprintf(stderr, "  %s (", what);
+  for (int v = 0; v < nvars; v++) fprintf(stderr, "%s0x%08x", v ? ", " : "", t[v]);
+  fprintf(stderr, ")\n");
+}
+
+/* Compare the tuples in the output stream with the reference. seen tuples were
+ * reported by the block. With subset set, the stream may hold any seen tuples
+ * of the reference (LIMIT); with ordered set, it must hold them in order.
+ * Returns the number of mismatches. */
+int tg_sb_check(int h, long long seen, int ordered, int subset) {
+  query_t *q     = &queries[h];
+  int      nvars = q->nvars;
+  uint64_t bytes = (uint64_t)seen * 4 * nvars;
+  int      bad   = 0;
+
+  if (bytes > q->stream_len) {
+    fprintf(stderr, "tg_sb: %lld tuples reported, only %llu bytes in the ring\n", seen,
+            (unsigned long long)q->stream_len);
+    return 1;
+  }
+  if ((bytes + 63) / 64 != q->stream_len / 64) {
+    fprintf(stderr, "tg_sb: %llu tuple bytes but %llu lines consumed\n", (unsigned long long)bytes,
+            (unsigned long long)(q->stream_len / 64));
+    bad++;
+  }
+
+  uint32_t *got = malloc(bytes + 4);
+  for (uint64_t w = 0; w < bytes / 4; w++)
+    got[w] = q->stream[4 * w] | (q->stream[4 * w + 1] << 8) | (q->stream[4 * w + 2] << 16) |
+             ((uint32_t)q->stream[4 * w + 3] << 24);
+
+  uint32_t *want  = q->tuples;
+  uint64_t  nwant = q->count;
+  if (!subset && (uint64_t)seen != nwant) {
+    fprintf(stderr, "tg_sb: %lld tuples seen, %llu expected\n", seen, (unsigned long long)nwant);
+    bad++;
+  }
+
+  if (ordered) {
+    if (subset && (uint64_t)seen > nwant) bad++;
+    for (uint64_t t = 0; t < (uint64_t)seen && t < nwant; t++)
+      if (memcmp(got + t * nvars, want + t * nvars, 4 * nvars)) {
+        if (bad < 10) {
+          fprintf(stderr, "tg_sb: ordered tuple %llu differs\n", (unsigned long long)t);
+          print_tuple("seen", got + t * nvars, nvars);
+          print_tuple("expected", want + t * nvars, nvars);
+        }
+        bad++;
+      }
+    free(got);
+    return bad;
+  }
+
+  /* multiset: sort both, then merge */
+  uint32_t *ref = malloc(nwant * 4 * nvars + 4);
+  memcpy(ref, want, nwant * 4 * nvars);
+  nvars_sorting = nvars;
+  qsort(got, seen, 4 * nvars, tuple_order);
+  qsort(ref, nwant, 4 * nvars, tuple_order);
+
+  uint64_t i = 0, j = 0;
+  while (i < (uint64_t)seen || j < nwant) {
+    int c = i == (uint64_t)seen ? 1 : j == nwant ? -1 : tuple_order(got + i * nvars, ref + j * nvars);
+    if (c == 0) {
+      i++;
+      j++;
+      continue;
+    }
+    if (c < 0) {
+      if (bad < 10) print_tuple("unexpected", got + i * nvars, nvars);
+      bad++;
+      i++;
+    } else {
+      if (!subset) {
+        if (bad < 10) print_tuple("missing", ref + j * nvars, nvars);
+        bad++;
+      }
+      j++;
+    }
+  }
+  free(got);
+  free(ref);
+  return bad;
+}
+
+/* ============================================================================
+ * Reference counts from the sparse matrix script
+ * ============================================================================ */
+/* Look up a count in a "case kind value" file, or -1 when it is missing. */
+long long tg_case_count(const char *path, const char *name, const char *kind) {
+  FILE *file = fopen(path, "r");
+  if (!file) return -1;
+  char      text[256], case_name[128], kind_name[64];
+  long long value, found = -1;
+  while (fgets(text, sizeof(text), file))
+    if (text[0] != '#' && sscanf(text, "%127s %63s %lld", case_name, kind_name, &value) == 3 &&
+        !strcmp(case_name, name) && !strcmp(kind_name, kind))
+      found = value;
+  fclose(file);
+  return found;
+}
+
+/* Key v of reference tuple t, for stand-in designs used to try the testbench. */
+int tg_ref_key(int h, long long t, int v) { return (int)queries[h].tuples[t * queries[h].nvars + v]; }
