@@ -99,12 +99,13 @@ module tg_ram_1p #(
     localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int TILE_W = COLS * MACRO_WIDTH;
+    localparam int SELECT_ROWS = 1 << ROW_W;
 
     logic [MACRO_ADDR_W-1:0]             macro_addr;
     logic [       ROW_W-1:0]             row;
     logic [       ROW_W-1:0]             read_row;
     logic [      TILE_W-1:0]             tile_wdata;
-    logic [        ROWS-1:0][TILE_W-1:0] tile_rdata;
+    logic [ SELECT_ROWS-1:0][TILE_W-1:0] tile_rdata;
 
     assign macro_addr = MACRO_ADDR_W'(addr);
     assign tile_wdata = TILE_W'(wdata);
@@ -160,6 +161,11 @@ module tg_ram_1p #(
           );
         end
       end
+    end
+
+    // Rows past the last read as zero, so the select never passes the end
+    for (genvar r = ROWS; r < SELECT_ROWS; r++) begin : g_pad
+      assign tile_rdata[r] = '0;
     end
 
     // Read row select, held like the macro outputs until the next read

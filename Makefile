@@ -1,0 +1,127 @@
+# ============================================================================
+# Makefile : Lint, tests, elaboration and protocol models
+# ============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+NPROC       := $(shell nproc)
+
+include tools/tools.mk
+
+# ----------------------------------------------------------------------------
+# Design and open tools
+# ----------------------------------------------------------------------------
+TOP           := tg_top
+BUILDS        := default pnr lane1 lane2 ctx4 block4
+ELAB_BUILDS   := default pnr
+MACRO_LIST    := rtl/macros/macros.f
+MACRO_MODELS  := $(sort $(wildcard rtl/macros/*.sv))
+WAIVERS       := rtl/lint/waivers.vlt
+VERILATOR     := verilator
+SLANG         := slang
+RUMUR         := rumur
+CC            := cc
+MODEL_SECONDS := 300
+TEST_LISTS    :=
+
+VERILATOR_LINT = $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS)
+SLANG_LINT     = $(SLANG) -q -Werror
+
+# ----------------------------------------------------------------------------
+# One unit alone: make lint-unit UNIT=lane, make elab-unit UNIT=common
+# ----------------------------------------------------------------------------
+# A top may carry parameters, as tg_fifo:-GDEPTH=200:-GWIDTH=100.
+UNIT             ?= common
+UNIT_TOPS_common := tg_ram_1p tg_ram_1p:-GWORDS=40:-GWIDTH=500 \
+                    tg_ram_1r1w tg_ram_1r1w:-GWORDS=32 \
+                    tg_fifo tg_fifo:-GDEPTH=200:-GWIDTH=100 tg_skid
+UNIT_CHK_common  := rtl/common/tg_handshake_chk.sv rtl/common/tg_fifo_chk.sv \
+                    rtl/common/tg_ram_chk.sv
+UNIT_TOPS        ?= $(or $(UNIT_TOPS_$(UNIT)),tg_$(UNIT))
+UNIT_LISTS       := rtl/common/common.f $(if $(filter common,$(UNIT)),,rtl/$(UNIT)/$(UNIT).f)
+
+need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
+have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
+
+.PHONY: lint test elab model lint-unit elab-unit clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
+
+# ============================================================================
+# Lint of every shipped build
+# ============================================================================
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@$(call need,$(VERILATOR)); $(call need,$(SLANG))
+	@$(call have,rtl/tg_$*.f $(MACRO_LIST) $(WAIVERS))
+	@echo "lint $*"
+	$(VERILATOR_LINT) --top-module $(TOP) -F rtl/tg_$*.f -F $(MACRO_LIST)
+	$(SLANG_LINT) --top $(TOP) -F rtl/tg_$*.f -F $(MACRO_LIST)
+
+lint-unit:
+	@$(call need,$(VERILATOR)); $(call need,$(SLANG))
+	@$(call have,$(UNIT_LISTS) $(UNIT_CHK_$(UNIT)) $(MACRO_LIST) $(WAIVERS))
+	@$(foreach t,$(UNIT_TOPS),echo "lint $(UNIT) $(subst :, ,$(t))"; \
+	  $(VERILATOR_LINT) --top-module $(subst :, ,$(t)) $(addprefix -F ,$(UNIT_LISTS)) \
+	    -F $(MACRO_LIST); \
+	  $(SLANG_LINT) --top $(subst :, ,$(t)) $(addprefix -F ,$(UNIT_LISTS)) -F $(MACRO_LIST);)
+	@$(foreach c,$(UNIT_CHK_$(UNIT)),echo "lint $(UNIT) $(basename $(notdir $(c)))"; \
+	  $(VERILATOR_LINT) --top-module $(basename $(notdir $(c))) $(UNIT_CHK_$(UNIT)); \
+	  $(SLANG_LINT) --top $(basename $(notdir $(c))) $(UNIT_CHK_$(UNIT));)
+
+# ============================================================================
+# Tests
+# ============================================================================
+# TEST_LISTS may name some tests.list files, else every dv/*/tests.list runs.
+test:
+	@$(call need,$(SIM))
+	@SIM_TEST='$(SIM_TEST)' dv/run_tests.sh $(TEST_LISTS)
+
+# ============================================================================
+# Elaboration by the synthesis tool's lint
+# ============================================================================
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+$(addprefix elab-,$(ELAB_BUILDS)): elab-%:
+	@$(call need,$(SYNTH))
+	@$(call have,rtl/tg_$*.f $(MACRO_MODELS))
+	@echo "elab $*"
+	$(call ELAB_RUN,$(TOP),rtl/tg_$*.f,$(MACRO_MODELS))
+
+elab-unit:
+	@$(call need,$(SYNTH))
+	@$(call have,$(UNIT_LISTS) $(MACRO_MODELS))
+	@$(foreach t,$(UNIT_TOPS),echo "elab $(UNIT) $(subst :, ,$(t))"; \
+	  $(call ELAB_RUN,$(subst :, ,$(t)),$(UNIT_LISTS),$(MACRO_MODELS));)
+
+# ============================================================================
+# Protocol models, outside CI
+# ============================================================================
+# Each model is compiled and checked apart. One that finds an error, fails to
+# build or runs past MODEL_SECONDS fails the target.
+MODELS := $(sort $(wildcard model/*.m))
+
+model:
+	@$(call need,$(RUMUR)); $(call need,$(CC))
+	@test -n "$(MODELS)" || { echo "error: no model/*.m found" >&2; exit 1; }
+	@mkdir -p build/model; failed=0; \
+	for m in $(MODELS); do \
+	  n=build/model/$$(basename $$m .m); \
+	  if ! $(RUMUR) --output $$n.c $$m >$$n.log 2>&1 || \
+	     ! $(CC) -std=c11 -O2 -mcx16 -o $$n $$n.c -lpthread >>$$n.log 2>&1; then \
+	    echo "FAIL   $$m: does not build, see $$n.log"; failed=$$((failed + 1)); continue; \
+	  fi; \
+	  rc=0; timeout $(MODEL_SECONDS) $$n >>$$n.log 2>&1 || rc=$$?; \
+	  if [ $$rc = 124 ]; then \
+	    echo "FAIL   $$m: ran past $(MODEL_SECONDS) s"; failed=$$((failed + 1)); \
+	  elif [ $$rc != 0 ] || ! grep -q "No error found" $$n.log; then \
+	    echo "FAIL   $$m: error found, see $$n.log"; failed=$$((failed + 1)); \
+	  else \
+	    echo "PASS   $$m: $$(grep -m1 -E 'states? (explored|visited)|[0-9]+ states' $$n.log)"; \
+	  fi; \
+	done; \
+	echo "$$(( $(words $(MODELS)) - failed )) passed, $$failed failed"; \
+	test $$failed = 0
+
+clean:
+	rm -rf build
