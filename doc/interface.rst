@@ -347,6 +347,19 @@ query starts in a slot, OUT_PROD, OUT_CONS, CYCLES, READS and COUNT are
 cleared, and Q_STATE takes the new tag. They keep their values after the query
 ends, until the slot is reused.
 
+5.4 Interrupt and fatal status
+------------------------------
+
+IRQ_STATUS.COMPLETION is set in the cycle in which a completion record's
+write response returns OKAY and CMPL_PROD advances. IRQ_STATUS.FATAL is set
+when STATUS.FATAL rises. A bit that is set in the same cycle as a write of
+one to it stays set. ``irq`` is registered and follows the OR of the enabled
+IRQ_STATUS bits one cycle later.
+
+STATUS.FATAL is set when a completion record write answers SLVERR or DECERR.
+That record is not counted in CMPL_PROD, no later descriptor is fetched, and
+no later completion record is written. Only reset clears FATAL.
+
 6 Status and fault codes
 ========================
 
