@@ -1,0 +1,2 @@
+tg_err_chk.sv
+tg_err_bind.sv

@@ -1,0 +1,2 @@
+tg_regs_counter.sv
+tg_regs.sv

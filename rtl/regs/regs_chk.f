@@ -1,0 +1,2 @@
+tg_regs_chk.sv
+tg_regs_bind.sv
