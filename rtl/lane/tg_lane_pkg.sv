@@ -13,6 +13,10 @@ package tg_lane_pkg;
   localparam int SUB_W        = (BLOCKS_LINE > 1) ? $clog2(BLOCKS_LINE) : 1;
   localparam int STEP_W       = 5;
   localparam int CNT_IDS_W    = $clog2(BLOCK_IDS + 1);
+  localparam int LINE_SHIFT   = 4 - SLOT_W;
+  localparam int OPEN_W       = $clog2(MAX_OPENS);
+  localparam int OPEN_CNT_W   = $clog2(MAX_OPENS + 1);
+  localparam int RES_QUEUE    = 4;
 
   // ==========================================================================
   // Galloping seek
@@ -77,5 +81,95 @@ package tg_lane_pkg;
     logic                 list_end;
     logic [KEY_W-1:0]     last_key;
   } isect_out_t;
+
+  // ==========================================================================
+  // Context operations
+  // ==========================================================================
+  typedef enum logic [3:0] {
+    OP_START  = 4'd0,
+    OP_ROOT   = 4'd1,
+    OP_ENTER  = 4'd2,
+    OP_LOAD   = 4'd3,
+    OP_SEEK   = 4'd4,
+    OP_ISECT  = 4'd5,
+    OP_LABEL  = 4'd6,
+    OP_BIND   = 4'd7,
+    OP_OPEN   = 4'd8,
+    OP_EMIT   = 4'd9,
+    OP_FINISH = 4'd10
+  } op_e;
+
+  // ==========================================================================
+  // Frame, one per depth per context
+  // ==========================================================================
+  typedef struct packed {
+    logic [POS_W-1:0] first_pos;
+    logic [POS_W-1:0] end_pos;
+    logic [POS_W-1:0] pos;
+    logic             last_valid;
+    logic [KEY_W-1:0] last_key;
+  } iter_t;
+
+  typedef struct packed {
+    logic [KEY_W-1:0]                key;
+    logic [BLOCK_IDS-1:0][KEY_W-1:0] cand;
+    logic [BLOCK_IDS-1:0]            mask;
+    logic [BLOCK_IDS-1:0]            unres;
+    logic [BLOCK_IDS-1:0]            lpend;
+    logic [POS_W-1:0]                block_pos;
+    logic [ATOM_W-1:0]               driver;
+    logic [ATOM_W-1:0]               ratom;
+    logic                            drv_done;
+    logic [BOUND_W-1:0]              lb;
+    logic [BOUND_W-1:0]              ub;
+    iter_t [ATOMS-1:0]               iter;
+  } frame_t;
+
+  typedef struct packed {
+    seek_state_t        state;
+    logic [BOUND_W-1:0] target;
+    logic [ATOM_W-1:0]  atom;
+    logic               driver;
+  } scratch_t;
+
+  // ==========================================================================
+  // Records between context control and the step datapath
+  // ==========================================================================
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic               half;
+    logic               partial;
+    op_e                op;
+    logic [LEVEL_W-1:0] depth;
+    logic [OPEN_W-1:0]  sub;
+    logic [QID_W-1:0]   query;
+    logic               pair;
+    logic               memerr;
+    logic               memerr_half;
+    logic [BOUND_W-1:0] lo;
+    logic [BOUND_W-1:0] hi;
+    logic [LINE_W-1:0]  data;
+  } step_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [CTX_W-1:0]       ctx;
+    logic                   free;
+    op_e                    op;
+    logic                   local_op;
+    logic [LEVEL_W-1:0]     depth;
+    logic [OPEN_W-1:0]      sub;
+    logic [LINE_ADDR_W-1:0] base;
+    logic [LINE_ADDR_W-1:0] off_a;
+    logic [LINE_ADDR_W-1:0] off_b;
+    logic                   pair;
+    logic                   res_valid;
+    result_t                res;
+    logic                   err_valid;
+    status_e                err_code;
+    logic                   err_half;
+    logic                   count_valid;
+    logic [CNT_IDS_W-1:0]   count_inc;
+  } wb_t;
 
 endpackage

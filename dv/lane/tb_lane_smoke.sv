@@ -1,0 +1,387 @@
+// ============================================================================
+// tb_lane_smoke.sv : Lane smoke test against a brute-force join
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_lane_smoke;
+  import tg_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  tg_plan_if   plan ();
+  tg_ctl_if    ctl ();
+  tg_work_if   work ();
+  tg_line_if   line ();
+  tg_stream_if stream ();
+  tg_result_if result ();
+  tg_err_if    err ();
+  logic [QUERIES-1:0] quiet;
+
+  tg_lane #(
+    .LANE_ID (0)
+  ) dut (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .plan   (plan.unit),
+    .ctl    (ctl.unit),
+    .work   (work.lane),
+    .line   (line.lane),
+    .stream (stream.lane),
+    .result (result.lane),
+    .err    (err.src),
+    .quiet  (quiet)
+  );
+
+  assign stream.open_ready = 1'b0;
+  assign stream.data_valid = '0;
+  assign stream.data_err   = '0;
+  assign stream.data       = '0;
+
+  // ==========================================================================
+  // Memory image
+  // ==========================================================================
+  localparam int NV       = 40;
+  localparam longint OFF_BASE = 64'h1_0000;
+  localparam longint NBR_BASE = 64'h2_0000;
+  localparam longint LBL_BASE = 64'h3_0000;
+
+  bit              adj [NV][NV];
+  int              off [NV+1];
+  int unsigned     nbr [$];
+  logic [LINE_W-1:0] mem [longint];
+  bit              label [NV];
+
+  function automatic void poke32(longint addr, logic [31:0] value);
+    longint l;
+    l = addr >> 6;
+    if (!mem.exists(l)) mem[l] = '0;
+    mem[l][(addr[5:0] >> 2) * 32 +: 32] = value;
+  endfunction
+
+  task automatic build_graph(int seed, int density);
+    int unused;
+    unused = $urandom(seed);
+    foreach (adj[i, j]) adj[i][j] = 0;
+    for (int i = 0; i < NV; i++) begin
+      for (int j = i + 1; j < NV; j++) begin
+        if ($urandom_range(0, 99) < density || (i == 3 && j > 20)) begin
+          adj[i][j] = 1;
+          adj[j][i] = 1;
+        end
+      end
+      label[i] = ($urandom_range(0, 3) != 0);
+    end
+    mem.delete();
+    nbr.delete();
+    for (int i = 0; i < NV; i++) begin
+      off[i] = nbr.size();
+      for (int j = 0; j < NV; j++) if (adj[i][j]) nbr.push_back(j);
+    end
+    off[NV] = nbr.size();
+    for (int i = 0; i <= NV; i++) begin
+      poke32(OFF_BASE + 8 * i, off[i]);
+      poke32(OFF_BASE + 8 * i + 4, 0);
+    end
+    foreach (nbr[p]) poke32(NBR_BASE + 4 * p, nbr[p]);
+    for (int i = 0; i < NV; i++) begin
+      longint l;
+      l = (LBL_BASE >> 6) + (i >> 9);
+      if (!mem.exists(l)) mem[l] = '0;
+      mem[l][i % 512] = label[i];
+    end
+  endtask
+
+  // ==========================================================================
+  // Plan load
+  // ==========================================================================
+  task automatic load_plan(int q, form_e form, int nvars, var_t vrec[LEVELS]);
+    plan_wr_t wr;
+    wr       = '0;
+    wr.kind  = PLAN_QUERY;
+    wr.query = q;
+    wr.qrec.form  = form;
+    wr.qrec.nvars = nvars;
+    wr.qrec.nrel  = 1;
+    wr.qrec.root_hi = NV;
+    @(posedge clk);
+    plan.valid <= 1'b1;
+    plan.wr    <= wr;
+    wr       = '0;
+    wr.kind  = PLAN_REL;
+    wr.query = q;
+    wr.index = 0;
+    wr.rrec.off_base = OFF_BASE;
+    wr.rrec.nbr_base = NBR_BASE;
+    wr.rrec.n        = NV;
+    wr.rrec.e        = nbr.size();
+    @(posedge clk);
+    plan.wr <= wr;
+    for (int v = 0; v < LEVELS; v++) begin
+      wr       = '0;
+      wr.kind  = PLAN_VAR;
+      wr.query = q;
+      wr.index = v;
+      wr.vrec  = vrec[v];
+      @(posedge clk);
+      plan.wr <= wr;
+    end
+    @(posedge clk);
+    plan.valid <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Cache model: random acceptance, latency, order and retries
+  // ==========================================================================
+  typedef struct {
+    longint unsigned due;
+    line_req_t       req;
+  } pending_t;
+
+  pending_t pending [$];
+  longint unsigned cycle;
+  int retry_pct;
+  int reads;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    line.req_ready <= ($urandom_range(0, 99) < 85);
+    if (line.req_valid && line.req_ready) begin
+      pending_t p;
+      p.req = line.req;
+      p.due = cycle + $urandom_range(3, 40);
+      pending.push_back(p);
+      reads++;
+    end
+    line.rsp_valid <= 1'b0;
+    if (pending.size() > 0 && $urandom_range(0, 3) != 0) begin
+      int pick;
+      pick = $urandom_range(0, pending.size() - 1);
+      if (pending[pick].due <= cycle) begin
+        line_rsp_t r;
+        r.tag    = pending[pick].req.tag;
+        r.status = ($urandom_range(0, 99) < retry_pct) ? RSP_RETRY : RSP_OK;
+        r.data   = mem.exists(pending[pick].req.line) ? mem[pending[pick].req.line] : {16{32'hDEAD_BEEF}};
+        line.rsp_valid <= 1'b1;
+        line.rsp       <= r;
+        pending.delete(pick);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Result sink with credits
+  // ==========================================================================
+  longint unsigned got_count;
+  int              finishes;
+  int              tuples [string];
+  int              credit_delay [$];
+
+  always @(posedge clk) begin
+    result.ready        <= ($urandom_range(0, 99) < 70);
+    result.credit_valid <= 1'b0;
+    if (result.valid && result.ready) begin
+      result_t r;
+      r = result.result;
+      if (r.kind == RES_FINISH) begin
+        finishes++;
+        got_count += r.count;
+      end else if (r.kind == RES_BLOCK) begin
+        for (int i = 0; i < BLOCK_IDS; i++) begin
+          if (r.mask[i]) begin
+            string key;
+            key = "";
+            for (int v = 0; v < r.depth; v++) key = {key, $sformatf("%0d,", r.prefix[v])};
+            key = {key, $sformatf("%0d", r.keys[i])};
+            tuples[key]++;
+          end
+        end
+      end
+      credit_delay.push_back($urandom_range(1, 6));
+    end
+    foreach (credit_delay[k]) credit_delay[k]--;
+    if (credit_delay.size() > 0 && credit_delay[0] <= 0) begin
+      result.credit_valid <= 1'b1;
+      result.credit_query <= 0;
+      void'(credit_delay.pop_front());
+    end
+  end
+
+  int errors;
+
+  always @(posedge clk) begin
+    if (err.valid) begin
+      $display("error event code %0d addr %h", err.ev.code, err.ev.addr);
+      errors++;
+    end
+  end
+
+  // ==========================================================================
+  // Reference joins
+  // ==========================================================================
+  function automatic longint unsigned ref_triangles(output string list[$], input bit use_label);
+    longint unsigned total;
+    total = 0;
+    for (int a = 0; a < NV; a++)
+      for (int b = a + 1; b < NV; b++)
+        if (adj[a][b])
+          for (int c = b + 1; c < NV; c++)
+            if (adj[a][c] && adj[b][c] && (!use_label || label[c])) begin
+              total++;
+              list.push_back($sformatf("%0d,%0d,%0d", a, b, c));
+            end
+    return total;
+  endfunction
+
+  function automatic longint unsigned ref_cliques();
+    longint unsigned total;
+    total = 0;
+    for (int a = 0; a < NV; a++)
+      for (int b = a + 1; b < NV; b++)
+        if (adj[a][b])
+          for (int c = b + 1; c < NV; c++)
+            if (adj[a][c] && adj[b][c])
+              for (int d = c + 1; d < NV; d++)
+                if (adj[a][d] && adj[b][d] && adj[c][d]) total++;
+    return total;
+  endfunction
+
+  // ==========================================================================
+  // Work
+  // ==========================================================================
+  task automatic run_chunks(int chunk_size, int expect_finish);
+    int sent;
+    sent = 0;
+    for (int lo = 0; lo < NV; lo += chunk_size) begin
+      work_t item;
+      item       = '0;
+      item.query = 0;
+      item.epoch = 0;
+      item.chunk = sent;
+      item.lo    = lo;
+      item.hi    = (lo + chunk_size < NV) ? lo + chunk_size : NV;
+      // Drive and sample on the falling edge, away from the lane's own updates.
+      @(negedge clk);
+      work.item_valid = 1'b1;
+      work.item       = item;
+      while (!work.item_ready) @(negedge clk);
+      @(negedge clk);
+      work.item_valid = 1'b0;
+      sent++;
+      repeat ($urandom_range(0, 5)) @(posedge clk);
+    end
+    while (finishes < sent) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!quiet[0]) begin
+      $error("lane not quiet after the last finish");
+      errors++;
+    end
+  endtask
+
+  function automatic var_t clique_var(int v);
+    var_t r;
+    r = '0;
+    r.natoms = v;
+    for (int a = 0; a < v; a++) begin
+      r.atoms[a].rel = 0;
+      r.atoms[a].src = a;
+    end
+    if (v > 0) r.gt_mask = 6'(1 << (v - 1));
+    return r;
+  endfunction
+
+  initial begin
+    var_t vrec [LEVELS];
+    string want [$];
+    longint unsigned expect_count;
+
+    errors = 0;
+    rst_n = 1'b0;
+    cycle = 0;
+    retry_pct = 5;
+    plan.valid = 1'b0;
+    ctl.active = '0;
+    ctl.epoch  = '0;
+    ctl.kill   = '0;
+    work.item_valid = 1'b0;
+    result.credit_valid = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // triangle count
+    build_graph(1, 25);
+    foreach (vrec[v]) vrec[v] = (v < 3) ? clique_var(v) : '0;
+    load_plan(0, FORM_COUNT, 3, vrec);
+    ctl.active[0] = 1'b1;
+    expect_count = ref_triangles(want, 0);
+    got_count = 0;
+    finishes = 0;
+    run_chunks(4, 0);
+    $display("triangles: got %0d expected %0d, %0d reads", got_count, expect_count, reads);
+    if (got_count != expect_count) begin
+      $error("triangle count mismatch");
+      errors++;
+    end
+
+    // triangle tuples with a label on the last variable
+    ctl.active[0] = 1'b0;
+    repeat (3) @(posedge clk);
+    vrec[2].has_label  = 1'b1;
+    vrec[2].label_base = LBL_BASE;
+    vrec[2].label_n    = NV - 2;
+    load_plan(0, FORM_TUPLES, 3, vrec);
+    ctl.active[0] = 1'b1;
+    want.delete();
+    for (int i = NV - 2; i < NV; i++) label[i] = 0;
+    void'(ref_triangles(want, 1));
+    tuples.delete();
+    finishes = 0;
+    run_chunks(7, 0);
+    begin
+      int matched;
+      matched = 0;
+      foreach (want[k]) begin
+        if (tuples.exists(want[k]) && tuples[want[k]] == 1) matched++;
+        else begin
+          $error("missing tuple %s", want[k]);
+          errors++;
+        end
+      end
+      if (tuples.size() != want.size()) begin
+        $error("tuple set size %0d, expected %0d", tuples.size(), want.size());
+        errors++;
+      end
+      $display("labelled triangles: %0d of %0d", matched, want.size());
+    end
+
+    // 4-clique count on a denser graph
+    ctl.active[0] = 1'b0;
+    repeat (3) @(posedge clk);
+    build_graph(7, 45);
+    foreach (vrec[v]) vrec[v] = (v < 4) ? clique_var(v) : '0;
+    load_plan(0, FORM_COUNT, 4, vrec);
+    ctl.active[0] = 1'b1;
+    expect_count = ref_cliques();
+    got_count = 0;
+    finishes = 0;
+    run_chunks(5, 0);
+    $display("4-cliques: got %0d expected %0d", got_count, expect_count);
+    if (got_count != expect_count) begin
+      $error("4-clique count mismatch");
+      errors++;
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (400000) @(posedge clk);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

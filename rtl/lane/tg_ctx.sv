@@ -1,0 +1,505 @@
+// ============================================================================
+// tg_ctx.sv : Context summaries, scheduler, line issue and results
+// ============================================================================
+
+module tg_ctx
+  import tg_pkg::*;
+  import tg_lane_pkg::*;
+(
+  input  logic               clk,
+  input  logic               rst_n,
+  input  query_t [QUERIES-1:0] qry,
+  tg_ctl_if.unit             ctl,
+  tg_work_if.lane            work,
+  tg_line_if.lane            line,
+  tg_result_if.lane          result,
+  tg_err_if.src              err,
+  output logic [QUERIES-1:0] quiet,
+  output logic               step_valid,
+  output step_t              step,
+  input  wb_t                wb
+);
+
+  localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
+  localparam int RESV_W   = $clog2(RES_QUEUE + 1);
+
+  typedef enum logic {
+    CTX_IDLE = 1'b0,
+    CTX_RUN  = 1'b1
+  } ctx_state_e;
+
+  // ==========================================================================
+  // Context summaries
+  // ==========================================================================
+  ctx_state_e [CTX_PER_LANE-1:0]                  state;
+  op_e        [CTX_PER_LANE-1:0]                  op;
+  logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0]     depth;
+  logic       [CTX_PER_LANE-1:0][OPEN_W-1:0]      sub;
+  logic       [CTX_PER_LANE-1:0][QID_W-1:0]       query;
+  logic       [CTX_PER_LANE-1:0][EPOCH_W-1:0]     epoch;
+  logic       [CTX_PER_LANE-1:0][CHUNK_W-1:0]     chunk;
+  logic       [CTX_PER_LANE-1:0]                  local_rdy;
+  logic       [CTX_PER_LANE-1:0]                  in_pipe;
+  logic       [CTX_PER_LANE-1:0][1:0]             need;
+  logic       [CTX_PER_LANE-1:0][1:0]             issued;
+  logic       [CTX_PER_LANE-1:0][1:0]             got;
+  logic       [CTX_PER_LANE-1:0]                  memerr;
+  logic       [CTX_PER_LANE-1:0]                  memerr_half;
+  logic       [CTX_PER_LANE-1:0]                  pair;
+  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
+  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
+  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
+  logic       [CTX_PER_LANE-1:0][KEY_W-1:0]       count_lo;
+  logic       [CTX_PER_LANE-1:0][KEY_W-1:0]       count_hi;
+
+  // ==========================================================================
+  // Round-robin pickers
+  // ==========================================================================
+  function automatic logic [CTX_W:0] pick(input logic [CTX_PER_LANE-1:0] ready,
+                                          input logic [CTX_W-1:0] after);
+    logic [CTX_W:0] found;
+    found = '0;
+    for (int k = CTX_PER_LANE - 1; k >= 0; k--) begin
+      int unsigned index;
+      index = (int'(after) + 1 + k) & (CTX_PER_LANE - 1);
+      if (ready[index]) found = {1'b1, CTX_W'(index)};
+    end
+    return found;
+  endfunction
+
+  logic [CREDIT_W-1:0] credit [QUERIES];
+  logic [RESV_W-1:0]   reserved;
+  logic                res_space;
+
+  logic [CTX_PER_LANE-1:0] mem_ready;
+  logic [CTX_PER_LANE-1:0] loc_ready;
+  logic [CTX_PER_LANE-1:0] quiescent;
+
+  assign res_space = (reserved < RESV_W'(RES_QUEUE));
+
+  always_comb begin
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      logic credit_op;
+      credit_op    = (op[c] == OP_EMIT) || (op[c] == OP_FINISH);
+      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !ctl.kill[query[c]];
+      loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !ctl.kill[query[c]]
+                  && (!credit_op || ((credit[query[c]] != '0) && res_space));
+      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00);
+    end
+  end
+
+  logic [CTX_W-1:0] mem_last;
+  logic [CTX_W-1:0] loc_last;
+  logic [CTX_W:0]   mem_pick;
+  logic [CTX_W:0]   loc_pick;
+
+  assign mem_pick = pick(mem_ready, mem_last);
+  assign loc_pick = pick(loc_ready, loc_last);
+
+  // ==========================================================================
+  // Work intake and local slot
+  // ==========================================================================
+  logic             slot_valid;
+  logic [CTX_W-1:0] slot_ctx;
+  logic             slot_start;
+  work_t            slot_work;
+  logic [CTX_W:0]   idle_pick;
+  logic             item_take;
+  logic             item_keep;
+  logic             loc_go;
+  logic             slot_drain;
+  logic [CTX_PER_LANE-1:0] idle_vec;
+
+  always_comb begin
+    for (int c = 0; c < CTX_PER_LANE; c++) idle_vec[c] = (state[c] == CTX_IDLE);
+  end
+
+  assign idle_pick       = pick(idle_vec, '1);
+  assign work.item_ready = idle_pick[CTX_W] && !slot_valid;
+  assign item_take       = work.item_valid && work.item_ready;
+  assign item_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
+                        && (ctl.epoch[work.item.query] == work.item.epoch);
+  assign slot_drain      = slot_valid && !line.rsp_valid;
+  assign loc_go          = loc_pick[CTX_W] && (!slot_valid || slot_drain) && !item_keep;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+      loc_last   <= '0;
+    end else begin
+      if (item_keep) begin
+        slot_valid <= 1'b1;
+      end else if (loc_go) begin
+        slot_valid <= 1'b1;
+        loc_last   <= loc_pick[CTX_W-1:0];
+      end else if (slot_drain) begin
+        slot_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (item_keep) begin
+      slot_ctx   <= idle_pick[CTX_W-1:0];
+      slot_start <= 1'b1;
+      slot_work  <= work.item;
+    end else if (loc_go) begin
+      slot_ctx   <= loc_pick[CTX_W-1:0];
+      slot_start <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Line issue
+  // ==========================================================================
+  logic             issue_adv;
+  logic             mem_go;
+  logic             i1_valid;
+  logic [CTX_W-1:0] i1_ctx;
+  logic             i1_half;
+  logic             mem_half;
+
+  assign issue_adv = !line.req_valid || line.req_ready;
+  assign mem_go    = mem_pick[CTX_W] && issue_adv;
+  assign mem_half  = !need[mem_pick[CTX_W-1:0]][0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      i1_valid       <= 1'b0;
+      line.req_valid <= 1'b0;
+      mem_last       <= '0;
+    end else if (issue_adv) begin
+      i1_valid       <= mem_pick[CTX_W];
+      line.req_valid <= i1_valid;
+      if (mem_pick[CTX_W]) mem_last <= mem_pick[CTX_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_adv) begin
+      i1_ctx         <= mem_pick[CTX_W-1:0];
+      i1_half        <= mem_half;
+      line.req.line  <= base[i1_ctx] + (i1_half ? off_b[i1_ctx] : off_a[i1_ctx]);
+      line.req.query <= query[i1_ctx];
+      line.req.tag   <= {i1_ctx, i1_half};
+    end
+  end
+
+  // ==========================================================================
+  // Response intake
+  // ==========================================================================
+  logic             p0_valid;
+  logic             p0_local;
+  logic [CTX_W-1:0] p0_ctx;
+  logic             p0_half;
+  rsp_e             p0_status;
+  logic             p0_start;
+  work_t            p0_work;
+  logic [LINE_W-1:0] p0_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p0_valid <= 1'b0;
+    end else begin
+      p0_valid <= line.rsp_valid || slot_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p0_local  <= !line.rsp_valid;
+    p0_ctx    <= line.rsp_valid ? line.rsp.tag[LANE_TAG_W-1:1] : slot_ctx;
+    p0_half   <= line.rsp_valid && line.rsp.tag[0];
+    p0_status <= line.rsp_valid ? line.rsp.status : RSP_OK;
+    p0_start  <= !line.rsp_valid && slot_start;
+    p0_work   <= slot_work;
+    p0_data   <= line.rsp.data;
+  end
+
+  logic [1:0] p0_got;
+  logic       p0_complete;
+  logic       p0_retry;
+  logic       p0_err;
+
+  always_comb begin
+    p0_retry    = !p0_local && (p0_status == RSP_RETRY);
+    p0_err      = !p0_local && (p0_status == RSP_MEMERR);
+    p0_got      = got[p0_ctx] | (p0_half ? 2'b10 : 2'b01);
+    p0_complete = p0_local || (pair[p0_ctx] ? (p0_got == 2'b11) : 1'b1);
+
+    step_valid       = p0_valid && !p0_retry;
+    step             = '0;
+    step.ctx         = p0_ctx;
+    step.half        = p0_half;
+    step.partial     = !p0_complete;
+    step.op          = p0_start ? OP_START : op[p0_ctx];
+    step.depth       = depth[p0_ctx];
+    step.sub         = sub[p0_ctx];
+    step.query       = p0_start ? p0_work.query : query[p0_ctx];
+    step.pair        = pair[p0_ctx] && !p0_local;
+    step.memerr      = memerr[p0_ctx] || p0_err;
+    step.memerr_half = p0_err ? p0_half : memerr_half[p0_ctx];
+    step.lo          = p0_work.lo;
+    step.hi          = p0_work.hi;
+    step.data        = p0_data;
+  end
+
+  // ==========================================================================
+  // Write-back apply
+  // ==========================================================================
+  logic wb_kill;
+
+  assign wb_kill = wb.valid && ctl.kill[query[wb.ctx]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        state[c]     <= CTX_IDLE;
+        op[c]        <= OP_START;
+        depth[c]     <= '0;
+        local_rdy[c] <= 1'b0;
+        in_pipe[c]   <= 1'b0;
+        need[c]      <= 2'b00;
+        issued[c]    <= 2'b00;
+        got[c]       <= 2'b00;
+        memerr[c]    <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        // issue
+        if (mem_go && (mem_pick[CTX_W-1:0] == CTX_W'(c))) begin
+          need[c][mem_half]   <= 1'b0;
+          issued[c][mem_half] <= 1'b1;
+        end
+        if (loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c))) begin
+          local_rdy[c] <= 1'b0;
+          in_pipe[c]   <= 1'b1;
+        end
+
+        // responses
+        if (p0_valid && !p0_local && (p0_ctx == CTX_W'(c))) begin
+          issued[c][p0_half] <= 1'b0;
+          if (p0_retry) begin
+            need[c][p0_half] <= 1'b1;
+          end else if (p0_complete) begin
+            got[c]     <= 2'b00;
+            memerr[c]  <= 1'b0;
+            in_pipe[c] <= 1'b1;
+          end else begin
+            got[c] <= p0_got;
+            if (p0_err) begin
+              memerr[c]      <= 1'b1;
+              memerr_half[c] <= p0_half;
+            end
+          end
+        end
+
+        // write-back
+        if (wb.valid && (wb.ctx == CTX_W'(c))) begin
+          in_pipe[c] <= 1'b0;
+          op[c]      <= wb.op;
+          depth[c]   <= wb.depth;
+          sub[c]     <= wb.sub;
+          base[c]    <= wb.base;
+          off_a[c]   <= wb.off_a;
+          off_b[c]   <= wb.off_b;
+          pair[c]    <= wb.pair && !wb.local_op;
+          if (wb.free || wb_kill) begin
+            state[c] <= CTX_IDLE;
+          end else if (wb.local_op) begin
+            local_rdy[c] <= 1'b1;
+          end else begin
+            need[c] <= wb.pair ? 2'b11 : 2'b01;
+          end
+        end
+
+        // stop a killed context that has nothing in flight
+        if ((state[c] == CTX_RUN) && ctl.kill[query[c]] && quiescent[c]
+            && !(loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c)))) begin
+          state[c]     <= CTX_IDLE;
+          local_rdy[c] <= 1'b0;
+          need[c]      <= 2'b00;
+          got[c]       <= 2'b00;
+          memerr[c]    <= 1'b0;
+        end
+
+        // allocate
+        if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+          op[c]        <= OP_START;
+          depth[c]     <= '0;
+          state[c]     <= CTX_RUN;
+          in_pipe[c]   <= 1'b1;
+          local_rdy[c] <= 1'b0;
+          need[c]      <= 2'b00;
+          got[c]       <= 2'b00;
+          memerr[c]    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+        query[c] <= work.item.query;
+        epoch[c] <= work.item.epoch;
+        chunk[c] <= work.item.chunk;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Counts, two registered 32-bit halves
+  // ==========================================================================
+  logic                 c1_valid;
+  logic [CTX_W-1:0]     c1_ctx;
+  logic [CNT_IDS_W-1:0] c1_inc;
+  logic                 c2_valid;
+  logic [CTX_W-1:0]     c2_ctx;
+  logic [KEY_W:0]       c1_sum;
+
+  assign c1_sum = {1'b0, count_lo[c1_ctx]} + (KEY_W + 1)'(c1_inc);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c1_valid <= 1'b0;
+      c2_valid <= 1'b0;
+    end else begin
+      c1_valid <= wb.valid && wb.count_valid && !wb_kill;
+      c2_valid <= c1_valid && c1_sum[KEY_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c1_ctx <= wb.ctx;
+    c1_inc <= wb.count_inc;
+    c2_ctx <= c1_ctx;
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+        count_lo[c] <= '0;
+        count_hi[c] <= '0;
+      end else begin
+        if (c1_valid && (c1_ctx == CTX_W'(c))) count_lo[c] <= c1_sum[KEY_W-1:0];
+        if (c2_valid && (c2_ctx == CTX_W'(c))) count_hi[c] <= count_hi[c] + KEY_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Credits and result queue
+  // ==========================================================================
+  logic    res_push;
+  result_t res_in;
+  logic    res_pop;
+  logic    res_empty;
+  logic    res_full;
+  logic    res_drop;
+  logic    credit_take;
+
+  assign credit_take = loc_go && ((op[loc_pick[CTX_W-1:0]] == OP_EMIT)
+                                 || (op[loc_pick[CTX_W-1:0]] == OP_FINISH));
+  assign res_push    = wb.valid && wb.res_valid && !wb_kill;
+  assign res_drop    = wb.valid && wb.res_valid && wb_kill;
+  assign res_pop     = result.valid && result.ready;
+
+  always_comb begin
+    res_in       = wb.res;
+    res_in.query = query[wb.ctx];
+    res_in.epoch = epoch[wb.ctx];
+    res_in.chunk = chunk[wb.ctx];
+    if ((wb.res.kind == RES_FINISH) && (qry[query[wb.ctx]].form == FORM_COUNT)) begin
+      res_in.count = {count_hi[wb.ctx], count_lo[wb.ctx]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= '0;
+      for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
+    end else begin
+      reserved <= reserved + RESV_W'(credit_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
+      for (int q = 0; q < QUERIES; q++) begin
+        if (!ctl.active[q]) begin
+          credit[q] <= CREDIT_W'(RESULT_CREDITS);
+        end else begin
+          credit[q] <= credit[q]
+                     - CREDIT_W'(credit_take && (query[loc_pick[CTX_W-1:0]] == QID_W'(q)))
+                     + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)));
+        end
+      end
+    end
+  end
+
+  tg_fifo #(
+    .WIDTH ($bits(result_t)),
+    .DEPTH (RES_QUEUE)
+  ) u_res_queue (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .push  (res_push),
+    .wdata (res_in),
+    .full  (res_full),
+    .pop   (res_pop),
+    .rdata (result.result),
+    .empty (res_empty)
+  );
+
+  assign result.valid = !res_empty;
+
+  // Queued messages per query, for quiet
+  logic [QUERIES-1:0][RESV_W-1:0] queued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        queued[q] <= queued[q] + RESV_W'(res_push && (res_in.query == QID_W'(q)))
+                   - RESV_W'(res_pop && (result.result.query == QID_W'(q)));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Errors, status outputs
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.valid <= 1'b0;
+    end else begin
+      err.valid <= wb.valid && wb.err_valid && !wb_kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err.ev.query <= query[wb.ctx];
+    err.ev.code  <= wb.err_code;
+    err.ev.addr  <= {base[wb.ctx] + (wb.err_half ? off_b[wb.ctx] : off_a[wb.ctx]), 6'b0};
+  end
+
+  logic [CTX_CNT_W-1:0] idle_count;
+
+  always_comb begin
+    idle_count = '0;
+    for (int c = 0; c < CTX_PER_LANE; c++) idle_count += CTX_CNT_W'(state[c] == CTX_IDLE);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work.idle <= '0;
+      work.busy <= 1'b0;
+      quiet     <= '1;
+    end else begin
+      work.idle <= idle_count;
+      work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
+      for (int q = 0; q < QUERIES; q++) begin
+        logic holds;
+        holds = 1'b0;
+        for (int c = 0; c < CTX_PER_LANE; c++) begin
+          holds |= (state[c] == CTX_RUN) && (query[c] == QID_W'(q));
+        end
+        quiet[q] <= !holds && (queued[q] == '0) && !(item_keep && (work.item.query == QID_W'(q)));
+      end
+    end
+  end
+
+endmodule

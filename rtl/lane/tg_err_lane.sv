@@ -1,0 +1,104 @@
+// ============================================================================
+// tg_err_lane.sv : List order checker on the lane line path
+// ============================================================================
+
+module tg_err_lane
+  import tg_pkg::*;
+  import tg_lane_pkg::*;
+(
+  input  logic              clk,
+  input  logic              rst_n,
+  input  logic              in_valid,
+  input  logic [LINE_W-1:0] line,
+  input  logic [BLK_W-1:0]  block,
+  input  logic [POS_W-1:0]  from_pos,
+  input  logic [POS_W-1:0]  end_pos,
+  input  logic              last_valid,
+  input  logic [KEY_W-1:0]  last_key,
+  output logic              out_valid,
+  output logic              bad
+);
+
+  typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
+
+  // ==========================================================================
+  // Stage 1: valid positions, neighbor compares
+  // ==========================================================================
+  block_t            keys;
+  logic [POS_W-1:0]  last_pos;
+  logic              at_end;
+  logic              at_from;
+
+  always_comb begin
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      keys[i] = line[KEY_W*((int'(block[SUB_W-1:0]) & (BLOCKS_LINE - 1))*BLOCK_IDS+i)+:KEY_W];
+    end
+    last_pos = end_pos - POS_W'(1);
+    at_end   = (block == last_pos[POS_W-1:SLOT_W]);
+    at_from  = (block == from_pos[POS_W-1:SLOT_W]);
+  end
+
+  logic                 s1_valid;
+  block_t               s1_keys;
+  logic [BLOCK_IDS-1:0] s1_live;
+  logic [BLOCK_IDS-2:0] s1_rising;
+  logic [SLOT_W-1:0]    s1_first;
+  logic                 s1_last_valid;
+  logic [KEY_W-1:0]     s1_last_key;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_keys       <= keys;
+    s1_first      <= at_from ? from_pos[SLOT_W-1:0] : '0;
+    s1_last_valid <= last_valid;
+    s1_last_key   <= last_key;
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      s1_live[i] <= (!at_end || (SLOT_W'(i) <= last_pos[SLOT_W-1:0]))
+                 && (!at_from || (SLOT_W'(i) >= from_pos[SLOT_W-1:0]));
+    end
+    for (int i = 0; i < BLOCK_IDS - 1; i++) begin
+      s1_rising[i] <= (keys[i] < keys[i+1]);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: order inside the block and against the last key
+  // ==========================================================================
+  logic s2_valid;
+  logic s2_inside_ok;
+  logic s2_after_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_inside_ok <= &(~(s1_live[BLOCK_IDS-2:0] & s1_live[BLOCK_IDS-1:1]) | s1_rising);
+    s2_after_ok  <= !s1_last_valid || (s1_keys[s1_first] > s1_last_key);
+  end
+
+  // ==========================================================================
+  // Stage 3: verdict
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      bad       <= 1'b0;
+    end else begin
+      out_valid <= s2_valid;
+      bad       <= s2_valid && !(s2_inside_ok && s2_after_ok);
+    end
+  end
+
+endmodule

@@ -1,0 +1,1102 @@
+// ============================================================================
+// tg_step.sv : Lane step datapath from frame read to write-back
+// ============================================================================
+
+module tg_step
+  import tg_pkg::*;
+  import tg_lane_pkg::*;
+(
+  input  logic                                clk,
+  input  logic                                rst_n,
+  input  query_t [QUERIES-1:0]                qry,
+  input  rel_t   [QUERIES-1:0][RELATIONS-1:0] rel,
+  input  var_t   [QUERIES-1:0][LEVELS-1:0]    vars,
+  input  logic                                step_valid,
+  input  step_t                               step,
+  output wb_t                                 wb
+);
+
+  typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
+  typedef logic [LEVELS-1:0][KEY_W-1:0]    keys_t;
+
+  function automatic block_t extract(input logic [LINE_W-1:0] line, input logic [SUB_W-1:0] index);
+    block_t keys;
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      keys[i] = line[KEY_W*((int'(index) & (BLOCKS_LINE - 1))*BLOCK_IDS+i)+:KEY_W];
+    end
+    return keys;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] first_set(input logic [BLOCK_IDS-1:0] mask);
+    logic [SLOT_W-1:0] slot;
+    slot = '0;
+    for (int i = BLOCK_IDS - 1; i >= 0; i--) begin
+      if (mask[i]) slot = SLOT_W'(i);
+    end
+    return slot;
+  endfunction
+
+  function automatic logic [CNT_IDS_W-1:0] popcount(input logic [BLOCK_IDS-1:0] mask);
+    logic [CNT_IDS_W-1:0] total;
+    total = '0;
+    for (int i = 0; i < BLOCK_IDS; i++) total += CNT_IDS_W'(mask[i]);
+    return total;
+  endfunction
+
+  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
+    return addr[ADDR_W-1:6];
+  endfunction
+
+  // ==========================================================================
+  // Open table: lists that a binding at each depth opens
+  // ==========================================================================
+  logic [QUERIES-1:0][LEVELS-1:0][OPEN_CNT_W-1:0]           open_n;
+  logic [QUERIES-1:0][LEVELS-1:0][MAX_OPENS-1:0][LEVEL_W-1:0] open_depth;
+  logic [QUERIES-1:0][LEVELS-1:0][MAX_OPENS-1:0][ATOM_W-1:0]  open_atom;
+
+  // Plans change only while a slot is loading, so the table is derived and
+  // registered here instead of searching the variable records per binding.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUERIES; q++) begin
+      for (int s = 0; s < LEVELS; s++) begin
+        int unsigned found;
+        found = 0;
+        open_depth[q][s] <= '0;
+        open_atom[q][s]  <= '0;
+        for (int e = 1; e < LEVELS; e++) begin
+          for (int a = 0; a < ATOMS; a++) begin
+            if ((e > s) && (LEVEL_W'(e) < qry[q].nvars) && (3'(a) < vars[q][e].natoms)
+                && (vars[q][e].atoms[a].src == LEVEL_W'(s)) && (found < MAX_OPENS)) begin
+              open_depth[q][s][found] <= LEVEL_W'(e);
+              open_atom[q][s][found]  <= ATOM_W'(a);
+              found++;
+            end
+          end
+        end
+        open_n[q][s] <= OPEN_CNT_W'(found);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // P0: frame and pair buffer reads
+  // ==========================================================================
+  frame_t [LEVELS-1:0] frame_rd;
+  scratch_t            scratch_rd;
+  logic [LINE_W-1:0]   partner_rd;
+
+  logic                wr_frame;
+  logic [LEVEL_W-1:0]  wr_depth;
+  frame_t              wr_data;
+  logic                wr_scratch;
+  scratch_t            wr_scratch_data;
+  logic [CTX_W-1:0]    wr_ctx;
+
+  logic                rd_en;
+
+  assign rd_en = step_valid && !step.partial;
+
+  for (genvar d = 0; d < LEVELS; d++) begin : g_frame
+    tg_ram_1r1w #(
+      .WIDTH ($bits(frame_t)),
+      .DEPTH (CTX_PER_LANE)
+    ) u_frame (
+      .clk   (clk),
+      .we    (wr_frame && (wr_depth == LEVEL_W'(d))),
+      .waddr (wr_ctx),
+      .wdata (wr_data),
+      .re    (rd_en),
+      .raddr (step.ctx),
+      .rdata (frame_rd[d])
+    );
+  end
+
+  tg_ram_1r1w #(
+    .WIDTH ($bits(scratch_t)),
+    .DEPTH (CTX_PER_LANE)
+  ) u_scratch (
+    .clk   (clk),
+    .we    (wr_scratch),
+    .waddr (wr_ctx),
+    .wdata (wr_scratch_data),
+    .re    (rd_en),
+    .raddr (step.ctx),
+    .rdata (scratch_rd)
+  );
+
+  tg_ram_1r1w #(
+    .WIDTH (LINE_W),
+    .DEPTH (2 * CTX_PER_LANE)
+  ) u_pair (
+    .clk   (clk),
+    .we    (step_valid && step.partial),
+    .waddr ({step.ctx, step.half}),
+    .wdata (step.data),
+    .re    (rd_en && step.pair),
+    .raddr ({step.ctx, !step.half}),
+    .rdata (partner_rd)
+  );
+
+  logic  p1_valid;
+  step_t p1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+    end else begin
+      p1_valid <= rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1 <= step;
+  end
+
+  // ==========================================================================
+  // P1: operand select
+  // ==========================================================================
+  logic [LEVEL_W-1:0] p1_target_depth;
+  logic [ATOM_W-1:0]  p1_target_atom;
+  frame_t             p1_fr;
+  frame_t             p1_frd;
+  keys_t              p1_keys;
+  logic [ATOM_W-1:0]  p1_index;
+  iter_t              p1_it;
+  logic [LINE_W-1:0]  p1_line_a;
+  logic [LINE_W-1:0]  p1_line_b;
+  seek_in_t           p1_seek;
+  isect_in_t          p1_isect;
+
+  always_comb begin
+    p1_target_depth = open_depth[p1.query][p1.depth][p1.sub];
+    p1_target_atom  = open_atom[p1.query][p1.depth][p1.sub];
+    p1_frd          = frame_rd[p1.depth];
+    p1_fr           = (p1.op == OP_OPEN) ? frame_rd[p1_target_depth] : p1_frd;
+    for (int d = 0; d < LEVELS; d++) p1_keys[d] = frame_rd[d].key;
+
+    unique case (p1.op)
+      OP_LOAD:  p1_index = p1_frd.driver;
+      OP_ISECT: p1_index = p1_frd.ratom;
+      OP_SEEK:  p1_index = scratch_rd.atom;
+      default:  p1_index = '0;
+    endcase
+    p1_it = p1_frd.iter[p1_index];
+
+    p1_line_a = (p1.pair && p1.half) ? partner_rd : p1.data;
+    p1_line_b = (p1.pair && !p1.half) ? partner_rd : p1.data;
+
+    p1_seek          = '0;
+    p1_seek.from_pos = p1_it.pos;
+    p1_seek.end_pos  = p1_it.end_pos;
+    if (p1.op == OP_LOAD) begin
+      p1_seek.state.phase   = SEEK_CHECK;
+      p1_seek.state.probe_a = p1_it.pos[POS_W-1:SLOT_W];
+      p1_seek.target        = p1_frd.lb;
+    end else begin
+      p1_seek.state  = scratch_rd.state;
+      p1_seek.target = scratch_rd.target;
+    end
+
+    p1_isect.cand     = p1_frd.cand;
+    p1_isect.unres    = p1_frd.unres;
+    p1_isect.block    = p1_it.pos[POS_W-1:SLOT_W];
+    p1_isect.from_pos = p1_it.pos;
+    p1_isect.end_pos  = p1_it.end_pos;
+  end
+
+  logic               p2_valid;
+  step_t              p2;
+  frame_t             p2_fr;
+  keys_t              p2_keys;
+  scratch_t           p2_sc;
+  iter_t              p2_it;
+  iter_t              p2_drv;
+  logic [LEVEL_W-1:0] p2_target_depth;
+  logic [ATOM_W-1:0]  p2_target_atom;
+  logic [LINE_W-1:0]  p2_line_b;
+  seek_in_t           p2_seek;
+  isect_in_t          p2_isect;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid <= 1'b0;
+    end else begin
+      p2_valid <= p1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p2              <= p1;
+    p2.data         <= p1_line_a;
+    p2_line_b       <= p1_line_b;
+    p2_fr           <= p1_fr;
+    p2_keys         <= p1_keys;
+    p2_sc           <= scratch_rd;
+    p2_it           <= p1_it;
+    p2_drv          <= p1_frd.iter[p1_frd.driver];
+    p2_target_depth <= p1_target_depth;
+    p2_target_atom  <= p1_target_atom;
+    p2_seek         <= p1_seek;
+    p2_isect        <= p1_isect;
+  end
+
+  // ==========================================================================
+  // P2 to P4: seek, compare, list checks
+  // ==========================================================================
+  logic       seek_valid;
+  seek_out_t  seek_out;
+  logic       isect_valid;
+  isect_out_t isect_out;
+  logic       check_a_valid;
+  logic       check_a_bad;
+  logic       check_b_valid;
+  logic       check_b_bad;
+  logic       list_op;
+  logic [BLK_W-1:0] check_block_a;
+
+  assign list_op       = (p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT);
+  assign check_block_a = (p2.op == OP_SEEK) ? p2_sc.state.probe_a : p2_it.pos[POS_W-1:SLOT_W];
+
+  tg_seek u_seek (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (p2_valid && ((p2.op == OP_LOAD) || (p2.op == OP_SEEK))),
+    .in        (p2_seek),
+    .line_a    (p2.data),
+    .line_b    (p2_line_b),
+    .out_valid (seek_valid),
+    .out       (seek_out)
+  );
+
+  tg_isect u_isect (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (p2_valid && (p2.op == OP_ISECT)),
+    .in        (p2_isect),
+    .line      (p2.data),
+    .out_valid (isect_valid),
+    .out       (isect_out)
+  );
+
+  tg_err_lane u_check_a (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (p2_valid && list_op),
+    .line       (p2.data),
+    .block      (check_block_a),
+    .from_pos   (p2_it.pos),
+    .end_pos    (p2_it.end_pos),
+    .last_valid (p2_it.last_valid),
+    .last_key   (p2_it.last_key),
+    .out_valid  (check_a_valid),
+    .bad        (check_a_bad)
+  );
+
+  tg_err_lane u_check_b (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (p2_valid && (p2.op == OP_SEEK) && p2_sc.state.pair),
+    .line       (p2_line_b),
+    .block      (p2_sc.state.probe_b),
+    .from_pos   (p2_it.pos),
+    .end_pos    (p2_it.end_pos),
+    .last_valid (p2_it.last_valid),
+    .last_key   (p2_it.last_key),
+    .out_valid  (check_b_valid),
+    .bad        (check_b_bad)
+  );
+
+  // ==========================================================================
+  // P2: local stage 1
+  // ==========================================================================
+  var_t               p2_var;
+  logic [LEVEL_W-1:0] p2_d;
+  logic [LEVELS-1:0]  below;
+  logic [BLK_W-1:0]   p2_block;
+  logic [POS_W-1:0]   p2_last_pos;
+  block_t             drv_keys;
+  logic [BOUND_W-1:0] root_cur;
+  logic [KEY_W-1:0]   open_key;
+  logic [2:0]         open_slot;
+  logic [SLOT_W-1:0]  label_slot;
+  logic [BLOCK_IDS-1:0] lpend_now;
+
+  always_comb begin
+    p2_d        = p2.depth;
+    p2_var      = vars[p2.query][p2_d];
+    for (int s = 0; s < LEVELS; s++) below[s] = (LEVEL_W'(s) < p2_d);
+    p2_block    = p2_it.pos[POS_W-1:SLOT_W];
+    p2_last_pos = p2_it.end_pos - POS_W'(1);
+    drv_keys    = extract(p2.data, p2_block[SUB_W-1:0]);
+    root_cur    = p2_fr.iter[0].pos[BOUND_W-1:0];
+    open_key    = p2_keys[p2_d];
+    open_slot   = open_key[2:0];
+    lpend_now   = p2_fr.lpend;
+    label_slot  = first_set(lpend_now);
+  end
+
+  // stage 1 registers
+  logic                                   p3_valid;
+  step_t                                  p3;
+  frame_t                                 p3_fr;
+  keys_t                                  p3_keys;
+  scratch_t                               p3_sc;
+  iter_t                                  p3_it;
+  logic [LEVEL_W-1:0]                     p3_target_depth;
+  logic [ATOM_W-1:0]                      p3_target_atom;
+  block_t                                 p3_drv_keys;
+  logic [BLOCK_IDS-1:0]                   p3_lt_ub;
+  logic [LEVELS-1:0][BLOCK_IDS-1:0]       p3_ne_hit;
+  logic                                   p3_is_last;
+  logic [SLOT_W-1:0]                      p3_end_slot;
+  logic [BLK_W-1:0]                       p3_block1;
+  logic [BLK_W-1:0]                       p3_block2;
+  logic [BLK_W-1:0]                       p3_last_block;
+  logic [POS_W-1:0]                       p3_rem;
+  logic [POS_W-1:0]                       p3_rem_drv;
+  logic [BLOCK_IDS-1:0][BOUND_W-1:0]      p3_root_cand;
+  logic [BOUND_W-1:0]                     p3_root_next;
+  logic [ATOMS-1:0][POS_W-1:0]            p3_len;
+  logic [2:0][KEY_W-1:0]                  p3_gt;
+  logic [2:0][BOUND_W-1:0]                p3_lt;
+  logic                                   p3_has_gt;
+  logic [SLOT_W-1:0]                      p3_bind_slot;
+  logic [KEY_W-1:0]                       p3_bind_key;
+  logic [63:0]                            p3_off_lo;
+  logic [63:0]                            p3_off_hi;
+  logic [LINE_ADDR_W-1:0]                 p3_open_line;
+  logic [LINE_ADDR_W-1:0]                 p3_open_line1;
+  logic [KEY_W-1:0]                       p3_label_key;
+  logic [BLOCK_IDS-1:0][63:0]             p3_label_word;
+  logic [BOUND_W-1:0]                     p3_start_ub;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p3_valid <= 1'b0;
+    end else begin
+      p3_valid <= p2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p3              <= p2;
+    p3_fr           <= p2_fr;
+    p3_keys         <= p2_keys;
+    p3_sc           <= p2_sc;
+    p3_it           <= p2_it;
+    p3_target_depth <= p2_target_depth;
+    p3_target_atom  <= p2_target_atom;
+
+    // driver block and list geometry
+    p3_drv_keys   <= drv_keys;
+    p3_is_last    <= (p2_block == p2_last_pos[POS_W-1:SLOT_W]);
+    p3_end_slot   <= p2_last_pos[SLOT_W-1:0];
+    p3_block1     <= p2_block + BLK_W'(1);
+    p3_block2     <= p2_block + BLK_W'(2);
+    p3_last_block <= p2_last_pos[POS_W-1:SLOT_W];
+    p3_rem        <= p2_it.end_pos - p2_it.pos;
+    p3_rem_drv    <= p2_drv.end_pos - p2_drv.pos;
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      p3_lt_ub[i] <= ({1'b0, drv_keys[i]} < p2_fr.ub);
+      for (int s = 0; s < LEVELS; s++) begin
+        p3_ne_hit[s][i] <= below[s] && p2_var.ne_mask[s] && (drv_keys[i] == p2_keys[s]);
+      end
+    end
+
+    // root block
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      p3_root_cand[i] <= root_cur + BOUND_W'(i);
+    end
+    p3_root_next <= root_cur + BOUND_W'(BLOCK_IDS);
+    p3_start_ub  <= (vars[p2.query][0].has_label && (vars[p2.query][0].label_n < p2.hi))
+                  ? vars[p2.query][0].label_n : p2.hi;
+
+    // entry: list lengths and the first level of the bound trees
+    for (int a = 0; a < ATOMS; a++) begin
+      p3_len[a] <= (3'(a) < p2_var.natoms) ? (p2_fr.iter[a].end_pos - p2_fr.iter[a].first_pos) : '1;
+    end
+    begin
+      logic [LEVELS-1:0][KEY_W-1:0]   gt_in;
+      logic [LEVELS-1:0][BOUND_W-1:0] lt_in;
+      for (int s = 0; s < LEVELS; s++) begin
+        gt_in[s] = (below[s] && p2_var.gt_mask[s]) ? p2_keys[s] : '0;
+        lt_in[s] = (below[s] && p2_var.lt_mask[s]) ? {1'b0, p2_keys[s]} : {1'b1, {KEY_W{1'b0}}};
+      end
+      lt_in[LEVELS-1] = p2_var.has_label ? p2_var.label_n : {1'b1, {KEY_W{1'b0}}};
+      p3_gt[0] <= (gt_in[0] > gt_in[1]) ? gt_in[0] : gt_in[1];
+      p3_gt[1] <= (gt_in[2] > gt_in[3]) ? gt_in[2] : gt_in[3];
+      p3_gt[2] <= gt_in[4];
+      p3_lt[0] <= (lt_in[0] < lt_in[1]) ? lt_in[0] : lt_in[1];
+      p3_lt[1] <= (lt_in[2] < lt_in[3]) ? lt_in[2] : lt_in[3];
+      p3_lt[2] <= (lt_in[4] < lt_in[5]) ? lt_in[4] : lt_in[5];
+      p3_has_gt <= |(below & p2_var.gt_mask);
+    end
+
+    // binding
+    p3_bind_slot <= first_set(p2_fr.mask);
+    p3_bind_key  <= p2_fr.cand[first_set(p2_fr.mask)];
+
+    // offsets
+    p3_off_lo     <= p2.data[64*int'(open_slot)+:64];
+    p3_off_hi     <= (open_slot == 3'd7) ? p2_line_b[63:0] : p2.data[64*(int'(open_slot)+1)+:64];
+    p3_open_line  <= LINE_ADDR_W'(open_key[KEY_W-1:3]);
+    p3_open_line1 <= LINE_ADDR_W'(open_key[KEY_W-1:3]) + LINE_ADDR_W'(1);
+
+    // label words
+    p3_label_key <= p2_fr.cand[label_slot];
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      p3_label_word[i] <= p2.data[64*int'(p2_fr.cand[i][8:6])+:64];
+    end
+  end
+
+  // ==========================================================================
+  // P3: local stage 2
+  // ==========================================================================
+  logic                        p4_valid;
+  step_t                       p4;
+  frame_t                      p4_fr;
+  keys_t                       p4_keys;
+  scratch_t                    p4_sc;
+  iter_t                       p4_it;
+  logic [LEVEL_W-1:0]          p4_target_depth;
+  logic [ATOM_W-1:0]           p4_target_atom;
+  block_t                      p4_drv_keys;
+  logic [BLOCK_IDS-1:0]        p4_lt_ub;
+  logic [BLOCK_IDS-1:0]        p4_ne_ok;
+  logic                        p4_is_last;
+  logic [KEY_W-1:0]            p4_drv_last;
+  logic [BLK_W-1:0]            p4_block1;
+  logic [BLK_W-1:0]            p4_probe_a;
+  logic [BLK_W-1:0]            p4_probe_b;
+  logic                        p4_probe_pair;
+  logic                        p4_seek_mode;
+  logic [BLOCK_IDS-1:0][KEY_W-1:0] p4_root_cand;
+  logic [BLOCK_IDS-1:0]        p4_root_lt;
+  logic [BOUND_W-1:0]          p4_root_next;
+  logic                        p4_root_done;
+  logic [1:0][POS_W-1:0]       p4_len;
+  logic [1:0][ATOM_W-1:0]      p4_len_atom;
+  logic [1:0][KEY_W-1:0]       p4_gt;
+  logic [1:0][BOUND_W-1:0]     p4_lt;
+  logic                        p4_has_gt;
+  logic [SLOT_W-1:0]           p4_bind_slot;
+  logic [KEY_W-1:0]            p4_bind_key;
+  logic [MAX_OPENS-1:0]        p4_bind_out;
+  logic [LINE_ADDR_W-1:0]      p4_bind_line;
+  logic [LINE_ADDR_W-1:0]      p4_bind_line1;
+  logic [LINE_ADDR_W-1:0]      p4_open_line;
+  logic [LINE_ADDR_W-1:0]      p4_open_line1;
+  logic [POS_W-1:0]            p4_off_lo;
+  logic [POS_W-1:0]            p4_off_hi;
+  logic                        p4_off_bad;
+  logic                        p4_off_empty;
+  logic [BLOCK_IDS-1:0]        p4_label_hit;
+  logic [BLOCK_IDS-1:0]        p4_label_bit;
+  logic [BOUND_W-1:0]          p4_start_ub;
+
+  logic [QID_W-1:0]   p3_q;
+  logic [LEVEL_W-1:0] p3_d;
+
+  assign p3_q = p3.query;
+  assign p3_d = p3.depth;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p4_valid <= 1'b0;
+    end else begin
+      p4_valid <= p3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p4              <= p3;
+    p4_fr           <= p3_fr;
+    p4_keys         <= p3_keys;
+    p4_sc           <= p3_sc;
+    p4_it           <= p3_it;
+    p4_target_depth <= p3_target_depth;
+    p4_target_atom  <= p3_target_atom;
+    p4_drv_keys     <= p3_drv_keys;
+    p4_lt_ub        <= p3_lt_ub;
+    p4_is_last      <= p3_is_last;
+    p4_block1       <= p3_block1;
+    p4_start_ub     <= p3_start_ub;
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      logic hit;
+      hit = 1'b0;
+      for (int s = 0; s < LEVELS; s++) hit |= p3_ne_hit[s][i];
+      p4_ne_ok[i] <= !hit;
+    end
+    p4_drv_last   <= p3_drv_keys[p3_is_last ? p3_end_slot : SLOT_W'(BLOCK_IDS - 1)];
+    p4_probe_a    <= (p3_block1 < p3_last_block) ? p3_block1 : p3_last_block;
+    p4_probe_b    <= (p3_block2 < p3_last_block) ? p3_block2 : p3_last_block;
+    p4_probe_pair <= (p3_block1 < p3_last_block);
+    p4_seek_mode  <= (p3_rem > (p3_rem_drv << $clog2(SEEK_RATIO)));
+
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      p4_root_cand[i] <= p3_root_cand[i][KEY_W-1:0];
+      p4_root_lt[i]   <= (p3_root_cand[i] < p3_fr.ub);
+    end
+    p4_root_next <= p3_root_next;
+    p4_root_done <= (p3_root_next >= p3_fr.ub);
+
+    if (p3_len[1] < p3_len[0]) begin
+      p4_len[0]      <= p3_len[1];
+      p4_len_atom[0] <= ATOM_W'(1);
+    end else begin
+      p4_len[0]      <= p3_len[0];
+      p4_len_atom[0] <= ATOM_W'(0);
+    end
+    if (p3_len[3] < p3_len[2]) begin
+      p4_len[1]      <= p3_len[3];
+      p4_len_atom[1] <= ATOM_W'(3);
+    end else begin
+      p4_len[1]      <= p3_len[2];
+      p4_len_atom[1] <= ATOM_W'(2);
+    end
+    p4_gt[0]  <= (p3_gt[0] > p3_gt[1]) ? p3_gt[0] : p3_gt[1];
+    p4_gt[1]  <= p3_gt[2];
+    p4_lt[0]  <= (p3_lt[0] < p3_lt[1]) ? p3_lt[0] : p3_lt[1];
+    p4_lt[1]  <= p3_lt[2];
+    p4_has_gt <= p3_has_gt;
+
+    p4_bind_slot  <= p3_bind_slot;
+    p4_bind_key   <= p3_bind_key;
+    p4_bind_line  <= LINE_ADDR_W'(p3_bind_key[KEY_W-1:3]);
+    p4_bind_line1 <= LINE_ADDR_W'(p3_bind_key[KEY_W-1:3]) + LINE_ADDR_W'(1);
+    for (int i = 0; i < MAX_OPENS; i++) begin
+      logic [REL_W-1:0] r;
+      r = vars[p3_q][open_depth[p3_q][p3_d][i]].atoms[open_atom[p3_q][p3_d][i]].rel;
+      p4_bind_out[i] <= (OPEN_CNT_W'(i) < open_n[p3_q][p3_d]) && ({1'b0, p3_bind_key} >= rel[p3_q][r].n);
+    end
+    p4_open_line  <= p3_open_line;
+    p4_open_line1 <= p3_open_line1;
+
+    begin
+      logic [REL_W-1:0] r;
+      r = vars[p3_q][p3_target_depth].atoms[p3_target_atom].rel;
+      p4_off_lo    <= p3_off_lo[POS_W-1:0];
+      p4_off_hi    <= p3_off_hi[POS_W-1:0];
+      p4_off_bad   <= (p3_off_lo[63:POS_W] != '0) || (p3_off_hi[63:POS_W] != '0)
+                   || (p3_off_lo[POS_W-1:0] > p3_off_hi[POS_W-1:0]) || (p3_off_hi[POS_W-1:0] > rel[p3_q][r].e);
+      p4_off_empty <= (p3_off_lo[POS_W-1:0] == p3_off_hi[POS_W-1:0]);
+    end
+
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      p4_label_hit[i] <= p3_fr.lpend[i] && (p3_fr.cand[i][KEY_W-1:9] == p3_label_key[KEY_W-1:9]);
+      p4_label_bit[i] <= p3_label_word[i][p3_fr.cand[i][5:0]];
+    end
+  end
+
+  // ==========================================================================
+  // P4: local stage 3
+  // ==========================================================================
+  logic                   p5_valid;
+  step_t                  p5;
+  frame_t                 p5_fr;
+  keys_t                  p5_keys;
+  scratch_t               p5_sc;
+  iter_t                  p5_it;
+  logic [LEVEL_W-1:0]     p5_target_depth;
+  logic [ATOM_W-1:0]      p5_target_atom;
+  block_t                 p5_drv_keys;
+  logic [BLOCK_IDS-1:0]   p5_lt_ub;
+  logic [BLOCK_IDS-1:0]   p5_ne_ok;
+  logic                   p5_is_last;
+  logic [KEY_W-1:0]       p5_drv_last;
+  logic [BLK_W-1:0]       p5_block1;
+  logic [BLK_W-1:0]       p5_probe_a;
+  logic [BLK_W-1:0]       p5_probe_b;
+  logic                   p5_probe_pair;
+  logic                   p5_seek_mode;
+  logic [BLOCK_IDS-1:0][KEY_W-1:0] p5_root_cand;
+  logic [BLOCK_IDS-1:0]   p5_root_lt;
+  logic [BOUND_W-1:0]     p5_root_next;
+  logic                   p5_root_done;
+  logic [ATOM_W-1:0]      p5_driver;
+  logic [KEY_W-1:0]       p5_gt;
+  logic [BOUND_W-1:0]     p5_lt;
+  logic                   p5_has_gt;
+  logic [SLOT_W-1:0]      p5_bind_slot;
+  logic [KEY_W-1:0]       p5_bind_key;
+  logic                   p5_bind_reject;
+  logic [LINE_ADDR_W-1:0] p5_bind_line;
+  logic [LINE_ADDR_W-1:0] p5_bind_line1;
+  logic [LINE_ADDR_W-1:0] p5_open_line;
+  logic [LINE_ADDR_W-1:0] p5_open_line1;
+  logic [POS_W-1:0]       p5_off_lo;
+  logic [POS_W-1:0]       p5_off_hi;
+  logic                   p5_off_bad;
+  logic                   p5_off_empty;
+  logic [BLOCK_IDS-1:0]   p5_label_hit;
+  logic [BLOCK_IDS-1:0]   p5_label_bit;
+  logic [BOUND_W-1:0]     p5_start_ub;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p5_valid <= 1'b0;
+    end else begin
+      p5_valid <= p4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p5              <= p4;
+    p5_fr           <= p4_fr;
+    p5_keys         <= p4_keys;
+    p5_sc           <= p4_sc;
+    p5_it           <= p4_it;
+    p5_target_depth <= p4_target_depth;
+    p5_target_atom  <= p4_target_atom;
+    p5_drv_keys     <= p4_drv_keys;
+    p5_lt_ub        <= p4_lt_ub;
+    p5_ne_ok        <= p4_ne_ok;
+    p5_is_last      <= p4_is_last;
+    p5_drv_last     <= p4_drv_last;
+    p5_block1       <= p4_block1;
+    p5_probe_a      <= p4_probe_a;
+    p5_probe_b      <= p4_probe_b;
+    p5_probe_pair   <= p4_probe_pair;
+    p5_seek_mode    <= p4_seek_mode;
+    p5_root_cand    <= p4_root_cand;
+    p5_root_lt      <= p4_root_lt;
+    p5_root_next    <= p4_root_next;
+    p5_root_done    <= p4_root_done;
+    p5_driver       <= (p4_len[1] < p4_len[0]) ? p4_len_atom[1] : p4_len_atom[0];
+    p5_gt           <= (p4_gt[0] > p4_gt[1]) ? p4_gt[0] : p4_gt[1];
+    p5_lt           <= (p4_lt[0] < p4_lt[1]) ? p4_lt[0] : p4_lt[1];
+    p5_has_gt       <= p4_has_gt;
+    p5_bind_slot    <= p4_bind_slot;
+    p5_bind_key     <= p4_bind_key;
+    p5_bind_reject  <= |p4_bind_out;
+    p5_bind_line    <= p4_bind_line;
+    p5_bind_line1   <= p4_bind_line1;
+    p5_open_line    <= p4_open_line;
+    p5_open_line1   <= p4_open_line1;
+    p5_off_lo       <= p4_off_lo;
+    p5_off_hi       <= p4_off_hi;
+    p5_off_bad      <= p4_off_bad;
+    p5_off_empty    <= p4_off_empty;
+    p5_label_hit    <= p4_label_hit;
+    p5_label_bit    <= p4_label_bit;
+    p5_start_ub     <= p4_start_ub;
+  end
+
+  // ==========================================================================
+  // P5: write-back
+  // ==========================================================================
+  typedef enum logic [2:0] {
+    ACT_NONE,
+    ACT_NEXT_ATOM,
+    ACT_POST,
+    ACT_BLOCK_DONE,
+    ACT_ADVANCE
+  } act_e;
+
+  act_e                   act;
+  frame_t                 nf;
+  scratch_t               nsc;
+  logic [BLOCK_IDS-1:0]   m;
+  logic                   atom_first;
+  logic [ATOM_W-1:0]      atom_from;
+  wb_t                    w;
+  var_t                   wb_var;
+  logic [QID_W-1:0]       wb_q;
+  logic [LEVEL_W-1:0]     wb_d;
+  logic                   wb_leaf;
+  logic                   list_bad;
+
+  always_comb begin
+    wb_q     = p5.query;
+    wb_d     = p5.depth;
+    wb_var   = vars[wb_q][wb_d];
+    wb_leaf  = (wb_d == qry[wb_q].nvars - LEVEL_W'(1));
+    list_bad = (check_a_valid && check_a_bad) || (check_b_valid && check_b_bad);
+
+    nf              = p5_fr;
+    nsc             = p5_sc;
+    m               = p5_fr.mask;
+    act             = ACT_NONE;
+    atom_first      = 1'b1;
+    atom_from       = '0;
+    wr_frame        = 1'b0;
+    wr_depth        = wb_d;
+    wr_scratch      = 1'b0;
+    w               = '0;
+    w.valid         = p5_valid;
+    w.ctx           = p5.ctx;
+    w.depth         = wb_d;
+
+    unique case (p5.op)
+      OP_START: begin
+        nf                    = '0;
+        nf.iter[0].first_pos  = POS_W'(p5.lo);
+        nf.iter[0].pos        = POS_W'(p5.lo);
+        nf.iter[0].end_pos    = POS_W'(p5.hi);
+        nf.ub                 = p5_start_ub;
+        m                     = '0;
+        wr_frame              = 1'b1;
+        act                   = ACT_ADVANCE;
+      end
+
+      OP_ROOT: begin
+        nf.cand        = p5_root_cand;
+        m              = p5_root_lt;
+        nf.block_pos   = POS_W'(p5_fr.iter[0].pos);
+        nf.iter[0].pos = POS_W'(p5_root_next);
+        nf.drv_done    = p5_root_done;
+        wr_frame       = 1'b1;
+        act            = ACT_POST;
+      end
+
+      OP_ENTER: begin
+        for (int a = 0; a < ATOMS; a++) begin
+          nf.iter[a].pos        = p5_fr.iter[a].first_pos;
+          nf.iter[a].last_valid = 1'b0;
+        end
+        m           = '0;
+        nf.driver   = p5_driver;
+        nf.lb       = p5_has_gt ? ({1'b0, p5_gt} + BOUND_W'(1)) : '0;
+        nf.ub       = p5_lt;
+        nf.mask     = '0;
+        nf.unres    = '0;
+        nf.lpend    = '0;
+        nf.drv_done = 1'b0;
+        wr_frame    = 1'b1;
+        act         = ACT_ADVANCE;
+      end
+
+      OP_LOAD: begin
+        wr_frame = 1'b1;
+        nf.iter[p5_fr.driver].last_valid = 1'b1;
+        nf.iter[p5_fr.driver].last_key   = p5_drv_last;
+        unique case (seek_out.result)
+          SEEK_FOUND: begin
+            m                          = seek_out.ge_a & p5_lt_ub & p5_ne_ok;
+            nf.cand                    = p5_drv_keys;
+            nf.block_pos               = {p5_it.pos[POS_W-1:SLOT_W], SLOT_W'(0)};
+            nf.iter[p5_fr.driver].pos  = {p5_block1, SLOT_W'(0)};
+            nf.drv_done                = p5_is_last || |(seek_out.valid_a & ~p5_lt_ub);
+            act                        = ACT_NEXT_ATOM;
+          end
+          SEEK_NEXT: begin
+            nsc.state  = seek_out.next;
+            nsc.target = p5_fr.lb;
+            nsc.atom   = p5_fr.driver;
+            nsc.driver = 1'b1;
+            wr_scratch = 1'b1;
+          end
+          default: begin
+            m           = '0;
+            nf.drv_done = 1'b1;
+            act         = ACT_ADVANCE;
+          end
+        endcase
+      end
+
+      OP_SEEK: begin
+        wr_frame = 1'b1;
+        unique case (seek_out.result)
+          SEEK_FOUND: begin
+            nf.iter[p5_sc.atom].pos = seek_out.pos;
+            if (seek_out.prior_valid) begin
+              nf.iter[p5_sc.atom].last_valid = 1'b1;
+              nf.iter[p5_sc.atom].last_key   = seek_out.prior_key;
+            end
+            if (p5_sc.driver) act = ACT_ADVANCE;
+          end
+          SEEK_NEXT: begin
+            nsc.state  = seek_out.next;
+            wr_scratch = 1'b1;
+          end
+          default: begin
+            if (p5_sc.driver) begin
+              m           = '0;
+              nf.drv_done = 1'b1;
+              act         = ACT_ADVANCE;
+            end else begin
+              // An exhausted list ends this entry of the depth, so later
+              // driver blocks are not compared with it again.
+              m           = p5_fr.mask & ~p5_fr.unres;
+              nf.drv_done = 1'b1;
+              atom_first  = 1'b0;
+              atom_from  = p5_sc.atom;
+              act        = ACT_NEXT_ATOM;
+            end
+          end
+        endcase
+      end
+
+      OP_ISECT: begin
+        logic [BLOCK_IDS-1:0] still;
+        wr_frame = 1'b1;
+        m        = p5_fr.mask & ~(isect_out.resolved & ~isect_out.match);
+        still    = p5_fr.unres & ~isect_out.resolved & m;
+        nf.iter[p5_fr.ratom].last_valid = 1'b1;
+        nf.iter[p5_fr.ratom].last_key   = isect_out.last_key;
+        if (still == '0) begin
+          nf.iter[p5_fr.ratom].last_valid = p5_it.last_valid;
+          nf.iter[p5_fr.ratom].last_key   = p5_it.last_key;
+          atom_first = 1'b0;
+          atom_from  = p5_fr.ratom;
+          act        = ACT_NEXT_ATOM;
+        end else if (p5_seek_mode) begin
+          nf.unres           = still;
+          nsc                = '0;
+          nsc.state.phase    = SEEK_GALLOP;
+          nsc.state.origin   = p5_it.pos[POS_W-1:SLOT_W];
+          nsc.state.probe_a  = p5_probe_a;
+          nsc.state.probe_b  = p5_probe_b;
+          nsc.state.pair     = p5_probe_pair;
+          nsc.target         = {1'b0, isect_out.next_key};
+          nsc.atom           = p5_fr.ratom;
+          nsc.driver         = 1'b0;
+          wr_scratch         = 1'b1;
+        end else begin
+          nf.unres                 = still;
+          nf.iter[p5_fr.ratom].pos = {p5_block1, SLOT_W'(0)};
+        end
+      end
+
+      OP_LABEL: begin
+        logic [BLOCK_IDS-1:0] reject;
+        reject   = p5_label_hit & ~p5_label_bit;
+        m        = p5_fr.mask & ~reject;
+        nf.lpend = p5_fr.lpend & ~p5_label_hit;
+        wr_frame = 1'b1;
+        if (nf.lpend == '0) act = ACT_BLOCK_DONE;
+      end
+
+      OP_BIND: begin
+        if (p5_fr.mask == '0) begin
+          act = ACT_ADVANCE;
+        end else begin
+          m        = p5_fr.mask & ~(BLOCK_IDS'(1) << p5_bind_slot);
+          nf.key   = p5_bind_key;
+          wr_frame = 1'b1;
+        end
+      end
+
+      OP_OPEN: begin
+        nf.iter[p5_target_atom].first_pos = p5_off_lo;
+        nf.iter[p5_target_atom].end_pos   = p5_off_hi;
+        wr_frame = !p5_off_bad && !p5_off_empty;
+        wr_depth = p5_target_depth;
+      end
+
+      default: ;
+    endcase
+    if (p5.op != OP_OPEN) nf.mask = m;
+
+    // ------------------------------------------------------------------------
+    // Next operation
+    // ------------------------------------------------------------------------
+    unique case (p5.op)
+      OP_LOAD, OP_SEEK: begin
+        if (act == ACT_NONE) begin
+          if (seek_out.result == SEEK_NEXT) begin
+            w.op    = OP_SEEK;
+            w.base  = line_of(rel[wb_q][wb_var.atoms[nsc.atom].rel].nbr_base);
+            w.off_a = LINE_ADDR_W'(nsc.state.probe_a >> LINE_SHIFT);
+            w.off_b = LINE_ADDR_W'(nsc.state.probe_b >> LINE_SHIFT);
+            w.pair  = nsc.state.pair;
+          end else begin
+            w.op    = OP_ISECT;
+            w.base  = line_of(rel[wb_q][wb_var.atoms[p5_sc.atom].rel].nbr_base);
+            w.off_a = LINE_ADDR_W'(seek_out.pos >> 4);
+          end
+        end
+      end
+
+      OP_ISECT: begin
+        if (act == ACT_NONE) begin
+          if (p5_seek_mode) begin
+            w.op    = OP_SEEK;
+            w.base  = line_of(rel[wb_q][wb_var.atoms[p5_fr.ratom].rel].nbr_base);
+            w.off_a = LINE_ADDR_W'(p5_probe_a >> LINE_SHIFT);
+            w.off_b = LINE_ADDR_W'(p5_probe_b >> LINE_SHIFT);
+            w.pair  = p5_probe_pair;
+          end else begin
+            w.op    = OP_ISECT;
+            w.base  = line_of(rel[wb_q][wb_var.atoms[p5_fr.ratom].rel].nbr_base);
+            w.off_a = LINE_ADDR_W'(p5_block1 >> LINE_SHIFT);
+          end
+        end
+      end
+
+      OP_LABEL: begin
+        if (act == ACT_NONE) begin
+          w.op    = OP_LABEL;
+          w.base  = line_of(wb_var.label_base);
+          w.off_a = LINE_ADDR_W'(p5_fr.cand[first_set(nf.lpend)][KEY_W-1:9]);
+        end
+      end
+
+      OP_BIND: begin
+        if (act == ACT_NONE) begin
+          if (p5_bind_reject) begin
+            w.op       = OP_BIND;
+            w.local_op = 1'b1;
+          end else if (open_n[wb_q][wb_d] == '0) begin
+            w.op       = OP_ENTER;
+            w.local_op = 1'b1;
+            w.depth    = wb_d + LEVEL_W'(1);
+          end else begin
+            w.op    = OP_OPEN;
+            w.sub   = '0;
+            w.base  = line_of(rel[wb_q][vars[wb_q][open_depth[wb_q][wb_d][0]].atoms[open_atom[wb_q][wb_d][0]].rel].off_base);
+            w.off_a = p5_bind_line;
+            w.off_b = p5_bind_line1;
+            w.pair  = (p5_bind_key[2:0] == 3'd7);
+          end
+        end
+      end
+
+      OP_OPEN: begin
+        logic [OPEN_W-1:0] next_sub;
+        next_sub = p5.sub + OPEN_W'(1);
+        if (p5_off_empty) begin
+          w.op       = OP_BIND;
+          w.local_op = 1'b1;
+        end else if (OPEN_CNT_W'(p5.sub) + OPEN_CNT_W'(1) >= open_n[wb_q][wb_d]) begin
+          w.op       = OP_ENTER;
+          w.local_op = 1'b1;
+          w.depth    = wb_d + LEVEL_W'(1);
+        end else begin
+          w.op    = OP_OPEN;
+          w.sub   = next_sub;
+          w.base  = line_of(rel[wb_q][vars[wb_q][open_depth[wb_q][wb_d][next_sub]].atoms[open_atom[wb_q][wb_d][next_sub]].rel].off_base);
+          w.off_a = p5_open_line;
+          w.off_b = p5_open_line1;
+          w.pair  = (p5_keys[wb_d][2:0] == 3'd7);
+        end
+      end
+
+      OP_EMIT: begin
+        w.res_valid = 1'b1;
+        w.res.kind  = RES_BLOCK;
+        w.res.depth = wb_d;
+        for (int s = 0; s < LEVELS - 1; s++) begin
+          w.res.prefix[s] = (LEVEL_W'(s) < wb_d) ? p5_keys[s] : '0;
+        end
+        w.res.keys = p5_fr.cand;
+        w.res.mask = p5_fr.mask;
+        act        = ACT_ADVANCE;
+      end
+
+      OP_FINISH: begin
+        w.res_valid = 1'b1;
+        w.res.kind  = RES_FINISH;
+        w.free      = 1'b1;
+      end
+
+      default: ;
+    endcase
+
+    if (act == ACT_NEXT_ATOM) begin
+      logic              found;
+      logic [ATOM_W-1:0] next_atom;
+      found     = 1'b0;
+      next_atom = '0;
+      for (int a = ATOMS - 1; a >= 0; a--) begin
+        if ((3'(a) < wb_var.natoms) && (ATOM_W'(a) != nf.driver)
+            && (atom_first || (ATOM_W'(a) > atom_from))) begin
+          found     = 1'b1;
+          next_atom = ATOM_W'(a);
+        end
+      end
+      if (found && (m != '0)) begin
+        nf.ratom = next_atom;
+        nf.unres = m;
+        w.op     = OP_ISECT;
+        w.base   = line_of(rel[wb_q][wb_var.atoms[next_atom].rel].nbr_base);
+        w.off_a  = LINE_ADDR_W'(nf.iter[next_atom].pos >> 4);
+      end else begin
+        act = ACT_POST;
+      end
+    end
+
+    if (act == ACT_POST) begin
+      nf.unres = '0;
+      if (wb_var.has_label && (m != '0)) begin
+        nf.lpend = m;
+        w.op     = OP_LABEL;
+        w.base   = line_of(wb_var.label_base);
+        w.off_a  = LINE_ADDR_W'(nf.cand[first_set(m)][KEY_W-1:9]);
+      end else begin
+        act = ACT_BLOCK_DONE;
+      end
+    end
+
+    if (act == ACT_BLOCK_DONE) begin
+      if (m == '0) begin
+        act = ACT_ADVANCE;
+      end else if (!wb_leaf) begin
+        w.op       = OP_BIND;
+        w.local_op = 1'b1;
+      end else if (qry[wb_q].form == FORM_COUNT) begin
+        w.count_valid = 1'b1;
+        w.count_inc   = popcount(m);
+        act           = ACT_ADVANCE;
+      end else begin
+        w.op       = OP_EMIT;
+        w.local_op = 1'b1;
+      end
+    end
+
+    if (act == ACT_ADVANCE) begin
+      if (!nf.drv_done) begin
+        if (wb_d == '0) begin
+          w.op       = OP_ROOT;
+          w.local_op = 1'b1;
+        end else begin
+          w.op    = OP_LOAD;
+          w.base  = line_of(rel[wb_q][wb_var.atoms[nf.driver].rel].nbr_base);
+          w.off_a = LINE_ADDR_W'(nf.iter[nf.driver].pos >> 4);
+        end
+      end else if (wb_d == '0) begin
+        w.op       = OP_FINISH;
+        w.local_op = 1'b1;
+      end else begin
+        w.op       = OP_BIND;
+        w.local_op = 1'b1;
+        w.depth    = wb_d - LEVEL_W'(1);
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Errors stop the context
+    // ------------------------------------------------------------------------
+    if (p5.memerr) begin
+      w.free      = 1'b1;
+      w.err_valid = 1'b1;
+      w.err_code  = ST_MEM_ERROR;
+      w.err_half  = p5.memerr_half;
+    end else if (list_bad) begin
+      w.free      = 1'b1;
+      w.err_valid = 1'b1;
+      w.err_code  = ST_LIST_ORDER;
+      w.err_half  = !(check_a_valid && check_a_bad);
+    end else if ((p5.op == OP_OPEN) && p5_off_bad) begin
+      w.free      = 1'b1;
+      w.err_valid = 1'b1;
+      w.err_code  = ST_BOUNDS;
+      w.err_half  = 1'b0;
+    end
+    if (w.free) begin
+      w.res_valid   = w.res_valid && !w.err_valid;
+      w.count_valid = 1'b0;
+      wr_frame      = 1'b0;
+      wr_scratch    = 1'b0;
+    end
+
+    wr_data         = nf;
+    wr_scratch_data = nsc;
+    wr_ctx          = p5.ctx;
+    wr_frame        = wr_frame && p5_valid;
+    wr_scratch      = wr_scratch && p5_valid;
+  end
+
+  assign wb = w;
+
+endmodule
