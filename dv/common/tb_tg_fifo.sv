@@ -18,6 +18,7 @@ module tb_tg_fifo #(
 
   logic               clk;
   logic               rst_n;
+  logic               clear;
   logic               in_valid;
   logic               in_ready;
   logic [  WIDTH-1:0] in_data;
@@ -32,6 +33,7 @@ module tb_tg_fifo #(
   int                 pushes;
   int                 pops;
   int                 resets;
+  int                 clears;
   int                 in_rate;
   int                 out_rate;
   int                 reset_left;
@@ -65,6 +67,7 @@ module tb_tg_fifo #(
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
+        .clear    (clear),
         .in_valid (in_valid),
         .in_ready (in_ready),
         .in_data  (in_data),
@@ -108,6 +111,8 @@ module tb_tg_fifo #(
     pushes           = 0;
     pops             = 0;
     resets           = 0;
+    clears           = 0;
+    clear            = 1'b0;
     full_rate_cycles = 0;
     full_rate_pops   = 0;
     reset_left       = 3;
@@ -190,6 +195,13 @@ module tb_tg_fifo #(
         rst_n = 1'b1;
       end
 
+      // Clear, which drops every word held and one pushed with it
+      clear = !SKID && rst_n && ($urandom_range(299) == 0);
+      if (clear) begin
+        clears++;
+        phase_reset = 1'b1;
+      end
+
       // Source holds its word until it is taken, and drops it in reset
       if (!rst_n) begin
         in_valid = 1'b0;
@@ -220,7 +232,12 @@ module tb_tg_fifo #(
         if (in_valid && in_ready) begin
           pushes++;
           pushed = 1'b1;
-          queue.push_back(in_data);
+          if (!clear) begin
+            queue.push_back(in_data);
+          end
+        end
+        if (clear) begin
+          queue.delete();
         end
       end
 
@@ -239,13 +256,13 @@ module tb_tg_fifo #(
       errors++;
       $error("%0d words in %0d cycles at full rate", full_rate_pops, full_rate_cycles);
     end
-    if (pops < CYCLES / 4 || resets < 3) begin
+    if (pops < CYCLES / 4 || resets < 3 || (!SKID && clears < 3)) begin
       errors++;
-      $error("only %0d words out and %0d resets", pops, resets);
+      $error("only %0d words out, %0d resets and %0d clears", pops, resets, clears);
     end
     if (errors == 0) begin
-      $display("%0d in, %0d out, %0d resets, %0d full-rate cycles", pushes, pops, resets,
-               full_rate_cycles);
+      $display("%0d in, %0d out, %0d resets, %0d clears, %0d full-rate cycles", pushes, pops,
+               resets, clears, full_rate_cycles);
       $display("TEST PASSED");
     end
     $finish;

@@ -8,6 +8,7 @@ bind tg_fifo tg_fifo_chk #(
 ) u_fifo_chk (
     .clk      (clk),
     .rst_n    (rst_n),
+    .clear    (clear),
     .in_valid (in_valid),
     .in_ready (in_ready),
     .out_valid(out_valid),

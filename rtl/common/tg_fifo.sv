@@ -9,6 +9,7 @@ module tg_fifo #(
 ) (
     input  logic               clk,
     input  logic               rst_n,
+    input  logic               clear = 1'b0,
     input  logic               in_valid,
     output logic               in_ready,
     input  logic [  WIDTH-1:0] in_data,
@@ -33,9 +34,12 @@ module tg_fifo #(
   // ==========================================================================
   // Occupancy and input ready
   // ==========================================================================
+  // A clear empties the FIFO at the next edge and drops a word pushed with it
   always_comb begin
     count_next = count;
-    if (push && !pop) begin
+    if (clear) begin
+      count_next = '0;
+    end else if (push && !pop) begin
       count_next = count + 1'b1;
     end else if (pop && !push) begin
       count_next = count - 1'b1;
@@ -56,6 +60,8 @@ module tg_fifo #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      write_ptr <= '0;
+    end else if (clear) begin
       write_ptr <= '0;
     end else if (push) begin
       write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
@@ -80,7 +86,9 @@ module tg_fifo #(
         read_ptr  <= '0;
         out_valid <= 1'b0;
       end else begin
-        if (pop) begin
+        if (clear) begin
+          read_ptr <= '0;
+        end else if (pop) begin
           read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
         end
         out_valid <= (count_next != '0);
@@ -124,7 +132,7 @@ module tg_fifo #(
     );
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || clear) begin
         read_ptr     <= '0;
         stored       <= '0;
         read_pending <= 1'b0;

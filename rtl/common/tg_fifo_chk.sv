@@ -9,6 +9,7 @@ module tg_fifo_chk #(
 ) (
     input logic               clk,
     input logic               rst_n,
+    input logic               clear,
     input logic               in_valid,
     input logic               in_ready,
     input logic               out_valid,
@@ -28,7 +29,7 @@ module tg_fifo_chk #(
   assign pop  = out_valid && out_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       expected_count <= '0;
     end else begin
       expected_count <= expected_count + COUNT_W'(push) - COUNT_W'(pop);
@@ -55,7 +56,8 @@ module tg_fifo_chk #(
   else $error("%m: count %0d, transfers give %0d", count, expected_count);
 
   a_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> ##[0:FILL_CYCLES] out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      count != '0 |-> ##[0:FILL_CYCLES] out_valid)
   else $error("%m: stored words never reach the output");
 
   a_in_ready_known :
@@ -65,13 +67,15 @@ module tg_fifo_chk #(
   // ==========================================================================
   // Output handshake
   // ==========================================================================
+  // A clear may drop a waiting word, so it ends the handshake rules like a
+  // reset.
   tg_handshake_chk #(
       .WIDTH          (WIDTH),
       .VALID_RESET_LOW(1'b1),
       .READY_RESET_LOW(1'b0)
   ) u_out_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n && !clear),
       .valid(out_valid),
       .ready(out_ready),
       .data (out_data)
