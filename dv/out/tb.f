@@ -1,0 +1,5 @@
+// Output unit testbench
+-F ../../rtl/common/common.f
+-F ../common/chk.f
+-F ../../rtl/out/out.f
+tb_out.sv

@@ -1,0 +1,771 @@
+// ============================================================================
+// tb_out.sv : Output unit testbench
+// ============================================================================
+
+module tb_out;
+  import tg_pkg::*;
+
+  localparam int WATCHDOG = 400000;
+  localparam logic [ADDR_W-1:0] RING_BASE[QUERIES] = '{
+      48'h1000_0000,
+      48'h2000_0000,
+      48'h3000_0000,
+      48'h4000_0000
+  };
+
+  typedef logic [LEVELS*KEY_W-1:0] tuple_key_t;
+
+  // ==========================================================================
+  // Clock, reset and the unit
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  tg_plan_if plan ();
+  tg_ctl_if ctl ();
+  tg_result_if result[LANES] ();
+  tg_finish_if finish ();
+  tg_flush_if flush ();
+  tg_csr_if csr ();
+  tg_err_if err ();
+
+  logic [   QUERIES-1:0] stalled;
+  logic [   QUERIES-1:0] quiet;
+  logic                  awvalid;
+  logic                  awready;
+  logic [  AXI_ID_W-1:0] awid;
+  logic [    ADDR_W-1:0] awaddr;
+  logic [           7:0] awlen;
+  logic [           2:0] awsize;
+  logic [           1:0] awburst;
+  logic                  wvalid;
+  logic                  wready;
+  logic [    LINE_W-1:0] wdata;
+  logic [LINE_BYTES-1:0] wstrb;
+  logic                  wlast;
+  logic                  bvalid;
+  logic                  bready;
+  logic [  AXI_ID_W-1:0] bid;
+  logic [           1:0] bresp;
+
+  tg_out u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .plan         (plan.unit),
+      .ctl          (ctl.unit),
+      .result       (result),
+      .finish       (finish.out),
+      .flush        (flush.out),
+      .csr          (csr.out),
+      .err          (err.src),
+      .stalled      (stalled),
+      .quiet        (quiet),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_awid   (awid),
+      .m_axi_awaddr (awaddr),
+      .m_axi_awlen  (awlen),
+      .m_axi_awsize (awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_wvalid (wvalid),
+      .m_axi_wready (wready),
+      .m_axi_wdata  (wdata),
+      .m_axi_wstrb  (wstrb),
+      .m_axi_wlast  (wlast),
+      .m_axi_bvalid (bvalid),
+      .m_axi_bready (bready),
+      .m_axi_bid    (bid),
+      .m_axi_bresp  (bresp)
+  );
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+  int                    errors;
+  int                    cycle;
+  int                    nvars_of      [QUERIES];
+  int                    log2_of       [QUERIES];
+  int                    expected      [QUERIES] [tuple_key_t];
+  int                    sent_tuples   [QUERIES];
+  logic    [COUNT_W-1:0] count_sum     [QUERIES];
+  int                    chunks_sent   [QUERIES];
+  int                    finishes      [QUERIES];
+  int                    credits       [  LANES] [    QUERIES];
+  result_t               lane_queue    [  LANES] [    QUERIES] [$];
+  bit                    host_run      [QUERIES];
+  bit                    host_ready    [QUERIES];
+  int                    host_delay;
+  int                    aw_pct;
+  int                    w_pct;
+  int                    b_pct;
+  int                    send_pct;
+  logic    [       31:0] cons          [QUERIES];
+  byte                   stream        [QUERIES] [          $];
+  int                    partial_lines [QUERIES];
+  int                    err_events;
+  logic    [ ADDR_W-1:0] err_line_addr;
+  logic    [ ADDR_W-1:0] bad_addr;
+  bit                    bad_armed;
+
+  // ==========================================================================
+  // Lane models
+  // ==========================================================================
+  // Each lane keeps a queue per query and sends any query that holds a credit.
+  logic    [  LANES-1:0] lane_valid;
+  result_t [  LANES-1:0] lane_msg;
+  logic    [  LANES-1:0] lane_ready;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign result[l].valid  = lane_valid[l];
+    assign result[l].result = lane_msg[l];
+    assign lane_ready[l]    = result[l].ready;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        lane_valid[l] <= 1'b0;
+        lane_msg[l]   <= '0;
+        for (int q = 0; q < QUERIES; q++) begin
+          credits[l][q] = RESULT_CREDITS;
+        end
+      end else begin
+        if (result[l].credit_valid) begin
+          credits[l][result[l].credit_query]++;
+          if (credits[l][result[l].credit_query] > RESULT_CREDITS) begin
+            $error("lane %0d query %0d credit above %0d", l, result[l].credit_query,
+                   RESULT_CREDITS);
+            errors++;
+          end
+        end
+        if (!lane_valid[l] || lane_ready[l]) begin
+          int pick;
+          int first;
+          lane_valid[l] <= 1'b0;
+          pick  = -1;
+          first = $urandom_range(QUERIES - 1);
+          for (int k = 0; k < QUERIES; k++) begin
+            int q;
+            q = (first + k) % QUERIES;
+            if (pick < 0 && lane_queue[l][q].size() != 0 && credits[l][q] > 0) begin
+              pick = q;
+            end
+          end
+          if (pick >= 0 && $urandom_range(99) < send_pct) begin
+            lane_valid[l] <= 1'b1;
+            lane_msg[l]   <= lane_queue[l][pick].pop_front();
+            credits[l][pick]--;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Memory model
+  // ==========================================================================
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [ADDR_W-1:0]   addr;
+  } aw_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    int                  due;
+  } b_t;
+
+  aw_t                   aw_queue      [$];
+  logic [    LINE_W-1:0] w_queue       [$];
+  logic [LINE_BYTES-1:0] s_queue       [$];
+  b_t                    b_queue       [$];
+  logic [    LINE_W-1:0] mem_data      [logic [ADDR_W-1:0]];
+  logic [LINE_BYTES-1:0] mem_strb      [logic [ADDR_W-1:0]];
+  int                    records_done;
+  int                    record_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      aw_queue.delete();
+      w_queue.delete();
+      s_queue.delete();
+      b_queue.delete();
+    end else begin
+      if (awvalid && awready) begin
+        if (awlen != 0 || awsize != 3'd6 || awburst != 2'd1 || awaddr[5:0] != 0) begin
+          $error("write burst form: len %0d size %0d burst %0d addr %0h", awlen, awsize, awburst,
+                 awaddr);
+          errors++;
+        end
+        aw_queue.push_back('{id: awid, addr: awaddr});
+      end
+      if (wvalid && wready) begin
+        if (!wlast) begin
+          $error("WLAST low on a single-beat burst");
+          errors++;
+        end
+        w_queue.push_back(wdata);
+        s_queue.push_back(wstrb);
+      end
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        aw_t a;
+        logic [1:0] resp;
+        a = aw_queue.pop_front();
+        resp = 2'b00;
+        if (bad_armed && a.addr == bad_addr && a.id < QUERIES) begin
+          resp = 2'b10;
+          bad_armed = 1'b0;
+        end
+        mem_data[a.addr] = w_queue.pop_front();
+        mem_strb[a.addr] = s_queue.pop_front();
+        b_queue.push_back('{id: a.id, resp: resp, due: cycle + $urandom_range(30, 2)});
+        if (a.id < QUERIES) begin
+          if (a.addr < RING_BASE[a.id] || a.addr >= RING_BASE[a.id] + (64 << log2_of[a.id])) begin
+            $error("query %0d line written outside its ring at %0h", a.id, a.addr);
+            errors++;
+          end
+        end
+      end
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+      end
+      if ((!bvalid || bready) && b_queue.size() != 0 && b_queue[0].due <= cycle && $urandom_range(
+              99
+          ) < b_pct) begin
+        b_t b;
+        b = b_queue.pop_front();
+        bvalid <= 1'b1;
+        bid    <= b.id;
+        bresp  <= b.resp;
+      end
+      awready <= ($urandom_range(99) < aw_pct);
+      wready  <= ($urandom_range(99) < w_pct);
+    end
+  end
+
+  // ==========================================================================
+  // Host model
+  // ==========================================================================
+  // The host reads each line as soon as it is counted in OUT_PROD, keeps
+  // only the bytes under the strobes, and frees the ring slot.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < QUERIES; q++) begin
+        cons[q] = '0;
+      end
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        if (host_run[q] && host_ready[q] && cons[q] != csr.out_prod[q] && $urandom_range(
+                host_delay
+            ) == 0) begin
+          consume_line(q);
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_cons
+    assign csr.out_cons[q] = cons[q];
+  end
+
+  function automatic void consume_line(int q);
+    logic [    ADDR_W-1:0] addr;
+    logic [    LINE_W-1:0] data;
+    logic [LINE_BYTES-1:0] strb;
+    addr = RING_BASE[q] + 64 * (cons[q] & ((1 << log2_of[q]) - 1));
+    if (!mem_data.exists(addr)) begin
+      $error("query %0d line %0d missing at %0h", q, cons[q], addr);
+      errors++;
+      data = '0;
+      strb = '0;
+    end else begin
+      data = mem_data[addr];
+      strb = mem_strb[addr];
+      mem_data.delete(addr);
+    end
+    if (strb != '1) begin
+      partial_lines[q]++;
+    end
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (strb[b]) begin
+        stream[q].push_back(data[8*b+:8]);
+      end
+    end
+    cons[q]++;
+  endfunction
+
+  // ==========================================================================
+  // Finish notices and error events
+  // ==========================================================================
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog expired");
+      $finish;
+    end
+    if (rst_n && finish.valid) begin
+      finishes[finish.finish.query]++;
+    end
+    if (rst_n && err.valid) begin
+      err_events++;
+      err_line_addr = err.ev.addr;
+      if (err.ev.code != ST_WRITE_ERROR) begin
+        $error("error event code %0d", err.ev.code);
+        errors++;
+      end
+    end
+    if (rst_n && flush.rec_done_valid) begin
+      records_done++;
+      if (flush.rec_done_err) begin
+        record_errors++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+  task automatic start_query(int q, form_e form, int nvars, int log2);
+    plan_wr_t wr;
+    wr               = '0;
+    wr.kind          = PLAN_QUERY;
+    wr.query         = QID_W'(q);
+    wr.qrec.form     = form;
+    wr.qrec.nvars    = 3'(nvars);
+    wr.qrec.out_base = RING_BASE[q];
+    wr.qrec.out_log2 = 5'(log2);
+    @(posedge clk);
+    plan.valid <= 1'b1;
+    plan.wr    <= wr;
+    @(posedge clk);
+    plan.valid <= 1'b0;
+    nvars_of[q] = nvars;
+    log2_of[q]  = log2;
+    expected[q].delete();
+    stream[q].delete();
+    sent_tuples[q]   = 0;
+    count_sum[q]     = '0;
+    chunks_sent[q]   = 0;
+    finishes[q]      = 0;
+    partial_lines[q] = 0;
+    cons[q]          = '0;
+    host_ready[q]    = 1'b0;
+    @(posedge clk);
+    ctl.epoch[q]  <= ctl.epoch[q] + 1'b1;
+    ctl.active[q] <= 1'b1;
+    repeat (4) @(posedge clk);
+    host_ready[q] = 1'b1;
+  endtask
+
+  // One chunk of random leaf blocks, then its finish entry
+  task automatic send_chunk(int q, int lane, int blocks, int density);
+    int depth;
+    depth = nvars_of[q] - 1;
+    for (int b = 0; b < blocks; b++) begin
+      result_t m;
+      m       = '0;
+      m.kind  = RES_BLOCK;
+      m.query = QID_W'(q);
+      m.epoch = ctl.epoch[q];
+      m.chunk = CHUNK_W'(chunks_sent[q]);
+      m.depth = LEVEL_W'(depth);
+      for (int p = 0; p < LEVELS - 1; p++) begin
+        m.prefix[p] = (p < depth) ? $urandom() : 32'hdead_0000 + p;
+      end
+      for (int k = 0; k < BLOCK_IDS; k++) begin
+        m.keys[k] = $urandom();
+        m.mask[k] = ($urandom_range(99) < density);
+      end
+      if (density == 100) begin
+        m.keys[0] = 32'hffff_ffff;
+      end
+      for (int k = 0; k < BLOCK_IDS; k++) begin
+        if (m.mask[k]) begin
+          tuple_key_t key;
+          key = '0;
+          for (int p = 0; p < depth; p++) begin
+            key[p*KEY_W+:KEY_W] = m.prefix[p];
+          end
+          key[depth*KEY_W+:KEY_W] = m.keys[k];
+          expected[q][key]++;
+          sent_tuples[q]++;
+        end
+      end
+      lane_queue[lane][q].push_back(m);
+    end
+    send_finish(q, lane, 64'(0));
+  endtask
+
+  task automatic send_finish(int q, int lane, logic [COUNT_W-1:0] count);
+    result_t m;
+    m       = '0;
+    m.kind  = RES_FINISH;
+    m.query = QID_W'(q);
+    m.epoch = ctl.epoch[q];
+    m.chunk = CHUNK_W'(chunks_sent[q]);
+    m.count = count;
+    lane_queue[lane][q].push_back(m);
+    count_sum[q] += count;
+    chunks_sent[q]++;
+  endtask
+
+  function automatic bit lanes_empty(int q);
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_queue[l][q].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_finishes(int q, int limit);
+    int waited;
+    waited = 0;
+    while ((finishes[q] != chunks_sent[q] || !lanes_empty(
+        q
+    )) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (finishes[q] != chunks_sent[q]) begin
+      $error("query %0d: %0d finish notices for %0d chunks", q, finishes[q], chunks_sent[q]);
+      errors++;
+    end
+  endtask
+
+  task automatic do_flush(int q, output flush_rsp_t rsp, input int limit);
+    int waited;
+    @(posedge clk);
+    flush.flush_valid <= 1'b1;
+    flush.flush_query <= QID_W'(q);
+    do @(posedge clk); while (!flush.flush_ready);
+    flush.flush_valid <= 1'b0;
+    waited = 0;
+    while (!(flush.done_valid && flush.done_query == QID_W'(q)) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      $error("query %0d flush not done after %0d cycles", q, limit);
+      errors++;
+    end
+    rsp = flush.done;
+  endtask
+
+  task automatic end_query(int q);
+    @(posedge clk);
+    ctl.active[q] <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Drain the ring into the stream, then compare the tuples as a multiset
+  task automatic check_tuples(int q, flush_rsp_t rsp, bit complete);
+    int         size;
+    int         ntuples;
+    int         limit;
+    tuple_key_t key;
+    host_run[q] = 1'b1;
+    limit = 0;
+    while (cons[q] != csr.out_prod[q] && limit < 100000) begin
+      @(posedge clk);
+      limit++;
+    end
+    size = 4 * nvars_of[q];
+    if (complete && stream[q].size() % size != 0) begin
+      $error("query %0d stream of %0d bytes is not whole %0d-byte tuples", q, stream[q].size(),
+             size);
+      errors++;
+    end
+    ntuples = stream[q].size() / size;
+    if (partial_lines[q] > 1) begin
+      $error("query %0d has %0d partial lines", q, partial_lines[q]);
+      errors++;
+    end
+    for (int t = 0; t < ntuples; t++) begin
+      key = '0;
+      for (int b = 0; b < size; b++) begin
+        key[8*b+:8] = stream[q][t*size+b];
+      end
+      if (!expected[q].exists(key) || expected[q][key] == 0) begin
+        $error("query %0d unexpected tuple %0h", q, key);
+        errors++;
+      end else begin
+        expected[q][key]--;
+      end
+    end
+    if (rsp.count != COUNT_W'(ntuples)) begin
+      $error("query %0d completion count %0d, tuples written %0d", q, rsp.count, ntuples);
+      errors++;
+    end
+    if (csr.q_count[q] != COUNT_W'(ntuples)) begin
+      $error("query %0d COUNT %0d, tuples written %0d", q, csr.q_count[q], ntuples);
+      errors++;
+    end
+    if (complete && ntuples != sent_tuples[q]) begin
+      $error("query %0d wrote %0d tuples of %0d", q, ntuples, sent_tuples[q]);
+      errors++;
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    ctl.active <= '0;
+    ctl.kill <= '0;
+    for (int l = 0; l < LANES; l++) begin
+      for (int q = 0; q < QUERIES; q++) begin
+        lane_queue[l][q].delete();
+      end
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  flush_rsp_t rsp;
+  int         stall_seen;
+
+  always @(posedge clk) begin
+    if (stalled[0]) stall_seen++;
+  end
+
+  initial begin
+    errors            = 0;
+    cycle             = 0;
+    err_events        = 0;
+    records_done      = 0;
+    record_errors     = 0;
+    bad_armed         = 1'b0;
+    rst_n             = 1'b0;
+    plan.valid        = 1'b0;
+    plan.wr           = '0;
+    ctl.active        = '0;
+    ctl.epoch         = '0;
+    ctl.kill          = '0;
+    ctl.err_code      = '{default: ST_OK};
+    ctl.err_addr      = '0;
+    flush.flush_valid = 1'b0;
+    flush.flush_query = '0;
+    flush.rec_valid   = 1'b0;
+    flush.rec         = '0;
+    aw_pct            = 70;
+    w_pct             = 70;
+    b_pct             = 70;
+    send_pct          = 80;
+    host_delay        = 2;
+    stall_seen        = 0;
+    for (int q = 0; q < QUERIES; q++) begin
+      host_run[q] = 1'b1;
+      log2_of[q]  = 0;
+      nvars_of[q] = 1;
+    end
+    do_reset();
+
+    // ------------------------------------------------------------------------
+    // Packer alignment for every tuple size, random masks, ring wrap
+    // ------------------------------------------------------------------------
+    for (int round = 0; round < 2; round++) begin
+      $display("phase: alignment round %0d", round);
+      for (int q = 0; q < QUERIES; q++) begin
+        int nv;
+        nv = (round == 0) ? q + 1 : ((q < 2) ? q + 5 : q - 1);
+        start_query(q, FORM_TUPLES, nv, (q == 3) ? 0 : q + 1);
+      end
+      for (int c = 0; c < 12; c++) begin
+        for (int q = 0; q < QUERIES; q++) begin
+          send_chunk(q, $urandom_range(LANES - 1), $urandom_range(6),
+                     (c % 3 == 0) ? 100 : $urandom_range(90));
+        end
+      end
+      for (int q = 0; q < QUERIES; q++) begin
+        wait_finishes(q, 50000);
+      end
+      for (int q = 0; q < QUERIES; q++) begin
+        do_flush(q, rsp, 50000);
+        check_tuples(q, rsp, 1'b1);
+        if (rsp.write_err || rsp.limit_hit) begin
+          $error("query %0d flush reports an error", q);
+          errors++;
+        end
+        end_query(q);
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // One query with a full ring while another streams
+    // ------------------------------------------------------------------------
+    $display("phase: full ring");
+    aw_pct = 100;
+    w_pct  = 100;
+    b_pct  = 100;
+    start_query(0, FORM_TUPLES, 3, 2);
+    start_query(1, FORM_TUPLES, 2, 4);
+    host_run[0] = 1'b0;
+    for (int c = 0; c < 10; c++) begin
+      send_chunk(0, c % LANES, 4, 100);
+    end
+    for (int c = 0; c < 40; c++) begin
+      send_chunk(1, c % LANES, 4, 70);
+    end
+    wait_finishes(1, 50000);
+    do_flush(1, rsp, 50000);
+    check_tuples(1, rsp, 1'b1);
+    end_query(1);
+    if (stall_seen == 0 || !stalled[0]) begin
+      $error("query 0 never reported a stall with its ring full");
+      errors++;
+    end
+    host_run[0] = 1'b1;
+    wait_finishes(0, 50000);
+    do_flush(0, rsp, 50000);
+    check_tuples(0, rsp, 1'b1);
+    end_query(0);
+
+    // ------------------------------------------------------------------------
+    // Count form with carries between the halves
+    // ------------------------------------------------------------------------
+    $display("phase: count form");
+    aw_pct = 60;
+    w_pct  = 60;
+    b_pct  = 60;
+    start_query(2, FORM_COUNT, 3, 0);
+    for (int c = 0; c < 30; c++) begin
+      send_finish(2, c % LANES, {32'($urandom_range(3)), 32'hffff_fff0 + 32'($urandom_range(15))});
+    end
+    lane_queue[0][2].push_front('{kind: RES_BLOCK, query: 2'd2, epoch: ctl.epoch[2], mask: '1,
+                                default: '0});
+    wait_finishes(2, 50000);
+    do_flush(2, rsp, 50000);
+    if (rsp.count != count_sum[2] || csr.q_count[2] != count_sum[2]) begin
+      $error("count form: completion %0h, COUNT %0h, expected %0h", rsp.count, csr.q_count[2],
+             count_sum[2]);
+      errors++;
+    end
+    if (csr.out_prod[2] != 0) begin
+      $error("count form wrote %0d lines", csr.out_prod[2]);
+      errors++;
+    end
+    end_query(2);
+
+    // ------------------------------------------------------------------------
+    // Kill with a full ring
+    // ------------------------------------------------------------------------
+    $display("phase: kill");
+    start_query(0, FORM_TUPLES, 5, 1);
+    start_query(3, FORM_TUPLES, 1, 3);
+    host_run[0] = 1'b0;
+    for (int c = 0; c < 16; c++) begin
+      send_chunk(0, c % LANES, 3, 80);
+      send_chunk(3, (c + 1) % LANES, 2, 50);
+    end
+    repeat (2000) @(posedge clk);
+    ctl.kill[0] <= 1'b1;
+    @(posedge clk);
+    ctl.kill[0] <= 1'b0;
+    repeat (20) @(posedge clk);
+    for (int l = 0; l < LANES; l++) begin
+      lane_queue[l][0].delete();
+    end
+    repeat (50) @(posedge clk);
+    if (!quiet[0]) begin
+      $error("killed query 0 not quiet");
+      errors++;
+    end
+    do_flush(0, rsp, 5000);
+    check_tuples(0, rsp, 1'b0);
+    end_query(0);
+    wait_finishes(3, 50000);
+    do_flush(3, rsp, 50000);
+    check_tuples(3, rsp, 1'b1);
+    end_query(3);
+
+    // ------------------------------------------------------------------------
+    // Write error on an output line, and completion records
+    // ------------------------------------------------------------------------
+    $display("phase: write error");
+    start_query(1, FORM_TUPLES, 2, 3);
+    bad_addr  = RING_BASE[1] + 64 * 5;
+    bad_armed = 1'b1;
+    for (int c = 0; c < 8; c++) begin
+      send_chunk(1, c % LANES, 4, 100);
+    end
+    while (err_events == 0 && cycle < WATCHDOG) begin
+      @(posedge clk);
+    end
+    ctl.kill[1] <= 1'b1;
+    @(posedge clk);
+    ctl.kill[1] <= 1'b0;
+    repeat (20) @(posedge clk);
+    for (int l = 0; l < LANES; l++) begin
+      lane_queue[l][1].delete();
+    end
+    repeat (50) @(posedge clk);
+    do_flush(1, rsp, 50000);
+    if (!rsp.write_err || err_events != 1 || err_line_addr != bad_addr) begin
+      $error("write error: flag %0d, %0d events, address %0h", rsp.write_err, err_events,
+             err_line_addr);
+      errors++;
+    end
+    if (csr.out_prod[1] != 5 || rsp.count != COUNT_W'((5 * 16) / 2)) begin
+      $error("write error: OUT_PROD %0d, count %0d", csr.out_prod[1], rsp.count);
+      errors++;
+    end
+    end_query(1);
+
+    for (int r = 0; r < 3; r++) begin
+      @(posedge clk);
+      flush.rec_valid <= 1'b1;
+      flush.rec.line  <= LINE_ADDR_W'(42'h77_0000 + r);
+      flush.rec.data  <= {16{32'hc0de_0000 + r}};
+      do @(posedge clk); while (!flush.rec_ready);
+      flush.rec_valid <= 1'b0;
+    end
+    repeat (300) @(posedge clk);
+    if (records_done != 3 || record_errors != 0) begin
+      $error("records: %0d done, %0d errors", records_done, record_errors);
+      errors++;
+    end
+    for (int r = 0; r < 3; r++) begin
+      logic [ADDR_W-1:0] a;
+      a = {LINE_ADDR_W'(42'h77_0000 + r), 6'd0};
+      if (!mem_data.exists(a) || mem_data[a] != {16{32'hc0de_0000 + r}} || mem_strb[a] != '1) begin
+        $error("record %0d not written at %0h", r, a);
+        errors++;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Reset under traffic, then a clean query
+    // ------------------------------------------------------------------------
+    $display("phase: reset");
+    start_query(2, FORM_TUPLES, 4, 2);
+    for (int c = 0; c < 10; c++) begin
+      send_chunk(2, c % LANES, 3, 60);
+    end
+    repeat (100) @(posedge clk);
+    do_reset();
+    start_query(2, FORM_TUPLES, 4, 2);
+    for (int c = 0; c < 10; c++) begin
+      send_chunk(2, c % LANES, 3, 60);
+    end
+    wait_finishes(2, 50000);
+    do_flush(2, rsp, 50000);
+    check_tuples(2, rsp, 1'b1);
+    end_query(2);
+
+    if (errors == 0) begin
+      $display("cycles: %0d", cycle);
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

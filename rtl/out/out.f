@@ -1,0 +1,2 @@
+tg_out_write.sv
+tg_out.sv

@@ -1,0 +1,359 @@
+// ============================================================================
+// tg_out_write.sv : Output write port and write response accounting
+// ============================================================================
+
+module tg_out_write
+  import tg_pkg::*;
+#(
+    parameter int WQ_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Plan fields and slot starts
+    input logic [QUERIES-1:0]             start,
+    input logic [QUERIES-1:0][       2:0] nvars,
+    input logic [QUERIES-1:0][ADDR_W-1:0] out_base,
+    input logic [QUERIES-1:0][       4:0] out_log2,
+
+    // Lines from the packer, one write queue slot reserved for each
+    output logic              line_room,
+    input  logic              line_valid,
+    input  logic [ QID_W-1:0] line_query,
+    input  logic [      31:0] line_index,
+    input  logic [LINE_W-1:0] line_data,
+    input  logic [       4:0] line_words,
+    input  logic              line_last,
+
+    // Completion records
+    input  logic       rec_valid,
+    output logic       rec_ready,
+    input  record_wr_t rec,
+    output logic       rec_done_valid,
+    output logic       rec_done_err,
+
+    // Per-query results
+    output logic       [QUERIES-1:0]              idle,
+    output logic       [QUERIES-1:0][       31:0] lines_written,
+    output logic       [QUERIES-1:0][COUNT_W-1:0] tuples_written,
+    output logic       [QUERIES-1:0]              write_err,
+    output logic                                  err_valid,
+    output err_event_t                            err_ev,
+
+    // AXI4 write master
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [    ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    output logic [    LINE_W-1:0] m_axi_wdata,
+    output logic [LINE_BYTES-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp
+);
+
+  localparam int CREDIT_W = $clog2(WQ_DEPTH + 1);
+  localparam int PENDING_W = 16;
+  localparam logic [AXI_ID_W-1:0] RECORD_ID = AXI_ID_W'(QUERIES);
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [ADDR_W-1:0]     addr;
+    logic [LINE_BYTES-1:0] strb;
+    logic [LINE_W-1:0]     data;
+  } wq_entry_t;
+
+  // Tuples that end in a stream of words, by tuple size and phase
+  function automatic logic [7:0] tuple_step(input logic [2:0] size, input logic [4:0] words);
+    logic [4:0] whole;
+    logic [2:0] rest;
+    whole = '0;
+    rest  = '0;
+    for (int n = 1; n <= LEVELS; n++) begin
+      if (size == 3'(n)) begin
+        for (int w = 0; w < 32; w++) begin
+          if (words == 5'(w)) begin
+            whole = 5'(w / n);
+            rest  = 3'(w % n);
+          end
+        end
+      end
+    end
+    return {whole, rest};
+  endfunction
+
+  // ==========================================================================
+  // Line register and address
+  // ==========================================================================
+  logic                  hold_valid;
+  logic [     QID_W-1:0] hold_query;
+  logic [          31:0] hold_index;
+  logic [    LINE_W-1:0] hold_data;
+  logic [    ADDR_W-1:0] hold_offset;
+  logic [LINE_BYTES-1:0] hold_strb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else begin
+      hold_valid <= line_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_valid) begin
+      hold_query  <= line_query;
+      hold_index  <= line_index;
+      hold_data   <= line_data;
+      hold_offset <= (ADDR_W'(line_index) & ~({ADDR_W{1'b1}} << out_log2[line_query])) << 6;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        hold_strb[b] <= !line_last || (b < 4 * int'(line_words));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Write queue
+  // ==========================================================================
+  wq_entry_t                          wq_in;
+  wq_entry_t                          wq_out;
+  logic                               wq_push;
+  logic                               wq_in_ready;
+  logic                               wq_valid;
+  logic                               wq_pop;
+  logic      [          CREDIT_W-1:0] credits;
+  logic                               rec_take;
+  logic                               aw_sent;
+  logic                               w_sent;
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [$clog2(WQ_DEPTH+1)-1:0] wq_count;
+  logic      [                  31:0] hold_index_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign hold_index_unused = hold_index;
+  assign rec_take = rec_valid && rec_ready;
+  assign wq_push = hold_valid || rec_take;
+  assign line_room = (credits != '0);
+  assign rec_ready = rst_n && !hold_valid && (credits > CREDIT_W'(line_valid));
+
+  always_comb begin
+    if (hold_valid) begin
+      wq_in.id   = AXI_ID_W'(hold_query);
+      wq_in.addr = out_base[hold_query] + hold_offset;
+      wq_in.strb = hold_strb;
+      wq_in.data = hold_data;
+    end else begin
+      wq_in.id   = RECORD_ID;
+      wq_in.addr = {rec.line, 6'd0};
+      wq_in.strb = '1;
+      wq_in.data = rec.data;
+    end
+  end
+
+  tg_fifo #(
+      .WIDTH($bits(wq_entry_t)),
+      .DEPTH(WQ_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wq_push),
+      .in_ready (wq_in_ready),
+      .in_data  (wq_in),
+      .out_valid(wq_valid),
+      .out_ready(wq_pop),
+      .out_data (wq_out),
+      .count    (wq_count)
+  );
+
+  // Slots are reserved a cycle ahead, so the queue never refuses a push
+  // verilator lint_off UNUSEDSIGNAL
+  logic wq_in_ready_unused;
+  // verilator lint_on UNUSEDSIGNAL
+  assign wq_in_ready_unused = wq_in_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits <= CREDIT_W'(WQ_DEPTH);
+    end else begin
+      credits <= credits - CREDIT_W'(line_valid) - CREDIT_W'(rec_take) + CREDIT_W'(wq_pop);
+    end
+  end
+
+  // ==========================================================================
+  // Address and data channels
+  // ==========================================================================
+  assign m_axi_awvalid = wq_valid && !aw_sent;
+  assign m_axi_awid    = wq_out.id;
+  assign m_axi_awaddr  = wq_out.addr;
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = 3'd6;
+  assign m_axi_awburst = 2'd1;
+  assign m_axi_wvalid  = wq_valid && !w_sent;
+  assign m_axi_wdata   = wq_out.data;
+  assign m_axi_wstrb   = wq_out.strb;
+  assign m_axi_wlast   = 1'b1;
+
+  assign wq_pop = wq_valid && (aw_sent || m_axi_awready) && (w_sent || m_axi_wready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_sent <= 1'b0;
+      w_sent  <= 1'b0;
+    end else if (wq_pop) begin
+      aw_sent <= 1'b0;
+      w_sent  <= 1'b0;
+    end else begin
+      aw_sent <= aw_sent || (m_axi_awvalid && m_axi_awready);
+      w_sent  <= w_sent || (m_axi_wvalid && m_axi_wready);
+    end
+  end
+
+  // ==========================================================================
+  // Write responses
+  // ==========================================================================
+  logic                b_valid;
+  logic [AXI_ID_W-1:0] b_id;
+  logic                b_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_bready <= 1'b0;
+      b_valid      <= 1'b0;
+      b_id         <= '0;
+      b_err        <= 1'b0;
+    end else begin
+      m_axi_bready <= 1'b1;
+      b_valid      <= m_axi_bvalid && m_axi_bready;
+      b_id         <= m_axi_bid;
+      b_err        <= (m_axi_bresp == 2'b10) || (m_axi_bresp == 2'b11);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_done_valid <= 1'b0;
+      rec_done_err   <= 1'b0;
+    end else begin
+      rec_done_valid <= b_valid && (b_id == RECORD_ID);
+      rec_done_err   <= b_err;
+    end
+  end
+
+  // ==========================================================================
+  // Per-query write accounting
+  // ==========================================================================
+  // Responses of one ID return in order, so the n-th response of a query
+  // belongs to its n-th line, and tuples are counted from the word phase.
+  logic [QUERIES-1:0][PENDING_W-1:0] pending;
+  logic [QUERIES-1:0][         31:0] resp_line;
+  logic [QUERIES-1:0][          2:0] phase;
+  logic [QUERIES-1:0]                last_sent;
+  logic [QUERIES-1:0][         31:0] last_index;
+  logic [QUERIES-1:0][          4:0] last_words;
+  logic [QUERIES-1:0][         31:0] tuples_low;
+  logic [QUERIES-1:0][         31:0] tuples_high;
+  logic [QUERIES-1:0]                tuples_carry;
+  logic [QUERIES-1:0]                resp_hit;
+  logic [  QID_W-1:0]                resp_query;
+
+  assign resp_query = QID_W'(b_id);
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      resp_hit[q] = b_valid && (b_id == AXI_ID_W'(q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending       <= '0;
+      resp_line     <= '0;
+      phase         <= '0;
+      last_sent     <= '0;
+      last_index    <= '0;
+      last_words    <= '0;
+      tuples_low    <= '0;
+      tuples_high   <= '0;
+      tuples_carry  <= '0;
+      lines_written <= '0;
+      write_err     <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic [ 4:0] words;
+        logic [ 7:0] step;
+        logic [32:0] sum;
+        words = (last_sent[q] && (resp_line[q] == last_index[q])) ? last_words[q] : 5'd16;
+        step  = tuple_step(nvars[q], words + 5'(phase[q]));
+        sum   = {1'b0, tuples_low[q]} + 33'(step[7:3]);
+        if (start[q]) begin
+          pending[q]       <= '0;
+          resp_line[q]     <= '0;
+          phase[q]         <= '0;
+          last_sent[q]     <= 1'b0;
+          tuples_low[q]    <= '0;
+          tuples_high[q]   <= '0;
+          tuples_carry[q]  <= 1'b0;
+          lines_written[q] <= '0;
+          write_err[q]     <= 1'b0;
+        end else begin
+          pending[q] <= pending[q] + PENDING_W'(line_valid && (line_query == QID_W'(q)))
+                        - PENDING_W'(resp_hit[q]);
+          if (line_valid && line_last && (line_query == QID_W'(q))) begin
+            last_sent[q]  <= 1'b1;
+            last_index[q] <= line_index;
+            last_words[q] <= line_words;
+          end
+          tuples_carry[q] <= 1'b0;
+          tuples_high[q]  <= tuples_high[q] + 32'(tuples_carry[q]);
+          if (resp_hit[q]) begin
+            resp_line[q] <= resp_line[q] + 32'd1;
+            if (b_err) begin
+              write_err[q] <= 1'b1;
+            end else if (!write_err[q]) begin
+              lines_written[q] <= lines_written[q] + 32'd1;
+              phase[q]         <= step[2:0];
+              tuples_low[q]    <= sum[31:0];
+              tuples_carry[q]  <= sum[32];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      idle[q]           = (pending[q] == '0) && !tuples_carry[q];
+      tuples_written[q] = {tuples_high[q], tuples_low[q]};
+    end
+  end
+
+  // ==========================================================================
+  // Write errors
+  // ==========================================================================
+  logic [ADDR_W-1:0] err_offset;
+
+  assign err_offset = (ADDR_W'(resp_line[resp_query]) & ~({ADDR_W{1'b1}} << out_log2[resp_query])) << 6;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+    end else begin
+      err_valid <= b_valid && b_err && (b_id != RECORD_ID);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_ev.query <= resp_query;
+    err_ev.code  <= ST_WRITE_ERROR;
+    err_ev.addr  <= out_base[resp_query] + err_offset;
+  end
+
+endmodule
