@@ -17,12 +17,12 @@ SIM_TEST  = $(SIM) sim --top "$$TOP" --seed "$$SEED" \
 # ----------------------------------------------------------------------------
 SYNTH    := gatesyn
 
-# $(call ELAB_RUN,TOP,FILE_LIST,MACRO_MODELS)
+# $(call ELAB_RUN,TOP,FILE_LISTS,MACRO_MODELS)
 # Refuses latches, loops and undriven or multiply driven nets. The macro
 # models are read as trusted black boxes, so only their ports count.
 ELAB_RUN  = $(SYNTH) lint --top $(1) --rules chip --no-latches \
             $(foreach m,$(3),--ours $(m) --blackbox $(basename $(notdir $(m)))) \
-            -F $(2)
+            $(addprefix -F ,$(2))
 
 # $(call SYNTH_RUN,TOP,FILE_LIST,SDC,NETLIST,STAGE_DIR,LIBERTY_FILES)
 # Liberty files go with the cells first and the macros last, because the first
