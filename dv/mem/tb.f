@@ -1,0 +1,6 @@
+// Read port unit testbench
+-F ../../rtl/common/common.f
+-F ../../rtl/mem/mem.f
+../../rtl/mem/tg_mem_chk.sv
+tg_mem_bind.sv
+tb_mem.sv

@@ -1,0 +1,320 @@
+// ============================================================================
+// tg_mem.sv : Read ports, tags, fills and stream prefetch
+// ============================================================================
+
+module tg_mem
+  import tg_pkg::*;
+  import tg_mem_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    tg_fill_if.mem       fill,
+    tg_cmd_rd_if.mem     cmd_rd,
+    tg_stream_if.mem     stream    [LANES],
+    tg_read_count_if.mem read_count,
+
+    // AXI4 read masters
+    output logic [READ_PORTS-1:0]               m_axi_arvalid,
+    input  logic [READ_PORTS-1:0]               m_axi_arready,
+    output logic [READ_PORTS-1:0][AXI_ID_W-1:0] m_axi_arid,
+    output logic [READ_PORTS-1:0][  ADDR_W-1:0] m_axi_araddr,
+    output logic [READ_PORTS-1:0][         7:0] m_axi_arlen,
+    output logic [READ_PORTS-1:0][         2:0] m_axi_arsize,
+    output logic [READ_PORTS-1:0][         1:0] m_axi_arburst,
+    input  logic [READ_PORTS-1:0]               m_axi_rvalid,
+    output logic [READ_PORTS-1:0]               m_axi_rready,
+    input  logic [READ_PORTS-1:0][AXI_ID_W-1:0] m_axi_rid,
+    input  logic [READ_PORTS-1:0][  LINE_W-1:0] m_axi_rdata,
+    input  logic [READ_PORTS-1:0][         1:0] m_axi_rresp,
+    input  logic [READ_PORTS-1:0]               m_axi_rlast
+);
+
+  // Requesters
+  logic        [  READ_PORTS-1:0]                miss_in_ready;
+  logic        [  READ_PORTS-1:0]                miss_valid;
+  miss_t       [  READ_PORTS-1:0]                miss;
+  logic                                          cmd_in_ready;
+  logic                                          cmd_valid;
+  cmd_rd_req_t                                   cmd_req;
+  logic                                          cmd_slot_free;
+  logic        [   CMD_TAG_W-1:0]                cmd_slot;
+
+  // Stream candidate
+  logic        [STREAM_TOTAL-1:0]                sreq_valid;
+  stream_req_t [STREAM_TOTAL-1:0]                sreq;
+  logic        [STREAM_TOTAL-1:0]                sreq_live;
+  logic        [STREAM_TOTAL-1:0]                close_all;
+  logic        [STREAM_TOTAL-1:0]                pending;
+  logic        [       SID_W-1:0]                sptr;
+  logic        [       SID_W-1:0]                win;
+  logic                                          win_valid;
+  logic                                          cand_valid;
+  logic        [       SID_W-1:0]                cand_sid;
+  stream_req_t                                   cand;
+  logic                                          cand_drop;
+  logic                                          cand_free;
+
+  // Assignment
+  logic        [  READ_PORTS-1:0][TAG_CNT_W-1:0] free_tags;
+  logic        [  READ_PORTS-1:0]                port_ready;
+  logic        [ DIRECT_SRCS-1:0]                direct_valid;
+  logic        [ DIRECT_SRCS-1:0]                direct_take;
+  logic        [  READ_PORTS-1:0]                port_take;
+  logic        [  READ_PORTS-1:0][    SRC_W-1:0] port_src;
+  logic                                          stream_take;
+  logic        [      PORT_W-1:0]                stream_port;
+  port_req_t   [  READ_PORTS-1:0]                port_req;
+
+  // Returned beats
+  logic        [  READ_PORTS-1:0]                beat_valid;
+  beat_t       [  READ_PORTS-1:0]                beat;
+  logic        [  READ_PORTS-1:0]                cmd_wr;
+  logic        [  READ_PORTS-1:0]                fill_valid_int;
+  logic        [  READ_PORTS-1:0]                count_valid;
+  logic        [  READ_PORTS-1:0]                arvalid;
+  // Observed only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [  READ_PORTS-1:0]                landing_full;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                          rsp_valid;
+
+  // ==========================================================================
+  // Miss and command inputs
+  // ==========================================================================
+  for (genvar p = 0; p < READ_PORTS; p++) begin : g_miss
+    tg_skid #(
+        .WIDTH($bits(miss_t))
+    ) u_miss_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (fill.miss_valid[p]),
+        .in_ready (miss_in_ready[p]),
+        .in_data  (fill.miss[p]),
+        .out_valid(miss_valid[p]),
+        .out_ready(direct_take[p]),
+        .out_data (miss[p])
+    );
+  end
+
+  assign fill.miss_ready = rst_n ? miss_in_ready : '0;
+
+  tg_skid #(
+      .WIDTH($bits(cmd_rd_req_t))
+  ) u_cmd_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_rd.req_valid),
+      .in_ready (cmd_in_ready),
+      .in_data  (cmd_rd.req),
+      .out_valid(cmd_valid),
+      .out_ready(direct_take[SRC_CMD]),
+      .out_data (cmd_req)
+  );
+
+  assign cmd_rd.req_ready = rst_n && cmd_in_ready;
+
+  // ==========================================================================
+  // Stream candidate
+  // ==========================================================================
+  // One stream burst is offered per cycle. A stream stays out of the choice
+  // while its request is held here, so its next request is never stale.
+  always_comb begin
+    sreq_live = sreq_valid & ~close_all;
+    win_valid = 1'b0;
+    win       = '0;
+    for (int i = STREAM_TOTAL - 1; i >= 0; i--) begin
+      if (sreq_live[SID_W'(sptr+SID_W'(i))]) begin
+        win_valid = 1'b1;
+        win       = SID_W'(sptr + SID_W'(i));
+      end
+    end
+    cand_drop = cand_valid && close_all[cand_sid];
+    cand_free = !cand_valid || stream_take || cand_drop;
+    for (int s = 0; s < STREAM_TOTAL; s++) begin
+      pending[s] = (cand_valid && (cand_sid == SID_W'(s))) ||
+                   (cand_free && win_valid && (win == SID_W'(s)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid <= 1'b0;
+      sptr       <= '0;
+    end else if (cand_free) begin
+      cand_valid <= win_valid;
+      if (win_valid) begin
+        sptr <= win + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_free && win_valid) begin
+      cand_sid <= win;
+      cand     <= sreq[win];
+    end
+  end
+
+  // ==========================================================================
+  // Port assignment
+  // ==========================================================================
+  assign direct_valid = {cmd_valid && cmd_slot_free, miss_valid};
+
+  tg_mem_alloc u_alloc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .free_tags   (free_tags),
+      .port_ready  (port_ready),
+      .direct_valid(direct_valid),
+      .stream_valid(cand_valid && !cand_drop),
+      .stream_ports(cand.ports),
+      .port_take   (port_take),
+      .port_src    (port_src),
+      .direct_take (direct_take),
+      .stream_take (stream_take),
+      .stream_port (stream_port)
+  );
+
+  always_comb begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      port_req[p] = '0;
+      if (port_src[p] == SRC_W'(SRC_STREAM)) begin
+        port_req[p].line       = cand.line;
+        port_req[p].len        = cand.len;
+        port_req[p].query      = cand.query;
+        port_req[p].counted    = 1'b1;
+        port_req[p].dest.kind  = DEST_STREAM;
+        port_req[p].dest.sid   = cand_sid;
+        port_req[p].dest.gen   = cand.gen;
+        port_req[p].dest.index = cand.index[p];
+      end else if (port_src[p] == SRC_W'(SRC_CMD)) begin
+        port_req[p].line      = cmd_req.line;
+        port_req[p].query     = cmd_req.query;
+        port_req[p].counted   = cmd_req.counted;
+        port_req[p].dest.kind = DEST_CMD;
+        port_req[p].dest.slot = cmd_slot;
+      end else begin
+        for (int k = 0; k < READ_PORTS; k++) begin
+          if (port_src[p] == SRC_W'(k)) begin
+            port_req[p].line      = miss[k].line;
+            port_req[p].query     = miss[k].query;
+            port_req[p].counted   = 1'b1;
+            port_req[p].dest.kind = DEST_MISS;
+            port_req[p].dest.bank = miss[k].bank;
+            port_req[p].dest.mshr = miss[k].mshr;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read ports
+  // ==========================================================================
+  for (genvar p = 0; p < READ_PORTS; p++) begin : g_port
+    tg_mem_port u_port (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .take        (port_take[p]),
+        .req         (port_req[p]),
+        .ready       (port_ready[p]),
+        .free_tags   (free_tags[p]),
+        .arvalid     (arvalid[p]),
+        .arready     (m_axi_arready[p]),
+        .arid        (m_axi_arid[p]),
+        .araddr      (m_axi_araddr[p]),
+        .arlen       (m_axi_arlen[p]),
+        .arsize      (m_axi_arsize[p]),
+        .arburst     (m_axi_arburst[p]),
+        .count_valid (count_valid[p]),
+        .count       (read_count.count[p]),
+        .rvalid      (m_axi_rvalid[p]),
+        .rready      (m_axi_rready[p]),
+        .rid         (m_axi_rid[p]),
+        .rdata       (m_axi_rdata[p]),
+        .rresp       (m_axi_rresp[p]),
+        .rlast       (m_axi_rlast[p]),
+        .beat_valid  (beat_valid[p]),
+        .beat        (beat[p]),
+        .fill_valid  (fill_valid_int[p]),
+        .fill_ready  (fill.fill_ready[p]),
+        .fill        (fill.fill[p]),
+        .landing_full(landing_full[p])
+    );
+
+    assign cmd_wr[p] = beat_valid[p] && (beat[p].dest.kind == DEST_CMD);
+  end
+
+  assign m_axi_arvalid    = rst_n ? arvalid : '0;
+  assign read_count.valid = rst_n ? count_valid : '0;
+  assign fill.fill_valid  = rst_n ? fill_valid_int : '0;
+
+  // ==========================================================================
+  // Command reads
+  // ==========================================================================
+  tg_mem_cmd u_cmd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot_free(cmd_slot_free),
+      .slot     (cmd_slot),
+      .take     (direct_take[SRC_CMD]),
+      .take_tag (cmd_req.tag),
+      .wr_valid (cmd_wr),
+      .wr_beat  (beat),
+      .rsp_valid(rsp_valid),
+      .rsp      (cmd_rd.rsp)
+  );
+
+  assign cmd_rd.rsp_valid = rst_n && rsp_valid;
+
+  // ==========================================================================
+  // Stream prefetch
+  // ==========================================================================
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [STREAMS-1:0] open_ok;
+    logic [STREAMS-1:0] data_valid;
+    logic               open_fire;
+
+    assign open_fire               = stream[lane].open_valid && stream[lane].open_ready;
+    assign stream[lane].open_ready = rst_n && open_ok[stream[lane].open.stream];
+    assign stream[lane].data_valid = rst_n ? data_valid : '0;
+
+    for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+      localparam int SID = lane * STREAMS + s;
+
+      logic [READ_PORTS-1:0] wr_valid;
+
+      always_comb begin
+        for (int p = 0; p < READ_PORTS; p++) begin
+          wr_valid[p] = beat_valid[p] && (beat[p].dest.kind == DEST_STREAM) &&
+                        (beat[p].dest.sid == SID_W'(SID));
+        end
+      end
+
+      assign close_all[SID] = stream[lane].close[s];
+
+      tg_mem_stream u_stream (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .open_fire (open_fire && (stream[lane].open.stream == STREAM_W'(s))),
+          .open      (stream[lane].open),
+          .open_ok   (open_ok[s]),
+          .close     (stream[lane].close[s]),
+          .pending   (pending[SID]),
+          .req_valid (sreq_valid[SID]),
+          .req       (sreq[SID]),
+          .issue     (stream_take && (cand_sid == SID_W'(SID))),
+          .issue_port(stream_port),
+          .issue_len (cand.len),
+          .wr_valid  (wr_valid),
+          .wr_beat   (beat),
+          .data_valid(data_valid[s]),
+          .data_ready(stream[lane].data_ready[s]),
+          .data_err  (stream[lane].data_err[s]),
+          .data      (stream[lane].data[s])
+      );
+    end
+  end
+
+endmodule
