@@ -2,4 +2,6 @@
 -F ../../rtl/common/common.f
 -F ../common/chk.f
 -F ../../rtl/out/out.f
+../../rtl/out/tg_out_chk.sv
+tg_out_bind.sv
 tb_out.sv

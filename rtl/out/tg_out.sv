@@ -144,6 +144,11 @@ module tg_out
   logic    [SOURCES-1:0]                   queue_ready;
   logic    [SOURCES-1:0][INTAKE_CNT_W-1:0] queue_count;
   logic    [  LANES-1:0]                   credit_valid;
+  // Intake transfers, watched by the checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic    [  LANES-1:0]                   lane_push;
+  logic    [  LANES-1:0][       QID_W-1:0] lane_query;
+  // verilator lint_on UNUSEDSIGNAL
   logic    [  LANES-1:0][       QID_W-1:0] credit_query;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -171,6 +176,8 @@ module tg_out
     end
 
     assign result[l].ready        = lane_ready[result[l].result.query];
+    assign lane_push[l]           = result[l].valid && result[l].ready;
+    assign lane_query[l]          = result[l].result.query;
     assign result[l].credit_valid = credit_valid[l];
     assign result[l].credit_query = credit_query[l];
   end

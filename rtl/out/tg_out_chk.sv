@@ -1,0 +1,140 @@
+// ============================================================================
+// tg_out_chk.sv : Output unit handshake, credit and ring checks
+// ============================================================================
+
+module tg_out_chk
+  import tg_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [     LANES-1:0]            lane_push,
+    input logic [     LANES-1:0][QID_W-1:0] lane_query,
+    input logic [     LANES-1:0]            credit_valid,
+    input logic [     LANES-1:0][QID_W-1:0] credit_query,
+    input logic [   QUERIES-1:0]            sent,
+    input logic [   QUERIES-1:0]            start,
+    input logic [   QUERIES-1:0][     31:0] lines_made,
+    input logic [   QUERIES-1:0][     31:0] out_cons,
+    input logic [   QUERIES-1:0][      4:0] out_log2,
+    input logic [   QUERIES-1:0]            stop,
+    input logic                             m_axi_awvalid,
+    input logic                             m_axi_awready,
+    input logic [  AXI_ID_W-1:0]            m_axi_awid,
+    input logic [    ADDR_W-1:0]            m_axi_awaddr,
+    input logic [           7:0]            m_axi_awlen,
+    input logic                             m_axi_wvalid,
+    input logic                             m_axi_wready,
+    input logic [    LINE_W-1:0]            m_axi_wdata,
+    input logic [LINE_BYTES-1:0]            m_axi_wstrb,
+    input logic                             m_axi_wlast,
+    input logic                             m_axi_bvalid,
+    input logic                             m_axi_bready,
+    input logic [  AXI_ID_W-1:0]            m_axi_bid
+);
+
+  localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
+
+  // ==========================================================================
+  // Write channels
+  // ==========================================================================
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ))
+  else $error("%m: AW changed before AWREADY");
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+      $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ))
+  else $error("%m: W changed before WREADY");
+
+  a_aw_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> (m_axi_awlen == 8'd0) && (m_axi_awaddr[5:0] == 6'd0) &&
+      (m_axi_awid <= AXI_ID_W'(QUERIES)))
+  else $error("%m: AW is not a single aligned beat with a slot or record ID");
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast)
+  else $error("%m: WLAST low");
+
+  a_valid_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  else $error("%m: write port active in reset");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {m_axi_awvalid, m_axi_wvalid, m_axi_bready}
+  ))
+  else $error("%m: write port control unknown");
+
+  // Every response answers an address already sent
+  logic [15:0] writes_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open <= '0;
+    end else begin
+      writes_open <= writes_open + 16'(m_axi_awvalid && m_axi_awready)
+                     - 16'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready |-> (writes_open != '0) || (m_axi_awvalid && m_axi_awready))
+  else $error("%m: write response %0d with no write open", m_axi_bid);
+
+  // ==========================================================================
+  // Result credits
+  // ==========================================================================
+  // Entries held per lane and query never exceed the credits, and no credit
+  // comes back for an entry that was never taken.
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    for (genvar q = 0; q < QUERIES; q++) begin : g_query
+      logic [HELD_W-1:0] held;
+      logic              push;
+      logic              back;
+
+      assign push = lane_push[l] && (lane_query[l] == QID_W'(q));
+      assign back = credit_valid[l] && (credit_query[l] == QID_W'(q));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          held <= '0;
+        end else begin
+          held <= held + HELD_W'(push) - HELD_W'(back);
+        end
+      end
+
+      a_credit_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) held <= HELD_W'(RESULT_CREDITS))
+      else $error("%m: lane %0d query %0d holds %0d entries", l, q, held);
+
+      a_credit_return :
+      assert property (@(posedge clk) disable iff (!rst_n) back |-> (held != '0) || push)
+      else $error("%m: lane %0d query %0d credit above its initial count", l, q);
+    end
+  end
+
+  // ==========================================================================
+  // Packer
+  // ==========================================================================
+  a_one_line :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sent))
+  else $error("%m: more than one line in a cycle");
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_ring
+    a_ring_space :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sent[q] && !start[q] |->
+        ((lines_made[q] - out_cons[q]) < (32'd1 << out_log2[q])))
+    else $error("%m: query %0d line %0d written into a full ring", q, lines_made[q]);
+  end
+
+endmodule
