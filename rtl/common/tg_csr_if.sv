@@ -17,6 +17,10 @@ interface tg_csr_if
   logic [QUERIES-1:0]                abort;
   logic                              invalidate;
 
+  // Register unit counters
+  logic [QUERIES-1:0][COUNT_W-1:0]   q_cycles;
+  logic [QUERIES-1:0][COUNT_W-1:0]   q_reads;
+
   // Command unit status
   logic [31:0]                       desc_cons;
   logic [31:0]                       cmpl_prod;
@@ -35,10 +39,11 @@ interface tg_csr_if
   logic [LANES-1:0]                  lane_busy;
 
   modport regs  (output enable, desc_base, desc_log2, desc_prod, cmpl_base, cmpl_log2, cmpl_cons,
-                        out_cons, abort, invalidate,
+                        out_cons, abort, invalidate, q_cycles, q_reads,
                  input  desc_cons, cmpl_prod, q_state, q_status, q_tag, cmpl_event, fatal,
                         out_prod, q_count, invalidate_busy, lane_busy);
   modport cmd   (input  enable, desc_base, desc_log2, desc_prod, cmpl_base, cmpl_log2, cmpl_cons,
+                        q_cycles, q_reads, out_prod, invalidate_busy,
                  output desc_cons, cmpl_prod, q_state, q_status, q_tag, cmpl_event, fatal);
   modport out   (input  out_cons, output out_prod, q_count);
   modport err   (input  abort);
