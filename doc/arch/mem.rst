@@ -1,0 +1,272 @@
+================================
+Tanager-WCOJ read port datasheet
+================================
+
+1 Design
+========
+
+tg_mem owns the four AXI4 read ports to graph memory. It takes line reads from
+three kinds of requester, gives each read a tag on one of the ports, and routes
+every returning beat by its tag. Cache misses are single-line bursts whose line
+returns on a fill channel. The command unit reads descriptor and plan lines one
+at a time. Each lane can open two prefetch streams, which tg_mem reads in bursts
+of up to BURST_MAX lines into the lane's stream buffers and hands back in list
+order.
+
+Each port has PORT_TAGS tags, and every outstanding burst holds one tag, which
+is its ARID. A request goes to the port with the most free tags. Space for
+every beat is claimed before the AR is issued: a stream buffer slot, a command
+landing slot, or a place in the port's fill landing buffer. The R channels
+therefore drain at one beat per cycle per port, except when the cache holds
+off a fill channel long enough to fill its landing buffer.
+
+The unit is split into the modules below.
+
+=============== ===============================================================
+Module          Contents
+=============== ===============================================================
+tg_mem          Input skid buffers, stream candidate choice, beat routing
+tg_mem_alloc    Port ranking and the assignment of requests to ports
+tg_mem_port     Tags, AR skid buffer, tag table, read data pipeline, landing
+tg_mem_stream   One stream: burst sizing, partitions, order FIFO, reader
+tg_mem_cmd      Command landing slots and responses
+tg_mem_pkg      Derived sizes and internal records
+tg_mem_chk      Bound checker, testbench only
+=============== ===============================================================
+
+2 Ports and sizes
+=================
+
+The unit connects through the interfaces below and through the flat read
+master ports of tg_top, each an array over READ_PORTS ports.
+
+==================== ========= ==============================================
+Port                 Modport   Use
+==================== ========= ==============================================
+fill                 mem       READ_PORTS miss channels in, READ_PORTS fill
+                               channels out
+cmd_rd               mem       Command line reads and their responses
+stream [LANES]       mem       Stream open and close, two data channels per
+                               lane
+read_count           mem       One read count per port and cycle
+m_axi_ar*, m_axi_r*  -         Four AXI4 read masters, 512-bit data
+==================== ========= ==============================================
+
+The sizes below are derived from the package.
+
+============== ======================= =======================================
+Name           Value                   Meaning
+============== ======================= =======================================
+PART_LINES     STREAM_LINES / 4        Lines of one stream buffer partition
+ORDER_DEPTH    STREAM_LINES / 4        Bursts recorded per stream
+LAND_DEPTH     4                       Fill landing buffer, beats per port
+GEN_W          2                       Stream generation bits
+CMD_READS      8                       Command landing slots
+============== ======================= =======================================
+
+3 Request path
+==============
+
+3.1 Requesters
+--------------
+
+Every requester enters through a skid buffer or a registered candidate, so the
+port choice sees only flops. The table lists what each requester asks for.
+
+=============== ============================== ========================= ======
+Requester       Burst                          Space claimed             Counted
+=============== ============================== ========================= ======
+Miss channel p  One line                       Landing buffer of the     Always
+                                               port (drained by the
+                                               cache)
+Command unit    One line                       One of CMD_READS slots    When
+                                                                         counted
+Stream          1 to BURST_MAX lines, never    PART_LINES partition of   Always
+                across a 4 KiB page            the chosen port
+=============== ============================== ========================= ======
+
+A stream burst is sized as the smallest of BURST_MAX, the lines left to
+request, and the lines left in the current 4 KiB page. One stream candidate is
+offered per cycle, chosen round robin among the streams with a request. A
+stream whose request is held as the candidate takes no part in the next
+choice, so each request is computed from settled state. One stream issues at
+most one burst every three cycles.
+
+3.2 Port choice
+---------------
+
+A port is usable when it has a free tag and its AR skid buffer has room.
+Usable ports are ranked by free tags, and equal counts are ordered by a
+pointer that rotates every cycle. In one cycle up to four requests are placed,
+one per port. The miss channels and the command unit are taken in a rotating
+order and placed on the ports in rank order. The stream candidate is placed
+first on alternate cycles and last otherwise, so busy miss channels cannot
+starve prefetch. A stream burst may only go to a port whose partition has room
+for the whole burst, and it takes the best ranked such port that is left.
+
+The lowest free tag of the chosen port becomes the ARID, and the tag table
+entry (destination, and for a stream its partition slot and generation) is
+written in the same cycle. The AR leaves through a skid buffer with ARSIZE = 6
+and ARBURST = INCR. A miss presented at cycle t can be on ARVALID at t+2.
+
+3.3 Read counts
+---------------
+
+In the cycle an AR is accepted, ``read_count.valid[p]`` is high and
+``read_count.count[p]`` holds the query and the number of lines of the burst.
+A command read with ``counted`` low is not reported.
+
+4 Read data path
+================
+
+Each port has a two-stage pipeline. The accepted beat is registered together
+with a read of the tag table. In the next stage the beat counter of its tag
+gives the beat's place in the burst, and the tag is freed on RLAST. The
+routed beat then goes to its destination.
+
+================= ============================================================
+Destination       Action on the beat
+================= ============================================================
+Miss              Pushed into the port's landing buffer, which drives fill
+                  channel p with the miss's bank and mshr
+Command           Written into its landing slot
+Stream            Written into the partition slot if the stream's generation
+                  matches and the stream is active, otherwise dropped
+================= ============================================================
+
+A fill leaves on the fill channel of the port that returned it, three cycles
+after its beat was accepted. The landing buffer holds LAND_DEPTH fills, and the
+two pipeline stages count against it because a beat is known to be a fill only
+after its tag lookup. RREADY of a port is low exactly when the landing buffer
+count plus the beats in the pipeline reach LAND_DEPTH. With every fill channel
+ready RREADY never drops. It drops only when the cache holds off a fill
+channel, which it does when two fills meet on one bank.
+
+RRESP SLVERR or DECERR sets the error flag of the line, which reaches the
+requester as ``fill.err``, ``rsp.err`` or ``data_err``. Nothing else changes:
+the tag is freed, the line is counted, and for a stream the next lines follow.
+
+5 Stream prefetch
+=================
+
+5.1 Buffers
+-----------
+
+Each stream has STREAM_LINES lines of buffer, split into four partitions of
+PART_LINES lines, one per read port, each a 1R1W RAM through
+``tg_ram_1r1w``. A beat is always written into the partition of the port that
+returned it, so beats of one stream arriving on several ports in the same
+cycle never compete for a write port. Each partition is a ring that is filled
+and emptied in list order. An order FIFO of ORDER_DEPTH entries records the
+port and length of every issued burst, and the reader walks it to read the
+lines back in list order. A present bit per slot tells the reader that the
+line has landed.
+
+5.2 Delivery
+------------
+
+The reader reads at most one line per cycle per stream into a two-entry output
+FIFO, which drives ``data_valid``, ``data``, and ``data_err``. A line is
+delivered when ``data_valid`` and ``data_ready`` are both high, and the lines
+of a stream are delivered in list order. When the lines have landed, a stream
+delivers one line per cycle with ``data_ready`` held high, independently of the
+other stream of its lane. A stream ends when its last line is delivered.
+
+5.3 Open and close
+------------------
+
+``open_ready`` is high for the named stream when it is idle, when no lines of a
+close remain in its FIFOs, and when no burst of its current generation is
+still in flight. An open with zero lines is accepted and leaves the stream
+idle. Asserting ``close[s]`` for one cycle abandons stream s at once: its
+request is withdrawn, its generation advances, and the lines in flight are
+received and dropped. The order and output FIFOs are drained within
+ORDER_DEPTH cycles, during which ``data_valid`` is low. A close on an idle
+stream only advances the generation.
+
+Four generations are used. A closed stream can come back to the generation of
+bursts still in flight after four closes. Beats are therefore taken only while
+the stream is active, and a reopen waits until no burst of the new generation
+is outstanding.
+
+6 Command reads
+===============
+
+A command read is placed only when one of the CMD_READS landing slots is free.
+The slot records the command tag. A landed line is answered on ``rsp_valid``
+one cycle after it lands, one response per cycle in round-robin slot order,
+and the slot is freed when answered. The command unit must accept every
+response.
+
+7 Reset
+=======
+
+Reset is synchronous. It abandons every burst, tag, stream and slot, because
+the AXI peers are reset with the block. While ``rst_n`` is low every VALID and
+READY output of the unit is low. In the first cycle after reset the input skid
+buffers are not yet ready, so a request presented then is accepted one cycle
+later.
+
+8 Storage
+=========
+
+The storage of the unit is listed below for the default build.
+
+================================ ============================= ==============
+Storage                          Size                          Built from
+================================ ============================= ==============
+Stream partitions                16 streams x 4 x 32 x 513 bit tg_ram_1r1w
+Tag tables                       4 x 64 x 24 bit               tg_ram_1r1w
+Landing buffers                  4 x 4 fills                   tg_fifo
+Order FIFOs                      16 x 32 x 5 bit               tg_fifo
+Output FIFOs                     16 x 2 x 513 bit              tg_fifo
+Command landing slots            8 x 513 bit                   Flops, four
+                                                               write ports
+================================ ============================= ==============
+
+9 Verification
+==============
+
+The checker ``tg_mem_chk`` is bound from the testbench file list. Its
+properties are listed below.
+
+===================== =========================================================
+Property              Rule
+===================== =========================================================
+a_ar_stable           AR payload holds while ARVALID waits for ARREADY
+a_r_stable            R payload holds while RVALID waits for RREADY
+a_ar_shape            ARSIZE 6, INCR, aligned address, at most BURST_MAX beats
+a_ar_page             No burst crosses a 4 KiB page
+a_id_unique           No ARID is reused while its burst is outstanding
+a_tag_limit           At most PORT_TAGS bursts outstanding per port
+a_r_known, a_r_last   Every beat belongs to an outstanding burst, RLAST on the
+                      last beat
+a_rready              RREADY low only when the landing buffer is full
+a_miss_new            A miss is never issued for an MSHR that is waiting
+a_fill_once,          Every fill answers a waiting miss, never two in a cycle
+a_fill_apart
+a_miss_answered       Every miss is answered within 4,096 cycles
+a_reset_quiet         Every VALID and READY output is low in reset
+===================== =========================================================
+
+The testbench ``tb_mem`` drives the four ports from an AXI4 read slave model
+with a latency of 120 to 200 cycles, random AR and R backpressure, and R beats
+picked at random among the due bursts, so bursts of different IDs interleave
+and complete out of order. Lines in one address region answer SLVERR or
+DECERR. The data of a line is a hash of its address, so every fill, command
+response and stream line is checked against the image. Agents for the miss
+channels, the command unit and the streams issue random traffic, hold off fill
+channels and stream data at random, and close streams in mid-flight. The test
+checks the read counts of every accepted AR, that every miss is answered
+exactly once, a reset under traffic, and a request in the first cycle after
+each reset. A directed run fills both streams of lane 0 and then requires one
+line per cycle per stream.
+
+The bandwidth run opens two streams of 1,024 lines on each of four lanes at a
+fixed latency of 160 cycles with no backpressure. Each lane takes one line per
+cycle from its streams in turn, as the merge engine would. Use is counted from
+the first AR to the last R beat and printed against the requirement's target
+of 70%. It does not fail the test. In the default build the seeds of the test
+list gave between 84% and 90%. The pnr build (64 stream lines) and the one and
+two lane builds run the same test with fewer lanes, where the figure is
+reported but the target does not apply.
