@@ -1,0 +1,269 @@
+============================================
+Tanager-WCOJ dispatcher and output datasheet
+============================================
+
+1 Dispatcher design
+===================
+
+tg_disp keeps one root cursor per query slot and hands out root chunks to the
+lanes, one work item per cycle at most. Each lane has one item register, and
+an item stays in it until the lane takes it with ``item_ready``. Inputs from
+other units (the lanes' idle counts, ``out_stalled`` and finish notices) are
+registered on entry.
+
+1.1 Root cursor and chunk size
+------------------------------
+
+When a slot turns active, or its epoch changes while active, the cursor loads
+the clipped root range ``[root_lo, root_hi)`` of the plan (33-bit bounds). A
+range with ``root_hi <= root_lo`` is empty. The chunk size is a power of two
+found with a leading-one detect, so no divide is used. With ``m`` the index of
+the leading one of the range size and ``S = clog2(4 * CTX_TOTAL)``, the chunk
+holds ``2^(m-S)`` keys when ``m > S`` and one key otherwise. A range therefore
+gives between ``2^S`` and ``2^(S+1)`` chunks, which is four to eight per
+context of the whole block, unless it is smaller than that. The last chunk is
+cut at ``root_hi``.
+
+Setting up a cursor takes four cycles (size, leading one, step and mask, chunk
+count), after which chunks leave in root-key order. Chunk identifiers count
+from zero per query in the same order. The values of S per build are listed
+below.
+
+======= ========= ===
+Build   CTX_TOTAL S
+======= ========= ===
+default 256       10
+pnr     16        6
+lane1   32        7
+lane2   64        8
+ctx4    4         4
+block4  32        7
+======= ========= ===
+
+1.2 Hand-out
+------------
+
+In each cycle the dispatcher picks one query and one lane, and the item is
+written into that lane's register. A query is eligible when it is active, its
+cursor is set up and not used up, it has not been killed, its registered
+``out_stalled`` bit is low, and the reserve rule of section 1.3 allows it. Of
+the eligible queries, the one with the fewest live chunks wins, and the lower
+slot wins a tie. A lane is eligible when its item register is empty and it
+has at least one idle context. Of the eligible lanes, the one with the most
+idle contexts wins, by a tree of compares, and the lower lane wins a tie.
+
+A lane must count the context that takes an item as busy from the cycle after
+the handshake. The dispatcher subtracts that context itself for the one cycle
+in which its registered copy of ``idle`` is still old. A lane that reports
+later only receives an item that waits in its register for a context.
+
+The back-pressure rule follows from the registered input: ``out_stalled``
+high in cycle t stops any new item of that query from appearing in an item
+register from cycle t+2 on.
+
+1.3 Reserve rule
+----------------
+
+The dispatcher keeps one idle context in the block for each query slot that
+is free and for each active slot that holds no live chunk and still has root
+work. A query may take a context only if the idle contexts left after the
+hand-out still cover every such slot other than itself. Idle contexts are the
+sum of the lanes' idle counts less the items waiting in item registers and
+less the items taken in the last cycle.
+
+As a result a query alone in the block holds at most CTX_TOTAL - 3 contexts,
+and a query whose ring is full can never hold the last context, so a query
+started later always gets one and completes. In the ctx4 build this leaves a
+single query with one context.
+
+1.4 Live chunks, drain and kill
+-------------------------------
+
+The live count of a query rises by one at each hand-out and falls by one for
+each finish notice (one per cycle at most) and for each item dropped from an
+item register. A finish that finds the count at zero is ignored and flagged
+by the checker. ``drained[q]`` is high while the slot is active, its cursor
+is used up and its live count is zero, so an empty range drains within six
+cycles of the slot turning active.
+
+``ctl.kill[q]`` stops the query's hand-out at once and empties its cursor. An
+item of the query that waits in an item register and is not taken in the
+kill cycle is withdrawn and counted as finished. ``quiet[q]`` is high while no
+item register holds work of the query. Each item carries the slot's epoch at
+hand-out.
+
+Range splitting adds a second source of work items per query next to the
+root cursor. The query choice, the reserve rule and the live counts already
+treat a query as a whole, so a split source only needs its own eligibility
+term and a field in the item register.
+
+2 Output unit design
+====================
+
+tg_out takes result entries from every lane, packs tuples into 64-byte lines,
+writes them to the query's output ring through the write master, keeps the
+count of count-form queries, forwards chunk finishes to the dispatcher, and
+writes completion records for tg_cmd. Its datapath is listed below in order.
+
+================ ===========================================================
+Stage            Job
+================ ===========================================================
+Intake           One FIFO of RESULT_CREDITS entries per lane and query
+Arbiter          Round robin over every intake head, one entry per cycle
+Rank             Position of each set mask bit, tuple and word counts
+Compact          Keys of set mask bits moved to the front, in key order
+Packer slots     One FIFO of four compacted entries per query
+Packer choice    Round robin over queries that can make progress
+Packer           One step of one query: a line, a finish, a drop or a flush
+Write queue      Four lines or records, then AW and W together
+Responses        Per-query response count, OUT_PROD, tuples written, errors
+================ ===========================================================
+
+2.1 Intake and credits
+----------------------
+
+An entry is accepted when the FIFO of its lane and query has room, which the
+lane's credits guarantee. The arbiter takes one head per cycle. Heads of a
+killed or inactive query, heads with an old epoch, count entries and blocks of
+a count-form query are dropped there. The arbiter takes a head to the packer
+only while its query holds fewer than four packer slots, counting the entries
+still in the rank and compact stages. Every entry that leaves an intake FIFO
+returns one credit to its lane in the next cycle, whether it is packed,
+counted or dropped. A query whose packer stalls therefore holds at most the
+credits of its own FIFOs, and the other queries keep moving.
+
+2.2 Packer
+----------
+
+A query's tuples form one stream of 32-bit words, nvars words a tuple, and
+tuple i of a block is ``(prefix[0..nvars-2], keys[i])`` for the i-th set mask
+bit in key order. The packer keeps, per query, the partial line (up to 15
+words) and its fill. A step fills the rest of the line from the block at the
+head of the query's packer slot, so one line leaves per cycle once a block
+covers it. A block that ends before the line is full leaves its words in the
+partial line, and the next block of the query continues it. A block longer
+than a line takes several steps and keeps its place (tuple, word within the
+tuple, words left) between them. Word positions inside a tuple come from a
+constant table indexed by tuple size and offset.
+
+A step of a block is taken only while the ring has room and the write queue
+has a free slot, and the packer choice skips a query that cannot step, so a
+full ring stops only that query. A finish entry is forwarded on the finish
+channel when it reaches the packer, which is after every earlier entry of
+that lane and query. In count form its count is added to the query's total in
+two registered 32-bit halves.
+
+2.3 Ring space
+--------------
+
+Line j of a query is written at ``out_base + 64*(j mod 2^out_log2)`` only
+while ``j - OUT_CONS < 2^out_log2``. The room is computed from the lines
+packed and the registered OUT_CONS through two registered stages, saturated
+at three lines, and the lines packed in the last two cycles are taken off
+again. A stale OUT_CONS can only hide room. At a query start the lines packed
+restart at zero, and the ring is treated as full until OUT_CONS reads zero.
+``stalled[q]`` is high while a tuple-form query has no ring room.
+
+2.4 Write port
+--------------
+
+Lines and completion records share a four-entry write queue. A slot is
+reserved when the packer emits a line, and a record is accepted only in a
+cycle in which no line enters the queue and a slot is left. The head of the
+queue drives AW and W together, and it leaves once both have been accepted.
+Every burst is one beat. The AXI IDs and strobes are listed below.
+
+=============== ===== ===========================================================
+Write           AWID  WSTRB
+=============== ===== ===========================================================
+Output line     slot  All ones
+Last line       slot  The bytes of complete tuples (4 x fill)
+Record          4     All ones
+=============== ===== ===========================================================
+
+BREADY is high outside reset. Responses of one ID return in order, so the
+n-th response of a query belongs to its n-th line. Each OKAY response before
+the query's first error advances OUT_PROD and adds the tuples that end in the
+line, found from the tuple size and the word phase carried from the last line.
+An error response sets the query's write error flag and raises an error event
+with ST_WRITE_ERROR and the line's address. A record's response is returned
+on ``rec_done_valid`` with ``rec_done_err`` set for SLVERR or DECERR.
+
+2.5 Flush, kill and status
+--------------------------
+
+A flush request is taken at once. The flush step runs when nothing of the
+query is left in the intake, the packer slots or the compaction stages. It
+writes the partial line, if any, with the strobes of section 2.4, and the
+done answer follows once every write of the query has its response. The
+answer carries the tuples written (tuple form) or the total (count form), the
+write error flag, and ``limit_hit`` low.
+
+After ``ctl.kill[q]`` the arbiter drops the query's intake entries, with
+their credits, and the packer drops its slot entries, including a block in
+the middle of its steps. A flush of a killed query writes its partial line
+only if the ring has room and drops it otherwise, so it never waits for the
+host. The done count is then the number of tuples that lie wholly in lines
+written without error.
+
+``quiet[q]`` is high while nothing of the query is in the intake, the packer
+slots, the compaction stages, the write queue or awaiting a response, and no
+count add is in flight. The partial line is not counted, because the flush
+that follows writes it. COUNT and OUT_PROD are registered and restart at zero
+when the slot starts a query.
+
+Ordered mode, LIMIT and grouped counts fit in this structure. The per-query
+packer slots are where head and window traffic are kept apart, the per-line
+tuple count at the packer is the point where LIMIT cuts a line, and group
+records are 16-byte tuples of the same packer.
+
+3 Checks and tests
+==================
+
+The checker modules are bound from the testbench file lists. The assertions
+they hold are listed below.
+
+============== ============================================================
+Checker        Assertions
+============== ============================================================
+tg_disp_chk    Work items held and stable until taken unless killed, known
+               controls, non-empty ranges, current epoch, one hand-out a
+               cycle, no hand-out to a stalled, killed or free query, no
+               finish without a live chunk, no live count wrap
+tg_out_chk     AW and W held and stable until ready, single aligned beats
+               with a slot or record ID, WLAST, quiet in reset, no response
+               without an open write, entries per lane and query never above
+               the credits, no credit beyond the entries taken, one line a
+               cycle, no line into a full ring
+============== ============================================================
+
+The unit tests are listed below. Expected values come from the testbench's
+own model of the interface datasheet: the chunk size from the range, the tuple
+stream as a multiset of the tuples sent, and the count as the sum sent.
+
+============== ============================================================
+Test           What it covers
+============== ============================================================
+dv/disp        Chunks cover each range exactly once in order (including the
+               top of the key space, an empty range and one-key chunks),
+               lane choice against the idle counts, query fairness, the
+               back-pressure rule, the reserve rule with a query holding
+               every context it may, drain, kill with item withdrawal, slot
+               reuse and reset under traffic, in five builds
+dv/out         Packer alignment for one to six variables with random masks
+               and ring wrap down to a one-line ring, a full ring of one
+               query while another streams, the strobes of the last line,
+               count form with carries and a dropped block, kill with a full
+               ring, a write error, completion records, reset under traffic,
+               random AW, W and B back-pressure, in four builds
+============== ============================================================
+
+4 Known limits
+==============
+
+The packer step, the intake arbiter over LANES x QUERIES heads and the rank
+stage have not been through synthesis, so their fit in 1.74 ns is not shown.
+The packer step is the longest of them: a query select, a small table, a
+five-bit add and a BLOCK_IDS-way word select. The intake holds
+LANES x QUERIES x RESULT_CREDITS full result entries in flops (about 50,000
+flops in the default build).
