@@ -93,7 +93,8 @@ with *(not built)*. The table below gives the state of each feature.
      - Section 9.2. Work items carry only a root key range.
    * - Leaf merge stream engine
      - Not built
-     - Section 7.4. The stream interface is wired to every lane.
+     - Section 7.4. tg_mem builds the stream buffers and prefetch, but no
+       lane opens a stream.
    * - Ordered mode
      - Not built
      - Section 10.3
@@ -104,7 +105,7 @@ with *(not built)*. The table below gives the state of each feature.
      - Not built
      - Section 10.1
    * - Label bitmap
-     - See section 7
+     - Built
      - Section 7.2
 
 2 Clock and reset
@@ -450,7 +451,9 @@ change graph memory that a running query may read.
 
 tg_mem owns the four read ports. Its requesters are cache misses as
 single-line bursts, so seek reads stay at one line, tg_cmd's descriptor and
-plan reads, and *(not built)* stream prefetch in bursts of up to 8 lines. A
+plan reads, and stream prefetch in bursts of up to 8 lines. The stream
+side of tg_mem is built, but it stays idle until the merge stream engine
+opens streams. A
 burst never crosses a 4 KiB boundary. Each port has 64 tags, and every
 outstanding burst has its own AXI ID. A request goes to the port with the
 most free tags. Beats of different IDs may interleave and return in any
@@ -466,13 +469,16 @@ read counters, and descriptor reads are not counted.
 ---------------
 
 tg_disp holds a root cursor per query. It hands out root chunks in root-key
-order. A chunk covers a power-of-two number of keys, the root range shifted
-down to about four chunks per context and at least one key. Each chunk goes to
-the lane with the most idle contexts, which the lane reports on its work
-interface. New work goes to the active query that holds the fewest contexts,
-and never to a query whose output is back-pressured, so a stalled query cannot
-take over the contexts. The dispatcher keeps one idle context in the block
-for each query slot that holds none, so a later query can always start.
+order. A chunk covers a power-of-two number of keys, the range size's highest
+power of two divided by 4 x CTX_TOTAL, and at least one key. A range of
+4 x CTX_TOTAL keys or more therefore gives four to eight chunks per context,
+and a smaller one gives one chunk per key. Each chunk goes to the lane with
+the most idle contexts, which the lane reports on its work interface, and the
+lower lane wins a tie. New work goes to the active query with the fewest live
+chunks, which is the number of contexts it holds, and never to a query whose
+output is back-pressured, so a stalled query cannot take over the contexts.
+The dispatcher keeps one idle context in the block for each query slot that
+is free or holds no context, so a later query can always start.
 
 tg_disp counts the live chunks of each query. A chunk is live from its
 hand-out until tg_out reports that it holds the chunk's finish entry. A query
@@ -529,16 +535,16 @@ request pending at a killed query's donor is answered as refused.
 10.1 Tuples and counts
 ----------------------
 
-A result entry (block, count or finish) goes from a lane to tg_out only
-against a credit of its query. Each lane starts with RESULT_CREDITS credits
-per query, and tg_out returns one when it has taken an entry. In tuple form
+A result block or a finish entry goes from a lane to tg_out only against a
+credit of its query. Each lane holds RESULT_CREDITS = 2 credits per query,
+and tg_out returns one when it has taken an entry. In tuple form
 the packer writes nvars x 4 bytes per tuple densely, so tuples may straddle
 lines. It takes up to 64 bytes of tuples per cycle and fills one line per
 cycle whatever the tuple size. The last partial line is written at the flush
 with byte strobes covering only complete tuples. tg_out counts every tuple
-it writes, so the count equals the tuples emitted. In count form the contexts
-accumulate their counts and send one count entry when a chunk ends, and
-tg_out adds it to the query's total. Every 64-bit add is split into two
+it writes, so the count equals the tuples emitted. In count form each context
+accumulates its count and sends it with the chunk's finish entry, and tg_out
+adds it to the query's total. Every 64-bit add is split into two
 registered 32-bit halves.
 
 A context sends a finish entry on the same channel after the chunk's last
@@ -547,10 +553,14 @@ then sends the chunk finish notice to tg_disp.
 
 *(not built)* LIMIT applies to tuple form only. The packer writes exactly
 LIMIT tuples and then ends the query with status LIMIT, through the same
-kill and drain as an abort.
+kill and drain as an abort. In this release the limit is ignored, and every
+tuple is written.
 
 10.2 Grouped counts *(not built)*
 ---------------------------------
+
+In this release a grouped-form query runs its search, but tg_out drops its
+result blocks, so it writes no output and reports a count of zero.
 
 In grouped form a context reports (root key, count) when it leaves a root
 key, with a non-zero count or as a sharer of a split key. A root key shared
@@ -560,6 +570,9 @@ reported.
 
 10.3 Ordered mode *(not built)*
 -------------------------------
+
+In this release the ordered flag is ignored, and tuples are written in
+unordered mode.
 
 Ordered mode, for tuples or groups, commits chunks in lexicographic order.
 tg_out keeps the chunks of each query in a linked list. Root chunks are
@@ -760,17 +773,18 @@ each, and the crossbars are registered on both sides.
 14 On-chip storage
 ==================
 
-The storage of the default build is listed below. RAMs are built through
-``tg_ram_1p`` and ``tg_ram_1r1w``, which map arrays over 4,096 bits to SRAM
-or register-file macros and smaller ones to flops.
+RAMs are built through ``tg_ram_1p`` and ``tg_ram_1r1w``, which map arrays
+over 4,096 bits to SRAM or register-file macros and smaller ones to flops.
+The storage of the default build is listed below, with sizes taken from the
+RTL's records.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 48 26
+   :widths: 26 50 24
 
    * - Storage
      - Size
-     - Total
+     - Default build
    * - Cache data
      - 8,192 lines of 64 bytes in 16 banks
      - 512 KiB
@@ -778,20 +792,35 @@ or register-file macros and smaller ones to flops.
      - 8,192 entries of a 32-bit tag and a valid bit
      - about 33 KiB
    * - Frames
-     - 6 depths x 32 frames x about 1,082 bits (key, driver, 512-bit block,
-       driver position, mask, four atoms of 120 bits) per lane, about
-       25 KiB per lane
-     - about 203 KiB
-   * - Stream buffers *(not built)*
-     - 2 x 128 lines of 64 bytes per lane
+     - One 1R1W RAM per depth and lane, 32 words of 1,315 bits (key,
+       candidate block, three masks, driver position and atom, two bounds,
+       and four iterators of begin, end, position and last key)
+     - 246.6 KiB
+   * - Seek scratch
+     - One 1R1W RAM per lane, 32 words of 224 bits
+     - 7 KiB
+   * - Paired probe lines
+     - One 1R1W RAM per lane, 64 lines of 512 bits, holding the first line
+       of a pair until the second arrives
+     - 32 KiB
+   * - Stream buffers
+     - Two streams per lane, each 128 lines of 513 bits in four port
+       partitions
      - 128 KiB
+   * - Read port tag tables
+     - 4 ports x 64 tags x 24 bits
+     - 0.75 KiB
    * - Plan tables
-     - about 9,300 bits per copy in flops, one copy in each unit that needs
-       the plan
+     - About 9,300 bits per copy in flops, one copy in each unit that reads
+       the plan, of which synthesis keeps only the fields that unit uses
      - about 1.1 KiB per copy
    * - Reorder window *(not built)*
      - Sized with ordered mode
-     -
+     - none yet
+
+The frames take more than the 26 KiB per lane first budgeted, because each
+frame also holds the survivor and pending masks, the two bounds and the last
+key of every iterator.
 
 15 Unit design
 ==============
