@@ -486,6 +486,12 @@ module tg_out
   logic                                     flush_emit;
   logic                                     flush_discard;
 
+  // The prefix is padded to eight words so that every field index reads a
+  // defined word.
+  logic  [         7:0][   KEY_W-1:0]       prefix_ext;
+
+  assign prefix_ext = {{((8 - (LEVELS - 1)) * KEY_W) {1'b0}}, slot_head[merge_query].prefix};
+
   always_comb begin
     cur       = slot_head[merge_query];
     cur_nvars = nvars[merge_query];
@@ -517,7 +523,7 @@ module tg_out
         merged[i] = acc[merge_query][i];
       end else begin
         if (split[2:0] < cur_nvars - 3'd1) begin
-          merged[i] = cur.prefix[split[2:0]];
+          merged[i] = prefix_ext[split[2:0]];
         end else begin
           merged[i] = cur.keys[index[$clog2(BLOCK_IDS)-1:0]];
         end
