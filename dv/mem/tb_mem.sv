@@ -178,6 +178,7 @@ module tb_mem;
   longint beat_count;
   longint split_count;
   longint interleave_count;
+  longint rready_low;
   longint err_lines;
   longint bw_first_ar;
   longint bw_last_r;
@@ -199,6 +200,10 @@ module tb_mem;
       burst_s b;
       int     pick;
       int     eligible[$];
+
+      if (!m_axi_rready[p]) begin
+        rready_low++;
+      end
 
       // read data accepted
       if (m_axi_rvalid[p] && m_axi_rready[p]) begin
@@ -442,7 +447,7 @@ module tb_mem;
   longint                   st_opens;
   longint                   st_closes;
   longint                   st_delivered;
-  int                       open_lines_min = 1;
+  int                       open_lines_min = 0;
   int                       open_lines_max = 300;
 
   task automatic stream_reset();
@@ -782,11 +787,14 @@ module tb_mem;
 
     $display("ars %0d beats %0d page splits %0d interleaved beats %0d error lines %0d", ar_count,
              beat_count, split_count, interleave_count, err_lines);
+    $display("port cycles with RREADY low %0d", rready_low);
     $display("misses %0d/%0d commands %0d/%0d opens %0d closes %0d stream lines %0d counted %0d",
              miss_done, miss_sent, cmd_done, cmd_sent, st_opens, st_closes, st_delivered,
              counted_lines);
-    if ((split_count == 0) || (interleave_count == 0) || (err_lines == 0) || (st_closes == 0)) begin
-      fail("random traffic missed page splits, interleaving, errors or closes");
+    if ((split_count == 0) || (interleave_count == 0) || (err_lines == 0) || (st_closes == 0) ||
+        (rready_low == 0)) begin
+      fail(
+          "random traffic missed page splits, interleaving, errors, closes or a full landing buffer");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
