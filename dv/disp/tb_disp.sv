@@ -180,11 +180,11 @@ module tb_disp;
   function automatic void issue_item(work_t it);
     int q;
     q = int'(it.query);
-    // The unit sees live counts about three cycles late
+    // The unit sees live counts about five cycles late
     if (check_fair) begin
       for (int other = 0; other < QUERIES; other++) begin
         if (other != q && ctl.active[other] && expect_lo[other] < root_hi[other] &&
-            live_tb[q] > live_tb[other] + 4) begin
+            live_tb[q] > live_tb[other] + 6) begin
           $error("query %0d given work with %0d live chunks, query %0d has %0d", q, live_tb[q],
                  other, live_tb[other]);
           errors++;
@@ -455,7 +455,7 @@ module tb_disp;
     ctl.kill[1] <= 1'b1;
     @(posedge clk);
     ctl.kill <= '0;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     kill_seen[0] = 1'b1;
     kill_seen[1] = 1'b1;
     repeat (200) @(posedge clk);
@@ -515,7 +515,7 @@ module tb_disp;
     ctl.kill[0] <= 1'b1;
     @(posedge clk);
     ctl.kill[0] <= 1'b0;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     kill_seen[0] = 1'b1;
     repeat (3) @(posedge clk);
     if (!quiet[0]) begin

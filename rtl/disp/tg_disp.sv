@@ -78,8 +78,13 @@ module tg_disp
   logic                           finish_valid_r;
   logic [  QID_W-1:0]             finish_query_r;
   logic [  LANES-1:0]             taken;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CHUNK_W-1:0]             finish_chunk;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign taken = item_valid & item_ready;
+  // Chunk identifiers of finishes matter only to ordered mode
+  assign taken        = item_valid & item_ready;
+  assign finish_chunk = finish.finish.chunk;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -100,6 +105,10 @@ module tg_disp
   // ==========================================================================
   // Query slot events
   // ==========================================================================
+  // Slot controls are registered on entry, so a start or a kill acts one
+  // cycle after tg_cmd or tg_err raises it.
+  logic [QUERIES-1:0]              active;
+  logic [QUERIES-1:0][EPOCH_W-1:0] epoch;
   logic [QUERIES-1:0]              active_d;
   logic [QUERIES-1:0][EPOCH_W-1:0] epoch_d;
   logic [QUERIES-1:0]              start;
@@ -108,23 +117,27 @@ module tg_disp
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      start[q] = ctl.active[q] && (!active_d[q] || (ctl.epoch[q] != epoch_d[q]));
-      stop[q]  = killed[q] || ctl.kill[q];
+      start[q] = active[q] && (!active_d[q] || (epoch[q] != epoch_d[q]));
+      stop[q]  = killed[q];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      active   <= '0;
+      epoch    <= '0;
       active_d <= '0;
       epoch_d  <= '0;
       killed   <= '0;
     end else begin
-      active_d <= ctl.active;
-      epoch_d  <= ctl.epoch;
+      active   <= ctl.active;
+      epoch    <= ctl.epoch;
+      active_d <= active;
+      epoch_d  <= epoch;
       for (int q = 0; q < QUERIES; q++) begin
         if (start[q]) begin
           killed[q] <= 1'b0;
-        end else if (ctl.kill[q] && ctl.active[q]) begin
+        end else if (ctl.kill[q] && active[q]) begin
           killed[q] <= 1'b1;
         end
       end
@@ -141,6 +154,7 @@ module tg_disp
   logic          [QUERIES-1:0][  LOG_W-1:0] cur_log2;
   logic          [QUERIES-1:0][BOUND_W-1:0] cur_step;
   logic          [QUERIES-1:0][BOUND_W-1:0] cur_mask;
+  logic          [QUERIES-1:0]              cur_round;
   logic          [QUERIES-1:0][ LEFT_W-1:0] cur_left;
   logic          [QUERIES-1:0][CHUNK_W-1:0] cur_chunk;
   logic          [QUERIES-1:0]              cur_last;
@@ -181,6 +195,7 @@ module tg_disp
       cur_log2  <= '0;
       cur_step  <= '0;
       cur_mask  <= '0;
+      cur_round <= '0;
       cur_left  <= '0;
       cur_chunk <= '0;
     end else begin
@@ -191,7 +206,7 @@ module tg_disp
           cur_chunk[q] <= '0;
           cur_left[q]  <= '0;
           cur_size[q]  <= range_size(qry[q].root_lo, qry[q].root_hi);
-        end else if (!ctl.active[q]) begin
+        end else if (!active[q]) begin
           cur_state[q] <= CUR_IDLE;
           cur_left[q]  <= '0;
         end else begin
@@ -214,13 +229,15 @@ module tg_disp
             // Round the chunk count up, and place the end of the first chunk
             CUR_STEP: begin
               cur_state[q] <= CUR_CEIL;
-              cur_size[q]  <= cur_size[q] + cur_mask[q];
+              cur_left[q]  <= LEFT_W'(cur_size[q] >> cur_log2[q]);
+              cur_round[q] <= |(cur_size[q] & cur_mask[q]);
               cur_next[q]  <= cur_lo[q] + cur_step[q];
             end
 
+            // A part chunk at the end counts as one more
             CUR_CEIL: begin
               cur_state[q] <= CUR_RUN;
-              cur_left[q]  <= LEFT_W'(cur_size[q] >> cur_log2[q]);
+              cur_left[q]  <= cur_left[q] + LEFT_W'(cur_round[q]);
             end
 
             CUR_RUN: begin
@@ -246,24 +263,42 @@ module tg_disp
   // ==========================================================================
   logic [QUERIES-1:0][LIVE_W-1:0] live;
   logic [QUERIES-1:0][  LANE_W:0] dropped;
+  logic [QUERIES-1:0][ LANES-1:0] drop_of;
   logic [  LANES-1:0]             drop;
 
+  // Drops are counted a cycle later, which is harmless because a killed
+  // query gets no more work.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       drop[l] = item_valid[l] && !item_ready[l] && stop[item[l].query];
-    end
-    for (int q = 0; q < QUERIES; q++) begin
-      dropped[q] = '0;
-      for (int l = 0; l < LANES; l++) begin
-        if (drop[l] && (item[l].query == QID_W'(q))) begin
-          dropped[q] = dropped[q] + (LANE_W + 1)'(1);
-        end
+      for (int q = 0; q < QUERIES; q++) begin
+        drop_of[q][l] = drop[l] && (item[l].query == QID_W'(q));
       end
     end
   end
 
-  // A finish that would take the count below zero is ignored, and the
-  // checker flags it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        dropped[q] <= (LANE_W + 1)'($countones(drop_of[q]));
+      end
+    end
+  end
+
+  // The registered part of the change is summed first, so the count sees one
+  // add after the hand-out decision. A finish with no live chunk is a fault
+  // that the checker flags.
+  logic [QUERIES-1:0][LANE_W+1:0] release_r;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      release_r[q] = (LANE_W + 2)'(dropped[q]) +
+          (LANE_W + 2)'(finish_valid_r && (finish_query_r == QID_W'(q)));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live <= '0;
@@ -271,10 +306,10 @@ module tg_disp
       for (int q = 0; q < QUERIES; q++) begin
         if (start[q]) begin
           live[q] <= '0;
+        end else if (handout[q]) begin
+          live[q] <= live[q] + LIVE_W'(1) - LIVE_W'(release_r[q]);
         end else begin
-          live[q] <= live[q] + LIVE_W'(handout[q])
-                     - LIVE_W'(finish_valid_r && (finish_query_r == QID_W'(q)) && (live[q] != '0))
-                     - LIVE_W'(dropped[q]);
+          live[q] <= live[q] - LIVE_W'(release_r[q]);
         end
       end
     end
@@ -319,7 +354,7 @@ module tg_disp
     free_now = free_r - FREE_W'(issue_r);
     reserve  = '0;
     for (int q = 0; q < QUERIES; q++) begin
-      wants[q] = !ctl.active[q] ||
+      wants[q] = !active[q] ||
           (!killed[q] && (live[q] == '0) && ((cur_state[q] != CUR_RUN) || (cur_left[q] != '0)));
       reserve = reserve + (QSEL_W + 2)'(wants[q]);
     end
@@ -337,22 +372,40 @@ module tg_disp
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      eligible[q] = ctl.active[q] && (cur_state[q] == CUR_RUN) && !stop[q] &&
+      eligible[q] = active[q] && (cur_state[q] == CUR_RUN) && !stop[q] &&
           (cur_left[q] != '0) && !stalled_r[q] && reserve_ok[q];
     end
   end
 
-  // Fewest live chunks wins, and the lower slot wins a tie
+  // Fewest live chunks wins, and the lower slot wins a tie. The pairwise
+  // order is registered, so it is one cycle old.
+  logic [QUERIES-1:0][QUERIES-1:0] ahead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead <= '0;
+    end else begin
+      for (int a = 0; a < QUERIES; a++) begin
+        for (int b = 0; b < QUERIES; b++) begin
+          ahead[a][b] <= (a < b) ? (live[a] <= live[b]) : (live[a] < live[b]);
+        end
+      end
+    end
+  end
+
   always_comb begin
-    logic [LIVE_W-1:0] best_live;
-    query_found = 1'b0;
+    query_found = |eligible;
     query_pick  = '0;
-    best_live   = '0;
-    for (int q = 0; q < QUERIES; q++) begin
-      if (eligible[q] && (!query_found || (live[q] < best_live))) begin
-        query_found = 1'b1;
-        query_pick  = QSEL_W'(q);
-        best_live   = live[q];
+    for (int q = QUERIES - 1; q >= 0; q--) begin
+      logic best;
+      best = eligible[q];
+      for (int b = 0; b < QUERIES; b++) begin
+        if (b != q && eligible[b] && !ahead[q][b]) begin
+          best = 1'b0;
+        end
+      end
+      if (best) begin
+        query_pick = QSEL_W'(q);
       end
     end
   end
@@ -407,7 +460,7 @@ module tg_disp
       handout[q] = issue && (query_pick == QSEL_W'(q));
     end
     next_item.query = QID_W'(query_pick);
-    next_item.epoch = ctl.epoch[query_pick];
+    next_item.epoch = epoch[query_pick];
     next_item.chunk = cur_chunk[query_pick];
     next_item.lo    = cur_lo[query_pick];
     next_item.hi    = cur_last[query_pick] ? qry[query_pick].root_hi : cur_next[query_pick];
@@ -444,7 +497,7 @@ module tg_disp
       quiet   <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        drained[q] <= ctl.active[q] && !start[q] && (cur_state[q] == CUR_RUN) &&
+        drained[q] <= ctl.active[q] && active[q] && !start[q] && (cur_state[q] == CUR_RUN) &&
             (cur_left[q] == '0) && (live[q] == '0);
         quiet[q] <= 1'b1;
         for (int l = 0; l < LANES; l++) begin
