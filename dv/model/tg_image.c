@@ -7,6 +7,10 @@
 #include "svdpi.h"
 #include "tg_image.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* ============================================================================
  * Sparse line store
  * ============================================================================ */
@@ -33,7 +37,7 @@ static void grow_table(void) {
   image_line_t *old      = table;
   uint64_t      old_size = table_size;
   table_size = old_size ? old_size * 2 : 65536;
-  table      = calloc(table_size, sizeof(image_line_t));
+  table      = (image_line_t *)calloc(table_size, sizeof(image_line_t));
   table_used = 0;
   if (!table) {
     fprintf(stderr, "tg_image: out of memory\n");
@@ -143,7 +147,7 @@ void tg_rel_clear(void) { edge_count = 0; }
 void tg_rel_edge(int src, int dst) {
   if (edge_count == edge_cap) {
     edge_cap = edge_cap ? 2 * edge_cap : 4096;
-    edges    = realloc(edges, edge_cap * sizeof(edge_t));
+    edges    = (edge_t *)realloc(edges, edge_cap * sizeof(edge_t));
   }
   edges[edge_count].src   = (uint32_t)src;
   edges[edge_count].dst   = (uint32_t)dst;
@@ -154,13 +158,13 @@ void tg_rel_edge(int src, int dst) {
 long long tg_rel_staged(void) { return (long long)edge_count; }
 
 static int by_source(const void *a, const void *b) {
-  const edge_t *x = a, *y = b;
+  const edge_t *x = (const edge_t *)a, *y = (const edge_t *)b;
   if (x->src != y->src) return x->src < y->src ? -1 : 1;
   return x->order < y->order ? -1 : (x->order > y->order);
 }
 
 static int by_source_key(const void *a, const void *b) {
-  const edge_t *x = a, *y = b;
+  const edge_t *x = (const edge_t *)a, *y = (const edge_t *)b;
   if (x->src != y->src) return x->src < y->src ? -1 : 1;
   return x->dst < y->dst ? -1 : (x->dst > y->dst);
 }
@@ -222,3 +226,7 @@ int tg_graph_load(const char *path) {
   if (vertices < 0) fprintf(stderr, "tg_image: %s has no vertices line\n", path);
   return (int)vertices;
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -6,9 +6,17 @@
 
 #include <stdint.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 uint8_t  tg_image_byte(uint64_t addr);
 uint32_t tg_image_u32(uint64_t addr);
 uint64_t tg_image_u64(uint64_t addr);
 void     tg_image_put_byte(uint64_t addr, uint8_t value);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif

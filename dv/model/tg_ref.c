@@ -7,6 +7,10 @@
 #include "svdpi.h"
 #include "tg_image.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define MAX_VARS    6
 #define MAX_RELS    8
 #define MAX_ATOMS   4
@@ -129,7 +133,7 @@ static void emit(query_t *q) {
   if (q->keep_tuples) {
     if (q->count == q->tuple_cap) {
       q->tuple_cap = q->tuple_cap ? 2 * q->tuple_cap : 1024;
-      q->tuples    = realloc(q->tuples, q->tuple_cap * q->nvars * sizeof(uint32_t));
+      q->tuples    = (uint32_t *)realloc(q->tuples, q->tuple_cap * q->nvars * sizeof(uint32_t));
     }
     memcpy(q->tuples + q->count * q->nvars, q->key, q->nvars * sizeof(uint32_t));
   }
@@ -311,7 +315,7 @@ void tg_sb_line(int h, long long addr) {
   query_t *q = &queries[h];
   if (q->stream_len + 64 > q->stream_cap) {
     q->stream_cap = q->stream_cap ? 2 * q->stream_cap : 4096;
-    q->stream     = realloc(q->stream, q->stream_cap);
+    q->stream     = (uint8_t *)realloc(q->stream, q->stream_cap);
   }
   for (int b = 0; b < 64; b++) q->stream[q->stream_len++] = tg_image_byte((uint64_t)addr + b);
 }
@@ -321,7 +325,7 @@ long long tg_sb_lines(int h) { return (long long)(queries[h].stream_len / 64); }
 static int nvars_sorting;
 
 static int tuple_order(const void *a, const void *b) {
-  const uint32_t *x = a, *y = b;
+  const uint32_t *x = (const uint32_t *)a, *y = (const uint32_t *)b;
   for (int v = 0; v < nvars_sorting; v++)
     if (x[v] != y[v]) return x[v] < y[v] ? -1 : 1;
   return 0;
@@ -354,7 +358,7 @@ int tg_sb_check(int h, long long seen, int ordered, int subset) {
     bad++;
   }
 
-  uint32_t *got = malloc(bytes + 4);
+  uint32_t *got = (uint32_t *)malloc(bytes + 4);
   for (uint64_t w = 0; w < bytes / 4; w++)
     got[w] = q->stream[4 * w] | (q->stream[4 * w + 1] << 8) | (q->stream[4 * w + 2] << 16) |
              ((uint32_t)q->stream[4 * w + 3] << 24);
@@ -382,7 +386,7 @@ int tg_sb_check(int h, long long seen, int ordered, int subset) {
   }
 
   /* multiset: sort both, then merge */
-  uint32_t *ref = malloc(nwant * 4 * nvars + 4);
+  uint32_t *ref = (uint32_t *)malloc(nwant * 4 * nvars + 4);
   memcpy(ref, want, nwant * 4 * nvars);
   nvars_sorting = nvars;
   qsort(got, seen, 4 * nvars, tuple_order);
@@ -432,3 +436,7 @@ long long tg_case_count(const char *path, const char *name, const char *kind) {
 
 /* Key v of reference tuple t, for stand-in designs used to try the testbench. */
 int tg_ref_key(int h, long long t, int v) { return (int)queries[h].tuples[t * queries[h].nvars + v]; }
+
+#ifdef __cplusplus
+}
+#endif

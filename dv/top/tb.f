@@ -1,5 +1,12 @@
+// Top-level testbench, its reference model and the unit checkers
 +incdir+.
+-F ../common/chk.f
+-F ../../rtl/cmd/cmd_chk.f
+-F ../../rtl/err/err_chk.f
+-F ../../rtl/regs/regs_chk.f
 tg_tb_axi_mem.sv
 tg_tb_axil_host.sv
 tg_tb_axi_chk.sv
 tb.sv
+../model/tg_image.c
+../model/tg_ref.c

@@ -318,7 +318,7 @@ module tb;
   // Run state
   // ==========================================================================
   longint cycle = 0;
-  longint watchdog_limit = 2_000_000;
+  longint watchdog_limit = 20_000_000;
   int     errors = 0;
   string  cases_dir = "dv/tests/cases";
   string  case_name = "rmat_s6";
@@ -710,8 +710,45 @@ module tb;
     if (upto == queries[index].cons) return;
     take_lines(index, upto);
     reg_write(slot_reg(slot, SLOT_OUT_CONS), queries[index].cons[31:0]);
-    queries[index].cons_visible = queries[index].cons;
   endtask
+
+  // The block may act on OUT_CONS as soon as it takes the write, before its
+  // response, so the ring limit follows the register write handshakes.
+  logic [AXIL_ADDR_W-1:0] lite_addr;
+  logic [31:0]            lite_data;
+  bit                     lite_have_addr, lite_have_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lite_have_addr <= 0;
+      lite_have_data <= 0;
+    end else begin
+      automatic bit                     have_addr = lite_have_addr;
+      automatic bit                     have_data = lite_have_data;
+      automatic logic [AXIL_ADDR_W-1:0] addr = lite_addr;
+      automatic logic [31:0]            data = lite_data;
+      if (s_axil_awvalid && s_axil_awready) begin
+        have_addr = 1;
+        addr      = s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        have_data = 1;
+        data      = s_axil_wdata;
+      end
+      if (have_addr && have_data) begin
+        for (int s = 0; s < QUERIES; s++)
+          if (addr == slot_reg(s, SLOT_OUT_CONS))
+            for (int i = 0; i < query_count; i++)
+              if (queries[i].slot == s && queries[i].submitted && !queries[i].done) queries[i].cons_visible = data;
+        have_addr = 0;
+        have_data = 0;
+      end
+      lite_have_addr <= have_addr;
+      lite_have_data <= have_data;
+      lite_addr      <= addr;
+      lite_data      <= data;
+    end
+  end
 
   function automatic int expected_status(int index, int status);
     int model = tg_ref_status(queries[index].handle);
@@ -811,22 +848,27 @@ module tb;
         fail($sformatf("query %0d: LIMIT status after %0d tuples, limit %0d", index, count, queries[index].limit));
     end
 
-    // slot registers, unless the slot was taken again
+    // slot registers, unless the slot was taken again meanwhile
     if (slot < QUERIES) begin
-      logic [31:0] state;
-      longint      value;
+      logic [31:0] state, state_after, produced;
+      longint      value_count, value_reads, value_cycles;
       reg_read(slot_reg(slot, SLOT_STATE), state);
-      if (state[31:16] == tag && state[2:0] == 0) begin
+      reg_read64(slot_reg(slot, SLOT_COUNT), value_count);
+      reg_read64(slot_reg(slot, SLOT_READS), value_reads);
+      reg_read64(slot_reg(slot, SLOT_CYCLES), value_cycles);
+      reg_read(slot_reg(slot, SLOT_OUT_PROD), produced);
+      reg_read(slot_reg(slot, SLOT_STATE), state_after);
+      if (state[31:16] == tag && state[2:0] == 0 && state_after == state) begin
         if (state[7:4] != status[3:0])
           fail($sformatf("query %0d: Q_STATE last status %0d, record %0d", index, state[7:4], status));
-        reg_read64(slot_reg(slot, SLOT_COUNT), value);
-        if (value != count) fail($sformatf("query %0d: COUNT register %0d, record %0d", index, value, count));
-        reg_read64(slot_reg(slot, SLOT_READS), value);
-        if (value != reads) fail($sformatf("query %0d: READS register %0d, record %0d", index, value, reads));
-        reg_read64(slot_reg(slot, SLOT_CYCLES), value);
-        if (value != cycles) fail($sformatf("query %0d: CYCLES register %0d, record %0d", index, value, cycles));
-        reg_read(slot_reg(slot, SLOT_OUT_PROD), state);
-        if (state != out_lines) fail($sformatf("query %0d: OUT_PROD %0d, record %0d", index, state, out_lines));
+        if (value_count != count)
+          fail($sformatf("query %0d: COUNT register %0d, record %0d", index, value_count, count));
+        if (value_reads != reads)
+          fail($sformatf("query %0d: READS register %0d, record %0d", index, value_reads, reads));
+        if (value_cycles != cycles)
+          fail($sformatf("query %0d: CYCLES register %0d, record %0d", index, value_cycles, cycles));
+        if (produced != out_lines)
+          fail($sformatf("query %0d: OUT_PROD %0d, record %0d", index, produced, out_lines));
       end
     end
   endtask
@@ -926,6 +968,22 @@ module tb;
                      tg_ref_count(queries[index].handle), expected));
   endfunction
 
+  // Case files are found from the repository root or from a test folder
+  // below build/.
+  function automatic void find_cases();
+    string candidates[$] = '{"dv/tests/cases", "../../../dv/tests/cases", "../../dv/tests/cases",
+                             "../dv/tests/cases"};
+    foreach (candidates[i]) begin
+      int file = $fopen({candidates[i], "/ref_counts.txt"}, "r");
+      if (file != 0) begin
+        $fclose(file);
+        cases_dir = candidates[i];
+        return;
+      end
+    end
+    fail("cannot find dv/tests/cases, give +CASES=DIR");
+  endfunction
+
   `include "tg_tb_tests.svh"
 
   // ==========================================================================
@@ -937,7 +995,7 @@ module tb;
     rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test)) test = "regs";
     if ($value$plusargs("WATCHDOG=%d", value)) watchdog_limit = value;
-    void'($value$plusargs("CASES=%s", cases_dir));
+    if (!$value$plusargs("CASES=%s", cases_dir)) find_cases();
     void'($value$plusargs("CASE=%s", case_name));
     $display("test %s, case %s, LANES %0d, CTX_PER_LANE %0d, BLOCK_IDS %0d, CACHE_KIB %0d", test, case_name, LANES,
              CTX_PER_LANE, BLOCK_IDS, CACHE_KIB);

@@ -52,10 +52,9 @@
       if (value != 0) fail($sformatf("register 0x%03x reads 0x%08x after reset", zero_regs[i], value));
     end
     for (int s = 0; s < QUERIES; s++)
-      foreach (zero_regs[i]) begin
-        logic [11:0] offset = 12'(i * 4);
-        if (offset == SLOT_ABORT || offset > SLOT_COUNT + 4) continue;
-        reg_read(slot_reg(s, offset), value);
+      for (int offset = 0; offset <= SLOT_COUNT + 4; offset += 4) begin
+        if (offset == SLOT_ABORT) continue;
+        reg_read(slot_reg(s, 12'(offset)), value);
         if (value != 0) fail($sformatf("slot %0d register 0x%02x reads 0x%08x after reset", s, offset, value));
       end
     if (irq) fail("irq high after reset");

@@ -1,0 +1,288 @@
+==========================================
+Tanager-WCOJ Top-Level Verification Plan
+==========================================
+
+1 Testbench
+===========
+
+The top-level testbench drives ``tg_top`` through its flat ports only. It is
+written from the Interface Datasheet, and the expected results come from a C
+reference model over DPI-C and from sparse matrix products, never from the
+design. The same sources build in the simulator and in Verilator
+(``--binary --timing --assert``).
+
+The testbench holds the parts below.
+
+=================== ===================== =====================================================
+Part                File                  Job
+=================== ===================== =====================================================
+Top                 dv/top/tb.sv          Clock, reset, host model, write monitor, scoreboard calls
+Tests               dv/top/tg_tb_tests.svh Test sequences, selected by ``+TEST``
+Memory model        dv/top/tg_tb_axi_mem.sv 512-bit AXI4 slave on four read ports and the write port
+Register master     dv/top/tg_tb_axil_host.sv AXI4-Lite master with random channel order and stalls
+Protocol checker    dv/top/tg_tb_axi_chk.sv Concurrent assertions and cover points on every port
+Memory image        dv/model/tg_image.c   Sparse byte-addressed image, CSR builder, case file reader
+Reference model     dv/model/tg_ref.c     Descriptor validation, leapfrog join, tuple scoreboard
+Case generator      dv/scripts/rmat.py    R-MAT graphs with fixed seeds into dv/tests/cases
+Count reference     dv/scripts/ref_counts.py Pattern counts by sparse matrix products
+=================== ===================== =====================================================
+
+1.1 Memory model
+----------------
+
+Every read and write goes to one sparse image with 48-bit byte addresses,
+which the host model and the reference model read as well. Lines never written
+read as zero. Each read burst is due 120 to 200 cycles after its address
+handshake (uniform, or fixed by ``+LATENCY=N``, or bounded by ``+LAT_MIN`` and
+``+LAT_MAX``). Each beat is taken from a random due burst, so beats of
+different IDs interleave and bursts complete out of order. ARREADY, RVALID,
+AWREADY, WREADY and BVALID are each withheld at random (30% of cycles) unless
+``+NO_BACKPRESSURE`` is given. Write responses follow 2 to 30 cycles after the
+data. Address ranges can be set to answer SLVERR or DECERR on reads or on
+writes. A write that answers an error leaves the image unchanged.
+
+The model checks at each address handshake that ARLEN is at most 7, ARSIZE is
+6, ARBURST is INCR, the address is line aligned, the burst stays within its
+4 KiB page, the port has fewer than 64 bursts outstanding and the ARID is not
+in use by an outstanding burst. On the write port it checks AWLEN = 0,
+AWSIZE = 6, INCR, WLAST = 1, an aligned address and AWID at most 4.
+
+1.2 Host model
+--------------
+
+The host model allocates relations, plans, descriptors and rings in the image
+at random line offsets above 0x7A50_0000_0000, so that lists cross 4 KiB pages
+at varied places and every address uses the upper bits. It programs the ring
+registers, copies each descriptor into the descriptor ring, runs the reference
+model on that copy and rings the doorbell. It keeps at most four descriptors
+between the doorbell and their completion record.
+
+The host finds a query's slot by its tag in Q_STATE and consumes the output
+ring by OUT_PROD and OUT_CONS, normally, slowly (one line every 50 to 200
+cycles) or not at all, as the test sets per query. It reads completion records
+from CMPL_PROD, advances CMPL_CONS and clears IRQ_STATUS. It checks that irq
+was raised for each record and that it falls once the status bit is cleared.
+
+1.3 Reference model
+-------------------
+
+The model reads the descriptor and plan from the image and applies the
+validation checks of the datasheet's descriptor fault table in code order. A
+valid query is run as a depth-first leapfrog join. At each depth the shortest
+list drives and every other list is searched by galloping. Binding a key opens
+every list it selects, reading both offsets unless the key is at or above N,
+and rejects the key if any opened list is empty. The model returns the tuples
+in lexicographic order, the count and the status. It reports BOUNDS for
+decreasing offsets, an offset above E or upper offset bits set, and
+LIST_ORDER when a list it enters is not strictly increasing.
+
+The model checks a whole list for order when the list is entered. The design
+may gallop past a bad entry and never read it, so a test that expects
+LIST_ORDER uses a list that must be read in full (a single-atom variable).
+
+1.4 Case files and sparse matrix counts
+---------------------------------------
+
+The R-MAT generator draws undirected edges with quadrant weights 0.57, 0.19,
+0.19 and 0.05 until the requested number of distinct edges without self loops
+is reached, then joins vertex 0 to a random set of vertices when a hub is
+asked for. The testbench stores each case as a symmetric adjacency with sorted
+lists. The case files below are committed with the generator, which is named in
+their first line.
+
+============ ======== ====== ==== ===== =============================================
+Case         Vertices Edges  Seed Hub   Use
+============ ======== ====== ==== ===== =============================================
+rmat_s6      64       256    1    0     Tuple output and every build
+rmat_s8      256      1,024  2    0     Counts and long-running queries on small builds
+rmat_s10     1,024    4,096  3    0     Spare case for longer runs
+rmat_hub     4,096    65,536 4    1,024 Lane balance measurement
+============ ======== ====== ==== ===== =============================================
+
+``ref_counts.py`` builds the adjacency matrix A of each case with SciPy and
+writes trace(A^3) (ordered triangles), trace(A^3)/6 (triangles with a < b < c)
+and trace(A^4) (closed 4-walks) into ``dv/tests/cases/ref_counts.txt``. The
+testbench compares the block's count and the reference model's count with
+that file. ``ref_counts.py --check`` recomputes the counts and fails when the
+committed file differs.
+
+2 Checks
+========
+
+The table below lists where each property is checked.
+
+====================================================== ===================================
+Property                                               Checked by
+====================================================== ===================================
+Tuples of a query, as a multiset                       tg_sb_check against the model
+Tuple order in ordered mode, and the first LIMIT tuples tg_sb_check against the model
+Count, status, fault code, slot, desc_index            Completion record check
+Reserved record bytes zero, err_addr set on errors     Completion record check
+Lines written equal out_lines and ceil(4 nvars count/64) Completion record check and write monitor
+Tail strobe covers exactly the complete tuples         Write monitor
+Ring line j written at out_base + 64 (j mod size)      Write monitor
+No ring line written past OUT_CONS + size              Write monitor, following OUT_CONS writes
+Ring writes carry the slot as AWID, records AWID 4     Write monitor
+No write outside a live ring                           Write monitor
+COUNT, READS, CYCLES, OUT_PROD, Q_STATE match record   Completion record check
+irq raised per record, dropped after clearing          Host model
+AXI burst rules, ID reuse, 64 outstanding, 4 KiB       Memory model
+VALID payload stable until READY, all channels         Protocol checker assertions
+VALID and READY outputs low in every reset cycle       Protocol checker assertion
+Register reset values, RO, W1C, SLVERR, byte strobes   ``regs`` test
+Counts against sparse matrix products                  check_scipy in the tests
+No test runs past its cycle limit                      Watchdog, ``+WATCHDOG=N``
+====================================================== ===================================
+
+Unit checkers are bound by type from the unit checker lists that
+``dv/top/tb.f`` reads, so their assertions run in every top-level test.
+
+3 Tests
+=======
+
+Each test runs from a random start state of the block, with assertions on and
+on a fixed seed, and ends with ``TEST PASSED`` or fails with ``$error``. The
+tests are listed below.
+
+============ ============================================================================
+Test         Sequence
+============ ============================================================================
+regs         Access in the first cycle after reset, reset values, ID and build words,
+             read-only writes, byte strobes, SLVERR on unmapped addresses, abort of a
+             free slot, INVALIDATE, a small triangle count
+triangle     Ordered and a < b < c triangle counts against the model and SciPy, and with
+             ``+TUPLES`` both listings against the model through a wrapping ring
+cycle4       Closed 4-walk count against the model and SciPy, listing with ``+TUPLES``
+lane_reuse   A vertex list spanning many lines reused by sibling bindings two depths
+             down, several survivors per depth-1 block, sorted and unsorted triangles
+             and 4-cliques in tuple and count form
+corner       Empty lists, relations with N = 0 and with E = 0, the path R(x,y), S(y,z)
+             with N_S < N_R, a relation over N = 2^32 with root keys up to 0xFFFFFFFF,
+             and 0xFFFFFFFF as the last key of adjacent lists, in both forms
+desc_fault   One descriptor for each fault code 1 to 15, two with several faults, and a
+             valid query behind them
+abort        Abort of a running count query, abort of a query stalled on its full ring,
+             abort of a free slot, then a new query
+list_order   An unsorted list, a duplicate within a line and across a line boundary,
+             decreasing offsets, an offset above E and upper offset bits, each ending
+             its own query while a slowly consumed tuple query keeps streaming
+mem_error    SLVERR on neighbor lines, DECERR on offset lines, SLVERR on one output ring
+             line, beside a healthy query
+ring_full    A tuple query whose ring is never consumed beside a count query, which must
+             complete, then the stalled query resumes, then a two-line ring consumed slowly
+multi        Two or four mixed queries at once with a two-record completion ring
+reset        Reset in mid-traffic twice, a read or a write in the first cycle after it,
+             reset values, then a new query
+limit        LIMIT of 1 and 100, above the result, and in ordered mode
+ordered      Ordered listings, one on a four-line ring consumed slowly
+balance      Measurement of the lane busy fraction, see section 6
+seek_rate    Measurement of line reads per cycle, see section 6
+============ ============================================================================
+
+The tests run on the builds below, small graphs on the large builds. The
+``tests.list`` of the top level holds the exact lines.
+
+========= ==================================================================================
+Build     Tests
+========= ==================================================================================
+lane1     Every test except balance and seek_rate
+lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset
+default   regs, triangle, cycle4, lane_reuse, multi, list_order, ring_full, seek_rate, balance
+ctx4      triangle, ordered, abort, multi, ring_full
+block4    triangle, cycle4, lane_reuse, corner
+========= ==================================================================================
+
+4 Design review coverage
+========================
+
+The table below names the top-level test that covers each finding of the
+design review. Findings without a row here are covered by unit testbenches or
+by synthesis.
+
+======= ================================================================================
+Finding Top-level test
+======= ================================================================================
+1       lane_reuse on every build, the sorted triangle and 4-clique cases, against the
+        model, and triangle against SciPy
+2       lane_reuse and triangle ``+TUPLES``, exact multiset check, BLOCK_IDS 16 and 4
+3       triangle and cycle4 on lane2 and default, where splits occur, exactly-once
+        multiset check. A directed split of a sub-line range needs the split
+        controls of tg_disp and is left to its unit testbench
+4       ordered on ctx4 with a four-line ring and a slow host, with the watchdog
+5       ordered and limit in ordered mode. Grouped form is not checked, see section 7
+6       ring_full on lane1, default and ctx4
+7       corner: the path query with N_S < N_R and both kinds of empty relation
+8       abort on ctx4 (LANES 1, CTX_PER_LANE 4), then a new query in the freed slot
+9       seek_rate on default, measured and reported
+10      Not measured at the top level (streaming target, count form)
+12      balance on default, measured from doorbell to completion record
+13      Not measured at the top level
+======= ================================================================================
+
+5 Cover points
+==============
+
+The protocol checker carries the cover points below. The scoreboard and the
+write monitor print the events that the remaining points stand for.
+
+==================== ===================================================================
+Cover point          Event
+==================== ===================================================================
+c_r_interleave       Read data of a second ID between two beats of one burst on port 0
+c_r_backpressure     RVALID high with RREADY low on port 0
+c_aw_wait            AWVALID held while AWREADY is low
+c_partial_strobe     An output line written with a partial strobe
+==================== ===================================================================
+
+6 Measured targets
+==================
+
+The two measurements below are printed with the prefix ``measure:`` and do not
+fail the suite. The targets are the requirements' figures.
+
+================================ ============================================================
+Target                           Measurement
+================================ ============================================================
+All eight lanes busy at least    balance on the default build: a < b < c triangle count on
+85% of the run                   rmat_hub. Each lane's LANE_BUSY increase over the cycles
+                                 from the doorbell write to the completion record's write,
+                                 printed per lane with the mean and the lowest
+At least 1.2 line reads per      seek_rate on the default build: 2,048 root keys, each
+cycle, seek-bound, cold cache    joining an 8-key list with a 1,024-key list, latency 120 to
+                                 200 cycles and default backpressure. R beats over the cycles
+                                 from the first AR to the last R beat
+================================ ============================================================
+
+The seek measurement counts every line read, including descriptor, plan and
+offset lines, and cannot tell which read data was used.
+
+7 Datasheet gaps
+================
+
+The Interface Datasheet is silent on the points below. The testbench takes
+the reading given, and the affected checks are noted.
+
+* A tuple result of exactly LIMIT tuples may end with OK or LIMIT. Both are
+  accepted.
+* The output format of grouped counts is not given, so grouped form is not
+  tested.
+* Whether ALIGN also checks out_base in count form and label_base of a
+  variable without a label bitmap is not given. The tests keep both aligned.
+* The order in which the ring lines of one query are issued is not stated. The
+  write monitor expects line j to be the j-th line write of its query.
+* Whether descriptor and plan reads count in READS is not given. Only the
+  register and the record are compared.
+* OUT_CONS carries no tag. A host that writes it just after its query has
+  ended can move the consumer index of the next query in that slot.
+* The check order for a plan that failed to read (READ, code 13) against the
+  plan-based checks 6 to 8 is not given. The READ test uses an otherwise
+  valid plan.
+
+8 Running
+=========
+
+The whole top-level list runs with
+``make test TEST_LISTS=dv/top/tests.list``. The count file is checked with
+``python3 dv/scripts/ref_counts.py --check`` from the repository root. A case
+is regenerated with ``python3 dv/scripts/rmat.py NAME --scale S --edges E
+--seed N --hub H``, followed by ``python3 dv/scripts/ref_counts.py``.
