@@ -270,3 +270,9 @@ of 70%. It does not fail the test. In the default build the seeds of the test
 list gave between 84% and 90%. The pnr build (64 stream lines) and the one and
 two lane builds run the same test with fewer lanes, where the figure is
 reported but the target does not apply.
+
+The test also builds in Verilator, where one seed of the default build reached
+every line of the unit's RTL. Synthesis of the unit alone at the slow corner,
+with 400 ps of input and output delay, met the 1.74 ns clock by the layout
+estimate in the default and pnr builds. The longest path runs from a stream's
+order FIFO through the present bit lookup to the partition occupancy.
