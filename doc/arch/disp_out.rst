@@ -8,8 +8,9 @@ Tanager-WCOJ dispatcher and output datasheet
 tg_disp keeps one root cursor per query slot and hands out root chunks to the
 lanes, one work item per cycle at most. Each lane has one item register, and
 an item stays in it until the lane takes it with ``item_ready``. Inputs from
-other units (the lanes' idle counts, ``out_stalled`` and finish notices) are
-registered on entry.
+other units (the slot controls, the lanes' idle counts, ``out_stalled`` and
+finish notices) are registered on entry, so a slot start, end or kill acts one
+cycle after it is raised.
 
 1.1 Root cursor and chunk size
 ------------------------------
@@ -48,9 +49,11 @@ written into that lane's register. A query is eligible when it is active, its
 cursor is set up and not used up, it has not been killed, its registered
 ``out_stalled`` bit is low, and the reserve rule of section 1.3 allows it. Of
 the eligible queries, the one with the fewest live chunks wins, and the lower
-slot wins a tie. A lane is eligible when its item register is empty and it
-has at least one idle context. Of the eligible lanes, the one with the most
-idle contexts wins, by a tree of compares, and the lower lane wins a tie.
+slot wins a tie. The live counts are compared pairwise in registers, so the
+order used in a cycle is one cycle old. A lane is eligible when its item
+register is empty and it has at least one idle context. Of the eligible
+lanes, the one with the most idle contexts wins, by a tree of compares, and
+the lower lane wins a tie.
 
 A lane must count the context that takes an item as busy from the cycle after
 the handshake. The dispatcher subtracts that context itself for the one cycle
@@ -83,12 +86,13 @@ The live count of a query rises by one at each hand-out and falls by one for
 each finish notice (one per cycle at most) and for each item dropped from an
 item register. A finish that finds the count at zero is ignored and flagged
 by the checker. ``drained[q]`` is high while the slot is active, its cursor
-is used up and its live count is zero, so an empty range drains within six
-cycles of the slot turning active.
+is used up and its live count is zero, so an empty range drains within seven
+cycles of the slot turning active. Items dropped at a kill leave the count
+one cycle after the drop.
 
-``ctl.kill[q]`` stops the query's hand-out at once and empties its cursor. An
-item of the query that waits in an item register and is not taken in the
-kill cycle is withdrawn and counted as finished. ``quiet[q]`` is high while no
+``ctl.kill[q]`` stops the query's hand-out from the next cycle and empties its
+cursor. An item of the query that waits in an item register and is not taken
+in the cycle after the kill is withdrawn and counted as finished. ``quiet[q]`` is high while no
 item register holds work of the query. Each item carries the slot's epoch at
 hand-out.
 
@@ -261,9 +265,21 @@ dv/out         Packer alignment for one to six variables with random masks
 4 Known limits
 ==============
 
-The packer step, the intake arbiter over LANES x QUERIES heads and the rank
-stage have not been through synthesis, so their fit in 1.74 ns is not shown.
-The packer step is the longest of them: a query select, a small table, a
-five-bit add and a BLOCK_IDS-way word select. The intake holds
-LANES x QUERIES x RESULT_CREDITS full result entries in flops (about 50,000
-flops in the default build).
+Synthesis of each unit alone on the ASAP7 slow-corner cells at 1739 ps, with
+300 ps of input and output delay, gives the results below. The layout
+estimate includes the buffering that placement adds, while the netlist path
+report is taken before any buffering.
+
+======= =================== ============= ====================================
+Unit    Cells (registers)   Estimate      Worst path in the netlist report
+======= =================== ============= ====================================
+tg_disp 8,420 (1,966)       Met, 2 ps     Met, 5 ps (root cursor step)
+tg_out  231,768 (71,043)    Met, 5 ps     -821 ps, the packer's query select
+                                          fanning out to the partial lines,
+                                          slot heads and line counters
+======= =================== ============= ====================================
+
+The packer step is the path to watch in layout. It holds a query select, a
+small table, a five-bit add and a BLOCK_IDS-way word select. The intake holds
+LANES x QUERIES x RESULT_CREDITS full result entries in flops, which is most
+of the output unit's 71,000 registers in the default build.

@@ -94,6 +94,10 @@ module tg_out
       .vars(vars_unused)
   );
 
+  // Slot controls are registered on entry, so a start or a kill acts one
+  // cycle after it is raised.
+  logic [QUERIES-1:0]              active;
+  logic [QUERIES-1:0][EPOCH_W-1:0] epoch;
   logic [QUERIES-1:0]              active_d;
   logic [QUERIES-1:0][EPOCH_W-1:0] epoch_d;
   logic [QUERIES-1:0]              start;
@@ -107,8 +111,8 @@ module tg_out
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      start[q]      = ctl.active[q] && (!active_d[q] || (ctl.epoch[q] != epoch_d[q]));
-      stop[q]       = killed[q] || ctl.kill[q];
+      start[q]      = active[q] && (!active_d[q] || (epoch[q] != epoch_d[q]));
+      stop[q]       = killed[q];
       tuple_form[q] = (qry[q].form == FORM_TUPLES);
       count_form[q] = (qry[q].form == FORM_COUNT);
       nvars[q]      = qry[q].nvars;
@@ -119,16 +123,20 @@ module tg_out
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      active   <= '0;
+      epoch    <= '0;
       active_d <= '0;
       epoch_d  <= '0;
       killed   <= '0;
     end else begin
-      active_d <= ctl.active;
-      epoch_d  <= ctl.epoch;
+      active   <= ctl.active;
+      epoch    <= ctl.epoch;
+      active_d <= active;
+      epoch_d  <= epoch;
       for (int q = 0; q < QUERIES; q++) begin
         if (start[q]) begin
           killed[q] <= 1'b0;
-        end else if (ctl.kill[q] && ctl.active[q]) begin
+        end else if (ctl.kill[q] && active[q]) begin
           killed[q] <= 1'b1;
         end
       end
@@ -175,7 +183,7 @@ module tg_out
       assign lane_ready[q] = queue_ready[S];
     end
 
-    assign result[l].ready        = lane_ready[result[l].result.query];
+    assign result[l].ready        = result[l].valid && lane_ready[result[l].result.query];
     assign lane_push[l]           = result[l].valid && result[l].ready;
     assign lane_query[l]          = result[l].result.query;
     assign result[l].credit_valid = credit_valid[l];
@@ -202,7 +210,7 @@ module tg_out
     for (int s = 0; s < SOURCES; s++) begin
       int q;
       q = s % QUERIES;
-      drop[s] = !ctl.active[q] || stop[q] || (head[s].epoch != ctl.epoch[q]) ||
+      drop[s] = !active[q] || stop[q] || (head[s].epoch != epoch[q]) ||
           (head[s].kind == RES_COUNT) || ((head[s].kind == RES_BLOCK) && !tuple_form[q]);
       request[s] = head_valid[s] && (drop[s] || (reserved[q] != RESV_W'(SLOT_DEPTH)));
     end
@@ -355,6 +363,7 @@ module tg_out
   logic [QUERIES-1:0][31:0] lines_made;
   logic [QUERIES-1:0][31:0] cons;
   logic [QUERIES-1:0][31:0] used;
+  logic [QUERIES-1:0][32:0] ring_size;
   logic [QUERIES-1:0][ 1:0] room;
   logic [QUERIES-1:0]       sent_1;
   logic [QUERIES-1:0]       sent_2;
@@ -363,19 +372,23 @@ module tg_out
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cons   <= '0;
-      used   <= '0;
-      room   <= '0;
+      cons <= '0;
+      used <= '0;
+      ring_size <= '0;
+      room <= '0;
       sent_1 <= '0;
       sent_2 <= '0;
     end else begin
       cons   <= csr.out_cons;
       sent_1 <= sent;
+      for (int q = 0; q < QUERIES; q++) begin
+        ring_size[q] <= 33'd1 << out_log2[q];
+      end
       sent_2 <= sent_1;
       for (int q = 0; q < QUERIES; q++) begin
         logic [32:0] left;
         used[q] <= lines_made[q] - cons[q];
-        left = (33'd1 << out_log2[q]) - {1'b0, used[q]};
+        left = ring_size[q] - {1'b0, used[q]};
         if (left[32]) begin
           room[q] <= 2'd0;
         end else if (left > 33'd3) begin
@@ -778,7 +791,7 @@ module tg_out
       csr.q_count  <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        stalled[q] <= ctl.active[q] && tuple_form[q] && (room[q] == '0);
+        stalled[q] <= active[q] && tuple_form[q] && (room[q] == '0);
         quiet[q] <= intake_empty[q] && (reserved[q] == '0) && write_idle[q] && !count_busy[q];
         csr.out_prod[q] <= lines_written[q];
         csr.q_count[q] <= count_form[q] ? {sum_high[q], sum_low[q]} : tuples_written[q];
