@@ -410,7 +410,10 @@ module tg_regs
   // Read channel
   // ==========================================================================
   logic                   ar_held;
+  // Byte addresses inside a word select the same register
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [AXIL_ADDR_W-1:0] ar_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                   r_pending;
   logic [           31:0] r_data;
   logic [            1:0] r_resp;

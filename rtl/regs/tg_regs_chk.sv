@@ -20,7 +20,7 @@ module tg_regs_chk
     input logic                  rready,
     input logic    [       31:0] rdata,
     input logic    [        1:0] rresp,
-    input logic    [QUERIES-1:0] abort,
+    input logic    [QUERIES-1:0] abort_pulse,
     input logic                  invalidate,
     input qstate_e [QUERIES-1:0] q_state
 );
@@ -66,11 +66,11 @@ module tg_regs_chk
   // ==========================================================================
   for (genvar q = 0; q < QUERIES; q++) begin : g_slot
     a_abort_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) abort[q] |=> !abort[q])
+    assert property (@(posedge clk) disable iff (!rst_n) abort_pulse[q] |=> !abort_pulse[q])
     else $error("abort of slot %0d longer than one cycle", q);
 
     a_abort_running :
-    assert property (@(posedge clk) disable iff (!rst_n) abort[q] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) abort_pulse[q] |-> $past(
         q_state[q] == QS_RUN || q_state[q] == QS_DRAIN
     ))
     else $error("abort of slot %0d outside a running query", q);

@@ -1,0 +1,3 @@
+tg_cmd_ring.sv
+tg_cmd_plan.sv
+tg_cmd.sv

@@ -1,0 +1,2 @@
+tg_cmd_chk.sv
+tg_cmd_bind.sv

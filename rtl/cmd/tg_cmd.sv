@@ -1,0 +1,677 @@
+// ============================================================================
+// tg_cmd.sv : Descriptor fetch, query slots and completion records
+// ============================================================================
+
+module tg_cmd
+  import tg_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+          tg_csr_if.cmd                  csr,
+          tg_cmd_rd_if.cmd               rd,
+          tg_plan_if.cmd                 plan,
+          tg_ctl_if.cmd                  ctl,
+          tg_flush_if.cmd                flush,
+    input logic            [QUERIES-1:0] drained,
+    input logic            [QUERIES-1:0] quiet
+);
+
+  localparam int PLAN_LINES = 4 + (LEVELS + 1) / 2;
+  localparam int SETTLE = 4;
+  localparam int SETTLE_W = $clog2(SETTLE + 1);
+  localparam logic [7:0] SLOT_NONE = 8'hFF;
+
+  typedef enum logic [3:0] {
+    F_IDLE,
+    F_DESC_REQ,
+    F_DESC_WAIT,
+    F_DESC_CHECK,
+    F_DESC_DECIDE,
+    F_PLAN_REQ,
+    F_PLAN_WAIT,
+    F_PLAN_RUN,
+    F_FAULT,
+    F_SETTLE
+  } fetch_e;
+
+  typedef enum logic [2:0] {
+    R_IDLE,
+    R_BUILD,
+    R_ROOM,
+    R_SEND,
+    R_DONE,
+    R_SETTLE,
+    R_STOP
+  } record_e;
+
+  // ==========================================================================
+  // Ring positions
+  // ==========================================================================
+  logic [           31:0] desc_cons;
+  logic [           31:0] cmpl_prod;
+  logic [LINE_ADDR_W-1:0] desc_line;
+  logic [LINE_ADDR_W-1:0] cmpl_line;
+  logic                   desc_waiting;
+  logic                   cmpl_full;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each ring uses one of the two occupancy outputs
+  logic                   desc_full_unused;
+  logic                   cmpl_differ_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tg_cmd_ring u_desc_ring (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .base     (csr.desc_base),
+      .size_log2(csr.desc_log2),
+      .index    (desc_cons),
+      .other    (csr.desc_prod),
+      .line     (desc_line),
+      .full     (desc_full_unused),
+      .differ   (desc_waiting)
+  );
+
+  tg_cmd_ring u_cmpl_ring (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .base     (csr.cmpl_base),
+      .size_log2(csr.cmpl_log2),
+      .index    (cmpl_prod),
+      .other    (csr.cmpl_cons),
+      .line     (cmpl_line),
+      .full     (cmpl_full),
+      .differ   (cmpl_differ_unused)
+  );
+
+  // ==========================================================================
+  // Query slot state
+  // ==========================================================================
+  qstate_e [QUERIES-1:0]              slot_state;
+  logic    [QUERIES-1:0]              active;
+  logic    [QUERIES-1:0][EPOCH_W-1:0] epoch;
+  logic    [QUERIES-1:0][       15:0] slot_tag;
+  status_e [QUERIES-1:0]              slot_status;
+  logic    [QUERIES-1:0][       31:0] slot_index;
+  logic    [QUERIES-1:0]              flush_issued;
+  logic    [QUERIES-1:0]              record_done;
+  status_e [QUERIES-1:0]              end_code;
+  logic    [QUERIES-1:0][ ADDR_W-1:0] end_addr;
+  logic    [QUERIES-1:0][COUNT_W-1:0] end_count;
+
+  logic    [QUERIES-1:0]              slot_free;
+  logic    [  QID_W-1:0]              free_slot;
+
+  always_comb begin
+    free_slot = '0;
+    for (int q = QUERIES - 1; q >= 0; q--) begin
+      slot_free[q] = slot_state[q] == QS_FREE;
+      if (slot_free[q]) begin
+        free_slot = QID_W'(q);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor fields
+  // ==========================================================================
+  // Reserved descriptor bytes, unused flag bits and address bits above 47
+  // are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LINE_W-1:0] desc;
+  logic              desc_err;
+
+  logic [       7:0] d_opcode;
+  logic [       7:0] d_form;
+  logic [       7:0] d_flags;
+  logic [       7:0] d_nvars;
+  logic [       7:0] d_nrel;
+  logic [       7:0] d_plan_lines;
+  logic [      15:0] d_tag;
+  logic [      63:0] d_limit;
+  logic [      63:0] d_root_lo;
+  logic [      63:0] d_root_hi;
+  logic [      63:0] d_plan_addr;
+  logic [      63:0] d_out_base;
+  logic [       7:0] d_out_log2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign d_opcode     = desc[0+:8];
+  assign d_form       = desc[8+:8];
+  assign d_flags      = desc[16+:8];
+  assign d_nvars      = desc[24+:8];
+  assign d_nrel       = desc[32+:8];
+  assign d_plan_lines = desc[40+:8];
+  assign d_tag        = desc[48+:16];
+  assign d_limit      = desc[64+:64];
+  assign d_root_lo    = desc[128+:64];
+  assign d_root_hi    = desc[192+:64];
+  assign d_plan_addr  = desc[256+:64];
+  assign d_out_base   = desc[320+:64];
+  assign d_out_log2   = desc[384+:8];
+
+  // Descriptor checks, one flag per fault code
+  logic [15:0] check_flags;
+  logic        hi_over;
+  logic        lo_over;
+
+  assign hi_over = d_root_hi[63:33] != '0 || (d_root_hi[32] && d_root_hi[31:0] != '0);
+  assign lo_over = d_root_lo[63:33] != '0;
+
+  always_comb begin
+    check_flags = '0;
+    check_flags[FAULT_OPCODE] = d_opcode != OP_JOIN;
+    check_flags[FAULT_FORM] = d_form > 8'(FORM_GROUPED);
+    check_flags[FAULT_NVARS] = d_nvars == 8'd0 || d_nvars > 8'(LEVELS);
+    check_flags[FAULT_NREL] = d_nrel == 8'd0 || d_nrel > 8'(RELATIONS);
+    check_flags[FAULT_PLAN] = d_plan_lines != 8'd4 + ((d_nvars + 8'd1) >> 1);
+    check_flags[FAULT_RING] = d_form != 8'(FORM_COUNT) && d_out_log2 > 8'd24;
+    check_flags[FAULT_LIMIT] = d_limit != '0 && d_form != 8'(FORM_TUPLES);
+    check_flags[FAULT_ALIGN]    = d_plan_addr[5:0] != '0
+                                  || (d_form != 8'(FORM_COUNT) && d_out_base[5:0] != '0);
+    check_flags[FAULT_RANGE]    = d_flags[1] && (hi_over || lo_over || d_root_lo[32:0] > d_root_hi[32:0]);
+  end
+
+  logic   [15:0] desc_flags;
+  fault_e        desc_fault;
+  logic          plan_readable;
+
+  always_comb begin
+    desc_fault = FAULT_NONE;
+    if (desc_err) begin
+      desc_fault = FAULT_READ;
+    end else begin
+      for (int code = 15; code >= 1; code--) begin
+        if (desc_flags[code]) begin
+          desc_fault = fault_e'(code);
+        end
+      end
+    end
+  end
+
+  assign plan_readable = !desc_err && desc_flags[FAULT_PLAN:FAULT_OPCODE] == '0 && d_plan_addr[5:0] == '0;
+
+  // Query record for the plan broadcast
+  query_t qrec;
+
+  always_comb begin
+    qrec.form     = form_e'(d_form[1:0]);
+    qrec.ordered  = d_flags[0];
+    qrec.nvars    = d_nvars[LEVEL_W-1:0];
+    qrec.nrel     = d_nrel[3:0];
+    qrec.limit    = d_limit;
+    qrec.root_lo  = d_flags[1] ? d_root_lo[BOUND_W-1:0] : '0;
+    qrec.root_hi  = d_flags[1] ? d_root_hi[BOUND_W-1:0] : 33'h1_0000_0000;
+    qrec.out_base = d_out_base[ADDR_W-1:0];
+    qrec.out_log2 = d_out_log2[4:0];
+    qrec.tag      = d_tag;
+  end
+
+  // ==========================================================================
+  // Fetch engine
+  // ==========================================================================
+  fetch_e                               fetch;
+  logic   [   SETTLE_W-1:0]             fetch_settle;
+  logic   [      QID_W-1:0]             load_slot;
+  logic                                 load_taken;
+  fault_e                               load_fault;
+  logic   [LINE_ADDR_W-1:0]             plan_line;
+  logic   [  CMD_TAG_W-1:0]             issued;
+  logic   [  CMD_TAG_W-1:0]             received;
+  logic                                 plan_err;
+  logic   [ PLAN_LINES-1:0][LINE_W-1:0] plan_buf;
+  logic                                 plan_start;
+  logic                                 plan_done;
+  fault_e                               plan_fault;
+  logic                                 fault_pending;
+  logic                                 fault_finished;
+  fault_e                               fault_code;
+  logic   [           15:0]             fault_tag;
+  logic   [           31:0]             fault_index;
+  logic                                 fatal;
+
+  logic   [    QUERIES-1:0]             take;
+  logic   [    QUERIES-1:0]             activate;
+  logic   [    QUERIES-1:0]             release_slot;
+
+  assign plan_start = fetch == F_PLAN_WAIT && received == CMD_TAG_W'(d_plan_lines);
+
+  always_comb begin
+    take         = '0;
+    activate     = '0;
+    release_slot = '0;
+    if (fetch == F_DESC_DECIDE && plan_readable && desc_fault == FAULT_NONE) begin
+      take[free_slot] = 1'b1;
+    end
+    if (fetch == F_PLAN_RUN && plan_done && load_taken) begin
+      if (plan_fault == FAULT_NONE) begin
+        activate[load_slot] = 1'b1;
+      end else begin
+        release_slot[load_slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch         <= F_IDLE;
+      fetch_settle  <= '0;
+      load_slot     <= '0;
+      load_taken    <= 1'b0;
+      load_fault    <= FAULT_NONE;
+      plan_line     <= '0;
+      issued        <= '0;
+      received      <= '0;
+      plan_err      <= 1'b0;
+      desc_cons     <= '0;
+      desc_err      <= 1'b0;
+      desc_flags    <= '0;
+      fault_pending <= 1'b0;
+      fault_code    <= FAULT_NONE;
+      fault_tag     <= '0;
+      fault_index   <= '0;
+    end else begin
+      unique case (fetch)
+        F_IDLE: begin
+          if (csr.enable && desc_waiting && |slot_free && !fatal) begin
+            fetch <= F_DESC_REQ;
+          end
+        end
+        F_DESC_REQ: begin
+          if (rd.req_ready) begin
+            fetch <= F_DESC_WAIT;
+          end
+        end
+        F_DESC_WAIT: begin
+          if (rd.rsp_valid) begin
+            desc_err <= rd.rsp.err;
+            fetch    <= F_DESC_CHECK;
+          end
+        end
+        F_DESC_CHECK: begin
+          desc_flags <= check_flags;
+          fetch      <= F_DESC_DECIDE;
+        end
+        F_DESC_DECIDE: begin
+          fault_tag   <= desc_err ? '0 : d_tag;
+          fault_index <= desc_cons;
+          desc_cons   <= desc_cons + 32'd1;
+          if (plan_readable) begin
+            load_slot  <= free_slot;
+            load_taken <= desc_fault == FAULT_NONE;
+            load_fault <= desc_fault;
+            plan_line  <= d_plan_addr[ADDR_W-1:6];
+            issued     <= '0;
+            received   <= '0;
+            plan_err   <= 1'b0;
+            fetch      <= F_PLAN_REQ;
+          end else begin
+            fault_code    <= desc_fault;
+            fault_pending <= 1'b1;
+            fetch         <= F_FAULT;
+          end
+        end
+        F_PLAN_REQ: begin
+          if (rd.req_ready) begin
+            issued    <= issued + 1'b1;
+            plan_line <= plan_line + 1'b1;
+            if (issued == CMD_TAG_W'(d_plan_lines - 8'd1)) begin
+              fetch <= F_PLAN_WAIT;
+            end
+          end
+        end
+        F_PLAN_WAIT: begin
+          if (plan_start) begin
+            fetch <= F_PLAN_RUN;
+          end
+        end
+        F_PLAN_RUN: begin
+          if (plan_done) begin
+            if (plan_fault == FAULT_NONE) begin
+              fetch <= F_SETTLE;
+            end else begin
+              fault_code    <= plan_fault;
+              fault_pending <= 1'b1;
+              fetch         <= F_FAULT;
+            end
+          end
+        end
+        F_FAULT: begin
+          if (fault_finished) begin
+            fault_pending <= 1'b0;
+            fetch         <= F_SETTLE;
+          end
+        end
+        F_SETTLE: begin
+          if (fetch_settle == SETTLE_W'(SETTLE)) begin
+            fetch <= F_IDLE;
+          end
+        end
+        default: fetch <= F_IDLE;
+      endcase
+
+      fetch_settle <= (fetch == F_SETTLE) ? fetch_settle + 1'b1 : '0;
+
+      if ((fetch == F_PLAN_REQ || fetch == F_PLAN_WAIT) && rd.rsp_valid) begin
+        received <= received + 1'b1;
+        plan_err <= plan_err || rd.rsp.err;
+      end
+    end
+  end
+
+  // Line buffers carry no reset; they are qualified by the fetch state
+  always_ff @(posedge clk) begin
+    if (fetch == F_DESC_WAIT && rd.rsp_valid) begin
+      desc <= rd.rsp.data;
+    end
+    if ((fetch == F_PLAN_REQ || fetch == F_PLAN_WAIT) && rd.rsp_valid) begin
+      plan_buf[rd.rsp.tag] <= rd.rsp.data;
+    end
+  end
+
+  // Read requests
+  always_comb begin
+    rd.req_valid   = fetch == F_DESC_REQ || fetch == F_PLAN_REQ;
+    rd.req.line    = (fetch == F_DESC_REQ) ? desc_line : plan_line;
+    rd.req.query   = (fetch == F_PLAN_REQ && load_taken) ? load_slot : '0;
+    rd.req.counted = fetch == F_PLAN_REQ && load_taken;
+    rd.req.tag     = (fetch == F_PLAN_REQ) ? issued : '0;
+  end
+
+  // ==========================================================================
+  // Plan checks and broadcast
+  // ==========================================================================
+  tg_cmd_plan #(
+      .PLAN_LINES(PLAN_LINES)
+  ) u_plan (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (plan_start),
+      .slot      (load_slot),
+      .qrec      (qrec),
+      .desc_fault(load_fault),
+      .plan_err  (plan_err),
+      .lines     (plan_buf),
+      .done      (plan_done),
+      .fault     (plan_fault),
+      .plan      (plan)
+  );
+
+  // ==========================================================================
+  // Flush requests
+  // ==========================================================================
+  logic               flush_valid;
+  logic [  QID_W-1:0] flush_query;
+  logic [QUERIES-1:0] flush_want;
+  logic [  QID_W-1:0] flush_pick;
+
+  always_comb begin
+    flush_pick = '0;
+    for (int q = QUERIES - 1; q >= 0; q--) begin
+      flush_want[q] = slot_state[q] == QS_FLUSH && !flush_issued[q];
+      if (flush_want[q]) begin
+        flush_pick = QID_W'(q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_valid <= 1'b0;
+      flush_query <= '0;
+    end else if (flush_valid) begin
+      if (flush.flush_ready) begin
+        flush_valid <= 1'b0;
+      end
+    end else if (|flush_want) begin
+      flush_valid <= 1'b1;
+      flush_query <= flush_pick;
+    end
+  end
+
+  assign flush.flush_valid = flush_valid;
+  assign flush.flush_query = flush_query;
+
+  // ==========================================================================
+  // Completion records
+  // ==========================================================================
+  record_e                   record;
+  logic       [SETTLE_W-1:0] record_settle;
+  logic                      record_is_fault;
+  logic       [   QID_W-1:0] record_slot;
+  logic       [ QUERIES-1:0] record_want;
+  logic       [   QID_W-1:0] record_pick;
+  logic                      rec_valid;
+  record_wr_t                rec;
+  logic                      cmpl_event;
+  logic       [ QUERIES-1:0] record_finished;
+
+  always_comb begin
+    record_pick = '0;
+    for (int q = QUERIES - 1; q >= 0; q--) begin
+      record_want[q] = slot_state[q] == QS_RECORD && !record_done[q];
+      if (record_want[q]) begin
+        record_pick = QID_W'(q);
+      end
+    end
+  end
+
+  assign fault_finished = record == R_DONE && flush.rec_done_valid && !flush.rec_done_err && record_is_fault;
+
+  always_comb begin
+    record_finished = '0;
+    if (record == R_DONE && flush.rec_done_valid && !flush.rec_done_err && !record_is_fault) begin
+      record_finished[record_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record          <= R_IDLE;
+      record_settle   <= '0;
+      record_is_fault <= 1'b0;
+      record_slot     <= '0;
+      rec_valid       <= 1'b0;
+      cmpl_prod       <= '0;
+      cmpl_event      <= 1'b0;
+      fatal           <= 1'b0;
+    end else begin
+      cmpl_event <= 1'b0;
+      unique case (record)
+        R_IDLE: begin
+          if (|record_want) begin
+            record_is_fault <= 1'b0;
+            record_slot     <= record_pick;
+            record          <= R_BUILD;
+          end else if (fault_pending) begin
+            record_is_fault <= 1'b1;
+            record          <= R_BUILD;
+          end
+        end
+        R_BUILD: begin
+          record <= R_ROOM;
+        end
+        R_ROOM: begin
+          if (!cmpl_full) begin
+            rec_valid <= 1'b1;
+            record    <= R_SEND;
+          end
+        end
+        R_SEND: begin
+          if (flush.rec_ready) begin
+            rec_valid <= 1'b0;
+            record    <= R_DONE;
+          end
+        end
+        R_DONE: begin
+          if (flush.rec_done_valid) begin
+            if (flush.rec_done_err) begin
+              fatal  <= 1'b1;
+              record <= R_STOP;
+            end else begin
+              cmpl_prod  <= cmpl_prod + 32'd1;
+              cmpl_event <= 1'b1;
+              record     <= R_SETTLE;
+            end
+          end
+        end
+        R_SETTLE: begin
+          if (record_settle == SETTLE_W'(SETTLE)) begin
+            record <= R_IDLE;
+          end
+        end
+        R_STOP:  ;
+        default: record <= R_IDLE;
+      endcase
+
+      record_settle <= (record == R_SETTLE) ? record_settle + 1'b1 : '0;
+    end
+  end
+
+  // Record contents
+  always_ff @(posedge clk) begin
+    if (record == R_BUILD) begin
+      rec.line <= cmpl_line;
+      rec.data <= '0;
+      if (record_is_fault) begin
+        rec.data[0+:16]   <= fault_tag;
+        rec.data[16+:8]   <= SLOT_NONE;
+        rec.data[24+:8]   <= 8'(ST_DESC_FAULT);
+        rec.data[32+:8]   <= 8'(fault_code);
+        rec.data[320+:32] <= fault_index;
+      end else begin
+        rec.data[0+:16]   <= slot_tag[record_slot];
+        rec.data[16+:8]   <= 8'(record_slot);
+        rec.data[24+:8]   <= 8'(end_code[record_slot]);
+        rec.data[64+:64]  <= end_count[record_slot];
+        rec.data[128+:64] <= csr.q_cycles[record_slot];
+        rec.data[192+:64] <= csr.q_reads[record_slot];
+        rec.data[256+:64] <= 64'(end_addr[record_slot]);
+        rec.data[320+:32] <= slot_index[record_slot];
+        rec.data[352+:32] <= csr.out_prod[record_slot];
+      end
+    end
+  end
+
+  assign flush.rec_valid = rec_valid;
+  assign flush.rec       = rec;
+
+  // ==========================================================================
+  // Slot sequence
+  // ==========================================================================
+  for (genvar q = 0; q < QUERIES; q++) begin : g_slot
+    logic    done_hit;
+    status_e done_code;
+    logic [ADDR_W-1:0] done_addr;
+
+    assign done_hit = flush.done_valid && flush.done_query == QID_W'(q)
+                      && slot_state[q] == QS_FLUSH && flush_issued[q];
+
+    // A code caught when the search ended wins over the flush outcome
+    always_comb begin
+      done_code = ST_OK;
+      done_addr = '0;
+      if (end_code[q] != ST_OK) begin
+        done_code = end_code[q];
+        done_addr = end_addr[q];
+      end else if (flush.done.write_err) begin
+        done_code = ST_WRITE_ERROR;
+        done_addr = (ctl.err_code[q] == ST_WRITE_ERROR) ? ctl.err_addr[q] : '0;
+      end else if (flush.done.limit_hit) begin
+        done_code = ST_LIMIT;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_state[q]   <= QS_FREE;
+        active[q]       <= 1'b0;
+        epoch[q]        <= '0;
+        slot_tag[q]     <= '0;
+        slot_status[q]  <= ST_OK;
+        slot_index[q]   <= '0;
+        flush_issued[q] <= 1'b0;
+        record_done[q]  <= 1'b0;
+        end_code[q]     <= ST_OK;
+        end_addr[q]     <= '0;
+        end_count[q]    <= '0;
+      end else begin
+        unique case (slot_state[q])
+          QS_FREE: begin
+            if (take[q]) begin
+              slot_state[q]  <= QS_LOAD;
+              epoch[q]       <= epoch[q] + 1'b1;
+              slot_tag[q]    <= d_tag;
+              slot_status[q] <= ST_OK;
+              slot_index[q]  <= desc_cons;
+            end
+          end
+          QS_LOAD: begin
+            if (activate[q]) begin
+              slot_state[q] <= QS_RUN;
+              active[q]     <= 1'b1;
+            end else if (release_slot[q]) begin
+              slot_state[q]  <= QS_FREE;
+              slot_status[q] <= ST_DESC_FAULT;
+            end
+          end
+          QS_RUN: begin
+            if (drained[q]) begin
+              slot_state[q]   <= QS_FLUSH;
+              flush_issued[q] <= 1'b0;
+              end_code[q]     <= ctl.err_code[q];
+              end_addr[q]     <= ctl.err_addr[q];
+            end else if (ctl.kill[q]) begin
+              slot_state[q] <= QS_DRAIN;
+            end
+          end
+          QS_DRAIN: begin
+            if (quiet[q]) begin
+              slot_state[q]   <= QS_FLUSH;
+              flush_issued[q] <= 1'b0;
+              end_code[q]     <= ctl.err_code[q];
+              end_addr[q]     <= ctl.err_addr[q];
+            end
+          end
+          QS_FLUSH: begin
+            if (flush_valid && flush.flush_ready && flush_query == QID_W'(q)) begin
+              flush_issued[q] <= 1'b1;
+            end
+            if (done_hit) begin
+              slot_state[q]  <= QS_RECORD;
+              record_done[q] <= 1'b0;
+              end_code[q]    <= done_code;
+              end_addr[q]    <= done_addr;
+              end_count[q]   <= flush.done.count;
+              slot_status[q] <= done_code;
+            end
+          end
+          QS_RECORD: begin
+            if (record_finished[q]) begin
+              record_done[q] <= 1'b1;
+            end
+            if (record_done[q] && quiet[q]) begin
+              slot_state[q] <= QS_FREE;
+              active[q]     <= 1'b0;
+            end
+          end
+          default: slot_state[q] <= QS_FREE;
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Status out
+  // ==========================================================================
+  assign csr.desc_cons  = desc_cons;
+  assign csr.cmpl_prod  = cmpl_prod;
+  assign csr.q_state    = slot_state;
+  assign csr.q_status   = slot_status;
+  assign csr.q_tag      = slot_tag;
+  assign csr.cmpl_event = cmpl_event;
+  assign csr.fatal      = fatal;
+  assign ctl.active     = active;
+  assign ctl.epoch      = epoch;
+
+endmodule
