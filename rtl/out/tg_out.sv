@@ -230,7 +230,7 @@ module tg_out
         grant       = SOURCE_W'(s);
       end
     end
-    grant_lane  = LANE_W'(grant >> QID_W);
+    grant_lane  = LANE_W'({1'b0, grant} >> QID_W);
     grant_query = QID_W'(grant);
     grant_drop  = drop[grant];
     for (int s = 0; s < SOURCES; s++) begin
