@@ -259,16 +259,19 @@ channels, the command unit and the streams issue random traffic, hold off fill
 channels and stream data at random, and close streams in mid-flight. The test
 checks the read counts of every accepted AR, that every miss is answered
 exactly once, a reset under traffic, and a request in the first cycle after
-each reset. A directed run fills both streams of lane 0 and then requires one
-line per cycle per stream.
+each reset. A directed run closes stream 0 of lane 0 four times within its
+first latency, so the fifth open lands on the generation of bursts still in
+flight, and requires that the open waits and that none of their lines appear.
+Another directed run fills both streams of lane 0 and then requires one line
+per cycle per stream.
 
 The bandwidth run opens two streams of 1,024 lines on each of four lanes at a
 fixed latency of 160 cycles with no backpressure. Each lane takes one line per
 cycle from its streams in turn, as the merge engine would. Use is counted from
 the first AR to the last R beat and printed against the requirement's target
 of 70%. It does not fail the test. In the default build the seeds of the test
-list gave between 84% and 90%. The pnr build (64 stream lines) and the one and
-two lane builds run the same test with fewer lanes, where the figure is
+list and one further seed in Verilator gave between 87% and 90%. The pnr build
+(64 stream lines) and the one and two lane builds run the same test with fewer lanes, where the figure is
 reported but the target does not apply.
 
 The test also builds in Verilator, where one seed of the default build reached

@@ -446,6 +446,8 @@ module tb_mem;
   bit                       st_hold              [LANES][STREAMS];
   longint                   st_opens;
   longint                   st_closes;
+  longint                   open_waits;
+  bit                       force_close = 1'b0;
   longint                   st_delivered;
   int                       open_lines_min = 0;
   int                       open_lines_max = 300;
@@ -511,6 +513,9 @@ module tb_mem;
       end
 
       // opens
+      if (s_open_valid[l] && !s_open_ready[l]) begin
+        open_waits++;
+      end
       if (s_open_valid[l] && s_open_ready[l]) begin
         int s;
         s = int'(s_open[l].stream);
@@ -541,7 +546,8 @@ module tb_mem;
       // closes and ready
       for (int s = 0; s < STREAMS; s++) begin
         bit close_now;
-        close_now = gen_on && st_active[l][s] && ($urandom_range(0, 999) < close_permille);
+        close_now = st_active[l][s] && ((gen_on && ($urandom_range(0, 999) < close_permille)) ||
+                                        (force_close && (l == 0) && (s == 0)));
         s_close[l][s] <= close_now;
         if (close_now) begin
           if ($test$plusargs("trace"))
@@ -671,6 +677,39 @@ module tb_mem;
     use_errors     = 1'b1;
   endtask
 
+  // Four quick closes bring stream 0 of lane 0 back to the generation of
+  // its first bursts while they are still in flight. The reopen must wait for
+  // them, and the last stream must see none of their lines.
+  task automatic close_storm();
+    longint waits;
+    quiet_knobs();
+    lat_min        = 190;
+    lat_max        = 200;
+    data_stall_pct = 100;
+    @(negedge clk);
+    waits = open_waits;
+    for (int i = 0; i < 4; i++) begin
+      stream_open(0, 0, 64);
+      @(negedge clk);
+      while (s_open_valid[0]) @(negedge clk);
+      repeat (12) @(negedge clk);
+      force_close = 1'b1;
+      @(negedge clk);
+      force_close = 1'b0;
+      @(negedge clk);
+    end
+    data_stall_pct = 0;
+    stream_open(0, 0, 64);
+    @(negedge clk);
+    while (s_open_valid[0]) @(negedge clk);
+    drain("close storm", 5000);
+    if (open_waits == waits) begin
+      fail("the reopen after four closes never waited for bursts in flight");
+    end
+    $display("close storm: reopen waited %0d cycles for bursts of an old generation",
+             open_waits - waits);
+  endtask
+
   // Both streams of lane 0 are filled before reading starts, so the memory
   // keeps up and each stream must deliver one line per cycle.
   task automatic stream_rate();
@@ -781,6 +820,7 @@ module tb_mem;
     drain("random traffic", 40000);
 
     // directed runs
+    close_storm();
     stream_rate();
     drain("stream rate", 5000);
     bandwidth();
