@@ -271,8 +271,8 @@ cycle from its streams in turn, as the merge engine would. Use is counted from
 the first AR to the last R beat and printed against the requirement's target
 of 70%. It does not fail the test. In the default build the seeds of the test
 list and one further seed in Verilator gave between 87% and 90%. The pnr build
-(64 stream lines) and the one and two lane builds run the same test with fewer lanes, where the figure is
-reported but the target does not apply.
+(64 stream lines) and the one and two lane builds run the same test with
+fewer lanes, where the figure is reported but the target does not apply.
 
 The test also builds in Verilator, where one seed of the default build reached
 every line of the unit's RTL. Synthesis of the unit alone at the slow corner,
