@@ -2,8 +2,6 @@
 // tb_seek.sv : Galloping seek and block compare testbench
 // ============================================================================
 
-`timescale 1ns / 1ps
-
 module tb_seek;
   import tg_pkg::*;
   import tg_lane_pkg::*;
@@ -175,6 +173,8 @@ module tb_seek;
   int            max_steps_seen;
   bit            stop_issue;
   int            top_pct;
+  int            seek_after_reset;
+  int            isect_after_reset;
 
   seek_record_t  seek_ring          [RING];
   isect_record_t isect_ring         [RING];
@@ -282,7 +282,7 @@ module tb_seek;
     longint start;
     start = (block >> LINE_SHIFT) * LINE_IDS;
     for (int s = 0; s < LINE_IDS; s++) begin
-      line[32*s+:32] = KEY_W'(key_at(list, start + s));
+      line[32*s+:32] = KEY_W'(key_at(list, start + longint'(s)));
     end
     return line;
   endfunction
@@ -345,7 +345,7 @@ module tb_seek;
   function automatic void block_keys(input logic [LINE_W-1:0] line, input longint block,
                                      output logic [BLOCK_IDS-1:0][KEY_W-1:0] keys);
     int sub;
-    sub = int'(block % BLOCKS_LINE);
+    sub = int'(block % longint'(BLOCKS_LINE));
     for (int i = 0; i < BLOCK_IDS; i++) begin
       keys[i] = line[32*(sub*BLOCK_IDS+i)+:32];
     end
@@ -358,7 +358,7 @@ module tb_seek;
                                       output logic [BLOCK_IDS-1:0] ge);
     longint pos;
     for (int i = 0; i < BLOCK_IDS; i++) begin
-      pos      = block * BLOCK_IDS + i;
+      pos      = block * longint'(BLOCK_IDS) + longint'(i);
       valid[i] = pos >= lower && pos < end_pos;
       ge[i]    = valid[i] && longint'(keys[i]) >= target;
     end
@@ -517,7 +517,7 @@ module tb_seek;
     block_keys(line, block, keys);
     last_slot = -1;
     for (int i = 0; i < BLOCK_IDS; i++) begin
-      pos      = block * BLOCK_IDS + i;
+      pos      = block * longint'(BLOCK_IDS) + longint'(i);
       valid[i] = pos >= longint'(op.from_pos) && pos < longint'(op.end_pos);
       if (valid[i]) last_slot = i;
     end
@@ -618,7 +618,7 @@ module tb_seek;
     if (chance(top_pct)) return POS_SPACE - 1 - length - pick(0, 40);
     case ($urandom_range(9, 0))
       0, 1:    return pick(0, 40);
-      2, 3:    return pick(0, 64'sd1 << 20) * LINE_IDS + pick(0, LINE_IDS - 1);
+      2, 3:    return pick(0, 64'sd1 << 20) * longint'(LINE_IDS) + pick(0, longint'(LINE_IDS) - 1);
       default: return pick(0, (64'sd1 << 36) - 1);
     endcase
   endfunction
@@ -649,7 +649,7 @@ module tb_seek;
     endcase
     list.from_pos = chance(top_pct) ? POS_SPACE - 1 - spec.gap - extra - pick(1, 8) * LINE_IDS :
         pick(0, 64'sd1 << 30) * LINE_IDS;
-    list.from_pos = (list.from_pos & ~longint'(LINE_IDS - 1)) + spec.slot;
+    list.from_pos = (list.from_pos & ~(longint'(LINE_IDS) - 1)) + longint'(spec.slot);
     list.end_pos  = list.from_pos + spec.gap + 1 + extra;
     finish_list(list);
     found     = list.from_pos + spec.gap;
@@ -706,7 +706,7 @@ module tb_seek;
     if (choice == 2 && step_max > 0) start = START_JUMP;
     if (choice == 3 && found < list.end_pos && place > origin) begin
       low = pick(origin, place - 1);
-      span_low = (found + BLOCK_IDS - 1) / BLOCK_IDS - low;
+      span_low = (found + longint'(BLOCK_IDS) - 1) / longint'(BLOCK_IDS) - low;
       if (span_low < 2) span_low = 2;
       if (span_low <= last - low) begin
         span  = pick(span_low, last - low);
@@ -908,7 +908,7 @@ module tb_seek;
     case ($urandom_range(3, 0))
       0, 1:    step_max = 3;
       2:       step_max = 64'sd1 << 20;
-      default: step_max = KEY_MAX / BLOCK_IDS;
+      default: step_max = KEY_MAX / longint'(BLOCK_IDS);
     endcase
     keys[0] = 0;
     for (int i = 1; i < count; i++) keys[i] = keys[i-1] + pick(1, step_max);
@@ -940,18 +940,18 @@ module tb_seek;
     last_slot  = end_mode < 6 ? BLOCK_IDS - 1 : $urandom_range(BLOCK_IDS - 1, first_slot);
 
     // end_pos has POS_W bits, so the last valid position is at most 2^40 - 2
-    if (start + last_slot + 1 > POS_SPACE - 1) last_slot = int'(POS_SPACE - 2 - start);
+    if (start + longint'(last_slot) + 1 > POS_SPACE - 1) last_slot = int'(POS_SPACE - 2 - start);
     if (first_slot > last_slot) first_slot = last_slot;
     op          = '0;
     op.block    = BLK_W'(block);
     op.from_pos = POS_W'(start + first_slot);
-    op.end_pos  = POS_W'(start + last_slot + 1);
+    op.end_pos  = POS_W'(start + longint'(last_slot) + 1);
     if (first_slot == 0 && chance(50)) begin
       value = start - pick(1, 100);
       op.from_pos = POS_W'(value < 0 ? 0 : value);
     end
     if (end_mode < 5 && last_slot == BLOCK_IDS - 1) begin
-      value = start + BLOCK_IDS + pick(0, 100);
+      value = start + longint'(BLOCK_IDS) + pick(0, 100);
       op.end_pos = POS_W'(value > POS_SPACE - 1 ? POS_SPACE - 1 : value);
     end
 
@@ -971,7 +971,7 @@ module tb_seek;
         6: value = chance(50) ? 0 : KEY_MAX;
         7, 8: value = pick(low_key < 8 ? 0 : low_key - 8, high_key > KEY_MAX - 8 ? KEY_MAX :
                            high_key + 8);
-        default: value = $urandom();
+        default: value = longint'($urandom());
       endcase
       cand.push_back(KEY_W'(value));
     end
@@ -984,7 +984,7 @@ module tb_seek;
     endcase
 
     // Foreign keys elsewhere in the line, often equal to a candidate
-    sub = int'(block % BLOCKS_LINE);
+    sub = int'(block % longint'(BLOCKS_LINE));
     for (int s = 0; s < LINE_IDS; s++) begin
       case ($urandom_range(3, 0))
         0, 1:    line[32*s+:32] = cand[$urandom_range(BLOCK_IDS - 1, 0)];
@@ -1028,29 +1028,29 @@ module tb_seek;
   // One clock edge
   // ==========================================================================
   function automatic bit reset_at(longint edge_index);
-    return edge_index < 0 ? 1'b1 : reset_ring[edge_index%RING];
+    return edge_index < 0 ? 1'b1 : reset_ring[int'(edge_index%longint'(RING))];
   endfunction
 
   task automatic edge_step();
     int            index, old, slot, ready[$];
-    bit            live, next_reset;
+    bit            live, next_reset, first_after_reset;
     seek_record_t  seek_done;
     isect_record_t isect_done;
     seek_in_t      op;
     logic [LINE_W-1:0] line;
 
     // What the units sample at this edge
-    index             = int'(cycle % RING);
+    index             = int'(cycle % longint'(RING));
     reset_ring[index] = !rst_n;
     seek_ring[index]  = seek_pending;
     isect_ring[index] = isect_pending;
 
     // Outputs of the operations presented three edges ago
     if (cycle >= 1) begin
-      old  = int'((cycle - LATENCY + RING) % RING);
+      old  = int'((cycle - longint'(LATENCY) + longint'(RING)) % longint'(RING));
       live = !reset_at(cycle - 3) && !reset_at(cycle - 2) && !reset_at(cycle - 1);
-      seek_done  = cycle >= LATENCY ? seek_ring[old] : '{valid: 1'b0, default: '0};
-      isect_done = cycle >= LATENCY ? isect_ring[old] : '{valid: 1'b0, default: '0};
+      seek_done  = cycle >= longint'(LATENCY) ? seek_ring[old] : '{valid: 1'b0, default: '0};
+      isect_done = cycle >= longint'(LATENCY) ? isect_ring[old] : '{valid: 1'b0, default: '0};
       if (seek_out_valid !== (seek_done.valid && live)) begin
         fail($sformatf("cycle %0d: seek out_valid %0b, expected %0b", cycle, seek_out_valid,
                        seek_done.valid && live));
@@ -1081,6 +1081,7 @@ module tb_seek;
       resets_done++;
     end
     rst_n <= !next_reset;
+    first_after_reset = !rst_n && !next_reset;
 
     // Next seek step, from any search whose last step has come back
     seek_pending = '{valid: 1'b0, default: '0};
@@ -1101,6 +1102,7 @@ module tb_seek;
                                                      longint'(op.state.probe_a)), line);
       search[slot].state = SEARCH_BUSY;
       seek_ops++;
+      if (first_after_reset) seek_after_reset++;
       seek_in_valid <= 1'b1;
       seek_in       <= op;
     end else begin
@@ -1117,6 +1119,7 @@ module tb_seek;
       isect_pending.valid  = 1'b1;
       isect_pending.expected = model_isect(isect_pending.op, line);
       isect_ops++;
+      if (first_after_reset) isect_after_reset++;
       if (isect_pending.expected.list_end) isect_list_ends++;
       if (|isect_pending.expected.match) isect_matches++;
       isect_in_valid <= 1'b1;
@@ -1132,10 +1135,13 @@ module tb_seek;
   // ==========================================================================
   // Gap sweep
   // ==========================================================================
+  // A gallop start needs every key of the iterator's block below the target
   function automatic void add_gap(longint gap);
+    int block_left;
     for (int slot = 0; slot < LINE_IDS; slot++) begin
+      block_left = BLOCK_IDS - slot % BLOCK_IDS;
       sweep_queue.push_back('{gap: gap, slot: slot, start: START_CHECK});
-      if (gap >= BLOCK_IDS - slot % BLOCK_IDS) begin
+      if (gap >= longint'(block_left)) begin
         sweep_queue.push_back('{gap: gap, slot: slot, start: START_GALLOP});
       end
     end
@@ -1189,6 +1195,11 @@ module tb_seek;
              isect_matches, isect_list_ends);
     $display("%0d cycles, seek issue rate %0d%%, %0d resets, %0d operations cancelled by reset",
              cycle, seek_ops * 100 / cycle, resets_done, cancelled_ops);
+    $display("Operations in the first cycle after a reset: %0d seek, %0d block compare",
+             seek_after_reset, isect_after_reset);
+    if (seek_after_reset == 0 || isect_after_reset == 0) begin
+      fail("no operation was presented in the first cycle after a reset");
+    end
   endfunction
 
   // ==========================================================================
