@@ -5,6 +5,9 @@
 bind tg_out tg_out_chk u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .lane_valid   (lane_valid),
+    .lane_ready   (lane_accept),
+    .lane_entry   (lane_entry),
     .lane_push    (lane_push),
     .lane_query   (lane_query),
     .credit_valid (credit_valid),
@@ -12,7 +15,7 @@ bind tg_out tg_out_chk u_chk (
     .sent         (sent),
     .start        (start),
     .lines_made   (lines_made),
-    .out_cons     (csr.out_cons),
+    .out_cons     (tap_out_cons),
     .out_log2     (out_log2),
     .stop         (stop),
     .m_axi_awvalid(m_axi_awvalid),
@@ -27,5 +30,13 @@ bind tg_out tg_out_chk u_chk (
     .m_axi_wlast  (m_axi_wlast),
     .m_axi_bvalid (m_axi_bvalid),
     .m_axi_bready (m_axi_bready),
-    .m_axi_bid    (m_axi_bid)
+    .m_axi_bid    (m_axi_bid),
+    .flush_valid  (tap_flush_valid),
+    .flush_ready  (tap_flush_ready),
+    .flush_query  (tap_flush_query),
+    .rec_valid    (tap_rec_valid),
+    .rec_ready    (tap_rec_ready),
+    .rec          (tap_rec),
+    .finish_valid (tap_finish_valid),
+    .done_valid   (tap_done_valid)
 );

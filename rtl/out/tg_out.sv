@@ -155,6 +155,9 @@ module tg_out
   // Intake transfers, watched by the checker
   // verilator lint_off UNUSEDSIGNAL
   logic    [  LANES-1:0]                   lane_push;
+  logic    [  LANES-1:0]                   lane_valid;
+  logic    [  LANES-1:0]                   lane_accept;
+  result_t [  LANES-1:0]                   lane_entry;
   logic    [  LANES-1:0][       QID_W-1:0] lane_query;
   // verilator lint_on UNUSEDSIGNAL
   logic    [  LANES-1:0][       QID_W-1:0] credit_query;
@@ -185,6 +188,9 @@ module tg_out
 
     assign result[l].ready        = result[l].valid && lane_ready[result[l].result.query];
     assign lane_push[l]           = result[l].valid && result[l].ready;
+    assign lane_valid[l]          = result[l].valid;
+    assign lane_accept[l]         = result[l].ready;
+    assign lane_entry[l]          = result[l].result;
     assign lane_query[l]          = result[l].result.query;
     assign result[l].credit_valid = credit_valid[l];
     assign result[l].credit_query = credit_query[l];
@@ -735,6 +741,31 @@ module tg_out
       .m_axi_bid     (m_axi_bid),
       .m_axi_bresp   (m_axi_bresp)
   );
+
+  // ==========================================================================
+  // Checker taps
+  // ==========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  logic                           tap_flush_valid;
+  logic                           tap_flush_ready;
+  logic       [  QID_W-1:0]       tap_flush_query;
+  logic                           tap_rec_valid;
+  logic                           tap_rec_ready;
+  record_wr_t                     tap_rec;
+  logic                           tap_finish_valid;
+  logic                           tap_done_valid;
+  logic       [QUERIES-1:0][31:0] tap_out_cons;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign tap_flush_valid  = flush.flush_valid;
+  assign tap_flush_ready  = flush.flush_ready;
+  assign tap_flush_query  = flush.flush_query;
+  assign tap_rec_valid    = flush.rec_valid;
+  assign tap_rec_ready    = flush.rec_ready;
+  assign tap_rec          = flush.rec;
+  assign tap_finish_valid = finish.valid;
+  assign tap_done_valid   = flush.done_valid;
+  assign tap_out_cons     = csr.out_cons;
 
   // ==========================================================================
   // Flush and query status

@@ -5,31 +5,42 @@
 module tg_out_chk
   import tg_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [     LANES-1:0]            lane_push,
-    input logic [     LANES-1:0][QID_W-1:0] lane_query,
-    input logic [     LANES-1:0]            credit_valid,
-    input logic [     LANES-1:0][QID_W-1:0] credit_query,
-    input logic [   QUERIES-1:0]            sent,
-    input logic [   QUERIES-1:0]            start,
-    input logic [   QUERIES-1:0][     31:0] lines_made,
-    input logic [   QUERIES-1:0][     31:0] out_cons,
-    input logic [   QUERIES-1:0][      4:0] out_log2,
-    input logic [   QUERIES-1:0]            stop,
-    input logic                             m_axi_awvalid,
-    input logic                             m_axi_awready,
-    input logic [  AXI_ID_W-1:0]            m_axi_awid,
-    input logic [    ADDR_W-1:0]            m_axi_awaddr,
-    input logic [           7:0]            m_axi_awlen,
-    input logic                             m_axi_wvalid,
-    input logic                             m_axi_wready,
-    input logic [    LINE_W-1:0]            m_axi_wdata,
-    input logic [LINE_BYTES-1:0]            m_axi_wstrb,
-    input logic                             m_axi_wlast,
-    input logic                             m_axi_bvalid,
-    input logic                             m_axi_bready,
-    input logic [  AXI_ID_W-1:0]            m_axi_bid
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic       [     LANES-1:0]            lane_valid,
+    input logic       [     LANES-1:0]            lane_ready,
+    input result_t    [     LANES-1:0]            lane_entry,
+    input logic       [     LANES-1:0]            lane_push,
+    input logic       [     LANES-1:0][QID_W-1:0] lane_query,
+    input logic       [     LANES-1:0]            credit_valid,
+    input logic       [     LANES-1:0][QID_W-1:0] credit_query,
+    input logic       [   QUERIES-1:0]            sent,
+    input logic       [   QUERIES-1:0]            start,
+    input logic       [   QUERIES-1:0][     31:0] lines_made,
+    input logic       [   QUERIES-1:0][     31:0] out_cons,
+    input logic       [   QUERIES-1:0][      4:0] out_log2,
+    input logic       [   QUERIES-1:0]            stop,
+    input logic                                   m_axi_awvalid,
+    input logic                                   m_axi_awready,
+    input logic       [  AXI_ID_W-1:0]            m_axi_awid,
+    input logic       [    ADDR_W-1:0]            m_axi_awaddr,
+    input logic       [           7:0]            m_axi_awlen,
+    input logic                                   m_axi_wvalid,
+    input logic                                   m_axi_wready,
+    input logic       [    LINE_W-1:0]            m_axi_wdata,
+    input logic       [LINE_BYTES-1:0]            m_axi_wstrb,
+    input logic                                   m_axi_wlast,
+    input logic                                   m_axi_bvalid,
+    input logic                                   m_axi_bready,
+    input logic       [  AXI_ID_W-1:0]            m_axi_bid,
+    input logic                                   flush_valid,
+    input logic                                   flush_ready,
+    input logic       [     QID_W-1:0]            flush_query,
+    input logic                                   rec_valid,
+    input logic                                   rec_ready,
+    input record_wr_t                             rec,
+    input logic                                   finish_valid,
+    input logic                                   done_valid
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -90,6 +101,35 @@ module tg_out_chk
       m_axi_bvalid && m_axi_bready |-> (writes_open != '0) || (m_axi_awvalid && m_axi_awready))
   else $error("%m: write response %0d with no write open", m_axi_bid);
 
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      m_axi_bid
+  ))
+  else $error("%m: B changed before BREADY");
+
+  // ==========================================================================
+  // Flush and record requests
+  // ==========================================================================
+  a_flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid && !flush_ready |=> flush_valid && $stable(
+      flush_query
+  ))
+  else $error("%m: flush request withdrawn before ready");
+
+  a_rec_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec
+  ))
+  else $error("%m: record withdrawn before ready");
+
+  a_out_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
+      !flush_ready && !rec_ready && !finish_valid && !done_valid)
+  else $error("%m: flush, record or finish channel active in reset");
+
   // ==========================================================================
   // Result credits
   // ==========================================================================
@@ -98,8 +138,19 @@ module tg_out_chk
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     for (genvar q = 0; q < QUERIES; q++) begin : g_query
       logic [HELD_W-1:0] held;
-      logic              push;
-      logic              back;
+
+      a_result_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (q == 0) && lane_valid[l] && !lane_ready[l] |=> lane_valid[l] && $stable(
+          lane_entry[l]
+      ))
+      else $error("%m: lane %0d result changed before ready", l);
+
+      a_ready_reset :
+      assert property (@(posedge clk) (q == 0) && !rst_n ##1 !rst_n |-> !lane_ready[l])
+      else $error("%m: lane %0d result ready in reset", l);
+      logic push;
+      logic back;
 
       assign push = lane_push[l] && (lane_query[l] == QID_W'(q));
       assign back = credit_valid[l] && (credit_query[l] == QID_W'(q));
