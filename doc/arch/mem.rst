@@ -22,17 +22,18 @@ off a fill channel long enough to fill its landing buffer.
 
 The unit is split into the modules below.
 
-=============== ===============================================================
-Module          Contents
-=============== ===============================================================
-tg_mem          Input skid buffers, stream candidate choice, beat routing
-tg_mem_alloc    Port ranking and the assignment of requests to ports
-tg_mem_port     Tags, AR skid buffer, tag table, read data pipeline, landing
-tg_mem_stream   One stream: burst sizing, partitions, order FIFO, reader
-tg_mem_cmd      Command landing slots and responses
-tg_mem_pkg      Derived sizes and internal records
-tg_mem_chk      Bound checker, testbench only
-=============== ===============================================================
+================= =============================================================
+Module            Contents
+================= =============================================================
+tg_mem            Input skid buffers, stream candidate choice, beat routing
+tg_mem_alloc      Port ranking and the assignment of requests to ports
+tg_mem_port       Tags, AR skid buffer, tag table, read data pipeline, landing
+tg_mem_stream     One stream: burst sizing, partitions, order FIFO, reader
+tg_mem_cmd        Command landing slots and responses
+tg_mem_pkg        Derived sizes and internal records
+tg_mem_chk        Bound checker of the unit ports, testbench only
+tg_mem_stream_chk Bound checker of each stream, testbench only
+================= =============================================================
 
 2 Ports and sizes
 =================
@@ -249,6 +250,11 @@ a_miss_answered       Every miss is answered within 4,096 cycles
 a_reset_quiet         Every VALID and READY output is low in reset
 ===================== =========================================================
 
+The stream checker ``tg_mem_stream_chk`` holds a waiting line stable unless the
+stream is closed, requires an idle stream to hold no present bit, accepts an
+open only when ``open_ready`` allows it, and bounds the partition, order and
+in-flight counts.
+
 The testbench ``tb_mem`` drives the four ports from an AXI4 read slave model
 with a latency of 120 to 200 cycles, random AR and R backpressure, and R beats
 picked at random among the due bursts, so bursts of different IDs interleave
@@ -263,7 +269,10 @@ each reset. A directed run closes stream 0 of lane 0 four times within its
 first latency, so the fifth open lands on the generation of bursts still in
 flight, and requires that the open waits and that none of their lines appear.
 Another directed run fills both streams of lane 0 and then requires one line
-per cycle per stream.
+per cycle per stream. A third presents a miss on every channel in every cycle
+at 120 to 200 cycles of latency. It measured 1.53 fills per cycle, which is
+256 misses in flight over the mean round trip. The four ports hold 256 tags,
+and the cache has as many MSHRs.
 
 The bandwidth run opens two streams of 1,024 lines on each of four lanes at a
 fixed latency of 160 cycles with no backpressure. Each lane takes one line per

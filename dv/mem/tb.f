@@ -2,5 +2,6 @@
 -F ../../rtl/common/common.f
 -F ../../rtl/mem/mem.f
 ../../rtl/mem/tg_mem_chk.sv
+../../rtl/mem/tg_mem_stream_chk.sv
 tg_mem_bind.sv
 tb_mem.sv

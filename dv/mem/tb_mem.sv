@@ -363,6 +363,9 @@ module tb_mem;
         fill.miss_valid[p] <= 1'b0;
         if (force_new || (gen_on && ($urandom_range(0, 99) < miss_pct))) begin
           slot = $urandom_range(0, MISS_SLOTS - 1);
+          for (int i = 0; (i < MISS_SLOTS) && miss_busy[slot]; i++) begin
+            slot = (slot + 1) % MISS_SLOTS;
+          end
           if (!miss_busy[slot]) begin
             miss_t m;
             miss_busy[slot] = 1'b1;
@@ -677,6 +680,31 @@ module tb_mem;
     use_errors     = 1'b1;
   endtask
 
+  // Every miss channel presents a miss in every cycle, so the fill rate is
+  // bound by the misses that the tags and MSHRs keep in flight.
+  task automatic miss_rate();
+    longint start_done;
+    real    rate;
+    quiet_knobs();
+    lat_min        = 120;
+    lat_max        = 200;
+    miss_pct       = 100;
+    cmd_pct        = 0;
+    open_pct       = 0;
+    close_permille = 0;
+    gen_on         = 1'b1;
+    repeat (1000) @(negedge clk);
+    start_done = miss_done;
+    repeat (3000) @(negedge clk);
+    rate = real'(miss_done - start_done) / 3000.0;
+    drain("miss rate", 5000);
+    miss_pct       = 30;
+    cmd_pct        = 10;
+    open_pct       = 5;
+    close_permille = 2;
+    $display("miss rate: %0.2f fills per cycle at 120 to 200 cycles latency", rate);
+  endtask
+
   // Four quick closes bring stream 0 of lane 0 back to the generation of
   // its first bursts while they are still in flight. The reopen must wait for
   // them, and the last stream must see none of their lines.
@@ -820,6 +848,7 @@ module tb_mem;
     drain("random traffic", 40000);
 
     // directed runs
+    miss_rate();
     close_storm();
     stream_rate();
     drain("stream rate", 5000);

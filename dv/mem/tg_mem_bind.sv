@@ -28,3 +28,21 @@ bind tg_mem tg_mem_chk u_chk (
     .cmd_rsp_valid(cmd_rd.rsp_valid),
     .landing_full (landing_full)
 );
+
+bind tg_mem_stream tg_mem_stream_chk u_stream_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .active     (active),
+    .close      (close),
+    .open_fire  (open_fire),
+    .open_ok    (open_ok),
+    .data_valid (data_valid),
+    .data_ready (data_ready),
+    .data_err   (data_err),
+    .data       (data),
+    .used       (used),
+    .present    (present),
+    .order_count(order_count),
+    .flight     (flight),
+    .done       (done)
+);
