@@ -35,12 +35,15 @@ module tg_handshake_chk #(
   // ==========================================================================
   // Transfer held until accepted
   // ==========================================================================
+  // The reset terms are explicit because disable iff sees the new reset value
+  // at the edge where a short reset ends, which would take a transfer cut by
+  // reset for one that was dropped.
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && valid && !ready |=> !rst_n || valid)
   else $error("%m: valid dropped before ready");
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(data))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && valid && !ready |=> !rst_n || $stable(data))
   else $error("%m: data changed while waiting for ready");
 
   // ==========================================================================

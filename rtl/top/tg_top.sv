@@ -74,11 +74,11 @@ module tg_top
   tg_ctl_if        ctl ();
   tg_cmd_rd_if     cmd_rd ();
   tg_flush_if      flush ();
-  tg_finish_if     finish ();
-  tg_fill_if       fill ();
+  tg_finish_if     finish_bus ();
+  tg_fill_if       fill_bus ();
   tg_line_if       line [LANES] ();
   tg_work_if       work [LANES] ();
-  tg_result_if     result [LANES] ();
+  tg_result_if     result_bus [LANES] ();
   tg_stream_if     stream [LANES] ();
   tg_err_if        lane_err [LANES] ();
   tg_err_if        out_err ();
@@ -167,7 +167,7 @@ module tg_top
     .plan        (plan.unit),
     .ctl         (ctl.unit),
     .work        (work),
-    .finish      (finish.disp),
+    .finish      (finish_bus.disp),
     .out_stalled (out_stalled),
     .drained     (drained),
     .quiet       (disp_quiet)
@@ -187,7 +187,7 @@ module tg_top
       .work   (work[lane]),
       .line   (line[lane]),
       .stream (stream[lane]),
-      .result (result[lane]),
+      .result (result_bus[lane]),
       .err    (lane_err[lane]),
       .quiet  (lane_quiet[lane])
     );
@@ -200,7 +200,7 @@ module tg_top
     .clk  (clk),
     .rst_n(rst_n),
     .line (line),
-    .fill (fill.cache),
+    .fill (fill_bus.cache),
     .csr  (csr.cache)
   );
 
@@ -210,7 +210,7 @@ module tg_top
   tg_mem u_mem (
     .clk           (clk),
     .rst_n         (rst_n),
-    .fill          (fill.mem),
+    .fill          (fill_bus.mem),
     .cmd_rd        (cmd_rd.mem),
     .stream        (stream),
     .read_count    (read_count.mem),
@@ -237,8 +237,8 @@ module tg_top
     .rst_n         (rst_n),
     .plan          (plan.unit),
     .ctl           (ctl.unit),
-    .result        (result),
-    .finish        (finish.out),
+    .result        (result_bus),
+    .finish        (finish_bus.out),
     .flush         (flush.out),
     .csr           (csr.out),
     .err           (out_err.src),
