@@ -1,0 +1,40 @@
+// ============================================================================
+// tg_cache_bind.sv : Checker binds for the adjacency cache
+// ============================================================================
+
+bind tg_cache tg_cache_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lane_req_valid (lane_req_valid),
+    .lane_req_ready (lane_req_ready),
+    .lane_req       (lane_req),
+    .out_valid      (out_valid),
+    .out_rsp        (out_rsp),
+    .miss_valid     (fill.miss_valid),
+    .miss_ready     (fill.miss_ready),
+    .miss           (fill.miss),
+    .fill_valid     (fill.fill_valid),
+    .fill_ready     (fill.fill_ready),
+    .fill           (fill.fill),
+    .invalidate     (csr.invalidate),
+    .invalidate_busy(csr.invalidate_busy)
+);
+
+bind tg_cache_bank tg_cache_bank_chk #(
+    .SETS     (SETS),
+    .RSP_DEPTH(RSP_DEPTH)
+) u_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .install   (install),
+    .fr_line   (fr_line),
+    .victim    (victim),
+    .valid_bits(valid_bits),
+    .fill_valid(fill_valid),
+    .fill_mshr (fill_mshr),
+    .push      (s3_valid && s3_respond),
+    .rsp_count (rsp_count),
+    .mshr_state(u_mshr.state),
+    .mshr_count(u_mshr.count),
+    .mshr_line (u_mshr.line)
+);

@@ -1,0 +1,436 @@
+// ============================================================================
+// tg_cache_bank.sv : One adjacency cache bank pipeline
+// ============================================================================
+
+module tg_cache_bank
+  import tg_pkg::*;
+#(
+    parameter  int SETS      = CACHE_SETS,
+    parameter  int RSP_DEPTH = 4,
+    localparam int SET_W     = $clog2(SETS),
+    localparam int LOCAL_W   = LINE_ADDR_W - BANK_W,
+    localparam int TAG_W     = LOCAL_W - SET_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Lookups from the lane crossbar
+    output logic                  lookup_ready,
+    input  logic                  lookup_valid,
+    input  logic [    LANE_W-1:0] lookup_lane,
+    input  logic [LANE_TAG_W-1:0] lookup_tag,
+    input  logic [     QID_W-1:0] lookup_query,
+    input  logic [   LOCAL_W-1:0] lookup_line,
+
+    // Fills, always taken
+    input logic              fill_valid,
+    input logic [MSHR_W-1:0] fill_mshr,
+    input logic              fill_err,
+    input logic [LINE_W-1:0] fill_data,
+
+    // Misses to the channel allocator
+    output logic               mem_valid,
+    input  logic               mem_ready,
+    output logic [LOCAL_W-1:0] mem_line,
+    output logic [  QID_W-1:0] mem_query,
+    output logic [ MSHR_W-1:0] mem_mshr,
+
+    // Responses to the lane crossbar
+    output logic                  rsp_valid,
+    input  logic                  rsp_ready,
+    output logic [    LANE_W-1:0] rsp_lane,
+    output logic [LANE_TAG_W-1:0] rsp_tag,
+    output rsp_e                  rsp_status,
+    output logic [    LINE_W-1:0] rsp_data,
+
+    // Invalidate
+    input  logic invalidate,
+    output logic idle
+);
+
+  localparam int PLRU_W = CACHE_WAYS - 1;
+  localparam int CREDIT_W = $clog2(RSP_DEPTH + 4);
+  localparam int RSP_W = LANE_W + LANE_TAG_W + $bits(rsp_e) + LINE_W;
+
+  if (SETS < 2 || (1 << SET_W) != SETS) begin : g_sets_check
+    $error("tg_cache_bank: SETS must be a power of two of at least 2");
+  end
+
+  // ==========================================================================
+  // Tree pseudo-LRU
+  // ==========================================================================
+  function automatic logic [WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
+    int node;
+    node = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      plru_victim[WAY_W-1-level] = tree[node];
+      node = 2 * node + 1 + int'(tree[node]);
+    end
+  endfunction
+
+  // Point every node on the way's path away from it
+  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree, logic [WAY_W-1:0] way);
+    int node;
+    node = 0;
+    plru_touch = tree;
+    for (int level = 0; level < WAY_W; level++) begin
+      plru_touch[node] = !way[WAY_W-1-level];
+      node = 2 * node + 1 + int'(way[WAY_W-1-level]);
+    end
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  logic [               SETS-1:0][CACHE_WAYS-1:0] valid_bits;
+  logic [               SETS-1:0][    PLRU_W-1:0] plru;
+
+  // Fill register
+  logic                                           fr_valid;
+  logic [             MSHR_W-1:0]                 fr_mshr;
+  logic                                           fr_err;
+  logic [            LOCAL_W-1:0]                 fr_line;
+  logic [             LINE_W-1:0]                 fr_data;
+
+  // S1
+  logic                                           s1_valid;
+  logic                                           s1_fill;
+  logic [             LANE_W-1:0]                 s1_lane;
+  logic [         LANE_TAG_W-1:0]                 s1_tag;
+  logic [              QID_W-1:0]                 s1_query;
+  logic [            LOCAL_W-1:0]                 s1_line;
+  logic                                           s1_err;
+  logic [             MSHR_W-1:0]                 s1_mshr;
+  logic [              WAY_W-1:0]                 s1_way;
+  logic [         CACHE_WAYS-1:0]                 s1_vsnap;
+  logic [             LINE_W-1:0]                 s1_data;
+
+  // S2
+  logic                                           s2_valid;
+  logic                                           s2_fill;
+  logic [             LANE_W-1:0]                 s2_lane;
+  logic [         LANE_TAG_W-1:0]                 s2_tag;
+  logic [              QID_W-1:0]                 s2_query;
+  logic [            LOCAL_W-1:0]                 s2_line;
+  logic                                           s2_err;
+  logic [             MSHR_W-1:0]                 s2_mshr;
+  logic [              WAY_W-1:0]                 s2_way;
+  logic                                           s2_hit;
+  logic [        CACHE_MSHRS-1:0]                 s2_match;
+  logic                                           s2_same;
+  logic [             LINE_W-1:0]                 s2_data;
+
+  // S3
+  logic                                           s3_valid;
+  logic                                           s3_respond;
+  rsp_e                                           s3_status;
+  logic [             LANE_W-1:0]                 s3_lane;
+  logic [         LANE_TAG_W-1:0]                 s3_tag;
+
+  // MSHR connections
+  logic [        CACHE_MSHRS-1:0]                 compare_match;
+  logic [            LOCAL_W-1:0]                 fill_line;
+  logic                                           miss_retry;
+  logic                                           replay_valid;
+  logic                                           replay_take;
+  logic [             LANE_W-1:0]                 replay_lane;
+  logic [         LANE_TAG_W-1:0]                 replay_tag;
+  logic [            LOCAL_W-1:0]                 replay_line;
+  logic [              QID_W-1:0]                 replay_query;
+  logic                                           replay_err;
+  logic                                           mshr_busy;
+
+  // RAM and queue connections
+  logic [         CACHE_WAYS-1:0][     TAG_W-1:0] tag_rdata;
+  logic [             LINE_W-1:0]                 data_rdata;
+  logic [$clog2(RSP_DEPTH+1)-1:0]                 rsp_count;
+  logic [              RSP_W-1:0]                 rsp_in_data;
+  logic [              RSP_W-1:0]                 rsp_out_data;
+
+  // ==========================================================================
+  // S0: issue a fill, a replay or a lookup
+  // ==========================================================================
+  logic                                           credit_ok;
+  logic                                           take_fill;
+  logic                                           take_replay;
+  logic                                           take_lookup;
+  logic [             LANE_W-1:0]                 s0_lane;
+  logic [         LANE_TAG_W-1:0]                 s0_tag;
+  logic [              QID_W-1:0]                 s0_query;
+  logic [            LOCAL_W-1:0]                 s0_line;
+  logic                                           s0_err;
+  logic [              SET_W-1:0]                 s0_set;
+  logic [              WAY_W-1:0]                 victim;
+  logic                                           install;
+
+  // A lookup or replay holds a response credit from S0 until its response
+  // leaves the queue, so the queue never fills while the lane side is held.
+  always_comb begin
+    logic [CREDIT_W-1:0] used;
+    used = CREDIT_W'(rsp_count);
+    used += CREDIT_W'(s1_valid && !s1_fill);
+    used += CREDIT_W'(s2_valid && !s2_fill);
+    used += CREDIT_W'(s3_valid);
+    credit_ok = used < CREDIT_W'(RSP_DEPTH);
+  end
+
+  assign take_fill    = fr_valid;
+  assign lookup_ready = !fr_valid && !replay_valid && credit_ok;
+  assign take_replay  = !fr_valid && replay_valid && credit_ok;
+  assign take_lookup  = lookup_ready && lookup_valid;
+  assign replay_take  = take_replay;
+  assign install      = take_fill && !fr_err;
+
+  always_comb begin
+    if (take_replay) begin
+      s0_lane  = replay_lane;
+      s0_tag   = replay_tag;
+      s0_query = replay_query;
+      s0_line  = replay_line;
+      s0_err   = replay_err;
+    end else begin
+      s0_lane  = lookup_lane;
+      s0_tag   = lookup_tag;
+      s0_query = lookup_query;
+      s0_line  = lookup_line;
+      s0_err   = 1'b0;
+    end
+    s0_set = take_fill ? fr_line[SET_W-1:0] : s0_line[SET_W-1:0];
+  end
+
+  // Victim: first invalid way, else the tree's choice
+  always_comb begin
+    logic [CACHE_WAYS-1:0] set_valid;
+    set_valid = valid_bits[fr_line[SET_W-1:0]];
+    victim    = plru_victim(plru[fr_line[SET_W-1:0]]);
+    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+      if (!set_valid[w]) begin
+        victim = WAY_W'(w);
+      end
+    end
+  end
+
+  // Tag RAMs, one per way, so that a fill writes its way alone
+  for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_tag
+    logic tag_ce;
+    assign tag_ce = (install && victim == WAY_W'(w)) || ((take_replay || take_lookup) && !s0_err);
+    tg_ram_1p #(
+        .WORDS(SETS),
+        .WIDTH(TAG_W)
+    ) u_tag_ram (
+        .clk  (clk),
+        .ce   (tag_ce),
+        .we   (take_fill),
+        .addr (s0_set),
+        .wdata(fr_line[LOCAL_W-1:SET_W]),
+        .rdata(tag_rdata[w])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= take_fill || take_replay || take_lookup;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_fill  <= take_fill;
+    s1_lane  <= s0_lane;
+    s1_tag   <= s0_tag;
+    s1_query <= s0_query;
+    s1_line  <= take_fill ? fr_line : s0_line;
+    s1_err   <= take_fill ? fr_err : s0_err;
+    s1_mshr  <= fr_mshr;
+    s1_way   <= victim;
+    s1_vsnap <= valid_bits[s0_set];
+    s1_data  <= fr_data;
+  end
+
+  // ==========================================================================
+  // Fill register
+  // ==========================================================================
+  // A fill issues in the cycle after it arrives, ahead of everything else,
+  // so the register is always free for the next one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fr_valid <= 1'b0;
+    end else begin
+      fr_valid <= fill_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_valid) begin
+      fr_mshr <= fill_mshr;
+      fr_err  <= fill_err;
+      fr_line <= fill_line;
+      fr_data <= fill_data;
+    end
+  end
+
+  // ==========================================================================
+  // S1: tag compare and MSHR line compare
+  // ==========================================================================
+  logic [CACHE_WAYS-1:0] hit_ways;
+  logic [     WAY_W-1:0] hit_way;
+
+  always_comb begin
+    hit_way = '0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      hit_ways[w] = s1_vsnap[w] && tag_rdata[w] == s1_line[LOCAL_W-1:SET_W];
+      hit_way |= hit_ways[w] ? WAY_W'(w) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_fill  <= s1_fill;
+    s2_lane  <= s1_lane;
+    s2_tag   <= s1_tag;
+    s2_query <= s1_query;
+    s2_line  <= s1_line;
+    s2_err   <= s1_err;
+    s2_mshr  <= s1_mshr;
+    s2_way   <= s1_fill ? s1_way : hit_way;
+    s2_hit   <= |hit_ways;
+    s2_match <= compare_match;
+    s2_same  <= s2_valid && !s2_fill && s2_line == s1_line;
+    s2_data  <= s1_data;
+  end
+
+  // ==========================================================================
+  // S2: data RAM access and MSHR update
+  // ==========================================================================
+  logic s2_lookup;
+  logic s2_read;
+  logic s2_write;
+
+  assign s2_lookup = s2_valid && !s2_fill && !s2_err;
+  assign s2_read   = s2_lookup && s2_hit;
+  assign s2_write  = s2_valid && s2_fill && !s2_err;
+
+  tg_ram_1p #(
+      .WORDS(SETS * CACHE_WAYS),
+      .WIDTH(LINE_W)
+  ) u_data_ram (
+      .clk  (clk),
+      .ce   (s2_read || s2_write),
+      .we   (s2_write),
+      .addr ({s2_line[SET_W-1:0], s2_way}),
+      .wdata(s2_data),
+      .rdata(data_rdata)
+  );
+
+  tg_cache_mshr u_mshr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .compare_line (s1_line),
+      .compare_match(compare_match),
+      .fill_mshr    (fill_mshr),
+      .fill_line    (fill_line),
+      .miss_op      (s2_lookup && !s2_hit),
+      .miss_line    (s2_line),
+      .miss_query   (s2_query),
+      .miss_lane    (s2_lane),
+      .miss_tag     (s2_tag),
+      .miss_match   (s2_match),
+      .miss_same    (s2_same),
+      .miss_retry   (miss_retry),
+      .close_valid  (s2_valid && s2_fill),
+      .close_mshr   (s2_mshr),
+      .close_err    (s2_err),
+      .replay_valid (replay_valid),
+      .replay_take  (replay_take),
+      .replay_lane  (replay_lane),
+      .replay_tag   (replay_tag),
+      .replay_line  (replay_line),
+      .replay_query (replay_query),
+      .replay_err   (replay_err),
+      .mem_valid    (mem_valid),
+      .mem_ready    (mem_ready),
+      .mem_line     (mem_line),
+      .mem_query    (mem_query),
+      .mem_mshr     (mem_mshr),
+      .busy         (mshr_busy)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid && !s2_fill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_respond <= s2_err || s2_hit || miss_retry;
+    s3_status  <= s2_err ? RSP_MEMERR : (s2_hit ? RSP_OK : RSP_RETRY);
+    s3_lane    <= s2_lane;
+    s3_tag     <= s2_tag;
+  end
+
+  // ==========================================================================
+  // Valid bits and replacement state
+  // ==========================================================================
+  // A fill at S0 and a hit at S2 may touch one set in the same cycle. Both
+  // updates apply, the fill's last.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_bits <= '0;
+      plru       <= '0;
+    end else if (invalidate) begin
+      valid_bits <= '0;
+      plru       <= '0;
+    end else begin
+      for (int s = 0; s < SETS; s++) begin
+        logic [PLRU_W-1:0] tree;
+        tree = plru[s];
+        if (s2_read && s2_line[SET_W-1:0] == SET_W'(s)) begin
+          tree = plru_touch(tree, s2_way);
+        end
+        if (install && fr_line[SET_W-1:0] == SET_W'(s)) begin
+          tree = plru_touch(tree, victim);
+          valid_bits[s][victim] <= 1'b1;
+        end
+        plru[s] <= tree;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // S3: response queue
+  // ==========================================================================
+  assign rsp_in_data = {
+    s3_lane, s3_tag, s3_status, (s3_status == RSP_OK) ? data_rdata : LINE_W'(0)
+  };
+
+  tg_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (s3_valid && s3_respond),
+      .in_ready (),
+      .in_data  (rsp_in_data),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_ready),
+      .out_data (rsp_out_data),
+      .count    (rsp_count)
+  );
+
+  assign {rsp_lane, rsp_tag, rsp_status, rsp_data} = rsp_out_data;
+
+  assign idle = !fr_valid && !s1_valid && !s2_valid && !s3_valid && rsp_count == '0 && !mshr_busy;
+
+endmodule

@@ -1,0 +1,106 @@
+// ============================================================================
+// tg_cache_bank_chk.sv : Bank table invariants, bound to tg_cache_bank
+// ============================================================================
+
+module tg_cache_bank_chk
+  import tg_pkg::*;
+#(
+    parameter  int SETS           = 64,
+    parameter  int RSP_DEPTH      = 4,
+    localparam int SET_W          = $clog2(SETS),
+    localparam int LOCAL_W        = LINE_ADDR_W - BANK_W,
+    localparam int TAG_W          = LOCAL_W - SET_W,
+    localparam int WAITER_COUNT_W = $clog2(MSHR_WAITERS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Installs and valid bits
+    input logic                               install,
+    input logic [LOCAL_W-1:0]                 fr_line,
+    input logic [  WAY_W-1:0]                 victim,
+    input logic [   SETS-1:0][CACHE_WAYS-1:0] valid_bits,
+    input logic                               fill_valid,
+    input logic [ MSHR_W-1:0]                 fill_mshr,
+
+    // Response queue
+    input logic                           push,
+    input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_count,
+
+    // MSHR table
+    input logic [CACHE_MSHRS-1:0][               1:0] mshr_state,
+    input logic [CACHE_MSHRS-1:0][WAITER_COUNT_W-1:0] mshr_count,
+    input logic [CACHE_MSHRS-1:0][       LOCAL_W-1:0] mshr_line
+);
+
+  localparam logic [1:0] M_FREE = 2'd0;
+  localparam logic [1:0] M_PENDING = 2'd1;
+
+  // ==========================================================================
+  // Shadow tags, so that a second install of one line is caught
+  // ==========================================================================
+  logic [SETS-1:0][CACHE_WAYS-1:0][TAG_W-1:0] shadow;
+  logic                                       duplicate;
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (WAY_W'(w) != victim && valid_bits[fr_line[SET_W-1:0]][w]
+          && shadow[fr_line[SET_W-1:0]][w] == fr_line[LOCAL_W-1:SET_W]) begin
+        duplicate = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (install) begin
+      shadow[fr_line[SET_W-1:0]][victim] <= fr_line[LOCAL_W-1:SET_W];
+    end
+  end
+
+  a_one_way_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) install |-> !duplicate)
+  else $error("%m: line %h installed while another way of the set holds it", fr_line);
+
+  // ==========================================================================
+  // Response queue and fills
+  // ==========================================================================
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> rsp_count < RSP_DEPTH)
+  else $error("%m: response pushed into a full queue");
+
+  a_fill_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> mshr_state[fill_mshr] == M_PENDING)
+  else $error("%m: fill for MSHR %0d that is not pending", fill_mshr);
+
+  // ==========================================================================
+  // MSHR table
+  // ==========================================================================
+  logic count_bad;
+  logic line_twice;
+
+  always_comb begin
+    count_bad  = 1'b0;
+    line_twice = 1'b0;
+    for (int m = 0; m < CACHE_MSHRS; m++) begin
+      if (mshr_state[m] == M_FREE) begin
+        count_bad |= mshr_count[m] != '0;
+      end else begin
+        count_bad |= mshr_count[m] == '0 || mshr_count[m] > WAITER_COUNT_W'(MSHR_WAITERS);
+      end
+      for (int n = m + 1; n < CACHE_MSHRS; n++) begin
+        line_twice |= mshr_state[m] == M_PENDING && mshr_state[n] == M_PENDING
+            && mshr_line[m] == mshr_line[n];
+      end
+    end
+  end
+
+  a_waiter_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_bad)
+  else $error("%m: MSHR waiter count out of bounds");
+
+  a_one_pending_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice)
+  else $error("%m: two pending MSHRs hold one line");
+
+endmodule

@@ -1,0 +1,163 @@
+// ============================================================================
+// tg_cache_chk.sv : Cache port rules, bound to tg_cache
+// ============================================================================
+
+module tg_cache_chk
+  import tg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Lanes
+    input logic      [LANES-1:0] lane_req_valid,
+    input logic      [LANES-1:0] lane_req_ready,
+    input line_req_t [LANES-1:0] lane_req,
+    input logic      [LANES-1:0] out_valid,
+    input line_rsp_t [LANES-1:0] out_rsp,
+
+    // Memory side
+    input logic  [READ_PORTS-1:0] miss_valid,
+    input logic  [READ_PORTS-1:0] miss_ready,
+    input miss_t [READ_PORTS-1:0] miss,
+    input logic  [READ_PORTS-1:0] fill_valid,
+    input logic  [READ_PORTS-1:0] fill_ready,
+    input fill_t [READ_PORTS-1:0] fill,
+
+    // Invalidate
+    input logic invalidate,
+    input logic invalidate_busy
+);
+
+  localparam int TAGS = 1 << LANE_TAG_W;
+
+  // ==========================================================================
+  // Outstanding tags per lane
+  // ==========================================================================
+  logic [      LANES-1:0][       TAGS-1:0] outstanding;
+  logic [CACHE_BANKS-1:0][CACHE_MSHRS-1:0] miss_open;
+  logic                                    started;
+
+  // The first cycle after reset has every ready low
+  always_ff @(posedge clk) begin
+    started <= rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (out_valid[l]) begin
+          outstanding[l][out_rsp[l].tag] <= 1'b0;
+        end
+        if (lane_req_valid[l] && lane_req_ready[l]) begin
+          outstanding[l][lane_req[l].tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    a_tag_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_req_valid[l] && lane_req_ready[l] |-> !outstanding[l][lane_req[l].tag])
+    else $error("%m: lane %0d reuses tag %0d before its response", l, lane_req[l].tag);
+
+    a_response_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid[l] |-> outstanding[l][out_rsp[l].tag])
+    else $error("%m: lane %0d response for tag %0d with no request", l, out_rsp[l].tag);
+
+    a_status_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid[l] |-> out_rsp[l].status inside {RSP_OK, RSP_RETRY, RSP_MEMERR})
+    else $error("%m: lane %0d response with an unknown status", l);
+
+    a_invalidate_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        invalidate || invalidate_busy |-> !lane_req_ready[l])
+    else $error("%m: lane %0d request taken during an invalidate", l);
+
+    a_ready_reset :
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !lane_req_ready[l] && !out_valid[l])
+    else $error("%m: lane %0d handshake active in reset", l);
+  end
+
+  // ==========================================================================
+  // Misses and fills
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_open <= '0;
+    end else begin
+      for (int c = 0; c < READ_PORTS; c++) begin
+        if (fill_valid[c] && fill_ready[c]) begin
+          miss_open[fill[c].bank][fill[c].mshr] <= 1'b0;
+        end
+      end
+      for (int c = 0; c < READ_PORTS; c++) begin
+        if (miss_valid[c] && miss_ready[c]) begin
+          miss_open[miss[c].bank][miss[c].mshr] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < READ_PORTS; c++) begin : g_channel
+    logic conflict;
+    always_comb begin
+      conflict = 1'b0;
+      for (int d = 0; d < READ_PORTS; d++) begin
+        if (d != c && fill_valid[d] && fill[d].bank == fill[c].bank) begin
+          conflict = 1'b1;
+        end
+      end
+    end
+
+    a_fill_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_valid[c] && !conflict && started |-> fill_ready[c])
+    else $error("%m: fill on channel %0d not taken without a bank conflict", c);
+
+    a_fill_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_valid[c] && fill_ready[c] |-> miss_open[fill[c].bank][fill[c].mshr])
+    else $error("%m: fill for bank %0d MSHR %0d that has no miss", fill[c].bank, fill[c].mshr);
+
+    a_miss_new :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        miss_valid[c] |-> !miss_open[miss[c].bank][miss[c].mshr])
+    else $error("%m: second miss for bank %0d MSHR %0d", miss[c].bank, miss[c].mshr);
+
+    a_miss_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        miss_valid[c] |-> miss[c].line[BANK_W-1:0] == miss[c].bank)
+    else $error("%m: miss line outside its bank");
+
+    a_fill_ready_reset :
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !fill_ready[c] && !miss_valid[c])
+    else $error("%m: channel %0d active in reset", c);
+  end
+
+  // One fill per bank per cycle, and a bank with fills takes one of them
+  always_ff @(posedge clk) begin
+    logic [CACHE_BANKS-1:0]      offered;
+    logic [CACHE_BANKS-1:0][2:0] taken;
+    offered = '0;
+    taken   = '0;
+    for (int c = 0; c < READ_PORTS; c++) begin
+      if (fill_valid[c]) begin
+        offered[fill[c].bank] = 1'b1;
+        taken[fill[c].bank] += 3'(fill_ready[c]);
+      end
+    end
+    if (rst_n && started) begin
+      for (int b = 0; b < CACHE_BANKS; b++) begin
+        a_fill_one :
+        assert (!offered[b] || taken[b] == 3'd1)
+        else $error("%m: bank %0d took %0d fills", b, taken[b]);
+      end
+    end
+  end
+
+endmodule
