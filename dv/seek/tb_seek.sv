@@ -87,23 +87,23 @@ module tb_seek;
   // ==========================================================================
   // Clock, reset and the units
   // ==========================================================================
-  logic                     clk;
-  logic                     rst_n;
+  logic                    clk;
+  logic                    rst_n;
 
-  logic                     seek_in_valid;
-  seek_in_t                 seek_in;
-  logic       [LINE_W-1:0]  seek_line_a;
-  logic       [LINE_W-1:0]  seek_line_b;
-  logic                     seek_out_valid;
-  seek_out_t                seek_out;
+  logic                    seek_in_valid;
+  seek_in_t                seek_in;
+  logic       [LINE_W-1:0] seek_line_a;
+  logic       [LINE_W-1:0] seek_line_b;
+  logic                    seek_out_valid;
+  seek_out_t               seek_out;
 
-  logic                     isect_in_valid;
-  isect_in_t                isect_in;
-  logic       [LINE_W-1:0]  isect_line;
-  logic                     isect_out_valid;
-  isect_out_t               isect_out;
+  logic                    isect_in_valid;
+  isect_in_t               isect_in;
+  logic       [LINE_W-1:0] isect_line;
+  logic                    isect_out_valid;
+  isect_out_t              isect_out;
 
-  logic       [POS_W-1:0]   from_pipe       [LATENCY];
+  logic       [ POS_W-1:0] from_pipe       [LATENCY];
 
   initial begin
     clk = 1'b0;
@@ -153,22 +153,22 @@ module tb_seek;
   // ==========================================================================
   int            errors;
   longint        cycle;
-  search_t       search             [POOL];
-  sweep_t        sweep_queue        [$];
+  search_t       search             [   POOL];
+  sweep_t        sweep_queue        [      $];
   int            random_left;
   int            searches_started;
   int            searches_done;
   int            found_count;
   int            end_count;
-  int            start_count        [4];
-  int            phase_count        [3];
+  int            start_count        [      4];
+  int            phase_count        [      3];
   longint        seek_ops;
   longint        isect_ops;
   longint        isect_matches;
   longint        isect_list_ends;
   longint        cancelled_ops;
   int            resets_done;
-  longint        reset_cycle        [2];
+  longint        reset_cycle        [      2];
   int            reset_left;
   int            max_steps_seen;
   bit            stop_issue;
@@ -176,9 +176,9 @@ module tb_seek;
   int            seek_after_reset;
   int            isect_after_reset;
 
-  seek_record_t  seek_ring          [RING];
-  isect_record_t isect_ring         [RING];
-  bit            reset_ring         [RING];
+  seek_record_t  seek_ring          [   RING];
+  isect_record_t isect_ring         [   RING];
+  bit            reset_ring         [   RING];
   seek_record_t  seek_pending;
   isect_record_t isect_pending;
 
@@ -266,7 +266,9 @@ module tb_seek;
     count = list.end_pos - list.first;
     stride_max = KEY_SPACE / count;
     if (stride_max < 1) stride_max = 1;
-    case ($urandom_range(9, 0))
+    case ($urandom_range(
+        9, 0
+    ))
       0, 1, 2: list.stride = 1;
       3, 4, 5, 6: list.stride = pick(1, stride_max < 16 ? stride_max : 16);
       default: list.stride = pick(1, stride_max);
@@ -351,11 +353,10 @@ module tb_seek;
     end
   endfunction
 
-  function automatic void block_masks(input logic [BLOCK_IDS-1:0][KEY_W-1:0] keys,
-                                      input longint block, input longint lower,
-                                      input longint end_pos, input longint target,
-                                      output logic [BLOCK_IDS-1:0] valid,
-                                      output logic [BLOCK_IDS-1:0] ge);
+  function automatic void block_masks(
+      input logic [BLOCK_IDS-1:0][KEY_W-1:0] keys, input longint block, input longint lower,
+      input longint end_pos, input longint target, output logic [BLOCK_IDS-1:0] valid,
+      output logic [BLOCK_IDS-1:0] ge);
     longint pos;
     for (int i = 0; i < BLOCK_IDS; i++) begin
       pos      = block * longint'(BLOCK_IDS) + longint'(i);
@@ -381,31 +382,30 @@ module tb_seek;
   endfunction
 
   function automatic void set_binary(ref seek_out_t out, input longint low, input longint span);
-    out.result        = SEEK_NEXT;
-    out.next.phase    = SEEK_BINARY;
-    out.next.lo       = BLK_W'(low);
-    out.next.span     = BLK_W'(span);
-    out.next.probe_a  = BLK_W'(low + span / 2);
-    out.next.pair     = 1'b0;
+    out.result       = SEEK_NEXT;
+    out.next.phase   = SEEK_BINARY;
+    out.next.lo      = BLK_W'(low);
+    out.next.span    = BLK_W'(span);
+    out.next.probe_a = BLK_W'(low + span / 2);
+    out.next.pair    = 1'b0;
   endfunction
 
   function automatic void set_gallop(ref seek_out_t out, input longint origin, input int step,
                                      input longint last);
-    out.result        = SEEK_NEXT;
-    out.next.phase    = SEEK_GALLOP;
-    out.next.step     = STEP_W'(step);
-    out.next.origin   = BLK_W'(origin);
-    out.next.probe_a  = BLK_W'(min64(origin + power4(step), last));
-    out.next.probe_b  = BLK_W'(min64(origin + 2 * power4(step), last));
-    out.next.pair     = origin + power4(step) < last;
+    out.result       = SEEK_NEXT;
+    out.next.phase   = SEEK_GALLOP;
+    out.next.step    = STEP_W'(step);
+    out.next.origin  = BLK_W'(origin);
+    out.next.probe_a = BLK_W'(min64(origin + power4(step), last));
+    out.next.probe_b = BLK_W'(min64(origin + 2 * power4(step), last));
+    out.next.pair    = origin + power4(step) < last;
   endfunction
 
   // Decide on block X above the known-low block W: found inside X, found at
   // its first position, or binary search
   function automatic int decide(ref seek_out_t out, input longint x, input longint w,
-                                 input logic [BLOCK_IDS-1:0][KEY_W-1:0] keys,
-                                 input logic [BLOCK_IDS-1:0] valid,
-                                 input logic [BLOCK_IDS-1:0] ge);
+                                input logic [BLOCK_IDS-1:0][KEY_W-1:0] keys,
+                                input logic [BLOCK_IDS-1:0] valid, input logic [BLOCK_IDS-1:0] ge);
     if (!ge[lowest(valid)]) begin
       set_found(out, x, keys, valid, lowest(ge));
       return 0;
@@ -430,13 +430,13 @@ module tb_seek;
 
   function automatic seek_out_t model_seek(seek_in_t op, logic [LINE_W-1:0] line_a,
                                            logic [LINE_W-1:0] line_b);
-    seek_out_t                       out;
+    seek_out_t                            out;
     logic      [BLOCK_IDS-1:0][KEY_W-1:0] keys_b;
-    logic      [BLOCK_IDS-1:0]       valid_b;
-    logic      [BLOCK_IDS-1:0]       ge_b;
-    longint                          last, probe_a, probe_b, origin, lower, span, low;
-    longint                          end_pos, target;
-    int                              step, rule;
+    logic      [BLOCK_IDS-1:0]            valid_b;
+    logic      [BLOCK_IDS-1:0]            ge_b;
+    longint last, probe_a, probe_b, origin, lower, span, low;
+    longint end_pos, target;
+    int step, rule;
 
     out     = '0;
     end_pos = longint'(op.end_pos);
@@ -470,9 +470,16 @@ module tb_seek;
 
       SEEK_GALLOP: begin
         if (|out.ge_a) begin
-          rule = RULE_GALLOP_A + decide(out, probe_a, step == 0 ? origin :
-                                        origin + power4(step) / 2, out.keys_a, out.valid_a,
-                                        out.ge_a);
+          rule = RULE_GALLOP_A + decide(
+              out,
+              probe_a,
+              step == 0 ? origin : origin + power4(
+                  step
+              ) / 2,
+              out.keys_a,
+              out.valid_a,
+              out.ge_a
+          );
         end else if (op.state.pair && |ge_b) begin
           rule = RULE_GALLOP_B + decide(out, probe_b, probe_a, keys_b, valid_b, ge_b);
         end else if ((op.state.pair ? probe_b : probe_a) == last) begin
@@ -506,11 +513,11 @@ module tb_seek;
   // Block compare reference model
   // ==========================================================================
   function automatic isect_out_t model_isect(isect_in_t op, logic [LINE_W-1:0] line);
-    isect_out_t                       out;
+    isect_out_t                            out;
     logic       [BLOCK_IDS-1:0][KEY_W-1:0] keys;
-    logic       [BLOCK_IDS-1:0]       valid;
-    longint                           block, pos;
-    int                               last_slot;
+    logic       [BLOCK_IDS-1:0]            valid;
+    longint block, pos;
+    int last_slot;
 
     out   = '0;
     block = longint'(op.block);
@@ -542,16 +549,28 @@ module tb_seek;
   function automatic string state_text(seek_in_t op);
     return $sformatf(
         "phase %s step %0d origin %0d lo %0d span %0d probe_a %0d probe_b %0d pair %0d",
-        op.state.phase.name(), op.state.step, op.state.origin, op.state.lo, op.state.span,
-        op.state.probe_a, op.state.probe_b, op.state.pair);
+        op.state.phase.name(),
+        op.state.step,
+        op.state.origin,
+        op.state.lo,
+        op.state.span,
+        op.state.probe_a,
+        op.state.probe_b,
+        op.state.pair
+    );
   endfunction
 
   function automatic string search_text(int slot);
     return $sformatf(
         "search %0d (start %s, list from %0d end %0d first %0d stride %0d, target %0h)",
-        search[slot].id, search[slot].start.name(), search[slot].list.from_pos,
-        search[slot].list.end_pos, search[slot].list.first, search[slot].list.stride,
-        search[slot].target);
+        search[slot].id,
+        search[slot].start.name(),
+        search[slot].list.from_pos,
+        search[slot].list.end_pos,
+        search[slot].list.first,
+        search[slot].list.stride,
+        search[slot].target
+    );
   endfunction
 
   // Fields outside the phase's rules get random values, which the unit must
@@ -564,7 +583,7 @@ module tb_seek;
 
   function automatic seek_in_t first_op(list_t list, longint target);
     seek_in_t op;
-    op          = random_bits()[$bits(seek_in_t)-1:0];
+    op          = random_bits() [$bits(seek_in_t)-1:0];
     op.target   = BOUND_W'(target);
     op.from_pos = POS_W'(list.from_pos);
     op.end_pos  = POS_W'(list.end_pos);
@@ -616,7 +635,9 @@ module tb_seek;
 
   function automatic longint random_from(longint length);
     if (chance(top_pct)) return POS_SPACE - 1 - length - pick(0, 40);
-    case ($urandom_range(9, 0))
+    case ($urandom_range(
+        9, 0
+    ))
       0, 1:    return pick(0, 40);
       2, 3:    return pick(0, 64'sd1 << 20) * longint'(LINE_IDS) + pick(0, longint'(LINE_IDS) - 1);
       default: return pick(0, (64'sd1 << 36) - 1);
@@ -640,9 +661,11 @@ module tb_seek;
   endfunction
 
   function automatic void new_sweep_search(int slot, sweep_t spec);
-    list_t  list;
+    list_t list;
     longint extra, found;
-    case ($urandom_range(3, 0))
+    case ($urandom_range(
+        3, 0
+    ))
       0:       extra = 0;
       1:       extra = pick(1, 40);
       default: extra = pick(1, spec.gap + 16);
@@ -650,7 +673,7 @@ module tb_seek;
     list.from_pos = chance(top_pct) ? POS_SPACE - 1 - spec.gap - extra - pick(1, 8) * LINE_IDS :
         pick(0, 64'sd1 << 30) * LINE_IDS;
     list.from_pos = (list.from_pos & ~(longint'(LINE_IDS) - 1)) + longint'(spec.slot);
-    list.end_pos  = list.from_pos + spec.gap + 1 + extra;
+    list.end_pos = list.from_pos + spec.gap + 1 + extra;
     finish_list(list);
     found     = list.from_pos + spec.gap;
     list.lure = KEY_W'(target_for(list, found, 1'b0));
@@ -658,14 +681,16 @@ module tb_seek;
   endfunction
 
   function automatic void new_random_search(int slot);
-    list_t  list;
+    list_t list;
     longint length, target, found, origin, last, place, low, span, span_low;
-    int     step_max, choice;
+    int step_max, choice;
     start_e start;
 
     low  = 0;
     span = 0;
-    case ($urandom_range(19, 0))
+    case ($urandom_range(
+        19, 0
+    ))
       0, 1, 2, 3, 4: length = pick(1, 4);
       5, 6, 7, 8, 9, 10: length = pick(1, 40);
       11, 12, 13, 14, 15, 16, 17: length = pick(1, 600);
@@ -676,31 +701,42 @@ module tb_seek;
     list.end_pos  = list.from_pos + length;
     finish_list(list);
 
-    case ($urandom_range(9, 0))
+    case ($urandom_range(
+        9, 0
+    ))
       0: target = key_at(list, list.from_pos) == 0 ? 0 : pick(0, key_at(list, list.from_pos) - 1);
       1, 2: target = key_at(list, pick(list.from_pos, list.end_pos - 1));
       3, 4: target = target_for(list, pick(list.from_pos, list.end_pos - 1), 1'b1);
       5: target = pick(key_at(list, list.end_pos - 1) + 1, key_at(list, list.end_pos - 1) + 3);
       6: target = chance(50) ? KEY_SPACE : pick(KEY_SPACE, TARGET_MAX);
       7: target = 0;
-      default: target = target_for(list, pick(list.from_pos, min64(list.end_pos - 1,
-                                                                     list.from_pos + 3 * BLOCK_IDS)),
-                                   chance(50));
+      default:
+      target = target_for(
+          list,
+          pick(
+              list.from_pos, min64(list.end_pos - 1, list.from_pos + 3 * BLOCK_IDS)
+          ),
+          chance(
+              50)
+      );
     endcase
     list.lure = KEY_W'(target > KEY_MAX ? KEY_MAX : target);
 
     // Starts that the rules of each phase allow
-    found  = first_at_or_above(list, target);
+    found = first_at_or_above(list, target);
     origin = list.from_pos >> SLOT_W;
-    last   = (list.end_pos - 1) >> SLOT_W;
-    place  = found == list.end_pos ? last + 1 : found >> SLOT_W;
+    last = (list.end_pos - 1) >> SLOT_W;
+    place = found == list.end_pos ? last + 1 : found >> SLOT_W;
     step_max = 0;
-    while (step_max < 12 && origin + power4(step_max + 1) / 2 < last &&
-           origin + power4(step_max + 1) / 2 < place) begin
+    while (step_max < 12 && origin + power4(
+        step_max + 1
+    ) / 2 < last && origin + power4(
+        step_max + 1
+    ) / 2 < place) begin
       step_max++;
     end
 
-    start = START_CHECK;
+    start  = START_CHECK;
     choice = $urandom_range(3, 0);
     if (choice == 1 && origin < last && place > origin) start = START_GALLOP;
     if (choice == 2 && step_max > 0) start = START_JUMP;
@@ -713,8 +749,8 @@ module tb_seek;
         start = START_BINARY;
       end
     end
-    start_search(slot, list, target, 1'b0, start, start == START_JUMP ? $urandom_range(step_max, 1)
-                                                                        : 0, low, span);
+    start_search(slot, list, target, 1'b0, start, start == START_JUMP ? $urandom_range(step_max, 1
+                 ) : 0, low, span);
   endfunction
 
   function automatic void refill(int slot);
@@ -761,16 +797,27 @@ module tb_seek;
     if (result.result == SEEK_END) begin
       end_count++;
       if (search[slot].expect_pos != search[slot].list.end_pos) begin
-        fail($sformatf("%s ended, first position at or above the target is %0d",
-                       search_text(slot), search[slot].expect_pos));
+        fail($sformatf(
+             "%s ended, first position at or above the target is %0d",
+             search_text(
+                 slot
+             ),
+             search[slot].expect_pos
+             ));
       end
       return;
     end
     found_count++;
     if (pos != search[slot].expect_pos) begin
-      fail($sformatf("%s found %0d, expected %s %0d", search_text(slot), pos,
-                     search[slot].expect_pos == search[slot].list.end_pos ? "end at" : "position",
-                     search[slot].expect_pos));
+      fail($sformatf(
+           "%s found %0d, expected %s %0d",
+           search_text(
+               slot
+           ),
+           pos,
+           search[slot].expect_pos == search[slot].list.end_pos ? "end at" : "position",
+           search[slot].expect_pos
+           ));
     end
     if (pos < search[slot].list.from_pos) begin
       fail($sformatf("%s found %0d, below its iterator", search_text(slot), pos));
@@ -794,8 +841,15 @@ module tb_seek;
       decade_least_slack[d] = bound - search[slot].reads;
     end
     if (BLOCK_IDS == 16 && search[slot].reads > bound) begin
-      fail($sformatf("%s gap %0d took %0d line reads, bound %0d", search_text(slot), gap,
-                     search[slot].reads, bound));
+      fail($sformatf(
+           "%s gap %0d took %0d line reads, bound %0d",
+           search_text(
+               slot
+           ),
+           gap,
+           search[slot].reads,
+           bound
+           ));
     end
   endfunction
 
@@ -804,15 +858,23 @@ module tb_seek;
   // ==========================================================================
   function automatic void check_seek(seek_record_t record);
     seek_out_t expected, seen;
-    string     where;
+    string where;
     expected = record.expected;
-    seen   = seek_out;
-    where  = $sformatf("%s step %0d, %s:", search_text(record.slot), search[record.slot].steps,
-                       state_text(record.op));
+    seen = seek_out;
+    where = $sformatf(
+        "%s step %0d, %s:",
+        search_text(
+            record.slot
+        ),
+        search[record.slot].steps,
+        state_text(
+            record.op
+        )
+    );
 
     if (seen.result !== expected.result) begin
-      fail($sformatf("%s result %s, expected %s", where, seen.result.name(),
-                     expected.result.name()));
+      fail($sformatf("%s result %s, expected %s", where, seen.result.name(), expected.result.name()
+           ));
     end else begin
       case (expected.result)
         SEEK_FOUND: begin
@@ -820,11 +882,12 @@ module tb_seek;
             fail($sformatf("%s found %0d, expected %0d", where, seen.pos, expected.pos));
           end
           if (seen.prior_valid !== expected.prior_valid) begin
-            fail($sformatf("%s prior_valid %0b, expected %0b", where, seen.prior_valid,
-                           expected.prior_valid));
+            fail($sformatf(
+                 "%s prior_valid %0b, expected %0b", where, seen.prior_valid, expected.prior_valid
+                 ));
           end else if (expected.prior_valid && seen.prior_key !== expected.prior_key) begin
-            fail($sformatf("%s prior_key %0h, expected %0h", where, seen.prior_key,
-                           expected.prior_key));
+            fail($sformatf(
+                 "%s prior_key %0h, expected %0h", where, seen.prior_key, expected.prior_key));
           end
           if (seen.pos < record.op.from_pos) begin
             fail($sformatf("%s found %0d below from_pos", where, seen.pos));
@@ -847,9 +910,16 @@ module tb_seek;
                 seen.next.probe_b !== expected.next.probe_b)) ||
               (expected.next.phase == SEEK_BINARY &&
                (seen.next.lo !== expected.next.lo || seen.next.span !== expected.next.span))) begin
-            fail($sformatf("%s next %s, expected next %s", where,
-                           state_text('{state: seen.next, default: '0}),
-                           state_text('{state: expected.next, default: '0})));
+            fail($sformatf(
+                 "%s next %s, expected next %s",
+                 where,
+                 state_text(
+                     '{state: seen.next, default: '0}
+                 ),
+                 state_text(
+                     '{state: expected.next, default: '0}
+                 )
+                 ));
           end
         end
       endcase
@@ -863,8 +933,8 @@ module tb_seek;
     end
     for (int i = 0; i < BLOCK_IDS; i++) begin
       if (expected.valid_a[i] && seen.keys_a[i] !== expected.keys_a[i]) begin
-        fail($sformatf("%s keys_a[%0d] %0h, expected %0h", where, i, seen.keys_a[i],
-                       expected.keys_a[i]));
+        fail($sformatf(
+             "%s keys_a[%0d] %0h, expected %0h", where, i, seen.keys_a[i], expected.keys_a[i]));
       end
     end
   endfunction
@@ -905,7 +975,9 @@ module tb_seek;
   // ==========================================================================
   function automatic void sorted_keys(int count, output longint keys[BLOCK_IDS]);
     longint step_max, total, base;
-    case ($urandom_range(3, 0))
+    case ($urandom_range(
+        3, 0
+    ))
       0, 1:    step_max = 3;
       2:       step_max = 64'sd1 << 20;
       default: step_max = KEY_MAX / longint'(BLOCK_IDS);
@@ -913,7 +985,9 @@ module tb_seek;
     keys[0] = 0;
     for (int i = 1; i < count; i++) keys[i] = keys[i-1] + pick(1, step_max);
     total = keys[count-1];
-    case ($urandom_range(3, 0))
+    case ($urandom_range(
+        3, 0
+    ))
       0:       base = 0;
       1:       base = KEY_MAX - total;
       default: base = pick(0, KEY_MAX - total);
@@ -922,11 +996,13 @@ module tb_seek;
   endfunction
 
   function automatic void make_isect(output isect_in_t op, output logic [LINE_W-1:0] line);
-    longint      block, start, keys[BLOCK_IDS], low_key, high_key, value;
-    int          first_slot, last_slot, end_mode, sub, count, k;
+    longint block, start, keys[BLOCK_IDS], low_key, high_key, value;
+    int first_slot, last_slot, end_mode, sub, count, k;
     logic [31:0] cand[$];
 
-    case ($urandom_range(9, 0))
+    case ($urandom_range(
+        9, 0
+    ))
       0:       block = 0;
       1:       block = LAST_BLOCK - pick(0, 3);
       2, 3:    block = pick(0, 64);
@@ -964,20 +1040,25 @@ module tb_seek;
     // Candidates near the list keys, at the edges, or anywhere
     for (int i = 0; i < BLOCK_IDS; i++) begin
       k = $urandom_range(count - 1, 0);
-      case ($urandom_range(9, 0))
+      case ($urandom_range(
+          9, 0
+      ))
         0, 1, 2, 3: value = keys[k];
         4: value = keys[k] == KEY_MAX ? keys[k] - 1 : keys[k] + 1;
         5: value = keys[k] == 0 ? 0 : keys[k] - 1;
         6: value = chance(50) ? 0 : KEY_MAX;
-        7, 8: value = pick(low_key < 8 ? 0 : low_key - 8, high_key > KEY_MAX - 8 ? KEY_MAX :
-                           high_key + 8);
+        7, 8:
+        value =
+            pick(low_key < 8 ? 0 : low_key - 8, high_key > KEY_MAX - 8 ? KEY_MAX : high_key + 8);
         default: value = longint'($urandom());
       endcase
       cand.push_back(KEY_W'(value));
     end
     if (!chance(10)) cand.sort();
     for (int i = 0; i < BLOCK_IDS; i++) op.cand[i] = cand[i];
-    case ($urandom_range(9, 0))
+    case ($urandom_range(
+        9, 0
+    ))
       0, 1:    op.unres = '1;
       2:       op.unres = '0;
       default: op.unres = BLOCK_IDS'($urandom());
@@ -986,8 +1067,10 @@ module tb_seek;
     // Foreign keys elsewhere in the line, often equal to a candidate
     sub = int'(block % longint'(BLOCKS_LINE));
     for (int s = 0; s < LINE_IDS; s++) begin
-      case ($urandom_range(3, 0))
-        0, 1:    line[32*s+:32] = cand[$urandom_range(BLOCK_IDS - 1, 0)];
+      case ($urandom_range(
+          3, 0
+      ))
+        0, 1:    line[32*s+:32] = cand[$urandom_range(BLOCK_IDS-1, 0)];
         2:       line[32*s+:32] = chance(50) ? 32'h0 : 32'hffff_ffff;
         default: line[32*s+:32] = $urandom();
       endcase
@@ -999,11 +1082,16 @@ module tb_seek;
 
   function automatic void check_isect(isect_record_t record);
     isect_out_t expected, seen;
-    string      where;
+    string where;
     expected = record.expected;
-    seen   = isect_out;
-    where  = $sformatf("isect block %0d from %0d end %0d unres %b:", record.op.block,
-                       record.op.from_pos, record.op.end_pos, record.op.unres);
+    seen = isect_out;
+    where = $sformatf(
+        "isect block %0d from %0d end %0d unres %b:",
+        record.op.block,
+        record.op.from_pos,
+        record.op.end_pos,
+        record.op.unres
+    );
     if (seen.match !== expected.match) begin
       fail($sformatf("%s match %b, expected %b", where, seen.match, expected.match));
     end
@@ -1011,8 +1099,8 @@ module tb_seek;
       fail($sformatf("%s resolved %b, expected %b", where, seen.resolved, expected.resolved));
     end
     if (seen.next_valid !== expected.next_valid) begin
-      fail($sformatf("%s next_valid %0b, expected %0b", where, seen.next_valid,
-                     expected.next_valid));
+      fail($sformatf("%s next_valid %0b, expected %0b", where, seen.next_valid, expected.next_valid
+           ));
     end else if (expected.next_valid && seen.next_key !== expected.next_key) begin
       fail($sformatf("%s next_key %0h, expected %0h", where, seen.next_key, expected.next_key));
     end
@@ -1027,17 +1115,26 @@ module tb_seek;
   // ==========================================================================
   // One clock edge
   // ==========================================================================
+  function automatic seek_record_t no_seek();
+    seek_record_t record;
+    record.valid    = 1'b0;
+    record.slot     = 0;
+    record.op       = '0;
+    record.expected = '0;
+    return record;
+  endfunction
+
   function automatic bit reset_at(longint edge_index);
     return edge_index < 0 ? 1'b1 : reset_ring[int'(edge_index%longint'(RING))];
   endfunction
 
   task automatic edge_step();
-    int            index, old, slot, ready[$];
-    bit            live, next_reset, first_after_reset;
-    seek_record_t  seek_done;
-    isect_record_t isect_done;
-    seek_in_t      op;
-    logic [LINE_W-1:0] line;
+    int index, old, slot, ready[$];
+    bit live, next_reset, first_after_reset;
+    seek_record_t               seek_done;
+    isect_record_t              isect_done;
+    seek_in_t                   op;
+    logic          [LINE_W-1:0] line;
 
     // What the units sample at this edge
     index             = int'(cycle % longint'(RING));
@@ -1047,17 +1144,25 @@ module tb_seek;
 
     // Outputs of the operations presented three edges ago
     if (cycle >= 1) begin
-      old  = int'((cycle - longint'(LATENCY) + longint'(RING)) % longint'(RING));
+      old = int'((cycle - longint'(LATENCY) + longint'(RING)) % longint'(RING));
       live = !reset_at(cycle - 3) && !reset_at(cycle - 2) && !reset_at(cycle - 1);
-      seek_done  = cycle >= longint'(LATENCY) ? seek_ring[old] : '{valid: 1'b0, default: '0};
+      seek_done = cycle >= longint'(LATENCY) ? seek_ring[old] : no_seek();
       isect_done = cycle >= longint'(LATENCY) ? isect_ring[old] : '{valid: 1'b0, default: '0};
       if (seek_out_valid !== (seek_done.valid && live)) begin
-        fail($sformatf("cycle %0d: seek out_valid %0b, expected %0b", cycle, seek_out_valid,
-                       seek_done.valid && live));
+        fail($sformatf(
+             "cycle %0d: seek out_valid %0b, expected %0b",
+             cycle,
+             seek_out_valid,
+             seek_done.valid && live
+             ));
       end
       if (isect_out_valid !== (isect_done.valid && live)) begin
-        fail($sformatf("cycle %0d: isect out_valid %0b, expected %0b", cycle, isect_out_valid,
-                       isect_done.valid && live));
+        fail($sformatf(
+             "cycle %0d: isect out_valid %0b, expected %0b",
+             cycle,
+             isect_out_valid,
+             isect_done.valid && live
+             ));
       end
       if (seek_done.valid && live) begin
         seek_result(seek_done, seek_out_valid === 1'b1);
@@ -1084,7 +1189,7 @@ module tb_seek;
     first_after_reset = !rst_n && !next_reset;
 
     // Next seek step, from any search whose last step has come back
-    seek_pending = '{valid: 1'b0, default: '0};
+    seek_pending = no_seek();
     for (int i = 0; i < POOL; i++) begin
       if (search[i].state == SEARCH_READY) ready.push_back(i);
     end
@@ -1098,8 +1203,8 @@ module tb_seek;
       line = op.state.pair ? list_line(search[slot].list, longint'(op.state.probe_b)) :
           random_line();
       seek_line_b <= line;
-      seek_pending.expected = model_seek(op, list_line(search[slot].list,
-                                                     longint'(op.state.probe_a)), line);
+      seek_pending.expected =
+          model_seek(op, list_line(search[slot].list, longint'(op.state.probe_a)), line);
       search[slot].state = SEARCH_BUSY;
       seek_ops++;
       if (first_after_reset) seek_after_reset++;
@@ -1116,7 +1221,7 @@ module tb_seek;
     isect_pending = '{valid: 1'b0, default: '0};
     if (!next_reset && !stop_issue && !chance(BUBBLE_PCT)) begin
       make_isect(isect_pending.op, line);
-      isect_pending.valid  = 1'b1;
+      isect_pending.valid = 1'b1;
       isect_pending.expected = model_isect(isect_pending.op, line);
       isect_ops++;
       if (first_after_reset) isect_after_reset++;
@@ -1127,7 +1232,7 @@ module tb_seek;
       isect_line     <= line;
     end else begin
       isect_in_valid <= 1'b0;
-      isect_in       <= random_bits()[$bits(isect_in_t)-1:0];
+      isect_in       <= random_bits() [$bits(isect_in_t)-1:0];
       isect_line     <= random_line();
     end
   endtask
@@ -1170,8 +1275,9 @@ module tb_seek;
     longint low, high;
     $display("Seek line reads per gap decade, BLOCK_IDS = %0d%s", BLOCK_IDS,
              BLOCK_IDS == 16 ? "" : " (bound reported, not checked)");
-    $display("  gap range            searches  gallop start (gap)     check start (gap)      least slack");
-    low = 0;
+    $display(
+        "  gap range            searches  gallop start (gap)     check start (gap)      least slack");
+    low  = 0;
     high = 9;
     for (int d = 0; d < DECADES; d++) begin
       if (d == DECADES - 1) high = BIG_LIST;
@@ -1181,12 +1287,13 @@ module tb_seek;
       low  = high + 1;
       high = low * 10 - 1;
     end
-    $display("Seek: %0d searches (%0d found, %0d ended), starts check %0d gallop %0d jump %0d binary %0d",
-             searches_done, found_count, end_count, start_count[START_CHECK],
-             start_count[START_GALLOP], start_count[START_JUMP], start_count[START_BINARY]);
+    $display(
+        "Seek: %0d searches (%0d found, %0d ended), starts check %0d gallop %0d jump %0d binary %0d",
+        searches_done, found_count, end_count, start_count[START_CHECK], start_count[START_GALLOP],
+        start_count[START_JUMP], start_count[START_BINARY]);
     $display("Seek: %0d steps (check %0d, gallop %0d, binary %0d), longest search %0d steps",
-             seek_ops, phase_count[SEEK_CHECK], phase_count[SEEK_GALLOP],
-             phase_count[SEEK_BINARY], max_steps_seen);
+             seek_ops, phase_count[SEEK_CHECK], phase_count[SEEK_GALLOP], phase_count[SEEK_BINARY],
+             max_steps_seen);
     for (int r = 0; r < RULES; r++) begin
       $display("  %8d  %s", rule_count[r], RULE_NAME[r]);
       if (rule_count[r] == 0) fail($sformatf("step rule '%s' never exercised", RULE_NAME[r]));
@@ -1227,7 +1334,7 @@ module tb_seek;
     seek_line_a    = '0;
     seek_line_b    = '0;
     isect_line     = '0;
-    seek_pending   = '{valid: 1'b0, default: '0};
+    seek_pending   = no_seek();
     isect_pending  = '{valid: 1'b0, default: '0};
     reset_left     = 5;
 
