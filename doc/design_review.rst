@@ -16,7 +16,7 @@ yet and what is needed.
    :header-rows: 1
    :widths: 4 28 11 30 27
 
-   * - #
+   * - No.
      - Failing case
      - Severity
      - Fix
@@ -30,16 +30,18 @@ yet and what is needed.
      - Each frame keeps the begin of every list. Each entry to a depth
        restarts its atoms at their begin, and the list checker's last key
        restarts with them.
-     - Not covered yet. Needs triangle and 4-clique graphs where sibling
-       bindings reuse a list opened two depths up, checked against the
-       reference model and sparse matrix counts.
+     - The lane_reuse tests (top_lane1_lane_reuse, top_lane2_lane_reuse,
+       top_default_lane_reuse, top_block4_lane_reuse), triangle and 4-clique
+       queries against the reference model, and the triangle and cycle4
+       tests against sparse matrix counts.
    * - 2
      - With one candidate block per context, descending to depth 2
        overwrites the block of depth 1, so the next b is bound from c keys.
      - High, wrong results
      - Every frame holds its own block, driver position and survivor mask.
-     - Not covered yet. Needs a triangle tuple test with several survivors
-       per depth-1 block and an exact multiset check.
+     - The lane_reuse tests, in tuple form with several survivors per
+       depth-1 block, and the triangle tests with tuple output, each checked
+       as a multiset against the reference model.
    * - 3
      - A 4-clique is split at depth 2 while positions 3 to 6 lie in one line.
        The donor keeps 3 and 4 and gives away 5 and 6, but its own iterator
@@ -61,9 +63,10 @@ yet and what is needed.
        lane. A window credit is granted only against reserved window space,
        tg_out broadcasts the head chunk, and non-head traffic never queues
        in front of the head's.
-     - Not covered yet, because ordered mode is not built. Needs an ordered
-       tuple query on the ctx4 build with a small window, a slow host and a
-       cycle watchdog.
+     - Not covered yet, because ordered mode is not built.
+       top_ctx4_ordered runs the case's shape (ordered tuple query, ctx4
+       build, slow host, watchdog), which can only show the fix once ordered
+       mode exists.
    * - 5
      - A donor finishes before tg_out has registered its split chunk. tg_out
        retires the donor's chunk and moves the head on, so the split's tuples
@@ -85,8 +88,9 @@ yet and what is needed.
      - High, hang across queries
      - No new chunk or split goes to a back-pressured query, and new work
        goes to the active query that holds the fewest contexts.
-     - Not covered yet. Needs two queries, one of whose rings the host never
-       consumes, where the other must complete.
+     - top_lane1_ring_full, top_default_ring_full and top_ctx4_ring_full,
+       and the back-pressure check of the dispatcher tests (disp_seed1 and
+       the other disp tests).
    * - 7
      - In a path query R(x, y), S(y, z) where S has fewer source vertices
        than R, opening S at a y at or above its N was a bounds error, so a
@@ -95,8 +99,9 @@ yet and what is needed.
      - A key at or above N selects an empty list without a read. Only
        decreasing offsets, an offset above E or set upper offset bits are
        bounds errors.
-     - Not covered yet. Needs a path query over relations of different N,
-       and an empty relation.
+     - The corner tests (top_lane1_corner, top_lane2_corner,
+       top_block4_corner): a path query over relations of different N, and
+       empty relations with N = 0 and with E = 0.
    * - 8
      - A host abort arrives while a split work item is queued. The item is
        dropped, its reserved context never hears back, and the live-chunk
@@ -107,9 +112,10 @@ yet and what is needed.
        frees the reserved context, and counts as finished. A pending split
        request is refused. Slots carry an epoch, and arrivals with an old
        epoch are dropped.
-     - Not covered yet. Needs an abort during a split storm on the ctx4
-       build, then a new query in the same slot. The epoch part can be
-       covered before splitting is built.
+     - Partly. top_lane1_abort and top_ctx4_abort abort running queries and
+       start a new query in the freed slot, and the dispatcher tests withdraw
+       items at a kill and reuse slots. The split part is not covered,
+       because splitting is not built.
    * - 9
      - In the seek-bound budget, 16 MSHRs per bank under binomial load leave
        about 25 contexts on retry, so one miss per context gives about 1.31
@@ -119,7 +125,9 @@ yet and what is needed.
        loop overhead beyond memory latency is at most 16 cycles. The test
        states its latency and backpressure and counts only reads whose data
        was used.
-     - Not covered yet. Needs the seek-bound target test.
+     - Partly. top_default_seek_rate prints the read rate, but it counts
+       every line read, including descriptor, plan and offset lines, and it
+       does not fail below the target.
    * - 10
      - In tuple form the streaming target cannot be met, because each match
        makes an 8-byte tuple and a packer of four tuples per cycle limits the
@@ -130,9 +138,10 @@ yet and what is needed.
        the stream engine and are sent at the end of the stream, 64-bit adds
        are split into two registered halves, and each stream buffer takes
        one read and one write per cycle.
-     - Not covered yet, because the stream engine is not built. Needs the
-       streaming target test and a stream buffer run at full rate in the
-       memory-system testbench.
+     - Partly. The read port tests (mem_seed1 to mem_seed3) run both stream
+       buffers of a lane at one line per cycle and print the bandwidth of
+       four lanes of streams. The streaming target test is not written,
+       because the stream engine is not built.
    * - 11
      - Binding x writes frames at depths 1 and 2 in one operation, which one
        frame RAM per lane cannot do, and frame storage was undercounted.
@@ -150,7 +159,9 @@ yet and what is needed.
        completion record, the test also reports issue rate and output-stall
        fraction, and the packer runs at one line per cycle to keep output
        stalls small.
-     - Not covered yet. Needs the triangle balance test.
+     - Partly. top_default_balance prints each lane's busy fraction, but
+       not the issue rate or output-stall fraction, and it does not fail
+       below the target.
    * - 13
      - The seek bound 2*ceil(log2(g/16))+2 is zero or negative for gaps of 8
        IDs or fewer, while any seek that leaves its line costs at least one
@@ -158,8 +169,9 @@ yet and what is needed.
      - Medium, cannot be measured as written
      - The specification reads the bound as 2*max(0, ceil(log2(g/16)))+2
        and says so.
-     - Not covered yet. Needs the tg_seek testbench over gaps from 1 to
-       2^20 IDs at every start slot, and a top-level seek count.
+     - The seek tests (seek_block16_seed1 to seek_block4_seed6) sweep gaps
+       from 1 to 2^20 IDs at every start slot against the bound. A
+       top-level seek count is not written.
 
 2 Split, dispatch and abort cases
 =================================
@@ -173,7 +185,7 @@ the case stands in the test plan for that feature.
    :header-rows: 1
    :widths: 4 32 38 26
 
-   * - #
+   * - No.
      - Failing case
      - Rule adopted
      - Covered by
@@ -189,8 +201,9 @@ the case stands in the test plan for that feature.
        every other query from starting.
      - tg_disp keeps one idle context in the block for each query slot that
        holds none, so a later query can always start.
-     - Not covered yet. Needs a query with a stalled ring that holds every
-       context, then a second query that must complete.
+     - The reserve phase of the dispatcher tests, where a stalled query
+       holds every context it may and three later queries must complete, and
+       the top-level ring_full tests.
    * - C
      - A duplicate or a disorder that falls exactly on a split boundary is
        missed, because neither side of the split sees both keys.
@@ -205,5 +218,6 @@ the case stands in the test plan for that feature.
      - Kill also ends contexts and streams that wait for credits. After an
        abort or error, output without ring space is dropped, and the
        completion record reports the number of tuples completely written.
-     - Not covered yet. Needs an abort of a tuple query whose ring the host
-       never consumes.
+     - top_lane1_abort and top_ctx4_abort abort a tuple query whose ring
+       the host never consumes, and the output unit tests (out_seed1 and the
+       other out tests) kill a query with a full ring.
