@@ -202,11 +202,15 @@ The units are listed below.
        counts, drain detection
    * - tg_lane
      - LANES
-     - One lane: tg_ctx, tg_seek, tg_isect and the list checker
+     - One lane: tg_ctx and tg_step, with its own plan table
    * - tg_ctx
      - per lane
-     - Context RAMs and summaries, scheduler, depth-first search, operation
-       issue and write-back, result entries
+     - Context states and summaries in flops, work intake, scheduler, line
+       requests, result credits and result queue, error events
+   * - tg_step
+     - per lane
+     - Frame, seek scratch and paired-line RAMs, the step datapath with
+       tg_seek, tg_isect and two list checkers, and write-back decisions
    * - tg_seek
      - per lane
      - One galloping step per operation: compares across a line and a priority
@@ -214,10 +218,10 @@ The units are listed below.
    * - tg_isect
      - per lane
      - All-pairs compare of a candidate block and a list line, in three stages
-   * - list checker
-     - per lane
-     - Strict order of every list line and against the iterator's last key,
-       offset bounds, error events to tg_err
+   * - tg_err_lane
+     - two per lane
+     - List checker: strict order of every list line and against the
+       iterator's last key, and offset bounds
    * - tg_cache
      - 1
      - 16-bank, 8-way, non-blocking, read-only cache with a lane crossbar and
@@ -325,12 +329,16 @@ lane_busy   tg_lane    tg_regs Any context of the lane holds work
 ==================
 
 tg_cmd fetches descriptor DESC_CONS while the block is enabled, the ring is
-not empty and a query slot is free. A descriptor is validated field by field,
-and a fault is answered by a completion record without taking a slot. An
-accepted descriptor takes the lowest free slot, whose epoch then changes.
-tg_cmd reads the plan lines, validates them, and broadcasts the query,
-relation and variable records to every plan table. The slot then turns
-active, and tg_disp starts handing out its root range.
+not empty, a query slot is free and no fatal error has occurred. The
+descriptor's own fields are checked first. A descriptor that passes takes the
+lowest free slot, whose epoch then changes, and all of its plan lines are
+read at once. The plan's atoms, masks and base addresses are checked next,
+one record per cycle. A fault in either step is answered by a completion
+record with slot 0xFF, and a slot taken for the plan returns to free without
+starting a query. A plan that passes is broadcast to every plan table, one
+record per cycle, with the root range already clipped to N of every relation
+that the root variable selects. The slot then turns active, and tg_disp
+starts handing out its root range.
 
 The slot states below are seen in Q_STATE.
 
@@ -346,10 +354,15 @@ QS_RECORD 5     Completion record being written
 ========= ===== ==========================================================
 
 A query ends normally when tg_disp reports it drained. A killed query ends
-when every unit reports it quiet. In both cases tg_cmd asks tg_out to flush
-the query, then writes the completion record through tg_out's write port and
-frees the slot when the record's write response returns. An error response on
-a completion record write sets the fatal status and its interrupt.
+when every unit reports it quiet. In both cases tg_cmd latches the slot's
+error status, asks tg_out to flush the query, then writes the completion
+record through tg_out's write port and frees the slot once the record's write
+response has returned and the slot is quiet. Because the status is latched
+when the flush starts, an abort or error that arrives later does not change
+it. Records are written one at a time, in the order in which slots reach
+QS_RECORD. An error response on a completion record write sets the fatal
+status and its interrupt, and then no further descriptor is fetched and no
+further record is written until reset.
 
 7 Lane operation
 ================
@@ -366,9 +379,11 @@ position. A binding that opens a list for a later depth writes the list's
 begin and end into that depth's frame. Every entry to a depth restarts each of
 its atoms at its list's begin, because a list opened two or more depths up is
 reused by every sibling binding in between. Positions and keys never decrease
-within one entry of a depth. A summary per context in flops (state, depth,
-splittable depth, remaining work) feeds the scheduler, so nothing searches a
-RAM.
+within one entry of a depth. A summary per context in flops (state, query, epoch,
+chunk, depth, next operation, its line addresses, the lines still to issue
+and to receive, and the count) feeds the scheduler, so nothing searches a
+RAM. *(not built)* Range splitting adds the shallowest splittable depth and
+the log2 of the remaining work to the summary.
 
 7.2 Search step
 ---------------
@@ -394,22 +409,31 @@ has a label bitmap, a binding reads the bitmap line of its key first.
 7.3 Galloping seek
 ------------------
 
-A seek starts from the iterator's current line. Its exponential phase probes
-lines 1 and 2 ahead as a pair, then 4 and 8, then 16 and 32, and so on, until
-a probed line's last key reaches the target. A binary search between the last
-two probes follows, one line at a time. A pair costs two reads, and at most
-one probe per seek is wasted. tg_seek compares a line against the target in
-parallel and priority-encodes the first slot at or above it, in three
-stages.
+A seek starts from the iterator's current block. When that block holds no
+key at or above the target, the exponential phase probes blocks 1 and 2
+ahead as a pair, then 4 and 8, then 16 and 32, and so on, each clipped to the
+list's last block, until a probed block reaches the target. A binary search
+between the last two probes follows, one block at a time. A pair costs two
+reads, and at most one probe per seek is wasted. With BLOCK_IDS = 16 a block
+is a whole line, and with BLOCK_IDS = 4 a line holds four blocks. tg_seek
+compares a block against the target in parallel and priority-encodes the
+first position at or above it, in three stages, and tg_isect compares a
+candidate block with a list block all pairs at once, also in three stages.
+Neither keeps state between operations, so the context carries the search
+state from one step to the next.
 
 7.4 Pipeline
 ------------
 
-The scheduler issues one operation per cycle. An operation reads its frames,
-forms one line address (two for a paired probe), sends it to the cache and
-returns, in any order, to tg_seek or tg_isect and then to write-back. The
-line tag names the context and, for a paired probe, which of the two lines it
-is, and a paired probe waits for both lines. Each context has one operation
+The scheduler picks contexts round robin and issues one operation per
+cycle. A context whose next operation needs memory sends its line reads to
+the cache, one per cycle, and one that does not (a bind, an entry to a depth,
+an emitted block or a finish) goes straight to the step datapath. A line
+response, in any order, carries the operation into the step datapath, which
+reads the frames, runs tg_seek or tg_isect and the list checkers, and decides
+the context's next operation at write-back. The line tag names the context
+and, for a paired probe, which of the two lines it is. The first line of a
+pair waits in the lane's paired-line RAM until the second arrives. Each context has one operation
 in flight, so 32 contexts cover the hit loop of about 13 cycles and keep many
 misses outstanding. A response of RETRY makes the context re-issue the same
 operation later. A miss costs the context the memory latency plus at most 16
@@ -449,18 +473,31 @@ change graph memory that a running query may read.
 8.2 Read ports
 --------------
 
-tg_mem owns the four read ports. Its requesters are cache misses as
-single-line bursts, so seek reads stay at one line, tg_cmd's descriptor and
-plan reads, and stream prefetch in bursts of up to 8 lines. The stream
-side of tg_mem is built, but it stays idle until the merge stream engine
-opens streams. A
-burst never crosses a 4 KiB boundary. Each port has 64 tags, and every
-outstanding burst has its own AXI ID. A request goes to the port with the
-most free tags. Beats of different IDs may interleave and return in any
-order, and tg_mem counts beats per tag and routes each one to its cache bank,
-stream buffer or tg_cmd. Space for every beat is reserved before its AR is
-issued, so the R channels drain. Every AR is attributed to its query for the
-read counters, and descriptor reads are not counted.
+tg_mem owns the four read ports. Its requesters are the cache's four miss
+channels, which issue single-line bursts so that seek reads stay at one line,
+tg_cmd's descriptor and plan reads, and stream prefetch in bursts of up to 8
+lines. The stream side of tg_mem is built, but it stays idle until the merge
+stream engine opens streams. A burst never crosses a 4 KiB boundary. Each
+port has 64 tags, and every outstanding burst holds one of them as its AXI
+ID. Requests are placed on the ports with the most free tags, up to four per
+cycle and one per port, and a miss can reach ARVALID two cycles after it is
+presented. Beats of different IDs may interleave and return in any order.
+Each beat is looked up in its port's tag table and routed to the fill channel
+of that port, a command landing slot or a stream buffer partition.
+
+Space for every beat is reserved before its AR is issued: a place in the
+port's four-entry fill landing buffer, a command landing slot, or room in
+the stream's buffer partition for the whole burst. RREADY therefore stays
+high unless the cache holds off a fill channel, which happens only when two
+fills meet on one bank. An RRESP error marks the line, and the error reaches
+the requester with the data. Every AR of a query is reported to tg_regs for
+the read counters, except the descriptor reads.
+
+Each stream has STREAM_LINES lines of buffer in four partitions, one per
+read port, so beats of one stream that arrive on several ports in one cycle
+never compete for a write port. An order FIFO of the issued bursts lets the
+reader return lines in list order, one per cycle per stream. A close drops
+the stream's lines in flight by advancing its generation.
 
 9 Work distribution
 ===================
@@ -468,8 +505,9 @@ read counters, and descriptor reads are not counted.
 9.1 Root chunks
 ---------------
 
-tg_disp holds a root cursor per query. It hands out root chunks in root-key
-order. A chunk covers a power-of-two number of keys, the range size's highest
+tg_disp holds a root cursor per query and one item register per lane, and it
+hands out at most one root chunk per cycle, in root-key order within each
+query. A chunk covers a power-of-two number of keys, the range size's highest
 power of two divided by 4 x CTX_TOTAL, and at least one key. A range of
 4 x CTX_TOTAL keys or more therefore gives four to eight chunks per context,
 and a smaller one gives one chunk per key. Each chunk goes to the lane with
@@ -477,11 +515,20 @@ the most idle contexts, which the lane reports on its work interface, and the
 lower lane wins a tie. New work goes to the active query with the fewest live
 chunks, which is the number of contexts it holds, and never to a query whose
 output is back-pressured, so a stalled query cannot take over the contexts.
+Because the dispatcher's inputs are registered, a query whose out_stalled
+bit rises in cycle t gets no new item from cycle t+2 on.
+
 The dispatcher keeps one idle context in the block for each query slot that
-is free or holds no context, so a later query can always start.
+is free, and for each active slot that holds no live chunk and still has
+root work, so a later query can always start even when an earlier one has
+filled its ring. A query alone in the block therefore holds at most
+CTX_TOTAL - 3 contexts, which in the ctx4 build is a single context.
 
 tg_disp counts the live chunks of each query. A chunk is live from its
-hand-out until tg_out reports that it holds the chunk's finish entry. A query
+hand-out until tg_out forwards its finish entry, which happens when the entry
+reaches the packer, after every earlier entry of the same lane and query. An
+item of a killed query that waits in an item register is withdrawn and
+counted as finished. A query
 is drained when its cursor is used up and no chunk is live. Every slot
 carries an epoch that changes when the slot is reused, and every unit drops
 an arrival whose epoch is not current.
@@ -537,19 +584,39 @@ request pending at a killed query's donor is answered as refused.
 
 A result block or a finish entry goes from a lane to tg_out only against a
 credit of its query. Each lane holds RESULT_CREDITS = 2 credits per query,
-and tg_out returns one when it has taken an entry. In tuple form
-the packer writes nvars x 4 bytes per tuple densely, so tuples may straddle
-lines. It takes up to 64 bytes of tuples per cycle and fills one line per
-cycle whatever the tuple size. The last partial line is written at the flush
-with byte strobes covering only complete tuples. tg_out counts every tuple
-it writes, so the count equals the tuples emitted. In count form each context
-accumulates its count and sends it with the chunk's finish entry, and tg_out
-adds it to the query's total. Every 64-bit add is split into two
-registered 32-bit halves.
+and tg_out has an intake FIFO of the same depth for every lane and query, so
+an entry is always accepted. A context sends its finish entry on the same
+channel after its chunk's last result. In count form each context
+accumulates its count and sends it with the finish entry.
 
-A context sends a finish entry on the same channel after the chunk's last
-result, so tg_out sees every result of a chunk before its finish and only
-then sends the chunk finish notice to tg_disp.
+The stages of tg_out are listed below.
+
+================ ===========================================================
+Stage            Job
+================ ===========================================================
+Intake           One FIFO of RESULT_CREDITS entries per lane and query
+Arbiter          Round robin over the intake heads, one entry per cycle, and
+                 drop of entries of killed, inactive or old-epoch queries
+Rank, compact    Keys of the set mask bits moved to the front, in key order
+Packer slots     Four compacted entries per query
+Packer           One step of one query per cycle: a line, a finish, a drop
+                 or a flush
+Write queue      Four lines or completion records, AW and W together
+Responses        OUT_PROD, tuples written and write errors per query
+================ ===========================================================
+
+Every entry that leaves an intake FIFO returns its credit in the next cycle,
+whether it is packed, counted or dropped. In tuple form the packer writes
+nvars x 4 bytes per tuple densely, so tuples may straddle lines, and it
+fills one line per cycle whatever the tuple size. A step is taken only while
+the query's ring has room and the write queue has a free slot, and the
+packer skips a query that cannot step, so a full ring stops only its own
+query. The last partial line is written at the flush with byte strobes
+covering only complete tuples. Each OKAY write response advances OUT_PROD
+and adds the tuples that end in its line, so the count is the number of
+tuples completely written. A finish entry is forwarded to tg_disp when it
+reaches the packer, and in count form its count is added to the query's
+total in two registered 32-bit halves.
 
 *(not built)* LIMIT applies to tuple form only. The packer writes exactly
 LIMIT tuples and then ends the query with status LIMIT, through the same
@@ -634,6 +701,10 @@ not built yet.
      - Aborting a query whose ring is full completes without the host
        freeing space
      - Built
+   * - Every entry that leaves tg_out's intake returns its credit, also
+       when it is dropped
+     - A killed query or a stale epoch never keeps a lane's credits
+     - Built
    * - A split's target context is reserved before the split is requested,
        and every dropped item or reply frees it
      - A split never loses work or a context
@@ -695,15 +766,18 @@ and error address. The errors are listed below.
 
 A key at or above a relation's N is not an error and selects an empty list.
 
-Ending a query raises kill for its slot, which every unit sees. Contexts of
-that query stop at their next write-back, including contexts that wait for a
-result credit. Queued work items are dropped, tg_out discards its pending
-results, and reads in flight complete and are discarded. After an abort or
-error, output that finds no ring space is dropped rather than waited for,
-and the completion record reports the number of tuples completely written.
-When every unit reports the query quiet, tg_cmd asks tg_out to flush, tg_out
-writes the last line and waits for its write responses, and tg_cmd writes
-the completion record.
+Ending a query raises kill for its slot, which every unit sees. A context of
+that query issues nothing more and stops once its operation in flight has
+returned, including a context that waits for a result credit. Items waiting
+in the dispatcher's item registers are withdrawn, and reads in flight
+complete and are discarded. tg_out drops the query's intake entries, still
+returning their credits, and its packer slot entries, including a block in
+the middle of its steps. The flush of a killed query writes the partial line
+only if the ring has room and drops it otherwise, so it never waits for the
+host, and the completion record reports the number of tuples that lie wholly
+in lines written without error. When every unit reports the query quiet,
+tg_cmd asks tg_out to flush, tg_out waits for the query's write responses,
+and tg_cmd writes the completion record.
 
 13 Budgets
 ==========
@@ -729,10 +803,12 @@ budget.
        stream engine consumes about one line per cycle, so four lanes can
        ask for all four ports. Two stream buffers of 128 lines per lane
        cover a 170-cycle loop at 1.5 lines per cycle. With the pipeline fill
-       of about 170 cycles the expected use is about 92%. The budget rests
-       on the merge stream engine, which is not built. Without it each list
-       pair is walked by one context with one line in flight, far below the
-       target.
+       of about 170 cycles the expected use is about 92%. The read port
+       testbench, which takes one line per cycle per lane from two such
+       streams on four lanes at 160 cycles, reports 87% to 90% for the
+       default build. The budget rests on the merge stream engine, which is
+       not built. Without it each list pair is walked by one context with
+       one line in flight, far below the target.
    * - A seek-bound query on a cold cache, latency uniform from 120 to 200
        cycles with the memory model's default backpressure, sustains at
        least 1.2 line reads per cycle, counting only reads whose data was
@@ -743,7 +819,10 @@ budget.
        about 231 misses are outstanding, or 1.31 reads per cycle. Paired
        exponential probes raise the demand above 256, so the banks stay
        nearly full, and about 250 outstanding misses give 1.42 reads per
-       cycle. The one wasted probe per seek is not counted.
+       cycle. The one wasted probe per seek is not counted. The read ports
+       are not the limit: with a miss on every channel in every cycle at
+       120 to 200 cycles, the read port testbench reports 1.53 fills per
+       cycle, which is 256 tags in flight over the mean round trip.
    * - A seek across a gap of g IDs costs at most
        2*max(0, ceil(log2(g/16)))+2 line reads
      - The bound is read with max(0, ...) because the plain formula
@@ -752,8 +831,12 @@ budget.
        its line costs at least one read. A target d lines ahead, with
        d <= ceil(g/16), costs ceil(log2(d)) probes to pass it and
        ceil(log2(d))-1 binary steps back, and the paired probes waste at
-       most one more. A check of every gap up to 16,384 IDs at every start
-       slot finds no case above the bound.
+       most one more. The bound holds for a seek that starts galloping from
+       a block that the context has already compared. A seek that must first
+       read the iterator's own block costs one read more, so the lane must
+       start in the gallop phase whenever it can for the bound to hold at the
+       top level. The seek testbench checks both cases over gaps of 1 to
+       2^20 IDs at every start slot.
    * - Triangle listing on the R-MAT graph of 4,096 vertices and 65,536 edges
        with one hub joined to a quarter of the vertices keeps all eight lanes
        busy at least 85% of the run
@@ -768,7 +851,12 @@ budget.
 
 Every pipeline stage holds at most about one 32-bit add or compare, which
 takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
-each, and the crossbars are registered on both sides.
+each, and the crossbars are registered on both sides. Synthesis of tg_disp,
+tg_mem and tg_out alone at the slow corner meets the 1.74 ns clock by the
+layout estimate. The netlist report of tg_out, taken before buffering, shows
+the packer's query select 821 ps short where it fans out to the partial
+lines, slot heads and line counters, so that path is the one to watch in
+layout.
 
 14 On-chip storage
 ==================
@@ -810,6 +898,9 @@ RTL's records.
    * - Read port tag tables
      - 4 ports x 64 tags x 24 bits
      - 0.75 KiB
+   * - Result intake
+     - LANES x QUERIES x RESULT_CREDITS entries of 779 bits in flops
+     - 6.1 KiB
    * - Plan tables
      - About 9,300 bits per copy in flops, one copy in each unit that reads
        the plan, of which synthesis keeps only the fields that unit uses
@@ -818,9 +909,9 @@ RTL's records.
      - Sized with ordered mode
      - none yet
 
-The frames take more than the 26 KiB per lane first budgeted, because each
-frame also holds the survivor and pending masks, the two bounds and the last
-key of every iterator.
+The frames are larger than an estimate from the block and the iterators'
+positions alone (about 26 KiB per lane), because each frame also holds the
+pending masks, the two bounds and the last key of every iterator.
 
 15 Unit design
 ==============
