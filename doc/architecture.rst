@@ -916,5 +916,14 @@ pending masks, the two bounds and the last key of every iterator.
 15 Unit design
 ==============
 
-The sections below describe each unit in detail, and each is authoritative
-on its own unit.
+The unit datasheets follow, each authoritative on the details of its own
+units: the control units, the dispatcher and output unit, the lane, and the
+read ports.
+
+.. include:: arch/control.rst
+
+.. include:: arch/disp_out.rst
+
+.. include:: arch/lane.rst
+
+.. include:: arch/mem.rst
