@@ -373,16 +373,17 @@ further record is written until reset.
 A context holds one search. Its stack has one frame per depth, and each
 depth's frames sit in a RAM of their own per lane, so one operation can read
 or write the frames of several depths in a cycle. A frame holds the bound key,
-the driver atom, the candidate block (BLOCK_IDS keys, their driver position
-and a survivor mask), and for each atom its list's begin, end and current
-position. A binding that opens a list for a later depth writes the list's
+the candidate block (BLOCK_IDS keys and their driver position), the survivor,
+unresolved and label-pending masks, the driver atom, the two bounds from the
+inequality masks, and for each atom its list's begin, end, current position
+and last key. A binding that opens a list for a later depth writes the list's
 begin and end into that depth's frame. Every entry to a depth restarts each of
 its atoms at its list's begin, because a list opened two or more depths up is
 reused by every sibling binding in between. Positions and keys never decrease
-within one entry of a depth. A summary per context in flops (state, query, epoch,
-chunk, depth, next operation, its line addresses, the lines still to issue
-and to receive, and the count) feeds the scheduler, so nothing searches a
-RAM. *(not built)* Range splitting adds the shallowest splittable depth and
+within one entry of a depth. A summary per context in flops (state, query,
+epoch, chunk, depth, next operation, its line addresses, the lines still to
+issue and to receive, and the count) feeds the scheduler, so nothing
+searches a RAM. *(not built)* Range splitting adds the shallowest splittable depth and
 the log2 of the remaining work to the summary.
 
 7.2 Search step
@@ -404,7 +405,9 @@ selects an empty list with no read, and any other key reads its two offsets.
 A binding is rejected when one of its lists is empty. At the last depth the
 survivors leave as one result block (bound prefix, keys and mask), or add to
 the context's count, and otherwise the context descends. When the variable
-has a label bitmap, a binding reads the bitmap line of its key first.
+has a label bitmap, the surviving candidates are also checked against it,
+one bitmap line per operation, and a key at or above the bitmap's length
+fails.
 
 7.3 Galloping seek
 ------------------
@@ -433,9 +436,9 @@ response, in any order, carries the operation into the step datapath, which
 reads the frames, runs tg_seek or tg_isect and the list checkers, and decides
 the context's next operation at write-back. The line tag names the context
 and, for a paired probe, which of the two lines it is. The first line of a
-pair waits in the lane's paired-line RAM until the second arrives. Each context has one operation
-in flight, so 32 contexts cover the hit loop of about 13 cycles and keep many
-misses outstanding. A response of RETRY makes the context re-issue the same
+pair waits in the lane's paired-line RAM until the second arrives. Each
+context has one operation in flight, so 32 contexts cover the hit loop and
+keep many misses outstanding. A response of RETRY makes the context re-issue the same
 operation later. A miss costs the context the memory latency plus at most 16
 cycles. Every line that reaches the lane passes the list checker before it is
 used.
