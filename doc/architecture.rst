@@ -106,7 +106,7 @@ with *(not built)*. The table below gives the state of each feature.
      - Section 10.1
    * - Label bitmap
      - Built
-     - Section 7.2
+     - Section 7.2. No test sets a label bitmap yet.
 
 2 Clock and reset
 =================
