@@ -577,7 +577,11 @@ a disorder at a split boundary is caught as it would be without the split.
 
 A work item or split reply dropped for a killed query is answered to its lane
 as no work, which frees the reserved context, and counts as finished. A split
-request pending at a killed query's donor is answered as refused.
+request pending at a killed query's donor is answered as refused. In tg_disp
+a split is a second source of work items next to the root cursor. The query
+choice, the reserve rule and the live counts already treat a query as a
+whole, so the split source adds only its own eligibility and a field in the
+item register.
 
 10 Results and ordering
 =======================
@@ -622,27 +626,25 @@ reaches the packer, and in count form its count is added to the query's
 total in two registered 32-bit halves.
 
 *(not built)* LIMIT applies to tuple form only. The packer writes exactly
-LIMIT tuples and then ends the query with status LIMIT, through the same
-kill and drain as an abort. In this release the limit is ignored, and every
+LIMIT tuples, cutting the line in which the count reaches LIMIT, and then
+ends the query with status LIMIT, through the same kill and drain as an
+abort. In this release the limit is ignored, and every
 tuple is written.
 
 10.2 Grouped counts *(not built)*
 ---------------------------------
 
-In this release a grouped-form query runs its search, but tg_out drops its
-result blocks, so it writes no output and reports a count of zero.
-
 In grouped form a context reports (root key, count) when it leaves a root
 key, with a non-zero count or as a sharer of a split key. A root key shared
 by a split has a group slot, where its partial counts meet in tg_out. The key
 is reported once, by the chunk that held it first, after every sharer has
-reported.
+reported. Group records are 16-byte tuples of the same packer.
+
+In this release a grouped-form query runs its search, but tg_out drops its
+result blocks, so it writes no output and reports a count of zero.
 
 10.3 Ordered mode *(not built)*
 -------------------------------
-
-In this release the ordered flag is ignored, and tuples are written in
-unordered mode.
 
 Ordered mode, for tuples or groups, commits chunks in lexicographic order.
 tg_out keeps the chunks of each query in a linked list. Root chunks are
@@ -656,7 +658,12 @@ half. A context with a non-head result and no window credit waits in its own
 state, off the lane's shared result path, until a credit arrives or its
 chunk becomes head. The intake keeps head and window traffic apart, so a
 non-head result never sits in front of the head's. When the head finishes,
-the next chunk's buffered results drain before its live ones flow.
+the next chunk's buffered results drain before its live ones flow. The
+per-query packer slots of tg_out are where head and window traffic are kept
+apart.
+
+In this release the ordered flag is ignored, and tuples are written in
+unordered mode.
 
 11 Flow-control rules
 =====================
