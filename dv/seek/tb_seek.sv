@@ -175,6 +175,8 @@ module tb_seek;
   int            top_pct;
   int            seek_after_reset;
   int            isect_after_reset;
+  int            keys_a_other;
+  int            sweep_per_octave;
 
   seek_record_t  seek_ring          [   RING];
   isect_record_t isect_ring         [   RING];
@@ -937,6 +939,14 @@ module tb_seek;
              "%s keys_a[%0d] %0h, expected %0h", where, i, seen.keys_a[i], expected.keys_a[i]));
       end
     end
+
+    // Keys at invalid slots are free, so they are only counted
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      if (!expected.valid_a[i] && seen.keys_a[i] !== expected.keys_a[i]) begin
+        keys_a_other++;
+        break;
+      end
+    end
   endfunction
 
   // Result of one step: check it, then carry the search on from the model
@@ -1253,13 +1263,15 @@ module tb_seek;
   endfunction
 
   function automatic void build_sweep();
-    for (longint gap = 1; gap <= 48; gap++) add_gap(gap);
-    for (int k = 6; k <= 20; k++) begin
+    for (longint gap = 1; gap <= 300; gap++) add_gap(gap);
+    for (int k = 9; k <= 20; k++) begin
       add_gap((64'sd1 << k) - 1);
       add_gap(64'sd1 << k);
       if (k < 20) begin
         add_gap((64'sd1 << k) + 1);
-        add_gap(pick((64'sd1 << k) + 2, (64'sd1 << (k + 1)) - 2));
+        for (int i = 0; i < sweep_per_octave; i++) begin
+          add_gap(pick((64'sd1 << k) + 2, (64'sd1 << (k + 1)) - 2));
+        end
       end
     end
     for (int d = 1; d < DECADES; d++) begin
@@ -1302,6 +1314,7 @@ module tb_seek;
              isect_matches, isect_list_ends);
     $display("%0d cycles, seek issue rate %0d%%, %0d resets, %0d operations cancelled by reset",
              cycle, seek_ops * 100 / cycle, resets_done, cancelled_ops);
+    $display("Steps whose keys_a differ from the line at an invalid slot: %0d", keys_a_other);
     $display("Operations in the first cycle after a reset: %0d seek, %0d block compare",
              seek_after_reset, isect_after_reset);
     if (seek_after_reset == 0 || isect_after_reset == 0) begin
@@ -1317,6 +1330,7 @@ module tb_seek;
   initial begin
     if (!$value$plusargs("SEARCHES=%d", random_searches)) random_searches = 3000;
     if (!$value$plusargs("TOP_PCT=%d", top_pct)) top_pct = 0;
+    if (!$value$plusargs("OCTAVE=%d", sweep_per_octave)) sweep_per_octave = 6;
     errors = 0;
     cycle = 0;
     random_left = random_searches;
