@@ -8,6 +8,7 @@ module tb_cache;
   localparam int SET_W = $clog2(CACHE_SETS);
   localparam int TAGS = 1 << LANE_TAG_W;
   localparam int LAT = 140;
+  localparam int HIT_LATENCY = 6;
   localparam longint LIMIT = 3_000_000;
 
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
@@ -17,6 +18,7 @@ module tb_cache;
     bit         sent;
     bit         errseen;
     line_addr_t line;
+    longint     sent_at;
   } slot_t;
 
   typedef struct {
@@ -106,6 +108,10 @@ module tb_cache;
   int         bank_fills            [CACHE_BANKS];
   int         bank_early_retries    [CACHE_BANKS];
   int         responses = 0;
+  int         ok_total = 0;
+  int         last_latency = 0;
+  int         retry_total = 0;
+  int         memerr_total = 0;
 
   task automatic fail(string message);
     $error("%s", message);
@@ -126,7 +132,7 @@ module tb_cache;
   task automatic clear_lanes();
     for (int l = 0; l < LANES; l++) begin
       for (int t = 0; t < TAGS; t++) begin
-        slots[l][t] = '{busy: 0, sent: 0, errseen: 0, line: '0};
+        slots[l][t] = '{busy: 0, sent: 0, errseen: 0, line: '0, sent_at: 0};
       end
       lane_q[l].delete();
       retry_q[l].delete();
@@ -146,9 +152,12 @@ module tb_cache;
         if (rsp.data !== line_data(s.line, epoch)) begin
           fail($sformatf("lane %0d tag %0d: wrong data for line %h", l, rsp.tag, s.line));
         end
+        ok_total++;
+        last_latency = int'(cycle - s.sent_at);
         ok_count[s.line] = ok_count.exists(s.line) ? ok_count[s.line] + 1 : 1;
       end
       RSP_RETRY: begin
+        retry_total++;
         retry_count[s.line] = retry_count.exists(s.line) ? retry_count[s.line] + 1 : 1;
         if (bank_fills[s.line[BANK_W-1:0]] == 0) begin
           bank_early_retries[s.line[BANK_W-1:0]]++;
@@ -162,11 +171,12 @@ module tb_cache;
               "lane %0d tag %0d: memory error for line %h without an error fill", l, rsp.tag, s.line
               ));
         end
+        memerr_total++;
         memerr_count[s.line] = memerr_count.exists(s.line) ? memerr_count[s.line] + 1 : 1;
       end
       default: fail($sformatf("lane %0d: unknown status", l));
     endcase
-    slots[l][rsp.tag] = '{busy: 0, sent: 0, errseen: 0, line: '0};
+    slots[l][rsp.tag] = '{busy: 0, sent: 0, errseen: 0, line: '0, sent_at: 0};
   endtask
 
   // ==========================================================================
@@ -190,6 +200,7 @@ module tb_cache;
       end else begin
         if (valid_q && line[l].req_ready) begin
           slots[l][req_q.tag].sent = 1'b1;
+          slots[l][req_q.tag].sent_at = cycle;
         end
         while (retry_q[l].size() > 0 && retry_q[l][0].due <= cycle) begin
           lane_q[l].push_back(retry_q[l].pop_front().line);
@@ -209,7 +220,7 @@ module tb_cache;
           if (tag >= 0) begin
             line_addr_t next;
             next = lane_q[l].pop_front();
-            slots[l][tag] = '{busy: 1, sent: 0, errseen: 0, line: next};
+            slots[l][tag] = '{busy: 1, sent: 0, errseen: 0, line: next, sent_at: 0};
             req_q.line  <= next;
             req_q.query <= QID_W'($urandom);
             req_q.tag   <= LANE_TAG_W'(tag);
@@ -652,6 +663,12 @@ module tb_cache;
     wait_quiet("first after reset");
     expect_count("first after reset: answers", get(ok_count, make_line(0, 0, 0)), 1);
 
+    // Hit latency from the request handshake to the response
+    lane_q[0].push_back(make_line(0, 0, 0));
+    wait_quiet("hit latency");
+    $display("hit latency %0d cycles", last_latency);
+    expect_count("hit latency", last_latency, HIT_LATENCY);
+
     phase_merge();
     phase_mshr_full();
     phase_eviction();
@@ -663,7 +680,8 @@ module tb_cache;
     phase_invalidate();
     random_traffic(per_lane, 1'b1);
 
-    $display("responses %0d, cycles %0d", responses, cycle);
+    $display("responses %0d (ok %0d, retry %0d, memory error %0d), misses %0d, cycles %0d",
+             responses, ok_total, retry_total, memerr_total, miss_count.sum(), cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
