@@ -107,7 +107,18 @@ term and a field in the item register.
 tg_out takes result entries from every lane, packs tuples into 64-byte lines,
 writes them to the query's output ring through the write master, keeps the
 count of count-form queries, forwards chunk finishes to the dispatcher, and
-writes completion records for tg_cmd. Its datapath is listed below in order.
+writes completion records for tg_cmd. Its modules are listed below.
+
+============== ==============================================================
+Module         Contents
+============== ==============================================================
+tg_out         Slot controls, packer slots, ring space, packer, counts, flush
+tg_out_intake  Intake FIFOs, credits, intake arbiter, rank and compaction
+tg_out_write   Line register, write queue, AXI write channels, responses
+tg_out_pkg     Packer entry type and the word table of the packer
+============== ==============================================================
+
+Its datapath is listed below in order.
 
 ================ ===========================================================
 Stage            Job

@@ -1,2 +1,4 @@
+tg_out_pkg.sv
+tg_out_intake.sv
 tg_out_write.sv
 tg_out.sv

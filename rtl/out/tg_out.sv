@@ -4,6 +4,7 @@
 
 module tg_out
   import tg_pkg::*;
+  import tg_out_pkg::*;
 (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -36,46 +37,10 @@ module tg_out
 );
 
   // ==========================================================================
-  // Sizes and types
+  // Sizes
   // ==========================================================================
-  localparam int SOURCES = LANES * QUERIES;
-  localparam int SOURCE_W = $clog2(SOURCES);
-  localparam int SLOT_DEPTH = 4;
-  localparam int RESV_W = $clog2(SLOT_DEPTH + 1);
-  localparam int TUPLE_W = $clog2(BLOCK_IDS + 1);
-  localparam int WORD_W = $clog2(BLOCK_IDS * LEVELS + 1);
   localparam int INDEX_W = $clog2(BLOCK_IDS + LINE_IDS + LEVELS);
   localparam int QSEL_W = $clog2(QUERIES);
-  localparam int INTAKE_CNT_W = $clog2(RESULT_CREDITS + 1);
-
-  typedef struct packed {
-    result_kind_e                    kind;
-    logic [CHUNK_W-1:0]              chunk;
-    logic [LEVELS-2:0][KEY_W-1:0]    prefix;
-    logic [BLOCK_IDS-1:0][KEY_W-1:0] keys;
-    logic [TUPLE_W-1:0]              tuples;
-    logic [WORD_W-1:0]               words;
-    logic [COUNT_W-1:0]              count;
-  } slot_t;
-
-  // Quotient and remainder of a small word offset by the tuple size
-  function automatic logic [7:0] split_words(input logic [2:0] size, input logic [4:0] words);
-    logic [4:0] whole;
-    logic [2:0] rest;
-    whole = '0;
-    rest  = '0;
-    for (int n = 1; n <= LEVELS; n++) begin
-      if (size == 3'(n)) begin
-        for (int w = 0; w < 32; w++) begin
-          if (words == 5'(w)) begin
-            whole = 5'(w / n);
-            rest  = 3'(w % n);
-          end
-        end
-      end
-    end
-    return {whole, rest};
-  endfunction
 
   // ==========================================================================
   // Plan copy and slot events
@@ -144,194 +109,48 @@ module tg_out
   end
 
   // ==========================================================================
-  // Intake queues, one per lane and query
+  // Intake
   // ==========================================================================
-  logic    [SOURCES-1:0]                   head_valid;
-  result_t [SOURCES-1:0]                   head;
-  logic    [SOURCES-1:0]                   head_pop;
-  logic    [SOURCES-1:0]                   queue_ready;
-  logic    [SOURCES-1:0][INTAKE_CNT_W-1:0] queue_count;
-  logic    [  LANES-1:0]                   credit_valid;
+  logic                              entry_valid;
+  logic    [  QID_W-1:0]             entry_query;
+  slot_t                             entry;
+  logic    [QUERIES-1:0][RESV_W-1:0] reserved;
+  logic    [QUERIES-1:0]             intake_empty;
+  logic    [QUERIES-1:0]             slot_pop;
   // Intake transfers, watched by the checker
   // verilator lint_off UNUSEDSIGNAL
-  logic    [  LANES-1:0]                   lane_push;
-  logic    [  LANES-1:0]                   lane_valid;
-  logic    [  LANES-1:0]                   lane_accept;
-  result_t [  LANES-1:0]                   lane_entry;
-  logic    [  LANES-1:0][       QID_W-1:0] lane_query;
+  logic    [  LANES-1:0]             lane_valid;
+  logic    [  LANES-1:0]             lane_accept;
+  result_t [  LANES-1:0]             lane_entry;
+  logic    [  LANES-1:0]             lane_push;
+  logic    [  LANES-1:0][ QID_W-1:0] lane_query;
+  logic    [  LANES-1:0]             credit_valid;
+  logic    [  LANES-1:0][ QID_W-1:0] credit_query;
   // verilator lint_on UNUSEDSIGNAL
-  logic    [  LANES-1:0][       QID_W-1:0] credit_query;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    logic [QUERIES-1:0] lane_ready;
-
-    for (genvar q = 0; q < QUERIES; q++) begin : g_query
-      localparam int S = l * QUERIES + q;
-
-      tg_fifo #(
-          .WIDTH($bits(result_t)),
-          .DEPTH(RESULT_CREDITS)
-      ) u_intake (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (result[l].valid && (result[l].result.query == QID_W'(q))),
-          .in_ready (queue_ready[S]),
-          .in_data  (result[l].result),
-          .out_valid(head_valid[S]),
-          .out_ready(head_pop[S]),
-          .out_data (head[S]),
-          .count    (queue_count[S])
-      );
-
-      assign lane_ready[q] = queue_ready[S];
-    end
-
-    assign result[l].ready        = result[l].valid && lane_ready[result[l].result.query];
-    assign lane_push[l]           = result[l].valid && result[l].ready;
-    assign lane_valid[l]          = result[l].valid;
-    assign lane_accept[l]         = result[l].ready;
-    assign lane_entry[l]          = result[l].result;
-    assign lane_query[l]          = result[l].result.query;
-    assign result[l].credit_valid = credit_valid[l];
-    assign result[l].credit_query = credit_query[l];
-  end
-
-  // ==========================================================================
-  // Intake arbiter
-  // ==========================================================================
-  // Entries that are dropped need no packer slot. Every entry taken out of a
-  // queue returns one credit to its lane.
-  logic [ QUERIES-1:0][RESV_W-1:0] reserved;
-  logic [ SOURCES-1:0]             drop;
-  logic [ SOURCES-1:0]             request;
-  logic [SOURCE_W-1:0]             last_grant;
-  logic                            grant_valid;
-  logic [SOURCE_W-1:0]             grant;
-  logic [  LANE_W-1:0]             grant_lane;
-  logic [   QID_W-1:0]             grant_query;
-  logic                            grant_drop;
-  logic [ QUERIES-1:0]             slot_pop;
-
-  always_comb begin
-    for (int s = 0; s < SOURCES; s++) begin
-      int q;
-      q = s % QUERIES;
-      drop[s] = !active[q] || stop[q] || (head[s].epoch != epoch[q]) ||
-          (head[s].kind == RES_COUNT) || ((head[s].kind == RES_BLOCK) && !tuple_form[q]);
-      request[s] = head_valid[s] && (drop[s] || (reserved[q] != RESV_W'(SLOT_DEPTH)));
-    end
-  end
-
-  // Round robin from the source after the last grant
-  always_comb begin
-    logic [2*SOURCES-1:0] doubled;
-    logic [2*SOURCES-1:0] masked;
-    grant_valid = 1'b0;
-    grant       = '0;
-    doubled     = {request, request};
-    masked      = doubled & ({2 * SOURCES{1'b1}} << (int'(last_grant) + 1));
-    for (int s = 2 * SOURCES - 1; s >= 0; s--) begin
-      if (masked[s]) begin
-        grant_valid = 1'b1;
-        grant       = SOURCE_W'(s);
-      end
-    end
-    grant_lane  = LANE_W'({1'b0, grant} >> QID_W);
-    grant_query = QID_W'(grant);
-    grant_drop  = drop[grant];
-    for (int s = 0; s < SOURCES; s++) begin
-      head_pop[s] = grant_valid && (grant == SOURCE_W'(s));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_grant   <= '0;
-      credit_valid <= '0;
-      credit_query <= '0;
-      reserved     <= '0;
-    end else begin
-      if (grant_valid) begin
-        last_grant <= grant;
-      end
-      for (int l = 0; l < LANES; l++) begin
-        credit_valid[l] <= grant_valid && (grant_lane == LANE_W'(l));
-        credit_query[l] <= grant_query;
-      end
-      for (int q = 0; q < QUERIES; q++) begin
-        reserved[q] <= reserved[q]
-            + RESV_W'(grant_valid && !grant_drop && (grant_query == QID_W'(q)))
-            - RESV_W'(slot_pop[q]);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Block compaction
-  // ==========================================================================
-  logic                                 take_valid;
-  logic    [    QID_W-1:0]              take_query;
-  result_t                              take;
-  logic                                 rank_valid;
-  logic    [    QID_W-1:0]              rank_query;
-  // The query, epoch and depth fields are spent at the arbiter
-  // verilator lint_off UNUSEDSIGNAL
-  result_t                              rank_entry;
-  // verilator lint_on UNUSEDSIGNAL
-  logic    [BLOCK_IDS-1:0][TUPLE_W-1:0] rank;
-  logic    [  TUPLE_W-1:0]              rank_tuples;
-  logic    [   WORD_W-1:0]              rank_words;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      take_valid <= 1'b0;
-      rank_valid <= 1'b0;
-    end else begin
-      take_valid <= grant_valid && !grant_drop;
-      rank_valid <= take_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    take_query <= grant_query;
-    take       <= head[grant];
-  end
-
-  // Rank of every key among the set mask bits, and the block's word count
-  always_ff @(posedge clk) begin
-    logic [TUPLE_W-1:0] running;
-    running = '0;
-    for (int i = 0; i < BLOCK_IDS; i++) begin
-      rank[i] <= running;
-      running = running + TUPLE_W'(take.mask[i]);
-    end
-    if (take.kind != RES_BLOCK) begin
-      running = '0;
-    end
-    rank_tuples <= running;
-    rank_words  <= WORD_W'(running) * WORD_W'(nvars[take_query]);
-    rank_query  <= take_query;
-    rank_entry  <= take;
-  end
-
-  slot_t packed_entry;
-
-  always_comb begin
-    packed_entry.kind   = rank_entry.kind;
-    packed_entry.chunk  = rank_entry.chunk;
-    packed_entry.prefix = rank_entry.prefix;
-    packed_entry.tuples = rank_tuples;
-    packed_entry.words  = rank_words;
-    packed_entry.count  = rank_entry.count;
-    for (int t = 0; t < BLOCK_IDS; t++) begin
-      packed_entry.keys[t] = '0;
-      for (int i = 0; i < BLOCK_IDS; i++) begin
-        if (rank_entry.mask[i] && (rank[i] == TUPLE_W'(t))) begin
-          packed_entry.keys[t] = packed_entry.keys[t] | rank_entry.keys[i];
-        end
-      end
-    end
-  end
+  tg_out_intake u_intake (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .result      (result),
+      .active      (active),
+      .epoch       (epoch),
+      .stop        (stop),
+      .tuple_form  (tuple_form),
+      .nvars       (nvars),
+      .slot_pop    (slot_pop),
+      .entry_valid (entry_valid),
+      .entry_query (entry_query),
+      .entry       (entry),
+      .reserved    (reserved),
+      .intake_empty(intake_empty),
+      .lane_valid  (lane_valid),
+      .lane_accept (lane_accept),
+      .lane_entry  (lane_entry),
+      .lane_push   (lane_push),
+      .lane_query  (lane_query),
+      .credit_valid(credit_valid),
+      .credit_query(credit_query)
+  );
 
   // ==========================================================================
   // Packer slots, one queue per query
@@ -351,9 +170,9 @@ module tg_out
     ) u_slot (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (rank_valid && (rank_query == QID_W'(q))),
+        .in_valid (entry_valid && (entry_query == QID_W'(q))),
         .in_ready (slot_in_ready),
-        .in_data  (packed_entry),
+        .in_data  (entry),
         .out_valid(slot_valid[q]),
         .out_ready(slot_pop[q]),
         .out_data (slot_head[q]),
@@ -417,7 +236,6 @@ module tg_out
   // ==========================================================================
   logic [QUERIES-1:0]      flush_want;
   logic [QUERIES-1:0]      flush_line_done;
-  logic [QUERIES-1:0]      intake_empty;
   logic [QUERIES-1:0]      line_free;
   logic                    line_room;
   logic [QUERIES-1:0]      can_block;
@@ -430,12 +248,6 @@ module tg_out
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      intake_empty[q] = 1'b1;
-      for (int l = 0; l < LANES; l++) begin
-        if (queue_count[l*QUERIES+q] != '0) begin
-          intake_empty[q] = 1'b0;
-        end
-      end
       line_free[q] = room_ok[q] && line_room;
       can_block[q] = slot_valid[q] && (stop[q] || (slot_head[q].kind != RES_BLOCK) || line_free[q]);
       can_flush[q] = flush_want[q] && !flush_line_done[q] && intake_empty[q] &&

@@ -4,6 +4,7 @@
 
 module tg_out_write
   import tg_pkg::*;
+  import tg_out_pkg::*;
 #(
     parameter int WQ_DEPTH = 4
 ) (
@@ -69,25 +70,6 @@ module tg_out_write
     logic [LINE_BYTES-1:0] strb;
     logic [LINE_W-1:0]     data;
   } wq_entry_t;
-
-  // Tuples that end in a stream of words, by tuple size and phase
-  function automatic logic [7:0] tuple_step(input logic [2:0] size, input logic [4:0] words);
-    logic [4:0] whole;
-    logic [2:0] rest;
-    whole = '0;
-    rest  = '0;
-    for (int n = 1; n <= LEVELS; n++) begin
-      if (size == 3'(n)) begin
-        for (int w = 0; w < 32; w++) begin
-          if (words == 5'(w)) begin
-            whole = 5'(w / n);
-            rest  = 3'(w % n);
-          end
-        end
-      end
-    end
-    return {whole, rest};
-  endfunction
 
   // ==========================================================================
   // Line register and address
@@ -290,7 +272,7 @@ module tg_out_write
         logic [ 7:0] step;
         logic [32:0] sum;
         words = (last_sent[q] && (resp_line[q] == last_index[q])) ? last_words[q] : 5'd16;
-        step  = tuple_step(nvars[q], words + 5'(phase[q]));
+        step  = split_words(nvars[q], words + 5'(phase[q]));
         sum   = {1'b0, tuples_low[q]} + 33'(step[7:3]);
         if (start[q]) begin
           pending[q]       <= '0;

@@ -1,0 +1,44 @@
+// ============================================================================
+// tg_out_pkg.sv : Output unit widths, packer entry and word table
+// ============================================================================
+
+package tg_out_pkg;
+  import tg_pkg::*;
+
+  localparam int SLOT_DEPTH = 4;
+  localparam int RESV_W = $clog2(SLOT_DEPTH + 1);
+  localparam int TUPLE_W = $clog2(BLOCK_IDS + 1);
+  localparam int WORD_W = $clog2(BLOCK_IDS * LEVELS + 1);
+
+  // Compacted block, finish or count entry of one query's packer slot
+  typedef struct packed {
+    result_kind_e                    kind;
+    logic [CHUNK_W-1:0]              chunk;
+    logic [LEVELS-2:0][KEY_W-1:0]    prefix;
+    logic [BLOCK_IDS-1:0][KEY_W-1:0] keys;
+    logic [TUPLE_W-1:0]              tuples;
+    logic [WORD_W-1:0]               words;
+    logic [COUNT_W-1:0]              count;
+  } slot_t;
+
+  // Quotient and remainder of a word offset below 32 by the tuple size, as a
+  // constant table
+  function automatic logic [7:0] split_words(input logic [2:0] size, input logic [4:0] words);
+    logic [4:0] whole;
+    logic [2:0] rest;
+    whole = '0;
+    rest  = '0;
+    for (int n = 1; n <= LEVELS; n++) begin
+      if (size == 3'(n)) begin
+        for (int w = 0; w < 32; w++) begin
+          if (words == 5'(w)) begin
+            whole = 5'(w / n);
+            rest  = 3'(w % n);
+          end
+        end
+      end
+    end
+    return {whole, rest};
+  endfunction
+
+endpackage
