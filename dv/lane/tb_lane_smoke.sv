@@ -48,6 +48,7 @@ module tb_lane_smoke;
   localparam longint OFF_BASE = 64'h1_0000;
   localparam longint NBR_BASE = 64'h2_0000;
   localparam longint LBL_BASE = 64'h3_0000;
+  localparam int     RES_QUEUE_SLACK = 40;
 
   bit              adj [NV][NV];
   int              off [NV+1];
@@ -98,28 +99,27 @@ module tb_lane_smoke;
   // ==========================================================================
   // Plan load
   // ==========================================================================
-  task automatic load_plan(int q, form_e form, int nvars, var_t vrec[LEVELS]);
+  task automatic load_plan(int q, form_e form, int nvars, var_t vrec[LEVELS], rel_t rrec[$]);
     plan_wr_t wr;
     wr       = '0;
     wr.kind  = PLAN_QUERY;
     wr.query = q;
-    wr.qrec.form  = form;
-    wr.qrec.nvars = nvars;
-    wr.qrec.nrel  = 1;
+    wr.qrec.form    = form;
+    wr.qrec.nvars   = nvars;
+    wr.qrec.nrel    = rrec.size();
     wr.qrec.root_hi = NV;
     @(posedge clk);
     plan.valid <= 1'b1;
     plan.wr    <= wr;
-    wr       = '0;
-    wr.kind  = PLAN_REL;
-    wr.query = q;
-    wr.index = 0;
-    wr.rrec.off_base = OFF_BASE;
-    wr.rrec.nbr_base = NBR_BASE;
-    wr.rrec.n        = NV;
-    wr.rrec.e        = nbr.size();
-    @(posedge clk);
-    plan.wr <= wr;
+    foreach (rrec[r]) begin
+      wr       = '0;
+      wr.kind  = PLAN_REL;
+      wr.query = q;
+      wr.index = r;
+      wr.rrec  = rrec[r];
+      @(posedge clk);
+      plan.wr <= wr;
+    end
     for (int v = 0; v < LEVELS; v++) begin
       wr       = '0;
       wr.kind  = PLAN_VAR;
@@ -133,6 +133,16 @@ module tb_lane_smoke;
     plan.valid <= 1'b0;
   endtask
 
+  function automatic rel_t graph_rel(int n);
+    rel_t r;
+    r          = '0;
+    r.off_base = OFF_BASE;
+    r.nbr_base = NBR_BASE;
+    r.n        = n;
+    r.e        = nbr.size();
+    return r;
+  endfunction
+
   // ==========================================================================
   // Cache model: random acceptance, latency, order and retries
   // ==========================================================================
@@ -145,6 +155,7 @@ module tb_lane_smoke;
   longint unsigned cycle;
   int retry_pct;
   int reads;
+  longint bad_line;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -164,6 +175,7 @@ module tb_lane_smoke;
         line_rsp_t r;
         r.tag    = pending[pick].req.tag;
         r.status = ($urandom_range(0, 99) < retry_pct) ? RSP_RETRY : RSP_OK;
+        if ((r.status == RSP_OK) && (longint'(pending[pick].req.line) == bad_line)) r.status = RSP_MEMERR;
         r.data   = mem.exists(pending[pick].req.line) ? mem[pending[pick].req.line] : {16{32'hDEAD_BEEF}};
         line.rsp_valid <= 1'b1;
         line.rsp       <= r;
@@ -177,6 +189,7 @@ module tb_lane_smoke;
   // ==========================================================================
   longint unsigned got_count;
   int              finishes;
+  int              messages;
   int              tuples [string];
   int              credit_delay [$];
 
@@ -186,6 +199,7 @@ module tb_lane_smoke;
     if (result.valid && result.ready) begin
       result_t r;
       r = result.result;
+      messages++;
       if (r.kind == RES_FINISH) begin
         finishes++;
         got_count += r.count;
@@ -210,12 +224,15 @@ module tb_lane_smoke;
     end
   end
 
-  int errors;
+  int         errors;
+  err_event_t events [$];
 
+  // A lane event kills its query, as the error unit does.
   always @(posedge clk) begin
     if (err.valid) begin
-      $display("error event code %0d addr %h", err.ev.code, err.ev.addr);
-      errors++;
+      $display("lane event code %0d address %h", err.ev.code, err.ev.addr);
+      events.push_back(err.ev);
+      ctl.kill[err.ev.query] <= 1'b1;
     end
   end
 
@@ -259,7 +276,7 @@ module tb_lane_smoke;
       work_t item;
       item       = '0;
       item.query = 0;
-      item.epoch = 0;
+      item.epoch = ctl.epoch[0];
       item.chunk = sent;
       item.lo    = lo;
       item.hi    = (lo + chunk_size < NV) ? lo + chunk_size : NV;
@@ -281,6 +298,57 @@ module tb_lane_smoke;
     end
   endtask
 
+  task automatic send_chunks(int chunk_size, int epoch);
+    int sent;
+    sent = 0;
+    for (int lo = 0; lo < NV; lo += chunk_size) begin
+      work_t item;
+      item       = '0;
+      item.epoch = epoch;
+      item.chunk = sent;
+      item.lo    = lo;
+      item.hi    = (lo + chunk_size < NV) ? lo + chunk_size : NV;
+      @(negedge clk);
+      work.item_valid = 1'b1;
+      work.item       = item;
+      while (!work.item_ready) @(negedge clk);
+      @(negedge clk);
+      work.item_valid = 1'b0;
+      sent++;
+    end
+  endtask
+
+  task automatic wait_quiet(string what);
+    int waited;
+    waited = 0;
+    while (!(quiet[0] && !work.busy) && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 100000) begin
+      $error("%s: lane not quiet 100000 cycles after the kill", what);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_event(string what, status_e code, longint lo, longint hi);
+    if (events.size() == 0) begin
+      $error("%s: no lane event", what);
+      errors++;
+    end else if (events[0].code != code || events[0].addr < lo || events[0].addr >= hi) begin
+      $error("%s: event code %0d address %h", what, events[0].code, events[0].addr);
+      errors++;
+    end
+    events.delete();
+  endtask
+
+  task automatic end_query();
+    ctl.active[0] = 1'b0;
+    ctl.kill[0]   = 1'b0;
+    repeat (3) @(posedge clk);
+    ctl.epoch[0] = ctl.epoch[0] + 1'b1;
+  endtask
+
   function automatic var_t clique_var(int v);
     var_t r;
     r = '0;
@@ -296,6 +364,7 @@ module tb_lane_smoke;
   initial begin
     var_t vrec [LEVELS];
     string want [$];
+    int nbr_swap;
     longint unsigned expect_count;
 
     errors = 0;
@@ -303,6 +372,7 @@ module tb_lane_smoke;
     cycle = 0;
     retry_pct = 5;
     plan.valid = 1'b0;
+    bad_line = -1;
     ctl.active = '0;
     ctl.epoch  = '0;
     ctl.kill   = '0;
@@ -314,7 +384,7 @@ module tb_lane_smoke;
     // triangle count
     build_graph(1, 25);
     foreach (vrec[v]) vrec[v] = (v < 3) ? clique_var(v) : '0;
-    load_plan(0, FORM_COUNT, 3, vrec);
+    load_plan(0, FORM_COUNT, 3, vrec, '{graph_rel(NV)});
     ctl.active[0] = 1'b1;
     expect_count = ref_triangles(want, 0);
     got_count = 0;
@@ -327,12 +397,11 @@ module tb_lane_smoke;
     end
 
     // triangle tuples with a label on the last variable
-    ctl.active[0] = 1'b0;
-    repeat (3) @(posedge clk);
+    end_query();
     vrec[2].has_label  = 1'b1;
     vrec[2].label_base = LBL_BASE;
     vrec[2].label_n    = NV - 2;
-    load_plan(0, FORM_TUPLES, 3, vrec);
+    load_plan(0, FORM_TUPLES, 3, vrec, '{graph_rel(NV)});
     ctl.active[0] = 1'b1;
     want.delete();
     for (int i = NV - 2; i < NV; i++) label[i] = 0;
@@ -358,11 +427,10 @@ module tb_lane_smoke;
     end
 
     // 4-clique count on a denser graph
-    ctl.active[0] = 1'b0;
-    repeat (3) @(posedge clk);
+    end_query();
     build_graph(7, 45);
     foreach (vrec[v]) vrec[v] = (v < 4) ? clique_var(v) : '0;
-    load_plan(0, FORM_COUNT, 4, vrec);
+    load_plan(0, FORM_COUNT, 4, vrec, '{graph_rel(NV)});
     ctl.active[0] = 1'b1;
     expect_count = ref_cliques();
     got_count = 0;
@@ -374,12 +442,105 @@ module tb_lane_smoke;
       errors++;
     end
 
+    // path R(x,y) S(y,z) with a smaller S, then with an empty S
+    end_query();
+    build_graph(3, 20);
+    foreach (vrec[v]) vrec[v] = '0;
+    vrec[1].natoms = 1;
+    vrec[2].natoms = 1;
+    vrec[2].atoms[0].rel = 1;
+    vrec[2].atoms[0].src = 1;
+    for (int n_s = NV / 2; n_s >= 0; n_s -= NV / 2) begin
+      load_plan(0, FORM_COUNT, 3, vrec, '{graph_rel(NV), graph_rel(n_s)});
+      ctl.active[0] = 1'b1;
+      expect_count = 0;
+      for (int x = 0; x < NV; x++)
+        for (int y = 0; y < NV; y++)
+          if (adj[x][y] && y < n_s) expect_count += off[y+1] - off[y];
+      got_count = 0;
+      finishes = 0;
+      run_chunks(6, 0);
+      $display("paths with N(S) = %0d: got %0d expected %0d", n_s, got_count, expect_count);
+      if (got_count != expect_count) begin
+        $error("path count mismatch");
+        errors++;
+      end
+      end_query();
+    end
+
+    // kill in mid-run, then the slot is reused and a stale item is dropped
+    build_graph(5, 30);
+    foreach (vrec[v]) vrec[v] = (v < 3) ? clique_var(v) : '0;
+    load_plan(0, FORM_TUPLES, 3, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    fork
+      send_chunks(3, ctl.epoch[0]);
+      begin
+        repeat (400) @(posedge clk);
+        ctl.kill[0] = 1'b1;
+      end
+    join
+    repeat (RES_QUEUE_SLACK) @(posedge clk);
+    messages = 0;
+    wait_quiet("kill");
+    repeat (50) @(posedge clk);
+    if (messages != 0) begin
+      $error("%0d messages after the kill", messages);
+      errors++;
+    end
+    end_query();
+    load_plan(0, FORM_COUNT, 3, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    send_chunks(10, ctl.epoch[0] - 1'b1);
+    expect_count = ref_triangles(want, 0);
+    got_count = 0;
+    finishes = 0;
+    run_chunks(4, 0);
+    $display("after reuse: got %0d expected %0d", got_count, expect_count);
+    if (got_count != expect_count) begin
+      $error("count after slot reuse");
+      errors++;
+    end
+
+    // unsorted list
+    end_query();
+    nbr_swap = off[3];
+    poke32(NBR_BASE + 4 * nbr_swap, nbr[nbr_swap + 1]);
+    poke32(NBR_BASE + 4 * (nbr_swap + 1), nbr[nbr_swap]);
+    load_plan(0, FORM_COUNT, 3, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    send_chunks(1, ctl.epoch[0]);
+    wait_quiet("list order");
+    expect_event("list order", ST_LIST_ORDER, NBR_BASE + 4 * nbr_swap - 64, NBR_BASE + 4 * nbr_swap + 64);
+
+    // offset with upper bits set
+    end_query();
+    build_graph(5, 30);
+    poke32(OFF_BASE + 8 * 6 + 4, 32'h0000_0100);
+    load_plan(0, FORM_COUNT, 3, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    send_chunks(1, ctl.epoch[0]);
+    wait_quiet("bounds");
+    expect_event("bounds", ST_BOUNDS, OFF_BASE + 8 * 6 - 64, OFF_BASE + 8 * 6 + 64);
+
+    // memory error on one neighbor line
+    end_query();
+    build_graph(5, 30);
+    bad_line = (NBR_BASE + 4 * off[9]) >> 6;
+    load_plan(0, FORM_COUNT, 3, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    send_chunks(1, ctl.epoch[0]);
+    wait_quiet("memory error");
+    expect_event("memory error", ST_MEM_ERROR, bad_line << 6, (bad_line << 6) + 1);
+    bad_line = -1;
+    end_query();
+
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
 
   initial begin
-    repeat (400000) @(posedge clk);
+    repeat (2000000) @(posedge clk);
     $error("watchdog");
     $finish;
   end

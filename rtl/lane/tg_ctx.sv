@@ -60,14 +60,14 @@ module tg_ctx
     logic [CTX_W:0] found;
     found = '0;
     for (int k = CTX_PER_LANE - 1; k >= 0; k--) begin
-      int unsigned index;
-      index = (int'(after) + 1 + k) & (CTX_PER_LANE - 1);
-      if (ready[index]) found = {1'b1, CTX_W'(index)};
+      logic [CTX_W-1:0] index;
+      index = after + CTX_W'(1) + CTX_W'(k);
+      if (ready[index]) found = {1'b1, index};
     end
     return found;
   endfunction
 
-  logic [CREDIT_W-1:0] credit [QUERIES];
+  logic [QUERIES-1:0][CREDIT_W-1:0] credit;
   logic [RESV_W-1:0]   reserved;
   logic                res_space;
 
@@ -194,7 +194,10 @@ module tg_ctx
   logic             p0_half;
   rsp_e             p0_status;
   logic             p0_start;
+  // The chunk and epoch of a work item are kept in the summary at intake.
+  /* verilator lint_off UNUSEDSIGNAL */
   work_t            p0_work;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LINE_W-1:0] p0_data;
 
   always_ff @(posedge clk) begin
@@ -390,8 +393,11 @@ module tg_ctx
   logic    res_push;
   result_t res_in;
   logic    res_pop;
-  logic    res_empty;
-  logic    res_full;
+  // Reservations bound the queue, so its ready and count are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    res_in_ready;
+  logic [$clog2(RES_QUEUE+1)-1:0] res_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic    res_drop;
   logic    credit_take;
 
@@ -429,21 +435,23 @@ module tg_ctx
     end
   end
 
+  // The queue never refuses a push, because every message holds a
+  // reservation from the moment its operation is picked.
   tg_fifo #(
     .WIDTH ($bits(result_t)),
     .DEPTH (RES_QUEUE)
   ) u_res_queue (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .push  (res_push),
-    .wdata (res_in),
-    .full  (res_full),
-    .pop   (res_pop),
-    .rdata (result.result),
-    .empty (res_empty)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (1'b0),
+    .in_valid  (res_push),
+    .in_ready  (res_in_ready),
+    .in_data   (res_in),
+    .out_valid (result.valid),
+    .out_ready (result.ready),
+    .out_data  (result.result),
+    .count     (res_count)
   );
-
-  assign result.valid = !res_empty;
 
   // Queued messages per query, for quiet
   logic [QUERIES-1:0][RESV_W-1:0] queued;

@@ -6,7 +6,10 @@ module tg_lane
   import tg_pkg::*;
   import tg_lane_pkg::*;
 #(
+  // Kept for the top-level instance and for checker messages.
+  /* verilator lint_off UNUSEDPARAM */
   parameter int LANE_ID = 0
+  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic               clk,
   input  logic               rst_n,

@@ -8,6 +8,8 @@ package tg_lane_pkg;
   // ==========================================================================
   // Block geometry
   // ==========================================================================
+  // A module that is linted alone, such as a checker, uses only some of these.
+  /* verilator lint_off UNUSEDPARAM */
   localparam int BLK_W        = POS_W - SLOT_W;
   localparam int BLOCKS_LINE  = LINE_IDS / BLOCK_IDS;
   localparam int SUB_W        = (BLOCKS_LINE > 1) ? $clog2(BLOCKS_LINE) : 1;
@@ -17,6 +19,7 @@ package tg_lane_pkg;
   localparam int OPEN_W       = $clog2(MAX_OPENS);
   localparam int OPEN_CNT_W   = $clog2(MAX_OPENS + 1);
   localparam int RES_QUEUE    = 4;
+  /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
   // Galloping seek

@@ -18,12 +18,12 @@ module tg_seek
 
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
 
-  function automatic block_t extract(input logic [LINE_W-1:0] line, input logic [SUB_W-1:0] index);
+  function automatic block_t extract(input logic [LINE_W-1:0] data, input logic [SUB_W-1:0] index);
     block_t keys;
     int     sub;
     sub = int'(index) & (BLOCKS_LINE - 1);
     for (int i = 0; i < BLOCK_IDS; i++) begin
-      keys[i] = line[KEY_W*(sub*BLOCK_IDS+i)+:KEY_W];
+      keys[i] = data[KEY_W*(sub*BLOCK_IDS+i)+:KEY_W];
     end
     return keys;
   endfunction

@@ -9,7 +9,10 @@ module tg_seek_chk
   input logic             clk,
   input logic             rst_n,
   input logic             out_valid,
+  // Only the result, position and next state are checked.
+  /* verilator lint_off UNUSEDSIGNAL */
   input seek_out_t        out,
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic [POS_W-1:0] out_from_pos
 );
 

@@ -19,13 +19,16 @@ module tg_step
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
   typedef logic [LEVELS-1:0][KEY_W-1:0]    keys_t;
 
-  function automatic block_t extract(input logic [LINE_W-1:0] line, input logic [SUB_W-1:0] index);
+  // The block index is unused when a block is a whole line.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic block_t extract(input logic [LINE_W-1:0] data, input logic [SUB_W-1:0] index);
     block_t keys;
     for (int i = 0; i < BLOCK_IDS; i++) begin
-      keys[i] = line[KEY_W*((int'(index) & (BLOCKS_LINE - 1))*BLOCK_IDS+i)+:KEY_W];
+      keys[i] = data[KEY_W*((int'(index) & (BLOCKS_LINE - 1))*BLOCK_IDS+i)+:KEY_W];
     end
     return keys;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [SLOT_W-1:0] first_set(input logic [BLOCK_IDS-1:0] mask);
     logic [SLOT_W-1:0] slot;
@@ -44,7 +47,7 @@ module tg_step
   endfunction
 
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
-    return addr[ADDR_W-1:6];
+    return LINE_ADDR_W'(addr >> 6);
   endfunction
 
   // ==========================================================================
@@ -98,8 +101,8 @@ module tg_step
 
   for (genvar d = 0; d < LEVELS; d++) begin : g_frame
     tg_ram_1r1w #(
-      .WIDTH ($bits(frame_t)),
-      .DEPTH (CTX_PER_LANE)
+      .WORDS (CTX_PER_LANE),
+      .WIDTH ($bits(frame_t))
     ) u_frame (
       .clk   (clk),
       .we    (wr_frame && (wr_depth == LEVEL_W'(d))),
@@ -112,8 +115,8 @@ module tg_step
   end
 
   tg_ram_1r1w #(
-    .WIDTH ($bits(scratch_t)),
-    .DEPTH (CTX_PER_LANE)
+    .WORDS (CTX_PER_LANE),
+    .WIDTH ($bits(scratch_t))
   ) u_scratch (
     .clk   (clk),
     .we    (wr_scratch),
@@ -125,8 +128,8 @@ module tg_step
   );
 
   tg_ram_1r1w #(
-    .WIDTH (LINE_W),
-    .DEPTH (2 * CTX_PER_LANE)
+    .WORDS (2 * CTX_PER_LANE),
+    .WIDTH (LINE_W)
   ) u_pair (
     .clk   (clk),
     .we    (step_valid && step.partial),
@@ -210,7 +213,8 @@ module tg_step
   keys_t              p2_keys;
   scratch_t           p2_sc;
   iter_t              p2_it;
-  iter_t              p2_drv;
+  logic [POS_W-1:0]   p2_drv_pos;
+  logic [POS_W-1:0]   p2_drv_end;
   logic [LEVEL_W-1:0] p2_target_depth;
   logic [ATOM_W-1:0]  p2_target_atom;
   logic [LINE_W-1:0]  p2_line_b;
@@ -233,7 +237,8 @@ module tg_step
     p2_keys         <= p1_keys;
     p2_sc           <= scratch_rd;
     p2_it           <= p1_it;
-    p2_drv          <= p1_frd.iter[p1_frd.driver];
+    p2_drv_pos      <= p1_frd.iter[p1_frd.driver].pos;
+    p2_drv_end      <= p1_frd.iter[p1_frd.driver].end_pos;
     p2_target_depth <= p1_target_depth;
     p2_target_atom  <= p1_target_atom;
     p2_seek         <= p1_seek;
@@ -243,10 +248,14 @@ module tg_step
   // ==========================================================================
   // P2 to P4: seek, compare, list checks
   // ==========================================================================
+  // The units have a fixed latency, so their valid outputs and some result
+  // fields are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       seek_valid;
   seek_out_t  seek_out;
   logic       isect_valid;
   isect_out_t isect_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       check_a_valid;
   logic       check_a_bad;
   logic       check_b_valid;
@@ -309,7 +318,10 @@ module tg_step
   // ==========================================================================
   // P2: local stage 1
   // ==========================================================================
+  // Only the masks and atom counts of the variable record are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
   var_t               p2_var;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LEVEL_W-1:0] p2_d;
   logic [LEVELS-1:0]  below;
   logic [BLK_W-1:0]   p2_block;
@@ -366,7 +378,7 @@ module tg_step
   logic [63:0]                            p3_off_hi;
   logic [LINE_ADDR_W-1:0]                 p3_open_line;
   logic [LINE_ADDR_W-1:0]                 p3_open_line1;
-  logic [KEY_W-1:0]                       p3_label_key;
+  logic [KEY_W-1:9]                       p3_label_key;
   logic [BLOCK_IDS-1:0][63:0]             p3_label_word;
   logic [BOUND_W-1:0]                     p3_start_ub;
 
@@ -395,7 +407,7 @@ module tg_step
     p3_block2     <= p2_block + BLK_W'(2);
     p3_last_block <= p2_last_pos[POS_W-1:SLOT_W];
     p3_rem        <= p2_it.end_pos - p2_it.pos;
-    p3_rem_drv    <= p2_drv.end_pos - p2_drv.pos;
+    p3_rem_drv    <= p2_drv_end - p2_drv_pos;
     for (int i = 0; i < BLOCK_IDS; i++) begin
       p3_lt_ub[i] <= ({1'b0, drv_keys[i]} < p2_fr.ub);
       for (int s = 0; s < LEVELS; s++) begin
@@ -416,9 +428,9 @@ module tg_step
       p3_len[a] <= (3'(a) < p2_var.natoms) ? (p2_fr.iter[a].end_pos - p2_fr.iter[a].first_pos) : '1;
     end
     begin
-      logic [LEVELS-1:0][KEY_W-1:0]   gt_in;
+      logic [LEVELS-2:0][KEY_W-1:0]   gt_in;
       logic [LEVELS-1:0][BOUND_W-1:0] lt_in;
-      for (int s = 0; s < LEVELS; s++) begin
+      for (int s = 0; s < LEVELS - 1; s++) begin
         gt_in[s] = (below[s] && p2_var.gt_mask[s]) ? p2_keys[s] : '0;
         lt_in[s] = (below[s] && p2_var.lt_mask[s]) ? {1'b0, p2_keys[s]} : {1'b1, {KEY_W{1'b0}}};
       end
@@ -443,7 +455,7 @@ module tg_step
     p3_open_line1 <= LINE_ADDR_W'(open_key[KEY_W-1:3]) + LINE_ADDR_W'(1);
 
     // label words
-    p3_label_key <= p2_fr.cand[label_slot];
+    p3_label_key <= p2_fr.cand[label_slot][KEY_W-1:9];
     for (int i = 0; i < BLOCK_IDS; i++) begin
       p3_label_word[i] <= p2.data[64*int'(p2_fr.cand[i][8:6])+:64];
     end
@@ -460,7 +472,6 @@ module tg_step
   iter_t                       p4_it;
   logic [LEVEL_W-1:0]          p4_target_depth;
   logic [ATOM_W-1:0]           p4_target_atom;
-  block_t                      p4_drv_keys;
   logic [BLOCK_IDS-1:0]        p4_lt_ub;
   logic [BLOCK_IDS-1:0]        p4_ne_ok;
   logic                        p4_is_last;
@@ -516,7 +527,6 @@ module tg_step
     p4_it           <= p3_it;
     p4_target_depth <= p3_target_depth;
     p4_target_atom  <= p3_target_atom;
-    p4_drv_keys     <= p3_drv_keys;
     p4_lt_ub        <= p3_lt_ub;
     p4_is_last      <= p3_is_last;
     p4_block1       <= p3_block1;
@@ -583,7 +593,7 @@ module tg_step
     end
 
     for (int i = 0; i < BLOCK_IDS; i++) begin
-      p4_label_hit[i] <= p3_fr.lpend[i] && (p3_fr.cand[i][KEY_W-1:9] == p3_label_key[KEY_W-1:9]);
+      p4_label_hit[i] <= p3_fr.lpend[i] && (p3_fr.cand[i][KEY_W-1:9] == p3_label_key);
       p4_label_bit[i] <= p3_label_word[i][p3_fr.cand[i][5:0]];
     end
   end
@@ -591,15 +601,20 @@ module tg_step
   // ==========================================================================
   // P4: local stage 3
   // ==========================================================================
+  // The line data and pair flags of the step record end at P2.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                   p5_valid;
   step_t                  p5;
+  /* verilator lint_on UNUSEDSIGNAL */
   frame_t                 p5_fr;
   keys_t                  p5_keys;
   scratch_t               p5_sc;
+  // Only the iterator position and last key are used at write-back.
+  /* verilator lint_off UNUSEDSIGNAL */
   iter_t                  p5_it;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LEVEL_W-1:0]     p5_target_depth;
   logic [ATOM_W-1:0]      p5_target_atom;
-  block_t                 p5_drv_keys;
   logic [BLOCK_IDS-1:0]   p5_lt_ub;
   logic [BLOCK_IDS-1:0]   p5_ne_ok;
   logic                   p5_is_last;
@@ -648,7 +663,6 @@ module tg_step
     p5_it           <= p4_it;
     p5_target_depth <= p4_target_depth;
     p5_target_atom  <= p4_target_atom;
-    p5_drv_keys     <= p4_drv_keys;
     p5_lt_ub        <= p4_lt_ub;
     p5_ne_ok        <= p4_ne_ok;
     p5_is_last      <= p4_is_last;
@@ -700,7 +714,10 @@ module tg_step
   logic                   atom_first;
   logic [ATOM_W-1:0]      atom_from;
   wb_t                    w;
+  // Write-back reads the atoms and label fields of the variable record.
+  /* verilator lint_off UNUSEDSIGNAL */
   var_t                   wb_var;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [QID_W-1:0]       wb_q;
   logic [LEVEL_W-1:0]     wb_d;
   logic                   wb_leaf;
@@ -773,7 +790,7 @@ module tg_step
         unique case (seek_out.result)
           SEEK_FOUND: begin
             m                          = seek_out.ge_a & p5_lt_ub & p5_ne_ok;
-            nf.cand                    = p5_drv_keys;
+            nf.cand                    = seek_out.keys_a;
             nf.block_pos               = {p5_it.pos[POS_W-1:SLOT_W], SLOT_W'(0)};
             nf.iter[p5_fr.driver].pos  = {p5_block1, SLOT_W'(0)};
             nf.drv_done                = p5_is_last || |(seek_out.valid_a & ~p5_lt_ub);

@@ -1,0 +1,3 @@
+tg_lane_chk.sv
+tg_seek_chk.sv
+tg_lane_bind.sv
