@@ -83,16 +83,21 @@ The counters are listed below.
 Counter        Counted per cycle         Cleared                                        Latency from the event
 ============== ========================= ============================================== =================================
 Lane busy      csr.lane_busy[l]          Reset only                                     3 cycles
-CYCLES of q    Q_STATE of q is not FREE  Start of a query in q (loaded with 1)          2 cycles
+CYCLES of q    Q_STATE of q is LOAD to   Start of a query in q (loaded with 1)          2 cycles
+               FLUSH
 READS of q     Lines of every read_count Start of a query in q                          4 cycles
                report for q, summed
                over the ports
 ============== ========================= ============================================== =================================
 
 A query starts in slot q in the first cycle in which csr.q_state[q] is not FREE
-after a cycle in which it was. OUT_CONS of the slot is cleared in the same
-cycle. COUNT and OUT_PROD are read from csr.q_count and csr.out_prod, which
-tg_out clears at the start of the query.
+after a cycle in which it was. CYCLES stops when the query enters RECORD, so
+the register and the completion record's cycles field hold the same value
+once the record is written. OUT_CONS is zero while the slot loads its plan,
+and a host write to it in that state is ignored. A late OUT_CONS write meant
+for the slot's previous query therefore cannot reach the new one. COUNT and
+OUT_PROD are read from csr.q_count and csr.out_prod, which tg_out clears when
+the slot turns active.
 
 A read of a low word copies that counter's high word into a latch of its own,
 and a read of the high word returns the latch. Every counter (each lane's busy
@@ -219,16 +224,15 @@ are not checked, because the fault table has no code for them.
 
 A descriptor that passes every check of step 1 takes the lowest free slot in
 the cycle its step 1 result is known. The slot enters state LOAD, its epoch is
-incremented, Q_STATE takes the descriptor's tag with status OK, and DESC_CONS
-advances. Its plan reads then have ``counted`` set and ``query`` equal to the
+incremented, and DESC_CONS advances. Its plan reads then have ``counted`` set and ``query`` equal to the
 slot. A descriptor with a step 1 fault takes no slot, and its plan lines, if
 they are read for step 2, are not counted. DESC_CONS advances for it in the
 same cycle.
 
-If step 2 then finds a fault, the slot returns to FREE with status DESC_FAULT
-and no query, and the completion record carries slot 0xFF. The slot's counters
-and OUT_CONS were already cleared when it entered LOAD, and Q_STATE keeps the
-faulty descriptor's tag.
+If step 2 then finds a fault, the slot returns to FREE with no query, and the
+completion record carries slot 0xFF. The slot's CYCLES, READS and OUT_CONS were
+already cleared when it entered LOAD. Its Q_STATE tag and status, OUT_PROD and
+COUNT keep the values of its previous query.
 
 A descriptor that passes both steps is broadcast on ``plan``, one record per
 cycle, in this order: one PLAN_QUERY record, nrel PLAN_REL records with index
@@ -238,7 +242,10 @@ record kind does not use are zero. The query record carries the root range
 (or 2^32), clipped to N of every relation that an atom with source variable 0
 names. If the clip leaves hi below lo, hi is set to lo, so an empty range has
 ``lo = hi``. ctl.active of the slot rises, and the slot enters RUN, in the
-cycle after the last plan record.
+cycle after the last plan record. Q_STATE takes the descriptor's tag with
+status OK at the same edge, which is when tg_out clears OUT_PROD and COUNT, so
+a host that finds its tag in Q_STATE never reads the previous query's output
+index.
 
 3.5 Query end
 -------------

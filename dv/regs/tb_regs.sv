@@ -168,7 +168,8 @@ module tb_regs;
         if (q_state[q] != QS_FREE && prev_state[q] == QS_FREE) begin
           ref_cycles[q] <= 64'd1;
           reads = '0;
-        end else if (q_state[q] != QS_FREE) begin
+        end else if (q_state[q] != QS_FREE && q_state[q] != QS_RECORD) begin
+          // The query ends when it enters RECORD
           ref_cycles[q] <= ref_cycles[q] + 64'd1;
         end
         for (int p = 0; p < READ_PORTS; p++) begin
@@ -548,6 +549,8 @@ module tb_regs;
       q_state[q] <= QS_LOAD;
       repeat (6) @(posedge clk);
       expect_reg(slot_reg(q, OUT_CONS), 0, "OUT_CONS cleared at start");
+      write(slot_reg(q, OUT_CONS), $urandom | 1);
+      expect_reg(slot_reg(q, OUT_CONS), 0, "OUT_CONS held while loading");
       q_state[q] <= QS_RUN;
       for (int c = 0; c < 50 + $urandom_range(200); c++) begin
         @(posedge clk);

@@ -599,20 +599,21 @@ module tg_cmd
         unique case (slot_state[q])
           QS_FREE: begin
             if (take[q]) begin
-              slot_state[q]  <= QS_LOAD;
-              epoch[q]       <= epoch[q] + 1'b1;
-              slot_tag[q]    <= d_tag;
-              slot_status[q] <= ST_OK;
-              slot_index[q]  <= desc_cons;
+              slot_state[q] <= QS_LOAD;
+              epoch[q]      <= epoch[q] + 1'b1;
+              slot_index[q] <= desc_cons;
             end
           end
+          // Q_STATE takes the new tag when the query runs, together with the
+          // output unit's clear of OUT_PROD and COUNT
           QS_LOAD: begin
             if (activate[q]) begin
-              slot_state[q] <= QS_RUN;
-              active[q]     <= 1'b1;
+              slot_state[q]  <= QS_RUN;
+              active[q]      <= 1'b1;
+              slot_tag[q]    <= d_tag;
+              slot_status[q] <= ST_OK;
             end else if (release_slot[q]) begin
-              slot_state[q]  <= QS_FREE;
-              slot_status[q] <= ST_DESC_FAULT;
+              slot_state[q] <= QS_FREE;
             end
           end
           QS_RUN: begin

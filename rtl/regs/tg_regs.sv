@@ -111,6 +111,7 @@ module tg_regs
   qstate_e [             QUERIES-1:0]       state_seen;
   logic    [             QUERIES-1:0]       slot_busy;
   logic    [             QUERIES-1:0]       slot_start;
+  logic    [             QUERIES-1:0]       slot_timed;
 
   logic    [               LANES-1:0][31:0] lane_latch;
   logic    [             QUERIES-1:0][31:0] cycles_latch;
@@ -121,8 +122,11 @@ module tg_regs
   logic    [             QUERIES-1:0][63:0] cycles_value;
   logic    [             QUERIES-1:0][63:0] reads_value;
 
+  // The cycle count ends when the query enters RECORD, so the completion
+  // record and CYCLES agree
   for (genvar q = 0; q < QUERIES; q++) begin : g_slot_state
     assign slot_busy[q]  = csr.q_state[q] != QS_FREE;
+    assign slot_timed[q] = slot_busy[q] && csr.q_state[q] != QS_RECORD;
     assign slot_start[q] = slot_busy[q] && state_seen[q] == QS_FREE;
   end
 
@@ -330,7 +334,9 @@ module tg_regs
         abort_pulse[q]   <= running && (abort_request[q] || abort_pending[q]);
         abort_pending[q] <= loading && (abort_request[q] || abort_pending[q]);
         state_seen[q]    <= csr.q_state[q];
-        if (slot_start[q]) begin
+        // OUT_CONS stays zero while the plan loads, so that a late host write
+        // for the slot's previous query cannot reach the new one
+        if (slot_start[q] || loading) begin
           out_cons[q] <= '0;
         end else if (wr_slot_fire && wr_slot == 2'(q) && wr_offset == S_OUT_CONS) begin
           out_cons[q] <= (out_cons[q] & ~wmask) | (w_data & wmask);
@@ -391,7 +397,7 @@ module tg_regs
         .clk  (clk),
         .rst_n(rst_n),
         .clear(slot_start[q]),
-        .inc  (slot_busy[q]),
+        .inc  (slot_timed[q]),
         .value(cycles_value[q])
     );
 
