@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_lane_smoke;
+module tb_lane_smoke #(
+  parameter int NV = 40
+);
   import tg_pkg::*;
 
   logic clk = 1'b0;
@@ -44,7 +46,6 @@ module tb_lane_smoke;
   // ==========================================================================
   // Memory image
   // ==========================================================================
-  localparam int NV       = 40;
   localparam longint OFF_BASE = 64'h1_0000;
   localparam longint NBR_BASE = 64'h2_0000;
   localparam longint LBL_BASE = 64'h3_0000;
@@ -69,7 +70,7 @@ module tb_lane_smoke;
     foreach (adj[i, j]) adj[i][j] = 0;
     for (int i = 0; i < NV; i++) begin
       for (int j = i + 1; j < NV; j++) begin
-        if ($urandom_range(0, 99) < density || (i == 3 && j > 20)) begin
+        if ($urandom_range(0, 99) < density || (i == 3 && j > NV / 2)) begin
           adj[i][j] = 1;
           adj[j][i] = 1;
         end
@@ -428,7 +429,7 @@ module tb_lane_smoke;
 
     // 4-clique count on a denser graph
     end_query();
-    build_graph(7, 45);
+    build_graph(7, (NV > 60) ? 10 : 45);
     foreach (vrec[v]) vrec[v] = (v < 4) ? clique_var(v) : '0;
     load_plan(0, FORM_COUNT, 4, vrec, '{graph_rel(NV)});
     ctl.active[0] = 1'b1;
