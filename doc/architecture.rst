@@ -462,16 +462,35 @@ step operations.
 -------------------
 
 tg_cache serves line reads from the lanes. It has 16 banks selected by line
-address bits [3:0] (byte address bits [9:6]), 8 ways with tree pseudo-LRU,
-and one-port tag and data SRAM macros, so each bank does one lookup or one
-fill per cycle. A crossbar, registered on both sides, takes one request per
-lane per cycle and returns one response per lane per cycle. A lookup that
-misses allocates an MSHR or joins one for the same line as one of its
-MSHR_WAITERS waiters. A bank with no free MSHR or waiter slot answers RETRY,
-so a full bank never blocks a lane. Fills win over lookups. A fill with a read
-error is not installed, and every waiter gets MEMERR. INVALIDATE clears every
-line while no slot is busy. The cache is read-only, and the host must not
-change graph memory that a running query may read.
+address bits [3:0] (byte address bits [9:6]). Each bank has 8 ways with tree
+pseudo-LRU, one-port tag and data RAMs, so it starts one lookup or one fill
+per cycle, and 16 MSHRs of up to MSHR_WAITERS = 4 waiters each. A crossbar,
+registered on both sides, takes one request per lane per cycle and returns
+one response per lane per cycle. A hit returns its line six cycles after the
+request handshake.
+
+A lookup that misses allocates an MSHR or joins the pending MSHR of the same
+line. A bank with no free MSHR, or a line whose MSHR has no free waiter
+slot, answers RETRY at once, so a full bank never blocks a lane. Each new
+MSHR sends one miss, on whichever of the four miss channels is free, and the
+fill returns on the channel of the read port that carried it. Fills win over
+every other operation of the bank. A fill installs its line and closes its
+MSHR, and the waiters are then replayed through the bank pipeline as
+lookups, one per cycle, so every response leaves from the same stage. A fill
+with a read error installs nothing, and every waiter is answered MEMERR.
+Each lookup holds a response credit, so a bank's four-entry response queue
+never fills while the crossbar serves another bank.
+
+The bank pipeline's hazards, where a lookup meets a fill or an eviction of
+the same set in flight, are closed by ordering rules that the cache's
+pipeline model fixed and its datasheet lists. Two lookups of one line that
+meet in a bank are answered in any order, and a line is never held in two
+ways or in two pending MSHRs.
+
+INVALIDATE stops lane requests, waits until every bank is empty and every
+miss has returned, and then clears every valid bit in one cycle. The cache is
+read-only, and the host must not change graph memory that a running query
+may read.
 
 8.2 Read ports
 --------------
@@ -884,11 +903,16 @@ RTL's records.
      - Size
      - Default build
    * - Cache data
-     - 8,192 lines of 64 bytes in 16 banks
+     - One one-port RAM per bank, 512 lines of 512 bits
      - 512 KiB
    * - Cache tags
-     - 8,192 entries of a 32-bit tag and a valid bit
-     - about 33 KiB
+     - Eight RAMs per bank, one per way, 64 x 32 bits each, which the RAM
+       wrapper places in flops, and valid and pseudo-LRU bits in flops
+     - 32 KiB of tags
+   * - MSHRs
+     - 16 per bank in flops, each a line, a query, an error flag and four
+       waiters
+     - about 3 KiB
    * - Frames
      - One 1R1W RAM per depth and lane, 32 words of 1,315 bits (key,
        candidate block, three masks, driver position and atom, two bounds,
@@ -919,7 +943,9 @@ RTL's records.
      - Sized with ordered mode
      - none yet
 
-The frames are larger than an estimate from the block and the iterators'
+The cache tags sit in flops, about 262,000 bits in the default build,
+because one way's tag RAM of a bank holds only 2,048 bits, which is below the
+wrapper's macro threshold. The frames are larger than an estimate from the block and the iterators'
 positions alone (about 26 KiB per lane), because each frame also holds the
 pending masks, the two bounds and the last key of every iterator.
 
@@ -927,13 +953,15 @@ pending masks, the two bounds and the last key of every iterator.
 ==============
 
 The unit datasheets follow, each authoritative on the details of its own
-units: the control units, the dispatcher and output unit, the lane, and the
-read ports.
+units: the control units, the dispatcher and output unit, the lane, the
+adjacency cache and the read ports.
 
 .. include:: arch/control.rst
 
 .. include:: arch/disp_out.rst
 
 .. include:: arch/lane.rst
+
+.. include:: arch/cache.rst
 
 .. include:: arch/mem.rst
