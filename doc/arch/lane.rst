@@ -1,6 +1,6 @@
-==========================
+===========================
 Tanager-WCOJ lane datasheet
-==========================
+===========================
 
 1 Design
 ========
@@ -239,3 +239,279 @@ caller guarantees that there is at least one. The unit requires nothing of the
 order of the candidates, but the lane always presents them in increasing key
 order, so next_key is the smallest open candidate. A candidate outside unres
 is reported as neither matched nor resolved.
+
+5 Lane structure
+================
+
+tg_lane holds its own copy of the plans (tg_plan_table), the context control
+unit tg_ctx, the step datapath tg_step and a checker binding. tg_step holds the
+frame RAMs, tg_seek, tg_isect and two list checkers (tg_err_lane), one for each
+line of a paired read. The merge stream port is tied off in this release, so
+``open_valid``, ``close`` and ``data_ready`` are held low.
+
+The lane ports are listed below.
+
+======== ================== ==================================================
+Port     Type               Use
+======== ================== ==================================================
+plan     tg_plan_if.unit    Plan records, copied into the lane's plan table
+ctl      tg_ctl_if.unit     Slot active, epoch and kill per query
+work     tg_work_if.lane    Work items in, idle context count and busy out
+line     tg_line_if.lane    Line reads to the cache and their responses
+stream   tg_stream_if.lane  Merge stream port, tied off
+result   tg_result_if.lane  Result messages and returned credits
+err      tg_err_if.src      List order, bounds and memory error events
+quiet    QUERIES bits       No context holds work of the query and no message of it is queued
+======== ================== ==================================================
+
+The line request tag is ``{context, half}``. Half 0 is the only line of a
+single read and the lower probe of a paired read. Half 1 is the second line of
+a paired read.
+
+6 Pipeline
+==========
+
+A context is advanced by operations. An operation that reads memory is issued
+as one line request, or two for a paired read, and it enters the step pipeline
+when its last line returns. A local operation reads no memory and enters the
+step pipeline from a one-entry local slot in a cycle without a line response.
+The stages are listed below.
+
+====== ======================== ===============================================
+Stage  Unit                     Work
+====== ======================== ===============================================
+I0     tg_ctx                   Round-robin pick of a context with a line to read
+I1     tg_ctx                   Line address: base plus offset of the picked half
+REQ    tg_ctx                   Line request register, held while ``req_ready`` is low
+L0     tg_ctx                   Round-robin pick of a context with a local operation, into the local slot
+P0     tg_ctx, tg_step          Response or local operation registered. Pair bookkeeping, frame, scratch and pair buffer reads
+P1     tg_step                  Operand select from the frames of every depth
+P2     tg_step                  Operands registered. tg_seek, tg_isect and the list checkers start. Local stage 1
+P3     tg_step                  Unit stage 2. Local stage 2
+P4     tg_step                  Unit stage 3. Local stage 3
+P5     tg_step, tg_ctx          Write-back: frame and scratch write, next operation, result message, error event, count
+====== ======================== ===============================================
+
+The local stages compute what tg_seek and tg_isect do not. They hold the upper
+bound compares and the not-equal compares of a loaded block, the root block,
+the list lengths and bound trees of a depth entry, the merge or seek choice
+(seek when the list's remainder exceeds SEEK_RATIO times the driver's
+remainder), the first probes of a gallop, the relation size compares of a
+binding, the offset checks and the label bit selects. Each stage holds at most
+one 32-bit add or compare in series, apart from the 40-bit position adds.
+
+Because every frame RAM is read at P0 and written at P5, and a context has one
+operation in flight, a read never meets a write of the same context. Counts are
+added after P5 in two registered 32-bit halves.
+
+7 Operations
+============
+
+The operation set is listed below. A memory operation reads one line, or two
+for a paired read (marked 1-2).
+
+========== ====== ===================================================================
+Operation  Lines  Work at write-back
+========== ====== ===================================================================
+START      0      Root frame from the work item (range and upper bound)
+ROOT       0      Next BLOCK_IDS root keys below the bound become the candidate block
+ENTER      0      Every atom restarts at its begin, the driver is the shortest list, bounds from the masks
+LOAD       1      Driver block from its position, clipped to the bounds and the not-equal mask. Starts a gallop to the lower bound when the block lies below it
+SEEK       1-2    One gallop step of the atom in the scratch record
+ISECT      1      Candidate block against one list block of the resolving atom
+LABEL      1      Label bits of the survivors that fall in one bitmap line
+BIND       0      Next survivor bound. A key at or above a relation's N rejects it with no read
+OPEN       1-2    Two offsets of one opened list written into the later frame. An empty list rejects the binding
+EMIT       0      Result block of a leaf, against a credit
+FINISH     0      RES_FINISH of the chunk, against a credit. The context turns idle
+========== ====== ===================================================================
+
+8 Search sequence
+=================
+
+A work item starts a context at the root with START and ROOT. At every depth
+the candidate block comes from ROOT at depth 0 and from LOAD below it. The
+candidates are then resolved against each other atom in turn with ISECT and
+SEEK. Once every atom is done, LABEL checks the survivors if the variable has a
+label bitmap. At the last depth the survivors leave with EMIT, or their number
+is added to the count in count form. At any other depth BIND takes the next
+survivor, OPEN reads the lists that it selects for later atoms, and ENTER starts
+the next depth. When the driver of a depth is exhausted, BIND continues at the
+depth above, and at the root FINISH ends the chunk.
+
+The next operation is chosen at write-back as below. The first matching row of
+each operation applies.
+
+========== ============================================= ==========================
+Operation  Condition                                     Next
+========== ============================================= ==========================
+START      always                                        ROOT
+ROOT       always                                        resolution done
+ENTER      always                                        LOAD
+LOAD       a valid key reaches the lower bound           first atom, or resolution done
+LOAD       gallop needed                                 SEEK of the driver
+LOAD       list ends below the lower bound               advance
+SEEK       NEXT                                          SEEK
+SEEK       FOUND for the driver                          LOAD
+SEEK       FOUND for another atom                        ISECT of that atom
+SEEK       END for the driver                            advance
+SEEK       END for another atom                          its open candidates fail, the depth ends after this block, next atom
+ISECT      no open candidate left                        next atom
+ISECT      open candidates, seek mode                    SEEK, gallop from the current block
+ISECT      open candidates, merge mode                   ISECT of the next block
+LABEL      unchecked survivors left                      LABEL
+LABEL      otherwise                                     block done
+BIND       no survivor                                   advance
+BIND       a key at or above N                           BIND
+BIND       no list to open                               ENTER of the next depth
+BIND       otherwise                                     OPEN of the first list
+OPEN       list empty                                    BIND
+OPEN       more lists                                    OPEN of the next list
+OPEN       last list                                     ENTER of the next depth
+EMIT       always                                        advance
+========== ============================================= ==========================
+
+"Next atom" moves to the next atom other than the driver and issues ISECT, or
+is resolution done when there is none or no candidate survives. "Resolution
+done" issues LABEL when the variable has a label bitmap and a candidate
+survives, and is otherwise "block done". "Block done" is advance when nothing
+survives, BIND above the last depth, a count update and advance in count form,
+and EMIT in tuple form. "Advance" is ROOT or LOAD while the driver has keys
+left, FINISH at the root, and BIND at the depth above otherwise.
+
+9 Frame, scratch and summary
+============================
+
+Each depth has one frame RAM of CTX_PER_LANE words. The frame fields are listed
+below. With BLOCK_IDS = 16 a frame is 1315 bits wide, so the frames of one lane
+take 6 x 32 x 1315 bits, about 31 KiB.
+
+============ ================ =================================================
+Field        Width            Description
+============ ================ =================================================
+key          32               Key bound at this depth
+cand         BLOCK_IDS x 32   Candidate block
+mask         BLOCK_IDS        Surviving candidates
+unres        BLOCK_IDS        Candidates still open against the resolving atom
+lpend        BLOCK_IDS        Survivors whose label bit is not yet checked
+block_pos    40               Driver position of the block's first slot
+driver       2                Driver atom of this entry
+ratom        2                Atom being resolved
+drv_done     1                The driver has no block left
+lb, ub       33 each          Lower bound (inclusive) and upper bound (exclusive) of the keys
+iter[4]      153 each         Per atom: begin, end and position (40 bits each), last key and its valid bit
+============ ================ =================================================
+
+The root frame keeps its key cursor in the position of atom 0 and its range
+end in the end of atom 0. A binding writes the begin and end of every list it
+opens into the frame of the later depth, and each entry to that depth copies
+the begins into the positions and clears the last keys.
+
+A scratch RAM with one word per context holds the gallop in progress: the seek
+state of tg_seek, the target, the atom and whether it is the driver. A pair
+buffer RAM with two lines per context holds the first line of a paired read
+until the second returns.
+
+The per-context summary in flops is listed below.
+
+================ ===============================================================
+Field            Description
+================ ===============================================================
+state            IDLE or RUN
+op, depth, sub   Pending operation, its depth, and the open index of OPEN
+query, epoch     Query slot and epoch of the work
+chunk            Chunk identifier, copied into every message
+base, off_a/b    Line base and the line offsets of the pending read
+pair             The pending read is a paired read
+need, issued     Per half: still to be issued, and issued but not returned
+got              Per half: returned and kept in the pair buffer
+memerr           A returned half carried a memory error
+local_rdy        A local operation waits for the scheduler
+in_pipe          An operation is in the local slot or the step pipeline
+count            64-bit count of the chunk, in two 32-bit halves
+================ ===============================================================
+
+A context is quiescent when nothing is in the pipeline and no half is
+outstanding at the cache. Only a quiescent context can be stopped or reused,
+so a late response never meets a new owner.
+
+10 Results and credits
+======================
+
+Every message takes one credit of its query. The lane starts each query with
+RESULT_CREDITS credits, resets them while the slot is not active, and adds one
+for each ``credit_valid`` pulse. EMIT and FINISH are picked only when their
+query has a credit and the result queue (RES_QUEUE = 4 entries) has a free
+entry. Both are taken when the operation is picked, so write-back never waits.
+
+In tuple form a leaf block leaves as one RES_BLOCK with ``depth`` = nvars-1,
+``prefix[i]`` the key of variable i, the candidate keys and the survivor mask.
+In count form no block leaves, and the count of the chunk travels in its
+RES_FINISH. Every chunk ends with exactly one RES_FINISH after all its other
+messages, because a context sends its messages in order through one queue.
+The grouped form is not built in this release, and a query in that form runs
+as tuple form.
+
+11 Kill, epochs and errors
+==========================
+
+A work item is accepted whenever a context is idle and the local slot is free.
+It is dropped without taking a context when its slot is not active, its query
+is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a
+quiescent context of query q stops at once, and a context with an operation in
+flight stops at its write-back with no message, no event and no count. A
+message of a killed query that is already queued is still sent.
+
+The lane raises the events below, each for the query of the context, which then
+stops. The address is that of the line that showed the fault.
+
+============= =====================================================================
+Code          Cause
+============= =====================================================================
+ST_MEM_ERROR  A line response with RSP_MEMERR. The other half of a pair is waited for first
+ST_LIST_ORDER A list block whose valid keys do not rise strictly, or whose first valid key is not above the iterator's last key
+ST_BOUNDS     An offset with upper bits set, a decreasing pair of offsets, or an end offset above E
+============= =====================================================================
+
+Every block read for LOAD, ISECT and SEEK is checked, both lines of a paired
+probe included. The last key of an iterator is the key just below its
+position, as far as the lane has read it, so a gallop that skips lines checks
+each probed line against the last key below the origin. A key at or above a
+relation's N is not an error. A RSP_RETRY response sets the half to be issued
+again, and nothing else changes.
+
+12 Assertions
+=============
+
+tg_lane_chk and tg_seek_chk are bound from ``rtl/lane/lane_chk.f``. Their
+properties are listed below.
+
+===================== ========================================================
+Property              Meaning
+===================== ========================================================
+a_local_alone         A local operation is picked only for a context with nothing in flight
+a_memory_alone        No line is issued for a context whose operation is in the pipeline
+a_credit_range        No query holds more than RESULT_CREDITS credits
+a_credit_positive     A message is started only with a credit
+a_result_hold         A result is held stable until it is taken
+a_request_hold        A line request is held stable until it is taken
+a_list_position       LOAD and ISECT read inside ``[begin, end)`` of their list
+a_probe_inside        Seek probes lie inside the list and ahead of the iterator
+a_offsets_inside      Offsets are read only for a key below N
+a_key_rises           Bound keys rise within one entry of a depth
+a_never_backward      A seek never returns a position below the iterator
+a_next_pair           A paired probe is ordered
+a_binary_span         A binary search step has a span of two or more
+===================== ========================================================
+
+13 Limits of this release
+=========================
+
+The merge stream engine, splitting, ordered mode and the grouped form are not
+built. The frame already holds what a split hands over (driver position of
+the block, resolved survivors, every opened list with its position), and the
+operation set leaves room for a split operation and a stream hand-off.
+
+A seek ends with the position found, and the block at that position is read
+again by the following ISECT or LOAD, normally as a cache hit. That read is
+not counted in the bound of section 3.4.
