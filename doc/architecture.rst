@@ -864,8 +864,11 @@ budget.
        a block that the context has already compared. A seek that must first
        read the iterator's own block costs one read more, so the lane must
        start in the gallop phase whenever it can for the bound to hold at the
-       top level. The seek testbench checks both cases over gaps of 1 to
-       2^20 IDs at every start slot.
+       top level. The found block is read again by the following compare
+       or load, normally as a cache hit, and that read is outside the unit's
+       bound, so a top-level count of a seek's reads must either leave it
+       out or meet the bound with it. The seek testbench checks both start
+       cases over gaps of 1 to 2^20 IDs at every start slot.
    * - Triangle listing on the R-MAT graph of 4,096 vertices and 65,536 edges
        with one hub joined to a quarter of the vertices keeps all eight lanes
        busy at least 85% of the run
