@@ -382,8 +382,8 @@ its atoms at its list's begin, because a list opened two or more depths up is
 reused by every sibling binding in between. Positions and keys never decrease
 within one entry of a depth. A summary per context in flops (state, query,
 epoch, chunk, depth, next operation, its line addresses, the lines still to
-issue and to receive, and the count) feeds the scheduler, so nothing
-searches a RAM. *(not built)* Range splitting adds the shallowest splittable depth and
+issue and to receive, and the count) feeds the scheduler, so nothing searches
+a RAM. *(not built)* Range splitting adds the shallowest splittable depth and
 the log2 of the remaining work to the summary.
 
 7.2 Search step
@@ -428,20 +428,19 @@ state from one step to the next.
 7.4 Pipeline
 ------------
 
-The scheduler picks contexts round robin and issues one operation per
-cycle. A context whose next operation needs memory sends its line reads to
-the cache, one per cycle, and one that does not (a bind, an entry to a depth,
-an emitted block or a finish) goes straight to the step datapath. A line
-response, in any order, carries the operation into the step datapath, which
-reads the frames, runs tg_seek or tg_isect and the list checkers, and decides
-the context's next operation at write-back. The line tag names the context
-and, for a paired probe, which of the two lines it is. The first line of a
-pair waits in the lane's paired-line RAM until the second arrives. Each
-context has one operation in flight, so 32 contexts cover the hit loop and
-keep many misses outstanding. A response of RETRY makes the context re-issue the same
-operation later. A miss costs the context the memory latency plus at most 16
-cycles. Every line that reaches the lane passes the list checker before it is
-used.
+The scheduler picks contexts round robin and issues one operation per cycle. A
+context whose next operation needs memory sends its line reads to the cache,
+one per cycle, and one that does not (a bind, an entry to a depth, an emitted
+block or a finish) goes straight to the step datapath. A line response, in any
+order, carries the operation into the step datapath, which reads the frames,
+runs tg_seek or tg_isect and the list checkers, and decides the context's next
+operation at write-back. The line tag names the context and, for a paired
+probe, which of the two lines it is. The first line of a pair waits in the
+lane's paired-line RAM until the second arrives. Each context has one
+operation in flight, so 32 contexts cover the hit loop and keep many misses
+outstanding. A response of RETRY makes the context re-issue the same operation
+later. A miss costs the context the memory latency plus at most 16 cycles.
+Every line that reaches the lane passes the list checker before it is used.
 
 *(not built)* A leaf depth with exactly two atoms, both lists at least 8 lines
 long and in merge mode and no label bitmap, goes to the lane's merge stream
@@ -946,11 +945,12 @@ RTL's records.
      - Sized with ordered mode
      - none yet
 
-The cache tags sit in flops, about 262,000 bits in the default build,
-because one way's tag RAM of a bank holds only 2,048 bits, which is below the
-wrapper's macro threshold. The frames are larger than an estimate from the block and the iterators'
-positions alone (about 26 KiB per lane), because each frame also holds the
-pending masks, the two bounds and the last key of every iterator.
+The cache tags sit in flops, about 262,000 bits in the default build, because
+one way's tag RAM of a bank holds only 2,048 bits, which is below the
+wrapper's macro threshold. The frames are larger than an estimate from the
+block and the iterators' positions alone (about 26 KiB per lane), because each
+frame also holds the pending masks, the two bounds and the last key of every
+iterator.
 
 15 Unit design
 ==============
