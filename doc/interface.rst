@@ -350,9 +350,9 @@ ends, until the slot is reused.
 5.4 Interrupt and fatal status
 ------------------------------
 
-IRQ_STATUS.COMPLETION is set in the cycle in which a completion record's
-write response returns OKAY and CMPL_PROD advances. IRQ_STATUS.FATAL is set
-when STATUS.FATAL rises. A bit that is set in the same cycle as a write of
+IRQ_STATUS.COMPLETION is set one cycle after CMPL_PROD advances, which
+happens when a completion record's write response returns OKAY.
+IRQ_STATUS.FATAL is set one cycle after STATUS.FATAL rises. A bit that is set in the same cycle as a write of
 one to it stays set. ``irq`` is registered and follows the OR of the enabled
 IRQ_STATUS bits one cycle later.
 
