@@ -258,7 +258,8 @@ below.
    * - tg_csr_if
      - regs, cmd, out, err, cache
      - Settings from tg_regs (enable, ring bases and sizes, producer and
-       consumer indices, abort, invalidate), and status back (descriptor
+       consumer indices, abort, invalidate, and each slot's cycle and read
+       counters for the completion record), and status back (descriptor
        consumer and completion producer indices, slot states, statuses and
        tags, completion event, fatal flag, output producer indices, counts,
        invalidate busy, lane busy)
