@@ -281,28 +281,28 @@ of the high word returns.
 
 The global registers are listed below.
 
-====== ============ ==== ======= =============================================
-Offset Name         Type Reset   Description
-====== ============ ==== ======= =============================================
+====== ============ ==== ========== =============================================
+Offset Name         Type Reset      Description
+====== ============ ==== ========== =============================================
 0x000  ID           RO   0x54475743 Block identifier
 0x004  VERSION      RO   0x00010000 Major and minor version
-0x008  BUILD0       RO   build   LANES [7:0], CTX_PER_LANE [15:8], BLOCK_IDS [23:16], LEVELS [31:24]
-0x00C  BUILD1       RO   build   CACHE_KIB [15:0], QUERIES [19:16], ATOMS [23:20], RELATIONS [31:24]
-0x010  CTRL         RW   0       Bit 0 ENABLE, bit 1 INVALIDATE (write 1, reads 0)
-0x014  STATUS       RO   0       Bit 0 BUSY, bit 1 FATAL, bit 2 INVALIDATING, bits 7:4 slot busy
-0x018  IRQ_STATUS   W1C  0       Bit 0 COMPLETION, bit 1 FATAL
-0x01C  IRQ_ENABLE   RW   0       Bits 1:0 enable the matching IRQ_STATUS bits
-0x020  DESC_BASE_LO RW   0       Descriptor ring base [31:6], bits 5:0 read 0
-0x024  DESC_BASE_HI RW   0       Descriptor ring base [47:32] in bits 15:0
-0x028  DESC_SIZE    RW   0       Ring holds 2^DESC_SIZE descriptors, 0 to 16
-0x02C  DESC_PROD    RW   0       Host producer index (doorbell)
-0x030  DESC_CONS    RO   0       Descriptors accepted by the block
-0x040  CMPL_BASE_LO RW   0       Completion ring base [31:6]
-0x044  CMPL_BASE_HI RW   0       Completion ring base [47:32]
-0x048  CMPL_SIZE    RW   0       Ring holds 2^CMPL_SIZE records, 0 to 16
-0x04C  CMPL_PROD    RO   0       Completion records written
-0x050  CMPL_CONS    RW   0       Host consumer index
-====== ============ ==== ======= =============================================
+0x008  BUILD0       RO   build      LANES [7:0], CTX_PER_LANE [15:8], BLOCK_IDS [23:16], LEVELS [31:24]
+0x00C  BUILD1       RO   build      CACHE_KIB [15:0], QUERIES [19:16], ATOMS [23:20], RELATIONS [31:24]
+0x010  CTRL         RW   0          Bit 0 ENABLE, bit 1 INVALIDATE (write 1, reads 0)
+0x014  STATUS       RO   0          Bit 0 BUSY, bit 1 FATAL, bit 2 INVALIDATING, bits 7:4 slot busy
+0x018  IRQ_STATUS   W1C  0          Bit 0 COMPLETION, bit 1 FATAL
+0x01C  IRQ_ENABLE   RW   0          Bits 1:0 enable the matching IRQ_STATUS bits
+0x020  DESC_BASE_LO RW   0          Descriptor ring base [31:6], bits 5:0 read 0
+0x024  DESC_BASE_HI RW   0          Descriptor ring base [47:32] in bits 15:0
+0x028  DESC_SIZE    RW   0          Ring holds 2^DESC_SIZE descriptors, 0 to 16
+0x02C  DESC_PROD    RW   0          Host producer index (doorbell)
+0x030  DESC_CONS    RO   0          Descriptors accepted by the block
+0x040  CMPL_BASE_LO RW   0          Completion ring base [31:6]
+0x044  CMPL_BASE_HI RW   0          Completion ring base [47:32]
+0x048  CMPL_SIZE    RW   0          Ring holds 2^CMPL_SIZE records, 0 to 16
+0x04C  CMPL_PROD    RO   0          Completion records written
+0x050  CMPL_CONS    RW   0          Host consumer index
+====== ============ ==== ========== =============================================
 
 Ring indices are free-running 32-bit counts. Descriptor i sits at
 ``desc_base + 64*(i mod 2^DESC_SIZE)``. The block fetches descriptor DESC_CONS
