@@ -114,8 +114,19 @@ module tg_ctx
     for (int c = 0; c < CTX_PER_LANE; c++) idle_vec[c] = (state[c] == CTX_IDLE);
   end
 
+  // Work is refused during reset and in its last cycle.
+  logic running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
   assign idle_pick       = pick(idle_vec, '1);
-  assign work.item_ready = idle_pick[CTX_W] && !slot_valid;
+  assign work.item_ready = running && idle_pick[CTX_W] && !slot_valid;
   assign item_take       = work.item_valid && work.item_ready;
   assign item_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
                         && (ctl.epoch[work.item.query] == work.item.epoch);

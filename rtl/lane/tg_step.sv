@@ -16,8 +16,12 @@ module tg_step
   output wb_t                                 wb
 );
 
+  // Arrays selected by a depth are padded to a power of two, so that every
+  // value of a depth field selects a defined entry.
+  localparam int DEPTHS = 2 ** LEVEL_W;
+
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
-  typedef logic [LEVELS-1:0][KEY_W-1:0]    keys_t;
+  typedef logic [DEPTHS-1:0][KEY_W-1:0]    keys_t;
 
   // The block index is unused when a block is a whole line.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -50,26 +54,38 @@ module tg_step
     return LINE_ADDR_W'(addr >> 6);
   endfunction
 
+  var_t [QUERIES-1:0][DEPTHS-1:0] plan_var;
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_plan_var
+    for (genvar d = 0; d < DEPTHS; d++) begin : g_depth
+      if (d < LEVELS) begin : g_used
+        assign plan_var[q][d] = vars[q][d];
+      end else begin : g_pad
+        assign plan_var[q][d] = '0;
+      end
+    end
+  end
+
   // ==========================================================================
   // Open table: lists that a binding at each depth opens
   // ==========================================================================
-  logic [QUERIES-1:0][LEVELS-1:0][OPEN_CNT_W-1:0]           open_n;
-  logic [QUERIES-1:0][LEVELS-1:0][MAX_OPENS-1:0][LEVEL_W-1:0] open_depth;
-  logic [QUERIES-1:0][LEVELS-1:0][MAX_OPENS-1:0][ATOM_W-1:0]  open_atom;
+  logic [QUERIES-1:0][DEPTHS-1:0][OPEN_CNT_W-1:0]           open_n;
+  logic [QUERIES-1:0][DEPTHS-1:0][MAX_OPENS-1:0][LEVEL_W-1:0] open_depth;
+  logic [QUERIES-1:0][DEPTHS-1:0][MAX_OPENS-1:0][ATOM_W-1:0]  open_atom;
 
   // Plans change only while a slot is loading, so the table is derived and
   // registered here instead of searching the variable records per binding.
   always_ff @(posedge clk) begin
     for (int q = 0; q < QUERIES; q++) begin
-      for (int s = 0; s < LEVELS; s++) begin
+      for (int s = 0; s < DEPTHS; s++) begin
         int unsigned found;
         found = 0;
         open_depth[q][s] <= '0;
         open_atom[q][s]  <= '0;
         for (int e = 1; e < LEVELS; e++) begin
           for (int a = 0; a < ATOMS; a++) begin
-            if ((e > s) && (LEVEL_W'(e) < qry[q].nvars) && (3'(a) < vars[q][e].natoms)
-                && (vars[q][e].atoms[a].src == LEVEL_W'(s)) && (found < MAX_OPENS)) begin
+            if ((e > s) && (LEVEL_W'(e) < qry[q].nvars) && (3'(a) < plan_var[q][e].natoms)
+                && (plan_var[q][e].atoms[a].src == LEVEL_W'(s)) && (found < MAX_OPENS)) begin
               open_depth[q][s][found] <= LEVEL_W'(e);
               open_atom[q][s][found]  <= ATOM_W'(a);
               found++;
@@ -84,7 +100,7 @@ module tg_step
   // ==========================================================================
   // P0: frame and pair buffer reads
   // ==========================================================================
-  frame_t [LEVELS-1:0] frame_rd;
+  frame_t [DEPTHS-1:0] frame_rd;
   scratch_t            scratch_rd;
   logic [LINE_W-1:0]   partner_rd;
 
@@ -98,6 +114,10 @@ module tg_step
   logic                rd_en;
 
   assign rd_en = step_valid && !step.partial;
+
+  for (genvar d = LEVELS; d < DEPTHS; d++) begin : g_frame_pad
+    assign frame_rd[d] = '0;
+  end
 
   for (genvar d = 0; d < LEVELS; d++) begin : g_frame
     tg_ram_1r1w #(
@@ -175,7 +195,7 @@ module tg_step
     p1_target_atom  = open_atom[p1.query][p1.depth][p1.sub];
     p1_frd          = frame_rd[p1.depth];
     p1_fr           = (p1.op == OP_OPEN) ? frame_rd[p1_target_depth] : p1_frd;
-    for (int d = 0; d < LEVELS; d++) p1_keys[d] = frame_rd[d].key;
+    for (int d = 0; d < DEPTHS; d++) p1_keys[d] = frame_rd[d].key;
 
     unique case (p1.op)
       OP_LOAD:  p1_index = p1_frd.driver;
@@ -330,12 +350,13 @@ module tg_step
   logic [BOUND_W-1:0] root_cur;
   logic [KEY_W-1:0]   open_key;
   logic [2:0]         open_slot;
+  logic [2:0]         open_next;
   logic [SLOT_W-1:0]  label_slot;
   logic [BLOCK_IDS-1:0] lpend_now;
 
   always_comb begin
     p2_d        = p2.depth;
-    p2_var      = vars[p2.query][p2_d];
+    p2_var      = plan_var[p2.query][p2_d];
     for (int s = 0; s < LEVELS; s++) below[s] = (LEVEL_W'(s) < p2_d);
     p2_block    = p2_it.pos[POS_W-1:SLOT_W];
     p2_last_pos = p2_it.end_pos - POS_W'(1);
@@ -343,6 +364,7 @@ module tg_step
     root_cur    = p2_fr.iter[0].pos[BOUND_W-1:0];
     open_key    = p2_keys[p2_d];
     open_slot   = open_key[2:0];
+    open_next   = open_slot + 3'd1;
     lpend_now   = p2_fr.lpend;
     label_slot  = first_set(lpend_now);
   end
@@ -420,8 +442,8 @@ module tg_step
       p3_root_cand[i] <= root_cur + BOUND_W'(i);
     end
     p3_root_next <= root_cur + BOUND_W'(BLOCK_IDS);
-    p3_start_ub  <= (vars[p2.query][0].has_label && (vars[p2.query][0].label_n < p2.hi))
-                  ? vars[p2.query][0].label_n : p2.hi;
+    p3_start_ub  <= (plan_var[p2.query][0].has_label && (plan_var[p2.query][0].label_n < p2.hi))
+                  ? plan_var[p2.query][0].label_n : p2.hi;
 
     // entry: list lengths and the first level of the bound trees
     for (int a = 0; a < ATOMS; a++) begin
@@ -450,7 +472,7 @@ module tg_step
 
     // offsets
     p3_off_lo     <= p2.data[64*int'(open_slot)+:64];
-    p3_off_hi     <= (open_slot == 3'd7) ? p2_line_b[63:0] : p2.data[64*(int'(open_slot)+1)+:64];
+    p3_off_hi     <= (open_slot == 3'd7) ? p2_line_b[63:0] : p2.data[64*int'(open_next)+:64];
     p3_open_line  <= LINE_ADDR_W'(open_key[KEY_W-1:3]);
     p3_open_line1 <= LINE_ADDR_W'(open_key[KEY_W-1:3]) + LINE_ADDR_W'(1);
 
@@ -576,7 +598,7 @@ module tg_step
     p4_bind_line1 <= LINE_ADDR_W'(p3_bind_key[KEY_W-1:3]) + LINE_ADDR_W'(1);
     for (int i = 0; i < MAX_OPENS; i++) begin
       logic [REL_W-1:0] r;
-      r = vars[p3_q][open_depth[p3_q][p3_d][i]].atoms[open_atom[p3_q][p3_d][i]].rel;
+      r = plan_var[p3_q][open_depth[p3_q][p3_d][i]].atoms[open_atom[p3_q][p3_d][i]].rel;
       p4_bind_out[i] <= (OPEN_CNT_W'(i) < open_n[p3_q][p3_d]) && ({1'b0, p3_bind_key} >= rel[p3_q][r].n);
     end
     p4_open_line  <= p3_open_line;
@@ -584,7 +606,7 @@ module tg_step
 
     begin
       logic [REL_W-1:0] r;
-      r = vars[p3_q][p3_target_depth].atoms[p3_target_atom].rel;
+      r = plan_var[p3_q][p3_target_depth].atoms[p3_target_atom].rel;
       p4_off_lo    <= p3_off_lo[POS_W-1:0];
       p4_off_hi    <= p3_off_hi[POS_W-1:0];
       p4_off_bad   <= (p3_off_lo[63:POS_W] != '0) || (p3_off_hi[63:POS_W] != '0)
@@ -726,7 +748,7 @@ module tg_step
   always_comb begin
     wb_q     = p5.query;
     wb_d     = p5.depth;
-    wb_var   = vars[wb_q][wb_d];
+    wb_var   = plan_var[wb_q][wb_d];
     wb_leaf  = (wb_d == qry[wb_q].nvars - LEVEL_W'(1));
     list_bad = (check_a_valid && check_a_bad) || (check_b_valid && check_b_bad);
 
@@ -961,7 +983,7 @@ module tg_step
           end else begin
             w.op    = OP_OPEN;
             w.sub   = '0;
-            w.base  = line_of(rel[wb_q][vars[wb_q][open_depth[wb_q][wb_d][0]].atoms[open_atom[wb_q][wb_d][0]].rel].off_base);
+            w.base  = line_of(rel[wb_q][plan_var[wb_q][open_depth[wb_q][wb_d][0]].atoms[open_atom[wb_q][wb_d][0]].rel].off_base);
             w.off_a = p5_bind_line;
             w.off_b = p5_bind_line1;
             w.pair  = (p5_bind_key[2:0] == 3'd7);
@@ -982,7 +1004,7 @@ module tg_step
         end else begin
           w.op    = OP_OPEN;
           w.sub   = next_sub;
-          w.base  = line_of(rel[wb_q][vars[wb_q][open_depth[wb_q][wb_d][next_sub]].atoms[open_atom[wb_q][wb_d][next_sub]].rel].off_base);
+          w.base  = line_of(rel[wb_q][plan_var[wb_q][open_depth[wb_q][wb_d][next_sub]].atoms[open_atom[wb_q][wb_d][next_sub]].rel].off_base);
           w.off_a = p5_open_line;
           w.off_b = p5_open_line1;
           w.pair  = (p5_keys[wb_d][2:0] == 3'd7);
