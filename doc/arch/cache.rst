@@ -229,10 +229,19 @@ Lane to bank       Lane input registers, one    Round robin per bank, only while
 Bank to lane       Bank response queue heads    Round robin per lane into the lane
                                                 output register
 Fill to bank       Fill channels of one bank    Round robin per bank, one a cycle
-Bank to channel    Bank miss registers          Requesting banks, from a rotating
-                                                pointer, take the free channels in
-                                                index order, up to four a cycle
+Bank to channel    Bank miss registers of one   Channel c serves the banks b with
+                   group                        b mod 4 = (c + r) mod 4, where r
+                                                counts cycles. Round robin within
+                                                the group, one miss a cycle per
+                                                channel
 ================== ============================ ==================================
+
+The group that each channel serves moves on every cycle, so a channel that
+tg_mem holds off delays its banks by at most three cycles, and every bank
+reaches every channel. Up to four misses leave per cycle when they come from
+four groups, and one per cycle when they all come from one group. Because the
+banks interleave on line address bits [3:0], the groups see equal traffic
+on average.
 
 A lane's ``req_ready`` is high while its input register is empty or is taken
 by its bank in the same cycle, so a lane can issue one request per cycle. It
@@ -383,12 +392,20 @@ builds and passes in Verilator with assertions on.
 8 Notes and limits
 ==================
 
-The deepest logic of the unit is expected in the miss channel allocator,
-which counts requesting banks over sixteen positions, and in the response
-crossbar, a sixteen-way choice of 523 bits per lane. Neither has been timed
-yet. Each bank holds 8 x SETS x TAG_W tag bits, which the RAM wrapper places
-in flops in every shipped build (2,048 bits per way at 64 sets), so the
-default build has about 262,000 tag flops.
+The synthesis tool's estimate at the slow corner (RVT cells, the layout
+estimated, ports given a fifth of the period) was run on one bank of the
+default build and on the whole unit of the pnr build, both at 1739 ps. Both
+meet the clock. The latest path of the unit runs from ``fill_valid`` to
+``fill_ready``, because a fill channel's ready depends on the banks that the
+other channels target in the same cycle. A first version of the miss channel
+allocator, which ranked all sixteen banks in one cycle, missed the clock by
+about 0.9 ns and was replaced by the rotating groups of section 5.
+
+Each bank holds 8 x SETS x TAG_W tag bits, which the RAM wrapper places in
+flops in every shipped build (2,048 bits per way at 64 sets), so the default
+build has about 262,000 tag flops. The pnr build's unit synthesized to about
+456,000 cells, 124,000 of them registers, which is past the size that the
+layout flow takes whole.
 
 A waiter's response costs one more pass through the pipeline after its fill,
 so a waiter is answered about ten cycles after its fill is taken, and the

@@ -13,7 +13,8 @@ module tg_cache
 );
 
   localparam int LOCAL_W = LINE_ADDR_W - BANK_W;
-  localparam int RANK_W = $clog2(READ_PORTS + 1);
+  localparam int GROUP_BANKS = CACHE_BANKS / READ_PORTS;
+  localparam int MEMBER_W = $clog2(GROUP_BANKS);
 
   typedef enum logic [1:0] {
     INV_IDLE  = 2'd0,
@@ -219,69 +220,52 @@ module tg_cache
   // ==========================================================================
   // Banks to miss channels
   // ==========================================================================
-  // Requesting banks, in round-robin order from the pointer, take the free
-  // channels in index order.
-  logic  [     BANK_W-1:0]             miss_ptr;
-  logic  [ READ_PORTS-1:0]             channel_free;
-  logic  [ READ_PORTS-1:0]             channel_load;
-  logic  [ READ_PORTS-1:0][BANK_W-1:0] channel_bank;
-  logic  [CACHE_BANKS-1:0][PORT_W-1:0] bank_channel;
-  logic                                miss_any;
-  logic  [     BANK_W-1:0]             miss_last;
-  logic  [ READ_PORTS-1:0]             cr_valid;
-  miss_t [ READ_PORTS-1:0]             cr_miss;
+  // Channel c serves one group of banks (bank mod READ_PORTS), and the group
+  // each channel serves moves on every cycle, so a held channel starves no
+  // bank. The banks of a group take turns.
+  logic  [    PORT_W-1:0]               rotate;
+  logic  [READ_PORTS-1:0][MEMBER_W-1:0] group_ptr;
+  logic  [READ_PORTS-1:0]               channel_load;
+  logic  [READ_PORTS-1:0][  BANK_W-1:0] channel_bank;
+  logic  [READ_PORTS-1:0][MEMBER_W-1:0] channel_member;
+  logic  [READ_PORTS-1:0]               cr_valid;
+  miss_t [READ_PORTS-1:0]               cr_miss;
 
   always_comb begin
-    logic [READ_PORTS-1:0][PORT_W-1:0] free_channel;
-    logic [    RANK_W-1:0]             free_count;
-    logic [    RANK_W-1:0]             taken;
-    free_channel = '0;
-    free_count   = '0;
-    for (int c = 0; c < READ_PORTS; c++) begin
-      channel_free[c] = running && (!cr_valid[c] || fill.miss_ready[c]);
-      if (channel_free[c]) begin
-        free_channel[free_count[PORT_W-1:0]] = PORT_W'(c);
-        free_count += 1'b1;
-      end
-    end
-
     bank_mem_ready = '0;
-    bank_channel   = '0;
-    miss_any       = 1'b0;
-    miss_last      = '0;
-    taken          = '0;
-    for (int k = 0; k < CACHE_BANKS; k++) begin
-      logic [BANK_W-1:0] b;
-      b = miss_ptr + BANK_W'(k);
-      if (bank_mem_valid[b] && taken < free_count) begin
-        bank_mem_ready[b] = 1'b1;
-        bank_channel[b]   = free_channel[taken[PORT_W-1:0]];
-        miss_any          = 1'b1;
-        miss_last         = b;
-        taken += 1'b1;
+    channel_load   = '0;
+    channel_bank   = '0;
+    channel_member = '0;
+    for (int c = 0; c < READ_PORTS; c++) begin
+      logic [PORT_W-1:0] group;
+      logic              free;
+      group = PORT_W'(c) + rotate;
+      free  = running && (!cr_valid[c] || fill.miss_ready[c]);
+      for (int k = GROUP_BANKS - 1; k >= 0; k--) begin
+        logic [MEMBER_W-1:0] member;
+        member = group_ptr[group] + MEMBER_W'(k);
+        if (bank_mem_valid[{member, group}]) begin
+          channel_load[c]   = free;
+          channel_bank[c]   = {member, group};
+          channel_member[c] = member;
+        end
       end
-    end
-
-    channel_load = '0;
-    channel_bank = '0;
-    for (int b = 0; b < CACHE_BANKS; b++) begin
-      if (bank_mem_ready[b]) begin
-        channel_load[bank_channel[b]] = 1'b1;
-        channel_bank[bank_channel[b]] = BANK_W'(b);
+      if (channel_load[c]) begin
+        bank_mem_ready[channel_bank[c]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      miss_ptr <= '0;
-      cr_valid <= '0;
+      rotate    <= '0;
+      group_ptr <= '0;
+      cr_valid  <= '0;
     end else begin
-      if (miss_any) begin
-        miss_ptr <= miss_last + 1'b1;
-      end
+      rotate <= rotate + 1'b1;
       for (int c = 0; c < READ_PORTS; c++) begin
         if (channel_load[c]) begin
+          group_ptr[PORT_W'(c)+rotate] <= channel_member[c] + 1'b1;
           cr_valid[c] <= 1'b1;
         end else if (fill.miss_ready[c]) begin
           cr_valid[c] <= 1'b0;
