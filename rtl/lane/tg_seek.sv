@@ -18,7 +18,7 @@ module tg_seek
 
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
 
-  function automatic block_t extract(input logic [LINE_W-1:0] data, input logic [SUB_W-1:0] index);
+  function automatic block_t probe_keys(input logic [LINE_W-1:0] data, input logic [SUB_W-1:0] index);
     block_t keys;
     int     sub;
     sub = int'(index) & (BLOCKS_LINE - 1);
@@ -28,7 +28,7 @@ module tg_seek
     return keys;
   endfunction
 
-  function automatic logic [SLOT_W-1:0] first_set(input logic [BLOCK_IDS-1:0] mask);
+  function automatic logic [SLOT_W-1:0] lowest_slot(input logic [BLOCK_IDS-1:0] mask);
     logic [SLOT_W-1:0] slot;
     slot = '0;
     for (int i = BLOCK_IDS - 1; i >= 0; i--) begin
@@ -58,8 +58,8 @@ module tg_seek
   logic [BLK_W-1:0]     half_span;
 
   always_comb begin
-    keys_a        = extract(line_a, in.state.probe_a[SUB_W-1:0]);
-    keys_b        = extract(line_b, in.state.probe_b[SUB_W-1:0]);
+    keys_a        = probe_keys(line_a, in.state.probe_a[SUB_W-1:0]);
+    keys_b        = probe_keys(line_b, in.state.probe_b[SUB_W-1:0]);
     last_pos      = in.end_pos - POS_W'(1);
     last_block    = last_pos[POS_W-1:SLOT_W];
     end_slot      = last_pos[SLOT_W-1:0];
@@ -189,8 +189,8 @@ module tg_seek
     s2_any_b       <= |ge_b;
     s2_first_a     <= ge_a[0];
     s2_first_b     <= ge_b[0];
-    s2_slot_a      <= first_set(ge_a);
-    s2_slot_b      <= first_set(ge_b);
+    s2_slot_a      <= lowest_slot(ge_a);
+    s2_slot_b      <= lowest_slot(ge_b);
     s2_last_a      <= s1_last_a;
     s2_last_b      <= s1_last_b;
     s2_from_slot   <= s1_from_slot;
