@@ -299,9 +299,16 @@ error is found.
 The model leaves out invalidate, reset, the query field, fairness among more
 than two lanes, the miss channel allocator and the other banks (their
 contention appears only as the held queue head). With one way the replacement
-choice is trivial. No run with two ways and three lines was made, so tree
-replacement and the meeting of two fills in one set are covered by the
-testbench alone.
+choice is trivial.
+
+Two further runs were made with changed constants, outside ``make model``.
+With three lines, two ways and one tag per lane (LINES = 3, WAYS = 2,
+TAGS = 1), the model explores 186,082 states in 36 seconds and finds no
+error, which covers replacement and two fills meeting in one set but not a
+full waiter list. With three lines, two ways and the tags above, every safety
+property holds over about 4.0 million states (about ten minutes on eight
+threads), but the liveness proof did not finish within fifteen minutes, so
+that run decides nothing about deadlock.
 
 The design was checked by removing each rule in turn. Each removal gave a
 counterexample, and each became a directed phase of the testbench.
@@ -393,9 +400,10 @@ builds and passes in Verilator with assertions on.
 ==================
 
 The synthesis tool's estimate at the slow corner (RVT cells, the layout
-estimated, ports given a fifth of the period) was run on one bank of the
-default build and on the whole unit of the pnr build, both at 1739 ps. Both
-meet the clock. The latest path of the unit runs from ``fill_valid`` to
+estimated, ports given a fifth of the period) was run at 1739 ps on one bank
+of the default build, on the whole unit of the pnr build, and on the whole
+unit with eight lanes and 64 KiB. All three meet the clock. The whole unit of
+the default build was not synthesized. The latest path of the unit runs from ``fill_valid`` to
 ``fill_ready``, because a fill channel's ready depends on the banks that the
 other channels target in the same cycle. A first version of the miss channel
 allocator, which ranked all sixteen banks in one cycle, missed the clock by
