@@ -681,9 +681,11 @@ module tb_cmd;
   // ==========================================================================
   // Plan broadcast monitor and slot bookkeeping
   // ==========================================================================
-  plan_wr_t seen_plan [QUERIES] [$];
-  int       slot_desc [QUERIES];
-  qstate_e  last_state[QUERIES];
+  plan_wr_t        seen_plan  [QUERIES] [$];
+  int              slot_desc  [QUERIES];
+  qstate_e         last_state [QUERIES];
+  logic     [15:0] held_tag   [QUERIES];
+  status_e         held_status[QUERIES];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -693,6 +695,16 @@ module tb_cmd;
       if (plan.valid) seen_plan[plan.wr.query].push_back(plan.wr);
       for (int q = 0; q < QUERIES; q++) begin
         last_state[q] <= csr.q_state[q];
+        // Q_STATE keeps the previous query's tag and status while loading
+        if (csr.q_state[q] != QS_FREE && last_state[q] == QS_FREE) begin
+          held_tag[q]    <= csr.q_tag[q];
+          held_status[q] <= csr.q_status[q];
+        end
+        if ((csr.q_state[q] == QS_LOAD || csr.q_state[q] == QS_FREE) && last_state[q] == QS_LOAD
+            && (csr.q_tag[q] != held_tag[q] || csr.q_status[q] != held_status[q])) begin
+          errors++;
+          $error("slot %0d changed its Q_STATE tag or status before running", q);
+        end
         // Slot taken: it must be the lowest free one
         if (csr.q_state[q] == QS_LOAD && last_state[q] == QS_FREE) begin
           int index;
@@ -716,6 +728,13 @@ module tb_cmd;
         if (csr.q_state[q] == QS_RUN && last_state[q] == QS_LOAD) begin
           plan_wr_t expected[$];
           desc_t    d;
+          if (csr.q_tag[q] != 16'(get_bytes(
+                  descs[slot_desc[q]].desc, 6, 2
+              )) || csr.q_status[q] != ST_OK) begin
+            errors++;
+            $error("slot %0d runs with Q_STATE tag 0x%04x status %0d", q, csr.q_tag[q],
+                   csr.q_status[q]);
+          end
           d = descs[slot_desc[q]];
           if (d.fault != FAULT_NONE) begin
             errors++;
