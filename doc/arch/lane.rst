@@ -289,7 +289,8 @@ P1     tg_step                  Operand select from the frames of every depth
 P2     tg_step                  Operands registered. tg_seek, tg_isect and the list checkers start. Local stage 1
 P3     tg_step                  Unit stage 2. Local stage 2
 P4     tg_step                  Unit stage 3. Local stage 3
-P5     tg_step, tg_ctx          Write-back: frame and scratch write, next operation, result message, error event, count
+P5     tg_step                  Write-back: frame and scratch write, next operation, result message, error event, count
+P6     tg_ctx                   Write-back record registered: summary update, result queue push, count add, error event
 ====== ======================== ===============================================
 
 The local stages compute what tg_seek and tg_isect do not. They hold the upper
@@ -301,8 +302,12 @@ binding, the offset checks and the label bit selects. Each stage holds at most
 one 32-bit add or compare in series, apart from the 40-bit position adds.
 
 Because every frame RAM is read at P0 and written at P5, and a context has one
-operation in flight, a read never meets a write of the same context. Counts are
-added after P5 in two registered 32-bit halves.
+operation in flight, a read never meets a write of the same context. The
+summary is updated at P6, so the next operation of the context is picked at
+least one cycle after its frame write. Counts are added after P6 in two
+registered 32-bit halves. A line read that hits in the cache brings a context
+back to the scheduler about 9 cycles plus the cache latency after it was
+picked.
 
 7 Operations
 ============
@@ -504,7 +509,27 @@ a_next_pair           A paired probe is ordered
 a_binary_span         A binary search step has a span of two or more
 ===================== ========================================================
 
-13 Limits of this release
+13 Timing
+=========
+
+Each lane module was synthesized alone against the ASAP7 RVT slow-corner cells
+at a 1739 ps clock, with 150 ps of input and output delay. The results,
+judged by the synthesis tool's estimate of the layout, are listed below.
+
+============ ======= ===================== ====================================
+Module       Cells   Slack at 1739 ps      Longest path
+============ ======= ===================== ====================================
+tg_seek      11,239  1 ps                  Met, with about 800 ps more when built for speed
+tg_isect     15,209  18 ps                 Met, with about 1,080 ps more when built for speed
+tg_err_lane  2,187   370 ps                Met
+tg_ctx       41,350  0 ps                  Issue stage: context select and line address add
+tg_step      105,028 17 ps                 Write-back next-operation logic (before the P6 register)
+============ ======= ===================== ====================================
+
+The tg_step figure includes its frame, scratch and pair buffer RAMs on
+register file macros. No layout was run.
+
+14 Limits of this release
 =========================
 
 The merge stream engine, splitting, ordered mode and the grouped form are not

@@ -260,9 +260,24 @@ module tg_ctx
   // ==========================================================================
   // Write-back apply
   // ==========================================================================
+  // The write-back record is registered here, so the next-operation logic of
+  // the step datapath ends at a flop inside its own unit.
+  wb_t  wb_r;
   logic wb_kill;
 
-  assign wb_kill = wb.valid && ctl.kill[query[wb.ctx]];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_r.valid <= 1'b0;
+    end else begin
+      wb_r.valid <= wb.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wb_r[$bits(wb_t)-2:0] <= wb[$bits(wb_t)-2:0];
+  end
+
+  assign wb_kill = wb_r.valid && ctl.kill[query[wb_r.ctx]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -308,21 +323,21 @@ module tg_ctx
         end
 
         // write-back
-        if (wb.valid && (wb.ctx == CTX_W'(c))) begin
+        if (wb_r.valid && (wb_r.ctx == CTX_W'(c))) begin
           in_pipe[c] <= 1'b0;
-          op[c]      <= wb.op;
-          depth[c]   <= wb.depth;
-          sub[c]     <= wb.sub;
-          base[c]    <= wb.base;
-          off_a[c]   <= wb.off_a;
-          off_b[c]   <= wb.off_b;
-          pair[c]    <= wb.pair && !wb.local_op;
-          if (wb.free || wb_kill) begin
+          op[c]      <= wb_r.op;
+          depth[c]   <= wb_r.depth;
+          sub[c]     <= wb_r.sub;
+          base[c]    <= wb_r.base;
+          off_a[c]   <= wb_r.off_a;
+          off_b[c]   <= wb_r.off_b;
+          pair[c]    <= wb_r.pair && !wb_r.local_op;
+          if (wb_r.free || wb_kill) begin
             state[c] <= CTX_IDLE;
-          end else if (wb.local_op) begin
+          end else if (wb_r.local_op) begin
             local_rdy[c] <= 1'b1;
           end else begin
-            need[c] <= wb.pair ? 2'b11 : 2'b01;
+            need[c] <= wb_r.pair ? 2'b11 : 2'b01;
           end
         end
 
@@ -378,14 +393,14 @@ module tg_ctx
       c1_valid <= 1'b0;
       c2_valid <= 1'b0;
     end else begin
-      c1_valid <= wb.valid && wb.count_valid && !wb_kill;
+      c1_valid <= wb_r.valid && wb_r.count_valid && !wb_kill;
       c2_valid <= c1_valid && c1_sum[KEY_W];
     end
   end
 
   always_ff @(posedge clk) begin
-    c1_ctx <= wb.ctx;
-    c1_inc <= wb.count_inc;
+    c1_ctx <= wb_r.ctx;
+    c1_inc <= wb_r.count_inc;
     c2_ctx <= c1_ctx;
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
@@ -414,17 +429,17 @@ module tg_ctx
 
   assign credit_take = loc_go && ((op[loc_pick[CTX_W-1:0]] == OP_EMIT)
                                  || (op[loc_pick[CTX_W-1:0]] == OP_FINISH));
-  assign res_push    = wb.valid && wb.res_valid && !wb_kill;
-  assign res_drop    = wb.valid && wb.res_valid && wb_kill;
+  assign res_push    = wb_r.valid && wb_r.res_valid && !wb_kill;
+  assign res_drop    = wb_r.valid && wb_r.res_valid && wb_kill;
   assign res_pop     = result.valid && result.ready;
 
   always_comb begin
-    res_in       = wb.res;
-    res_in.query = query[wb.ctx];
-    res_in.epoch = epoch[wb.ctx];
-    res_in.chunk = chunk[wb.ctx];
-    if ((wb.res.kind == RES_FINISH) && (qry[query[wb.ctx]].form == FORM_COUNT)) begin
-      res_in.count = {count_hi[wb.ctx], count_lo[wb.ctx]};
+    res_in       = wb_r.res;
+    res_in.query = query[wb_r.ctx];
+    res_in.epoch = epoch[wb_r.ctx];
+    res_in.chunk = chunk[wb_r.ctx];
+    if ((wb_r.res.kind == RES_FINISH) && (qry[query[wb_r.ctx]].form == FORM_COUNT)) begin
+      res_in.count = {count_hi[wb_r.ctx], count_lo[wb_r.ctx]};
     end
   end
 
@@ -485,14 +500,14 @@ module tg_ctx
     if (!rst_n) begin
       err.valid <= 1'b0;
     end else begin
-      err.valid <= wb.valid && wb.err_valid && !wb_kill;
+      err.valid <= wb_r.valid && wb_r.err_valid && !wb_kill;
     end
   end
 
   always_ff @(posedge clk) begin
-    err.ev.query <= query[wb.ctx];
-    err.ev.code  <= wb.err_code;
-    err.ev.addr  <= {base[wb.ctx] + (wb.err_half ? off_b[wb.ctx] : off_a[wb.ctx]), 6'b0};
+    err.ev.query <= query[wb_r.ctx];
+    err.ev.code  <= wb_r.err_code;
+    err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
   end
 
   logic [CTX_CNT_W-1:0] idle_count;
