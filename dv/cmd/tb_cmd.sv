@@ -686,6 +686,8 @@ module tb_cmd;
   qstate_e         last_state [QUERIES];
   logic     [15:0] held_tag   [QUERIES];
   status_e         held_status[QUERIES];
+  logic     [15:0] last_tag   [QUERIES];
+  status_e         last_status[QUERIES];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -694,11 +696,13 @@ module tb_cmd;
     end else begin
       if (plan.valid) seen_plan[plan.wr.query].push_back(plan.wr);
       for (int q = 0; q < QUERIES; q++) begin
-        last_state[q] <= csr.q_state[q];
+        last_state[q]  <= csr.q_state[q];
+        last_tag[q]    <= csr.q_tag[q];
+        last_status[q] <= csr.q_status[q];
         // Q_STATE keeps the previous query's tag and status while loading
         if (csr.q_state[q] != QS_FREE && last_state[q] == QS_FREE) begin
-          held_tag[q]    <= csr.q_tag[q];
-          held_status[q] <= csr.q_status[q];
+          held_tag[q]    <= last_tag[q];
+          held_status[q] <= last_status[q];
         end
         if ((csr.q_state[q] == QS_LOAD || csr.q_state[q] == QS_FREE) && last_state[q] == QS_LOAD
             && (csr.q_tag[q] != held_tag[q] || csr.q_status[q] != held_status[q])) begin
