@@ -24,11 +24,18 @@ ELAB_RUN  = $(SYNTH) lint --top $(1) --rules chip --no-latches \
             $(foreach m,$(3),--ours $(m) --blackbox $(basename $(notdir $(m)))) \
             $(addprefix -F ,$(2))
 
-# $(call SYNTH_RUN,TOP,FILE_LIST,SDC,NETLIST,STAGE_DIR,LIBERTY_FILES)
+# $(call SYNTH_RUN,TOP,FILE_LIST,SDC,NETLIST,STAGE_DIR,LIBERTY_FILES[,DONT_USE])
 # Liberty files go with the cells first and the macros last, because the first
-# file sets the time unit.
+# file sets the time unit. DONT_USE holds cell name patterns to bar.
 SYNTH_RUN = $(SYNTH) --top $(1) $(foreach l,$(6),--lib $(l)) --sdc $(3) \
+            $(foreach p,$(7),--dont-use '$(p)') \
             --threads $(NPROC) --same-polarity --stages $(5) -o $(4) -F $(2)
+
+# $(call SYNTH_REPORT,TOP,NETLIST,SDC,SYNTH_LOG,LIBERTY_FILES)
+# Times the written netlist against the SDC, counts its cells, registers and
+# macros, and takes the layout estimate from the log of SYNTH_RUN. It prints
+# the report and fails on any missing input or figure.
+SYNTH_REPORT = $(SYNTH) tools/synth_report.tcl $(1) $(2) $(3) $(4) $(5)
 
 # ----------------------------------------------------------------------------
 # Equivalence checker and router
