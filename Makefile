@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : Lint, tests, elaboration and protocol models
+# Makefile : Lint, tests, elaboration, synthesis and protocol models
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -40,11 +40,33 @@ UNIT_CHK_common  := rtl/common/tg_handshake_chk.sv rtl/common/tg_fifo_chk.sv \
 UNIT_TOPS        ?= $(or $(UNIT_TOPS_$(UNIT)),tg_$(UNIT))
 UNIT_LISTS       := rtl/common/common.f $(if $(filter common,$(UNIT)),,rtl/$(UNIT)/$(UNIT).f)
 
+# ----------------------------------------------------------------------------
+# Synthesis: make synth, make synth SYNTH_TOPS="tg_out tg_disp"
+# ----------------------------------------------------------------------------
+SYNTH_LIST       := rtl/tg_default.f
+SYNTH_SDC        := syn/tg_top.sdc
+SYNTH_SCRIPT     := tools/synth_report.tcl
+SYNTH_DIR        := build/syn
+SYNTH_UNITS      := tg_regs tg_cmd tg_err tg_disp tg_out tg_cache tg_mem tg_lane
+SYNTH_ALL        := $(SYNTH_UNITS) tg_top
+SYNTH_TOPS       ?= $(SYNTH_UNITS)
+ASAP7_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+                      AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                      OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                      SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(foreach m,$(MACRO_MODELS),$(ASAP7_LIB_DIR)/$(basename $(notdir $(m))).lib)
+SYNTH_LIBS       := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+SYNTH_SECTIONS   := 1 2 3 4 5 6 7 8 9
+# The platform bars these cells in layout, so synthesis bars them too
+SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
 
-.PHONY: lint test elab model lint-unit elab-unit clean
+.PHONY: lint test elab synth model lint-unit elab-unit clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
+.PHONY: $(addprefix synth-,$(SYNTH_ALL))
 
 # ============================================================================
 # Lint of every shipped build
@@ -93,6 +115,50 @@ elab-unit:
 	@$(call have,$(UNIT_LISTS) $(MACRO_MODELS))
 	@$(foreach t,$(UNIT_TOPS),echo "elab $(UNIT) $(subst :, ,$(t))"; \
 	  $(call ELAB_RUN,$(subst :, ,$(t)),$(UNIT_LISTS),$(MACRO_MODELS));)
+
+# ============================================================================
+# Synthesis of the default build at the ASAP7 slow corner
+# ============================================================================
+# Every top in SYNTH_TOPS is built alone from the default build list and the
+# one SDC into build/syn/TOP/, and build/syn/report.txt sums them up. The
+# default is the eight units. make synth SYNTH_TOPS=tg_out builds one unit,
+# and SYNTH_TOPS=tg_top the whole block.
+$(addprefix synth-,$(SYNTH_ALL)): synth-%:
+	@$(call need,$(SYNTH))
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call have,$(SYNTH_LIST) $(SYNTH_SDC) $(SYNTH_LIBS) $(SYNTH_SCRIPT))
+	@echo "synth $*"
+	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
+	@$(call SYNTH_RUN,$*,$(SYNTH_LIST),$(SYNTH_SDC),$(SYNTH_DIR)/$*/netlist.v,$(SYNTH_DIR)/$*/stages,$(SYNTH_LIBS),$(SYNTH_DONT_USE)) \
+	  >$(SYNTH_DIR)/$*/synth.log 2>&1 || \
+	  { tail -n 20 $(SYNTH_DIR)/$*/synth.log; echo "error: synthesis of $* failed" >&2; exit 1; }
+	@$(call have,$(SYNTH_DIR)/$*/netlist.v)
+	@$(call SYNTH_REPORT,$*,$(SYNTH_DIR)/$*/netlist.v,$(SYNTH_SDC),$(SYNTH_DIR)/$*/synth.log,$(SYNTH_LIBS)) \
+	  >$(SYNTH_DIR)/$*/report.txt 2>$(SYNTH_DIR)/$*/report.log || \
+	  { tail -n 20 $(SYNTH_DIR)/$*/report.log; echo "error: report of $* failed" >&2; exit 1; }
+	@for s in $(SYNTH_SECTIONS); do \
+	  grep -q "^$$s " $(SYNTH_DIR)/$*/report.txt || \
+	    { echo "error: section $$s missing in $(SYNTH_DIR)/$*/report.txt" >&2; exit 1; }; \
+	done
+	@grep -q '^summary| ' $(SYNTH_DIR)/$*/report.txt || \
+	  { echo "error: no summary line in $(SYNTH_DIR)/$*/report.txt" >&2; exit 1; }
+	@sed -n '/^1 Summary/,/^Verdict/p' $(SYNTH_DIR)/$*/report.txt | tail -n +3
+
+synth: $(addprefix synth-,$(SYNTH_TOPS))
+	@{ echo "Synthesis of $(SYNTH_LIST) at $(SYNTH_SDC), one line per top."; \
+	   echo "Slacks in ps: the layout estimate of synthesis, the netlist's own"; \
+	   echo "path report, and the lower of the two, which gives the verdict."; \
+	   echo; \
+	   printf '%-10s %9s %9s %6s %9s %9s %9s %-7s %s\n' Top Cells Registers Macros \
+	     Estimate Netlist Verdict Timing "Macros by type"; \
+	   for t in $(SYNTH_TOPS); do \
+	     grep -h '^summary| ' $(SYNTH_DIR)/$$t/report.txt; \
+	   done | awk '{ low = ($$6 < $$7) ? $$6 : $$7; \
+	     printf "%-10s %9d %9d %6d %9.1f %9.1f %9.1f %-7s %s\n", $$2, $$3, $$4, $$5, \
+	       $$6, $$7, low, (low < 0) ? "missed" : "met", ($$8 == "") ? "none" : $$8 }'; \
+	   echo; \
+	   echo "Each top's paths are in $(SYNTH_DIR)/TOP/report.txt."; \
+	 } | tee $(SYNTH_DIR)/report.txt
 
 # ============================================================================
 # Protocol models, outside CI
