@@ -117,7 +117,7 @@ var
   req      : array [lane_t] of array [tag_t] of record busy : boolean; line : line_t; errseen : boolean; end;
 
 -- ============================================================================
--- Helpers
+-- Functions
 -- ============================================================================
 procedure ClearStage(var s : stage_t);
 begin

@@ -312,7 +312,7 @@ module tb_cache;
   end
 
   // ==========================================================================
-  // Sequencing helpers
+  // Sequencing tasks
   // ==========================================================================
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
