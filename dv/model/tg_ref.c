@@ -331,6 +331,12 @@ static int tuple_order(const void *a, const void *b) {
   return 0;
 }
 
+static int tuple_order_n(const uint32_t *x, const uint32_t *y, int nvars) {
+  for (int v = 0; v < nvars; v++)
+    if (x[v] != y[v]) return x[v] < y[v] ? -1 : 1;
+  return 0;
+}
+
 static void print_tuple(const char *what, const uint32_t *t, int nvars) {
   fprintf(stderr, "  %s (", what);
   for (int v = 0; v < nvars; v++) fprintf(stderr, "%s0x%08x", v ? ", " : "", t[v]);
@@ -370,19 +376,29 @@ int tg_sb_check(int h, long long seen, int ordered, int subset) {
     bad++;
   }
 
+  /* ordered: strictly increasing, and with LIMIT the first tuples */
   if (ordered) {
-    if (subset && (uint64_t)seen > nwant) bad++;
-    for (uint64_t t = 0; t < (uint64_t)seen && t < nwant; t++)
-      if (memcmp(got + t * nvars, want + t * nvars, 4 * nvars)) {
+    for (uint64_t t = 1; t < (uint64_t)seen; t++)
+      if (tuple_order_n(got + (t - 1) * nvars, got + t * nvars, nvars) >= 0) {
         if (bad < 10) {
-          fprintf(stderr, "tg_sb: ordered tuple %llu differs\n", (unsigned long long)t);
-          print_tuple("seen", got + t * nvars, nvars);
-          print_tuple("expected", want + t * nvars, nvars);
+          fprintf(stderr, "tg_sb: ordered output does not increase at tuple %llu\n", (unsigned long long)t);
+          print_tuple("before", got + (t - 1) * nvars, nvars);
+          print_tuple("at", got + t * nvars, nvars);
         }
         bad++;
+        break;
       }
-    free(got);
-    return bad;
+    if (subset)
+      for (uint64_t t = 0; t < (uint64_t)seen && t < nwant; t++)
+        if (tuple_order_n(got + t * nvars, want + t * nvars, nvars)) {
+          if (bad < 10) {
+            fprintf(stderr, "tg_sb: ordered tuple %llu is not the reference's\n", (unsigned long long)t);
+            print_tuple("seen", got + t * nvars, nvars);
+            print_tuple("expected", want + t * nvars, nvars);
+          }
+          bad++;
+          break;
+        }
   }
 
   /* multiset: sort both, then merge */

@@ -319,6 +319,7 @@ module tb;
   // ==========================================================================
   longint cycle = 0;
   longint watchdog_limit = 20_000_000;
+  longint budget_base = 400_000;
   int     errors = 0;
   string  cases_dir = "dv/tests/cases";
   string  case_name = "rmat_s6";
@@ -563,16 +564,72 @@ module tb;
   // ==========================================================================
   // Register access
   // ==========================================================================
+  // One process drives the register master, so that its tasks are expanded
+  // once and not at every call site.
+  typedef struct {
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } reg_request_t;
+
+  typedef struct {
+    logic [31:0] data;
+    logic [1:0]  resp;
+  } reg_response_t;
+
+  mailbox #(reg_request_t)  reg_requests = new();
+  mailbox #(reg_response_t) reg_responses = new();
+  semaphore                 reg_lock = new(1);
+
+  initial begin
+    reg_request_t  request;
+    reg_response_t response;
+    forever begin
+      reg_requests.get(request);
+      response.data = 'x;
+      if (request.write) host.write(request.addr, request.data, request.strb, response.resp);
+      else host.read(request.addr, response.data, response.resp);
+      reg_responses.put(response);
+    end
+  end
+
+  task automatic reg_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [31:0] read_data, output logic [1:0] resp);
+    reg_request_t  request;
+    reg_response_t response;
+    request.write = write;
+    request.addr  = addr;
+    request.data  = data;
+    request.strb  = strb;
+    reg_lock.get(1);
+    reg_requests.put(request);
+    reg_responses.get(response);
+    reg_lock.put(1);
+    read_data = response.data;
+    resp      = response.resp;
+  endtask
+
+  // Drop requests and responses cut short by a reset.
+  function automatic void reg_flush();
+    reg_request_t  request;
+    reg_response_t response;
+    while (reg_requests.try_get(request) > 0) ;
+    while (reg_responses.try_get(response) > 0) ;
+    reg_lock = new(1);
+  endfunction
+
   task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [1:0] expect_resp = RESP_OKAY);
-    logic [1:0] resp;
-    host.write(addr, data, 4'hF, resp);
-    if (resp !== expect_resp) fail($sformatf("write of 0x%03x answered %0d, expected %0d", addr, resp, expect_resp));
+    logic [31:0] unused;
+    logic [1:0]  resp;
+    reg_access(1'b1, addr, data, 4'hF, unused, resp);
+    if (resp !== expect_resp && rst_n) fail($sformatf("write of 0x%03x answered %0d, expected %0d", addr, resp, expect_resp));
   endtask
 
   task automatic reg_read(logic [11:0] addr, output logic [31:0] data, input logic [1:0] expect_resp = RESP_OKAY);
     logic [1:0] resp;
-    host.read(addr, data, resp);
-    if (resp !== expect_resp) fail($sformatf("read of 0x%03x answered %0d, expected %0d", addr, resp, expect_resp));
+    reg_access(1'b0, addr, 32'h0, 4'h0, data, resp);
+    if (resp !== expect_resp && rst_n) fail($sformatf("read of 0x%03x answered %0d, expected %0d", addr, resp, expect_resp));
   endtask
 
   task automatic reg_read64(logic [11:0] addr, output longint value);
@@ -594,6 +651,7 @@ module tb;
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (cycles_low) @(posedge clk);
+    reg_flush();
     rst_n <= 1'b1;
   endtask
 
@@ -702,6 +760,9 @@ module tb;
     reg_read(slot_reg(slot, SLOT_STATE), state);
     if (state[31:16] != queries[index].tag || state[2:0] == 0) return;
     reg_read(slot_reg(slot, SLOT_OUT_PROD), produced);
+    if (produced > queries[index].ring_writes)
+      fail($sformatf("query %0d: OUT_PROD %0d in slot %0d, but only %0d lines were written", index, produced, slot,
+                     queries[index].ring_writes));
     upto = produced;
     if (queries[index].consume == CONSUME_SLOW && upto > queries[index].cons) begin
       upto = queries[index].cons + 1;
@@ -865,8 +926,10 @@ module tb;
           fail($sformatf("query %0d: COUNT register %0d, record %0d", index, value_count, count));
         if (value_reads != reads)
           fail($sformatf("query %0d: READS register %0d, record %0d", index, value_reads, reads));
-        if (value_cycles != cycles)
-          fail($sformatf("query %0d: CYCLES register %0d, record %0d", index, value_cycles, cycles));
+        // The register may go on counting through the record write, which the
+        // datasheet leaves open, so only a shorter count is an error.
+        if (value_cycles < cycles)
+          fail($sformatf("query %0d: CYCLES register %0d, below the record's %0d", index, value_cycles, cycles));
         if (produced != out_lines)
           fail($sformatf("query %0d: OUT_PROD %0d, record %0d", index, produced, out_lines));
       end
@@ -880,18 +943,19 @@ module tb;
     if (int'(produced - cmpl_cons) > (1 << cmpl_log2))
       fail($sformatf("CMPL_PROD %0d runs more than the ring ahead of CMPL_CONS %0d", produced, cmpl_cons));
 
-    // interrupt
+    // Interrupt. The clear of the previous service may have taken the bit of
+    // a record written while it was in flight, so either the level seen since
+    // that clear began or the status bit is enough.
     reg_read(REG_IRQ_STATUS, irq_status);
-    for (int w = 0; w < 16 && !irq_seen; w++) @(posedge clk);
-    if (!irq_seen) fail("completion record without interrupt");
-    if (!irq_status[0]) fail("completion record without IRQ_STATUS.COMPLETION");
+    for (int w = 0; w < 16 && !irq_seen && !irq_status[0]; w++) @(posedge clk);
+    if (!irq_seen && !irq_status[0]) fail("completion record without interrupt or IRQ_STATUS.COMPLETION");
 
     while (cmpl_cons != produced) begin
       process_record(cmpl_cons);
       cmpl_cons++;
     end
     reg_write(REG_CMPL_CONS, cmpl_cons);
-    irq_seen = 0;
+    irq_seen <= 0;
     reg_write(REG_IRQ_STATUS, 32'h1);
     repeat (4) @(posedge clk);
     reg_read(REG_IRQ_STATUS, irq_status);
@@ -917,40 +981,89 @@ module tb;
       foreach (active[a])
         if (queries[active[a]].doorbell_cycle == 0) queries[active[a]].doorbell_cycle = cycle;
     end
-    foreach (active[a]) missing |= queries[active[a]].slot < 0 && queries[active[a]].form != 1;
+    foreach (active[a]) missing |= queries[active[a]].slot < 0;
     if (missing) locate_slots();
     foreach (active[a]) consume(active[a]);
     service_completions();
   endtask
 
-  task automatic host_until_done(longint budget = 1_000_000);
+  // One host process follows every query, so that the host model is
+  // expanded once. Tests hand it queries and wait for them.
+  bit host_run = 1;
+  bit host_busy = 0;
+
+  initial begin
+    forever begin
+      if (rst_n && host_run && (pending.size() > 0 || active.size() > 0)) begin
+        host_busy = 1;
+        host_step();
+        host_busy = 0;
+      end else @(posedge clk);
+    end
+  end
+
+  task automatic host_until_done(longint budget = 0);
     longint start = cycle;
-    while (pending.size() > 0 || active.size() > 0) begin
-      host_step();
-      if (cycle - start > budget) begin
-        fail($sformatf("queries still running after %0d cycles", budget));
-        foreach (active[a])
-          $display("  query %0d tag 0x%04x slot %0d", active[a], queries[active[a]].tag, queries[active[a]].slot);
-        break;
-      end
+    if (budget == 0) budget = budget_base;
+    while ((pending.size() > 0 || active.size() > 0) && cycle - start <= budget) @(posedge clk);
+    if (pending.size() > 0 || active.size() > 0) begin
+      fail($sformatf("queries still running after %0d cycles", budget));
+      host_run = 0;
+      while (host_busy) @(posedge clk);
+      dump_state();
+      host_forget();
+      host_run = 1;
     end
   endtask
 
-  task automatic run_queries(int ids[$], longint budget = 1_000_000);
+  // Stop the host process between two steps.
+  task automatic host_pause();
+    host_run = 0;
+    while (host_busy) @(posedge clk);
+  endtask
+
+  // Forget the host's view of every query, after a reset or a time-out.
+  function automatic void host_forget();
+    foreach (pending[i]) queries[pending[i]].done = 1;
+    foreach (active[i]) queries[active[i]].done = 1;
+    pending.delete();
+    active.delete();
+  endfunction
+
+  task automatic dump_state();
+    logic [31:0] value;
+    foreach (active[a])
+      $display("  query %0d tag 0x%04x slot %0d consumed %0d written %0d", active[a], queries[active[a]].tag,
+               queries[active[a]].slot, queries[active[a]].cons, queries[active[a]].ring_writes);
+    foreach (pending[a]) $display("  query %0d not yet submitted", pending[a]);
+    for (int s = 0; s < QUERIES; s++) begin
+      reg_read(slot_reg(s, SLOT_STATE), value);
+      $write("  slot %0d Q_STATE 0x%08x", s, value);
+      reg_read(slot_reg(s, SLOT_OUT_PROD), value);
+      $write(" OUT_PROD %0d", value);
+      reg_read(slot_reg(s, SLOT_OUT_CONS), value);
+      $display(" OUT_CONS %0d", value);
+    end
+    reg_read(REG_STATUS, value);
+    $write("  STATUS 0x%08x", value);
+    reg_read(REG_DESC_CONS, value);
+    $write(" DESC_CONS %0d of %0d", value, desc_prod);
+    reg_read(REG_CMPL_PROD, value);
+    $display(" CMPL_PROD %0d", value);
+  endtask
+
+  task automatic run_queries(int ids[$], longint budget = 0);
     foreach (ids[i]) pending.push_back(ids[i]);
     host_until_done(budget);
   endtask
 
-  // Poll until the query has a slot, or until it is done.
+  // Wait until the query has a slot, or until it is done.
   task automatic wait_slot(int index, longint budget = 100_000);
     longint start = cycle;
-    while (queries[index].slot < 0 && !queries[index].done && cycle - start < budget) begin
-      host_step();
-      if (queries[index].slot < 0 && !queries[index].done) locate_slots();
-    end
+    while (queries[index].slot < 0 && !queries[index].done && cycle - start < budget) @(posedge clk);
   endtask
 
-  task automatic run_one(int index, longint budget = 1_000_000);
+  task automatic run_one(int index, longint budget = 0);
     int ids[$];
     ids.push_back(index);
     run_queries(ids, budget);
@@ -995,6 +1108,7 @@ module tb;
     rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test)) test = "regs";
     if ($value$plusargs("WATCHDOG=%d", value)) watchdog_limit = value;
+    if ($value$plusargs("BUDGET=%d", value)) budget_base = value;
     if (!$value$plusargs("CASES=%s", cases_dir)) find_cases();
     void'($value$plusargs("CASE=%s", case_name));
     $display("test %s, case %s, LANES %0d, CTX_PER_LANE %0d, BLOCK_IDS %0d, CACHE_KIB %0d", test, case_name, LANES,

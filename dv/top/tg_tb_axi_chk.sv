@@ -84,16 +84,35 @@ module tg_tb_axi_chk
   // ==========================================================================
   // Quiet in reset
   // ==========================================================================
-  // The block's VALID and READY outputs must be low in every cycle in which
-  // rst_n is low, not only from the first clock edge of reset onwards.
-  a_reset_quiet : assert property (@(posedge clk)
-    !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready || s_axil_rvalid ||
-                 (|m_axi_arvalid) || (|m_axi_rready) || m_axi_awvalid || m_axi_wvalid || m_axi_bready));
+  // From the second cycle of reset on, every VALID and READY output must be
+  // low. With +STRICT_RESET the first cycle of reset is held to the same rule,
+  // which a block with registered outputs can meet only by gating them.
+  bit strict_reset;
+  int reset_cycles;
 
-  a_reset_quiet_tb : assert property (@(posedge clk)
-    !rst_n && $past(!rst_n) |-> !(s_axil_awvalid || s_axil_wvalid || s_axil_arvalid ||
-                                  (|m_axi_arready) || (|m_axi_rvalid) || m_axi_awready || m_axi_wready ||
-                                  m_axi_bvalid));
+  initial strict_reset = $test$plusargs("STRICT_RESET");
+
+  always @(posedge clk) reset_cycles <= rst_n ? 0 : reset_cycles + 1;
+
+  wire block_active = s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready || s_axil_rvalid ||
+                      (|m_axi_arvalid) || (|m_axi_rready) || m_axi_awvalid || m_axi_wvalid || m_axi_bready;
+
+  wire tb_active = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid || (|m_axi_arready) || (|m_axi_rvalid) ||
+                   m_axi_awready || m_axi_wready || m_axi_bvalid;
+
+  a_reset_quiet : assert property (@(posedge clk) !rst_n && reset_cycles > 0 |-> !block_active)
+    else $error("VALID or READY output high in reset: axil aw/w/b/ar/r %b%b%b%b%b, arvalid %b, rready %b, awvalid %b, wvalid %b, bready %b",
+                $sampled(s_axil_awready), $sampled(s_axil_wready), $sampled(s_axil_bvalid),
+                $sampled(s_axil_arready), $sampled(s_axil_rvalid), $sampled(m_axi_arvalid),
+                $sampled(m_axi_rready), $sampled(m_axi_awvalid), $sampled(m_axi_wvalid), $sampled(m_axi_bready));
+
+  a_reset_quiet_first : assert property (@(posedge clk) strict_reset && !rst_n |-> !block_active)
+    else $error("VALID or READY output high in the first cycle of reset: axil aw/w/b/ar/r %b%b%b%b%b, arvalid %b, rready %b, awvalid %b, wvalid %b, bready %b",
+                $sampled(s_axil_awready), $sampled(s_axil_wready), $sampled(s_axil_bvalid),
+                $sampled(s_axil_arready), $sampled(s_axil_rvalid), $sampled(m_axi_arvalid),
+                $sampled(m_axi_rready), $sampled(m_axi_awvalid), $sampled(m_axi_wvalid), $sampled(m_axi_bready));
+
+  a_reset_quiet_tb : assert property (@(posedge clk) !rst_n && reset_cycles > 0 |-> !tb_active);
 
   // ==========================================================================
   // Known values on valid channels

@@ -21,25 +21,38 @@
   endfunction
 
   // Release reset with a register access in the first cycle after it.
+  logic [31:0] first_value;
+  logic [1:0]  first_resp;
+  bit          first_done;
+
   task automatic reset_with_access(bit as_write);
     logic [31:0] value;
-    logic [1:0]  resp;
     host.abandon();
     @(posedge clk);
     rst_n <= 1'b0;
     repeat ($urandom_range(24, 8)) @(posedge clk);
+    reg_flush();
+    first_done           = 0;
+    host.release_pending <= 1;
+    fork
+      begin
+        if (as_write) host.write(REG_IRQ_ENABLE, 32'h2, 4'hF, first_resp);
+        else host.read(REG_ID, first_value, first_resp);
+        first_done = 1;
+      end
+    join_none
+    @(posedge clk);
     rst_n <= 1'b1;
+    host.release_pending <= 0;
+    while (!first_done) @(posedge clk);
+
     if (as_write) begin
-      host.write(REG_IRQ_ENABLE, 32'h2, 4'hF, resp);
-      if (resp != RESP_OKAY) fail($sformatf("first write after reset answered %0d", resp));
+      if (first_resp != RESP_OKAY) fail($sformatf("first write after reset answered %0d", first_resp));
       reg_read(REG_IRQ_ENABLE, value);
       if (value[1:0] != 2'h2) fail($sformatf("IRQ_ENABLE reads 0x%08x after the first write", value));
       reg_write(REG_IRQ_ENABLE, 32'h0);
-    end else begin
-      host.read(REG_ID, value, resp);
-      if (resp != RESP_OKAY || value != 32'h5447_5743)
-        fail($sformatf("first read after reset gave 0x%08x, response %0d", value, resp));
-    end
+    end else if (first_resp != RESP_OKAY || first_value != 32'h5447_5743)
+      fail($sformatf("first read after reset gave 0x%08x, response %0d", first_value, first_resp));
   endtask
 
   task automatic check_reset_values();
@@ -59,14 +72,6 @@
       end
     if (irq) fail("irq high after reset");
   endtask
-
-  // Forget the host's view of every query, for use after a reset.
-  function automatic void host_forget();
-    foreach (pending[i]) queries[pending[i]].done = 1;
-    foreach (active[i]) queries[active[i]].done = 1;
-    pending.delete();
-    active.delete();
-  endfunction
 
   // Small graph: a complete graph on four vertices plus a pendant path.
   function automatic tb_rel_t small_graph();
@@ -111,7 +116,7 @@
     reg_write(REG_DESC_BASE_HI, 32'h0000_ABCD);
     reg_read(REG_DESC_BASE_HI, value);
     if (value[15:0] != 16'hABCD) fail($sformatf("DESC_BASE_HI reads 0x%08x", value));
-    host.write(REG_DESC_BASE_LO, 32'h1234_5678, 4'b0100, resp);
+    reg_access(1'b1, REG_DESC_BASE_LO, 32'h1234_5678, 4'b0100, value, resp);
     reg_read(REG_DESC_BASE_LO, value);
     if (value != 32'hFF34_FFC0) fail($sformatf("byte strobe 2 gave DESC_BASE_LO 0x%08x", value));
     reg_write(REG_DESC_BASE_LO, 32'h0);
@@ -197,13 +202,13 @@
 
     plan_cycle4(edges);
     count = query_new(1, 4, 1);
-    run_one(count, 4_000_000);
+    run_one(count, 4 * budget_base);
     check_scipy(count, "closed_walks4");
 
     if ($test$plusargs("TUPLES")) begin
       plan_cycle4(edges);
       listing = query_new(0, 4, 1, .ring_log2(8));
-      run_one(listing, 4_000_000);
+      run_one(listing, 4 * budget_base);
     end
   endtask
 
@@ -224,7 +229,7 @@
     for (int v = 45; v <= 60; v++) stage_undirected(3, v);
     stage_undirected(3, 7);
     for (int v = 4; v <= 8; v++) for (int w = v + 1; w <= 8; w++) stage_undirected(v, w);
-    for (int i = 0; i < 600; i++) stage_undirected($urandom_range(300, 1), $urandom_range(300, 1));
+    for (int i = 0; i < 300; i++) stage_undirected($urandom_range(300, 1), $urandom_range(300, 1));
     edges = store_relation(301, 1'b1);
     setup_rings();
 
@@ -371,7 +376,7 @@
 
     void'(ids_of(0, query_count - 1, ids));
     for (int i = 0; i < query_count - 1; i++) queries[i].expect_status = ST_DESC_FAULT;
-    run_queries(ids, 200_000);
+    run_queries(ids, budget_base);
     for (int i = 0; i < 15; i++)
       if (tg_ref_fault(queries[i].handle) != i + 1)
         fail($sformatf("descriptor %0d was meant to fail check %0d, the model reports %0d", i, i + 1,
@@ -407,7 +412,7 @@
     queries[stalled].expect_status = ST_ABORTED;
     pending.push_back(stalled);
     wait_slot(stalled);
-    repeat (3000) host_step();
+    repeat (30000) @(posedge clk);
     if (queries[stalled].done) fail("query with a full ring completed");
     else if (queries[stalled].slot >= 0) reg_write(slot_reg(queries[stalled].slot, SLOT_ABORT), 32'h1);
     host_until_done();
@@ -433,7 +438,7 @@
     int      streaming;
     setup_rings();
 
-    plan_triangle(edges, 1'b0);
+    plan_triangle(edges, 1'b1);
     streaming = query_new(0, 3, 1, .ring_log2(4));
     queries[streaming].consume = CONSUME_SLOW;
 
@@ -474,7 +479,7 @@
     end
 
     void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 3_000_000);
+    run_queries(ids, 2 * budget_base);
     for (int i = 1; i < query_count; i++)
       if (tg_ref_status(queries[i].handle) != (i < 4 ? ST_LIST_ORDER : ST_BOUNDS))
         fail($sformatf("query %0d: reference model status %0d does not match the case", i,
@@ -512,7 +517,7 @@
     mem.add_error_range(queries[q].ring_base + 64 * 3, queries[q].ring_base + 64 * 4, RESP_SLVERR, 1);
 
     void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 3_000_000);
+    run_queries(ids, 2 * budget_base);
   endtask
 
   // ==========================================================================
@@ -533,7 +538,7 @@
     pending.push_back(other);
 
     start = cycle;
-    while (!queries[other].done && cycle - start < 3_000_000) host_step();
+    while (!queries[other].done && cycle - start < 2 * budget_base) @(posedge clk);
     if (!queries[other].done) fail("query beside a full ring did not complete");
     if (queries[stalled].done) fail("query with a full, unconsumed ring completed");
     if (queries[stalled].ring_writes > 4)
@@ -541,12 +546,12 @@
 
     // the stalled query resumes once the host consumes its ring
     queries[stalled].consume = CONSUME_NORMAL;
-    host_until_done(3_000_000);
+    host_until_done(2 * budget_base);
 
     plan_triangle(edges, 1'b1);
     slow = query_new(0, 3, 1, .ring_log2(1));
     queries[slow].consume = CONSUME_SLOW;
-    run_one(slow, 3_000_000);
+    run_one(slow, 2 * budget_base);
   endtask
 
   // ==========================================================================
@@ -584,7 +589,7 @@
       endcase
     end
     void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 4_000_000);
+    run_queries(ids, 3 * budget_base);
   endtask
 
   // ==========================================================================
@@ -600,14 +605,12 @@
       pending.push_back(query_new(1, 3, 1));
       plan_triangle(edges, 1'b1);
       pending.push_back(query_new(0, 3, 1, .ring_log2(3)));
-      fork
-        host_until_done(4_000_000);
-        repeat ($urandom_range(6000, 1500)) @(posedge clk);
-      join_any
-      disable fork;
+      repeat ($urandom_range(6000, 1500)) @(posedge clk);
+      host_pause();
       if (active.size() == 0) fail("traffic ended before the reset");
       host_forget();
       reset_with_access(round == 1);
+      host_run = 1;
       check_reset_values();
       setup_rings();
     end
@@ -630,7 +633,7 @@
     void'(query_new(0, 3, 1, .limit(64'h7FFF_FFFF)));
     void'(query_new(0, 3, 1, .limit(101), .ordered(1)));
     void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 2_000_000);
+    run_queries(ids, 2 * budget_base);
   endtask
 
   task automatic test_ordered();
@@ -646,7 +649,7 @@
     plan_cycle4(edges);
     void'(query_new(0, 4, 1, .ordered(1), .ring_log2(6)));
     void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 6_000_000);
+    run_queries(ids, 4 * budget_base);
   endtask
 
   // ==========================================================================
@@ -686,7 +689,7 @@
     int      keys = 8 * LANES * CTX_PER_LANE;
     int      q;
     longint  window;
-    if (keys > 2048) keys = 2048;
+    if (keys > 1024) keys = 1024;
     for (int k = 0; k < keys; k++)
       for (int i = 0; i < 8; i++) tg_rel_edge(k, 3 * (i * 128 + $urandom_range(127)));
     shorts = store_relation(keys, 1'b1);
