@@ -5,7 +5,8 @@
 `timescale 1ns / 1ps
 
 module tb_lane_smoke #(
-  parameter int NV = 40
+  parameter int NV       = 40,
+  parameter int WATCHDOG = 200000
 );
   import tg_pkg::*;
 
@@ -50,6 +51,7 @@ module tb_lane_smoke #(
   localparam longint NBR_BASE = 64'h2_0000;
   localparam longint LBL_BASE = 64'h3_0000;
   localparam int     RES_QUEUE_SLACK = 40;
+  localparam int     RANDOM_PLANS    = 24;
 
   bit              adj [NV][NV];
   int              off [NV+1];
@@ -154,6 +156,7 @@ module tb_lane_smoke #(
 
   pending_t pending [$];
   longint unsigned cycle;
+  longint unsigned last_progress;
   int retry_pct;
   int reads;
   longint bad_line;
@@ -268,6 +271,142 @@ module tb_lane_smoke #(
   endfunction
 
   // ==========================================================================
+  // Random plans over several relations
+  // ==========================================================================
+  localparam int     RELS      = 3;
+  localparam longint RAND_BASE = 64'h10_0000;
+
+  bit     radj [RELS][NV][NV];
+  int     rn   [RELS];
+  bit     rlabel [LEVELS][NV];
+  var_t   rvar [LEVELS];
+  int     rnvars;
+  longint unsigned ref_total;
+  int     ref_tuples [string];
+
+  task automatic build_relations();
+    rel_t recs [$];
+    mem.delete();
+    for (int r = 0; r < RELS; r++) begin
+      int density;
+      int pos;
+      longint ob;
+      longint nb;
+      density = $urandom_range(8, 45);
+      case ($urandom_range(0, 5))
+        0:       rn[r] = NV / 2;
+        1:       rn[r] = (3 * NV) / 4;
+        2:       rn[r] = ($urandom_range(0, 3) == 0) ? 0 : NV;
+        default: rn[r] = NV;
+      endcase
+      ob  = RAND_BASE + r * 64'h2_0000;
+      nb  = ob + 64'h1_0000;
+      pos = 0;
+      for (int i = 0; i < NV; i++) begin
+        for (int j = 0; j < NV; j++) radj[r][i][j] = (i < rn[r]) && ($urandom_range(0, 99) < density);
+      end
+      for (int i = 0; i <= rn[r]; i++) begin
+        poke32(ob + 8 * i, pos);
+        poke32(ob + 8 * i + 4, 0);
+        if (i < rn[r]) begin
+          for (int j = 0; j < NV; j++) begin
+            if (radj[r][i][j]) begin
+              poke32(nb + 4 * pos, j);
+              pos++;
+            end
+          end
+        end
+      end
+    end
+    for (int v = 0; v < LEVELS; v++) begin
+      for (int k = 0; k < NV; k++) begin
+        longint l;
+        rlabel[v][k] = ($urandom_range(0, 3) != 0);
+        l = (LBL_BASE >> 6) + v * 2 + (k >> 9);
+        if (!mem.exists(l)) mem[l] = '0;
+        mem[l][k % 512] = rlabel[v][k];
+      end
+    end
+  endtask
+
+  function automatic rel_t random_rel(int r);
+    rel_t rec;
+    int   total;
+    total = 0;
+    for (int i = 0; i < rn[r]; i++) for (int j = 0; j < NV; j++) total += radj[r][i][j];
+    rec          = '0;
+    rec.off_base = RAND_BASE + r * 64'h2_0000;
+    rec.nbr_base = RAND_BASE + r * 64'h2_0000 + 64'h1_0000;
+    rec.n        = rn[r];
+    rec.e        = total;
+    return rec;
+  endfunction
+
+  task automatic random_plan();
+    int per_src [LEVELS];
+    rnvars = $urandom_range(2, 5);
+    foreach (per_src[s]) per_src[s] = 0;
+    foreach (rvar[v]) rvar[v] = '0;
+    for (int v = 0; v < rnvars; v++) begin
+      if (v > 0) begin
+        rvar[v].natoms = $urandom_range(1, (v > 2) ? 3 : 2);
+        for (int a = 0; a < rvar[v].natoms; a++) begin
+          int src;
+          do src = $urandom_range(0, v - 1); while (per_src[src] >= MAX_OPENS);
+          per_src[src]++;
+          rvar[v].atoms[a].rel = $urandom_range(0, RELS - 1);
+          rvar[v].atoms[a].src = src;
+        end
+        for (int s2 = 0; s2 < v; s2++) begin
+          if ($urandom_range(0, 99) < 25) rvar[v].gt_mask[s2] = 1'b1;
+          else if ($urandom_range(0, 99) < 10) rvar[v].lt_mask[s2] = 1'b1;
+          if ($urandom_range(0, 99) < 20) rvar[v].ne_mask[s2] = 1'b1;
+        end
+      end
+      if ($urandom_range(0, 99) < 30) begin
+        rvar[v].has_label  = 1'b1;
+        rvar[v].label_base = LBL_BASE + v * 128;
+        rvar[v].label_n    = $urandom_range(NV / 2, NV + 5);
+      end
+    end
+  endtask
+
+  function automatic void ref_join(int d, int keys[LEVELS], bit tuples_form);
+    if (d == rnvars) begin
+      ref_total++;
+      if (tuples_form) begin
+        string key;
+        key = "";
+        for (int v = 0; v < rnvars - 1; v++) key = {key, $sformatf("%0d,", keys[v])};
+        key = {key, $sformatf("%0d", keys[rnvars-1])};
+        ref_tuples[key]++;
+      end
+      return;
+    end
+    for (int k = 0; k < NV; k++) begin
+      bit ok;
+      ok = 1'b1;
+      for (int a = 0; a < rvar[d].natoms; a++) begin
+        int r;
+        int src_key;
+        r       = rvar[d].atoms[a].rel;
+        src_key = keys[rvar[d].atoms[a].src];
+        if (src_key >= rn[r] || !radj[r][src_key][k]) ok = 1'b0;
+      end
+      for (int s2 = 0; s2 < d; s2++) begin
+        if (rvar[d].gt_mask[s2] && !(k > keys[s2])) ok = 1'b0;
+        if (rvar[d].lt_mask[s2] && !(k < keys[s2])) ok = 1'b0;
+        if (rvar[d].ne_mask[s2] && (k == keys[s2])) ok = 1'b0;
+      end
+      if (rvar[d].has_label && (k >= rvar[d].label_n || !rlabel[d][k])) ok = 1'b0;
+      if (ok) begin
+        keys[d] = k;
+        ref_join(d + 1, keys, tuples_form);
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // Work
   // ==========================================================================
   task automatic run_chunks(int chunk_size, int expect_finish);
@@ -374,6 +513,7 @@ module tb_lane_smoke #(
     retry_pct = 5;
     plan.valid = 1'b0;
     bad_line = -1;
+    last_progress = 0;
     ctl.active = '0;
     ctl.epoch  = '0;
     ctl.kill   = '0;
@@ -536,14 +676,63 @@ module tb_lane_smoke #(
     bad_line = -1;
     end_query();
 
+    // random plans
+    // The reference join is exhaustive, so random plans run on small graphs only.
+    for (int t = 0; t < ((NV <= 64) ? RANDOM_PLANS : 0); t++) begin
+      int   keys [LEVELS];
+      bit   tuples_form;
+      rel_t recs [$];
+      // Plans with a very large answer are drawn again, to bound the run time.
+      tuples_form = $urandom_range(0, 1);
+      do begin
+        build_relations();
+        random_plan();
+        ref_total = 0;
+        ref_tuples.delete();
+        foreach (keys[v]) keys[v] = 0;
+        ref_join(0, keys, tuples_form);
+      end while (ref_total > 20000);
+      recs.delete();
+      for (int r = 0; r < RELS; r++) recs.push_back(random_rel(r));
+      load_plan(0, tuples_form ? FORM_TUPLES : FORM_COUNT, rnvars, rvar, recs);
+      ctl.active[0] = 1'b1;
+      got_count = 0;
+      finishes = 0;
+      tuples.delete();
+      run_chunks($urandom_range(1, 8), 0);
+      if (tuples_form) begin
+        int bad;
+        bad = 0;
+        foreach (ref_tuples[k]) if (!tuples.exists(k) || tuples[k] != ref_tuples[k]) bad++;
+        foreach (tuples[k]) if (!ref_tuples.exists(k)) bad++;
+        $display("random plan %0d: %0d variables, tuples %0d expected %0d, %0d wrong", t, rnvars,
+                 tuples.size(), ref_tuples.size(), bad);
+        if (bad != 0) begin
+          $error("random plan %0d: tuple sets differ", t);
+          errors++;
+        end
+      end else begin
+        $display("random plan %0d: %0d variables, count %0d expected %0d", t, rnvars, got_count, ref_total);
+        if (got_count != ref_total) begin
+          $error("random plan %0d: count differs", t);
+          errors++;
+        end
+      end
+      end_query();
+    end
+
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
 
-  initial begin
-    repeat (2000000) @(posedge clk);
-    $error("watchdog");
-    $finish;
+  // Watchdog: a run fails after WATCHDOG cycles without a result message.
+
+  always @(posedge clk) begin
+    if (result.valid && result.ready) last_progress <= cycle;
+    if (cycle > last_progress + WATCHDOG) begin
+      $error("watchdog: no result message for %0d cycles", WATCHDOG);
+      $finish;
+    end
   end
 
 endmodule
