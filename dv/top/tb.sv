@@ -891,12 +891,13 @@ module tb;
       if (out_lines != 0) fail($sformatf("query %0d: count form wrote %0d output lines", index, out_lines));
     end else if (queries[index].form == 0 && status != ST_DESC_FAULT) begin
       longint bytes = count * 4 * queries[index].nvars;
-      if (out_lines != (bytes + 63) / 64)
+      if (status != ST_WRITE_ERROR && out_lines != (bytes + 63) / 64)
         fail($sformatf("query %0d: %0d lines for %0d tuples", index, out_lines, count));
-      if (queries[index].ring_writes != out_lines)
+      // After a write error the datasheet leaves open whether later lines count.
+      if (status == ST_WRITE_ERROR ? queries[index].ring_writes < out_lines : queries[index].ring_writes != out_lines)
         fail($sformatf("query %0d: record says %0d lines, %0d were written", index, out_lines,
                        queries[index].ring_writes));
-      if (bytes % 64 != 0 && queries[index].last_strobe_bytes != bytes % 64)
+      if (status != ST_WRITE_ERROR && bytes % 64 != 0 && queries[index].last_strobe_bytes != bytes % 64)
         fail($sformatf("query %0d: last line strobes %0d bytes, expected %0d", index,
                        queries[index].last_strobe_bytes, bytes % 64));
       take_lines(index, out_lines);

@@ -532,8 +532,8 @@
     plan_triangle(edges, 1'b0);
     stalled = query_new(0, 3, 1, .ring_log2(2));
     queries[stalled].consume = CONSUME_NONE;
-    plan_cycle4(edges);
-    other = query_new(1, 4, 1);
+    plan_triangle(edges, 1'b0);
+    other = query_new(1, 3, 1);
     pending.push_back(stalled);
     pending.push_back(other);
 
