@@ -307,3 +307,21 @@ by the same plusargs. The count file is checked with
 ``python3 dv/scripts/ref_counts.py --check`` from the repository root. A case
 is regenerated with ``python3 dv/scripts/rmat.py NAME --scale S --edges E
 --seed N --hub H``, followed by ``python3 dv/scripts/ref_counts.py``.
+
+9 Status
+========
+
+The suite was run in the simulator on the design as it stood when the
+testbench landed. The tests listed as known failures in ``tests.list`` fail
+for the reasons given there, and every other test passed. The table below
+gives the measured targets from that run.
+
+============================== ============== =============================================
+Target                         Requirement    Measured
+============================== ============== =============================================
+Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308)
+Lane busy fraction, triangles  at least 0.85  Not run, see ``targets.list``
+============================== ============== =============================================
+
+The testbench was built and run in Verilator against a stand-in for the block,
+which is not part of the project. Coverage has not been collected.
