@@ -37,10 +37,15 @@ module tg_seek
     return slot;
   endfunction
 
+  // A stride beyond the block index width saturates, so the probe clips to
+  // the last block instead of wrapping.
   function automatic logic [BLK_W-1:0] pow2(input int unsigned exponent);
     logic [BLK_W-1:0] value;
-    value = '0;
-    if (exponent < BLK_W) value[exponent] = 1'b1;
+    value = '1;
+    if (exponent < BLK_W) begin
+      value           = '0;
+      value[exponent] = 1'b1;
+    end
     return value;
   endfunction
 
@@ -85,8 +90,8 @@ module tg_seek
   logic [SLOT_W-1:0]    s1_from_slot;
   logic [STEP_W-1:0]    s1_next_step;
   logic [BLK_W-1:0]     s1_next_origin;
-  logic [BLK_W-1:0]     s1_next_a;
-  logic [BLK_W-1:0]     s1_next_b;
+  logic [BLK_W:0]       s1_next_a;
+  logic [BLK_W:0]       s1_next_b;
   logic [BLK_W-1:0]     s1_low_a;
   logic [BLK_W-1:0]     s1_span_b;
   logic [BLK_W-1:0]     s1_half;
@@ -112,8 +117,10 @@ module tg_seek
     s1_from_slot   <= from_slot;
     s1_next_step   <= gallop_step;
     s1_next_origin <= gallop_origin;
-    s1_next_a      <= gallop_origin + pow2(2 * int'(gallop_step));
-    s1_next_b      <= gallop_origin + pow2(2 * int'(gallop_step) + 1);
+    // Probes keep their carry, so one past the top of the position space
+    // still clips to the last block.
+    s1_next_a      <= {1'b0, gallop_origin} + {1'b0, pow2(2 * int'(gallop_step))};
+    s1_next_b      <= {1'b0, gallop_origin} + {1'b0, pow2(2 * int'(gallop_step) + 1)};
     s1_low_a       <= (in.state.step == '0) ? in.state.origin
                     : in.state.origin + pow2(2 * int'(in.state.step) - 1);
     s1_span_b      <= in.state.probe_b - in.state.probe_a;
@@ -196,9 +203,9 @@ module tg_seek
     s2_from_slot   <= s1_from_slot;
     s2_next_step   <= s1_next_step;
     s2_next_origin <= s1_next_origin;
-    s2_next_a      <= (s1_next_a < s1_last_block) ? s1_next_a : s1_last_block;
-    s2_next_b      <= (s1_next_b < s1_last_block) ? s1_next_b : s1_last_block;
-    s2_next_pair   <= (s1_next_a < s1_last_block);
+    s2_next_a      <= (s1_next_a < {1'b0, s1_last_block}) ? s1_next_a[BLK_W-1:0] : s1_last_block;
+    s2_next_b      <= (s1_next_b < {1'b0, s1_last_block}) ? s1_next_b[BLK_W-1:0] : s1_last_block;
+    s2_next_pair   <= (s1_next_a < {1'b0, s1_last_block});
     s2_low_a       <= s1_low_a;
     s2_span_a      <= s1_state.probe_a - s1_low_a;
     s2_span_b      <= s1_span_b;

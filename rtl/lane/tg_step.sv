@@ -384,7 +384,7 @@ module tg_step
   logic                                   p3_is_last;
   logic [SLOT_W-1:0]                      p3_end_slot;
   logic [BLK_W-1:0]                       p3_block1;
-  logic [BLK_W-1:0]                       p3_block2;
+  logic [BLK_W:0]                         p3_block2;
   logic [BLK_W-1:0]                       p3_last_block;
   logic [POS_W-1:0]                       p3_rem;
   logic [POS_W-1:0]                       p3_rem_drv;
@@ -426,7 +426,7 @@ module tg_step
     p3_is_last    <= (p2_block == p2_last_pos[POS_W-1:SLOT_W]);
     p3_end_slot   <= p2_last_pos[SLOT_W-1:0];
     p3_block1     <= p2_block + BLK_W'(1);
-    p3_block2     <= p2_block + BLK_W'(2);
+    p3_block2     <= {1'b0, p2_block} + (BLK_W + 1)'(2);
     p3_last_block <= p2_last_pos[POS_W-1:SLOT_W];
     p3_rem        <= p2_it.end_pos - p2_it.pos;
     p3_rem_drv    <= p2_drv_end - p2_drv_pos;
@@ -561,7 +561,7 @@ module tg_step
     end
     p4_drv_last   <= p3_drv_keys[p3_is_last ? p3_end_slot : SLOT_W'(BLOCK_IDS - 1)];
     p4_probe_a    <= (p3_block1 < p3_last_block) ? p3_block1 : p3_last_block;
-    p4_probe_b    <= (p3_block2 < p3_last_block) ? p3_block2 : p3_last_block;
+    p4_probe_b    <= (p3_block2 < {1'b0, p3_last_block}) ? p3_block2[BLK_W-1:0] : p3_last_block;
     p4_probe_pair <= (p3_block1 < p3_last_block);
     p4_seek_mode  <= (p3_rem > (p3_rem_drv << $clog2(SEEK_RATIO)));
 
