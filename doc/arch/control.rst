@@ -83,15 +83,18 @@ The counters are listed below.
 Counter        Counted per cycle         Cleared                                        Latency from the event
 ============== ========================= ============================================== =================================
 Lane busy      csr.lane_busy[l]          Reset only                                     3 cycles
-CYCLES of q    Q_STATE of q is LOAD to   Start of a query in q (loaded with 1)          2 cycles
+CYCLES of q    Q_STATE of q is LOAD to   Start of a query in q (loaded with 1)          3 cycles
                FLUSH
 READS of q     Lines of every read_count Start of a query in q                          4 cycles
                report for q, summed
                over the ports
 ============== ========================= ============================================== =================================
 
-A query starts in slot q in the first cycle in which csr.q_state[q] is not FREE
-after a cycle in which it was. CYCLES stops when the query enters RECORD, so
+The slot states from tg_cmd pass through an entry register, and every use of
+them in tg_regs (counters, STATUS, abort and OUT_CONS) sees them one cycle
+late. Q_STATE itself is read without that register. A query starts in slot q
+in the first cycle in which the registered state is not FREE after a cycle in
+which it was. CYCLES stops when the query enters RECORD, so
 the register and the completion record's cycles field hold the same value
 once the record is written. OUT_CONS is zero while the slot loads its plan,
 and a host write to it in that state is ignored. A late OUT_CONS write meant
@@ -176,7 +179,11 @@ quiet       logic [QUERIES]   in      Every unit holds nothing of the slot's que
 A descriptor is fetched while csr.enable is set, DESC_PROD differs from
 DESC_CONS, a slot is free, FATAL is clear and the fetch engine is idle. The
 line address ``desc_base/64 + (DESC_CONS mod 2^DESC_SIZE)`` is computed over
-three registered stages (mask, low 32-bit add, high add with the carry). The
+registered stages. The base, size and the other unit's index are registered on
+entry, the slot offset is masked to 16 bits, the low 16 bits of the line are
+added, and the high bits take the carry. Fullness compares the low 17 bits of
+the producer-consumer distance with the ring size, which is exact because the
+distance never exceeds 2^16. The
 fetch engine rests four cycles after each descriptor, so the address and the
 ring occupancy always reflect the new DESC_CONS. The descriptor read has tag
 0 and ``counted`` clear.
@@ -184,8 +191,9 @@ ring occupancy always reflect the new DESC_CONS. The descriptor read has tag
 3.3 Checks
 ----------
 
-The descriptor is checked in the cycle after it arrives, and the lowest
-failing code of the checks below is kept. A descriptor whose read answered an
+Read responses are registered on entry. The descriptor is checked in the
+cycle after it is registered, and the lowest failing code of the checks below
+is kept. A descriptor whose read answered an
 error is given fault READ, and its record carries tag 0, because none of its
 fields can be trusted.
 
@@ -290,7 +298,8 @@ The status is written to Q_STATE when the slot enters RECORD.
 
 One record is written at a time. When the record engine is idle it takes the
 lowest slot in RECORD whose record is not yet written, or else the pending
-descriptor fault. It builds the record in one cycle, waits while the ring is
+descriptor fault. It waits five cycles, so that CYCLES has stopped and READS
+has settled in tg_regs, builds the record in one cycle, waits while the ring is
 full (``CMPL_PROD - CMPL_CONS = 2^CMPL_SIZE``, seen two cycles late, which is
 safe because CMPL_CONS only grows), presents it on flush.rec until rec_ready,
 and waits for rec_done_valid. On OKAY, CMPL_PROD advances and csr.cmpl_event
@@ -357,7 +366,28 @@ slot whose active bit is low, and events that arrive while its kill is set,
 change nothing. When ctl.active[q] is low, kill is low and the status is OK
 with address 0, so a new query in the slot starts clean.
 
-5 Assumptions on other units
+5 Synthesis
+===========
+
+Each unit was synthesized alone from the default build at the ASAP7 slow
+corner with the block's SDC, which gives every unit port half of the 1.74 ns
+period. The results are listed below. The slack is the lower of the layout
+estimate and the netlist's own path report. tg_csr_if carried the fields
+q_cycles and q_reads of section 2.3 in these runs.
+
+======= ====== ========= ==========
+Unit    Cells  Registers Slack (ps)
+======= ====== ========= ==========
+tg_regs 10,646 2,678     4
+tg_cmd  17,385 5,731     25
+tg_err  2,149  711       263
+======= ====== ========= ==========
+
+Most of the registers of tg_cmd are the descriptor and plan line buffers
+(8 x 512 bits). The tightest paths are the CYCLES counter's low half in tg_regs
+and the root range clip in tg_cmd.
+
+6 Assumptions on other units
 ============================
 
 The control units rely on the rules below from the units around them.
@@ -374,7 +404,7 @@ flush.rec_done_valid            Once for every record taken, in order
 cmd_rd responses                Always accepted, at most one per cycle, tags as issued
 =============================== ================================================================
 
-6 Verification
+7 Verification
 ==============
 
 Three testbenches cover the units. Expected values are computed in the

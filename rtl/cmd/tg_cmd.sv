@@ -36,6 +36,7 @@ module tg_cmd
 
   typedef enum logic [2:0] {
     R_IDLE,
+    R_HOLD,
     R_BUILD,
     R_ROOM,
     R_SEND,
@@ -208,6 +209,26 @@ module tg_cmd
   end
 
   // ==========================================================================
+  // Read responses
+  // ==========================================================================
+  // Responses are registered on entry, because each one fans out to a whole
+  // line of the plan buffer
+  logic        rsp_valid;
+  cmd_rd_rsp_t rsp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= rd.rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp <= rd.rsp;
+  end
+
+  // ==========================================================================
   // Fetch engine
   // ==========================================================================
   fetch_e                               fetch;
@@ -283,8 +304,8 @@ module tg_cmd
           end
         end
         F_DESC_WAIT: begin
-          if (rd.rsp_valid) begin
-            desc_err <= rd.rsp.err;
+          if (rsp_valid) begin
+            desc_err <= rsp.err;
             fetch    <= F_DESC_CHECK;
           end
         end
@@ -352,20 +373,20 @@ module tg_cmd
 
       fetch_settle <= (fetch == F_SETTLE) ? fetch_settle + 1'b1 : '0;
 
-      if ((fetch == F_PLAN_REQ || fetch == F_PLAN_WAIT) && rd.rsp_valid) begin
+      if ((fetch == F_PLAN_REQ || fetch == F_PLAN_WAIT) && rsp_valid) begin
         received <= received + 1'b1;
-        plan_err <= plan_err || rd.rsp.err;
+        plan_err <= plan_err || rsp.err;
       end
     end
   end
 
   // Line buffers carry no reset; they are qualified by the fetch state
   always_ff @(posedge clk) begin
-    if (fetch == F_DESC_WAIT && rd.rsp_valid) begin
-      desc <= rd.rsp.data;
+    if (fetch == F_DESC_WAIT && rsp_valid) begin
+      desc <= rsp.data;
     end
-    if ((fetch == F_PLAN_REQ || fetch == F_PLAN_WAIT) && rd.rsp_valid) begin
-      plan_buf[rd.rsp.tag] <= rd.rsp.data;
+    if ((fetch == F_PLAN_REQ || fetch == F_PLAN_WAIT) && rsp_valid) begin
+      plan_buf[rsp.tag] <= rsp.data;
     end
   end
 
@@ -482,10 +503,17 @@ module tg_cmd
           if (|record_want) begin
             record_is_fault <= 1'b0;
             record_slot     <= record_pick;
-            record          <= R_BUILD;
+            record          <= R_HOLD;
           end else if (fault_pending) begin
             record_is_fault <= 1'b1;
-            record          <= R_BUILD;
+            record          <= R_HOLD;
+          end
+        end
+        // The register unit's counters reach the record a few cycles after
+        // the slot enters RECORD
+        R_HOLD: begin
+          if (record_settle == SETTLE_W'(SETTLE)) begin
+            record <= R_BUILD;
           end
         end
         R_BUILD: begin
@@ -524,7 +552,7 @@ module tg_cmd
         default: record <= R_IDLE;
       endcase
 
-      record_settle <= (record == R_SETTLE) ? record_settle + 1'b1 : '0;
+      record_settle <= (record == R_SETTLE || record == R_HOLD) ? record_settle + 1'b1 : '0;
     end
   end
 

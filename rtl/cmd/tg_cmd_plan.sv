@@ -22,6 +22,7 @@ module tg_cmd_plan
 
   localparam int REC_W = 256;
   localparam int VAR_LINE0 = 4;
+  localparam int VAR_LINES = PLAN_LINES - VAR_LINE0;
   localparam logic [32:0] KEY_SPAN = 33'h1_0000_0000;
 
   typedef enum logic [2:0] {
@@ -43,7 +44,14 @@ module tg_cmd_plan
 
   function automatic logic [REC_W-1:0] var_record(input logic [PLAN_LINES-1:0][LINE_W-1:0] buffer,
                                                   input logic [LEVEL_W-1:0] index);
-    return buffer[VAR_LINE0+32'(index[LEVEL_W-1:1])][index[0]*REC_W+:REC_W];
+    logic [LINE_W-1:0] line;
+    // Variables 6 and 7 do not exist and read the last line, which keeps the
+    // select inside the buffer
+    line = buffer[PLAN_LINES-1];
+    for (int k = 0; k < VAR_LINES; k++) begin
+      if (32'(index[LEVEL_W-1:1]) == k) line = buffer[VAR_LINE0+k];
+    end
+    return line[index[0]*REC_W+:REC_W];
   endfunction
 
   // Values of 2^32 and above all mean "every key"

@@ -109,6 +109,7 @@ module tg_regs
   logic                                     fatal_seen;
   logic                                     desc_pending;
   qstate_e [             QUERIES-1:0]       state_seen;
+  qstate_e [             QUERIES-1:0]       state_now;
   logic    [             QUERIES-1:0]       slot_busy;
   logic    [             QUERIES-1:0]       slot_start;
   logic    [             QUERIES-1:0]       slot_timed;
@@ -125,8 +126,8 @@ module tg_regs
   // The cycle count ends when the query enters RECORD, so the completion
   // record and CYCLES agree
   for (genvar q = 0; q < QUERIES; q++) begin : g_slot_state
-    assign slot_busy[q]  = csr.q_state[q] != QS_FREE;
-    assign slot_timed[q] = slot_busy[q] && csr.q_state[q] != QS_RECORD;
+    assign slot_busy[q]  = state_now[q] != QS_FREE;
+    assign slot_timed[q] = slot_busy[q] && state_now[q] != QS_RECORD;
     assign slot_start[q] = slot_busy[q] && state_seen[q] == QS_FREE;
   end
 
@@ -318,8 +319,8 @@ module tg_regs
     logic running;
     logic loading;
 
-    assign running = csr.q_state[q] == QS_RUN || csr.q_state[q] == QS_DRAIN;
-    assign loading = csr.q_state[q] == QS_LOAD;
+    assign running = state_now[q] == QS_RUN || state_now[q] == QS_DRAIN;
+    assign loading = state_now[q] == QS_LOAD;
     assign abort_request[q] = wr_slot_fire && wr_slot == 2'(q) && wr_offset == S_Q_ABORT
                               && w_strb[0] && w_data[0];
 
@@ -329,11 +330,13 @@ module tg_regs
         abort_pulse[q]   <= 1'b0;
         abort_pending[q] <= 1'b0;
         out_cons[q]      <= '0;
+        state_now[q]     <= QS_FREE;
         state_seen[q]    <= QS_FREE;
       end else begin
         abort_pulse[q]   <= running && (abort_request[q] || abort_pending[q]);
         abort_pending[q] <= loading && (abort_request[q] || abort_pending[q]);
-        state_seen[q]    <= csr.q_state[q];
+        state_now[q]     <= csr.q_state[q];
+        state_seen[q]    <= state_now[q];
         // OUT_CONS stays zero while the plan loads, so that a late host write
         // for the slot's previous query cannot reach the new one
         if (slot_start[q] || loading) begin

@@ -70,8 +70,9 @@ module tg_regs_chk
     else $error("abort of slot %0d longer than one cycle", q);
 
     a_abort_running :
+    // The register unit takes the slot state through an entry register
     assert property (@(posedge clk) disable iff (!rst_n) abort_pulse[q] |-> $past(
-        q_state[q] == QS_RUN || q_state[q] == QS_DRAIN
+        q_state[q] == QS_RUN || q_state[q] == QS_DRAIN, 2
     ))
     else $error("abort of slot %0d outside a running query", q);
   end
@@ -81,7 +82,7 @@ module tg_regs_chk
   else $error("invalidate longer than one cycle");
 
   a_invalidate_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) invalidate |-> $past(q_state == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) invalidate |-> $past(q_state == '0, 2))
   else $error("invalidate while a slot is busy");
 
   // The request valids are part of the port list for waveform probing only
