@@ -5,8 +5,8 @@
 `timescale 1ns / 1ps
 
 module tb_lane_smoke #(
-  parameter int NV       = 40,
-  parameter int WATCHDOG = 200000
+    parameter int NV       = 40,
+    parameter int WATCHDOG = 200000
 );
   import tg_pkg::*;
 
@@ -15,28 +15,28 @@ module tb_lane_smoke #(
 
   always #1 clk = ~clk;
 
-  tg_plan_if   plan ();
-  tg_ctl_if    ctl ();
-  tg_work_if   work ();
-  tg_line_if   line ();
+  tg_plan_if plan ();
+  tg_ctl_if ctl ();
+  tg_work_if work ();
+  tg_line_if line ();
   tg_stream_if stream ();
   tg_result_if result ();
-  tg_err_if    err ();
+  tg_err_if err ();
   logic [QUERIES-1:0] quiet;
 
   tg_lane #(
-    .LANE_ID (0)
+      .LANE_ID(0)
   ) dut (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .plan   (plan.unit),
-    .ctl    (ctl.unit),
-    .work   (work.lane),
-    .line   (line.lane),
-    .stream (stream.lane),
-    .result (result.lane),
-    .err    (err.src),
-    .quiet  (quiet)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .plan  (plan.unit),
+      .ctl   (ctl.unit),
+      .work  (work.lane),
+      .line  (line.lane),
+      .stream(stream.lane),
+      .result(result.lane),
+      .err   (err.src),
+      .quiet (quiet)
   );
 
   assign stream.open_ready = 1'b0;
@@ -50,20 +50,20 @@ module tb_lane_smoke #(
   localparam longint OFF_BASE = 64'h1_0000;
   localparam longint NBR_BASE = 64'h2_0000;
   localparam longint LBL_BASE = 64'h3_0000;
-  localparam int     RES_QUEUE_SLACK = 40;
-  localparam int     RANDOM_PLANS    = 24;
+  localparam int RES_QUEUE_SLACK = 40;
+  localparam int RANDOM_PLANS = 24;
 
-  bit              adj [NV][NV];
-  int              off [NV+1];
-  int unsigned     nbr [$];
-  logic [LINE_W-1:0] mem [longint];
-  bit              label [NV];
+  bit                       adj  [  NV]    [NV];
+  int                       off  [NV+1];
+  int unsigned              nbr  [   $];
+  logic        [LINE_W-1:0] mem  [longint];
+  bit                       label[  NV];
 
   function automatic void poke32(longint addr, logic [31:0] value);
     longint l;
     l = addr >> 6;
     if (!mem.exists(l)) mem[l] = '0;
-    mem[l][(addr[5:0] >> 2) * 32 +: 32] = value;
+    mem[l][(addr[5:0]>>2)*32+:32] = value;
   endfunction
 
   task automatic build_graph(int seed, int density);
@@ -95,7 +95,7 @@ module tb_lane_smoke #(
       longint l;
       l = (LBL_BASE >> 6) + (i >> 9);
       if (!mem.exists(l)) mem[l] = '0;
-      mem[l][i % 512] = label[i];
+      mem[l][i%512] = label[i];
     end
   endtask
 
@@ -104,9 +104,9 @@ module tb_lane_smoke #(
   // ==========================================================================
   task automatic load_plan(int q, form_e form, int nvars, var_t vrec[LEVELS], rel_t rrec[$]);
     plan_wr_t wr;
-    wr       = '0;
-    wr.kind  = PLAN_QUERY;
-    wr.query = q;
+    wr              = '0;
+    wr.kind         = PLAN_QUERY;
+    wr.query        = q;
     wr.qrec.form    = form;
     wr.qrec.nvars   = nvars;
     wr.qrec.nrel    = rrec.size();
@@ -154,7 +154,7 @@ module tb_lane_smoke #(
     line_req_t       req;
   } pending_t;
 
-  pending_t pending [$];
+  pending_t pending[$];
   longint unsigned cycle;
   longint unsigned last_progress;
   int retry_pct;
@@ -179,8 +179,10 @@ module tb_lane_smoke #(
         line_rsp_t r;
         r.tag    = pending[pick].req.tag;
         r.status = ($urandom_range(0, 99) < retry_pct) ? RSP_RETRY : RSP_OK;
-        if ((r.status == RSP_OK) && (longint'(pending[pick].req.line) == bad_line)) r.status = RSP_MEMERR;
-        r.data   = mem.exists(pending[pick].req.line) ? mem[pending[pick].req.line] : {16{32'hDEAD_BEEF}};
+        if ((r.status == RSP_OK) && (longint'(pending[pick].req.line) == bad_line))
+          r.status = RSP_MEMERR;
+        r.data = mem.exists(pending[pick].req.line) ?
+            mem[pending[pick].req.line] : {16{32'hDEAD_BEEF}};
         line.rsp_valid <= 1'b1;
         line.rsp       <= r;
         pending.delete(pick);
@@ -194,8 +196,8 @@ module tb_lane_smoke #(
   longint unsigned got_count;
   int              finishes;
   int              messages;
-  int              tuples [string];
-  int              credit_delay [$];
+  int              tuples      [string];
+  int              credit_delay[$];
 
   always @(posedge clk) begin
     result.ready        <= ($urandom_range(0, 99) < 70);
@@ -247,13 +249,13 @@ module tb_lane_smoke #(
     longint unsigned total;
     total = 0;
     for (int a = 0; a < NV; a++)
-      for (int b = a + 1; b < NV; b++)
-        if (adj[a][b])
-          for (int c = b + 1; c < NV; c++)
-            if (adj[a][c] && adj[b][c] && (!use_label || label[c])) begin
-              total++;
-              list.push_back($sformatf("%0d,%0d,%0d", a, b, c));
-            end
+    for (int b = a + 1; b < NV; b++)
+    if (adj[a][b])
+      for (int c = b + 1; c < NV; c++)
+      if (adj[a][c] && adj[b][c] && (!use_label || label[c])) begin
+        total++;
+        list.push_back($sformatf("%0d,%0d,%0d", a, b, c));
+      end
     return total;
   endfunction
 
@@ -261,31 +263,30 @@ module tb_lane_smoke #(
     longint unsigned total;
     total = 0;
     for (int a = 0; a < NV; a++)
-      for (int b = a + 1; b < NV; b++)
-        if (adj[a][b])
-          for (int c = b + 1; c < NV; c++)
-            if (adj[a][c] && adj[b][c])
-              for (int d = c + 1; d < NV; d++)
-                if (adj[a][d] && adj[b][d] && adj[c][d]) total++;
+    for (int b = a + 1; b < NV; b++)
+    if (adj[a][b])
+      for (int c = b + 1; c < NV; c++)
+      if (adj[a][c] && adj[b][c])
+        for (int d = c + 1; d < NV; d++) if (adj[a][d] && adj[b][d] && adj[c][d]) total++;
     return total;
   endfunction
 
   // ==========================================================================
   // Random plans over several relations
   // ==========================================================================
-  localparam int     RELS      = 3;
+  localparam int RELS = 3;
   localparam longint RAND_BASE = 64'h10_0000;
 
-  bit     radj [RELS][NV][NV];
-  int     rn   [RELS];
-  bit     rlabel [LEVELS][NV];
-  var_t   rvar [LEVELS];
-  int     rnvars;
+  bit              radj      [  RELS] [NV] [NV];
+  int              rn        [  RELS];
+  bit              rlabel    [LEVELS] [NV];
+  var_t            rvar      [LEVELS];
+  int              rnvars;
   longint unsigned ref_total;
-  int     ref_tuples [string];
+  int              ref_tuples[string];
 
   task automatic build_relations();
-    rel_t recs [$];
+    rel_t recs[$];
     mem.delete();
     for (int r = 0; r < RELS; r++) begin
       int density;
@@ -293,7 +294,9 @@ module tb_lane_smoke #(
       longint ob;
       longint nb;
       density = $urandom_range(8, 45);
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0:       rn[r] = NV / 2;
         1:       rn[r] = (3 * NV) / 4;
         2:       rn[r] = ($urandom_range(0, 3) == 0) ? 0 : NV;
@@ -303,7 +306,8 @@ module tb_lane_smoke #(
       nb  = ob + 64'h1_0000;
       pos = 0;
       for (int i = 0; i < NV; i++) begin
-        for (int j = 0; j < NV; j++) radj[r][i][j] = (i < rn[r]) && ($urandom_range(0, 99) < density);
+        for (int j = 0; j < NV; j++)
+        radj[r][i][j] = (i < rn[r]) && ($urandom_range(0, 99) < density);
       end
       for (int i = 0; i <= rn[r]; i++) begin
         poke32(ob + 8 * i, pos);
@@ -324,7 +328,7 @@ module tb_lane_smoke #(
         rlabel[v][k] = ($urandom_range(0, 3) != 0);
         l = (LBL_BASE >> 6) + v * 2 + (k >> 9);
         if (!mem.exists(l)) mem[l] = '0;
-        mem[l][k % 512] = rlabel[v][k];
+        mem[l][k%512] = rlabel[v][k];
       end
     end
   endtask
@@ -343,7 +347,7 @@ module tb_lane_smoke #(
   endfunction
 
   task automatic random_plan();
-    int per_src [LEVELS];
+    int per_src[LEVELS];
     rnvars = $urandom_range(2, 5);
     foreach (per_src[s]) per_src[s] = 0;
     foreach (rvar[v]) rvar[v] = '0;
@@ -502,8 +506,8 @@ module tb_lane_smoke #(
   endfunction
 
   initial begin
-    var_t vrec [LEVELS];
-    string want [$];
+    var_t vrec[LEVELS];
+    string want[$];
     int nbr_swap;
     longint unsigned expect_count;
 
@@ -515,8 +519,8 @@ module tb_lane_smoke #(
     bad_line = -1;
     last_progress = 0;
     ctl.active = '0;
-    ctl.epoch  = '0;
-    ctl.kill   = '0;
+    ctl.epoch = '0;
+    ctl.kill = '0;
     work.item_valid = 1'b0;
     result.credit_valid = 1'b0;
     repeat (5) @(posedge clk);
@@ -594,12 +598,11 @@ module tb_lane_smoke #(
     for (int n_s = NV / 2; n_s >= 0; n_s -= NV / 2) begin
       load_plan(0, FORM_COUNT, 3, vrec, '{graph_rel(NV), graph_rel(n_s)});
       ctl.active[0] = 1'b1;
-      expect_count = 0;
+      expect_count  = 0;
       for (int x = 0; x < NV; x++)
-        for (int y = 0; y < NV; y++)
-          if (adj[x][y] && y < n_s) expect_count += off[y+1] - off[y];
+      for (int y = 0; y < NV; y++) if (adj[x][y] && y < n_s) expect_count += off[y+1] - off[y];
       got_count = 0;
-      finishes = 0;
+      finishes  = 0;
       run_chunks(6, 0);
       $display("paths with N(S) = %0d: got %0d expected %0d", n_s, got_count, expect_count);
       if (got_count != expect_count) begin
@@ -646,13 +649,14 @@ module tb_lane_smoke #(
     // unsorted list
     end_query();
     nbr_swap = off[3];
-    poke32(NBR_BASE + 4 * nbr_swap, nbr[nbr_swap + 1]);
+    poke32(NBR_BASE + 4 * nbr_swap, nbr[nbr_swap+1]);
     poke32(NBR_BASE + 4 * (nbr_swap + 1), nbr[nbr_swap]);
     load_plan(0, FORM_COUNT, 3, vrec, '{graph_rel(NV)});
     ctl.active[0] = 1'b1;
     send_chunks(1, ctl.epoch[0]);
     wait_quiet("list order");
-    expect_event("list order", ST_LIST_ORDER, NBR_BASE + 4 * nbr_swap - 64, NBR_BASE + 4 * nbr_swap + 64);
+    expect_event("list order", ST_LIST_ORDER, NBR_BASE + 4 * nbr_swap - 64,
+                 NBR_BASE + 4 * nbr_swap + 64);
 
     // offset with upper bits set
     end_query();
@@ -679,9 +683,9 @@ module tb_lane_smoke #(
     // random plans
     // The reference join is exhaustive, so random plans run on small graphs only.
     for (int t = 0; t < ((NV <= 64) ? RANDOM_PLANS : 0); t++) begin
-      int   keys [LEVELS];
-      bit   tuples_form;
-      rel_t recs [$];
+      int keys[LEVELS];
+      bit tuples_form;
+      rel_t recs[$];
       // Plans with a very large answer are drawn again, to bound the run time.
       tuples_form = $urandom_range(0, 1);
       do begin
@@ -712,7 +716,8 @@ module tb_lane_smoke #(
           errors++;
         end
       end else begin
-        $display("random plan %0d: %0d variables, count %0d expected %0d", t, rnvars, got_count, ref_total);
+        $display("random plan %0d: %0d variables, count %0d expected %0d", t, rnvars, got_count,
+                 ref_total);
         if (got_count != ref_total) begin
           $error("random plan %0d: count differs", t);
           errors++;

@@ -6,22 +6,22 @@ module tg_ctx
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  query_t [QUERIES-1:0] qry,
-  tg_ctl_if.unit             ctl,
-  tg_work_if.lane            work,
-  tg_line_if.lane            line,
-  tg_result_if.lane          result,
-  tg_err_if.src              err,
-  output logic [QUERIES-1:0] quiet,
-  output logic               step_valid,
-  output step_t              step,
-  input  wb_t                wb
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  query_t           [QUERIES-1:0] qry,
+           tg_ctl_if.unit                  ctl,
+           tg_work_if.lane                 work,
+           tg_line_if.lane                 line,
+           tg_result_if.lane               result,
+           tg_err_if.src                   err,
+    output logic             [QUERIES-1:0] quiet,
+    output logic                           step_valid,
+    output step_t                          step,
+    input  wb_t                            wb
 );
 
   localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
-  localparam int RESV_W   = $clog2(RES_QUEUE + 1);
+  localparam int RESV_W = $clog2(RES_QUEUE + 1);
 
   typedef enum logic {
     CTX_IDLE = 1'b0,
@@ -33,24 +33,24 @@ module tg_ctx
   // ==========================================================================
   ctx_state_e [CTX_PER_LANE-1:0]                  state;
   op_e        [CTX_PER_LANE-1:0]                  op;
-  logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0]     depth;
-  logic       [CTX_PER_LANE-1:0][OPEN_W-1:0]      sub;
-  logic       [CTX_PER_LANE-1:0][QID_W-1:0]       query;
-  logic       [CTX_PER_LANE-1:0][EPOCH_W-1:0]     epoch;
-  logic       [CTX_PER_LANE-1:0][CHUNK_W-1:0]     chunk;
+  logic       [CTX_PER_LANE-1:0][    LEVEL_W-1:0] depth;
+  logic       [CTX_PER_LANE-1:0][     OPEN_W-1:0] sub;
+  logic       [CTX_PER_LANE-1:0][      QID_W-1:0] query;
+  logic       [CTX_PER_LANE-1:0][    EPOCH_W-1:0] epoch;
+  logic       [CTX_PER_LANE-1:0][    CHUNK_W-1:0] chunk;
   logic       [CTX_PER_LANE-1:0]                  local_rdy;
   logic       [CTX_PER_LANE-1:0]                  in_pipe;
-  logic       [CTX_PER_LANE-1:0][1:0]             need;
-  logic       [CTX_PER_LANE-1:0][1:0]             issued;
-  logic       [CTX_PER_LANE-1:0][1:0]             got;
+  logic       [CTX_PER_LANE-1:0][            1:0] need;
+  logic       [CTX_PER_LANE-1:0][            1:0] issued;
+  logic       [CTX_PER_LANE-1:0][            1:0] got;
   logic       [CTX_PER_LANE-1:0]                  memerr;
   logic       [CTX_PER_LANE-1:0]                  memerr_half;
   logic       [CTX_PER_LANE-1:0]                  pair;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
-  logic       [CTX_PER_LANE-1:0][KEY_W-1:0]       count_lo;
-  logic       [CTX_PER_LANE-1:0][KEY_W-1:0]       count_hi;
+  logic       [CTX_PER_LANE-1:0][      KEY_W-1:0] count_lo;
+  logic       [CTX_PER_LANE-1:0][      KEY_W-1:0] count_hi;
 
   // ==========================================================================
   // Round-robin pickers
@@ -67,20 +67,20 @@ module tg_ctx
     return found;
   endfunction
 
-  logic [QUERIES-1:0][CREDIT_W-1:0] credit;
-  logic [RESV_W-1:0]   reserved;
-  logic                res_space;
+  logic [     QUERIES-1:0][CREDIT_W-1:0] credit;
+  logic [      RESV_W-1:0]               reserved;
+  logic                                  res_space;
 
-  logic [CTX_PER_LANE-1:0] mem_ready;
-  logic [CTX_PER_LANE-1:0] loc_ready;
-  logic [CTX_PER_LANE-1:0] quiescent;
+  logic [CTX_PER_LANE-1:0]               mem_ready;
+  logic [CTX_PER_LANE-1:0]               loc_ready;
+  logic [CTX_PER_LANE-1:0]               quiescent;
 
   assign res_space = (reserved < RESV_W'(RES_QUEUE));
 
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       logic credit_op;
-      credit_op    = (op[c] == OP_EMIT) || (op[c] == OP_FINISH);
+      credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH);
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !ctl.kill[query[c]];
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !ctl.kill[query[c]]
                   && (!credit_op || ((credit[query[c]] != '0) && res_space));
@@ -90,8 +90,8 @@ module tg_ctx
 
   logic [CTX_W-1:0] mem_last;
   logic [CTX_W-1:0] loc_last;
-  logic [CTX_W:0]   mem_pick;
-  logic [CTX_W:0]   loc_pick;
+  logic [  CTX_W:0] mem_pick;
+  logic [  CTX_W:0] loc_pick;
 
   assign mem_pick = pick(mem_ready, mem_last);
   assign loc_pick = pick(loc_ready, loc_last);
@@ -99,16 +99,16 @@ module tg_ctx
   // ==========================================================================
   // Work intake and local slot
   // ==========================================================================
-  logic             slot_valid;
-  logic [CTX_W-1:0] slot_ctx;
-  logic             slot_start;
-  work_t            slot_work;
-  logic [CTX_W:0]   idle_pick;
-  logic             item_take;
-  logic             item_keep;
-  logic             loc_go;
-  logic             slot_drain;
-  logic [CTX_PER_LANE-1:0] idle_vec;
+  logic                     slot_valid;
+  logic  [       CTX_W-1:0] slot_ctx;
+  logic                     slot_start;
+  work_t                    slot_work;
+  logic  [         CTX_W:0] idle_pick;
+  logic                     item_take;
+  logic                     item_keep;
+  logic                     loc_go;
+  logic                     slot_drain;
+  logic  [CTX_PER_LANE-1:0] idle_vec;
 
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) idle_vec[c] = (state[c] == CTX_IDLE);
@@ -125,13 +125,13 @@ module tg_ctx
     end
   end
 
-  assign idle_pick       = pick(idle_vec, '1);
+  assign idle_pick = pick(idle_vec, '1);
   assign work.item_ready = running && idle_pick[CTX_W] && !slot_valid;
-  assign item_take       = work.item_valid && work.item_ready;
+  assign item_take = work.item_valid && work.item_ready;
   assign item_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
                         && (ctl.epoch[work.item.query] == work.item.epoch);
-  assign slot_drain      = slot_valid && !line.rsp_valid;
-  assign loc_go          = loc_pick[CTX_W] && (!slot_valid || slot_drain) && !item_keep;
+  assign slot_drain = slot_valid && !line.rsp_valid;
+  assign loc_go = loc_pick[CTX_W] && (!slot_valid || slot_drain) && !item_keep;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -199,17 +199,17 @@ module tg_ctx
   // ==========================================================================
   // Response intake
   // ==========================================================================
-  logic             p0_valid;
-  logic             p0_local;
-  logic [CTX_W-1:0] p0_ctx;
-  logic             p0_half;
-  rsp_e             p0_status;
-  logic             p0_start;
+  logic               p0_valid;
+  logic               p0_local;
+  logic  [ CTX_W-1:0] p0_ctx;
+  logic               p0_half;
+  rsp_e               p0_status;
+  logic               p0_start;
   // The chunk and epoch of a work item are kept in the summary at intake.
   /* verilator lint_off UNUSEDSIGNAL */
-  work_t            p0_work;
+  work_t              p0_work;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LINE_W-1:0] p0_data;
+  logic  [LINE_W-1:0] p0_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,10 +235,10 @@ module tg_ctx
   logic       p0_err;
 
   always_comb begin
-    p0_retry    = !p0_local && (p0_status == RSP_RETRY);
-    p0_err      = !p0_local && (p0_status == RSP_MEMERR);
-    p0_got      = got[p0_ctx] | (p0_half ? 2'b10 : 2'b01);
-    p0_complete = p0_local || (pair[p0_ctx] ? (p0_got == 2'b11) : 1'b1);
+    p0_retry         = !p0_local && (p0_status == RSP_RETRY);
+    p0_err           = !p0_local && (p0_status == RSP_MEMERR);
+    p0_got           = got[p0_ctx] | (p0_half ? 2'b10 : 2'b01);
+    p0_complete      = p0_local || (pair[p0_ctx] ? (p0_got == 2'b11) : 1'b1);
 
     step_valid       = p0_valid && !p0_retry;
     step             = '0;
@@ -380,11 +380,11 @@ module tg_ctx
   // Counts, two registered 32-bit halves
   // ==========================================================================
   logic                 c1_valid;
-  logic [CTX_W-1:0]     c1_ctx;
+  logic [    CTX_W-1:0] c1_ctx;
   logic [CNT_IDS_W-1:0] c1_inc;
   logic                 c2_valid;
-  logic [CTX_W-1:0]     c2_ctx;
-  logic [KEY_W:0]       c1_sum;
+  logic [    CTX_W-1:0] c2_ctx;
+  logic [      KEY_W:0] c1_sum;
 
   assign c1_sum = {1'b0, count_lo[c1_ctx]} + (KEY_W + 1)'(c1_inc);
 
@@ -429,9 +429,9 @@ module tg_ctx
 
   assign credit_take = loc_go && ((op[loc_pick[CTX_W-1:0]] == OP_EMIT)
                                  || (op[loc_pick[CTX_W-1:0]] == OP_FINISH));
-  assign res_push    = wb_r.valid && wb_r.res_valid && !wb_kill;
-  assign res_drop    = wb_r.valid && wb_r.res_valid && wb_kill;
-  assign res_pop     = result.valid && result.ready;
+  assign res_push = wb_r.valid && wb_r.res_valid && !wb_kill;
+  assign res_drop = wb_r.valid && wb_r.res_valid && wb_kill;
+  assign res_pop = result.valid && result.ready;
 
   always_comb begin
     res_in       = wb_r.res;
@@ -464,19 +464,19 @@ module tg_ctx
   // The queue never refuses a push, because every message holds a
   // reservation from the moment its operation is picked.
   tg_fifo #(
-    .WIDTH ($bits(result_t)),
-    .DEPTH (RES_QUEUE)
+      .WIDTH($bits(result_t)),
+      .DEPTH(RES_QUEUE)
   ) u_res_queue (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (1'b0),
-    .in_valid  (res_push),
-    .in_ready  (res_in_ready),
-    .in_data   (res_in),
-    .out_valid (result.valid),
-    .out_ready (result.ready),
-    .out_data  (result.result),
-    .count     (res_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (res_push),
+      .in_ready (res_in_ready),
+      .in_data  (res_in),
+      .out_valid(result.valid),
+      .out_ready(result.ready),
+      .out_data (result.result),
+      .count    (res_count)
   );
 
   // Queued messages per query, for quiet

@@ -6,17 +6,17 @@ module tg_err_lane
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              in_valid,
-  input  logic [LINE_W-1:0] line,
-  input  logic [BLK_W-1:0]  block,
-  input  logic [POS_W-1:0]  from_pos,
-  input  logic [POS_W-1:0]  end_pos,
-  input  logic              last_valid,
-  input  logic [KEY_W-1:0]  last_key,
-  output logic              out_valid,
-  output logic              bad
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              in_valid,
+    input  logic [LINE_W-1:0] line,
+    input  logic [ BLK_W-1:0] block,
+    input  logic [ POS_W-1:0] from_pos,
+    input  logic [ POS_W-1:0] end_pos,
+    input  logic              last_valid,
+    input  logic [ KEY_W-1:0] last_key,
+    output logic              out_valid,
+    output logic              bad
 );
 
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
@@ -24,27 +24,27 @@ module tg_err_lane
   // ==========================================================================
   // Stage 1: valid positions, neighbor compares
   // ==========================================================================
-  block_t            keys;
-  logic [POS_W-1:0]  last_pos;
-  logic              at_end;
-  logic              at_from;
+  block_t             keys;
+  logic   [POS_W-1:0] last_pos;
+  logic               at_end;
+  logic               at_from;
 
   always_comb begin
     for (int i = 0; i < BLOCK_IDS; i++) begin
-      keys[i] = line[KEY_W*((int'(block[SUB_W-1:0]) & (BLOCKS_LINE - 1))*BLOCK_IDS+i)+:KEY_W];
+      keys[i] = line[KEY_W*((int'(block[SUB_W-1:0])&(BLOCKS_LINE-1))*BLOCK_IDS+i)+:KEY_W];
     end
     last_pos = end_pos - POS_W'(1);
     at_end   = (block == last_pos[POS_W-1:SLOT_W]);
     at_from  = (block == from_pos[POS_W-1:SLOT_W]);
   end
 
-  logic                 s1_valid;
-  block_t               s1_keys;
-  logic [BLOCK_IDS-1:0] s1_live;
-  logic [BLOCK_IDS-2:0] s1_rising;
-  logic [SLOT_W-1:0]    s1_first;
-  logic                 s1_last_valid;
-  logic [KEY_W-1:0]     s1_last_key;
+  logic                   s1_valid;
+  block_t                 s1_keys;
+  logic   [BLOCK_IDS-1:0] s1_live;
+  logic   [BLOCK_IDS-2:0] s1_rising;
+  logic   [   SLOT_W-1:0] s1_first;
+  logic                   s1_last_valid;
+  logic   [    KEY_W-1:0] s1_last_key;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

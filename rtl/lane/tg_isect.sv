@@ -6,13 +6,13 @@ module tg_isect
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              in_valid,
-  input  isect_in_t         in,
-  input  logic [LINE_W-1:0] line,
-  output logic              out_valid,
-  output isect_out_t        out
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    in_valid,
+    input  isect_in_t               in,
+    input  logic       [LINE_W-1:0] line,
+    output logic                    out_valid,
+    output isect_out_t              out
 );
 
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
@@ -20,17 +20,17 @@ module tg_isect
   // ==========================================================================
   // Stage 1: block extract, valid positions, equality array
   // ==========================================================================
-  block_t            keys;
-  logic [POS_W-1:0]  last_pos;
-  logic [BLK_W-1:0]  last_block;
-  logic [SLOT_W-1:0] end_slot;
-  logic [BLK_W-1:0]  from_block;
-  logic [SLOT_W-1:0] from_slot;
-  logic              at_end;
+  block_t              keys;
+  logic   [ POS_W-1:0] last_pos;
+  logic   [ BLK_W-1:0] last_block;
+  logic   [SLOT_W-1:0] end_slot;
+  logic   [ BLK_W-1:0] from_block;
+  logic   [SLOT_W-1:0] from_slot;
+  logic                at_end;
 
   always_comb begin
     for (int i = 0; i < BLOCK_IDS; i++) begin
-      keys[i] = line[KEY_W*((int'(in.block[SUB_W-1:0]) & (BLOCKS_LINE - 1))*BLOCK_IDS+i)+:KEY_W];
+      keys[i] = line[KEY_W*((int'(in.block[SUB_W-1:0])&(BLOCKS_LINE-1))*BLOCK_IDS+i)+:KEY_W];
     end
     last_pos   = in.end_pos - POS_W'(1);
     last_block = last_pos[POS_W-1:SLOT_W];
@@ -40,14 +40,14 @@ module tg_isect
     at_end     = (in.block == last_block);
   end
 
-  logic                                s1_valid;
-  block_t                              s1_keys;
-  block_t                              s1_cand;
-  logic [BLOCK_IDS-1:0]                s1_unres;
-  logic [BLOCK_IDS-1:0]                s1_list_valid;
-  logic [BLOCK_IDS-1:0][BLOCK_IDS-1:0] s1_equal;
-  logic                                s1_end;
-  logic [SLOT_W-1:0]                   s1_last_slot;
+  logic                                  s1_valid;
+  block_t                                s1_keys;
+  block_t                                s1_cand;
+  logic   [BLOCK_IDS-1:0]                s1_unres;
+  logic   [BLOCK_IDS-1:0]                s1_list_valid;
+  logic   [BLOCK_IDS-1:0][BLOCK_IDS-1:0] s1_equal;
+  logic                                  s1_end;
+  logic   [   SLOT_W-1:0]                s1_last_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,12 +77,12 @@ module tg_isect
   // ==========================================================================
   // Stage 2: match reduction, last key
   // ==========================================================================
-  logic                 s2_valid;
-  block_t               s2_cand;
-  logic [BLOCK_IDS-1:0] s2_unres;
-  logic [BLOCK_IDS-1:0] s2_match;
-  logic                 s2_end;
-  logic [KEY_W-1:0]     s2_last_key;
+  logic                   s2_valid;
+  block_t                 s2_cand;
+  logic   [BLOCK_IDS-1:0] s2_unres;
+  logic   [BLOCK_IDS-1:0] s2_match;
+  logic                   s2_end;
+  logic   [    KEY_W-1:0] s2_last_key;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,7 +107,7 @@ module tg_isect
   // ==========================================================================
   logic [BLOCK_IDS-1:0] resolved;
   logic [BLOCK_IDS-1:0] open;
-  logic [KEY_W-1:0]     next_key;
+  logic [    KEY_W-1:0] next_key;
 
   always_comb begin
     for (int i = 0; i < BLOCK_IDS; i++) begin

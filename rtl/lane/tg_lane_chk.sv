@@ -6,122 +6,136 @@ module tg_lane_chk
   import tg_pkg::*;
   import tg_lane_pkg::*;
 #(
-  parameter int CREDIT_W = 2
+    parameter int CREDIT_W = 2
 ) (
-  input logic                                     clk,
-  input logic                                     rst_n,
-  input rel_t    [QUERIES-1:0][RELATIONS-1:0]     rel,
-  input var_t    [QUERIES-1:0][LEVELS-1:0]        vars,
+    input logic                              clk,
+    input logic                              rst_n,
+    input rel_t [QUERIES-1:0][RELATIONS-1:0] rel,
+    input var_t [QUERIES-1:0][   LEVELS-1:0] vars,
 
-  // scheduler and summaries
-  input logic                                     mem_go,
-  input logic    [CTX_W:0]                        mem_pick,
-  input logic                                     loc_go,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic    [CTX_W:0]                        loc_pick,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic    [CTX_PER_LANE-1:0]               in_pipe,
-  input logic    [CTX_PER_LANE-1:0][1:0]          issued,
-  input logic    [CTX_PER_LANE-1:0][1:0]          need,
-  input logic    [QUERIES-1:0][CREDIT_W-1:0]      credit,
-  input logic                                     credit_take,
-  input logic    [QID_W-1:0]                      take_query,
+    // scheduler and summaries
+    input logic                                  mem_go,
+    input logic [         CTX_W:0]               mem_pick,
+    input logic                                  loc_go,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [         CTX_W:0]               loc_pick,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [CTX_PER_LANE-1:0]               in_pipe,
+    input logic [CTX_PER_LANE-1:0][         1:0] issued,
+    input logic [CTX_PER_LANE-1:0][         1:0] need,
+    input logic [     QUERIES-1:0][CREDIT_W-1:0] credit,
+    input logic                                  credit_take,
+    input logic [       QID_W-1:0]               take_query,
 
-  // step datapath at P2
-  input logic                                     p2_valid,
-  input op_e                                      p2_op,
-  // Only positions and probes of these records are checked.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input iter_t                                    p2_it,
-  input seek_state_t                              p2_seek,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // step datapath at P2
+    input logic        p2_valid,
+    input op_e         p2_op,
+    // Only positions and probes of these records are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input iter_t       p2_it,
+    input seek_state_t p2_seek,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // step datapath at write-back
-  input logic                                     p5_valid,
-  input op_e                                      p5_op,
-  input logic    [QID_W-1:0]                      p5_query,
-  input logic    [LEVEL_W-1:0]                    p5_depth,
-  input logic    [KEY_W-1:0]                      p5_key,
-  input logic    [LEVEL_W-1:0]                    p5_target_depth,
-  input logic    [ATOM_W-1:0]                     p5_target_atom,
-  input logic                                     wr_frame,
-  input logic    [CTX_W-1:0]                      wr_ctx,
-  input logic    [KEY_W-1:0]                      wr_key,
+    // step datapath at write-back
+    input logic               p5_valid,
+    input op_e                p5_op,
+    input logic [  QID_W-1:0] p5_query,
+    input logic [LEVEL_W-1:0] p5_depth,
+    input logic [  KEY_W-1:0] p5_key,
+    input logic [LEVEL_W-1:0] p5_target_depth,
+    input logic [ ATOM_W-1:0] p5_target_atom,
+    input logic               wr_frame,
+    input logic [  CTX_W-1:0] wr_ctx,
+    input logic [  KEY_W-1:0] wr_key,
 
-  // ports
-  input logic                                     req_valid,
-  input logic                                     req_ready,
-  input line_req_t                                req,
-  input logic                                     res_valid,
-  input logic                                     res_ready,
-  input result_t                                  res
+    // ports
+    input logic      req_valid,
+    input logic      req_ready,
+    input line_req_t req,
+    input logic      res_valid,
+    input logic      res_ready,
+    input result_t   res
 );
 
   // ==========================================================================
   // One operation in flight per context
   // ==========================================================================
-  a_local_alone : assert property (
+  a_local_alone :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     loc_go |-> !in_pipe[loc_pick[CTX_W-1:0]] && (issued[loc_pick[CTX_W-1:0]] == 2'b00)
                && (need[loc_pick[CTX_W-1:0]] == 2'b00)
-  ) else $error("local operation picked for a context with an operation in flight");
+  )
+  else $error("local operation picked for a context with an operation in flight");
 
-  a_memory_alone : assert property (
+  a_memory_alone :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     mem_go && mem_pick[CTX_W] |-> !in_pipe[mem_pick[CTX_W-1:0]]
-  ) else $error("line read issued for a context whose operation is in the pipeline");
+  )
+  else $error("line read issued for a context whose operation is in the pipeline");
 
   // ==========================================================================
   // Credits
   // ==========================================================================
   for (genvar q = 0; q < QUERIES; q++) begin : g_credit
-    a_credit_range : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      credit[q] <= CREDIT_W'(RESULT_CREDITS)
-    ) else $error("query %0d holds more credits than it was given", q);
+    a_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n) credit[q] <= CREDIT_W'(RESULT_CREDITS))
+    else $error("query %0d holds more credits than it was given", q);
   end
 
-  a_credit_positive : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    credit_take |-> (credit[take_query] != '0)
-  ) else $error("result message started without a credit");
+  a_credit_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_take |-> (credit[take_query] != '0))
+  else $error("result message started without a credit");
 
   // ==========================================================================
   // Result and line request handshakes
   // ==========================================================================
-  a_result_hold : assert property (
+  a_result_hold :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
-    res_valid && !res_ready |=> res_valid && $stable(res)
-  ) else $error("result changed or dropped before it was taken");
+    res_valid && !res_ready |=> res_valid && $stable(
+      res
+  ))
+  else $error("result changed or dropped before it was taken");
 
-  a_request_hold : assert property (
+  a_request_hold :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
-    req_valid && !req_ready |=> req_valid && $stable(req)
-  ) else $error("line request changed or dropped before it was taken");
+    req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ))
+  else $error("line request changed or dropped before it was taken");
 
   // ==========================================================================
   // Reads stay inside their list
   // ==========================================================================
-  a_list_position : assert property (
+  a_list_position :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     p2_valid && ((p2_op == OP_LOAD) || (p2_op == OP_ISECT))
       |-> (p2_it.pos >= p2_it.first_pos) && (p2_it.pos < p2_it.end_pos)
-  ) else $error("list block read outside its list");
+  )
+  else $error("list block read outside its list");
 
-  a_probe_inside : assert property (
+  a_probe_inside :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     p2_valid && (p2_op == OP_SEEK)
       |-> ({p2_seek.probe_a, SLOT_W'(0)} < p2_it.end_pos)
           && ({p2_seek.probe_a, SLOT_W'(0)} > p2_it.pos)
           && (!p2_seek.pair || (({p2_seek.probe_b, SLOT_W'(0)} < p2_it.end_pos)
                                 && (p2_seek.probe_b > p2_seek.probe_a)))
-  ) else $error("seek probe outside the list or behind the iterator");
+  )
+  else $error("seek probe outside the list or behind the iterator");
 
-  a_offsets_inside : assert property (
+  a_offsets_inside :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     p5_valid && (p5_op == OP_OPEN)
       |-> ({1'b0, p5_key} < rel[p5_query][vars[p5_query][p5_target_depth].atoms[p5_target_atom].rel].n)
-  ) else $error("offset read for a key at or above the relation size");
+  )
+  else $error("offset read for a key at or above the relation size");
 
   // ==========================================================================
   // Bound keys rise within one entry of a depth
@@ -142,10 +156,12 @@ module tg_lane_chk
     end
   end
 
-  a_key_rises : assert property (
+  a_key_rises :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     p5_valid && wr_frame && (p5_op == OP_BIND) && seen[wr_ctx][p5_depth]
       |-> (wr_key > prior[wr_ctx][p5_depth])
-  ) else $error("bound key did not rise within one entry of a depth");
+  )
+  else $error("bound key did not rise within one entry of a depth");
 
 endmodule

@@ -10,15 +10,15 @@ package tg_lane_pkg;
   // ==========================================================================
   // A module that is linted alone, such as a checker, uses only some of these.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int BLK_W        = POS_W - SLOT_W;
-  localparam int BLOCKS_LINE  = LINE_IDS / BLOCK_IDS;
-  localparam int SUB_W        = (BLOCKS_LINE > 1) ? $clog2(BLOCKS_LINE) : 1;
-  localparam int STEP_W       = 5;
-  localparam int CNT_IDS_W    = $clog2(BLOCK_IDS + 1);
-  localparam int LINE_SHIFT   = 4 - SLOT_W;
-  localparam int OPEN_W       = $clog2(MAX_OPENS);
-  localparam int OPEN_CNT_W   = $clog2(MAX_OPENS + 1);
-  localparam int RES_QUEUE    = 4;
+  localparam int BLK_W = POS_W - SLOT_W;
+  localparam int BLOCKS_LINE = LINE_IDS / BLOCK_IDS;
+  localparam int SUB_W = (BLOCKS_LINE > 1) ? $clog2(BLOCKS_LINE) : 1;
+  localparam int STEP_W = 5;
+  localparam int CNT_IDS_W = $clog2(BLOCK_IDS + 1);
+  localparam int LINE_SHIFT = 4 - SLOT_W;
+  localparam int OPEN_W = $clog2(MAX_OPENS);
+  localparam int OPEN_CNT_W = $clog2(MAX_OPENS + 1);
+  localparam int RES_QUEUE = 4;
   /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
@@ -37,14 +37,14 @@ package tg_lane_pkg;
   } seek_result_e;
 
   typedef struct packed {
-    seek_phase_e        phase;
-    logic [STEP_W-1:0]  step;
-    logic [BLK_W-1:0]   origin;
-    logic [BLK_W-1:0]   lo;
-    logic [BLK_W-1:0]   span;
-    logic [BLK_W-1:0]   probe_a;
-    logic [BLK_W-1:0]   probe_b;
-    logic               pair;
+    seek_phase_e       phase;
+    logic [STEP_W-1:0] step;
+    logic [BLK_W-1:0]  origin;
+    logic [BLK_W-1:0]  lo;
+    logic [BLK_W-1:0]  span;
+    logic [BLK_W-1:0]  probe_a;
+    logic [BLK_W-1:0]  probe_b;
+    logic              pair;
   } seek_state_t;
 
   typedef struct packed {

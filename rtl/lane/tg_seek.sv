@@ -6,19 +6,20 @@ module tg_seek
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              in_valid,
-  input  seek_in_t          in,
-  input  logic [LINE_W-1:0] line_a,
-  input  logic [LINE_W-1:0] line_b,
-  output logic              out_valid,
-  output seek_out_t         out
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    input  seek_in_t               in,
+    input  logic      [LINE_W-1:0] line_a,
+    input  logic      [LINE_W-1:0] line_b,
+    output logic                   out_valid,
+    output seek_out_t              out
 );
 
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
 
-  function automatic block_t probe_keys(input logic [LINE_W-1:0] data, input logic [SUB_W-1:0] index);
+  function automatic block_t probe_keys(input logic [LINE_W-1:0] data,
+                                        input logic [SUB_W-1:0] index);
     block_t keys;
     int     sub;
     sub = int'(index) & (BLOCKS_LINE - 1);
@@ -52,15 +53,15 @@ module tg_seek
   // ==========================================================================
   // Stage 1: key compares, last block, gallop offsets
   // ==========================================================================
-  block_t               keys_a;
-  block_t               keys_b;
-  logic [POS_W-1:0]     last_pos;
-  logic [BLK_W-1:0]     last_block;
-  logic [SLOT_W-1:0]    end_slot;
-  logic [SLOT_W-1:0]    from_slot;
-  logic [BLK_W-1:0]     gallop_origin;
-  logic [STEP_W-1:0]    gallop_step;
-  logic [BLK_W-1:0]     half_span;
+  block_t              keys_a;
+  block_t              keys_b;
+  logic   [ POS_W-1:0] last_pos;
+  logic   [ BLK_W-1:0] last_block;
+  logic   [SLOT_W-1:0] end_slot;
+  logic   [SLOT_W-1:0] from_slot;
+  logic   [ BLK_W-1:0] gallop_origin;
+  logic   [STEP_W-1:0] gallop_step;
+  logic   [ BLK_W-1:0] half_span;
 
   always_comb begin
     keys_a        = probe_keys(line_a, in.state.probe_a[SUB_W-1:0]);
@@ -74,28 +75,28 @@ module tg_seek
     half_span     = in.state.span >> 1;
   end
 
-  logic                 s1_valid;
-  seek_state_t          s1_state;
-  logic [POS_W-1:0]     s1_end_pos;
-  logic [POS_W-1:0]     s1_from_pos;
-  block_t               s1_keys_a;
-  block_t               s1_keys_b;
-  logic [BLOCK_IDS-1:0] s1_ge_a;
-  logic [BLOCK_IDS-1:0] s1_ge_b;
-  logic [BLOCK_IDS-1:0] s1_valid_a;
-  logic [BLOCK_IDS-1:0] s1_valid_b;
-  logic                 s1_last_a;
-  logic                 s1_last_b;
-  logic [BLK_W-1:0]     s1_last_block;
-  logic [SLOT_W-1:0]    s1_from_slot;
-  logic [STEP_W-1:0]    s1_next_step;
-  logic [BLK_W-1:0]     s1_next_origin;
-  logic [BLK_W:0]       s1_next_a;
-  logic [BLK_W:0]       s1_next_b;
-  logic [BLK_W-1:0]     s1_low_a;
-  logic [BLK_W-1:0]     s1_span_b;
-  logic [BLK_W-1:0]     s1_half;
-  logic [BLK_W-1:0]     s1_rest;
+  logic                        s1_valid;
+  seek_state_t                 s1_state;
+  logic        [    POS_W-1:0] s1_end_pos;
+  logic        [    POS_W-1:0] s1_from_pos;
+  block_t                      s1_keys_a;
+  block_t                      s1_keys_b;
+  logic        [BLOCK_IDS-1:0] s1_ge_a;
+  logic        [BLOCK_IDS-1:0] s1_ge_b;
+  logic        [BLOCK_IDS-1:0] s1_valid_a;
+  logic        [BLOCK_IDS-1:0] s1_valid_b;
+  logic                        s1_last_a;
+  logic                        s1_last_b;
+  logic        [    BLK_W-1:0] s1_last_block;
+  logic        [   SLOT_W-1:0] s1_from_slot;
+  logic        [   STEP_W-1:0] s1_next_step;
+  logic        [    BLK_W-1:0] s1_next_origin;
+  logic        [      BLK_W:0] s1_next_a;
+  logic        [      BLK_W:0] s1_next_b;
+  logic        [    BLK_W-1:0] s1_low_a;
+  logic        [    BLK_W-1:0] s1_span_b;
+  logic        [    BLK_W-1:0] s1_half;
+  logic        [    BLK_W-1:0] s1_rest;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,29 +107,30 @@ module tg_seek
   end
 
   always_ff @(posedge clk) begin
-    s1_state       <= in.state;
-    s1_end_pos     <= in.end_pos;
-    s1_from_pos    <= in.from_pos;
-    s1_keys_a      <= keys_a;
-    s1_keys_b      <= keys_b;
-    s1_last_a      <= (in.state.probe_a == last_block);
-    s1_last_b      <= (in.state.probe_b == last_block);
-    s1_last_block  <= last_block;
-    s1_from_slot   <= from_slot;
-    s1_next_step   <= gallop_step;
+    s1_state <= in.state;
+    s1_end_pos <= in.end_pos;
+    s1_from_pos <= in.from_pos;
+    s1_keys_a <= keys_a;
+    s1_keys_b <= keys_b;
+    s1_last_a <= (in.state.probe_a == last_block);
+    s1_last_b <= (in.state.probe_b == last_block);
+    s1_last_block <= last_block;
+    s1_from_slot <= from_slot;
+    s1_next_step <= gallop_step;
     s1_next_origin <= gallop_origin;
     // Probes keep their carry, so one past the top of the position space
     // still clips to the last block.
-    s1_next_a      <= {1'b0, gallop_origin} + {1'b0, pow2(2 * int'(gallop_step))};
-    s1_next_b      <= {1'b0, gallop_origin} + {1'b0, pow2(2 * int'(gallop_step) + 1)};
-    s1_low_a       <= (in.state.step == '0) ? in.state.origin
-                    : in.state.origin + pow2(2 * int'(in.state.step) - 1);
-    s1_span_b      <= in.state.probe_b - in.state.probe_a;
-    s1_half        <= half_span;
-    s1_rest        <= in.state.span - half_span;
+    s1_next_a <= {1'b0, gallop_origin} + {1'b0, pow2(2 * int'(gallop_step))};
+    s1_next_b <= {1'b0, gallop_origin} + {1'b0, pow2(2 * int'(gallop_step) + 1)};
+    s1_low_a <= (in.state.step == '0) ? in.state.origin : in.state.origin + pow2(
+        2 * int'(in.state.step) - 1
+    );
+    s1_span_b <= in.state.probe_b - in.state.probe_a;
+    s1_half <= half_span;
+    s1_rest <= in.state.span - half_span;
     for (int i = 0; i < BLOCK_IDS; i++) begin
-      s1_ge_a[i]    <= ({1'b0, keys_a[i]} >= in.target);
-      s1_ge_b[i]    <= ({1'b0, keys_b[i]} >= in.target);
+      s1_ge_a[i] <= ({1'b0, keys_a[i]} >= in.target);
+      s1_ge_b[i] <= ({1'b0, keys_b[i]} >= in.target);
       s1_valid_a[i] <= ((in.state.probe_a != last_block) || (SLOT_W'(i) <= end_slot))
                     && ((in.state.phase != SEEK_CHECK) || (SLOT_W'(i) >= from_slot));
       s1_valid_b[i] <= (in.state.probe_b != last_block) || (SLOT_W'(i) <= end_slot);
@@ -144,37 +146,37 @@ module tg_seek
   assign ge_a = s1_ge_a & s1_valid_a;
   assign ge_b = s1_ge_b & s1_valid_b;
 
-  logic                 s2_valid;
-  seek_state_t          s2_state;
-  logic [POS_W-1:0]     s2_end_pos;
-  logic [POS_W-1:0]     s2_from_pos;
-  block_t               s2_keys_a;
-  block_t               s2_keys_b;
-  logic [BLOCK_IDS-1:0] s2_ge_a;
-  logic [BLOCK_IDS-1:0] s2_valid_a;
-  logic                 s2_any_a;
-  logic                 s2_any_b;
-  logic                 s2_first_a;
-  logic                 s2_first_b;
-  logic [SLOT_W-1:0]    s2_slot_a;
-  logic [SLOT_W-1:0]    s2_slot_b;
-  logic                 s2_last_a;
-  logic                 s2_last_b;
-  logic [SLOT_W-1:0]    s2_from_slot;
-  logic [STEP_W-1:0]    s2_next_step;
-  logic [BLK_W-1:0]     s2_next_origin;
-  logic [BLK_W-1:0]     s2_next_a;
-  logic [BLK_W-1:0]     s2_next_b;
-  logic                 s2_next_pair;
-  logic [BLK_W-1:0]     s2_low_a;
-  logic [BLK_W-1:0]     s2_span_a;
-  logic [BLK_W-1:0]     s2_span_b;
-  logic [BLK_W-1:0]     s2_half;
-  logic [BLK_W-1:0]     s2_rest;
-  logic [BLK_W-1:0]     s2_up_lo;
-  logic [BLK_W-1:0]     s2_up_probe;
-  logic [BLK_W-1:0]     s2_mid_lo;
-  logic [BLK_W-1:0]     s2_mid_probe;
+  logic                        s2_valid;
+  seek_state_t                 s2_state;
+  logic        [    POS_W-1:0] s2_end_pos;
+  logic        [    POS_W-1:0] s2_from_pos;
+  block_t                      s2_keys_a;
+  block_t                      s2_keys_b;
+  logic        [BLOCK_IDS-1:0] s2_ge_a;
+  logic        [BLOCK_IDS-1:0] s2_valid_a;
+  logic                        s2_any_a;
+  logic                        s2_any_b;
+  logic                        s2_first_a;
+  logic                        s2_first_b;
+  logic        [   SLOT_W-1:0] s2_slot_a;
+  logic        [   SLOT_W-1:0] s2_slot_b;
+  logic                        s2_last_a;
+  logic                        s2_last_b;
+  logic        [   SLOT_W-1:0] s2_from_slot;
+  logic        [   STEP_W-1:0] s2_next_step;
+  logic        [    BLK_W-1:0] s2_next_origin;
+  logic        [    BLK_W-1:0] s2_next_a;
+  logic        [    BLK_W-1:0] s2_next_b;
+  logic                        s2_next_pair;
+  logic        [    BLK_W-1:0] s2_low_a;
+  logic        [    BLK_W-1:0] s2_span_a;
+  logic        [    BLK_W-1:0] s2_span_b;
+  logic        [    BLK_W-1:0] s2_half;
+  logic        [    BLK_W-1:0] s2_rest;
+  logic        [    BLK_W-1:0] s2_up_lo;
+  logic        [    BLK_W-1:0] s2_up_probe;
+  logic        [    BLK_W-1:0] s2_mid_lo;
+  logic        [    BLK_W-1:0] s2_mid_probe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -220,29 +222,29 @@ module tg_seek
   // ==========================================================================
   // Stage 3: step decision
   // ==========================================================================
-  seek_out_t  result;
-  logic       decide;
-  logic [BLK_W-1:0]  decide_block;
-  logic [BLK_W-1:0]  decide_low;
-  logic [BLK_W-1:0]  decide_span;
-  logic              decide_first;
-  logic [SLOT_W-1:0] decide_slot;
-  block_t            decide_keys;
+  seek_out_t              result;
+  logic                   decide;
+  logic      [ BLK_W-1:0] decide_block;
+  logic      [ BLK_W-1:0] decide_low;
+  logic      [ BLK_W-1:0] decide_span;
+  logic                   decide_first;
+  logic      [SLOT_W-1:0] decide_slot;
+  block_t                 decide_keys;
 
   always_comb begin
-    result             = '0;
-    result.keys_a      = s2_keys_a;
-    result.valid_a     = s2_valid_a;
-    result.ge_a        = s2_ge_a;
-    result.next        = s2_state;
-    result.next.pair   = 1'b0;
-    decide             = 1'b0;
-    decide_block       = s2_state.probe_a;
-    decide_low         = s2_low_a;
-    decide_span        = s2_span_a;
-    decide_first       = s2_first_a;
-    decide_slot        = s2_slot_a;
-    decide_keys        = s2_keys_a;
+    result           = '0;
+    result.keys_a    = s2_keys_a;
+    result.valid_a   = s2_valid_a;
+    result.ge_a      = s2_ge_a;
+    result.next      = s2_state;
+    result.next.pair = 1'b0;
+    decide           = 1'b0;
+    decide_block     = s2_state.probe_a;
+    decide_low       = s2_low_a;
+    decide_span      = s2_span_a;
+    decide_first     = s2_first_a;
+    decide_slot      = s2_slot_a;
+    decide_keys      = s2_keys_a;
 
     unique case (s2_state.phase)
       SEEK_CHECK: begin
@@ -255,13 +257,13 @@ module tg_seek
           result.result = SEEK_END;
           result.pos    = s2_end_pos;
         end else begin
-          result.result        = SEEK_NEXT;
-          result.next.phase    = SEEK_GALLOP;
-          result.next.step     = s2_next_step;
-          result.next.origin   = s2_next_origin;
-          result.next.probe_a  = s2_next_a;
-          result.next.probe_b  = s2_next_b;
-          result.next.pair     = s2_next_pair;
+          result.result       = SEEK_NEXT;
+          result.next.phase   = SEEK_GALLOP;
+          result.next.step    = s2_next_step;
+          result.next.origin  = s2_next_origin;
+          result.next.probe_a = s2_next_a;
+          result.next.probe_b = s2_next_b;
+          result.next.pair    = s2_next_pair;
         end
       end
 
@@ -280,13 +282,13 @@ module tg_seek
           result.result = SEEK_END;
           result.pos    = s2_end_pos;
         end else begin
-          result.result        = SEEK_NEXT;
-          result.next.phase    = SEEK_GALLOP;
-          result.next.step     = s2_next_step;
-          result.next.origin   = s2_next_origin;
-          result.next.probe_a  = s2_next_a;
-          result.next.probe_b  = s2_next_b;
-          result.next.pair     = s2_next_pair;
+          result.result       = SEEK_NEXT;
+          result.next.phase   = SEEK_GALLOP;
+          result.next.step    = s2_next_step;
+          result.next.origin  = s2_next_origin;
+          result.next.probe_a = s2_next_a;
+          result.next.probe_b = s2_next_b;
+          result.next.pair    = s2_next_pair;
         end
 
         if (decide) begin

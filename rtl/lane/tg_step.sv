@@ -6,14 +6,14 @@ module tg_step
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  query_t [QUERIES-1:0]                qry,
-  input  rel_t   [QUERIES-1:0][RELATIONS-1:0] rel,
-  input  var_t   [QUERIES-1:0][LEVELS-1:0]    vars,
-  input  logic                                step_valid,
-  input  step_t                               step,
-  output wb_t                                 wb
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  query_t [QUERIES-1:0]                qry,
+    input  rel_t   [QUERIES-1:0][RELATIONS-1:0] rel,
+    input  var_t   [QUERIES-1:0][   LEVELS-1:0] vars,
+    input  logic                                step_valid,
+    input  step_t                               step,
+    output wb_t                                 wb
 );
 
   // Arrays selected by a depth are padded to a power of two, so that every
@@ -21,14 +21,14 @@ module tg_step
   localparam int DEPTHS = 2 ** LEVEL_W;
 
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
-  typedef logic [DEPTHS-1:0][KEY_W-1:0]    keys_t;
+  typedef logic [DEPTHS-1:0][KEY_W-1:0] keys_t;
 
   // The block index is unused when a block is a whole line.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic block_t extract(input logic [LINE_W-1:0] data, input logic [SUB_W-1:0] index);
     block_t keys;
     for (int i = 0; i < BLOCK_IDS; i++) begin
-      keys[i] = data[KEY_W*((int'(index) & (BLOCKS_LINE - 1))*BLOCK_IDS+i)+:KEY_W];
+      keys[i] = data[KEY_W*((int'(index)&(BLOCKS_LINE-1))*BLOCK_IDS+i)+:KEY_W];
     end
     return keys;
   endfunction
@@ -69,9 +69,9 @@ module tg_step
   // ==========================================================================
   // Open table: lists that a binding at each depth opens
   // ==========================================================================
-  logic [QUERIES-1:0][DEPTHS-1:0][OPEN_CNT_W-1:0]           open_n;
-  logic [QUERIES-1:0][DEPTHS-1:0][MAX_OPENS-1:0][LEVEL_W-1:0] open_depth;
-  logic [QUERIES-1:0][DEPTHS-1:0][MAX_OPENS-1:0][ATOM_W-1:0]  open_atom;
+  logic [QUERIES-1:0][DEPTHS-1:0][OPEN_CNT_W-1:0]              open_n;
+  logic [QUERIES-1:0][DEPTHS-1:0][ MAX_OPENS-1:0][LEVEL_W-1:0] open_depth;
+  logic [QUERIES-1:0][DEPTHS-1:0][ MAX_OPENS-1:0][ ATOM_W-1:0] open_atom;
 
   // Plans change only while a slot is loading, so the table is derived and
   // registered here instead of searching the variable records per binding.
@@ -100,18 +100,18 @@ module tg_step
   // ==========================================================================
   // P0: frame and pair buffer reads
   // ==========================================================================
-  frame_t [DEPTHS-1:0] frame_rd;
-  scratch_t            scratch_rd;
-  logic [LINE_W-1:0]   partner_rd;
+  frame_t   [ DEPTHS-1:0] frame_rd;
+  scratch_t               scratch_rd;
+  logic     [ LINE_W-1:0] partner_rd;
 
-  logic                wr_frame;
-  logic [LEVEL_W-1:0]  wr_depth;
-  frame_t              wr_data;
-  logic                wr_scratch;
-  scratch_t            wr_scratch_data;
-  logic [CTX_W-1:0]    wr_ctx;
+  logic                   wr_frame;
+  logic     [LEVEL_W-1:0] wr_depth;
+  frame_t                 wr_data;
+  logic                   wr_scratch;
+  scratch_t               wr_scratch_data;
+  logic     [  CTX_W-1:0] wr_ctx;
 
-  logic                rd_en;
+  logic                   rd_en;
 
   assign rd_en = step_valid && !step.partial;
 
@@ -121,43 +121,43 @@ module tg_step
 
   for (genvar d = 0; d < LEVELS; d++) begin : g_frame
     tg_ram_1r1w #(
-      .WORDS (CTX_PER_LANE),
-      .WIDTH ($bits(frame_t))
+        .WORDS(CTX_PER_LANE),
+        .WIDTH($bits(frame_t))
     ) u_frame (
-      .clk   (clk),
-      .we    (wr_frame && (wr_depth == LEVEL_W'(d))),
-      .waddr (wr_ctx),
-      .wdata (wr_data),
-      .re    (rd_en),
-      .raddr (step.ctx),
-      .rdata (frame_rd[d])
+        .clk  (clk),
+        .we   (wr_frame && (wr_depth == LEVEL_W'(d))),
+        .waddr(wr_ctx),
+        .wdata(wr_data),
+        .re   (rd_en),
+        .raddr(step.ctx),
+        .rdata(frame_rd[d])
     );
   end
 
   tg_ram_1r1w #(
-    .WORDS (CTX_PER_LANE),
-    .WIDTH ($bits(scratch_t))
+      .WORDS(CTX_PER_LANE),
+      .WIDTH($bits(scratch_t))
   ) u_scratch (
-    .clk   (clk),
-    .we    (wr_scratch),
-    .waddr (wr_ctx),
-    .wdata (wr_scratch_data),
-    .re    (rd_en),
-    .raddr (step.ctx),
-    .rdata (scratch_rd)
+      .clk  (clk),
+      .we   (wr_scratch),
+      .waddr(wr_ctx),
+      .wdata(wr_scratch_data),
+      .re   (rd_en),
+      .raddr(step.ctx),
+      .rdata(scratch_rd)
   );
 
   tg_ram_1r1w #(
-    .WORDS (2 * CTX_PER_LANE),
-    .WIDTH (LINE_W)
+      .WORDS(2 * CTX_PER_LANE),
+      .WIDTH(LINE_W)
   ) u_pair (
-    .clk   (clk),
-    .we    (step_valid && step.partial),
-    .waddr ({step.ctx, step.half}),
-    .wdata (step.data),
-    .re    (rd_en && step.pair),
-    .raddr ({step.ctx, !step.half}),
-    .rdata (partner_rd)
+      .clk  (clk),
+      .we   (step_valid && step.partial),
+      .waddr({step.ctx, step.half}),
+      .wdata(step.data),
+      .re   (rd_en && step.pair),
+      .raddr({step.ctx, !step.half}),
+      .rdata(partner_rd)
   );
 
   logic  p1_valid;
@@ -178,17 +178,17 @@ module tg_step
   // ==========================================================================
   // P1: operand select
   // ==========================================================================
-  logic [LEVEL_W-1:0] p1_target_depth;
-  logic [ATOM_W-1:0]  p1_target_atom;
-  frame_t             p1_fr;
-  frame_t             p1_frd;
-  keys_t              p1_keys;
-  logic [ATOM_W-1:0]  p1_index;
-  iter_t              p1_it;
-  logic [LINE_W-1:0]  p1_line_a;
-  logic [LINE_W-1:0]  p1_line_b;
-  seek_in_t           p1_seek;
-  isect_in_t          p1_isect;
+  logic      [LEVEL_W-1:0] p1_target_depth;
+  logic      [ ATOM_W-1:0] p1_target_atom;
+  frame_t                  p1_fr;
+  frame_t                  p1_frd;
+  keys_t                   p1_keys;
+  logic      [ ATOM_W-1:0] p1_index;
+  iter_t                   p1_it;
+  logic      [ LINE_W-1:0] p1_line_a;
+  logic      [ LINE_W-1:0] p1_line_b;
+  seek_in_t                p1_seek;
+  isect_in_t               p1_isect;
 
   always_comb begin
     p1_target_depth = open_depth[p1.query][p1.depth][p1.sub];
@@ -203,10 +203,10 @@ module tg_step
       OP_SEEK:  p1_index = scratch_rd.atom;
       default:  p1_index = '0;
     endcase
-    p1_it = p1_frd.iter[p1_index];
+    p1_it            = p1_frd.iter[p1_index];
 
-    p1_line_a = (p1.pair && p1.half) ? partner_rd : p1.data;
-    p1_line_b = (p1.pair && !p1.half) ? partner_rd : p1.data;
+    p1_line_a        = (p1.pair && p1.half) ? partner_rd : p1.data;
+    p1_line_b        = (p1.pair && !p1.half) ? partner_rd : p1.data;
 
     p1_seek          = '0;
     p1_seek.from_pos = p1_it.pos;
@@ -227,19 +227,19 @@ module tg_step
     p1_isect.end_pos  = p1_it.end_pos;
   end
 
-  logic               p2_valid;
-  step_t              p2;
-  frame_t             p2_fr;
-  keys_t              p2_keys;
-  scratch_t           p2_sc;
-  iter_t              p2_it;
-  logic [POS_W-1:0]   p2_drv_pos;
-  logic [POS_W-1:0]   p2_drv_end;
-  logic [LEVEL_W-1:0] p2_target_depth;
-  logic [ATOM_W-1:0]  p2_target_atom;
-  logic [LINE_W-1:0]  p2_line_b;
-  seek_in_t           p2_seek;
-  isect_in_t          p2_isect;
+  logic                    p2_valid;
+  step_t                   p2;
+  frame_t                  p2_fr;
+  keys_t                   p2_keys;
+  scratch_t                p2_sc;
+  iter_t                   p2_it;
+  logic      [  POS_W-1:0] p2_drv_pos;
+  logic      [  POS_W-1:0] p2_drv_end;
+  logic      [LEVEL_W-1:0] p2_target_depth;
+  logic      [ ATOM_W-1:0] p2_target_atom;
+  logic      [ LINE_W-1:0] p2_line_b;
+  seek_in_t                p2_seek;
+  isect_in_t               p2_isect;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -271,68 +271,68 @@ module tg_step
   // The units have a fixed latency, so their valid outputs and some result
   // fields are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       seek_valid;
-  seek_out_t  seek_out;
-  logic       isect_valid;
-  isect_out_t isect_out;
+  logic                   seek_valid;
+  seek_out_t              seek_out;
+  logic                   isect_valid;
+  isect_out_t             isect_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       check_a_valid;
-  logic       check_a_bad;
-  logic       check_b_valid;
-  logic       check_b_bad;
-  logic       list_op;
-  logic [BLK_W-1:0] check_block_a;
+  logic                   check_a_valid;
+  logic                   check_a_bad;
+  logic                   check_b_valid;
+  logic                   check_b_bad;
+  logic                   list_op;
+  logic       [BLK_W-1:0] check_block_a;
 
   assign list_op       = (p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT);
   assign check_block_a = (p2.op == OP_SEEK) ? p2_sc.state.probe_a : p2_it.pos[POS_W-1:SLOT_W];
 
   tg_seek u_seek (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (p2_valid && ((p2.op == OP_LOAD) || (p2.op == OP_SEEK))),
-    .in        (p2_seek),
-    .line_a    (p2.data),
-    .line_b    (p2_line_b),
-    .out_valid (seek_valid),
-    .out       (seek_out)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (p2_valid && ((p2.op == OP_LOAD) || (p2.op == OP_SEEK))),
+      .in       (p2_seek),
+      .line_a   (p2.data),
+      .line_b   (p2_line_b),
+      .out_valid(seek_valid),
+      .out      (seek_out)
   );
 
   tg_isect u_isect (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (p2_valid && (p2.op == OP_ISECT)),
-    .in        (p2_isect),
-    .line      (p2.data),
-    .out_valid (isect_valid),
-    .out       (isect_out)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (p2_valid && (p2.op == OP_ISECT)),
+      .in       (p2_isect),
+      .line     (p2.data),
+      .out_valid(isect_valid),
+      .out      (isect_out)
   );
 
   tg_err_lane u_check_a (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (p2_valid && list_op),
-    .line       (p2.data),
-    .block      (check_block_a),
-    .from_pos   (p2_it.pos),
-    .end_pos    (p2_it.end_pos),
-    .last_valid (p2_it.last_valid),
-    .last_key   (p2_it.last_key),
-    .out_valid  (check_a_valid),
-    .bad        (check_a_bad)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (p2_valid && list_op),
+      .line      (p2.data),
+      .block     (check_block_a),
+      .from_pos  (p2_it.pos),
+      .end_pos   (p2_it.end_pos),
+      .last_valid(p2_it.last_valid),
+      .last_key  (p2_it.last_key),
+      .out_valid (check_a_valid),
+      .bad       (check_a_bad)
   );
 
   tg_err_lane u_check_b (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (p2_valid && (p2.op == OP_SEEK) && p2_sc.state.pair),
-    .line       (p2_line_b),
-    .block      (p2_sc.state.probe_b),
-    .from_pos   (p2_it.pos),
-    .end_pos    (p2_it.end_pos),
-    .last_valid (p2_it.last_valid),
-    .last_key   (p2_it.last_key),
-    .out_valid  (check_b_valid),
-    .bad        (check_b_bad)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (p2_valid && (p2.op == OP_SEEK) && p2_sc.state.pair),
+      .line      (p2_line_b),
+      .block     (p2_sc.state.probe_b),
+      .from_pos  (p2_it.pos),
+      .end_pos   (p2_it.end_pos),
+      .last_valid(p2_it.last_valid),
+      .last_key  (p2_it.last_key),
+      .out_valid (check_b_valid),
+      .bad       (check_b_bad)
   );
 
   // ==========================================================================
@@ -340,23 +340,23 @@ module tg_step
   // ==========================================================================
   // Only the masks and atom counts of the variable record are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  var_t               p2_var;
+  var_t                   p2_var;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LEVEL_W-1:0] p2_d;
-  logic [LEVELS-1:0]  below;
-  logic [BLK_W-1:0]   p2_block;
-  logic [POS_W-1:0]   p2_last_pos;
-  block_t             drv_keys;
-  logic [BOUND_W-1:0] root_cur;
-  logic [KEY_W-1:0]   open_key;
-  logic [2:0]         open_slot;
-  logic [2:0]         open_next;
-  logic [SLOT_W-1:0]  label_slot;
-  logic [BLOCK_IDS-1:0] lpend_now;
+  logic   [  LEVEL_W-1:0] p2_d;
+  logic   [   LEVELS-1:0] below;
+  logic   [    BLK_W-1:0] p2_block;
+  logic   [    POS_W-1:0] p2_last_pos;
+  block_t                 drv_keys;
+  logic   [  BOUND_W-1:0] root_cur;
+  logic   [    KEY_W-1:0] open_key;
+  logic   [          2:0] open_slot;
+  logic   [          2:0] open_next;
+  logic   [   SLOT_W-1:0] label_slot;
+  logic   [BLOCK_IDS-1:0] lpend_now;
 
   always_comb begin
-    p2_d        = p2.depth;
-    p2_var      = plan_var[p2.query][p2_d];
+    p2_d   = p2.depth;
+    p2_var = plan_var[p2.query][p2_d];
     for (int s = 0; s < LEVELS; s++) below[s] = (LEVEL_W'(s) < p2_d);
     p2_block    = p2_it.pos[POS_W-1:SLOT_W];
     p2_last_pos = p2_it.end_pos - POS_W'(1);
@@ -370,39 +370,39 @@ module tg_step
   end
 
   // stage 1 registers
-  logic                                   p3_valid;
-  step_t                                  p3;
-  frame_t                                 p3_fr;
-  keys_t                                  p3_keys;
-  scratch_t                               p3_sc;
-  iter_t                                  p3_it;
-  logic [LEVEL_W-1:0]                     p3_target_depth;
-  logic [ATOM_W-1:0]                      p3_target_atom;
-  block_t                                 p3_drv_keys;
-  logic [BLOCK_IDS-1:0]                   p3_lt_ub;
-  logic [LEVELS-1:0][BLOCK_IDS-1:0]       p3_ne_hit;
-  logic                                   p3_is_last;
-  logic [SLOT_W-1:0]                      p3_end_slot;
-  logic [BLK_W-1:0]                       p3_block1;
-  logic [BLK_W:0]                         p3_block2;
-  logic [BLK_W-1:0]                       p3_last_block;
-  logic [POS_W-1:0]                       p3_rem;
-  logic [POS_W-1:0]                       p3_rem_drv;
-  logic [BLOCK_IDS-1:0][BOUND_W-1:0]      p3_root_cand;
-  logic [BOUND_W-1:0]                     p3_root_next;
-  logic [ATOMS-1:0][POS_W-1:0]            p3_len;
-  logic [2:0][KEY_W-1:0]                  p3_gt;
-  logic [2:0][BOUND_W-1:0]                p3_lt;
-  logic                                   p3_has_gt;
-  logic [SLOT_W-1:0]                      p3_bind_slot;
-  logic [KEY_W-1:0]                       p3_bind_key;
-  logic [63:0]                            p3_off_lo;
-  logic [63:0]                            p3_off_hi;
-  logic [LINE_ADDR_W-1:0]                 p3_open_line;
-  logic [LINE_ADDR_W-1:0]                 p3_open_line1;
-  logic [KEY_W-1:9]                       p3_label_key;
-  logic [BLOCK_IDS-1:0][63:0]             p3_label_word;
-  logic [BOUND_W-1:0]                     p3_start_ub;
+  logic                                      p3_valid;
+  step_t                                     p3;
+  frame_t                                    p3_fr;
+  keys_t                                     p3_keys;
+  scratch_t                                  p3_sc;
+  iter_t                                     p3_it;
+  logic     [    LEVEL_W-1:0]                p3_target_depth;
+  logic     [     ATOM_W-1:0]                p3_target_atom;
+  block_t                                    p3_drv_keys;
+  logic     [  BLOCK_IDS-1:0]                p3_lt_ub;
+  logic     [     LEVELS-1:0][BLOCK_IDS-1:0] p3_ne_hit;
+  logic                                      p3_is_last;
+  logic     [     SLOT_W-1:0]                p3_end_slot;
+  logic     [      BLK_W-1:0]                p3_block1;
+  logic     [        BLK_W:0]                p3_block2;
+  logic     [      BLK_W-1:0]                p3_last_block;
+  logic     [      POS_W-1:0]                p3_rem;
+  logic     [      POS_W-1:0]                p3_rem_drv;
+  logic     [  BLOCK_IDS-1:0][  BOUND_W-1:0] p3_root_cand;
+  logic     [    BOUND_W-1:0]                p3_root_next;
+  logic     [      ATOMS-1:0][    POS_W-1:0] p3_len;
+  logic     [            2:0][    KEY_W-1:0] p3_gt;
+  logic     [            2:0][  BOUND_W-1:0] p3_lt;
+  logic                                      p3_has_gt;
+  logic     [     SLOT_W-1:0]                p3_bind_slot;
+  logic     [      KEY_W-1:0]                p3_bind_key;
+  logic     [           63:0]                p3_off_lo;
+  logic     [           63:0]                p3_off_hi;
+  logic     [LINE_ADDR_W-1:0]                p3_open_line;
+  logic     [LINE_ADDR_W-1:0]                p3_open_line1;
+  logic     [      KEY_W-1:9]                p3_label_key;
+  logic     [  BLOCK_IDS-1:0][         63:0] p3_label_word;
+  logic     [    BOUND_W-1:0]                p3_start_ub;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -422,14 +422,14 @@ module tg_step
     p3_target_atom  <= p2_target_atom;
 
     // driver block and list geometry
-    p3_drv_keys   <= drv_keys;
-    p3_is_last    <= (p2_block == p2_last_pos[POS_W-1:SLOT_W]);
-    p3_end_slot   <= p2_last_pos[SLOT_W-1:0];
-    p3_block1     <= p2_block + BLK_W'(1);
-    p3_block2     <= {1'b0, p2_block} + (BLK_W + 1)'(2);
-    p3_last_block <= p2_last_pos[POS_W-1:SLOT_W];
-    p3_rem        <= p2_it.end_pos - p2_it.pos;
-    p3_rem_drv    <= p2_drv_end - p2_drv_pos;
+    p3_drv_keys     <= drv_keys;
+    p3_is_last      <= (p2_block == p2_last_pos[POS_W-1:SLOT_W]);
+    p3_end_slot     <= p2_last_pos[SLOT_W-1:0];
+    p3_block1       <= p2_block + BLK_W'(1);
+    p3_block2       <= {1'b0, p2_block} + (BLK_W + 1)'(2);
+    p3_last_block   <= p2_last_pos[POS_W-1:SLOT_W];
+    p3_rem          <= p2_it.end_pos - p2_it.pos;
+    p3_rem_drv      <= p2_drv_end - p2_drv_pos;
     for (int i = 0; i < BLOCK_IDS; i++) begin
       p3_lt_ub[i] <= ({1'b0, drv_keys[i]} < p2_fr.ub);
       for (int s = 0; s < LEVELS; s++) begin
@@ -450,25 +450,25 @@ module tg_step
       p3_len[a] <= (3'(a) < p2_var.natoms) ? (p2_fr.iter[a].end_pos - p2_fr.iter[a].first_pos) : '1;
     end
     begin
-      logic [LEVELS-2:0][KEY_W-1:0]   gt_in;
+      logic [LEVELS-2:0][  KEY_W-1:0] gt_in;
       logic [LEVELS-1:0][BOUND_W-1:0] lt_in;
       for (int s = 0; s < LEVELS - 1; s++) begin
         gt_in[s] = (below[s] && p2_var.gt_mask[s]) ? p2_keys[s] : '0;
         lt_in[s] = (below[s] && p2_var.lt_mask[s]) ? {1'b0, p2_keys[s]} : {1'b1, {KEY_W{1'b0}}};
       end
       lt_in[LEVELS-1] = p2_var.has_label ? p2_var.label_n : {1'b1, {KEY_W{1'b0}}};
-      p3_gt[0] <= (gt_in[0] > gt_in[1]) ? gt_in[0] : gt_in[1];
-      p3_gt[1] <= (gt_in[2] > gt_in[3]) ? gt_in[2] : gt_in[3];
-      p3_gt[2] <= gt_in[4];
-      p3_lt[0] <= (lt_in[0] < lt_in[1]) ? lt_in[0] : lt_in[1];
-      p3_lt[1] <= (lt_in[2] < lt_in[3]) ? lt_in[2] : lt_in[3];
-      p3_lt[2] <= (lt_in[4] < lt_in[5]) ? lt_in[4] : lt_in[5];
+      p3_gt[0]  <= (gt_in[0] > gt_in[1]) ? gt_in[0] : gt_in[1];
+      p3_gt[1]  <= (gt_in[2] > gt_in[3]) ? gt_in[2] : gt_in[3];
+      p3_gt[2]  <= gt_in[4];
+      p3_lt[0]  <= (lt_in[0] < lt_in[1]) ? lt_in[0] : lt_in[1];
+      p3_lt[1]  <= (lt_in[2] < lt_in[3]) ? lt_in[2] : lt_in[3];
+      p3_lt[2]  <= (lt_in[4] < lt_in[5]) ? lt_in[4] : lt_in[5];
       p3_has_gt <= |(below & p2_var.gt_mask);
     end
 
     // binding
-    p3_bind_slot <= first_set(p2_fr.mask);
-    p3_bind_key  <= p2_fr.cand[first_set(p2_fr.mask)];
+    p3_bind_slot  <= first_set(p2_fr.mask);
+    p3_bind_key   <= p2_fr.cand[first_set(p2_fr.mask)];
 
     // offsets
     p3_off_lo     <= p2.data[64*int'(open_slot)+:64];
@@ -477,7 +477,7 @@ module tg_step
     p3_open_line1 <= LINE_ADDR_W'(open_key[KEY_W-1:3]) + LINE_ADDR_W'(1);
 
     // label words
-    p3_label_key <= p2_fr.cand[label_slot][KEY_W-1:9];
+    p3_label_key  <= p2_fr.cand[label_slot][KEY_W-1:9];
     for (int i = 0; i < BLOCK_IDS; i++) begin
       p3_label_word[i] <= p2.data[64*int'(p2_fr.cand[i][8:6])+:64];
     end
@@ -486,49 +486,49 @@ module tg_step
   // ==========================================================================
   // P3: local stage 2
   // ==========================================================================
-  logic                        p4_valid;
-  step_t                       p4;
-  frame_t                      p4_fr;
-  keys_t                       p4_keys;
-  scratch_t                    p4_sc;
-  iter_t                       p4_it;
-  logic [LEVEL_W-1:0]          p4_target_depth;
-  logic [ATOM_W-1:0]           p4_target_atom;
-  logic [BLOCK_IDS-1:0]        p4_lt_ub;
-  logic [BLOCK_IDS-1:0]        p4_ne_ok;
-  logic                        p4_is_last;
-  logic [KEY_W-1:0]            p4_drv_last;
-  logic [BLK_W-1:0]            p4_block1;
-  logic [BLK_W-1:0]            p4_probe_a;
-  logic [BLK_W-1:0]            p4_probe_b;
-  logic                        p4_probe_pair;
-  logic                        p4_seek_mode;
-  logic [BLOCK_IDS-1:0][KEY_W-1:0] p4_root_cand;
-  logic [BLOCK_IDS-1:0]        p4_root_lt;
-  logic [BOUND_W-1:0]          p4_root_next;
-  logic                        p4_root_done;
-  logic [1:0][POS_W-1:0]       p4_len;
-  logic [1:0][ATOM_W-1:0]      p4_len_atom;
-  logic [1:0][KEY_W-1:0]       p4_gt;
-  logic [1:0][BOUND_W-1:0]     p4_lt;
-  logic                        p4_has_gt;
-  logic [SLOT_W-1:0]           p4_bind_slot;
-  logic [KEY_W-1:0]            p4_bind_key;
-  logic [MAX_OPENS-1:0]        p4_bind_out;
-  logic [LINE_ADDR_W-1:0]      p4_bind_line;
-  logic [LINE_ADDR_W-1:0]      p4_bind_line1;
-  logic [LINE_ADDR_W-1:0]      p4_open_line;
-  logic [LINE_ADDR_W-1:0]      p4_open_line1;
-  logic [POS_W-1:0]            p4_off_lo;
-  logic [POS_W-1:0]            p4_off_hi;
-  logic                        p4_off_bad;
-  logic                        p4_off_empty;
-  logic [BLOCK_IDS-1:0]        p4_label_hit;
-  logic [BLOCK_IDS-1:0]        p4_label_bit;
-  logic [BOUND_W-1:0]          p4_start_ub;
+  logic                                    p4_valid;
+  step_t                                   p4;
+  frame_t                                  p4_fr;
+  keys_t                                   p4_keys;
+  scratch_t                                p4_sc;
+  iter_t                                   p4_it;
+  logic     [    LEVEL_W-1:0]              p4_target_depth;
+  logic     [     ATOM_W-1:0]              p4_target_atom;
+  logic     [  BLOCK_IDS-1:0]              p4_lt_ub;
+  logic     [  BLOCK_IDS-1:0]              p4_ne_ok;
+  logic                                    p4_is_last;
+  logic     [      KEY_W-1:0]              p4_drv_last;
+  logic     [      BLK_W-1:0]              p4_block1;
+  logic     [      BLK_W-1:0]              p4_probe_a;
+  logic     [      BLK_W-1:0]              p4_probe_b;
+  logic                                    p4_probe_pair;
+  logic                                    p4_seek_mode;
+  logic     [  BLOCK_IDS-1:0][  KEY_W-1:0] p4_root_cand;
+  logic     [  BLOCK_IDS-1:0]              p4_root_lt;
+  logic     [    BOUND_W-1:0]              p4_root_next;
+  logic                                    p4_root_done;
+  logic     [            1:0][  POS_W-1:0] p4_len;
+  logic     [            1:0][ ATOM_W-1:0] p4_len_atom;
+  logic     [            1:0][  KEY_W-1:0] p4_gt;
+  logic     [            1:0][BOUND_W-1:0] p4_lt;
+  logic                                    p4_has_gt;
+  logic     [     SLOT_W-1:0]              p4_bind_slot;
+  logic     [      KEY_W-1:0]              p4_bind_key;
+  logic     [  MAX_OPENS-1:0]              p4_bind_out;
+  logic     [LINE_ADDR_W-1:0]              p4_bind_line;
+  logic     [LINE_ADDR_W-1:0]              p4_bind_line1;
+  logic     [LINE_ADDR_W-1:0]              p4_open_line;
+  logic     [LINE_ADDR_W-1:0]              p4_open_line1;
+  logic     [      POS_W-1:0]              p4_off_lo;
+  logic     [      POS_W-1:0]              p4_off_hi;
+  logic                                    p4_off_bad;
+  logic                                    p4_off_empty;
+  logic     [  BLOCK_IDS-1:0]              p4_label_hit;
+  logic     [  BLOCK_IDS-1:0]              p4_label_bit;
+  logic     [    BOUND_W-1:0]              p4_start_ub;
 
-  logic [QID_W-1:0]   p3_q;
-  logic [LEVEL_W-1:0] p3_d;
+  logic     [      QID_W-1:0]              p3_q;
+  logic     [    LEVEL_W-1:0]              p3_d;
 
   assign p3_q = p3.query;
   assign p3_d = p3.depth;
@@ -586,15 +586,15 @@ module tg_step
       p4_len[1]      <= p3_len[2];
       p4_len_atom[1] <= ATOM_W'(2);
     end
-    p4_gt[0]  <= (p3_gt[0] > p3_gt[1]) ? p3_gt[0] : p3_gt[1];
-    p4_gt[1]  <= p3_gt[2];
-    p4_lt[0]  <= (p3_lt[0] < p3_lt[1]) ? p3_lt[0] : p3_lt[1];
-    p4_lt[1]  <= p3_lt[2];
+    p4_gt[0] <= (p3_gt[0] > p3_gt[1]) ? p3_gt[0] : p3_gt[1];
+    p4_gt[1] <= p3_gt[2];
+    p4_lt[0] <= (p3_lt[0] < p3_lt[1]) ? p3_lt[0] : p3_lt[1];
+    p4_lt[1] <= p3_lt[2];
     p4_has_gt <= p3_has_gt;
 
-    p4_bind_slot  <= p3_bind_slot;
-    p4_bind_key   <= p3_bind_key;
-    p4_bind_line  <= LINE_ADDR_W'(p3_bind_key[KEY_W-1:3]);
+    p4_bind_slot <= p3_bind_slot;
+    p4_bind_key <= p3_bind_key;
+    p4_bind_line <= LINE_ADDR_W'(p3_bind_key[KEY_W-1:3]);
     p4_bind_line1 <= LINE_ADDR_W'(p3_bind_key[KEY_W-1:3]) + LINE_ADDR_W'(1);
     for (int i = 0; i < MAX_OPENS; i++) begin
       logic [REL_W-1:0] r;
@@ -607,8 +607,8 @@ module tg_step
     begin
       logic [REL_W-1:0] r;
       r = plan_var[p3_q][p3_target_depth].atoms[p3_target_atom].rel;
-      p4_off_lo    <= p3_off_lo[POS_W-1:0];
-      p4_off_hi    <= p3_off_hi[POS_W-1:0];
+      p4_off_lo <= p3_off_lo[POS_W-1:0];
+      p4_off_hi <= p3_off_hi[POS_W-1:0];
       p4_off_bad   <= (p3_off_lo[63:POS_W] != '0) || (p3_off_hi[63:POS_W] != '0)
                    || (p3_off_lo[POS_W-1:0] > p3_off_hi[POS_W-1:0]) || (p3_off_hi[POS_W-1:0] > rel[p3_q][r].e);
       p4_off_empty <= (p3_off_lo[POS_W-1:0] == p3_off_hi[POS_W-1:0]);
@@ -625,49 +625,49 @@ module tg_step
   // ==========================================================================
   // The line data and pair flags of the step record end at P2.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   p5_valid;
-  step_t                  p5;
+  logic                                  p5_valid;
+  step_t                                 p5;
   /* verilator lint_on UNUSEDSIGNAL */
-  frame_t                 p5_fr;
-  keys_t                  p5_keys;
-  scratch_t               p5_sc;
+  frame_t                                p5_fr;
+  keys_t                                 p5_keys;
+  scratch_t                              p5_sc;
   // Only the iterator position and last key are used at write-back.
   /* verilator lint_off UNUSEDSIGNAL */
-  iter_t                  p5_it;
+  iter_t                                 p5_it;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LEVEL_W-1:0]     p5_target_depth;
-  logic [ATOM_W-1:0]      p5_target_atom;
-  logic [BLOCK_IDS-1:0]   p5_lt_ub;
-  logic [BLOCK_IDS-1:0]   p5_ne_ok;
-  logic                   p5_is_last;
-  logic [KEY_W-1:0]       p5_drv_last;
-  logic [BLK_W-1:0]       p5_block1;
-  logic [BLK_W-1:0]       p5_probe_a;
-  logic [BLK_W-1:0]       p5_probe_b;
-  logic                   p5_probe_pair;
-  logic                   p5_seek_mode;
-  logic [BLOCK_IDS-1:0][KEY_W-1:0] p5_root_cand;
-  logic [BLOCK_IDS-1:0]   p5_root_lt;
-  logic [BOUND_W-1:0]     p5_root_next;
-  logic                   p5_root_done;
-  logic [ATOM_W-1:0]      p5_driver;
-  logic [KEY_W-1:0]       p5_gt;
-  logic [BOUND_W-1:0]     p5_lt;
-  logic                   p5_has_gt;
-  logic [SLOT_W-1:0]      p5_bind_slot;
-  logic [KEY_W-1:0]       p5_bind_key;
-  logic                   p5_bind_reject;
-  logic [LINE_ADDR_W-1:0] p5_bind_line;
-  logic [LINE_ADDR_W-1:0] p5_bind_line1;
-  logic [LINE_ADDR_W-1:0] p5_open_line;
-  logic [LINE_ADDR_W-1:0] p5_open_line1;
-  logic [POS_W-1:0]       p5_off_lo;
-  logic [POS_W-1:0]       p5_off_hi;
-  logic                   p5_off_bad;
-  logic                   p5_off_empty;
-  logic [BLOCK_IDS-1:0]   p5_label_hit;
-  logic [BLOCK_IDS-1:0]   p5_label_bit;
-  logic [BOUND_W-1:0]     p5_start_ub;
+  logic     [    LEVEL_W-1:0]            p5_target_depth;
+  logic     [     ATOM_W-1:0]            p5_target_atom;
+  logic     [  BLOCK_IDS-1:0]            p5_lt_ub;
+  logic     [  BLOCK_IDS-1:0]            p5_ne_ok;
+  logic                                  p5_is_last;
+  logic     [      KEY_W-1:0]            p5_drv_last;
+  logic     [      BLK_W-1:0]            p5_block1;
+  logic     [      BLK_W-1:0]            p5_probe_a;
+  logic     [      BLK_W-1:0]            p5_probe_b;
+  logic                                  p5_probe_pair;
+  logic                                  p5_seek_mode;
+  logic     [  BLOCK_IDS-1:0][KEY_W-1:0] p5_root_cand;
+  logic     [  BLOCK_IDS-1:0]            p5_root_lt;
+  logic     [    BOUND_W-1:0]            p5_root_next;
+  logic                                  p5_root_done;
+  logic     [     ATOM_W-1:0]            p5_driver;
+  logic     [      KEY_W-1:0]            p5_gt;
+  logic     [    BOUND_W-1:0]            p5_lt;
+  logic                                  p5_has_gt;
+  logic     [     SLOT_W-1:0]            p5_bind_slot;
+  logic     [      KEY_W-1:0]            p5_bind_key;
+  logic                                  p5_bind_reject;
+  logic     [LINE_ADDR_W-1:0]            p5_bind_line;
+  logic     [LINE_ADDR_W-1:0]            p5_bind_line1;
+  logic     [LINE_ADDR_W-1:0]            p5_open_line;
+  logic     [LINE_ADDR_W-1:0]            p5_open_line1;
+  logic     [      POS_W-1:0]            p5_off_lo;
+  logic     [      POS_W-1:0]            p5_off_hi;
+  logic                                  p5_off_bad;
+  logic                                  p5_off_empty;
+  logic     [  BLOCK_IDS-1:0]            p5_label_hit;
+  logic     [  BLOCK_IDS-1:0]            p5_label_bit;
+  logic     [    BOUND_W-1:0]            p5_start_ub;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -729,53 +729,53 @@ module tg_step
     ACT_ADVANCE
   } act_e;
 
-  act_e                   act;
-  frame_t                 nf;
-  scratch_t               nsc;
-  logic [BLOCK_IDS-1:0]   m;
-  logic                   atom_first;
-  logic [ATOM_W-1:0]      atom_from;
-  wb_t                    w;
+  act_e                     act;
+  frame_t                   nf;
+  scratch_t                 nsc;
+  logic     [BLOCK_IDS-1:0] m;
+  logic                     atom_first;
+  logic     [   ATOM_W-1:0] atom_from;
+  wb_t                      w;
   // Write-back reads the atoms and label fields of the variable record.
   /* verilator lint_off UNUSEDSIGNAL */
-  var_t                   wb_var;
+  var_t                     wb_var;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [QID_W-1:0]       wb_q;
-  logic [LEVEL_W-1:0]     wb_d;
-  logic                   wb_leaf;
-  logic                   list_bad;
+  logic     [    QID_W-1:0] wb_q;
+  logic     [  LEVEL_W-1:0] wb_d;
+  logic                     wb_leaf;
+  logic                     list_bad;
 
   always_comb begin
-    wb_q     = p5.query;
-    wb_d     = p5.depth;
-    wb_var   = plan_var[wb_q][wb_d];
-    wb_leaf  = (wb_d == qry[wb_q].nvars - LEVEL_W'(1));
-    list_bad = (check_a_valid && check_a_bad) || (check_b_valid && check_b_bad);
+    wb_q       = p5.query;
+    wb_d       = p5.depth;
+    wb_var     = plan_var[wb_q][wb_d];
+    wb_leaf    = (wb_d == qry[wb_q].nvars - LEVEL_W'(1));
+    list_bad   = (check_a_valid && check_a_bad) || (check_b_valid && check_b_bad);
 
-    nf              = p5_fr;
-    nsc             = p5_sc;
-    m               = p5_fr.mask;
-    act             = ACT_NONE;
-    atom_first      = 1'b1;
-    atom_from       = '0;
-    wr_frame        = 1'b0;
-    wr_depth        = wb_d;
-    wr_scratch      = 1'b0;
-    w               = '0;
-    w.valid         = p5_valid;
-    w.ctx           = p5.ctx;
-    w.depth         = wb_d;
+    nf         = p5_fr;
+    nsc        = p5_sc;
+    m          = p5_fr.mask;
+    act        = ACT_NONE;
+    atom_first = 1'b1;
+    atom_from  = '0;
+    wr_frame   = 1'b0;
+    wr_depth   = wb_d;
+    wr_scratch = 1'b0;
+    w          = '0;
+    w.valid    = p5_valid;
+    w.ctx      = p5.ctx;
+    w.depth    = wb_d;
 
     unique case (p5.op)
       OP_START: begin
-        nf                    = '0;
-        nf.iter[0].first_pos  = POS_W'(p5.lo);
-        nf.iter[0].pos        = POS_W'(p5.lo);
-        nf.iter[0].end_pos    = POS_W'(p5.hi);
-        nf.ub                 = p5_start_ub;
-        m                     = '0;
-        wr_frame              = 1'b1;
-        act                   = ACT_ADVANCE;
+        nf                   = '0;
+        nf.iter[0].first_pos = POS_W'(p5.lo);
+        nf.iter[0].pos       = POS_W'(p5.lo);
+        nf.iter[0].end_pos   = POS_W'(p5.hi);
+        nf.ub                = p5_start_ub;
+        m                    = '0;
+        wr_frame             = 1'b1;
+        act                  = ACT_ADVANCE;
       end
 
       OP_ROOT: begin
@@ -808,15 +808,15 @@ module tg_step
       OP_LOAD: begin
         wr_frame = 1'b1;
         nf.iter[p5_fr.driver].last_valid = 1'b1;
-        nf.iter[p5_fr.driver].last_key   = p5_drv_last;
+        nf.iter[p5_fr.driver].last_key = p5_drv_last;
         unique case (seek_out.result)
           SEEK_FOUND: begin
-            m                          = seek_out.ge_a & p5_lt_ub & p5_ne_ok;
-            nf.cand                    = seek_out.keys_a;
-            nf.block_pos               = {p5_it.pos[POS_W-1:SLOT_W], SLOT_W'(0)};
-            nf.iter[p5_fr.driver].pos  = {p5_block1, SLOT_W'(0)};
-            nf.drv_done                = p5_is_last || |(seek_out.valid_a & ~p5_lt_ub);
-            act                        = ACT_NEXT_ATOM;
+            m                         = seek_out.ge_a & p5_lt_ub & p5_ne_ok;
+            nf.cand                   = seek_out.keys_a;
+            nf.block_pos              = {p5_it.pos[POS_W-1:SLOT_W], SLOT_W'(0)};
+            nf.iter[p5_fr.driver].pos = {p5_block1, SLOT_W'(0)};
+            nf.drv_done               = p5_is_last || |(seek_out.valid_a & ~p5_lt_ub);
+            act                       = ACT_NEXT_ATOM;
           end
           SEEK_NEXT: begin
             nsc.state  = seek_out.next;
@@ -859,8 +859,8 @@ module tg_step
               m           = p5_fr.mask & ~p5_fr.unres;
               nf.drv_done = 1'b1;
               atom_first  = 1'b0;
-              atom_from  = p5_sc.atom;
-              act        = ACT_NEXT_ATOM;
+              atom_from   = p5_sc.atom;
+              act         = ACT_NEXT_ATOM;
             end
           end
         endcase
@@ -868,29 +868,29 @@ module tg_step
 
       OP_ISECT: begin
         logic [BLOCK_IDS-1:0] still;
-        wr_frame = 1'b1;
-        m        = p5_fr.mask & ~(isect_out.resolved & ~isect_out.match);
-        still    = p5_fr.unres & ~isect_out.resolved & m;
+        wr_frame                        = 1'b1;
+        m                               = p5_fr.mask & ~(isect_out.resolved & ~isect_out.match);
+        still                           = p5_fr.unres & ~isect_out.resolved & m;
         nf.iter[p5_fr.ratom].last_valid = 1'b1;
         nf.iter[p5_fr.ratom].last_key   = isect_out.last_key;
         if (still == '0) begin
           nf.iter[p5_fr.ratom].last_valid = p5_it.last_valid;
           nf.iter[p5_fr.ratom].last_key   = p5_it.last_key;
-          atom_first = 1'b0;
-          atom_from  = p5_fr.ratom;
-          act        = ACT_NEXT_ATOM;
+          atom_first                      = 1'b0;
+          atom_from                       = p5_fr.ratom;
+          act                             = ACT_NEXT_ATOM;
         end else if (p5_seek_mode) begin
-          nf.unres           = still;
-          nsc                = '0;
-          nsc.state.phase    = SEEK_GALLOP;
-          nsc.state.origin   = p5_it.pos[POS_W-1:SLOT_W];
-          nsc.state.probe_a  = p5_probe_a;
-          nsc.state.probe_b  = p5_probe_b;
-          nsc.state.pair     = p5_probe_pair;
-          nsc.target         = {1'b0, isect_out.next_key};
-          nsc.atom           = p5_fr.ratom;
-          nsc.driver         = 1'b0;
-          wr_scratch         = 1'b1;
+          nf.unres          = still;
+          nsc               = '0;
+          nsc.state.phase   = SEEK_GALLOP;
+          nsc.state.origin  = p5_it.pos[POS_W-1:SLOT_W];
+          nsc.state.probe_a = p5_probe_a;
+          nsc.state.probe_b = p5_probe_b;
+          nsc.state.pair    = p5_probe_pair;
+          nsc.target        = {1'b0, isect_out.next_key};
+          nsc.atom          = p5_fr.ratom;
+          nsc.driver        = 1'b0;
+          wr_scratch        = 1'b1;
         end else begin
           nf.unres                 = still;
           nf.iter[p5_fr.ratom].pos = {p5_block1, SLOT_W'(0)};
@@ -918,7 +918,7 @@ module tg_step
 
       OP_OPEN: begin
         nf.iter[p5_target_atom].first_pos = p5_off_lo;
-        nf.iter[p5_target_atom].end_pos   = p5_off_hi;
+        nf.iter[p5_target_atom].end_pos = p5_off_hi;
         wr_frame = !p5_off_bad && !p5_off_empty;
         wr_depth = p5_target_depth;
       end
@@ -981,12 +981,13 @@ module tg_step
             w.local_op = 1'b1;
             w.depth    = wb_d + LEVEL_W'(1);
           end else begin
-            w.op    = OP_OPEN;
-            w.sub   = '0;
-            w.base  = line_of(rel[wb_q][plan_var[wb_q][open_depth[wb_q][wb_d][0]].atoms[open_atom[wb_q][wb_d][0]].rel].off_base);
+            w.op = OP_OPEN;
+            w.sub = '0;
+            w.base = line_of(rel[wb_q][plan_var[wb_q][open_depth[wb_q][wb_d][0]].atoms[open_atom[wb_q][wb_d][0]].rel].off_base
+                );
             w.off_a = p5_bind_line;
             w.off_b = p5_bind_line1;
-            w.pair  = (p5_bind_key[2:0] == 3'd7);
+            w.pair = (p5_bind_key[2:0] == 3'd7);
           end
         end
       end
@@ -1002,12 +1003,13 @@ module tg_step
           w.local_op = 1'b1;
           w.depth    = wb_d + LEVEL_W'(1);
         end else begin
-          w.op    = OP_OPEN;
-          w.sub   = next_sub;
-          w.base  = line_of(rel[wb_q][plan_var[wb_q][open_depth[wb_q][wb_d][next_sub]].atoms[open_atom[wb_q][wb_d][next_sub]].rel].off_base);
+          w.op = OP_OPEN;
+          w.sub = next_sub;
+          w.base = line_of(rel[wb_q][plan_var[wb_q][open_depth[wb_q][wb_d][next_sub]].atoms[open_atom[wb_q][wb_d][next_sub]].rel].off_base
+              );
           w.off_a = p5_open_line;
           w.off_b = p5_open_line1;
-          w.pair  = (p5_keys[wb_d][2:0] == 3'd7);
+          w.pair = (p5_keys[wb_d][2:0] == 3'd7);
         end
       end
 
