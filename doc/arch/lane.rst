@@ -305,9 +305,9 @@ Because every frame RAM is read at P0 and written at P5, and a context has one
 operation in flight, a read never meets a write of the same context. The
 summary is updated at P6, so the next operation of the context is picked at
 least one cycle after its frame write. Counts are added after P6 in two
-registered 32-bit halves. A line read that hits in the cache brings a context
-back to the scheduler about 9 cycles plus the cache latency after it was
-picked.
+registered 32-bit halves. A context whose line read was picked in cycle 0 can
+be picked again in cycle 10 plus the cache latency, counted from the accepted
+request to its response.
 
 7 Operations
 ============
@@ -460,7 +460,8 @@ as tuple form.
 11 Kill, epochs and errors
 ==========================
 
-A work item is accepted whenever a context is idle and the local slot is free.
+A work item is accepted whenever a context is idle and the local slot is free,
+but never while reset is asserted or in the first cycle after it.
 It is dropped without taking a context when its slot is not active, its query
 is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a
 quiescent context of query q stops at once, and a context with an operation in
