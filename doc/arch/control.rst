@@ -133,12 +133,12 @@ host's value.
 2.5 Interrupt
 -------------
 
-IRQ_STATUS.COMPLETION is set in the cycle after csr.cmpl_event, which tg_cmd
-raises in the cycle in which the new CMPL_PROD is first seen. The bit is
-therefore set one cycle after CMPL_PROD advances. IRQ_STATUS.FATAL is set in
-the cycle after csr.fatal rises. A bit that is set in the same cycle as a
-write of one to it stays set. ``irq`` follows the enabled bits one cycle
-later.
+tg_cmd raises csr.cmpl_event in the cycle in which the new CMPL_PROD is first
+seen. IRQ_STATUS.COMPLETION is stored at the end of that cycle, and a read in
+that cycle already returns it set, so the bit and the new CMPL_PROD appear
+together. IRQ_STATUS.FATAL is handled the same way in the cycle in which
+csr.fatal rises. A bit that is set in the same cycle as a write of one to it
+stays set. ``irq`` follows the stored enabled bits one cycle later.
 
 STATUS is composed as below.
 

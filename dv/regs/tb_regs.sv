@@ -513,6 +513,26 @@ module tb_regs;
     @(posedge clk);
     expect_reg(IRQ_STATUS, 32'h1, "set beats W1C");
     write(IRQ_STATUS, 32'h3);
+
+    // A read decoded in the cycle of the event sees the bit
+    begin
+      logic [31:0] data;
+      logic [ 1:0] resp;
+      fork
+        read_resp(IRQ_STATUS, data, resp);
+        begin
+          do @(posedge clk); while (!(arvalid && arready));
+          csr.cmpl_event <= 1'b1;
+          @(posedge clk);
+          csr.cmpl_event <= 1'b0;
+        end
+      join
+      if (data[0] !== 1'b1) begin
+        errors++;
+        $error("IRQ_STATUS read in the event cycle gave 0x%08x", data);
+      end
+    end
+    write(IRQ_STATUS, 32'h3);
     write(IRQ_ENABLE, 32'h0);
   endtask
 

@@ -268,6 +268,8 @@ module tg_regs
   logic [1:0] irq_set;
   logic [1:0] irq_clear;
 
+  // A read in the cycle of the event already shows the bit, so that
+  // IRQ_STATUS.COMPLETION appears together with the new CMPL_PROD
   assign irq_set = {csr.fatal && !fatal_seen, csr.cmpl_event};
   assign irq_clear = (wr_global && {aw_addr[7:2], 2'b00} == A_IRQ_STATUS[7:0])
                      ? w_data[1:0] & wmask[1:0] : 2'b00;
@@ -492,7 +494,7 @@ module tg_regs
           A_BUILD1[7:0]:       rd_data = BUILD1_VALUE;
           A_CTRL[7:0]:         rd_data = {31'b0, ctrl_enable};
           A_STATUS[7:0]:       rd_data = status_word;
-          A_IRQ_STATUS[7:0]:   rd_data = {30'b0, irq_status};
+          A_IRQ_STATUS[7:0]:   rd_data = {30'b0, irq_status | irq_set};
           A_IRQ_ENABLE[7:0]:   rd_data = {30'b0, irq_enable};
           A_DESC_BASE_LO[7:0]: rd_data = {desc_base[31:6], 6'b0};
           A_DESC_BASE_HI[7:0]: rd_data = {16'b0, desc_base[47:32]};
