@@ -450,7 +450,7 @@ long long tg_case_count(const char *path, const char *name, const char *kind) {
   return found;
 }
 
-/* Key v of reference tuple t, for stand-in designs used to try the testbench. */
+/* Key v of reference tuple t */
 int tg_ref_key(int h, long long t, int v) { return (int)queries[h].tuples[t * queries[h].nvars + v]; }
 
 #ifdef __cplusplus

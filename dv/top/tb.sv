@@ -11,73 +11,108 @@ module tb;
   // Memory image, reference model and scoreboard
   // ==========================================================================
   import "DPI-C" function void tg_mem_clear();
-  import "DPI-C" function void tg_mem_write8(input longint addr, input int value);
-  import "DPI-C" function void tg_mem_write32(input longint addr, input int value);
-  import "DPI-C" function void tg_mem_write64(input longint addr, input longint value);
+  import "DPI-C" function void tg_mem_write8(
+    input longint addr,
+    input int value
+  );
+  import "DPI-C" function void tg_mem_write32(
+    input longint addr,
+    input int value
+  );
+  import "DPI-C" function void tg_mem_write64(
+    input longint addr,
+    input longint value
+  );
   import "DPI-C" function int tg_mem_read32(input longint addr);
   import "DPI-C" function longint tg_mem_read64(input longint addr);
-  import "DPI-C" function void tg_mem_fill(input longint addr, input longint bytes, input int value);
+  import "DPI-C" function void tg_mem_fill(
+    input longint addr,
+    input longint bytes,
+    input int value
+  );
   import "DPI-C" function void tg_rel_clear();
-  import "DPI-C" function void tg_rel_edge(input int src, input int dst);
+  import "DPI-C" function void tg_rel_edge(
+    input int src,
+    input int dst
+  );
   import "DPI-C" function longint tg_rel_staged();
-  import "DPI-C" function longint tg_rel_store(input longint off_base, input longint nbr_base, input longint n,
-                                               input int sorted);
+  import "DPI-C" function longint tg_rel_store(
+    input longint off_base,
+    input longint nbr_base,
+    input longint n,
+    input int sorted
+  );
   import "DPI-C" function int tg_graph_load(input string path);
-  import "DPI-C" function int tg_ref_run(input longint desc, input int read_error);
+  import "DPI-C" function int tg_ref_run(
+    input longint desc,
+    input int read_error
+  );
   import "DPI-C" function void tg_ref_reset();
   import "DPI-C" function int tg_ref_status(input int h);
   import "DPI-C" function int tg_ref_fault(input int h);
   import "DPI-C" function int tg_ref_nvars(input int h);
   import "DPI-C" function longint tg_ref_count(input int h);
   import "DPI-C" function longint tg_ref_err_addr(input int h);
-  import "DPI-C" function void tg_sb_line(input int h, input longint addr);
-  import "DPI-C" function int tg_sb_check(input int h, input longint seen, input int ordered, input int subset);
-  import "DPI-C" function longint tg_case_count(input string path, input string name, input string kind);
+  import "DPI-C" function void tg_sb_line(
+    input int h,
+    input longint addr
+  );
+  import "DPI-C" function int tg_sb_check(
+    input int h,
+    input longint seen,
+    input int ordered,
+    input int subset
+  );
+  import "DPI-C" function longint tg_case_count(
+    input string path,
+    input string name,
+    input string kind
+  );
 
   // ==========================================================================
   // Register map
   // ==========================================================================
-  localparam logic [11:0] REG_ID           = 12'h000;
-  localparam logic [11:0] REG_VERSION      = 12'h004;
-  localparam logic [11:0] REG_BUILD0       = 12'h008;
-  localparam logic [11:0] REG_BUILD1       = 12'h00C;
-  localparam logic [11:0] REG_CTRL         = 12'h010;
-  localparam logic [11:0] REG_STATUS       = 12'h014;
-  localparam logic [11:0] REG_IRQ_STATUS   = 12'h018;
-  localparam logic [11:0] REG_IRQ_ENABLE   = 12'h01C;
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_VERSION = 12'h004;
+  localparam logic [11:0] REG_BUILD0 = 12'h008;
+  localparam logic [11:0] REG_BUILD1 = 12'h00C;
+  localparam logic [11:0] REG_CTRL = 12'h010;
+  localparam logic [11:0] REG_STATUS = 12'h014;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h018;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h01C;
   localparam logic [11:0] REG_DESC_BASE_LO = 12'h020;
   localparam logic [11:0] REG_DESC_BASE_HI = 12'h024;
-  localparam logic [11:0] REG_DESC_SIZE    = 12'h028;
-  localparam logic [11:0] REG_DESC_PROD    = 12'h02C;
-  localparam logic [11:0] REG_DESC_CONS    = 12'h030;
+  localparam logic [11:0] REG_DESC_SIZE = 12'h028;
+  localparam logic [11:0] REG_DESC_PROD = 12'h02C;
+  localparam logic [11:0] REG_DESC_CONS = 12'h030;
   localparam logic [11:0] REG_CMPL_BASE_LO = 12'h040;
   localparam logic [11:0] REG_CMPL_BASE_HI = 12'h044;
-  localparam logic [11:0] REG_CMPL_SIZE    = 12'h048;
-  localparam logic [11:0] REG_CMPL_PROD    = 12'h04C;
-  localparam logic [11:0] REG_CMPL_CONS    = 12'h050;
-  localparam logic [11:0] REG_LANE_BUSY    = 12'h100;
-  localparam logic [11:0] REG_SLOT         = 12'h200;
+  localparam logic [11:0] REG_CMPL_SIZE = 12'h048;
+  localparam logic [11:0] REG_CMPL_PROD = 12'h04C;
+  localparam logic [11:0] REG_CMPL_CONS = 12'h050;
+  localparam logic [11:0] REG_LANE_BUSY = 12'h100;
+  localparam logic [11:0] REG_SLOT = 12'h200;
 
-  localparam logic [11:0] SLOT_STATE       = 12'h00;
-  localparam logic [11:0] SLOT_ABORT       = 12'h04;
-  localparam logic [11:0] SLOT_OUT_PROD    = 12'h08;
-  localparam logic [11:0] SLOT_OUT_CONS    = 12'h0C;
-  localparam logic [11:0] SLOT_CYCLES      = 12'h10;
-  localparam logic [11:0] SLOT_READS       = 12'h18;
-  localparam logic [11:0] SLOT_COUNT       = 12'h20;
+  localparam logic [11:0] SLOT_STATE = 12'h00;
+  localparam logic [11:0] SLOT_ABORT = 12'h04;
+  localparam logic [11:0] SLOT_OUT_PROD = 12'h08;
+  localparam logic [11:0] SLOT_OUT_CONS = 12'h0C;
+  localparam logic [11:0] SLOT_CYCLES = 12'h10;
+  localparam logic [11:0] SLOT_READS = 12'h18;
+  localparam logic [11:0] SLOT_COUNT = 12'h20;
 
-  localparam logic [1:0]  RESP_OKAY        = 2'b00;
-  localparam logic [1:0]  RESP_SLVERR      = 2'b10;
-  localparam logic [1:0]  RESP_DECERR      = 2'b11;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
-  localparam int          MAX_QUERIES      = 64;
-  localparam int          IN_FLIGHT        = QUERIES;
-  localparam longint      KEY_SPACE        = 64'h1_0000_0000;
+  localparam int MAX_QUERIES = 64;
+  localparam int IN_FLIGHT = QUERIES;
+  localparam longint KEY_SPACE = 64'h1_0000_0000;
 
   // consumer behaviour of the host per output ring
-  localparam int          CONSUME_NORMAL   = 0;
-  localparam int          CONSUME_SLOW     = 1;
-  localparam int          CONSUME_NONE     = 2;
+  localparam int CONSUME_NORMAL = 0;
+  localparam int CONSUME_SLOW = 1;
+  localparam int CONSUME_NONE = 2;
 
   // ==========================================================================
   // Clock, reset and the block
@@ -87,231 +122,231 @@ module tb;
 
   always #0.87 clk = ~clk;
 
-  logic                                  s_axil_awvalid;
-  logic                                  s_axil_awready;
-  logic [AXIL_ADDR_W-1:0]                s_axil_awaddr;
-  logic [2:0]                            s_axil_awprot;
-  logic                                  s_axil_wvalid;
-  logic                                  s_axil_wready;
-  logic [31:0]                           s_axil_wdata;
-  logic [3:0]                            s_axil_wstrb;
-  logic                                  s_axil_bvalid;
-  logic                                  s_axil_bready;
-  logic [1:0]                            s_axil_bresp;
-  logic                                  s_axil_arvalid;
-  logic                                  s_axil_arready;
-  logic [AXIL_ADDR_W-1:0]                s_axil_araddr;
-  logic [2:0]                            s_axil_arprot;
-  logic                                  s_axil_rvalid;
-  logic                                  s_axil_rready;
-  logic [31:0]                           s_axil_rdata;
-  logic [1:0]                            s_axil_rresp;
+  logic                                 s_axil_awvalid;
+  logic                                 s_axil_awready;
+  logic [AXIL_ADDR_W-1:0]               s_axil_awaddr;
+  logic [            2:0]               s_axil_awprot;
+  logic                                 s_axil_wvalid;
+  logic                                 s_axil_wready;
+  logic [           31:0]               s_axil_wdata;
+  logic [            3:0]               s_axil_wstrb;
+  logic                                 s_axil_bvalid;
+  logic                                 s_axil_bready;
+  logic [            1:0]               s_axil_bresp;
+  logic                                 s_axil_arvalid;
+  logic                                 s_axil_arready;
+  logic [AXIL_ADDR_W-1:0]               s_axil_araddr;
+  logic [            2:0]               s_axil_arprot;
+  logic                                 s_axil_rvalid;
+  logic                                 s_axil_rready;
+  logic [           31:0]               s_axil_rdata;
+  logic [            1:0]               s_axil_rresp;
 
-  logic [READ_PORTS-1:0]                 m_axi_arvalid;
-  logic [READ_PORTS-1:0]                 m_axi_arready;
-  logic [READ_PORTS-1:0][AXI_ID_W-1:0]   m_axi_arid;
-  logic [READ_PORTS-1:0][ADDR_W-1:0]     m_axi_araddr;
-  logic [READ_PORTS-1:0][7:0]            m_axi_arlen;
-  logic [READ_PORTS-1:0][2:0]            m_axi_arsize;
-  logic [READ_PORTS-1:0][1:0]            m_axi_arburst;
-  logic [READ_PORTS-1:0]                 m_axi_rvalid;
-  logic [READ_PORTS-1:0]                 m_axi_rready;
-  logic [READ_PORTS-1:0][AXI_ID_W-1:0]   m_axi_rid;
-  logic [READ_PORTS-1:0][LINE_W-1:0]     m_axi_rdata;
-  logic [READ_PORTS-1:0][1:0]            m_axi_rresp;
-  logic [READ_PORTS-1:0]                 m_axi_rlast;
+  logic [ READ_PORTS-1:0]               m_axi_arvalid;
+  logic [ READ_PORTS-1:0]               m_axi_arready;
+  logic [ READ_PORTS-1:0][AXI_ID_W-1:0] m_axi_arid;
+  logic [ READ_PORTS-1:0][  ADDR_W-1:0] m_axi_araddr;
+  logic [ READ_PORTS-1:0][         7:0] m_axi_arlen;
+  logic [ READ_PORTS-1:0][         2:0] m_axi_arsize;
+  logic [ READ_PORTS-1:0][         1:0] m_axi_arburst;
+  logic [ READ_PORTS-1:0]               m_axi_rvalid;
+  logic [ READ_PORTS-1:0]               m_axi_rready;
+  logic [ READ_PORTS-1:0][AXI_ID_W-1:0] m_axi_rid;
+  logic [ READ_PORTS-1:0][  LINE_W-1:0] m_axi_rdata;
+  logic [ READ_PORTS-1:0][         1:0] m_axi_rresp;
+  logic [ READ_PORTS-1:0]               m_axi_rlast;
 
-  logic                                  m_axi_awvalid;
-  logic                                  m_axi_awready;
-  logic [AXI_ID_W-1:0]                   m_axi_awid;
-  logic [ADDR_W-1:0]                     m_axi_awaddr;
-  logic [7:0]                            m_axi_awlen;
-  logic [2:0]                            m_axi_awsize;
-  logic [1:0]                            m_axi_awburst;
-  logic                                  m_axi_wvalid;
-  logic                                  m_axi_wready;
-  logic [LINE_W-1:0]                     m_axi_wdata;
-  logic [LINE_BYTES-1:0]                 m_axi_wstrb;
-  logic                                  m_axi_wlast;
-  logic                                  m_axi_bvalid;
-  logic                                  m_axi_bready;
-  logic [AXI_ID_W-1:0]                   m_axi_bid;
-  logic [1:0]                            m_axi_bresp;
+  logic                                 m_axi_awvalid;
+  logic                                 m_axi_awready;
+  logic [   AXI_ID_W-1:0]               m_axi_awid;
+  logic [     ADDR_W-1:0]               m_axi_awaddr;
+  logic [            7:0]               m_axi_awlen;
+  logic [            2:0]               m_axi_awsize;
+  logic [            1:0]               m_axi_awburst;
+  logic                                 m_axi_wvalid;
+  logic                                 m_axi_wready;
+  logic [     LINE_W-1:0]               m_axi_wdata;
+  logic [ LINE_BYTES-1:0]               m_axi_wstrb;
+  logic                                 m_axi_wlast;
+  logic                                 m_axi_bvalid;
+  logic                                 m_axi_bready;
+  logic [   AXI_ID_W-1:0]               m_axi_bid;
+  logic [            1:0]               m_axi_bresp;
 
-  logic                                  irq;
+  logic                                 irq;
 
-  logic                                  wr_done;
-  logic [AXI_ID_W-1:0]                   wr_id;
-  logic [ADDR_W-1:0]                     wr_addr;
-  logic [LINE_W-1:0]                     wr_data;
-  logic [LINE_BYTES-1:0]                 wr_strb;
-  logic [1:0]                            wr_resp;
+  logic                                 wr_done;
+  logic [   AXI_ID_W-1:0]               wr_id;
+  logic [     ADDR_W-1:0]               wr_addr;
+  logic [     LINE_W-1:0]               wr_data;
+  logic [ LINE_BYTES-1:0]               wr_strb;
+  logic [            1:0]               wr_resp;
 
   tg_top dut (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_awprot  (s_axil_awprot),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_arprot  (s_axil_arprot),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .m_axi_arvalid  (m_axi_arvalid),
-    .m_axi_arready  (m_axi_arready),
-    .m_axi_arid     (m_axi_arid),
-    .m_axi_araddr   (m_axi_araddr),
-    .m_axi_arlen    (m_axi_arlen),
-    .m_axi_arsize   (m_axi_arsize),
-    .m_axi_arburst  (m_axi_arburst),
-    .m_axi_rvalid   (m_axi_rvalid),
-    .m_axi_rready   (m_axi_rready),
-    .m_axi_rid      (m_axi_rid),
-    .m_axi_rdata    (m_axi_rdata),
-    .m_axi_rresp    (m_axi_rresp),
-    .m_axi_rlast    (m_axi_rlast),
-    .m_axi_awvalid  (m_axi_awvalid),
-    .m_axi_awready  (m_axi_awready),
-    .m_axi_awid     (m_axi_awid),
-    .m_axi_awaddr   (m_axi_awaddr),
-    .m_axi_awlen    (m_axi_awlen),
-    .m_axi_awsize   (m_axi_awsize),
-    .m_axi_awburst  (m_axi_awburst),
-    .m_axi_wvalid   (m_axi_wvalid),
-    .m_axi_wready   (m_axi_wready),
-    .m_axi_wdata    (m_axi_wdata),
-    .m_axi_wstrb    (m_axi_wstrb),
-    .m_axi_wlast    (m_axi_wlast),
-    .m_axi_bvalid   (m_axi_bvalid),
-    .m_axi_bready   (m_axi_bready),
-    .m_axi_bid      (m_axi_bid),
-    .m_axi_bresp    (m_axi_bresp),
-    .irq            (irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .irq           (irq)
   );
 
   tg_tb_axi_mem mem (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .arvalid (m_axi_arvalid),
-    .arready (m_axi_arready),
-    .arid    (m_axi_arid),
-    .araddr  (m_axi_araddr),
-    .arlen   (m_axi_arlen),
-    .arsize  (m_axi_arsize),
-    .arburst (m_axi_arburst),
-    .rvalid  (m_axi_rvalid),
-    .rready  (m_axi_rready),
-    .rid     (m_axi_rid),
-    .rdata   (m_axi_rdata),
-    .rresp   (m_axi_rresp),
-    .rlast   (m_axi_rlast),
-    .awvalid (m_axi_awvalid),
-    .awready (m_axi_awready),
-    .awid    (m_axi_awid),
-    .awaddr  (m_axi_awaddr),
-    .awlen   (m_axi_awlen),
-    .awsize  (m_axi_awsize),
-    .awburst (m_axi_awburst),
-    .wvalid  (m_axi_wvalid),
-    .wready  (m_axi_wready),
-    .wdata   (m_axi_wdata),
-    .wstrb   (m_axi_wstrb),
-    .wlast   (m_axi_wlast),
-    .bvalid  (m_axi_bvalid),
-    .bready  (m_axi_bready),
-    .bid     (m_axi_bid),
-    .bresp   (m_axi_bresp),
-    .wr_done (wr_done),
-    .wr_id   (wr_id),
-    .wr_addr (wr_addr),
-    .wr_data (wr_data),
-    .wr_strb (wr_strb),
-    .wr_resp (wr_resp)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .wr_done(wr_done),
+      .wr_id  (wr_id),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .wr_strb(wr_strb),
+      .wr_resp(wr_resp)
   );
 
   tg_tb_axil_host host (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .awvalid (s_axil_awvalid),
-    .awready (s_axil_awready),
-    .awaddr  (s_axil_awaddr),
-    .awprot  (s_axil_awprot),
-    .wvalid  (s_axil_wvalid),
-    .wready  (s_axil_wready),
-    .wdata   (s_axil_wdata),
-    .wstrb   (s_axil_wstrb),
-    .bvalid  (s_axil_bvalid),
-    .bready  (s_axil_bready),
-    .bresp   (s_axil_bresp),
-    .arvalid (s_axil_arvalid),
-    .arready (s_axil_arready),
-    .araddr  (s_axil_araddr),
-    .arprot  (s_axil_arprot),
-    .rvalid  (s_axil_rvalid),
-    .rready  (s_axil_rready),
-    .rdata   (s_axil_rdata),
-    .rresp   (s_axil_rresp)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
   );
 
   tg_tb_axi_chk chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .m_axi_arvalid  (m_axi_arvalid),
-    .m_axi_arready  (m_axi_arready),
-    .m_axi_arid     (m_axi_arid),
-    .m_axi_araddr   (m_axi_araddr),
-    .m_axi_arlen    (m_axi_arlen),
-    .m_axi_arsize   (m_axi_arsize),
-    .m_axi_arburst  (m_axi_arburst),
-    .m_axi_rvalid   (m_axi_rvalid),
-    .m_axi_rready   (m_axi_rready),
-    .m_axi_rid      (m_axi_rid),
-    .m_axi_rdata    (m_axi_rdata),
-    .m_axi_rresp    (m_axi_rresp),
-    .m_axi_rlast    (m_axi_rlast),
-    .m_axi_awvalid  (m_axi_awvalid),
-    .m_axi_awready  (m_axi_awready),
-    .m_axi_awid     (m_axi_awid),
-    .m_axi_awaddr   (m_axi_awaddr),
-    .m_axi_awlen    (m_axi_awlen),
-    .m_axi_wvalid   (m_axi_wvalid),
-    .m_axi_wready   (m_axi_wready),
-    .m_axi_wdata    (m_axi_wdata),
-    .m_axi_wstrb    (m_axi_wstrb),
-    .m_axi_wlast    (m_axi_wlast),
-    .m_axi_bvalid   (m_axi_bvalid),
-    .m_axi_bready   (m_axi_bready),
-    .m_axi_bid      (m_axi_bid),
-    .m_axi_bresp    (m_axi_bresp)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp)
   );
 
   // ==========================================================================
@@ -391,10 +426,10 @@ module tb;
     longint      cycles;
   } tb_query_t;
 
-  tb_query_t queries[MAX_QUERIES];
+  tb_query_t queries                        [MAX_QUERIES];
   int        query_count = 0;
-  tb_rel_t   plan_rel[RELATIONS];
-  tb_var_t   plan_var[LEVELS];
+  tb_rel_t   plan_rel                       [  RELATIONS];
+  tb_var_t   plan_var                       [     LEVELS];
   longint    next_free = 64'h7A50_0000_0000;
   longint    desc_base;
   longint    cmpl_base;
@@ -402,8 +437,8 @@ module tb;
   int        cmpl_log2 = 4;
   int        desc_prod = 0;
   int        cmpl_cons = 0;
-  int        pending[$];
-  int        active[$];
+  int        pending                        [          $];
+  int        active                         [          $];
 
   // ==========================================================================
   // Memory layout
@@ -514,7 +549,8 @@ module tb;
       tg_mem_write8(record + 'h02, plan_var[v].lt_mask);
       tg_mem_write8(record + 'h03, plan_var[v].ne_mask);
       for (int i = 0; i < ATOMS; i++)
-        tg_mem_write8(record + 'h04 + i, i < plan_var[v].natoms ? (plan_var[v].src[i] << 4) | plan_var[v].rel[i] : 0);
+      tg_mem_write8(record + 'h04 + i,
+                    i < plan_var[v].natoms ? (plan_var[v].src[i] << 4) | plan_var[v].rel[i] : 0);
       tg_mem_write8(record + 'h08, plan_var[v].label);
       tg_mem_write64(record + 'h10, plan_var[v].label_base);
       tg_mem_write64(record + 'h18, plan_var[v].label_n);
@@ -523,11 +559,12 @@ module tb;
   endfunction
 
   // Build a query from the current plan. Returns its index in the table.
-  function automatic int query_new(int form, int nvars, int nrel, longint limit = 0, bit ordered = 0,
-                                   int ring_log2 = 6, longint root_lo = -1, longint root_hi = -1);
+  function automatic int query_new(int form, int nvars, int nrel, longint limit = 0,
+                                   bit ordered = 0, int ring_log2 = 6, longint root_lo = -1,
+                                   longint root_hi = -1);
     int        index = query_count++;
-    tb_query_t q     = '{default: 0};
-    longint    plan  = write_plan(nvars, nrel);
+    tb_query_t q = '{default: 0};
+    longint    plan = write_plan(nvars, nrel);
     q.desc          = alloc(64);
     q.tag           = 16'hA000 + 16'(index * 37);
     q.form          = form;
@@ -595,7 +632,8 @@ module tb;
   end
 
   task automatic reg_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                            input logic [3:0] strb, output logic [31:0] read_data, output logic [1:0] resp);
+                            input logic [3:0] strb, output logic [31:0] read_data,
+                            output logic [1:0] resp);
     reg_request_t  request;
     reg_response_t response;
     request.write = write;
@@ -614,22 +652,26 @@ module tb;
   function automatic void reg_flush();
     reg_request_t  request;
     reg_response_t response;
-    while (reg_requests.try_get(request) > 0) ;
-    while (reg_responses.try_get(response) > 0) ;
+    while (reg_requests.try_get(request) > 0);
+    while (reg_responses.try_get(response) > 0);
     reg_lock = new(1);
   endfunction
 
-  task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [1:0] expect_resp = RESP_OKAY);
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data,
+                           logic [1:0] expect_resp = RESP_OKAY);
     logic [31:0] unused;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     reg_access(1'b1, addr, data, 4'hF, unused, resp);
-    if (resp !== expect_resp && rst_n) fail($sformatf("write of 0x%03x answered %0d, expected %0d", addr, resp, expect_resp));
+    if (resp !== expect_resp && rst_n)
+      fail($sformatf("write of 0x%03x answered %0d, expected %0d", addr, resp, expect_resp));
   endtask
 
-  task automatic reg_read(logic [11:0] addr, output logic [31:0] data, input logic [1:0] expect_resp = RESP_OKAY);
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data,
+                          input logic [1:0] expect_resp = RESP_OKAY);
     logic [1:0] resp;
     reg_access(1'b0, addr, 32'h0, 4'h0, data, resp);
-    if (resp !== expect_resp && rst_n) fail($sformatf("read of 0x%03x answered %0d, expected %0d", addr, resp, expect_resp));
+    if (resp !== expect_resp && rst_n)
+      fail($sformatf("read of 0x%03x answered %0d, expected %0d", addr, resp, expect_resp));
   endtask
 
   task automatic reg_read64(logic [11:0] addr, output longint value);
@@ -682,33 +724,46 @@ module tb;
   // the ring's fill limit, line order and tail strobes.
   always @(posedge clk) begin
     if (rst_n && wr_done) begin
-      automatic longint addr    = longint'(wr_addr);
+      automatic longint addr = longint'(wr_addr);
       automatic bit     matched = 0;
       if (wr_id == 4) begin
         matched = 1;
         if (addr < cmpl_base || addr >= cmpl_base + (64 << cmpl_log2))
-          fail($sformatf("completion record written at 0x%012x, outside the completion ring", addr));
+          fail($sformatf("completion record written at 0x%012x, outside the completion ring", addr
+               ));
         for (int i = 0; i < query_count; i++)
-          if (queries[i].submitted && !queries[i].done && wr_data[15:0] == queries[i].tag &&
+        if (queries[i].submitted && !queries[i].done && wr_data[15:0] == queries[i].tag &&
               queries[i].record_cycle == 0)
-            queries[i].record_cycle = cycle;
+          queries[i].record_cycle = cycle;
       end
       for (int i = 0; i < query_count && !matched; i++) begin
         if (!queries[i].submitted || queries[i].done || queries[i].form == 1) continue;
         if (addr >= queries[i].ring_base && addr < queries[i].ring_base + (longint'(64) << queries[i].ring_log2)) begin
-          automatic longint size     = 64'(1) << queries[i].ring_log2;
+          automatic longint size = 64'(1) << queries[i].ring_log2;
           automatic longint expected = queries[i].ring_base + 64 * (queries[i].ring_writes % size);
-          automatic int     bytes    = $countones(wr_strb);
+          automatic int     bytes = $countones(wr_strb);
           matched = 1;
           if (addr != expected)
-            fail($sformatf("query %0d: ring line %0d written at 0x%012x, expected 0x%012x", i,
-                           queries[i].ring_writes, addr, expected));
+            fail($sformatf(
+                 "query %0d: ring line %0d written at 0x%012x, expected 0x%012x",
+                 i,
+                 queries[i].ring_writes,
+                 addr,
+                 expected
+                 ));
           if (queries[i].ring_writes >= queries[i].cons_visible + size)
-            fail($sformatf("query %0d: ring line %0d written while the host had consumed only %0d of %0d", i,
-                           queries[i].ring_writes, queries[i].cons_visible, size));
+            fail($sformatf(
+                 "query %0d: ring line %0d written while the host had consumed only %0d of %0d",
+                 i,
+                 queries[i].ring_writes,
+                 queries[i].cons_visible,
+                 size
+                 ));
           if (queries[i].slot >= 0 && wr_id != queries[i].slot)
-            fail($sformatf("query %0d: ring write with AWID %0d, slot is %0d", i, wr_id, queries[i].slot));
-          if (queries[i].partial_seen) fail($sformatf("query %0d: ring line written after a partial line", i));
+            fail($sformatf(
+                 "query %0d: ring write with AWID %0d, slot is %0d", i, wr_id, queries[i].slot));
+          if (queries[i].partial_seen)
+            fail($sformatf("query %0d: ring line written after a partial line", i));
           if (wr_strb != (LINE_BYTES'(1) << bytes) - 1 && bytes != LINE_BYTES)
             fail($sformatf("query %0d: strobe 0x%016x is not a byte prefix", i, wr_strb));
           queries[i].partial_seen      = bytes != LINE_BYTES;
@@ -726,10 +781,11 @@ module tb;
   // Copy the descriptor into the ring and run the reference model on it.
   function automatic void submit(int index);
     longint slot_addr = desc_base + 64 * (desc_prod % (1 << desc_log2));
-    for (int b = 0; b < 64; b += 8) tg_mem_write64(slot_addr + b, tg_mem_read64(queries[index].desc + b));
-    queries[index].handle     = tg_ref_run(slot_addr, int'(queries[index].read_error));
-    queries[index].desc_index = desc_prod;
-    queries[index].submitted  = 1;
+    for (int b = 0; b < 64; b += 8)
+    tg_mem_write64(slot_addr + b, tg_mem_read64(queries[index].desc + b));
+    queries[index].handle       = tg_ref_run(slot_addr, int'(queries[index].read_error));
+    queries[index].desc_index   = desc_prod;
+    queries[index].submitted    = 1;
     queries[index].cons_visible = 0;
     desc_prod++;
   endfunction
@@ -740,29 +796,36 @@ module tb;
       reg_read(slot_reg(s, SLOT_STATE), state);
       if (state[2:0] == 0) continue;
       foreach (active[a])
-        if (queries[active[a]].tag == state[31:16] && queries[active[a]].slot < 0) queries[active[a]].slot = s;
+      if (queries[active[a]].tag == state[31:16] && queries[active[a]].slot < 0)
+        queries[active[a]].slot = s;
     end
   endtask
 
   task automatic take_lines(int index, longint upto);
     longint size = 64'(1) << queries[index].ring_log2;
     while (queries[index].cons < upto) begin
-      tg_sb_line(queries[index].handle, queries[index].ring_base + 64 * (queries[index].cons % size));
+      tg_sb_line(queries[index].handle,
+                 queries[index].ring_base + 64 * (queries[index].cons % size));
       queries[index].cons++;
     end
   endtask
 
   task automatic consume(int index);
     logic [31:0] state, produced;
-    longint      upto;
-    int          slot = queries[index].slot;
+    longint upto;
+    int     slot = queries[index].slot;
     if (queries[index].consume == CONSUME_NONE || slot < 0) return;
     reg_read(slot_reg(slot, SLOT_STATE), state);
     if (state[31:16] != queries[index].tag || state[2:0] == 0) return;
     reg_read(slot_reg(slot, SLOT_OUT_PROD), produced);
     if (produced > queries[index].ring_writes)
-      fail($sformatf("query %0d: OUT_PROD %0d in slot %0d, but only %0d lines were written", index, produced, slot,
-                     queries[index].ring_writes));
+      fail($sformatf(
+           "query %0d: OUT_PROD %0d in slot %0d, but only %0d lines were written",
+           index,
+           produced,
+           slot,
+           queries[index].ring_writes
+           ));
     upto = produced;
     if (queries[index].consume == CONSUME_SLOW && upto > queries[index].cons) begin
       upto = queries[index].cons + 1;
@@ -776,8 +839,8 @@ module tb;
   // The block may act on OUT_CONS as soon as it takes the write, before its
   // response, so the ring limit follows the register write handshakes.
   logic [AXIL_ADDR_W-1:0] lite_addr;
-  logic [31:0]            lite_data;
-  bit                     lite_have_addr, lite_have_data;
+  logic [           31:0] lite_data;
+  bit lite_have_addr, lite_have_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -787,7 +850,7 @@ module tb;
       automatic bit                     have_addr = lite_have_addr;
       automatic bit                     have_data = lite_have_data;
       automatic logic [AXIL_ADDR_W-1:0] addr = lite_addr;
-      automatic logic [31:0]            data = lite_data;
+      automatic logic [           31:0] data = lite_data;
       if (s_axil_awvalid && s_axil_awready) begin
         have_addr = 1;
         addr      = s_axil_awaddr;
@@ -798,9 +861,10 @@ module tb;
       end
       if (have_addr && have_data) begin
         for (int s = 0; s < QUERIES; s++)
-          if (addr == slot_reg(s, SLOT_OUT_CONS))
-            for (int i = 0; i < query_count; i++)
-              if (queries[i].slot == s && queries[i].submitted && !queries[i].done) queries[i].cons_visible = data;
+        if (addr == slot_reg(s, SLOT_OUT_CONS))
+          for (int i = 0; i < query_count; i++)
+          if (queries[i].slot == s && queries[i].submitted && !queries[i].done)
+            queries[i].cons_visible = data;
         have_addr = 0;
         have_data = 0;
       end
@@ -828,55 +892,70 @@ module tb;
   endfunction
 
   task automatic process_record(int position);
-    longint      rec = cmpl_base + 64 * (position % (1 << cmpl_log2));
-    logic [15:0] tag = 16'(tg_mem_read32(rec));
-    int          slot = (tg_mem_read32(rec) >> 16) & 8'hFF;
-    int          status = (tg_mem_read32(rec) >> 24) & 8'hFF;
-    int          fault = tg_mem_read32(rec + 4) & 8'hFF;
-    longint      count = tg_mem_read64(rec + 'h08);
-    longint      cycles = tg_mem_read64(rec + 'h10);
-    longint      reads = tg_mem_read64(rec + 'h18);
-    longint      err_addr = tg_mem_read64(rec + 'h20);
-    int          desc_index = tg_mem_read32(rec + 'h28);
-    longint      out_lines = longint'(unsigned'(tg_mem_read32(rec + 'h2C)));
-    int          index = -1;
-    int          want;
-    int          handle;
+    longint        rec = cmpl_base + 64 * (position % (1 << cmpl_log2));
+    logic   [15:0] tag = 16'(tg_mem_read32(rec));
+    int            slot = (tg_mem_read32(rec) >> 16) & 8'hFF;
+    int            status = (tg_mem_read32(rec) >> 24) & 8'hFF;
+    int            fault = tg_mem_read32(rec + 4) & 8'hFF;
+    longint        count = tg_mem_read64(rec + 'h08);
+    longint        cycles = tg_mem_read64(rec + 'h10);
+    longint        reads = tg_mem_read64(rec + 'h18);
+    longint        err_addr = tg_mem_read64(rec + 'h20);
+    int            desc_index = tg_mem_read32(rec + 'h28);
+    longint        out_lines = longint'(unsigned'(tg_mem_read32(rec + 'h2C)));
+    int            index = -1;
+    int            want;
+    int            handle;
 
     foreach (active[a]) if (queries[active[a]].tag == tag) index = active[a];
     if (index < 0) begin
-      fail($sformatf("completion record %0d carries tag 0x%04x of no running query", position, tag));
+      fail($sformatf("completion record %0d carries tag 0x%04x of no running query", position, tag
+           ));
       return;
     end
     handle = queries[index].handle;
-    want   = expected_status(index, status);
-    queries[index].done   = 1;
+    want = expected_status(index, status);
+    queries[index].done = 1;
     queries[index].status = status;
-    queries[index].count  = count;
-    queries[index].reads  = reads;
+    queries[index].count = count;
+    queries[index].reads = reads;
     queries[index].cycles = cycles;
     if (queries[index].record_cycle == 0) queries[index].record_cycle = cycle;
     active = active.find(x) with (x != index);
 
-    $display("[%0d] query %0d tag 0x%04x slot %0d status %0d fault %0d count %0d reads %0d cycles %0d lines %0d",
-             cycle, index, tag, slot, status, fault, count, reads, cycles, out_lines);
+    $display(
+        "[%0d] query %0d tag 0x%04x slot %0d status %0d fault %0d count %0d reads %0d cycles %0d lines %0d",
+        cycle, index, tag, slot, status, fault, count, reads, cycles, out_lines);
 
     // header
     if (status != want) fail($sformatf("query %0d: status %0d, expected %0d", index, status, want));
     if (status == ST_DESC_FAULT) begin
-      if (slot != 8'hFF) fail($sformatf("query %0d: descriptor fault in slot %0d, expected 0xFF", index, slot));
+      if (slot != 8'hFF)
+        fail($sformatf("query %0d: descriptor fault in slot %0d, expected 0xFF", index, slot));
       if (fault != tg_ref_fault(handle))
-        fail($sformatf("query %0d: fault code %0d, expected %0d", index, fault, tg_ref_fault(handle)));
+        fail($sformatf("query %0d: fault code %0d, expected %0d", index, fault, tg_ref_fault(handle)
+             ));
     end else begin
       if (slot >= QUERIES) fail($sformatf("query %0d: slot %0d", index, slot));
       if (queries[index].slot >= 0 && slot != queries[index].slot)
-        fail($sformatf("query %0d: record slot %0d, Q_STATE showed slot %0d", index, slot, queries[index].slot));
-      if (fault != 0) fail($sformatf("query %0d: fault code %0d with status %0d", index, fault, status));
+        fail($sformatf(
+             "query %0d: record slot %0d, Q_STATE showed slot %0d", index, slot, queries[index].slot
+             ));
+      if (fault != 0)
+        fail($sformatf("query %0d: fault code %0d with status %0d", index, fault, status));
       if (cycles == 0) fail($sformatf("query %0d: zero cycles", index));
     end
     if (desc_index != queries[index].desc_index)
-      fail($sformatf("query %0d: desc_index %0d, expected %0d", index, desc_index, queries[index].desc_index));
-    if (((tg_mem_read32(rec + 4) >> 8) != 0) || tg_mem_read64(rec + 'h30) != 0 || tg_mem_read64(rec + 'h38) != 0)
+      fail($sformatf(
+           "query %0d: desc_index %0d, expected %0d", index, desc_index, queries[index].desc_index
+           ));
+    if (((tg_mem_read32(
+            rec + 4
+        ) >> 8) != 0) || tg_mem_read64(
+            rec + 'h30
+        ) != 0 || tg_mem_read64(
+            rec + 'h38
+        ) != 0)
       fail($sformatf("query %0d: reserved bytes of the record are not zero", index));
     if ((status == ST_MEM_ERROR || status == ST_LIST_ORDER || status == ST_BOUNDS || status == ST_WRITE_ERROR) &&
         err_addr == 0)
@@ -887,33 +966,54 @@ module tb;
     // results
     if (queries[index].form == 1) begin
       if (status == ST_OK && count != tg_ref_count(handle))
-        fail($sformatf("query %0d: count %0d, reference model %0d", index, count, tg_ref_count(handle)));
-      if (out_lines != 0) fail($sformatf("query %0d: count form wrote %0d output lines", index, out_lines));
+        fail($sformatf(
+             "query %0d: count %0d, reference model %0d", index, count, tg_ref_count(handle)));
+      if (out_lines != 0)
+        fail($sformatf("query %0d: count form wrote %0d output lines", index, out_lines));
     end else if (queries[index].form == 0 && status != ST_DESC_FAULT) begin
       longint bytes = count * 4 * queries[index].nvars;
       if (status != ST_WRITE_ERROR && out_lines != (bytes + 63) / 64)
         fail($sformatf("query %0d: %0d lines for %0d tuples", index, out_lines, count));
       // After a write error the datasheet leaves open whether later lines count.
       if (status == ST_WRITE_ERROR ? queries[index].ring_writes < out_lines : queries[index].ring_writes != out_lines)
-        fail($sformatf("query %0d: record says %0d lines, %0d were written", index, out_lines,
-                       queries[index].ring_writes));
+        fail($sformatf(
+             "query %0d: record says %0d lines, %0d were written",
+             index,
+             out_lines,
+             queries[index].ring_writes
+             ));
       if (status != ST_WRITE_ERROR && bytes % 64 != 0 && queries[index].last_strobe_bytes != bytes % 64)
-        fail($sformatf("query %0d: last line strobes %0d bytes, expected %0d", index,
-                       queries[index].last_strobe_bytes, bytes % 64));
+        fail($sformatf(
+             "query %0d: last line strobes %0d bytes, expected %0d",
+             index,
+             queries[index].last_strobe_bytes,
+             bytes % 64
+             ));
       take_lines(index, out_lines);
       if (status == ST_OK || status == ST_LIMIT || status == ST_ABORTED) begin
-        int bad = tg_sb_check(handle, count, int'(queries[index].ordered && status != ST_ABORTED),
-                              int'(status != ST_OK));
-        if (bad != 0) fail($sformatf("query %0d: %0d tuple mismatches against the reference model", index, bad));
+        int bad = tg_sb_check(
+            handle,
+            count,
+            int'(queries[index].ordered && status != ST_ABORTED),
+            int'(status != ST_OK)
+        );
+        if (bad != 0)
+          fail($sformatf("query %0d: %0d tuple mismatches against the reference model", index, bad
+               ));
       end
       if (status == ST_LIMIT && count != queries[index].limit)
-        fail($sformatf("query %0d: LIMIT status after %0d tuples, limit %0d", index, count, queries[index].limit));
+        fail($sformatf(
+             "query %0d: LIMIT status after %0d tuples, limit %0d",
+             index,
+             count,
+             queries[index].limit
+             ));
     end
 
     // slot registers, unless the slot was taken again meanwhile
     if (slot < QUERIES) begin
       logic [31:0] state, state_after, produced;
-      longint      value_count, value_reads, value_cycles;
+      longint value_count, value_reads, value_cycles;
       reg_read(slot_reg(slot, SLOT_STATE), state);
       reg_read64(slot_reg(slot, SLOT_COUNT), value_count);
       reg_read64(slot_reg(slot, SLOT_READS), value_reads);
@@ -922,7 +1022,8 @@ module tb;
       reg_read(slot_reg(slot, SLOT_STATE), state_after);
       if (state[31:16] == tag && state[2:0] == 0 && state_after == state) begin
         if (state[7:4] != status[3:0])
-          fail($sformatf("query %0d: Q_STATE last status %0d, record %0d", index, state[7:4], status));
+          fail($sformatf("query %0d: Q_STATE last status %0d, record %0d", index, state[7:4], status
+               ));
         if (value_count != count)
           fail($sformatf("query %0d: COUNT register %0d, record %0d", index, value_count, count));
         if (value_reads != reads)
@@ -930,7 +1031,9 @@ module tb;
         // The register may go on counting through the record write, which the
         // datasheet leaves open, so only a shorter count is an error.
         if (value_cycles < cycles)
-          fail($sformatf("query %0d: CYCLES register %0d, below the record's %0d", index, value_cycles, cycles));
+          fail($sformatf(
+               "query %0d: CYCLES register %0d, below the record's %0d", index, value_cycles, cycles
+               ));
         if (produced != out_lines)
           fail($sformatf("query %0d: OUT_PROD %0d, record %0d", index, produced, out_lines));
       end
@@ -942,14 +1045,16 @@ module tb;
     reg_read(REG_CMPL_PROD, produced);
     if (produced == cmpl_cons) return;
     if (int'(produced - cmpl_cons) > (1 << cmpl_log2))
-      fail($sformatf("CMPL_PROD %0d runs more than the ring ahead of CMPL_CONS %0d", produced, cmpl_cons));
+      fail($sformatf(
+           "CMPL_PROD %0d runs more than the ring ahead of CMPL_CONS %0d", produced, cmpl_cons));
 
     // Interrupt. The clear of the previous service may have taken the bit of
     // a record written while it was in flight, so either the level seen since
     // that clear began or the status bit is enough.
     reg_read(REG_IRQ_STATUS, irq_status);
     for (int w = 0; w < 16 && !irq_seen && !irq_status[0]; w++) @(posedge clk);
-    if (!irq_seen && !irq_status[0]) fail("completion record without interrupt or IRQ_STATUS.COMPLETION");
+    if (!irq_seen && !irq_status[0])
+      fail("completion record without interrupt or IRQ_STATUS.COMPLETION");
 
     while (cmpl_cons != produced) begin
       process_record(cmpl_cons);
@@ -960,10 +1065,18 @@ module tb;
     reg_write(REG_IRQ_STATUS, 32'h1);
     repeat (4) @(posedge clk);
     reg_read(REG_IRQ_STATUS, irq_status);
+    if (irq_status[1])
+      fail("IRQ_STATUS.FATAL set, and no test writes a record into an error range");
     if (irq_status[0]) begin
       reg_read(REG_CMPL_PROD, produced);
       if (produced == cmpl_cons) fail("IRQ_STATUS.COMPLETION still set after it was cleared");
-    end else if (irq) fail("irq high with no enabled IRQ_STATUS bit");
+    end else if (irq) begin
+      // a record written since the read may have raised it again
+      reg_read(REG_IRQ_STATUS, irq_status);
+      reg_read(REG_CMPL_PROD, produced);
+      if (irq && irq_status[1:0] == 0 && produced == cmpl_cons)
+        fail("irq high with no IRQ_STATUS bit set");
+    end
   endtask
 
   // Submit, follow and check queries. At most QUERIES descriptors are
@@ -980,7 +1093,7 @@ module tb;
     if (rang) begin
       reg_write(REG_DESC_PROD, desc_prod);
       foreach (active[a])
-        if (queries[active[a]].doorbell_cycle == 0) queries[active[a]].doorbell_cycle = cycle;
+      if (queries[active[a]].doorbell_cycle == 0) queries[active[a]].doorbell_cycle = cycle;
     end
     foreach (active[a]) missing |= queries[active[a]].slot < 0;
     if (missing) locate_slots();
@@ -1034,8 +1147,14 @@ module tb;
   task automatic dump_state();
     logic [31:0] value;
     foreach (active[a])
-      $display("  query %0d tag 0x%04x slot %0d consumed %0d written %0d", active[a], queries[active[a]].tag,
-               queries[active[a]].slot, queries[active[a]].cons, queries[active[a]].ring_writes);
+      $display(
+          "  query %0d tag 0x%04x slot %0d consumed %0d written %0d",
+          active[a],
+          queries[active[a]].tag,
+          queries[active[a]].slot,
+          queries[active[a]].cons,
+          queries[active[a]].ring_writes
+      );
     foreach (pending[a]) $display("  query %0d not yet submitted", pending[a]);
     for (int s = 0; s < QUERIES; s++) begin
       reg_read(slot_reg(s, SLOT_STATE), value);
@@ -1061,7 +1180,8 @@ module tb;
   // Wait until the query has a slot, or until it is done.
   task automatic wait_slot(int index, longint budget = 100_000);
     longint start = cycle;
-    while (queries[index].slot < 0 && !queries[index].done && cycle - start < budget) @(posedge clk);
+    while (queries[index].slot < 0 && !queries[index].done && cycle - start < budget)
+      @(posedge clk);
   endtask
 
   task automatic run_one(int index, longint budget = 0);
@@ -1075,18 +1195,34 @@ module tb;
     automatic longint expected = tg_case_count({cases_dir, "/ref_counts.txt"}, case_name, kind);
     if (expected < 0) fail($sformatf("no %s count for %s in ref_counts.txt", kind, case_name));
     else if (queries[index].count != expected)
-      fail($sformatf("%s %s: block counted %0d, sparse matrix reference %0d", case_name, kind,
-                     queries[index].count, expected));
+      fail($sformatf(
+           "%s %s: block counted %0d, sparse matrix reference %0d",
+           case_name,
+           kind,
+           queries[index].count,
+           expected
+           ));
     if (tg_ref_count(queries[index].handle) != expected)
-      fail($sformatf("%s %s: reference model %0d, sparse matrix reference %0d", case_name, kind,
-                     tg_ref_count(queries[index].handle), expected));
+      fail($sformatf(
+           "%s %s: reference model %0d, sparse matrix reference %0d",
+           case_name,
+           kind,
+           tg_ref_count(
+               queries[index].handle
+           ),
+           expected
+           ));
   endfunction
 
   // Case files are found from the repository root or from a test folder
   // below build/.
   function automatic void find_cases();
-    string candidates[$] = '{"dv/tests/cases", "../../../dv/tests/cases", "../../dv/tests/cases",
-                             "../dv/tests/cases"};
+    string candidates[$] = '{
+        "dv/tests/cases",
+        "../../../dv/tests/cases",
+        "../../dv/tests/cases",
+        "../dv/tests/cases"
+    };
     foreach (candidates[i]) begin
       int file = $fopen({candidates[i], "/ref_counts.txt"}, "r");
       if (file != 0) begin
@@ -1112,30 +1248,30 @@ module tb;
     if ($value$plusargs("BUDGET=%d", value)) budget_base = value;
     if (!$value$plusargs("CASES=%s", cases_dir)) find_cases();
     void'($value$plusargs("CASE=%s", case_name));
-    $display("test %s, case %s, LANES %0d, CTX_PER_LANE %0d, BLOCK_IDS %0d, CACHE_KIB %0d", test, case_name, LANES,
-             CTX_PER_LANE, BLOCK_IDS, CACHE_KIB);
+    $display("test %s, case %s, LANES %0d, CTX_PER_LANE %0d, BLOCK_IDS %0d, CACHE_KIB %0d", test,
+             case_name, LANES, CTX_PER_LANE, BLOCK_IDS, CACHE_KIB);
     reset_layout();
     apply_reset();
     @(posedge clk);
 
     case (test)
-      "regs":        test_regs();
-      "triangle":    test_triangle();
-      "cycle4":      test_cycle4();
-      "lane_reuse":  test_lane_reuse();
-      "corner":      test_corner();
-      "desc_fault":  test_desc_fault();
-      "abort":       test_abort();
-      "list_order":  test_list_order();
-      "mem_error":   test_mem_error();
-      "ring_full":   test_ring_full();
-      "multi":       test_multi();
-      "reset":       test_reset();
-      "limit":       test_limit();
-      "ordered":     test_ordered();
-      "balance":     test_balance();
-      "seek_rate":   test_seek_rate();
-      default:       fail($sformatf("unknown test %s", test));
+      "regs":       test_regs();
+      "triangle":   test_triangle();
+      "cycle4":     test_cycle4();
+      "lane_reuse": test_lane_reuse();
+      "corner":     test_corner();
+      "desc_fault": test_desc_fault();
+      "abort":      test_abort();
+      "list_order": test_list_order();
+      "mem_error":  test_mem_error();
+      "ring_full":  test_ring_full();
+      "multi":      test_multi();
+      "reset":      test_reset();
+      "limit":      test_limit();
+      "ordered":    test_ordered();
+      "balance":    test_balance();
+      "seek_rate":  test_seek_rate();
+      default:      fail($sformatf("unknown test %s", test));
     endcase
 
     repeat (20) @(posedge clk);

@@ -5,84 +5,90 @@
 module tg_tb_axi_mem
   import tg_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // read ports
-  input  logic [READ_PORTS-1:0]               arvalid,
-  output logic [READ_PORTS-1:0]               arready,
-  input  logic [READ_PORTS-1:0][AXI_ID_W-1:0] arid,
-  input  logic [READ_PORTS-1:0][ADDR_W-1:0]   araddr,
-  input  logic [READ_PORTS-1:0][7:0]          arlen,
-  input  logic [READ_PORTS-1:0][2:0]          arsize,
-  input  logic [READ_PORTS-1:0][1:0]          arburst,
-  output logic [READ_PORTS-1:0]               rvalid,
-  input  logic [READ_PORTS-1:0]               rready,
-  output logic [READ_PORTS-1:0][AXI_ID_W-1:0] rid,
-  output logic [READ_PORTS-1:0][LINE_W-1:0]   rdata,
-  output logic [READ_PORTS-1:0][1:0]          rresp,
-  output logic [READ_PORTS-1:0]               rlast,
+    // read ports
+    input  logic [READ_PORTS-1:0]               arvalid,
+    output logic [READ_PORTS-1:0]               arready,
+    input  logic [READ_PORTS-1:0][AXI_ID_W-1:0] arid,
+    input  logic [READ_PORTS-1:0][  ADDR_W-1:0] araddr,
+    input  logic [READ_PORTS-1:0][         7:0] arlen,
+    input  logic [READ_PORTS-1:0][         2:0] arsize,
+    input  logic [READ_PORTS-1:0][         1:0] arburst,
+    output logic [READ_PORTS-1:0]               rvalid,
+    input  logic [READ_PORTS-1:0]               rready,
+    output logic [READ_PORTS-1:0][AXI_ID_W-1:0] rid,
+    output logic [READ_PORTS-1:0][  LINE_W-1:0] rdata,
+    output logic [READ_PORTS-1:0][         1:0] rresp,
+    output logic [READ_PORTS-1:0]               rlast,
 
-  // write port
-  input  logic                                awvalid,
-  output logic                                awready,
-  input  logic [AXI_ID_W-1:0]                 awid,
-  input  logic [ADDR_W-1:0]                   awaddr,
-  input  logic [7:0]                          awlen,
-  input  logic [2:0]                          awsize,
-  input  logic [1:0]                          awburst,
-  input  logic                                wvalid,
-  output logic                                wready,
-  input  logic [LINE_W-1:0]                   wdata,
-  input  logic [LINE_BYTES-1:0]               wstrb,
-  input  logic                                wlast,
-  output logic                                bvalid,
-  input  logic                                bready,
-  output logic [AXI_ID_W-1:0]                 bid,
-  output logic [1:0]                          bresp,
+    // write port
+    input  logic                  awvalid,
+    output logic                  awready,
+    input  logic [  AXI_ID_W-1:0] awid,
+    input  logic [    ADDR_W-1:0] awaddr,
+    input  logic [           7:0] awlen,
+    input  logic [           2:0] awsize,
+    input  logic [           1:0] awburst,
+    input  logic                  wvalid,
+    output logic                  wready,
+    input  logic [    LINE_W-1:0] wdata,
+    input  logic [LINE_BYTES-1:0] wstrb,
+    input  logic                  wlast,
+    output logic                  bvalid,
+    input  logic                  bready,
+    output logic [  AXI_ID_W-1:0] bid,
+    output logic [           1:0] bresp,
 
-  // completed writes, one cycle pulse
-  output logic                                wr_done,
-  output logic [AXI_ID_W-1:0]                 wr_id,
-  output logic [ADDR_W-1:0]                   wr_addr,
-  output logic [LINE_W-1:0]                   wr_data,
-  output logic [LINE_BYTES-1:0]               wr_strb,
-  output logic [1:0]                          wr_resp
+    // completed writes, one cycle pulse
+    output logic                  wr_done,
+    output logic [  AXI_ID_W-1:0] wr_id,
+    output logic [    ADDR_W-1:0] wr_addr,
+    output logic [    LINE_W-1:0] wr_data,
+    output logic [LINE_BYTES-1:0] wr_strb,
+    output logic [           1:0] wr_resp
 );
 
-  import "DPI-C" function void tg_mem_read_line(input longint addr, output bit [LINE_W-1:0] data);
-  import "DPI-C" function void tg_mem_write_line(input longint addr, input bit [LINE_W-1:0] data,
-                                                 input bit [LINE_BYTES-1:0] strb);
+  import "DPI-C" function void tg_mem_read_line(
+    input longint addr,
+    output bit [LINE_W-1:0] data
+  );
+  import "DPI-C" function void tg_mem_write_line(
+    input longint addr,
+    input bit [LINE_W-1:0] data,
+    input bit [LINE_BYTES-1:0] strb
+  );
 
   localparam int MAX_OUTSTANDING = 64;
-  localparam int MAX_RANGES      = 16;
+  localparam int MAX_RANGES = 16;
 
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
   // ==========================================================================
   // Settings
   // ==========================================================================
-  int unsigned latency_min   = 120;
-  int unsigned latency_max   = 200;
-  bit          backpressure  = 1;
-  int unsigned ready_percent = 70;
+  int unsigned       latency_min = 120;
+  int unsigned       latency_max = 200;
+  bit                backpressure = 1;
+  int unsigned       ready_percent = 70;
 
   // error ranges [low, high) with their response
-  longint      range_low [MAX_RANGES];
-  longint      range_high[MAX_RANGES];
-  logic [1:0]  range_resp[MAX_RANGES];
-  bit          range_write[MAX_RANGES];
-  int          range_count = 0;
+  longint            range_low          [MAX_RANGES];
+  longint            range_high         [MAX_RANGES];
+  logic        [1:0] range_resp         [MAX_RANGES];
+  bit                range_write        [MAX_RANGES];
+  int                range_count = 0;
 
   // statistics
-  longint      cycle;
-  longint      beats_total;
-  longint      ar_total;
-  longint      first_ar_cycle;
-  longint      last_beat_cycle;
-  int          errors;
+  longint            cycle;
+  longint            beats_total;
+  longint            ar_total;
+  longint            first_ar_cycle;
+  longint            last_beat_cycle;
+  int                errors;
 
   initial begin
     int unsigned value;
@@ -97,7 +103,8 @@ module tg_tb_axi_mem
     clear_stats();
   end
 
-  function automatic void add_error_range(longint low, longint high, logic [1:0] resp, bit on_write);
+  function automatic void add_error_range(longint low, longint high, logic [1:0] resp,
+                                          bit on_write);
     range_low[range_count]   = low;
     range_high[range_count]  = high;
     range_resp[range_count]  = resp;
@@ -118,7 +125,8 @@ module tg_tb_axi_mem
 
   function automatic logic [1:0] resp_for(longint addr, bit on_write);
     for (int i = 0; i < range_count; i++)
-      if (range_write[i] == on_write && addr + 64 > range_low[i] && addr < range_high[i]) return range_resp[i];
+    if (range_write[i] == on_write && addr + 64 > range_low[i] && addr < range_high[i])
+      return range_resp[i];
     return RESP_OKAY;
   endfunction
 
@@ -142,8 +150,8 @@ module tg_tb_axi_mem
     longint              due;
   } burst_t;
 
-  burst_t      bursts[READ_PORTS][$];
-  int          current[READ_PORTS];
+  burst_t bursts [READ_PORTS] [$];
+  int     current[READ_PORTS];
 
   always @(posedge clk) begin
     cycle <= rst_n ? cycle + 1 : 0;
@@ -168,14 +176,18 @@ module tg_tb_axi_mem
           if (arlen[p] > 7) protocol_error($sformatf("port %0d ARLEN %0d above 7", p, arlen[p]));
           if (arsize[p] != 3'd6) protocol_error($sformatf("port %0d ARSIZE %0d", p, arsize[p]));
           if (arburst[p] != 2'd1) protocol_error($sformatf("port %0d ARBURST %0d", p, arburst[p]));
-          if (addr[5:0] != 0) protocol_error($sformatf("port %0d ARADDR 0x%012x not line aligned", p, addr));
+          if (addr[5:0] != 0)
+            protocol_error($sformatf("port %0d ARADDR 0x%012x not line aligned", p, addr));
           if ((addr & 4095) + 64 * (arlen[p] + 1) > 4096)
-            protocol_error($sformatf("port %0d burst at 0x%012x of %0d beats crosses 4 KiB", p, addr, arlen[p] + 1));
+            protocol_error(
+                $sformatf(
+                "port %0d burst at 0x%012x of %0d beats crosses 4 KiB", p, addr, arlen[p] + 1));
           if (bursts[p].size() >= MAX_OUTSTANDING)
-            protocol_error($sformatf("port %0d has more than %0d bursts outstanding", p, MAX_OUTSTANDING));
+            protocol_error($sformatf(
+                           "port %0d has more than %0d bursts outstanding", p, MAX_OUTSTANDING));
           for (int i = 0; i < bursts[p].size(); i++)
-            if (bursts[p][i].id == arid[p])
-              protocol_error($sformatf("port %0d ARID %0d reused while outstanding", p, arid[p]));
+          if (bursts[p][i].id == arid[p])
+            protocol_error($sformatf("port %0d ARID %0d reused while outstanding", p, arid[p]));
           burst.id    = arid[p];
           burst.addr  = addr;
           burst.beats = arlen[p] + 1;
@@ -192,18 +204,20 @@ module tg_tb_axi_mem
           beats_total++;
           last_beat_cycle = cycle;
           bursts[p][current[p]].sent++;
-          if (bursts[p][current[p]].sent == bursts[p][current[p]].beats) bursts[p].delete(current[p]);
+          if (bursts[p][current[p]].sent == bursts[p][current[p]].beats)
+            bursts[p].delete(current[p]);
           current[p] = -1;
         end
 
         // next beat, from any burst that is due
         if (current[p] < 0) begin
           automatic int eligible[$];
-          for (int i = 0; i < bursts[p].size(); i++) if (bursts[p][i].due <= cycle) eligible.push_back(i);
+          for (int i = 0; i < bursts[p].size(); i++)
+          if (bursts[p][i].due <= cycle) eligible.push_back(i);
           if (eligible.size() > 0 && draw_ready()) begin
-            automatic int                pick = eligible[$urandom_range(eligible.size() - 1)];
-            automatic longint            addr = bursts[p][pick].addr + 64 * bursts[p][pick].sent;
-            automatic logic [LINE_W-1:0] line;
+            automatic int                  pick = eligible[$urandom_range(eligible.size()-1)];
+            automatic longint              addr = bursts[p][pick].addr + 64 * bursts[p][pick].sent;
+            automatic logic   [LINE_W-1:0] line;
             current[p] = pick;
             tg_mem_read_line(addr, line);
             rvalid[p] <= 1'b1;
@@ -240,8 +254,8 @@ module tg_tb_axi_mem
   } b_t;
 
   aw_t aw_queue[$];
-  w_t  w_queue[$];
-  b_t  b_queue[$];
+  w_t  w_queue [$];
+  b_t  b_queue [$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -286,8 +300,8 @@ module tg_tb_axi_mem
       // pair address and data
       if (aw_queue.size() > 0 && w_queue.size() > 0) begin
         automatic aw_t aw = aw_queue.pop_front();
-        automatic w_t  w = w_queue.pop_front();
-        b_t  b;
+        automatic w_t w = w_queue.pop_front();
+        b_t b;
         b.id   = aw.id;
         b.resp = resp_for(aw.addr, 1'b1);
         b.due  = cycle + $urandom_range(backpressure ? 30 : 4, 2);

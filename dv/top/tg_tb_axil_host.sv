@@ -5,50 +5,50 @@
 module tg_tb_axil_host
   import tg_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  output logic                   awvalid,
-  input  logic                   awready,
-  output logic [AXIL_ADDR_W-1:0] awaddr,
-  output logic [2:0]             awprot,
-  output logic                   wvalid,
-  input  logic                   wready,
-  output logic [31:0]            wdata,
-  output logic [3:0]             wstrb,
-  input  logic                   bvalid,
-  output logic                   bready,
-  input  logic [1:0]             bresp,
-  output logic                   arvalid,
-  input  logic                   arready,
-  output logic [AXIL_ADDR_W-1:0] araddr,
-  output logic [2:0]             arprot,
-  input  logic                   rvalid,
-  output logic                   rready,
-  input  logic [31:0]            rdata,
-  input  logic [1:0]             rresp
+    output logic                   awvalid,
+    input  logic                   awready,
+    output logic [AXIL_ADDR_W-1:0] awaddr,
+    output logic [            2:0] awprot,
+    output logic                   wvalid,
+    input  logic                   wready,
+    output logic [           31:0] wdata,
+    output logic [            3:0] wstrb,
+    input  logic                   bvalid,
+    output logic                   bready,
+    input  logic [            1:0] bresp,
+    output logic                   arvalid,
+    input  logic                   arready,
+    output logic [AXIL_ADDR_W-1:0] araddr,
+    output logic [            2:0] arprot,
+    input  logic                   rvalid,
+    output logic                   rready,
+    input  logic [           31:0] rdata,
+    input  logic [            1:0] rresp
 );
 
   localparam int TIMEOUT = 5000;
 
   // The channels are driven by one clocked process, so that every simulator
   // samples the handshakes alike. Tasks hand it one request at a time.
-  bit                   backpressure = 1;
-  int                   errors = 0;
-  semaphore             bus = new(1);
+  bit                         backpressure = 1;
+  int                         errors = 0;
+  semaphore                   bus = new(1);
 
-  bit                   request_write;
-  logic [AXIL_ADDR_W-1:0] request_addr;
-  logic [31:0]          request_data;
-  logic [3:0]           request_strb;
-  int                   requests_made = 0;
-  int                   requests_done = 0;
-  logic [31:0]          response_data;
-  logic [1:0]           response_resp;
+  bit                         request_write;
+  logic     [AXIL_ADDR_W-1:0] request_addr;
+  logic     [           31:0] request_data;
+  logic     [            3:0] request_strb;
+  int                         requests_made = 0;
+  int                         requests_done = 0;
+  logic     [           31:0] response_data;
+  logic     [            1:0] response_resp;
 
   // set for the last cycle of a reset, so that a request waiting then starts
   // in the first cycle after it
-  bit                   release_pending = 0;
+  bit                         release_pending = 0;
 
   initial if ($test$plusargs("NO_BACKPRESSURE")) backpressure = 0;
 
@@ -83,7 +83,8 @@ module tg_tb_axil_host
       rready  <= 1'b0;
     end else begin
       case (phase)
-        IDLE: if (requests_made != requests_done) begin
+        IDLE:
+        if (requests_made != requests_done) begin
           waited <= 0;
           awprot <= 3'($urandom_range(7));
           arprot <= 3'($urandom_range(7));
@@ -150,8 +151,8 @@ module tg_tb_axil_host
 
       if (phase != IDLE && waited == TIMEOUT) begin
         errors++;
-        $error("register %s at 0x%03x got no response in %0d cycles", request_write ? "write" : "read",
-               request_addr, TIMEOUT);
+        $error("register %s at 0x%03x got no response in %0d cycles",
+               request_write ? "write" : "read", request_addr, TIMEOUT);
         response_data <= 'x;
         response_resp <= 2'bxx;
         requests_done <= requests_done + 1;
@@ -169,8 +170,9 @@ module tg_tb_axil_host
   // Requests
   // ==========================================================================
   // A transfer cut short by reset answers an unknown response.
-  task automatic transfer(input bit write, input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
-                          input logic [3:0] strb, output logic [31:0] read_data, output logic [1:0] resp);
+  task automatic transfer(input bit write, input logic [AXIL_ADDR_W-1:0] addr,
+                          input logic [31:0] data, input logic [3:0] strb,
+                          output logic [31:0] read_data, output logic [1:0] resp);
     int ticket;
     bus.get(1);
     request_write = write;
@@ -185,13 +187,14 @@ module tg_tb_axil_host
     bus.put(1);
   endtask
 
-  task automatic write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                       output logic [1:0] resp);
+  task automatic write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb, output logic [1:0] resp);
     logic [31:0] unused;
     transfer(1'b1, addr, data, strb, unused, resp);
   endtask
 
-  task automatic read(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data, output logic [1:0] resp);
+  task automatic read(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data,
+                      output logic [1:0] resp);
     transfer(1'b0, addr, 32'h0, 4'h0, data, resp);
   endtask
 

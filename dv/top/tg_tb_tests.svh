@@ -2,711 +2,760 @@
 // tg_tb_tests.svh : top-level test sequences
 // ============================================================================
 
-  // ==========================================================================
-  // Helpers
-  // ==========================================================================
-  function automatic void stage_undirected(int u, int v);
-    tg_rel_edge(u, v);
-    tg_rel_edge(v, u);
-  endfunction
+// ==========================================================================
+// Helpers
+// ==========================================================================
+function automatic void stage_undirected(int u, int v);
+  tg_rel_edge(u, v);
+  tg_rel_edge(v, u);
+endfunction
 
-  // Stage one list per source, keys taken as given.
-  function automatic void stage_list(int src, int keys[$]);
-    foreach (keys[i]) tg_rel_edge(src, keys[i]);
-  endfunction
+// Stage one list per source, keys taken as given.
+function automatic void stage_list(int src, int keys[$]);
+  foreach (keys[i]) tg_rel_edge(src, keys[i]);
+endfunction
 
-  function automatic int ids_of(int first, int last, ref int ids[$]);
-    for (int i = first; i <= last; i++) ids.push_back(i);
-    return ids.size();
-  endfunction
+function automatic int ids_of(int first, int last, ref int ids[$]);
+  for (int i = first; i <= last; i++) ids.push_back(i);
+  return ids.size();
+endfunction
 
-  // Release reset with a register access in the first cycle after it.
-  logic [31:0] first_value;
-  logic [1:0]  first_resp;
-  bit          first_done;
+// Release reset with a register access in the first cycle after it.
+logic [31:0] first_value;
+logic [ 1:0] first_resp;
+bit          first_done;
+logic        reset_seen;
+bit          first_cycle_access;
 
-  task automatic reset_with_access(bit as_write);
-    logic [31:0] value;
-    host.abandon();
-    @(posedge clk);
-    rst_n <= 1'b0;
-    repeat ($urandom_range(24, 8)) @(posedge clk);
-    reg_flush();
-    first_done           = 0;
-    host.release_pending <= 1;
-    fork
-      begin
-        if (as_write) host.write(REG_IRQ_ENABLE, 32'h2, 4'hF, first_resp);
-        else host.read(REG_ID, first_value, first_resp);
-        first_done = 1;
-      end
-    join_none
-    @(posedge clk);
-    rst_n <= 1'b1;
-    host.release_pending <= 0;
-    while (!first_done) @(posedge clk);
+always @(posedge clk) begin
+  reset_seen <= rst_n;
+  if (rst_n && !reset_seen) first_cycle_access <= s_axil_arvalid || s_axil_awvalid || s_axil_wvalid;
+end
 
-    if (as_write) begin
-      if (first_resp != RESP_OKAY) fail($sformatf("first write after reset answered %0d", first_resp));
-      reg_read(REG_IRQ_ENABLE, value);
-      if (value[1:0] != 2'h2) fail($sformatf("IRQ_ENABLE reads 0x%08x after the first write", value));
-      reg_write(REG_IRQ_ENABLE, 32'h0);
-    end else if (first_resp != RESP_OKAY || first_value != 32'h5447_5743)
-      fail($sformatf("first read after reset gave 0x%08x, response %0d", first_value, first_resp));
-  endtask
-
-  task automatic check_reset_values();
-    logic [31:0] value;
-    logic [11:0] zero_regs[$] = '{REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_DESC_BASE_LO,
-                                  REG_DESC_BASE_HI, REG_DESC_SIZE, REG_DESC_PROD, REG_DESC_CONS, REG_CMPL_BASE_LO,
-                                  REG_CMPL_BASE_HI, REG_CMPL_SIZE, REG_CMPL_PROD, REG_CMPL_CONS};
-    foreach (zero_regs[i]) begin
-      reg_read(zero_regs[i], value);
-      if (value != 0) fail($sformatf("register 0x%03x reads 0x%08x after reset", zero_regs[i], value));
-    end
-    for (int s = 0; s < QUERIES; s++)
-      for (int offset = 0; offset <= SLOT_COUNT + 4; offset += 4) begin
-        if (offset == SLOT_ABORT) continue;
-        reg_read(slot_reg(s, 12'(offset)), value);
-        if (value != 0) fail($sformatf("slot %0d register 0x%02x reads 0x%08x after reset", s, offset, value));
-      end
-    if (irq) fail("irq high after reset");
-  endtask
-
-  // Small graph: a complete graph on four vertices plus a pendant path.
-  function automatic tb_rel_t small_graph();
-    for (int u = 0; u < 4; u++) for (int v = u + 1; v < 4; v++) stage_undirected(u, v);
-    stage_undirected(3, 4);
-    stage_undirected(4, 5);
-    return store_relation(6, 1'b1);
-  endfunction
-
-  // ==========================================================================
-  // Registers
-  // ==========================================================================
-  task automatic test_regs();
-    logic [31:0] value;
-    logic [1:0]  resp;
-
-    reset_with_access(1'b0);
-    check_reset_values();
-
-    reg_read(REG_ID, value);
-    if (value != 32'h5447_5743) fail($sformatf("ID 0x%08x", value));
-    reg_read(REG_VERSION, value);
-    if (value != 32'h0001_0000) fail($sformatf("VERSION 0x%08x", value));
-    reg_read(REG_BUILD0, value);
-    if (value != {8'(LEVELS), 8'(BLOCK_IDS), 8'(CTX_PER_LANE), 8'(LANES)}) fail($sformatf("BUILD0 0x%08x", value));
-    reg_read(REG_BUILD1, value);
-    if (value != {8'(RELATIONS), 4'(ATOMS), 4'(QUERIES), 16'(CACHE_KIB)}) fail($sformatf("BUILD1 0x%08x", value));
-
-    // read-only registers ignore writes
-    reg_write(REG_ID, 32'h0);
-    reg_write(REG_DESC_CONS, 32'h5);
-    reg_write(REG_CMPL_PROD, 32'h5);
-    reg_read(REG_ID, value);
-    if (value != 32'h5447_5743) fail("ID changed by a write");
-    reg_read(REG_DESC_CONS, value);
-    if (value != 0) fail("DESC_CONS changed by a write");
-
-    // base registers and byte strobes
-    reg_write(REG_DESC_BASE_LO, 32'hFFFF_FFFF);
-    reg_read(REG_DESC_BASE_LO, value);
-    if (value != 32'hFFFF_FFC0) fail($sformatf("DESC_BASE_LO reads 0x%08x after writing ones", value));
-    reg_write(REG_DESC_BASE_HI, 32'h0000_ABCD);
-    reg_read(REG_DESC_BASE_HI, value);
-    if (value[15:0] != 16'hABCD) fail($sformatf("DESC_BASE_HI reads 0x%08x", value));
-    reg_access(1'b1, REG_DESC_BASE_LO, 32'h1234_5678, 4'b0100, value, resp);
-    reg_read(REG_DESC_BASE_LO, value);
-    if (value != 32'hFF34_FFC0) fail($sformatf("byte strobe 2 gave DESC_BASE_LO 0x%08x", value));
-    reg_write(REG_DESC_BASE_LO, 32'h0);
-    reg_write(REG_DESC_BASE_HI, 32'h0);
-    reg_write(REG_CMPL_SIZE, 32'h7);
-    reg_read(REG_CMPL_SIZE, value);
-    if (value != 7) fail($sformatf("CMPL_SIZE reads %0d", value));
-    reg_write(REG_CMPL_SIZE, 32'h0);
-
-    // unmapped addresses
-    reg_read(12'h034, value, RESP_SLVERR);
-    reg_write(12'h034, 32'h1, RESP_SLVERR);
-    reg_read(12'h0FC, value, RESP_SLVERR);
-    reg_read(slot_reg(0, 12'h28), value, RESP_SLVERR);
-    reg_read(slot_reg(QUERIES - 1, 12'h3C), value, RESP_SLVERR);
-    reg_read(12'hFFC, value, RESP_SLVERR);
-    if (LANES < 32) reg_read(REG_LANE_BUSY + 12'(8 * LANES), value, RESP_SLVERR);
-
-    // abort of a free slot, invalidate while idle
-    reg_write(slot_reg(1, SLOT_ABORT), 32'h1);
-    reg_read(slot_reg(1, SLOT_STATE), value);
-    if (value != 0) fail($sformatf("abort of a free slot changed Q_STATE to 0x%08x", value));
-    reg_write(REG_CTRL, 32'h2);
-    reg_read(REG_CTRL, value);
-    if (value[1]) fail("CTRL.INVALIDATE reads back as 1");
-    for (int i = 0; i < 200; i++) begin
-      reg_read(REG_STATUS, value);
-      if (!value[2]) break;
-    end
-    if (value[2]) fail("STATUS.INVALIDATING stays set");
-
-    // lane busy counters stay at zero without work
-    for (int l = 0; l < LANES; l++) begin
-      longint busy;
-      reg_read64(REG_LANE_BUSY + 12'(8 * l), busy);
-      if (busy != 0) fail($sformatf("LANE_BUSY[%0d] is %0d without work", l, busy));
-    end
-
-    // a write in the first cycle after reset, then a small query
-    reset_with_access(1'b1);
-    setup_rings();
+task automatic reset_with_access(bit as_write);
+  logic [31:0] value;
+  host.abandon();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  @(posedge clk);
+  host_forget();
+  repeat ($urandom_range(24, 8)) @(posedge clk);
+  reg_flush();
+  first_done = 0;
+  host.release_pending <= 1;
+  fork
     begin
-      tb_rel_t edges = small_graph();
-      int      q;
-      plan_triangle(edges, 1'b0);
-      q = query_new(1, 3, 1);
-      run_one(q, 100_000);
+      if (as_write) host.write(REG_IRQ_ENABLE, 32'h2, 4'hF, first_resp);
+      else host.read(REG_ID, first_value, first_resp);
+      first_done = 1;
     end
-  endtask
+  join_none
+  @(posedge clk);
+  rst_n <= 1'b1;
+  host.release_pending <= 0;
+  while (!first_done) @(posedge clk);
+  if (!first_cycle_access) fail("the register access did not start in the first cycle after reset");
 
-  // ==========================================================================
-  // Triangles and 4-cycles against the model and the sparse matrix products
-  // ==========================================================================
-  task automatic test_triangle();
-    tb_rel_t edges = load_graph(case_name);
-    int      ordered, sorted, listing;
-    setup_rings();
+  if (as_write) begin
+    if (first_resp != RESP_OKAY)
+      fail($sformatf("first write after reset answered %0d", first_resp));
+    reg_read(REG_IRQ_ENABLE, value);
+    if (value[1:0] != 2'h2) fail($sformatf("IRQ_ENABLE reads 0x%08x after the first write", value));
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+  end else if (first_resp != RESP_OKAY || first_value != 32'h5447_5743)
+    fail($sformatf("first read after reset gave 0x%08x, response %0d", first_value, first_resp));
+endtask
 
-    plan_triangle(edges, 1'b0);
-    ordered = query_new(1, 3, 1);
-    run_one(ordered);
-    check_scipy(ordered, "triangles_ordered");
-
-    plan_triangle(edges, 1'b1);
-    sorted = query_new(1, 3, 1);
-    run_one(sorted);
-    check_scipy(sorted, "triangles_sorted");
-
-    if ($test$plusargs("TUPLES")) begin
-      plan_triangle(edges, 1'b1);
-      listing = query_new(0, 3, 1);
-      run_one(listing);
-      plan_triangle(edges, 1'b0);
-      listing = query_new(0, 3, 1, .ring_log2(5));
-      run_one(listing);
+task automatic check_reset_values();
+  logic [31:0] value;
+  logic [11:0] zero_regs[$] = '{
+      REG_CTRL,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_DESC_BASE_LO,
+      REG_DESC_BASE_HI,
+      REG_DESC_SIZE,
+      REG_DESC_PROD,
+      REG_DESC_CONS,
+      REG_CMPL_BASE_LO,
+      REG_CMPL_BASE_HI,
+      REG_CMPL_SIZE,
+      REG_CMPL_PROD,
+      REG_CMPL_CONS
+  };
+  foreach (zero_regs[i]) begin
+    reg_read(zero_regs[i], value);
+    if (value != 0)
+      fail($sformatf("register 0x%03x reads 0x%08x after reset", zero_regs[i], value));
+  end
+  for (int s = 0; s < QUERIES; s++)
+    for (int offset = 0; offset <= SLOT_COUNT + 4; offset += 4) begin
+      if (offset == SLOT_ABORT) continue;
+      reg_read(slot_reg(s, 12'(offset)), value);
+      if (value != 0)
+        fail($sformatf("slot %0d register 0x%02x reads 0x%08x after reset", s, offset, value));
     end
-  endtask
+  if (irq) fail("irq high after reset");
+endtask
 
-  task automatic test_cycle4();
-    tb_rel_t edges = load_graph(case_name);
-    int      count, listing;
-    setup_rings();
+// Small graph: a complete graph on four vertices plus a pendant path.
+function automatic tb_rel_t small_graph();
+  for (int u = 0; u < 4; u++) for (int v = u + 1; v < 4; v++) stage_undirected(u, v);
+  stage_undirected(3, 4);
+  stage_undirected(4, 5);
+  return store_relation(6, 1'b1);
+endfunction
 
-    plan_cycle4(edges);
-    count = query_new(1, 4, 1);
-    run_one(count, 4 * budget_base);
-    check_scipy(count, "closed_walks4");
+// ==========================================================================
+// Registers
+// ==========================================================================
+task automatic test_regs();
+  logic [31:0] value;
+  logic [ 1:0] resp;
 
-    if ($test$plusargs("TUPLES")) begin
-      plan_cycle4(edges);
-      listing = query_new(0, 4, 1, .ring_log2(8));
-      run_one(listing, 4 * budget_base);
-    end
-  endtask
+  reset_with_access(1'b0);
+  check_reset_values();
 
-  // ==========================================================================
-  // Lists reused by sibling bindings, several survivors per block
-  // ==========================================================================
-  // Vertex 0 reaches 1 to 8 and 40 to 300, so its list spans many lines and
-  // an iterator on it gallops far for one b and must restart for the next.
-  task automatic test_lane_reuse();
-    tb_rel_t edges;
-    int      ids[$];
-    int      far[$] = '{250, 260, 270, 299};
-    int      near[$] = '{3, 41, 42};
-    for (int v = 1; v <= 8; v++) stage_undirected(0, v);
-    for (int v = 40; v <= 300; v++) stage_undirected(0, v);
-    foreach (far[i]) stage_undirected(1, far[i]);
-    foreach (near[i]) stage_undirected(2, near[i]);
-    for (int v = 45; v <= 60; v++) stage_undirected(3, v);
-    stage_undirected(3, 7);
-    for (int v = 4; v <= 8; v++) for (int w = v + 1; w <= 8; w++) stage_undirected(v, w);
-    for (int i = 0; i < 300; i++) stage_undirected($urandom_range(300, 1), $urandom_range(300, 1));
-    edges = store_relation(301, 1'b1);
-    setup_rings();
+  reg_read(REG_ID, value);
+  if (value != 32'h5447_5743) fail($sformatf("ID 0x%08x", value));
+  reg_read(REG_VERSION, value);
+  if (value != 32'h0001_0000) fail($sformatf("VERSION 0x%08x", value));
+  reg_read(REG_BUILD0, value);
+  if (value != {8'(LEVELS), 8'(BLOCK_IDS), 8'(CTX_PER_LANE), 8'(LANES)})
+    fail($sformatf("BUILD0 0x%08x", value));
+  reg_read(REG_BUILD1, value);
+  if (value != {8'(RELATIONS), 4'(ATOMS), 4'(QUERIES), 16'(CACHE_KIB)})
+    fail($sformatf("BUILD1 0x%08x", value));
 
-    plan_triangle(edges, 1'b1);
-    void'(query_new(0, 3, 1));
-    plan_triangle(edges, 1'b0);
-    void'(query_new(0, 3, 1));
-    plan_clique4(edges);
-    void'(query_new(0, 4, 1));
-    plan_clique4(edges);
-    void'(query_new(1, 4, 1));
-    void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids);
-  endtask
+  // read-only registers ignore writes
+  reg_write(REG_ID, 32'h0);
+  reg_write(REG_DESC_CONS, 32'h5);
+  reg_write(REG_CMPL_PROD, 32'h5);
+  reg_read(REG_ID, value);
+  if (value != 32'h5447_5743) fail("ID changed by a write");
+  reg_read(REG_DESC_CONS, value);
+  if (value != 0) fail("DESC_CONS changed by a write");
 
-  // ==========================================================================
-  // Empty lists and relations, the top key, relations of different N
-  // ==========================================================================
-  task automatic test_corner();
-    tb_rel_t r, s, t, z, e0;
-    int      ids[$];
+  // base registers and byte strobes
+  reg_write(REG_DESC_BASE_LO, 32'hFFFF_FFFF);
+  reg_read(REG_DESC_BASE_LO, value);
+  if (value != 32'hFFFF_FFC0)
+    fail($sformatf("DESC_BASE_LO reads 0x%08x after writing ones", value));
+  reg_write(REG_DESC_BASE_HI, 32'h0000_ABCD);
+  reg_read(REG_DESC_BASE_HI, value);
+  if (value[15:0] != 16'hABCD) fail($sformatf("DESC_BASE_HI reads 0x%08x", value));
+  reg_access(1'b1, REG_DESC_BASE_LO, 32'h1234_5678, 4'b0100, value, resp);
+  reg_read(REG_DESC_BASE_LO, value);
+  if (value != 32'hFF34_FFC0) fail($sformatf("byte strobe 2 gave DESC_BASE_LO 0x%08x", value));
+  reg_write(REG_DESC_BASE_LO, 32'h0);
+  reg_write(REG_DESC_BASE_HI, 32'h0);
+  reg_write(REG_CMPL_SIZE, 32'h7);
+  reg_read(REG_CMPL_SIZE, value);
+  if (value != 7) fail($sformatf("CMPL_SIZE reads %0d", value));
+  reg_write(REG_CMPL_SIZE, 32'h0);
 
-    // R over 8 sources with empty lists and the top key at list ends
-    stage_list(0, '{1, 2, 3});
-    stage_list(2, '{32'hFFFF_FFFE, 32'hFFFF_FFFF});
-    stage_list(3, '{5, 32'hFFFF_FFFF});
-    stage_list(5, '{2, 3, 7});
-    stage_list(6, '{6});
-    stage_list(7, '{32'hFFFF_FFFF});
-    r = store_relation(8, 1'b1);
+  // unmapped addresses
+  reg_read(12'h034, value, RESP_SLVERR);
+  reg_write(12'h034, 32'h1, RESP_SLVERR);
+  reg_read(12'h0FC, value, RESP_SLVERR);
+  reg_read(slot_reg(0, 12'h28), value, RESP_SLVERR);
+  reg_read(slot_reg(QUERIES - 1, 12'h3C), value, RESP_SLVERR);
+  reg_read(12'hFFC, value, RESP_SLVERR);
+  if (LANES < 32) reg_read(REG_LANE_BUSY + 12'(8 * LANES), value, RESP_SLVERR);
 
-    // S over 4 sources, fewer than R
-    stage_list(0, '{10, 11});
-    stage_list(2, '{12});
-    stage_list(3, '{0, 32'hFFFF_FFFF});
-    s = store_relation(4, 1'b1);
+  // abort of a free slot, invalidate while idle
+  reg_write(slot_reg(1, SLOT_ABORT), 32'h1);
+  reg_read(slot_reg(1, SLOT_STATE), value);
+  if (value != 0) fail($sformatf("abort of a free slot changed Q_STATE to 0x%08x", value));
+  reg_write(REG_CTRL, 32'h2);
+  reg_read(REG_CTRL, value);
+  if (value[1]) fail("CTRL.INVALIDATE reads back as 1");
+  for (int i = 0; i < 200; i++) begin
+    reg_read(REG_STATUS, value);
+    if (!value[2]) break;
+  end
+  if (value[2]) fail("STATUS.INVALIDATING stays set");
 
-    // T over the whole key space, lists only at the top keys
-    stage_list(32'hFFFF_FFFD, '{3, 32'hFFFF_FFFF});
-    stage_list(32'hFFFF_FFFE, '{32'hFFFF_FFFF});
-    stage_list(32'hFFFF_FFFF, '{3, 32'hFFFF_FFFE, 32'hFFFF_FFFF});
-    t = store_relation(KEY_SPACE, 1'b1);
+  // lane busy counters stay at zero without work
+  for (int l = 0; l < LANES; l++) begin
+    longint busy;
+    reg_read64(REG_LANE_BUSY + 12'(8 * l), busy);
+    if (busy != 0) fail($sformatf("LANE_BUSY[%0d] is %0d without work", l, busy));
+  end
 
-    // empty relations, N = 0 and E = 0
-    z  = store_relation(0, 1'b1);
-    e0 = store_relation(8, 1'b1);
-    setup_rings();
-
-    for (int form = 0; form < 2; form++) begin
-      // path R(x,y), S(y,z)
-      plan_clear();
-      plan_rel[0] = r;
-      plan_rel[1] = s;
-      plan_atom(1, 0, 0);
-      plan_atom(2, 1, 1);
-      void'(query_new(form, 3, 2));
-
-      // edges of R, with the top key as a value
-      plan_clear();
-      plan_rel[0] = r;
-      plan_atom(1, 0, 0);
-      void'(query_new(form, 2, 1));
-
-      // T over the top root keys, and a triangle through them
-      plan_clear();
-      plan_rel[0] = t;
-      plan_atom(1, 0, 0);
-      void'(query_new(form, 2, 1, .root_lo(64'hFFFF_FFF0), .root_hi(KEY_SPACE)));
-      plan_triangle(t, 1'b0);
-      void'(query_new(form, 3, 1, .root_lo(64'hFFFF_FFF0), .root_hi(KEY_SPACE)));
-
-      // R joined with an empty relation of either kind
-      plan_clear();
-      plan_rel[0] = r;
-      plan_rel[1] = z;
-      plan_atom(1, 0, 0);
-      plan_atom(1, 1, 0);
-      void'(query_new(form, 2, 2));
-      plan_rel[1] = e0;
-      void'(query_new(form, 2, 2));
-    end
-    void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids);
-
-    foreach (ids[i])
-      if (queries[ids[i]].status == ST_OK && i % 6 < 4 && queries[ids[i]].count == 0)
-        fail($sformatf("query %0d found no tuples", ids[i]));
-  endtask
-
-  // ==========================================================================
-  // Descriptor faults
-  // ==========================================================================
-  task automatic test_desc_fault();
+  // a write in the first cycle after reset, then a small query
+  reset_with_access(1'b1);
+  setup_rings();
+  begin
     tb_rel_t edges = small_graph();
-    int      ids[$];
     int      q;
-    longint  plan;
-    setup_rings();
-
-    // one descriptor per fault code, in code order
     plan_triangle(edges, 1'b0);
     q = query_new(1, 3, 1);
-    tg_mem_write8(queries[q].desc + 'h00, 8'h02);
-    q = query_new(1, 3, 1);
-    tg_mem_write8(queries[q].desc + 'h01, 8'h03);
-    q = query_new(1, 3, 1);
-    tg_mem_write8(queries[q].desc + 'h03, 8'h07);
-    q = query_new(1, 3, 1);
-    tg_mem_write8(queries[q].desc + 'h04, 8'h00);
-    q = query_new(1, 3, 1);
-    tg_mem_write8(queries[q].desc + 'h05, 8'h07);
-    q = query_new(1, 3, 1);
-    tg_mem_write8(plan_of(q) + 256 + 64 + 'h05, 8'h15);
-    q = query_new(1, 3, 1);
-    tg_mem_write8(plan_of(q) + 256 + 64 + 'h05, 8'h20);
-    q = query_new(1, 3, 1);
-    tg_mem_write8(plan_of(q) + 256 + 32 + 'h00, 8'h00);
-    q = query_new(0, 3, 1, .ring_log2(25));
-    q = query_new(1, 3, 1, .limit(5));
-    q = query_new(1, 3, 1);
-    tg_mem_write64(plan_of(q) + 'h08, edges.nbr_base + 4);
-    q = query_new(1, 3, 1, .root_lo(10), .root_hi(5));
-    q = query_new(1, 3, 1);
-    queries[q].read_error = 1;
-    plan = plan_of(q);
-    mem.add_error_range(plan, plan + 64 * 7, RESP_SLVERR, 1'b0);
-    q = query_new(1, 3, 1);
-    tg_mem_write8(plan_of(q) + 256 + 32 + 'h01, 8'h02);
-    plan_clear();
-    plan_rel[0] = edges;
-    for (int i = 0; i < 4; i++) plan_atom(1, 0, 0);
-    plan_atom(2, 0, 0);
-    q = query_new(1, 3, 1);
+    run_one(q, 100_000);
+  end
+endtask
 
-    // several faults at once, the lowest code wins
+// ==========================================================================
+// Triangles and 4-cycles against the model and the sparse matrix products
+// ==========================================================================
+task automatic test_triangle();
+  tb_rel_t edges = load_graph(case_name);
+  int ordered, sorted, listing;
+  setup_rings();
+
+  plan_triangle(edges, 1'b0);
+  ordered = query_new(1, 3, 1);
+  run_one(ordered);
+  check_scipy(ordered, "triangles_ordered");
+
+  plan_triangle(edges, 1'b1);
+  sorted = query_new(1, 3, 1);
+  run_one(sorted);
+  check_scipy(sorted, "triangles_sorted");
+
+  if ($test$plusargs("TUPLES")) begin
+    plan_triangle(edges, 1'b1);
+    listing = query_new(0, 3, 1);
+    run_one(listing);
     plan_triangle(edges, 1'b0);
-    q = query_new(1, 3, 1, .limit(3));
-    tg_mem_write8(queries[q].desc + 'h01, 8'h03);
-    q = query_new(1, 3, 1, .root_lo(0), .root_hi(KEY_SPACE + 1));
-    tg_mem_write8(plan_of(q) + 256 + 64 + 'h03, 8'h04);
+    listing = query_new(0, 3, 1, .ring_log2(5));
+    run_one(listing);
+  end
+endtask
 
-    // and a valid query behind them
-    q = query_new(1, 3, 1);
+task automatic test_cycle4();
+  tb_rel_t edges = load_graph(case_name);
+  int count, listing;
+  setup_rings();
 
-    void'(ids_of(0, query_count - 1, ids));
-    for (int i = 0; i < query_count - 1; i++) queries[i].expect_status = ST_DESC_FAULT;
-    run_queries(ids, budget_base);
-    for (int i = 0; i < 15; i++)
-      if (tg_ref_fault(queries[i].handle) != i + 1)
-        fail($sformatf("descriptor %0d was meant to fail check %0d, the model reports %0d", i, i + 1,
-                       tg_ref_fault(queries[i].handle)));
-  endtask
+  plan_cycle4(edges);
+  count = query_new(1, 4, 1);
+  run_one(count, 4 * budget_base);
+  check_scipy(count, "closed_walks4");
 
-  // ==========================================================================
-  // Abort
-  // ==========================================================================
-  task automatic test_abort();
-    tb_rel_t edges = load_graph(case_name);
-    int      long_query, stalled, after;
-    logic [31:0] value;
-    setup_rings();
-
-    // a long count query, aborted while it runs
+  if ($test$plusargs("TUPLES")) begin
     plan_cycle4(edges);
-    long_query = query_new(1, 4, 1);
-    queries[long_query].expect_status = ST_ABORTED;
-    queries[long_query].allow_ok      = 1;
-    pending.push_back(long_query);
-    wait_slot(long_query);
-    repeat ($urandom_range(3000, 500)) @(posedge clk);
-    if (queries[long_query].slot >= 0 && !queries[long_query].done)
-      reg_write(slot_reg(queries[long_query].slot, SLOT_ABORT), 32'h1);
-    else fail("long query ended before it could be aborted");
-    host_until_done();
+    listing = query_new(0, 4, 1, .ring_log2(8));
+    run_one(listing, 4 * budget_base);
+  end
+endtask
 
-    // a tuple query stalled on its full ring, aborted there
-    plan_triangle(edges, 1'b0);
-    stalled = query_new(0, 3, 1, .ring_log2(2));
-    queries[stalled].consume       = CONSUME_NONE;
-    queries[stalled].expect_status = ST_ABORTED;
-    pending.push_back(stalled);
-    wait_slot(stalled);
-    repeat (30000) @(posedge clk);
-    if (queries[stalled].done) fail("query with a full ring completed");
-    else if (queries[stalled].slot >= 0) reg_write(slot_reg(queries[stalled].slot, SLOT_ABORT), 32'h1);
-    host_until_done();
+// ==========================================================================
+// Lists reused by sibling bindings, several survivors per block
+// ==========================================================================
+// Vertex 0 reaches 1 to 8 and 40 to 300, so its list spans many lines and
+// an iterator on it gallops far for one b and must restart for the next.
+task automatic test_lane_reuse();
+  tb_rel_t edges;
+  int      ids   [$];
+  int      far   [$] = '{250, 260, 270, 299};
+  int      near  [$] = '{3, 41, 42};
+  for (int v = 1; v <= 8; v++) stage_undirected(0, v);
+  for (int v = 40; v <= 300; v++) stage_undirected(0, v);
+  foreach (far[i]) stage_undirected(1, far[i]);
+  foreach (near[i]) stage_undirected(2, near[i]);
+  for (int v = 45; v <= 60; v++) stage_undirected(3, v);
+  stage_undirected(3, 7);
+  for (int v = 4; v <= 8; v++) for (int w = v + 1; w <= 8; w++) stage_undirected(v, w);
+  for (int i = 0; i < 300; i++) stage_undirected($urandom_range(300, 1), $urandom_range(300, 1));
+  edges = store_relation(301, 1'b1);
+  setup_rings();
 
-    // abort of a free slot, then a new query in the freed slot
-    reg_write(slot_reg(3, SLOT_ABORT), 32'h1);
-    reg_read(slot_reg(3, SLOT_STATE), value);
-    if (value[2:0] != 0) fail("abort of a free slot started something");
-    plan_triangle(edges, 1'b1);
-    after = query_new(0, 3, 1);
-    run_one(after);
-    if (queries[after].slot != queries[stalled].slot && queries[stalled].slot >= 0)
-      $display("note: new query took slot %0d, aborted one had %0d", queries[after].slot, queries[stalled].slot);
-  endtask
+  plan_triangle(edges, 1'b1);
+  void'(query_new(0, 3, 1));
+  plan_triangle(edges, 1'b0);
+  void'(query_new(0, 3, 1));
+  plan_clique4(edges);
+  void'(query_new(0, 4, 1));
+  plan_clique4(edges);
+  void'(query_new(1, 4, 1));
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids);
+endtask
 
-  // ==========================================================================
-  // List order and bounds errors beside a streaming query
-  // ==========================================================================
-  task automatic test_list_order();
-    tb_rel_t edges = load_graph(case_name);
-    tb_rel_t bad;
-    int      ids[$];
-    int      streaming;
-    setup_rings();
+// ==========================================================================
+// Empty lists and relations, the top key, relations of different N
+// ==========================================================================
+task automatic test_corner();
+  tb_rel_t r, s, t, z, e0;
+  int ids[$];
 
-    plan_triangle(edges, 1'b1);
-    streaming = query_new(0, 3, 1, .ring_log2(4));
-    queries[streaming].consume = CONSUME_SLOW;
+  // R over 8 sources with empty lists and the top key at list ends
+  stage_list(0, '{1, 2, 3});
+  stage_list(2, '{32'hFFFF_FFFE, 32'hFFFF_FFFF});
+  stage_list(3, '{5, 32'hFFFF_FFFF});
+  stage_list(5, '{2, 3, 7});
+  stage_list(6, '{6});
+  stage_list(7, '{32'hFFFF_FFFF});
+  r = store_relation(8, 1'b1);
 
-    // unsorted list at source 2
-    stage_list(0, '{1, 4, 9});
-    stage_list(2, '{1, 5, 3, 7});
-    stage_list(3, '{2});
+  // S over 4 sources, fewer than R
+  stage_list(0, '{10, 11});
+  stage_list(2, '{12});
+  stage_list(3, '{0, 32'hFFFF_FFFF});
+  s = store_relation(4, 1'b1);
+
+  // T over the whole key space, lists only at the top keys
+  stage_list(32'hFFFF_FFFD, '{3, 32'hFFFF_FFFF});
+  stage_list(32'hFFFF_FFFE, '{32'hFFFF_FFFF});
+  stage_list(32'hFFFF_FFFF, '{3, 32'hFFFF_FFFE, 32'hFFFF_FFFF});
+  t  = store_relation(KEY_SPACE, 1'b1);
+
+  // empty relations, N = 0 and E = 0
+  z  = store_relation(0, 1'b1);
+  e0 = store_relation(8, 1'b1);
+  setup_rings();
+
+  for (int form = 0; form < 2; form++) begin
+    // path R(x,y), S(y,z)
     plan_clear();
-    plan_rel[0] = store_relation(4, 1'b0);
+    plan_rel[0] = r;
+    plan_rel[1] = s;
     plan_atom(1, 0, 0);
-    void'(query_new(0, 2, 1));
+    plan_atom(2, 1, 1);
+    void'(query_new(form, 3, 2));
 
-    // duplicated key, in its own line and across a line boundary
-    stage_list(1, '{4, 8, 8, 9});
+    // edges of R, with the top key as a value
     plan_clear();
-    plan_rel[0] = store_relation(2, 1'b0);
+    plan_rel[0] = r;
     plan_atom(1, 0, 0);
-    void'(query_new(1, 2, 1));
-    for (int k = 0; k < 20; k++) tg_rel_edge(0, k == 16 ? 15 : k);
+    void'(query_new(form, 2, 1));
+
+    // T over the top root keys, and a triangle through them
     plan_clear();
-    plan_rel[0] = store_relation(1, 1'b0);
+    plan_rel[0] = t;
     plan_atom(1, 0, 0);
-    void'(query_new(1, 2, 1));
+    void'(query_new(form, 2, 1, .root_lo(64'hFFFF_FFF0), .root_hi(KEY_SPACE)));
+    plan_triangle(t, 1'b0);
+    void'(query_new(form, 3, 1, .root_lo(64'hFFFF_FFF0), .root_hi(KEY_SPACE)));
 
-    // offsets decreasing, above E, and with upper bits set
-    for (int b = 0; b < 3; b++) begin
-      for (int k = 0; k < 6; k++) stage_list(k, '{k, k + 10});
-      bad = store_relation(6, 1'b1);
-      case (b)
-        0: tg_mem_write64(bad.off_base + 8 * 3, 64'd1);
-        1: tg_mem_write64(bad.off_base + 8 * 6, bad.e + 5);
-        default: tg_mem_write64(bad.off_base + 8 * 4, 64'h0100_0000_0000 + 8);
-      endcase
-      plan_clear();
-      plan_rel[0] = bad;
-      plan_atom(1, 0, 0);
-      void'(query_new(1, 2, 1));
-    end
-
-    void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 2 * budget_base);
-    for (int i = 1; i < query_count; i++)
-      if (tg_ref_status(queries[i].handle) != (i < 4 ? ST_LIST_ORDER : ST_BOUNDS))
-        fail($sformatf("query %0d: reference model status %0d does not match the case", i,
-                       tg_ref_status(queries[i].handle)));
-  endtask
-
-  // ==========================================================================
-  // Read and write errors
-  // ==========================================================================
-  task automatic test_mem_error();
-    tb_rel_t edges = load_graph(case_name);
-    tb_rel_t copy;
-    int      ids[$];
-    int      q;
-    setup_rings();
-
-    plan_triangle(edges, 1'b1);
-    void'(query_new(1, 3, 1));
-
-    // SLVERR on the neighbors, DECERR on the offsets of private copies
-    for (int kind = 0; kind < 2; kind++) begin
-      void'(tg_graph_load({cases_dir, "/", case_name, ".txt"}));
-      copy = store_relation(edges.n, 1'b1);
-      if (kind == 0) mem.add_error_range(copy.nbr_base + 4 * (copy.e / 2), copy.nbr_base + 4 * copy.e, RESP_SLVERR, 0);
-      else mem.add_error_range(copy.off_base + 8 * (copy.n / 3), copy.off_base + 8 * copy.n, RESP_DECERR, 0);
-      plan_triangle(copy, 1'b0);
-      q = query_new(1, 3, 1);
-      queries[q].expect_status = ST_MEM_ERROR;
-    end
-
-    // output ring that answers write errors
-    plan_triangle(edges, 1'b0);
-    q = query_new(0, 3, 1, .ring_log2(4));
-    queries[q].expect_status = ST_WRITE_ERROR;
-    mem.add_error_range(queries[q].ring_base + 64 * 3, queries[q].ring_base + 64 * 4, RESP_SLVERR, 1);
-
-    void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 2 * budget_base);
-  endtask
-
-  // ==========================================================================
-  // A full output ring stalls only its own query
-  // ==========================================================================
-  task automatic test_ring_full();
-    tb_rel_t edges = load_graph(case_name);
-    int      stalled, other, slow;
-    longint  start;
-    setup_rings();
-
-    plan_triangle(edges, 1'b0);
-    stalled = query_new(0, 3, 1, .ring_log2(2));
-    queries[stalled].consume = CONSUME_NONE;
-    plan_triangle(edges, 1'b0);
-    other = query_new(1, 3, 1);
-    pending.push_back(stalled);
-    pending.push_back(other);
-
-    start = cycle;
-    while (!queries[other].done && cycle - start < 2 * budget_base) @(posedge clk);
-    if (!queries[other].done) fail("query beside a full ring did not complete");
-    if (queries[stalled].done) fail("query with a full, unconsumed ring completed");
-    if (queries[stalled].ring_writes > 4)
-      fail($sformatf("%0d lines written into a ring of 4", queries[stalled].ring_writes));
-
-    // the stalled query resumes once the host consumes its ring
-    queries[stalled].consume = CONSUME_NORMAL;
-    host_until_done(2 * budget_base);
-
-    plan_triangle(edges, 1'b1);
-    slow = query_new(0, 3, 1, .ring_log2(1));
-    queries[slow].consume = CONSUME_SLOW;
-    run_one(slow, 2 * budget_base);
-  endtask
-
-  // ==========================================================================
-  // Concurrent queries
-  // ==========================================================================
-  task automatic test_multi();
-    tb_rel_t edges = load_graph(case_name);
-    int      ids[$];
-    int      count = 4;
-    void'($value$plusargs("QUERIES=%d", count));
-    setup_rings(.cmpl_size_log2(1));
-
-    for (int i = 0; i < count; i++) begin
-      case (i % 4)
-        0: begin
-          plan_triangle(edges, 1'b0);
-          void'(query_new(1, 3, 1));
-        end
-        1: begin
-          plan_triangle(edges, 1'b1);
-          void'(query_new(0, 3, 1, .ring_log2(3)));
-        end
-        2: begin
-          plan_cycle4(edges);
-          void'(query_new(1, 4, 1));
-        end
-        default: begin
-          plan_clear();
-          plan_rel[0] = edges;
-          plan_atom(1, 0, 0);
-          plan_atom(2, 0, 1);
-          plan_var[2].ne_mask = 1;
-          void'(query_new(0, 3, 1, .ring_log2(5)));
-        end
-      endcase
-    end
-    void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 3 * budget_base);
-  endtask
-
-  // ==========================================================================
-  // Reset in mid-traffic
-  // ==========================================================================
-  task automatic test_reset();
-    tb_rel_t edges = load_graph(case_name);
-    int      after;
-    setup_rings();
-
-    for (int round = 0; round < 2; round++) begin
-      plan_triangle(edges, 1'b0);
-      pending.push_back(query_new(1, 3, 1));
-      plan_triangle(edges, 1'b1);
-      pending.push_back(query_new(0, 3, 1, .ring_log2(3)));
-      repeat ($urandom_range(6000, 1500)) @(posedge clk);
-      host_pause();
-      if (active.size() == 0) fail("traffic ended before the reset");
-      host_forget();
-      reset_with_access(round == 1);
-      host_run = 1;
-      check_reset_values();
-      setup_rings();
-    end
-
-    plan_triangle(edges, 1'b1);
-    after = query_new(1, 3, 1);
-    run_one(after);
-  endtask
-
-  // ==========================================================================
-  // LIMIT and ordered mode
-  // ==========================================================================
-  task automatic test_limit();
-    tb_rel_t edges = load_graph(case_name);
-    int      ids[$];
-    setup_rings();
-    plan_triangle(edges, 1'b0);
-    void'(query_new(0, 3, 1, .limit(100)));
-    void'(query_new(0, 3, 1, .limit(1)));
-    void'(query_new(0, 3, 1, .limit(64'h7FFF_FFFF)));
-    void'(query_new(0, 3, 1, .limit(101), .ordered(1)));
-    void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 2 * budget_base);
-  endtask
-
-  task automatic test_ordered();
-    tb_rel_t edges = load_graph(case_name);
-    int      ids[$];
-    int      q;
-    setup_rings();
-    plan_triangle(edges, 1'b1);
-    void'(query_new(0, 3, 1, .ordered(1)));
-    plan_triangle(edges, 1'b0);
-    q = query_new(0, 3, 1, .ordered(1), .ring_log2(2));
-    queries[q].consume = CONSUME_SLOW;
-    plan_cycle4(edges);
-    void'(query_new(0, 4, 1, .ordered(1), .ring_log2(6)));
-    void'(ids_of(0, query_count - 1, ids));
-    run_queries(ids, 4 * budget_base);
-  endtask
-
-  // ==========================================================================
-  // Measured targets
-  // ==========================================================================
-  task automatic test_balance();
-    tb_rel_t edges = load_graph(case_name);
-    longint  busy_start[LANES];
-    longint  after_busy;
-    longint  run_cycles;
-    real     fraction, lowest = 1.0, total = 0.0;
-    int      q;
-    setup_rings();
-
-    for (int l = 0; l < LANES; l++) reg_read64(REG_LANE_BUSY + 12'(8 * l), busy_start[l]);
-    plan_triangle(edges, 1'b1);
-    q = query_new(1, 3, 1);
-    run_one(q, 50_000_000);
-    check_scipy(q, "triangles_sorted");
-
-    run_cycles = queries[q].record_cycle - queries[q].doorbell_cycle;
-    for (int l = 0; l < LANES; l++) begin
-      reg_read64(REG_LANE_BUSY + 12'(8 * l), after_busy);
-      fraction = real'(after_busy - busy_start[l]) / real'(run_cycles);
-      total += fraction;
-      if (fraction < lowest) lowest = fraction;
-      $display("measure: lane %0d busy %0d of %0d cycles, %.3f", l, after_busy - busy_start[l], run_cycles, fraction);
-    end
-    $display("measure: lane busy fraction mean %.3f, lowest %.3f, target at least 0.85 on every lane",
-             total / LANES, lowest);
-  endtask
-
-  // Every root key opens a short list and a list over sixteen times longer,
-  // so each candidate costs a galloping seek on a cold line.
-  task automatic test_seek_rate();
-    tb_rel_t shorts, longs;
-    int      keys = 8 * LANES * CTX_PER_LANE;
-    int      q;
-    longint  window;
-    if (keys > 1024) keys = 1024;
-    for (int k = 0; k < keys; k++)
-      for (int i = 0; i < 8; i++) tg_rel_edge(k, 3 * (i * 128 + $urandom_range(127)));
-    shorts = store_relation(keys, 1'b1);
-    for (int k = 0; k < keys; k++) for (int i = 0; i < 1024; i++) tg_rel_edge(k, 3 * i);
-    longs = store_relation(keys, 1'b1);
-    setup_rings();
-
+    // R joined with an empty relation of either kind
     plan_clear();
-    plan_rel[0] = shorts;
-    plan_rel[1] = longs;
+    plan_rel[0] = r;
+    plan_rel[1] = z;
     plan_atom(1, 0, 0);
     plan_atom(1, 1, 0);
-    q = query_new(1, 2, 2);
-    mem.clear_stats();
-    run_one(q, 20_000_000);
-    window = mem.last_beat_cycle - mem.first_ar_cycle;
-    $display("measure: %0d line reads in %0d cycles, %.3f per cycle, target at least 1.2", mem.beats_total, window,
-             real'(mem.beats_total) / real'(window));
-    $display("measure: the read count includes descriptor, plan and offset lines");
-  endtask
+    void'(query_new(form, 2, 2));
+    plan_rel[1] = e0;
+    void'(query_new(form, 2, 2));
+  end
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids);
+
+  foreach (ids[i])
+    if (queries[ids[i]].status == ST_OK && i % 6 < 4 && queries[ids[i]].count == 0)
+      fail($sformatf("query %0d found no tuples", ids[i]));
+endtask
+
+// ==========================================================================
+// Descriptor faults
+// ==========================================================================
+task automatic test_desc_fault();
+  tb_rel_t edges = small_graph();
+  int      ids                   [$];
+  int      q;
+  longint  plan;
+  setup_rings();
+
+  // one descriptor per fault code, in code order
+  plan_triangle(edges, 1'b0);
+  q = query_new(1, 3, 1);
+  tg_mem_write8(queries[q].desc + 'h00, 8'h02);
+  q = query_new(1, 3, 1);
+  tg_mem_write8(queries[q].desc + 'h01, 8'h03);
+  q = query_new(1, 3, 1);
+  tg_mem_write8(queries[q].desc + 'h03, 8'h07);
+  q = query_new(1, 3, 1);
+  tg_mem_write8(queries[q].desc + 'h04, 8'h00);
+  q = query_new(1, 3, 1);
+  tg_mem_write8(queries[q].desc + 'h05, 8'h07);
+  q = query_new(1, 3, 1);
+  tg_mem_write8(plan_of(q) + 256 + 64 + 'h05, 8'h15);
+  q = query_new(1, 3, 1);
+  tg_mem_write8(plan_of(q) + 256 + 64 + 'h05, 8'h20);
+  q = query_new(1, 3, 1);
+  tg_mem_write8(plan_of(q) + 256 + 32 + 'h00, 8'h00);
+  q = query_new(0, 3, 1, .ring_log2(25));
+  q = query_new(1, 3, 1, .limit(5));
+  q = query_new(1, 3, 1);
+  tg_mem_write64(plan_of(q) + 'h08, edges.nbr_base + 4);
+  q = query_new(1, 3, 1, .root_lo(10), .root_hi(5));
+  q = query_new(1, 3, 1);
+  queries[q].read_error = 1;
+  plan = plan_of(q);
+  mem.add_error_range(plan, plan + 64 * 7, RESP_SLVERR, 1'b0);
+  q = query_new(1, 3, 1);
+  tg_mem_write8(plan_of(q) + 256 + 32 + 'h01, 8'h02);
+  plan_clear();
+  plan_rel[0] = edges;
+  for (int i = 0; i < 4; i++) plan_atom(1, 0, 0);
+  plan_atom(2, 0, 0);
+  q = query_new(1, 3, 1);
+
+  // several faults at once, the lowest code wins
+  plan_triangle(edges, 1'b0);
+  q = query_new(1, 3, 1, .limit(3));
+  tg_mem_write8(queries[q].desc + 'h01, 8'h03);
+  q = query_new(1, 3, 1, .root_lo(0), .root_hi(KEY_SPACE + 1));
+  tg_mem_write8(plan_of(q) + 256 + 64 + 'h03, 8'h04);
+
+  // and a valid query behind them
+  q = query_new(1, 3, 1);
+
+  void'(ids_of(0, query_count - 1, ids));
+  for (int i = 0; i < query_count - 1; i++) queries[i].expect_status = ST_DESC_FAULT;
+  run_queries(ids, budget_base);
+  for (int i = 0; i < 15; i++)
+    if (tg_ref_fault(queries[i].handle) != i + 1)
+      fail($sformatf(
+           "descriptor %0d was meant to fail check %0d, the model reports %0d",
+           i,
+           i + 1,
+           tg_ref_fault(
+               queries[i].handle
+           )
+           ));
+endtask
+
+// ==========================================================================
+// Abort
+// ==========================================================================
+task automatic test_abort();
+  tb_rel_t edges = load_graph(case_name);
+  int long_query, stalled, after;
+  logic [31:0] value;
+  setup_rings();
+
+  // a long count query, aborted while it runs
+  plan_cycle4(edges);
+  long_query                        = query_new(1, 4, 1);
+  queries[long_query].expect_status = ST_ABORTED;
+  queries[long_query].allow_ok      = 1;
+  pending.push_back(long_query);
+  wait_slot(long_query);
+  repeat ($urandom_range(3000, 500)) @(posedge clk);
+  if (queries[long_query].slot >= 0 && !queries[long_query].done)
+    reg_write(slot_reg(queries[long_query].slot, SLOT_ABORT), 32'h1);
+  else fail("long query ended before it could be aborted");
+  host_until_done();
+
+  // a tuple query stalled on its full ring, aborted there
+  plan_triangle(edges, 1'b0);
+  stalled                        = query_new(0, 3, 1, .ring_log2(2));
+  queries[stalled].consume       = CONSUME_NONE;
+  queries[stalled].expect_status = ST_ABORTED;
+  pending.push_back(stalled);
+  wait_slot(stalled);
+  repeat (30000) @(posedge clk);
+  if (queries[stalled].done) fail("query with a full ring completed");
+  else if (queries[stalled].slot >= 0)
+    reg_write(slot_reg(queries[stalled].slot, SLOT_ABORT), 32'h1);
+  host_until_done();
+
+  // abort of a free slot, then a new query in the freed slot
+  reg_write(slot_reg(3, SLOT_ABORT), 32'h1);
+  reg_read(slot_reg(3, SLOT_STATE), value);
+  if (value[2:0] != 0) fail("abort of a free slot started something");
+  plan_triangle(edges, 1'b1);
+  after = query_new(0, 3, 1);
+  run_one(after);
+  if (queries[after].slot != queries[stalled].slot && queries[stalled].slot >= 0)
+    $display(
+        "note: new query took slot %0d, aborted one had %0d",
+        queries[after].slot,
+        queries[stalled].slot
+    );
+endtask
+
+// ==========================================================================
+// List order and bounds errors beside a streaming query
+// ==========================================================================
+task automatic test_list_order();
+  tb_rel_t edges = load_graph(case_name);
+  tb_rel_t bad;
+  int      ids                           [$];
+  int      streaming;
+  setup_rings();
+
+  plan_triangle(edges, 1'b1);
+  streaming = query_new(0, 3, 1, .ring_log2(4));
+  queries[streaming].consume = CONSUME_SLOW;
+
+  // unsorted list at source 2
+  stage_list(0, '{1, 4, 9});
+  stage_list(2, '{1, 5, 3, 7});
+  stage_list(3, '{2});
+  plan_clear();
+  plan_rel[0] = store_relation(4, 1'b0);
+  plan_atom(1, 0, 0);
+  void'(query_new(0, 2, 1));
+
+  // duplicated key, in its own line and across a line boundary
+  stage_list(1, '{4, 8, 8, 9});
+  plan_clear();
+  plan_rel[0] = store_relation(2, 1'b0);
+  plan_atom(1, 0, 0);
+  void'(query_new(1, 2, 1));
+  for (int k = 0; k < 20; k++) tg_rel_edge(0, k == 16 ? 15 : k);
+  plan_clear();
+  plan_rel[0] = store_relation(1, 1'b0);
+  plan_atom(1, 0, 0);
+  void'(query_new(1, 2, 1));
+
+  // offsets decreasing, above E, and with upper bits set
+  for (int b = 0; b < 3; b++) begin
+    for (int k = 0; k < 6; k++) stage_list(k, '{k, k + 10});
+    bad = store_relation(6, 1'b1);
+    case (b)
+      0: tg_mem_write64(bad.off_base + 8 * 3, 64'd1);
+      1: tg_mem_write64(bad.off_base + 8 * 6, bad.e + 5);
+      default: tg_mem_write64(bad.off_base + 8 * 4, 64'h0100_0000_0000 + 8);
+    endcase
+    plan_clear();
+    plan_rel[0] = bad;
+    plan_atom(1, 0, 0);
+    void'(query_new(1, 2, 1));
+  end
+
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 2 * budget_base);
+  for (int i = 1; i < query_count; i++)
+    if (tg_ref_status(queries[i].handle) != (i < 4 ? ST_LIST_ORDER : ST_BOUNDS))
+      fail($sformatf(
+           "query %0d: reference model status %0d does not match the case",
+           i,
+           tg_ref_status(
+               queries[i].handle
+           )
+           ));
+endtask
+
+// ==========================================================================
+// Read and write errors
+// ==========================================================================
+task automatic test_mem_error();
+  tb_rel_t edges = load_graph(case_name);
+  tb_rel_t copy;
+  int      ids                           [$];
+  int      q;
+  setup_rings();
+
+  plan_triangle(edges, 1'b1);
+  void'(query_new(1, 3, 1));
+
+  // SLVERR on the neighbors, DECERR on the offsets of private copies
+  for (int kind = 0; kind < 2; kind++) begin
+    void'(tg_graph_load({cases_dir, "/", case_name, ".txt"}));
+    copy = store_relation(edges.n, 1'b1);
+    if (kind == 0)
+      mem.add_error_range(copy.nbr_base + 4 * (copy.e / 2), copy.nbr_base + 4 * copy.e, RESP_SLVERR,
+                          0);
+    else
+      mem.add_error_range(copy.off_base + 8 * (copy.n / 3), copy.off_base + 8 * copy.n, RESP_DECERR,
+                          0);
+    plan_triangle(copy, 1'b0);
+    q = query_new(1, 3, 1);
+    queries[q].expect_status = ST_MEM_ERROR;
+  end
+
+  // output ring that answers write errors
+  plan_triangle(edges, 1'b0);
+  q = query_new(0, 3, 1, .ring_log2(4));
+  queries[q].expect_status = ST_WRITE_ERROR;
+  mem.add_error_range(queries[q].ring_base + 64 * 3, queries[q].ring_base + 64 * 4, RESP_SLVERR, 1);
+
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 2 * budget_base);
+endtask
+
+// ==========================================================================
+// A full output ring stalls only its own query
+// ==========================================================================
+task automatic test_ring_full();
+  tb_rel_t edges = load_graph(case_name);
+  int stalled, other, slow;
+  longint start;
+  setup_rings();
+
+  plan_triangle(edges, 1'b0);
+  stalled = query_new(0, 3, 1, .ring_log2(2));
+  queries[stalled].consume = CONSUME_NONE;
+  plan_triangle(edges, 1'b0);
+  other = query_new(1, 3, 1);
+  pending.push_back(stalled);
+  pending.push_back(other);
+
+  start = cycle;
+  while (!queries[other].done && cycle - start < 2 * budget_base) @(posedge clk);
+  if (!queries[other].done) fail("query beside a full ring did not complete");
+  if (queries[stalled].done) fail("query with a full, unconsumed ring completed");
+  if (queries[stalled].ring_writes > 4)
+    fail($sformatf("%0d lines written into a ring of 4", queries[stalled].ring_writes));
+
+  // the stalled query resumes once the host consumes its ring
+  queries[stalled].consume = CONSUME_NORMAL;
+  host_until_done(2 * budget_base);
+
+  plan_triangle(edges, 1'b1);
+  slow = query_new(0, 3, 1, .ring_log2(1));
+  queries[slow].consume = CONSUME_SLOW;
+  run_one(slow, 2 * budget_base);
+endtask
+
+// ==========================================================================
+// Concurrent queries
+// ==========================================================================
+task automatic test_multi();
+  tb_rel_t edges = load_graph(case_name);
+  int      ids                           [$];
+  int      count = 4;
+  void'($value$plusargs("QUERIES=%d", count));
+  setup_rings(.cmpl_size_log2(1));
+
+  for (int i = 0; i < count; i++) begin
+    case (i % 4)
+      0: begin
+        plan_triangle(edges, 1'b0);
+        void'(query_new(1, 3, 1));
+      end
+      1: begin
+        plan_triangle(edges, 1'b1);
+        void'(query_new(0, 3, 1, .ring_log2(3)));
+      end
+      2: begin
+        plan_cycle4(edges);
+        void'(query_new(1, 4, 1));
+      end
+      default: begin
+        plan_clear();
+        plan_rel[0] = edges;
+        plan_atom(1, 0, 0);
+        plan_atom(2, 0, 1);
+        plan_var[2].ne_mask = 1;
+        void'(query_new(0, 3, 1, .ring_log2(5)));
+      end
+    endcase
+  end
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 3 * budget_base);
+endtask
+
+// ==========================================================================
+// Reset in mid-traffic
+// ==========================================================================
+task automatic test_reset();
+  tb_rel_t edges = load_graph(case_name);
+  int      after;
+  setup_rings();
+
+  for (int round = 0; round < 2; round++) begin
+    plan_triangle(edges, 1'b0);
+    pending.push_back(query_new(1, 3, 1));
+    plan_triangle(edges, 1'b1);
+    pending.push_back(query_new(0, 3, 1, .ring_log2(3)));
+    repeat ($urandom_range(6000, 1500)) @(posedge clk);
+    host_pause();
+    if (active.size() == 0) fail("traffic ended before the reset");
+    reset_with_access(round == 1);
+    host_run = 1;
+    check_reset_values();
+    setup_rings();
+  end
+
+  plan_triangle(edges, 1'b1);
+  after = query_new(1, 3, 1);
+  run_one(after);
+endtask
+
+// ==========================================================================
+// LIMIT and ordered mode
+// ==========================================================================
+task automatic test_limit();
+  tb_rel_t edges = load_graph(case_name);
+  int      ids                           [$];
+  setup_rings();
+  plan_triangle(edges, 1'b0);
+  void'(query_new(0, 3, 1, .limit(100)));
+  void'(query_new(0, 3, 1, .limit(1)));
+  void'(query_new(0, 3, 1, .limit(64'h7FFF_FFFF)));
+  void'(query_new(0, 3, 1, .limit(101), .ordered(1)));
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 2 * budget_base);
+endtask
+
+task automatic test_ordered();
+  tb_rel_t edges = load_graph(case_name);
+  int      ids                           [$];
+  int      q;
+  setup_rings();
+  plan_triangle(edges, 1'b1);
+  void'(query_new(0, 3, 1, .ordered(1)));
+  plan_triangle(edges, 1'b0);
+  q = query_new(0, 3, 1, .ordered(1), .ring_log2(2));
+  queries[q].consume = CONSUME_SLOW;
+  plan_cycle4(edges);
+  void'(query_new(0, 4, 1, .ordered(1), .ring_log2(6)));
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 4 * budget_base);
+endtask
+
+// ==========================================================================
+// Measured targets
+// ==========================================================================
+task automatic test_balance();
+  tb_rel_t edges = load_graph(case_name);
+  longint busy_start[LANES];
+  longint after_busy;
+  longint run_cycles;
+  real fraction, lowest = 1.0, total = 0.0;
+  int q;
+  setup_rings();
+
+  for (int l = 0; l < LANES; l++) reg_read64(REG_LANE_BUSY + 12'(8 * l), busy_start[l]);
+  plan_triangle(edges, 1'b1);
+  q = query_new(1, 3, 1);
+  run_one(q, 50_000_000);
+  check_scipy(q, "triangles_sorted");
+
+  run_cycles = queries[q].record_cycle - queries[q].doorbell_cycle;
+  for (int l = 0; l < LANES; l++) begin
+    reg_read64(REG_LANE_BUSY + 12'(8 * l), after_busy);
+    fraction = real'(after_busy - busy_start[l]) / real'(run_cycles);
+    total += fraction;
+    if (fraction < lowest) lowest = fraction;
+    $display("measure: lane %0d busy %0d of %0d cycles, %.3f", l, after_busy - busy_start[l],
+             run_cycles, fraction);
+  end
+  $display("measure: lane busy fraction mean %.3f, lowest %.3f, target at least 0.85 on every lane",
+           total / LANES, lowest);
+endtask
+
+// Every root key opens a short list and a list over sixteen times longer,
+// so each candidate costs a galloping seek on a cold line.
+task automatic test_seek_rate();
+  tb_rel_t shorts, longs;
+  int     keys = 8 * LANES * CTX_PER_LANE;
+  int     q;
+  longint window;
+  if (keys > 1024) keys = 1024;
+  for (int k = 0; k < keys; k++)
+    for (int i = 0; i < 8; i++) tg_rel_edge(k, 3 * (i * 128 + $urandom_range(127)));
+  shorts = store_relation(keys, 1'b1);
+  for (int k = 0; k < keys; k++) for (int i = 0; i < 1024; i++) tg_rel_edge(k, 3 * i);
+  longs = store_relation(keys, 1'b1);
+  setup_rings();
+
+  plan_clear();
+  plan_rel[0] = shorts;
+  plan_rel[1] = longs;
+  plan_atom(1, 0, 0);
+  plan_atom(1, 1, 0);
+  q = query_new(1, 2, 2);
+  mem.clear_stats();
+  run_one(q, 20_000_000);
+  window = mem.last_beat_cycle - mem.first_ar_cycle;
+  $display("measure: %0d line reads in %0d cycles, %.3f per cycle, target at least 1.2",
+           mem.beats_total, window, real'(mem.beats_total) / real'(window));
+  $display("measure: the read count includes descriptor, plan and offset lines");
+endtask
