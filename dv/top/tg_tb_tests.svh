@@ -204,6 +204,14 @@ task automatic test_triangle();
   int ordered, sorted, listing;
   setup_rings();
 
+  // recompute the committed sparse matrix counts
+  if ($test$plusargs("RECHECK_COUNTS")) begin
+    int status;
+    status = $system({"python3 ", cases_dir, "/../../scripts/ref_counts.py --check --cases ",
+                      cases_dir});
+    if (status != 0) fail($sformatf("ref_counts.py --check exited with %0d", status));
+  end
+
   plan_triangle(edges, 1'b0);
   ordered = query_new(1, 3, 1);
   run_one(ordered);
