@@ -13,19 +13,19 @@ design. The same sources build in the simulator and in Verilator
 
 The testbench holds the parts below.
 
-=================== ===================== =====================================================
-Part                File                  Job
-=================== ===================== =====================================================
-Top                 dv/top/tb.sv          Clock, reset, host model, write monitor, scoreboard calls
-Tests               dv/top/tg_tb_tests.svh Test sequences, selected by ``+TEST``
-Memory model        dv/top/tg_tb_axi_mem.sv 512-bit AXI4 slave on four read ports and the write port
-Register master     dv/top/tg_tb_axil_host.sv AXI4-Lite master with random channel order and stalls
-Protocol checker    dv/top/tg_tb_axi_chk.sv Concurrent assertions and cover points on every port
-Memory image        dv/model/tg_image.c   Sparse byte-addressed image, CSR builder, case file reader
-Reference model     dv/model/tg_ref.c     Descriptor validation, leapfrog join, tuple scoreboard
-Case generator      dv/scripts/rmat.py    R-MAT graphs with fixed seeds into dv/tests/cases
-Count reference     dv/scripts/ref_counts.py Pattern counts by sparse matrix products
-=================== ===================== =====================================================
+================ ========================= ==========================================================
+Part             File                      Job
+================ ========================= ==========================================================
+Top              dv/top/tb.sv              Clock, reset, host model, write monitor, scoreboard calls
+Tests            dv/top/tg_tb_tests.svh    Test sequences, selected by ``+TEST``
+Memory model     dv/top/tg_tb_axi_mem.sv   512-bit AXI4 slave on four read ports and the write port
+Register master  dv/top/tg_tb_axil_host.sv AXI4-Lite master with random channel order and stalls
+Protocol checker dv/top/tg_tb_axi_chk.sv   Concurrent assertions and cover points on every port
+Memory image     dv/model/tg_image.c       Sparse byte-addressed image, CSR builder, case file reader
+Reference model  dv/model/tg_ref.c         Descriptor validation, leapfrog join, tuple scoreboard
+Case generator   dv/scripts/rmat.py        R-MAT graphs with fixed seeds into dv/tests/cases
+Count reference  dv/scripts/ref_counts.py  Pattern counts by sparse matrix products
+================ ========================= ==========================================================
 
 1.1 Memory model
 ----------------
@@ -110,36 +110,37 @@ writes trace(A^3) (ordered triangles), trace(A^3)/6 (triangles with a < b < c)
 and trace(A^4) (closed 4-walks) into ``dv/tests/cases/ref_counts.txt``. The
 testbench compares the block's count and the reference model's count with
 that file. ``ref_counts.py --check`` recomputes the counts and fails when the
-committed file differs.
+committed file differs. The triangle test on the lane1 build runs that check
+through ``+RECHECK_COUNTS``, so every ``make test`` run repeats it.
 
 2 Checks
 ========
 
 The table below lists where each property is checked.
 
-====================================================== ===================================
-Property                                               Checked by
-====================================================== ===================================
-Tuples of a query, as a multiset                       tg_sb_check against the model
-Tuple order in ordered mode, and the first LIMIT tuples tg_sb_check against the model
-Count, status, fault code, slot, desc_index            Completion record check
-Reserved record bytes zero, err_addr set on errors     Completion record check
+======================================================== =========================================
+Property                                                 Checked by
+======================================================== =========================================
+Tuples of a query, as a multiset                         tg_sb_check against the model
+Tuple order in ordered mode, and the first LIMIT tuples  tg_sb_check against the model
+Count, status, fault code, slot, desc_index              Completion record check
+Reserved record bytes zero, err_addr set on errors       Completion record check
 Lines written equal out_lines and ceil(4 nvars count/64) Completion record check and write monitor
-Tail strobe covers exactly the complete tuples         Write monitor
-Ring line j written at out_base + 64 (j mod size)      Write monitor
-No ring line written past OUT_CONS + size              Write monitor, following OUT_CONS writes
-Ring writes carry the slot as AWID, records AWID 4     Write monitor
-No write outside a live ring                           Write monitor
-COUNT, READS, CYCLES, OUT_PROD, Q_STATE match record   Completion record check
-irq raised per record, dropped after clearing          Host model
-AXI burst rules, ID reuse, 64 outstanding, 4 KiB       Memory model
-VALID payload stable until READY, all channels         Protocol checker assertions
-VALID and READY outputs low from the second reset cycle Protocol checker assertion
-VALID and READY outputs low in the first reset cycle   Protocol checker, with ``+STRICT_RESET``
-Register reset values, RO, W1C, SLVERR, byte strobes   ``regs`` test
-Counts against sparse matrix products                  check_scipy in the tests
-No test runs past its cycle limit                      Watchdog, ``+WATCHDOG=N``
-====================================================== ===================================
+Tail strobe covers exactly the complete tuples           Write monitor
+Ring line j written at out_base + 64 (j mod size)        Write monitor
+No ring line written past OUT_CONS + size                Write monitor, following OUT_CONS writes
+Ring writes carry the slot as AWID, records AWID 4       Write monitor
+No write outside a live ring                             Write monitor
+COUNT, READS, CYCLES, OUT_PROD, Q_STATE agree with record Completion record check
+irq raised per record, dropped after clearing            Host model
+AXI burst rules, ID reuse, 64 outstanding, 4 KiB         Memory model
+VALID payload stable until READY, all channels           Protocol checker assertions
+VALID and READY outputs low from the second reset cycle  Protocol checker assertion
+VALID and READY outputs low in the first reset cycle     Protocol checker, with ``+STRICT_RESET``
+Register reset values, RO, W1C, SLVERR, byte strobes     ``regs`` test
+Counts against sparse matrix products                    check_scipy in the tests
+No test runs past its cycle limit                        Watchdog, ``+WATCHDOG=N``
+======================================================== =========================================
 
 Unit checkers are bound by type from the unit checker lists that
 ``dv/top/tb.f`` reads, so their assertions run in every top-level test.
@@ -312,16 +313,34 @@ is regenerated with ``python3 dv/scripts/rmat.py NAME --scale S --edges E
 ========
 
 The suite was run in the simulator on the design as it stood when the
-testbench landed. The tests listed as known failures in ``tests.list`` fail
-for the reasons given there, and every other test passed. The table below
-gives the measured targets from that run.
+testbench landed. The tests marked as known failures in ``tests.list`` fail
+for the reasons given there, and every other test passed. The lane1 build was
+also run in Verilator for regs, triangle, cycle4, corner, desc_fault,
+lane_reuse, list_order, multi, reset and ring_full. Coverage has not been
+collected. The table below gives the measured targets.
 
 ============================== ============== =============================================
 Target                         Requirement    Measured
 ============================== ============== =============================================
 Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308)
-Lane busy fraction, triangles  at least 0.85  Not run, see ``targets.list``
+Lane busy fraction, triangles  at least 0.85  Not measured, the run did not finish in time
 ============================== ============== =============================================
 
-The testbench was built and run in Verilator against a stand-in for the block,
-which is not part of the project. Coverage has not been collected.
+The known failures are listed below.
+
+=================================== ===========================================================
+Test                                Failure
+=================================== ===========================================================
+top_lane1_reset_strict              m_axi_bready is high in the first cycle of reset
+top_lane1_abort, top_ctx4_abort     A tuple query aborted with a full ring ends on a
+                                    full-strobe line that holds the first bytes of a tuple
+                                    it does not count
+top_lane1_limit                     LIMIT is not applied, and the query ends OK with every
+                                    tuple
+top_lane1_ordered, top_ctx4_ordered Ordered mode writes tuples of a later root key before
+                                    those of an earlier one
+top_lane1_ring_full,                A triangle count beside a query with a full, unconsumed
+                                    ring does not complete until that ring is consumed
+=================================== ===========================================================
+
+The ring_full failure is also seen on the ctx4 build (top_ctx4_ring_full).
