@@ -131,7 +131,7 @@ Ring line j written at out_base + 64 (j mod size)        Write monitor
 No ring line written past OUT_CONS + size                Write monitor, following OUT_CONS writes
 Ring writes carry the slot as AWID, records AWID 4       Write monitor
 No write outside a live ring                             Write monitor
-COUNT, READS, CYCLES, OUT_PROD, Q_STATE agree with record Completion record check
+Slot registers agree with the record                     Completion record check
 irq raised per record, dropped after clearing            Host model
 AXI burst rules, ID reuse, 64 outstanding, 4 KiB         Memory model
 VALID payload stable until READY, all channels           Protocol checker assertions
