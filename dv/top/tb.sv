@@ -445,17 +445,39 @@ module tb;
   // ==========================================================================
   // Regions start at a random line offset so that lists cross 4 KiB
   // boundaries at varied places.
+  longint    region_low                     [          $];
+  longint    region_high                    [          $];
+
   function automatic longint alloc(longint bytes);
     longint base = next_free + 64 * $urandom_range(63);
     next_free = (base + bytes + 4095 + 4096) & ~longint'(4095);
+    region_low.push_back(base);
+    region_high.push_back(base + bytes);
     return base;
   endfunction
+
+  // Every line the block reads must touch a region the host laid out, which
+  // also catches a list read past the end of its neighbor array.
+  always @(posedge clk) begin
+    if (rst_n)
+      for (int p = 0; p < READ_PORTS; p++)
+      if (m_axi_arvalid[p] && m_axi_arready[p])
+        for (int beat = 0; beat <= int'(m_axi_arlen[p]); beat++) begin
+          automatic longint line = longint'(m_axi_araddr[p]) + 64 * beat;
+          automatic bit     covered = 0;
+          foreach (region_low[r]) covered |= line < region_high[r] && line + 64 > region_low[r];
+          if (!covered)
+            fail($sformatf("port %0d reads line 0x%012x outside every laid-out region", p, line));
+        end
+  end
 
   function automatic void reset_layout();
     tg_mem_clear();
     tg_ref_reset();
     query_count = 0;
     next_free   = 64'h7A50_0000_0000;
+    region_low.delete();
+    region_high.delete();
     mem.clear_error_ranges();
   endfunction
 
@@ -990,7 +1012,7 @@ module tb;
              bytes % 64
              ));
       take_lines(index, out_lines);
-      if (status == ST_OK || status == ST_LIMIT || status == ST_ABORTED) begin
+      if (status == ST_OK || status == ST_LIMIT || status == ST_ABORTED || status == ST_MEM_ERROR) begin
         int bad = tg_sb_check(
             handle,
             count,
