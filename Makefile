@@ -49,7 +49,7 @@ SYNTH_SCRIPT     := tools/synth_report.tcl
 SYNTH_DIR        := build/syn
 SYNTH_UNITS      := tg_regs tg_cmd tg_err tg_disp tg_out tg_cache tg_mem tg_lane
 SYNTH_ALL        := $(SYNTH_UNITS) tg_top
-SYNTH_TOPS       ?= $(SYNTH_UNITS)
+SYNTH_TOPS       ?= tg_top $(SYNTH_UNITS)
 ASAP7_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
                       AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -121,8 +121,8 @@ elab-unit:
 # ============================================================================
 # Every top in SYNTH_TOPS is built alone from the default build list and the
 # one SDC into build/syn/TOP/, and build/syn/report.txt sums them up. The
-# default is the eight units. make synth SYNTH_TOPS=tg_out builds one unit,
-# and SYNTH_TOPS=tg_top the whole block.
+# default is tg_top whole (about 13 minutes on 8 cores), then each unit alone
+# for its own figures. make synth SYNTH_TOPS=tg_out builds one unit.
 $(addprefix synth-,$(SYNTH_ALL)): synth-%:
 	@$(call need,$(SYNTH))
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
