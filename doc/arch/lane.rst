@@ -461,7 +461,7 @@ as tuple form.
 ==========================
 
 A work item is accepted whenever a context is idle and the local slot is free,
-but never while reset is asserted or in the first cycle after it.
+and never while reset is asserted.
 It is dropped without taking a context when its slot is not active, its query
 is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a
 quiescent context of query q stops at once, and a context with an operation in

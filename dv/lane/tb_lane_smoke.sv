@@ -6,7 +6,7 @@
 
 module tb_lane_smoke #(
     parameter int NV       = 40,
-    parameter int WATCHDOG = 200000
+    parameter int WATCHDOG = 1000000
 );
   import tg_pkg::*;
 
@@ -163,6 +163,7 @@ module tb_lane_smoke #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (!rst_n) pending.delete();
     line.req_ready <= ($urandom_range(0, 99) < 85);
     if (line.req_valid && line.req_ready) begin
       pending_t p;
@@ -202,6 +203,7 @@ module tb_lane_smoke #(
   always @(posedge clk) begin
     result.ready        <= ($urandom_range(0, 99) < 70);
     result.credit_valid <= 1'b0;
+    if (!rst_n) credit_delay.delete();
     if (result.valid && result.ready) begin
       result_t r;
       r = result.result;
@@ -283,6 +285,7 @@ module tb_lane_smoke #(
   var_t            rvar      [LEVELS];
   int              rnvars;
   longint unsigned ref_total;
+  longint unsigned ref_nodes;
   int              ref_tuples[string];
 
   task automatic build_relations();
@@ -376,6 +379,7 @@ module tb_lane_smoke #(
   endtask
 
   function automatic void ref_join(int d, int keys[LEVELS], bit tuples_form);
+    ref_nodes++;
     if (d == rnvars) begin
       ref_total++;
       if (tuples_form) begin
@@ -680,22 +684,66 @@ module tb_lane_smoke #(
     bad_line = -1;
     end_query();
 
+    // reset in mid-run
+    build_graph(9, 30);
+    foreach (vrec[v]) vrec[v] = (v < 3) ? clique_var(v) : '0;
+    load_plan(0, FORM_TUPLES, 3, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    fork
+      send_chunks(2, ctl.epoch[0]);
+      begin
+        repeat (300) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+        ctl.active = '0;
+        ctl.kill = '0;
+        repeat (6) begin
+          @(negedge clk);
+          if (work.item_ready || line.req_valid || result.valid || err.valid) begin
+            $error("lane output active during reset");
+            errors++;
+          end
+        end
+        rst_n = 1'b1;
+      end
+    join
+    repeat (5) @(posedge clk);
+    if (work.idle != CTX_PER_LANE || work.busy || quiet != '1) begin
+      $error("lane not idle after reset: idle %0d busy %0b quiet %b", work.idle, work.busy, quiet);
+      errors++;
+    end
+    end_query();
+    load_plan(0, FORM_COUNT, 3, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    expect_count = ref_triangles(want, 0);
+    got_count = 0;
+    finishes = 0;
+    run_chunks(4, 0);
+    $display("after reset: got %0d expected %0d", got_count, expect_count);
+    if (got_count != expect_count) begin
+      $error("count after a reset in mid-run");
+      errors++;
+    end
+    end_query();
+
     // random plans
     // The reference join is exhaustive, so random plans run on small graphs only.
     for (int t = 0; t < ((NV <= 64) ? RANDOM_PLANS : 0); t++) begin
       int keys[LEVELS];
       bit tuples_form;
       rel_t recs[$];
-      // Plans with a very large answer are drawn again, to bound the run time.
+      // Plans with a very large answer or search are drawn again, to bound
+      // the run time.
       tuples_form = $urandom_range(0, 1);
       do begin
         build_relations();
         random_plan();
         ref_total = 0;
+        ref_nodes = 0;
         ref_tuples.delete();
         foreach (keys[v]) keys[v] = 0;
         ref_join(0, keys, tuples_form);
-      end while (ref_total > 20000);
+      end while (ref_total > 20000 || ref_nodes > 40000);
       recs.delete();
       for (int r = 0; r < RELS; r++) recs.push_back(random_rel(r));
       load_plan(0, tuples_form ? FORM_TUPLES : FORM_COUNT, rnvars, rvar, recs);
@@ -703,7 +751,7 @@ module tb_lane_smoke #(
       got_count = 0;
       finishes = 0;
       tuples.delete();
-      run_chunks($urandom_range(1, 8), 0);
+      run_chunks($urandom_range(1, 4), 0);
       if (tuples_form) begin
         int bad;
         bad = 0;

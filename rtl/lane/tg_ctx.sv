@@ -114,7 +114,7 @@ module tg_ctx
     for (int c = 0; c < CTX_PER_LANE; c++) idle_vec[c] = (state[c] == CTX_IDLE);
   end
 
-  // Work is refused during reset and in its last cycle.
+  // Work is refused while reset is asserted.
   logic running;
 
   always_ff @(posedge clk) begin
