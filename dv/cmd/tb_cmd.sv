@@ -982,13 +982,14 @@ module tb_cmd;
     hold_drain <= '0;
     host_stall  = 0;
     record_fail = 0;
-    csr.enable    <= 1'b0;
-    csr.abort     <= '0;
-    csr.out_prod  <= '0;
-    csr.q_cycles  <= '0;
-    csr.q_reads   <= '0;
-    csr.desc_prod <= '0;
-    csr.cmpl_cons <= '0;
+    csr.enable          <= 1'b0;
+    csr.invalidate_busy <= 1'b0;
+    csr.abort           <= '0;
+    csr.out_prod        <= '0;
+    csr.q_cycles        <= '0;
+    csr.q_reads         <= '0;
+    csr.desc_prod       <= '0;
+    csr.cmpl_cons       <= '0;
     foreach (late_abort[q]) late_abort[q] = 0;
     foreach (start_req[q]) start_req[q] = 0;
     generation++;
@@ -1162,6 +1163,21 @@ module tb_cmd;
     phase_queries(6, 50);
   endtask
 
+  // No descriptor is fetched while the cache is being cleared
+  task automatic phase_invalidate();
+    records = 0;
+    host_config(2, 2);
+    csr.invalidate_busy <= 1'b1;
+    submit(make_valid(1), SC_NORMAL, 5);
+    repeat (600) @(posedge clk);
+    if (csr.desc_cons != 0 || rd.req_valid) begin
+      errors++;
+      $error("descriptor fetched while the cache was being cleared");
+    end
+    csr.invalidate_busy <= 1'b0;
+    wait_all_done(20000);
+  endtask
+
   // A completion record write error is fatal
   task automatic phase_fatal();
     int prod;
@@ -1213,6 +1229,8 @@ module tb_cmd;
     phase_ring_full();
     reset_all(3);
     phase_reset_in_traffic();
+    reset_all(3);
+    phase_invalidate();
     reset_all(3);
     phase_fatal();
 

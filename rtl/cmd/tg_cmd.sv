@@ -294,7 +294,7 @@ module tg_cmd
     end else begin
       unique case (fetch)
         F_IDLE: begin
-          if (csr.enable && desc_waiting && |slot_free && !fatal) begin
+          if (csr.enable && !csr.invalidate_busy && desc_waiting && |slot_free && !fatal) begin
             fetch <= F_DESC_REQ;
           end
         end
