@@ -127,8 +127,8 @@ DESC_CONS. Otherwise the write is ignored. Because tg_cmd advances DESC_CONS
 only once a descriptor has been checked, a descriptor being fetched counts as
 busy. From the pulse until csr.invalidate_busy falls, and for at least four
 cycles, STATUS.INVALIDATING is set and csr.enable is held low, so tg_cmd
-fetches no descriptor while the cache is cleared. CTRL.ENABLE itself keeps the
-host's value.
+fetches no descriptor while the cache is cleared, even before the cache
+raises invalidate_busy. CTRL.ENABLE itself keeps the host's value.
 
 2.5 Interrupt
 -------------
@@ -176,8 +176,9 @@ quiet       logic [QUERIES]   in      Every unit holds nothing of the slot's que
 3.2 Descriptor fetch
 --------------------
 
-A descriptor is fetched while csr.enable is set, DESC_PROD differs from
-DESC_CONS, a slot is free, FATAL is clear and the fetch engine is idle. The
+A descriptor is fetched while csr.enable is set, csr.invalidate_busy is clear,
+DESC_PROD differs from DESC_CONS, a slot is free, FATAL is clear and the fetch
+engine is idle. The
 line address ``desc_base/64 + (DESC_CONS mod 2^DESC_SIZE)`` is computed over
 registered stages. The base, size and the other unit's index are registered on
 entry, the slot offset is masked to 16 bits, the low 16 bits of the line are
@@ -372,8 +373,7 @@ with address 0, so a new query in the slot starts clean.
 Each unit was synthesized alone from the default build at the ASAP7 slow
 corner with the block's SDC, which gives every unit port half of the 1.74 ns
 period. The results are listed below. The slack is the lower of the layout
-estimate and the netlist's own path report. tg_csr_if carried the fields
-q_cycles and q_reads of section 2.3 in these runs.
+estimate and the netlist's own path report.
 
 ======= ====== ========= ==========
 Unit    Cells  Registers Slack (ps)
@@ -428,7 +428,8 @@ dv/cmd/tb_cmd.sv             tg_cmd and tg_err with a memory agent answering out
                              sequence through a flush stand-in, errors, aborts, error and abort in
                              one cycle, two errors in a row, late aborts, events of free slots,
                              a completion ring full stall, four slots running at once, reset in
-                             traffic and a fatal record error
+                             traffic, a cache clear holding off the fetch, and a fatal
+                             record error
 ============================ ====================================================================
 
 The carry of the 64-bit counters is exercised only by tb_regs_counter, because
