@@ -395,7 +395,7 @@ checks fail, the lowest code is reported.
 Code  Name         Check that failed
 ===== ============ ============================================================
 1     OPCODE       opcode is 0x01
-2     FORM         form is 0, 1 or 2
+2     FORM         form is 0 or 1, and the ordered flag is clear
 3     NVARS        nvars is 1 to 6
 4     NREL         nrel is 1 to 8
 5     PLAN         plan_lines is 4 + ceil(nvars/2)
@@ -403,13 +403,18 @@ Code  Name         Check that failed
 7     ATOM_SRC     every atom's source variable is below its variable
 8     ATOM_COUNT   variable 0 has no atoms, every other variable has 1 to 4
 9     RING         out_log2 is at most 24 in tuple and grouped forms
-10    LIMIT        limit is 0 unless the form is tuples
+10    LIMIT        limit is 0
 11    ALIGN        plan_addr, out_base and every base address are aligned
 12    RANGE        with flag bit 1, root_lo <= root_hi <= 2^32
 13    READ         the descriptor or plan read answered an error
 14    MASK         no mask bit names the variable itself or a later one
 15    OPENS        no variable is the source of more than four atoms
 ===== ============ ============================================================
+
+Grouped counts, ordered mode and LIMIT are specified in this datasheet but not
+built in this release. A descriptor that asks for one of them is answered with
+fault FORM (grouped form or the ordered flag) or LIMIT (a non-zero limit), so
+that it never returns a wrong result.
 
 7 Concurrent requests
 =====================

@@ -148,12 +148,12 @@ module tb_cmd;
     hi = get_bytes(d.desc, 24, 8);
     c = '0;
     c[1] = field(d, 0) != 1;
-    c[2] = form > 2;
+    c[2] = form > 1 || field(d, 2) % 2 == 1;
     c[3] = nvars < 1 || nvars > 6;
     c[4] = nrel < 1 || nrel > 8;
     c[5] = field(d, 5) != 4 + (nvars + 1) / 2;
     c[9] = form != 1 && field(d, 48) > 24;
-    c[10] = get_bytes(d.desc, 8, 8) != 0 && form != 0;
+    c[10] = get_bytes(d.desc, 8, 8) != 0;
     c[11] = get_bytes(d.desc, 32, 8) % 64 != 0 || (form != 1 && get_bytes(d.desc, 40, 8) % 64 != 0);
     c[12] = field(d, 2) % 4 >= 2 && !(lo <= hi && hi <= 64'h1_0000_0000);
     return c;
@@ -310,15 +310,15 @@ module tb_cmd;
     d.slot     = -1;
     nvars      = $urandom_range(6, min_vars);
     nrel       = $urandom_range(8, 1);
-    form       = $urandom_range(2);
+    form       = $urandom_range(1);
     put_bytes(d.desc, 0, 1, 1);
     put_bytes(d.desc, 1, 1, 64'(form));
-    put_bytes(d.desc, 2, 1, 64'($urandom_range(3)));
+    put_bytes(d.desc, 2, 1, 64'($urandom_range(1) * 2));
     put_bytes(d.desc, 3, 1, 64'(nvars));
     put_bytes(d.desc, 4, 1, 64'(nrel));
     put_bytes(d.desc, 5, 1, 64'(4 + (nvars + 1) / 2));
     put_bytes(d.desc, 6, 2, 64'($urandom));
-    put_bytes(d.desc, 8, 8, form == 0 && $urandom_range(1) ? {$urandom, $urandom} : 64'd0);
+    put_bytes(d.desc, 8, 8, 64'd0);
     begin
       logic [63:0] lo, hi;
       hi = $urandom_range(3) == 0 ? 64'h1_0000_0000 : 64'($urandom);
@@ -423,12 +423,12 @@ module tb_cmd;
         end
       end
       9: begin
-        put_bytes(d.desc, 1, 1, $urandom_range(1) ? 64'd0 : 64'd2);
+        put_bytes(d.desc, 1, 1, 64'd0);
         put_bytes(d.desc, 8, 8, 0);
         put_bytes(d.desc, 48, 1, 64'($urandom_range(255, 25)));
       end
       10: begin
-        put_bytes(d.desc, 1, 1, 64'($urandom_range(2, 1)));
+        put_bytes(d.desc, 1, 1, 64'($urandom_range(1)));
         put_bytes(d.desc, 8, 8, 64'($urandom_range(1000, 1)));
       end
       11: begin

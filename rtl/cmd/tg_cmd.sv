@@ -162,12 +162,14 @@ module tg_cmd
   always_comb begin
     check_flags = '0;
     check_flags[FAULT_OPCODE] = d_opcode != OP_JOIN;
-    check_flags[FAULT_FORM] = d_form > 8'(FORM_GROUPED);
+    // Grouped counts, ordered mode and LIMIT are refused until their output
+    // paths are built, so such a query ends with a fault, not a wrong result.
+    check_flags[FAULT_FORM] = d_form > 8'(FORM_COUNT) || d_flags[0];
     check_flags[FAULT_NVARS] = d_nvars == 8'd0 || d_nvars > 8'(LEVELS);
     check_flags[FAULT_NREL] = d_nrel == 8'd0 || d_nrel > 8'(RELATIONS);
     check_flags[FAULT_PLAN] = d_plan_lines != 8'd4 + ((d_nvars + 8'd1) >> 1);
     check_flags[FAULT_RING] = d_form != 8'(FORM_COUNT) && d_out_log2 > 8'd24;
-    check_flags[FAULT_LIMIT] = d_limit != '0 && d_form != 8'(FORM_TUPLES);
+    check_flags[FAULT_LIMIT] = d_limit != '0;
     check_flags[FAULT_ALIGN]    = d_plan_addr[5:0] != '0
                                   || (d_form != 8'(FORM_COUNT) && d_out_base[5:0] != '0);
     check_flags[FAULT_RANGE]    = d_flags[1] && (hi_over || lo_over || d_root_lo[32:0] > d_root_hi[32:0]);
