@@ -79,7 +79,7 @@ static int validate(query_t *q, uint64_t desc, int read_error) {
   int      rels       = q->nrel > MAX_RELS ? MAX_RELS : q->nrel;
 
   if (opcode != 0x01) return 1;
-  if (q->form > 2) return 2;
+  if (q->form > 1 || (q->flags & 1)) return 2;
   if (q->nvars < 1 || q->nvars > MAX_VARS) return 3;
   if (q->nrel < 1 || q->nrel > MAX_RELS) return 4;
   if (plan_lines != 4 + (q->nvars + 1) / 2) return 5;
@@ -95,7 +95,7 @@ static int validate(query_t *q, uint64_t desc, int read_error) {
     if (v == 0 ? natoms != 0 : (natoms < 1 || natoms > MAX_ATOMS)) return 8;
   }
   if (q->form != 1 && out_log2 > 24) return 9;
-  if (q->form != 0 && q->limit != 0) return 10;
+  if (q->limit != 0) return 10;
 
   int misaligned = (plan | out_base) & 63;
   for (int r = 0; r < rels; r++) misaligned |= (q->rel[r].off_base | q->rel[r].nbr_base) & 63;
