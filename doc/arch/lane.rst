@@ -245,8 +245,8 @@ is reported as neither matched nor resolved.
 
 tg_lane holds its own copy of the plans (tg_plan_table), the context control
 unit tg_ctx, the step datapath tg_step and a checker binding. tg_step holds the
-frame RAMs, tg_seek, tg_isect and two list checkers (tg_err_lane), one for each
-line of a paired read. The merge stream port is tied off in this release, so
+frame RAMs, tg_seek, tg_isect, two list checkers (tg_err_lane), one for each
+line of a paired read, and the write-back logic (tg_step_wb). The merge stream port is tied off in this release, so
 ``open_valid``, ``close`` and ``data_ready`` are held low.
 
 The lane ports are listed below.
@@ -527,8 +527,8 @@ tg_ctx       41,350  0 ps                  Issue stage: context select and line 
 tg_step      105,028 17 ps                 Write-back next-operation logic (before the P6 register)
 ============ ======= ===================== ====================================
 
-The tg_step figure includes its frame, scratch and pair buffer RAMs on
-register file macros. No layout was run.
+The tg_step figure includes its write-back logic and its frame, scratch and
+pair buffer RAMs on register file macros. No layout was run.
 
 14 Limits of this release
 =========================

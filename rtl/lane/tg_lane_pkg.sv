@@ -19,7 +19,12 @@ package tg_lane_pkg;
   localparam int OPEN_W = $clog2(MAX_OPENS);
   localparam int OPEN_CNT_W = $clog2(MAX_OPENS + 1);
   localparam int RES_QUEUE = 4;
+  localparam int DEPTHS = 2 ** LEVEL_W;
   /* verilator lint_on UNUSEDPARAM */
+
+  // Arrays selected by a depth are padded to a power of two, so that every
+  // value of a depth field selects a defined entry.
+  typedef logic [DEPTHS-1:0][KEY_W-1:0] keys_t;
 
   // ==========================================================================
   // Galloping seek
