@@ -528,7 +528,9 @@ tg_step      105,028 17 ps                 Write-back next-operation logic (befo
 ============ ======= ===================== ====================================
 
 The tg_step figure includes its write-back logic and its frame, scratch and
-pair buffer RAMs on register file macros. No layout was run.
+pair buffer RAMs. With 32 contexts these map to 138 register file macros of
+64 words by 64 bits per lane: 21 for each of the six frame RAMs, 4 for the
+scratch RAM and 8 for the pair buffer. No layout was run.
 
 14 Limits of this release
 =========================
