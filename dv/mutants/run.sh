@@ -1,0 +1,78 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : Apply each mutant to a copy and run its test
+# ============================================================================
+#
+# Usage: SIM_TEST='COMMAND' dv/mutants/run.sh [ID ...]
+#
+# Each row of mutants.tsv is applied to its own copy of the tree under
+# build/mutants/ID. The copy must still pass Verilator's lint without warnings
+# turned into errors, or the row is reported as not building. The mutant is
+# killed when its test fails inside the simulator, a cycle watchdog included.
+# A wall-clock time-out is no kill.
+
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table="$root/dv/mutants/mutants.tsv"
+[[ -n ${SIM_TEST:-} ]] || { echo "run.sh: SIM_TEST is not set" >&2; exit 2; }
+[[ -f $table ]] || { echo "run.sh: missing $table" >&2; exit 2; }
+
+killed=0 survived=0 broken=0 waived=0
+while IFS=$'\t' read -r id kind file line old new test waiver; do
+  [[ $id == \#* || -z $id ]] && continue
+  [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
+  copy="$root/build/mutants/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  (cd "$root" && git ls-files -z rtl dv tools Makefile | xargs -0 cp --parents -t "$copy")
+
+  # A line that moved is found again by its text, when that text is unique
+  current=$(sed -n "${line}p" "$copy/$file")
+  if [[ $current != "$old" ]]; then
+    matches=$(grep -nxF -- "$old" "$copy/$file" | cut -d: -f1)
+    if [[ $(wc -w <<<"$matches") != 1 ]]; then
+      echo "MUTANT $id $file:$line: line is gone"
+      broken=$((broken + 1))
+      continue
+    fi
+    line=$matches
+  fi
+  OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
+    'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
+
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal --top-module tg_top \
+        -F rtl/tg_lane1.f -F rtl/macros/macros.f >lint.log 2>&1); then
+    echo "MUTANT $id $file:$line: does not build"
+    broken=$((broken + 1))
+    continue
+  fi
+
+  entry=$(grep -hE "^(known[[:space:]]+)?$test[[:space:]]" "$root"/dv/*/tests.list | head -n 1 | sed -E 's/^known[[:space:]]+//')
+  if [[ -z $entry ]]; then
+    echo "MUTANT $id: test $test is not in any tests.list"
+    survived=$((survived + 1))
+    continue
+  fi
+  mkdir -p "$copy/dv/mutant_only"
+  echo "$entry" >"$copy/dv/mutant_only/tests.list"
+  (cd "$copy" && dv/run_tests.sh dv/mutant_only/tests.list >run.log 2>&1)
+  result=$(cat "$copy/build/test/$test/result" 2>/dev/null || echo "FAIL 0 no result")
+  if [[ $result == PASS* ]]; then
+    if [[ -n ${waiver:-} ]]; then
+      echo "MUTANT $id $file:$line: survived, waived ($waiver)"
+      waived=$((waived + 1))
+    else
+      echo "MUTANT $id $file:$line: SURVIVED $test"
+      survived=$((survived + 1))
+    fi
+  elif [[ $result == *"timed out"* ]]; then
+    echo "MUTANT $id $file:$line: wall-clock time-out in $test, no kill"
+    survived=$((survived + 1))
+  else
+    echo "MUTANT $id $file:$line: killed by $test"
+    killed=$((killed + 1))
+  fi
+done <"$table"
+
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken not building"
+((survived == 0 && waived <= 2))
