@@ -64,7 +64,7 @@ SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
 
-.PHONY: lint test elab synth model lint-unit elab-unit clean
+.PHONY: lint test elab synth model mutants lint-unit elab-unit clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
 .PHONY: $(addprefix synth-,$(SYNTH_ALL))
 
@@ -159,6 +159,15 @@ synth: $(addprefix synth-,$(SYNTH_TOPS))
 	   echo; \
 	   echo "Each top's paths are in $(SYNTH_DIR)/TOP/report.txt."; \
 	 } | tee $(SYNTH_DIR)/report.txt
+
+# ============================================================================
+# Mutants: deliberate test bugs applied to copies of the tree
+# ============================================================================
+# MUTANTS may name some rows by ID, else every row runs.
+mutants:
+	@$(call need,$(SIM)); $(call need,$(VERILATOR))
+	@$(call have,dv/mutants/mutants.tsv)
+	@SIM_TEST='$(SIM_TEST)' dv/mutants/run.sh $(MUTANTS)
 
 # ============================================================================
 # Protocol models, outside CI
