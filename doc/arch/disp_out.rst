@@ -196,7 +196,9 @@ Last line       slot  The bytes of complete tuples (4 x fill)
 Record          4     All ones
 =============== ===== ===========================================================
 
-BREADY is high outside reset. Responses of one ID return in order, so the
+AWVALID, WVALID and BREADY are gated with ``rst_n``, so they are low from
+the first cycle of reset, before any flop has taken its reset value. BREADY
+is high outside reset. Responses of one ID return in order, so the
 n-th response of a query belongs to its n-th line. Each OKAY response before
 the query's first error advances OUT_PROD and adds the tuples that end in the
 line, found from the tuple size and the word phase carried from the last line.
@@ -246,7 +248,8 @@ tg_disp_chk    Work items held and stable until taken unless killed, known
                cycle, no hand-out to a stalled, killed or free query, no
                finish without a live chunk, no live count wrap
 tg_out_chk     AW and W held and stable until ready, single aligned beats
-               with a slot or record ID, WLAST, quiet in reset, no response
+               with a slot or record ID, WLAST, quiet from the first cycle
+               of reset, no response
                without an open write, entries per lane and query never above
                the credits, no credit beyond the entries taken, one line a
                cycle, no line into a full ring

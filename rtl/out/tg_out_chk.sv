@@ -74,8 +74,10 @@ module tg_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast)
   else $error("%m: WLAST low");
 
+  // The write port is held quiet from the first cycle of reset, before any
+  // flop has taken its reset value.
   a_valid_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
   else $error("%m: write port active in reset");
 
   a_known :

@@ -171,13 +171,15 @@ module tg_out_write
   // ==========================================================================
   // Address and data channels
   // ==========================================================================
-  assign m_axi_awvalid = wq_valid && !aw_sent;
+  // Flops take their reset value only at the end of the first reset cycle,
+  // so the channel controls are gated with rst_n to stay low from its start.
+  assign m_axi_awvalid = rst_n && wq_valid && !aw_sent;
   assign m_axi_awid    = wq_out.id;
   assign m_axi_awaddr  = wq_out.addr;
   assign m_axi_awlen   = 8'd0;
   assign m_axi_awsize  = 3'd6;
   assign m_axi_awburst = 2'd1;
-  assign m_axi_wvalid  = wq_valid && !w_sent;
+  assign m_axi_wvalid  = rst_n && wq_valid && !w_sent;
   assign m_axi_wdata   = wq_out.data;
   assign m_axi_wstrb   = wq_out.strb;
   assign m_axi_wlast   = 1'b1;
@@ -204,17 +206,21 @@ module tg_out_write
   logic [AXI_ID_W-1:0] b_id;
   logic                b_err;
 
+  logic                bready_q;
+
+  assign m_axi_bready = rst_n && bready_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axi_bready <= 1'b0;
-      b_valid      <= 1'b0;
-      b_id         <= '0;
-      b_err        <= 1'b0;
+      bready_q <= 1'b0;
+      b_valid  <= 1'b0;
+      b_id     <= '0;
+      b_err    <= 1'b0;
     end else begin
-      m_axi_bready <= 1'b1;
-      b_valid      <= m_axi_bvalid && m_axi_bready;
-      b_id         <= m_axi_bid;
-      b_err        <= (m_axi_bresp == 2'b10) || (m_axi_bresp == 2'b11);
+      bready_q <= 1'b1;
+      b_valid  <= m_axi_bvalid && m_axi_bready;
+      b_id     <= m_axi_bid;
+      b_err    <= (m_axi_bresp == 2'b10) || (m_axi_bresp == 2'b11);
     end
   end
 
