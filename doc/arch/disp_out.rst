@@ -174,10 +174,17 @@ two registered 32-bit halves.
 Line j of a query is written at ``out_base + 64*(j mod 2^out_log2)`` only
 while ``j - OUT_CONS < 2^out_log2``. The room is computed from the lines
 packed and the registered OUT_CONS through two registered stages, saturated
-at three lines, and the lines packed in the last two cycles are taken off
+at seven lines, and the lines packed in the last two cycles are taken off
 again. A stale OUT_CONS can only hide room. At a query start the lines packed
 restart at zero, and the ring is treated as full until OUT_CONS reads zero.
-``stalled[q]`` is high while a tuple-form query has no ring room.
+
+Line j ends inside a tuple when 16(j+1) is not a multiple of nvars, which a
+per-query phase register tracks (16 mod nvars words carry over per line).
+Such a line is sent only while the ring has room for line j+1 as well, so
+the line that completes the cut tuple always finds room, even after a kill.
+A ring of one line cannot hold both, and there the line is sent with room
+for itself alone. ``stalled[q]`` is high while a tuple-form query has no
+room for its next line.
 
 2.4 Write port
 --------------
@@ -217,11 +224,21 @@ answer carries the tuples written (tuple form) or the total (count form), the
 write error flag, and ``limit_hit`` low.
 
 After ``ctl.kill[q]`` the arbiter drops the query's intake entries, with
-their credits, and the packer drops its slot entries, including a block in
-the middle of its steps. A flush of a killed query writes its partial line
-only if the ring has room and drops it otherwise, so it never waits for the
-host. The done count is then the number of tuples that lie wholly in lines
-written without error.
+their credits, and the packer drops its slot entries. A block in the middle
+of its steps whose last line ended inside a tuple first moves the rest of
+that tuple into the partial line, and only the remainder is dropped. A flush
+of a killed query writes its partial line only if the ring has room and
+drops it otherwise, so it never waits for the host. A partial line that
+completes a cut tuple always has room by the rule of section 2.3, so the
+lines written hold whole tuples only, and the last one carries strobes up to
+a tuple boundary. The done count is the number of tuples that lie wholly in
+lines written without error.
+
+In a ring of one line, with nvars of 3, 5 or 6, a kill that meets a full ring
+can leave the last line ending inside a tuple. That tuple is not counted,
+but its first words are in the ring under full strobes. The interface
+datasheet's rule for aborts with a full ring cannot be met there without
+waiting for the host.
 
 ``quiet[q]`` is high while nothing of the query is in the intake, the packer
 slots, the compaction stages, the write queue or awaiting a response, and no
@@ -272,7 +289,9 @@ dv/out         Packer alignment for one to six variables with random masks
                and ring wrap down to a one-line ring, a full ring of one
                query while another streams, the strobes of the last line,
                count form with carries and a dropped block, kill with a full
-               ring, a write error, completion records, reset under traffic,
+               ring, kills inside 3, 5 and 6-word tuples with the ring full
+               or draining, a write error, completion records, reset under
+               traffic and the write port quiet from its first cycle,
                random AW, W and B back-pressure, in four builds
 ============== ============================================================
 

@@ -475,7 +475,7 @@ module tb_out;
       limit++;
     end
     size = 4 * nvars_of[q];
-    if (complete && stream[q].size() % size != 0) begin
+    if (stream[q].size() % size != 0) begin
       $error("query %0d stream of %0d bytes is not whole %0d-byte tuples", q, stream[q].size(),
              size);
       errors++;
@@ -684,6 +684,38 @@ module tb_out;
     do_flush(3, rsp, 50000);
     check_tuples(3, rsp, 1'b1);
     end_query(3);
+
+    // ------------------------------------------------------------------------
+    // Kill inside a tuple, with the ring full or draining
+    // ------------------------------------------------------------------------
+    // Tuples of 3, 5 and 6 words straddle lines. Whatever the kill cuts, the
+    // written stream must hold whole tuples only, and the count must match.
+    $display("phase: kill inside tuples");
+    for (int k = 0; k < 18; k++) begin
+      int nv;
+      int q;
+      q  = k % QUERIES;
+      nv = (k % 3 == 0) ? 3 : ((k % 3 == 1) ? 5 : 6);
+      start_query(q, FORM_TUPLES, nv, 1 + (k / 3) % 3);
+      host_run[q] = (k % 2 == 1);
+      host_delay  = (k % 4 == 1) ? 6 : 2;
+      for (int c = 0; c < 6; c++) begin
+        send_chunk(q, c % LANES, 2 + $urandom_range(3), (c % 2 == 0) ? 100 : 70);
+      end
+      repeat ($urandom_range(400, 20)) @(posedge clk);
+      ctl.kill[q] <= 1'b1;
+      @(posedge clk);
+      ctl.kill[q] <= 1'b0;
+      repeat (20) @(posedge clk);
+      for (int l = 0; l < LANES; l++) begin
+        lane_queue[l][q].delete();
+      end
+      repeat (50) @(posedge clk);
+      do_flush(q, rsp, 5000);
+      check_tuples(q, rsp, 1'b0);
+      end_query(q);
+    end
+    host_delay = 2;
 
     // ------------------------------------------------------------------------
     // Write error on an output line, and completion records

@@ -189,10 +189,11 @@ module tg_out
   logic [QUERIES-1:0][31:0] cons;
   logic [QUERIES-1:0][31:0] used;
   logic [QUERIES-1:0][32:0] ring_size;
-  logic [QUERIES-1:0][ 1:0] room;
+  logic [QUERIES-1:0][ 2:0] room;
   logic [QUERIES-1:0]       sent_1;
   logic [QUERIES-1:0]       sent_2;
   logic [QUERIES-1:0]       room_ok;
+  logic [QUERIES-1:0]       room_two;
   logic [QUERIES-1:0]       sent;
 
   always_ff @(posedge clk) begin
@@ -215,11 +216,11 @@ module tg_out
         used[q] <= lines_made[q] - cons[q];
         left = ring_size[q] - {1'b0, used[q]};
         if (left[32]) begin
-          room[q] <= 2'd0;
-        end else if (left > 33'd3) begin
-          room[q] <= 2'd3;
+          room[q] <= 3'd0;
+        end else if (left > 33'd7) begin
+          room[q] <= 3'd7;
         end else begin
-          room[q] <= left[1:0];
+          room[q] <= left[2:0];
         end
       end
     end
@@ -227,7 +228,40 @@ module tg_out
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      room_ok[q] = room[q] > (2'(sent_1[q]) + 2'(sent_2[q]));
+      room_ok[q]  = room[q] > (3'(sent_1[q]) + 3'(sent_2[q]));
+      room_two[q] = room[q] > (3'(sent_1[q]) + 3'(sent_2[q]) + 3'd1);
+    end
+  end
+
+  // ==========================================================================
+  // Tuple phase at line ends
+  // ==========================================================================
+  // A line that ends inside a tuple is sent only while the ring also has room
+  // for the line after it. That line then always finds room, so a query killed
+  // with its ring full can still finish the cut tuple and never leaves one
+  // half written. A one-line ring cannot hold both and takes the line alone.
+  logic [QUERIES-1:0][2:0] line_phase;
+  logic [QUERIES-1:0]      cut_next;
+  logic [QUERIES-1:0]      need_two;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      cut_next[q] = (line_step(nvars[q], line_phase[q]) != '0);
+      need_two[q] = cut_next[q] && (out_log2[q] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_phase <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        if (start[q]) begin
+          line_phase[q] <= '0;
+        end else if (sent[q]) begin
+          line_phase[q] <= line_step(nvars[q], line_phase[q]);
+        end
+      end
     end
   end
 
@@ -237,6 +271,7 @@ module tg_out
   logic [QUERIES-1:0]      flush_want;
   logic [QUERIES-1:0]      flush_line_done;
   logic [QUERIES-1:0]      line_free;
+  logic [QUERIES-1:0]      block_free;
   logic                    line_room;
   logic [QUERIES-1:0]      can_block;
   logic [QUERIES-1:0]      can_flush;
@@ -249,7 +284,8 @@ module tg_out
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       line_free[q] = room_ok[q] && line_room;
-      can_block[q] = slot_valid[q] && (stop[q] || (slot_head[q].kind != RES_BLOCK) || line_free[q]);
+      block_free[q] = (need_two[q] ? room_two[q] : room_ok[q]) && line_room;
+      can_block[q]  = slot_valid[q] && (stop[q] || (slot_head[q].kind != RES_BLOCK) || block_free[q]);
       can_flush[q] = flush_want[q] && !flush_line_done[q] && intake_empty[q] &&
           (reserved[q] == '0) && ((fill[q] == '0) || line_free[q] || (stop[q] && !room_ok[q]));
       candidate[q] = can_block[q] || can_flush[q];
@@ -310,9 +346,11 @@ module tg_out
   logic  [         4:0]                     taken_words;
   logic  [LINE_IDS-1:0][        31:0]       merged;
   logic  [         7:0]                     end_split;
+  logic                                     tail_cut;
   logic                                     op_drop;
   logic                                     op_finish;
   logic                                     op_block;
+  logic                                     op_tail;
   logic                                     op_flush;
   logic                                     flush_emit;
   logic                                     flush_discard;
@@ -335,6 +373,13 @@ module tg_out
       cur_left  = cur.words;
       cur_tuple = '0;
       cur_field = '0;
+    end
+
+    // A killed query that stopped inside a tuple takes only the rest of that
+    // tuple into the partial line, for the flush to write.
+    tail_cut = stop[merge_query] && block_started[merge_query] && (cur_field != '0);
+    if (tail_cut) begin
+      cur_left = WORD_W'(cur_nvars - cur_field);
     end
     space       = 5'd16 - 5'(cur_fill);
     emit        = (WORD_W'(space) <= cur_left);
@@ -362,20 +407,21 @@ module tg_out
     end
     end_split = split_words(cur_nvars, 5'(cur_field) + taken_words);
 
-    op_drop   = merge_valid && slot_valid[merge_query] &&
+    op_tail = merge_valid && slot_valid[merge_query] && tail_cut && (cur.kind == RES_BLOCK);
+    op_drop   = merge_valid && slot_valid[merge_query] && !op_tail &&
         (stop[merge_query] ||
          ((cur.kind != RES_BLOCK) && (cur.kind != RES_FINISH)));
     op_finish = merge_valid && slot_valid[merge_query] && !stop[merge_query] &&
         (cur.kind == RES_FINISH);
     op_block  = merge_valid && slot_valid[merge_query] && !stop[merge_query] &&
-        (cur.kind == RES_BLOCK) && line_free[merge_query];
+        (cur.kind == RES_BLOCK) && block_free[merge_query];
     op_flush = merge_valid && !slot_valid[merge_query] && can_flush[merge_query];
     flush_emit = op_flush && (cur_fill != '0) && line_free[merge_query];
     flush_discard = op_flush && (cur_fill != '0) && !line_free[merge_query];
 
     for (int q = 0; q < QUERIES; q++) begin
       slot_pop[q] = (merge_query == QSEL_W'(q)) &&
-          (op_drop || op_finish || (op_block && (cur_left == WORD_W'(taken_words))));
+          (op_drop || op_finish || op_tail || (op_block && (cur_left == WORD_W'(taken_words))));
       sent[q] = (merge_query == QSEL_W'(q)) && ((op_block && emit) || flush_emit);
     end
   end
@@ -400,7 +446,7 @@ module tg_out
           if (op_drop || op_finish) begin
             block_started[q] <= 1'b0;
           end
-          if (op_block) begin
+          if (op_block || op_tail) begin
             if (cur_left == WORD_W'(taken_words)) begin
               block_started[q] <= 1'b0;
             end else begin
@@ -429,7 +475,7 @@ module tg_out
   end
 
   always_ff @(posedge clk) begin
-    if (op_block && !emit) begin
+    if ((op_block || op_tail) && !emit) begin
       acc[merge_query] <= merged;
     end
   end
@@ -634,7 +680,7 @@ module tg_out
       csr.q_count  <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        stalled[q] <= active[q] && tuple_form[q] && (room[q] == '0);
+        stalled[q] <= active[q] && tuple_form[q] && ((room[q] == '0) || (need_two[q] && (room[q] == 3'd1)));
         quiet[q] <= intake_empty[q] && (reserved[q] == '0) && write_idle[q] && !count_busy[q];
         csr.out_prod[q] <= lines_written[q];
         csr.q_count[q] <= count_form[q] ? {sum_high[q], sum_low[q]} : tuples_written[q];

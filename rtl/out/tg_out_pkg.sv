@@ -41,4 +41,21 @@ package tg_out_pkg;
     return {whole, rest};
   endfunction
 
+  // Tuple phase at the end of the next line, from the phase at the end of
+  // this one: a line holds 16 words, which leave 16 mod nvars words over.
+  function automatic logic [2:0] line_step(input logic [2:0] size, input logic [2:0] phase);
+    logic [2:0] over;
+    logic [3:0] sum;
+    case (size)
+      3'd3, 3'd5: over = 3'd1;
+      3'd6:       over = 3'd4;
+      default:    over = 3'd0;
+    endcase
+    sum = 4'(phase) + 4'(over);
+    if (sum >= 4'(size)) begin
+      sum = sum - 4'(size);
+    end
+    return sum[2:0];
+  endfunction
+
 endpackage
