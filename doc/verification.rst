@@ -313,18 +313,26 @@ is regenerated with ``python3 dv/scripts/rmat.py NAME --scale S --edges E
 ========
 
 The suite was run in the simulator on the design as it stood when the
-testbench landed. The tests marked as known failures in ``tests.list`` fail
-for the reasons given there, and every other test passed. The lane1 build was
-also run in Verilator for regs, triangle, cycle4, corner, desc_fault,
-lane_reuse, list_order, multi, reset and ring_full. Coverage has not been
-collected. The table below gives the measured targets.
+testbench landed, in about 1,200 core-seconds (under three minutes on eight
+cores). The tests marked as known failures in ``tests.list`` fail for the
+reasons given there, and every other test passed. In Verilator the lane1
+build ran regs, triangle, cycle4, corner, desc_fault, lane_reuse, list_order,
+mem_error, multi and reset to a pass, and abort and ring_full to the same
+failures as in the simulator. The default build ran regs, triangle and multi
+in Verilator to a pass. Coverage has not been collected. The table below gives
+the measured targets.
 
 ============================== ============== =============================================
 Target                         Requirement    Measured
 ============================== ============== =============================================
 Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308)
-Lane busy fraction, triangles  at least 0.85  Not measured, the run did not finish in time
+Lane busy fraction, triangles  at least 0.85  0.33 mean, 0.09 lowest, lane 0 at 1.00 (balance)
 ============================== ============== =============================================
+
+The balance run took 4,886,436 cycles from doorbell to completion record and
+counted 900,720 triangles, equal to the sparse matrix reference. Lane 0 was
+busy for the whole run while the other lanes were busy for 9% to 31% of it,
+so the hub's work was not spread by splitting.
 
 The known failures are listed below.
 
