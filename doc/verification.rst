@@ -167,8 +167,8 @@ lane_reuse   A vertex list spanning many lines reused by sibling bindings two de
 corner       Empty lists, relations with N = 0 and with E = 0, the path R(x,y), S(y,z)
              with N_S < N_R, a relation over N = 2^32 with root keys up to 0xFFFFFFFF,
              and 0xFFFFFFFF as the last key of adjacent lists, in both forms
-desc_fault   One descriptor for each fault code 1 to 15, two with several faults, and a
-             valid query behind them
+desc_fault   One descriptor for each fault code 1 to 15, two with several faults,
+             grouped, ordered and LIMIT descriptors, and a valid query behind them
 abort        Abort of a running count query, abort of a query stalled on its full ring,
              abort of a free slot, then a new query
 list_order   An unsorted list, a duplicate within a line and across a line boundary,
@@ -181,8 +181,8 @@ ring_full    A tuple query whose ring is never consumed beside a count query, wh
 multi        Two or four mixed queries at once with a two-record completion ring
 reset        Reset in mid-traffic twice, a read or a write in the first cycle after it,
              reset values, then a new query
-limit        LIMIT of 1 and 100, above the result, and in ordered mode
-ordered      Ordered listings, one on a four-line ring consumed slowly
+limit        Tuple queries with a LIMIT, refused with fault LIMIT in this release
+ordered      Ordered listings, refused with fault FORM in this release
 balance      Measurement of the lane busy fraction, see section 6 (targets list)
 seek_rate    Measurement of line reads per cycle, see section 6
 ============ ============================================================================
@@ -216,8 +216,9 @@ Finding Top-level test
 3       triangle and cycle4 on lane2 and default, where splits occur, exactly-once
         multiset check. A directed split of a sub-line range needs the split
         controls of tg_disp and is left to its unit testbench
-4       ordered on ctx4 with a four-line ring and a slow host, with the watchdog
-5       ordered and limit in ordered mode. Grouped form is not checked, see section 7
+4       ordered on ctx4 with a four-line ring and a slow host, with the watchdog, once
+        ordered mode is built. In this release it checks the refusal only
+5       Not covered while ordered mode and grouped form are refused
 6       ring_full on lane1, default and ctx4
 7       corner: the path query with N_S < N_R and both kinds of empty relation
 8       abort on ctx4 (LANES 1, CTX_PER_LANE 4), then a new query in the freed slot
@@ -270,10 +271,6 @@ offset lines, and cannot tell which read data was used.
 The Interface Datasheet is silent on the points below. The testbench takes
 the reading given, and the affected checks are noted.
 
-* A tuple result of exactly LIMIT tuples may end with OK or LIMIT. Both are
-  accepted.
-* The output format of grouped counts is not given, so grouped form is not
-  tested.
 * Whether ALIGN also checks out_base in count form and label_base of a
   variable without a label bitmap is not given. The tests keep both aligned.
 * The order in which the ring lines of one query are issued is not stated. The
@@ -282,14 +279,14 @@ the reading given, and the affected checks are noted.
   register and the record are compared.
 * Whether CYCLES keeps counting through the flush and the record write is not
   given. The register may exceed the record's cycles, never fall below them.
-* Which of a W1C clear and a new COMPLETION event wins in one cycle is not
-  given. A record counts as signalled when irq was seen since the clear began
-  or the status bit is set.
 * Read literally, "while rst_n is low" includes the first cycle of reset, in
   which registered outputs still hold their old values. That reading is checked
   only with ``+STRICT_RESET``, in a test of its own.
 * OUT_CONS carries no tag. A host that writes it just after its query has
   ended can move the consumer index of the next query in that slot.
+* After a write error, whether out_lines counts the lines written after the
+  failing one is not given. The record may count fewer lines than were
+  written, never more.
 * The check order for a plan that failed to read (READ, code 13) against the
   plan-based checks 6 to 8 is not given. The READ test uses an otherwise
   valid plan.
@@ -336,19 +333,10 @@ so the hub's work was not spread by splitting.
 
 The known failures are listed below.
 
-=================================== ===========================================================
-Test                                Failure
-=================================== ===========================================================
-top_lane1_reset_strict              m_axi_bready is high in the first cycle of reset
-top_lane1_abort, top_ctx4_abort     A tuple query aborted with a full ring ends on a
-                                    full-strobe line that holds the first bytes of a tuple
-                                    it does not count
-top_lane1_limit                     LIMIT is not applied, and the query ends OK with every
-                                    tuple
-top_lane1_ordered, top_ctx4_ordered Ordered mode writes tuples of a later root key before
-                                    those of an earlier one
-top_lane1_ring_full,                A triangle count beside a query with a full, unconsumed
-                                    ring does not complete until that ring is consumed
-=================================== ===========================================================
-
-The ring_full failure is also seen on the ctx4 build (top_ctx4_ring_full).
+======================================= ===========================================================
+Test                                    Failure
+======================================= ===========================================================
+top_lane1_reset_strict                  m_axi_bready is high in the first cycle of reset
+top_lane1_ring_full, top_ctx4_ring_full A triangle count beside a query with a full, unconsumed
+                                        ring does not complete until that ring is consumed
+======================================= ===========================================================

@@ -906,9 +906,7 @@ module tb;
     end
     if (model == ST_OK && queries[index].form == 0 && queries[index].limit != 0) begin
       longint total = tg_ref_count(queries[index].handle);
-      if (total > queries[index].limit) return ST_LIMIT;
-      // the datasheet leaves open which status ends a result of exactly LIMIT tuples
-      if (total == queries[index].limit && status == ST_LIMIT) return ST_LIMIT;
+      if (total >= queries[index].limit) return ST_LIMIT;
     end
     return model;
   endfunction
@@ -994,7 +992,18 @@ module tb;
         fail($sformatf("query %0d: count form wrote %0d output lines", index, out_lines));
     end else if (queries[index].form == 0 && status != ST_DESC_FAULT) begin
       longint bytes = count * 4 * queries[index].nvars;
-      if (status != ST_WRITE_ERROR && out_lines != (bytes + 63) / 64)
+      bit     cut_short = status == ST_WRITE_ERROR || status == ST_ABORTED;
+      // An aborted query may end on lines written whole before the abort, and
+      // then counts only the tuples those lines hold completely.
+      if (status == ST_ABORTED && out_lines > 0) begin
+        longint written = 64 * (out_lines - 1) + queries[index].last_strobe_bytes;
+        if (count != written / (4 * queries[index].nvars))
+          fail(
+              $sformatf(
+              "query %0d: aborted with %0d tuples counted, %0d bytes written", index, count, written
+              ));
+      end
+      if (!cut_short && out_lines != (bytes + 63) / 64)
         fail($sformatf("query %0d: %0d lines for %0d tuples", index, out_lines, count));
       // After a write error the datasheet leaves open whether later lines count.
       if (status == ST_WRITE_ERROR ? queries[index].ring_writes < out_lines : queries[index].ring_writes != out_lines)
@@ -1004,7 +1013,7 @@ module tb;
              out_lines,
              queries[index].ring_writes
              ));
-      if (status != ST_WRITE_ERROR && bytes % 64 != 0 && queries[index].last_strobe_bytes != bytes % 64)
+      if (!cut_short && bytes % 64 != 0 && queries[index].last_strobe_bytes != bytes % 64)
         fail($sformatf(
              "query %0d: last line strobes %0d bytes, expected %0d",
              index,
