@@ -143,6 +143,29 @@ module tg_mem_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid[p] |-> outstanding[p][m_axi_rid[p]]);
 
+    // Known routing fields, so that an unknown value is caught where it
+    // enters rather than in the landing buffer's handshake
+    a_r_fields_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid[p] && m_axi_rready[p] |->
+        !$isunknown(
+        {m_axi_rid[p], m_axi_rlast[p], m_axi_rresp[p]}
+    ));
+
+    a_miss_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        miss_valid[p]
+    ) && (!miss_valid[p] || !$isunknown(
+        miss[p]
+    )));
+
+    a_fill_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {fill_valid[p], fill_ready[p]}
+    ) && (!fill_valid[p] || !$isunknown(
+        {fill[p].bank, fill[p].mshr, fill[p].err}
+    )));
+
     a_r_last :
     assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid[p] |->
