@@ -248,7 +248,13 @@ a_fill_once,          Every fill answers a waiting miss, never two in a cycle
 a_fill_apart
 a_miss_answered       Every miss is answered within 4,096 cycles
 a_reset_quiet         Every VALID and READY output is low in reset
+a_r_fields_known,     Accepted beats, misses and fills carry known IDs, banks,
+a_miss_known,         MSHRs and flags
+a_fill_known
 ===================== =========================================================
+
+The FIFO and skid buffer checkers of the shared wrappers are bound in the
+unit test as well, so the landing buffers' handshakes are checked there.
 
 The stream checker ``tg_mem_stream_chk`` holds a waiting line stable unless the
 stream is closed, requires an idle stream to hold no present bit, accepts an
