@@ -312,11 +312,13 @@ is regenerated with ``python3 dv/scripts/rmat.py NAME --scale S --edges E
 The suite was run in the simulator on the design as it stood when the
 testbench landed, in about 1,200 core-seconds (under three minutes on eight
 cores). The tests marked as known failures in ``tests.list`` fail for the
-reasons given there, and every other test passed. In Verilator the lane1
-build ran regs, triangle, cycle4, corner, desc_fault, lane_reuse, list_order,
-mem_error, multi and reset to a pass, and abort and ring_full to the same
-failures as in the simulator. The default build ran regs, triangle and multi
-in Verilator to a pass. Coverage has not been collected. The table below gives
+reasons given there, and every other test passed. An earlier state of the
+design also failed top_lane1_reset_strict (m_axi_bready high in the first
+cycle of reset), which now passes. In Verilator, with the testbench one step
+before its last change, the lane1 build ran regs, triangle, cycle4, corner,
+desc_fault, lane_reuse, list_order, mem_error, multi and reset to a pass and
+ring_full to the same failure as in the simulator, and the default build ran
+regs, triangle and multi to a pass. Coverage has not been collected. The table below gives
 the measured targets.
 
 ============================== ============== =============================================
@@ -336,7 +338,6 @@ The known failures are listed below.
 ======================================= ===========================================================
 Test                                    Failure
 ======================================= ===========================================================
-top_lane1_reset_strict                  m_axi_bready is high in the first cycle of reset
 top_lane1_ring_full, top_ctx4_ring_full A triangle count beside a query with a full, unconsumed
                                         ring does not complete until that ring is consumed
 ======================================= ===========================================================
