@@ -68,6 +68,9 @@ stream() { yes "tanager-mutants-$seed" | head -c 1048576; }
 
 all=$(candidates | pick)
 half=$((count / 2))
+
+# shuf may stop reading early, which must not count as a failed draw
+set +o pipefail
 {
   grep -P "\t[^\t]*($control_re)[^\t]*\t" <<<"$all" |
     shuf -n "$half" --random-source=<(stream) | sed 's/^/control\t/'
