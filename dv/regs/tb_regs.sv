@@ -737,6 +737,11 @@ module tb_regs;
         errors++;
         $error("handshake outputs active in reset");
       end
+      // IRQ_ENABLE resets to zero, so the interrupt must fall with the reset
+      if (i > 0 && rst_n === 1'b0 && irq !== 1'b0) begin
+        errors++;
+        $error("irq not low in reset");
+      end
     end
     // Access in the first cycle after reset
     rst_n   <= 1'b1;
