@@ -64,7 +64,7 @@ SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
 
-.PHONY: lint test elab synth model mutants lint-unit elab-unit clean
+.PHONY: lint test elab synth model mutants mutants-ci lint-unit elab-unit clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
 .PHONY: $(addprefix synth-,$(SYNTH_ALL))
 
@@ -164,10 +164,24 @@ synth: $(addprefix synth-,$(SYNTH_TOPS))
 # Mutants: deliberate test bugs applied to copies of the tree
 # ============================================================================
 # MUTANTS may name some rows by ID, else every row runs.
+# The rows of the units whose every mutant is killed or waived run in CI. The
+# rows of the output unit, the read ports and the cache have survivors, which
+# the known-issues list names, and run only by hand until tests kill them.
+CI_MUTANTS := M01 M03 M05 M07 M13 M17 M18 M19 M21 M22 M25 M26 M28 M30
+
+MUTANT_IDS = $(or $(MUTANTS),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
+
 mutants:
 	@$(call need,$(SIM)); $(call need,$(VERILATOR))
 	@$(call have,dv/mutants/mutants.tsv)
-	@SIM_TEST='$(SIM_TEST)' dv/mutants/run.sh $(MUTANTS)
+	@mkdir -p build
+	@printf '%s\n' $(MUTANT_IDS) | \
+	  xargs -P $(NPROC) -n 1 env SIM_TEST='$(SIM_TEST)' dv/mutants/run.sh | \
+	  tee build/mutants.log | grep '^MUTANT'
+	@! grep -qE 'SURVIVED|no kill|is gone|does not build|not in any' build/mutants.log
+
+mutants-ci:
+	@$(MAKE) --no-print-directory mutants MUTANTS="$(CI_MUTANTS)"
 
 # ============================================================================
 # Protocol models, outside CI
