@@ -314,11 +314,10 @@ testbench landed, in about 1,200 core-seconds (under three minutes on eight
 cores). The tests marked as known failures in ``tests.list`` fail for the
 reasons given there, and every other test passed. An earlier state of the
 design also failed top_lane1_reset_strict (m_axi_bready high in the first
-cycle of reset), which now passes. In Verilator, with the testbench one step
-before its last change, the lane1 build ran regs, triangle, cycle4, corner,
-desc_fault, lane_reuse, list_order, mem_error, multi and reset to a pass and
-ring_full to the same failure as in the simulator, and the default build ran
-regs, triangle and multi to a pass. Coverage has not been collected. The table below gives
+cycle of reset), which now passes. In Verilator the lane1 build ran every
+sequence of its list to a pass on seed 41, ring_full included, so the
+ring_full failure depends on timing. The default build ran regs, triangle and
+multi in Verilator to a pass. Coverage has not been collected. The table below gives
 the measured targets.
 
 ============================== ============== =============================================
