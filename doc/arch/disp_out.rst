@@ -307,12 +307,32 @@ report is taken before any buffering.
 Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
 tg_disp 8,420 (1,966)       Met, 2 ps     Met, 5 ps (root cursor step)
-tg_out  231,768 (71,043)    Met, 5 ps     -821 ps, the packer's query select
-                                          fanning out to the partial lines,
-                                          slot heads and line counters
+tg_out  271,772 (71,059)    -195 ps       -288 ps, the ring room (a 33-bit
+                                          subtract and compare in one stage)
 ======= =================== ============= ====================================
 
-The packer step is the path to watch in layout. It holds a query select, a
-small table, a five-bit add and a BLOCK_IDS-way word select. The intake holds
-LANES x QUERIES x RESULT_CREDITS full result entries in flops, which is most
-of the output unit's 71,000 registers in the default build.
+The tg_out row was taken again with the SDC's present unit budget, which
+gives each unit port 870 ps, half the period. Its netlist report misses the
+clock on several other path groups as well, listed below with their worst
+slack. None of them is pipelined yet.
+
+============================================ =========== =====================
+Path                                         Netlist     Cause
+============================================ =========== =====================
+``result[l]`` valid and query to ``ready``   -115 ps     Input to output in
+                                                         one cycle
+Write response ID to the error event address -168 ps     Query select and a
+                                                         48-bit add
+Intake head select into ``take``             -163 ps     32-way select of 779
+                                                         bits
+Lines packed less OUT_CONS into ``used``     -147 ps     32-bit subtract
+Packer query select into the partial lines   -146 ps     Query select, word
+                                                         table, word select
+============================================ =========== =====================
+
+The intake holds LANES x QUERIES x RESULT_CREDITS full result entries in
+flops, which is most of the output unit's 71,000 registers in the default
+build. A RAM of QUERIES x RESULT_CREDITS words per lane, behind
+``tg_ram_1r1w``, fits its access pattern (one write per lane and one read in
+all per cycle) if the arbiter keeps the kind and epoch of every entry in
+flops and reads the rest of the granted entry a cycle later.
