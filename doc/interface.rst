@@ -136,7 +136,7 @@ Offset Bytes Field        Description
 0x18   8     root_hi      Root key bound, exclusive, root_lo <= root_hi <= 2^32
 0x20   8     plan_addr    Plan address, aligned
 0x28   8     out_base     Output ring base, aligned (tuple and grouped forms)
-0x30   1     out_log2     Output ring size is 2^out_log2 lines, at most 24
+0x30   1     out_log2     Output ring size is 2^out_log2 lines, 1 to 24
 0x31   15    reserved
 ====== ===== ============ ====================================================
 
@@ -402,7 +402,7 @@ Code  Name         Check that failed
 6     ATOM_REL     every atom's relation is below nrel
 7     ATOM_SRC     every atom's source variable is below its variable
 8     ATOM_COUNT   variable 0 has no atoms, every other variable has 1 to 4
-9     RING         out_log2 is at most 24 in tuple and grouped forms
+9     RING         out_log2 is 1 to 24 in tuple and grouped forms
 10    LIMIT        limit is 0
 11    ALIGN        plan_addr, out_base and every base address are aligned
 12    RANGE        with flag bit 1, root_lo <= root_hi <= 2^32

@@ -152,7 +152,7 @@ module tb_cmd;
     c[3] = nvars < 1 || nvars > 6;
     c[4] = nrel < 1 || nrel > 8;
     c[5] = field(d, 5) != 4 + (nvars + 1) / 2;
-    c[9] = form != 1 && field(d, 48) > 24;
+    c[9] = form != 1 && (field(d, 48) > 24 || field(d, 48) == 0);
     c[10] = get_bytes(d.desc, 8, 8) != 0;
     c[11] = get_bytes(d.desc, 32, 8) % 64 != 0 || (form != 1 && get_bytes(d.desc, 40, 8) % 64 != 0);
     c[12] = field(d, 2) % 4 >= 2 && !(lo <= hi && hi <= 64'h1_0000_0000);
@@ -329,7 +329,7 @@ module tb_cmd;
     put_bytes(d.desc, 32, 8, 64'h0);
     put_bytes(d.desc, 40, 8, form == 1 && $urandom_range(1
               ) ? {$urandom, $urandom} : aligned_addr());
-    put_bytes(d.desc, 48, 1, 64'($urandom_range(24)));
+    put_bytes(d.desc, 48, 1, 64'($urandom_range(24, 1)));
     for (int b = 49; b < 64; b++)
     put_bytes(d.desc, b, 1, $urandom_range(1) ? 64'($urandom) : 64'd0);
 

@@ -94,7 +94,7 @@ static int validate(query_t *q, uint64_t desc, int read_error) {
     int natoms = q->var[v].natoms;
     if (v == 0 ? natoms != 0 : (natoms < 1 || natoms > MAX_ATOMS)) return 8;
   }
-  if (q->form != 1 && out_log2 > 24) return 9;
+  if (q->form != 1 && (out_log2 > 24 || out_log2 == 0)) return 9;
   if (q->limit != 0) return 10;
 
   int misaligned = (plan | out_base) & 63;

@@ -168,7 +168,9 @@ module tg_cmd
     check_flags[FAULT_NVARS] = d_nvars == 8'd0 || d_nvars > 8'(LEVELS);
     check_flags[FAULT_NREL] = d_nrel == 8'd0 || d_nrel > 8'(RELATIONS);
     check_flags[FAULT_PLAN] = d_plan_lines != 8'd4 + ((d_nvars + 8'd1) >> 1);
-    check_flags[FAULT_RING] = d_form != 8'(FORM_COUNT) && d_out_log2 > 8'd24;
+    // A ring of one line cannot hold a tuple cut across two lines, which the
+    // output unit needs in order to drop output cleanly after a kill.
+    check_flags[FAULT_RING] = d_form != 8'(FORM_COUNT) && (d_out_log2 > 8'd24 || d_out_log2 == 8'd0);
     check_flags[FAULT_LIMIT] = d_limit != '0;
     check_flags[FAULT_ALIGN]    = d_plan_addr[5:0] != '0
                                   || (d_form != 8'(FORM_COUNT) && d_out_base[5:0] != '0);
