@@ -330,7 +330,9 @@ Lane busy fraction, triangles  at least 0.85  0.33 mean, 0.09 lowest, lane 0 at 
 The balance run took 4,886,436 cycles from doorbell to completion record and
 counted 900,720 triangles, equal to the sparse matrix reference. Lane 0 was
 busy for the whole run while the other lanes were busy for 9% to 31% of it,
-so the hub's work was not spread by splitting.
+so the hub's work was not spread by splitting. A second run in Verilator
+(seed 309 of its own generator) gave a mean of 0.33 and a lowest lane of 0.10
+over 4,871,554 cycles.
 
 The known failures are listed below.
 
