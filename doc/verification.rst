@@ -213,9 +213,8 @@ Finding Top-level test
 1       lane_reuse on every build, the sorted triangle and 4-clique cases, against the
         model, and triangle against SciPy
 2       lane_reuse and triangle ``+TUPLES``, exact multiset check, BLOCK_IDS 16 and 4
-3       triangle and cycle4 on lane2 and default, where splits occur, exactly-once
-        multiset check. A directed split of a sub-line range needs the split
-        controls of tg_disp and is left to its unit testbench
+3       Not covered, because range splitting is not built. The multi-lane triangle
+        and cycle4 runs check exactly-once delivery across root chunks only
 4       ordered on ctx4 with a four-line ring and a slow host, with the watchdog, once
         ordered mode is built. In this release it checks the refusal only
 5       Not covered while ordered mode and grouped form are refused
@@ -227,6 +226,25 @@ Finding Top-level test
 12      balance on default, measured from doorbell to completion record
 13      Not measured at the top level
 ======= ================================================================================
+
+The cases below belong to features that are not built. They stand in the
+plan as the tests that those features must pass before they are enabled.
+
+================================ ==============================================================
+Case                             Planned test
+================================ ==============================================================
+Split registration race          A recipient with little work in another lane reports before
+                                 the donor's registration, in grouped and ordered form; the
+                                 group total and the tuple order must match the model
+Disorder at a split boundary     A duplicate key on both sides of a line boundary that a split
+                                 rounds to; the query must end with LIST_ORDER
+Split of a sub-line range        A directed 4-clique split inside one line (finding 3), and a
+                                 random split storm with the exactly-once check
+Abort in a split storm           LANES 1, CTX_PER_LANE 4, abort while split items are queued,
+                                 then a new query in the same slot (finding 8)
+Ordered head credits             Ordered tuples on ctx4 with a small window and a slow host,
+                                 under the watchdog (finding 4)
+================================ ==============================================================
 
 5 Cover points
 ==============
