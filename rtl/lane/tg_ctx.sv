@@ -77,14 +77,35 @@ module tg_ctx
 
   assign res_space = (reserved < RESV_W'(RES_QUEUE));
 
+  // Kill per context
+  // The kill is registered per context so that it reaches the pickers from a
+  // flop. Every reaction to it comes one cycle late, as if it rose a cycle later.
+  logic [CTX_PER_LANE-1:0] killed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      killed <= '0;
+    end else begin
+      for (int c = 0; c < CTX_PER_LANE; c++) killed[c] <= ctl.kill[query[c]];
+    end
+  end
+
+  // A picked half is cleared from need one cycle after the pick, so the
+  // context is held out of the memory pick and counts as busy until then.
+  logic             i1_take;
+  logic [CTX_W-1:0] i1_ctx;
+  logic             i1_half;
+
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       logic credit_op;
+      logic picked;
       credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH);
-      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !ctl.kill[query[c]];
-      loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !ctl.kill[query[c]]
+      picked = i1_take && (i1_ctx == CTX_W'(c));
+      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked;
+      loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
                   && (!credit_op || ((credit[query[c]] != '0) && res_space));
-      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00);
+      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked;
     end
   end
 
@@ -163,12 +184,10 @@ module tg_ctx
   // ==========================================================================
   // Line issue
   // ==========================================================================
-  logic             issue_adv;
-  logic             mem_go;
-  logic             i1_valid;
-  logic [CTX_W-1:0] i1_ctx;
-  logic             i1_half;
-  logic             mem_half;
+  logic issue_adv;
+  logic mem_go;
+  logic i1_valid;
+  logic mem_half;
 
   assign issue_adv = !line.req_valid || line.req_ready;
   assign mem_go    = mem_pick[CTX_W] && issue_adv;
@@ -177,12 +196,16 @@ module tg_ctx
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       i1_valid       <= 1'b0;
+      i1_take        <= 1'b0;
       line.req_valid <= 1'b0;
       mem_last       <= '0;
-    end else if (issue_adv) begin
-      i1_valid       <= mem_pick[CTX_W];
-      line.req_valid <= i1_valid;
-      if (mem_pick[CTX_W]) mem_last <= mem_pick[CTX_W-1:0];
+    end else begin
+      i1_take <= mem_go;
+      if (issue_adv) begin
+        i1_valid       <= mem_pick[CTX_W];
+        line.req_valid <= i1_valid;
+        if (mem_pick[CTX_W]) mem_last <= mem_pick[CTX_W-1:0];
+      end
     end
   end
 
@@ -277,7 +300,7 @@ module tg_ctx
     wb_r[$bits(wb_t)-2:0] <= wb[$bits(wb_t)-2:0];
   end
 
-  assign wb_kill = wb_r.valid && ctl.kill[query[wb_r.ctx]];
+  assign wb_kill = wb_r.valid && killed[wb_r.ctx];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -294,10 +317,10 @@ module tg_ctx
       end
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
-        // issue
-        if (mem_go && (mem_pick[CTX_W-1:0] == CTX_W'(c))) begin
-          need[c][mem_half]   <= 1'b0;
-          issued[c][mem_half] <= 1'b1;
+        // issue, one cycle after the pick
+        if (i1_take && (i1_ctx == CTX_W'(c))) begin
+          need[c][i1_half]   <= 1'b0;
+          issued[c][i1_half] <= 1'b1;
         end
         if (loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c))) begin
           local_rdy[c] <= 1'b0;
@@ -342,7 +365,7 @@ module tg_ctx
         end
 
         // stop a killed context that has nothing in flight
-        if ((state[c] == CTX_RUN) && ctl.kill[query[c]] && quiescent[c]
+        if ((state[c] == CTX_RUN) && killed[c] && quiescent[c]
             && !(loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c)))) begin
           state[c]     <= CTX_IDLE;
           local_rdy[c] <= 1'b0;
@@ -523,7 +546,9 @@ module tg_ctx
       work.busy <= 1'b0;
       quiet     <= '1;
     end else begin
-      work.idle <= idle_count;
+      // The context that takes an item counts as busy from the next cycle,
+      // as the dispatcher's reserve accounting expects.
+      work.idle <= idle_count - CTX_CNT_W'(item_keep);
       work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
       for (int q = 0; q < QUERIES; q++) begin
         logic holds;
