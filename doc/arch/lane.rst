@@ -281,10 +281,11 @@ The stages are listed below.
 Stage  Unit                     Work
 ====== ======================== ===============================================
 I0     tg_ctx                   Round-robin pick of a context with a line to read
-I1     tg_ctx                   Line address: base plus offset of the picked half
+I1     tg_ctx                   Line address: base plus offset of the picked half. The half leaves need and enters issued
 REQ    tg_ctx                   Line request register, held while ``req_ready`` is low
 L0     tg_ctx                   Round-robin pick of a context with a local operation, into the local slot
-P0     tg_ctx, tg_step          Response or local operation registered. Pair bookkeeping, frame, scratch and pair buffer reads
+P0     tg_ctx                   Response or local operation registered. Pair bookkeeping
+PR     tg_step                  Step record registered, with a read enable and read address register for each RAM. Frame, scratch and pair buffer reads
 P1     tg_step                  Operand select from the frames of every depth
 P2     tg_step                  Operands registered. tg_seek, tg_isect and the list checkers start. Local stage 1
 P3     tg_step                  Unit stage 2. Local stage 2
@@ -301,13 +302,15 @@ remainder), the first probes of a gallop, the relation size compares of a
 binding, the offset checks and the label bit selects. Each stage holds at most
 one 32-bit add or compare in series, apart from the 40-bit position adds.
 
-Because every frame RAM is read at P0 and written at P5, and a context has one
+Because every frame RAM is read at PR and written at P5, and a context has one
 operation in flight, a read never meets a write of the same context. The
 summary is updated at P6, so the next operation of the context is picked at
 least one cycle after its frame write. Counts are added after P6 in two
 registered 32-bit halves. A context whose line read was picked in cycle 0 can
-be picked again in cycle 10 plus the cache latency, counted from the accepted
-request to its response.
+be picked again in cycle 11 plus the cache latency, counted from the accepted
+request to its response. A context is held out of the line pick in the cycle
+after it was picked, so the two halves of a paired read are picked at least
+two cycles apart.
 
 7 Operations
 ============
@@ -464,9 +467,15 @@ A work item is accepted whenever a context is idle and the local slot is free,
 and never while reset is asserted.
 It is dropped without taking a context when its slot is not active, its query
 is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a
-quiescent context of query q stops at once, and a context with an operation in
+quiescent context of query q stops, and a context with an operation in
 flight stops at its write-back with no message, no event and no count. A
 message of a killed query that is already queued is still sent.
+
+The kill is registered once for every context, so a context acts on it one
+cycle after ``ctl.kill[q]`` is first high. In that cycle a context can still
+be picked, and a write-back can still queue its message, raise its event or
+add its count, exactly as if the kill had risen one cycle later. The work
+intake reads ``ctl.kill`` directly.
 
 The lane raises the events below, each for the query of the context, which then
 stops. The address is that of the line that showed the fault.

@@ -18,6 +18,10 @@ module tg_step
 
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
 
+  // A list length is subtracted in two halves, the high one both with and
+  // without the borrow, and put together in the next stage.
+  localparam int LEN_LO_W = POS_W / 2;
+
   // The block index is unused when a block is a whole line.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic block_t extract(input logic [LINE_W-1:0] data, input logic [SUB_W-1:0] index);
@@ -83,8 +87,41 @@ module tg_step
   end
 
   // ==========================================================================
-  // P0: frame and pair buffer reads
+  // PR: step record registered, frame and pair buffer reads
   // ==========================================================================
+  // Every RAM gets its own read enable and read address register, so that no
+  // flop drives more than one RAM's macros and the enable logic ends at a flop.
+  localparam int COPY_SCRATCH = LEVELS;
+  localparam int COPY_PAIR = LEVELS + 1;
+  localparam int COPIES = LEVELS + 2;
+
+  logic                          pr_valid;
+  logic                          pr_read;
+  step_t                         pr;
+  (* keep *)logic  [COPIES-1:0]            pr_re;
+  (* keep *)logic  [COPIES-1:0][CTX_W-1:0] pr_addr;
+  logic                          pr_partner;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pr_valid <= 1'b0;
+      pr_read  <= 1'b0;
+      pr_re    <= '0;
+    end else begin
+      pr_valid <= step_valid;
+      pr_read  <= step_valid && !step.partial;
+      for (int k = 0; k < COPIES; k++) begin
+        pr_re[k] <= step_valid && !step.partial && ((k != COPY_PAIR) || step.pair);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pr <= step;
+    pr_addr    <= {COPIES{step.ctx}};
+    pr_partner <= !step.half;
+  end
+
   frame_t   [ DEPTHS-1:0] frame_rd;
   scratch_t               scratch_rd;
   logic     [ LINE_W-1:0] partner_rd;
@@ -95,10 +132,6 @@ module tg_step
   logic                   wr_scratch;
   scratch_t               wr_scratch_data;
   logic     [  CTX_W-1:0] wr_ctx;
-
-  logic                   rd_en;
-
-  assign rd_en = step_valid && !step.partial;
 
   for (genvar d = LEVELS; d < DEPTHS; d++) begin : g_frame_pad
     assign frame_rd[d] = '0;
@@ -113,8 +146,8 @@ module tg_step
         .we   (wr_frame && (wr_depth == LEVEL_W'(d))),
         .waddr(wr_ctx),
         .wdata(wr_data),
-        .re   (rd_en),
-        .raddr(step.ctx),
+        .re   (pr_re[d]),
+        .raddr(pr_addr[d]),
         .rdata(frame_rd[d])
     );
   end
@@ -127,8 +160,8 @@ module tg_step
       .we   (wr_scratch),
       .waddr(wr_ctx),
       .wdata(wr_scratch_data),
-      .re   (rd_en),
-      .raddr(step.ctx),
+      .re   (pr_re[COPY_SCRATCH]),
+      .raddr(pr_addr[COPY_SCRATCH]),
       .rdata(scratch_rd)
   );
 
@@ -137,11 +170,11 @@ module tg_step
       .WIDTH(LINE_W)
   ) u_pair (
       .clk  (clk),
-      .we   (step_valid && step.partial),
-      .waddr({step.ctx, step.half}),
-      .wdata(step.data),
-      .re   (rd_en && step.pair),
-      .raddr({step.ctx, !step.half}),
+      .we   (pr_valid && pr.partial),
+      .waddr({pr.ctx, pr.half}),
+      .wdata(pr.data),
+      .re   (pr_re[COPY_PAIR]),
+      .raddr({pr_addr[COPY_PAIR], pr_partner}),
       .rdata(partner_rd)
   );
 
@@ -152,12 +185,12 @@ module tg_step
     if (!rst_n) begin
       p1_valid <= 1'b0;
     end else begin
-      p1_valid <= rd_en;
+      p1_valid <= pr_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    p1 <= step;
+    p1 <= pr;
   end
 
   // ==========================================================================
@@ -355,39 +388,43 @@ module tg_step
   end
 
   // stage 1 registers
-  logic                                      p3_valid;
-  step_t                                     p3;
-  frame_t                                    p3_fr;
-  keys_t                                     p3_keys;
-  scratch_t                                  p3_sc;
-  iter_t                                     p3_it;
-  logic     [    LEVEL_W-1:0]                p3_target_depth;
-  logic     [     ATOM_W-1:0]                p3_target_atom;
-  block_t                                    p3_drv_keys;
-  logic     [  BLOCK_IDS-1:0]                p3_lt_ub;
-  logic     [     LEVELS-1:0][BLOCK_IDS-1:0] p3_ne_hit;
-  logic                                      p3_is_last;
-  logic     [     SLOT_W-1:0]                p3_end_slot;
-  logic     [      BLK_W-1:0]                p3_block1;
-  logic     [        BLK_W:0]                p3_block2;
-  logic     [      BLK_W-1:0]                p3_last_block;
-  logic     [      POS_W-1:0]                p3_rem;
-  logic     [      POS_W-1:0]                p3_rem_drv;
-  logic     [  BLOCK_IDS-1:0][  BOUND_W-1:0] p3_root_cand;
-  logic     [    BOUND_W-1:0]                p3_root_next;
-  logic     [      ATOMS-1:0][    POS_W-1:0] p3_len;
-  logic     [            2:0][    KEY_W-1:0] p3_gt;
-  logic     [            2:0][  BOUND_W-1:0] p3_lt;
-  logic                                      p3_has_gt;
-  logic     [     SLOT_W-1:0]                p3_bind_slot;
-  logic     [      KEY_W-1:0]                p3_bind_key;
-  logic     [           63:0]                p3_off_lo;
-  logic     [           63:0]                p3_off_hi;
-  logic     [LINE_ADDR_W-1:0]                p3_open_line;
-  logic     [LINE_ADDR_W-1:0]                p3_open_line1;
-  logic     [      KEY_W-1:9]                p3_label_key;
-  logic     [  BLOCK_IDS-1:0][         63:0] p3_label_word;
-  logic     [    BOUND_W-1:0]                p3_start_ub;
+  logic                                           p3_valid;
+  step_t                                          p3;
+  frame_t                                         p3_fr;
+  keys_t                                          p3_keys;
+  scratch_t                                       p3_sc;
+  iter_t                                          p3_it;
+  logic     [    LEVEL_W-1:0]                     p3_target_depth;
+  logic     [     ATOM_W-1:0]                     p3_target_atom;
+  block_t                                         p3_drv_keys;
+  logic     [  BLOCK_IDS-1:0]                     p3_lt_ub;
+  logic     [     LEVELS-1:0][     BLOCK_IDS-1:0] p3_ne_hit;
+  logic                                           p3_is_last;
+  logic     [     SLOT_W-1:0]                     p3_end_slot;
+  logic     [      BLK_W-1:0]                     p3_block1;
+  logic     [        BLK_W:0]                     p3_block2;
+  logic     [      BLK_W-1:0]                     p3_last_block;
+  logic     [      POS_W-1:0]                     p3_rem;
+  logic     [      POS_W-1:0]                     p3_rem_drv;
+  logic     [  BLOCK_IDS-1:0][       BOUND_W-1:0] p3_root_cand;
+  logic     [    BOUND_W-1:0]                     p3_root_next;
+  logic     [      ATOMS-1:0]                     p3_len_ok;
+  logic     [      ATOMS-1:0][        LEN_LO_W:0] p3_len_lo;
+  logic     [      ATOMS-1:0][POS_W-LEN_LO_W-1:0] p3_len_hi;
+  logic     [      ATOMS-1:0][POS_W-LEN_LO_W-1:0] p3_len_hi1;
+  logic     [      ATOMS-1:0][         POS_W-1:0] p3_len;
+  logic     [            2:0][         KEY_W-1:0] p3_gt;
+  logic     [            2:0][       BOUND_W-1:0] p3_lt;
+  logic                                           p3_has_gt;
+  logic     [     SLOT_W-1:0]                     p3_bind_slot;
+  logic     [      KEY_W-1:0]                     p3_bind_key;
+  logic     [           63:0]                     p3_off_lo;
+  logic     [           63:0]                     p3_off_hi;
+  logic     [LINE_ADDR_W-1:0]                     p3_open_line;
+  logic     [LINE_ADDR_W-1:0]                     p3_open_line1;
+  logic     [      KEY_W-1:9]                     p3_label_key;
+  logic     [  BLOCK_IDS-1:0][              63:0] p3_label_word;
+  logic     [    BOUND_W-1:0]                     p3_start_ub;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -432,7 +469,13 @@ module tg_step
 
     // entry: list lengths and the first level of the bound trees
     for (int a = 0; a < ATOMS; a++) begin
-      p3_len[a] <= (3'(a) < p2_var.natoms) ? (p2_fr.iter[a].end_pos - p2_fr.iter[a].first_pos) : '1;
+      p3_len_ok[a] <= (3'(a) < p2_var.natoms);
+      p3_len_lo[a]  <= {1'b0, p2_fr.iter[a].end_pos[LEN_LO_W-1:0]}
+                     - {1'b0, p2_fr.iter[a].first_pos[LEN_LO_W-1:0]};
+      p3_len_hi[a]  <= p2_fr.iter[a].end_pos[POS_W-1:LEN_LO_W]
+                     - p2_fr.iter[a].first_pos[POS_W-1:LEN_LO_W];
+      p3_len_hi1[a] <= p2_fr.iter[a].end_pos[POS_W-1:LEN_LO_W]
+                     + ~p2_fr.iter[a].first_pos[POS_W-1:LEN_LO_W];
     end
     begin
       logic [LEVELS-2:0][  KEY_W-1:0] gt_in;
@@ -517,6 +560,16 @@ module tg_step
 
   assign p3_q = p3.query;
   assign p3_d = p3.depth;
+
+  // List lengths, high half chosen by the borrow of the low half
+  always_comb begin
+    for (int a = 0; a < ATOMS; a++) begin
+      p3_len[a] = {
+        p3_len_lo[a][LEN_LO_W] ? p3_len_hi1[a] : p3_len_hi[a], p3_len_lo[a][LEN_LO_W-1:0]
+      };
+      if (!p3_len_ok[a]) p3_len[a] = '1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
