@@ -306,10 +306,15 @@ report is taken before any buffering.
 ======= =================== ============= ====================================
 Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
-tg_disp 8,420 (1,966)       Met, 2 ps     Met, 5 ps (root cursor step)
+tg_disp 8,821 (1,966)       Met, 29 ps    Met, 6 ps (root cursor step)
 tg_out  271,772 (71,059)    -195 ps       -288 ps, the ring room (a 33-bit
                                           subtract and compare in one stage)
 ======= =================== ============= ====================================
+
+The tg_disp row was taken again with the same unit budget as the tg_out row
+below. The root cursor steps its chunk end with one add of flops
+(``cur_next + cur_step``), whose sum both the first chunk and every hand-out
+take, so no select sits in front of the add.
 
 The tg_out row was taken again with the SDC's present unit budget, which
 gives each unit port 870 ps, half the period. Its netlist report misses the

@@ -150,6 +150,7 @@ module tg_disp
   cursor_state_e [QUERIES-1:0]              cur_state;
   logic          [QUERIES-1:0][BOUND_W-1:0] cur_lo;
   logic          [QUERIES-1:0][BOUND_W-1:0] cur_next;
+  logic          [QUERIES-1:0][BOUND_W-1:0] cur_after;
   logic          [QUERIES-1:0][BOUND_W-1:0] cur_size;
   logic          [QUERIES-1:0][  LOG_W-1:0] cur_log2;
   logic          [QUERIES-1:0][BOUND_W-1:0] cur_step;
@@ -178,9 +179,12 @@ module tg_disp
     return diff[BOUND_W] ? '0 : diff[BOUND_W-1:0];
   endfunction
 
+  // Both chunk-end updates take this one sum of flops, so the add has no
+  // select in front of it.
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      cur_last[q] = (cur_left[q] == LEFT_W'(1));
+      cur_last[q]  = (cur_left[q] == LEFT_W'(1));
+      cur_after[q] = cur_next[q] + cur_step[q];
     end
   end
 
@@ -224,6 +228,7 @@ module tg_disp
               cur_state[q] <= CUR_STEP;
               cur_step[q]  <= BOUND_W'(1) << cur_log2[q];
               cur_mask[q]  <= ~({BOUND_W{1'b1}} << cur_log2[q]);
+              cur_next[q]  <= cur_lo[q];
             end
 
             // Round the chunk count up, and place the end of the first chunk
@@ -231,7 +236,7 @@ module tg_disp
               cur_state[q] <= CUR_CEIL;
               cur_left[q]  <= LEFT_W'(cur_size[q] >> cur_log2[q]);
               cur_round[q] <= |(cur_size[q] & cur_mask[q]);
-              cur_next[q]  <= cur_lo[q] + cur_step[q];
+              cur_next[q]  <= cur_after[q];
             end
 
             // A part chunk at the end counts as one more
@@ -245,7 +250,7 @@ module tg_disp
                 cur_left[q] <= '0;
               end else if (handout[q]) begin
                 cur_lo[q]    <= cur_next[q];
-                cur_next[q]  <= cur_next[q] + cur_step[q];
+                cur_next[q]  <= cur_after[q];
                 cur_left[q]  <= cur_left[q] - LEFT_W'(1);
                 cur_chunk[q] <= cur_chunk[q] + CHUNK_W'(1);
               end
