@@ -24,6 +24,9 @@ cycles and line reads for the whole time and raises IRQ_STATUS.COMPLETION.
 
 Every stage holds at most one 32-bit add or compare. Wider adds (the 64-bit
 counters and the 42-bit ring line addresses) are split into registered halves.
+The plan line address counts in its low four bits only. A plan carries out of
+them at most once, and then the upper bits take the plan base's upper bits
+plus one, which were formed while the descriptor was checked.
 No state machine here limits a specified throughput: descriptors are fetched
 one at a time, but the plan lines of a descriptor are all in flight together.
 
@@ -379,7 +382,7 @@ estimate and the netlist's own path report.
 Unit    Cells  Registers Slack (ps)
 ======= ====== ========= ==========
 tg_regs 10,646 2,678     4
-tg_cmd  17,385 5,731     25
+tg_cmd  17,219 5,769     19
 tg_err  2,149  711       263
 ======= ====== ========= ==========
 

@@ -17,6 +17,8 @@ module tg_cmd
 );
 
   localparam int PLAN_LINES = 4 + (LEVELS + 1) / 2;
+  localparam int PLAN_LOW_W = $clog2(PLAN_LINES) + 1;
+  localparam int PLAN_HIGH_W = LINE_ADDR_W - PLAN_LOW_W;
   localparam int SETTLE = 4;
   localparam int SETTLE_W = $clog2(SETTLE + 1);
   localparam logic [7:0] SLOT_NONE = 8'hFF;
@@ -241,6 +243,7 @@ module tg_cmd
   logic                                 load_taken;
   fault_e                               load_fault;
   logic   [LINE_ADDR_W-1:0]             plan_line;
+  logic   [PLAN_HIGH_W-1:0]             plan_high_next;
   logic   [  CMD_TAG_W-1:0]             issued;
   logic   [  CMD_TAG_W-1:0]             received;
   logic                                 plan_err;
@@ -338,8 +341,11 @@ module tg_cmd
         end
         F_PLAN_REQ: begin
           if (rd.req_ready) begin
-            issued    <= issued + 1'b1;
-            plan_line <= plan_line + 1'b1;
+            issued                    <= issued + 1'b1;
+            plan_line[PLAN_LOW_W-1:0] <= plan_line[PLAN_LOW_W-1:0] + 1'b1;
+            if (&plan_line[PLAN_LOW_W-1:0]) begin
+              plan_line[LINE_ADDR_W-1:PLAN_LOW_W] <= plan_high_next;
+            end
             if (issued == CMD_TAG_W'(d_plan_lines - 8'd1)) begin
               fetch <= F_PLAN_WAIT;
             end
@@ -382,6 +388,15 @@ module tg_cmd
         plan_err <= plan_err || rsp.err;
       end
     end
+  end
+
+  // Plan line stepping
+  // Only the low bits of the plan line count. A plan of at most PLAN_LINES
+  // lines carries out of them at most once, so the upper bits then take the
+  // base's upper bits plus one, which are formed while the descriptor is
+  // checked and held until the next descriptor lands.
+  always_ff @(posedge clk) begin
+    plan_high_next <= d_plan_addr[ADDR_W-1:6+PLAN_LOW_W] + 1'b1;
   end
 
   // Line buffers carry no reset; they are qualified by the fetch state
