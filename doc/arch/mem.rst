@@ -25,7 +25,8 @@ The unit is split into the modules below.
 ================= =============================================================
 Module            Contents
 ================= =============================================================
-tg_mem            Input skid buffers, stream candidate choice, beat routing
+tg_mem            Input skid buffers, stream candidate choice, beat routing,
+                  open registers
 tg_mem_alloc      Port ranking and the assignment of requests to ports
 tg_mem_port       Tags, AR skid buffer, tag table, read data pipeline, landing
 tg_mem_stream     One stream: burst sizing, partitions, order FIFO, reader
@@ -131,17 +132,25 @@ Destination       Action on the beat
 Miss              Pushed into the port's landing buffer, which drives fill
                   channel p with the miss's bank and mshr
 Command           Written into its landing slot
-Stream            Written into the partition slot if the stream's generation
-                  matches and the stream is active, otherwise dropped
+Stream            Registered once more, then written into the partition slot
+                  if the stream's generation matches and the stream is active,
+                  otherwise dropped
 ================= ============================================================
 
-A fill leaves on the fill channel of the port that returned it, three cycles
-after its beat was accepted. The landing buffer holds LAND_DEPTH fills, and the
-two pipeline stages count against it because a beat is known to be a fill only
-after its tag lookup. RREADY of a port is low exactly when the landing buffer
+A fill leaves on the fill channel of the port that returned it, four cycles
+after its beat was accepted. The landing buffer drains through a two-entry
+skid buffer, so the fill channel is driven from flops and the cache's
+``fill_ready`` only gates a registered valid. The landing buffer holds
+LAND_DEPTH fills, and the two pipeline stages count against it because a beat
+is known to be a fill only after its tag lookup. RREADY of a port is low exactly when the landing buffer
 count plus the beats in the pipeline reach LAND_DEPTH. With every fill channel
 ready RREADY never drops. It drops only when the cache holds off a fill
 channel, which it does when two fills meet on one bank.
+
+A stream beat takes one more register stage before its partition. Its line is
+held once per port, and its slot, generation and last flag are held by every
+stream for each port, so that no flop drives the present bits and write ports
+of all the streams.
 
 RRESP SLVERR or DECERR sets the error flag of the line, which reaches the
 requester as ``fill.err``, ``rsp.err`` or ``data_err``. Nothing else changes:
@@ -176,10 +185,14 @@ other stream of its lane. A stream ends when its last line is delivered.
 5.3 Open and close
 ------------------
 
-``open_ready`` is high for the named stream when it is idle, when no lines of a
-close remain in its FIFOs, and when no burst of its current generation is
-still in flight. An open with zero lines is accepted and leaves the stream
-idle. Asserting ``close[s]`` for one cycle abandons stream s at once: its
+Each lane has one open register. ``open_ready`` is high exactly when that
+register is empty, so it comes from a flop and not from the stream that the
+open names. An accepted open waits in the register until its stream is idle,
+no lines of a close remain in its FIFOs, and no burst of its current
+generation is still in flight. It then takes effect, and the register is free
+again in the next cycle, so a lane can place one open every two cycles. A
+close of the named stream while its open waits cancels the open. An open with
+zero lines is accepted and leaves the stream idle. Asserting ``close[s]`` for one cycle abandons stream s at once: its
 request is withdrawn, its generation advances, and the lines in flight are
 received and dropped. The order and output FIFOs are drained within
 ORDER_DEPTH cycles, during which ``data_valid`` is low. A close on an idle
@@ -219,6 +232,10 @@ Storage                          Size                          Built from
 Stream partitions                16 streams x 4 x 32 x 513 bit tg_ram_1r1w
 Tag tables                       4 x 64 x 24 bit               tg_ram_1r1w
 Landing buffers                  4 x 4 fills                   tg_fifo
+Fill skid buffers                4 x 2 fills                   tg_skid
+Stream beat registers            4 x 513 bit, and 16 streams   Flops
+                                 x 4 x 8 bit
+Open registers                   8 opens                       Flops
 Order FIFOs                      16 x 32 x 5 bit               tg_fifo
 Output FIFOs                     16 x 2 x 513 bit              tg_fifo
 Command landing slots            8 x 513 bit                   Flops, four
@@ -257,8 +274,8 @@ The FIFO and skid buffer checkers of the shared wrappers are bound in the
 unit test as well, so the landing buffers' handshakes are checked there.
 
 The stream checker ``tg_mem_stream_chk`` holds a waiting line stable unless the
-stream is closed, requires an idle stream to hold no present bit, accepts an
-open only when ``open_ready`` allows it, and bounds the partition, order and
+stream is closed, requires an idle stream to hold no present bit, starts an
+open only when its stream can take it, and bounds the partition, order and
 in-flight counts.
 
 The testbench ``tb_mem`` drives the four ports from an AXI4 read slave model
@@ -273,7 +290,8 @@ checks the read counts of every accepted AR, that every miss is answered
 exactly once, a reset under traffic, and a request in the first cycle after
 each reset. A directed run closes stream 0 of lane 0 four times within its
 first latency, so the fifth open lands on the generation of bursts still in
-flight, and requires that the open waits and that none of their lines appear.
+flight, and requires that the open waits in the open register and that none
+of their lines appear.
 Another directed run fills both streams of lane 0 and then requires one line
 per cycle per stream. A third presents a miss on every channel in every cycle
 at 120 to 200 cycles of latency. It measured 1.53 fills per cycle, which is
@@ -290,7 +308,10 @@ list and one further seed in Verilator gave between 87% and 90%. The pnr build
 fewer lanes, where the figure is reported but the target does not apply.
 
 The test also builds in Verilator, where one seed of the default build reached
-every line of the unit's RTL. Synthesis of the unit alone at the slow corner,
-with 400 ps of input and output delay, met the 1.74 ns clock by the layout
-estimate in the default and pnr builds. The longest path runs from a stream's
-order FIFO through the present bit lookup to the partition occupancy.
+every line of the unit's RTL. Synthesis of the default build's unit alone at
+the slow corner, with the block's SDC (870 ps on the ports that face other
+units), gave 248,452 cells and 59,523 registers. It meets the 1.74 ns clock
+by the layout estimate (7 ps) but not by the netlist's own path report
+(-599 ps). That path runs from a stream's order FIFO through the present bit
+lookup to the read decision, which drives the partition occupancy and the
+present bits with no buffering, and it is not yet pipelined.

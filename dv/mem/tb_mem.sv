@@ -455,6 +455,14 @@ module tb_mem;
   int                       open_lines_min = 0;
   int                       open_lines_max = 300;
 
+  // An accepted open waits inside the unit until its stream is idle, so the
+  // waits of lane 0 are counted there as well as at the port.
+  always @(posedge clk) begin
+    if (rst_n && dut.g_lane[0].held_valid && !dut.g_lane[0].open_fire) begin
+      open_waits++;
+    end
+  end
+
   task automatic stream_reset();
     for (int l = 0; l < LANES; l++) begin
       for (int s = 0; s < STREAMS; s++) begin

@@ -78,6 +78,8 @@ module tg_mem
   logic        [  READ_PORTS-1:0]                landing_full;
   // verilator lint_on UNUSEDSIGNAL
   logic                                          rsp_valid;
+  logic        [  READ_PORTS-1:0]                stream_beat;
+  logic        [  READ_PORTS-1:0][     LINE_W:0] stream_line;
 
   // ==========================================================================
   // Miss and command inputs
@@ -269,26 +271,90 @@ module tg_mem
   assign cmd_rd.rsp_valid = rst_n && rsp_valid;
 
   // ==========================================================================
+  // Stream beats
+  // ==========================================================================
+  // A stream beat takes one more stage here. Its line is held once per port,
+  // and its destination fields are held by every stream, so that no flop
+  // drives the present bits and write ports of all the streams.
+  always_comb begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      stream_beat[p] = beat_valid[p] && (beat[p].dest.kind == DEST_STREAM);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      if (stream_beat[p]) begin
+        stream_line[p] <= {beat[p].err, beat[p].data};
+      end
+    end
+  end
+
+  // ==========================================================================
   // Stream prefetch
   // ==========================================================================
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [STREAMS-1:0] open_ok;
-    logic [STREAMS-1:0] data_valid;
-    logic               open_fire;
+    logic         [STREAMS-1:0] open_ok;
+    logic         [STREAMS-1:0] data_valid;
+    logic                       held_valid;
+    stream_open_t               held;
+    logic                       held_close;
+    logic                       open_fire;
 
-    assign open_fire               = stream[lane].open_valid && stream[lane].open_ready;
-    assign stream[lane].open_ready = rst_n && open_ok[stream[lane].open.stream];
+    // Open request register
+    // An open waits here until its stream is idle, so open_ready comes from a
+    // flop. A close of the named stream cancels a waiting open.
+    assign held_close              = stream[lane].close[held.stream];
+    assign open_fire               = held_valid && open_ok[held.stream] && !held_close;
+    assign stream[lane].open_ready = rst_n && !held_valid;
     assign stream[lane].data_valid = rst_n ? data_valid : '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_valid <= 1'b0;
+      end else if (held_valid) begin
+        held_valid <= !(open_fire || held_close);
+      end else begin
+        held_valid <= stream[lane].open_valid && stream[lane].open_ready;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!held_valid) begin
+        held <= stream[lane].open;
+      end
+    end
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream
       localparam int SID = lane * STREAMS + s;
 
-      logic [READ_PORTS-1:0] wr_valid;
+      logic         [READ_PORTS-1:0] wr_valid;
+      stream_beat_t [READ_PORTS-1:0] wr_beat;
+      logic         [READ_PORTS-1:0] wr_mine;
 
       always_comb begin
         for (int p = 0; p < READ_PORTS; p++) begin
-          wr_valid[p] = beat_valid[p] && (beat[p].dest.kind == DEST_STREAM) &&
-                        (beat[p].dest.sid == SID_W'(SID));
+          wr_mine[p] = stream_beat[p] && (beat[p].dest.sid == SID_W'(SID));
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          wr_valid <= '0;
+        end else begin
+          wr_valid <= wr_mine;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        for (int p = 0; p < READ_PORTS; p++) begin
+          if (wr_mine[p]) begin
+            wr_beat[p] <= '{
+                last: beat[p].last,
+                gen: beat[p].dest.gen,
+                index: beat[p].dest.index
+            };
+          end
         end
       end
 
@@ -297,8 +363,8 @@ module tg_mem
       tg_mem_stream u_stream (
           .clk       (clk),
           .rst_n     (rst_n),
-          .open_fire (open_fire && (stream[lane].open.stream == STREAM_W'(s))),
-          .open      (stream[lane].open),
+          .open_fire (open_fire && (held.stream == STREAM_W'(s))),
+          .open      (held),
           .open_ok   (open_ok[s]),
           .close     (stream[lane].close[s]),
           .pending   (pending[SID]),
@@ -308,7 +374,8 @@ module tg_mem
           .issue_port(stream_port),
           .issue_len (cand.len),
           .wr_valid  (wr_valid),
-          .wr_beat   (beat),
+          .wr_beat   (wr_beat),
+          .wr_line   (stream_line),
           .data_valid(data_valid[s]),
           .data_ready(stream[lane].data_ready[s]),
           .data_err  (stream[lane].data_err[s]),

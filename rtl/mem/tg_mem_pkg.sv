@@ -81,4 +81,10 @@ package tg_mem_pkg;
     logic [LINE_W-1:0] data;
   } beat_t;
 
+  typedef struct packed {
+    logic              last;
+    logic [GEN_W-1:0]  gen;
+    logic [PART_W-1:0] index;
+  } stream_beat_t;
+
 endpackage

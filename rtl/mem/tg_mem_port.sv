@@ -72,6 +72,9 @@ module tg_mem_port
   beat_t                              s2_beat;
 
   logic                               land_push;
+  logic                               land_valid;
+  logic                               land_ready;
+  fill_t                              land_fill;
   logic  [LAND_CNT_W-1:0]             land_count;
   logic  [LAND_CNT_W+1:0]             land_claim;
 
@@ -217,10 +220,25 @@ module tg_mem_port
       .in_ready (),
       // verilator lint_on PINCONNECTEMPTY
       .in_data  ({s2_beat.dest.bank, s2_beat.dest.mshr, s2_beat.err, s2_beat.data}),
+      .out_valid(land_valid),
+      .out_ready(land_ready),
+      .out_data (land_fill),
+      .count    (land_count)
+  );
+
+  // The fill channel leaves from flops, because the cache's fill_ready is
+  // combinational from fill_valid and the fill's bank.
+  tg_skid #(
+      .WIDTH($bits(fill_t))
+  ) u_fill_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (land_valid),
+      .in_ready (land_ready),
+      .in_data  (land_fill),
       .out_valid(fill_valid),
       .out_ready(fill_ready),
-      .out_data (fill),
-      .count    (land_count)
+      .out_data (fill)
   );
 
 endmodule

@@ -27,8 +27,9 @@ module tg_mem_stream
     input  logic        [ LEN_W-1:0] issue_len,
 
     // Beats from the ports
-    input logic  [READ_PORTS-1:0] wr_valid,
-    input beat_t [READ_PORTS-1:0] wr_beat,
+    input logic         [READ_PORTS-1:0]           wr_valid,
+    input stream_beat_t [READ_PORTS-1:0]           wr_beat,
+    input logic         [READ_PORTS-1:0][LINE_W:0] wr_line,
 
     // Delivery
     output logic              data_valid,
@@ -139,7 +140,7 @@ module tg_mem_stream
     done = '0;
     for (int g = 0; g < GENS; g++) begin
       for (int p = 0; p < READ_PORTS; p++) begin
-        if (wr_valid[p] && wr_beat[p].last && (wr_beat[p].dest.gen == GEN_W'(g))) begin
+        if (wr_valid[p] && wr_beat[p].last && (wr_beat[p].gen == GEN_W'(g))) begin
           done[g] = done[g] + 1'b1;
         end
       end
@@ -162,7 +163,7 @@ module tg_mem_stream
   // flight, so beats are taken only while the stream is active.
   always_comb begin
     for (int p = 0; p < READ_PORTS; p++) begin
-      accept[p] = active && wr_valid[p] && (wr_beat[p].dest.gen == gen);
+      accept[p] = active && wr_valid[p] && (wr_beat[p].gen == gen);
     end
   end
 
@@ -212,7 +213,7 @@ module tg_mem_stream
         used[p] <= used[p] + ((issue && (issue_port == PORT_W'(p))) ? USED_W'(issue_lines) : '0) -
                    USED_W'(read_go && (order_head.port == PORT_W'(p)));
         if (accept[p]) begin
-          present[p][wr_beat[p].dest.index] <= 1'b1;
+          present[p][wr_beat[p].index] <= 1'b1;
         end
       end
 
@@ -266,8 +267,8 @@ module tg_mem_stream
     ) u_buffer (
         .clk  (clk),
         .we   (accept[p]),
-        .waddr(wr_beat[p].dest.index),
-        .wdata({wr_beat[p].err, wr_beat[p].data}),
+        .waddr(wr_beat[p].index),
+        .wdata(wr_line[p]),
         .re   (read_go && (order_head.port == PORT_W'(p))),
         .raddr(rd_ptr[p]),
         .rdata(part_rdata[p])
