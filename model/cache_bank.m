@@ -7,13 +7,18 @@
 -- ============================================================================
 const
   LANES     : 2;
-  TAGS      : 2;
+  TAGS      : 1;
   TAGS_LAST : 1;
   LINES     : 2;
-  WAYS      : 1;
+  WAYS      : 2;
   MSHRS     : 2;
-  WAITERS   : 2;
+  WAITERS   : 1;
   RSP_DEPTH : 2;
+
+  -- Planted fault, false in make model: a fill takes its set's tag word when
+  -- it arrives and writes it back in one S0 slot, so the next fill can read
+  -- the word before the write lands.
+  EARLY_READ : false;
 
   ISSUES    : TAGS * LINES;
   FILLS     : 2 * MSHRS;
@@ -51,7 +56,6 @@ type
     mshr    : mshr_t;
     way     : way_t;
     fdata   : line_t;
-    tags    : array [way_t] of line_t;
     vsnap   : array [way_t] of boolean;
     hit     : boolean;
     match   : array [mshr_t] of boolean;
@@ -87,19 +91,35 @@ var
   ir       : array [lane_t] of record valid : boolean; tag : tag_t; line : line_t; end;
   rr       : lane_t;
 
-  -- fill register
-  fr       : record valid : boolean; mshr : mshr_t; err : boolean; line : line_t; data : line_t; end;
+  -- fill register, in its tag read (write false) or tag write cycle
+  fr       : record
+               valid : boolean;
+               write : boolean;
+               mshr  : mshr_t;
+               err   : boolean;
+               line  : line_t;
+               data  : line_t;
+               word  : array [way_t] of line_t;
+             end;
 
   -- pipeline S1 to S3 (S0 is the issue cycle itself)
   s1       : stage_t;
   s2       : stage_t;
   s3       : stage_t;
 
-  -- tag and data RAMs, valid bits, replacement
+  -- tag and data RAMs, valid bits, replacement. The tag RAM holds one word
+  -- of every way. tagout is its read data, valid in the cycle after a read.
   tagram   : array [way_t] of line_t;
+  tagout   : array [way_t] of line_t;
   vbit     : array [way_t] of boolean;
   dataram  : array [way_t] of line_t;
   plru     : way_t;
+
+  -- tag of each valid way as its own fill installed it, never read back
+  owner    : array [way_t] of line_t;
+
+  -- invalidate pulse seen, clear waits for a drained bank
+  inv      : boolean;
 
   -- MSHRs, last allocation, replay engine, miss register
   mshr     : mshr_table_t;
@@ -138,7 +158,7 @@ end;
 -- Lane whose request enters S0 this cycle, or LANES for none.
 function Granted() : 0..LANES;
 begin
-  if fr.valid | !Credit() | rp.busy then
+  if inv | fr.valid | !Credit() | rp.busy then
     return LANES;
   endif;
   for k : lane_t do
@@ -158,10 +178,22 @@ begin
   return !req[l][t].busy & (!ir[l].valid | Granted() = l);
 end;
 
+-- A fill is taken while the fill register is empty or in its write cycle.
 function FillOk(f : fillsel_t) : boolean;
 begin
   if f = 0 then return true; endif;
-  return mem[(f - 1) / 2].busy;
+  return mem[(f - 1) / 2].busy & (!fr.valid | fr.write);
+end;
+
+function Drained() : boolean;
+begin
+  if fr.valid | s1.valid | s2.valid | s3.valid | qn != 0 | mr.valid | rp.busy then
+    return false;
+  endif;
+  for k : mshr_t do
+    if mshr[k].state != M_FREE then return false; endif;
+  endfor;
+  return true;
 end;
 
 -- ============================================================================
@@ -177,8 +209,11 @@ var
   oa_mshr  : mshr_t;
   oqn      : qcount_t;
   oplru    : way_t;
+  otag     : array [way_t] of line_t;
+  otagram  : array [way_t] of line_t;
+  word     : array [way_t] of line_t;
   g        : 0..LANES;
-  issue_op : 0..3;
+  issue_op : 0..4;
   n1       : stage_t;
   n2       : stage_t;
   n3       : stage_t;
@@ -197,6 +232,17 @@ var
   fm       : mshr_t;
   ferr     : boolean;
 begin
+  -- Invalidate: clear valid bits and replacement once the bank has drained.
+  -- The drain covers the fill register, so no tag read-modify-write is open.
+  if inv & Drained() then
+    for k : way_t do
+      vbit[k] := false;
+    endfor;
+    undefine owner;
+    plru := 0;
+    inv := false;
+  endif;
+
   om := mshr;
   o1 := s1;
   o2 := s2;
@@ -205,14 +251,20 @@ begin
   if oa_valid then oa_mshr := alloc.mshr; else undefine oa_mshr; endif;
   oqn := qn;
   oplru := plru;
+  otag := tagout;
+  otagram := tagram;
+  undefine tagout;
   g := Granted();
   fill_touch := false;
   hit_touch := false;
   undefine fill_way;
   undefine hit_way;
 
-  -- S0 choice: fill, then replay, then lane lookup, each needing a response credit
-  if fr.valid then
+  -- S0 choice: fill read or write, then replay, then lane lookup, the last two
+  -- needing a response credit
+  if fr.valid & !fr.write then
+    issue_op := 4;
+  elsif fr.valid then
     issue_op := 1;
   elsif rp.busy & Credit() then
     issue_op := 2;
@@ -379,7 +431,7 @@ begin
         hits := 0;
         for k : way_t do
           if o1.vsnap[k] then
-            if o1.tags[k] = o1.line then
+            if otag[k] = o1.line then
               hits := hits + 1;
               n2.way := k;
             endif;
@@ -401,7 +453,11 @@ begin
   -- S0: issue one operation
   -- --------------------------------------------------------------------------
   ClearStage(n1);
-  if issue_op = 1 then
+  if issue_op = 4 then
+    -- tag read of the fill, which keeps S0 for its write in the next cycle
+    tagout := tagram;
+    fr.write := true;
+  elsif issue_op = 1 then
     n1.valid := true;
     n1.op := OP_FILL;
     n1.mshr := fr.mshr;
@@ -423,14 +479,23 @@ begin
       if !found then
         victim := oplru;
       endif;
-      tagram[victim] := fr.line;
+      if EARLY_READ then
+        word := fr.word;
+      else
+        word := otag;
+      endif;
+      word[victim] := fr.line;
+      tagram := word;
       vbit[victim] := true;
+      owner[victim] := fr.line;
       n1.way := victim;
       n1.fdata := fr.data;
       fill_touch := true;
       fill_way := victim;
     endif;
     fr.valid := false;
+    undefine fr.write;
+    undefine fr.word;
     undefine fr.mshr;
     undefine fr.err;
     undefine fr.line;
@@ -468,11 +533,9 @@ begin
       rr := (g + 1) % LANES;
     endif;
     if !n1.err then
+      tagout := tagram;
       for k : way_t do
         n1.vsnap[k] := vbit[k];
-        if vbit[k] then
-          n1.tags[k] := tagram[k];
-        endif;
       endfor;
     endif;
   endif;
@@ -546,6 +609,10 @@ begin
       error "fill arrives for an MSHR that is not pending";
     endif;
     fr.valid := true;
+    fr.write := ferr | EARLY_READ;
+    if EARLY_READ then
+      fr.word := otagram;
+    endif;
     fr.mshr := fm;
     fr.err := ferr;
     fr.line := om[fm].line;
@@ -600,6 +667,14 @@ ruleset i0 : issue_t; i1 : issue_t; f : fillsel_t; accept : boolean; pop : boole
   end;
 end;
 
+-- A pulse on invalidate, between two clocks, while none is pending
+rule "invalidate"
+  !inv
+==>
+begin
+  inv := true;
+end;
+
 -- ============================================================================
 -- Reset
 -- ============================================================================
@@ -608,6 +683,8 @@ begin
   undefine ir;
   undefine fr;
   undefine tagram;
+  undefine tagout;
+  undefine owner;
   undefine dataram;
   undefine mshr;
   undefine alloc;
@@ -632,6 +709,7 @@ begin
     vbit[w] := false;
   endfor;
   plru := 0;
+  inv := false;
   for m : mshr_t do
     mshr[m].state := M_FREE;
     mshr[m].count := 0;
@@ -652,6 +730,11 @@ invariant "no two valid ways hold one line"
     forall b : way_t do
       (a != b & vbit[a] & vbit[b]) -> tagram[a] != tagram[b]
     end
+  end;
+
+invariant "every valid way holds the tag of its own fill"
+  forall a : way_t do
+    vbit[a] -> (!isundefined(tagram[a]) & tagram[a] = owner[a])
   end;
 
 invariant "at most one pending MSHR per line"

@@ -10,8 +10,8 @@ lanes and tg_mem. It has CACHE_BANKS = 16 banks chosen by line address bits
 [3:0] (byte address bits [9:6]). Each bank holds CACHE_SETS sets of
 CACHE_WAYS = 8 ways with tree pseudo-LRU replacement, CACHE_MSHRS = 16 miss
 status registers with up to MSHR_WAITERS = 4 waiters each, and its own
-one-port tag and data RAMs, so each bank starts one lookup or one fill per
-cycle. A crossbar registered on both sides takes one request per lane per
+one-port tag and data RAMs, so each bank starts one lookup per cycle or one
+fill per two cycles. A crossbar registered on both sides takes one request per lane per
 cycle and returns one response per lane per cycle.
 
 A lookup that hits returns the line six cycles after its request handshake.
@@ -79,15 +79,18 @@ SET_W          log2(SETS) (6, 3)              Set bits, line address above the
                                               bank bits
 TAG_W          LINE_ADDR_W - 4 - SET_W        Tag bits (32, 35)
 RSP_DEPTH      4                              Response queue entries per bank
-Tag RAM        8 per bank, SETS x TAG_W       One per way, so a fill writes
-                                              its way alone
+Tag RAM        1 per bank, SETS x 8*TAG_W     One word holds every way of a
+                                              set
 Data RAM       1 per bank, SETS*8 x 512       Address {set, way}
 ============== ============================== =================================
 
 The valid bits and the pseudo-LRU trees (7 bits per set) are flops, so a fill
 can choose its victim and the invalidate walk can clear a bank in one cycle.
-The MSHR table is flops as well. The one-port RAMs have no write mask, which
-is why the tags are split by way.
+The MSHR table is flops as well. The RAM wrapper places the tag RAM in one
+fakeram7_64x256 macro per bank in the default build (64 x 256 bits) and in
+flops in the 64 KiB builds (8 x 280 bits, under the wrapper's 4,096-bit
+threshold). The RAMs have no write mask, so a fill rewrites the whole tag word
+of its set (section 3.4).
 
 3 Bank pipeline
 ===============
@@ -104,9 +107,9 @@ Stage     Cycle Contents
 ========= ===== ===============================================================
 IR        0     Request handshake into the lane's input register
 S0        1     Bank choice among lanes (round robin), priority fill, replay,
-                lookup, response credit check. Tag RAM read of the set, or tag
-                write of the fill's victim. Valid bit snapshot. Victim choice,
-                valid bit and pseudo-LRU update of a fill
+                lookup, response credit check. Tag word read of the set, or a
+                fill's tag word read or write. Valid bit snapshot. Victim
+                choice, valid bit and pseudo-LRU update of a fill
 S1        2     Eight tag compares against the snapshot, sixteen MSHR line
                 compares, line compare with the operation in S2
 S2        3     Data RAM read of the hit way, or data RAM write of a fill.
@@ -119,19 +122,23 @@ Lane      6     ``rsp_valid`` and the response at the lane port
 ========= ===== ===============================================================
 
 The hit latency is therefore six cycles. A fill arrives in the fill register
-(FR) in the cycle it is taken, together with its MSHR's line, and issues in S0
-in the next cycle. An MSHR allocated in S2 loads the bank's miss register in
+(FR) in the cycle it is taken, together with its MSHR's line. It reads its
+set's tag word in S0 in the next cycle and writes the word back in S0 in the
+cycle after, from where it moves down the pipeline like any operation. A fill
+with a memory error writes no tag, so it skips the read and issues in the
+cycle after it arrives. An MSHR allocated in S2 loads the bank's miss register in
 the next cycle and a miss channel register in the cycle after, so the miss is
 on ``miss_valid`` three cycles after S2 at the earliest.
 
 3.2 Issue rules
 ---------------
 
-S0 takes a fill if one is in FR, otherwise the next waiter of the replay
-engine, otherwise a lane lookup. Because a fill always issues in the cycle
-after it arrives, FR is always free, and a fill is accepted at once unless two
-fill channels target the bank in the same cycle. Those are taken one per cycle
-in round-robin order over the channels.
+S0 takes a fill if one is in FR, in its read or its write cycle, otherwise
+the next waiter of the replay engine, otherwise a lane lookup. A bank takes a
+new fill while FR is empty or in its write cycle (``fill_ready`` of the bank,
+from flops), so a fill is held for at most one cycle by its own bank and a
+bank installs at most one line every two cycles. Fill channels that target
+one bank in the same cycle are taken one per cycle in round-robin order.
 
 A lookup or a replay takes a response credit in S0, and gives it back when
 its response leaves the response queue. It issues only while the operations
@@ -176,10 +183,41 @@ Rule Case                                          Outcome
 6    A waiter is replayed after the line was       The replay is an ordinary lookup. It
      evicted again                                 misses and joins, allocates or retries
                                                    like a new request.
+7    Two fills of one set arrive in consecutive    A fill holds S0 from its tag word read
+     cycles, or a lookup or an invalidate meets a  to its write, so no other operation
+     fill between its tag word read and write      reaches the tag RAM in between. The
+                                                   second fill reads the word that the
+                                                   first wrote. An invalidate clears only
+                                                   a drained bank, with FR empty.
 ==== ============================================= ==========================================
 
 Two lookups of one line that meet in a bank are answered in any order. A
 line is never held in two ways of a set and never has two pending MSHRs.
+
+3.4 Tag word update
+-------------------
+
+A fill builds its new tag word from the RAM's read data of the cycle before,
+with the victim way's tag replaced by the fill's tag, and writes it in one
+cycle. The victim is chosen in the write cycle from the valid bits and the
+pseudo-LRU tree, so it sees a hit's touch of that cycle exactly as before the
+tag word was introduced (rule 5). The valid bit of the victim is set in the
+same cycle as the tag word is written. The read data is used only in the
+cycle right after the read, and the RAM output is never relied on to hold
+past it.
+
+The valid bits stay in flops. They are read by every lookup together with the
+tag word, cleared in one cycle by the invalidate, and set by the fill's write,
+so the tag RAM never needs a write for an invalidate or a reset. A way whose
+valid bit is low may hold any tag.
+
+Two other orders were rejected. A fill that took its set's word when it
+arrived and wrote it in one S0 slot would keep one fill per cycle, but the
+next fill of the same set would read the word before the first write landed
+and drop that fill's tag (the planted fault of section 6). Freeing S0 between
+the read and the write would let a second fill read the set in between with
+the same result, and would need a second fill register. Holding S0 costs one
+slot per fill, which the bank would otherwise give to a lookup or a replay.
 
 4 MSHRs and waiters
 ===================
@@ -266,8 +304,9 @@ arrive afterwards, which holds because tg_mem is reset with the cache.
 ================
 
 model/cache_bank.m models one bank's pipeline cycle by cycle: the lane input
-registers and bank arbitration, FR, S1 to S3, the tag and data RAMs, valid
-bits, replacement, the MSHR table with the last-allocation bypass, the replay
+registers and bank arbitration, FR with its tag word read and write cycles,
+S1 to S3, the tag RAM with its read data, the data RAM, valid bits,
+replacement, the invalidate, the MSHR table with the last-allocation bypass, the replay
 engine, the miss register and the response queue with its credits. The
 memory returns any sent miss at any later cycle, with or without an error.
 The crossbar may hold the queue head in any cycle. The lanes issue at any
@@ -277,31 +316,49 @@ below.
 ================== =====
 Item               Size
 ================== =====
-Lanes              2 (two tags and one tag)
+Lanes              2 (one tag each)
 Lines, all in one  2
 set
-Ways               1
+Ways               2
 MSHRs              2
-Waiter slots       2
+Waiter slots       1
 Response queue     2
 ================== =====
 
+Two ways and two MSHRs are the smallest size at which two fills of one set
+can be in flight together, which is where a lost tag word update would show.
+One tag per lane and one waiter slot keep the liveness proof short, and a
+second request of a pending line still meets a full waiter list.
+
 It checks that every response is for an outstanding request and carries the
 requested line's data, that MEMERR answers only a request that an error fill
-could reach, that no line is installed while a valid way holds it, that no
-line has two pending MSHRs, that every busy MSHR has a waiter, that a fill
+could reach, that no line is installed while a valid way holds it, that every
+valid way holds the tag that its own fill installed, that no line has two
+pending MSHRs, that every busy MSHR has a waiter, that a fill
 finds its MSHR pending and sent, that the response queue never overflows, and
 (as a liveness property) that from every state all outstanding requests can
-be answered, so the bank cannot deadlock. It explores 326,391 states and runs
-in about 140 seconds on eight threads, most of it in the liveness proof. No
+be answered, so the bank cannot deadlock. It explores 204,522 states and runs
+in about 40 seconds on eight threads, most of it in the liveness proof. No
 error is found.
 
-The model leaves out invalidate, reset, the query field, fairness among more
-than two lanes, the miss channel allocator and the other banks (their
-contention appears only as the held queue head). With one way the replacement
-choice is trivial.
+The model leaves out reset, the query field, fairness among more than two
+lanes, the miss channel allocator and the other banks (their contention
+appears only as the held queue head). The read data of the tag RAM is
+undefined except in the cycle after a read, which is stricter than the
+macro. With two lines in two ways no line is ever evicted, so replacement
+under a full set is covered only by the earlier runs below.
 
-Two further runs were made with changed constants, outside ``make model``.
+The constant EARLY_READ plants the rejected order of section 3.4, in which a
+fill takes the tag word when it arrives and writes it in one slot. The model
+then fails within 390 states: two fills of the set arrive in consecutive
+cycles, the second writes the word that it read before the first write, and
+the first fill's way is left valid without its tag.
+
+The runs below were made on the model before the tag word was introduced,
+when each way had its own tag RAM, and were not repeated. The first was the
+``make model`` run at that time. It explored 326,391 states with two tags on
+one lane, one way and two waiter slots, and found no error. Two further runs
+were made with changed constants, outside ``make model``.
 With three lines, two ways and one tag per lane (LINES = 3, WAYS = 2,
 TAGS = 1), the model explores 186,082 states in 36 seconds and finds no
 error, which covers replacement and two fills meeting in one set but not a
@@ -310,7 +367,8 @@ property holds over about 4.0 million states (about ten minutes on eight
 threads), but the liveness proof did not finish within fifteen minutes, so
 that run decides nothing about deadlock.
 
-The design was checked by removing each rule in turn. Each removal gave a
+On that earlier model the design was also checked by removing each rule in
+turn. Each removal gave a
 counterexample, and each became a directed phase of the testbench.
 
 ==================================== ============================================ ==========================
@@ -379,8 +437,14 @@ a_tag_free                 A lane does not reuse a tag before its response
 a_response_known           Every response is for an outstanding tag, so a
                            request gets at most one response
 a_invalidate_holds         No request is taken during an invalidate
-a_fill_taken, a_fill_one   A fill without a bank conflict is taken at once, and a
-                           bank with fills takes exactly one
+a_fill_taken, a_fill_one   A fill without a bank conflict is taken at once by a
+                           bank whose FR is free, and such a bank with fills takes
+                           exactly one
+a_fill_register_frees      A bank refuses fills for one cycle at most
+a_fill_when_ready,         A bank is offered a fill only while FR is free, and a
+a_fill_read_write          fill's tag word read is followed by its write
+a_tag_word_kept            A fill's tag word keeps the tag of every other valid
+                           way, against shadow tags of the installs
 a_fill_expected,           A fill answers an open miss, and no MSHR has two misses
 a_miss_new                 open
 a_ready_reset,             Readies and valids are low in reset
@@ -409,12 +473,31 @@ other channels target in the same cycle. A first version of the miss channel
 allocator, which ranked all sixteen banks in one cycle, missed the clock by
 about 0.9 ns and was replaced by the rotating groups of section 5.
 
-Each bank holds 8 x SETS x TAG_W tag bits, which the RAM wrapper places in
-flops in every shipped build (2,048 bits per way at 64 sets), so the default
-build has about 262,000 tag flops. The pnr build's unit synthesized to about
-456,000 cells, 124,000 of them registers, which is past the size that the
-layout flow takes whole.
+The table below gives the synthesis figures at 1739 ps before and after the
+tags moved from one RAM per way into one tag word RAM per bank. Slack is the
+netlist's timing at the slow corner.
+
+=========================== ========= ========= ====== ==========
+Block                       Cells     Registers Macros Slack (ps)
+=========================== ========= ========= ====== ==========
+One bank, default, before   84,465    22,908    4      -145.5
+One bank, default, after    26,072    6,270     5      -147.3
+Unit, pnr build, before     485,725   123,769   32     -845.1
+Unit, pnr build, after      486,972   123,785   32     -840.2
+=========================== ========= ========= ====== ==========
+
+In the default build each bank loses 16,384 tag flops and their read
+registers to one fakeram7_64x256, so the whole unit holds about 266,000 fewer
+registers. The 64 KiB builds keep their 2,240 tag bits per bank in flops, so
+the pnr build's figures barely move. Neither bank's worst path is in the tag
+logic. Before the change it ran from ``lookup_line`` into the tag RAM flops,
+and after it runs from ``invalidate`` into the pseudo-LRU flops and through
+the replay engine's MSHR pointer, both of which fail the clock by about
+0.15 ns and are still to be fixed. The estimate quoted above for the pnr
+build no longer holds for the unit as it stands. Its netlist misses the clock
+by about 0.84 ns both before and after this change, on the fill channel paths
+into ``fill_ready`` and into the fill register's line.
 
 A waiter's response costs one more pass through the pipeline after its fill,
-so a waiter is answered about ten cycles after its fill is taken, and the
+so a waiter is answered about eleven cycles after its fill is taken, and the
 waiters of one MSHR leave one per cycle.

@@ -16,6 +16,7 @@ bind tg_cache tg_cache_chk u_chk (
     .fill_valid     (fill.fill_valid),
     .fill_ready     (fill.fill_ready),
     .fill           (fill.fill),
+    .bank_fill_ready(bank_fill_ready),
     .invalidate     (csr.invalidate),
     .invalidate_busy(csr.invalidate_busy)
 );
@@ -30,8 +31,12 @@ bind tg_cache_bank tg_cache_bank_chk #(
     .fr_line   (fr_line),
     .victim    (victim),
     .valid_bits(valid_bits),
+    .tag_wdata (tag_wdata),
+    .fill_ready(fill_ready),
     .fill_valid(fill_valid),
     .fill_mshr (fill_mshr),
+    .fill_read (fill_read),
+    .fill_write(take_fill),
     .push      (s3_valid && s3_respond),
     .rsp_count (rsp_count),
     .mshr_state(u_mshr.state),

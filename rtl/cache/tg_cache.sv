@@ -29,6 +29,7 @@ module tg_cache
   logic       [CACHE_BANKS-1:0]                 bank_lookup_valid;
   logic       [CACHE_BANKS-1:0][    LANE_W-1:0] bank_lookup_lane;
   line_req_t  [CACHE_BANKS-1:0]                 bank_lookup_req;
+  logic       [CACHE_BANKS-1:0]                 bank_fill_ready;
   logic       [CACHE_BANKS-1:0]                 bank_fill_valid;
   logic       [CACHE_BANKS-1:0][    PORT_W-1:0] bank_fill_channel;
   logic       [CACHE_BANKS-1:0]                 bank_mem_valid;
@@ -161,7 +162,7 @@ module tg_cache
         logic [PORT_W-1:0] c;
         c = fill_ptr[b] + PORT_W'(k);
         if (fill.fill_valid[c] && fill.fill[c].bank == BANK_W'(b)) begin
-          bank_fill_valid[b]   = running;
+          bank_fill_valid[b]   = running && bank_fill_ready[b];
           bank_fill_channel[b] = c;
         end
       end
@@ -197,6 +198,7 @@ module tg_cache
         .lookup_tag  (bank_lookup_req[b].tag),
         .lookup_query(bank_lookup_req[b].query),
         .lookup_line (bank_lookup_req[b].line[LINE_ADDR_W-1:BANK_W]),
+        .fill_ready  (bank_fill_ready[b]),
         .fill_valid  (bank_fill_valid[b]),
         .fill_mshr   (fill.fill[bank_fill_channel[b]].mshr),
         .fill_err    (fill.fill[bank_fill_channel[b]].err),

@@ -9,7 +9,8 @@ module tg_cache_bank
     parameter  int RSP_DEPTH = 4,
     localparam int SET_W     = $clog2(SETS),
     localparam int LOCAL_W   = LINE_ADDR_W - BANK_W,
-    localparam int TAG_W     = LOCAL_W - SET_W
+    localparam int TAG_W     = LOCAL_W - SET_W,
+    localparam int WORD_W    = CACHE_WAYS * TAG_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,11 +23,12 @@ module tg_cache_bank
     input  logic [     QID_W-1:0] lookup_query,
     input  logic [   LOCAL_W-1:0] lookup_line,
 
-    // Fills, always taken
-    input logic              fill_valid,
-    input logic [MSHR_W-1:0] fill_mshr,
-    input logic              fill_err,
-    input logic [LINE_W-1:0] fill_data,
+    // Fills, taken while fill_ready is high
+    output logic              fill_ready,
+    input  logic              fill_valid,
+    input  logic [MSHR_W-1:0] fill_mshr,
+    input  logic              fill_err,
+    input  logic [LINE_W-1:0] fill_data,
 
     // Misses to the channel allocator
     output logic               mem_valid,
@@ -87,6 +89,7 @@ module tg_cache_bank
 
   // Fill register
   logic                                           fr_valid;
+  logic                                           fr_write;
   logic [             MSHR_W-1:0]                 fr_mshr;
   logic                                           fr_err;
   logic [            LOCAL_W-1:0]                 fr_line;
@@ -142,6 +145,7 @@ module tg_cache_bank
 
   // RAM and queue connections
   logic [         CACHE_WAYS-1:0][     TAG_W-1:0] tag_rdata;
+  logic [         CACHE_WAYS-1:0][     TAG_W-1:0] tag_wdata;
   logic [             LINE_W-1:0]                 data_rdata;
   logic [$clog2(RSP_DEPTH+1)-1:0]                 rsp_count;
   logic [              RSP_W-1:0]                 rsp_in_data;
@@ -151,6 +155,7 @@ module tg_cache_bank
   // S0: issue a fill, a replay or a lookup
   // ==========================================================================
   logic                                           credit_ok;
+  logic                                           fill_read;
   logic                                           take_fill;
   logic                                           take_replay;
   logic                                           take_lookup;
@@ -174,7 +179,8 @@ module tg_cache_bank
     credit_ok = used < CREDIT_W'(RSP_DEPTH);
   end
 
-  assign take_fill    = fr_valid;
+  assign fill_read    = fr_valid && !fr_write;
+  assign take_fill    = fr_valid && fr_write;
   assign lookup_ready = !fr_valid && !replay_valid && credit_ok;
   assign take_replay  = !fr_valid && replay_valid && credit_ok;
   assign take_lookup  = lookup_ready && lookup_valid;
@@ -195,7 +201,7 @@ module tg_cache_bank
       s0_line  = lookup_line;
       s0_err   = 1'b0;
     end
-    s0_set = take_fill ? fr_line[SET_W-1:0] : s0_line[SET_W-1:0];
+    s0_set = fr_valid ? fr_line[SET_W-1:0] : s0_line[SET_W-1:0];
   end
 
   // Victim: first invalid way, else the tree's choice
@@ -210,22 +216,25 @@ module tg_cache_bank
     end
   end
 
-  // Tag RAMs, one per way, so that a fill writes its way alone
-  for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_tag
-    logic tag_ce;
-    assign tag_ce = (install && victim == WAY_W'(w)) || ((take_replay || take_lookup) && !s0_err);
-    tg_ram_1p #(
-        .WORDS(SETS),
-        .WIDTH(TAG_W)
-    ) u_tag_ram (
-        .clk  (clk),
-        .ce   (tag_ce),
-        .we   (take_fill),
-        .addr (s0_set),
-        .wdata(fr_line[LOCAL_W-1:SET_W]),
-        .rdata(tag_rdata[w])
-    );
+  // Tag word of the fill: the set as read in the last cycle, victim replaced
+  always_comb begin
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      tag_wdata[w] = (victim == WAY_W'(w)) ? fr_line[LOCAL_W-1:SET_W] : tag_rdata[w];
+    end
   end
+
+  // One tag word per set holds every way
+  tg_ram_1p #(
+      .WORDS(SETS),
+      .WIDTH(WORD_W)
+  ) u_tag_ram (
+      .clk  (clk),
+      .ce   (install || fill_read || ((take_replay || take_lookup) && !s0_err)),
+      .we   (install),
+      .addr (s0_set),
+      .wdata(tag_wdata),
+      .rdata(tag_rdata)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,13 +260,24 @@ module tg_cache_bank
   // ==========================================================================
   // Fill register
   // ==========================================================================
-  // A fill issues in the cycle after it arrives, ahead of everything else,
-  // so the register is always free for the next one.
+  // A fill holds S0 for two cycles, reading its set's tag word and then
+  // writing it back with the victim way replaced. Nothing else reaches the
+  // tag RAM in between, so no tag written or read meanwhile can be lost. An
+  // error fill installs nothing and skips the read.
+  assign fill_ready = !fr_valid || fr_write;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fr_valid <= 1'b0;
-    end else begin
-      fr_valid <= fill_valid;
+      fr_write <= 1'b0;
+    end else if (fill_valid) begin
+      fr_valid <= 1'b1;
+      fr_write <= fill_err;
+    end else if (fill_read) begin
+      fr_write <= 1'b1;
+    end else if (take_fill) begin
+      fr_valid <= 1'b0;
+      fr_write <= 1'b0;
     end
   end
 

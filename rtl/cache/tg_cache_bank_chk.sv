@@ -16,12 +16,18 @@ module tg_cache_bank_chk
     input logic rst_n,
 
     // Installs and valid bits
-    input logic                               install,
-    input logic [LOCAL_W-1:0]                 fr_line,
-    input logic [  WAY_W-1:0]                 victim,
-    input logic [   SETS-1:0][CACHE_WAYS-1:0] valid_bits,
-    input logic                               fill_valid,
-    input logic [ MSHR_W-1:0]                 fill_mshr,
+    input logic                                  install,
+    input logic [   LOCAL_W-1:0]                 fr_line,
+    input logic [     WAY_W-1:0]                 victim,
+    input logic [      SETS-1:0][CACHE_WAYS-1:0] valid_bits,
+    input logic [CACHE_WAYS-1:0][     TAG_W-1:0] tag_wdata,
+
+    // Fill register
+    input logic              fill_ready,
+    input logic              fill_valid,
+    input logic [MSHR_W-1:0] fill_mshr,
+    input logic              fill_read,
+    input logic              fill_write,
 
     // Response queue
     input logic                           push,
@@ -41,13 +47,19 @@ module tg_cache_bank_chk
   // ==========================================================================
   logic [SETS-1:0][CACHE_WAYS-1:0][TAG_W-1:0] shadow;
   logic                                       duplicate;
+  logic                                       stale;
 
   always_comb begin
     duplicate = 1'b0;
+    stale     = 1'b0;
     for (int w = 0; w < CACHE_WAYS; w++) begin
       if (WAY_W'(w) != victim && valid_bits[fr_line[SET_W-1:0]][w]
           && shadow[fr_line[SET_W-1:0]][w] == fr_line[LOCAL_W-1:SET_W]) begin
         duplicate = 1'b1;
+      end
+      if (WAY_W'(w) != victim && valid_bits[fr_line[SET_W-1:0]][w]
+          && tag_wdata[w] != shadow[fr_line[SET_W-1:0]][w]) begin
+        stale = 1'b1;
       end
     end
   end
@@ -62,12 +74,24 @@ module tg_cache_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) install |-> !duplicate)
   else $error("%m: line %h installed while another way of the set holds it", fr_line);
 
+  a_tag_word_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) install |-> !stale)
+  else $error("%m: install of line %h rewrites another valid way's tag", fr_line);
+
   // ==========================================================================
   // Response queue and fills
   // ==========================================================================
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> rsp_count < RSP_DEPTH)
   else $error("%m: response pushed into a full queue");
+
+  a_fill_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_ready)
+  else $error("%m: fill offered while the fill register is busy");
+
+  a_fill_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_read |=> fill_write)
+  else $error("%m: fill tag read not followed by its write");
 
   a_fill_pending :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> mshr_state[fill_mshr] == M_PENDING)

@@ -16,12 +16,13 @@ module tg_cache_chk
     input line_rsp_t [LANES-1:0] out_rsp,
 
     // Memory side
-    input logic  [READ_PORTS-1:0] miss_valid,
-    input logic  [READ_PORTS-1:0] miss_ready,
-    input miss_t [READ_PORTS-1:0] miss,
-    input logic  [READ_PORTS-1:0] fill_valid,
-    input logic  [READ_PORTS-1:0] fill_ready,
-    input fill_t [READ_PORTS-1:0] fill,
+    input logic  [ READ_PORTS-1:0] miss_valid,
+    input logic  [ READ_PORTS-1:0] miss_ready,
+    input miss_t [ READ_PORTS-1:0] miss,
+    input logic  [ READ_PORTS-1:0] fill_valid,
+    input logic  [ READ_PORTS-1:0] fill_ready,
+    input fill_t [ READ_PORTS-1:0] fill,
+    input logic  [CACHE_BANKS-1:0] bank_fill_ready,
 
     // Invalidate
     input logic invalidate,
@@ -116,8 +117,8 @@ module tg_cache_chk
 
     a_fill_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fill_valid[c] && !conflict && started |-> fill_ready[c])
-    else $error("%m: fill on channel %0d not taken without a bank conflict", c);
+        fill_valid[c] && !conflict && bank_fill_ready[fill[c].bank] && started |-> fill_ready[c])
+    else $error("%m: fill on channel %0d not taken by a free bank without a conflict", c);
 
     a_fill_expected :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,7 +140,14 @@ module tg_cache_chk
     else $error("%m: channel %0d active in reset", c);
   end
 
-  // One fill per bank per cycle, and a bank with fills takes one of them
+  // A bank's fill register is busy for one cycle at most
+  for (genvar b = 0; b < CACHE_BANKS; b++) begin : g_bank
+    a_fill_register_frees :
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_fill_ready[b] |=> bank_fill_ready[b])
+    else $error("%m: bank %0d refused fills for two cycles", b);
+  end
+
+  // One fill per bank per cycle, and a free bank with fills takes one of them
   always_ff @(posedge clk) begin
     logic [CACHE_BANKS-1:0]      offered;
     logic [CACHE_BANKS-1:0][2:0] taken;
@@ -154,7 +162,7 @@ module tg_cache_chk
     if (rst_n && started) begin
       for (int b = 0; b < CACHE_BANKS; b++) begin
         a_fill_one :
-        assert (!offered[b] || taken[b] == 3'd1)
+        assert (!offered[b] || taken[b] == 3'(bank_fill_ready[b]))
         else $error("%m: bank %0d took %0d fills", b, taken[b]);
       end
     end
