@@ -290,8 +290,8 @@ P1     tg_step                  Operand select from the frames of every depth
 P2     tg_step                  Operands registered. tg_seek, tg_isect and the list checkers start. Local stage 1
 P3     tg_step                  Unit stage 2. Local stage 2
 P4     tg_step                  Unit stage 3. Local stage 3
-P5     tg_step                  Write-back: frame and scratch write, next operation, result message, error event, count
-P6     tg_ctx                   Write-back record registered: summary update, result queue push, count add, error event
+P5     tg_step                  Write-back: frame and scratch write data, next operation, result message, error event, count
+P6     tg_ctx, tg_step          Write-back record registered: summary update, result queue push, count add, error event. Frame and scratch writes, with a write enable and address register for each RAM
 ====== ======================== ===============================================
 
 The local stages compute what tg_seek and tg_isect do not. They hold the upper
@@ -302,7 +302,7 @@ remainder), the first probes of a gallop, the relation size compares of a
 binding, the offset checks and the label bit selects. Each stage holds at most
 one 32-bit add or compare in series, apart from the 40-bit position adds.
 
-Because every frame RAM is read at PR and written at P5, and a context has one
+Because every frame RAM is read at PR and written at P6, and a context has one
 operation in flight, a read never meets a write of the same context. The
 summary is updated at P6, so the next operation of the context is picked at
 least one cycle after its frame write. Counts are added after P6 in two
@@ -540,6 +540,23 @@ The tg_step figure includes its write-back logic and its frame, scratch and
 pair buffer RAMs. With 32 contexts these map to 138 register file macros of
 64 words by 64 bits per lane: 21 for each of the six frame RAMs, 4 for the
 scratch RAM and 8 for the pair buffer. No layout was run.
+
+Every RAM of tg_step has its own read enable and read address register at PR
+and its own write enable and write address register at P6, so no flop drives
+the pins of more than one RAM (at most 21 macros). The whole lane
+(``make synth SYNTH_TOPS=tg_lane``, default build) gives the figures below,
+with the layout estimate and the timing of the written netlist as the
+synthesis flow defines them.
+
+============ ======= ======= =============== ===============
+Top          Cells   Macros  Estimate        Netlist
+============ ======= ======= =============== ===============
+tg_lane      169,195 138     8 ps            -207 ps
+============ ======= ======= =============== ===============
+
+The netlist figure still misses the clock by 207 ps. That path runs from the
+local pick pointer (``loc_last``) through the 32-way round-robin pick of a
+local operation and the credit select into the credit counters of tg_ctx.
 
 14 Limits of this release
 =========================

@@ -122,16 +122,21 @@ module tg_step
     pr_partner <= !step.half;
   end
 
-  frame_t   [ DEPTHS-1:0] frame_rd;
-  scratch_t               scratch_rd;
-  logic     [ LINE_W-1:0] partner_rd;
+  frame_t   [ DEPTHS-1:0]            frame_rd;
+  scratch_t                          scratch_rd;
+  logic     [ LINE_W-1:0]            partner_rd;
 
-  logic                   wr_frame;
-  logic     [LEVEL_W-1:0] wr_depth;
-  frame_t                 wr_data;
-  logic                   wr_scratch;
-  scratch_t               wr_scratch_data;
-  logic     [  CTX_W-1:0] wr_ctx;
+  logic                              wr_frame;
+  logic     [LEVEL_W-1:0]            wr_depth;
+  frame_t                            wr_data;
+  logic                              wr_scratch;
+  scratch_t                          wr_scratch_data;
+  logic     [  CTX_W-1:0]            wr_ctx;
+
+  (* keep *)logic     [   LEVELS:0]            pw_we;
+  (* keep *)logic     [   LEVELS:0][CTX_W-1:0] pw_addr;
+  frame_t                            pw_data;
+  scratch_t                          pw_scratch_data;
 
   for (genvar d = LEVELS; d < DEPTHS; d++) begin : g_frame_pad
     assign frame_rd[d] = '0;
@@ -143,9 +148,9 @@ module tg_step
         .WIDTH($bits(frame_t))
     ) u_frame (
         .clk  (clk),
-        .we   (wr_frame && (wr_depth == LEVEL_W'(d))),
-        .waddr(wr_ctx),
-        .wdata(wr_data),
+        .we   (pw_we[d]),
+        .waddr(pw_addr[d]),
+        .wdata(pw_data),
         .re   (pr_re[d]),
         .raddr(pr_addr[d]),
         .rdata(frame_rd[d])
@@ -157,9 +162,9 @@ module tg_step
       .WIDTH($bits(scratch_t))
   ) u_scratch (
       .clk  (clk),
-      .we   (wr_scratch),
-      .waddr(wr_ctx),
-      .wdata(wr_scratch_data),
+      .we   (pw_we[LEVELS]),
+      .waddr(pw_addr[LEVELS]),
+      .wdata(pw_scratch_data),
       .re   (pr_re[COPY_SCRATCH]),
       .raddr(pr_addr[COPY_SCRATCH]),
       .rdata(scratch_rd)
@@ -813,6 +818,28 @@ module tg_step
       .wr_scratch_data(wr_scratch_data),
       .wr_ctx         (wr_ctx)
   );
+
+  // ==========================================================================
+  // P6: frame and scratch writes
+  // ==========================================================================
+  // Writes get a write enable and address register per RAM, for the same
+  // fan-out reason as the reads. The next read of the context is at least
+  // four cycles later.
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pw_we <= '0;
+    end else begin
+      for (int d = 0; d < LEVELS; d++) pw_we[d] <= wr_frame && (wr_depth == LEVEL_W'(d));
+      pw_we[LEVELS] <= wr_scratch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pw_addr         <= {(LEVELS + 1) {wr_ctx}};
+    pw_data         <= wr_data;
+    pw_scratch_data <= wr_scratch_data;
+  end
 
 
 endmodule
