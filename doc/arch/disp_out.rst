@@ -125,11 +125,13 @@ Stage            Job
 ================ ===========================================================
 Intake           One FIFO of RESULT_CREDITS entries per lane and query
 Arbiter          Round robin over every intake head, one entry per cycle
+Intake read      The granted head, read and popped a cycle after its grant
 Rank             Position of each set mask bit, tuple and word counts
 Compact          Keys of set mask bits moved to the front, in key order
 Packer slots     One FIFO of four compacted entries per query
 Packer choice    Round robin over queries that can make progress
 Packer           One step of one query: a line, a finish, a drop or a flush
+Packer words     The words of that step, into the partial line or a line
 Write queue      Four lines or records, then AW and W together
 Responses        Per-query response count, OUT_PROD, tuples written, errors
 ================ ===========================================================
@@ -138,13 +140,19 @@ Responses        Per-query response count, OUT_PROD, tuples written, errors
 ----------------------
 
 An entry is accepted when the FIFO of its lane and query has room, which the
-lane's credits guarantee. The arbiter takes one head per cycle. Heads of a
+lane's credits guarantee. ``ready`` is therefore a register, high from the
+first cycle after reset, and an entry sent without a credit is lost and
+flagged by the checker. The arbiter grants one head per cycle, and the
+granted head is read and popped in the next cycle. A FIFO is not granted in
+the cycle in which it is popped, so one lane and query gives at most one
+entry every second cycle, while the arbiter as a whole still takes one entry
+per cycle. Heads of a
 killed or inactive query, heads with an old epoch, count entries and blocks of
 a count-form query are dropped there. The arbiter takes a head to the packer
 only while its query holds fewer than four packer slots, counting the entries
 still in the rank and compact stages. Every entry that leaves an intake FIFO
-returns one credit to its lane in the next cycle, whether it is packed,
-counted or dropped. A query whose packer stalls therefore holds at most the
+returns one credit to its lane in the cycle after its pop, whether it is
+packed, counted or dropped. A query whose packer stalls therefore holds at most the
 credits of its own FIFOs, and the other queries keep moving.
 
 2.2 Packer
@@ -159,7 +167,9 @@ covers it. A block that ends before the line is full leaves its words in the
 partial line, and the next block of the query continues it. A block longer
 than a line takes several steps and keeps its place (tuple, word within the
 tuple, words left) between them. Word positions inside a tuple come from a
-constant table indexed by tuple size and offset.
+constant table indexed by tuple size and offset. A step decides the source of
+every word, and the words are moved in the next cycle, which writes the
+partial line in time for the next step of the same query.
 
 A step of a block is taken only while the ring has room and the write queue
 has a free slot, and the packer choice skips a query that cannot step, so a
@@ -173,10 +183,12 @@ two registered 32-bit halves.
 
 Line j of a query is written at ``out_base + 64*(j mod 2^out_log2)`` only
 while ``j - OUT_CONS < 2^out_log2``. The room is computed from the lines
-packed and the registered OUT_CONS through two registered stages, saturated
-at seven lines, and the lines packed in the last two cycles are taken off
-again. A stale OUT_CONS can only hide room. At a query start the lines packed
-restart at zero, and the ring is treated as full until OUT_CONS reads zero.
+packed and the registered OUT_CONS through four registered stages, each a
+16-bit half of one of the two subtracts, saturated at seven lines, and the
+lines packed in the last four cycles are taken off again. A stale OUT_CONS
+can only hide room. At a query start the lines packed restart at zero, the
+room reads zero for four cycles, and the ring is treated as full until
+OUT_CONS reads zero.
 
 Line j ends inside a tuple when 16(j+1) is not a multiple of nvars, which a
 per-query phase register tracks (16 mod nvars words carry over per line).
@@ -190,8 +202,9 @@ room for its next line.
 --------------
 
 Lines and completion records share a four-entry write queue. A slot is
-reserved when the packer emits a line, and a record is accepted only in a
-cycle in which no line enters the queue and a slot is left. The head of the
+reserved when the packer emits a line, two cycles before the line enters the
+queue, and a record is accepted only in a cycle in which no line enters the
+queue and two slots are free. The head of the
 queue drives AW and W together, and it leaves once both have been accepted.
 Every burst is one beat. The AXI IDs and strobes are listed below.
 
@@ -209,8 +222,10 @@ is high outside reset. Responses of one ID return in order, so the
 n-th response of a query belongs to its n-th line. Each OKAY response before
 the query's first error advances OUT_PROD and adds the tuples that end in the
 line, found from the tuple size and the word phase carried from the last line.
-An error response sets the query's write error flag and raises an error event
-with ST_WRITE_ERROR and the line's address. A record's response is returned
+OUT_PROD shows the response four cycles after its handshake. An error
+response sets the query's write error flag and raises an error event with
+ST_WRITE_ERROR and the line's address, also four cycles after the handshake. The query does not count as idle until its
+event has left, so the done answer never comes ahead of the event. A record's response is returned
 on ``rec_done_valid`` with ``rec_done_err`` set for SLVERR or DECERR.
 
 2.5 Flush, kill and status
@@ -306,37 +321,33 @@ report is taken before any buffering.
 ======= =================== ============= ====================================
 Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
-tg_disp 8,821 (1,966)       Met, 29 ps    Met, 6 ps (root cursor step)
-tg_out  271,772 (71,059)    -195 ps       -288 ps, the ring room (a 33-bit
-                                          subtract and compare in one stage)
+tg_disp 8,420 (1,966)       Met, 2 ps     Met, 5 ps (root cursor step)
+tg_out  263,630 (72,437)    -6 ps         -221 ps, ``plan.valid`` into the
+                                          plan table enables
 ======= =================== ============= ====================================
 
-The tg_disp row was taken again with the same unit budget as the tg_out row
-below. The root cursor steps its chunk end with one add of flops
-(``cur_next + cur_step``), whose sum both the first chunk and every hand-out
-take, so no select sits in front of the add.
-
-The tg_out row was taken again with the SDC's present unit budget, which
-gives each unit port 870 ps, half the period. Its netlist report misses the
-clock on several other path groups as well, listed below with their worst
-slack. None of them is pipelined yet.
+The tg_out row was taken with the SDC's present unit budget, which gives each
+unit port 870 ps, half the period. The ring room, the ``used`` subtract, the
+write response to the error event address, the intake head select, the packer
+query select into the partial lines and the result ``ready`` now meet the
+clock. The path groups that still miss it are listed below with their worst
+slack.
 
 ============================================ =========== =====================
 Path                                         Netlist     Cause
 ============================================ =========== =====================
-``result[l]`` valid and query to ``ready``   -115 ps     Input to output in
-                                                         one cycle
-Write response ID to the error event address -168 ps     Query select and a
-                                                         48-bit add
-Intake head select into ``take``             -163 ps     32-way select of 779
-                                                         bits
-Lines packed less OUT_CONS into ``used``     -147 ps     32-bit subtract
-Packer query select into the partial lines   -146 ps     Query select, word
-                                                         table, word select
+``plan.valid`` into the plan table enables   -221 ps     Input budget and the
+                                                         fanout to every plan
+                                                         flop
+Slot start into ``lines_written``            -79 ps      Epoch compare, then a
+                                                         32-bit increment
+Packer query select into ``block_tuple``     -69 ps      Query select and the
+                                                         word table
+Count low half into ``sum_low``              -64 ps      32-bit add
 ============================================ =========== =====================
 
 The intake holds LANES x QUERIES x RESULT_CREDITS full result entries in
-flops, which is most of the output unit's 71,000 registers in the default
+flops, which is most of the output unit's 72,000 registers in the default
 build. A RAM of QUERIES x RESULT_CREDITS words per lane, behind
 ``tg_ram_1r1w``, fits its access pattern (one write per lane and one read in
 all per cycle) if the arbiter keeps the kind and epoch of every entry in

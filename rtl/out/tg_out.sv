@@ -41,6 +41,7 @@ module tg_out
   // ==========================================================================
   localparam int INDEX_W = $clog2(BLOCK_IDS + LINE_IDS + LEVELS);
   localparam int QSEL_W = $clog2(QUERIES);
+  localparam int KEY_SEL_W = (BLOCK_IDS > 1) ? $clog2(BLOCK_IDS) : 1;
 
   // ==========================================================================
   // Plan copy and slot events
@@ -183,44 +184,64 @@ module tg_out
   // ==========================================================================
   // Ring space
   // ==========================================================================
-  // Room is known three cycles late, so the lines sent in the last two cycles
-  // are taken off again.
+  // Both subtracts are split into 16-bit halves over four registered stages,
+  // so room is known five cycles late and the lines sent in the last four
+  // cycles are taken off again. Room reads zero until a new query's count has
+  // passed every stage.
   logic [QUERIES-1:0][31:0] lines_made;
   logic [QUERIES-1:0][31:0] cons;
+  logic [QUERIES-1:0][16:0] used_low;
+  logic [QUERIES-1:0][15:0] made_high;
+  logic [QUERIES-1:0][15:0] cons_high;
   logic [QUERIES-1:0][31:0] used;
+  logic [QUERIES-1:0][16:0] left_low;
+  logic [QUERIES-1:0][15:0] used_high;
   logic [QUERIES-1:0][32:0] ring_size;
   logic [QUERIES-1:0][ 2:0] room;
-  logic [QUERIES-1:0]       sent_1;
-  logic [QUERIES-1:0]       sent_2;
+  logic [QUERIES-1:0][ 2:0] start_age;
+  logic [QUERIES-1:0][ 3:0] sent_age;
+  logic [QUERIES-1:0][ 2:0] in_flight;
   logic [QUERIES-1:0]       room_ok;
   logic [QUERIES-1:0]       room_two;
   logic [QUERIES-1:0]       sent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cons <= '0;
-      used <= '0;
+      cons      <= '0;
+      used_low  <= '0;
+      made_high <= '0;
+      cons_high <= '0;
+      used      <= '0;
+      left_low  <= '0;
+      used_high <= '0;
       ring_size <= '0;
-      room <= '0;
-      sent_1 <= '0;
-      sent_2 <= '0;
+      room      <= '0;
+      start_age <= '0;
+      sent_age  <= '0;
     end else begin
-      cons   <= csr.out_cons;
-      sent_1 <= sent;
+      cons <= csr.out_cons;
       for (int q = 0; q < QUERIES; q++) begin
+        logic [16:0] left_high;
         ring_size[q] <= 33'd1 << out_log2[q];
-      end
-      sent_2 <= sent_1;
-      for (int q = 0; q < QUERIES; q++) begin
-        logic [32:0] left;
-        used[q] <= lines_made[q] - cons[q];
-        left = ring_size[q] - {1'b0, used[q]};
-        if (left[32]) begin
+        start_age[q] <= {start_age[q][1:0], start[q]};
+        sent_age[q]  <= {sent_age[q][2:0], sent[q]};
+
+        // Lines packed less OUT_CONS
+        used_low[q]  <= {1'b0, lines_made[q][15:0]} - {1'b0, cons[q][15:0]};
+        made_high[q] <= lines_made[q][31:16];
+        cons_high[q] <= cons[q][31:16];
+        used[q]      <= {made_high[q] - cons_high[q] - 16'(used_low[q][16]), used_low[q][15:0]};
+
+        // Ring size less used, saturated
+        left_low[q]  <= {1'b0, ring_size[q][15:0]} - {1'b0, used[q][15:0]};
+        used_high[q] <= used[q][31:16];
+        left_high = ring_size[q][32:16] - {1'b0, used_high[q]} - 17'(left_low[q][16]);
+        if (start[q] || (start_age[q] != '0) || left_high[16]) begin
           room[q] <= 3'd0;
-        end else if (left > 33'd7) begin
+        end else if ((left_high[15:0] != '0) || (left_low[q][15:3] != '0)) begin
           room[q] <= 3'd7;
         end else begin
-          room[q] <= left[2:0];
+          room[q] <= left_low[q][2:0];
         end
       end
     end
@@ -228,8 +249,10 @@ module tg_out
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      room_ok[q]  = room[q] > (3'(sent_1[q]) + 3'(sent_2[q]));
-      room_two[q] = room[q] > (3'(sent_1[q]) + 3'(sent_2[q]) + 3'd1);
+      in_flight[q] = 3'(sent_age[q][0]) + 3'(sent_age[q][1]) + 3'(sent_age[q][2]) +
+          3'(sent_age[q][3]);
+      room_ok[q] = room[q] > in_flight[q];
+      room_two[q] = room[q] > (in_flight[q] + 3'd1);
     end
   end
 
@@ -327,37 +350,40 @@ module tg_out
   // ==========================================================================
   // Packer
   // ==========================================================================
-  logic  [ QUERIES-1:0]                     block_started;
-  logic  [ QUERIES-1:0][ TUPLE_W-1:0]       block_tuple;
-  logic  [ QUERIES-1:0][         2:0]       block_field;
-  logic  [ QUERIES-1:0][  WORD_W-1:0]       block_left;
-  logic  [ QUERIES-1:0][LINE_IDS-1:0][31:0] acc;
+  logic  [ QUERIES-1:0]                      block_started;
+  logic  [ QUERIES-1:0][  TUPLE_W-1:0]       block_tuple;
+  logic  [ QUERIES-1:0][          2:0]       block_field;
+  logic  [ QUERIES-1:0][   WORD_W-1:0]       block_left;
+  logic  [ QUERIES-1:0][ LINE_IDS-1:0][31:0] acc;
 
   // verilator lint_off UNUSEDSIGNAL
-  slot_t                                    cur;
+  slot_t                                     cur;
   // verilator lint_on UNUSEDSIGNAL
-  logic  [         2:0]                     cur_nvars;
-  logic  [         3:0]                     cur_fill;
-  logic  [  WORD_W-1:0]                     cur_left;
-  logic  [ TUPLE_W-1:0]                     cur_tuple;
-  logic  [         2:0]                     cur_field;
-  logic  [         4:0]                     space;
-  logic                                     emit;
-  logic  [         4:0]                     taken_words;
-  logic  [LINE_IDS-1:0][        31:0]       merged;
-  logic  [         7:0]                     end_split;
-  logic                                     tail_cut;
-  logic                                     op_drop;
-  logic                                     op_finish;
-  logic                                     op_block;
-  logic                                     op_tail;
-  logic                                     op_flush;
-  logic                                     flush_emit;
-  logic                                     flush_discard;
+  logic  [         3:0]                      cur_fill;
+  logic  [  WORD_W-1:0]                      cur_left;
+  logic  [         2:0]                      cur_nvars;
+  logic  [ TUPLE_W-1:0]                      cur_tuple;
+  logic  [         2:0]                      cur_field;
+  logic  [         4:0]                      space;
+  logic                                      emit;
+  logic  [         4:0]                      taken_words;
+  logic  [LINE_IDS-1:0]                      word_acc;
+  logic  [LINE_IDS-1:0]                      word_prefix;
+  logic  [LINE_IDS-1:0][          2:0]       word_field;
+  logic  [LINE_IDS-1:0][KEY_SEL_W-1:0]       word_key;
+  logic  [         7:0]                      end_split;
+  logic                                      tail_cut;
+  logic                                      op_drop;
+  logic                                      op_finish;
+  logic                                      op_block;
+  logic                                      op_tail;
+  logic                                      op_flush;
+  logic                                      flush_emit;
+  logic                                      flush_discard;
 
   // The prefix is padded to eight words so that every field index reads a
   // defined word.
-  logic  [         7:0][   KEY_W-1:0]       prefix_ext;
+  logic  [         7:0][    KEY_W-1:0]       prefix_ext;
 
   assign prefix_ext = {{((8 - (LEVELS - 1)) * KEY_W) {1'b0}}, slot_head[merge_query].prefix};
 
@@ -395,15 +421,10 @@ module tg_out
       offset = 5'(cur_field) + 5'(i) - 5'(cur_fill);
       split  = split_words(cur_nvars, offset);
       index  = INDEX_W'(cur_tuple) + INDEX_W'(split[7:3]);
-      if (i < int'(cur_fill)) begin
-        merged[i] = acc[merge_query][i];
-      end else begin
-        if (split[2:0] < cur_nvars - 3'd1) begin
-          merged[i] = prefix_ext[split[2:0]];
-        end else begin
-          merged[i] = cur.keys[index[$clog2(BLOCK_IDS)-1:0]];
-        end
-      end
+      word_acc[i]    = (i < int'(cur_fill));
+      word_prefix[i] = (split[2:0] < cur_nvars - 3'd1);
+      word_field[i]  = split[2:0];
+      word_key[i]    = index[KEY_SEL_W-1:0];
     end
     end_split = split_words(cur_nvars, 5'(cur_field) + taken_words);
 
@@ -474,9 +495,64 @@ module tg_out
     end
   end
 
+  // ==========================================================================
+  // Packer words
+  // ==========================================================================
+  // The word moves of a step take the cycle after its choice. The partial
+  // line is written there, so the next step of the query reads it in time.
+  logic                                move_acc;
+  logic                                move_line;
+  logic                                move_flush;
+  logic [   QSEL_W-1:0]                move_query;
+  logic [         31:0]                move_index;
+  logic [          3:0]                move_fill;
+  logic [ LINE_IDS-1:0]                move_word_acc;
+  logic [ LINE_IDS-1:0]                move_word_prefix;
+  logic [ LINE_IDS-1:0][          2:0] move_word_field;
+  logic [ LINE_IDS-1:0][KEY_SEL_W-1:0] move_word_key;
+  logic [          7:0][    KEY_W-1:0] move_prefix;
+  logic [BLOCK_IDS-1:0][    KEY_W-1:0] move_keys;
+  logic [ LINE_IDS-1:0][         31:0] merged;
+
   always_ff @(posedge clk) begin
-    if ((op_block || op_tail) && !emit) begin
-      acc[merge_query] <= merged;
+    if (!rst_n) begin
+      move_acc   <= 1'b0;
+      move_line  <= 1'b0;
+      move_flush <= 1'b0;
+    end else begin
+      move_acc   <= (op_block || op_tail) && !emit;
+      move_line  <= (op_block && emit) || flush_emit;
+      move_flush <= op_flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    move_query       <= merge_query;
+    move_index       <= lines_made[merge_query];
+    move_fill        <= cur_fill;
+    move_word_acc    <= word_acc;
+    move_word_prefix <= word_prefix;
+    move_word_field  <= word_field;
+    move_word_key    <= word_key;
+    move_prefix      <= prefix_ext;
+    move_keys        <= cur.keys;
+  end
+
+  always_comb begin
+    for (int i = 0; i < LINE_IDS; i++) begin
+      if (move_word_acc[i]) begin
+        merged[i] = acc[move_query][i];
+      end else if (move_word_prefix[i]) begin
+        merged[i] = move_prefix[move_word_field[i]];
+      end else begin
+        merged[i] = move_keys[move_word_key[i]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move_acc) begin
+      acc[move_query] <= merged;
     end
   end
 
@@ -565,12 +641,14 @@ module tg_out
       .out_base      (out_base),
       .out_log2      (out_log2),
       .line_room     (line_room),
-      .line_valid    (op_block && emit || flush_emit),
-      .line_query    (QID_W'(merge_query)),
-      .line_index    (lines_made[merge_query]),
-      .line_data     (op_flush ? acc[merge_query] : merged),
-      .line_words    (5'(cur_fill)),
-      .line_last     (op_flush),
+      .line_reserve  (op_block && emit || flush_emit),
+      .reserve_query (QID_W'(merge_query)),
+      .line_valid    (move_line),
+      .line_query    (QID_W'(move_query)),
+      .line_index    (move_index),
+      .line_data     (move_flush ? acc[move_query] : merged),
+      .line_words    (5'(move_fill)),
+      .line_last     (move_flush),
       .rec_valid     (flush.rec_valid),
       .rec_ready     (flush.rec_ready),
       .rec           (flush.rec),

@@ -39,12 +39,25 @@ module tg_out_intake
   logic    [SOURCES-1:0]                   head_valid;
   result_t [SOURCES-1:0]                   head;
   logic    [SOURCES-1:0]                   head_pop;
+  // verilator lint_off UNUSEDSIGNAL
   logic    [SOURCES-1:0]                   queue_ready;
+  // verilator lint_on UNUSEDSIGNAL
   logic    [SOURCES-1:0][INTAKE_CNT_W-1:0] queue_count;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    logic [QUERIES-1:0] lane_ready;
+  // Credits guarantee room in the queue of every entry a lane sends, so ready
+  // is a register and never depends on the entry's query. An entry sent
+  // without a credit would be lost, which the checker flags.
+  logic                                    intake_on;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      intake_on <= 1'b0;
+    end else begin
+      intake_on <= 1'b1;
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
     for (genvar q = 0; q < QUERIES; q++) begin : g_query
       localparam int S = l * QUERIES + q;
 
@@ -62,11 +75,9 @@ module tg_out_intake
           .out_data (head[S]),
           .count    (queue_count[S])
       );
-
-      assign lane_ready[q] = queue_ready[S];
     end
 
-    assign result[l].ready        = result[l].valid && lane_ready[result[l].result.query];
+    assign result[l].ready        = rst_n && intake_on;
     assign lane_push[l]           = result[l].valid && result[l].ready;
     assign lane_valid[l]          = result[l].valid;
     assign lane_accept[l]         = result[l].ready;
@@ -80,8 +91,14 @@ module tg_out_intake
   // Intake arbiter
   // ==========================================================================
   // Entries that are dropped need no packer slot. Every entry taken out of a
-  // queue returns one credit to its lane.
+  // queue returns one credit to its lane. The granted head is read and popped
+  // in the cycle after the grant, so that source is not granted again then.
   logic [ SOURCES-1:0] drop;
+  logic                pop_valid;
+  logic [ SOURCES-1:0] pop_source;
+  logic [  LANE_W-1:0] pop_lane;
+  logic [   QID_W-1:0] pop_query;
+  logic                pop_drop;
   logic [ SOURCES-1:0] request;
   logic [SOURCE_W-1:0] last_grant;
   logic                grant_valid;
@@ -96,7 +113,8 @@ module tg_out_intake
       q = s % QUERIES;
       drop[s] = !active[q] || stop[q] || (head[s].epoch != epoch[q]) ||
           (head[s].kind == RES_COUNT) || ((head[s].kind == RES_BLOCK) && !tuple_form[q]);
-      request[s] = head_valid[s] && (drop[s] || (reserved[q] != RESV_W'(SLOT_DEPTH)));
+      request[s] = head_valid[s] && !(pop_valid && pop_source[s]) &&
+          (drop[s] || (reserved[q] != RESV_W'(SLOT_DEPTH)));
     end
   end
 
@@ -118,13 +136,15 @@ module tg_out_intake
     grant_query = QID_W'(grant);
     grant_drop  = drop[grant];
     for (int s = 0; s < SOURCES; s++) begin
-      head_pop[s] = grant_valid && (grant == SOURCE_W'(s));
+      head_pop[s] = pop_valid && pop_source[s];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_grant   <= '0;
+      pop_valid    <= 1'b0;
+      pop_source   <= '0;
       credit_valid <= '0;
       credit_query <= '0;
       reserved     <= '0;
@@ -132,9 +152,13 @@ module tg_out_intake
       if (grant_valid) begin
         last_grant <= grant;
       end
+      pop_valid <= grant_valid;
+      for (int s = 0; s < SOURCES; s++) begin
+        pop_source[s] <= grant_valid && (grant == SOURCE_W'(s));
+      end
       for (int l = 0; l < LANES; l++) begin
-        credit_valid[l] <= grant_valid && (grant_lane == LANE_W'(l));
-        credit_query[l] <= grant_query;
+        credit_valid[l] <= pop_valid && (pop_lane == LANE_W'(l));
+        credit_query[l] <= pop_query;
       end
       for (int q = 0; q < QUERIES; q++) begin
         reserved[q] <= reserved[q]
@@ -156,21 +180,35 @@ module tg_out_intake
   // verilator lint_on UNUSEDSIGNAL
   logic    [BLOCK_IDS-1:0][TUPLE_W-1:0] rank;
   logic    [  TUPLE_W-1:0]              rank_tuples;
-  logic    [   WORD_W-1:0]              rank_words;
+  logic    [          2:0]              rank_nvars;
+
+  always_ff @(posedge clk) begin
+    pop_lane  <= grant_lane;
+    pop_query <= grant_query;
+    pop_drop  <= grant_drop;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       take_valid  <= 1'b0;
       entry_valid <= 1'b0;
     end else begin
-      take_valid  <= grant_valid && !grant_drop;
+      take_valid  <= pop_valid && !pop_drop;
       entry_valid <= take_valid;
     end
   end
 
+  // One-hot read of the popped head
   always_ff @(posedge clk) begin
-    take_query <= grant_query;
-    take       <= head[grant];
+    result_t selected;
+    selected = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (pop_source[s]) begin
+        selected = selected | head[s];
+      end
+    end
+    take_query <= pop_query;
+    take       <= selected;
   end
 
   // Rank of every key among the set mask bits, and the block's word count
@@ -185,7 +223,7 @@ module tg_out_intake
       running = '0;
     end
     rank_tuples <= running;
-    rank_words  <= WORD_W'(running) * WORD_W'(nvars[take_query]);
+    rank_nvars  <= nvars[take_query];
     entry_query <= take_query;
     rank_entry  <= take;
   end
@@ -195,7 +233,7 @@ module tg_out_intake
     entry.chunk  = rank_entry.chunk;
     entry.prefix = rank_entry.prefix;
     entry.tuples = rank_tuples;
-    entry.words  = rank_words;
+    entry.words  = WORD_W'(rank_tuples) * WORD_W'(rank_nvars);
     entry.count  = rank_entry.count;
     for (int t = 0; t < BLOCK_IDS; t++) begin
       entry.keys[t] = '0;

@@ -22,23 +22,19 @@ package tg_out_pkg;
   } slot_t;
 
   // Quotient and remainder of a word offset below 32 by the tuple size, as a
-  // constant table
+  // constant table. The entries are ORed rather than chosen in turn, so the
+  // table builds as a flat decode and not as a chain of selects.
   function automatic logic [7:0] split_words(input logic [2:0] size, input logic [4:0] words);
-    logic [4:0] whole;
-    logic [2:0] rest;
-    whole = '0;
-    rest  = '0;
+    logic [7:0] entry;
+    entry = '0;
     for (int n = 1; n <= LEVELS; n++) begin
-      if (size == 3'(n)) begin
-        for (int w = 0; w < 32; w++) begin
-          if (words == 5'(w)) begin
-            whole = 5'(w / n);
-            rest  = 3'(w % n);
-          end
+      for (int w = 0; w < 32; w++) begin
+        if ((size == 3'(n)) && (words == 5'(w))) begin
+          entry = entry | {5'(w / n), 3'(w % n)};
         end
       end
     end
-    return {whole, rest};
+    return entry;
   endfunction
 
   // Tuple phase at the end of the next line, from the phase at the end of

@@ -19,6 +19,8 @@ module tg_out_write
 
     // Lines from the packer, one write queue slot reserved for each
     output logic              line_room,
+    input  logic              line_reserve,
+    input  logic [ QID_W-1:0] reserve_query,
     input  logic              line_valid,
     input  logic [ QID_W-1:0] line_query,
     input  logic [      31:0] line_index,
@@ -74,12 +76,22 @@ module tg_out_write
   // ==========================================================================
   // Line register and address
   // ==========================================================================
-  logic                  hold_valid;
-  logic [     QID_W-1:0] hold_query;
-  logic [          31:0] hold_index;
-  logic [    LINE_W-1:0] hold_data;
-  logic [    ADDR_W-1:0] hold_offset;
-  logic [LINE_BYTES-1:0] hold_strb;
+  // Addresses are added in two halves, the low one into the line register.
+  localparam int OFFSET_W = 30;
+  localparam int ADD_LOW_W = 24;
+
+  logic [OFFSET_W-1:0] line_offset;
+
+  assign line_offset = (OFFSET_W'(line_index) & ~({OFFSET_W{1'b1}} << out_log2[line_query])) << 6;
+
+  logic                        hold_valid;
+  logic [           QID_W-1:0] hold_query;
+  logic [                31:0] hold_index;
+  logic [          LINE_W-1:0] hold_data;
+  logic [OFFSET_W-1:ADD_LOW_W] hold_offset_high;
+  logic [         ADD_LOW_W:0] hold_addr_low;
+  logic [  ADDR_W-1:ADD_LOW_W] hold_base_high;
+  logic [      LINE_BYTES-1:0] hold_strb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -91,10 +103,13 @@ module tg_out_write
 
   always_ff @(posedge clk) begin
     if (line_valid) begin
-      hold_query  <= line_query;
-      hold_index  <= line_index;
-      hold_data   <= line_data;
-      hold_offset <= (ADDR_W'(line_index) & ~({ADDR_W{1'b1}} << out_log2[line_query])) << 6;
+      hold_query <= line_query;
+      hold_index <= line_index;
+      hold_data <= line_data;
+      hold_offset_high <= line_offset[OFFSET_W-1:ADD_LOW_W];
+      hold_addr_low <= {1'b0, out_base[line_query][ADD_LOW_W-1:0]} +
+          {1'b0, line_offset[ADD_LOW_W-1:0]};
+      hold_base_high <= out_base[line_query][ADDR_W-1:ADD_LOW_W];
       for (int b = 0; b < LINE_BYTES; b++) begin
         hold_strb[b] <= !line_last || (b < 4 * int'(line_words));
       end
@@ -123,12 +138,18 @@ module tg_out_write
   assign rec_take = rec_valid && rec_ready;
   assign wq_push = hold_valid || rec_take;
   assign line_room = (credits != '0);
-  assign rec_ready = rst_n && !hold_valid && (credits > CREDIT_W'(line_valid));
+  // A record needs two free slots, so it never depends on the packer's choice
+  // in the same cycle.
+  assign rec_ready = rst_n && !hold_valid && (credits > CREDIT_W'(1));
 
   always_comb begin
     if (hold_valid) begin
-      wq_in.id   = AXI_ID_W'(hold_query);
-      wq_in.addr = out_base[hold_query] + hold_offset;
+      wq_in.id = AXI_ID_W'(hold_query);
+      wq_in.addr = {
+        hold_base_high + (ADDR_W - ADD_LOW_W)'(hold_offset_high) +
+                    (ADDR_W - ADD_LOW_W)'(hold_addr_low[ADD_LOW_W]),
+        hold_addr_low[ADD_LOW_W-1:0]
+      };
       wq_in.strb = hold_strb;
       wq_in.data = hold_data;
     end else begin
@@ -164,7 +185,7 @@ module tg_out_write
     if (!rst_n) begin
       credits <= CREDIT_W'(WQ_DEPTH);
     end else begin
-      credits <= credits - CREDIT_W'(line_valid) - CREDIT_W'(rec_take) + CREDIT_W'(wq_pop);
+      credits <= credits - CREDIT_W'(line_reserve) - CREDIT_W'(rec_take) + CREDIT_W'(wq_pop);
     end
   end
 
@@ -250,12 +271,20 @@ module tg_out_write
   logic [QUERIES-1:0]                tuples_carry;
   logic [QUERIES-1:0]                resp_hit;
   logic [  QID_W-1:0]                resp_query;
+  logic [QUERIES-1:0]                err_busy;
+  logic [QUERIES-1:0]                ok_hit;
+  logic [QUERIES-1:0][          4:0] ok_tuples;
 
   assign resp_query = QID_W'(b_id);
 
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      resp_hit[q] = b_valid && (b_id == AXI_ID_W'(q));
+  // Response decode straight from the port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resp_hit <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        resp_hit[q] <= m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_W'(q));
+      end
     end
   end
 
@@ -270,6 +299,8 @@ module tg_out_write
       tuples_low    <= '0;
       tuples_high   <= '0;
       tuples_carry  <= '0;
+      ok_hit        <= '0;
+      ok_tuples     <= '0;
       lines_written <= '0;
       write_err     <= '0;
     end else begin
@@ -279,7 +310,7 @@ module tg_out_write
         logic [32:0] sum;
         words = (last_sent[q] && (resp_line[q] == last_index[q])) ? last_words[q] : 5'd16;
         step  = split_words(nvars[q], words + 5'(phase[q]));
-        sum   = {1'b0, tuples_low[q]} + 33'(step[7:3]);
+        sum   = {1'b0, tuples_low[q]} + 33'(ok_tuples[q]);
         if (start[q]) begin
           pending[q]       <= '0;
           resp_line[q]     <= '0;
@@ -288,10 +319,11 @@ module tg_out_write
           tuples_low[q]    <= '0;
           tuples_high[q]   <= '0;
           tuples_carry[q]  <= 1'b0;
+          ok_hit[q]        <= 1'b0;
           lines_written[q] <= '0;
           write_err[q]     <= 1'b0;
         end else begin
-          pending[q] <= pending[q] + PENDING_W'(line_valid && (line_query == QID_W'(q)))
+          pending[q] <= pending[q] + PENDING_W'(line_reserve && (reserve_query == QID_W'(q)))
                         - PENDING_W'(resp_hit[q]);
           if (line_valid && line_last && (line_query == QID_W'(q))) begin
             last_sent[q]  <= 1'b1;
@@ -300,16 +332,22 @@ module tg_out_write
           end
           tuples_carry[q] <= 1'b0;
           tuples_high[q]  <= tuples_high[q] + 32'(tuples_carry[q]);
+          ok_hit[q]       <= resp_hit[q] && !b_err && !write_err[q];
+          ok_tuples[q]    <= step[7:3];
           if (resp_hit[q]) begin
             resp_line[q] <= resp_line[q] + 32'd1;
             if (b_err) begin
               write_err[q] <= 1'b1;
             end else if (!write_err[q]) begin
-              lines_written[q] <= lines_written[q] + 32'd1;
-              phase[q]         <= step[2:0];
-              tuples_low[q]    <= sum[31:0];
-              tuples_carry[q]  <= sum[32];
+              phase[q] <= step[2:0];
             end
+          end
+
+          // Counts of a good response a cycle later
+          if (ok_hit[q]) begin
+            lines_written[q] <= lines_written[q] + 32'd1;
+            tuples_low[q]    <= sum[31:0];
+            tuples_carry[q]  <= sum[32];
           end
         end
       end
@@ -318,7 +356,7 @@ module tg_out_write
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      idle[q]           = (pending[q] == '0) && !tuples_carry[q];
+      idle[q]           = (pending[q] == '0) && !ok_hit[q] && !tuples_carry[q] && !err_busy[q];
       tuples_written[q] = {tuples_high[q], tuples_low[q]};
     end
   end
@@ -326,22 +364,54 @@ module tg_out_write
   // ==========================================================================
   // Write errors
   // ==========================================================================
-  logic [ADDR_W-1:0] err_offset;
+  // The event address is added in two registered halves, and the query stays
+  // busy until its event has left, so no done answer overtakes the event.
 
-  assign err_offset = (ADDR_W'(resp_line[resp_query]) & ~({ADDR_W{1'b1}} << out_log2[resp_query])) << 6;
+  logic                        err_stage_1;
+  logic [           QID_W-1:0] err_query_1;
+  logic [        OFFSET_W-1:0] err_offset_1;
+  logic                        err_stage_2;
+  logic [           QID_W-1:0] err_query_2;
+  logic [         ADD_LOW_W:0] err_sum_low;
+  logic [  ADDR_W-1:ADD_LOW_W] err_base_high;
+  logic [OFFSET_W-1:ADD_LOW_W] err_offset_high;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_valid <= 1'b0;
+      err_stage_1 <= 1'b0;
+      err_stage_2 <= 1'b0;
+      err_valid   <= 1'b0;
     end else begin
-      err_valid <= b_valid && b_err && (b_id != RECORD_ID);
+      err_stage_1 <= b_valid && b_err && (b_id != RECORD_ID);
+      err_stage_2 <= err_stage_1;
+      err_valid   <= err_stage_2;
     end
   end
 
   always_ff @(posedge clk) begin
-    err_ev.query <= resp_query;
-    err_ev.code  <= ST_WRITE_ERROR;
-    err_ev.addr  <= out_base[resp_query] + err_offset;
+    logic [ADDR_W-1:0] base;
+    err_query_1 <= resp_query;
+    err_offset_1    <= (OFFSET_W'(resp_line[resp_query]) &
+                        ~({OFFSET_W{1'b1}} << out_log2[resp_query])) << 6;
+    base = out_base[err_query_1];
+    err_query_2 <= err_query_1;
+    err_sum_low <= {1'b0, base[ADD_LOW_W-1:0]} + {1'b0, err_offset_1[ADD_LOW_W-1:0]};
+    err_base_high <= base[ADDR_W-1:ADD_LOW_W];
+    err_offset_high <= err_offset_1[OFFSET_W-1:ADD_LOW_W];
+    err_ev.query <= err_query_2;
+    err_ev.code <= ST_WRITE_ERROR;
+    err_ev.addr <= {
+      err_base_high + (ADDR_W - ADD_LOW_W)'(err_offset_high) +
+                        (ADDR_W - ADD_LOW_W)'(err_sum_low[ADD_LOW_W]),
+      err_sum_low[ADD_LOW_W-1:0]
+    };
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      err_busy[q] = (err_stage_1 && (err_query_1 == QID_W'(q))) ||
+          (err_stage_2 && (err_query_2 == QID_W'(q)));
+    end
   end
 
 endmodule
