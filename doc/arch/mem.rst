@@ -180,7 +180,9 @@ FIFO, which drives ``data_valid``, ``data``, and ``data_err``. A line is
 delivered when ``data_valid`` and ``data_ready`` are both high, and the lines
 of a stream are delivered in list order. When the lines have landed, a stream
 delivers one line per cycle with ``data_ready`` held high, independently of the
-other stream of its lane. A stream ends when its last line is delivered.
+other stream of its lane. A read clears its present bit and frees its
+partition space one cycle after the read, so the read decision drives neither
+directly. A stream ends when its last line is delivered.
 
 5.3 Open and close
 ------------------
@@ -310,8 +312,18 @@ fewer lanes, where the figure is reported but the target does not apply.
 The test also builds in Verilator, where one seed of the default build reached
 every line of the unit's RTL. Synthesis of the default build's unit alone at
 the slow corner, with the block's SDC (870 ps on the ports that face other
-units), gave 248,452 cells and 59,523 registers. It meets the 1.74 ns clock
-by the layout estimate (7 ps) but not by the netlist's own path report
-(-599 ps). That path runs from a stream's order FIFO through the present bit
-lookup to the read decision, which drives the partition occupancy and the
-present bits with no buffering, and it is not yet pipelined.
+units), gave 247,536 cells and 59,603 registers. It meets the 1.74 ns clock
+by the layout estimate (23 ps) but not by the netlist's own path report, whose
+worst paths are listed below. Neither is pipelined yet.
+
+=============================================== ======== =====================
+Path                                            Netlist  Cause
+=============================================== ======== =====================
+``close[s]`` of a stream port to that stream's  -445 ps  Close priority over
+undelivered count                                        the open and the
+                                                         40-bit count, from a
+                                                         unit port
+Free tag counts of the ports to the tag table   -201 ps  Port ranking and
+write and the free mask                                  lowest free tag in
+                                                         one cycle
+=============================================== ======== =====================

@@ -76,6 +76,7 @@ module tg_mem_stream
   logic                                     read_go;
   logic                                     read_q;
   logic   [     PORT_W-1:0]                 read_port_q;
+  logic   [     PART_W-1:0]                 read_slot_q;
   logic   [            1:0]                 out_count;
   logic                                     out_push;
   logic                                     out_pop;
@@ -211,15 +212,17 @@ module tg_mem_stream
       // partition occupancy
       for (int p = 0; p < READ_PORTS; p++) begin
         used[p] <= used[p] + ((issue && (issue_port == PORT_W'(p))) ? USED_W'(issue_lines) : '0) -
-                   USED_W'(read_go && (order_head.port == PORT_W'(p)));
+                   USED_W'(read_q && (read_port_q == PORT_W'(p)));
         if (accept[p]) begin
           present[p][wr_beat[p].index] <= 1'b1;
         end
       end
 
       // read
+      if (read_q) begin
+        present[read_port_q][read_slot_q] <= 1'b0;
+      end
       if (read_go) begin
-        present[order_head.port][rd_ptr[order_head.port]] <= 1'b0;
         rd_ptr[order_head.port] <= rd_ptr[order_head.port] + 1'b1;
         head_count <= order_pop ? '0 : head_count + 1'b1;
       end
@@ -307,9 +310,12 @@ module tg_mem_stream
 
   assign data_valid = out_valid && !flushing;
 
+  // A read frees its slot and partition space a cycle later, which keeps the
+  // read decision off the present bits and the occupancy adders.
   always_ff @(posedge clk) begin
     if (read_go) begin
       read_port_q <= order_head.port;
+      read_slot_q <= rd_ptr[order_head.port];
     end
   end
 
