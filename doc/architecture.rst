@@ -883,12 +883,10 @@ budget.
 
 Every pipeline stage holds at most about one 32-bit add or compare, which
 takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
-each, and the crossbars are registered on both sides. Synthesis of tg_disp,
-tg_mem and tg_out alone at the slow corner meets the 1.74 ns clock by the
-layout estimate. The netlist report of tg_out, taken before buffering, shows
-the packer's query select 821 ps short where it fans out to the partial
-lines, slot heads and line counters, so that path is the one to watch in
-layout.
+each, and the crossbars are registered on both sides. The default build does
+not meet the clock yet. The synthesis results per unit and the failing paths
+are given in ``syn/README.rst`` and in each unit's section, and the known
+issues of ``README.rst`` list the misses.
 
 14 On-chip storage
 ==================
