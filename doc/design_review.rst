@@ -90,7 +90,10 @@ yet and what is needed.
        goes to the active query that holds the fewest contexts.
      - top_lane1_ring_full, top_default_ring_full and top_ctx4_ring_full,
        and the back-pressure check of the dispatcher tests (disp_seed1 and
-       the other disp tests).
+       the other disp tests). The ring_full tests first failed because a
+       lane reported a context that had just taken an item as idle for one
+       cycle too long, so the dispatcher handed out the reserve of case B.
+       The lane now counts that context as busy from the next cycle.
    * - 7
      - In a path query R(x, y), S(y, z) where S has fewer source vertices
        than R, opening S at a y at or above its N was a bounds error, so a
@@ -125,9 +128,10 @@ yet and what is needed.
        loop overhead beyond memory latency is at most 16 cycles. The test
        states its latency and backpressure and counts only reads whose data
        was used.
-     - Partly. top_default_seek_rate prints the read rate, but it counts
-       every line read, including descriptor, plan and offset lines, and it
-       does not fail below the target.
+     - Partly. top_default_seek_rate prints the read rate, 1.00 line reads
+       per cycle, which misses the target. It counts every line read,
+       including descriptor, plan and offset lines, and it does not fail
+       below the target.
    * - 10
      - In tuple form the streaming target cannot be met, because each match
        makes an 8-byte tuple and a packer of four tuples per cycle limits the
@@ -148,8 +152,9 @@ yet and what is needed.
      - Medium, cannot be built as described
      - Each depth has its own frame RAM in each lane, and the storage is
        restated at about 26 KiB per lane.
-     - Not covered yet. Needs full-size synthesis with the macro count in
-       its report.
+     - make synth, whose report counts 138 frame register-file macros per
+       lane (1,104 in the default build). The frames take about 31 KiB per
+       lane, above the 26 KiB estimate, as the lane datasheet explains.
    * - 12
      - Counting a lane as busy while any context holds work also counts a
        lane that is stalled on output.
@@ -159,9 +164,10 @@ yet and what is needed.
        completion record, the test also reports issue rate and output-stall
        fraction, and the packer runs at one line per cycle to keep output
        stalls small.
-     - Partly. top_default_balance prints each lane's busy fraction, but
-       not the issue rate or output-stall fraction, and it does not fail
-       below the target.
+     - Partly. top_default_balance prints each lane's busy fraction (0.33
+       on average, which misses the target because range splitting is not
+       built), but not the issue rate or output-stall fraction, and it does
+       not fail below the target.
    * - 13
      - The seek bound 2*ceil(log2(g/16))+2 is zero or negative for gaps of 8
        IDs or fewer, while any seek that leaves its line costs at least one
@@ -203,7 +209,8 @@ the case stands in the test plan for that feature.
        holds none, so a later query can always start.
      - The reserve phase of the dispatcher tests, where a stalled query
        holds every context it may and three later queries must complete, and
-       the top-level ring_full tests.
+       the top-level ring_full tests on lane1, default and ctx4, which also
+       caught the lane's late idle count named under finding 6.
    * - C
      - A duplicate or a disorder that falls exactly on a split boundary is
        missed, because neither side of the split sees both keys.
