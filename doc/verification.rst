@@ -352,11 +352,10 @@ so the hub's work was not spread by splitting. A second run in Verilator
 (seed 309 of its own generator) gave a mean of 0.33 and a lowest lane of 0.10
 over 4,871,554 cycles.
 
-The known failures are listed below.
-
-======================================= ===========================================================
-Test                                    Failure
-======================================= ===========================================================
-top_lane1_ring_full, top_ctx4_ring_full A triangle count beside a query with a full, unconsumed
-                                        ring does not complete until that ring is consumed
-======================================= ===========================================================
+The ring_full tests on lane1 and ctx4 failed in the first runs: a triangle
+count beside a query with a full, unconsumed ring did not complete until that
+ring was consumed. The cause was the lane's idle count, which held a context
+that had just taken an item as idle for one cycle too long, so the dispatcher
+gave the stalled query the context that it keeps back for a later query. Both
+tests pass since the lane counts that context as busy from the next cycle,
+and no top-level test is listed as a known failure.
