@@ -106,7 +106,8 @@ with *(not built)*. The table below gives the state of each feature.
      - Section 10.1
    * - Label bitmap
      - Built
-     - Section 7.2. No test sets a label bitmap yet.
+     - Section 7.2. The lane testbench sets label bitmaps, and no top-level
+       test does yet.
 
 2 Clock and reset
 =================
@@ -647,8 +648,8 @@ total in two registered 32-bit halves.
 *(not built)* LIMIT applies to tuple form only. The packer writes exactly
 LIMIT tuples, cutting the line in which the count reaches LIMIT, and then
 ends the query with status LIMIT, through the same kill and drain as an
-abort. In this release the limit is ignored, and every
-tuple is written.
+abort. In this release tg_cmd refuses a descriptor with a non-zero limit
+with fault LIMIT.
 
 10.2 Grouped counts *(not built)*
 ---------------------------------
@@ -659,8 +660,7 @@ by a split has a group slot, where its partial counts meet in tg_out. The key
 is reported once, by the chunk that held it first, after every sharer has
 reported. Group records are 16-byte tuples of the same packer.
 
-In this release a grouped-form query runs its search, but tg_out drops its
-result blocks, so it writes no output and reports a count of zero.
+In this release tg_cmd refuses a grouped-form descriptor with fault FORM.
 
 10.3 Ordered mode *(not built)*
 -------------------------------
@@ -681,8 +681,8 @@ the next chunk's buffered results drain before its live ones flow. The
 per-query packer slots of tg_out are where head and window traffic are kept
 apart.
 
-In this release the ordered flag is ignored, and tuples are written in
-unordered mode.
+In this release tg_cmd refuses a descriptor with the ordered flag set with
+fault FORM.
 
 11 Flow-control rules
 =====================
