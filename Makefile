@@ -164,10 +164,11 @@ synth: $(addprefix synth-,$(SYNTH_TOPS))
 # Mutants: deliberate test bugs applied to copies of the tree
 # ============================================================================
 # MUTANTS may name some rows by ID, else every row runs.
-# The rows of the units whose every mutant is killed or waived run in CI. The
-# rows of the output unit, the read ports and the cache have survivors, which
-# the known-issues list names, and run only by hand until tests kill them.
-CI_MUTANTS := M01 M03 M05 M07 M13 M17 M18 M19 M21 M22 M25 M26 M28 M30
+# CI runs every row that a test kills or that is waived, so that each stays
+# killed. The survivors (M06, M10, M27, M31, M32) run only by hand, and the
+# known-issues list names them until a test kills them.
+CI_MUTANTS := M01 M03 M04 M05 M07 M09 M11 M12 M13 M14 M15 M17 M18 M19 M21 \
+              M23 M25 M26 M28 M29 M30 M33 M34 M35
 
 MUTANT_IDS = $(or $(MUTANTS),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
 
