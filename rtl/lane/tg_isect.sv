@@ -15,8 +15,6 @@ module tg_isect
     output isect_out_t              out
 );
 
-  typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
-
   // ==========================================================================
   // Stage 1: block extract, valid positions, equality array
   // ==========================================================================
@@ -29,9 +27,7 @@ module tg_isect
   logic                at_end;
 
   always_comb begin
-    for (int i = 0; i < BLOCK_IDS; i++) begin
-      keys[i] = line[KEY_W*((int'(in.block[SUB_W-1:0])&(BLOCKS_LINE-1))*BLOCK_IDS+i)+:KEY_W];
-    end
+    keys       = line_block(line, in.block[SUB_W-1:0]);
     last_pos   = in.end_pos - POS_W'(1);
     last_block = last_pos[POS_W-1:SLOT_W];
     end_slot   = last_pos[SLOT_W-1:0];

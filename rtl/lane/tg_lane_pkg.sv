@@ -26,6 +26,31 @@ package tg_lane_pkg;
   // value of a depth field selects a defined entry.
   typedef logic [DEPTHS-1:0][KEY_W-1:0] keys_t;
 
+  typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
+
+  // Block of a line
+  // The block index is unused when a block is a whole line.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic block_t line_block(input logic [LINE_W-1:0] data,
+                                        input logic [SUB_W-1:0] index);
+    block_t keys;
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      keys[i] = data[KEY_W*((int'(index)&(BLOCKS_LINE-1))*BLOCK_IDS+i)+:KEY_W];
+    end
+    return keys;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lowest set slot
+  function automatic logic [SLOT_W-1:0] lowest_set(input logic [BLOCK_IDS-1:0] mask);
+    logic [SLOT_W-1:0] slot;
+    slot = '0;
+    for (int i = BLOCK_IDS - 1; i >= 0; i--) begin
+      if (mask[i]) slot = SLOT_W'(i);
+    end
+    return slot;
+  endfunction
+
   // ==========================================================================
   // Galloping seek
   // ==========================================================================

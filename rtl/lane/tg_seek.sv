@@ -16,28 +16,6 @@ module tg_seek
     output seek_out_t              out
 );
 
-  typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
-
-  function automatic block_t probe_keys(input logic [LINE_W-1:0] data,
-                                        input logic [SUB_W-1:0] index);
-    block_t keys;
-    int     sub;
-    sub = int'(index) & (BLOCKS_LINE - 1);
-    for (int i = 0; i < BLOCK_IDS; i++) begin
-      keys[i] = data[KEY_W*(sub*BLOCK_IDS+i)+:KEY_W];
-    end
-    return keys;
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] lowest_slot(input logic [BLOCK_IDS-1:0] mask);
-    logic [SLOT_W-1:0] slot;
-    slot = '0;
-    for (int i = BLOCK_IDS - 1; i >= 0; i--) begin
-      if (mask[i]) slot = SLOT_W'(i);
-    end
-    return slot;
-  endfunction
-
   // A stride beyond the block index width saturates, so the probe clips to
   // the last block instead of wrapping.
   function automatic logic [BLK_W-1:0] pow2(input int unsigned exponent);
@@ -64,8 +42,8 @@ module tg_seek
   logic   [ BLK_W-1:0] half_span;
 
   always_comb begin
-    keys_a        = probe_keys(line_a, in.state.probe_a[SUB_W-1:0]);
-    keys_b        = probe_keys(line_b, in.state.probe_b[SUB_W-1:0]);
+    keys_a        = line_block(line_a, in.state.probe_a[SUB_W-1:0]);
+    keys_b        = line_block(line_b, in.state.probe_b[SUB_W-1:0]);
     last_pos      = in.end_pos - POS_W'(1);
     last_block    = last_pos[POS_W-1:SLOT_W];
     end_slot      = last_pos[SLOT_W-1:0];
@@ -198,8 +176,8 @@ module tg_seek
     s2_any_b       <= |ge_b;
     s2_first_a     <= ge_a[0];
     s2_first_b     <= ge_b[0];
-    s2_slot_a      <= lowest_slot(ge_a);
-    s2_slot_b      <= lowest_slot(ge_b);
+    s2_slot_a      <= lowest_set(ge_a);
+    s2_slot_b      <= lowest_set(ge_b);
     s2_last_a      <= s1_last_a;
     s2_last_b      <= s1_last_b;
     s2_from_slot   <= s1_from_slot;

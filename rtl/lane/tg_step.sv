@@ -16,32 +16,9 @@ module tg_step
     output wb_t                                 wb
 );
 
-  typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
-
   // A list length is subtracted in two halves, the high one both with and
   // without the borrow, and put together in the next stage.
   localparam int LEN_LO_W = POS_W / 2;
-
-  // The block index is unused when a block is a whole line.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic block_t extract(input logic [LINE_W-1:0] data, input logic [SUB_W-1:0] index);
-    block_t keys;
-    for (int i = 0; i < BLOCK_IDS; i++) begin
-      keys[i] = data[KEY_W*((int'(index)&(BLOCKS_LINE-1))*BLOCK_IDS+i)+:KEY_W];
-    end
-    return keys;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [SLOT_W-1:0] first_set(input logic [BLOCK_IDS-1:0] mask);
-    logic [SLOT_W-1:0] slot;
-    slot = '0;
-    for (int i = BLOCK_IDS - 1; i >= 0; i--) begin
-      if (mask[i]) slot = SLOT_W'(i);
-    end
-    return slot;
-  endfunction
-
 
   var_t [QUERIES-1:0][DEPTHS-1:0] plan_var;
 
@@ -383,13 +360,13 @@ module tg_step
     for (int s = 0; s < LEVELS; s++) below[s] = (LEVEL_W'(s) < p2_d);
     p2_block    = p2_it.pos[POS_W-1:SLOT_W];
     p2_last_pos = p2_it.end_pos - POS_W'(1);
-    drv_keys    = extract(p2.data, p2_block[SUB_W-1:0]);
+    drv_keys    = line_block(p2.data, p2_block[SUB_W-1:0]);
     root_cur    = p2_fr.iter[0].pos[BOUND_W-1:0];
     open_key    = p2_keys[p2_d];
     open_slot   = open_key[2:0];
     open_next   = open_slot + 3'd1;
     lpend_now   = p2_fr.lpend;
-    label_slot  = first_set(lpend_now);
+    label_slot  = lowest_set(lpend_now);
   end
 
   // stage 1 registers
@@ -500,8 +477,8 @@ module tg_step
     end
 
     // binding
-    p3_bind_slot  <= first_set(p2_fr.mask);
-    p3_bind_key   <= p2_fr.cand[first_set(p2_fr.mask)];
+    p3_bind_slot  <= lowest_set(p2_fr.mask);
+    p3_bind_key   <= p2_fr.cand[lowest_set(p2_fr.mask)];
 
     // offsets
     p3_off_lo     <= p2.data[64*int'(open_slot)+:64];
