@@ -14,6 +14,7 @@ tg_result_if.sv
 tg_stream_if.sv
 tg_err_if.sv
 tg_plan_table.sv
+tg_slot_ctl.sv
 tg_ram_1p.sv
 tg_ram_1r1w.sv
 tg_fifo.sv

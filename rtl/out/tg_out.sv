@@ -64,8 +64,6 @@ module tg_out
   // cycle after it is raised.
   logic [QUERIES-1:0]              active;
   logic [QUERIES-1:0][EPOCH_W-1:0] epoch;
-  logic [QUERIES-1:0]              active_d;
-  logic [QUERIES-1:0][EPOCH_W-1:0] epoch_d;
   logic [QUERIES-1:0]              start;
   logic [QUERIES-1:0]              killed;
   logic [QUERIES-1:0]              stop;
@@ -77,7 +75,6 @@ module tg_out
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      start[q]      = active[q] && (!active_d[q] || (epoch[q] != epoch_d[q]));
       stop[q]       = killed[q];
       tuple_form[q] = (qry[q].form == FORM_TUPLES);
       count_form[q] = (qry[q].form == FORM_COUNT);
@@ -87,27 +84,15 @@ module tg_out
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active   <= '0;
-      epoch    <= '0;
-      active_d <= '0;
-      epoch_d  <= '0;
-      killed   <= '0;
-    end else begin
-      active   <= ctl.active;
-      epoch    <= ctl.epoch;
-      active_d <= active;
-      epoch_d  <= epoch;
-      for (int q = 0; q < QUERIES; q++) begin
-        if (start[q]) begin
-          killed[q] <= 1'b0;
-        end else if (ctl.kill[q] && active[q]) begin
-          killed[q] <= 1'b1;
-        end
-      end
-    end
-  end
+  tg_slot_ctl u_slot_ctl (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .ctl   (ctl),
+    .active(active),
+    .epoch (epoch),
+    .start (start),
+    .killed(killed)
+  );
 
   // ==========================================================================
   // Intake
