@@ -180,6 +180,9 @@ mutants:
 	  xargs -P $(NPROC) -n 1 env SIM_TEST='$(SIM_TEST)' dv/mutants/run.sh | \
 	  tee build/mutants.log | grep '^MUTANT'
 	@! grep -qE 'SURVIVED|no kill|is gone|does not build|not in any' build/mutants.log
+	@# Each row runs in its own process, so the limit of two waivers is
+	@# counted over the whole log.
+	@test "$$(grep -c '^MUTANT .*: survived, waived' build/mutants.log)" -le 2
 
 mutants-ci:
 	@$(MAKE) --no-print-directory mutants MUTANTS="$(CI_MUTANTS)"
