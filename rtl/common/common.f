@@ -11,6 +11,7 @@ tg_fill_if.sv
 tg_line_if.sv
 tg_work_if.sv
 tg_result_if.sv
+tg_split_if.sv
 tg_stream_if.sv
 tg_err_if.sv
 tg_plan_table.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// tg_finish_if.sv : Chunk finish notices from output to dispatcher
+// tg_finish_if.sv : Chunk appends and finish notices, dispatcher and output
 // ============================================================================
 
 interface tg_finish_if
@@ -7,7 +7,11 @@ interface tg_finish_if
 ();
   logic    valid;
   finish_t finish;
+  logic        append_valid;
+  finish_t     append;
+  logic        group_free_valid;
+  group_free_t group_free;
 
-  modport out  (output valid, finish);
-  modport disp (input  valid, finish);
+  modport out  (output valid, finish, group_free_valid, group_free, input  append_valid, append);
+  modport disp (input  valid, finish, group_free_valid, group_free, output append_valid, append);
 endinterface

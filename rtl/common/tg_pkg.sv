@@ -43,6 +43,9 @@ package tg_pkg;
   localparam int SEEK_RATIO    = 16;
   localparam int CMD_READS     = 8;
   localparam int MAX_OPENS     = 4;
+  localparam int GROUP_SLOTS   = 8;
+  localparam int SPLIT_BEAT_W  = 256;
+  localparam int WORK_LOG_W    = 6;
 
   localparam int CTX_TOTAL     = LANES * CTX_PER_LANE;
   localparam int CACHE_LINES   = CACHE_KIB * 1024 / 64;
@@ -80,6 +83,7 @@ package tg_pkg;
   localparam int STREAM_W      = $clog2(STREAMS);
   localparam int BURST_MAX     = 8;
   localparam int CMD_TAG_W     = $clog2(CMD_READS);
+  localparam int GROUP_W       = $clog2(GROUP_SLOTS);
   localparam int STATUS_W      = 4;
   localparam int FAULT_W       = 4;
   localparam int AXIL_ADDR_W   = 12;
@@ -259,25 +263,37 @@ package tg_pkg;
   // ==========================================================================
   // Work items, lane results and credits
   // ==========================================================================
+  // A split item carries no range, and its hand-over follows as beats
   typedef struct packed {
     logic [QID_W-1:0]       query;
     logic [EPOCH_W-1:0]     epoch;
     logic [CHUNK_W-1:0]     chunk;
+    logic                   split;
+    logic                   group_valid;
+    logic [GROUP_W-1:0]     group;
     logic [BOUND_W-1:0]     lo;
     logic [BOUND_W-1:0]     hi;
   } work_t;
 
-  typedef enum logic [1:0] {
-    RES_BLOCK  = 2'd0,
-    RES_COUNT  = 2'd1,
-    RES_FINISH = 2'd2
+  typedef enum logic [2:0] {
+    RES_BLOCK  = 3'd0,
+    RES_COUNT  = 3'd1,
+    RES_FINISH = 3'd2,
+    RES_SPLIT  = 3'd3,
+    RES_GROUP  = 3'd4
   } result_kind_e;
 
+  // RES_SPLIT registers new_chunk after chunk. RES_GROUP reports the count of
+  // root key prefix[0], and group names its slot when the key is shared.
   typedef struct packed {
     result_kind_e                          kind;
     logic [QID_W-1:0]                      query;
     logic [EPOCH_W-1:0]                    epoch;
     logic [CHUNK_W-1:0]                    chunk;
+    logic [CHUNK_W-1:0]                    new_chunk;
+    logic                                  group_valid;
+    logic                                  group_first;
+    logic [GROUP_W-1:0]                    group;
     logic [LEVEL_W-1:0]                    depth;
     logic [LEVELS-2:0][KEY_W-1:0]          prefix;
     logic [BLOCK_IDS-1:0][KEY_W-1:0]       keys;
@@ -289,6 +305,35 @@ package tg_pkg;
     logic [QID_W-1:0]       query;
     logic [CHUNK_W-1:0]     chunk;
   } finish_t;
+
+  // ==========================================================================
+  // Range splits
+  // ==========================================================================
+  typedef struct packed {
+    logic [QID_W-1:0]       query;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [CHUNK_W-1:0]     chunk;
+    logic                   group_valid;
+    logic [GROUP_W-1:0]     group;
+    logic [LANE_W-1:0]      target;
+  } split_req_t;
+
+  typedef struct packed {
+    logic [QID_W-1:0]       query;
+    logic                   accepted;
+    logic                   group_used;
+  } split_rep_t;
+
+  typedef struct packed {
+    logic [QID_W-1:0]       query;
+    logic [GROUP_W-1:0]     group;
+  } group_free_t;
+
+  typedef struct packed {
+    logic [LANE_W-1:0]       target;
+    logic                    last;
+    logic [SPLIT_BEAT_W-1:0] data;
+  } split_beat_t;
 
   // ==========================================================================
   // Errors

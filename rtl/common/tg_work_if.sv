@@ -5,13 +5,20 @@
 interface tg_work_if
   import tg_pkg::*;
 ();
-  logic                 item_valid;
-  logic                 item_ready;
-  work_t                item;
-  logic [CTX_CNT_W-1:0] idle;
-  logic                 busy;
+  logic                    item_valid;
+  logic                    item_ready;
+  work_t                   item;
+  logic                    beat_valid;
+  logic                    beat_ready;
+  logic                    beat_last;
+  logic [SPLIT_BEAT_W-1:0] beat_data;
+  logic [CTX_CNT_W-1:0]    idle;
+  logic                    busy;
 
-  modport disp (output item_valid, item, input  item_ready, idle, busy);
-  modport lane (input  item_valid, item, output item_ready, idle, busy);
-  modport mon  (input  item_valid, item, item_ready, idle, busy);
+  modport disp (output item_valid, item, beat_valid, beat_last, beat_data,
+                input  item_ready, beat_ready, idle, busy);
+  modport lane (input  item_valid, item, beat_valid, beat_last, beat_data,
+                output item_ready, beat_ready, idle, busy);
+  modport mon  (input  item_valid, item, item_ready, beat_valid, beat_ready, beat_last, beat_data,
+                idle, busy);
 endinterface

@@ -67,7 +67,13 @@ module tg_disp
     assign idle_in[l]         = work[l].idle;
     assign work[l].item_valid = item_valid[l];
     assign work[l].item       = item[l];
+    assign work[l].beat_valid = 1'b0;
+    assign work[l].beat_last  = 1'b0;
+    assign work[l].beat_data  = '0;
   end
+
+  assign finish.append_valid = 1'b0;
+  assign finish.append       = '0;
 
   // ==========================================================================
   // Input registers
@@ -452,6 +458,9 @@ module tg_disp
     next_item.query = QID_W'(query_pick);
     next_item.epoch = epoch[query_pick];
     next_item.chunk = cur_chunk[query_pick];
+    next_item.split       = 1'b0;
+    next_item.group_valid = 1'b0;
+    next_item.group       = '0;
     next_item.lo    = cur_lo[query_pick];
     next_item.hi    = cur_last[query_pick] ? qry[query_pick].root_hi : cur_next[query_pick];
   end

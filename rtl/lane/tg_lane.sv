@@ -79,4 +79,6 @@ module tg_lane
   assign stream.close      = '0;
   assign stream.data_ready = '0;
 
+  assign work.beat_ready = 1'b0;
+
 endmodule

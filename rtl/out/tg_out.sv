@@ -559,6 +559,9 @@ module tg_out
   logic [QUERIES-1:0][31:0] sum_low;
   logic [QUERIES-1:0][31:0] sum_high;
 
+  assign finish.group_free_valid = 1'b0;
+  assign finish.group_free       = '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       finish.valid <= 1'b0;

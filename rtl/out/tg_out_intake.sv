@@ -85,6 +85,10 @@ module tg_out_intake
     assign lane_query[l]          = result[l].result.query;
     assign result[l].credit_valid = credit_valid[l];
     assign result[l].credit_query = credit_query[l];
+    assign result[l].credit_window = 1'b0;
+    assign result[l].reg_ack       = 1'b0;
+    assign result[l].head_valid    = '0;
+    assign result[l].head_chunk    = '0;
   end
 
   // ==========================================================================
