@@ -23,6 +23,7 @@ module tb_disp;
   tg_plan_if plan ();
   tg_ctl_if ctl ();
   tg_work_if work[LANES] ();
+  tg_split_if split[LANES] ();
   tg_finish_if finish ();
 
   logic [QUERIES-1:0] out_stalled;
@@ -35,6 +36,7 @@ module tb_disp;
       .plan       (plan.unit),
       .ctl        (ctl.unit),
       .work       (work),
+      .split      (split),
       .finish     (finish.disp),
       .out_stalled(out_stalled),
       .drained    (drained),
@@ -69,6 +71,14 @@ module tb_disp;
     assign work[l].busy       = (idle_count[l] != CTX_PER_LANE);
     assign lane_valid[l]      = work[l].item_valid;
     assign lane_item[l]       = work[l].item;
+    assign work[l].beat_ready  = 1'b0;
+    assign split[l].req_ready  = 1'b0;
+    assign split[l].rep_valid  = 1'b0;
+    assign split[l].rep        = '0;
+    assign split[l].beat_valid = 1'b0;
+    assign split[l].beat       = '0;
+    assign split[l].splittable = '0;
+    assign split[l].work_left  = '0;
   end
 
   always @(posedge clk) begin

@@ -18,6 +18,7 @@ module tb_lane_smoke #(
   tg_plan_if plan ();
   tg_ctl_if ctl ();
   tg_work_if work ();
+  tg_split_if split ();
   tg_line_if line ();
   tg_stream_if stream ();
   tg_result_if result ();
@@ -32,12 +33,20 @@ module tb_lane_smoke #(
       .plan  (plan.unit),
       .ctl   (ctl.unit),
       .work  (work.lane),
+      .split (split.lane),
       .line  (line.lane),
       .stream(stream.lane),
       .result(result.lane),
       .err   (err.src),
       .quiet (quiet)
   );
+
+  assign work.beat_valid  = 1'b0;
+  assign work.beat_last   = 1'b0;
+  assign work.beat_data   = '0;
+  assign split.req_valid  = 1'b0;
+  assign split.req        = '0;
+  assign split.beat_ready = 1'b0;
 
   assign stream.open_ready = 1'b0;
   assign stream.data_valid = '0;

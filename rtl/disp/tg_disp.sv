@@ -10,6 +10,7 @@ module tg_disp
            tg_plan_if.unit                 plan,
            tg_ctl_if.unit                  ctl,
            tg_work_if.disp                 work       [LANES],
+           tg_split_if.disp                split      [LANES],
            tg_finish_if.disp               finish,
     input  logic             [QUERIES-1:0] out_stalled,
     output logic             [QUERIES-1:0] drained,
@@ -70,6 +71,9 @@ module tg_disp
     assign work[l].beat_valid = 1'b0;
     assign work[l].beat_last  = 1'b0;
     assign work[l].beat_data  = '0;
+    assign split[l].req_valid  = 1'b0;
+    assign split[l].req        = '0;
+    assign split[l].beat_ready = 1'b0;
   end
 
   assign finish.append_valid = 1'b0;

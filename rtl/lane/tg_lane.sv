@@ -16,6 +16,7 @@ module tg_lane
            tg_plan_if.unit                 plan,
            tg_ctl_if.unit                  ctl,
            tg_work_if.lane                 work,
+           tg_split_if.lane                split,
            tg_line_if.lane                 line,
            tg_stream_if.lane               stream,
            tg_result_if.lane               result,
@@ -80,5 +81,13 @@ module tg_lane
   assign stream.data_ready = '0;
 
   assign work.beat_ready = 1'b0;
+
+  assign split.req_ready  = 1'b0;
+  assign split.rep_valid  = 1'b0;
+  assign split.rep        = '0;
+  assign split.beat_valid = 1'b0;
+  assign split.beat       = '0;
+  assign split.splittable = '0;
+  assign split.work_left  = '0;
 
 endmodule

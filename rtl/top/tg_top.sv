@@ -78,6 +78,7 @@ module tg_top
   tg_fill_if       fill_bus ();
   tg_line_if       line [LANES] ();
   tg_work_if       work [LANES] ();
+  tg_split_if      split_bus [LANES] ();
   tg_result_if     result_bus [LANES] ();
   tg_stream_if     stream [LANES] ();
   tg_err_if        lane_err [LANES] ();
@@ -167,6 +168,7 @@ module tg_top
     .plan        (plan.unit),
     .ctl         (ctl.unit),
     .work        (work),
+    .split       (split_bus),
     .finish      (finish_bus.disp),
     .out_stalled (out_stalled),
     .drained     (drained),
@@ -185,6 +187,7 @@ module tg_top
       .plan   (plan.unit),
       .ctl    (ctl.unit),
       .work   (work[lane]),
+      .split  (split_bus[lane]),
       .line   (line[lane]),
       .stream (stream[lane]),
       .result (result_bus[lane]),
