@@ -595,13 +595,99 @@ frame. A recipient that starts beyond a list's begin first reads the ID just
 before its start and checks the order across the boundary, so a duplicate or
 a disorder at a split boundary is caught as it would be without the split.
 
+tg_out applies a registration as the entry arrives from the lane, before head
+and window entries are separated, so it is in place before any later entry of
+that lane is buffered or committed. Because a registration takes no credit,
+each lane has at most one split in progress, and tg_out's intake for the lane
+has room for one registration beyond the lane's credits. The donor chooses the
+group slot of a shared key (its own slot for the key when it has one, else the
+reserved one). tg_disp cannot know that choice when it forms the work item, so
+the hand-over carries group_valid and group, and the recipient takes them from
+there. A context that waits for a credit may be a donor. Its registration then
+goes ahead of the result that it holds, which is harmless because the order
+list changes only after the donor's chunk.
+
 A work item or split reply dropped for a killed query is answered to its lane
 as no work, which frees the reserved context, and counts as finished. A split
-request pending at a killed query's donor is answered as refused. In tg_disp
-a split is a second source of work items next to the root cursor. The query
-choice, the reserve rule and the live counts already treat a query as a
-whole, so the split source adds only its own eligibility and a field in the
-item register.
+request pending at a killed query's donor is answered as refused. A donor
+whose registration is on its way when the query is killed still waits for
+reg_ack, which tg_out returns for a killed query too, and then answers
+refused without sending beats, so tg_disp releases the chunk, the target
+context and the group slot. In tg_disp a split is a second source of work
+items next to the root cursor. The query choice, the reserve rule and the
+live counts already treat a query as a whole, so the split source adds only
+its own eligibility and a field in the item register.
+
+9.3 Split protocol model
+------------------------
+
+model/split.m models splitting, registration and ordered commit at the level
+of messages, one transfer per rule, and ``make model`` runs it. The size it
+runs at is given below.
+
+===================== =========================================================
+Item                  Size
+===================== =========================================================
+Lanes                 2, with two contexts in lane 0 and one in lane 1
+Query slots           1, reused after every query, with two epochs
+Root range            2 keys, each with 3 positions at depth 1, and one
+                      position (key 1, first position) without a tuple
+Root chunk            2 keys, so the range is one chunk
+Chunk identifiers     3
+Group slots           2
+Credits per lane      1 ordinary and 1 window credit, the window share being 1
+===================== =========================================================
+
+tg_disp hands out root chunks and appends them, and once the range is used up
+it sends split requests to any lane that runs a context of the query, which
+covers a stale splittable flag. It reserves the target context, the chunk and,
+in grouped form, a group slot. The donor lane takes any context, splits it at
+the shallowest depth with work beyond its current position at any cut,
+registers the split, waits for reg_ack and hands over. Contexts search one
+position per rule and send blocks, group reports and finishes against ordinary
+or window credits. tg_out registers splits, keeps the order list, grants
+window credits to a lane that has a non-head result waiting, stores non-head
+entries in the window, commits the head's entries and sums the group slots.
+Tuple or grouped form, both ordered, is chosen when a query starts, and one
+kill may fall anywhere in the run.
+
+The model checks that every position of the root range is owned by exactly one
+of the root cursor, an item register, a hand-over or a context until it is
+searched, and is searched once. Every tuple must be written once and in order,
+and every group record once, in key order, with the full count. A query that
+drains must have written every tuple or record and left no chunk in the order
+list and no group slot open. Every live chunk must hold a context, a reserved
+context or an item register, or have its finish on the way to tg_out, and a
+running chunk must be in the order list. A reserved context must stay idle,
+every ordinary credit must return before the slot is reused, and no queue,
+window or list may overflow. As a liveness property, every query can end from
+every state, so the head chunk always progresses and nothing deadlocks. The
+run explores 592,863 states in about 80 seconds on two threads and finds no
+error, and every cover point is reached: a root split, a split at depth 1, a
+key shared by three contexts, a kill while a split waits for reg_ack, a
+non-head entry in the window and a head entry waiting behind it.
+
+Chunk and group identifiers and epochs are symmetric in the model, which keeps
+its size down. With three root keys and four chunk identifiers it took 284
+seconds on eight threads of a loaded machine, too close to the five-minute
+limit, so it holds one root chunk, and a root chunk appended behind split
+chunks is not modelled. Three identifiers also hold back a split while three
+chunks are live. The model leaves out the other query slots, and with them the
+fair share, the out_stalled rule and the per-slot reserve. It also leaves out
+unordered mode, count form and LIMIT (which ends a query through the same
+kill), the beats (one message per hand-over), the third hand-over form
+(treated as positions), the list check at a split boundary (an error ends the
+query like any kill), the registered idle counts, and all cycle timing. The
+slot is reused only once every unit is quiet, so no arrival of an old epoch
+can occur in the model.
+
+Two constants plant rejected orders. With EARLY_HANDOVER the donor hands over
+without waiting for reg_ack, and the model fails after 142 states because the
+recipient runs a chunk that is not yet in the order list. With SIDE_REGISTER
+the registration travels apart from the donor's later results, and the model
+fails after 3,709 states. There a grouped query's donor splits its root key at
+depth 1 one position before it leaves the key, and its group report reaches
+tg_out before the group slot is registered.
 
 10 Results and ordering
 =======================
@@ -658,7 +744,10 @@ In grouped form a context reports (root key, count) when it leaves a root
 key, with a non-zero count or as a sharer of a split key. A root key shared
 by a split has a group slot, where its partial counts meet in tg_out. The key
 is reported once, by the chunk that held it first, after every sharer has
-reported. Group records are 16-byte tuples of the same packer.
+reported. Group records are 16-byte tuples of the same packer. A group slot
+starts with two sharers at its first registration, the donor and the
+recipient, each later registration of it adds one, and the record is written
+when the last of them has reported. A sharer reports even with a zero count.
 
 In this release tg_cmd refuses a grouped-form descriptor with fault FORM.
 
@@ -677,9 +766,14 @@ half. A context with a non-head result and no window credit waits in its own
 state, off the lane's shared result path, until a credit arrives or its
 chunk becomes head. The intake keeps head and window traffic apart, so a
 non-head result never sits in front of the head's. When the head finishes,
-the next chunk's buffered results drain before its live ones flow. The
-per-query packer slots of tg_out are where head and window traffic are kept
-apart.
+the next chunk's buffered results drain before its live ones flow, and a head
+entry that arrives while its chunk still has entries in the window waits at
+the intake until they have drained. The per-query packer slots of tg_out are
+where head and window traffic are kept apart. Every arriving entry names a
+chunk that is already in the order list, because root chunks are appended
+when they are handed out and a split's chunk is registered before its
+hand-over. Window credits that a lane has not used are cleared with the
+slot's other state when a new query starts.
 
 In this release tg_cmd refuses a descriptor with the ordered flag set with
 fault FORM.

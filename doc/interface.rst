@@ -438,5 +438,6 @@ Abort or error with the ring full       The query completes without the host adv
 Ring full in a query holding all work   A query started later still gets a context and completes, because one idle context is kept for each slot that holds none
 Work of one chunk split between lanes   Not visible: every tuple is written exactly once, the count is exact, and the order of section 4.7 holds. A split's work starts only after the output unit has registered the split
 List disorder at a split boundary       The query ends with LIST_ORDER, as it would without the split, because the receiving side also checks the ID just before its start
+Abort or error during a split           The query ends with its status once the split has been acknowledged and handed over or refused. A split's work that was handed over is dropped with the rest of the query, and a new query in the slot sees none of it
 Host write to graph memory in a query   Not allowed. Reads of a changed line may return old or new data until the next INVALIDATE
 ======================================= =======================================
