@@ -111,11 +111,18 @@ module tb_out;
   logic    [ ADDR_W-1:0] err_line_addr;
   logic    [ ADDR_W-1:0] bad_addr;
   bit                    bad_armed;
+  int                    splits_sent   [  LANES];
+  int                    splits_queued [  LANES];
+  int                    acks          [  LANES];
+  int                    limit_events  [QUERIES];
+  int                    groups_freed  [QUERIES];
+  bit                    kill_on_limit;
 
   // ==========================================================================
   // Lane models
   // ==========================================================================
   // Each lane keeps a queue per query and sends any query that holds a credit.
+  // A registration goes without one.
   logic    [  LANES-1:0] lane_valid;
   result_t [  LANES-1:0] lane_msg;
   logic    [  LANES-1:0] lane_ready;
@@ -133,6 +140,14 @@ module tb_out;
           credits[l][q] = RESULT_CREDITS;
         end
       end else begin
+        if (result[l].reg_ack) begin
+          acks[l]++;
+          if (acks[l] > splits_sent[l]) begin
+            $error("lane %0d registration acknowledge %0d for %0d sent", l, acks[l],
+                   splits_sent[l]);
+            errors++;
+          end
+        end
         if (result[l].credit_valid) begin
           credits[l][result[l].credit_query]++;
           if (credits[l][result[l].credit_query] > RESULT_CREDITS) begin
@@ -150,14 +165,21 @@ module tb_out;
           for (int k = 0; k < QUERIES; k++) begin
             int q;
             q = (first + k) % QUERIES;
-            if (pick < 0 && lane_queue[l][q].size() != 0 && credits[l][q] > 0) begin
+            if (pick < 0 && lane_queue[l][q].size() != 0 &&
+                (credits[l][q] > 0 || lane_queue[l][q][0].kind == RES_SPLIT)) begin
               pick = q;
             end
           end
           if (pick >= 0 && $urandom_range(99) < send_pct) begin
+            result_t m;
+            m = lane_queue[l][pick].pop_front();
             lane_valid[l] <= 1'b1;
-            lane_msg[l]   <= lane_queue[l][pick].pop_front();
-            credits[l][pick]--;
+            lane_msg[l]   <= m;
+            if (m.kind == RES_SPLIT) begin
+              splits_sent[l]++;
+            end else begin
+              credits[l][pick]--;
+            end
           end
         end
       end
@@ -312,13 +334,21 @@ module tb_out;
     if (rst_n && finish.valid) begin
       finishes[finish.finish.query]++;
     end
-    if (rst_n && err.valid) begin
+    if (rst_n && err.valid && err.ev.code == ST_LIMIT) begin
+      limit_events[err.ev.query]++;
+      if (kill_on_limit) begin
+        ctl.kill[err.ev.query] <= 1'b1;
+      end
+    end else if (rst_n && err.valid) begin
       err_events++;
       err_line_addr = err.ev.addr;
       if (err.ev.code != ST_WRITE_ERROR) begin
         $error("error event code %0d", err.ev.code);
         errors++;
       end
+    end
+    if (rst_n && finish.group_free_valid) begin
+      groups_freed[finish.group_free.query]++;
     end
     if (rst_n && flush.rec_done_valid) begin
       records_done++;
@@ -331,7 +361,8 @@ module tb_out;
   // ==========================================================================
   // Stimulus helpers
   // ==========================================================================
-  task automatic start_query(int q, form_e form, int nvars, int log2);
+  task automatic start_query(int q, form_e form, int nvars, int log2,
+                             logic [COUNT_W-1:0] limit = '0);
     plan_wr_t wr;
     wr               = '0;
     wr.kind          = PLAN_QUERY;
@@ -340,6 +371,7 @@ module tb_out;
     wr.qrec.nvars    = 3'(nvars);
     wr.qrec.out_base = RING_BASE[q];
     wr.qrec.out_log2 = 5'(log2);
+    wr.qrec.limit    = limit;
     @(posedge clk);
     plan.valid <= 1'b1;
     plan.wr    <= wr;
@@ -354,6 +386,8 @@ module tb_out;
     chunks_sent[q]   = 0;
     finishes[q]      = 0;
     partial_lines[q] = 0;
+    limit_events[q]  = 0;
+    groups_freed[q]  = 0;
     cons[q]          = '0;
     host_ready[q]    = 1'b0;
     @(posedge clk);
@@ -456,9 +490,77 @@ module tb_out;
     rsp = flush.done;
   endtask
 
+  // Registration of a split chunk, with or without a shared key
+  task automatic send_split(int q, int lane, bit group_valid, int group, logic [EPOCH_W-1:0] ep);
+    result_t m;
+    m             = '0;
+    m.kind        = RES_SPLIT;
+    m.query       = QID_W'(q);
+    m.epoch       = ep;
+    m.chunk       = CHUNK_W'(chunks_sent[q]);
+    m.new_chunk   = CHUNK_W'($urandom());
+    m.group_valid = group_valid;
+    m.group       = GROUP_W'(group);
+    lane_queue[lane][q].push_back(m);
+    splits_queued[lane]++;
+  endtask
+
+  // Count of one root key, shared through a group slot or not
+  task automatic send_group(int q, int lane, logic [31:0] key, logic [COUNT_W-1:0] count,
+                            bit group_valid, int group, bit first);
+    result_t m;
+    m             = '0;
+    m.kind        = RES_GROUP;
+    m.query       = QID_W'(q);
+    m.epoch       = ctl.epoch[q];
+    m.chunk       = CHUNK_W'(chunks_sent[q]);
+    m.prefix[0]   = key;
+    m.count       = count;
+    m.group_valid = group_valid;
+    m.group       = GROUP_W'(group);
+    m.group_first = first;
+    lane_queue[lane][q].push_back(m);
+  endtask
+
+  function automatic void expect_record(int q, logic [31:0] key, logic [COUNT_W-1:0] total);
+    tuple_key_t record;
+    if (total != '0) begin
+      record = {{((LEVELS - 4) * KEY_W) {1'b0}}, total, 32'd0, key};
+      expected[q][record]++;
+      sent_tuples[q]++;
+    end
+  endfunction
+
+  task automatic wait_acks(int limit);
+    int waited;
+    bit done;
+    waited = 0;
+    do begin
+      done = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        if (acks[l] != splits_queued[l]) done = 1'b0;
+      end
+      if (!done) @(posedge clk);
+      waited++;
+    end while (!done && waited < limit);
+    if (!done) begin
+      $error("registrations not all acknowledged after %0d cycles", limit);
+      errors++;
+    end
+  endtask
+
+  function automatic logic [COUNT_W-1:0] random_count();
+    case ($urandom_range(3))
+      0:       return '0;
+      1:       return {32'($urandom_range(2)), 32'($urandom())};
+      default: return COUNT_W'($urandom_range(40, 1));
+    endcase
+  endfunction
+
   task automatic end_query(int q);
     @(posedge clk);
     ctl.active[q] <= 1'b0;
+    ctl.kill[q]   <= 1'b0;
     @(posedge clk);
   endtask
 
@@ -542,6 +644,12 @@ module tb_out;
     records_done      = 0;
     record_errors     = 0;
     bad_armed         = 1'b0;
+    kill_on_limit     = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      splits_sent[l]   = 0;
+      splits_queued[l] = 0;
+      acks[l]          = 0;
+    end
     rst_n             = 1'b0;
     plan.valid        = 1'b0;
     plan.wr           = '0;
@@ -790,6 +898,209 @@ module tb_out;
     do_flush(2, rsp, 50000);
     check_tuples(2, rsp, 1'b1);
     end_query(2);
+
+    // ------------------------------------------------------------------------
+    // Registrations: no credit, acknowledged in order, also killed or stale
+    // ------------------------------------------------------------------------
+    $display("phase: registration");
+    start_query(1, FORM_TUPLES, 2, 3);
+    start_query(3, FORM_TUPLES, 4, 2);
+    for (int c = 0; c < 24; c++) begin
+      int lane;
+      lane = $urandom_range(LANES - 1);
+      for (int k = 0; k < $urandom_range(3); k++) begin
+        send_split(1, lane, 1'b0, 0, (k == 2) ? ctl.epoch[1] - 1'b1 : ctl.epoch[1]);
+      end
+      send_chunk(1, lane, $urandom_range(3), 60);
+      send_chunk(3, $urandom_range(LANES - 1), 1, 50);
+    end
+    wait_finishes(1, 50000);
+    wait_finishes(3, 50000);
+    wait_acks(2000);
+    do_flush(1, rsp, 50000);
+    check_tuples(1, rsp, 1'b1);
+    end_query(1);
+    do_flush(3, rsp, 50000);
+    check_tuples(3, rsp, 1'b1);
+    ctl.kill[3] <= 1'b1;
+    for (int c = 0; c < 8; c++) begin
+      send_split(3, c % LANES, 1'b1, c % GROUP_SLOTS, ctl.epoch[3]);
+    end
+    wait_acks(2000);
+    end_query(3);
+
+    // ------------------------------------------------------------------------
+    // Grouped counts: own keys and keys shared through group slots
+    // ------------------------------------------------------------------------
+    // A shared key has a donor, recipients registered by the donor, and at
+    // most one recipient registered by a recipient. Every sharer's report
+    // follows the acknowledge of its registration.
+    $display("phase: grouped counts");
+    for (int round = 0; round < 2; round++) begin
+      int q;
+      int freed_expected;
+      q = round * 2;
+      start_query(q, FORM_GROUPED, 3, round + 1);
+      nvars_of[q]    = 4;
+      freed_expected = 0;
+      for (int batch = 0; batch < 5; batch++) begin
+        int          wave_lane [2][$];
+        logic [31:0] wave_key  [2][$];
+        logic [63:0] wave_count[2][$];
+        int          wave_group[2][$];
+        int          chain     [$];
+        int          slots;
+        slots = 0;
+        for (int w = 0; w < 2; w++) begin
+          wave_lane[w].delete();
+          wave_key[w].delete();
+          wave_count[w].delete();
+          wave_group[w].delete();
+        end
+        chain.delete();
+        for (int k = 0; k < 14; k++) begin
+          logic [31:0]        key;
+          logic [COUNT_W-1:0] count;
+          logic [COUNT_W-1:0] total;
+          int                 donor;
+          int                 direct;
+          key = $urandom();
+          if (slots == GROUP_SLOTS || $urandom_range(2) == 0) begin
+            count = random_count();
+            send_group(q, $urandom_range(LANES - 1), key, count, 1'b0, 0, 1'b1);
+            expect_record(q, key, count);
+          end else begin
+            donor  = $urandom_range(LANES - 1);
+            direct = $urandom_range(3, 1);
+            for (int r = 0; r < direct; r++) begin
+              send_split(q, donor, 1'b1, slots, ctl.epoch[q]);
+            end
+            count = random_count();
+            total = count;
+            send_group(q, donor, key, count, 1'b1, slots, 1'b1);
+            for (int r = 0; r < direct; r++) begin
+              count = random_count();
+              total += count;
+              wave_lane[0].push_back($urandom_range(LANES - 1));
+              wave_key[0].push_back(key);
+              wave_count[0].push_back(count);
+              wave_group[0].push_back(slots);
+            end
+            if ($urandom_range(1) == 0) begin
+              chain.push_back(wave_lane[0].size() - 1);
+              count = random_count();
+              total += count;
+              wave_lane[1].push_back($urandom_range(LANES - 1));
+              wave_key[1].push_back(key);
+              wave_count[1].push_back(count);
+              wave_group[1].push_back(slots);
+            end
+            expect_record(q, key, total);
+            slots++;
+            freed_expected++;
+          end
+        end
+        wait_acks(4000);
+        foreach (wave_lane[0][i]) begin
+          if (i inside {chain}) begin
+            send_split(q, wave_lane[0][i], 1'b1, wave_group[0][i], ctl.epoch[q]);
+          end
+          send_group(q, wave_lane[0][i], wave_key[0][i], wave_count[0][i], 1'b1,
+                     wave_group[0][i], 1'b0);
+        end
+        wait_acks(4000);
+        foreach (wave_lane[1][i]) begin
+          send_group(q, wave_lane[1][i], wave_key[1][i], wave_count[1][i], 1'b1,
+                     wave_group[1][i], 1'b0);
+        end
+        send_finish(q, $urandom_range(LANES - 1), '0);
+        wait_finishes(q, 50000);
+        for (int w = 0; w < 5000 && groups_freed[q] != freed_expected; w++) begin
+          @(posedge clk);
+        end
+        if (groups_freed[q] != freed_expected) begin
+          $error("query %0d: %0d group slots freed, expected %0d", q, groups_freed[q],
+                 freed_expected);
+          errors++;
+        end
+      end
+      do_flush(q, rsp, 50000);
+      check_tuples(q, rsp, 1'b1);
+      end_query(q);
+    end
+
+    // ------------------------------------------------------------------------
+    // LIMIT: one tuple, a cut inside a line, exactly the total and above it
+    // ------------------------------------------------------------------------
+    $display("phase: limit");
+    kill_on_limit = 1'b1;
+    for (int c = 0; c < 8; c++) begin
+      int                 q;
+      int                 nv;
+      int                 lg;
+      int                 blocks;
+      int                 total;
+      logic [COUNT_W-1:0] limit;
+      bit                 hit;
+      int                 waited;
+      q      = c % QUERIES;
+      nv     = 1 + (c % LEVELS);
+      lg     = (c % 3) + 1;
+      blocks = 6;
+      total  = blocks * BLOCK_IDS;
+      case (c)
+        0:       limit = 1;
+        1:       limit = 6;
+        2:       limit = COUNT_W'(total);
+        3:       limit = COUNT_W'(total + 1);
+        4:       limit = COUNT_W'(BLOCK_IDS);
+        5:       limit = COUNT_W'(total - 1);
+        6:       limit = 64'h1_0000_0000;
+        default: limit = COUNT_W'($urandom_range(total - 1, 1));
+      endcase
+      hit = (limit <= COUNT_W'(total));
+      start_query(q, FORM_TUPLES, nv, lg, limit);
+      host_delay = (c % 2 == 0) ? 6 : 1;
+      if (c == 4) begin
+        start_query((q + 1) % QUERIES, FORM_TUPLES, 2, 3);
+      end
+      for (int b = 0; b < blocks; b++) begin
+        send_chunk(q, b % LANES, 1, 100);
+        if (c == 4) begin
+          send_chunk((q + 1) % QUERIES, (b + 1) % LANES, 3, 60);
+        end
+      end
+      waited = 0;
+      while (limit_events[q] == 0 && !(finishes[q] == chunks_sent[q] && lanes_empty(q)) &&
+             waited < 50000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (limit_events[q] != 0) begin
+        repeat (20) @(posedge clk);
+        for (int l = 0; l < LANES; l++) begin
+          lane_queue[l][q].delete();
+        end
+        repeat (20) @(posedge clk);
+      end
+      do_flush(q, rsp, 50000);
+      check_tuples(q, rsp, !hit);
+      if (rsp.count != (hit ? limit : COUNT_W'(total)) || rsp.limit_hit != hit ||
+          limit_events[q] != int'(hit)) begin
+        $error("limit %0d of %0d tuples: count %0d, limit_hit %0d, %0d events", limit, total,
+               rsp.count, rsp.limit_hit, limit_events[q]);
+        errors++;
+      end
+      end_query(q);
+      if (c == 4) begin
+        wait_finishes((q + 1) % QUERIES, 50000);
+        do_flush((q + 1) % QUERIES, rsp, 50000);
+        check_tuples((q + 1) % QUERIES, rsp, 1'b1);
+        end_query((q + 1) % QUERIES);
+      end
+    end
+    kill_on_limit = 1'b0;
+    host_delay    = 2;
 
     if (errors == 0) begin
       $display("cycles: %0d", cycle);

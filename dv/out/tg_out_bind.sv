@@ -38,5 +38,18 @@ bind tg_out tg_out_chk u_chk (
     .rec_ready    (tap_rec_ready),
     .rec          (tap_rec),
     .finish_valid (tap_finish_valid),
-    .done_valid   (tap_done_valid)
+    .done_valid   (tap_done_valid),
+    .split_valid  (split_valid),
+    .reg_ack      (reg_ack),
+    .intake_valid (intake_valid),
+    .intake_query (intake_query),
+    .intake_entry (intake_entry),
+    .group_busy   (group_busy),
+    .entry_valid  (entry_valid),
+    .entry_query  (entry_query),
+    .entry        (entry),
+    .active       (active),
+    .tuple_form   (tuple_form),
+    .limit        (limit),
+    .limit_hit    (limit_hit)
 );

@@ -1,4 +1,5 @@
 tg_out_pkg.sv
 tg_out_intake.sv
+tg_out_group.sv
 tg_out_write.sv
 tg_out.sv

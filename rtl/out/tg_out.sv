@@ -69,16 +69,23 @@ module tg_out
   logic [QUERIES-1:0]              stop;
   logic [QUERIES-1:0]              tuple_form;
   logic [QUERIES-1:0]              count_form;
+  logic [QUERIES-1:0]              group_form;
   logic [QUERIES-1:0][        2:0] nvars;
+  logic [QUERIES-1:0][COUNT_W-1:0] limit;
+  logic [QUERIES-1:0]              limit_hit;
   logic [QUERIES-1:0][ ADDR_W-1:0] out_base;
   logic [QUERIES-1:0][        4:0] out_log2;
 
+  // A query that met its limit keeps every tuple up to the limit after its
+  // kill, and the packer writes them out before the flush.
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      stop[q]       = killed[q];
+      stop[q]       = killed[q] && !limit_hit[q];
       tuple_form[q] = (qry[q].form == FORM_TUPLES);
       count_form[q] = (qry[q].form == FORM_COUNT);
-      nvars[q]      = qry[q].nvars;
+      group_form[q] = (qry[q].form == FORM_GROUPED);
+      nvars[q]      = group_form[q] ? 3'(RECORD_WORDS) : qry[q].nvars;
+      limit[q]      = tuple_form[q] ? qry[q].limit : '0;
       out_base[q]   = qry[q].out_base;
       out_log2[q]   = qry[q].out_log2;
     end
@@ -97,9 +104,15 @@ module tg_out
   // ==========================================================================
   // Intake
   // ==========================================================================
+  logic                              intake_valid;
+  logic    [  QID_W-1:0]             intake_query;
+  slot_t                             intake_entry;
   logic                              entry_valid;
   logic    [  QID_W-1:0]             entry_query;
   slot_t                             entry;
+  logic    [  LANES-1:0]             split_valid;
+  result_t [  LANES-1:0]             split_entry;
+  logic    [  LANES-1:0]             reg_ack;
   logic    [QUERIES-1:0][RESV_W-1:0] reserved;
   logic    [QUERIES-1:0]             intake_empty;
   logic    [QUERIES-1:0]             slot_pop;
@@ -120,15 +133,19 @@ module tg_out
       .result      (result),
       .active      (active),
       .epoch       (epoch),
-      .stop        (stop),
+      .stop        (killed),
       .tuple_form  (tuple_form),
+      .group_form  (group_form),
       .nvars       (nvars),
       .slot_pop    (slot_pop),
-      .entry_valid (entry_valid),
-      .entry_query (entry_query),
-      .entry       (entry),
+      .entry_valid (intake_valid),
+      .entry_query (intake_query),
+      .entry       (intake_entry),
       .reserved    (reserved),
       .intake_empty(intake_empty),
+      .split_valid (split_valid),
+      .split       (split_entry),
+      .reg_ack     (reg_ack),
       .lane_valid  (lane_valid),
       .lane_accept (lane_accept),
       .lane_entry  (lane_entry),
@@ -136,6 +153,40 @@ module tg_out
       .lane_query  (lane_query),
       .credit_valid(credit_valid),
       .credit_query(credit_query)
+  );
+
+  // ==========================================================================
+  // Registration, group slots and LIMIT
+  // ==========================================================================
+  logic [QUERIES-1:0]                   limit_raise;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0]  group_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tg_out_group u_group (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active          (active),
+      .epoch           (epoch),
+      .start           (start),
+      .killed          (killed),
+      .tuple_form      (tuple_form),
+      .nvars           (nvars),
+      .limit           (limit),
+      .split_valid     (split_valid),
+      .split           (split_entry),
+      .reg_ack         (reg_ack),
+      .in_valid        (intake_valid),
+      .in_query        (intake_query),
+      .in              (intake_entry),
+      .out_valid       (entry_valid),
+      .out_query       (entry_query),
+      .out             (entry),
+      .group_free_valid(finish.group_free_valid),
+      .group_free      (finish.group_free),
+      .limit_hit       (limit_hit),
+      .limit_raise     (limit_raise),
+      .group_busy      (group_busy)
   );
 
   // ==========================================================================
@@ -415,9 +466,9 @@ module tg_out
 
     op_tail = merge_valid && slot_valid[merge_query] && tail_cut && (cur.kind == RES_BLOCK);
     op_drop   = merge_valid && slot_valid[merge_query] && !op_tail &&
-        (stop[merge_query] ||
+        (stop[merge_query] || ((cur.kind == RES_FINISH) && killed[merge_query]) ||
          ((cur.kind != RES_BLOCK) && (cur.kind != RES_FINISH)));
-    op_finish = merge_valid && slot_valid[merge_query] && !stop[merge_query] &&
+    op_finish = merge_valid && slot_valid[merge_query] && !killed[merge_query] &&
         (cur.kind == RES_FINISH);
     op_block  = merge_valid && slot_valid[merge_query] && !stop[merge_query] &&
         (cur.kind == RES_BLOCK) && block_free[merge_query];
@@ -559,9 +610,6 @@ module tg_out
   logic [QUERIES-1:0][31:0] sum_low;
   logic [QUERIES-1:0][31:0] sum_high;
 
-  assign finish.group_free_valid = 1'b0;
-  assign finish.group_free       = '0;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       finish.valid <= 1'b0;
@@ -620,6 +668,8 @@ module tg_out
   logic [QUERIES-1:0][       31:0] lines_written;
   logic [QUERIES-1:0][COUNT_W-1:0] tuples_written;
   logic [QUERIES-1:0]              write_err;
+  logic                            write_err_valid;
+  err_event_t                      write_err_ev;
 
   tg_out_write u_write (
       .clk           (clk),
@@ -646,8 +696,8 @@ module tg_out
       .lines_written (lines_written),
       .tuples_written(tuples_written),
       .write_err     (write_err),
-      .err_valid     (err.valid),
-      .err_ev        (err.ev),
+      .err_valid     (write_err_valid),
+      .err_ev        (write_err_ev),
       .m_axi_awvalid (m_axi_awvalid),
       .m_axi_awready (m_axi_awready),
       .m_axi_awid    (m_axi_awid),
@@ -665,6 +715,52 @@ module tg_out
       .m_axi_bid     (m_axi_bid),
       .m_axi_bresp   (m_axi_bresp)
   );
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+  // A LIMIT event waits while a write error event takes the port
+  logic [QUERIES-1:0] limit_wait;
+  logic               limit_ev_valid;
+  logic [  QID_W-1:0] limit_ev_query;
+  logic               limit_sent;
+
+  assign limit_sent = limit_ev_valid && !write_err_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_wait     <= '0;
+      limit_ev_valid <= 1'b0;
+      limit_ev_query <= '0;
+    end else begin
+      logic [QUERIES-1:0] waiting;
+      waiting = (limit_wait | limit_raise) & ~start;
+      if (!limit_ev_valid || limit_sent) begin
+        logic found;
+        found          = 1'b0;
+        limit_ev_valid <= 1'b0;
+        for (int q = 0; q < QUERIES; q++) begin
+          if (waiting[q] && !found) begin
+            found          = 1'b1;
+            waiting[q]     = 1'b0;
+            limit_ev_valid <= 1'b1;
+            limit_ev_query <= QID_W'(q);
+          end
+        end
+      end
+      limit_wait <= waiting;
+    end
+  end
+
+  always_comb begin
+    err.valid = write_err_valid || limit_ev_valid;
+    err.ev    = write_err_ev;
+    if (!write_err_valid) begin
+      err.ev.query = limit_ev_query;
+      err.ev.code  = ST_LIMIT;
+      err.ev.addr  = '0;
+    end
+  end
 
   // ==========================================================================
   // Checker taps
@@ -725,7 +821,7 @@ module tg_out
           flush.done_query     <= QID_W'(q);
           flush.done.count     <= count_form[q] ? {sum_high[q], sum_low[q]} : tuples_written[q];
           flush.done.write_err <= write_err[q];
-          flush.done.limit_hit <= 1'b0;
+          flush.done.limit_hit <= limit_hit[q];
         end
       end
       for (int q = 0; q < QUERIES; q++) begin

@@ -4,6 +4,7 @@
 
 module tg_out_chk
   import tg_pkg::*;
+  import tg_out_pkg::*;
 (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -40,7 +41,20 @@ module tg_out_chk
     input logic                                   rec_ready,
     input record_wr_t                             rec,
     input logic                                   finish_valid,
-    input logic                                   done_valid
+    input logic                                   done_valid,
+    input logic       [     LANES-1:0]            split_valid,
+    input logic       [     LANES-1:0]            reg_ack,
+    input logic                                   intake_valid,
+    input logic       [     QID_W-1:0]            intake_query,
+    input slot_t                                  intake_entry,
+    input logic       [   QUERIES-1:0][GROUP_SLOTS-1:0] group_busy,
+    input logic                                   entry_valid,
+    input logic       [     QID_W-1:0]            entry_query,
+    input slot_t                                  entry,
+    input logic       [   QUERIES-1:0]            active,
+    input logic       [   QUERIES-1:0]            tuple_form,
+    input logic       [   QUERIES-1:0][COUNT_W-1:0] limit,
+    input logic       [   QUERIES-1:0]            limit_hit
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -154,7 +168,8 @@ module tg_out_chk
       logic push;
       logic back;
 
-      assign push = lane_push[l] && (lane_query[l] == QID_W'(q));
+      assign push = lane_push[l] && (lane_query[l] == QID_W'(q)) &&
+          (lane_entry[l].kind != RES_SPLIT);
       assign back = credit_valid[l] && (credit_query[l] == QID_W'(q));
 
       always_ff @(posedge clk) begin
@@ -173,6 +188,55 @@ module tg_out_chk
       assert property (@(posedge clk) disable iff (!rst_n) back |-> (held != '0) || push)
       else $error("%m: lane %0d query %0d credit above its initial count", l, q);
     end
+  end
+
+  // ==========================================================================
+  // Registration and group slots
+  // ==========================================================================
+  for (genvar l = 0; l < LANES; l++) begin : g_reg
+    a_reg_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) split_valid[l] |-> ##2 reg_ack[l])
+    else $error("%m: lane %0d registration not acknowledged", l);
+
+    a_reg_ack_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) reg_ack[l] |-> $past(split_valid[l], 2))
+    else $error("%m: lane %0d acknowledge without a registration", l);
+  end
+
+  // A shared report always follows the registration that made its slot busy
+  a_group_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_valid && (intake_entry.kind == RES_GROUP) && intake_entry.group_valid |->
+      group_busy[intake_query][intake_entry.group])
+  else $error("%m: query %0d report to idle group slot %0d", intake_query, intake_entry.group);
+
+  // ==========================================================================
+  // LIMIT
+  // ==========================================================================
+  for (genvar q = 0; q < QUERIES; q++) begin : g_limit
+    logic [COUNT_W-1:0] packed_tuples;
+    logic               take;
+
+    assign take = entry_valid && (entry_query == QID_W'(q)) && (entry.kind == RES_BLOCK) &&
+        tuple_form[q];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start[q] || !active[q]) begin
+        packed_tuples <= '0;
+      end else if (take) begin
+        packed_tuples <= packed_tuples + COUNT_W'(entry.tuples);
+      end
+    end
+
+    a_limit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[q] && (limit[q] != '0) |-> (packed_tuples <= limit[q]))
+    else $error("%m: query %0d packed %0d tuples over its limit %0d", q, packed_tuples, limit[q]);
+
+    a_limit_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $rose(limit_hit[q]) |-> (packed_tuples == limit[q]) || take)
+    else $error("%m: query %0d limit reached at %0d tuples of %0d", q, packed_tuples, limit[q]);
   end
 
   // ==========================================================================

@@ -13,6 +13,7 @@ module tg_out_intake
     input  logic            [QUERIES-1:0][EPOCH_W-1:0] epoch,
     input  logic            [QUERIES-1:0]              stop,
     input  logic            [QUERIES-1:0]              tuple_form,
+    input  logic            [QUERIES-1:0]              group_form,
     input  logic            [QUERIES-1:0][        2:0] nvars,
     input  logic            [QUERIES-1:0]              slot_pop,
     output logic                                       entry_valid,
@@ -20,6 +21,9 @@ module tg_out_intake
     output slot_t                                      entry,
     output logic            [QUERIES-1:0][ RESV_W-1:0] reserved,
     output logic            [QUERIES-1:0]              intake_empty,
+    output logic            [  LANES-1:0]              split_valid,
+    output result_t         [  LANES-1:0]              split,
+    input  logic            [  LANES-1:0]              reg_ack,
     output logic            [  LANES-1:0]              lane_valid,
     output logic            [  LANES-1:0]              lane_accept,
     output result_t         [  LANES-1:0]              lane_entry,
@@ -46,7 +50,8 @@ module tg_out_intake
 
   // Credits guarantee room in the queue of every entry a lane sends, so ready
   // is a register and never depends on the entry's query. An entry sent
-  // without a credit would be lost, which the checker flags.
+  // without a credit would be lost, which the checker flags. Registrations
+  // take no credit and no queue.
   logic                                    intake_on;
 
   always_ff @(posedge clk) begin
@@ -67,7 +72,8 @@ module tg_out_intake
       ) u_intake (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (result[l].valid && (result[l].result.query == QID_W'(q))),
+          .in_valid (result[l].valid && (result[l].result.query == QID_W'(q)) &&
+                     (result[l].result.kind != RES_SPLIT)),
           .in_ready (queue_ready[S]),
           .in_data  (result[l].result),
           .out_valid(head_valid[S]),
@@ -79,6 +85,8 @@ module tg_out_intake
 
     assign result[l].ready        = rst_n && intake_on;
     assign lane_push[l]           = result[l].valid && result[l].ready;
+    assign split_valid[l]         = lane_push[l] && (result[l].result.kind == RES_SPLIT);
+    assign split[l]               = result[l].result;
     assign lane_valid[l]          = result[l].valid;
     assign lane_accept[l]         = result[l].ready;
     assign lane_entry[l]          = result[l].result;
@@ -86,7 +94,7 @@ module tg_out_intake
     assign result[l].credit_valid = credit_valid[l];
     assign result[l].credit_query = credit_query[l];
     assign result[l].credit_window = 1'b0;
-    assign result[l].reg_ack       = 1'b0;
+    assign result[l].reg_ack       = reg_ack[l];
     assign result[l].head_valid    = '0;
     assign result[l].head_chunk    = '0;
   end
@@ -116,7 +124,8 @@ module tg_out_intake
       int q;
       q = s % QUERIES;
       drop[s] = !active[q] || stop[q] || (head[s].epoch != epoch[q]) ||
-          (head[s].kind == RES_COUNT) || ((head[s].kind == RES_BLOCK) && !tuple_form[q]);
+          (head[s].kind == RES_COUNT) || ((head[s].kind == RES_BLOCK) && !tuple_form[q]) ||
+          ((head[s].kind == RES_GROUP) && !group_form[q]);
       request[s] = head_valid[s] && !(pop_valid && pop_source[s]) &&
           (drop[s] || (reserved[q] != RESV_W'(SLOT_DEPTH)));
     end
@@ -235,6 +244,8 @@ module tg_out_intake
   always_comb begin
     entry.kind   = rank_entry.kind;
     entry.chunk  = rank_entry.chunk;
+    entry.group_valid = rank_entry.group_valid;
+    entry.group  = rank_entry.group;
     entry.prefix = rank_entry.prefix;
     entry.tuples = rank_tuples;
     entry.words  = WORD_W'(rank_tuples) * WORD_W'(rank_nvars);

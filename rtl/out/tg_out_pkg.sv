@@ -9,11 +9,17 @@ package tg_out_pkg;
   localparam int RESV_W = $clog2(SLOT_DEPTH + 1);
   localparam int TUPLE_W = $clog2(BLOCK_IDS + 1);
   localparam int WORD_W = $clog2(BLOCK_IDS * LEVELS + 1);
+  localparam int SHARER_W = $clog2(CTX_TOTAL + 2);
 
-  // Compacted block, finish or count entry of one query's packer slot
+  // A group record packs as a tuple of four words: key, zero, count low, count high
+  localparam int RECORD_WORDS = 4;
+
+  // Compacted block, finish, count or group entry of one query's packer slot
   typedef struct packed {
     result_kind_e                    kind;
     logic [CHUNK_W-1:0]              chunk;
+    logic                            group_valid;
+    logic [GROUP_W-1:0]              group;
     logic [LEVELS-2:0][KEY_W-1:0]    prefix;
     logic [BLOCK_IDS-1:0][KEY_W-1:0] keys;
     logic [TUPLE_W-1:0]              tuples;
