@@ -632,6 +632,13 @@ Write queue      Four lines or completion records, AW and W together
 Responses        OUT_PROD, tuples written and write errors per query
 ================ ===========================================================
 
+A RES_SPLIT entry registers a split chunk. It takes no credit and no intake
+FIFO, because the lane keeps a result queue entry free for it. tg_out counts
+it into its group slot and pulses ``reg_ack`` to the lane two cycles after
+taking it, one pulse per registration and in the lane's order. A
+registration of a killed query, or one with an old epoch, is acknowledged
+with nothing registered.
+
 Every entry that leaves an intake FIFO returns its credit in the next cycle,
 whether it is packed, counted or dropped. In tuple form the packer writes
 nvars x 4 bytes per tuple densely, so tuples may straddle lines, and it
@@ -645,22 +652,38 @@ tuples completely written. A finish entry is forwarded to tg_disp when it
 reaches the packer, and in count form its count is added to the query's
 total in two registered 32-bit halves.
 
-*(not built)* LIMIT applies to tuple form only. The packer writes exactly
-LIMIT tuples, cutting the line in which the count reaches LIMIT, and then
-ends the query with status LIMIT, through the same kill and drain as an
-abort. In this release tg_cmd refuses a descriptor with a non-zero limit
-with fault LIMIT.
+LIMIT applies to tuple form only. Between the compaction and the packer
+slots, tg_out keeps the number of tuples still allowed for each limited
+query. The block in which that number runs out is cut to it, so the packer
+sees exactly LIMIT tuples and the cut falls on a tuple boundary. Later blocks
+of the query are turned into entries that the packer drops. tg_out then
+raises an error event with ST_LIMIT, and the query ends through the same
+kill and drain as an abort. After that kill the packer still writes the
+query's entries up to the cut, waiting for ring space if it must, and only
+finish entries are dropped. The flush answer carries ``limit_hit``, and the
+completion count is the number of tuples written.
 
-10.2 Grouped counts *(not built)*
----------------------------------
+10.2 Grouped counts *(lanes not built)*
+---------------------------------------
 
 In grouped form a context reports (root key, count) when it leaves a root
 key, with a non-zero count or as a sharer of a split key. A root key shared
-by a split has a group slot, where its partial counts meet in tg_out. The key
-is reported once, by the chunk that held it first, after every sharer has
-reported. Group records are 16-byte tuples of the same packer.
+by a split has one of the query's GROUP_SLOTS = 8 group slots, where its
+partial counts meet in tg_out. A slot counts its sharers. Its first
+registration counts two (donor and recipient), every later one counts one
+more, and every shared report counts one less and adds its count to the
+slot's sum. The report that brings the sharers to zero emits the key's
+record if the sum is non-zero, frees the slot and pulses
+``finish.group_free``. A report of a key that no split shared is emitted
+directly when its count is non-zero.
 
-In this release tg_cmd refuses a grouped-form descriptor with fault FORM.
+A group record is packed as a tuple of four words (key, zero, count low,
+count high), so it uses the packer, the ring space rule and the last-line
+strobes of tuple form unchanged, and the tuples written are the records
+written. tg_out handles grouped form in full. The lanes do not send group
+reports yet, so in this release tg_cmd refuses a grouped-form descriptor
+with fault FORM. A kill does not free the query's busy slots, which tg_disp
+releases when the next query starts in the slot.
 
 10.3 Ordered mode *(not built)*
 -------------------------------

@@ -241,12 +241,20 @@ of tuples, and of group records, is free. In ordered mode (descriptor flag
 bit 0) tuples are written in increasing lexicographic order of
 ``(k0, ..., k(nvars-1))``, and group records in increasing root key order.
 
-A non-zero limit L applies to tuple form only. When the result holds L
-tuples or more, the query writes exactly L of them and ends with status
-LIMIT, and otherwise it writes every tuple and ends with OK. A query that
-writes exactly L tuples ends with LIMIT. In ordered mode the L tuples are
-the first L in order, and in unordered mode they are any L tuples of the
-result.
+A non-zero limit L applies to tuple form only, and a descriptor with a
+non-zero limit in count or grouped form is refused with fault LIMIT. When
+the result holds L tuples or more, the query writes exactly L of them and
+ends with status LIMIT, and otherwise it writes every tuple and ends with OK.
+A query whose result holds exactly L tuples therefore ends with LIMIT. The
+completion record's count and the slot's COUNT register then read L, and
+OUT_PROD counts the lines that hold them. The line in which the L-th tuple
+ends is the last line of the query and is written with byte strobes up to
+the end of that tuple. In ordered mode the L tuples are the first L in
+order, and in unordered mode they are any L tuples of the result.
+
+A query that has reached its limit still writes its L tuples before it
+completes, also when the host aborts it, so the host must keep advancing
+OUT_CONS until the completion record arrives.
 
 4.8 Grouped count output
 ------------------------
@@ -403,7 +411,7 @@ Code  Name         Check that failed
 7     ATOM_SRC     every atom's source variable is below its variable
 8     ATOM_COUNT   variable 0 has no atoms, every other variable has 1 to 4
 9     RING         out_log2 is 1 to 24 in tuple and grouped forms
-10    LIMIT        limit is 0
+10    LIMIT        limit is 0 in count and grouped forms
 11    ALIGN        plan_addr, out_base and every base address are aligned
 12    RANGE        with flag bit 1, root_lo <= root_hi <= 2^32
 13    READ         the descriptor or plan read answered an error
@@ -411,10 +419,10 @@ Code  Name         Check that failed
 15    OPENS        no variable is the source of more than four atoms
 ===== ============ ============================================================
 
-Grouped counts, ordered mode and LIMIT are specified in this datasheet but not
-built in this release. A descriptor that asks for one of them is answered with
-fault FORM (grouped form or the ordered flag) or LIMIT (a non-zero limit), so
-that it never returns a wrong result.
+Grouped counts and ordered mode are specified in this datasheet but not built
+in this release. A descriptor that asks for one of them (grouped form or the
+ordered flag) is answered with fault FORM, so that it never returns a wrong
+result.
 
 7 Concurrent requests
 =====================
@@ -435,6 +443,7 @@ Completion ring full                    Records wait in order; running queries g
 Register writes during a query          Ring base and size registers must not change while ENABLE is set or a slot is busy; the effect otherwise is undefined
 INVALIDATE while a slot is busy         Ignored
 Abort or error with the ring full       The query completes without the host advancing OUT_CONS. Output that finds no ring space after the abort or error is dropped, and the completion record's count is the number of tuples completely written
+Abort after the limit is reached        Ignored. The query writes its L tuples, which needs ring space, and completes with status LIMIT
 Ring full in a query holding all work   A query started later still gets a context and completes, because one idle context is kept for each slot that holds none
 Work of one chunk split between lanes   Not visible: every tuple is written exactly once, the count is exact, and the order of section 4.7 holds. A split's work starts only after the output unit has registered the split
 List disorder at a split boundary       The query ends with LIST_ORDER, as it would without the split, because the receiving side also checks the ID just before its start

@@ -153,7 +153,7 @@ module tb_cmd;
     c[4] = nrel < 1 || nrel > 8;
     c[5] = field(d, 5) != 4 + (nvars + 1) / 2;
     c[9] = form != 1 && (field(d, 48) > 24 || field(d, 48) == 0);
-    c[10] = get_bytes(d.desc, 8, 8) != 0;
+    c[10] = get_bytes(d.desc, 8, 8) != 0 && form != 0;
     c[11] = get_bytes(d.desc, 32, 8) % 64 != 0 || (form != 1 && get_bytes(d.desc, 40, 8) % 64 != 0);
     c[12] = field(d, 2) % 4 >= 2 && !(lo <= hi && hi <= 64'h1_0000_0000);
     return c;
@@ -318,7 +318,7 @@ module tb_cmd;
     put_bytes(d.desc, 4, 1, 64'(nrel));
     put_bytes(d.desc, 5, 1, 64'(4 + (nvars + 1) / 2));
     put_bytes(d.desc, 6, 2, 64'($urandom));
-    put_bytes(d.desc, 8, 8, 64'd0);
+    put_bytes(d.desc, 8, 8, (form == 0 && $urandom_range(3) == 0) ? 64'($urandom_range(1000, 1)) : 64'd0);
     begin
       logic [63:0] lo, hi;
       hi = $urandom_range(3) == 0 ? 64'h1_0000_0000 : 64'($urandom);
@@ -428,7 +428,7 @@ module tb_cmd;
         put_bytes(d.desc, 48, 1, 64'($urandom_range(255, 25)));
       end
       10: begin
-        put_bytes(d.desc, 1, 1, 64'($urandom_range(1)));
+        put_bytes(d.desc, 1, 1, 64'd1);
         put_bytes(d.desc, 8, 8, 64'($urandom_range(1000, 1)));
       end
       11: begin

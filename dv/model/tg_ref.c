@@ -95,7 +95,7 @@ static int validate(query_t *q, uint64_t desc, int read_error) {
     if (v == 0 ? natoms != 0 : (natoms < 1 || natoms > MAX_ATOMS)) return 8;
   }
   if (q->form != 1 && (out_log2 > 24 || out_log2 == 0)) return 9;
-  if (q->limit != 0) return 10;
+  if (q->limit != 0 && q->form != 0) return 10;
 
   int misaligned = (plan | out_base) & 63;
   for (int r = 0; r < rels; r++) misaligned |= (q->rel[r].off_base | q->rel[r].nbr_base) & 63;

@@ -164,8 +164,9 @@ module tg_cmd
   always_comb begin
     check_flags = '0;
     check_flags[FAULT_OPCODE] = d_opcode != OP_JOIN;
-    // Grouped counts, ordered mode and LIMIT are refused until their output
-    // paths are built, so such a query ends with a fault, not a wrong result.
+    // Grouped counts and ordered mode are refused until the lanes report
+    // group counts and the output unit keeps chunk order, so such a query
+    // ends with a fault, not a wrong result.
     check_flags[FAULT_FORM] = d_form > 8'(FORM_COUNT) || d_flags[0];
     check_flags[FAULT_NVARS] = d_nvars == 8'd0 || d_nvars > 8'(LEVELS);
     check_flags[FAULT_NREL] = d_nrel == 8'd0 || d_nrel > 8'(RELATIONS);
@@ -173,7 +174,7 @@ module tg_cmd
     // A ring of one line cannot hold a tuple cut across two lines, which the
     // output unit needs in order to drop output cleanly after a kill.
     check_flags[FAULT_RING] = d_form != 8'(FORM_COUNT) && (d_out_log2 > 8'd24 || d_out_log2 == 8'd0);
-    check_flags[FAULT_LIMIT] = d_limit != '0;
+    check_flags[FAULT_LIMIT] = d_limit != '0 && d_form != 8'(FORM_TUPLES);
     check_flags[FAULT_ALIGN]    = d_plan_addr[5:0] != '0
                                   || (d_form != 8'(FORM_COUNT) && d_out_base[5:0] != '0);
     check_flags[FAULT_RANGE]    = d_flags[1] && (hi_over || lo_over || d_root_lo[32:0] > d_root_hi[32:0]);
