@@ -2,7 +2,10 @@ tg_lane_pkg.sv
 tg_seek.sv
 tg_isect.sv
 tg_err_lane.sv
+tg_split_scan.sv
+tg_step_hand.sv
 tg_step_wb.sv
 tg_step.sv
 tg_ctx.sv
+tg_lane_split.sv
 tg_lane.sv

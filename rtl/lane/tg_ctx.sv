@@ -17,7 +17,33 @@ module tg_ctx
     output logic             [QUERIES-1:0] quiet,
     output logic                           step_valid,
     output step_t                          step,
-    input  wb_t                            wb
+    input  wb_t                            wb,
+
+    // split unit
+    output logic       [CTX_PER_LANE-1:0]              ctx_run,
+    output logic       [CTX_PER_LANE-1:0][  QID_W-1:0] ctx_query,
+    output logic       [CTX_PER_LANE-1:0][EPOCH_W-1:0] ctx_epoch,
+    output logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
+    output logic       [CTX_PER_LANE-1:0]              ctx_alloc,
+    input  logic                                       inj_valid,
+    input  logic       [  CTX_W-1:0]                   inj_ctx,
+    input  op_e                                        inj_op,
+    input  logic       [LEVEL_W-1:0]                   inj_depth,
+    input  logic       [ OPEN_W-1:0]                   inj_sub,
+    input  beat_kind_e                                 inj_beat,
+    output logic                                       inj_go,
+    output wb_t                                        wb_out,
+    output logic                                       split_push,
+    output logic                                       split_group_valid,
+    output logic       [GROUP_W-1:0]                   split_group,
+    output logic                                       split_group_used,
+    // Only the new chunk and the reserved group of a request are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  split_req_t                                 split_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                       release_valid,
+    input  logic       [  CTX_W-1:0]                   donor,
+    input  logic       [QUERIES-1:0]                   split_busy
 );
 
   localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
@@ -51,6 +77,11 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
   logic       [CTX_PER_LANE-1:0][      KEY_W-1:0] count_lo;
   logic       [CTX_PER_LANE-1:0][      KEY_W-1:0] count_hi;
+  logic       [CTX_PER_LANE-1:0]                  held;
+  logic       [CTX_PER_LANE-1:0]                  filling;
+  logic       [CTX_PER_LANE-1:0]                  grp_valid;
+  logic       [CTX_PER_LANE-1:0]                  grp_first;
+  logic       [CTX_PER_LANE-1:0][    GROUP_W-1:0] grp;
 
   // ==========================================================================
   // Round-robin pickers
@@ -100,7 +131,7 @@ module tg_ctx
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       logic credit_op;
       logic picked;
-      credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH);
+      credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH) || (op[c] == OP_GROUP);
       picked = i1_take && (i1_ctx == CTX_W'(c));
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked;
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
@@ -113,6 +144,7 @@ module tg_ctx
   logic [CTX_W-1:0] loc_last;
   logic [  CTX_W:0] mem_pick;
   logic [  CTX_W:0] loc_pick;
+  logic             mem_go;
 
   assign mem_pick = pick(mem_ready, mem_last);
   assign loc_pick = pick(loc_ready, loc_last);
@@ -123,6 +155,12 @@ module tg_ctx
   logic                     slot_valid;
   logic  [       CTX_W-1:0] slot_ctx;
   logic                     slot_start;
+  logic                     slot_force;
+  op_e                      slot_op;
+  logic  [     LEVEL_W-1:0] slot_depth;
+  logic  [      OPEN_W-1:0] slot_sub;
+  beat_kind_e               slot_beat;
+  logic  [SPLIT_BEAT_W-1:0] slot_data;
   work_t                    slot_work;
   logic  [         CTX_W:0] idle_pick;
   logic                     item_take;
@@ -146,20 +184,59 @@ module tg_ctx
     end
   end
 
+  // A split item takes a context without the slot, and its beats follow
+  // through the slot as fill operations, one in flight.
+  logic                     start_keep;
+  logic                     fill_busy;
+  logic                     fill_drop;
+  logic [        CTX_W-1:0] fill_ctx;
+  logic [        QID_W-1:0] fill_query;
+  logic                     fill_dead;
+  logic                     beat_slot;
+  logic                     beat_take;
+  logic                     beat_keep;
+  logic                     slot_free;
+  logic                     donor_ready;
+  // Only the kind, the depth and the group of a beat are used at intake.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hand_beat_t               beat_in;
+  hand_head_t               beat_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign idle_pick = pick(idle_vec, '1);
-  assign work.item_ready = running && idle_pick[CTX_W] && !slot_valid;
+  assign work.item_ready = running && idle_pick[CTX_W] && !slot_valid && !fill_busy;
   assign item_take = work.item_valid && work.item_ready;
   assign item_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
                         && (ctl.epoch[work.item.query] == work.item.epoch);
+  assign start_keep = item_keep && !work.item.split;
   assign slot_drain = slot_valid && !line.rsp_valid;
-  assign loc_go = loc_pick[CTX_W] && (!slot_valid || slot_drain) && !item_keep;
+  assign slot_free = !slot_valid || slot_drain;
+
+  assign fill_dead = (state[fill_ctx] != CTX_RUN) || killed[fill_ctx];
+  assign beat_slot = !fill_drop && !fill_dead && !in_pipe[fill_ctx] && slot_free;
+  assign work.beat_ready = running && fill_busy && (fill_drop || fill_dead || beat_slot);
+  assign beat_take = work.beat_valid && work.beat_ready;
+  assign beat_keep = beat_take && beat_slot;
+  assign beat_in = hand_beat_t'(work.beat_data);
+  assign beat_head = hand_head_t'(beat_in.body);
+
+  assign donor_ready = (state[inj_ctx] == CTX_RUN) && !in_pipe[inj_ctx] && !killed[inj_ctx]
+                    && (issued[inj_ctx] == 2'b00) && (got[inj_ctx] == 2'b00)
+                    && (local_rdy[inj_ctx] || (need[inj_ctx] != 2'b00))
+                    && !(i1_take && (i1_ctx == inj_ctx))
+                    && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space;
+  assign inj_go = inj_valid && slot_free && !start_keep && !beat_keep
+               && ((inj_op != OP_SPLIT) || donor_ready);
+  assign loc_go = loc_pick[CTX_W] && slot_free && !start_keep && !beat_keep && !inj_go;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_valid <= 1'b0;
       loc_last   <= '0;
+      fill_busy  <= 1'b0;
+      fill_drop  <= 1'b0;
     end else begin
-      if (item_keep) begin
+      if (start_keep || beat_keep || inj_go) begin
         slot_valid <= 1'b1;
       end else if (loc_go) begin
         slot_valid <= 1'b1;
@@ -167,17 +244,45 @@ module tg_ctx
       end else if (slot_drain) begin
         slot_valid <= 1'b0;
       end
+      if (item_take && work.item.split) begin
+        fill_busy <= 1'b1;
+        fill_drop <= !item_keep;
+      end else if (beat_take && work.beat_last) begin
+        fill_busy <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (item_keep) begin
+    if (item_take) begin
+      fill_ctx   <= idle_pick[CTX_W-1:0];
+      fill_query <= work.item.query;
+    end
+    if (start_keep) begin
       slot_ctx   <= idle_pick[CTX_W-1:0];
       slot_start <= 1'b1;
+      slot_force <= 1'b1;
+      slot_op    <= OP_START;
       slot_work  <= work.item;
+    end else if (beat_keep) begin
+      slot_ctx   <= fill_ctx;
+      slot_start <= 1'b0;
+      slot_force <= 1'b1;
+      slot_op    <= OP_FILL;
+      slot_depth <= beat_in.depth;
+      slot_data  <= work.beat_data;
+    end else if (inj_go) begin
+      slot_ctx   <= inj_ctx;
+      slot_start <= 1'b0;
+      slot_force <= 1'b1;
+      slot_op    <= inj_op;
+      slot_depth <= inj_depth;
+      slot_sub   <= inj_sub;
+      slot_beat  <= inj_beat;
     end else if (loc_go) begin
       slot_ctx   <= loc_pick[CTX_W-1:0];
       slot_start <= 1'b0;
+      slot_force <= 1'b0;
     end
   end
 
@@ -185,7 +290,6 @@ module tg_ctx
   // Line issue
   // ==========================================================================
   logic issue_adv;
-  logic mem_go;
   logic i1_valid;
   logic mem_half;
 
@@ -228,6 +332,11 @@ module tg_ctx
   logic               p0_half;
   rsp_e               p0_status;
   logic               p0_start;
+  logic               p0_force;
+  op_e                p0_op;
+  logic  [LEVEL_W-1:0] p0_depth;
+  logic  [ OPEN_W-1:0] p0_sub;
+  beat_kind_e         p0_beat;
   // The chunk and epoch of a work item are kept in the summary at intake.
   /* verilator lint_off UNUSEDSIGNAL */
   work_t              p0_work;
@@ -248,8 +357,13 @@ module tg_ctx
     p0_half   <= line.rsp_valid && line.rsp.tag[0];
     p0_status <= line.rsp_valid ? line.rsp.status : RSP_OK;
     p0_start  <= !line.rsp_valid && slot_start;
+    p0_force  <= !line.rsp_valid && slot_force;
+    p0_op     <= slot_op;
+    p0_depth  <= slot_depth;
+    p0_sub    <= slot_sub;
+    p0_beat   <= slot_beat;
     p0_work   <= slot_work;
-    p0_data   <= line.rsp.data;
+    p0_data   <= line.rsp_valid ? line.rsp.data : LINE_W'(slot_data);
   end
 
   logic [1:0] p0_got;
@@ -268,9 +382,12 @@ module tg_ctx
     step.ctx         = p0_ctx;
     step.half        = p0_half;
     step.partial     = !p0_complete;
-    step.op          = p0_start ? OP_START : op[p0_ctx];
-    step.depth       = depth[p0_ctx];
-    step.sub         = sub[p0_ctx];
+    step.op          = p0_force ? p0_op : op[p0_ctx];
+    step.depth       = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND))) ? p0_depth
+                                                                        : depth[p0_ctx];
+    step.sub         = p0_force ? p0_sub : sub[p0_ctx];
+    step.pend        = op[p0_ctx];
+    step.beat        = p0_beat;
     step.query       = p0_start ? p0_work.query : query[p0_ctx];
     step.pair        = pair[p0_ctx] && !p0_local;
     step.memerr      = memerr[p0_ctx] || p0_err;
@@ -301,6 +418,18 @@ module tg_ctx
   end
 
   assign wb_kill = wb_r.valid && killed[wb_r.ctx];
+  assign wb_out  = wb_r;
+
+  // A split holds its donor out of both pickers until the hand-over ends.
+  logic       saved_local;
+  logic [1:0] saved_need;
+
+  always_ff @(posedge clk) begin
+    if (inj_go && (inj_op == OP_SPLIT)) begin
+      saved_local <= local_rdy[inj_ctx];
+      saved_need  <= need[inj_ctx];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -314,6 +443,8 @@ module tg_ctx
         issued[c]    <= 2'b00;
         got[c]       <= 2'b00;
         memerr[c]    <= 1'b0;
+        held[c]      <= 1'b0;
+        filling[c]   <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -325,6 +456,18 @@ module tg_ctx
         if (loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c))) begin
           local_rdy[c] <= 1'b0;
           in_pipe[c]   <= 1'b1;
+        end
+        if (inj_go && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c))) begin
+          local_rdy[c] <= 1'b0;
+          need[c]      <= 2'b00;
+          in_pipe[c]   <= 1'b1;
+          held[c]      <= 1'b1;
+        end
+        if (beat_keep && (fill_ctx == CTX_W'(c))) in_pipe[c] <= 1'b1;
+        if (release_valid && (donor == CTX_W'(c)) && held[c]) begin
+          local_rdy[c] <= saved_local;
+          need[c]      <= saved_need;
+          held[c]      <= 1'b0;
         end
 
         // responses
@@ -346,8 +489,11 @@ module tg_ctx
         end
 
         // write-back
-        if (wb_r.valid && (wb_r.ctx == CTX_W'(c))) begin
+        if (wb_r.valid && (wb_r.ctx == CTX_W'(c)) && wb_r.keep) begin
           in_pipe[c] <= 1'b0;
+        end else if (wb_r.valid && (wb_r.ctx == CTX_W'(c))) begin
+          in_pipe[c] <= 1'b0;
+          filling[c] <= 1'b0;
           op[c]      <= wb_r.op;
           depth[c]   <= wb_r.depth;
           sub[c]     <= wb_r.sub;
@@ -365,25 +511,30 @@ module tg_ctx
         end
 
         // stop a killed context that has nothing in flight
-        if ((state[c] == CTX_RUN) && killed[c] && quiescent[c]
-            && !(loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c)))) begin
+        if ((state[c] == CTX_RUN) && killed[c] && quiescent[c] && !held[c]
+            && !(loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c)))
+            && !(beat_keep && (fill_ctx == CTX_W'(c)))
+            && !(inj_go && (inj_ctx == CTX_W'(c)))) begin
           state[c]     <= CTX_IDLE;
           local_rdy[c] <= 1'b0;
           need[c]      <= 2'b00;
           got[c]       <= 2'b00;
           memerr[c]    <= 1'b0;
+          filling[c]   <= 1'b0;
         end
 
         // allocate
         if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
-          op[c]        <= OP_START;
+          op[c]        <= work.item.split ? OP_FILL : OP_START;
           depth[c]     <= '0;
           state[c]     <= CTX_RUN;
-          in_pipe[c]   <= 1'b1;
+          in_pipe[c]   <= !work.item.split;
           local_rdy[c] <= 1'b0;
           need[c]      <= 2'b00;
           got[c]       <= 2'b00;
           memerr[c]    <= 1'b0;
+          held[c]      <= 1'b0;
+          filling[c]   <= work.item.split;
         end
       end
     end
@@ -397,6 +548,16 @@ module tg_ctx
         chunk[c] <= work.item.chunk;
       end
     end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c];
+      ctx_alloc[c] = item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c));
+    end
+    ctx_query = query;
+    ctx_epoch = epoch;
+    ctx_depth = depth;
   end
 
   // ==========================================================================
@@ -429,6 +590,10 @@ module tg_ctx
       if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
         count_lo[c] <= '0;
         count_hi[c] <= '0;
+      end else if (wb_r.valid && (wb_r.ctx == CTX_W'(c)) && wb_r.res_valid
+                   && (wb_r.res.kind == RES_GROUP)) begin
+        count_lo[c] <= '0;
+        count_hi[c] <= '0;
       end else begin
         if (c1_valid && (c1_ctx == CTX_W'(c))) count_lo[c] <= c1_sum[KEY_W-1:0];
         if (c2_valid && (c2_ctx == CTX_W'(c))) count_hi[c] <= count_hi[c] + KEY_W'(1);
@@ -450,11 +615,31 @@ module tg_ctx
   logic    res_drop;
   logic    credit_take;
 
+  logic    split_share;
+  logic    split_bad;
+  logic    group_empty;
+  logic    split_take;
+
   assign credit_take = loc_go && ((op[loc_pick[CTX_W-1:0]] == OP_EMIT)
-                                 || (op[loc_pick[CTX_W-1:0]] == OP_FINISH));
-  assign res_push = wb_r.valid && wb_r.res_valid && !wb_kill;
-  assign res_drop = wb_r.valid && wb_r.res_valid && wb_kill;
+                                 || (op[loc_pick[CTX_W-1:0]] == OP_FINISH)
+                                 || (op[loc_pick[CTX_W-1:0]] == OP_GROUP));
+  assign split_take = inj_go && (inj_op == OP_SPLIT);
+
+  // A split below the root shares the donor's root key. Without a group slot
+  // to put it in, the split is refused.
+  assign split_share = (wb_r.res.kind == RES_SPLIT) && (wb_r.hand.depth != '0)
+                    && (qry[query[wb_r.ctx]].form == FORM_GROUPED);
+  assign split_bad = split_share && !grp_valid[wb_r.ctx] && !split_req.group_valid;
+  assign group_empty = (wb_r.res.kind == RES_GROUP) && !grp_valid[wb_r.ctx]
+                    && (count_lo[wb_r.ctx] == '0) && (count_hi[wb_r.ctx] == '0);
+  assign res_push = wb_r.valid && wb_r.res_valid && !wb_kill && !split_bad && !group_empty;
+  assign res_drop = wb_r.valid && wb_r.res_valid && (wb_kill || split_bad || group_empty);
   assign res_pop = result.valid && result.ready;
+
+  assign split_push        = res_push && (wb_r.res.kind == RES_SPLIT);
+  assign split_group_valid = split_share;
+  assign split_group       = grp_valid[wb_r.ctx] ? grp[wb_r.ctx] : split_req.group;
+  assign split_group_used  = split_share && !grp_valid[wb_r.ctx];
 
   always_comb begin
     res_in       = wb_r.res;
@@ -464,6 +649,17 @@ module tg_ctx
     if ((wb_r.res.kind == RES_FINISH) && (qry[query[wb_r.ctx]].form == FORM_COUNT)) begin
       res_in.count = {count_hi[wb_r.ctx], count_lo[wb_r.ctx]};
     end
+    if (wb_r.res.kind == RES_GROUP) begin
+      res_in.count       = {count_hi[wb_r.ctx], count_lo[wb_r.ctx]};
+      res_in.group_valid = grp_valid[wb_r.ctx];
+      res_in.group_first = grp_first[wb_r.ctx];
+      res_in.group       = grp[wb_r.ctx];
+    end
+    if (wb_r.res.kind == RES_SPLIT) begin
+      res_in.new_chunk   = split_req.chunk;
+      res_in.group_valid = split_group_valid;
+      res_in.group       = split_group;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -471,14 +667,40 @@ module tg_ctx
       reserved <= '0;
       for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
     end else begin
-      reserved <= reserved + RESV_W'(credit_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
+      reserved <= reserved + RESV_W'(credit_take) + RESV_W'(split_take) - RESV_W'(res_pop)
+                - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!ctl.active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
         end else begin
           credit[q] <= credit[q]
                      - CREDIT_W'(credit_take && (query[loc_pick[CTX_W-1:0]] == QID_W'(q)))
-                     + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)));
+                     + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)))
+                     + CREDIT_W'(wb_r.valid && wb_r.res_valid && group_empty
+                                 && (query[wb_r.ctx] == QID_W'(q)));
+        end
+      end
+    end
+  end
+
+  // Shared root key of each context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grp_valid <= '0;
+    end else begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+          grp_valid[c] <= 1'b0;
+        end else if (beat_keep && (fill_ctx == CTX_W'(c)) && (beat_in.kind == BEAT_HEAD)) begin
+          grp_valid[c] <= beat_head.group_valid;
+          grp_first[c] <= 1'b0;
+          grp[c]       <= beat_head.group;
+        end else if (split_push && (wb_r.ctx == CTX_W'(c)) && split_group_used) begin
+          grp_valid[c] <= 1'b1;
+          grp_first[c] <= 1'b1;
+          grp[c]       <= split_req.group;
+        end else if (res_push && (wb_r.ctx == CTX_W'(c)) && (wb_r.res.kind == RES_GROUP)) begin
+          grp_valid[c] <= 1'b0;
         end
       end
     end
@@ -556,7 +778,8 @@ module tg_ctx
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           holds |= (state[c] == CTX_RUN) && (query[c] == QID_W'(q));
         end
-        quiet[q] <= !holds && (queued[q] == '0) && !(item_keep && (work.item.query == QID_W'(q)));
+        quiet[q] <= !holds && (queued[q] == '0) && !(item_keep && (work.item.query == QID_W'(q)))
+                 && !split_busy[q] && !(fill_busy && (fill_query == QID_W'(q)));
       end
     end
   end

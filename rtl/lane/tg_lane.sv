@@ -45,6 +45,41 @@ module tg_lane
   logic  step_valid;
   step_t step;
   wb_t   wb;
+  // Only the split and beat fields of the registered write-back are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wb_t   wb_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic       [CTX_PER_LANE-1:0]              ctx_run;
+  logic       [CTX_PER_LANE-1:0][  QID_W-1:0] ctx_query;
+  logic       [CTX_PER_LANE-1:0][EPOCH_W-1:0] ctx_epoch;
+  logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth;
+  logic       [CTX_PER_LANE-1:0]              ctx_alloc;
+  logic                                       inj_valid;
+  logic       [  CTX_W-1:0]                   inj_ctx;
+  op_e                                        inj_op;
+  logic       [LEVEL_W-1:0]                   inj_depth;
+  logic       [ OPEN_W-1:0]                   inj_sub;
+  beat_kind_e                                 inj_beat;
+  logic                                       inj_go;
+  logic                                       split_push;
+  logic                                       split_group_valid;
+  logic       [GROUP_W-1:0]                   split_group;
+  logic                                       split_group_used;
+  split_req_t                                 split_req;
+  logic                                       release_valid;
+  logic       [  CTX_W-1:0]                   donor;
+  logic       [QUERIES-1:0]                   split_busy;
+  hand_t                                      hand;
+  logic       [  POS_W-1:0]                   hand_prior;
+  logic                                       hand_group_valid;
+  logic       [GROUP_W-1:0]                   hand_group;
+  logic                                       sum_valid;
+  logic       [  CTX_W-1:0]                   sum_ctx;
+  logic       [LEVEL_W-1:0]                   sum_depth;
+  logic                                       sum_survivors;
+  logic                                       sum_deeper;
+  frame_t                                     sum_frame;
 
   tg_ctx u_ctx (
       .clk       (clk),
@@ -58,7 +93,28 @@ module tg_lane
       .quiet     (quiet),
       .step_valid(step_valid),
       .step      (step),
-      .wb        (wb)
+      .wb        (wb),
+      .ctx_run          (ctx_run),
+      .ctx_query        (ctx_query),
+      .ctx_epoch        (ctx_epoch),
+      .ctx_depth        (ctx_depth),
+      .ctx_alloc        (ctx_alloc),
+      .inj_valid        (inj_valid),
+      .inj_ctx          (inj_ctx),
+      .inj_op           (inj_op),
+      .inj_depth        (inj_depth),
+      .inj_sub          (inj_sub),
+      .inj_beat         (inj_beat),
+      .inj_go           (inj_go),
+      .wb_out           (wb_out),
+      .split_push       (split_push),
+      .split_group_valid(split_group_valid),
+      .split_group      (split_group),
+      .split_group_used (split_group_used),
+      .split_req        (split_req),
+      .release_valid    (release_valid),
+      .donor            (donor),
+      .split_busy       (split_busy)
   );
 
   tg_step u_step (
@@ -69,7 +125,67 @@ module tg_lane
       .vars      (vars),
       .step_valid(step_valid),
       .step      (step),
-      .wb        (wb)
+      .wb        (wb),
+      .hand            (hand),
+      .hand_prior      (hand_prior),
+      .hand_group_valid(hand_group_valid),
+      .hand_group      (hand_group),
+      .sum_valid       (sum_valid),
+      .sum_ctx         (sum_ctx),
+      .sum_depth       (sum_depth),
+      .sum_survivors   (sum_survivors),
+      .sum_deeper      (sum_deeper),
+      .sum_frame       (sum_frame)
+  );
+
+  // ==========================================================================
+  // Split requests and hand-over
+  // ==========================================================================
+  tg_lane_split u_split (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .qry              (qry),
+      .vars             (vars),
+      .active           (ctl.active),
+      .epoch            (ctl.epoch),
+      .kill             (ctl.kill),
+      .split            (split),
+      .reg_ack          (result.reg_ack),
+      .ctx_run          (ctx_run),
+      .ctx_query        (ctx_query),
+      .ctx_epoch        (ctx_epoch),
+      .ctx_depth        (ctx_depth),
+      .ctx_alloc        (ctx_alloc),
+      .sum_valid        (sum_valid),
+      .sum_ctx          (sum_ctx),
+      .sum_depth        (sum_depth),
+      .sum_survivors    (sum_survivors),
+      .sum_deeper       (sum_deeper),
+      .sum_frame        (sum_frame),
+      .inj_valid        (inj_valid),
+      .inj_ctx          (inj_ctx),
+      .inj_op           (inj_op),
+      .inj_depth        (inj_depth),
+      .inj_sub          (inj_sub),
+      .inj_beat         (inj_beat),
+      .inj_go           (inj_go),
+      .wb_valid         (wb_out.valid),
+      .wb_split_done    (wb_out.split_done),
+      .wb_beat_valid    (wb_out.beat_valid),
+      .wb_beat          (wb_out.beat),
+      .wb_hand          (wb_out.hand),
+      .split_push       (split_push),
+      .split_group_valid(split_group_valid),
+      .split_group      (split_group),
+      .split_group_used (split_group_used),
+      .req              (split_req),
+      .hand             (hand),
+      .hand_prior       (hand_prior),
+      .hand_group_valid (hand_group_valid),
+      .hand_group       (hand_group),
+      .release_valid    (release_valid),
+      .donor            (donor),
+      .busy             (split_busy)
   );
 
   // ==========================================================================
@@ -79,15 +195,5 @@ module tg_lane
   assign stream.open       = '0;
   assign stream.close      = '0;
   assign stream.data_ready = '0;
-
-  assign work.beat_ready = 1'b0;
-
-  assign split.req_ready  = 1'b0;
-  assign split.rep_valid  = 1'b0;
-  assign split.rep        = '0;
-  assign split.beat_valid = 1'b0;
-  assign split.beat       = '0;
-  assign split.splittable = '0;
-  assign split.work_left  = '0;
 
 endmodule

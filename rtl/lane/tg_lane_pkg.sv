@@ -129,8 +129,69 @@ package tg_lane_pkg;
     OP_BIND   = 4'd7,
     OP_OPEN   = 4'd8,
     OP_EMIT   = 4'd9,
-    OP_FINISH = 4'd10
+    OP_FINISH = 4'd10,
+    OP_SPLIT  = 4'd11,
+    OP_SEND   = 4'd12,
+    OP_FILL   = 4'd13,
+    OP_PRIOR  = 4'd14,
+    OP_GROUP  = 4'd15
   } op_e;
+
+  // ==========================================================================
+  // Split hand-over
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    HAND_HALF = 2'd0,
+    HAND_REST = 2'd1,
+    HAND_SURV = 2'd2
+  } hand_form_e;
+
+  typedef enum logic [1:0] {
+    BEAT_KEY  = 2'd0,
+    BEAT_ITER = 2'd1,
+    BEAT_CAND = 2'd2,
+    BEAT_HEAD = 2'd3
+  } beat_kind_e;
+
+  localparam int CAND_BEAT = 7;
+  localparam int CAND_BEATS = (BLOCK_IDS + CAND_BEAT - 1) / CAND_BEAT;
+  localparam int BEAT_BODY_W = SPLIT_BEAT_W - 2 - LEVEL_W - ATOM_W;
+
+  // Decision of a split operation, held by the donor until the hand-over ends
+  typedef struct packed {
+    logic [LEVEL_W-1:0] depth;
+    hand_form_e         form;
+    logic               advance;
+    logic [POS_W-1:0]   start;
+    logic [POS_W-1:0]   stop;
+    logic [BLOCK_IDS-1:0] mask;
+  } hand_t;
+
+  typedef struct packed {
+    beat_kind_e                kind;
+    logic [LEVEL_W-1:0]        depth;
+    logic [ATOM_W-1:0]         atom;
+    logic [BEAT_BODY_W-1:0]    body;
+  } hand_beat_t;
+
+  typedef struct packed {
+    logic [BEAT_BODY_W-SLOT_W-1-CAND_BEAT*KEY_W-1:0] pad;
+    logic [SLOT_W:0]                                 base;
+    logic [CAND_BEAT-1:0][KEY_W-1:0]                 keys;
+  } hand_cand_t;
+
+  typedef struct packed {
+    logic [BEAT_BODY_W-103-POS_W-BLOCK_IDS-GROUP_W-1:0] pad;
+    hand_form_e            form;
+    logic [ATOM_W-1:0]     driver;
+    logic [BOUND_W-1:0]    lb;
+    logic [BOUND_W-1:0]    ub;
+    logic [KEY_W-1:0]      key;
+    logic [POS_W-1:0]      prior;
+    logic [BLOCK_IDS-1:0]  mask;
+    logic                  group_valid;
+    logic [GROUP_W-1:0]    group;
+  } hand_head_t;
 
   // ==========================================================================
   // Frame, one per depth per context
@@ -181,6 +242,8 @@ package tg_lane_pkg;
     logic               memerr_half;
     logic [BOUND_W-1:0] lo;
     logic [BOUND_W-1:0] hi;
+    op_e                pend;
+    beat_kind_e         beat;
     logic [LINE_W-1:0]  data;
   } step_t;
 
@@ -203,6 +266,12 @@ package tg_lane_pkg;
     logic                   err_half;
     logic                   count_valid;
     logic [CNT_IDS_W-1:0]   count_inc;
+    logic                   keep;
+    logic                   split_done;
+    logic                   split_ok;
+    hand_t                  hand;
+    logic                   beat_valid;
+    logic [SPLIT_BEAT_W-1:0] beat;
   } wb_t;
 
 endpackage

@@ -13,7 +13,17 @@ module tg_step
     input  var_t   [QUERIES-1:0][   LEVELS-1:0] vars,
     input  logic                                step_valid,
     input  step_t                               step,
-    output wb_t                                 wb
+    output wb_t                                 wb,
+    input  hand_t                               hand,
+    input  logic   [POS_W-1:0]                  hand_prior,
+    input  logic                                hand_group_valid,
+    input  logic   [GROUP_W-1:0]                hand_group,
+    output logic                                sum_valid,
+    output logic   [CTX_W-1:0]                  sum_ctx,
+    output logic   [LEVEL_W-1:0]                sum_depth,
+    output logic                                sum_survivors,
+    output logic                                sum_deeper,
+    output frame_t                              sum_frame
 );
 
   // A list length is subtracted in two halves, the high one both with and
@@ -201,6 +211,7 @@ module tg_step
       OP_LOAD:  p1_index = p1_frd.driver;
       OP_ISECT: p1_index = p1_frd.ratom;
       OP_SEEK:  p1_index = scratch_rd.atom;
+      OP_PRIOR: p1_index = p1_frd.driver;
       default:  p1_index = '0;
     endcase
     p1_it            = p1_frd.iter[p1_index];
@@ -353,6 +364,7 @@ module tg_step
   logic   [          2:0] open_next;
   logic   [   SLOT_W-1:0] label_slot;
   logic   [BLOCK_IDS-1:0] lpend_now;
+  logic   [          3:0] prior_slot;
 
   always_comb begin
     p2_d   = p2.depth;
@@ -367,6 +379,7 @@ module tg_step
     open_next   = open_slot + 3'd1;
     lpend_now   = p2_fr.lpend;
     label_slot  = lowest_set(lpend_now);
+    prior_slot  = p2_it.pos[3:0] - 4'd1;
   end
 
   // stage 1 registers
@@ -407,6 +420,7 @@ module tg_step
   logic     [      KEY_W-1:9]                     p3_label_key;
   logic     [  BLOCK_IDS-1:0][              63:0] p3_label_word;
   logic     [    BOUND_W-1:0]                     p3_start_ub;
+  logic     [      KEY_W-1:0]                     p3_prior_key;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -486,6 +500,9 @@ module tg_step
     p3_open_line  <= LINE_ADDR_W'(open_key[KEY_W-1:3]);
     p3_open_line1 <= LINE_ADDR_W'(open_key[KEY_W-1:3]) + LINE_ADDR_W'(1);
 
+    // key before a handed range
+    p3_prior_key  <= p2.data[KEY_W*int'(prior_slot)+:KEY_W];
+
     // label words
     p3_label_key  <= p2_fr.cand[label_slot][KEY_W-1:9];
     for (int i = 0; i < BLOCK_IDS; i++) begin
@@ -536,6 +553,7 @@ module tg_step
   logic     [  BLOCK_IDS-1:0]              p4_label_hit;
   logic     [  BLOCK_IDS-1:0]              p4_label_bit;
   logic     [    BOUND_W-1:0]              p4_start_ub;
+  logic     [      KEY_W-1:0]              p4_prior_key;
 
   logic     [      QID_W-1:0]              p3_q;
   logic     [    LEVEL_W-1:0]              p3_d;
@@ -573,6 +591,7 @@ module tg_step
     p4_is_last      <= p3_is_last;
     p4_block1       <= p3_block1;
     p4_start_ub     <= p3_start_ub;
+    p4_prior_key    <= p3_prior_key;
     for (int i = 0; i < BLOCK_IDS; i++) begin
       logic hit;
       hit = 1'b0;
@@ -682,6 +701,7 @@ module tg_step
   logic     [  BLOCK_IDS-1:0]            p5_label_hit;
   logic     [  BLOCK_IDS-1:0]            p5_label_bit;
   logic     [    BOUND_W-1:0]            p5_start_ub;
+  logic     [      KEY_W-1:0]            p5_prior_key;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -730,11 +750,71 @@ module tg_step
     p5_label_hit    <= p4_label_hit;
     p5_label_bit    <= p4_label_bit;
     p5_start_ub     <= p4_start_ub;
+    p5_prior_key    <= p4_prior_key;
   end
+
+  // ==========================================================================
+  // Split scan, P1 to P5
+  // ==========================================================================
+  logic [LEVELS-1:0]                scan_work;
+  logic [LEVELS-1:0]                scan_drive;
+  logic [LEVELS-1:0]                scan_wide;
+  logic [LEVELS-1:0][    POS_W-1:0] scan_start;
+  logic [LEVELS-1:0][    POS_W-1:0] scan_half;
+  logic [LEVELS-1:0][    POS_W-1:0] scan_stop;
+  logic [LEVELS-1:0][BLOCK_IDS-1:0] scan_mask;
+
+  tg_split_scan u_scan (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .p1_valid(p1_valid),
+      .p1_op   (p1.op),
+      .p1_pend (p1.pend),
+      .p1_depth(p1.depth),
+      .frame_rd(frame_rd),
+      .p5_work (scan_work),
+      .p5_drive(scan_drive),
+      .p5_wide (scan_wide),
+      .p5_start(scan_start),
+      .p5_half (scan_half),
+      .p5_stop (scan_stop),
+      .p5_mask (scan_mask)
+  );
 
   // ==========================================================================
   // P5: write-back
   // ==========================================================================
+  logic   hand_op;
+  wb_t    hand_wb;
+  frame_t hand_frame;
+  logic   hand_write;
+
+  tg_step_hand u_hand (
+      .rel             (rel),
+      .plan_var        (plan_var),
+      .p5              (p5),
+      .p5_fr           (p5_fr),
+      .p5_keys         (p5_keys),
+      .p5_sc           (p5_sc),
+      .p5_it           (p5_it),
+      .p5_prior_key    (p5_prior_key),
+      .scan_work       (scan_work),
+      .scan_drive      (scan_drive),
+      .scan_wide       (scan_wide),
+      .scan_start      (scan_start),
+      .scan_half       (scan_half),
+      .scan_stop       (scan_stop),
+      .scan_mask       (scan_mask),
+      .hand            (hand),
+      .hand_prior      (hand_prior),
+      .hand_group_valid(hand_group_valid),
+      .hand_group      (hand_group),
+      .hand_op         (hand_op),
+      .hand_wb         (hand_wb),
+      .hand_frame      (hand_frame),
+      .hand_write      (hand_write)
+  );
+
   tg_step_wb u_wb (
       .qry            (qry),
       .rel            (rel),
@@ -787,6 +867,10 @@ module tg_step
       .check_a_bad    (check_a_bad),
       .check_b_valid  (check_b_valid),
       .check_b_bad    (check_b_bad),
+      .hand_op        (hand_op),
+      .hand_wb        (hand_wb),
+      .hand_frame     (hand_frame),
+      .hand_write     (hand_write),
       .wb             (wb),
       .wr_frame       (wr_frame),
       .wr_depth       (wr_depth),
@@ -805,10 +889,13 @@ module tg_step
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pw_we <= '0;
+      pw_we     <= '0;
+      sum_valid <= 1'b0;
     end else begin
       for (int d = 0; d < LEVELS; d++) pw_we[d] <= wr_frame && (wr_depth == LEVEL_W'(d));
       pw_we[LEVELS] <= wr_scratch;
+      // An opened list or a partial hand-over does not change the work of a depth.
+      sum_valid <= wr_frame && (p5.op != OP_OPEN) && ((p5.op != OP_FILL) || !wb.keep);
     end
   end
 
@@ -816,7 +903,13 @@ module tg_step
     pw_addr         <= {(LEVELS + 1) {wr_ctx}};
     pw_data         <= wr_data;
     pw_scratch_data <= wr_scratch_data;
+    sum_ctx         <= wr_ctx;
+    sum_depth       <= wr_depth;
+    sum_survivors   <= (p5.op == OP_BIND) || (p5.op == OP_FILL) || (p5.op == OP_SEND);
+    sum_deeper      <= (p5.op == OP_SEND);
   end
+
+  assign sum_frame = pw_data;
 
 
 endmodule

@@ -71,6 +71,11 @@ module tg_step_wb
     input logic       check_b_valid,
     input logic       check_b_bad,
 
+    input logic       hand_op,
+    input wb_t        hand_wb,
+    input frame_t     hand_frame,
+    input logic       hand_write,
+
     output wb_t                    wb,
     output logic                   wr_frame,
     output logic     [LEVEL_W-1:0] wr_depth,
@@ -413,6 +418,14 @@ module tg_step_wb
         w.free      = 1'b1;
       end
 
+      OP_GROUP: begin
+        w.res_valid     = 1'b1;
+        w.res.kind      = RES_GROUP;
+        w.res.prefix[0] = p5_keys[0];
+        w.op            = OP_BIND;
+        w.local_op      = 1'b1;
+      end
+
       default: ;
     endcase
 
@@ -457,7 +470,7 @@ module tg_step_wb
       end else if (!wb_leaf) begin
         w.op       = OP_BIND;
         w.local_op = 1'b1;
-      end else if (qry[wb_q].form == FORM_COUNT) begin
+      end else if (qry[wb_q].form != FORM_TUPLES) begin
         w.count_valid = 1'b1;
         w.count_inc   = popcount(m);
         act           = ACT_ADVANCE;
@@ -484,7 +497,20 @@ module tg_step_wb
         w.op       = OP_BIND;
         w.local_op = 1'b1;
         w.depth    = wb_d - LEVEL_W'(1);
+        if ((qry[wb_q].form == FORM_GROUPED) && (wb_d == LEVEL_W'(1))) w.op = OP_GROUP;
       end
+    end
+
+    // ------------------------------------------------------------------------
+    // Split and hand-over operations
+    // ------------------------------------------------------------------------
+    if (hand_op) begin
+      w          = hand_wb;
+      w.valid    = p5_valid;
+      nf         = hand_frame;
+      wr_frame   = hand_write;
+      wr_depth   = wb_d;
+      wr_scratch = 1'b0;
     end
 
     // ------------------------------------------------------------------------

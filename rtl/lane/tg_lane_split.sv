@@ -1,0 +1,419 @@
+// ============================================================================
+// tg_lane_split.sv : Donor choice, split requests and hand-over beats
+// ============================================================================
+
+module tg_lane_split
+  import tg_pkg::*;
+  import tg_lane_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  query_t          [QUERIES-1:0]             qry,
+    // Only the atom counts and sources of the variable records are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  var_t            [QUERIES-1:0][LEVELS-1:0] vars,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            [QUERIES-1:0]             active,
+    input  logic            [QUERIES-1:0][EPOCH_W-1:0] epoch,
+    input  logic            [QUERIES-1:0]             kill,
+           tg_split_if.lane                           split,
+    input  logic                                      reg_ack,
+
+    // context summaries
+    input  logic            [CTX_PER_LANE-1:0]              ctx_run,
+    input  logic            [CTX_PER_LANE-1:0][  QID_W-1:0] ctx_query,
+    input  logic            [CTX_PER_LANE-1:0][EPOCH_W-1:0] ctx_epoch,
+    input  logic            [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
+    input  logic            [CTX_PER_LANE-1:0]              ctx_alloc,
+
+    // frame writes
+    input  logic                                      sum_valid,
+    input  logic            [  CTX_W-1:0]             sum_ctx,
+    input  logic            [LEVEL_W-1:0]             sum_depth,
+    input  logic                                      sum_survivors,
+    input  logic                                      sum_deeper,
+    // Only the driver iterator, bounds, mask and done flag are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_t                                    sum_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // operations into the local slot
+    output logic                                      inj_valid,
+    output logic            [  CTX_W-1:0]             inj_ctx,
+    output op_e                                       inj_op,
+    output logic            [LEVEL_W-1:0]             inj_depth,
+    output logic            [ OPEN_W-1:0]             inj_sub,
+    output beat_kind_e                                inj_beat,
+    input  logic                                      inj_go,
+
+    // write-back
+    input  logic                                      wb_valid,
+    input  logic                                      wb_split_done,
+    input  logic                                      wb_beat_valid,
+    input  logic            [SPLIT_BEAT_W-1:0]        wb_beat,
+    input  hand_t                                     wb_hand,
+    input  logic                                      split_push,
+    input  logic                                      split_group_valid,
+    input  logic            [GROUP_W-1:0]             split_group,
+    input  logic                                      split_group_used,
+
+    output split_req_t                                req,
+    output hand_t                                     hand,
+    output logic            [  POS_W-1:0]             hand_prior,
+    output logic                                      hand_group_valid,
+    output logic            [GROUP_W-1:0]             hand_group,
+    output logic                                      release_valid,
+    output logic            [  CTX_W-1:0]             donor,
+    output logic            [QUERIES-1:0]             busy
+);
+
+  localparam int BEAT_QUEUE = 4;
+  localparam int ROOM_W = $clog2(BEAT_QUEUE + 1);
+  localparam int SPAN_LOG_W = $clog2(POS_W + 1);
+
+  typedef enum logic [2:0] {
+    SP_IDLE,
+    SP_PICK,
+    SP_WAIT,
+    SP_DECIDE,
+    SP_REG,
+    SP_SEND,
+    SP_DRAIN,
+    SP_REFUSE
+  } sp_state_e;
+
+  // ==========================================================================
+  // Work per depth, from every frame write
+  // ==========================================================================
+  logic                 a_valid;
+  logic [  CTX_W-1:0]   a_ctx;
+  logic [LEVEL_W-1:0]   a_depth;
+  logic                 a_deeper;
+  logic [    POS_W:0]   a_span;
+  logic                 a_done;
+  logic                 a_survivors;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+    end else begin
+      a_valid <= sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [POS_W-1:0] pos;
+    logic [POS_W-1:0] stop;
+    if (sum_depth == '0) begin
+      pos  = sum_frame.iter[0].pos;
+      stop = POS_W'(sum_frame.ub);
+    end else begin
+      pos  = sum_frame.iter[sum_frame.driver].pos;
+      stop = sum_frame.iter[sum_frame.driver].end_pos;
+    end
+    a_ctx       <= sum_ctx;
+    a_depth     <= sum_depth;
+    a_deeper    <= sum_deeper;
+    a_span      <= {1'b0, stop} - {1'b0, pos};
+    a_done      <= sum_frame.drv_done;
+    a_survivors <= sum_survivors && (sum_frame.mask != '0);
+  end
+
+  logic [CTX_PER_LANE-1:0][LEVELS-1:0]                  more;
+  logic [CTX_PER_LANE-1:0][LEVELS-1:0][WORK_LOG_W-1:0]  wlog;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      more <= '0;
+    end else begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        if (ctx_alloc[c]) begin
+          more[c] <= '0;
+        end else if (a_valid && (a_ctx == CTX_W'(c))) begin
+          logic drive;
+          drive = !a_done && !a_span[POS_W] && (a_span != '0);
+          for (int d = 0; d < LEVELS; d++) begin
+            if (LEVEL_W'(d) == a_depth) more[c][d] <= drive || a_survivors;
+            else if ((LEVEL_W'(d) > a_depth) && !a_deeper) more[c][d] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [SPAN_LOG_W-1:0] bits;
+    bits = '0;
+    for (int i = 0; i < POS_W; i++) if (a_span[i]) bits = SPAN_LOG_W'(i + 1);
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      if (a_valid && (a_ctx == CTX_W'(c))) begin
+        wlog[c][a_depth] <= (!a_done && !a_span[POS_W]) ? WORK_LOG_W'(bits) : WORK_LOG_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Splittable contexts, then the best donor of each query
+  // ==========================================================================
+  logic [CTX_PER_LANE-1:0]                 ctx_ok;
+  logic [CTX_PER_LANE-1:0][WORK_LOG_W-1:0] ctx_log;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_ok <= '0;
+    end else begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        logic [LEVELS-1:0] avail;
+        logic              found;
+        found = 1'b0;
+        for (int d = 0; d < LEVELS; d++) avail[d] = more[c][d] && (LEVEL_W'(d) <= ctx_depth[c]);
+        ctx_log[c] <= '0;
+        for (int d = LEVELS - 1; d >= 0; d--) begin
+          if (avail[d]) ctx_log[c] <= wlog[c][d];
+        end
+        found = (avail != '0);
+        ctx_ok[c] <= found && ctx_run[c] && (ctx_epoch[c] == epoch[ctx_query[c]])
+                  && !kill[ctx_query[c]];
+      end
+    end
+  end
+
+  logic [QUERIES-1:0]                 best_any;
+  logic [QUERIES-1:0][     CTX_W-1:0] best_ctx;
+  logic [QUERIES-1:0][WORK_LOG_W-1:0] best_log;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      best_any <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic                  any;
+        logic [     CTX_W-1:0] pick;
+        logic [WORK_LOG_W-1:0] top;
+        any  = 1'b0;
+        pick = '0;
+        top  = '0;
+        for (int c = 0; c < CTX_PER_LANE; c++) begin
+          if (ctx_ok[c] && (ctx_query[c] == QID_W'(q)) && (!any || (ctx_log[c] > top))) begin
+            any  = 1'b1;
+            pick = CTX_W'(c);
+            top  = ctx_log[c];
+          end
+        end
+        best_any[q] <= any;
+        best_ctx[q] <= pick;
+        best_log[q] <= top;
+      end
+    end
+  end
+
+  assign split.splittable = best_any;
+  assign split.work_left  = best_log;
+
+  // ==========================================================================
+  // Request sequence
+  // ==========================================================================
+  sp_state_e                state;
+  logic                     used;
+  logic [      ROOM_W-1:0]  inflight;
+  logic [$clog2(BEAT_QUEUE+1)-1:0] queued;
+  logic                     room;
+
+  // sequencer position
+  beat_kind_e               seq_kind;
+  logic [     LEVEL_W-1:0]  seq_depth;
+  logic [      ATOM_W-1:0]  seq_atom;
+  logic                     seq_want;
+  logic                     seq_end;
+  logic [     LEVEL_W-1:0]  nvars;
+  // Only the atom count and sources of a variable are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  var_t                     seq_var;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     donor_live;
+
+  assign split.req_ready = (state == SP_IDLE);
+  assign room            = (ROOM_W'(queued) + inflight) < ROOM_W'(BEAT_QUEUE);
+  assign nvars           = qry[req.query].nvars;
+  assign seq_var         = vars[req.query][seq_depth];
+  assign donor_live      = ctx_run[donor] && (ctx_query[donor] == req.query)
+                        && (ctx_epoch[donor] == req.epoch) && !kill[req.query];
+
+  always_comb begin
+    seq_want  = 1'b1;
+    seq_end   = 1'b0;
+    unique case (seq_kind)
+      BEAT_KEY: seq_end = (seq_depth + LEVEL_W'(1) >= hand.depth);
+      BEAT_ITER: begin
+        if (seq_depth == hand.depth) begin
+          seq_want = (seq_depth == '0) ? (seq_atom == '0) : (3'(seq_atom) < seq_var.natoms);
+        end else begin
+          seq_want = (3'(seq_atom) < seq_var.natoms) && (seq_var.atoms[seq_atom].src < hand.depth);
+        end
+        seq_end = (seq_atom == '1) && (seq_depth + LEVEL_W'(1) >= nvars);
+      end
+      BEAT_CAND: seq_end = (int'(seq_atom) == CAND_BEATS - 1);
+      default:   seq_end = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    inj_valid = 1'b0;
+    inj_ctx   = donor;
+    inj_op    = OP_SEND;
+    inj_depth = seq_depth;
+    inj_sub   = OPEN_W'(seq_atom);
+    inj_beat  = seq_kind;
+    if ((state == SP_WAIT) && donor_live) begin
+      inj_valid = 1'b1;
+      inj_op    = OP_SPLIT;
+    end else if ((state == SP_SEND) && seq_want && room) begin
+      inj_valid = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state    <= SP_IDLE;
+      inflight <= '0;
+    end else begin
+      inflight <= inflight + ROOM_W'(inj_go && (inj_op == OP_SEND))
+                - ROOM_W'(wb_valid && wb_beat_valid);
+      unique case (state)
+        SP_IDLE: if (split.req_valid) state <= SP_PICK;
+        SP_PICK: begin
+          if (best_any[req.query] && active[req.query] && !kill[req.query]
+              && (epoch[req.query] == req.epoch)) begin
+            state <= SP_WAIT;
+          end else begin
+            state <= SP_REFUSE;
+          end
+        end
+        SP_WAIT: begin
+          if (inj_go) state <= SP_DECIDE;
+          else if (!donor_live) state <= SP_REFUSE;
+        end
+        SP_DECIDE: begin
+          if (wb_valid && wb_split_done) state <= split_push ? SP_REG : SP_REFUSE;
+        end
+        SP_REG: begin
+          if (reg_ack) begin
+            state <= (kill[req.query] || (epoch[req.query] != req.epoch)) ? SP_REFUSE : SP_SEND;
+          end
+        end
+        SP_SEND: if (seq_end && (!seq_want || inj_go) && (seq_kind == BEAT_HEAD)) state <= SP_DRAIN;
+        SP_DRAIN: if ((inflight == '0) && (queued == '0)) state <= SP_IDLE;
+        default: state <= SP_IDLE;
+      endcase
+    end
+  end
+
+  // sequencer steps
+  always_ff @(posedge clk) begin
+    if (state == SP_REG) begin
+      seq_kind  <= (hand.depth == '0) ? BEAT_ITER : BEAT_KEY;
+      seq_depth <= '0;
+      seq_atom  <= '0;
+    end else if ((state == SP_SEND) && (!seq_want || inj_go)) begin
+      if (!seq_end) begin
+        if (seq_kind == BEAT_ITER) begin
+          seq_atom <= seq_atom + ATOM_W'(1);
+          if (seq_atom == '1) seq_depth <= seq_depth + LEVEL_W'(1);
+        end else if (seq_kind == BEAT_KEY) begin
+          seq_depth <= seq_depth + LEVEL_W'(1);
+        end else begin
+          seq_atom <= seq_atom + ATOM_W'(1);
+        end
+      end else begin
+        unique case (seq_kind)
+          BEAT_KEY: begin
+            seq_kind  <= BEAT_ITER;
+            seq_depth <= hand.depth;
+            seq_atom  <= '0;
+          end
+          BEAT_ITER: begin
+            seq_kind  <= (hand.form == HAND_SURV) ? BEAT_CAND : BEAT_HEAD;
+            seq_depth <= hand.depth;
+            seq_atom  <= '0;
+          end
+          default: begin
+            seq_kind  <= BEAT_HEAD;
+            seq_depth <= hand.depth;
+          end
+        endcase
+      end
+    end
+  end
+
+  // request, decision and reply
+  always_ff @(posedge clk) begin
+    if ((state == SP_IDLE) && split.req_valid) req <= split.req;
+    if (state == SP_PICK) donor <= best_ctx[req.query];
+    if ((state == SP_DECIDE) && wb_valid && wb_split_done) begin
+      hand             <= wb_hand;
+      hand_group_valid <= split_group_valid;
+      hand_group       <= split_group;
+      used             <= split_push && split_group_used;
+    end
+    if (state == SP_IDLE) used <= 1'b0;
+    hand_prior <= hand.start - POS_W'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split.rep_valid <= 1'b0;
+      release_valid   <= 1'b0;
+    end else begin
+      split.rep_valid <= (state == SP_REFUSE)
+                      || ((state == SP_DRAIN) && (inflight == '0) && (queued == '0));
+      release_valid   <= ((state == SP_DECIDE) && wb_valid && wb_split_done && !split_push)
+                      || ((state == SP_REG) && reg_ack
+                          && (kill[req.query] || (epoch[req.query] != req.epoch)))
+                      || ((state == SP_DRAIN) && (inflight == '0) && (queued == '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    split.rep.query      <= req.query;
+    split.rep.accepted   <= (state == SP_DRAIN);
+    split.rep.group_used <= used;
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) busy[q] = (state != SP_IDLE) && (req.query == QID_W'(q));
+  end
+
+  // ==========================================================================
+  // Beat queue
+  // ==========================================================================
+  // Every send operation in flight holds a queue entry, so a push is never refused.
+  logic [SPLIT_BEAT_W:0] beat_out;
+  logic                  beat_last;
+
+  // The head beat is the last of a hand-over.
+  assign beat_last = (beat_kind_e'(wb_beat[SPLIT_BEAT_W-1-:2]) == BEAT_HEAD);
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  beat_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tg_fifo #(
+      .WIDTH(SPLIT_BEAT_W + 1),
+      .DEPTH(BEAT_QUEUE)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (wb_valid && wb_beat_valid),
+      .in_ready (beat_in_ready),
+      .in_data  ({beat_last, wb_beat}),
+      .out_valid(split.beat_valid),
+      .out_ready(split.beat_ready),
+      .out_data (beat_out),
+      .count    (queued)
+  );
+
+  assign split.beat.target = req.target;
+  assign split.beat.last   = beat_out[SPLIT_BEAT_W];
+  assign split.beat.data   = beat_out[SPLIT_BEAT_W-1:0];
+
+endmodule

@@ -1,0 +1,233 @@
+// ============================================================================
+// tg_step_hand.sv : Write-back of the split and hand-over operations
+// ============================================================================
+
+module tg_step_hand
+  import tg_pkg::*;
+  import tg_lane_pkg::*;
+(
+    input rel_t [QUERIES-1:0][RELATIONS-1:0] rel,
+    // Only the atoms of the variable records are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input var_t [QUERIES-1:0][   DEPTHS-1:0] plan_var,
+
+    input step_t                            p5,
+    input frame_t                           p5_fr,
+    input keys_t                            p5_keys,
+    input scratch_t                         p5_sc,
+    input iter_t                            p5_it,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [KEY_W-1:0]             p5_prior_key,
+
+    input logic [LEVELS-1:0]                 scan_work,
+    input logic [LEVELS-1:0]                 scan_drive,
+    input logic [LEVELS-1:0]                 scan_wide,
+    input logic [LEVELS-1:0][    POS_W-1:0]  scan_start,
+    input logic [LEVELS-1:0][    POS_W-1:0]  scan_half,
+    input logic [LEVELS-1:0][    POS_W-1:0]  scan_stop,
+    input logic [LEVELS-1:0][BLOCK_IDS-1:0]  scan_mask,
+
+    input hand_t              hand,
+    input logic [POS_W-1:0]   hand_prior,
+    input logic               hand_group_valid,
+    input logic [GROUP_W-1:0] hand_group,
+
+    output logic               hand_op,
+    output wb_t                hand_wb,
+    output frame_t             hand_frame,
+    output logic               hand_write
+);
+
+  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
+    return LINE_ADDR_W'(addr >> 6);
+  endfunction
+
+  logic       [  QID_W-1:0] q;
+  logic       [LEVEL_W-1:0] d;
+  // The depth of a filled beat reaches this stage in the step record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hand_beat_t               beat_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hand_beat_t               beat_out;
+
+  assign q       = p5.query;
+  assign d       = p5.depth;
+  assign beat_in = hand_beat_t'(p5.data[SPLIT_BEAT_W-1:0]);
+  assign hand_op = (p5.op == OP_SPLIT) || (p5.op == OP_SEND) || (p5.op == OP_FILL)
+                || (p5.op == OP_PRIOR);
+
+  always_comb begin
+    wb_t        w;
+    frame_t     nf;
+    hand_cand_t cand;
+    hand_head_t head;
+    iter_t      it;
+
+    w          = '0;
+    w.ctx      = p5.ctx;
+    w.depth    = d;
+    nf         = p5_fr;
+    hand_write = 1'b0;
+    beat_out   = '0;
+    cand       = '0;
+    head       = '0;
+    it         = '0;
+
+    unique case (p5.op)
+      // ----------------------------------------------------------------------
+      // Donor: pick the shallowest depth with work
+      // ----------------------------------------------------------------------
+      OP_SPLIT: begin
+        logic [LEVEL_W-1:0] sd;
+        logic               blocked;
+        sd = '0;
+        for (int k = LEVELS - 1; k >= 0; k--) if (scan_work[k]) sd = LEVEL_W'(k);
+        // A gallop of the driver in progress holds probes of the old range.
+        blocked = scan_drive[sd] && (sd == d) && (p5.pend == OP_SEEK) && p5_sc.driver;
+        w.keep         = 1'b1;
+        w.split_done   = 1'b1;
+        w.split_ok     = (scan_work != '0) && !blocked;
+        w.hand.depth   = sd;
+        w.hand.advance = ((p5.pend == OP_LOAD) || (p5.pend == OP_ROOT)) && (sd == d);
+        w.hand.stop    = scan_stop[sd];
+        w.hand.mask    = scan_mask[sd];
+        if (!scan_drive[sd]) begin
+          w.hand.form  = HAND_SURV;
+          w.hand.start = scan_start[sd];
+        end else if (scan_wide[sd]) begin
+          w.hand.form  = HAND_HALF;
+          w.hand.start = scan_half[sd];
+        end else begin
+          w.hand.form  = HAND_REST;
+          w.hand.start = scan_start[sd];
+        end
+        w.res_valid = w.split_ok;
+        w.res.kind  = RES_SPLIT;
+        w.res.depth = sd;
+      end
+
+      // ----------------------------------------------------------------------
+      // Donor: one hand-over beat from the frames
+      // ----------------------------------------------------------------------
+      OP_SEND: begin
+        w.keep          = 1'b1;
+        w.beat_valid    = 1'b1;
+        beat_out.kind   = p5.beat;
+        beat_out.depth  = d;
+        beat_out.atom   = ATOM_W'(p5.sub);
+        unique case (p5.beat)
+          BEAT_KEY: beat_out.body = BEAT_BODY_W'(p5_keys[d]);
+          BEAT_ITER: begin
+            it = p5_fr.iter[ATOM_W'(p5.sub)];
+            if ((d == hand.depth) && (hand.form != HAND_SURV)
+                && ((d == '0) || (ATOM_W'(p5.sub) == p5_fr.driver))) begin
+              it.pos        = hand.start;
+              it.end_pos    = hand.stop;
+              it.last_valid = 1'b0;
+              if (d == '0) it.first_pos = hand.start;
+            end
+            beat_out.body = BEAT_BODY_W'(it);
+          end
+          BEAT_CAND: begin
+            cand.base = (SLOT_W + 1)'(CAND_BEAT * int'(p5.sub));
+            for (int j = 0; j < CAND_BEAT; j++) begin
+              if (CAND_BEAT * int'(p5.sub) + j < BLOCK_IDS) begin
+                cand.keys[j] = p5_fr.cand[SLOT_W'(CAND_BEAT * int'(p5.sub) + j)];
+              end
+            end
+            beat_out.body = BEAT_BODY_W'(cand);
+          end
+          default: begin
+            head.form        = hand.form;
+            head.driver      = p5_fr.driver;
+            head.lb          = p5_fr.lb;
+            head.ub          = ((d == '0) && (hand.form != HAND_SURV)) ? BOUND_W'(hand.stop) : p5_fr.ub;
+            head.key         = p5_fr.key;
+            head.prior       = hand_prior;
+            head.mask        = (hand.form == HAND_SURV) ? hand.mask : '0;
+            head.group_valid = hand_group_valid;
+            head.group       = hand_group;
+            beat_out.body    = BEAT_BODY_W'(head);
+
+            // The donor gives up what the beats carry.
+            hand_write = 1'b1;
+            if (hand.form == HAND_SURV) begin
+              nf.mask = '0;
+            end else begin
+              if (d == '0) nf.ub = BOUND_W'(hand.start);
+              else nf.iter[p5_fr.driver].end_pos = hand.start;
+              if ((hand.form == HAND_REST) && !hand.advance) nf.drv_done = 1'b1;
+            end
+          end
+        endcase
+        w.beat = beat_out;
+      end
+
+      // ----------------------------------------------------------------------
+      // Recipient: one hand-over beat into the frames
+      // ----------------------------------------------------------------------
+      OP_FILL: begin
+        hand_write = 1'b1;
+        w.keep     = 1'b1;
+        unique case (beat_in.kind)
+          BEAT_KEY: begin
+            nf          = '0;
+            nf.key      = KEY_W'(beat_in.body);
+            nf.drv_done = 1'b1;
+          end
+          BEAT_ITER: nf.iter[beat_in.atom] = iter_t'(beat_in.body[$bits(iter_t)-1:0]);
+          BEAT_CAND: begin
+            cand = hand_cand_t'(beat_in.body);
+            for (int i = 0; i < BLOCK_IDS; i++) begin
+              for (int j = 0; j < CAND_BEAT; j++) begin
+                if (int'(cand.base) + j == i) nf.cand[i] = cand.keys[j];
+              end
+            end
+          end
+          default: begin
+            head        = hand_head_t'(beat_in.body);
+            w.keep      = 1'b0;
+            nf.driver   = head.driver;
+            nf.lb       = head.lb;
+            nf.ub       = head.ub;
+            nf.key      = head.key;
+            nf.mask     = head.mask;
+            nf.unres    = '0;
+            nf.lpend    = '0;
+            nf.ratom    = '0;
+            nf.drv_done = (head.form == HAND_SURV);
+            if (head.form == HAND_SURV) begin
+              w.op       = OP_BIND;
+              w.local_op = 1'b1;
+            end else if (d == '0) begin
+              w.op       = OP_ROOT;
+              w.local_op = 1'b1;
+            end else begin
+              w.op    = OP_PRIOR;
+              w.base  = line_of(rel[q][plan_var[q][d].atoms[head.driver].rel].nbr_base);
+              w.off_a = LINE_ADDR_W'(head.prior >> 4);
+            end
+          end
+        endcase
+      end
+
+      // ----------------------------------------------------------------------
+      // Recipient: last key below the handed driver range
+      // ----------------------------------------------------------------------
+      OP_PRIOR: begin
+        hand_write                       = 1'b1;
+        nf.iter[p5_fr.driver].last_valid = 1'b1;
+        nf.iter[p5_fr.driver].last_key   = p5_prior_key;
+        w.op    = OP_LOAD;
+        w.base  = line_of(rel[q][plan_var[q][d].atoms[p5_fr.driver].rel].nbr_base);
+        w.off_a = LINE_ADDR_W'(p5_it.pos >> 4);
+      end
+
+      default: ;
+    endcase
+
+    hand_wb    = w;
+    hand_frame = nf;
+  end
+
+endmodule
