@@ -633,7 +633,9 @@ module tg_ctx
   assign group_empty = (wb_r.res.kind == RES_GROUP) && !grp_valid[wb_r.ctx]
                     && (count_lo[wb_r.ctx] == '0) && (count_hi[wb_r.ctx] == '0);
   assign res_push = wb_r.valid && wb_r.res_valid && !wb_kill && !split_bad && !group_empty;
-  assign res_drop = wb_r.valid && wb_r.res_valid && (wb_kill || split_bad || group_empty);
+  // A refused split gives back the queue entry that it held.
+  assign res_drop = wb_r.valid && ((wb_r.res_valid && (wb_kill || split_bad || group_empty))
+                                   || (wb_r.split_done && !wb_r.res_valid));
   assign res_pop = result.valid && result.ready;
 
   assign split_push        = res_push && (wb_r.res.kind == RES_SPLIT);

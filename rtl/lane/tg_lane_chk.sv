@@ -147,7 +147,7 @@ module tg_lane_chk
     if (!rst_n) begin
       seen <= '0;
     end else if (p5_valid && wr_frame) begin
-      if ((p5_op == OP_ENTER) || (p5_op == OP_START)) begin
+      if ((p5_op == OP_ENTER) || (p5_op == OP_START) || (p5_op == OP_FILL)) begin
         seen[wr_ctx][p5_depth] <= 1'b0;
       end else if (p5_op == OP_BIND) begin
         seen[wr_ctx][p5_depth]  <= 1'b1;

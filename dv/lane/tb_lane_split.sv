@@ -1,0 +1,640 @@
+// ============================================================================
+// tb_lane_split.sv : Two lanes that split work between them
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_lane_split #(
+    parameter int NV       = 40,
+    parameter int WATCHDOG = 400000
+);
+  import tg_pkg::*;
+  import tg_lane_pkg::*;
+
+  localparam int NL = 2;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  tg_plan_if plan ();
+  tg_ctl_if ctl ();
+  tg_work_if work[NL] ();
+  tg_split_if split[NL] ();
+  tg_line_if line[NL] ();
+  tg_stream_if stream[NL] ();
+  tg_result_if result[NL] ();
+  tg_err_if err[NL] ();
+  logic [NL-1:0][QUERIES-1:0] quiet;
+
+  for (genvar l = 0; l < NL; l++) begin : g_lane
+    tg_lane #(
+        .LANE_ID(l)
+    ) dut (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .plan  (plan.unit),
+        .ctl   (ctl.unit),
+        .work  (work[l].lane),
+        .split (split[l].lane),
+        .line  (line[l].lane),
+        .stream(stream[l].lane),
+        .result(result[l].lane),
+        .err   (err[l].src),
+        .quiet (quiet[l])
+    );
+
+    assign stream[l].open_ready = 1'b0;
+    assign stream[l].data_valid = '0;
+    assign stream[l].data_err   = '0;
+    assign stream[l].data       = '0;
+    assign result[l].credit_window = 1'b0;
+    assign result[l].head_valid    = '0;
+    assign result[l].head_chunk    = '0;
+  end
+
+  // ==========================================================================
+  // Memory image
+  // ==========================================================================
+  localparam longint OFF_BASE = 64'h1_0000;
+  localparam longint NBR_BASE = 64'h2_0000;
+
+  bit                       adj[NV][NV];
+  int                       off[NV+1];
+  int unsigned              nbr[$];
+  logic        [LINE_W-1:0] mem[longint];
+  longint unsigned          cycle;
+
+  function automatic void poke32(longint addr, logic [31:0] value);
+    longint l;
+    l = addr >> 6;
+    if (!mem.exists(l)) mem[l] = '0;
+    mem[l][(addr[5:0]>>2)*32+:32] = value;
+  endfunction
+
+  function automatic logic [31:0] peek32(longint addr);
+    longint l;
+    l = addr >> 6;
+    return mem.exists(l) ? mem[l][(addr[5:0]>>2)*32+:32] : 32'hDEAD_BEEF;
+  endfunction
+
+  task automatic write_graph();
+    mem.delete();
+    nbr.delete();
+    for (int i = 0; i < NV; i++) begin
+      off[i] = nbr.size();
+      for (int j = 0; j < NV; j++) if (adj[i][j]) nbr.push_back(j);
+    end
+    off[NV] = nbr.size();
+    for (int i = 0; i <= NV; i++) begin
+      poke32(OFF_BASE + 8 * i, off[i]);
+      poke32(OFF_BASE + 8 * i + 4, 0);
+    end
+    foreach (nbr[p]) poke32(NBR_BASE + 4 * p, nbr[p]);
+  endtask
+
+  task automatic random_graph(int seed, int density);
+    int unused;
+    unused = $urandom(seed);
+    foreach (adj[i, j]) adj[i][j] = 0;
+    for (int i = 0; i < NV; i++) begin
+      for (int j = i + 1; j < NV; j++) begin
+        if ($urandom_range(0, 99) < density || (i == 3 && j > NV / 2)) begin
+          adj[i][j] = 1;
+          adj[j][i] = 1;
+        end
+      end
+    end
+    write_graph();
+  endtask
+
+  // ==========================================================================
+  // Cache model per lane
+  // ==========================================================================
+  typedef struct {
+    longint unsigned due;
+    line_req_t       req;
+  } pending_t;
+
+  for (genvar l = 0; l < NL; l++) begin : g_cache
+    pending_t pending[$];
+
+    always @(posedge clk) begin
+      if (!rst_n) pending.delete();
+      line[l].req_ready <= ($urandom_range(0, 99) < 85);
+      if (line[l].req_valid && line[l].req_ready) begin
+        pending_t p;
+        p.req = line[l].req;
+        p.due = cycle + $urandom_range(3, 30);
+        pending.push_back(p);
+      end
+      line[l].rsp_valid <= 1'b0;
+      if (pending.size() > 0 && $urandom_range(0, 3) != 0) begin
+        int pick;
+        pick = $urandom_range(0, pending.size() - 1);
+        if (pending[pick].due <= cycle) begin
+          line_rsp_t r;
+          r.tag    = pending[pick].req.tag;
+          r.status = ($urandom_range(0, 99) < 3) ? RSP_RETRY : RSP_OK;
+          r.data   = mem.exists(pending[pick].req.line) ?
+              mem[pending[pick].req.line] : {16{32'hDEAD_BEEF}};
+          line[l].rsp_valid <= 1'b1;
+          line[l].rsp       <= r;
+          pending.delete(pick);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output model: results, credits and registration
+  // ==========================================================================
+  int              tuples   [string];
+  longint unsigned groups   [int];
+  longint unsigned got_count;
+  int              finishes;
+  int              registered;
+  int              messages;
+  int              errors;
+  longint unsigned last_progress;
+  err_event_t      events   [$];
+
+  for (genvar l = 0; l < NL; l++) begin : g_out
+    int credit_delay[$];
+    int ack_delay   [$];
+
+    always @(posedge clk) begin
+      result[l].ready        <= ($urandom_range(0, 99) < 70);
+      result[l].credit_valid <= 1'b0;
+      result[l].reg_ack      <= 1'b0;
+      if (!rst_n) begin
+        credit_delay.delete();
+        ack_delay.delete();
+      end
+      if (result[l].valid && result[l].ready) begin
+        result_t r;
+        r = result[l].result;
+        messages++;
+        last_progress <= cycle;
+        unique case (r.kind)
+          RES_FINISH: begin
+            finishes++;
+            got_count += r.count;
+            credit_delay.push_back($urandom_range(1, 6));
+          end
+          RES_BLOCK: begin
+            for (int i = 0; i < BLOCK_IDS; i++) begin
+              if (r.mask[i]) begin
+                string key;
+                key = "";
+                for (int v = 0; v < r.depth; v++) key = {key, $sformatf("%0d,", r.prefix[v])};
+                key = {key, $sformatf("%0d", r.keys[i])};
+                tuples[key]++;
+              end
+            end
+            credit_delay.push_back($urandom_range(1, 6));
+          end
+          RES_GROUP: begin
+            groups[int'(r.prefix[0])] += r.count;
+            credit_delay.push_back($urandom_range(1, 6));
+          end
+          RES_SPLIT: begin
+            // A registration takes no credit and is acknowledged in order.
+            registered++;
+            ack_delay.push_back($urandom_range(1, 20));
+          end
+          default: begin
+            $error("lane %0d: result kind %0d", l, r.kind);
+            errors++;
+          end
+        endcase
+      end
+      foreach (credit_delay[k]) credit_delay[k]--;
+      if (credit_delay.size() > 0 && credit_delay[0] <= 0) begin
+        result[l].credit_valid <= 1'b1;
+        result[l].credit_query <= 0;
+        void'(credit_delay.pop_front());
+      end
+      foreach (ack_delay[k]) ack_delay[k]--;
+      if (ack_delay.size() > 0 && ack_delay[0] <= 0) begin
+        result[l].reg_ack <= 1'b1;
+        void'(ack_delay.pop_front());
+      end
+    end
+
+    // A lane event kills its query, as the error unit does.
+    always @(posedge clk) begin
+      if (err[l].valid) begin
+        $display("lane %0d event code %0d address %h", l, err[l].ev.code, err[l].ev.addr);
+        events.push_back(err[l].ev);
+        ctl.kill[err[l].ev.query] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > last_progress + WATCHDOG) begin
+      $error("watchdog: no result message for %0d cycles", WATCHDOG);
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Dispatcher model: root chunks, split requests and beat forwarding
+  // ==========================================================================
+  int splits_asked;
+  int splits_taken;
+  int splits_refused;
+  int split_forms  [3];
+  int next_chunk;
+  bit splitting;
+  int split_pct;
+
+  // Work items of a lane are driven by one process at a time.
+  semaphore work_lock[NL];
+
+  initial begin
+    foreach (work_lock[l]) work_lock[l] = new(1);
+  end
+
+  task automatic send_item(int l, work_t item);
+    work_lock[l].get(1);
+    @(negedge clk);
+    case (l)
+      0: begin
+        work[0].item_valid = 1'b1;
+        work[0].item       = item;
+        while (!work[0].item_ready) @(negedge clk);
+        @(negedge clk);
+        work[0].item_valid = 1'b0;
+      end
+      default: begin
+        work[1].item_valid = 1'b1;
+        work[1].item       = item;
+        while (!work[1].item_ready) @(negedge clk);
+        @(negedge clk);
+        work[1].item_valid = 1'b0;
+      end
+    endcase
+    work_lock[l].put(1);
+  endtask
+
+  // The donor's beats go to the target lane behind a split item.
+  task automatic forward_beats(int donor, int target, work_t item);
+    bit last;
+    work_lock[target].get(1);
+    @(negedge clk);
+    if (target == 0) begin
+      work[0].item_valid = 1'b1;
+      work[0].item       = item;
+      while (!work[0].item_ready) @(negedge clk);
+      @(negedge clk);
+      work[0].item_valid = 1'b0;
+    end else begin
+      work[1].item_valid = 1'b1;
+      work[1].item       = item;
+      while (!work[1].item_ready) @(negedge clk);
+      @(negedge clk);
+      work[1].item_valid = 1'b0;
+    end
+    last = 1'b0;
+    while (!last) begin
+      if (donor == 0) begin
+        while (!split[0].beat_valid) @(negedge clk);
+        last = split[0].beat.last;
+        work[1].beat_valid = 1'b1;
+        work[1].beat_last  = split[0].beat.last;
+        work[1].beat_data  = split[0].beat.data;
+        while (!work[1].beat_ready) @(negedge clk);
+        split[0].beat_ready = 1'b1;
+        @(negedge clk);
+        split[0].beat_ready = 1'b0;
+        work[1].beat_valid = 1'b0;
+      end else begin
+        while (!split[1].beat_valid) @(negedge clk);
+        last = split[1].beat.last;
+        work[0].beat_valid = 1'b1;
+        work[0].beat_last  = split[1].beat.last;
+        work[0].beat_data  = split[1].beat.data;
+        while (!work[0].beat_ready) @(negedge clk);
+        split[1].beat_ready = 1'b1;
+        @(negedge clk);
+        split[1].beat_ready = 1'b0;
+        work[0].beat_valid = 1'b0;
+      end
+    end
+    split[0].beat_ready = 1'b0;
+    split[1].beat_ready = 1'b0;
+    work_lock[target].put(1);
+  endtask
+
+  // One split request from lane donor to lane target, waiting for its reply
+  task automatic ask_split(int donor, int target, output bit accepted);
+    split_req_t req;
+    work_t      item;
+    req             = '0;
+    req.query       = 0;
+    req.epoch       = ctl.epoch[0];
+    req.chunk       = next_chunk;
+    req.group_valid = 1'b1;
+    req.group       = next_chunk % GROUP_SLOTS;
+    req.target      = target;
+    item            = '0;
+    item.query      = 0;
+    item.epoch      = ctl.epoch[0];
+    item.chunk      = next_chunk;
+    item.split      = 1'b1;
+    next_chunk++;
+    splits_asked++;
+    @(negedge clk);
+    if (donor == 0) begin
+      split[0].req_valid = 1'b1;
+      split[0].req       = req;
+      while (!split[0].req_ready) @(negedge clk);
+      @(negedge clk);
+      split[0].req_valid = 1'b0;
+    end else begin
+      split[1].req_valid = 1'b1;
+      split[1].req       = req;
+      while (!split[1].req_ready) @(negedge clk);
+      @(negedge clk);
+      split[1].req_valid = 1'b0;
+    end
+    fork
+      begin
+        // Beats appear only for an accepted split.
+        if (donor == 0) begin
+          while (!split[0].beat_valid && !split[0].rep_valid) @(negedge clk);
+          if (split[0].beat_valid) forward_beats(0, 1, item);
+        end else begin
+          while (!split[1].beat_valid && !split[1].rep_valid) @(negedge clk);
+          if (split[1].beat_valid) forward_beats(1, 0, item);
+        end
+      end
+      begin
+        if (donor == 0) begin
+          while (!split[0].rep_valid) @(posedge clk);
+          accepted = split[0].rep.accepted;
+        end else begin
+          while (!split[1].rep_valid) @(posedge clk);
+          accepted = split[1].rep.accepted;
+        end
+      end
+    join
+    if (accepted) splits_taken++;
+    else splits_refused++;
+  endtask
+
+  // Splits run until the query is drained, from the busier lane to the other.
+  task automatic split_loop();
+    while (splitting) begin
+      int donor;
+      bit accepted;
+      repeat ($urandom_range(10, 150)) @(posedge clk);
+      if (!splitting) break;
+      donor = (split[1].splittable[0] && !split[0].splittable[0]) ? 1
+            : (split[0].splittable[0] && !split[1].splittable[0]) ? 0
+            : $urandom_range(0, 1);
+      if ($urandom_range(0, 99) >= split_pct) continue;
+      if (donor == 0 && work[1].idle == 0) continue;
+      if (donor == 1 && work[0].idle == 0) continue;
+      ask_split(donor, 1 - donor, accepted);
+    end
+  endtask
+
+  // Root chunks go to lane 0 only, so lane 1 gets work by splits alone.
+  task automatic run_query(int chunks, int lo, int hi);
+    int sent;
+    sent       = 0;
+    finishes   = 0;
+    registered = 0;
+    next_chunk = 0;
+    splitting  = 1'b1;
+    fork
+      begin
+        for (int c = 0; c < chunks; c++) begin
+          work_t item;
+          item       = '0;
+          item.query = 0;
+          item.epoch = ctl.epoch[0];
+          item.chunk = next_chunk++;
+          item.lo    = lo + (c * (hi - lo)) / chunks;
+          item.hi    = lo + ((c + 1) * (hi - lo)) / chunks;
+          send_item(0, item);
+          sent++;
+        end
+        while (finishes < sent + splits_taken || splits_asked != splits_taken + splits_refused)
+          @(posedge clk);
+        splitting = 1'b0;
+      end
+      split_loop();
+    join
+    repeat (30) @(posedge clk);
+    if (!quiet[0][0] || !quiet[1][0]) begin
+      $error("lanes not quiet after the last finish");
+      errors++;
+    end
+    if (registered != splits_taken) begin
+      $error("%0d registrations for %0d accepted splits", registered, splits_taken);
+      errors++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Plans and references
+  // ==========================================================================
+  task automatic load_plan(form_e form, int nvars, var_t vrec[LEVELS], rel_t rrec[$]);
+    plan_wr_t wr;
+    wr              = '0;
+    wr.kind         = PLAN_QUERY;
+    wr.query        = 0;
+    wr.qrec.form    = form;
+    wr.qrec.nvars   = nvars;
+    wr.qrec.nrel    = rrec.size();
+    wr.qrec.root_hi = NV;
+    @(posedge clk);
+    plan.valid <= 1'b1;
+    plan.wr    <= wr;
+    foreach (rrec[r]) begin
+      wr       = '0;
+      wr.kind  = PLAN_REL;
+      wr.index = r;
+      wr.rrec  = rrec[r];
+      @(posedge clk);
+      plan.wr <= wr;
+    end
+    for (int v = 0; v < LEVELS; v++) begin
+      wr       = '0;
+      wr.kind  = PLAN_VAR;
+      wr.index = v;
+      wr.vrec  = vrec[v];
+      @(posedge clk);
+      plan.wr <= wr;
+    end
+    @(posedge clk);
+    plan.valid <= 1'b0;
+  endtask
+
+  function automatic rel_t graph_rel(int n);
+    rel_t r;
+    r          = '0;
+    r.off_base = OFF_BASE;
+    r.nbr_base = NBR_BASE;
+    r.n        = n;
+    r.e        = nbr.size();
+    return r;
+  endfunction
+
+  function automatic var_t clique_var(int v);
+    var_t r;
+    r = '0;
+    r.natoms = v;
+    for (int a = 0; a < v; a++) begin
+      r.atoms[a].rel = 0;
+      r.atoms[a].src = a;
+    end
+    if (v > 0) r.gt_mask = 6'(1 << (v - 1));
+    return r;
+  endfunction
+
+  // k-cliques in increasing vertex order, as tuples and per first vertex
+  function automatic void ref_cliques(int k, int depth, int keys[LEVELS], ref int want[string],
+                                      ref longint unsigned per_root[int]);
+    if (depth == k) begin
+      string key;
+      key = "";
+      for (int v = 0; v < k - 1; v++) key = {key, $sformatf("%0d,", keys[v])};
+      key = {key, $sformatf("%0d", keys[k-1])};
+      want[key]++;
+      per_root[keys[0]]++;
+      return;
+    end
+    for (int x = (depth == 0) ? 0 : keys[depth-1] + 1; x < NV; x++) begin
+      bit ok;
+      ok = 1'b1;
+      for (int v = 0; v < depth; v++) if (!adj[keys[v]][x]) ok = 1'b0;
+      if (ok) begin
+        keys[depth] = x;
+        ref_cliques(k, depth + 1, keys, want, per_root);
+      end
+    end
+  endfunction
+
+  task automatic end_query();
+    ctl.active[0] = 1'b0;
+    ctl.kill[0]   = 1'b0;
+    repeat (3) @(posedge clk);
+    ctl.epoch[0] = ctl.epoch[0] + 1'b1;
+    events.delete();
+  endtask
+
+  task automatic start_counts();
+    splits_asked   = 0;
+    splits_taken   = 0;
+    splits_refused = 0;
+    got_count      = 0;
+    foreach (split_forms[f]) split_forms[f] = 0;
+    tuples.delete();
+    groups.delete();
+  endtask
+
+  // One clique query in one form, split repeatedly, against the reference
+  task automatic clique_case(string name, int k, form_e form, int chunks);
+    var_t            vrec     [LEVELS];
+    int              keys     [LEVELS];
+    int              want     [string];
+    longint unsigned per_root [int];
+    longint unsigned total;
+    int              bad;
+    foreach (vrec[v]) vrec[v] = (v < k) ? clique_var(v) : '0;
+    foreach (keys[v]) keys[v] = 0;
+    ref_cliques(k, 0, keys, want, per_root);
+    total = 0;
+    foreach (per_root[r]) total += per_root[r];
+    load_plan(form, k, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    start_counts();
+    run_query(chunks, 0, NV);
+    bad = 0;
+    unique case (form)
+      FORM_TUPLES: begin
+        foreach (want[t]) if (!tuples.exists(t) || tuples[t] != 1) bad++;
+        foreach (tuples[t]) if (!want.exists(t)) bad++;
+        $display("%s: %0d tuples, expected %0d, %0d wrong", name, tuples.size(), want.size(), bad);
+      end
+      FORM_COUNT: begin
+        bad = (got_count != total);
+        $display("%s: count %0d, expected %0d", name, got_count, total);
+      end
+      default: begin
+        foreach (per_root[r]) if (!groups.exists(r) || groups[r] != per_root[r]) bad++;
+        foreach (groups[r]) if (!per_root.exists(r) && groups[r] != 0) bad++;
+        $display("%s: %0d groups, expected %0d, %0d wrong", name, groups.size(), per_root.size(),
+                 bad);
+      end
+    endcase
+    $display("%s: %0d splits asked, %0d taken, %0d refused, forms %0d %0d %0d", name,
+             splits_asked, splits_taken, splits_refused, split_forms[0], split_forms[1],
+             split_forms[2]);
+    if (bad != 0) begin
+      $error("%s: results differ from the reference", name);
+      errors++;
+    end
+    if (splits_taken == 0) begin
+      $error("%s: no split was taken", name);
+      errors++;
+    end
+    end_query();
+  endtask
+
+  // Hand-over forms seen at the donors
+  for (genvar l = 0; l < NL; l++) begin : g_forms
+    always @(posedge clk) begin
+      if (split[l].rep_valid && split[l].rep.accepted) split_forms[g_lane[l].dut.u_split.hand.form]++;
+    end
+  end
+
+  initial begin
+    rst_n     = 1'b0;
+    cycle     = 0;
+    errors    = 0;
+    split_pct = 100;
+    plan.valid = 1'b0;
+    ctl.active = '0;
+    ctl.epoch  = '0;
+    ctl.kill   = '0;
+    last_progress = 0;
+    work[0].item_valid = 1'b0;
+    work[1].item_valid = 1'b0;
+    work[0].beat_valid = 1'b0;
+    work[1].beat_valid = 1'b0;
+    work[0].beat_last  = 1'b0;
+    work[1].beat_last  = 1'b0;
+    work[0].beat_data  = '0;
+    work[1].beat_data  = '0;
+    split[0].req_valid = 1'b0;
+    split[1].req_valid = 1'b0;
+    split[0].req       = '0;
+    split[1].req       = '0;
+    split[0].beat_ready = 1'b0;
+    split[1].beat_ready = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    random_graph(1, 25);
+    clique_case("triangle tuples", 3, FORM_TUPLES, 2);
+    clique_case("triangle count", 3, FORM_COUNT, 1);
+    clique_case("triangle groups", 3, FORM_GROUPED, 2);
+    random_graph(7, 45);
+    clique_case("4-clique count", 4, FORM_COUNT, 1);
+    clique_case("4-clique tuples", 4, FORM_TUPLES, 3);
+    clique_case("4-clique groups", 4, FORM_GROUPED, 1);
+
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
