@@ -6,8 +6,9 @@ module tb_disp;
   import tg_pkg::*;
 
   localparam int CHUNK_SHIFT = $clog2(4 * CTX_TOTAL);
-  localparam int WATCHDOG = 400000;
-  localparam int FOREVER = 32'h7fff_ffff;
+  localparam int WATCHDOG = 2000000;
+  localparam int BEATS_MAX = 4;
+  localparam int HASH_W = SPLIT_BEAT_W - 80;
 
   // ==========================================================================
   // Clock, reset and the unit
@@ -44,127 +45,130 @@ module tb_disp;
   );
 
   // ==========================================================================
-  // Lane models
+  // Lane model state
   // ==========================================================================
-  // Each context runs its chunk for a random time, or until released when the
-  // hold switch is on. A lane counts a context busy from the cycle after the
-  // handshake.
-  int                  ready_pct;
-  int                  min_run;
-  int                  max_run;
-  bit                  hold        [QUERIES];
-  int                  ctx_left    [  LANES] [CTX_PER_LANE];
-  int                  ctx_query   [  LANES] [CTX_PER_LANE];
-  bit                  ctx_busy    [  LANES] [CTX_PER_LANE];
-  work_t               ctx_item    [  LANES] [CTX_PER_LANE];
-  int                  idle_count  [  LANES];
-  int                  live_tb     [QUERIES];
-  bit                  check_fair;
-  finish_t             finish_queue[      $];
-  logic    [LANES-1:0] lane_ready;
-  logic    [LANES-1:0] lane_valid;
-  work_t   [LANES-1:0] lane_item;
+  // A context runs one unit of work a cycle, unless its query is held, and
+  // sends its finish when the work is done. A donor context gives half of
+  // what it has left to a split. A lane counts a context busy from the cycle
+  // after the handshake.
+  typedef enum int {
+    CTX_IDLE,
+    CTX_RUN,
+    CTX_BEATS
+  } ctx_state_e;
+
+  typedef enum int {
+    DON_IDLE,
+    DON_WAIT,
+    DON_BEATS,
+    DON_REPLY
+  } donor_state_e;
+
+  typedef struct {
+    int          due;
+    group_free_t slot;
+  } group_note_t;
+
+  int ready_pct;
+  int min_run;
+  int max_run;
+  int advertise_pct;
+  int refuse_pct;
+  int late_pct;
+  int req_ready_pct;
+  int beat_ready_pct;
+  bit hold[QUERIES];
+  ctx_state_e ctx_state[LANES][CTX_PER_LANE];
+  int ctx_left[LANES][CTX_PER_LANE];
+  work_t ctx_item[LANES][CTX_PER_LANE];
+  int idle_count[LANES];
+  donor_state_e don_state[LANES];
+  split_req_t don_req[LANES];
+  int don_timer[LANES];
+  int don_give[LANES];
+  int don_beats[LANES];
+  int don_sent[LANES];
+  int tgt_ctx[LANES];
+  int tgt_next[LANES];
+  finish_t finish_queue[$];
+  group_note_t group_queue[$];
+
+  logic [LANES-1:0] lane_ready;
+  logic [LANES-1:0] lane_valid;
+  work_t [LANES-1:0] lane_item;
+  logic [LANES-1:0] lane_beat_valid;
+  logic [LANES-1:0] lane_beat_ready;
+  logic [LANES-1:0] lane_beat_last;
+  logic [LANES-1:0][SPLIT_BEAT_W-1:0] lane_beat_data;
+  logic [LANES-1:0] req_valid;
+  logic [LANES-1:0] req_ready;
+  split_req_t [LANES-1:0] req;
+  logic [LANES-1:0] rep_valid;
+  split_rep_t [LANES-1:0] rep;
+  logic [LANES-1:0] donor_valid;
+  logic [LANES-1:0] donor_ready;
+  split_beat_t [LANES-1:0] donor_beat;
+  logic [LANES-1:0][QUERIES-1:0] splittable;
+  logic [LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign work[l].item_ready = lane_ready[l];
-    assign work[l].idle       = CTX_CNT_W'(idle_count[l]);
-    assign work[l].busy       = (idle_count[l] != CTX_PER_LANE);
-    assign lane_valid[l]      = work[l].item_valid;
-    assign lane_item[l]       = work[l].item;
-    assign work[l].beat_ready  = 1'b0;
-    assign split[l].req_ready  = 1'b0;
-    assign split[l].rep_valid  = 1'b0;
-    assign split[l].rep        = '0;
-    assign split[l].beat_valid = 1'b0;
-    assign split[l].beat       = '0;
-    assign split[l].splittable = '0;
-    assign split[l].work_left  = '0;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (int l = 0; l < LANES; l++) begin
-        idle_count[l] <= CTX_PER_LANE;
-        for (int c = 0; c < CTX_PER_LANE; c++) begin
-          ctx_busy[l][c] <= 1'b0;
-        end
-      end
-      finish_queue.delete();
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        int free_ctx;
-        int idle_now;
-        free_ctx = -1;
-        idle_now = 0;
-        for (int c = 0; c < CTX_PER_LANE; c++) begin
-          if (ctx_busy[l][c]) begin
-            if (!hold[ctx_query[l][c]] && ctx_left[l][c] <= 1) begin
-              ctx_busy[l][c] <= 1'b0;
-              finish_queue.push_back('{query: QID_W'(ctx_query[l][c]), chunk: ctx_item[l][c].chunk
-                                     });
-              note_finish(ctx_query[l][c]);
-            end else if (!hold[ctx_query[l][c]]) begin
-              ctx_left[l][c] <= ctx_left[l][c] - 1;
-            end
-          end else begin
-            idle_now++;
-            if (free_ctx < 0) begin
-              free_ctx = c;
-            end
-          end
-        end
-        if (lane_valid[l] && lane_ready[l]) begin
-          if (free_ctx < 0) begin
-            $error("lane %0d took an item with no idle context", l);
-          end else begin
-            ctx_busy[l][free_ctx]  <= 1'b1;
-            ctx_query[l][free_ctx] <= int'(lane_item[l].query);
-            ctx_item[l][free_ctx]  <= lane_item[l];
-            ctx_left[l][free_ctx]  <= $urandom_range(max_run, min_run);
-            idle_now--;
-            take_item(l, lane_item[l]);
-          end
-        end
-        idle_count[l] <= idle_now;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      lane_ready[l] <= rst_n && (idle_count[l] > 1 || (idle_count[l] == 1 && !(lane_valid[l] && lane_ready[l]))) &&
-          ($urandom_range(99) < ready_pct);
-    end
-  end
-
-  // One finish notice per cycle
-  always @(posedge clk) begin
-    if (rst_n && finish_queue.size() != 0 && $urandom_range(3) != 0) begin
-      finish_t notice;
-      notice = finish_queue.pop_front();
-      finish.valid  <= 1'b1;
-      finish.finish <= notice;
-      live_tb[notice.query]--;
-    end else begin
-      finish.valid <= 1'b0;
-    end
+    assign work[l].item_ready  = lane_ready[l];
+    assign work[l].idle        = CTX_CNT_W'(idle_count[l]);
+    assign work[l].busy        = (idle_count[l] != CTX_PER_LANE);
+    assign work[l].beat_ready  = lane_beat_ready[l];
+    assign lane_valid[l]       = work[l].item_valid;
+    assign lane_item[l]        = work[l].item;
+    assign lane_beat_valid[l]  = work[l].beat_valid;
+    assign lane_beat_last[l]   = work[l].beat_last;
+    assign lane_beat_data[l]   = work[l].beat_data;
+    assign req_valid[l]        = split[l].req_valid;
+    assign req[l]              = split[l].req;
+    assign donor_ready[l]      = split[l].beat_ready;
+    assign split[l].req_ready  = req_ready[l];
+    assign split[l].rep_valid  = rep_valid[l];
+    assign split[l].rep        = rep[l];
+    assign split[l].beat_valid = donor_valid[l];
+    assign split[l].beat       = donor_beat[l];
+    assign split[l].splittable = splittable[l];
+    assign split[l].work_left  = work_left[l];
   end
 
   // ==========================================================================
-  // Scoreboard
+  // Scoreboard state
   // ==========================================================================
-  logic [BOUND_W-1:0] expect_lo  [QUERIES];
-  logic [BOUND_W-1:0] root_lo    [QUERIES];
-  logic [BOUND_W-1:0] root_hi    [QUERIES];
-  logic [BOUND_W-1:0] chunk_size [QUERIES];
-  int                 next_chunk [QUERIES];
-  int                 held       [QUERIES];
-  int                 lane_items [  LANES];
-  int                 errors;
-  int                 cycle;
-  logic [QUERIES-1:0] stalled_d1;
-  logic [QUERIES-1:0] stalled_d2;
-  logic [QUERIES-1:0] kill_seen;
+  logic   [    BOUND_W-1:0] expect_lo    [QUERIES];
+  logic   [    BOUND_W-1:0] root_lo      [QUERIES];
+  logic   [    BOUND_W-1:0] root_hi      [QUERIES];
+  logic   [    BOUND_W-1:0] chunk_size   [QUERIES];
+  int                       next_chunk   [QUERIES];
+  int                       held         [QUERIES];
+  int                       live_tb      [QUERIES];
+  longint                   work_given   [QUERIES];
+  longint                   work_done    [QUERIES];
+  int                       splits_asked [QUERIES];
+  int                       splits_taken [QUERIES];
+  int                       root_items   [QUERIES];
+  bit                       split_live   [QUERIES] [int];
+  bit     [GROUP_SLOTS-1:0] group_busy   [QUERIES];
+  int                       lane_items   [  LANES];
+  int                       errors;
+  int                       cycle;
+  bit                       check_fair;
+  bit                       check_lanes;
+  logic   [    QUERIES-1:0] stalled_d1;
+  logic   [    QUERIES-1:0] stalled_d2;
+  logic   [    QUERIES-1:0] kill_seen;
+  logic   [    QUERIES-1:0] killed_model;
+  logic   [      LANES-1:0] valid_h1;
+  logic   [      LANES-1:0] req_h1;
+  logic   [      LANES-1:0] taken_h1;
+  logic   [      LANES-1:0] taken_h2;
+  int                       idle_h1      [  LANES];
+  int                       idle_h2      [  LANES];
+  logic                     rst_h1;
+  logic                     rst_h2;
+  logic                     rst_h3;
+  logic   [    QUERIES-1:0] drained_h1;
 
   function automatic logic [BOUND_W-1:0] expected_chunk(logic [BOUND_W-1:0] size);
     int msb;
@@ -175,33 +179,364 @@ module tb_disp;
     return (msb > CHUNK_SHIFT) ? (BOUND_W'(1) << (msb - CHUNK_SHIFT)) : BOUND_W'(1);
   endfunction
 
+  function automatic logic [HASH_W-1:0] beat_hash(logic [CHUNK_W-1:0] chunk, int index);
+    logic [HASH_W-1:0] value;
+    for (int w = 0; w < HASH_W / 16; w++) begin
+      value[w*16+:16] = chunk ^ 16'(index * 16'h3b1d) ^ 16'(w * 16'h0a55);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [SPLIT_BEAT_W-1:0] beat_word(split_req_t r, int give, int index,
+                                                        int beats);
+    return {
+      beat_hash(r.chunk, index), 8'(r.target), 8'(index), 8'(beats), 8'(r.query), r.chunk, 32'(give)
+    };
+  endfunction
+
+  function automatic int floor_log2(int value);
+    int result;
+    result = 0;
+    while ((value >> (result + 1)) != 0) result++;
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Lane model
+  // ==========================================================================
   function automatic void take_item(int l, work_t it);
     int q;
+    int c;
     q = int'(it.query);
+    c = -1;
+    for (int k = CTX_PER_LANE - 1; k >= 0; k--) begin
+      if (ctx_state[l][k] == CTX_IDLE) c = k;
+    end
+    if (c < 0) begin
+      $error("lane %0d took an item with no idle context", l);
+      errors++;
+      return;
+    end
     lane_items[l]++;
     held[q]++;
+    ctx_item[l][c] = it;
     if (kill_seen[q]) begin
       $error("query %0d item taken after kill", q);
       errors++;
     end
+    if (it.split) begin
+      if (tgt_ctx[l] >= 0) begin
+        $error("lane %0d took a split item while another waits for beats", l);
+        errors++;
+      end
+      ctx_state[l][c] = CTX_BEATS;
+      tgt_ctx[l]      = c;
+      tgt_next[l]     = 0;
+    end else begin
+      ctx_state[l][c] = CTX_RUN;
+      ctx_left[l][c]  = $urandom_range(max_run, min_run);
+      work_given[q] += ctx_left[l][c];
+    end
   endfunction
 
-  // Items are checked in hand-out order, when they first appear
-  function automatic void issue_item(work_t it);
+  function automatic void take_beat(int l, logic last, logic [SPLIT_BEAT_W-1:0] data);
+    int    c;
+    work_t it;
+    int    give;
+    int    index;
+    int    beats;
+    c = tgt_ctx[l];
+    if (c < 0) begin
+      $error("lane %0d got a hand-over beat with no split item", l);
+      errors++;
+      return;
+    end
+    it    = ctx_item[l][c];
+    give  = int'(data[31:0]);
+    beats = int'(data[63:56]);
+    index = int'(data[71:64]);
+    if (data[47:32] != it.chunk || data[55:48] != 8'(it.query) || data[79:72] != 8'(l) ||
+        index != tgt_next[l] || data[SPLIT_BEAT_W-1:80] != beat_hash(
+            it.chunk, index
+        ) || last != (index == beats - 1)) begin
+      $error("lane %0d beat %0d of chunk %0h is wrong: %0h", l, tgt_next[l], it.chunk, data[79:0]);
+      errors++;
+    end
+    tgt_next[l]++;
+    if (last) begin
+      ctx_state[l][c] = CTX_RUN;
+      ctx_left[l][c]  = give;
+      tgt_ctx[l]      = -1;
+    end
+  endfunction
+
+  // A killed query's contexts stop at once, and the output unit would drop
+  // their finish entries, so none is sent.
+  function automatic void drop_context(int l, int c);
+    ctx_state[l][c] = CTX_IDLE;
+    held[int'(ctx_item[l][c].query)]--;
+  endfunction
+
+  function automatic void end_context(int l, int c);
     int q;
-    q = int'(it.query);
-    // The unit sees live counts about five cycles late
-    if (check_fair) begin
-      for (int other = 0; other < QUERIES; other++) begin
-        if (other != q && ctl.active[other] && expect_lo[other] < root_hi[other] &&
-            live_tb[q] > live_tb[other] + 6) begin
-          $error("query %0d given work with %0d live chunks, query %0d has %0d", q, live_tb[q],
-                 other, live_tb[other]);
-          errors++;
+    q = int'(ctx_item[l][c].query);
+    ctx_state[l][c] = CTX_IDLE;
+    held[q]--;
+    finish_queue.push_back('{query: QID_W'(q), chunk: ctx_item[l][c].chunk});
+  endfunction
+
+  function automatic void refuse(int l);
+    int q;
+    q = int'(don_req[l].query);
+    rep_valid[l] <= 1'b1;
+    rep[l]       <= '{query: don_req[l].query, accepted: 1'b0, group_used: 1'b0};
+    live_tb[q]--;
+    split_live[q].delete(int'(don_req[l].chunk));
+    if (don_req[l].group_valid) begin
+      group_busy[q][don_req[l].group] = 1'b0;
+    end
+    don_state[l] = DON_IDLE;
+  endfunction
+
+  function automatic void decide(int l);
+    int q;
+    int best;
+    int best_left;
+    q         = int'(don_req[l].query);
+    best      = -1;
+    best_left = 1;
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      if (ctx_state[l][c] == CTX_RUN && int'(ctx_item[l][c].query) == q && !hold[q] &&
+          ctx_left[l][c] > best_left) begin
+        best      = c;
+        best_left = ctx_left[l][c];
+      end
+    end
+    if (best < 0 || killed_model[q] || don_req[l].epoch != ctl.epoch[q] || $urandom_range(
+            99
+        ) < refuse_pct) begin
+      refuse(l);
+    end else begin
+      don_give[l] = best_left / 2;
+      ctx_left[l][best] -= don_give[l];
+      don_beats[l] = $urandom_range(BEATS_MAX, 1);
+      don_sent[l]  = 0;
+      don_timer[l] = $urandom_range(6, 0);
+      don_state[l] = DON_BEATS;
+      splits_taken[q]++;
+    end
+  endfunction
+
+  function automatic void reply_accept(int l);
+    int q;
+    bit used;
+    q    = int'(don_req[l].query);
+    used = don_req[l].group_valid && ($urandom_range(1) == 1);
+    rep_valid[l] <= 1'b1;
+    rep[l]       <= '{query: don_req[l].query, accepted: 1'b1, group_used: used};
+    if (don_req[l].group_valid) begin
+      if (used) begin
+        group_queue.push_back('{due: cycle + $urandom_range(200, 10),
+                              slot: '{query: don_req[l].query, group: don_req[l].group}});
+      end else begin
+        group_busy[q][don_req[l].group] = 1'b0;
+      end
+    end
+    don_state[l] = DON_IDLE;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        idle_count[l] <= CTX_PER_LANE;
+        don_state[l] = DON_IDLE;
+        tgt_ctx[l]   = -1;
+        for (int c = 0; c < CTX_PER_LANE; c++) begin
+          ctx_state[l][c] = CTX_IDLE;
+        end
+      end
+      finish_queue.delete();
+      group_queue.delete();
+      lane_ready      <= '0;
+      lane_beat_ready <= '0;
+      req_ready       <= '0;
+      rep_valid       <= '0;
+      rep             <= '0;
+      donor_valid     <= '0;
+      donor_beat      <= '0;
+      splittable      <= '0;
+      work_left       <= '0;
+    end else begin
+      rep_valid <= '0;
+
+      // New requests are scored before the lane may answer them
+      for (int l = 0; l < LANES; l++) begin
+        if (rst_h3 && req_valid[l] && !req_h1[l]) begin
+          issue_request(l, req[l]);
+        end
+      end
+
+      // Handshakes of the cycle that ends here
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_valid[l] && lane_ready[l]) begin
+          take_item(l, lane_item[l]);
+        end
+        if (lane_beat_valid[l] && lane_beat_ready[l]) begin
+          take_beat(l, lane_beat_last[l], lane_beat_data[l]);
+        end
+        if (req_valid[l] && req_ready[l]) begin
+          if (don_state[l] != DON_IDLE) begin
+            $error("lane %0d given a split request while it holds one", l);
+            errors++;
+          end
+          don_req[l] = req[l];
+          don_state[l] = DON_WAIT;
+          don_timer[l] = ($urandom_range(99) < late_pct) ? $urandom_range(300, 40) :
+              $urandom_range(8, 0);
+        end
+        if (donor_valid[l] && donor_ready[l]) begin
+          don_sent[l]++;
+          if (don_sent[l] == don_beats[l]) begin
+            don_state[l] = DON_REPLY;
+            don_timer[l] = $urandom_range(3, 0);
+          end
+        end
+      end
+
+      // Contexts
+      for (int l = 0; l < LANES; l++) begin
+        for (int c = 0; c < CTX_PER_LANE; c++) begin
+          if (ctx_state[l][c] == CTX_RUN && killed_model[ctx_item[l][c].query]) begin
+            drop_context(l, c);
+          end else if (ctx_state[l][c] == CTX_RUN && !hold[ctx_item[l][c].query]) begin
+            work_done[ctx_item[l][c].query]++;
+            ctx_left[l][c]--;
+            if (ctx_left[l][c] <= 0) begin
+              end_context(l, c);
+            end
+          end
+        end
+      end
+
+      // Donors
+      for (int l = 0; l < LANES; l++) begin
+        case (don_state[l])
+          DON_WAIT: begin
+            if (don_timer[l] > 0) begin
+              don_timer[l]--;
+            end else begin
+              decide(l);
+            end
+          end
+          DON_BEATS: begin
+            if (don_timer[l] > 0) begin
+              don_timer[l]--;
+            end
+          end
+          DON_REPLY: begin
+            if (don_timer[l] > 0) begin
+              don_timer[l]--;
+            end else begin
+              reply_accept(l);
+            end
+          end
+          default: ;
+        endcase
+        if (don_state[l] == DON_BEATS && don_timer[l] == 0) begin
+          donor_valid[l] <= 1'b1;
+          donor_beat[l] <= '{
+              target: don_req[l].target,
+              last: (don_sent[l] == don_beats[l] - 1),
+              data: beat_word(don_req[l], don_give[l], don_sent[l], don_beats[l])
+          };
+        end else begin
+          donor_valid[l] <= 1'b0;
+        end
+      end
+
+      // Lane outputs for the next cycle
+      for (int l = 0; l < LANES; l++) begin
+        int idle_now;
+        idle_now = 0;
+        for (int c = 0; c < CTX_PER_LANE; c++) begin
+          if (ctx_state[l][c] == CTX_IDLE) idle_now++;
+        end
+        idle_count[l]      <= idle_now;
+        lane_ready[l]      <= (idle_now > 0) && ($urandom_range(99) < ready_pct);
+        lane_beat_ready[l] <= ($urandom_range(99) < beat_ready_pct);
+        req_ready[l]       <= (don_state[l] == DON_IDLE) && ($urandom_range(99) < req_ready_pct);
+        for (int q = 0; q < QUERIES; q++) begin
+          int most;
+          most = 0;
+          for (int c = 0; c < CTX_PER_LANE; c++) begin
+            if (ctx_state[l][c] == CTX_RUN && int'(ctx_item[l][c].query) == q &&
+                ctx_left[l][c] > most) begin
+              most = ctx_left[l][c];
+            end
+          end
+          splittable[l][q] <= !hold[q] && (most >= 2) && ($urandom_range(99) < advertise_pct);
+          work_left[l][q]  <= WORK_LOG_W'(floor_log2((most > 0) ? most : 1));
         end
       end
     end
+  end
+
+  // One finish notice and one group slot return per cycle
+  always @(posedge clk) begin
+    finish.valid            <= 1'b0;
+    finish.group_free_valid <= 1'b0;
+    if (rst_n && finish_queue.size() != 0 && $urandom_range(3) != 0) begin
+      finish_t notice;
+      notice = finish_queue.pop_front();
+      if (!killed_model[notice.query]) begin
+        finish.valid  <= 1'b1;
+        finish.finish <= notice;
+        live_tb[notice.query]--;
+        if (notice.chunk[CHUNK_W-1]) begin
+          split_live[notice.query].delete(int'(notice.chunk));
+        end
+      end
+    end
+    if (rst_n && group_queue.size() != 0 && group_queue[0].due <= cycle) begin
+      group_note_t note;
+      note = group_queue.pop_front();
+      if (!killed_model[note.slot.query]) begin
+        finish.group_free_valid <= 1'b1;
+        finish.group_free       <= note.slot;
+        group_busy[note.slot.query][note.slot.group] = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  function automatic void check_share(int q, string what);
+    if (!check_fair) return;
+    for (int other = 0; other < QUERIES; other++) begin
+      if (other != q && ctl.active[other] && expect_lo[other] < root_hi[other] &&
+          !stalled_d2[other] && live_tb[q] > live_tb[other] + 6) begin
+        $error("query %0d given a %s with %0d live chunks, query %0d has %0d", q, what, live_tb[q],
+               other, live_tb[other]);
+        errors++;
+      end
+    end
+  endfunction
+
+  // Root items are checked in hand-out order, when they first appear
+  function automatic void issue_item(work_t it);
+    int q;
+    q = int'(it.query);
+    if (it.split) begin
+      if (!split_live[q].exists(int'(it.chunk))) begin
+        $error("query %0d split item for chunk %0h, which was never asked for", q, it.chunk);
+        errors++;
+      end
+      return;
+    end
+    check_share(q, "root chunk");
     live_tb[q]++;
+    root_items[q]++;
     if (it.epoch != ctl.epoch[q]) begin
       $error("query %0d item epoch %0d, slot epoch %0d", q, it.epoch, ctl.epoch[q]);
       errors++;
@@ -214,7 +549,8 @@ module tb_disp;
       $error("query %0d chunk %0d starts at %0h, expected %0h", q, it.chunk, it.lo, expect_lo[q]);
       errors++;
     end
-    if (!((it.hi - it.lo == chunk_size[q]) || (it.hi == root_hi[q] && it.hi - it.lo <= chunk_size[q]))) begin
+    if (!((it.hi - it.lo == chunk_size[q]) ||
+          (it.hi == root_hi[q] && it.hi - it.lo <= chunk_size[q]))) begin
       $error("query %0d chunk %0d is [%0h, %0h), chunk size %0h", q, it.chunk, it.lo, it.hi,
              chunk_size[q]);
       errors++;
@@ -223,26 +559,48 @@ module tb_disp;
     expect_lo[q] = it.hi;
   endfunction
 
-  function automatic void note_finish(int q);
-    held[q]--;
+  // A split request is checked when it first appears
+  function automatic void issue_request(int l, split_req_t r);
+    int q;
+    q = int'(r.query);
+    check_share(q, "split");
+    live_tb[q]++;
+    splits_asked[q]++;
+    if (stalled_d2[q]) begin
+      $error("lane %0d asked to split query %0d while its output was stalled", l, q);
+      errors++;
+    end
+    if (!ctl.active[q] || kill_seen[q] || r.epoch != ctl.epoch[q]) begin
+      $error("lane %0d asked to split query %0d, which is killed, free or of an old epoch", l, q);
+      errors++;
+    end
+    if (expect_lo[q] < root_hi[q]) begin
+      $error("query %0d split before its root range is used up", q);
+      errors++;
+    end
+    if (!r.chunk[CHUNK_W-1] || split_live[q].exists(int'(r.chunk))) begin
+      $error("query %0d split chunk %0h is a root identifier or already live", q, r.chunk);
+      errors++;
+    end
+    split_live[q][int'(r.chunk)] = 1'b1;
+    if (r.group_valid != (q == 2)) begin
+      $error("query %0d split group_valid %0b", q, r.group_valid);
+      errors++;
+    end
+    if (r.group_valid) begin
+      if (group_busy[q][r.group]) begin
+        $error("query %0d group slot %0d reserved twice", q, r.group);
+        errors++;
+      end
+      group_busy[q][r.group] = 1'b1;
+    end
   endfunction
 
   // Back-pressure rule: a new item never follows a stalled bit seen two
   // cycles before. Lane rule: the chosen lane had the most idle contexts
   // among lanes with a free item register, within the one-cycle correction
-  // that the unit applies after a take.
-  logic [LANES-1:0] valid_h1;
-  logic [LANES-1:0] valid_h2;
-  logic [LANES-1:0] taken_h1;
-  logic [LANES-1:0] taken_h2;
-  logic [LANES-1:0] taken_h3;
-  int               idle_h1     [LANES];
-  int               idle_h2     [LANES];
-  int               idle_h3     [LANES];
-  logic             rst_h1;
-  logic             rst_h2;
-  logic             rst_h3;
-  bit               check_lanes;
+  // that the unit applies after a take. It is checked only while no lane
+  // advertises work, because reserved contexts change the choice.
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -254,14 +612,13 @@ module tb_disp;
       for (int l = 0; l < LANES; l++) begin
         if (lane_valid[l] && !valid_h1[l]) begin
           issue_item(lane_item[l]);
-          if (stalled_d2[lane_item[l].query]) begin
+          if (!lane_item[l].split && stalled_d2[lane_item[l].query]) begin
             $error("lane %0d got query %0d work while its output was stalled", l,
                    lane_item[l].query);
             errors++;
           end
           for (int m = 0; m < LANES; m++) begin
-            if (check_lanes && m != l &&
-                    !valid_h1[m] &&
+            if (check_lanes && !lane_item[l].split && m != l && !valid_h1[m] &&
                 idle_h2[m] - int'(taken_h2[m]) > idle_h2[l] - int'(taken_h2[l])) begin
               $error("lane %0d chosen with %0d idle, lane %0d had %0d", l, idle_h2[l], m,
                      idle_h2[m]);
@@ -270,23 +627,51 @@ module tb_disp;
           end
         end
       end
+      for (int q = 0; q < QUERIES; q++) begin
+        if (drained[q] && !drained_h1[q]) begin
+          check_drained(q);
+        end
+      end
     end
     stalled_d1 <= out_stalled;
     stalled_d2 <= stalled_d1;
     valid_h1   <= lane_valid;
-    valid_h2   <= valid_h1;
+    req_h1     <= req_valid;
     taken_h1   <= lane_valid & lane_ready;
     taken_h2   <= taken_h1;
-    taken_h3   <= taken_h2;
     rst_h1     <= rst_n;
     rst_h2     <= rst_h1;
     rst_h3     <= rst_h2;
+    drained_h1 <= drained;
     for (int l = 0; l < LANES; l++) begin
       idle_h1[l] <= idle_count[l];
       idle_h2[l] <= idle_h1[l];
-      idle_h3[l] <= idle_h2[l];
     end
   end
+
+  // A drained query has nothing left anywhere: no request, no hand-over, no
+  // live chunk, and every unit of work it was given has run.
+  function automatic void check_drained(int q);
+    for (int l = 0; l < LANES; l++) begin
+      if (don_state[l] != DON_IDLE && int'(don_req[l].query) == q) begin
+        $error("query %0d drained while lane %0d holds its split request", q, l);
+        errors++;
+      end
+      if (tgt_ctx[l] >= 0 && int'(ctx_item[l][tgt_ctx[l]].query) == q) begin
+        $error("query %0d drained while lane %0d waits for its hand-over", q, l);
+        errors++;
+      end
+    end
+    if (live_tb[q] != 0 || split_live[q].size() != 0) begin
+      $error("query %0d drained with %0d live chunks, %0d of them split", q, live_tb[q],
+             split_live[q].size());
+      errors++;
+    end
+    if (!kill_seen[q] && work_done[q] != work_given[q]) begin
+      $error("query %0d drained after %0d of %0d units of work", q, work_done[q], work_given[q]);
+      errors++;
+    end
+  endfunction
 
   // ==========================================================================
   // Stimulus
@@ -296,7 +681,7 @@ module tb_disp;
     wr              = '0;
     wr.kind         = PLAN_QUERY;
     wr.query        = QID_W'(q);
-    wr.qrec.form    = FORM_COUNT;
+    wr.qrec.form    = (q == 2) ? FORM_GROUPED : FORM_COUNT;
     wr.qrec.nvars   = 3'd2;
     wr.qrec.root_lo = lo;
     wr.qrec.root_hi = hi;
@@ -305,13 +690,22 @@ module tb_disp;
     plan.wr    <= wr;
     @(posedge clk);
     plan.valid <= 1'b0;
-    root_lo[q]    = lo;
-    root_hi[q]    = hi;
-    expect_lo[q]  = lo;
-    next_chunk[q] = 0;
-    held[q]       = 0;
-    live_tb[q]    = 0;
-    kill_seen[q]  = 1'b0;
+    root_lo[q]      = lo;
+    root_hi[q]      = hi;
+    expect_lo[q]    = lo;
+    next_chunk[q]   = 0;
+    held[q]         = 0;
+    live_tb[q]      = 0;
+    work_given[q]   = 0;
+    work_done[q]    = 0;
+    splits_asked[q] = 0;
+    splits_taken[q] = 0;
+    root_items[q]   = 0;
+    kill_seen[q]    = 1'b0;
+    killed_model[q] = 1'b0;
+    group_busy[q]   = '0;
+    split_live[q].delete();
+    group_queue   = group_queue.find(note) with (int'(note.slot.query) != q);
     chunk_size[q] = expected_chunk((hi > lo) ? hi - lo : '0);
   endtask
 
@@ -329,6 +723,15 @@ module tb_disp;
     @(posedge clk);
   endtask
 
+  task automatic kill_query(int q);
+    ctl.kill[q] <= 1'b1;
+    killed_model[q] = 1'b1;
+    @(posedge clk);
+    ctl.kill[q] <= 1'b0;
+    repeat (2) @(posedge clk);
+    kill_seen[q] = 1'b1;
+  endtask
+
   task automatic wait_drained(int q, int limit);
     int waited;
     waited = 0;
@@ -342,6 +745,34 @@ module tb_disp;
     end
   endtask
 
+  // The lanes and the output unit hold nothing more of the query, as the
+  // command unit's wait for quiet would ensure before reusing the slot
+  task automatic wait_lanes_quiet(int q, int limit);
+    int waited;
+    bit busy;
+    waited = 0;
+    do begin
+      busy = !quiet[q];
+      for (int l = 0; l < LANES; l++) begin
+        if (don_state[l] != DON_IDLE && int'(don_req[l].query) == q) busy = 1'b1;
+        for (int c = 0; c < CTX_PER_LANE; c++) begin
+          if (ctx_state[l][c] != CTX_IDLE && int'(ctx_item[l][c].query) == q) busy = 1'b1;
+        end
+      end
+      foreach (finish_queue[i]) begin
+        if (int'(finish_queue[i].query) == q) busy = 1'b1;
+      end
+      if (busy) begin
+        @(posedge clk);
+        waited++;
+      end
+    end while (busy && waited < limit);
+    if (busy) begin
+      $error("query %0d still busy in the lanes %0d cycles after its kill", q, limit);
+      errors++;
+    end
+  endtask
+
   task automatic check_covered(int q);
     if (expect_lo[q] != ((root_hi[q] > root_lo[q]) ? root_hi[q] : root_lo[q])) begin
       $error("query %0d range covered to %0h, expected %0h", q, expect_lo[q], root_hi[q]);
@@ -351,6 +782,21 @@ module tb_disp;
       $error("query %0d still holds %0d chunks", q, held[q]);
       errors++;
     end
+  endtask
+
+  // Every reservation and request of the unit has been given back
+  task automatic check_released();
+    for (int l = 0; l < LANES; l++) begin
+      if (u_disp.resv[l] != '0 || u_disp.rec_busy[l]) begin
+        $error("lane %0d keeps %0d reserved contexts or a request record", l, u_disp.resv[l]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic report_splits(int q);
+    $display("query %0d: %0d root items, %0d splits asked, %0d taken", q, root_items[q],
+             splits_asked[q], splits_taken[q]);
   endtask
 
   task automatic do_reset();
@@ -381,28 +827,41 @@ module tb_disp;
   // Tests
   // ==========================================================================
   int total_before;
+  int split_floor;
 
   initial begin
-    errors       = 0;
-    cycle        = 0;
-    rst_n        = 1'b0;
-    plan.valid   = 1'b0;
-    plan.wr      = '0;
-    ctl.active   = '0;
-    ctl.epoch    = '0;
-    ctl.kill     = '0;
-    ctl.err_code = '{default: ST_OK};
-    ctl.err_addr = '0;
-    stall_force  = '0;
-    stall_random = '0;
-    ready_pct    = 70;
-    check_lanes  = 1'b1;
-    check_fair   = 1'b0;
-    min_run      = 1;
-    max_run      = 40;
+    errors         = 0;
+    cycle          = 0;
+    rst_n          = 1'b0;
+    plan.valid     = 1'b0;
+    plan.wr        = '0;
+    ctl.active     = '0;
+    ctl.epoch      = '0;
+    ctl.kill       = '0;
+    ctl.err_code   = '{default: ST_OK};
+    ctl.err_addr   = '0;
+    stall_force    = '0;
+    stall_random   = '0;
+    ready_pct      = 70;
+    check_lanes    = 1'b1;
+    check_fair     = 1'b0;
+    min_run        = 1;
+    max_run        = 40;
+    advertise_pct  = 0;
+    refuse_pct     = 0;
+    late_pct       = 0;
+    req_ready_pct  = 70;
+    beat_ready_pct = 70;
+    // Splits need a context beyond the reserve of the three other slots
+    split_floor    = (CTX_TOTAL > 8) ? 1 : 0;
     for (int q = 0; q < QUERIES; q++) begin
-      hold[q]      = 1'b0;
-      kill_seen[q] = 1'b0;
+      hold[q]         = 1'b0;
+      kill_seen[q]    = 1'b0;
+      killed_model[q] = 1'b0;
+      live_tb[q]      = 0;
+      work_given[q]   = 0;
+      work_done[q]    = 0;
+      group_busy[q]   = '0;
     end
     for (int l = 0; l < LANES; l++) begin
       lane_items[l] = 0;
@@ -463,6 +922,8 @@ module tb_disp;
     check_fair = 1'b0;
     ctl.kill[0] <= 1'b1;
     ctl.kill[1] <= 1'b1;
+    killed_model[0] = 1'b1;
+    killed_model[1] = 1'b1;
     @(posedge clk);
     ctl.kill <= '0;
     repeat (2) @(posedge clk);
@@ -522,11 +983,7 @@ module tb_disp;
     start_query(0, 33'd0, 33'd200000);
     start_query(1, 33'd1000, 33'd30000);
     repeat (300) @(posedge clk);
-    ctl.kill[0] <= 1'b1;
-    @(posedge clk);
-    ctl.kill[0] <= 1'b0;
-    repeat (2) @(posedge clk);
-    kill_seen[0] = 1'b1;
+    kill_query(0);
     repeat (3) @(posedge clk);
     if (!quiet[0]) begin
       $error("query 0 not quiet after kill");
@@ -557,6 +1014,152 @@ module tb_disp;
     start_query(0, 33'd0, 33'd5000);
     wait_drained(0, 100000);
     check_covered(0);
+    end_query(0);
+
+    // ------------------------------------------------------------------------
+    // Splits: a short root range of long chunks in every form
+    // ------------------------------------------------------------------------
+    // Lanes advertise from here on, so the lane choice rule is not checked.
+    $display("phase: splits");
+    do_reset();
+    check_lanes   = 1'b0;
+    advertise_pct = 90;
+    ready_pct     = 70;
+    min_run       = 200;
+    max_run       = 3000;
+    start_query(0, 33'd0, 33'd8);
+    start_query(1, 33'd100, 33'd104);
+    start_query(2, 33'd7, 33'd13);
+    wait_drained(0, 400000);
+    wait_drained(1, 400000);
+    wait_drained(2, 400000);
+    for (int q = 0; q < 3; q++) begin
+      check_covered(q);
+      report_splits(q);
+      if (splits_taken[q] < split_floor) begin
+        $error("query %0d was never split", q);
+        errors++;
+      end
+      end_query(q);
+    end
+    check_released();
+
+    // ------------------------------------------------------------------------
+    // Refusals, late answers and back-pressure on the beats
+    // ------------------------------------------------------------------------
+    $display("phase: refusals");
+    refuse_pct     = 40;
+    late_pct       = 25;
+    req_ready_pct  = 30;
+    beat_ready_pct = 40;
+    stall_random   = 4'b0100;
+    min_run        = 100;
+    max_run        = 2000;
+    start_query(0, 33'd0, 33'd4);
+    start_query(2, 33'd50, 33'd60);
+    start_query(3, 33'd0, 33'd3);
+    wait_drained(0, 400000);
+    wait_drained(3, 400000);
+    stall_random = '0;
+    wait_drained(2, 400000);
+    for (int q = 0; q < QUERIES; q++) begin
+      if (q != 1) begin
+        check_covered(q);
+        report_splits(q);
+        end_query(q);
+      end
+    end
+    check_released();
+
+    // ------------------------------------------------------------------------
+    // Fair share while one query splits and another hands out root chunks
+    // ------------------------------------------------------------------------
+    $display("phase: split fairness");
+    refuse_pct     = 10;
+    late_pct       = 0;
+    req_ready_pct  = 80;
+    beat_ready_pct = 80;
+    ready_pct      = 100;
+    min_run        = 500;
+    max_run        = 4000;
+    start_query(0, 33'd0, 33'd2);
+    repeat (200) @(posedge clk);
+    min_run = 20;
+    max_run = 80;
+    start_query(1, 33'd0, 33'd400000);
+    repeat (20) @(posedge clk);
+    check_fair   = 1'b1;
+    total_before = root_items[1];
+    repeat (3000) @(posedge clk);
+    check_fair = 1'b0;
+    $display("query 1 took %0d root items beside %0d splits of query 0",
+             root_items[1] - total_before, splits_asked[0]);
+    // Query 0 holds nearly every context when query 1 starts, so query 1
+    // grows only as those contexts end
+    if (root_items[1] - total_before < CTX_TOTAL / 2) begin
+      $error("query 1 got only %0d root items while query 0 split", root_items[1] - total_before);
+      errors++;
+    end
+    kill_query(1);
+    wait_lanes_quiet(1, 20000);
+    wait_drained(0, 400000);
+    check_covered(0);
+    report_splits(0);
+    end_query(0);
+    end_query(1);
+
+    // ------------------------------------------------------------------------
+    // Kill in a split storm, then a new query in the same slot
+    // ------------------------------------------------------------------------
+    $display("phase: kill in a split storm");
+    refuse_pct     = 30;
+    late_pct       = 15;
+    req_ready_pct  = 50;
+    beat_ready_pct = 50;
+    ready_pct      = 60;
+    min_run        = 1000;
+    max_run        = 5000;
+    start_query(2, 33'd0, 33'd6);
+    start_query(0, 33'd0, 33'd3);
+    repeat (1500) @(posedge clk);
+    report_splits(2);
+    kill_query(2);
+    wait_lanes_quiet(2, 20000);
+    end_query(2);
+    min_run = 10;
+    max_run = 400;
+    start_query(2, 33'd40, 33'd90);
+    wait_drained(2, 400000);
+    check_covered(2);
+    report_splits(2);
+    end_query(2);
+    wait_drained(0, 400000);
+    check_covered(0);
+    end_query(0);
+    repeat (20) @(posedge clk);
+    check_released();
+
+    // ------------------------------------------------------------------------
+    // Reset in a split storm
+    // ------------------------------------------------------------------------
+    $display("phase: reset in a split storm");
+    min_run = 1000;
+    max_run = 5000;
+    start_query(1, 33'd0, 33'd5);
+    repeat (1200) @(posedge clk);
+    do_reset();
+    for (int q = 0; q < QUERIES; q++) begin
+      held[q] = 0;
+    end
+    min_run = 50;
+    max_run = 600;
+    start_query(1, 33'd0, 33'd6);
+    wait_drained(1, 400000);
+    check_covered(1);
+    report_splits(1);
+    end_query(1);
+    repeat (20) @(posedge clk);
+    check_released();
 
     if (errors == 0) begin
       $display("cycles: %0d", cycle);

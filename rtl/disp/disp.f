@@ -1,1 +1,3 @@
+tg_disp_pool.sv
+tg_disp_handover.sv
 tg_disp.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// tg_disp.sv : Root chunking and work hand-out to the lanes
+// tg_disp.sv : Root chunks, range splits and work hand-out to the lanes
 // ============================================================================
 
 module tg_disp
@@ -28,6 +28,13 @@ module tg_disp
   localparam int IDLE_W = CTX_CNT_W;
   localparam int FREE_W = CTX_TOTAL_W + 2;
   localparam int QSEL_W = (QUERIES > 1) ? $clog2(QUERIES) : 1;
+  localparam int SPLIT_IDS = CTX_TOTAL;
+  localparam int SPLIT_ID_W = $clog2(SPLIT_IDS);
+  localparam int LANE_POW = 1 << LANE_W;
+
+  // A donor is asked only while its best context advertises at least
+  // 2^SPLIT_MIN_LOG positions, so a split never hands over a lone key.
+  localparam int SPLIT_MIN_LOG = 1;
 
   typedef enum logic [2:0] {
     CUR_IDLE = 3'd0,
@@ -37,6 +44,13 @@ module tg_disp
     CUR_CEIL = 3'd4,
     CUR_RUN  = 3'd5
   } cursor_state_e;
+
+  typedef enum logic [1:0] {
+    REC_IDLE    = 2'd0,
+    REC_SEND    = 2'd1,
+    REC_WAIT    = 2'd2,
+    REC_RELEASE = 2'd3
+  } request_state_e;
 
   // ==========================================================================
   // Plan copy
@@ -58,57 +72,94 @@ module tg_disp
   // ==========================================================================
   // Lane ports
   // ==========================================================================
-  logic  [LANES-1:0]             item_ready;
-  logic  [LANES-1:0][IDLE_W-1:0] idle_in;
-  logic  [LANES-1:0]             item_valid;
-  work_t [LANES-1:0]             item;
+  // Every interface member is copied to a local signal, which the checker
+  // binds to.
+  logic        [LANES-1:0]                                   item_ready;
+  logic        [LANES-1:0][      IDLE_W-1:0]                 idle_in;
+  logic        [LANES-1:0]                                   item_valid;
+  work_t       [LANES-1:0]                                   item;
+  logic        [LANES-1:0]                                   beat_valid;
+  logic        [LANES-1:0]                                   beat_ready;
+  logic        [LANES-1:0]                                   beat_last;
+  logic        [LANES-1:0][SPLIT_BEAT_W-1:0]                 beat_data;
+  logic        [LANES-1:0]                                   req_valid;
+  logic        [LANES-1:0]                                   req_ready;
+  split_req_t  [LANES-1:0]                                   req;
+  logic        [LANES-1:0]                                   rep_valid;
+  split_rep_t  [LANES-1:0]                                   rep;
+  logic        [LANES-1:0]                                   donor_valid;
+  logic        [LANES-1:0]                                   donor_ready;
+  split_beat_t [LANES-1:0]                                   donor_beat;
+  logic        [LANES-1:0][     QUERIES-1:0]                 splittable_in;
+  logic        [LANES-1:0][     QUERIES-1:0][WORK_LOG_W-1:0] work_left_in;
 
   for (genvar l = 0; l < LANES; l++) begin : g_port
-    assign item_ready[l]      = work[l].item_ready;
-    assign idle_in[l]         = work[l].idle;
-    assign work[l].item_valid = item_valid[l];
-    assign work[l].item       = item[l];
-    assign work[l].beat_valid = 1'b0;
-    assign work[l].beat_last  = 1'b0;
-    assign work[l].beat_data  = '0;
-    assign split[l].req_valid  = 1'b0;
-    assign split[l].req        = '0;
-    assign split[l].beat_ready = 1'b0;
+    assign item_ready[l]       = work[l].item_ready;
+    assign idle_in[l]          = work[l].idle;
+    assign beat_ready[l]       = work[l].beat_ready;
+    assign work[l].item_valid  = item_valid[l];
+    assign work[l].item        = item[l];
+    assign work[l].beat_valid  = beat_valid[l];
+    assign work[l].beat_last   = beat_last[l];
+    assign work[l].beat_data   = beat_data[l];
+    assign req_ready[l]        = split[l].req_ready;
+    assign rep_valid[l]        = split[l].rep_valid;
+    assign rep[l]              = split[l].rep;
+    assign donor_valid[l]      = split[l].beat_valid;
+    assign donor_beat[l]       = split[l].beat;
+    assign splittable_in[l]    = split[l].splittable;
+    assign work_left_in[l]     = split[l].work_left;
+    assign split[l].req_valid  = req_valid[l];
+    assign split[l].req        = req[l];
+    assign split[l].beat_ready = donor_ready[l];
   end
-
-  assign finish.append_valid = 1'b0;
-  assign finish.append       = '0;
 
   // ==========================================================================
   // Input registers
   // ==========================================================================
-  logic [  LANES-1:0][IDLE_W-1:0] idle_r;
-  logic [  LANES-1:0]             taken_r;
-  logic [QUERIES-1:0]             stalled_r;
-  logic                           finish_valid_r;
-  logic [  QID_W-1:0]             finish_query_r;
-  logic [  LANES-1:0]             taken;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [CHUNK_W-1:0]             finish_chunk;
-  // verilator lint_on UNUSEDSIGNAL
+  logic        [  LANES-1:0][ IDLE_W-1:0]                 idle_r;
+  logic        [  LANES-1:0]                              taken_r;
+  logic        [QUERIES-1:0]                              stalled_r;
+  logic                                                   finish_valid_r;
+  logic        [  QID_W-1:0]                              finish_query_r;
+  logic        [CHUNK_W-1:0]                              finish_chunk_r;
+  logic                                                   group_free_valid_r;
+  group_free_t                                            group_free_r;
+  logic        [  LANES-1:0]                              rep_valid_r;
+  split_rep_t  [  LANES-1:0]                              rep_r;
+  logic        [  LANES-1:0][QUERIES-1:0]                 splittable_r;
+  logic        [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left_r;
+  logic        [  LANES-1:0]                              taken;
 
-  // Chunk identifiers of finishes matter only to ordered mode
-  assign taken        = item_valid & item_ready;
-  assign finish_chunk = finish.finish.chunk;
+  assign taken = item_valid & item_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      idle_r         <= '0;
-      taken_r        <= '0;
-      stalled_r      <= '0;
-      finish_valid_r <= 1'b0;
-      finish_query_r <= '0;
+      idle_r             <= '0;
+      taken_r            <= '0;
+      stalled_r          <= '0;
+      finish_valid_r     <= 1'b0;
+      finish_query_r     <= '0;
+      finish_chunk_r     <= '0;
+      group_free_valid_r <= 1'b0;
+      group_free_r       <= '0;
+      rep_valid_r        <= '0;
+      rep_r              <= '0;
+      splittable_r       <= '0;
+      work_left_r        <= '0;
     end else begin
-      idle_r         <= idle_in;
-      taken_r        <= taken;
-      stalled_r      <= out_stalled;
-      finish_valid_r <= finish.valid;
-      finish_query_r <= finish.finish.query;
+      idle_r             <= idle_in;
+      taken_r            <= taken;
+      stalled_r          <= out_stalled;
+      finish_valid_r     <= finish.valid;
+      finish_query_r     <= finish.finish.query;
+      finish_chunk_r     <= finish.finish.chunk;
+      group_free_valid_r <= finish.group_free_valid;
+      group_free_r       <= finish.group_free;
+      rep_valid_r        <= rep_valid;
+      rep_r              <= rep;
+      splittable_r       <= splittable_in;
+      work_left_r        <= work_left_in;
     end
   end
 
@@ -122,39 +173,63 @@ module tg_disp
   logic [QUERIES-1:0]              start;
   logic [QUERIES-1:0]              killed;
   logic [QUERIES-1:0]              stop;
+  logic [QUERIES-1:0]              grouped;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      stop[q]  = killed[q];
+      stop[q]    = killed[q];
+      grouped[q] = (qry[q].form == FORM_GROUPED);
     end
   end
 
   tg_slot_ctl u_slot_ctl (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .ctl   (ctl),
-    .active(active),
-    .epoch (epoch),
-    .start (start),
-    .killed(killed)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctl   (ctl),
+      .active(active),
+      .epoch (epoch),
+      .start (start),
+      .killed(killed)
   );
+
+  // ==========================================================================
+  // Hand-out decisions
+  // ==========================================================================
+  logic                                        issue;
+  logic                                        root_issue;
+  logic                                        split_issue;
+  logic                                        split_issue_r;
+  logic          [QUERIES-1:0]                 handout;
+  logic          [QUERIES-1:0]                 split_handout;
+  logic          [ QSEL_W-1:0]                 query_pick;
+  logic          [ LANE_W-1:0]                 lane_pick;
+  logic          [ LANE_W-1:0]                 donor_pick;
+  logic          [  LANES-1:0]                 drop;
+  logic          [  LANES-1:0]                 discard;
+  logic          [  LANES-1:0]                 lane_open;
+  logic          [  LANES-1:0][     QID_W-1:0] handover_query;
+  logic          [QUERIES-1:0][    LIVE_W-1:0] live;
+  logic          [QUERIES-1:0]                 spare_valid;
+  logic          [QUERIES-1:0][SPLIT_ID_W-1:0] spare_id;
+  logic          [QUERIES-1:0]                 group_any;
+  logic          [QUERIES-1:0][   GROUP_W-1:0] group_pick;
 
   // ==========================================================================
   // Root cursors
   // ==========================================================================
-  cursor_state_e [QUERIES-1:0]              cur_state;
-  logic          [QUERIES-1:0][BOUND_W-1:0] cur_lo;
-  logic          [QUERIES-1:0][BOUND_W-1:0] cur_next;
-  logic          [QUERIES-1:0][BOUND_W-1:0] cur_after;
-  logic          [QUERIES-1:0][BOUND_W-1:0] cur_size;
-  logic          [QUERIES-1:0][  LOG_W-1:0] cur_log2;
-  logic          [QUERIES-1:0][BOUND_W-1:0] cur_step;
-  logic          [QUERIES-1:0][BOUND_W-1:0] cur_mask;
-  logic          [QUERIES-1:0]              cur_round;
-  logic          [QUERIES-1:0][ LEFT_W-1:0] cur_left;
-  logic          [QUERIES-1:0][CHUNK_W-1:0] cur_chunk;
-  logic          [QUERIES-1:0]              cur_last;
-  logic          [QUERIES-1:0]              handout;
+  cursor_state_e [QUERIES-1:0]                 cur_state;
+  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_lo;
+  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_next;
+  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_after;
+  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_size;
+  logic          [QUERIES-1:0][     LOG_W-1:0] cur_log2;
+  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_step;
+  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_mask;
+  logic          [QUERIES-1:0]                 cur_round;
+  logic          [QUERIES-1:0][    LEFT_W-1:0] cur_left;
+  logic          [QUERIES-1:0][   CHUNK_W-1:0] cur_chunk;
+  logic          [QUERIES-1:0]                 cur_last;
+  logic          [QUERIES-1:0]                 root_handout;
 
   function automatic logic [LOG_W-1:0] leading_one(input logic [BOUND_W-1:0] value);
     logic [LOG_W-1:0] index;
@@ -243,7 +318,7 @@ module tg_disp
             CUR_RUN: begin
               if (stop[q]) begin
                 cur_left[q] <= '0;
-              end else if (handout[q]) begin
+              end else if (root_handout[q]) begin
                 cur_lo[q]    <= cur_next[q];
                 cur_next[q]  <= cur_after[q];
                 cur_left[q]  <= cur_left[q] - LEFT_W'(1);
@@ -259,20 +334,287 @@ module tg_disp
   end
 
   // ==========================================================================
+  // Split requests
+  // ==========================================================================
+  // Each lane has one request record, busy from the request until its reply
+  // and any release have been dealt with, so a lane never holds two requests.
+  request_state_e [LANES-1:0] rec_state;
+  logic           [LANES-1:0] rec_busy;
+  logic           [LANES-1:0] rec_all;
+  logic           [LANES-1:0] rec_issue;
+  logic           [LANES-1:0] rel_grant;
+  split_req_t                 next_req;
+
+  always_comb begin
+    next_req.query       = QID_W'(query_pick);
+    next_req.epoch       = epoch[query_pick];
+    next_req.chunk       = '0;
+    next_req.group_valid = grouped[query_pick];
+    next_req.group       = '0;
+    next_req.target      = lane_pick;
+    for (int q = 0; q < QUERIES; q++) begin
+      if (query_pick == QSEL_W'(q)) begin
+        next_req.chunk = {1'b1, (CHUNK_W - 1)'(spare_id[q])};
+        next_req.group = group_pick[q];
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      rec_busy[l]  = (rec_state[l] != REC_IDLE);
+      req_valid[l] = (rec_state[l] == REC_SEND);
+      rec_issue[l] = split_issue && (donor_pick == LANE_W'(l));
+    end
+  end
+
+  // A request still unsent when its query is killed is withdrawn and
+  // released as a refusal, as a waiting work item is.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        rec_state[l] <= REC_IDLE;
+      end
+      rec_all <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        unique case (rec_state[l])
+          REC_IDLE: begin
+            if (rec_issue[l]) begin
+              rec_state[l] <= REC_SEND;
+            end
+          end
+
+          REC_SEND: begin
+            if (req_ready[l]) begin
+              rec_state[l] <= REC_WAIT;
+            end else if (stop[req[l].query]) begin
+              rec_state[l] <= REC_RELEASE;
+              rec_all[l]   <= 1'b1;
+            end
+          end
+
+          REC_WAIT: begin
+            if (rep_valid_r[l]) begin
+              if (!rep_r[l].accepted) begin
+                rec_state[l] <= REC_RELEASE;
+                rec_all[l]   <= 1'b1;
+              end else if (req[l].group_valid && !rep_r[l].group_used) begin
+                rec_state[l] <= REC_RELEASE;
+                rec_all[l]   <= 1'b0;
+              end else begin
+                rec_state[l] <= REC_IDLE;
+              end
+            end
+          end
+
+          REC_RELEASE: begin
+            if (rel_grant[l]) begin
+              rec_state[l] <= REC_IDLE;
+            end
+          end
+
+          default: rec_state[l] <= REC_IDLE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (rec_issue[l]) begin
+        req[l] <= next_req;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Releases
+  // ==========================================================================
+  // One record is released per cycle, round robin, through a register stage
+  // that returns the target context, the live chunk, the identifier and the
+  // group slot. Releases of an older epoch of the slot touch only the lane.
+  logic [     LANES-1:0] rel_want;
+  logic [     LANES-1:0] rel_want_after;
+  logic                  rel_found;
+  logic [    LANE_W-1:0] rel_pick;
+  logic [    LANE_W-1:0] rel_last;
+  logic                  rel_valid;
+  logic                  rel_all;
+  logic [     QID_W-1:0] rel_query;
+  logic [   EPOCH_W-1:0] rel_epoch;
+  logic [SPLIT_ID_W-1:0] rel_chunk;
+  logic                  rel_group_valid;
+  logic [   GROUP_W-1:0] rel_group;
+  logic [    LANE_W-1:0] rel_target;
+  logic [   QUERIES-1:0] rel_current;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      rel_want[l]       = (rec_state[l] == REC_RELEASE);
+      rel_want_after[l] = rel_want[l] && (LANE_W'(l) > rel_last);
+    end
+    rel_found = |rel_want;
+    rel_pick  = '0;
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (rel_want[l]) begin
+        rel_pick = LANE_W'(l);
+      end
+    end
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (rel_want_after[l]) begin
+        rel_pick = LANE_W'(l);
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      rel_grant[l] = rel_found && (rel_pick == LANE_W'(l));
+    end
+    for (int q = 0; q < QUERIES; q++) begin
+      rel_current[q] = rel_valid && (rel_query == QID_W'(q)) && active[q] && !start[q] &&
+          (rel_epoch == epoch[q]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rel_valid <= 1'b0;
+      rel_last  <= '0;
+    end else begin
+      rel_valid <= rel_found;
+      if (rel_found) begin
+        rel_last <= rel_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rel_all         <= rec_all[rel_pick];
+    rel_query       <= req[rel_pick].query;
+    rel_epoch       <= req[rel_pick].epoch;
+    rel_chunk       <= SPLIT_ID_W'(req[rel_pick].chunk);
+    rel_group_valid <= req[rel_pick].group_valid;
+    rel_group       <= req[rel_pick].group;
+    rel_target      <= req[rel_pick].target;
+  end
+
+  // ==========================================================================
+  // Chunk identifiers and group slots
+  // ==========================================================================
+  // Split chunks take identifiers with the top bit set, from a pool of
+  // CTX_TOTAL per query, so they never meet a root chunk's identifier.
+  // The slots in use are read by the checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0] group_used;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [QUERIES-1:0]                  id_free;
+  logic [QUERIES-1:0]                  id_release;
+  logic [QUERIES-1:0]                  group_release;
+  logic [QUERIES-1:0]                  group_free;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      id_free[q] = finish_valid_r && (finish_query_r == QID_W'(q)) && finish_chunk_r[CHUNK_W-1];
+      id_release[q] = rel_current[q] && rel_all;
+      group_release[q] = rel_current[q] && rel_group_valid;
+      group_free[q] = group_free_valid_r && (group_free_r.query == QID_W'(q));
+    end
+  end
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_pool
+    tg_disp_pool #(
+        .IDS(SPLIT_IDS)
+    ) u_pool (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .clear              (start[q]),
+        .take               (split_handout[q]),
+        .take_group         (split_handout[q] && grouped[q]),
+        .free_valid         (id_free[q]),
+        .free_id            (SPLIT_ID_W'(finish_chunk_r)),
+        .release_valid      (id_release[q]),
+        .release_id         (rel_chunk),
+        .group_release_valid(group_release[q]),
+        .group_release      (rel_group),
+        .group_free_valid   (group_free[q]),
+        .group_free         (group_free_r.group),
+        .spare_valid        (spare_valid[q]),
+        .spare_id           (spare_id[q]),
+        .group_any          (group_any[q]),
+        .group_pick         (group_pick[q]),
+        .group_used         (group_used[q])
+    );
+  end
+
+  // ==========================================================================
+  // Donor choice
+  // ==========================================================================
+  // Per query, the lane advertising the most remaining work wins, and the
+  // lower lane wins a tie. The choice is registered, and a donor that took a
+  // request since is skipped at the hand-out.
+  logic [QUERIES-1:0][2*LANE_POW-2:0]                 donor_node_valid;
+  logic [QUERIES-1:0][2*LANE_POW-2:0][WORK_LOG_W-1:0] donor_node_work;
+  logic [QUERIES-1:0][2*LANE_POW-2:0][    LANE_W-1:0] donor_node_lane;
+  logic [QUERIES-1:0]                                 best_valid;
+  logic [QUERIES-1:0][    LANE_W-1:0]                 best_donor;
+  logic [QUERIES-1:0]                                 donor_ok;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      for (int n = 0; n < LANE_POW; n++) begin
+        donor_node_valid[q][LANE_POW-1+n] = 1'b0;
+        donor_node_work[q][LANE_POW-1+n]  = '0;
+        donor_node_lane[q][LANE_POW-1+n]  = LANE_W'(n);
+        if (n < LANES) begin
+          donor_node_valid[q][LANE_POW-1+n] = splittable_r[n][q] && !rec_busy[n] &&
+              (work_left_r[n][q] >= WORK_LOG_W'(SPLIT_MIN_LOG));
+          donor_node_work[q][LANE_POW-1+n] = work_left_r[n][q];
+        end
+      end
+      for (int n = LANE_POW - 2; n >= 0; n--) begin
+        if (donor_node_valid[q][2*n+1] && (!donor_node_valid[q][2*n+2] ||
+            (donor_node_work[q][2*n+1] >= donor_node_work[q][2*n+2]))) begin
+          donor_node_valid[q][n] = 1'b1;
+          donor_node_work[q][n]  = donor_node_work[q][2*n+1];
+          donor_node_lane[q][n]  = donor_node_lane[q][2*n+1];
+        end else begin
+          donor_node_valid[q][n] = donor_node_valid[q][2*n+2];
+          donor_node_work[q][n]  = donor_node_work[q][2*n+2];
+          donor_node_lane[q][n]  = donor_node_lane[q][2*n+2];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      best_valid <= '0;
+      best_donor <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        best_valid[q] <= donor_node_valid[q][0];
+        best_donor[q] <= donor_node_lane[q][0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      donor_ok[q] = best_valid[q] && !rec_busy[best_donor[q]];
+    end
+  end
+
+  // ==========================================================================
   // Live chunks
   // ==========================================================================
-  logic [QUERIES-1:0][LIVE_W-1:0] live;
-  logic [QUERIES-1:0][  LANE_W:0] dropped;
-  logic [QUERIES-1:0][ LANES-1:0] drop_of;
-  logic [  LANES-1:0]             drop;
+  logic [QUERIES-1:0][ LANE_W:0] dropped;
+  logic [QUERIES-1:0][LANES-1:0] drop_of;
 
   // Drops are counted a cycle later, which is harmless because a killed
-  // query gets no more work.
+  // query gets no more work. A split item discarded before it is placed
+  // counts as a drop, and it never meets a drop of the item register.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       drop[l] = item_valid[l] && !item_ready[l] && stop[item[l].query];
       for (int q = 0; q < QUERIES; q++) begin
-        drop_of[q][l] = drop[l] && (item[l].query == QID_W'(q));
+        drop_of[q][l] = (drop[l] && (item[l].query == QID_W'(q))) ||
+            (discard[l] && (handover_query[l] == QID_W'(q)));
       end
     end
   end
@@ -289,13 +631,15 @@ module tg_disp
 
   // The registered part of the change is summed first, so the count sees one
   // add after the hand-out decision. A finish with no live chunk is a fault
-  // that the checker flags.
+  // that the checker flags. A refused split leaves the count through the
+  // release stage.
   logic [QUERIES-1:0][LANE_W+1:0] release_r;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       release_r[q] = (LANE_W + 2)'(dropped[q]) +
-          (LANE_W + 2)'(finish_valid_r && (finish_query_r == QID_W'(q)));
+          (LANE_W + 2)'(finish_valid_r && (finish_query_r == QID_W'(q))) +
+          (LANE_W + 2)'(rel_current[q] && rel_all);
     end
   end
 
@@ -316,14 +660,44 @@ module tg_disp
   end
 
   // ==========================================================================
+  // Reserved contexts
+  // ==========================================================================
+  // A split's target context is reserved from the request until the lane
+  // takes the split item, the item is withdrawn, or the refusal is released.
+  logic [LANES-1:0][IDLE_W-1:0] resv;
+  logic [LANES-1:0]             resv_add;
+  logic [LANES-1:0]             resv_used;
+  logic [LANES-1:0]             resv_back;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      resv_add[l]  = split_issue && (lane_pick == LANE_W'(l));
+      resv_used[l] = ((taken[l] || drop[l]) && item[l].split) || discard[l];
+      resv_back[l] = rel_valid && rel_all && (rel_target == LANE_W'(l));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resv <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        resv[l] <= resv[l] + IDLE_W'(resv_add[l]) - IDLE_W'(resv_used[l]) - IDLE_W'(resv_back[l]);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Free contexts and the reserve
   // ==========================================================================
   // A lane counts an item's context as busy from the cycle after the
   // handshake, so the registered count is corrected by one for that cycle.
+  // Reserved contexts and root items waiting in a register are not free.
   logic [  LANES-1:0][IDLE_W-1:0] idle_eff;
+  logic [  LANES-1:0][  IDLE_W:0] avail;
+  logic [  LANES-1:0][IDLE_W-1:0] room;
   logic [ FREE_W-1:0]             free_sum;
   logic [ FREE_W-1:0]             free_r;
-  logic                           issue;
   logic                           issue_r;
   logic [ FREE_W-1:0]             free_now;
   logic [QUERIES-1:0]             wants;
@@ -334,7 +708,9 @@ module tg_disp
     free_sum = '0;
     for (int l = 0; l < LANES; l++) begin
       idle_eff[l] = (taken_r[l] && (idle_r[l] != '0)) ? idle_r[l] - IDLE_W'(1) : idle_r[l];
-      free_sum = free_sum + FREE_W'(idle_eff[l]) - FREE_W'(item_valid[l]);
+      avail[l]    = {1'b0, idle_eff[l]} - {1'b0, resv[l]};
+      room[l]     = avail[l][IDLE_W] ? '0 : avail[l][IDLE_W-1:0];
+      free_sum    = free_sum + FREE_W'(room[l]) - FREE_W'(item_valid[l] && !item[l].split);
     end
   end
 
@@ -366,14 +742,23 @@ module tg_disp
   // ==========================================================================
   // Query choice
   // ==========================================================================
+  // A query hands out root chunks until its cursor is used up, and then asks
+  // for splits while it has live chunks and a donor. In the cycle after a
+  // split request no split is sent, so root hand-out of the other queries
+  // keeps at least every second cycle.
+  logic [QUERIES-1:0] root_ok;
+  logic [QUERIES-1:0] split_ok;
   logic [QUERIES-1:0] eligible;
   logic               query_found;
-  logic [ QSEL_W-1:0] query_pick;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      eligible[q] = active[q] && (cur_state[q] == CUR_RUN) && !stop[q] &&
+      root_ok[q] = active[q] && (cur_state[q] == CUR_RUN) && !stop[q] &&
           (cur_left[q] != '0) && !stalled_r[q] && reserve_ok[q];
+      split_ok[q] = active[q] && (cur_state[q] == CUR_RUN) && !stop[q] &&
+          (cur_left[q] == '0) && (live[q] != '0) && !stalled_r[q] && reserve_ok[q] &&
+          donor_ok[q] && spare_valid[q] && (group_any[q] || !grouped[q]) && !split_issue_r;
+      eligible[q] = root_ok[q] || split_ok[q];
     end
   end
 
@@ -413,11 +798,10 @@ module tg_disp
   // ==========================================================================
   // Lane choice
   // ==========================================================================
-  logic              lane_found;
-  logic [LANE_W-1:0] lane_pick;
-
-  // Most idle contexts wins, and the lower lane wins a tie
-  localparam int LANE_POW = 1 << LANE_W;
+  // Most free contexts wins, and the lower lane wins a tie. A lane whose item
+  // register is full or that is taking a hand-over is skipped. The same lane
+  // is the target of a split.
+  logic                              lane_found;
 
   logic [2*LANE_POW-2:0]             node_valid;
   logic [2*LANE_POW-2:0][IDLE_W-1:0] node_idle;
@@ -429,8 +813,8 @@ module tg_disp
       node_idle[LANE_POW-1+n]  = '0;
       node_lane[LANE_POW-1+n]  = LANE_W'(n);
       if (n < LANES) begin
-        node_valid[LANE_POW-1+n] = !item_valid[n] && (idle_eff[n] != '0);
-        node_idle[LANE_POW-1+n]  = idle_eff[n];
+        node_valid[LANE_POW-1+n] = !item_valid[n] && lane_open[n] && (room[n] != '0);
+        node_idle[LANE_POW-1+n]  = room[n];
       end
     end
     for (int n = LANE_POW - 2; n >= 0; n--) begin
@@ -452,29 +836,121 @@ module tg_disp
   // Hand-out
   // ==========================================================================
   work_t next_item;
+  logic  split_pick;
 
-  assign issue = query_found && lane_found;
+  assign issue       = query_found && lane_found;
+  assign split_pick  = (cur_left[query_pick] == '0);
+  assign root_issue  = issue && !split_pick;
+  assign split_issue = issue && split_pick;
+  assign donor_pick  = best_donor[query_pick];
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      handout[q] = issue && (query_pick == QSEL_W'(q));
+      handout[q]       = issue && (query_pick == QSEL_W'(q));
+      root_handout[q]  = root_issue && (query_pick == QSEL_W'(q));
+      split_handout[q] = split_issue && (query_pick == QSEL_W'(q));
     end
-    next_item.query = QID_W'(query_pick);
-    next_item.epoch = epoch[query_pick];
-    next_item.chunk = cur_chunk[query_pick];
+    next_item.query       = QID_W'(query_pick);
+    next_item.epoch       = epoch[query_pick];
+    next_item.chunk       = cur_chunk[query_pick];
     next_item.split       = 1'b0;
     next_item.group_valid = 1'b0;
     next_item.group       = '0;
-    next_item.lo    = cur_lo[query_pick];
-    next_item.hi    = cur_last[query_pick] ? qry[query_pick].root_hi : cur_next[query_pick];
+    next_item.lo          = cur_lo[query_pick];
+    next_item.hi          = cur_last[query_pick] ? qry[query_pick].root_hi : cur_next[query_pick];
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_issue_r <= 1'b0;
+    end else begin
+      split_issue_r <= split_issue;
+    end
+  end
+
+  // Root chunks are announced to the output unit as they enter an item
+  // register, in root-key order per query.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finish.append_valid <= 1'b0;
+      finish.append       <= '0;
+    end else begin
+      finish.append_valid <= root_issue;
+      finish.append.query <= QID_W'(query_pick);
+      finish.append.chunk <= cur_chunk[query_pick];
+    end
+  end
+
+  // ==========================================================================
+  // Hand-over
+  // ==========================================================================
+  // Beats name their target lane. Each target takes one hand-over at a time:
+  // its split item first, then the beats, and no root item in between.
+  logic  [LANES-1:0][LANES-1:0] want;
+  logic  [LANES-1:0][LANES-1:0] pull;
+  work_t [LANES-1:0]            donor_item;
+  logic  [LANES-1:0]            place;
+  work_t [LANES-1:0]            place_item;
+
+  always_comb begin
+    for (int d = 0; d < LANES; d++) begin
+      donor_item[d].query       = req[d].query;
+      donor_item[d].epoch       = req[d].epoch;
+      donor_item[d].chunk       = req[d].chunk;
+      donor_item[d].split       = 1'b1;
+      donor_item[d].group_valid = req[d].group_valid;
+      donor_item[d].group       = req[d].group;
+      donor_item[d].lo          = '0;
+      donor_item[d].hi          = '0;
+    end
+    for (int t = 0; t < LANES; t++) begin
+      for (int d = 0; d < LANES; d++) begin
+        want[t][d] = donor_valid[d] && (rec_state[d] == REC_WAIT) &&
+            (donor_beat[d].target == LANE_W'(t));
+      end
+    end
+    for (int d = 0; d < LANES; d++) begin
+      donor_ready[d] = 1'b0;
+      for (int t = 0; t < LANES; t++) begin
+        donor_ready[d] |= pull[t][d];
+      end
+    end
+  end
+
+  for (genvar t = 0; t < LANES; t++) begin : g_handover
+    tg_disp_handover u_handover (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .want        (want[t]),
+        .donor_valid (donor_valid),
+        .donor_beat  (donor_beat),
+        .donor_item  (donor_item),
+        .stop        (stop),
+        .item_busy   (item_valid[t]),
+        .item_taken  (taken[t]),
+        .item_dropped(drop[t]),
+        .place       (place[t]),
+        .discard     (discard[t]),
+        .place_item  (place_item[t]),
+        .pull        (pull[t]),
+        .open        (lane_open[t]),
+        .busy_query  (handover_query[t]),
+        .beat_valid  (beat_valid[t]),
+        .beat_ready  (beat_ready[t]),
+        .beat_last   (beat_last[t]),
+        .beat_data   (beat_data[t])
+    );
+  end
+
+  // ==========================================================================
+  // Item registers
+  // ==========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       item_valid <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        if (issue && (lane_pick == LANE_W'(l))) begin
+        if ((root_issue && (lane_pick == LANE_W'(l))) || place[l]) begin
           item_valid[l] <= 1'b1;
         end else if (taken[l] || drop[l]) begin
           item_valid[l] <= 1'b0;
@@ -485,7 +961,9 @@ module tg_disp
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      if (issue && (lane_pick == LANE_W'(l))) begin
+      if (place[l]) begin
+        item[l] <= place_item[l];
+      end else if (root_issue && (lane_pick == LANE_W'(l))) begin
         item[l] <= next_item;
       end
     end
@@ -494,6 +972,22 @@ module tg_disp
   // ==========================================================================
   // Drain and quiet
   // ==========================================================================
+  // A request record, a release or a hand-over of a query keeps it from
+  // draining and from going quiet.
+  logic [QUERIES-1:0] splitting;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      splitting[q] = rel_valid && (rel_query == QID_W'(q));
+      for (int l = 0; l < LANES; l++) begin
+        if ((rec_busy[l] && (req[l].query == QID_W'(q))) ||
+            (!lane_open[l] && (handover_query[l] == QID_W'(q)))) begin
+          splitting[q] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drained <= '0;
@@ -501,8 +995,8 @@ module tg_disp
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
         drained[q] <= ctl.active[q] && active[q] && !start[q] && (cur_state[q] == CUR_RUN) &&
-            (cur_left[q] == '0) && (live[q] == '0);
-        quiet[q] <= 1'b1;
+            (cur_left[q] == '0) && (live[q] == '0) && !splitting[q];
+        quiet[q] <= !splitting[q];
         for (int l = 0; l < LANES; l++) begin
           if (item_valid[l] && (item[l].query == QID_W'(q))) begin
             quiet[q] <= 1'b0;

@@ -1,25 +1,50 @@
 // ============================================================================
-// tg_disp_chk.sv : Dispatcher handshake and live-count checks
+// tg_disp_chk.sv : Dispatcher handshake, split and live-count checks
 // ============================================================================
 
 module tg_disp_chk
   import tg_pkg::*;
 #(
-    parameter int LIVE_W = CTX_TOTAL_W + 2
+    parameter int LIVE_W = CTX_TOTAL_W + 2,
+    parameter int IDLE_W = CTX_CNT_W
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic  [  LANES-1:0]              item_valid,
-    input logic  [  LANES-1:0]              item_ready,
-    input work_t [  LANES-1:0]              item,
-    input logic  [QUERIES-1:0]              stop,
-    input logic  [QUERIES-1:0]              active,
-    input logic  [QUERIES-1:0][EPOCH_W-1:0] epoch,
-    input logic  [QUERIES-1:0]              stalled_r,
-    input logic  [QUERIES-1:0]              handout,
-    input logic  [QUERIES-1:0][ LIVE_W-1:0] live,
-    input logic                             finish_valid_r,
-    input logic  [  QID_W-1:0]              finish_query_r
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic        [  LANES-1:0]                   item_valid,
+    input logic        [  LANES-1:0]                   item_ready,
+    input work_t       [  LANES-1:0]                   item,
+    input logic        [QUERIES-1:0]                   stop,
+    input logic        [QUERIES-1:0]                   active,
+    input logic        [QUERIES-1:0]                   start,
+    input logic        [QUERIES-1:0][     EPOCH_W-1:0] epoch,
+    input logic        [QUERIES-1:0]                   stalled_r,
+    input logic        [QUERIES-1:0]                   handout,
+    input logic        [QUERIES-1:0]                   split_handout,
+    input logic        [QUERIES-1:0][      LIVE_W-1:0] live,
+    input logic        [QUERIES-1:0][      LANE_W+1:0] release_r,
+    input logic                                        finish_valid_r,
+    input logic        [  QID_W-1:0]                   finish_query_r,
+    input logic        [  LANES-1:0]                   req_valid,
+    input logic        [  LANES-1:0]                   req_ready,
+    input split_req_t  [  LANES-1:0]                   req,
+    input logic        [  LANES-1:0]                   rep_valid,
+    input split_rep_t  [  LANES-1:0]                   rep,
+    input logic        [  LANES-1:0]                   donor_valid,
+    input logic        [  LANES-1:0]                   donor_ready,
+    input split_beat_t [  LANES-1:0]                   donor_beat,
+    input logic        [  LANES-1:0]                   beat_valid,
+    input logic        [  LANES-1:0]                   beat_ready,
+    input logic        [  LANES-1:0]                   beat_last,
+    input logic        [  LANES-1:0][SPLIT_BEAT_W-1:0] beat_data,
+    input logic        [  LANES-1:0][      IDLE_W-1:0] resv,
+    input logic        [  LANES-1:0][        IDLE_W:0] avail,
+    input logic        [QUERIES-1:0]                   grouped,
+    input logic        [QUERIES-1:0]                   group_any,
+    input logic        [QUERIES-1:0][ GROUP_SLOTS-1:0] group_used,
+    input logic                                        group_free_valid_r,
+    input group_free_t                                 group_free_r,
+    input logic        [QUERIES-1:0]                   drained,
+    input logic        [QUERIES-1:0]                   quiet
 );
 
   // ==========================================================================
@@ -39,8 +64,10 @@ module tg_disp_chk
     else $error("%m: lane %0d item changed while waiting", l);
 
     a_valid_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(item_valid[l]))
-    else $error("%m: lane %0d item valid unknown", l);
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {item_valid[l], req_valid[l], beat_valid[l], donor_ready[l]}
+    ))
+    else $error("%m: lane %0d valid or ready unknown", l);
 
     a_item_known :
     assert property (@(posedge clk) disable iff (!rst_n) item_valid[l] |-> !$isunknown(item[l]))
@@ -48,18 +75,134 @@ module tg_disp_chk
 
     a_item_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        item_valid[l] |-> (item[l].lo < item[l].hi))
+        item_valid[l] && !item[l].split |-> (item[l].lo < item[l].hi))
     else $error("%m: lane %0d item has an empty range", l);
 
     a_item_reset :
-    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !item_valid[l])
-    else $error("%m: lane %0d item valid in reset", l);
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |->
+        !item_valid[l] && !req_valid[l] && !beat_valid[l] && !donor_ready[l])
+    else $error("%m: lane %0d item, request or beat active in reset", l);
 
     a_item_epoch :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         item_valid[l]
     ) |-> (item[l].epoch == epoch[item[l].query]))
     else $error("%m: lane %0d item carries an old epoch", l);
+  end
+
+  // ==========================================================================
+  // Split requests and replies
+  // ==========================================================================
+  // The checker keeps its own copy of each lane's request from the
+  // handshake to the reply.
+  logic       [LANES-1:0] open_req;
+  split_req_t [LANES-1:0] open_copy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_req <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (req_valid[l] && req_ready[l]) begin
+          open_req[l]  <= 1'b1;
+          open_copy[l] <= req[l];
+        end else if (rep_valid[l]) begin
+          open_req[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_request
+    a_req_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[l] && !req_ready[l] && !stop[req[l].query] |=> req_valid[l] && $stable(
+        req[l]
+    ))
+    else $error("%m: lane %0d split request changed before ready", l);
+
+    a_req_single :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[l] |-> !open_req[l])
+    else $error("%m: lane %0d asked for a split while one is open", l);
+
+    a_req_chunk :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[l] |-> req[l].chunk[CHUNK_W-1] && (req[l].epoch == epoch[req[l].query]))
+    else
+      $error(
+          "%m: lane %0d split chunk %0h is a root identifier or carries an old epoch",
+          l,
+          req[l].chunk
+      );
+
+    a_rep_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rep_valid[l] |-> open_req[l] && (rep[l].query == open_copy[l].query))
+    else $error("%m: lane %0d split reply with no open request", l);
+
+    a_rep_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rep_valid[l] && rep[l].group_used |-> rep[l].accepted && open_copy[l].group_valid)
+    else $error("%m: lane %0d split reply uses a group slot it was not given", l);
+
+    a_donor_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        donor_valid[l] && donor_ready[l] |->
+        open_req[l] && (donor_beat[l].target == open_copy[l].target))
+    else
+      $error(
+          "%m: lane %0d hand-over beat for lane %0d, not the reserved lane", l, donor_beat[l].target
+      );
+  end
+
+  // ==========================================================================
+  // Hand-over into the target lanes
+  // ==========================================================================
+  // A target lane expects beats from the handshake of a split item until the
+  // last beat, and no item of either kind in between.
+  logic [LANES-1:0]            expecting;
+  logic [LANES-1:0][QID_W-1:0] expect_query;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expecting <= '0;
+    end else begin
+      for (int t = 0; t < LANES; t++) begin
+        if (item_valid[t] && item_ready[t] && item[t].split) begin
+          expecting[t]    <= 1'b1;
+          expect_query[t] <= item[t].query;
+        end else if (beat_valid[t] && beat_ready[t] && beat_last[t]) begin
+          expecting[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < LANES; t++) begin : g_target
+    a_beat_expected :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_valid[t] |-> expecting[t])
+    else $error("%m: lane %0d beat with no split item taken", t);
+
+    a_beat_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid[t] && !beat_ready[t] |=> beat_valid[t] && $stable(
+        {beat_last[t], beat_data[t]}
+    ))
+    else $error("%m: lane %0d beat changed before ready", t);
+
+    a_no_item_between :
+    assert property (@(posedge clk) disable iff (!rst_n) item_valid[t] |-> !expecting[t])
+    else $error("%m: lane %0d item offered between a split item and its last beat", t);
+
+    a_split_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        item_valid[t] && item[t].split |-> (resv[t] != '0))
+    else $error("%m: lane %0d split item without a reserved context", t);
+
+    a_resv_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (resv[t] <= IDLE_W'(CTX_PER_LANE)) && !avail[t][IDLE_W])
+    else $error("%m: lane %0d reserves %0d contexts, more than it has idle", t, resv[t]);
   end
 
   // ==========================================================================
@@ -70,6 +213,18 @@ module tg_disp_chk
   else $error("%m: more than one hand-out in a cycle");
 
   for (genvar q = 0; q < QUERIES; q++) begin : g_query
+    logic pending;
+
+    always_comb begin
+      pending = 1'b0;
+      for (int l = 0; l < LANES; l++) begin
+        if ((open_req[l] && (open_copy[l].query == QID_W'(q))) ||
+            (expecting[l] && (expect_query[l] == QID_W'(q)))) begin
+          pending = 1'b1;
+        end
+      end
+    end
+
     a_no_stalled_handout :
     assert property (@(posedge clk) disable iff (!rst_n) handout[q] |-> !stalled_r[q])
     else $error("%m: query %0d given work while its output is stalled", q);
@@ -83,9 +238,34 @@ module tg_disp_chk
         finish_valid_r && (finish_query_r == QID_W'(q)) && active[q] |-> (live[q] != '0))
     else $error("%m: query %0d finish with no live chunk", q);
 
+    a_live_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[q] && !start[q] |->
+        ({1'b0, live[q]} + (LIVE_W + 1)'(handout[q]) >= (LIVE_W + 1)'(release_r[q])))
+    else $error("%m: query %0d releases more chunks than are live", q);
+
     a_live_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) handout[q] |-> (live[q] != '1))
     else $error("%m: query %0d live count wraps", q);
+
+    a_split_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        split_handout[q] |-> (live[q] != '0) && (group_any[q] || !grouped[q]))
+    else $error("%m: query %0d split with no live chunk or no group slot", q);
+
+    a_group_free_used :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_free_valid_r && (group_free_r.query == QID_W'(q)) && active[q] |->
+        group_used[q][group_free_r.group])
+    else $error("%m: query %0d frees group slot %0d, which is not in use", q, group_free_r.group);
+
+    a_drained_clean :
+    assert property (@(posedge clk) disable iff (!rst_n) drained[q] |-> !pending)
+    else $error("%m: query %0d drained with a split request or hand-over open", q);
+
+    a_quiet_clean :
+    assert property (@(posedge clk) disable iff (!rst_n) quiet[q] |-> !pending)
+    else $error("%m: query %0d quiet with a split request or hand-over open", q);
   end
 
 endmodule

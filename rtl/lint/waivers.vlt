@@ -67,9 +67,10 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/cache/tg_cache_bank.sv" -match "*in_r
 // window credit members are driven idle until splitting and ordered mode use
 // them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_work_if.sv" -match "*beat_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_split_if.sv" -match "*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_split_if.sv" -match "*'req_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_split_if.sv" -match "*'req'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_split_if.sv" -match "*'beat_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_finish_if.sv" -match "*append*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_finish_if.sv" -match "*group_free*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*credit_window*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*reg_ack*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*head_*"

@@ -1,0 +1,178 @@
+// ============================================================================
+// tg_disp_pool.sv : Split chunk identifiers and group slots of one query
+// ============================================================================
+
+module tg_disp_pool
+  import tg_pkg::*;
+#(
+    parameter  int IDS  = 256,
+    localparam int ID_W = $clog2(IDS)
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   clear,
+    input  logic                   take,
+    input  logic                   take_group,
+    input  logic                   free_valid,
+    input  logic [       ID_W-1:0] free_id,
+    input  logic                   release_valid,
+    input  logic [       ID_W-1:0] release_id,
+    input  logic                   group_release_valid,
+    input  logic [    GROUP_W-1:0] group_release,
+    input  logic                   group_free_valid,
+    input  logic [    GROUP_W-1:0] group_free,
+    output logic                   spare_valid,
+    output logic [       ID_W-1:0] spare_id,
+    output logic                   group_any,
+    output logic [    GROUP_W-1:0] group_pick,
+    output logic [GROUP_SLOTS-1:0] group_used
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int ROW_BITS = (IDS < 16) ? IDS : 16;
+  localparam int ROWS = IDS / ROW_BITS;
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int BIT_W = $clog2(ROW_BITS);
+
+  // ==========================================================================
+  // Identifiers in use
+  // ==========================================================================
+  logic [     IDS-1:0] used;
+  logic [    ROWS-1:0] row_free;
+  logic                pick_valid;
+  logic [   ROW_W-1:0] pick_row;
+  logic                read_valid;
+  logic [   ROW_W-1:0] read_row;
+  logic [ROW_BITS-1:0] read_free;
+  logic                row_found;
+  logic [   ROW_W-1:0] row_pick;
+  logic                bit_found;
+  logic [   BIT_W-1:0] bit_pick;
+  logic                fill;
+  logic [    ID_W-1:0] fill_id;
+  logic [     IDS-1:0] set_mask;
+  logic [     IDS-1:0] clear_mask;
+
+  // Rows with a free identifier, a cycle old
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_free <= '0;
+    end else begin
+      for (int r = 0; r < ROWS; r++) begin
+        row_free[r] <= !(&used[r*ROW_BITS+:ROW_BITS]);
+      end
+    end
+  end
+
+  always_comb begin
+    row_found = |row_free;
+    row_pick  = '0;
+    for (int r = ROWS - 1; r >= 0; r--) begin
+      if (row_free[r]) begin
+        row_pick = ROW_W'(r);
+      end
+    end
+    bit_found = |read_free;
+    bit_pick  = '0;
+    for (int b = ROW_BITS - 1; b >= 0; b--) begin
+      if (read_free[b]) begin
+        bit_pick = BIT_W'(b);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Spare refill
+  // ==========================================================================
+  // The spare is refilled in three steps: a row with a free identifier, that
+  // row's free bits, and the lowest of them. Only this path marks identifiers
+  // used and only one refill runs at a time, so a row seen free stays free;
+  // a row found full anyway is simply tried again.
+  assign fill    = read_valid && bit_found;
+  assign fill_id = (ID_W'(read_row) << BIT_W) | ID_W'(bit_pick);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pick_valid  <= 1'b0;
+      read_valid  <= 1'b0;
+      spare_valid <= 1'b0;
+    end else begin
+      pick_valid <= !spare_valid && !pick_valid && !read_valid && row_found;
+      read_valid <= pick_valid;
+      if (take) begin
+        spare_valid <= 1'b0;
+      end else if (fill) begin
+        spare_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_row  <= row_pick;
+    read_row  <= pick_row;
+    read_free <= ~used[pick_row*ROW_BITS+:ROW_BITS];
+    if (fill) begin
+      spare_id <= fill_id;
+    end
+  end
+
+  always_comb begin
+    set_mask   = '0;
+    clear_mask = '0;
+    if (fill) begin
+      set_mask[fill_id] = 1'b1;
+    end
+    if (free_valid) begin
+      clear_mask[free_id] = 1'b1;
+    end
+    if (release_valid) begin
+      clear_mask[release_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      used <= '0;
+    end else begin
+      used <= (used & ~clear_mask) | set_mask;
+    end
+  end
+
+  // ==========================================================================
+  // Group slots
+  // ==========================================================================
+  logic [GROUP_SLOTS-1:0] group_set;
+  logic [GROUP_SLOTS-1:0] group_clear;
+
+  always_comb begin
+    group_any  = !(&group_used);
+    group_pick = '0;
+    for (int g = GROUP_SLOTS - 1; g >= 0; g--) begin
+      if (!group_used[g]) begin
+        group_pick = GROUP_W'(g);
+      end
+    end
+    group_set   = '0;
+    group_clear = '0;
+    if (take_group) begin
+      group_set[group_pick] = 1'b1;
+    end
+    if (group_release_valid) begin
+      group_clear[group_release] = 1'b1;
+    end
+    if (group_free_valid) begin
+      group_clear[group_free] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      group_used <= '0;
+    end else begin
+      group_used <= (group_used & ~group_clear) | group_set;
+    end
+  end
+
+endmodule
