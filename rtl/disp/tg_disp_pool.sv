@@ -91,7 +91,15 @@ module tg_disp_pool
   // used and only one refill runs at a time, so a row seen free stays free;
   // a row found full anyway is simply tried again.
   assign fill    = read_valid && bit_found;
-  assign fill_id = (ID_W'(read_row) << BIT_W) | ID_W'(bit_pick);
+
+  if (ROWS > 1) begin : g_rows
+    assign fill_id = ID_W'({read_row, bit_pick});
+  end else begin : g_one_row
+    // A single row has nothing to select
+    logic unused_row;
+    assign unused_row = ^read_row;
+    assign fill_id    = ID_W'(bit_pick);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
