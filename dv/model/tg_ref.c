@@ -56,6 +56,9 @@ typedef struct {
   int        keep_tuples;
   uint8_t   *stream;
   uint64_t   stream_len, stream_cap;
+  uint32_t  *group_key;
+  uint64_t  *group_count;
+  uint64_t   groups, group_cap;
 } query_t;
 
 static query_t queries[MAX_QUERIES];
@@ -79,7 +82,7 @@ static int validate(query_t *q, uint64_t desc, int read_error) {
   int      rels       = q->nrel > MAX_RELS ? MAX_RELS : q->nrel;
 
   if (opcode != 0x01) return 1;
-  if (q->form > 1 || (q->flags & 1)) return 2;
+  if (q->form > 2) return 2;
   if (q->nvars < 1 || q->nvars > MAX_VARS) return 3;
   if (q->nrel < 1 || q->nrel > MAX_RELS) return 4;
   if (plan_lines != 4 + (q->nvars + 1) / 2) return 5;
@@ -95,7 +98,7 @@ static int validate(query_t *q, uint64_t desc, int read_error) {
     if (v == 0 ? natoms != 0 : (natoms < 1 || natoms > MAX_ATOMS)) return 8;
   }
   if (q->form != 1 && (out_log2 > 24 || out_log2 == 0)) return 9;
-  if (q->limit != 0) return 10;
+  if (q->limit != 0 && q->form != 0) return 10;
 
   int misaligned = (plan | out_base) & 63;
   for (int r = 0; r < rels; r++) misaligned |= (q->rel[r].off_base | q->rel[r].nbr_base) & 63;
@@ -230,6 +233,18 @@ static void descend(query_t *q, int v) {
   }
 }
 
+/* Root keys are bound in increasing order, so groups are kept in order. */
+static void add_group(query_t *q, uint32_t key, uint64_t count) {
+  if (q->groups == q->group_cap) {
+    q->group_cap   = q->group_cap ? 2 * q->group_cap : 256;
+    q->group_key   = (uint32_t *)realloc(q->group_key, q->group_cap * sizeof(uint32_t));
+    q->group_count = (uint64_t *)realloc(q->group_count, q->group_cap * sizeof(uint64_t));
+  }
+  q->group_key[q->groups]   = key;
+  q->group_count[q->groups] = count;
+  q->groups++;
+}
+
 static void run_root(query_t *q, uint64_t desc) {
   uint64_t low = 0, high = KEY_SPACE;
   if (q->flags & 2) {
@@ -244,8 +259,11 @@ static void run_root(query_t *q, uint64_t desc) {
             (unsigned long long)(high - low));
     exit(2);
   }
-  for (uint64_t k = low; k < high && q->status == ST_OK; k++)
+  for (uint64_t k = low; k < high && q->status == ST_OK; k++) {
+    uint64_t before = q->count;
     if (passes(q, 0, (uint32_t)k)) bind(q, 0, (uint32_t)k);
+    if (q->form == 2 && q->count > before) add_group(q, (uint32_t)k, q->count - before);
+  }
 }
 
 /* ============================================================================
@@ -261,6 +279,8 @@ int tg_ref_run(long long desc, int read_error) {
   query_t *q = &queries[query_count];
   free(q->tuples);
   free(q->stream);
+  free(q->group_key);
+  free(q->group_count);
   memset(q, 0, sizeof(*q));
 
   q->form  = b8(desc + 0x01);
@@ -296,6 +316,7 @@ int tg_ref_run(long long desc, int read_error) {
   else {
     q->keep_tuples = q->form == 0;
     run_root(q, desc);
+    if (q->status == ST_OK && q->form == 0 && q->limit != 0 && q->count >= q->limit) q->status = ST_LIMIT;
   }
   return query_count++;
 }
@@ -307,6 +328,15 @@ int       tg_ref_fault(int h) { return queries[h].fault; }
 int       tg_ref_nvars(int h) { return queries[h].nvars; }
 long long tg_ref_count(int h) { return (long long)queries[h].count; }
 long long tg_ref_err_addr(int h) { return (long long)queries[h].err_addr; }
+long long tg_ref_groups(int h) { return (long long)queries[h].groups; }
+
+/* Records or tuples that the completion record of a finished query holds */
+long long tg_ref_written(int h) {
+  query_t *q = &queries[h];
+  if (q->form == 2) return (long long)q->groups;
+  if (q->form == 0 && q->status == ST_LIMIT) return (long long)q->limit;
+  return (long long)q->count;
+}
 
 /* ============================================================================
  * Scoreboard
@@ -430,6 +460,87 @@ int tg_sb_check(int h, long long seen, int ordered, int subset) {
   }
   free(got);
   free(ref);
+  return bad;
+}
+
+/* Compare the group records in the output stream with the reference. Every
+ * record must match the reference's record of its key, and each key may come
+ * once. With ordered set the records must come in reference order, and with
+ * subset set a record may be missing. Returns the number of mismatches. */
+int tg_sb_check_groups(int h, long long seen, int ordered, int subset) {
+  query_t *q     = &queries[h];
+  uint64_t bytes = (uint64_t)seen * 16;
+  uint64_t next  = 0;
+  int      bad   = 0;
+
+  if (bytes > q->stream_len) {
+    fprintf(stderr, "tg_sb: %lld group records reported, only %llu bytes in the ring\n", seen,
+            (unsigned long long)q->stream_len);
+    return 1;
+  }
+  if ((bytes + 63) / 64 != q->stream_len / 64) {
+    fprintf(stderr, "tg_sb: %llu record bytes but %llu lines consumed\n", (unsigned long long)bytes,
+            (unsigned long long)(q->stream_len / 64));
+    bad++;
+  }
+  if (!subset && (uint64_t)seen != q->groups) {
+    fprintf(stderr, "tg_sb: %lld group records seen, %llu expected\n", seen, (unsigned long long)q->groups);
+    bad++;
+  }
+
+  uint8_t *taken = (uint8_t *)calloc(q->groups + 1, 1);
+  for (uint64_t r = 0; r < (uint64_t)seen; r++) {
+    const uint8_t *record   = q->stream + 16 * r;
+    uint32_t       key      = 0, reserved = 0;
+    uint64_t       count    = 0;
+    for (int b = 3; b >= 0; b--) key = key << 8 | record[b];
+    for (int b = 7; b >= 4; b--) reserved = reserved << 8 | record[b];
+    for (int b = 15; b >= 8; b--) count = count << 8 | record[b];
+
+    /* binary search over the reference's keys, which are sorted */
+    uint64_t low = 0, high = q->groups;
+    while (low < high) {
+      uint64_t mid = low + (high - low) / 2;
+      if (q->group_key[mid] < key) low = mid + 1;
+      else high = mid;
+    }
+    int found = low < q->groups && q->group_key[low] == key;
+
+    if (reserved) {
+      if (bad < 10) fprintf(stderr, "tg_sb: record %llu of key 0x%08x has reserved word 0x%08x\n",
+                            (unsigned long long)r, key, reserved);
+      bad++;
+    }
+    if (!found) {
+      if (bad < 10) fprintf(stderr, "tg_sb: record %llu has key 0x%08x, count %llu, not in the reference\n",
+                            (unsigned long long)r, key, (unsigned long long)count);
+      bad++;
+      continue;
+    }
+    if (taken[low]) {
+      if (bad < 10) fprintf(stderr, "tg_sb: key 0x%08x reported twice\n", key);
+      bad++;
+    }
+    taken[low] = 1;
+    if (count != q->group_count[low]) {
+      if (bad < 10) fprintf(stderr, "tg_sb: key 0x%08x counted %llu, expected %llu\n", key,
+                            (unsigned long long)count, (unsigned long long)q->group_count[low]);
+      bad++;
+    }
+    if (ordered && low != next) {
+      if (bad < 10) fprintf(stderr, "tg_sb: ordered record %llu has key 0x%08x, expected 0x%08x\n",
+                            (unsigned long long)r, key, next < q->groups ? q->group_key[next] : 0);
+      bad++;
+    }
+    next = low + 1;
+  }
+  for (uint64_t g = 0; g < q->groups && !subset; g++)
+    if (!taken[g]) {
+      if (bad < 10) fprintf(stderr, "tg_sb: key 0x%08x with count %llu missing\n", q->group_key[g],
+                            (unsigned long long)q->group_count[g]);
+      bad++;
+    }
+  free(taken);
   return bad;
 }
 
