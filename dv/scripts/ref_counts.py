@@ -42,11 +42,22 @@ for path in sorted(glob.glob(f"{args.cases}/rmat_*.txt")):
     square = adjacency @ adjacency
     triangles = int(square.multiply(adjacency).sum())
     walks4 = int(square.multiply(square).sum())
+
+    # 4-cliques a < b < c < d: sorted triangles among the higher neighbors of a
+    upper = sp.triu(adjacency, k=1).tocsr()
+    cliques4 = 0
+    for a in range(vertices):
+        higher = upper.indices[upper.indptr[a]:upper.indptr[a + 1]]
+        if len(higher) < 3:
+            continue
+        inner = upper[higher][:, higher]
+        cliques4 += int((inner @ inner).multiply(inner).sum())
     if triangles % 6:
         sys.exit(f"{path}: trace(A^3) = {triangles} is not a multiple of 6")
     lines.append(f"{name} triangles_ordered {triangles}\n")
     lines.append(f"{name} triangles_sorted {triangles // 6}\n")
     lines.append(f"{name} closed_walks4 {walks4}\n")
+    lines.append(f"{name} cliques4_sorted {cliques4}\n")
 
 target = f"{args.cases}/ref_counts.txt"
 if args.check:
