@@ -1039,6 +1039,8 @@ module tb;
              count,
              queries[index].limit
              ));
+    end else if (queries[index].form == 2 && status != ST_DESC_FAULT) begin
+      check_groups(index, status, count, out_lines);
     end
 
     // slot registers, unless the slot was taken again meanwhile
@@ -1302,7 +1304,7 @@ module tb;
       "ordered":    test_ordered();
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();
-      default:      fail($sformatf("unknown test %s", test));
+      default:      run_sequence(test);
     endcase
 
     repeat (20) @(posedge clk);

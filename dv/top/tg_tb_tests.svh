@@ -5,6 +5,14 @@
 // ==========================================================================
 // Helpers
 // ==========================================================================
+import "DPI-C" function longint tg_ref_groups(input int h);
+import "DPI-C" function int tg_sb_check_groups(
+  input int h,
+  input longint seen,
+  input int ordered,
+  input int subset
+);
+
 function automatic void stage_undirected(int u, int v);
   tg_rel_edge(u, v);
   tg_rel_edge(v, u);
@@ -354,6 +362,35 @@ task automatic test_corner();
   foreach (ids[i])
     if (queries[ids[i]].status == ST_OK && i % 6 < 4 && queries[ids[i]].count == 0)
       fail($sformatf("query %0d found no tuples", ids[i]));
+
+  // An exhausted list must not match a real 0xFFFFFFFF in the other list.
+  stage_list(0, '{5, 32'hFFFF_FFFF});
+  stage_list(1, '{32'hFFFF_FFFF});
+  stage_list(2, '{3});
+  stage_list(3, '{32'hFFFF_FFFE, 32'hFFFF_FFFF});
+  stage_list(5, '{1, 2, 32'hFFFF_FFFF});
+  r = store_relation(6, 1'b1);
+  stage_list(0, '{5, 7});
+  stage_list(2, '{32'hFFFF_FFFF});
+  stage_list(3, '{32'hFFFF_FFFF});
+  stage_list(4, '{32'hFFFF_FFFF});
+  stage_list(5, '{2, 32'hFFFF_FFFE});
+  s = store_relation(6, 1'b1);
+  ids.delete();
+  for (int form = 0; form < 2; form++)
+    for (int swap = 0; swap < 2; swap++) begin
+      plan_clear();
+      plan_rel[swap] = r;
+      plan_rel[1 - swap] = s;
+      plan_atom(1, 0, 0);
+      plan_atom(1, 1, 0);
+      ids.push_back(query_new(form, 2, 2));
+    end
+  run_queries(ids);
+  foreach (ids[i])
+    if (tg_ref_count(queries[ids[i]].handle) != 3)
+      fail($sformatf("query %0d: the model finds %0d tuples, the case has 3", ids[i],
+                     tg_ref_count(queries[ids[i]].handle)));
 endtask
 
 // ==========================================================================
@@ -408,10 +445,9 @@ task automatic test_desc_fault();
   q = query_new(1, 3, 1, .root_lo(0), .root_hi(KEY_SPACE + 1));
   tg_mem_write8(plan_of(q) + 256 + 64 + 'h03, 8'h04);
 
-  // grouped form, ordered mode and LIMIT are refused in this release
-  q = query_new(2, 3, 1);
-  q = query_new(0, 3, 1, .ordered(1));
-  q = query_new(0, 3, 1, .limit(10));
+  // a form beyond grouped counts
+  q = query_new(1, 3, 1);
+  tg_mem_write8(queries[q].desc + 'h01, 8'h03);
 
   // and a valid query behind them
   q = query_new(1, 3, 1);
@@ -682,35 +718,393 @@ task automatic test_reset();
 endtask
 
 // ==========================================================================
-// LIMIT and ordered mode
+// Grouped records
 // ==========================================================================
-task automatic test_limit();
-  tb_rel_t edges = load_graph(case_name);
-  int      ids                           [$];
-  setup_rings();
-  plan_triangle(edges, 1'b0);
-  void'(query_new(0, 3, 1, .limit(100)));
-  void'(query_new(0, 3, 1, .limit(1)));
-  void'(query_new(0, 3, 1, .limit(64'h7FFF_FFFF)));
-  void'(query_new(0, 3, 1, .limit(101), .ordered(1)));
-  void'(ids_of(0, query_count - 1, ids));
-  run_queries(ids, 2 * budget_base);
+task automatic check_groups(int index, int status, longint count, longint out_lines);
+  longint bytes = 16 * count;
+  bit     cut_short = status == ST_WRITE_ERROR || status == ST_ABORTED;
+  int     handle = queries[index].handle;
+  int     bad;
+
+  // An aborted query counts only the records its lines hold completely.
+  if (status == ST_ABORTED && out_lines > 0) begin
+    longint written = 64 * (out_lines - 1) + queries[index].last_strobe_bytes;
+    if (count != written / 16)
+      fail($sformatf(
+           "query %0d: aborted with %0d records counted, %0d bytes written", index, count, written));
+  end
+  if (!cut_short && out_lines != (bytes + 63) / 64)
+    fail($sformatf("query %0d: %0d lines for %0d group records", index, out_lines, count));
+  if (status == ST_WRITE_ERROR ? queries[index].ring_writes < out_lines : queries[index].ring_writes != out_lines)
+    fail($sformatf(
+         "query %0d: record says %0d lines, %0d were written",
+         index,
+         out_lines,
+         queries[index].ring_writes
+         ));
+  if (!cut_short && bytes % 64 != 0 && queries[index].last_strobe_bytes != bytes % 64)
+    fail($sformatf(
+         "query %0d: last line strobes %0d bytes, expected %0d",
+         index,
+         queries[index].last_strobe_bytes,
+         bytes % 64
+         ));
+  if (status == ST_OK && count != tg_ref_groups(handle))
+    fail($sformatf(
+         "query %0d: %0d group records, reference model %0d", index, count, tg_ref_groups(handle)));
+
+  take_lines(index, out_lines);
+  if (status == ST_OK || status == ST_ABORTED) begin
+    bad = tg_sb_check_groups(handle, count, int'(queries[index].ordered), int'(status != ST_OK));
+    if (bad != 0)
+      fail($sformatf("query %0d: %0d group record mismatches against the reference model", index,
+                     bad));
+  end
 endtask
 
-task automatic test_ordered();
+// Ordered output cut short must be the head of the reference order.
+function automatic void check_prefix(int index);
+  int bad;
+  if (!queries[index].done || queries[index].status == ST_DESC_FAULT) return;
+  if (queries[index].form == 2)
+    bad = tg_sb_check_groups(queries[index].handle, queries[index].count, 1, 1);
+  else bad = tg_sb_check(queries[index].handle, queries[index].count, 1, 1);
+  if (bad != 0)
+    fail($sformatf("query %0d: ordered output is not a prefix of the reference order", index));
+endfunction
+
+function automatic longint case_total(string kind);
+  longint total = tg_case_count({cases_dir, "/ref_counts.txt"}, case_name, kind);
+  if (total < 0) fail($sformatf("no %s count for %s in ref_counts.txt", kind, case_name));
+  return total;
+endfunction
+
+// ==========================================================================
+// 4-cliques against the model and the sparse matrix products
+// ==========================================================================
+task automatic test_clique4();
   tb_rel_t edges = load_graph(case_name);
-  int      ids                           [$];
+  int count, listing;
+  setup_rings();
+
+  plan_clique4(edges);
+  count = query_new(1, 4, 1);
+  run_one(count, 4 * budget_base);
+  check_scipy(count, "cliques4_sorted");
+
+  if ($test$plusargs("TUPLES")) begin
+    plan_clique4(edges);
+    listing = query_new(0, 4, 1, .ring_log2(5));
+    run_one(listing, 4 * budget_base);
+    check_scipy(listing, "cliques4_sorted");
+  end
+endtask
+
+// ==========================================================================
+// Label bitmaps at several depths, with inequality filters
+// ==========================================================================
+// The bitmap is filled at random up to the next line boundary, so bits at
+// and above label_n are set too and only label_n may reject those keys.
+function automatic longint label_bitmap(longint label_n, int percent);
+  longint bytes = ((label_n + 7) / 8 + 63) & ~longint'(63);
+  longint base = alloc(bytes);
+  for (longint b = 0; b < bytes; b++) begin
+    int value = 0;
+    for (int i = 0; i < 8; i++) if ($urandom_range(99) < percent) value |= 1 << i;
+    tg_mem_write8(base + b, value);
+  end
+  return base;
+endfunction
+
+function automatic void label_bit(longint base, longint key, bit value);
+  longint word = (base + key / 8) & ~longint'(3);
+  int     bit_index = int'(8 * (base + key / 8 - word) + key % 8);
+  int     data = tg_mem_read32(word);
+  data[bit_index] = value;
+  tg_mem_write32(word, data);
+endfunction
+
+function automatic void plan_label(int v, longint base, longint label_n);
+  plan_var[v].label      = 1;
+  plan_var[v].label_base = base;
+  plan_var[v].label_n    = label_n;
+endfunction
+
+task automatic test_labels();
+  tb_rel_t edges = load_graph(case_name);
+  tb_rel_t top;
+  longint  n = edges.n;
+  longint  wide;
+  int      ids   [$];
+  int      first;
+
+  // lists only at the top keys, over the whole key space
+  stage_list(32'hFFFF_FFFD, '{3, 32'hFFFF_FFFE, 32'hFFFF_FFFF});
+  stage_list(32'hFFFF_FFFE, '{32'hFFFF_FFFD, 32'hFFFF_FFFF});
+  stage_list(32'hFFFF_FFFF, '{3, 32'hFFFF_FFFD, 32'hFFFF_FFFE, 32'hFFFF_FFFF});
+  top = store_relation(KEY_SPACE, 1'b1);
+  setup_rings();
+
+  // triangle, labels at every depth: the root's covers N, b's ends early, c's runs past N
+  for (int form = 0; form < 2; form++) begin
+    plan_triangle(edges, 1'b0);
+    plan_label(0, label_bitmap(n, 60), n);
+    plan_label(1, label_bitmap(n * 5 / 8, 70), n * 5 / 8);
+    plan_label(2, label_bitmap(16 * n, 60), 16 * n);
+    plan_var[1].gt_mask = 1;
+    plan_var[2].ne_mask = 1;
+    plan_var[2].lt_mask = 2;
+    void'(query_new(form, 3, 1));
+  end
+
+  // 4-clique, labels at depths 1 and 3 only
+  plan_clique4(edges);
+  plan_label(1, label_bitmap(n, 75), n);
+  plan_label(3, label_bitmap(n, 50), n);
+  void'(query_new(0, 4, 1));
+
+  // path a, b, c with c != a, label at the leaf only, over a given root range
+  plan_clear();
+  plan_rel[0] = edges;
+  plan_atom(1, 0, 0);
+  plan_atom(2, 0, 1);
+  plan_var[2].ne_mask = 1;
+  plan_label(2, label_bitmap(n, 40), n);
+  void'(query_new(1, 3, 1, .root_lo(n / 8), .root_hi(n * 3 / 4)));
+
+  // a bitmap with no bit set empties the result
+  plan_triangle(edges, 1'b1);
+  plan_label(1, label_bitmap(n, 0), n);
+  void'(query_new(0, 3, 1));
+  first = query_count;
+
+  // the top keys through bitmaps over the whole key space
+  for (int form = 0; form < 2; form++) begin
+    plan_clear();
+    plan_rel[0] = top;
+    plan_atom(1, 0, 0);
+    plan_atom(2, 0, 0);
+    plan_atom(2, 0, 1);
+    wide = alloc(KEY_SPACE / 8);
+    plan_label(0, wide, KEY_SPACE);
+    plan_label(1, wide, KEY_SPACE);
+    plan_var[2].ne_mask = 2;
+    label_bit(wide, 32'hFFFF_FFFD, 1);
+    label_bit(wide, 32'hFFFF_FFFE, 0);
+    label_bit(wide, 32'hFFFF_FFFF, 1);
+    label_bit(wide, 3, 1);
+    void'(query_new(form, 3, 1, .root_lo(64'hFFFF_FFF0), .root_hi(KEY_SPACE)));
+  end
+
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 2 * budget_base);
+  foreach (ids[i])
+    if (ids[i] != first - 1 && tg_ref_count(queries[ids[i]].handle) == 0)
+      fail($sformatf("query %0d: the case selects no tuples", ids[i]));
+endtask
+
+// ==========================================================================
+// Grouped counts
+// ==========================================================================
+task automatic test_grouped();
+  tb_rel_t edges = load_graph(case_name);
+  int      ids   [$];
   int      q;
   setup_rings();
+
+  plan_triangle(edges, 1'b1);
+  void'(query_new(2, 3, 1, .ring_log2(3)));
+  plan_triangle(edges, 1'b0);
+  q = query_new(2, 3, 1, .ring_log2(1));
+  queries[q].consume = CONSUME_SLOW;
+  plan_clique4(edges);
+  void'(query_new(2, 4, 1, .ring_log2(2)));
+  plan_cycle4(edges);
+  void'(query_new(2, 4, 1, .ordered(1), .ring_log2(4)));
+
+  // a given root range, and a range whose keys all count zero
+  plan_triangle(edges, 1'b1);
+  void'(query_new(2, 3, 1, .root_lo(3), .root_hi(edges.n / 2)));
+  plan_triangle(edges, 1'b1);
+  void'(query_new(2, 3, 1, .ordered(1), .root_lo(edges.n - 2), .root_hi(edges.n)));
+
+  // LIMIT applies to tuple form only
+  plan_triangle(edges, 1'b1);
+  q = query_new(2, 3, 1, .limit(10));
+  queries[q].expect_status = ST_DESC_FAULT;
+
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 4 * budget_base);
+  if (tg_ref_fault(queries[q].handle) != 10)
+    fail($sformatf("grouped query with a limit: the model gives fault %0d, not LIMIT",
+                   tg_ref_fault(queries[q].handle)));
+  for (int i = 0; i < 5; i++)
+    if (tg_ref_groups(queries[i].handle) < 2)
+      fail($sformatf("query %0d: the case gives fewer than two groups", i));
+  if (tg_ref_groups(queries[5].handle) != 0) fail("query 5: the case was meant to give no group");
+endtask
+
+// Hub vertex 0 has 2,170 neighbors in rmat_hub, so its group needs the work
+// of several lanes and is reported once after every sharer.
+task automatic test_grouped_hub();
+  tb_rel_t edges = load_graph(case_name);
+  int      ids   [$];
+  setup_rings();
+
+  plan_triangle(edges, 1'b1);
+  void'(query_new(2, 3, 1, .ring_log2(2), .root_lo(0), .root_hi(3)));
+  plan_triangle(edges, 1'b1);
+  void'(query_new(2, 3, 1, .ordered(1), .ring_log2(2), .root_lo(0), .root_hi(3)));
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 40 * budget_base);
+endtask
+
+// ==========================================================================
+// LIMIT
+// ==========================================================================
+// Triangle tuples are 12 bytes, so the sixth ends 8 bytes into line 1.
+task automatic test_limit();
+  tb_rel_t edges = load_graph(case_name);
+  longint  sorted_total = case_total("triangles_sorted");
+  int      ids   [$];
+  int      q;
+  setup_rings();
+
+  for (int ordered = 0; ordered < 2; ordered++) begin
+    plan_triangle(edges, 1'b0);
+    void'(query_new(0, 3, 1, .limit(1), .ordered(ordered)));
+    plan_triangle(edges, 1'b0);
+    void'(query_new(0, 3, 1, .limit(6), .ordered(ordered)));
+    plan_triangle(edges, 1'b1);
+    void'(query_new(0, 3, 1, .limit(sorted_total), .ordered(ordered)));
+    plan_triangle(edges, 1'b1);
+    void'(query_new(0, 3, 1, .limit(sorted_total + 1), .ordered(ordered)));
+  end
+
+  // reached while the ring is full and the host is slow
+  plan_triangle(edges, 1'b0);
+  q = query_new(0, 3, 1, .limit(100), .ordered(1), .ring_log2(1));
+  queries[q].consume = CONSUME_SLOW;
+  plan_triangle(edges, 1'b0);
+  q = query_new(0, 3, 1, .limit(100), .ring_log2(1));
+  queries[q].consume = CONSUME_SLOW;
+  plan_cycle4(edges);
+  void'(query_new(0, 4, 1, .limit(64'h7FFF_FFFF_FFFF_FFFF), .ordered(1)));
+
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 4 * budget_base);
+endtask
+
+// ==========================================================================
+// Ordered mode
+// ==========================================================================
+// Run on ctx4 with a slow host and the watchdog, non-head chunks hold every
+// window credit unless head credits are kept apart.
+task automatic test_ordered();
+  tb_rel_t edges = load_graph(case_name);
+  int      ids   [$];
+  int      q;
+  setup_rings();
+
   plan_triangle(edges, 1'b1);
   void'(query_new(0, 3, 1, .ordered(1)));
   plan_triangle(edges, 1'b0);
   q = query_new(0, 3, 1, .ordered(1), .ring_log2(2));
   queries[q].consume = CONSUME_SLOW;
-  plan_cycle4(edges);
-  void'(query_new(0, 4, 1, .ordered(1), .ring_log2(6)));
+  plan_clique4(edges);
+  void'(query_new(0, 4, 1, .ordered(1), .ring_log2(4)));
+  plan_triangle(edges, 1'b0);
+  q = query_new(2, 3, 1, .ordered(1), .ring_log2(1));
+  queries[q].consume = CONSUME_SLOW;
   void'(ids_of(0, query_count - 1, ids));
-  run_queries(ids, 4 * budget_base);
+  run_queries(ids, 8 * budget_base);
+endtask
+
+// An ordered query that holds its contexts while its ring is full, a later
+// query that must finish beside it, then an abort of a held ordered query.
+task automatic test_ordered_ring_full();
+  tb_rel_t edges = load_graph(case_name);
+  int stalled, other, listing, held, after;
+  longint start;
+  setup_rings();
+
+  plan_triangle(edges, 1'b0);
+  stalled = query_new(0, 3, 1, .ordered(1), .ring_log2(1));
+  queries[stalled].consume = CONSUME_NONE;
+  plan_triangle(edges, 1'b1);
+  other = query_new(1, 3, 1);
+  plan_triangle(edges, 1'b1);
+  listing = query_new(0, 3, 1, .ordered(1), .ring_log2(3));
+  pending.push_back(stalled);
+  wait_slot(stalled);
+  repeat (20000) @(posedge clk);
+  pending.push_back(other);
+  pending.push_back(listing);
+
+  start = cycle;
+  while (!(queries[other].done && queries[listing].done) && cycle - start < 4 * budget_base)
+    @(posedge clk);
+  if (!queries[other].done || !queries[listing].done)
+    fail("queries beside a full ordered ring did not complete");
+  if (queries[stalled].done) fail("ordered query with a full, unconsumed ring completed");
+  if (queries[stalled].ring_writes > 2)
+    fail($sformatf("%0d lines written into a ring of 2", queries[stalled].ring_writes));
+  queries[stalled].consume = CONSUME_NORMAL;
+  host_until_done(4 * budget_base);
+
+  // abort while the ring is full and later chunks are held
+  plan_triangle(edges, 1'b0);
+  held = query_new(0, 3, 1, .ordered(1), .ring_log2(2));
+  queries[held].consume       = CONSUME_NONE;
+  queries[held].expect_status = ST_ABORTED;
+  pending.push_back(held);
+  wait_slot(held);
+  repeat (30000) @(posedge clk);
+  if (queries[held].done) fail("ordered query with a full ring completed");
+  else if (queries[held].slot >= 0) reg_write(slot_reg(queries[held].slot, SLOT_ABORT), 32'h1);
+  host_until_done();
+  check_prefix(held);
+
+  plan_triangle(edges, 1'b0);
+  after = query_new(0, 3, 1, .ordered(1), .ring_log2(4));
+  run_one(after, 2 * budget_base);
+endtask
+
+// ==========================================================================
+// Every result form at once
+// ==========================================================================
+task automatic test_forms4();
+  tb_rel_t edges = load_graph(case_name);
+  int      ids   [$];
+  int      q;
+  setup_rings(.cmpl_size_log2(1));
+
+  plan_triangle(edges, 1'b1);
+  void'(query_new(0, 3, 1, .ring_log2(4)));
+  plan_cycle4(edges);
+  void'(query_new(1, 4, 1));
+  plan_triangle(edges, 1'b0);
+  void'(query_new(2, 3, 1, .ring_log2(2)));
+  plan_clique4(edges);
+  q = query_new(0, 4, 1, .ordered(1), .ring_log2(3));
+  queries[q].consume = CONSUME_SLOW;
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 8 * budget_base);
+endtask
+
+// ==========================================================================
+// Sequences outside the testbench's own list
+// ==========================================================================
+task automatic run_sequence(string test);
+  case (test)
+    "clique4":           test_clique4();
+    "labels":            test_labels();
+    "grouped":           test_grouped();
+    "grouped_hub":       test_grouped_hub();
+    "ordered_ring_full": test_ordered_ring_full();
+    "forms4":            test_forms4();
+    default:             fail($sformatf("unknown test %s", test));
+  endcase
 endtask
 
 // ==========================================================================
