@@ -944,17 +944,18 @@ task automatic test_grouped();
   if (tg_ref_groups(queries[5].handle) != 0) fail("query 5: the case was meant to give no group");
 endtask
 
-// Hub vertex 0 has 2,170 neighbors in rmat_hub, so its group needs the work
-// of several lanes and is reported once after every sharer.
+// Hub vertex 0 has 2,170 neighbors in rmat_hub and 52,751 sorted triangles,
+// so its group needs the work of several lanes and is reported once after
+// every sharer. The range stops at key 2 to keep the run short.
 task automatic test_grouped_hub();
   tb_rel_t edges = load_graph(case_name);
   int      ids   [$];
   setup_rings();
 
   plan_triangle(edges, 1'b1);
-  void'(query_new(2, 3, 1, .ring_log2(2), .root_lo(0), .root_hi(3)));
+  void'(query_new(2, 3, 1, .ring_log2(2), .root_lo(0), .root_hi(2)));
   plan_triangle(edges, 1'b1);
-  void'(query_new(2, 3, 1, .ordered(1), .ring_log2(2), .root_lo(0), .root_hi(3)));
+  void'(query_new(2, 3, 1, .ordered(1), .ring_log2(2), .root_lo(0), .root_hi(2)));
   void'(ids_of(0, query_count - 1, ids));
   run_queries(ids, 40 * budget_base);
 endtask
