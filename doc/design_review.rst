@@ -63,10 +63,11 @@ yet and what is needed.
        lane. A window credit is granted only against reserved window space,
        tg_out broadcasts the head chunk, and non-head traffic never queues
        in front of the head's.
-     - Not covered yet, because ordered mode is not built.
-       top_ctx4_ordered runs the case's shape (ordered tuple query, ctx4
-       build, slow host, watchdog), which can only show the fix once ordered
-       mode exists.
+     - top_ctx4_ordered runs the case: ordered tuples and groups at once on
+       the ctx4 build, on small rings with slow hosts, under a watchdog of
+       4,000,000 cycles. top_ctx4_ordered_ring_full holds an ordered query on
+       its full ring beside later queries. Both are listed as known failures
+       until ordered mode is built.
    * - 5
      - A donor finishes before tg_out has registered its split chunk. tg_out
        retires the donor's chunk and moves the head on, so the split's tuples
@@ -78,9 +79,12 @@ yet and what is needed.
        donor's result channel carries the registration ahead of its later
        results. Every sharer reports when it leaves the key, even with a zero
        count.
-     - Not covered yet, because splitting is not built. Needs ordered and
-       grouped queries whose donor finishes right after a split, and the
-       split and ordered-commit protocol model.
+     - Partly. top_default_grouped_hub shares the hub key of rmat_hub
+       between split work in grouped and ordered grouped form, and
+       top_default_forms4 runs ordered and grouped queries beside others,
+       each listed as a known failure until the features are built. A donor
+       that finishes right after a split is not forced, and the split and
+       ordered-commit protocol model is not written.
    * - 6
      - Query 0's ring is full and its contexts stall at their first result.
        tg_disp keeps handing it chunks until it holds all 256 contexts, and
@@ -89,7 +93,8 @@ yet and what is needed.
      - No new chunk or split goes to a back-pressured query, and new work
        goes to the active query that holds the fewest contexts.
      - top_lane1_ring_full, top_default_ring_full and top_ctx4_ring_full,
-       and the back-pressure check of the dispatcher tests (disp_seed1 and
+       the ordered_ring_full tests on lane1, default and ctx4 (known
+       failures until ordered mode is built), and the back-pressure check of the dispatcher tests (disp_seed1 and
        the other disp tests). The ring_full tests first failed because a
        lane reported a context that had just taken an item as idle for one
        cycle too long, so the dispatcher handed out the reserve of case B.
@@ -226,5 +231,7 @@ the case stands in the test plan for that feature.
        abort or error, output without ring space is dropped, and the
        completion record reports the number of tuples completely written.
      - top_lane1_abort and top_ctx4_abort abort a tuple query whose ring
-       the host never consumes, and the output unit tests (out_seed1 and the
+       the host never consumes, the ordered_ring_full tests abort an ordered
+       query held on its full ring (known failures until ordered mode is
+       built), and the output unit tests (out_seed1 and the
        other out tests) kill a query with a full ring.

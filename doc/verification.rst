@@ -22,7 +22,7 @@ Memory model     dv/top/tg_tb_axi_mem.sv   512-bit AXI4 slave on four read ports
 Register master  dv/top/tg_tb_axil_host.sv AXI4-Lite master with random channel order and stalls
 Protocol checker dv/top/tg_tb_axi_chk.sv   Concurrent assertions and cover points on every port
 Memory image     dv/model/tg_image.c       Sparse byte-addressed image, CSR builder, case file reader
-Reference model  dv/model/tg_ref.c         Descriptor validation, leapfrog join, tuple scoreboard
+Reference model  dv/model/tg_ref.c         Descriptor validation, leapfrog join, tuple and group scoreboard
 Case generator   dv/scripts/rmat.py        R-MAT graphs with fixed seeds into dv/tests/cases
 Count reference  dv/scripts/ref_counts.py  Pattern counts by sparse matrix products
 ================ ========================= ==========================================================
@@ -82,6 +82,15 @@ in lexicographic order, the count and the status. It reports BOUNDS for
 decreasing offsets, an offset above E or upper offset bits set, and
 LIST_ORDER when a list it enters is not strictly increasing.
 
+In grouped form the model keeps, for each root key in increasing order, the
+number of tuples found under it, and omits keys with none. Because every
+depth binds its keys in increasing order, the tuples come out in
+lexicographic order, which is the order of ordered mode. For a non-zero limit
+in tuple form the model still finds the whole result and reports LIMIT when
+the result holds at least that many tuples. The scoreboard then takes the
+written tuples as a sub-multiset of the result, exactly LIMIT of them, and in
+ordered mode as its first LIMIT tuples.
+
 The model checks a whole list for order when the list is entered. The design
 may gallop past a bad entry and never read it, so a test that expects
 LIST_ORDER uses a list that must be read in full (a single-atom variable).
@@ -106,8 +115,11 @@ rmat_hub     4,096    65,536 4    1,024 Lane balance measurement
 ============ ======== ====== ==== ===== =============================================
 
 ``ref_counts.py`` builds the adjacency matrix A of each case with SciPy and
-writes trace(A^3) (ordered triangles), trace(A^3)/6 (triangles with a < b < c)
-and trace(A^4) (closed 4-walks) into ``dv/tests/cases/ref_counts.txt``. The
+writes trace(A^3) (ordered triangles), trace(A^3)/6 (triangles with a < b < c),
+trace(A^4) (closed 4-walks) and the 4-cliques with a < b < c < d into
+``dv/tests/cases/ref_counts.txt``. The 4-cliques are counted as the sorted
+triangles among the higher neighbors of each vertex a, with one product of
+the upper-triangular adjacency restricted to those neighbors per vertex. The
 testbench compares the block's count and the reference model's count with
 that file. ``ref_counts.py --check`` recomputes the counts and fails when the
 committed file differs. The triangle test on the lane1 build runs that check
@@ -123,6 +135,10 @@ Property                                                 Checked by
 ======================================================== =========================================
 Tuples of a query, as a multiset                         tg_sb_check against the model
 Tuple order in ordered mode, and the first LIMIT tuples  tg_sb_check against the model
+Group records: key and count, each key once, reserved 0  tg_sb_check_groups against the model
+Group record order in ordered mode                       tg_sb_check_groups against the model
+Ordered output of an aborted query is a prefix           check_prefix in the ordered_ring_full test
+Count equals the tuples or records written               Completion record check
 Count, status, fault code, slot, desc_index              Completion record check
 Reserved record bytes zero, err_addr set on errors       Completion record check
 Lines written equal out_lines and ceil(4 nvars count/64) Completion record check and write monitor
@@ -152,40 +168,63 @@ Each test runs from a random start state of the block, with assertions on and
 on a fixed seed, and ends with ``TEST PASSED`` or fails with ``$error``. The
 tests are listed below.
 
-============ ============================================================================
-Test         Sequence
-============ ============================================================================
-regs         Access in the first cycle after reset, reset values, ID and build words,
-             read-only writes, byte strobes, SLVERR on unmapped addresses, abort of a
-             free slot, INVALIDATE, a small triangle count
-triangle     Ordered and a < b < c triangle counts against the model and SciPy, and with
-             ``+TUPLES`` both listings against the model through a wrapping ring
-cycle4       Closed 4-walk count against the model and SciPy, listing with ``+TUPLES``
-lane_reuse   A vertex list spanning many lines reused by sibling bindings two depths
-             down, several survivors per depth-1 block, sorted and unsorted triangles
-             and 4-cliques in tuple and count form
-corner       Empty lists, relations with N = 0 and with E = 0, the path R(x,y), S(y,z)
-             with N_S < N_R, a relation over N = 2^32 with root keys up to 0xFFFFFFFF,
-             and 0xFFFFFFFF as the last key of adjacent lists, in both forms
-desc_fault   One descriptor for each fault code 1 to 15, two with several faults,
-             grouped, ordered and LIMIT descriptors, and a valid query behind them
-abort        Abort of a running count query, abort of a query stalled on its full ring,
-             abort of a free slot, then a new query
-list_order   An unsorted list, a duplicate within a line and across a line boundary,
-             decreasing offsets, an offset above E and upper offset bits, each ending
-             its own query while a slowly consumed tuple query keeps streaming
-mem_error    SLVERR on neighbor lines, DECERR on offset lines, SLVERR on one output ring
-             line, beside a healthy query
-ring_full    A tuple query whose ring is never consumed beside a count query, which must
-             complete, then the stalled query resumes, then a two-line ring consumed slowly
-multi        Two or four mixed queries at once with a two-record completion ring
-reset        Reset in mid-traffic twice, a read or a write in the first cycle after it,
-             reset values, then a new query
-limit        Tuple queries with a LIMIT, refused with fault LIMIT in this release
-ordered      Ordered listings, refused with fault FORM in this release
-balance      Measurement of the lane busy fraction, see section 6 (targets list)
-seek_rate    Measurement of line reads per cycle, see section 6
-============ ============================================================================
+================== ============================================================================
+Test               Sequence
+================== ============================================================================
+regs               Access in the first cycle after reset, reset values, ID and build words,
+                   read-only writes, byte strobes, SLVERR on unmapped addresses, abort of a
+                   free slot, INVALIDATE, a small triangle count
+triangle           Ordered and a < b < c triangle counts against the model and SciPy, and with
+                   ``+TUPLES`` both listings against the model through a wrapping ring
+cycle4             Closed 4-walk count against the model and SciPy, listing with ``+TUPLES``
+lane_reuse         A vertex list spanning many lines reused by sibling bindings two depths
+                   down, several survivors per depth-1 block, sorted and unsorted triangles
+                   and 4-cliques in tuple and count form
+corner             Empty lists, relations with N = 0 and with E = 0, the path R(x,y), S(y,z)
+                   with N_S < N_R, a relation over N = 2^32 with root keys up to 0xFFFFFFFF,
+                   and 0xFFFFFFFF as the last key of adjacent lists, in both forms. Then two
+                   lists intersected where one ends in 0xFFFFFFFF and the other is exhausted
+                   below it, empty or also holds it, with both atom orders
+desc_fault         One descriptor for each fault code 1 to 15, two with several faults,
+                   form 3, and a valid query behind them
+abort              Abort of a running count query, abort of a query stalled on its full ring,
+                   abort of a free slot, then a new query
+list_order         An unsorted list, a duplicate within a line and across a line boundary,
+                   decreasing offsets, an offset above E and upper offset bits, each ending
+                   its own query while a slowly consumed tuple query keeps streaming
+mem_error          SLVERR on neighbor lines, DECERR on offset lines, SLVERR on one output ring
+                   line, beside a healthy query
+ring_full          A tuple query whose ring is never consumed beside a count query, which must
+                   complete, then the stalled query resumes, then a two-line ring consumed slowly
+multi              Two or four mixed queries at once with a two-record completion ring
+reset              Reset in mid-traffic twice, a read or a write in the first cycle after it,
+                   reset values, then a new query
+clique4            4-clique count (a < b < c < d) against the model and SciPy, and with
+                   ``+TUPLES`` the listing against both
+labels             Label bitmaps at the root, at depth 1 and at depth 2 of a triangle with
+                   gt, lt and ne masks, bitmaps that end below N and run past it with set
+                   bits beyond label_n, a 4-clique labelled at depths 1 and 3, a labelled
+                   path over a root range, an all-zero bitmap, and bitmaps over the whole
+                   key space that pass 0xFFFFFFFF, in both forms
+limit              LIMIT at 1, at a tuple that straddles two lines (6), at exactly the total,
+                   one above it and far above it, ordered and unordered, and LIMIT 100 on a
+                   two-line ring with a slow host
+ordered            Ordered sorted and unsorted triangles (one on a four-line ring with a slow
+                   host), ordered 4-cliques and ordered grouped triangles on a two-line ring
+                   with a slow host, all four at once
+ordered_ring_full  An ordered query whose two-line ring is not consumed, beside a count and an
+                   ordered listing started later, which must finish. The stalled query then
+                   resumes. An ordered query aborted on its full ring must leave a prefix of
+                   the order and free its slot for a new ordered query
+grouped            Grouped triangles (sorted and unsorted), 4-cliques and ordered 4-cycles,
+                   a root range, a range with no group, a grouped query with a limit (fault
+                   LIMIT), several at once with slow hosts on small rings
+grouped_hub        Grouped sorted triangles over root keys 0 and 1 of rmat_hub, ordered and
+                   unordered, so that the hub key's count is shared by split work
+forms4             Tuples, a count, grouped counts and ordered tuples in four slots at once
+balance            Measurement of the lane busy fraction, see section 6 (targets list)
+seek_rate          Measurement of line reads per cycle, see section 6
+================== ============================================================================
 
 The tests run on the builds below, small graphs on the large builds. The
 ``tests.list`` of the top level holds the exact lines.
@@ -193,11 +232,15 @@ The tests run on the builds below, small graphs on the large builds. The
 ========= ==================================================================================
 Build     Tests
 ========= ==================================================================================
-lane1     Every test except balance and seek_rate, and regs with ``+STRICT_RESET``
-lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset
-default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate
-ctx4      triangle, ordered, abort, multi, ring_full
-block4    triangle, cycle4, lane_reuse, corner
+lane1     Every test except balance, seek_rate, grouped_hub and forms4, and regs with
+          ``+STRICT_RESET``
+lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset, clique4, labels,
+          grouped
+default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
+          labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4
+ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
+          ordered_ring_full, grouped, limit
+block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped
 ========= ==================================================================================
 
 4 Design review coverage
@@ -213,12 +256,17 @@ Finding Top-level test
 1       lane_reuse on every build, the sorted triangle and 4-clique cases, against the
         model, and triangle against SciPy
 2       lane_reuse and triangle ``+TUPLES``, exact multiset check, BLOCK_IDS 16 and 4
-3       Not covered, because range splitting is not built. The multi-lane triangle
-        and cycle4 runs check exactly-once delivery across root chunks only
-4       ordered on ctx4 with a four-line ring and a slow host, with the watchdog, once
-        ordered mode is built. In this release it checks the refusal only
-5       Not covered while ordered mode and grouped form are refused
-6       ring_full on lane1, default and ctx4
+3       Not covered, because range splitting is not built. The multi-lane triangle,
+        cycle4 and clique4 runs check exactly-once delivery across root chunks only
+4       top_ctx4_ordered: ordered tuples and groups on ctx4 with small rings, slow
+        hosts and a 4,000,000-cycle watchdog, and top_ctx4_ordered_ring_full. Both
+        are known failures until ordered mode is on main
+5       Partly. top_default_grouped_hub shares the hub key's group between split work
+        in grouped and ordered grouped form, and top_default_forms4 runs ordered and
+        grouped queries beside others. Neither forces a donor to finish right after
+        a split, and both are known failures until the features are on main
+6       ring_full on lane1, default and ctx4, and ordered_ring_full (known failure
+        until ordered mode is on main)
 7       corner: the path query with N_S < N_R and both kinds of empty relation
 8       abort on ctx4 (LANES 1, CTX_PER_LANE 4), then a new query in the freed slot
 9       seek_rate on default, measured and reported
@@ -242,8 +290,6 @@ Split of a sub-line range        A directed 4-clique split inside one line (find
                                  random split storm with the exactly-once check
 Abort in a split storm           LANES 1, CTX_PER_LANE 4, abort while split items are queued,
                                  then a new query in the same slot (finding 8)
-Ordered head credits             Ordered tuples on ctx4 with a small window and a slow host,
-                                 under the watchdog (finding 4)
 ================================ ==============================================================
 
 5 Cover points
@@ -308,6 +354,16 @@ the reading given, and the affected checks are noted.
 * The check order for a plan that failed to read (READ, code 13) against the
   plan-based checks 6 to 8 is not given. The READ test uses an otherwise
   valid plan.
+* Once LIMIT is built, fault LIMIT (code 10) is read as a non-zero limit in
+  count or grouped form, because a limit applies to tuple form only. Form 3
+  and above fail check FORM. The ordered flag in count form is not given,
+  and no test sets it.
+* The datasheet does not say which tuples or records an aborted ordered query
+  has written. Because they are written in order, the testbench requires them
+  to be the first ones of the order.
+* The size of the reorder window is not given and cannot be set. The ordered
+  tests use each build's own window, so the ctx4 test relies on its small
+  rings and slow host to fill the window.
 
 8 Running
 =========
@@ -358,4 +414,13 @@ ring was consumed. The cause was the lane's idle count, which held a context
 that had just taken an item as idle for one cycle too long, so the dispatcher
 gave the stalled query the context that it keeps back for a later query. Both
 tests pass since the lane counts that context as busy from the next cycle,
-and no top-level test is listed as a known failure.
+and no top-level test was then listed as a known failure.
+
+The clique4, labels and corner tests ran in the simulator on lane1, lane2,
+default, ctx4 and block4 and passed, as did desc_fault on lane1. The limit,
+ordered, ordered_ring_full, grouped, grouped_hub and forms4 tests are listed
+as known failures, because the command unit still refuses grouped, ordered
+and LIMIT descriptors. In the runs of this release each of them failed only
+on those refusals (status DESC_FAULT with fault FORM, or fault LIMIT for a
+tuple query with a limit). Their expected values and the group and prefix
+checks of the scoreboard have therefore not met the block yet.
