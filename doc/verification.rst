@@ -354,10 +354,8 @@ the reading given, and the affected checks are noted.
 * The check order for a plan that failed to read (READ, code 13) against the
   plan-based checks 6 to 8 is not given. The READ test uses an otherwise
   valid plan.
-* Once LIMIT is built, fault LIMIT (code 10) is read as a non-zero limit in
-  count or grouped form, because a limit applies to tuple form only. Form 3
-  and above fail check FORM. The ordered flag in count form is not given,
-  and no test sets it.
+* Form 3 and above are read as failing check FORM once grouped form is
+  accepted. The ordered flag in count form is not given, and no test sets it.
 * The datasheet does not say which tuples or records an aborted ordered query
   has written. Because they are written in order, the testbench requires them
   to be the first ones of the order.
