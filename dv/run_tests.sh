@@ -24,6 +24,11 @@
 #
 # A test passes when the simulator exits 0 within TEST_TIMEOUT seconds (600)
 # and its log holds the line "TEST PASSED" and no error line.
+#
+# Every run of a test has a folder of its own, build/test/NAME/RUN, so that
+# runs at once never share one. RUN is TEST_RUN when it is set, else the start
+# time and the process number of the runner. build/test/NAME/last points to
+# the latest run.
 
 set -uo pipefail
 
@@ -32,6 +37,7 @@ out="$root/build/test"
 macros="$root/rtl/macros/macros.f"
 timeout_s=${TEST_TIMEOUT:-600}
 jobs=${TEST_JOBS:-$(nproc)}
+run=${TEST_RUN:-$(date -u +%Y%m%d-%H%M%S)-$$}
 error_re='^[%*]*[[:space:]]*(error|fatal)\b'
 
 die() {
@@ -41,15 +47,17 @@ die() {
 
 [[ -n ${SIM_TEST:-} ]] || die "SIM_TEST is not set; run through make test"
 [[ -f $macros ]] || die "missing $macros"
+[[ $run =~ ^[A-Za-z0-9_.-]+$ && $run != last ]] || die "bad run name '$run'"
 
 # ============================================================================
 # One test
 # ============================================================================
 run_one() {
   local name=$1 build=$2 top=$3 files=$4 seed=$5 dut=$6 args=$7
-  local dir="$out/$name" lists="" start rc reason=""
+  local dir="$out/$name/$run" lists="" start rc reason=""
   rm -rf "$dir"
   mkdir -p "$dir"
+  ln -sfn "$run" "$out/$name/last"
   [[ $build != - ]] && lists="-F $root/$build"
   lists="$lists -F $root/$files -F $macros"
   start=$(date +%s)
@@ -134,7 +142,7 @@ passed=0
 failed=0
 known_failed=()
 for name in "${names[@]}"; do
-  result=$(cat "$out/$name/result" 2>/dev/null || echo "FAIL 0 no result")
+  result=$(cat "$out/$name/$run/result" 2>/dev/null || echo "FAIL 0 no result")
   read -r verdict seconds reason <<<"$result"
   if [[ $verdict == PASS ]]; then
     passed=$((passed + 1))
@@ -143,10 +151,10 @@ for name in "${names[@]}"; do
     printf 'PASS   %-40s %5s s%s\n' "$name" "$seconds" "$note"
   elif ((known_of[$name])); then
     known_failed+=("$name")
-    printf 'KNOWN  %-40s %5s s  %s, see build/test/%s/sim.log\n' "$name" "$seconds" "$reason" "$name"
+    printf 'KNOWN  %-40s %5s s  %s, see build/test/%s/%s/sim.log\n' "$name" "$seconds" "$reason" "$name" "$run"
   else
     failed=$((failed + 1))
-    printf 'FAIL   %-40s %5s s  %s, see build/test/%s/sim.log\n' "$name" "$seconds" "$reason" "$name"
+    printf 'FAIL   %-40s %5s s  %s, see build/test/%s/%s/sim.log\n' "$name" "$seconds" "$reason" "$name" "$run"
   fi
 done
 if ((${#known_failed[@]} > 0)); then

@@ -55,8 +55,8 @@ while IFS=$'\t' read -r id kind file line old new test waiver; do
   fi
   mkdir -p "$copy/dv/mutant_only"
   echo "$entry" >"$copy/dv/mutant_only/tests.list"
-  (cd "$copy" && dv/run_tests.sh dv/mutant_only/tests.list >run.log 2>&1)
-  result=$(cat "$copy/build/test/$test/result" 2>/dev/null || echo "FAIL 0 no result")
+  (cd "$copy" && TEST_RUN=mutant dv/run_tests.sh dv/mutant_only/tests.list >run.log 2>&1)
+  result=$(cat "$copy/build/test/$test/mutant/result" 2>/dev/null || echo "FAIL 0 no result")
   if [[ $result == PASS* ]]; then
     if [[ -n ${waiver:-} ]]; then
       echo "MUTANT $id $file:$line: survived, waived ($waiver)"

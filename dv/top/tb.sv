@@ -1250,6 +1250,7 @@ module tb;
   function automatic void find_cases();
     string candidates[$] = '{
         "dv/tests/cases",
+        "../../../../dv/tests/cases",
         "../../../dv/tests/cases",
         "../../dv/tests/cases",
         "../dv/tests/cases"
