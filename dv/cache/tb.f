@@ -2,7 +2,5 @@
 -F ../../rtl/common/common.f
 -F ../../rtl/cache/cache.f
 -F ../common/chk.f
-../../rtl/cache/tg_cache_chk.sv
-../../rtl/cache/tg_cache_bank_chk.sv
-tg_cache_bind.sv
+-F chk.f
 tb_cache.sv

@@ -2,6 +2,5 @@
 -F ../../rtl/common/common.f
 -F ../common/chk.f
 -F ../../rtl/disp/disp.f
-../../rtl/disp/tg_disp_chk.sv
-tg_disp_bind.sv
+-F chk.f
 tb_disp.sv

@@ -2,6 +2,5 @@
 -F ../../rtl/common/common.f
 -F ../common/chk.f
 -F ../../rtl/out/out.f
-../../rtl/out/tg_out_chk.sv
-tg_out_bind.sv
+-F chk.f
 tb_out.sv

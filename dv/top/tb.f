@@ -4,6 +4,11 @@
 -F ../../rtl/cmd/cmd_chk.f
 -F ../../rtl/err/err_chk.f
 -F ../../rtl/regs/regs_chk.f
+-F ../../rtl/lane/lane_chk.f
+-F ../cache/chk.f
+-F ../mem/chk.f
+-F ../disp/chk.f
+-F ../out/chk.f
 tg_tb_axi_mem.sv
 tg_tb_axil_host.sv
 tg_tb_axi_chk.sv

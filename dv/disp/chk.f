@@ -1,0 +1,3 @@
+// Checkers of the dispatcher and their binds, for testbench file lists
+../../rtl/disp/tg_disp_chk.sv
+tg_disp_bind.sv

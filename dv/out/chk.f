@@ -1,0 +1,3 @@
+// Checkers of the output unit and their binds, for testbench file lists
+../../rtl/out/tg_out_chk.sv
+tg_out_bind.sv
