@@ -471,6 +471,67 @@ module tb;
         end
   end
 
+  // ==========================================================================
+  // Read bounds from the plans
+  // ==========================================================================
+  // Each submitted query may read the descriptor ring, its own plan lines,
+  // and the offset, neighbor and label arrays its plan names. The ranges are
+  // taken from the descriptor copy in the ring and from the plan in the image.
+  longint read_low  [MAX_QUERIES][$];
+  longint read_high [MAX_QUERIES][$];
+
+  function automatic void note_range(int index, longint low, longint bytes);
+    if (bytes <= 0) return;
+    read_low[index].push_back(low);
+    read_high[index].push_back(low + bytes);
+  endfunction
+
+  function automatic void note_reads(int index, longint desc);
+    longint plan  = tg_mem_read64(desc + 'h20);
+    int     lines = tg_mem_read32(desc + 'h04) >> 8 & 8'hFF;
+    int     nrel  = tg_mem_read32(desc + 'h04) & 8'hFF;
+    int     nvars = tg_mem_read32(desc) >> 24 & 8'hFF;
+    read_low[index].delete();
+    read_high[index].delete();
+    note_range(index, plan, 64 * lines);
+    for (int r = 0; r < nrel && r < RELATIONS; r++) begin
+      longint off_base = tg_mem_read64(plan + 32 * r + 'h00);
+      longint nbr_base = tg_mem_read64(plan + 32 * r + 'h08);
+      longint n        = tg_mem_read64(plan + 32 * r + 'h10);
+      longint e        = tg_mem_read64(plan + 32 * r + 'h18);
+      note_range(index, off_base, 8 * (n + 1));
+      note_range(index, nbr_base, 4 * e);
+    end
+    for (int v = 0; v < nvars && v < LEVELS; v++) begin
+      longint record = plan + 256 + 32 * v;
+      if ((tg_mem_read32(record + 'h08) & 1) != 0)
+        note_range(index, tg_mem_read64(record + 'h10), (tg_mem_read64(record + 'h18) + 7) / 8);
+    end
+  endfunction
+
+  function automatic bit line_readable(longint line);
+    if (line < desc_base + (longint'(64) << desc_log2) && line + 64 > desc_base) return 1;
+    for (int i = 0; i < query_count; i++) begin
+      if (!queries[i].submitted || queries[i].done) continue;
+      foreach (read_low[i][k]) if (line < read_high[i][k] && line + 64 > read_low[i][k]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit burst_readable(logic [ADDR_W-1:0] addr, logic [7:0] len);
+    for (int beat = 0; beat <= int'(len); beat++)
+    if (!line_readable(longint'(addr) + 64 * beat)) return 0;
+    return 1;
+  endfunction
+
+  for (genvar p = 0; p < READ_PORTS; p++) begin : g_read_bounds
+    a_read_inside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_arvalid[p] && m_axi_arready[p] |-> burst_readable(m_axi_araddr[p], m_axi_arlen[p]))
+    else $error("port %0d reads 0x%012x, %0d lines, outside the plans of the running queries",
+                p, m_axi_araddr[p], m_axi_arlen[p] + 1);
+  end
+
   function automatic void reset_layout();
     tg_mem_clear();
     tg_ref_reset();
@@ -806,6 +867,7 @@ module tb;
     for (int b = 0; b < 64; b += 8)
     tg_mem_write64(slot_addr + b, tg_mem_read64(queries[index].desc + b));
     queries[index].handle       = tg_ref_run(slot_addr, int'(queries[index].read_error));
+    note_reads(index, slot_addr);
     queries[index].desc_index   = desc_prod;
     queries[index].submitted    = 1;
     queries[index].cons_visible = 0;
@@ -823,14 +885,44 @@ module tb;
     end
   endtask
 
+  // Every tuple word taken from the ring, for the exactly-once check
+  int unsigned ring_words[MAX_QUERIES][$];
+
   task automatic take_lines(int index, longint upto);
     longint size = 64'(1) << queries[index].ring_log2;
     while (queries[index].cons < upto) begin
-      tg_sb_line(queries[index].handle,
-                 queries[index].ring_base + 64 * (queries[index].cons % size));
+      longint line = queries[index].ring_base + 64 * (queries[index].cons % size);
+      tg_sb_line(queries[index].handle, line);
+      for (int w = 0; w < 16; w++) ring_words[index].push_back(tg_mem_read32(line + 4 * w));
       queries[index].cons++;
     end
   endtask
+
+  // Each tuple the block counted must appear once in the ring, and the count
+  // must equal the complete tuples in the lines it wrote.
+  function automatic void check_once(int index, longint count, bit lines_lost);
+    int     nvars = queries[index].nvars;
+    longint written;
+    longint emitted;
+    bit     seen[string];
+    if (nvars == 0) return;
+    written = queries[index].ring_writes == 0 ? 0 :
+        64 * (queries[index].ring_writes - 1) + queries[index].last_strobe_bytes;
+    emitted = written / (4 * nvars);
+    if (!lines_lost && emitted != count)
+      fail($sformatf("query %0d: count %0d, but %0d tuples were emitted", index, count, emitted));
+    for (longint t = 0; t < count && (t + 1) * nvars <= ring_words[index].size(); t++) begin
+      string key = "";
+      for (int v = 0; v < nvars; v++)
+      key = {key, v == 0 ? "" : ", ", $sformatf("0x%08x", ring_words[index][t*nvars+v])};
+      if (seen.exists(key)) begin
+        fail($sformatf("query %0d: tuple (%s) emitted twice", index, key));
+        break;
+      end
+      seen[key] = 1;
+    end
+    ring_words[index].delete();
+  endfunction
 
   task automatic consume(int index);
     logic [31:0] state, produced;
@@ -1021,6 +1113,7 @@ module tb;
              bytes % 64
              ));
       take_lines(index, out_lines);
+      check_once(index, count, status == ST_WRITE_ERROR);
       if (status == ST_OK || status == ST_LIMIT || status == ST_ABORTED || status == ST_MEM_ERROR) begin
         int bad = tg_sb_check(
             handle,
@@ -1267,6 +1360,7 @@ module tb;
   endfunction
 
   `include "tg_tb_tests.svh"
+  `include "tg_tb_chk_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1303,6 +1397,7 @@ module tb;
       "ordered":    test_ordered();
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();
+      "line_disorder": test_line_disorder();
       default:      fail($sformatf("unknown test %s", test));
     endcase
 
