@@ -12,6 +12,10 @@ SIM      := poppy
 SIM_TEST  = $(SIM) sim --top "$$TOP" --seed "$$SEED" \
             --two-state=random:"$$SEED" --two-state-module "$$DUT"
 
+# The same, ended at the 50th error, for runs of deliberate checker bugs
+# whose broken block would otherwise report on every cycle up to the watchdog.
+SIM_TEST_SHORT = $(SIM_TEST) --stop-after-errors 50
+
 # ----------------------------------------------------------------------------
 # Synthesis tool, lint of the design and synthesis
 # ----------------------------------------------------------------------------
