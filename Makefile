@@ -187,6 +187,20 @@ mutants:
 mutants-ci:
 	@$(MAKE) --no-print-directory mutants MUTANTS="$(CI_MUTANTS)"
 
+# One deliberate test bug per checker, each of which that checker must catch
+# at the top level before any scoreboard check. CHECKER_BUGS may name rows.
+CHECKER_BUG_IDS = $(or $(CHECKER_BUGS),$(shell awk -F'\t' '/^C/ {print $$1}' dv/mutants/checker_bugs.tsv))
+
+checker-bugs:
+	@$(call need,$(SIM)); $(call need,$(VERILATOR))
+	@$(call have,dv/mutants/checker_bugs.tsv)
+	@mkdir -p build
+	@printf '%s\n' $(CHECKER_BUG_IDS) | \
+	  xargs -P 2 -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' MUTANT_TABLE=dv/mutants/checker_bugs.tsv \
+	    dv/mutants/run.sh | tee build/checker_bugs.log | grep '^MUTANT'
+	@! grep -qE 'SURVIVED|no kill|silent|time-out|is gone|does not build|not in any' \
+	  build/checker_bugs.log
+
 # ============================================================================
 # Protocol models, outside CI
 # ============================================================================

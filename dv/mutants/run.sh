@@ -3,24 +3,36 @@
 # run.sh : Apply each mutant to a copy and run its test
 # ============================================================================
 #
-# Usage: SIM_TEST='COMMAND' dv/mutants/run.sh [ID ...]
+# Usage: SIM_TEST='COMMAND' [MUTANT_TABLE=FILE] dv/mutants/run.sh [ID ...]
 #
-# Each row of mutants.tsv is applied to its own copy of the tree under
-# build/mutants/ID. The copy must still pass Verilator's lint without warnings
-# turned into errors, or the row is reported as not building. The mutant is
-# killed when its test fails inside the simulator, a cycle watchdog included.
-# A wall-clock time-out is no kill.
+# Each row of the table (mutants.tsv unless MUTANT_TABLE is set) is applied to
+# its own copy of the tree under build/mutants/ID. The copy must still pass
+# Verilator's lint without warnings turned into errors, or the row is
+# reported as not building. The mutant is killed when its test fails inside
+# the simulator, a cycle watchdog included. A wall-clock time-out is no kill.
+#
+# In checker_bugs.tsv the second column names a checker module instead of a
+# kind. Such a row is caught only when the first error line of the log comes
+# from a checker file (*_chk.sv) and the named checker's file is among the
+# error lines, so a failure found first by the scoreboard does not count.
+# Its last column holds arguments added to the test line, such as a short
+# cycle watchdog, because a broken block may otherwise run to the full limit.
 
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-table="$root/dv/mutants/mutants.tsv"
+table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 [[ -n ${SIM_TEST:-} ]] || { echo "run.sh: SIM_TEST is not set" >&2; exit 2; }
 [[ -f $table ]] || { echo "run.sh: missing $table" >&2; exit 2; }
 
 killed=0 survived=0 broken=0 waived=0
-while IFS=$'\t' read -r id kind file line old new test waiver; do
+while IFS=$'\t' read -r id kind file line old new test extra; do
   [[ $id == \#* || -z $id ]] && continue
   [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
+  # The last column is a waiver, or in a checker row more test arguments
+  checker="" waiver=${extra:-} args=""
+  if [[ $kind == tg_*_chk ]]; then
+    checker=$kind waiver="" args=${extra:-}
+  fi
   copy="$root/build/mutants/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -54,9 +66,26 @@ while IFS=$'\t' read -r id kind file line old new test waiver; do
     continue
   fi
   mkdir -p "$copy/dv/mutant_only"
-  echo "$entry" >"$copy/dv/mutant_only/tests.list"
+  echo "$entry $args" >"$copy/dv/mutant_only/tests.list"
   (cd "$copy" && TEST_RUN=mutant dv/run_tests.sh dv/mutant_only/tests.list >run.log 2>&1)
   result=$(cat "$copy/build/test/$test/mutant/result" 2>/dev/null || echo "FAIL 0 no result")
+  log="$copy/build/test/$test/mutant/sim.log"
+  if [[ -n $checker && $result != PASS* && $result != *"timed out"* ]]; then
+    first=$(grep -m 1 -E '^[%*]*[[:space:]]*(error|fatal)\b' -i "$log" 2>/dev/null)
+    if [[ $first != *_chk.sv:* ]]; then
+      echo "MUTANT $id $file:$line: no kill by a checker in $test, first error: ${first:-none}"
+      survived=$((survived + 1))
+      continue
+    fi
+    if ! grep -iE '^[%*]*[[:space:]]*(error|fatal)\b' "$log" | grep -q "/$checker.sv:"; then
+      echo "MUTANT $id $file:$line: $checker silent in $test, first error: $first"
+      survived=$((survived + 1))
+      continue
+    fi
+    echo "MUTANT $id $file:$line: caught by $checker in $test"
+    killed=$((killed + 1))
+    continue
+  fi
   if [[ $result == PASS* ]]; then
     if [[ -n ${waiver:-} ]]; then
       echo "MUTANT $id $file:$line: survived, waived ($waiver)"
