@@ -64,7 +64,8 @@ SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
 
-.PHONY: lint test elab synth model mutants mutants-ci lint-unit elab-unit clean
+.PHONY: lint test test-verilator elab synth model mutants mutants-ci checker-bugs clean
+.PHONY: lint-unit elab-unit
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
 .PHONY: $(addprefix synth-,$(SYNTH_ALL))
 
@@ -98,6 +99,17 @@ lint-unit:
 test:
 	@$(call need,$(SIM))
 	@SIM_TEST='$(SIM_TEST)' dv/run_tests.sh $(TEST_LISTS)
+
+# The same lists in Verilator with assertions on. Tests of one build share a
+# model under build/verilator, which the first of them compiles within its
+# own time limit. The tests in dv/verilator.skip are left out, with reasons.
+VERILATOR_TEST := $(CURDIR)/dv/scripts/verilator_test.sh "$$TOP" "$$SEED"
+
+test-verilator:
+	@$(call need,$(VERILATOR))
+	@$(call have,dv/verilator.skip)
+	@TEST_TIMEOUT=$${TEST_TIMEOUT:-3600} TEST_SKIP=dv/verilator.skip \
+	  SIM_TEST='$(VERILATOR_TEST)' dv/run_tests.sh $(TEST_LISTS)
 
 # ============================================================================
 # Elaboration by the synthesis tool's lint

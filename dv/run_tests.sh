@@ -25,6 +25,9 @@
 # A test passes when the simulator exits 0 within TEST_TIMEOUT seconds (600)
 # and its log holds the line "TEST PASSED" and no error line.
 #
+# TEST_SKIP may name a file of tests that this simulator cannot run, one a
+# line as NAME REASON. Those tests are left out and printed with their reason.
+#
 # Every run of a test has a folder of its own, build/test/NAME/RUN, so that
 # runs at once never share one. RUN is TEST_RUN when it is set, else the start
 # time and the process number of the runner. build/test/NAME/last points to
@@ -93,7 +96,18 @@ if (($# == 0)); then
   set -- dv/*/tests.list
 fi
 
+declare -A skip_reason
+if [[ -n ${TEST_SKIP:-} ]]; then
+  [[ -f $TEST_SKIP ]] || die "missing skip list $TEST_SKIP"
+  while read -r name reason || [[ -n $name ]]; do
+    [[ -z $name || $name == \#* ]] && continue
+    [[ -n $reason ]] || die "$TEST_SKIP: no reason given for $name"
+    skip_reason[$name]=$reason
+  done <"$TEST_SKIP"
+fi
+
 names=()
+skipped=()
 declare -A line_of known_of
 for list in "$@"; do
   [[ -f $list ]] || die "missing test list $list"
@@ -111,6 +125,11 @@ for list in "$@"; do
     name=${word[0]}
     [[ $name =~ ^[A-Za-z0-9_.-]+$ ]] || die "$list:$number: bad test name '$name'"
     [[ -z ${line_of[$name]+set} ]] || die "$list:$number: test $name listed twice"
+    if [[ -n ${skip_reason[$name]+set} ]]; then
+      skipped+=("$name")
+      line_of[$name]=skipped
+      continue
+    fi
     [[ ${word[1]} == - || -f ${word[1]} ]] || die "$list:$number: missing build list ${word[1]}"
     [[ -f ${word[3]} ]] || die "$list:$number: missing testbench list ${word[3]}"
     [[ ${word[4]} =~ ^[0-9]+$ ]] || die "$list:$number: seed '${word[4]}' is not a number"
@@ -119,7 +138,7 @@ for list in "$@"; do
     known_of[$name]=$known
   done <"$list"
 done
-((${#names[@]} > 0)) || die "no tests listed"
+((${#names[@]} + ${#skipped[@]} > 0)) || die "no tests listed"
 
 # ============================================================================
 # Parallel run
@@ -156,6 +175,9 @@ for name in "${names[@]}"; do
     failed=$((failed + 1))
     printf 'FAIL   %-40s %5s s  %s, see build/test/%s/%s/sim.log\n' "$name" "$seconds" "$reason" "$name" "$run"
   fi
+done
+for name in "${skipped[@]}"; do
+  printf 'SKIP   %-40s %s\n' "$name" "${skip_reason[$name]}"
 done
 if ((${#known_failed[@]} > 0)); then
   echo "Known failures: ${known_failed[*]}"
