@@ -46,3 +46,7 @@ SYNTH_REPORT = $(SYNTH) tools/synth_report.tcl $(1) $(2) $(3) $(4) $(5)
 # ----------------------------------------------------------------------------
 EQUIV    := eqcheck
 ROUTER   := laypnr
+
+# $(EQUIV_MUTANT) ID TOP proves the mutant row ID equal to the design after
+# reset, with TOP as the top of both sides.
+EQUIV_MUTANT = tools/mutant_equiv.sh
