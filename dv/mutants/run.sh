@@ -77,7 +77,8 @@ while IFS=$'\t' read -r id kind file line old new test extra; do
       survived=$((survived + 1))
       continue
     fi
-    if ! grep -iE '^[%*]*[[:space:]]*(error|fatal)\b' "$log" | grep -q "/$checker.sv:"; then
+    if ! awk -v file="/$checker.sv:" 'tolower($0) ~ /^[%*]*[[:space:]]*(error|fatal)/ && index($0, file) \
+        { found = 1 } END { exit !found }' "$log"; then
       echo "MUTANT $id $file:$line: $checker silent in $test, first error: $first"
       survived=$((survived + 1))
       continue
