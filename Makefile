@@ -64,8 +64,8 @@ SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
 
-.PHONY: lint test test-verilator elab synth model mutants mutants-ci checker-bugs clean
-.PHONY: lint-unit elab-unit
+.PHONY: lint test test-verilator elab synth model mutants mutants-ci mutants-equiv checker-bugs
+.PHONY: clean lint-unit elab-unit
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
 .PHONY: $(addprefix synth-,$(SYNTH_ALL))
 
@@ -177,10 +177,10 @@ synth: $(addprefix synth-,$(SYNTH_TOPS))
 # ============================================================================
 # MUTANTS may name some rows by ID, else every row runs.
 # CI runs every row that a test kills or that is waived, so that each stays
-# killed. The survivors (M06, M10, M27, M31) run only by hand, and the
+# killed. The survivors (M06, M27, M31) run only by hand, and the
 # known-issues list names them until a test kills them.
-CI_MUTANTS := M01 M03 M04 M05 M07 M09 M11 M12 M13 M14 M15 M17 M18 M19 M21 \
-              M23 M25 M26 M28 M29 M30 M32 M33 M34 M35
+CI_MUTANTS := M01 M03 M04 M05 M07 M09 M10 M11 M12 M13 M14 M15 M17 M18 M19 \
+              M21 M23 M25 M26 M28 M29 M30 M32 M33 M34 M35
 
 MUTANT_IDS = $(or $(MUTANTS),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
 
@@ -198,6 +198,15 @@ mutants:
 
 mutants-ci:
 	@$(MAKE) --no-print-directory mutants MUTANTS="$(CI_MUTANTS)"
+
+# Waived rows that no test can kill are proved equal to the design after
+# reset, each as ID:TOP with the unit that holds its line and what drives it.
+EQUIV_MUTANTS := M10:tg_cache_bank
+
+mutants-equiv:
+	@$(call need,$(SYNTH)); $(call need,$(EQUIV))
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@for m in $(EQUIV_MUTANTS); do $(EQUIV_MUTANT) $${m%%:*} $${m#*:} || exit 1; done
 
 # One deliberate test bug per checker, each of which that checker must catch
 # at the top level before any scoreboard check. CHECKER_BUGS may name rows.
