@@ -513,7 +513,8 @@ module tb;
     if (line < desc_base + (longint'(64) << desc_log2) && line + 64 > desc_base) return 1;
     for (int i = 0; i < query_count; i++) begin
       if (!queries[i].submitted || queries[i].done) continue;
-      foreach (read_low[i][k]) if (line < read_high[i][k] && line + 64 > read_low[i][k]) return 1;
+      for (int k = 0; k < read_low[i].size(); k++)
+      if (line < read_high[i][k] && line + 64 > read_low[i][k]) return 1;
     end
     return 0;
   endfunction
