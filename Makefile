@@ -64,7 +64,8 @@ SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
 
-.PHONY: lint test elab synth model mutants mutants-ci lint-unit elab-unit clean
+.PHONY: lint test test-verilator elab synth model mutants mutants-ci mutants-equiv checker-bugs
+.PHONY: clean lint-unit elab-unit
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
 .PHONY: $(addprefix synth-,$(SYNTH_ALL))
 
@@ -98,6 +99,17 @@ lint-unit:
 test:
 	@$(call need,$(SIM))
 	@SIM_TEST='$(SIM_TEST)' dv/run_tests.sh $(TEST_LISTS)
+
+# The same lists in Verilator with assertions on. Tests of one build share a
+# model under build/verilator, which the first of them compiles within its
+# own time limit. The tests in dv/verilator.skip are left out, with reasons.
+VERILATOR_TEST := $(CURDIR)/dv/scripts/verilator_test.sh "$$TOP" "$$SEED"
+
+test-verilator:
+	@$(call need,$(VERILATOR))
+	@$(call have,dv/verilator.skip)
+	@TEST_TIMEOUT=$${TEST_TIMEOUT:-3600} TEST_SKIP=dv/verilator.skip \
+	  SIM_TEST='$(VERILATOR_TEST)' dv/run_tests.sh $(TEST_LISTS)
 
 # ============================================================================
 # Elaboration by the synthesis tool's lint
@@ -165,10 +177,10 @@ synth: $(addprefix synth-,$(SYNTH_TOPS))
 # ============================================================================
 # MUTANTS may name some rows by ID, else every row runs.
 # CI runs every row that a test kills or that is waived, so that each stays
-# killed. The survivors (M06, M10, M27, M31, M32) run only by hand, and the
+# killed. The survivors (M06, M27, M31) run only by hand, and the
 # known-issues list names them until a test kills them.
-CI_MUTANTS := M01 M03 M04 M05 M07 M09 M11 M12 M13 M14 M15 M17 M18 M19 M21 \
-              M23 M25 M26 M28 M29 M30 M33 M34 M35
+CI_MUTANTS := M01 M03 M04 M05 M07 M09 M10 M11 M12 M13 M14 M15 M17 M18 M19 \
+              M21 M23 M25 M26 M28 M29 M30 M32 M33 M34 M35
 
 MUTANT_IDS = $(or $(MUTANTS),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
 
@@ -186,6 +198,29 @@ mutants:
 
 mutants-ci:
 	@$(MAKE) --no-print-directory mutants MUTANTS="$(CI_MUTANTS)"
+
+# Waived rows that no test can kill are proved equal to the design after
+# reset, each as ID:TOP with the unit that holds its line and what drives it.
+EQUIV_MUTANTS := M10:tg_cache_bank
+
+mutants-equiv:
+	@$(call need,$(SYNTH)); $(call need,$(EQUIV))
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@for m in $(EQUIV_MUTANTS); do $(EQUIV_MUTANT) $${m%%:*} $${m#*:} || exit 1; done
+
+# One deliberate test bug per checker, each of which that checker must catch
+# at the top level before any scoreboard check. CHECKER_BUGS may name rows.
+CHECKER_BUG_IDS = $(or $(CHECKER_BUGS),$(shell awk -F'\t' '/^C/ {print $$1}' dv/mutants/checker_bugs.tsv))
+
+checker-bugs:
+	@$(call need,$(SIM)); $(call need,$(VERILATOR))
+	@$(call have,dv/mutants/checker_bugs.tsv)
+	@mkdir -p build
+	@printf '%s\n' $(CHECKER_BUG_IDS) | \
+	  xargs -P 2 -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' MUTANT_TABLE=dv/mutants/checker_bugs.tsv \
+	    dv/mutants/run.sh | tee build/checker_bugs.log | grep '^MUTANT'
+	@! grep -qE 'SURVIVED|no kill|silent|time-out|is gone|does not build|not in any' \
+	  build/checker_bugs.log
 
 # ============================================================================
 # Protocol models, outside CI
