@@ -83,8 +83,9 @@ yet and what is needed.
        between split work in grouped and ordered grouped form, and
        top_default_forms4 runs ordered and grouped queries beside others,
        each listed as a known failure until the features are built. A donor
-       that finishes right after a split is not forced, and the split and
-       ordered-commit protocol model is not written.
+       that finishes right after a split is not forced. The split protocol
+       model (``make model``) holds the rule, and with the registration
+       carried apart from the donor's later results it finds the case.
    * - 6
      - Query 0's ring is full and its contexts stall at their first result.
        tg_disp keeps handing it chunks until it holds all 256 contexts, and
