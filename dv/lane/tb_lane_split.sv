@@ -597,6 +597,139 @@ module tb_lane_split #(
     end
   end
 
+  // ==========================================================================
+  // One long list: vertex 0 with LEN neighbors, every third key
+  // ==========================================================================
+  localparam int LEN = 400;
+
+  task automatic long_list();
+    mem.delete();
+    nbr.delete();
+    for (int i = 0; i < LEN; i++) nbr.push_back(3 * i);
+    poke32(OFF_BASE, 0);
+    poke32(OFF_BASE + 4, 0);
+    poke32(OFF_BASE + 8, LEN);
+    poke32(OFF_BASE + 12, 0);
+    foreach (nbr[p]) poke32(NBR_BASE + 4 * p, nbr[p]);
+  endtask
+
+  function automatic void path_plan(output var_t vrec[LEVELS]);
+    foreach (vrec[v]) vrec[v] = '0;
+    vrec[1].natoms        = 1;
+    vrec[1].atoms[0].rel  = 0;
+    vrec[1].atoms[0].src  = 0;
+  endfunction
+
+  task automatic wait_quiet(string name);
+    int waited;
+    waited = 0;
+    while (!(quiet[0][0] && quiet[1][0] && !work[0].busy && !work[1].busy) && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 100000) begin
+      $error("%s: lanes not quiet", name);
+      errors++;
+    end
+  endtask
+
+  // A split of the long list, with a duplicate key placed across the boundary
+  // once the donor has decided where it splits.
+  task automatic boundary_case(string name, bit duplicate, bit do_split);
+    var_t  vrec[LEVELS];
+    work_t item;
+    bit    accepted;
+    long_list();
+    path_plan(vrec);
+    load_plan(FORM_COUNT, 2, vrec, '{graph_rel(1)});
+    ctl.active[0] = 1'b1;
+    start_counts();
+    finishes   = 0;
+    registered = 0;
+    next_chunk = 1;
+    item       = '0;
+    item.epoch = ctl.epoch[0];
+    item.hi    = 1;
+    send_item(0, item);
+    accepted = 1'b0;
+    if (duplicate && !do_split) poke32(NBR_BASE + 4 * 208, peek32(NBR_BASE + 4 * 207));
+    if (do_split) begin
+      repeat (150) @(posedge clk);
+      fork
+        ask_split(0, 1, accepted);
+        if (duplicate) begin
+          while (g_lane[0].dut.u_split.state != 3'd4 && !split[0].rep_valid) @(posedge clk);
+          if (!split[0].rep_valid) begin
+            longint mid;
+            mid = g_lane[0].dut.u_split.hand.start;
+            poke32(NBR_BASE + 4 * mid, peek32(NBR_BASE + 4 * (mid - 1)));
+            $display("%s: split at position %0d, key %0d placed twice", name, mid,
+                     peek32(NBR_BASE + 4 * mid));
+          end
+        end
+      join
+      if (!accepted) begin
+        $error("%s: split refused", name);
+        errors++;
+      end
+    end
+    if (duplicate) begin
+      wait_quiet(name);
+      if (events.size() != 1 || events[0].code != ST_LIST_ORDER) begin
+        $error("%s: %0d events, expected one LIST_ORDER", name, events.size());
+        errors++;
+      end
+    end else begin
+      while (finishes < 1 + splits_taken) @(posedge clk);
+      $display("%s: count %0d, expected %0d, forms %0d %0d %0d", name, got_count, LEN,
+               split_forms[0], split_forms[1], split_forms[2]);
+      if (got_count != LEN || (do_split && split_forms[HAND_HALF] != 1)) begin
+        $error("%s: wrong count or no half split", name);
+        errors++;
+      end
+      wait_quiet(name);
+    end
+    end_query();
+  endtask
+
+  // A context whose lists hold one key each is on its last key at every depth.
+  task automatic last_key_case();
+    var_t  vrec[LEVELS];
+    work_t item;
+    bit    accepted;
+    mem.delete();
+    nbr.delete();
+    nbr.push_back(5);
+    poke32(OFF_BASE, 0);
+    poke32(OFF_BASE + 8, 1);
+    poke32(NBR_BASE, 5);
+    path_plan(vrec);
+    load_plan(FORM_TUPLES, 2, vrec, '{graph_rel(1)});
+    ctl.active[0] = 1'b1;
+    start_counts();
+    finishes   = 0;
+    next_chunk = 1;
+    item       = '0;
+    item.epoch = ctl.epoch[0];
+    item.hi    = 1;
+    fork
+      send_item(0, item);
+      begin
+        repeat (8) @(posedge clk);
+        ask_split(0, 1, accepted);
+      end
+    join
+    while (finishes < 1) @(posedge clk);
+    if (accepted || splits_refused != 1 || !tuples.exists("0,5") || tuples.size() != 1) begin
+      $error("last key: split accepted %0b, %0d tuples", accepted, tuples.size());
+      errors++;
+    end else begin
+      $display("last key: split refused, tuple 0,5 found once");
+    end
+    wait_quiet("last key");
+    end_query();
+  endtask
+
   initial begin
     rst_n     = 1'b0;
     cycle     = 0;
@@ -632,6 +765,11 @@ module tb_lane_split #(
     clique_case("4-clique count", 4, FORM_COUNT, 1);
     clique_case("4-clique tuples", 4, FORM_TUPLES, 3);
     clique_case("4-clique groups", 4, FORM_GROUPED, 1);
+
+    last_key_case();
+    boundary_case("long list", 1'b0, 1'b1);
+    boundary_case("duplicate without a split", 1'b1, 1'b0);
+    boundary_case("duplicate at a split boundary", 1'b1, 1'b1);
 
     if (errors == 0) $display("TEST PASSED");
     $finish;

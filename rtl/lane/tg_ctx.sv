@@ -105,6 +105,7 @@ module tg_ctx
   logic [CTX_PER_LANE-1:0]               mem_ready;
   logic [CTX_PER_LANE-1:0]               loc_ready;
   logic [CTX_PER_LANE-1:0]               quiescent;
+  logic [CTX_PER_LANE-1:0]               fresh;
 
   assign res_space = (reserved < RESV_W'(RES_QUEUE));
 
@@ -133,7 +134,12 @@ module tg_ctx
       logic picked;
       credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH) || (op[c] == OP_GROUP);
       picked = i1_take && (i1_ctx == CTX_W'(c));
-      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked;
+      // A donor waiting for its split operation issues no line, or the
+      // split would rarely find it between operations.
+      fresh[c] = (issued[c] == 2'b00) && (got[c] == 2'b00)
+              && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
+      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
+                  && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
                   && (!credit_op || ((credit[query[c]] != '0) && res_space));
       quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked;
@@ -221,8 +227,7 @@ module tg_ctx
   assign beat_head = hand_head_t'(beat_in.body);
 
   assign donor_ready = (state[inj_ctx] == CTX_RUN) && !in_pipe[inj_ctx] && !killed[inj_ctx]
-                    && (issued[inj_ctx] == 2'b00) && (got[inj_ctx] == 2'b00)
-                    && (local_rdy[inj_ctx] || (need[inj_ctx] != 2'b00))
+                    && fresh[inj_ctx]
                     && !(i1_take && (i1_ctx == inj_ctx))
                     && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space;
   assign inj_go = inj_valid && slot_free && !start_keep && !beat_keep

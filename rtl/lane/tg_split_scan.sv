@@ -67,7 +67,8 @@ module tg_split_scan
   // P2: first position beyond the current block
   // ==========================================================================
   // With the next driver block still to be loaded, that block counts as the
-  // current one and stays with the donor.
+  // current one and stays with the donor. A recipient still to read the key
+  // before its range is in the same state.
   logic                              s3_scan;
   logic [LEVEL_W-1:0]                s3_cur;
   op_e                               s3_pend;
@@ -77,7 +78,7 @@ module tg_split_scan
   logic [ LEVELS-1:0][BLOCK_IDS-1:0] s3_mask;
   logic                              s2_advance;
 
-  assign s2_advance = (s2_pend == OP_LOAD) || (s2_pend == OP_ROOT);
+  assign s2_advance = (s2_pend == OP_LOAD) || (s2_pend == OP_ROOT) || (s2_pend == OP_PRIOR);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -88,7 +88,8 @@ module tg_step_hand
         w.split_done   = 1'b1;
         w.split_ok     = (scan_work != '0) && !blocked;
         w.hand.depth   = sd;
-        w.hand.advance = ((p5.pend == OP_LOAD) || (p5.pend == OP_ROOT)) && (sd == d);
+        w.hand.advance = ((p5.pend == OP_LOAD) || (p5.pend == OP_ROOT) || (p5.pend == OP_PRIOR))
+                      && (sd == d);
         w.hand.stop    = scan_stop[sd];
         w.hand.mask    = scan_mask[sd];
         if (!scan_drive[sd]) begin
@@ -125,6 +126,11 @@ module tg_step_hand
               it.end_pos    = hand.stop;
               it.last_valid = 1'b0;
               if (d == '0) it.first_pos = hand.start;
+            end
+            // Between a compare and its gallop the last key already belongs to
+            // the compared block, ahead of the position, so it is not handed on.
+            if ((d == hand.depth) && (p5.pend == OP_SEEK) && (ATOM_W'(p5.sub) == p5_sc.atom)) begin
+              it.last_valid = 1'b0;
             end
             beat_out.body = BEAT_BODY_W'(it);
           end
