@@ -89,8 +89,9 @@ with *(not built)*. The table below gives the state of each feature.
      - Built
      - Section 12
    * - Range splitting of busy contexts
-     - Not built
-     - Section 9.2. Work items carry only a root key range.
+     - Built in the lane
+     - Section 9.2. The lane gives and takes splits. The dispatcher and
+       the output unit do not request or register them yet.
    * - Leaf merge stream engine
      - Not built
      - Section 7.4. tg_mem builds the stream buffers and prefetch, but no
@@ -556,8 +557,8 @@ is drained when its cursor is used up and no chunk is live. Every slot
 carries an epoch that changes when the slot is reused, and every unit drops
 an arrival whose epoch is not current.
 
-9.2 Range splitting *(not built)*
----------------------------------
+9.2 Range splitting *(built in the lane only)*
+----------------------------------------------
 
 Once a query's root range is used up, an idle lane's request for work is
 answered with a split of a busy context. tg_disp reserves the target context,

@@ -332,6 +332,11 @@ BIND       0      Next survivor bound. A key at or above a relation's N rejects 
 OPEN       1-2    Two offsets of one opened list written into the later frame. An empty list rejects the binding
 EMIT       0      Result block of a leaf, against a credit
 FINISH     0      RES_FINISH of the chunk, against a credit. The context turns idle
+GROUP      0      RES_GROUP of the root key being left, in grouped form, against a credit
+SPLIT      0      Donor: reads the frames of every depth and chooses the hand-over, no frame write
+SEND       0      Donor: one hand-over beat from one frame. The head beat also cuts the donor's frame
+FILL       0      Recipient: one hand-over beat written into one frame
+PRIOR      1      Recipient: the key just before the handed driver range becomes the driver's last key
 ========== ====== ===================================================================
 
 8 Search sequence
@@ -377,6 +382,11 @@ OPEN       list empty                                    BIND
 OPEN       more lists                                    OPEN of the next list
 OPEN       last list                                     ENTER of the next depth
 EMIT       always                                        advance
+GROUP      always                                        BIND at the root
+FILL       head beat, survivors handed over              BIND
+FILL       head beat, root range handed over             ROOT
+FILL       head beat, driver positions handed over       PRIOR
+PRIOR      always                                        LOAD
 ========== ============================================= ==========================
 
 "Next atom" moves to the next atom other than the driver and issues ISECT, or
@@ -385,7 +395,10 @@ done" issues LABEL when the variable has a label bitmap and a candidate
 survives, and is otherwise "block done". "Block done" is advance when nothing
 survives, BIND above the last depth, a count update and advance in count form,
 and EMIT in tuple form. "Advance" is ROOT or LOAD while the driver has keys
-left, FINISH at the root, and BIND at the depth above otherwise.
+left, FINISH at the root, and BIND at the depth above otherwise. In grouped
+form the step from depth 1 to the root goes through GROUP first. SPLIT, SEND
+and the FILL beats before the head leave the pending operation of the context
+unchanged.
 
 9 Frame, scratch and summary
 ============================
@@ -436,8 +449,18 @@ got              Per half: returned and kept in the pair buffer
 memerr           A returned half carried a memory error
 local_rdy        A local operation waits for the scheduler
 in_pipe          An operation is in the local slot or the step pipeline
-count            64-bit count of the chunk, in two 32-bit halves
+count            64-bit count of the chunk, in two 32-bit halves. In grouped form, the count under the current root key
+held             The context is a donor between its SPLIT and the end of its hand-over
+filling          The context is a recipient still taking hand-over beats
+group            A shared root key: valid, group slot, and whether this context held it first
+more, log        Per depth: work beyond the current key, and log2 of the driver positions left (1 for survivors)
 ================ ===============================================================
+
+The per-depth work bits and logs are updated two cycles after every frame
+write from the written frame. A write at depth d clears the bits of the
+deeper depths, except for the head beat of a donor, which cuts a shallower
+frame. The summary is a hint for the donor choice. The SPLIT operation decides
+from the frames themselves.
 
 A context is quiescent when nothing is in the pipeline and no half is
 outstanding at the cache. Only a quiescent context can be stopped or reused,
@@ -452,13 +475,21 @@ for each ``credit_valid`` pulse. EMIT and FINISH are picked only when their
 query has a credit and the result queue (RES_QUEUE = 4 entries) has a free
 entry. Both are taken when the operation is picked, so write-back never waits.
 
+RES_SPLIT takes no credit. Its queue entry is reserved when SPLIT is picked,
+and a refused split gives the entry back. A GROUP with a zero count for a key
+that is not shared sends nothing and returns its credit at once.
+
 In tuple form a leaf block leaves as one RES_BLOCK with ``depth`` = nvars-1,
 ``prefix[i]`` the key of variable i, the candidate keys and the survivor mask.
 In count form no block leaves, and the count of the chunk travels in its
 RES_FINISH. Every chunk ends with exactly one RES_FINISH after all its other
 messages, because a context sends its messages in order through one queue.
-The grouped form is not built in this release, and a query in that form runs
-as tuple form.
+In grouped form the leaves count as in count form, and a context sends
+RES_GROUP with ``prefix[0]`` = root key and the count under it when it leaves
+that root key. The message is sent when the count is non-zero or the key is
+shared, with ``group_valid``, ``group`` and ``group_first`` from the context's
+summary. The count is then cleared. A grouped query with one variable sends
+no RES_GROUP, because the root is its leaf.
 
 11 Kill, epochs and errors
 ==========================
@@ -495,6 +526,88 @@ each probed line against the last key below the origin. A key at or above a
 relation's N is not an error. A RSP_RETRY response sets the half to be issued
 again, and nothing else changes.
 
+11.1 Range splitting
+--------------------
+
+The split unit (tg_lane_split) takes one request at a time on the lane's
+tg_split_if. It advertises per query ``splittable`` and ``work_left`` from the
+context summaries in two registered stages (a per-context select of the
+shallowest depth with work, then a 32-way pick of the context with the largest
+log). A request is refused at once when the query has no splittable context,
+is killed or inactive, or its epoch is not current. Otherwise the unit waits
+until the chosen donor is between operations, with no line issued and none
+returned, holding it out of the line pick meanwhile, and puts SPLIT into the
+local slot. The donor is then held out of both pickers with its pending
+operation kept aside.
+
+SPLIT reads every frame at once. Its scan (tg_split_scan) finds per depth the
+first driver position beyond the current block and the span up to the end of
+the driver's range, one stage each for the increment, the 40-bit subtract and
+the halving add. At the root the positions are keys and the end is the upper
+bound. When the pending operation loads the next driver block (LOAD, ROOT or
+PRIOR), that block counts as the current one and stays with the donor. The
+split depth is the shallowest depth, at or above the current one, with
+driver positions beyond the current block or, above the current depth or
+with a pending BIND, resolved survivors left. The forms are listed below.
+
+====== ============================================================ ==========================================
+Form   Condition at the split depth                                  Handed over
+====== ============================================================ ==========================================
+HALF   driver positions beyond the current block span 32 or more     upper half, from a line boundary
+REST   driver positions left, spanning less                          every driver position beyond the current block
+SURV   no driver positions left, survivors left                      the survivors, as candidate keys and mask
+====== ============================================================ ==========================================
+
+The split is refused when no depth has work, and when the split depth is the
+current one while its driver gallops (SEEK of the driver), because the gallop
+holds probes of the old range. A split below the root in grouped form shares
+the donor's root key, with the donor's group slot if it has one, else the
+reserved one (``group_used``). With neither, the split is refused.
+
+An accepted SPLIT pushes RES_SPLIT (new chunk and group fields) behind the
+donor's earlier messages. After ``reg_ack`` the unit puts one SEND per beat
+into the local slot. SEND reads frames only, so the sends can follow each
+other in consecutive cycles, and every send in flight holds an entry of the
+four-entry beat queue. The head beat is the last, and its SEND also writes the
+cut into the donor's frame at the split depth: the driver's end (at the root
+the upper bound) becomes the start of the handed range, REST without a
+pending load sets the driver done, and SURV clears the mask. The reply
+(accepted) and the release of the donor follow the last beat. When the query
+is killed or its epoch changes before ``reg_ack``, the reply is refused and no
+beat is sent. A held donor is not stopped by a kill until it is released.
+
+A split item (``split`` = 1) takes an idle context without the local slot.
+Its beats go through the slot as FILL operations, one in flight, because a
+fill rewrites part of a frame. The head beat sets the next operation. A driver
+range below the root first reads the key just before its start with PRIOR and
+keeps it as the driver's last key, so that the first LOAD checks the order
+across the boundary. No work item is taken while beats are expected. Beats of
+a dropped item, and beats that arrive after the recipient was killed, are
+taken and dropped.
+
+11.2 Hand-over beats
+--------------------
+
+A beat is 256 bits. The top 2 bits are the kind, then 3 bits of depth and 2
+bits of atom, and the remaining 249 bits are the body, packed from bit 0. The
+beats of one hand-over are sent in the order of the table below.
+
+====== =========================== =====================================================================
+Kind   Sent for                    Body
+====== =========================== =====================================================================
+KEY    each depth above the split  Bound key. The recipient's frame holds only the key and is done
+ITER   the split depth, every atom Iterator (begin, end, position, last key and its valid bit). The driver carries the handed range with no last key
+ITER   deeper depths               Begin and end of each atom whose list comes from a depth above the split
+CAND   SURV only, per 7 slots      Slot base (SLOT_W+1 bits) and 7 candidate keys
+HEAD   always, last                Form, driver, lower and upper bound, key of the split depth, position before the handed range (40 bits), handed mask, group valid and group
+====== =========================== =====================================================================
+
+The head layout from bit 0 up is: group (3), group valid (1), mask
+(BLOCK_IDS), prior position (40), key (32), upper bound (33), lower bound
+(33), driver (2), form (2). An atom whose compare has started and whose
+gallop is pending hands on no last key, because its last key already belongs
+to the compared block.
+
 12 Assertions
 =============
 
@@ -517,6 +630,15 @@ a_key_rises           Bound keys rise within one entry of a depth
 a_never_backward      A seek never returns a position below the iterator
 a_next_pair           A paired probe is ordered
 a_binary_span         A binary search step has a span of two or more
+a_split_one           At most one donor context of the lane is held
+a_split_answer        A split reply follows a request
+a_split_one_request   No request is taken before the last one is answered
+a_split_idle_answered The split unit returns to idle only with the reply
+a_split_register      RES_SPLIT is pushed only at the split decision
+a_split_send_after_ack No send operation before ``reg_ack``
+a_split_beat_after_ack No hand-over beat is offered outside the hand-over
+a_split_beat_hold     A hand-over beat is held until it is taken
+a_fill_beats          A work beat is taken only after a split item
 ===================== ========================================================
 
 13 Timing
@@ -561,10 +683,12 @@ local operation and the credit select into the credit counters of tg_ctx.
 14 Limits of this release
 =========================
 
-The merge stream engine, splitting, ordered mode and the grouped form are not
-built. The frame already holds what a split hands over (driver position of
-the block, resolved survivors, every opened list with its position), and the
-operation set leaves room for a split operation and a stream hand-off.
+The merge stream engine and ordered mode are not built. Splitting and the
+grouped form are built in the lane and tested with a two-lane testbench
+(``lane_split`` in dv/lane/tests.list), which plays the dispatcher and the
+output unit. No top-level test splits yet, because the dispatcher and the
+output unit do not drive requests and acknowledges. The timing figures of
+section 13 predate the split unit, and no synthesis has been run on it.
 
 A seek ends with the position found, and the block at that position is read
 again by the following ISECT or LOAD, normally as a cache hit. That read is

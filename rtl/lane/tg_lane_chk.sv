@@ -48,6 +48,18 @@ module tg_lane_chk
     input logic [  CTX_W-1:0] wr_ctx,
     input logic [  KEY_W-1:0] wr_key,
 
+    // splits
+    input logic [CTX_PER_LANE-1:0] held,
+    input logic [             2:0] split_state,
+    input logic                    split_req_take,
+    input logic                    split_rep,
+    input logic                    split_push,
+    input logic                    split_beat_valid,
+    input logic                    split_beat_ready,
+    input logic                    send_go,
+    input logic                    work_beat_take,
+    input logic                    fill_busy,
+
     // ports
     input logic      req_valid,
     input logic      req_ready,
@@ -163,5 +175,68 @@ module tg_lane_chk
       |-> (wr_key > prior[wr_ctx][p5_depth])
   )
   else $error("bound key did not rise within one entry of a depth");
+
+  // ==========================================================================
+  // Splits
+  // ==========================================================================
+  // The split unit states are numbered as in tg_lane_split.
+  localparam logic [2:0] SP_IDLE = 3'd0;
+  localparam logic [2:0] SP_DECIDE = 3'd3;
+  localparam logic [2:0] SP_SEND = 3'd5;
+  localparam logic [2:0] SP_DRAIN = 3'd6;
+
+  logic asked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      asked <= 1'b0;
+    end else if (split_req_take) begin
+      asked <= 1'b1;
+    end else if (split_rep) begin
+      asked <= 1'b0;
+    end
+  end
+
+  a_split_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held))
+  else $error("more than one donor context held for a split");
+
+  a_split_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) split_rep |-> asked && !split_req_take)
+  else $error("split reply without a request");
+
+  a_split_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) split_req_take |-> !asked)
+  else $error("split request taken before the last one was answered");
+
+  a_split_register :
+  assert property (@(posedge clk) disable iff (!rst_n) split_push |-> (split_state == SP_DECIDE))
+  else $error("split registration outside the split decision");
+
+  a_split_send_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) send_go |-> (split_state == SP_SEND))
+  else $error("hand-over beat built before the registration was acknowledged");
+
+  a_split_beat_after_ack :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    split_beat_valid |-> (split_state == SP_SEND) || (split_state == SP_DRAIN)
+  )
+  else $error("hand-over beat offered outside the hand-over");
+
+  a_split_beat_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    split_beat_valid && !split_beat_ready |=> split_beat_valid
+  )
+  else $error("hand-over beat withdrawn before it was taken");
+
+  a_split_idle_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) (split_state == SP_IDLE) |-> !asked || split_rep)
+  else $error("split request dropped without a reply");
+
+  a_fill_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) work_beat_take |-> fill_busy)
+  else $error("hand-over beat taken with no split item");
 
 endmodule

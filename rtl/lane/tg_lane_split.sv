@@ -232,7 +232,16 @@ module tg_lane_split
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     donor_live;
 
+  logic req_take;
+  logic rep_fire;
+  logic beat_valid;
+  logic beat_ready;
+
   assign split.req_ready = (state == SP_IDLE);
+  assign req_take        = split.req_valid && (state == SP_IDLE);
+  assign split.rep_valid = rep_fire;
+  assign split.beat_valid = beat_valid;
+  assign beat_ready       = split.beat_ready;
   assign room            = (ROOM_W'(queued) + inflight) < ROOM_W'(BEAT_QUEUE);
   assign nvars           = qry[req.query].nvars;
   assign seq_var         = vars[req.query][seq_depth];
@@ -280,7 +289,7 @@ module tg_lane_split
       inflight <= inflight + ROOM_W'(inj_go && (inj_op == OP_SEND))
                 - ROOM_W'(wb_valid && wb_beat_valid);
       unique case (state)
-        SP_IDLE: if (split.req_valid) state <= SP_PICK;
+        SP_IDLE: if (req_take) state <= SP_PICK;
         SP_PICK: begin
           if (best_any[req.query] && active[req.query] && !kill[req.query]
               && (epoch[req.query] == req.epoch)) begin
@@ -347,7 +356,7 @@ module tg_lane_split
 
   // request, decision and reply
   always_ff @(posedge clk) begin
-    if ((state == SP_IDLE) && split.req_valid) req <= split.req;
+    if (req_take) req <= split.req;
     if (state == SP_PICK) donor <= best_ctx[req.query];
     if ((state == SP_DECIDE) && wb_valid && wb_split_done) begin
       hand             <= wb_hand;
@@ -361,10 +370,10 @@ module tg_lane_split
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      split.rep_valid <= 1'b0;
+      rep_fire        <= 1'b0;
       release_valid   <= 1'b0;
     end else begin
-      split.rep_valid <= (state == SP_REFUSE)
+      rep_fire        <= (state == SP_REFUSE)
                       || ((state == SP_DRAIN) && (inflight == '0) && (queued == '0));
       release_valid   <= ((state == SP_DECIDE) && wb_valid && wb_split_done && !split_push)
                       || ((state == SP_REG) && reg_ack
@@ -406,8 +415,8 @@ module tg_lane_split
       .in_valid (wb_valid && wb_beat_valid),
       .in_ready (beat_in_ready),
       .in_data  ({beat_last, wb_beat}),
-      .out_valid(split.beat_valid),
-      .out_ready(split.beat_ready),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
       .out_data (beat_out),
       .count    (queued)
   );
