@@ -182,27 +182,36 @@ module tg_lane_split
   logic [QUERIES-1:0][     CTX_W-1:0] best_ctx;
   logic [QUERIES-1:0][WORK_LOG_W-1:0] best_log;
 
+  // The pick is a tree of pairwise compares, five levels for 32 contexts, and
+  // the lower context wins a tie.
+  localparam int PICK_N = 2 ** CTX_W;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       best_any <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        logic                  any;
-        logic [     CTX_W-1:0] pick;
-        logic [WORK_LOG_W-1:0] top;
-        any  = 1'b0;
-        pick = '0;
-        top  = '0;
-        for (int c = 0; c < CTX_PER_LANE; c++) begin
-          if (ctx_ok[c] && (ctx_query[c] == QID_W'(q)) && (!any || (ctx_log[c] > top))) begin
-            any  = 1'b1;
-            pick = CTX_W'(c);
-            top  = ctx_log[c];
+        logic [PICK_N-1:0]                 any;
+        logic [PICK_N-1:0][     CTX_W-1:0] pick;
+        logic [PICK_N-1:0][WORK_LOG_W-1:0] top;
+        for (int c = 0; c < PICK_N; c++) begin
+          any[c]  = (c < CTX_PER_LANE) && ctx_ok[c % CTX_PER_LANE]
+                 && (ctx_query[c % CTX_PER_LANE] == QID_W'(q));
+          pick[c] = CTX_W'(c);
+          top[c]  = ctx_log[c % CTX_PER_LANE];
+        end
+        for (int span = 1; span < PICK_N; span *= 2) begin
+          for (int c = 0; c < PICK_N; c += 2 * span) begin
+            if (any[c+span] && (!any[c] || (top[c+span] > top[c]))) begin
+              pick[c] = pick[c+span];
+              top[c]  = top[c+span];
+            end
+            any[c] = any[c] || any[c+span];
           end
         end
-        best_any[q] <= any;
-        best_ctx[q] <= pick;
-        best_log[q] <= top;
+        best_any[q] <= any[0];
+        best_ctx[q] <= pick[0];
+        best_log[q] <= top[0];
       end
     end
   end
