@@ -1,3 +1,4 @@
 tg_disp_pool.sv
+tg_disp_split.sv
 tg_disp_handover.sv
 tg_disp.sv

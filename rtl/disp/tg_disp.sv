@@ -32,10 +32,6 @@ module tg_disp
   localparam int SPLIT_ID_W = $clog2(SPLIT_IDS);
   localparam int LANE_POW = 1 << LANE_W;
 
-  // A donor is asked only while its best context advertises at least
-  // 2^SPLIT_MIN_LOG positions, so a split never hands over a lone key.
-  localparam int SPLIT_MIN_LOG = 1;
-
   typedef enum logic [2:0] {
     CUR_IDLE = 3'd0,
     CUR_SIZE = 3'd1,
@@ -44,13 +40,6 @@ module tg_disp
     CUR_CEIL = 3'd4,
     CUR_RUN  = 3'd5
   } cursor_state_e;
-
-  typedef enum logic [1:0] {
-    REC_IDLE    = 2'd0,
-    REC_SEND    = 2'd1,
-    REC_WAIT    = 2'd2,
-    REC_RELEASE = 2'd3
-  } request_state_e;
 
   // ==========================================================================
   // Plan copy
@@ -242,11 +231,28 @@ module tg_disp
     return index;
   endfunction
 
+  // A ripple sum over all 33 bits misses the clock, so the sum is split at
+  // bit 17 and the upper half is formed for both carries.
+  localparam int LOW_W = 17;
+  localparam int HIGH_W = BOUND_W - LOW_W;
+
+  function automatic logic [BOUND_W:0] split_add(input logic [BOUND_W-1:0] a,
+                                                 input logic [BOUND_W-1:0] b, input logic carry);
+    logic [ LOW_W:0] low;
+    logic [HIGH_W:0] high_0;
+    logic [HIGH_W:0] high_1;
+    low    = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(carry);
+    high_0 = {1'b0, a[BOUND_W-1:LOW_W]} + {1'b0, b[BOUND_W-1:LOW_W]};
+    high_1 = {1'b0, a[BOUND_W-1:LOW_W]} + {1'b0, b[BOUND_W-1:LOW_W]} + (HIGH_W + 1)'(1);
+    return {low[LOW_W] ? high_1 : high_0, low[LOW_W-1:0]};
+  endfunction
+
+  // The carry out of hi + ~lo + 1 is clear when hi < lo
   function automatic logic [BOUND_W-1:0] range_size(input logic [BOUND_W-1:0] lo,
                                                     input logic [BOUND_W-1:0] hi);
     logic [BOUND_W:0] diff;
-    diff = {1'b0, hi} - {1'b0, lo};
-    return diff[BOUND_W] ? '0 : diff[BOUND_W-1:0];
+    diff = split_add(hi, ~lo, 1'b1);
+    return diff[BOUND_W] ? diff[BOUND_W-1:0] : '0;
   endfunction
 
   // Both chunk-end updates take this one sum of flops, so the add has no
@@ -254,7 +260,7 @@ module tg_disp
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       cur_last[q]  = (cur_left[q] == LEFT_W'(1));
-      cur_after[q] = cur_next[q] + cur_step[q];
+      cur_after[q] = BOUND_W'(split_add(cur_next[q], cur_step[q], 1'b0));
     end
   end
 
@@ -336,14 +342,19 @@ module tg_disp
   // ==========================================================================
   // Split requests
   // ==========================================================================
-  // Each lane has one request record, busy from the request until its reply
-  // and any release have been dealt with, so a lane never holds two requests.
-  request_state_e [LANES-1:0] rec_state;
-  logic           [LANES-1:0] rec_busy;
-  logic           [LANES-1:0] rec_all;
-  logic           [LANES-1:0] rec_issue;
-  logic           [LANES-1:0] rel_grant;
-  split_req_t                 next_req;
+  split_req_t                              next_req;
+  logic       [     LANES-1:0]             rec_busy;
+  logic       [     LANES-1:0]             rec_wait;
+  logic       [   QUERIES-1:0]             donor_ok;
+  logic       [   QUERIES-1:0][LANE_W-1:0] best_donor;
+  logic                                    rel_valid;
+  logic                                    rel_all;
+  logic       [     QID_W-1:0]             rel_query;
+  logic       [   QUERIES-1:0]             rel_current;
+  logic       [SPLIT_ID_W-1:0]             rel_chunk;
+  logic                                    rel_group_valid;
+  logic       [   GROUP_W-1:0]             rel_group;
+  logic       [    LANE_W-1:0]             rel_target;
 
   always_comb begin
     next_req.query       = QID_W'(query_pick);
@@ -358,147 +369,50 @@ module tg_disp
         next_req.group = group_pick[q];
       end
     end
-    for (int l = 0; l < LANES; l++) begin
-      rec_busy[l]  = (rec_state[l] != REC_IDLE);
-      req_valid[l] = (rec_state[l] == REC_SEND);
-      rec_issue[l] = split_issue && (donor_pick == LANE_W'(l));
-    end
   end
 
-  // A request still unsent when its query is killed is withdrawn and
-  // released as a refusal, as a waiting work item is.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int l = 0; l < LANES; l++) begin
-        rec_state[l] <= REC_IDLE;
-      end
-      rec_all <= '0;
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        unique case (rec_state[l])
-          REC_IDLE: begin
-            if (rec_issue[l]) begin
-              rec_state[l] <= REC_SEND;
-            end
-          end
-
-          REC_SEND: begin
-            if (req_ready[l]) begin
-              rec_state[l] <= REC_WAIT;
-            end else if (stop[req[l].query]) begin
-              rec_state[l] <= REC_RELEASE;
-              rec_all[l]   <= 1'b1;
-            end
-          end
-
-          REC_WAIT: begin
-            if (rep_valid_r[l]) begin
-              if (!rep_r[l].accepted) begin
-                rec_state[l] <= REC_RELEASE;
-                rec_all[l]   <= 1'b1;
-              end else if (req[l].group_valid && !rep_r[l].group_used) begin
-                rec_state[l] <= REC_RELEASE;
-                rec_all[l]   <= 1'b0;
-              end else begin
-                rec_state[l] <= REC_IDLE;
-              end
-            end
-          end
-
-          REC_RELEASE: begin
-            if (rel_grant[l]) begin
-              rec_state[l] <= REC_IDLE;
-            end
-          end
-
-          default: rec_state[l] <= REC_IDLE;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      if (rec_issue[l]) begin
-        req[l] <= next_req;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Releases
-  // ==========================================================================
-  // One record is released per cycle, round robin, through a register stage
-  // that returns the target context, the live chunk, the identifier and the
-  // group slot. Releases of an older epoch of the slot touch only the lane.
-  logic [     LANES-1:0] rel_want;
-  logic [     LANES-1:0] rel_want_after;
-  logic                  rel_found;
-  logic [    LANE_W-1:0] rel_pick;
-  logic [    LANE_W-1:0] rel_last;
-  logic                  rel_valid;
-  logic                  rel_all;
-  logic [     QID_W-1:0] rel_query;
-  logic [   EPOCH_W-1:0] rel_epoch;
-  logic [SPLIT_ID_W-1:0] rel_chunk;
-  logic                  rel_group_valid;
-  logic [   GROUP_W-1:0] rel_group;
-  logic [    LANE_W-1:0] rel_target;
-  logic [   QUERIES-1:0] rel_current;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      rel_want[l]       = (rec_state[l] == REC_RELEASE);
-      rel_want_after[l] = rel_want[l] && (LANE_W'(l) > rel_last);
-    end
-    rel_found = |rel_want;
-    rel_pick  = '0;
-    for (int l = LANES - 1; l >= 0; l--) begin
-      if (rel_want[l]) begin
-        rel_pick = LANE_W'(l);
-      end
-    end
-    for (int l = LANES - 1; l >= 0; l--) begin
-      if (rel_want_after[l]) begin
-        rel_pick = LANE_W'(l);
-      end
-    end
-    for (int l = 0; l < LANES; l++) begin
-      rel_grant[l] = rel_found && (rel_pick == LANE_W'(l));
-    end
-    for (int q = 0; q < QUERIES; q++) begin
-      rel_current[q] = rel_valid && (rel_query == QID_W'(q)) && active[q] && !start[q] &&
-          (rel_epoch == epoch[q]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rel_valid <= 1'b0;
-      rel_last  <= '0;
-    end else begin
-      rel_valid <= rel_found;
-      if (rel_found) begin
-        rel_last <= rel_pick;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rel_all         <= rec_all[rel_pick];
-    rel_query       <= req[rel_pick].query;
-    rel_epoch       <= req[rel_pick].epoch;
-    rel_chunk       <= SPLIT_ID_W'(req[rel_pick].chunk);
-    rel_group_valid <= req[rel_pick].group_valid;
-    rel_group       <= req[rel_pick].group;
-    rel_target      <= req[rel_pick].target;
-  end
+  // A donor is asked only while its best context advertises at least two
+  // positions, so a split never hands over a lone key.
+  tg_disp_split #(
+      .ID_W   (SPLIT_ID_W),
+      .MIN_LOG(1)
+  ) u_split (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active         (active),
+      .start          (start),
+      .stop           (stop),
+      .epoch          (epoch),
+      .splittable     (splittable_r),
+      .work_left      (work_left_r),
+      .donor_ok       (donor_ok),
+      .best_donor     (best_donor),
+      .issue          (split_issue),
+      .donor_pick     (donor_pick),
+      .next_req       (next_req),
+      .req_valid      (req_valid),
+      .req_ready      (req_ready),
+      .req            (req),
+      .rep_valid      (rep_valid_r),
+      .rep            (rep_r),
+      .rec_busy       (rec_busy),
+      .rec_wait       (rec_wait),
+      .rel_valid      (rel_valid),
+      .rel_all        (rel_all),
+      .rel_query      (rel_query),
+      .rel_current    (rel_current),
+      .rel_chunk      (rel_chunk),
+      .rel_group_valid(rel_group_valid),
+      .rel_group      (rel_group),
+      .rel_target     (rel_target)
+  );
 
   // ==========================================================================
   // Chunk identifiers and group slots
   // ==========================================================================
   // Split chunks take identifiers with the top bit set, from a pool of
   // CTX_TOTAL per query, so they never meet a root chunk's identifier.
+
   // The slots in use are read by the checker only
   // verilator lint_off UNUSEDSIGNAL
   logic [QUERIES-1:0][GROUP_SLOTS-1:0] group_used;
@@ -540,64 +454,6 @@ module tg_disp
         .group_pick         (group_pick[q]),
         .group_used         (group_used[q])
     );
-  end
-
-  // ==========================================================================
-  // Donor choice
-  // ==========================================================================
-  // Per query, the lane advertising the most remaining work wins, and the
-  // lower lane wins a tie. The choice is registered, and a donor that took a
-  // request since is skipped at the hand-out.
-  logic [QUERIES-1:0][2*LANE_POW-2:0]                 donor_node_valid;
-  logic [QUERIES-1:0][2*LANE_POW-2:0][WORK_LOG_W-1:0] donor_node_work;
-  logic [QUERIES-1:0][2*LANE_POW-2:0][    LANE_W-1:0] donor_node_lane;
-  logic [QUERIES-1:0]                                 best_valid;
-  logic [QUERIES-1:0][    LANE_W-1:0]                 best_donor;
-  logic [QUERIES-1:0]                                 donor_ok;
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      for (int n = 0; n < LANE_POW; n++) begin
-        donor_node_valid[q][LANE_POW-1+n] = 1'b0;
-        donor_node_work[q][LANE_POW-1+n]  = '0;
-        donor_node_lane[q][LANE_POW-1+n]  = LANE_W'(n);
-        if (n < LANES) begin
-          donor_node_valid[q][LANE_POW-1+n] = splittable_r[n][q] && !rec_busy[n] &&
-              (work_left_r[n][q] >= WORK_LOG_W'(SPLIT_MIN_LOG));
-          donor_node_work[q][LANE_POW-1+n] = work_left_r[n][q];
-        end
-      end
-      for (int n = LANE_POW - 2; n >= 0; n--) begin
-        if (donor_node_valid[q][2*n+1] && (!donor_node_valid[q][2*n+2] ||
-            (donor_node_work[q][2*n+1] >= donor_node_work[q][2*n+2]))) begin
-          donor_node_valid[q][n] = 1'b1;
-          donor_node_work[q][n]  = donor_node_work[q][2*n+1];
-          donor_node_lane[q][n]  = donor_node_lane[q][2*n+1];
-        end else begin
-          donor_node_valid[q][n] = donor_node_valid[q][2*n+2];
-          donor_node_work[q][n]  = donor_node_work[q][2*n+2];
-          donor_node_lane[q][n]  = donor_node_lane[q][2*n+2];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      best_valid <= '0;
-      best_donor <= '0;
-    end else begin
-      for (int q = 0; q < QUERIES; q++) begin
-        best_valid[q] <= donor_node_valid[q][0];
-        best_donor[q] <= donor_node_lane[q][0];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      donor_ok[q] = best_valid[q] && !rec_busy[best_donor[q]];
-    end
   end
 
   // ==========================================================================
@@ -905,8 +761,7 @@ module tg_disp
     end
     for (int t = 0; t < LANES; t++) begin
       for (int d = 0; d < LANES; d++) begin
-        want[t][d] = donor_valid[d] && (rec_state[d] == REC_WAIT) &&
-            (donor_beat[d].target == LANE_W'(t));
+        want[t][d] = donor_valid[d] && rec_wait[d] && (donor_beat[d].target == LANE_W'(t));
       end
     end
     for (int d = 0; d < LANES; d++) begin
