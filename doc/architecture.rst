@@ -89,8 +89,10 @@ with *(not built)*. The table below gives the state of each feature.
      - Built
      - Section 12
    * - Range splitting of busy contexts
-     - Not built
-     - Section 9.2. Work items carry only a root key range.
+     - Partly built
+     - Section 9.2. tg_disp sends split requests and routes hand-overs, but
+       the lanes neither advertise work nor split, so no split happens at
+       the top level.
    * - Leaf merge stream engine
      - Not built
      - Section 7.4. tg_mem builds the stream buffers and prefetch, but no
@@ -280,7 +282,14 @@ below.
    * - tg_work_if
      - disp, lane, mon
      - Work items to one lane (query, epoch, chunk, root key range
-       [lo, hi)), and the lane's idle context count and busy flag
+       [lo, hi), or a split item with its group slot), the hand-over beats
+       that follow a split item, and the lane's idle context count and busy
+       flag
+   * - tg_split_if
+     - disp, lane, mon
+     - Split requests to one lane (query, epoch, new chunk, group slot,
+       target lane) and their replies, the lane's hand-over beats, and its
+       per-query splittable flags and remaining work
    * - tg_line_if
      - lane, cache, mon
      - One line read per lane per cycle (line, query, tag), and one response
@@ -301,7 +310,7 @@ below.
    * - tg_finish_if
      - out, disp
      - Chunk finish notices, sent by tg_out once it holds every result of
-       the chunk
+       the chunk, group slot returns, and root chunk appends from tg_disp
    * - tg_flush_if
      - cmd, out
      - Flush of one query (last partial line, wait for write responses) and
@@ -556,13 +565,13 @@ is drained when its cursor is used up and no chunk is live. Every slot
 carries an epoch that changes when the slot is reused, and every unit drops
 an arrival whose epoch is not current.
 
-9.2 Range splitting *(not built)*
----------------------------------
+9.2 Range splitting *(lane side not built)*
+-------------------------------------------
 
 Once a query's root range is used up, an idle lane's request for work is
 answered with a split of a busy context. tg_disp reserves the target context,
-allocates the new chunk identifier and counts the chunk live when it sends
-the split request, and releases both on a refusal. It asks the lane that
+allocates the new chunk identifier and a group slot and counts the chunk live
+when it sends the split request, and releases them on a refusal. It asks the lane that
 advertises the most remaining work, and that lane's tg_ctx picks the donor
 from its summaries.
 
@@ -581,10 +590,11 @@ A block that is still being resolved is not handed over. A donor with nothing
 else at that depth, or whose current key is the last at every depth, refuses.
 At the root, positions are keys. The split is atomic with respect to the
 donor's own operations, and every driver position and survivor belongs to
-exactly one context, so every tuple is found once. The work item carries the
-query and epoch, the chunk and order identifiers, the group slot, the split
-depth, the bound prefix, every list opened for that depth and below (begin,
-end and lower bound), and the range or survivors handed over.
+exactly one context, so every tuple is found once. The split item carries
+the query and epoch, the new chunk and the group slot, and the hand-over beats
+that follow it carry the split depth, the bound prefix, every list opened for
+that depth and below (begin, end and lower bound), and the range or survivors
+handed over, in the lane's own format.
 
 The donor's result channel carries the split's registration (insert the new
 chunk after the donor's chunk, add a sharer to the group slot) ahead of any
@@ -595,13 +605,24 @@ frame. A recipient that starts beyond a list's begin first reads the ID just
 before its start and checks the order across the boundary, so a duplicate or
 a disorder at a split boundary is caught as it would be without the split.
 
-A work item or split reply dropped for a killed query is answered to its lane
-as no work, which frees the reserved context, and counts as finished. A split
-request pending at a killed query's donor is answered as refused. In tg_disp
-a split is a second source of work items next to the root cursor. The query
-choice, the reserve rule and the live counts already treat a query as a
-whole, so the split source adds only its own eligibility and a field in the
-item register.
+In tg_disp a split is a second source of work next to the root cursor, and
+it shares the query choice, the reserve rule and the live counts with it. A
+query asks for splits once its root range is used up and it still has live
+chunks. Each lane holds at most one split request of the dispatcher, no split
+request follows another in consecutive cycles, and a split chunk takes an
+identifier with bit 15 set from a pool of CTX_TOTAL per query. The
+dispatcher passes each hand-over to its target lane as the split item
+followed by the beats, one hand-over at a time per target lane and no root
+item in between. The dispatcher datasheet gives the details.
+
+A split request pending at a killed query's donor is answered as refused,
+and one that the donor has not taken yet is withdrawn. A split item of a
+killed query that waits in tg_disp is withdrawn or never written, its beats
+are taken from the donor and dropped, its reserved context is freed, and it
+counts as finished. A split item that the target lane has already taken is
+completed and dropped by the lane. A donor that has sent the first beat of a
+hand-over sends every beat through the last, also after a kill, because the
+target lane is held for that hand-over until its last beat.
 
 10 Results and ordering
 =======================
@@ -737,7 +758,7 @@ not built yet.
    * - A split's target context is reserved before the split is requested,
        and every dropped item or reply frees it
      - A split never loses work or a context
-     - Not built
+     - Built in tg_disp, lane side not built
    * - The split's registration travels ahead of the donor's later results,
        and the work item is released only after tg_out acknowledges it,
        with no credit needed for a registration

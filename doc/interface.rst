@@ -438,5 +438,8 @@ Abort or error with the ring full       The query completes without the host adv
 Ring full in a query holding all work   A query started later still gets a context and completes, because one idle context is kept for each slot that holds none
 Work of one chunk split between lanes   Not visible: every tuple is written exactly once, the count is exact, and the order of section 4.7 holds. A split's work starts only after the output unit has registered the split
 List disorder at a split boundary       The query ends with LIST_ORDER, as it would without the split, because the receiving side also checks the ID just before its start
+Abort or error while work is split      The query completes as any killed query does. Its open split requests are refused or withdrawn, work in transit between lanes is dropped, and the contexts reserved for it are freed
+Split request refused                   Not visible. The work stays with the donor, and the dispatcher may ask again
+Slot reused after a split of its query  Not visible. The slot is reused only when every unit is quiet for the old query, which covers every open split request and hand-over, and work carrying an old epoch is dropped
 Host write to graph memory in a query   Not allowed. Reads of a changed line may return old or new data until the next INVALIDATE
 ======================================= =======================================

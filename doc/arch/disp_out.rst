@@ -6,11 +6,27 @@ Tanager-WCOJ dispatcher and output datasheet
 ===================
 
 tg_disp keeps one root cursor per query slot and hands out root chunks to the
-lanes, one work item per cycle at most. Each lane has one item register, and
-an item stays in it until the lane takes it with ``item_ready``. Inputs from
-other units (the slot controls, the lanes' idle counts, ``out_stalled`` and
-finish notices) are registered on entry, so a slot start, end or kill acts one
-cycle after it is raised.
+lanes, one work item per cycle at most. Once a query's root range is used up,
+the same hand-out step sends split requests instead, each asking a busy lane
+to give part of a context's work to an idle context of another lane, and the
+dispatcher routes the donor's hand-over beats to that lane. Each lane has one
+item register, and an item stays in it until the lane takes it with
+``item_ready``. Inputs from other units (the slot controls, the lanes' idle
+counts and split advertisements, split replies, ``out_stalled``, finish
+notices and group slot returns) are registered on entry, so a slot start, end
+or kill acts one cycle after it is raised.
+
+The dispatcher is built from the modules listed below.
+
+================= ============================================================
+Module            Contents
+================= ============================================================
+tg_disp           Root cursors, live counts, reserved contexts, query and lane
+                  choice, split request records and releases, item registers,
+                  drain and quiet
+tg_disp_pool      Split chunk identifiers and group slots of one query
+tg_disp_handover  Split item and hand-over beats into one target lane
+================= ============================================================
 
 1.1 Root cursor and chunk size
 ------------------------------
@@ -27,8 +43,9 @@ cut at ``root_hi``.
 
 Setting up a cursor takes four cycles (size, leading one, step and mask, chunk
 count), after which chunks leave in root-key order. Chunk identifiers count
-from zero per query in the same order. The values of S per build are listed
-below.
+from zero per query in the same order. Each root chunk is announced on
+``finish.append`` (query, chunk) in the cycle in which it enters an item
+register. The values of S per build are listed below.
 
 ======= ========= ===
 Build   CTX_TOTAL S
@@ -44,16 +61,21 @@ block4  32        7
 1.2 Hand-out
 ------------
 
-In each cycle the dispatcher picks one query and one lane, and the item is
-written into that lane's register. A query is eligible when it is active, its
-cursor is set up and not used up, it has not been killed, its registered
-``out_stalled`` bit is low, and the reserve rule of section 1.3 allows it. Of
-the eligible queries, the one with the fewest live chunks wins, and the lower
-slot wins a tie. The live counts are compared pairwise in registers, so the
-order used in a cycle is one cycle old. A lane is eligible when its item
-register is empty and it has at least one idle context. Of the eligible
-lanes, the one with the most idle contexts wins, by a tree of compares, and
-the lower lane wins a tie.
+In each cycle the dispatcher picks one query and one lane. A query is
+eligible for a root chunk when it is active, its cursor is set up and not used
+up, it has not been killed, its registered ``out_stalled`` bit is low, and the
+reserve rule of section 1.3 allows it. A query whose cursor is used up is
+eligible for a split request under the further conditions of section 1.4. Of
+the eligible queries, the one with the fewest live chunks wins, whichever kind
+of work it asks for, and the lower slot wins a tie. The live counts are
+compared pairwise in registers, so the order used in a cycle is one cycle old.
+
+A lane is eligible when its item register is empty, it is not taking a
+hand-over, and it has at least one free context, which is an idle context
+that is not reserved for a split. Of the eligible lanes, the one with the most
+free contexts wins, by a tree of compares, and the lower lane wins a tie. A
+root chunk is written into that lane's item register, and a split request
+names that lane as its target.
 
 A lane must count the context that takes an item as busy from the cycle after
 the handshake. The dispatcher subtracts that context itself for the one cycle
@@ -61,45 +83,125 @@ in which its registered copy of ``idle`` is still old. A lane that reports
 later only receives an item that waits in its register for a context.
 
 The back-pressure rule follows from the registered input: ``out_stalled``
-high in cycle t stops any new item of that query from appearing in an item
-register from cycle t+2 on.
+high in cycle t stops any new item or split request of that query from
+appearing from cycle t+2 on.
 
 1.3 Reserve rule
 ----------------
 
 The dispatcher keeps one idle context in the block for each query slot that
 is free and for each active slot that holds no live chunk and still has root
-work. A query may take a context only if the idle contexts left after the
-hand-out still cover every such slot other than itself. Idle contexts are the
-sum of the lanes' idle counts less the items waiting in item registers and
-less the items taken in the last cycle.
+work. A query may take a context, for a root chunk or as a split target, only
+if the free contexts left afterwards still cover every such slot other than
+itself. Free contexts are the sum of the lanes' idle counts less the contexts
+reserved for splits, less the root items waiting in item registers and less
+the items taken in the last cycle.
 
 As a result a query alone in the block holds at most CTX_TOTAL - 3 contexts,
 and a query whose ring is full can never hold the last context, so a query
 started later always gets one and completes. In the ctx4 build this leaves a
-single query with one context.
+single query with one context, so such a query is never split.
 
-1.4 Live chunks, drain and kill
+1.4 Split requests
+------------------
+
+Every lane advertises per query a registered ``splittable`` bit and
+``work_left``, the log2 of the work its best donor context could give. For
+each query the dispatcher picks, in a registered stage, the lane with the
+largest ``work_left`` among those that advertise the query, hold no request
+of the dispatcher and show ``work_left`` of at least 1, and the lower lane
+wins a tie. A query is eligible for a split request when its cursor is used
+up, it has at least one live chunk, that donor is still free of requests,
+the query's spare chunk identifier is ready, a group slot is free in grouped
+form, and the rules for root chunks (active, not killed, not stalled, reserve
+rule) also hold. No split request is sent in the cycle after another, so the
+root chunks of other queries keep at least every second cycle.
+
+When the request is sent, in the cycle of the hand-out decision, the target
+lane's reserved count rises by one, the spare identifier becomes the new
+chunk, the chunk counts as live, and in grouped form the lowest free group
+slot of the query is taken. Each lane has one request record, which holds
+the request (query, epoch, new chunk, group valid and group, target) from the
+decision until the reply and any release have been dealt with, so a lane
+never holds two requests of the dispatcher. The record drives ``req_valid``
+until ``req_ready``. A request whose query is killed before the lane takes it
+is withdrawn and released as a refusal.
+
+The donor answers with one reply on ``rep``. The outcomes and what each
+releases are listed below.
+
+=============================== ================================================
+Reply                           Released by the dispatcher
+=============================== ================================================
+Refused (``accepted`` = 0)      Reserved context, live chunk, chunk identifier
+                                and group slot
+Accepted, ``group_used`` = 0    Group slot, in grouped form
+Accepted, ``group_used`` = 1    Nothing. The slot returns on ``finish.group_free``
+Withdrawn at a kill             As a refusal
+=============================== ================================================
+
+Records that must release something are served one per cycle, round robin,
+through a register stage. A release whose epoch is no longer the slot's
+current one returns only the reserved context.
+
+1.5 Chunk identifiers and group slots
+-------------------------------------
+
+Split chunks take identifiers with bit 15 set, from a pool of CTX_TOTAL per
+query, so they never equal a root chunk's identifier, which stays below
+``2^(S+1)``. The pool is a bitmap of identifiers in use. A spare identifier
+is found ahead of need in three registered steps (a row of 16 with a free
+bit, that row's free bits, the lowest of them) and is marked in use when it
+becomes the spare. An identifier returns to the pool with the finish notice
+of its chunk or with the release of a refused request. A query therefore
+never has two live chunks with one identifier, and an identifier is reused
+only after its chunk's finish notice. When the pool is empty, the query
+waits for a finish before it asks for another split.
+
+Each query has GROUP_SLOTS = 8 group slots, taken lowest first in grouped
+form and returned by the release stage or by ``finish.group_free``. A slot
+start clears both the identifier pool and the group slots of the query.
+
+1.6 Hand-over
+-------------
+
+A donor that has accepted sends its hand-over as beats on ``split.beat``, and
+each beat names its target lane. Each target lane takes one hand-over at a
+time, choosing round robin among the donors whose beats name it. The
+hand-over then claims the target's item register, so no root item is written
+there until the hand-over ends, and a root item already in the register goes
+first. The split item (``split`` = 1, query, epoch, new chunk, group valid and
+group, with a zero range) is written into the register next. Once the lane
+has taken it, the beats are passed from the donor to the lane's
+``beat_valid``, ``beat_last`` and ``beat_data`` through a two-entry skid
+buffer, one beat per cycle, and the hand-over ends with the lane's handshake
+of the last beat. The target's reserved count falls by one when the lane
+takes the split item.
+
+1.7 Live chunks, drain and kill
 -------------------------------
 
-The live count of a query rises by one at each hand-out and falls by one for
-each finish notice (one per cycle at most) and for each item dropped from an
-item register. A finish that finds the count at zero is ignored and flagged
-by the checker. ``drained[q]`` is high while the slot is active, its cursor
-is used up and its live count is zero, so an empty range drains within seven
-cycles of the slot turning active. Items dropped at a kill leave the count
-one cycle after the drop.
+The live count of a query rises by one at each root chunk and split request
+and falls by one for each finish notice (one per cycle at most), for each
+item dropped from an item register or discarded before it is written, and for
+each released refusal. A finish that finds the count at zero is ignored and
+flagged by the checker. ``drained[q]`` is high while the slot is active, its
+cursor is used up, its live count is zero and no request record, release or
+hand-over of the query is open, so an empty range drains within seven cycles
+of the slot turning active. Items dropped at a kill leave the count one cycle
+after the drop.
 
-``ctl.kill[q]`` stops the query's hand-out from the next cycle and empties its
-cursor. An item of the query that waits in an item register and is not taken
-in the cycle after the kill is withdrawn and counted as finished. ``quiet[q]`` is high while no
-item register holds work of the query. Each item carries the slot's epoch at
-hand-out.
-
-Range splitting adds a second source of work items per query next to the
-root cursor. The query choice, the reserve rule and the live counts already
-treat a query as a whole, so a split source only needs its own eligibility
-term and a field in the item register.
+``ctl.kill[q]`` stops the query's hand-out and split requests from the next
+cycle and empties its cursor. An item of the query that waits in an item
+register and is not taken in the cycle after the kill is withdrawn and
+counted as finished. This holds for split items too. The target's reserved
+context is then returned, and the donor's beats for it are taken and
+dropped. A hand-over whose query is killed before its split item is written
+drops the item and its beats in the same way. A hand-over whose item the lane
+has already taken is completed, and the lane drops it. ``quiet[q]`` is high
+while no item register holds work of the query and no request record,
+release or hand-over of it is open. Each item and request carries the slot's
+epoch at hand-out.
 
 2 Output unit design
 ====================
@@ -275,10 +377,20 @@ they hold are listed below.
 ============== ============================================================
 Checker        Assertions
 ============== ============================================================
-tg_disp_chk    Work items held and stable until taken unless killed, known
-               controls, non-empty ranges, current epoch, one hand-out a
-               cycle, no hand-out to a stalled, killed or free query, no
-               finish without a live chunk, no live count wrap
+tg_disp_chk    Work items and split requests held and stable until taken
+               unless killed, known controls, non-empty root ranges, current
+               epoch, one hand-out a cycle, no hand-out to a stalled, killed
+               or free query, no finish without a live chunk, no release
+               beyond the live count, no live count wrap, one open request
+               per lane, split chunks with bit 15 set, every reply matching
+               an open request, a used group slot only where one was given,
+               donor beats only to the reserved lane, target beats only after
+               a split item and held until ready, no item between a split
+               item and its last beat, a split item only into a lane with a
+               reserved context, reserved contexts never above the lane's
+               idle count, a split only with a live chunk and a free group
+               slot, a group slot returned only while in use, and no drained
+               or quiet query with a request or hand-over open
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response
@@ -299,7 +411,20 @@ dv/disp        Chunks cover each range exactly once in order (including the
                lane choice against the idle counts, query fairness, the
                back-pressure rule, the reserve rule with a query holding
                every context it may, drain, kill with item withdrawal, slot
-               reuse and reset under traffic, in five builds
+               reuse and reset under traffic. Lane models then advertise
+               work and answer split requests (accept with one to four
+               beats, refuse, answer up to 300 cycles late, with random
+               request and beat back-pressure) in tuple, count and grouped
+               form. The testbench checks that every request comes after
+               the root range, from a live query, with a split identifier
+               unique among the live chunks and a free group slot, that
+               every split item and beat reaches the reserved lane in order
+               with its data, that the units of work given out all run
+               before the query drains, fairness and back-pressure with
+               splits, a kill in a split storm followed by a new query in
+               the same slot, and a reset in a split storm, and that every
+               reservation and request record is released afterwards. Seven
+               tests in five builds
 dv/out         Packer alignment for one to six variables with random masks
                and ring wrap down to a one-line ring, a full ring of one
                query while another streams, the strobes of the last line,
