@@ -106,7 +106,6 @@ module tg_disp
   // ==========================================================================
   // Input registers
   // ==========================================================================
-  logic        [  LANES-1:0][ IDLE_W-1:0]                 idle_r;
   logic        [  LANES-1:0]                              taken_r;
   logic        [QUERIES-1:0]                              stalled_r;
   logic                                                   finish_valid_r;
@@ -124,7 +123,6 @@ module tg_disp
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      idle_r             <= '0;
       taken_r            <= '0;
       stalled_r          <= '0;
       finish_valid_r     <= 1'b0;
@@ -137,7 +135,6 @@ module tg_disp
       splittable_r       <= '0;
       work_left_r        <= '0;
     end else begin
-      idle_r             <= idle_in;
       taken_r            <= taken;
       stalled_r          <= out_stalled;
       finish_valid_r     <= finish.valid;
@@ -546,10 +543,16 @@ module tg_disp
   // ==========================================================================
   // Free contexts and the reserve
   // ==========================================================================
-  // A lane counts an item's context as busy from the cycle after the
-  // handshake, so the registered count is corrected by one for that cycle.
-  // Reserved contexts and root items waiting in a register are not free.
-  logic [  LANES-1:0][IDLE_W-1:0] idle_eff;
+  // A lane's free contexts are its idle count less its reserved contexts and
+  // less the context that took an item in the last cycle, which the lane
+  // counts as busy only from the cycle after the handshake. The part known
+  // early (idle count, reservations, releases) is registered as a signed
+  // base, and the one-bit events of the last cycle (a split request, a take,
+  // a split item used) are applied after the register, so the hand-out
+  // decision never feeds a subtract in its own cycle.
+  logic [  LANES-1:0][  IDLE_W:0] base;
+  logic [  LANES-1:0]             resv_add_r;
+  logic [  LANES-1:0]             resv_used_r;
   logic [  LANES-1:0][  IDLE_W:0] avail;
   logic [  LANES-1:0][IDLE_W-1:0] room;
   logic [ FREE_W-1:0]             free_sum;
@@ -560,13 +563,28 @@ module tg_disp
   logic [ QSEL_W+1:0]             reserve;
   logic [QUERIES-1:0]             reserve_ok;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      base        <= '0;
+      resv_add_r  <= '0;
+      resv_used_r <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        base[l] <= {1'b0, idle_in[l]} - {1'b0, resv[l]} + (IDLE_W + 1)'(resv_back[l]);
+      end
+      resv_add_r  <= resv_add;
+      resv_used_r <= resv_used;
+    end
+  end
+
+  // Root items waiting in a register are not free either
   always_comb begin
     free_sum = '0;
     for (int l = 0; l < LANES; l++) begin
-      idle_eff[l] = (taken_r[l] && (idle_r[l] != '0)) ? idle_r[l] - IDLE_W'(1) : idle_r[l];
-      avail[l]    = {1'b0, idle_eff[l]} - {1'b0, resv[l]};
-      room[l]     = avail[l][IDLE_W] ? '0 : avail[l][IDLE_W-1:0];
-      free_sum    = free_sum + FREE_W'(room[l]) - FREE_W'(item_valid[l] && !item[l].split);
+      avail[l] = base[l] - (IDLE_W + 1)'(resv_add_r[l]) + (IDLE_W + 1)'(resv_used_r[l]) -
+          (IDLE_W + 1)'(taken_r[l]);
+      room[l] = avail[l][IDLE_W] ? '0 : avail[l][IDLE_W-1:0];
+      free_sum = free_sum + FREE_W'(room[l]) - FREE_W'(item_valid[l] && !item[l].split);
     end
   end
 
