@@ -674,7 +674,9 @@ module tg_disp
   // ==========================================================================
   // Most free contexts wins, and the lower lane wins a tie. A lane whose item
   // register is full or that is taking a hand-over is skipped. The same lane
-  // is the target of a split.
+  // is the target of a split. A lane with an event in the last cycle is
+  // skipped for one cycle, so the tree reads the registered base with no
+  // subtract in front of it.
   logic                              lane_found;
 
   logic [2*LANE_POW-2:0]             node_valid;
@@ -687,8 +689,9 @@ module tg_disp
       node_idle[LANE_POW-1+n]  = '0;
       node_lane[LANE_POW-1+n]  = LANE_W'(n);
       if (n < LANES) begin
-        node_valid[LANE_POW-1+n] = !item_valid[n] && lane_open[n] && (room[n] != '0);
-        node_idle[LANE_POW-1+n]  = room[n];
+        node_valid[LANE_POW-1+n] = !item_valid[n] && lane_open[n] && !taken_r[n] &&
+            !resv_add_r[n] && !resv_used_r[n] && !base[n][IDLE_W] && (base[n] != '0);
+        node_idle[LANE_POW-1+n] = base[n][IDLE_W-1:0];
       end
     end
     for (int n = LANE_POW - 2; n >= 0; n--) begin
