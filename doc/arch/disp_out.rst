@@ -104,16 +104,19 @@ term and a field in the item register.
 2 Output unit design
 ====================
 
-tg_out takes result entries from every lane, packs tuples into 64-byte lines,
-writes them to the query's output ring through the write master, keeps the
-count of count-form queries, forwards chunk finishes to the dispatcher, and
-writes completion records for tg_cmd. Its modules are listed below.
+tg_out takes result entries from every lane, packs tuples and group records
+into 64-byte lines, writes them to the query's output ring through the write
+master, keeps the count of count-form queries, registers split chunks, sums
+shared group counts, cuts a limited query at its limit, forwards chunk
+finishes to the dispatcher, and writes completion records for tg_cmd. Its
+modules are listed below.
 
 ============== ==============================================================
 Module         Contents
 ============== ==============================================================
 tg_out         Slot controls, packer slots, ring space, packer, counts, flush
-tg_out_intake  Intake FIFOs, credits, intake arbiter, rank and compaction
+tg_out_intake  Lane acceptance, intake RAM, credits, arbiter, rank, compaction
+tg_out_group   Split registration, group slots, LIMIT cut
 tg_out_write   Line register, write queue, AXI write channels, responses
 tg_out_pkg     Packer entry type and the word table of the packer
 ============== ==============================================================
@@ -123,11 +126,13 @@ Its datapath is listed below in order.
 ================ ===========================================================
 Stage            Job
 ================ ===========================================================
-Intake           One FIFO of RESULT_CREDITS entries per lane and query
+Acceptance       One lane a cycle, chosen by a one-hot ready register
+Intake           One RAM of RESULT_CREDITS words per lane and query
 Arbiter          Round robin over every intake head, one entry per cycle
 Intake read      The granted head, read and popped a cycle after its grant
 Rank             Position of each set mask bit, tuple and word counts
 Compact          Keys of set mask bits moved to the front, in key order
+Group and LIMIT  Group slot sums, group records, the cut at the limit
 Packer slots     One FIFO of four compacted entries per query
 Packer choice    Round robin over queries that can make progress
 Packer           One step of one query: a line, a finish, a drop or a flush
@@ -139,11 +144,18 @@ Responses        Per-query response count, OUT_PROD, tuples written, errors
 2.1 Intake and credits
 ----------------------
 
-An entry is accepted when the FIFO of its lane and query has room, which the
-lane's credits guarantee. ``ready`` is therefore a register, high from the
-first cycle after reset, and an entry sent without a credit is lost and
-flagged by the checker. The arbiter grants one head per cycle, and the
-granted head is read and popped in the next cycle. A FIFO is not granted in
+Every lane and query owns RESULT_CREDITS words of one intake RAM
+(``tg_ram_1r1w``, LANES x QUERIES x RESULT_CREDITS words of one result
+entry). The RAM takes one entry per cycle, which is the rate at which the
+arbiter takes them out, so ``ready`` is a one-hot register over the lanes.
+It moves to a lane that holds a valid entry and is not being accepted, and
+it stays where it is while no other lane waits, so a lone lane sends every
+cycle. An entry always finds its word free because of the lane's credits,
+and an entry sent without a credit is lost and flagged by the checker. Only
+the kind and epoch of every word stay in flops, for the drop decision. The
+arbiter grants one head per cycle, and the granted head is popped and its
+word read in the next cycle, so the entry leaves the RAM two cycles after
+its grant. A word is never read in the cycle in which it is written. A FIFO is not granted in
 the cycle in which it is popped, so one lane and query gives at most one
 entry every second cycle, while the arbiter as a whole still takes one entry
 per cycle. Heads of a
@@ -155,7 +167,38 @@ returns one credit to its lane in the cycle after its pop, whether it is
 packed, counted or dropped. A query whose packer stalls therefore holds at most the
 credits of its own FIFOs, and the other queries keep moving.
 
-2.2 Packer
+A RES_SPLIT entry is accepted like any other but takes no credit and no
+word. tg_out_group registers it a cycle later and pulses ``reg_ack`` to the
+lane a cycle after that, whatever the state of its query, so the lane sees
+its acknowledges in the order of its registrations.
+
+2.2 Group slots and LIMIT
+-------------------------
+
+Each query has GROUP_SLOTS group slots, each with a busy flag, a sharer
+count and a 64-bit sum. A registration with ``group_valid`` of a running
+query of the current epoch adds one sharer to the slot it names, or two if
+the slot was idle (donor and recipient). Several lanes can register into one
+slot in the same cycle. A RES_GROUP entry with ``group_valid`` removes one
+sharer and adds its count. The entry that leaves no sharer becomes the key's
+record if the sum is non-zero, idles the slot and pulses
+``finish.group_free`` (query, group). A RES_GROUP entry without
+``group_valid`` becomes a record if its count is non-zero. Any other group
+entry goes on as a count entry, which the packer drops, so the packer slot
+taken at the arbiter is returned in the usual way. A record is a one-tuple
+block of four words (key, zero, count low, count high), and the packer
+treats a grouped-form query as having four variables.
+
+In tuple form with a non-zero limit, the stage holds the number of tuples
+still allowed and a flag that it is below 2^TUPLE_W. The block in which the
+allowed number runs out is cut to it, the query's ``limit_hit`` flag is set
+and a LIMIT event is queued. Later blocks go on as count entries. The event
+leaves on the error port in a cycle without a write error event. After the
+kill that follows, the packer still writes every block up to the cut, so the
+packer treats the query as stopped only for its finish entries. The flush
+answer carries ``limit_hit``.
+
+2.3 Packer
 ----------
 
 A query's tuples form one stream of 32-bit words, nvars words a tuple, and
@@ -178,7 +221,7 @@ channel when it reaches the packer, which is after every earlier entry of
 that lane and query. In count form its count is added to the query's total in
 two registered 32-bit halves.
 
-2.3 Ring space
+2.4 Ring space
 --------------
 
 Line j of a query is written at ``out_base + 64*(j mod 2^out_log2)`` only
@@ -198,7 +241,7 @@ A ring of one line cannot hold both, and there the line is sent with room
 for itself alone. ``stalled[q]`` is high while a tuple-form query has no
 room for its next line.
 
-2.4 Write port
+2.5 Write port
 --------------
 
 Lines and completion records share a four-entry write queue. A slot is
@@ -228,23 +271,24 @@ ST_WRITE_ERROR and the line's address, also four cycles after the handshake. The
 event has left, so the done answer never comes ahead of the event. A record's response is returned
 on ``rec_done_valid`` with ``rec_done_err`` set for SLVERR or DECERR.
 
-2.5 Flush, kill and status
+2.6 Flush, kill and status
 --------------------------
 
 A flush request is taken at once. The flush step runs when nothing of the
 query is left in the intake, the packer slots or the compaction stages. It
-writes the partial line, if any, with the strobes of section 2.4, and the
+writes the partial line, if any, with the strobes of section 2.5, and the
 done answer follows once every write of the query has its response. The
-answer carries the tuples written (tuple form) or the total (count form), the
-write error flag, and ``limit_hit`` low.
+answer carries the tuples written (tuple form), the records written (grouped
+form) or the total (count form), the write error flag and ``limit_hit``.
 
 After ``ctl.kill[q]`` the arbiter drops the query's intake entries, with
-their credits, and the packer drops its slot entries. A block in the middle
+their credits, and the packer drops its slot entries, except those of a query
+that has reached its limit (section 2.2). A block in the middle
 of its steps whose last line ended inside a tuple first moves the rest of
 that tuple into the partial line, and only the remainder is dropped. A flush
 of a killed query writes its partial line only if the ring has room and
 drops it otherwise, so it never waits for the host. A partial line that
-completes a cut tuple always has room by the rule of section 2.3, so the
+completes a cut tuple always has room by the rule of section 2.4, so the
 lines written hold whole tuples only, and the last one carries strobes up to
 a tuple boundary. The done count is the number of tuples that lie wholly in
 lines written without error.
@@ -261,10 +305,8 @@ count add is in flight. The partial line is not counted, because the flush
 that follows writes it. COUNT and OUT_PROD are registered and restart at zero
 when the slot starts a query.
 
-Ordered mode, LIMIT and grouped counts fit in this structure. The per-query
-packer slots are where head and window traffic are kept apart, the per-line
-tuple count at the packer is the point where LIMIT cuts a line, and group
-records are 16-byte tuples of the same packer.
+Ordered mode is not built. It fits in this structure, with the per-query
+packer slots as the point where head and window traffic are kept apart.
 
 3 Checks and tests
 ==================
@@ -283,8 +325,12 @@ tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response
                without an open write, entries per lane and query never above
-               the credits, no credit beyond the entries taken, one line a
-               cycle, no line into a full ring
+               the credits (registrations excluded), no credit beyond the
+               entries taken, every registration acknowledged exactly two
+               cycles after it is taken, a shared group report only to a
+               busy slot, no more tuples packed than the limit and exactly
+               the limit when it is reached, one line a cycle, no line into
+               a full ring
 ============== ============================================================
 
 The unit tests are listed below. Expected values come from the testbench's
@@ -307,7 +353,13 @@ dv/out         Packer alignment for one to six variables with random masks
                ring, kills inside 3, 5 and 6-word tuples with the ring full
                or draining, a write error, completion records, reset under
                traffic and the write port quiet from its first cycle,
-               random AW, W and B back-pressure, in four builds
+               random AW, W and B back-pressure, registrations with and
+               without credits held (live, killed and stale), grouped
+               counts with own and shared keys (chained sharers, zero
+               totals, carries into the high word, slot reuse), LIMIT at
+               1, inside a line, at BLOCK_IDS, one below, exactly at and
+               one above the total, and above 2^32, with a slow host and
+               with another query streaming, in four builds
 ============== ============================================================
 
 4 Known limits
@@ -346,9 +398,6 @@ Packer query select into ``block_tuple``     -69 ps      Query select and the
 Count low half into ``sum_low``              -64 ps      32-bit add
 ============================================ =========== =====================
 
-The intake holds LANES x QUERIES x RESULT_CREDITS full result entries in
-flops, which is most of the output unit's 72,000 registers in the default
-build. A RAM of QUERIES x RESULT_CREDITS words per lane, behind
-``tg_ram_1r1w``, fits its access pattern (one write per lane and one read in
-all per cycle) if the arbiter keeps the kind and epoch of every entry in
-flops and reads the rest of the granted entry a cycle later.
+The figures above were taken while the intake held its LANES x QUERIES x
+RESULT_CREDITS result entries in flops. They now sit in the intake RAM of
+section 2.1.

@@ -36,59 +36,60 @@ module tg_out_intake
   localparam int SOURCES = LANES * QUERIES;
   localparam int SOURCE_W = $clog2(SOURCES);
   localparam int INTAKE_CNT_W = $clog2(RESULT_CREDITS + 1);
+  localparam int PLACE_W = (RESULT_CREDITS > 1) ? $clog2(RESULT_CREDITS) : 1;
+  localparam int WORDS = SOURCES << PLACE_W;
+  localparam int WORD_ADDR_W = $clog2(WORDS);
 
   // ==========================================================================
-  // Intake queues, one per lane and query
+  // Lane acceptance
   // ==========================================================================
-  logic    [SOURCES-1:0]                   head_valid;
-  result_t [SOURCES-1:0]                   head;
-  logic    [SOURCES-1:0]                   head_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  logic    [SOURCES-1:0]                   queue_ready;
-  // verilator lint_on UNUSEDSIGNAL
-  logic    [SOURCES-1:0][INTAKE_CNT_W-1:0] queue_count;
+  // Entries are written into one RAM of RESULT_CREDITS words per lane and
+  // query, one entry a cycle, which is what the arbiter takes out. Ready is a
+  // one-hot register. It moves to a lane that waits, and stays on the lane it
+  // is on while no other lane waits, so a lone lane sends every cycle.
+  // Registrations take no credit and no word.
+  logic [LANES-1:0] ready;
+  logic [LANES-1:0] accept;
+  logic [LANES-1:0] waiting;
+  logic [LANE_W-1:0] last_ready;
 
-  // Credits guarantee room in the queue of every entry a lane sends, so ready
-  // is a register and never depends on the entry's query. An entry sent
-  // without a credit would be lost, which the checker flags. Registrations
-  // take no credit and no queue.
-  logic                                    intake_on;
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      accept[l]  = ready[l] && lane_valid[l];
+      waiting[l] = lane_valid[l] && !accept[l];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      intake_on <= 1'b0;
-    end else begin
-      intake_on <= 1'b1;
+      ready      <= '0;
+      last_ready <= '0;
+    end else if (waiting != '0) begin
+      logic [2*LANES-1:0] doubled;
+      logic [2*LANES-1:0] masked;
+      logic [ LANE_W-1:0] choice;
+      doubled = {waiting, waiting};
+      masked  = doubled & ({2 * LANES{1'b1}} << (int'(last_ready) + 1));
+      choice  = '0;
+      for (int s = 2 * LANES - 1; s >= 0; s--) begin
+        if (masked[s]) begin
+          choice = LANE_W'(s);
+        end
+      end
+      ready      <= LANES'(1) << choice;
+      last_ready <= choice;
+    end else if (ready == '0) begin
+      ready <= LANES'(1);
     end
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    for (genvar q = 0; q < QUERIES; q++) begin : g_query
-      localparam int S = l * QUERIES + q;
-
-      tg_fifo #(
-          .WIDTH($bits(result_t)),
-          .DEPTH(RESULT_CREDITS)
-      ) u_intake (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (result[l].valid && (result[l].result.query == QID_W'(q)) &&
-                     (result[l].result.kind != RES_SPLIT)),
-          .in_ready (queue_ready[S]),
-          .in_data  (result[l].result),
-          .out_valid(head_valid[S]),
-          .out_ready(head_pop[S]),
-          .out_data (head[S]),
-          .count    (queue_count[S])
-      );
-    end
-
-    assign result[l].ready        = rst_n && intake_on;
-    assign lane_push[l]           = result[l].valid && result[l].ready;
-    assign split_valid[l]         = lane_push[l] && (result[l].result.kind == RES_SPLIT);
+    assign result[l].ready        = ready[l];
+    assign lane_push[l]           = accept[l];
+    assign split_valid[l]         = accept[l] && (result[l].result.kind == RES_SPLIT);
     assign split[l]               = result[l].result;
     assign lane_valid[l]          = result[l].valid;
-    assign lane_accept[l]         = result[l].ready;
+    assign lane_accept[l]         = ready[l];
     assign lane_entry[l]          = result[l].result;
     assign lane_query[l]          = result[l].result.query;
     assign result[l].credit_valid = credit_valid[l];
@@ -100,6 +101,91 @@ module tg_out_intake
   end
 
   // ==========================================================================
+  // Intake RAM and queue state
+  // ==========================================================================
+  // Only the kind and epoch of each word stay in flops, for the arbiter's
+  // drop decision. A word is read a cycle after its grant and leaves the RAM
+  // a cycle later, and is never read in the cycle it is written.
+  logic                                    write;
+  logic    [  LANE_W-1:0]                  write_lane;
+  result_t                                 write_entry;
+  logic    [WORD_ADDR_W-1:0]               write_addr;
+  logic    [WORD_ADDR_W-1:0]               read_addr;
+  result_t                                 read_entry;
+
+  logic    [SOURCES-1:0]                   head_valid;
+  logic    [SOURCES-1:0]                   head_pop;
+  logic    [SOURCES-1:0][INTAKE_CNT_W-1:0] queue_count;
+  logic    [SOURCES-1:0][     PLACE_W-1:0] write_place;
+  logic    [SOURCES-1:0][     PLACE_W-1:0] read_place;
+  result_kind_e [SOURCES-1:0][RESULT_CREDITS-1:0] word_kind;
+  logic    [SOURCES-1:0][RESULT_CREDITS-1:0][EPOCH_W-1:0] word_epoch;
+  result_kind_e [SOURCES-1:0]              head_kind;
+  logic    [SOURCES-1:0][     EPOCH_W-1:0] head_epoch;
+
+  always_comb begin
+    write       = 1'b0;
+    write_lane  = '0;
+    write_entry = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (accept[l] && (lane_entry[l].kind != RES_SPLIT)) begin
+        write      = 1'b1;
+        write_lane = LANE_W'(l);
+      end
+      if (ready[l]) begin
+        write_entry = write_entry | lane_entry[l];
+      end
+    end
+  end
+
+  always_comb begin
+    logic [SOURCE_W-1:0] source;
+    source     = SOURCE_W'({1'b0, write_lane} << QID_W) | SOURCE_W'(write_entry.query);
+    write_addr = WORD_ADDR_W'({source, write_place[source]});
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_count <= '0;
+      write_place <= '0;
+      read_place  <= '0;
+    end else begin
+      for (int s = 0; s < SOURCES; s++) begin
+        logic push;
+        push = write && (write_lane == LANE_W'(s / QUERIES)) &&
+            (write_entry.query == QID_W'(s % QUERIES));
+        queue_count[s] <= queue_count[s] + INTAKE_CNT_W'(push) - INTAKE_CNT_W'(head_pop[s]);
+        if (push) begin
+          write_place[s] <= (write_place[s] == PLACE_W'(RESULT_CREDITS - 1)) ? '0 :
+              write_place[s] + PLACE_W'(1);
+        end
+        if (head_pop[s]) begin
+          read_place[s] <= (read_place[s] == PLACE_W'(RESULT_CREDITS - 1)) ? '0 :
+              read_place[s] + PLACE_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (write && (write_lane == LANE_W'(s / QUERIES)) &&
+          (write_entry.query == QID_W'(s % QUERIES))) begin
+        word_kind[s][write_place[s]]  <= write_entry.kind;
+        word_epoch[s][write_place[s]] <= write_entry.epoch;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      head_valid[s] = (queue_count[s] != '0);
+      head_kind[s]  = word_kind[s][read_place[s]];
+      head_epoch[s] = word_epoch[s][read_place[s]];
+    end
+  end
+
+  // ==========================================================================
   // Intake arbiter
   // ==========================================================================
   // Entries that are dropped need no packer slot. Every entry taken out of a
@@ -108,6 +194,7 @@ module tg_out_intake
   logic [ SOURCES-1:0] drop;
   logic                pop_valid;
   logic [ SOURCES-1:0] pop_source;
+  logic [SOURCE_W-1:0] pop_index;
   logic [  LANE_W-1:0] pop_lane;
   logic [   QID_W-1:0] pop_query;
   logic                pop_drop;
@@ -123,9 +210,9 @@ module tg_out_intake
     for (int s = 0; s < SOURCES; s++) begin
       int q;
       q = s % QUERIES;
-      drop[s] = !active[q] || stop[q] || (head[s].epoch != epoch[q]) ||
-          (head[s].kind == RES_COUNT) || ((head[s].kind == RES_BLOCK) && !tuple_form[q]) ||
-          ((head[s].kind == RES_GROUP) && !group_form[q]);
+      drop[s] = !active[q] || stop[q] || (head_epoch[s] != epoch[q]) ||
+          (head_kind[s] == RES_COUNT) || ((head_kind[s] == RES_BLOCK) && !tuple_form[q]) ||
+          ((head_kind[s] == RES_GROUP) && !group_form[q]);
       request[s] = head_valid[s] && !(pop_valid && pop_source[s]) &&
           (drop[s] || (reserved[q] != RESV_W'(SLOT_DEPTH)));
     end
@@ -195,7 +282,23 @@ module tg_out_intake
   logic    [  TUPLE_W-1:0]              rank_tuples;
   logic    [          2:0]              rank_nvars;
 
+  assign read_addr = WORD_ADDR_W'({pop_index, read_place[pop_index]});
+
+  tg_ram_1r1w #(
+      .WORDS(WORDS),
+      .WIDTH($bits(result_t))
+  ) u_ram (
+      .clk  (clk),
+      .we   (write),
+      .waddr(write_addr),
+      .wdata(write_entry),
+      .re   (pop_valid),
+      .raddr(read_addr),
+      .rdata(read_entry)
+  );
+
   always_ff @(posedge clk) begin
+    pop_index <= grant;
     pop_lane  <= grant_lane;
     pop_query <= grant_query;
     pop_drop  <= grant_drop;
@@ -211,18 +314,11 @@ module tg_out_intake
     end
   end
 
-  // One-hot read of the popped head
   always_ff @(posedge clk) begin
-    result_t selected;
-    selected = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      if (pop_source[s]) begin
-        selected = selected | head[s];
-      end
-    end
     take_query <= pop_query;
-    take       <= selected;
   end
+
+  assign take = read_entry;
 
   // Rank of every key among the set mask bits, and the block's word count
   always_ff @(posedge clk) begin
