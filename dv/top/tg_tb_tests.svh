@@ -408,10 +408,11 @@ task automatic test_desc_fault();
   q = query_new(1, 3, 1, .root_lo(0), .root_hi(KEY_SPACE + 1));
   tg_mem_write8(plan_of(q) + 256 + 64 + 'h03, 8'h04);
 
-  // grouped form, ordered mode and LIMIT are refused in this release
+  // grouped form and ordered mode are refused in this release, and a limit
+  // outside tuple form always
   q = query_new(2, 3, 1);
   q = query_new(0, 3, 1, .ordered(1));
-  q = query_new(0, 3, 1, .limit(10));
+  q = query_new(1, 3, 1, .limit(10));
 
   // and a valid query behind them
   q = query_new(1, 3, 1);
