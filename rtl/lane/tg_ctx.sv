@@ -70,12 +70,24 @@ module tg_ctx
   logic [     QUERIES-1:0][CREDIT_W-1:0] credit;
   logic [      RESV_W-1:0]               reserved;
   logic                                  res_space;
+  logic [     QUERIES-1:0]               credit_ok;
+  logic                                  charge_pending;
+  logic [       QID_W-1:0]               charge_query;
 
   logic [CTX_PER_LANE-1:0]               mem_ready;
   logic [CTX_PER_LANE-1:0]               loc_ready;
   logic [CTX_PER_LANE-1:0]               quiescent;
 
-  assign res_space = (reserved < RESV_W'(RES_QUEUE));
+  // A picked result is charged to the credit and queue counts a cycle after
+  // its pick, to keep the pick out of the counters' input path. The charge
+  // still pending is taken off here.
+  assign res_space = ((reserved + RESV_W'(charge_pending)) < RESV_W'(RES_QUEUE));
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      credit_ok[q] = credit[q] > CREDIT_W'(charge_pending && (charge_query == QID_W'(q)));
+    end
+  end
 
   // Kill per context
   // The kill is registered per context so that it reaches the pickers from a
@@ -104,7 +116,7 @@ module tg_ctx
       picked = i1_take && (i1_ctx == CTX_W'(c));
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked;
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || ((credit[query[c]] != '0) && res_space));
+                  && (!credit_op || (credit_ok[query[c]] && res_space));
       quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked;
     end
   end
@@ -468,16 +480,28 @@ module tg_ctx
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      charge_pending <= 1'b0;
+    end else begin
+      charge_pending <= credit_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    charge_query <= query[loc_pick[CTX_W-1:0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       reserved <= '0;
       for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
     end else begin
-      reserved <= reserved + RESV_W'(credit_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
+      reserved <= reserved + RESV_W'(charge_pending) - RESV_W'(res_pop) - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!ctl.active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
         end else begin
           credit[q] <= credit[q]
-                     - CREDIT_W'(credit_take && (query[loc_pick[CTX_W-1:0]] == QID_W'(q)))
+                     - CREDIT_W'(charge_pending && (charge_query == QID_W'(q)))
                      + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)));
         end
       end

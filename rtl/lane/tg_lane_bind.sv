@@ -18,6 +18,8 @@ bind tg_lane tg_lane_chk #(
     .need           (u_ctx.need),
     .credit         (u_ctx.credit),
     .credit_take    (u_ctx.credit_take),
+    .charge_pending (u_ctx.charge_pending),
+    .charge_query   (u_ctx.charge_query),
     .take_query     (u_ctx.query[u_ctx.loc_pick[tg_pkg::CTX_W-1:0]]),
     .p2_valid       (u_step.p2_valid),
     .p2_op          (u_step.p2.op),

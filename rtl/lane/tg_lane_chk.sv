@@ -25,6 +25,8 @@ module tg_lane_chk
     input logic [CTX_PER_LANE-1:0][         1:0] need,
     input logic [     QUERIES-1:0][CREDIT_W-1:0] credit,
     input logic                                  credit_take,
+    input logic                                  charge_pending,
+    input logic [       QID_W-1:0]               charge_query,
     input logic [       QID_W-1:0]               take_query,
 
     // step datapath at P2
@@ -84,8 +86,11 @@ module tg_lane_chk
     else $error("query %0d holds more credits than it was given", q);
   end
 
+  // A pick is charged a cycle later, so the credit left must cover it and
+  // the charge still pending.
   a_credit_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_take |-> (credit[take_query] != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) credit_take |->
+      (credit[take_query] > CREDIT_W'(charge_pending && (charge_query == take_query))))
   else $error("result message started without a credit");
 
   // ==========================================================================
