@@ -611,9 +611,9 @@ item register.
 
 A result block or a finish entry goes from a lane to tg_out only against a
 credit of its query. Each lane holds RESULT_CREDITS = 2 credits per query,
-and tg_out has an intake FIFO of the same depth for every lane and query, so
-an entry is always accepted. A context sends its finish entry on the same
-channel after its chunk's last result. In count form each context
+and tg_out keeps RESULT_CREDITS words of its intake RAM for every lane and
+query, so an entry always finds room. A context sends its finish entry on
+the same channel after its chunk's last result. In count form each context
 accumulates its count and sends it with the finish entry.
 
 The stages of tg_out are listed below.
@@ -621,10 +621,12 @@ The stages of tg_out are listed below.
 ================ ===========================================================
 Stage            Job
 ================ ===========================================================
-Intake           One FIFO of RESULT_CREDITS entries per lane and query
+Acceptance       One lane a cycle into the intake RAM
+Intake           RESULT_CREDITS RAM words per lane and query
 Arbiter          Round robin over the intake heads, one entry per cycle, and
                  drop of entries of killed, inactive or old-epoch queries
 Rank, compact    Keys of the set mask bits moved to the front, in key order
+Group and LIMIT  Group slot sums and records, the cut at the limit
 Packer slots     Four compacted entries per query
 Packer           One step of one query per cycle: a line, a finish, a drop
                  or a flush
@@ -633,7 +635,7 @@ Responses        OUT_PROD, tuples written and write errors per query
 ================ ===========================================================
 
 A RES_SPLIT entry registers a split chunk. It takes no credit and no intake
-FIFO, because the lane keeps a result queue entry free for it. tg_out counts
+word, because the lane keeps a result queue entry free for it. tg_out counts
 it into its group slot and pulses ``reg_ack`` to the lane two cycles after
 taking it, one pulse per registration and in the lane's order. A
 registration of a killed query, or one with an old epoch, is acknowledged

@@ -127,7 +127,7 @@ Its datapath is listed below in order.
 Stage            Job
 ================ ===========================================================
 Acceptance       One lane a cycle, chosen by a one-hot ready register
-Intake           One RAM of RESULT_CREDITS words per lane and query
+Intake           RESULT_CREDITS words of one RAM per lane and query
 Arbiter          Round robin over every intake head, one entry per cycle
 Intake read      The granted head, read and popped a cycle after its grant
 Rank             Position of each set mask bit, tuple and word counts
@@ -147,7 +147,8 @@ Responses        Per-query response count, OUT_PROD, tuples written, errors
 Every lane and query owns RESULT_CREDITS words of one intake RAM
 (``tg_ram_1r1w``, LANES x QUERIES x RESULT_CREDITS words of one result
 entry). The RAM takes one entry per cycle, which is the rate at which the
-arbiter takes them out, so ``ready`` is a one-hot register over the lanes.
+arbiter takes them out, so ``ready`` is a one-hot register over the lanes,
+and the accepted entry is registered once before it is written.
 It moves to a lane that holds a valid entry and is not being accepted, and
 it stays where it is while no other lane waits, so a lone lane sends every
 cycle. An entry always finds its word free because of the lane's credits,
@@ -168,9 +169,9 @@ packed, counted or dropped. A query whose packer stalls therefore holds at most 
 credits of its own FIFOs, and the other queries keep moving.
 
 A RES_SPLIT entry is accepted like any other but takes no credit and no
-word. tg_out_group registers it a cycle later and pulses ``reg_ack`` to the
-lane a cycle after that, whatever the state of its query, so the lane sees
-its acknowledges in the order of its registrations.
+word. tg_out_group checks it against its query as it is taken and pulses
+``reg_ack`` to the lane two cycles later, whatever the state of its query,
+so the lane sees its acknowledges in the order of its registrations.
 
 2.2 Group slots and LIMIT
 -------------------------
@@ -189,14 +190,22 @@ taken at the arbiter is returned in the usual way. A record is a one-tuple
 block of four words (key, zero, count low, count high), and the packer
 treats a grouped-form query as having four variables.
 
+The stage takes two cycles. The first counts sharers and makes every
+decision, and the second adds a record's total from the slot sum before the
+report and the report's own count. Registrations are counted per slot in a
+register stage of their own, and every slot works out its sharer count in
+parallel, so the report's slot select comes after the arithmetic.
+
 In tuple form with a non-zero limit, the stage holds the number of tuples
-still allowed and a flag that it is below 2^TUPLE_W. The block in which the
-allowed number runs out is cut to it, the query's ``limit_hit`` flag is set
-and a LIMIT event is queued. Later blocks go on as count entries. The event
-leaves on the error port in a cycle without a write error event. After the
-kill that follows, the packer still writes every block up to the cut, so the
-packer treats the query as stopped only for its finish entries. The flush
-answer carries ``limit_hit``.
+still allowed and a flag that fewer than the first power of two above twice
+BLOCK_IDS are left (64 in the default build). The flag is taken from the
+count a cycle late, which is safe because the count falls by at most one
+block a cycle. The block in which the allowed number runs out is cut to it,
+the query's ``limit_hit`` flag is set and a LIMIT event is queued. Later
+blocks go on as count entries. The event leaves on the error port in a cycle
+without a write error event. After the kill that follows, the packer still
+writes every block up to the cut, so the packer treats the query as stopped
+only for its finish entries. The flush answer carries ``limit_hit``.
 
 2.3 Packer
 ----------

@@ -1,5 +1,7 @@
 tg_out_pkg.sv
 tg_out_intake.sv
 tg_out_group.sv
+tg_out_room.sv
+tg_out_count.sv
 tg_out_write.sv
 tg_out.sv

@@ -46,19 +46,32 @@ module tg_out
   // ==========================================================================
   // Plan copy and slot events
   // ==========================================================================
-  query_t [QUERIES-1:0]                qry;
-  // verilator lint_off UNUSEDSIGNAL
-  rel_t   [QUERIES-1:0][RELATIONS-1:0] rel_unused;
-  var_t   [QUERIES-1:0][   LEVELS-1:0] vars_unused;
-  // verilator lint_on UNUSEDSIGNAL
+  // Plan query records are registered on entry, so the enables of the copy
+  // come from one flop. The copy is written two cycles after the broadcast,
+  // still ahead of the slot start that reads it.
+  query_t [QUERIES-1:0] qry;
+  logic                 plan_valid;
+  logic   [  QID_W-1:0] plan_query;
+  query_t               plan_qrec;
 
-  tg_plan_table u_plan (
-      .clk (clk),
-      .plan(plan),
-      .qry (qry),
-      .rel (rel_unused),
-      .vars(vars_unused)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_valid <= 1'b0;
+    end else begin
+      plan_valid <= plan.valid && (plan.wr.kind == PLAN_QUERY);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    plan_query <= plan.wr.query;
+    plan_qrec  <= plan.wr.qrec;
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_valid) begin
+      qry[plan_query] <= plan_qrec;
+    end
+  end
 
   // Slot controls are registered on entry, so a start or a kill acts one
   // cycle after it is raised.
@@ -88,6 +101,19 @@ module tg_out
       limit[q]      = tuple_form[q] ? qry[q].limit : '0;
       out_base[q]   = qry[q].out_base;
       out_log2[q]   = qry[q].out_log2;
+    end
+  end
+
+  // The write unit's counters restart a cycle after the slot start, which
+  // takes the start decode off their input paths. No line of the new query
+  // can be written before then, because its ring room reads zero.
+  logic [QUERIES-1:0] start_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_late <= '0;
+    end else begin
+      start_late <= start;
     end
   end
 
@@ -158,7 +184,8 @@ module tg_out
   // ==========================================================================
   // Registration, group slots and LIMIT
   // ==========================================================================
-  logic [QUERIES-1:0]                   limit_raise;
+  logic                                 write_err_valid;
+  err_event_t                           write_err_ev;
   // verilator lint_off UNUSEDSIGNAL
   logic [QUERIES-1:0][GROUP_SLOTS-1:0]  group_busy;
   // verilator lint_on UNUSEDSIGNAL
@@ -185,8 +212,11 @@ module tg_out
       .group_free_valid(finish.group_free_valid),
       .group_free      (finish.group_free),
       .limit_hit       (limit_hit),
-      .limit_raise     (limit_raise),
-      .group_busy      (group_busy)
+      .group_busy      (group_busy),
+      .write_err_valid (write_err_valid),
+      .write_err_ev    (write_err_ev),
+      .err_valid       (err.valid),
+      .err_ev          (err.ev)
   );
 
   // ==========================================================================
@@ -218,111 +248,30 @@ module tg_out
   end
 
   // ==========================================================================
-  // Ring space
+  // Ring room and tuple phase
   // ==========================================================================
-  // Both subtracts are split into 16-bit halves over four registered stages,
-  // so room is known five cycles late and the lines sent in the last four
-  // cycles are taken off again. Room reads zero until a new query's count has
-  // passed every stage.
   logic [QUERIES-1:0][31:0] lines_made;
-  logic [QUERIES-1:0][31:0] cons;
-  logic [QUERIES-1:0][16:0] used_low;
-  logic [QUERIES-1:0][15:0] made_high;
-  logic [QUERIES-1:0][15:0] cons_high;
-  logic [QUERIES-1:0][31:0] used;
-  logic [QUERIES-1:0][16:0] left_low;
-  logic [QUERIES-1:0][15:0] used_high;
-  logic [QUERIES-1:0][32:0] ring_size;
-  logic [QUERIES-1:0][ 2:0] room;
-  logic [QUERIES-1:0][ 2:0] start_age;
-  logic [QUERIES-1:0][ 3:0] sent_age;
-  logic [QUERIES-1:0][ 2:0] in_flight;
+  logic [QUERIES-1:0]       sent;
   logic [QUERIES-1:0]       room_ok;
   logic [QUERIES-1:0]       room_two;
-  logic [QUERIES-1:0]       sent;
+  logic [QUERIES-1:0]       need_two;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cons      <= '0;
-      used_low  <= '0;
-      made_high <= '0;
-      cons_high <= '0;
-      used      <= '0;
-      left_low  <= '0;
-      used_high <= '0;
-      ring_size <= '0;
-      room      <= '0;
-      start_age <= '0;
-      sent_age  <= '0;
-    end else begin
-      cons <= csr.out_cons;
-      for (int q = 0; q < QUERIES; q++) begin
-        logic [16:0] left_high;
-        ring_size[q] <= 33'd1 << out_log2[q];
-        start_age[q] <= {start_age[q][1:0], start[q]};
-        sent_age[q]  <= {sent_age[q][2:0], sent[q]};
-
-        // Lines packed less OUT_CONS
-        used_low[q]  <= {1'b0, lines_made[q][15:0]} - {1'b0, cons[q][15:0]};
-        made_high[q] <= lines_made[q][31:16];
-        cons_high[q] <= cons[q][31:16];
-        used[q]      <= {made_high[q] - cons_high[q] - 16'(used_low[q][16]), used_low[q][15:0]};
-
-        // Ring size less used, saturated
-        left_low[q]  <= {1'b0, ring_size[q][15:0]} - {1'b0, used[q][15:0]};
-        used_high[q] <= used[q][31:16];
-        left_high = ring_size[q][32:16] - {1'b0, used_high[q]} - 17'(left_low[q][16]);
-        if (start[q] || (start_age[q] != '0) || left_high[16]) begin
-          room[q] <= 3'd0;
-        end else if ((left_high[15:0] != '0) || (left_low[q][15:3] != '0)) begin
-          room[q] <= 3'd7;
-        end else begin
-          room[q] <= left_low[q][2:0];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      in_flight[q] = 3'(sent_age[q][0]) + 3'(sent_age[q][1]) + 3'(sent_age[q][2]) +
-          3'(sent_age[q][3]);
-      room_ok[q] = room[q] > in_flight[q];
-      room_two[q] = room[q] > (in_flight[q] + 3'd1);
-    end
-  end
-
-  // ==========================================================================
-  // Tuple phase at line ends
-  // ==========================================================================
-  // A line that ends inside a tuple is sent only while the ring also has room
-  // for the line after it. That line then always finds room, so a query killed
-  // with its ring full can still finish the cut tuple and never leaves one
-  // half written. A one-line ring cannot hold both and takes the line alone.
-  logic [QUERIES-1:0][2:0] line_phase;
-  logic [QUERIES-1:0]      cut_next;
-  logic [QUERIES-1:0]      need_two;
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      cut_next[q] = (line_step(nvars[q], line_phase[q]) != '0);
-      need_two[q] = cut_next[q] && (out_log2[q] != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_phase <= '0;
-    end else begin
-      for (int q = 0; q < QUERIES; q++) begin
-        if (start[q]) begin
-          line_phase[q] <= '0;
-        end else if (sent[q]) begin
-          line_phase[q] <= line_step(nvars[q], line_phase[q]);
-        end
-      end
-    end
-  end
+  tg_out_room u_room (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .active    (active),
+      .start     (start),
+      .tuple_form(tuple_form),
+      .nvars     (nvars),
+      .out_log2  (out_log2),
+      .out_cons  (csr.out_cons),
+      .lines_made(lines_made),
+      .sent      (sent),
+      .room_ok   (room_ok),
+      .room_two  (room_two),
+      .need_two  (need_two),
+      .stalled   (stalled)
+  );
 
   // ==========================================================================
   // Packer choice
@@ -396,18 +345,14 @@ module tg_out
   slot_t                                     cur;
   // verilator lint_on UNUSEDSIGNAL
   logic  [         3:0]                      cur_fill;
-  logic  [  WORD_W-1:0]                      cur_left;
   logic  [         2:0]                      cur_nvars;
   logic  [ TUPLE_W-1:0]                      cur_tuple;
   logic  [         2:0]                      cur_field;
-  logic  [         4:0]                      space;
   logic                                      emit;
-  logic  [         4:0]                      taken_words;
   logic  [LINE_IDS-1:0]                      word_acc;
   logic  [LINE_IDS-1:0]                      word_prefix;
   logic  [LINE_IDS-1:0][          2:0]       word_field;
   logic  [LINE_IDS-1:0][KEY_SEL_W-1:0]       word_key;
-  logic  [         7:0]                      end_split;
   logic                                      tail_cut;
   logic                                      op_drop;
   logic                                      op_finish;
@@ -423,29 +368,53 @@ module tg_out
 
   assign prefix_ext = {{((8 - (LEVELS - 1)) * KEY_W) {1'b0}}, slot_head[merge_query].prefix};
 
-  always_comb begin
-    cur       = slot_head[merge_query];
-    cur_nvars = nvars[merge_query];
-    cur_fill  = fill[merge_query];
-    if (block_started[merge_query]) begin
-      cur_left  = block_left[merge_query];
-      cur_tuple = block_tuple[merge_query];
-      cur_field = block_field[merge_query];
-    end else begin
-      cur_left  = cur.words;
-      cur_tuple = '0;
-      cur_field = '0;
-    end
+  // Every query's step is worked out from its own flops, and the chosen
+  // query's result is selected afterwards, to keep the query select out of
+  // the word table and block position paths.
+  logic [QUERIES-1:0][ WORD_W-1:0] step_left;
+  logic [QUERIES-1:0][TUPLE_W-1:0] step_tuple;
+  logic [QUERIES-1:0][        2:0] step_field;
+  logic [QUERIES-1:0]              step_tail;
+  logic [QUERIES-1:0]              step_emit;
+  logic [QUERIES-1:0][        4:0] step_taken;
+  logic [QUERIES-1:0]              step_last;
+  logic [QUERIES-1:0][        7:0] step_split;
 
-    // A killed query that stopped inside a tuple takes only the rest of that
-    // tuple into the partial line, for the flush to write.
-    tail_cut = stop[merge_query] && block_started[merge_query] && (cur_field != '0);
-    if (tail_cut) begin
-      cur_left = WORD_W'(cur_nvars - cur_field);
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      logic [4:0] room_words;
+      if (block_started[q]) begin
+        step_left[q]  = block_left[q];
+        step_tuple[q] = block_tuple[q];
+        step_field[q] = block_field[q];
+      end else begin
+        step_left[q]  = slot_head[q].words;
+        step_tuple[q] = '0;
+        step_field[q] = '0;
+      end
+
+      // A killed query that stopped inside a tuple takes only the rest of
+      // that tuple into the partial line, for the flush to write.
+      step_tail[q] = stop[q] && block_started[q] && (step_field[q] != '0);
+      if (step_tail[q]) begin
+        step_left[q] = WORD_W'(nvars[q] - step_field[q]);
+      end
+      room_words    = 5'd16 - 5'(fill[q]);
+      step_emit[q]  = (WORD_W'(room_words) <= step_left[q]);
+      step_taken[q] = step_emit[q] ? room_words : 5'(step_left[q]);
+      step_last[q]  = (step_left[q] == WORD_W'(step_taken[q]));
+      step_split[q] = split_words(nvars[q], 5'(step_field[q]) + step_taken[q]);
     end
-    space       = 5'd16 - 5'(cur_fill);
-    emit        = (WORD_W'(space) <= cur_left);
-    taken_words = emit ? space : 5'(cur_left);
+  end
+
+  always_comb begin
+    cur         = slot_head[merge_query];
+    cur_nvars   = nvars[merge_query];
+    cur_fill    = fill[merge_query];
+    cur_tuple   = step_tuple[merge_query];
+    cur_field   = step_field[merge_query];
+    tail_cut    = step_tail[merge_query];
+    emit        = step_emit[merge_query];
 
     // Line words: the carried partial line, then the block's tuple stream
     for (int i = 0; i < LINE_IDS; i++) begin
@@ -462,7 +431,6 @@ module tg_out
       word_field[i]  = split[2:0];
       word_key[i]    = index[KEY_SEL_W-1:0];
     end
-    end_split = split_words(cur_nvars, 5'(cur_field) + taken_words);
 
     op_tail = merge_valid && slot_valid[merge_query] && tail_cut && (cur.kind == RES_BLOCK);
     op_drop   = merge_valid && slot_valid[merge_query] && !op_tail &&
@@ -478,7 +446,7 @@ module tg_out
 
     for (int q = 0; q < QUERIES; q++) begin
       slot_pop[q] = (merge_query == QSEL_W'(q)) &&
-          (op_drop || op_finish || op_tail || (op_block && (cur_left == WORD_W'(taken_words))));
+          (op_drop || op_finish || op_tail || (op_block && step_last[q]));
       sent[q] = (merge_query == QSEL_W'(q)) && ((op_block && emit) || flush_emit);
     end
   end
@@ -504,15 +472,15 @@ module tg_out
             block_started[q] <= 1'b0;
           end
           if (op_block || op_tail) begin
-            if (cur_left == WORD_W'(taken_words)) begin
+            if (step_last[q]) begin
               block_started[q] <= 1'b0;
             end else begin
               block_started[q] <= 1'b1;
-              block_tuple[q]   <= cur_tuple + TUPLE_W'(end_split[7:3]);
-              block_field[q]   <= end_split[2:0];
-              block_left[q]    <= cur_left - WORD_W'(taken_words);
+              block_tuple[q]   <= step_tuple[q] + TUPLE_W'(step_split[q][7:3]);
+              block_field[q]   <= step_split[q][2:0];
+              block_left[q]    <= step_left[q] - WORD_W'(step_taken[q]);
             end
-            fill[q] <= emit ? 4'd0 : cur_fill + 4'(taken_words);
+            fill[q] <= step_emit[q] ? 4'd0 : fill[q] + 4'(step_taken[q]);
           end
           if (op_flush) begin
             flush_line_done[q] <= 1'b1;
@@ -603,22 +571,16 @@ module tg_out
   logic                     count_valid;
   logic [ QSEL_W-1:0]       count_query;
   logic [COUNT_W-1:0]       count_value;
-  logic                     high_valid;
-  logic [ QSEL_W-1:0]       high_query;
-  logic [       31:0]       high_value;
-  logic                     high_carry;
-  logic [QUERIES-1:0][31:0] sum_low;
-  logic [QUERIES-1:0][31:0] sum_high;
+  logic [QUERIES-1:0][COUNT_W-1:0] total;
+  logic [QUERIES-1:0]              total_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       finish.valid <= 1'b0;
       count_valid  <= 1'b0;
-      high_valid   <= 1'b0;
     end else begin
       finish.valid <= op_finish;
       count_valid  <= op_finish && count_form[merge_query];
-      high_valid   <= count_valid;
     end
   end
 
@@ -629,37 +591,16 @@ module tg_out
     count_value         <= cur.count;
   end
 
-  // Low half first, then the high half with the carry a cycle later
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sum_low  <= '0;
-      sum_high <= '0;
-    end else begin
-      for (int q = 0; q < QUERIES; q++) begin
-        if (start[q]) begin
-          sum_low[q]  <= '0;
-          sum_high[q] <= '0;
-        end else begin
-          if (count_valid && (count_query == QSEL_W'(q))) begin
-            sum_low[q] <= sum_low[q] + count_value[31:0];
-          end
-          if (high_valid && (high_query == QSEL_W'(q))) begin
-            sum_high[q] <= sum_high[q] + high_value + 32'(high_carry);
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    // verilator lint_off UNUSEDSIGNAL
-    logic [32:0] low_total;
-    // verilator lint_on UNUSEDSIGNAL
-    low_total = {1'b0, sum_low[count_query]} + {1'b0, count_value[31:0]};
-    high_query <= count_query;
-    high_value <= count_value[63:32];
-    high_carry <= low_total[32];
-  end
+  tg_out_count u_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .count_valid(count_valid),
+      .count_query(QID_W'(count_query)),
+      .count_value(count_value),
+      .total      (total),
+      .busy       (total_busy)
+  );
 
   // ==========================================================================
   // Write port
@@ -668,13 +609,11 @@ module tg_out
   logic [QUERIES-1:0][       31:0] lines_written;
   logic [QUERIES-1:0][COUNT_W-1:0] tuples_written;
   logic [QUERIES-1:0]              write_err;
-  logic                            write_err_valid;
-  err_event_t                      write_err_ev;
 
   tg_out_write u_write (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start         (start),
+      .start         (start_late),
       .nvars         (nvars),
       .out_base      (out_base),
       .out_log2      (out_log2),
@@ -717,52 +656,6 @@ module tg_out
   );
 
   // ==========================================================================
-  // Error events
-  // ==========================================================================
-  // A LIMIT event waits while a write error event takes the port
-  logic [QUERIES-1:0] limit_wait;
-  logic               limit_ev_valid;
-  logic [  QID_W-1:0] limit_ev_query;
-  logic               limit_sent;
-
-  assign limit_sent = limit_ev_valid && !write_err_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      limit_wait     <= '0;
-      limit_ev_valid <= 1'b0;
-      limit_ev_query <= '0;
-    end else begin
-      logic [QUERIES-1:0] waiting;
-      waiting = (limit_wait | limit_raise) & ~start;
-      if (!limit_ev_valid || limit_sent) begin
-        logic found;
-        found          = 1'b0;
-        limit_ev_valid <= 1'b0;
-        for (int q = 0; q < QUERIES; q++) begin
-          if (waiting[q] && !found) begin
-            found          = 1'b1;
-            waiting[q]     = 1'b0;
-            limit_ev_valid <= 1'b1;
-            limit_ev_query <= QID_W'(q);
-          end
-        end
-      end
-      limit_wait <= waiting;
-    end
-  end
-
-  always_comb begin
-    err.valid = write_err_valid || limit_ev_valid;
-    err.ev    = write_err_ev;
-    if (!write_err_valid) begin
-      err.ev.query = limit_ev_query;
-      err.ev.code  = ST_LIMIT;
-      err.ev.addr  = '0;
-    end
-  end
-
-  // ==========================================================================
   // Checker taps
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
@@ -798,8 +691,7 @@ module tg_out
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      count_busy[q] = (count_valid && (count_query == QSEL_W'(q))) ||
-          (high_valid && (high_query == QSEL_W'(q)));
+      count_busy[q] = (count_valid && (count_query == QSEL_W'(q))) || total_busy[q];
       done_ready[q] = flush_want[q] && flush_line_done[q] && write_idle[q] && !count_busy[q] &&
           !flush_emit;
     end
@@ -819,7 +711,7 @@ module tg_out
         if (done_ready[q] && !flush.done_valid) begin
           flush.done_valid     <= 1'b1;
           flush.done_query     <= QID_W'(q);
-          flush.done.count     <= count_form[q] ? {sum_high[q], sum_low[q]} : tuples_written[q];
+          flush.done.count     <= count_form[q] ? total[q] : tuples_written[q];
           flush.done.write_err <= write_err[q];
           flush.done.limit_hit <= limit_hit[q];
         end
@@ -836,16 +728,19 @@ module tg_out
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stalled      <= '0;
       quiet        <= '0;
       csr.out_prod <= '0;
       csr.q_count  <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        stalled[q] <= active[q] && tuple_form[q] && ((room[q] == '0) || (need_two[q] && (room[q] == 3'd1)));
         quiet[q] <= intake_empty[q] && (reserved[q] == '0) && write_idle[q] && !count_busy[q];
-        csr.out_prod[q] <= lines_written[q];
-        csr.q_count[q] <= count_form[q] ? {sum_high[q], sum_low[q]} : tuples_written[q];
+        if (start[q] || start_late[q]) begin
+          csr.out_prod[q] <= '0;
+          csr.q_count[q]  <= '0;
+        end else begin
+          csr.out_prod[q] <= lines_written[q];
+          csr.q_count[q]  <= count_form[q] ? total[q] : tuples_written[q];
+        end
       end
     end
   end

@@ -35,39 +35,67 @@ module tg_out_group
     output logic                              group_free_valid,
     output group_free_t                       group_free,
     output logic        [QUERIES-1:0]         limit_hit,
-    output logic        [QUERIES-1:0]         limit_raise,
-    output logic        [QUERIES-1:0][GROUP_SLOTS-1:0] group_busy
+    output logic        [QUERIES-1:0][GROUP_SLOTS-1:0] group_busy,
+
+    // Error port, shared with the write unit's events
+    input  logic                              write_err_valid,
+    input  err_event_t                        write_err_ev,
+    output logic                              err_valid,
+    output err_event_t                        err_ev
 );
 
   localparam int HITS_W = $clog2(LANES + 1);
+  localparam int NEAR_W = $clog2(2 * BLOCK_IDS + 1);
 
   // ==========================================================================
   // Registration inputs
   // ==========================================================================
-  // A registration is taken a cycle after the lane sends it and acknowledged
-  // in the cycle it is counted. A killed or stale one is acknowledged alone.
-  logic    [LANES-1:0] reg_valid;
-  result_t [LANES-1:0] reg_entry;
-  logic    [LANES-1:0] reg_live;
+  // A registration is checked against its query as it is taken, counted per
+  // slot a cycle later, and added to its slot in the cycle of its
+  // acknowledge. A killed or stale one is acknowledged with nothing counted.
+  logic [LANES-1:0]                    reg_valid;
+  logic [LANES-1:0]                    reg_live;
+  logic [LANES-1:0][QID_W-1:0]         reg_query;
+  logic [LANES-1:0][GROUP_W-1:0]       reg_group;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][HITS_W-1:0] hits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reg_valid <= '0;
+      reg_live  <= '0;
       reg_ack   <= '0;
     end else begin
       reg_valid <= split_valid;
       reg_ack   <= reg_valid;
+      for (int l = 0; l < LANES; l++) begin
+        reg_live[l] <= split_valid[l] && split[l].group_valid && active[split[l].query] &&
+            !killed[split[l].query] && (split[l].epoch == epoch[split[l].query]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    reg_entry <= split;
+    for (int l = 0; l < LANES; l++) begin
+      reg_query[l] <= split[l].query;
+      reg_group[l] <= split[l].group;
+    end
   end
 
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      reg_live[l] = reg_valid[l] && reg_entry[l].group_valid && active[reg_entry[l].query] &&
-          !killed[reg_entry[l].query] && (reg_entry[l].epoch == epoch[reg_entry[l].query]);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hits <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        for (int g = 0; g < GROUP_SLOTS; g++) begin
+          logic [HITS_W-1:0] count;
+          count = '0;
+          for (int l = 0; l < LANES; l++) begin
+            count = count + HITS_W'(reg_live[l] && (reg_query[l] == QID_W'(q)) &&
+                (reg_group[l] == GROUP_W'(g)));
+          end
+          hits[q][g] <= count;
+        end
+      end
     end
   end
 
@@ -76,44 +104,29 @@ module tg_out_group
   // ==========================================================================
   // A slot counts its sharers: two at its first registration (donor and
   // recipient), one more at each later one, one less at each shared report.
-  logic [QUERIES-1:0][GROUP_SLOTS-1:0][ SHARER_W-1:0] sharers;
-  logic [QUERIES-1:0][GROUP_SLOTS-1:0][  COUNT_W-1:0] sum;
-  logic [QUERIES-1:0][GROUP_SLOTS-1:0][   HITS_W-1:0] hits;
+  // Every slot works out its own count after a report, so the report's slot
+  // select comes after the arithmetic.
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][SHARER_W-1:0] sharers;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][SHARER_W-1:0] joined;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0]               slot_last;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][ COUNT_W-1:0] sum;
+  logic                                              shared;
+  logic                                              own;
+  logic                                              last;
+  logic                                              sum_zero;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       for (int g = 0; g < GROUP_SLOTS; g++) begin
-        hits[q][g] = '0;
-        for (int l = 0; l < LANES; l++) begin
-          hits[q][g] = hits[q][g] + HITS_W'(reg_live[l] &&
-              (reg_entry[l].query == QID_W'(q)) && (reg_entry[l].group == GROUP_W'(g)));
-        end
+        joined[q][g] = sharers[q][g] + SHARER_W'(hits[q][g]) +
+            SHARER_W'(!group_busy[q][g] && (hits[q][g] != '0));
+        slot_last[q][g] = (joined[q][g] == SHARER_W'(1));
       end
     end
-  end
-
-  // Shared report of the entry
-  logic                  shared;
-  logic                  own;
-  logic [  COUNT_W-1:0]  sel_sum;
-  logic [ SHARER_W-1:0]  sel_left;
-  logic                  last;
-  logic [  COUNT_W-1:0]  total;
-
-  always_comb begin
-    logic [SHARER_W-1:0] sel_sharers;
-    logic [  HITS_W-1:0] sel_hits;
-    logic                sel_busy;
-    shared      = in_valid && (in.kind == RES_GROUP) && in.group_valid;
-    own         = in_valid && (in.kind == RES_GROUP) && !in.group_valid;
-    sel_sharers = sharers[in_query][in.group];
-    sel_hits    = hits[in_query][in.group];
-    sel_busy    = group_busy[in_query][in.group];
-    sel_sum     = sum[in_query][in.group];
-    sel_left    = sel_sharers + SHARER_W'(sel_hits) + SHARER_W'(!sel_busy && (sel_hits != '0))
-                  - SHARER_W'(1);
-    last        = shared && (sel_left == '0);
-    total       = shared ? sel_sum + in.count : in.count;
+    shared   = in_valid && (in.kind == RES_GROUP) && in.group_valid;
+    own      = in_valid && (in.kind == RES_GROUP) && !in.group_valid;
+    last     = shared && slot_last[in_query][in.group];
+    sum_zero = (sum[in_query][in.group] == '0) || !shared;
   end
 
   always_ff @(posedge clk) begin
@@ -126,22 +139,17 @@ module tg_out_group
         for (int g = 0; g < GROUP_SLOTS; g++) begin
           logic take;
           take = shared && (in_query == QID_W'(q)) && (in.group == GROUP_W'(g));
-          if (start[q]) begin
-            group_busy[q][g] <= 1'b0;
-            sharers[q][g]    <= '0;
-            sum[q][g]        <= '0;
-          end else if (take && last) begin
+          if (start[q] || (take && slot_last[q][g])) begin
             group_busy[q][g] <= 1'b0;
             sharers[q][g]    <= '0;
             sum[q][g]        <= '0;
           end else if (take) begin
             group_busy[q][g] <= 1'b1;
-            sharers[q][g]    <= sel_left;
-            sum[q][g]        <= total;
+            sharers[q][g]    <= joined[q][g] - SHARER_W'(1);
+            sum[q][g]        <= sum[q][g] + in.count;
           end else if (hits[q][g] != '0) begin
             group_busy[q][g] <= 1'b1;
-            sharers[q][g]    <= sharers[q][g] + SHARER_W'(hits[q][g]) +
-                SHARER_W'(!group_busy[q][g]);
+            sharers[q][g]    <= joined[q][g];
           end
         end
       end
@@ -164,10 +172,14 @@ module tg_out_group
   // ==========================================================================
   // LIMIT
   // ==========================================================================
-  // Tuples left before the limit, with a flag for a count below one block
+  // Tuples left before the limit. The flag that fewer than 2^NEAR_W are left
+  // is taken from the count a cycle late. The count only falls, and by at
+  // most one block a cycle, so the flag is already set when the count can
+  // reach the end of a block.
+  logic [QUERIES-1:0]              limit_raise;
   logic [QUERIES-1:0]              limit_on;
   logic [QUERIES-1:0][COUNT_W-1:0] left;
-  logic [QUERIES-1:0]              left_small;
+  logic [QUERIES-1:0]              near;
   logic                            limited;
   logic                            cut;
   logic                            over;
@@ -175,37 +187,83 @@ module tg_out_group
   always_comb begin
     limited = in_valid && (in.kind == RES_BLOCK) && tuple_form[in_query] && limit_on[in_query];
     over    = limited && limit_hit[in_query];
-    cut     = limited && !limit_hit[in_query] && left_small[in_query] &&
-        (left[in_query][TUPLE_W-1:0] <= in.tuples);
+    cut     = limited && !limit_hit[in_query] && near[in_query] &&
+        (left[in_query][NEAR_W-1:0] <= NEAR_W'(in.tuples));
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limit_on    <= '0;
       left        <= '0;
-      left_small  <= '0;
+      near        <= '0;
       limit_hit   <= '0;
       limit_raise <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        logic [COUNT_W-1:0] next;
-        next           = left[q] - COUNT_W'(in.tuples);
         limit_raise[q] <= 1'b0;
         if (start[q]) begin
-          limit_on[q]   <= (limit[q] != '0);
-          left[q]       <= limit[q];
-          left_small[q] <= (limit[q][COUNT_W-1:TUPLE_W] == '0);
-          limit_hit[q]  <= 1'b0;
-        end else if (in_query == QID_W'(q)) begin
-          if (cut) begin
-            limit_hit[q]   <= 1'b1;
-            limit_raise[q] <= 1'b1;
-          end else if (limited && !over) begin
-            left[q]       <= next;
-            left_small[q] <= (next[COUNT_W-1:TUPLE_W] == '0);
+          limit_on[q]  <= (limit[q] != '0);
+          left[q]      <= limit[q];
+          near[q]      <= (limit[q][COUNT_W-1:NEAR_W] == '0);
+          limit_hit[q] <= 1'b0;
+        end else begin
+          near[q] <= (left[q][COUNT_W-1:NEAR_W] == '0);
+          if (in_query == QID_W'(q)) begin
+            if (cut) begin
+              limit_hit[q]   <= 1'b1;
+              limit_raise[q] <= 1'b1;
+            end else if (limited && !over) begin
+              left[q] <= left[q] - COUNT_W'(in.tuples);
+            end
           end
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // LIMIT events
+  // ==========================================================================
+  // A LIMIT event waits while a write error event takes the port
+  logic [QUERIES-1:0] limit_wait;
+  logic               limit_ev_valid;
+  logic [  QID_W-1:0] limit_ev_query;
+  logic               limit_sent;
+
+  assign limit_sent = limit_ev_valid && !write_err_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_wait     <= '0;
+      limit_ev_valid <= 1'b0;
+      limit_ev_query <= '0;
+    end else begin
+      logic [QUERIES-1:0] waiting;
+      waiting = (limit_wait | limit_raise) & ~start;
+      if (!limit_ev_valid || limit_sent) begin
+        logic found;
+        found          = 1'b0;
+        limit_ev_valid <= 1'b0;
+        for (int q = 0; q < QUERIES; q++) begin
+          if (waiting[q] && !found) begin
+            found          = 1'b1;
+            waiting[q]     = 1'b0;
+            limit_ev_valid <= 1'b1;
+            limit_ev_query <= QID_W'(q);
+          end
+        end
+      end
+      limit_wait <= waiting;
+    end
+  end
+
+  always_comb begin
+    err_valid = write_err_valid || limit_ev_valid;
+    err_ev    = write_err_ev;
+    if (!write_err_valid) begin
+      err_ev.query = limit_ev_query;
+      err_ev.code  = ST_LIMIT;
+      err_ev.addr  = '0;
     end
   end
 
@@ -214,37 +272,59 @@ module tg_out_group
   // ==========================================================================
   // Entries that write nothing go on as count entries, which the packer drops,
   // so the packer slot reservation made at the arbiter is returned as usual.
+  // A record's total is added in the second stage, from the slot sum before
+  // the report and the report's own count.
+  logic               record_valid;
+  logic               record;
+  logic [QID_W-1:0]   record_query;
+  slot_t              record_entry;
+  logic [COUNT_W-1:0] record_sum;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
+      record_valid <= 1'b0;
+      out_valid    <= 1'b0;
     end else begin
-      out_valid <= in_valid;
+      record_valid <= in_valid;
+      out_valid    <= record_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     slot_t entry;
-    entry = in;
+    entry  = in;
+    record <= 1'b0;
     if (over) begin
       entry.kind = RES_COUNT;
     end else if (cut) begin
-      entry.tuples = left[in_query][TUPLE_W-1:0];
-      entry.words  = WORD_W'(left[in_query][TUPLE_W-1:0]) * WORD_W'(nvars[in_query]);
+      entry.tuples = TUPLE_W'(left[in_query][NEAR_W-1:0]);
+      entry.words  = WORD_W'(left[in_query][NEAR_W-1:0]) * WORD_W'(nvars[in_query]);
+    end else if ((shared && !last) || ((shared || own) && sum_zero && (in.count == '0))) begin
+      entry.kind = RES_COUNT;
     end else if (shared || own) begin
-      if ((shared && !last) || (total == '0)) begin
-        entry.kind = RES_COUNT;
-      end else begin
-        entry.kind      = RES_BLOCK;
-        entry.prefix    = '0;
-        entry.prefix[0] = in.prefix[0];
-        entry.prefix[2] = total[31:0];
-        entry.keys      = '0;
-        entry.keys[0]   = total[63:32];
-        entry.tuples    = TUPLE_W'(1);
-        entry.words     = WORD_W'(RECORD_WORDS);
-      end
+      record <= 1'b1;
     end
-    out_query <= in_query;
+    record_query <= in_query;
+    record_entry <= entry;
+    record_sum   <= shared ? sum[in_query][in.group] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    slot_t              entry;
+    logic [COUNT_W-1:0] total;
+    entry = record_entry;
+    total = record_sum + record_entry.count;
+    if (record) begin
+      entry.kind      = RES_BLOCK;
+      entry.prefix    = '0;
+      entry.prefix[0] = record_entry.prefix[0];
+      entry.prefix[2] = total[31:0];
+      entry.keys      = '0;
+      entry.keys[0]   = total[63:32];
+      entry.tuples    = TUPLE_W'(1);
+      entry.words     = WORD_W'(RECORD_WORDS);
+    end
+    out_query <= record_query;
     out       <= entry;
   end
 

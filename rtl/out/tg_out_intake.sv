@@ -104,8 +104,8 @@ module tg_out_intake
   // Intake RAM and queue state
   // ==========================================================================
   // Only the kind and epoch of each word stay in flops, for the arbiter's
-  // drop decision. A word is read a cycle after its grant and leaves the RAM
-  // a cycle later, and is never read in the cycle it is written.
+  // drop decision. A word is written a cycle after the lane sends it, read a
+  // cycle after its grant, and never read in the cycle it is written.
   logic                                    write;
   logic    [  LANE_W-1:0]                  write_lane;
   result_t                                 write_entry;
@@ -123,19 +123,31 @@ module tg_out_intake
   result_kind_e [SOURCES-1:0]              head_kind;
   logic    [SOURCES-1:0][     EPOCH_W-1:0] head_epoch;
 
-  always_comb begin
-    write       = 1'b0;
-    write_lane  = '0;
-    write_entry = '0;
-    for (int l = 0; l < LANES; l++) begin
-      if (accept[l] && (lane_entry[l].kind != RES_SPLIT)) begin
-        write      = 1'b1;
-        write_lane = LANE_W'(l);
-      end
-      if (ready[l]) begin
-        write_entry = write_entry | lane_entry[l];
+  // The accepted entry is registered before it is written, which keeps the
+  // lane ports off the RAM's address and enable pins.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write <= 1'b0;
+    end else begin
+      write <= 1'b0;
+      for (int l = 0; l < LANES; l++) begin
+        if (accept[l] && (lane_entry[l].kind != RES_SPLIT)) begin
+          write <= 1'b1;
+        end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    result_t selected;
+    selected = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (ready[l]) begin
+        write_lane <= LANE_W'(l);
+        selected   = selected | lane_entry[l];
+      end
+    end
+    write_entry <= selected;
   end
 
   always_comb begin
