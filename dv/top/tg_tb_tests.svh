@@ -449,6 +449,9 @@ task automatic test_desc_fault();
   q = query_new(1, 3, 1);
   tg_mem_write8(queries[q].desc + 'h01, 8'h03);
 
+  // a limit outside tuple form
+  q = query_new(1, 3, 1, .limit(10));
+
   // and a valid query behind them
   q = query_new(1, 3, 1);
 

@@ -101,13 +101,25 @@ module tg_ctx
   logic [     QUERIES-1:0][CREDIT_W-1:0] credit;
   logic [      RESV_W-1:0]               reserved;
   logic                                  res_space;
+  logic [     QUERIES-1:0]               credit_ok;
+  logic                                  charge_pending;
+  logic [       QID_W-1:0]               charge_query;
 
   logic [CTX_PER_LANE-1:0]               mem_ready;
   logic [CTX_PER_LANE-1:0]               loc_ready;
   logic [CTX_PER_LANE-1:0]               quiescent;
   logic [CTX_PER_LANE-1:0]               fresh;
 
-  assign res_space = (reserved < RESV_W'(RES_QUEUE));
+  // A picked result is charged to the credit and queue counts a cycle after
+  // its pick, to keep the pick out of the counters' input path. The charge
+  // still pending is taken off here.
+  assign res_space = ((reserved + RESV_W'(charge_pending)) < RESV_W'(RES_QUEUE));
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      credit_ok[q] = credit[q] > CREDIT_W'(charge_pending && (charge_query == QID_W'(q)));
+    end
+  end
 
   // Kill per context
   // The kill is registered per context so that it reaches the pickers from a
@@ -141,7 +153,7 @@ module tg_ctx
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
                   && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || ((credit[query[c]] != '0) && res_space));
+                  && (!credit_op || (credit_ok[query[c]] && res_space));
       quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked;
     end
   end
@@ -671,17 +683,29 @@ module tg_ctx
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      charge_pending <= 1'b0;
+    end else begin
+      charge_pending <= credit_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    charge_query <= query[loc_pick[CTX_W-1:0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       reserved <= '0;
       for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
     end else begin
-      reserved <= reserved + RESV_W'(credit_take) + RESV_W'(split_take) - RESV_W'(res_pop)
+      reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_take) - RESV_W'(res_pop)
                 - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!ctl.active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
         end else begin
           credit[q] <= credit[q]
-                     - CREDIT_W'(credit_take && (query[loc_pick[CTX_W-1:0]] == QID_W'(q)))
+                     - CREDIT_W'(charge_pending && (charge_query == QID_W'(q)))
                      + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)))
                      + CREDIT_W'(wb_r.valid && wb_r.res_valid && group_empty
                                  && (query[wb_r.ctx] == QID_W'(q)));
