@@ -92,6 +92,7 @@ module tb_cache;
   int         miss_ready_rate = 100;
   int         fill_rate = 100;
   int         err_rate = 0;
+  int         fills_per_cycle = READ_PORTS;
   bit         err_lines             [line_addr_t];
 
   // ==========================================================================
@@ -112,6 +113,19 @@ module tb_cache;
   int         last_latency = 0;
   int         retry_total = 0;
   int         memerr_total = 0;
+
+  // Measurement
+  typedef struct {
+    longint cycle;
+    int     bank;
+  } event_t;
+
+  event_t     miss_log              [$];
+  event_t     fill_log              [$];
+  bit         timed_lines           [line_addr_t];
+  longint     timed_sum = 0;
+  int         timed_count = 0;
+  int         timed_max = 0;
 
   task automatic fail(string message);
     $error("%s", message);
@@ -154,6 +168,11 @@ module tb_cache;
         end
         ok_total++;
         last_latency = int'(cycle - s.sent_at);
+        if (timed_lines.exists(s.line)) begin
+          timed_sum += last_latency;
+          timed_count++;
+          if (last_latency > timed_max) timed_max = last_latency;
+        end
         ok_count[s.line] = ok_count.exists(s.line) ? ok_count[s.line] + 1 : 1;
       end
       RSP_RETRY: begin
@@ -253,6 +272,7 @@ module tb_cache;
       pending.delete();
     end else begin
       logic [READ_PORTS-1:0] busy;
+      int                    started;
       busy = fill_valid_q;
 
       // Misses in
@@ -261,6 +281,7 @@ module tb_cache;
           miss_t m;
           m = fill.miss[c];
           miss_count[m.line] = miss_count.exists(m.line) ? miss_count[m.line] + 1 : 1;
+          miss_log.push_back('{cycle: cycle, bank: int'(m.bank)});
           pending.push_back('{bank: m.bank, mshr: m.mshr, line: m.line,
                             due: cycle + $urandom_range(lat_max, lat_min),
                             err: err_lines.exists(m.line) || $urandom_range(99) < err_rate});
@@ -273,6 +294,7 @@ module tb_cache;
         if (fill_valid_q[c] && fill.fill_ready[c]) begin
           busy[c] = 1'b0;
           bank_fills[fill_q[c].bank]++;
+          fill_log.push_back('{cycle: cycle, bank: int'(fill_q[c].bank)});
           if (fill_q[c].err) begin
             for (int l = 0; l < LANES; l++) begin
               for (int t = 0; t < TAGS; t++) begin
@@ -284,8 +306,9 @@ module tb_cache;
           end
         end
       end
+      started = 0;
       for (int c = 0; c < READ_PORTS; c++) begin
-        if (!busy[c] && $urandom_range(99) < fill_rate) begin
+        if (!busy[c] && started < fills_per_cycle && $urandom_range(99) < fill_rate) begin
           int pick;
           int seen;
           pick = -1;
@@ -303,6 +326,7 @@ module tb_cache;
             fill_q[c].data <= pending[pick].err ? '0 : line_data(pending[pick].line, epoch);
             fill_line[c] = pending[pick].line;
             busy[c] = 1'b1;
+            started++;
             pending.delete(pick);
           end
         end
@@ -376,6 +400,7 @@ module tb_cache;
     err_rate        = 0;
     retry_min       = 8;
     retry_max       = 40;
+    fills_per_cycle = READ_PORTS;
   endtask
 
   // ==========================================================================
@@ -616,6 +641,165 @@ module tb_cache;
   endtask
 
   // ==========================================================================
+  // Fill timing and measurements
+  // ==========================================================================
+  // Waits until n misses are held by the memory agent and all are due
+  task automatic wait_due(string phase, int n);
+    longint start;
+    bit     due;
+    start = cycle;
+    forever begin
+      due = pending.size() == n;
+      foreach (pending[i]) due &= pending[i].due <= cycle;
+      if (due) break;
+      @(posedge clk);
+      if (cycle - start > 20_000) begin
+        fail($sformatf("%s: %0d of %0d misses held", phase, pending.size(), n));
+        return;
+      end
+    end
+  endtask
+
+  // Events after the first cycle over the cycles after it, so that a burst
+  // held back until the first cycle does not count
+  function automatic real per_cycle(ref event_t log[$]);
+    int first;
+    first = 0;
+    foreach (log[i]) first += int'(log[i].cycle == log[0].cycle);
+    if (log.size() <= first) return 0.0;
+    return real'(log.size() - first) / real'(log[$].cycle - log[0].cycle);
+  endfunction
+
+  // Two fills of one set taken by the bank back to back, first from two
+  // channels in one cycle, then from consecutive cycles. Six ways are valid,
+  // so both fills read a word that holds other tags.
+  task automatic phase_fill_pair();
+    for (int round = 0; round < 2; round++) begin
+      line_addr_t resident[$];
+      line_addr_t pair    [2];
+      int         earlier [$];
+      for (int i = 0; i < CACHE_WAYS - 2; i++) begin
+        resident.push_back(make_line(9, 6 + round, 1200 + 20 * round + i));
+        lane_q[i%LANES].push_back(resident[i]);
+      end
+      wait_quiet("fill pair residents");
+      pair[0]   = make_line(9, 6 + round, 1210 + 20 * round);
+      pair[1]   = make_line(9, 6 + round, 1211 + 20 * round);
+      fill_rate = 0;
+      lane_q[0].push_back(pair[0]);
+      lane_q[LANES-1].push_back(pair[1]);
+      wait_due("fill pair", 2);
+      fills_per_cycle = (round == 0) ? READ_PORTS : 1;
+      fill_log.delete();
+      fill_rate = 100;
+      wait_quiet("fill pair");
+      if (fill_log.size() == 2 && round == 1 && fill_log[1].cycle - fill_log[0].cycle != 1) begin
+        fail($sformatf("fill pair: fills taken %0d cycles apart", fill_log[1].cycle - fill_log[0].cycle));
+      end
+      resident = {resident, pair[0], pair[1]};
+      foreach (resident[i]) begin
+        earlier.push_back(get(miss_count, resident[i]));
+        lane_q[i%LANES].push_back(resident[i]);
+      end
+      wait_quiet("fill pair reread");
+      foreach (resident[i]) begin
+        expect_count($sformatf("fill pair %0d: misses on reread of way line %0d", round, i), get(
+                     miss_count, resident[i]) - earlier[i], 0);
+      end
+      directed_settings();
+    end
+  endtask
+
+  // Misses held back, then released at once: spread over every bank, then
+  // from the four banks of one channel group. The group must be served in
+  // turn, one bank after another.
+  task automatic phase_miss_rate();
+    int        per_bank;
+    int        sent     [CACHE_BANKS];
+    int        active;
+    int        group_banks;
+    real       rate;
+    per_bank    = 8;
+    group_banks = CACHE_BANKS / READ_PORTS;
+    for (int part = 0; part < 2; part++) begin
+      int banks;
+      int total;
+      banks = (part == 0) ? CACHE_BANKS : group_banks;
+      total = banks * per_bank;
+      if (total > LANES * TAGS) total = LANES * TAGS;
+      miss_ready_rate = 0;
+      for (int k = 0; k < total; k++) begin
+        int b;
+        b = (part == 0) ? k % CACHE_BANKS : READ_PORTS * (k % group_banks) + 1;
+        lane_q[k%LANES].push_back(make_line(b, 8 + k / banks, 1300 + 100 * part + k / banks));
+      end
+      wait_cycles(40 + 2 * total / LANES);
+      miss_log.delete();
+      miss_ready_rate = 100;
+      wait_quiet("miss rate");
+      rate = per_cycle(miss_log);
+      $display("measure: misses per cycle, %0s: %.2f (%0d misses in %0d cycles)",
+               part == 0 ? "every bank" : "one channel group", rate, miss_log.size(),
+               miss_log.size() > 0 ? miss_log[$].cycle - miss_log[0].cycle + 1 : 0);
+      if (part == 1) begin
+        if (rate > 1.0) fail($sformatf("miss rate: one group sent %.2f misses per cycle", rate));
+        for (int b = 0; b < CACHE_BANKS; b++) sent[b] = 0;
+        active = group_banks;
+        foreach (miss_log[i]) begin
+          if (i > 0 && active == group_banks && miss_log[i].cycle > miss_log[0].cycle + 1
+              && miss_log[i].bank == miss_log[i-1].bank) begin
+            fail($sformatf("channel fairness: bank %0d sent twice in a row while %0d banks waited",
+                           miss_log[i].bank, active));
+          end
+          sent[miss_log[i].bank]++;
+          if (sent[miss_log[i].bank] == per_bank) active--;
+        end
+      end
+      directed_settings();
+    end
+  endtask
+
+  // Every bank holds misses that come back together, while the lanes keep
+  // reading lines that hit in the same banks
+  task automatic phase_fill_rate();
+    line_addr_t warm[$];
+    int         total;
+    real        rate;
+    total = CACHE_BANKS * 8;
+    if (total > LANES * TAGS / 2) total = LANES * TAGS / 2;
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      warm.push_back(make_line(b, 12, 1500));
+      lane_q[b%LANES].push_back(warm[b]);
+    end
+    wait_quiet("fill rate warm");
+    fill_rate = 0;
+    for (int k = 0; k < total; k++) begin
+      lane_q[k%LANES].push_back(make_line(k % CACHE_BANKS, 13 + k / CACHE_BANKS, 1501));
+    end
+    wait_due("fill rate", total);
+    fill_log.delete();
+    foreach (warm[i]) timed_lines[warm[i]] = 1'b1;
+    timed_sum   = 0;
+    timed_count = 0;
+    timed_max   = 0;
+    fill_rate   = 100;
+    while (pending.size() != 0 || fill_valid_q != '0) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_q[l].size() < 2) lane_q[l].push_back(warm[$urandom_range(CACHE_BANKS - 1)]);
+      end
+      @(posedge clk);
+    end
+    timed_lines.delete();
+    wait_quiet("fill rate");
+    rate = per_cycle(fill_log);
+    $display("measure: fills per cycle, every bank: %.2f (%0d fills in %0d cycles)", rate,
+             fill_log.size(), fill_log.size() > 0 ? fill_log[$].cycle - fill_log[0].cycle + 1 : 0);
+    $display("measure: hit latency under fills: mean %.1f, max %0d cycles over %0d hits",
+             timed_count > 0 ? real'(timed_sum) / timed_count : 0.0, timed_max, timed_count);
+    directed_settings();
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
   task automatic random_traffic(int per_lane, bit with_reset);
@@ -678,6 +862,9 @@ module tb_cache;
     phase_response_burst();
     phase_error_then_reuse();
     phase_invalidate();
+    phase_fill_pair();
+    phase_miss_rate();
+    phase_fill_rate();
     random_traffic(per_lane, 1'b1);
 
     $display("responses %0d (ok %0d, retry %0d, memory error %0d), misses %0d, cycles %0d",

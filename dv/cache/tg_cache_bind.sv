@@ -17,6 +17,9 @@ bind tg_cache tg_cache_chk u_chk (
     .fill_ready     (fill.fill_ready),
     .fill           (fill.fill),
     .bank_fill_ready(bank_fill_ready),
+    .head_valid     (fq_valid),
+    .head_ready     (fq_take),
+    .head           (fq_fill),
     .invalidate     (csr.invalidate),
     .invalidate_busy(csr.invalidate_busy)
 );
@@ -37,7 +40,7 @@ bind tg_cache_bank tg_cache_bank_chk #(
     .fill_mshr (fill_mshr),
     .fill_read (fill_read),
     .fill_write(take_fill),
-    .push      (s3_valid && s3_respond),
+    .push      (rsp_push && !rsp_bypass),
     .rsp_count (rsp_count),
     .mshr_state(u_mshr.state),
     .mshr_count(u_mshr.count),

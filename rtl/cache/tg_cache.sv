@@ -31,7 +31,6 @@ module tg_cache
   line_req_t  [CACHE_BANKS-1:0]                 bank_lookup_req;
   logic       [CACHE_BANKS-1:0]                 bank_fill_ready;
   logic       [CACHE_BANKS-1:0]                 bank_fill_valid;
-  logic       [CACHE_BANKS-1:0][    PORT_W-1:0] bank_fill_channel;
   logic       [CACHE_BANKS-1:0]                 bank_mem_valid;
   logic       [CACHE_BANKS-1:0]                 bank_mem_ready;
   logic       [CACHE_BANKS-1:0][   LOCAL_W-1:0] bank_mem_line;
@@ -68,118 +67,216 @@ module tg_cache
     end
   end
 
-  // Lookups stop from the pulse on, and the walk clears the valid bits once
-  // every miss has come back, so no fill lands after the clear.
-  assign block               = csr.invalidate || inv_state != INV_IDLE;
+  // Lookups stop in the cycle after the pulse, and the walk clears the valid
+  // bits once every miss has come back, so no fill lands after the clear.
+  assign block               = inv_state != INV_IDLE;
   assign clear_valid         = inv_state == INV_CLEAR;
   assign csr.invalidate_busy = inv_state != INV_IDLE;
 
   // ==========================================================================
-  // Lane input registers
+  // Round-robin pick
   // ==========================================================================
-  logic      [LANES-1:0] ir_valid;
-  line_req_t [LANES-1:0] ir_req;
-  logic      [LANES-1:0] ir_grant;
-  logic      [LANES-1:0] lane_req_valid;
-  logic      [LANES-1:0] lane_req_ready;
-  line_req_t [LANES-1:0] lane_req;
+  localparam int PICK_W = 32;
+  localparam int REQUESTERS = 2 * LANES;
+
+  // Lowest request at or above the mask, else the lowest request, one-hot.
+  // The prefix ORs are built by doubling to keep the depth logarithmic.
+  function automatic logic [PICK_W-1:0] pick_first(logic [PICK_W-1:0] request,
+                                                   logic [PICK_W-1:0] mask);
+    logic [PICK_W-1:0] pool;
+    logic [PICK_W-1:0] below;
+    pool  = ((request & mask) != '0) ? (request & mask) : request;
+    below = pool << 1;
+    for (int s = 1; s < PICK_W; s *= 2) begin
+      below |= below << s;
+    end
+    return pool & ~below;
+  endfunction
+
+  // Every position above the winner, the next mask
+  function automatic logic [PICK_W-1:0] past_winner(logic [PICK_W-1:0] grant);
+    logic [PICK_W-1:0] above;
+    above = grant << 1;
+    for (int s = 1; s < PICK_W; s *= 2) begin
+      above |= above << s;
+    end
+    return above;
+  endfunction
+
+  // ==========================================================================
+  // Lane input buffers
+  // ==========================================================================
+  // Two entries per lane, either of which its bank may take, so a request
+  // held by a busy bank does not stall the lane's next request to another
+  // bank. The ready comes from flops, so it never waits on bank arbitration.
+  logic      [LANES-1:0][           1:0]                  ib_valid;
+  line_req_t [LANES-1:0][           1:0]                  ib_req;
+  logic      [LANES-1:0][           1:0][CACHE_BANKS-1:0] ib_bank;
+  logic      [LANES-1:0][           1:0]                  ib_grant;
+  logic      [LANES-1:0]                                  lane_req_valid;
+  logic      [LANES-1:0]                                  lane_req_ready;
+  line_req_t [LANES-1:0]                                  lane_req;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_in
-    logic take;
+    logic       take;
+    logic [1:0] load;
     assign lane_req_valid[l] = line[l].req_valid;
     assign lane_req[l]       = line[l].req;
-    assign lane_req_ready[l] = running && !block && (!ir_valid[l] || ir_grant[l]);
+    assign lane_req_ready[l] = running && !csr.invalidate_busy && !(&ib_valid[l]);
     assign line[l].req_ready = lane_req_ready[l];
     assign take              = lane_req_valid[l] && lane_req_ready[l];
+    assign load              = take ? (ib_valid[l][0] ? 2'b10 : 2'b01) : 2'b00;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        ir_valid[l] <= 1'b0;
-      end else if (take) begin
-        ir_valid[l] <= 1'b1;
-      end else if (ir_grant[l]) begin
-        ir_valid[l] <= 1'b0;
+        ib_valid[l] <= '0;
+      end else begin
+        for (int e = 0; e < 2; e++) begin
+          if (load[e]) begin
+            ib_valid[l][e] <= 1'b1;
+          end else if (ib_grant[l][e]) begin
+            ib_valid[l][e] <= 1'b0;
+          end
+        end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (take) begin
-        ir_req[l] <= lane_req[l];
+      for (int e = 0; e < 2; e++) begin
+        if (load[e]) begin
+          ib_req[l][e]  <= lane_req[l];
+          ib_bank[l][e] <= CACHE_BANKS'(1) << lane_req[l].line[BANK_W-1:0];
+        end
       end
     end
   end
 
   // ==========================================================================
-  // Lanes to banks: round robin per bank
+  // Lane buffers to banks: round robin per bank
   // ==========================================================================
-  logic [CACHE_BANKS-1:0][LANE_W-1:0] lane_ptr;
+  logic [CACHE_BANKS-1:0][REQUESTERS-1:0] lane_mask;
+  logic [CACHE_BANKS-1:0][REQUESTERS-1:0] lane_grant;
 
   always_comb begin
-    ir_grant          = '0;
+    ib_grant          = '0;
     bank_lookup_valid = '0;
     bank_lookup_lane  = '0;
     for (int b = 0; b < CACHE_BANKS; b++) begin
-      for (int k = LANES - 1; k >= 0; k--) begin
-        logic [LANE_W:0] index;
-        index = (LANE_W + 1)'(lane_ptr[b]) + (LANE_W + 1)'(k);
-        if (index >= (LANE_W + 1)'(LANES)) begin
-          index -= (LANE_W + 1)'(LANES);
-        end
-        if (ir_valid[index[LANE_W-1:0]] && ir_req[index[LANE_W-1:0]].line[BANK_W-1:0] == BANK_W'(b)) begin
-          bank_lookup_valid[b] = bank_lookup_ready[b] && !block;
-          bank_lookup_lane[b]  = index[LANE_W-1:0];
-        end
+      logic [REQUESTERS-1:0] request;
+      bank_lookup_req[b] = '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        request[r] = ib_valid[r/2][r%2] && ib_bank[r/2][r%2][b];
       end
-      bank_lookup_req[b] = ir_req[bank_lookup_lane[b]];
-      if (bank_lookup_valid[b]) begin
-        ir_grant[bank_lookup_lane[b]] = 1'b1;
+      lane_grant[b] = REQUESTERS'(pick_first(PICK_W'(request), PICK_W'(lane_mask[b])));
+      if (!bank_lookup_ready[b] || block) begin
+        lane_grant[b] = '0;
+      end
+      bank_lookup_valid[b] = |lane_grant[b];
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (lane_grant[b][r]) begin
+          bank_lookup_lane[b] |= LANE_W'(r / 2);
+          bank_lookup_req[b]  |= ib_req[r/2][r%2];
+          ib_grant[r/2][r%2] = 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane_ptr <= '0;
+      lane_mask <= '0;
     end else begin
       for (int b = 0; b < CACHE_BANKS; b++) begin
         if (bank_lookup_valid[b]) begin
-          lane_ptr[b] <= (bank_lookup_lane[b] == LANE_W'(LANES - 1)) ? '0 : bank_lookup_lane[b] + 1'b1;
+          lane_mask[b] <= REQUESTERS'(past_winner(PICK_W'(lane_grant[b])));
         end
       end
     end
   end
 
   // ==========================================================================
-  // Fill channels to banks: round robin per bank on a conflict
+  // Fill channel queues to banks: round robin per bank
   // ==========================================================================
-  logic [CACHE_BANKS-1:0][PORT_W-1:0] fill_ptr;
+  // Each channel lands in a head and a spare register, so fill_ready comes
+  // from flops and a fill held by a bank conflict does not hold the channel.
+  // The head is always the older fill, so the banks see flops only.
+  logic  [ READ_PORTS-1:0]                  fq_valid;
+  logic  [ READ_PORTS-1:0]                  fq_take;
+  fill_t [ READ_PORTS-1:0]                  fq_fill;
+  logic  [ READ_PORTS-1:0][CACHE_BANKS-1:0] fq_bank;
+  logic  [ READ_PORTS-1:0]                  fs_valid;
+  fill_t [ READ_PORTS-1:0]                  fs_fill;
+  logic  [ READ_PORTS-1:0][CACHE_BANKS-1:0] fs_bank;
+  logic  [CACHE_BANKS-1:0][ READ_PORTS-1:0] fill_mask;
+  logic  [CACHE_BANKS-1:0][ READ_PORTS-1:0] fill_grant;
+  fill_t [CACHE_BANKS-1:0]                  bank_fill;
 
-  always_comb begin
-    bank_fill_valid   = '0;
-    bank_fill_channel = '0;
-    for (int b = 0; b < CACHE_BANKS; b++) begin
-      for (int k = READ_PORTS - 1; k >= 0; k--) begin
-        logic [PORT_W-1:0] c;
-        c = fill_ptr[b] + PORT_W'(k);
-        if (fill.fill_valid[c] && fill.fill[c].bank == BANK_W'(b)) begin
-          bank_fill_valid[b]   = running && bank_fill_ready[b];
-          bank_fill_channel[b] = c;
-        end
+  for (genvar c = 0; c < READ_PORTS; c++) begin : g_fill_in
+    logic                   arrive;
+    logic                   head_free;
+    logic [CACHE_BANKS-1:0] arrive_bank;
+    assign fill.fill_ready[c] = running && !fs_valid[c];
+    assign arrive             = fill.fill_valid[c] && fill.fill_ready[c];
+    assign head_free          = !fq_valid[c] || fq_take[c];
+    assign arrive_bank        = CACHE_BANKS'(1) << fill.fill[c].bank;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fq_valid[c] <= 1'b0;
+        fs_valid[c] <= 1'b0;
+      end else if (head_free) begin
+        fq_valid[c] <= fs_valid[c] || arrive;
+        fs_valid[c] <= 1'b0;
+      end else if (arrive) begin
+        fs_valid[c] <= 1'b1;
       end
     end
-    for (int c = 0; c < READ_PORTS; c++) begin
-      fill.fill_ready[c] = fill.fill_valid[c] && bank_fill_valid[fill.fill[c].bank]
-          && bank_fill_channel[fill.fill[c].bank] == PORT_W'(c);
+
+    always_ff @(posedge clk) begin
+      if (head_free && fs_valid[c]) begin
+        fq_fill[c] <= fs_fill[c];
+        fq_bank[c] <= fs_bank[c];
+      end else if (head_free) begin
+        fq_fill[c] <= fill.fill[c];
+        fq_bank[c] <= arrive_bank;
+      end
+      if (arrive && !head_free) begin
+        fs_fill[c] <= fill.fill[c];
+        fs_bank[c] <= arrive_bank;
+      end
+    end
+  end
+
+  always_comb begin
+    fq_take         = '0;
+    bank_fill_valid = '0;
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      logic [READ_PORTS-1:0] request;
+      bank_fill[b] = '0;
+      for (int c = 0; c < READ_PORTS; c++) begin
+        request[c] = fq_valid[c] && fq_bank[c][b];
+      end
+      fill_grant[b] = READ_PORTS'(pick_first(PICK_W'(request), PICK_W'(fill_mask[b])));
+      if (!bank_fill_ready[b]) begin
+        fill_grant[b] = '0;
+      end
+      bank_fill_valid[b] = |fill_grant[b];
+      for (int c = 0; c < READ_PORTS; c++) begin
+        if (fill_grant[b][c]) begin
+          bank_fill[b] |= fq_fill[c];
+          fq_take[c] = 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_ptr <= '0;
+      fill_mask <= '0;
     end else begin
       for (int b = 0; b < CACHE_BANKS; b++) begin
         if (bank_fill_valid[b]) begin
-          fill_ptr[b] <= bank_fill_channel[b] + 1'b1;
+          fill_mask[b] <= READ_PORTS'(past_winner(PICK_W'(fill_grant[b])));
         end
       end
     end
@@ -200,9 +297,9 @@ module tg_cache
         .lookup_line (bank_lookup_req[b].line[LINE_ADDR_W-1:BANK_W]),
         .fill_ready  (bank_fill_ready[b]),
         .fill_valid  (bank_fill_valid[b]),
-        .fill_mshr   (fill.fill[bank_fill_channel[b]].mshr),
-        .fill_err    (fill.fill[bank_fill_channel[b]].err),
-        .fill_data   (fill.fill[bank_fill_channel[b]].data),
+        .fill_mshr   (bank_fill[b].mshr),
+        .fill_err    (bank_fill[b].err),
+        .fill_data   (bank_fill[b].data),
         .mem_valid   (bank_mem_valid[b]),
         .mem_ready   (bank_mem_ready[b]),
         .mem_line    (bank_mem_line[b]),
@@ -293,40 +390,34 @@ module tg_cache
   // ==========================================================================
   // Banks to lanes: round robin per lane, registered
   // ==========================================================================
-  logic      [LANES-1:0][BANK_W-1:0] bank_ptr;
-  logic      [LANES-1:0]             out_take;
-  logic      [LANES-1:0][BANK_W-1:0] out_bank;
-  logic      [LANES-1:0]             out_valid;
-  line_rsp_t [LANES-1:0]             out_rsp;
+  logic      [LANES-1:0][CACHE_BANKS-1:0] bank_mask;
+  logic      [LANES-1:0][CACHE_BANKS-1:0] out_grant;
+  logic      [LANES-1:0]                  out_take;
+  logic      [LANES-1:0]                  out_valid;
+  line_rsp_t [LANES-1:0]                  out_rsp;
 
   always_comb begin
-    out_take       = '0;
-    out_bank       = '0;
     bank_rsp_ready = '0;
     for (int l = 0; l < LANES; l++) begin
-      for (int k = CACHE_BANKS - 1; k >= 0; k--) begin
-        logic [BANK_W-1:0] b;
-        b = bank_ptr[l] + BANK_W'(k);
-        if (bank_rsp_valid[b] && bank_rsp_lane[b] == LANE_W'(l)) begin
-          out_take[l] = 1'b1;
-          out_bank[l] = b;
-        end
+      logic [CACHE_BANKS-1:0] request;
+      for (int b = 0; b < CACHE_BANKS; b++) begin
+        request[b] = bank_rsp_valid[b] && bank_rsp_lane[b] == LANE_W'(l);
       end
-      if (out_take[l]) begin
-        bank_rsp_ready[out_bank[l]] = 1'b1;
-      end
+      out_grant[l]   = CACHE_BANKS'(pick_first(PICK_W'(request), PICK_W'(bank_mask[l])));
+      out_take[l]    = |request;
+      bank_rsp_ready |= out_grant[l];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_ptr  <= '0;
+      bank_mask <= '0;
       out_valid <= '0;
     end else begin
       out_valid <= out_take;
       for (int l = 0; l < LANES; l++) begin
         if (out_take[l]) begin
-          bank_ptr[l] <= out_bank[l] + 1'b1;
+          bank_mask[l] <= CACHE_BANKS'(past_winner(PICK_W'(out_grant[l])));
         end
       end
     end
@@ -335,9 +426,14 @@ module tg_cache
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (out_take[l]) begin
-        out_rsp[l].tag    <= bank_rsp_tag[out_bank[l]];
-        out_rsp[l].status <= bank_rsp_status[out_bank[l]];
-        out_rsp[l].data   <= bank_rsp_data[out_bank[l]];
+        logic [$bits(line_rsp_t)-1:0] picked;
+        picked = '0;
+        for (int b = 0; b < CACHE_BANKS; b++) begin
+          if (out_grant[l][b]) begin
+            picked |= {bank_rsp_tag[b], bank_rsp_status[b], bank_rsp_data[b]};
+          end
+        end
+        out_rsp[l] <= line_rsp_t'(picked);
       end
     end
   end

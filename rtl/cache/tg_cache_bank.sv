@@ -51,7 +51,7 @@ module tg_cache_bank
 );
 
   localparam int PLRU_W = CACHE_WAYS - 1;
-  localparam int CREDIT_W = $clog2(RSP_DEPTH + 4);
+  localparam int CREDIT_W = $clog2(RSP_DEPTH + 5);
   localparam int RSP_W = LANE_W + LANE_TAG_W + $bits(rsp_e) + LINE_W;
 
   if (SETS < 2 || (1 << SET_W) != SETS) begin : g_sets_check
@@ -169,14 +169,16 @@ module tg_cache_bank
   logic                                           install;
 
   // A lookup or replay holds a response credit from S0 until its response
-  // leaves the queue, so the queue never fills while the lane side is held.
+  // leaves the output register, so the queue never fills while the lane side
+  // is held. The queue and the output register hold RSP_DEPTH + 1.
   always_comb begin
     logic [CREDIT_W-1:0] used;
     used = CREDIT_W'(rsp_count);
+    used += CREDIT_W'(rsp_valid);
     used += CREDIT_W'(s1_valid && !s1_fill);
     used += CREDIT_W'(s2_valid && !s2_fill);
     used += CREDIT_W'(s3_valid);
-    credit_ok = used < CREDIT_W'(RSP_DEPTH);
+    credit_ok = used < CREDIT_W'(RSP_DEPTH + 1);
   end
 
   assign fill_read    = fr_valid && !fr_write;
@@ -427,8 +429,20 @@ module tg_cache_bank
   end
 
   // ==========================================================================
-  // S3: response queue
+  // S3: response queue and output register
   // ==========================================================================
+  // A response goes straight to the output register when the queue is empty
+  // and the register is free, else through the queue, in order. The crossbar
+  // sees only flops.
+  logic rsp_push;
+  logic rsp_bypass;
+  logic rsp_load;
+  logic rsp_queue_valid;
+
+  assign rsp_push   = s3_valid && s3_respond;
+  assign rsp_load   = !rsp_valid || rsp_ready;
+  assign rsp_bypass = rsp_push && rsp_load && rsp_count == '0;
+
   assign rsp_in_data = {
     s3_lane, s3_tag, s3_status, (s3_status == RSP_OK) ? data_rdata : LINE_W'(0)
   };
@@ -440,17 +454,32 @@ module tg_cache_bank
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (s3_valid && s3_respond),
+      .in_valid (rsp_push && !rsp_bypass),
       .in_ready (),
       .in_data  (rsp_in_data),
-      .out_valid(rsp_valid),
-      .out_ready(rsp_ready),
+      .out_valid(rsp_queue_valid),
+      .out_ready(rsp_load),
       .out_data (rsp_out_data),
       .count    (rsp_count)
   );
 
-  assign {rsp_lane, rsp_tag, rsp_status, rsp_data} = rsp_out_data;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else if (rsp_load) begin
+      rsp_valid <= rsp_queue_valid || rsp_bypass;
+    end
+  end
 
-  assign idle = !fr_valid && !s1_valid && !s2_valid && !s3_valid && rsp_count == '0 && !mshr_busy;
+  always_ff @(posedge clk) begin
+    if (rsp_load && rsp_queue_valid) begin
+      {rsp_lane, rsp_tag, rsp_status, rsp_data} <= rsp_out_data;
+    end else if (rsp_bypass) begin
+      {rsp_lane, rsp_tag, rsp_status, rsp_data} <= rsp_in_data;
+    end
+  end
+
+  assign idle = !fr_valid && !s1_valid && !s2_valid && !s3_valid && rsp_count == '0 && !rsp_valid
+      && !mshr_busy;
 
 endmodule

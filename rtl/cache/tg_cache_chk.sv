@@ -24,6 +24,11 @@ module tg_cache_chk
     input fill_t [ READ_PORTS-1:0] fill,
     input logic  [CACHE_BANKS-1:0] bank_fill_ready,
 
+    // Fill channel queue heads
+    input logic  [ READ_PORTS-1:0] head_valid,
+    input logic  [ READ_PORTS-1:0] head_ready,
+    input fill_t [ READ_PORTS-1:0] head,
+
     // Invalidate
     input logic invalidate,
     input logic invalidate_busy
@@ -76,7 +81,7 @@ module tg_cache_chk
 
     a_invalidate_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
-        invalidate || invalidate_busy |-> !lane_req_ready[l])
+        invalidate_busy |-> !lane_req_ready[l])
     else $error("%m: lane %0d request taken during an invalidate", l);
 
     a_ready_reset :
@@ -109,7 +114,7 @@ module tg_cache_chk
     always_comb begin
       conflict = 1'b0;
       for (int d = 0; d < READ_PORTS; d++) begin
-        if (d != c && fill_valid[d] && fill[d].bank == fill[c].bank) begin
+        if (d != c && head_valid[d] && head[d].bank == head[c].bank) begin
           conflict = 1'b1;
         end
       end
@@ -117,7 +122,7 @@ module tg_cache_chk
 
     a_fill_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fill_valid[c] && !conflict && bank_fill_ready[fill[c].bank] && started |-> fill_ready[c])
+        head_valid[c] && !conflict && bank_fill_ready[head[c].bank] && started |-> head_ready[c])
     else $error("%m: fill on channel %0d not taken by a free bank without a conflict", c);
 
     a_fill_expected :
@@ -154,9 +159,9 @@ module tg_cache_chk
     offered = '0;
     taken   = '0;
     for (int c = 0; c < READ_PORTS; c++) begin
-      if (fill_valid[c]) begin
-        offered[fill[c].bank] = 1'b1;
-        taken[fill[c].bank] += 3'(fill_ready[c]);
+      if (head_valid[c]) begin
+        offered[head[c].bank] = 1'b1;
+        taken[head[c].bank] += 3'(head_ready[c]);
       end
     end
     if (rst_n && started) begin
