@@ -100,6 +100,7 @@ var
                line  : line_t;
                data  : line_t;
                word  : array [way_t] of line_t;
+               way   : way_t;
              end;
 
   -- pipeline S1 to S3 (S0 is the issue cycle itself)
@@ -454,9 +455,20 @@ begin
   -- --------------------------------------------------------------------------
   ClearStage(n1);
   if issue_op = 4 then
-    -- tag read of the fill, which keeps S0 for its write in the next cycle
+    -- tag read of the fill, which keeps S0 for its write in the next cycle,
+    -- and its victim, held for the write
     tagout := tagram;
     fr.write := true;
+    found := false;
+    for k : way_t do
+      if !found & !vbit[k] then
+        found := true;
+        fr.way := k;
+      endif;
+    endfor;
+    if !found then
+      fr.way := oplru;
+    endif;
   elsif issue_op = 1 then
     n1.valid := true;
     n1.op := OP_FILL;
@@ -469,15 +481,19 @@ begin
           error "line installed twice";
         endif;
       endfor;
-      found := false;
-      for k : way_t do
-        if !found & !vbit[k] then
-          found := true;
-          victim := k;
+      if EARLY_READ then
+        found := false;
+        for k : way_t do
+          if !found & !vbit[k] then
+            found := true;
+            victim := k;
+          endif;
+        endfor;
+        if !found then
+          victim := oplru;
         endif;
-      endfor;
-      if !found then
-        victim := oplru;
+      else
+        victim := fr.way;
       endif;
       if EARLY_READ then
         word := fr.word;
@@ -496,6 +512,7 @@ begin
     fr.valid := false;
     undefine fr.write;
     undefine fr.word;
+    undefine fr.way;
     undefine fr.mshr;
     undefine fr.err;
     undefine fr.line;

@@ -51,7 +51,7 @@ module tg_cache_bank
 );
 
   localparam int PLRU_W = CACHE_WAYS - 1;
-  localparam int CREDIT_W = $clog2(RSP_DEPTH + 5);
+  localparam int CREDIT_W = $clog2(RSP_DEPTH + 2);
   localparam int RSP_W = LANE_W + LANE_TAG_W + $bits(rsp_e) + LINE_W;
 
   if (SETS < 2 || (1 << SET_W) != SETS) begin : g_sets_check
@@ -169,16 +169,27 @@ module tg_cache_bank
   logic                                           install;
 
   // A lookup or replay holds a response credit from S0 until its response
-  // leaves the output register, so the queue never fills while the lane side
-  // is held. The queue and the output register hold RSP_DEPTH + 1.
-  always_comb begin
-    logic [CREDIT_W-1:0] used;
-    used = CREDIT_W'(rsp_count);
-    used += CREDIT_W'(rsp_valid);
-    used += CREDIT_W'(s1_valid && !s1_fill);
-    used += CREDIT_W'(s2_valid && !s2_fill);
-    used += CREDIT_W'(s3_valid);
-    credit_ok = used < CREDIT_W'(RSP_DEPTH + 1);
+  // leaves the output register, or until it leaves S3 without a response, so
+  // the queue never fills while the lane side is held. The queue and the
+  // output register hold RSP_DEPTH + 1. The count is kept in a register, so
+  // the issue choice starts from flops.
+  logic [CREDIT_W-1:0] credits_used;
+  logic                credit_take;
+  logic                credit_back;
+  logic                credit_drop;
+
+  assign credit_take = take_replay || take_lookup;
+  assign credit_back = rsp_valid && rsp_ready;
+  assign credit_drop = s3_valid && !s3_respond;
+  assign credit_ok   = credits_used < CREDIT_W'(RSP_DEPTH + 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits_used <= '0;
+    end else begin
+      credits_used <= credits_used + CREDIT_W'(credit_take) - CREDIT_W'(credit_back)
+          - CREDIT_W'(credit_drop);
+    end
   end
 
   assign fill_read    = fr_valid && !fr_write;
@@ -206,15 +217,27 @@ module tg_cache_bank
     s0_set = fr_valid ? fr_line[SET_W-1:0] : s0_line[SET_W-1:0];
   end
 
-  // Victim: first invalid way, else the tree's choice
+  // Victim: first invalid way, else the tree's choice. It is chosen in the
+  // tag word read cycle and registered, to keep the set select and the tree
+  // walk apart from the update of every set in the write cycle. The set's
+  // valid bits cannot change in between, because only this fill sets them
+  // and the invalidate waits for an empty FR.
+  logic [WAY_W-1:0] victim_pick;
+
   always_comb begin
     logic [CACHE_WAYS-1:0] set_valid;
-    set_valid = valid_bits[fr_line[SET_W-1:0]];
-    victim    = plru_victim(plru[fr_line[SET_W-1:0]]);
+    set_valid   = valid_bits[fr_line[SET_W-1:0]];
+    victim_pick = plru_victim(plru[fr_line[SET_W-1:0]]);
     for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
       if (!set_valid[w]) begin
-        victim = WAY_W'(w);
+        victim_pick = WAY_W'(w);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_read) begin
+      victim <= victim_pick;
     end
   end
 

@@ -29,9 +29,12 @@ module tg_cache_bank_chk
     input logic              fill_read,
     input logic              fill_write,
 
-    // Response queue
+    // Response queue, output register and credits
     input logic                           push,
     input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_count,
+    input logic                           rsp_valid,
+    input logic [                    2:0] in_flight,
+    input logic [$clog2(RSP_DEPTH+2)-1:0] credits_used,
 
     // MSHR table
     input logic [CACHE_MSHRS-1:0][               1:0] mshr_state,
@@ -84,6 +87,13 @@ module tg_cache_bank_chk
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> rsp_count < RSP_DEPTH)
   else $error("%m: response pushed into a full queue");
+
+  // The credit register counts every lookup and replay from S1 to the output
+  a_credit_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(credits_used) == 32'(rsp_count) + 32'(rsp_valid) + 32'(in_flight))
+  else $error("%m: credit count %0d against %0d held", credits_used,
+              32'(rsp_count) + 32'(rsp_valid) + 32'(in_flight));
 
   a_fill_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_ready)

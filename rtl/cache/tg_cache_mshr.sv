@@ -164,20 +164,31 @@ module tg_cache_mshr
   logic    [       LOCAL_W-1:0] rp_line;
   logic    [         QID_W-1:0] rp_query;
   waiter_t [  MSHR_WAITERS-1:0] rp_waiters;
-  logic    [        MSHR_W-1:0] rp_next;
+  logic    [   CACHE_MSHRS-1:0] rp_mask;
+  logic    [   CACHE_MSHRS-1:0] rp_grant;
   logic                         rp_pick;
   logic    [        MSHR_W-1:0] rp_pick_id;
   logic                         rp_last;
 
-  // Round robin over filled entries
+  // Round robin over filled entries: the lowest filled entry above the last
+  // pick, else the lowest, one-hot. The prefix ORs are built by doubling.
   always_comb begin
-    rp_pick    = 1'b0;
+    logic [CACHE_MSHRS-1:0] filled;
+    logic [CACHE_MSHRS-1:0] pool;
+    logic [CACHE_MSHRS-1:0] below;
+    for (int m = 0; m < CACHE_MSHRS; m++) begin
+      filled[m] = state[m] == M_FILLED;
+    end
+    pool  = ((filled & rp_mask) != '0) ? (filled & rp_mask) : filled;
+    below = pool << 1;
+    for (int step = 1; step < CACHE_MSHRS; step *= 2) begin
+      below |= below << step;
+    end
+    rp_grant   = rp_busy ? '0 : (pool & ~below);
+    rp_pick    = |rp_grant;
     rp_pick_id = '0;
-    for (int k = CACHE_MSHRS - 1; k >= 0; k--) begin
-      if (state[MSHR_W'(rp_next+MSHR_W'(k))] == M_FILLED) begin
-        rp_pick    = !rp_busy;
-        rp_pick_id = MSHR_W'(rp_next + MSHR_W'(k));
-      end
+    for (int m = 0; m < CACHE_MSHRS; m++) begin
+      rp_pick_id |= rp_grant[m] ? MSHR_W'(m) : '0;
     end
   end
 
@@ -187,11 +198,16 @@ module tg_cache_mshr
     if (!rst_n) begin
       rp_busy  <= 1'b0;
       rp_index <= '0;
-      rp_next  <= '0;
+      rp_mask  <= '0;
     end else if (rp_pick) begin
+      logic [CACHE_MSHRS-1:0] above;
+      above = rp_grant << 1;
+      for (int step = 1; step < CACHE_MSHRS; step *= 2) begin
+        above |= above << step;
+      end
       rp_busy  <= 1'b1;
       rp_index <= '0;
-      rp_next  <= rp_pick_id + 1'b1;
+      rp_mask  <= above;
     end else if (rp_last) begin
       rp_busy <= 1'b0;
     end else if (replay_take) begin
@@ -199,14 +215,34 @@ module tg_cache_mshr
     end
   end
 
+  // The entry is copied through a one-hot AND-OR select
   always_ff @(posedge clk) begin
     if (rp_pick) begin
+      logic [WAITER_COUNT_W-1:0] pick_count;
+      logic                      pick_err;
+      logic [       LOCAL_W-1:0] pick_line;
+      logic [         QID_W-1:0] pick_query;
+      waiter_t [MSHR_WAITERS-1:0] pick_waiters;
+      pick_count   = '0;
+      pick_err     = 1'b0;
+      pick_line    = '0;
+      pick_query   = '0;
+      pick_waiters = '0;
+      for (int m = 0; m < CACHE_MSHRS; m++) begin
+        if (rp_grant[m]) begin
+          pick_count   |= count[m];
+          pick_err     |= err[m];
+          pick_line    |= line[m];
+          pick_query   |= query[m];
+          pick_waiters |= waiters[m];
+        end
+      end
       rp_id      <= rp_pick_id;
-      rp_count   <= count[rp_pick_id];
-      rp_err     <= err[rp_pick_id];
-      rp_line    <= line[rp_pick_id];
-      rp_query   <= query[rp_pick_id];
-      rp_waiters <= waiters[rp_pick_id];
+      rp_count   <= pick_count;
+      rp_err     <= pick_err;
+      rp_line    <= pick_line;
+      rp_query   <= pick_query;
+      rp_waiters <= pick_waiters;
     end
   end
 
@@ -285,7 +321,7 @@ module tg_cache_mshr
           state[m] <= M_FILLED;
           err[m]   <= close_err;
         end
-        if (rp_pick && rp_pick_id == MSHR_W'(m)) begin
+        if (rp_grant[m]) begin
           state[m] <= M_REPLAY;
         end
         if (rp_last && rp_id == MSHR_W'(m)) begin
