@@ -264,8 +264,10 @@ c_partial_strobe     An output line written with a partial strobe
 6 Measured targets
 ==================
 
-The two measurements below are printed with the prefix ``measure:`` and do not
-fail the suite. The targets are the requirements' figures.
+The two measurements below are printed with the prefix ``measure:``. The
+targets are the requirements' figures. seek_rate fails when its figure is
+below 1.2 and is a listed known failure while the target is missed. balance
+does not fail the suite.
 
 ================================ ============================================================
 Target                           Measurement

@@ -771,4 +771,7 @@ task automatic test_seek_rate();
   $display("measure: %0d line reads in %0d cycles, %.3f per cycle, target at least 1.2",
            mem.beats_total, window, real'(mem.beats_total) / real'(window));
   $display("measure: the read count includes descriptor, plan and offset lines");
+  if (real'(mem.beats_total) < 1.2 * real'(window))
+    fail($sformatf("seek rate %.3f line reads per cycle, below the target of 1.2",
+                 real'(mem.beats_total) / real'(window)));
 endtask
