@@ -851,7 +851,13 @@ budget.
        cycle. The one wasted probe per seek is not counted. The read ports
        are not the limit: with a miss on every channel in every cycle at
        120 to 200 cycles, the read port testbench reports 1.53 fills per
-       cycle, which is 256 tags in flight over the mean round trip.
+       cycle, which is 256 tags in flight over the mean round trip. Measured
+       at the top level (top_default_seek_rate with ``+CACHE_MONITOR``), the
+       cache sustains 1.20 misses per cycle with about 202 misses
+       outstanding over a 169-cycle round trip while every context has
+       work, but the whole run gives 0.986, because the start of the query
+       and the end, when root keys run out, take a quarter of the run at
+       about 0.6. The cache datasheet gives the breakdown.
    * - A seek across a gap of g IDs costs at most
        2*max(0, ceil(log2(g/16)))+2 line reads
      - The bound is read with max(0, ...) because the plain formula
@@ -907,9 +913,14 @@ RTL's records.
      - One one-port RAM per bank, 512 lines of 512 bits
      - 512 KiB
    * - Cache tags
-     - Eight RAMs per bank, one per way, 64 x 32 bits each, which the RAM
-       wrapper places in flops, and valid and pseudo-LRU bits in flops
+     - One tag word RAM per bank, 64 words of eight 32-bit tags, in one
+       fakeram7_64x256 macro, and valid and pseudo-LRU bits in flops
      - 32 KiB of tags
+   * - Cache queues
+     - Per bank a four-entry response queue and an output register of 523
+       bits, per fill channel a head and a spare register of 521 bits, and
+       two request entries per lane, all in flops
+     - about 5.8 KiB
    * - MSHRs
      - 16 per bank in flops, each a line, a query, an error flag and four
        waiters
@@ -944,9 +955,7 @@ RTL's records.
      - Sized with ordered mode
      - none yet
 
-The cache tags sit in flops, about 262,000 bits in the default build, because
-one way's tag RAM of a bank holds only 2,048 bits, which is below the
-wrapper's macro threshold. The frames are larger than an estimate from the
+The frames are larger than an estimate from the
 block and the iterators' positions alone (about 26 KiB per lane), because each
 frame also holds the pending masks, the two bounds and the last key of every
 iterator.

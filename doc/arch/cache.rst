@@ -11,8 +11,9 @@ lanes and tg_mem. It has CACHE_BANKS = 16 banks chosen by line address bits
 CACHE_WAYS = 8 ways with tree pseudo-LRU replacement, CACHE_MSHRS = 16 miss
 status registers with up to MSHR_WAITERS = 4 waiters each, and its own
 one-port tag and data RAMs, so each bank starts one lookup per cycle or one
-fill per two cycles. A crossbar registered on both sides takes one request per lane per
-cycle and returns one response per lane per cycle.
+fill per two cycles. A crossbar registered on both sides takes one request per
+lane per cycle and returns one response per lane per cycle. Every ready that
+the unit drives toward a lane or tg_mem comes from flops.
 
 A lookup that hits returns the line six cycles after its request handshake.
 A lookup that misses allocates an MSHR, or joins the pending MSHR of the same
@@ -31,10 +32,12 @@ The unit is split into the modules below.
 ================== ============================================================
 Module             Contents
 ================== ============================================================
-tg_cache           Lane input registers, lane and fill arbitration, miss
-                   channel allocator, response crossbar, invalidate walk
+tg_cache           Lane input buffers, fill channel queues, lane and fill
+                   arbitration, miss channel allocator, response crossbar,
+                   invalidate walk
 tg_cache_bank      Fill register, pipeline S0 to S3, tag and data RAMs, valid
-                   bits, replacement state, response queue
+                   bits, replacement state, response queue and output
+                   register
 tg_cache_mshr      MSHR table, miss decision, replay engine, miss register
 tg_cache_chk       Bound checker of the unit ports, testbench only
 tg_cache_bank_chk  Bound checker of the bank tables, testbench only
@@ -78,7 +81,8 @@ SETS           CACHE_SETS (64, 8)             Sets per bank
 SET_W          log2(SETS) (6, 3)              Set bits, line address above the
                                               bank bits
 TAG_W          LINE_ADDR_W - 4 - SET_W        Tag bits (32, 35)
-RSP_DEPTH      4                              Response queue entries per bank
+RSP_DEPTH      4                              Response queue entries per bank,
+                                              besides the output register
 Tag RAM        1 per bank, SETS x 8*TAG_W     One word holds every way of a
                                               set
 Data RAM       1 per bank, SETS*8 x 512       Address {set, way}
@@ -105,28 +109,33 @@ handshake.
 ========= ===== ===============================================================
 Stage     Cycle Contents
 ========= ===== ===============================================================
-IR        0     Request handshake into the lane's input register
-S0        1     Bank choice among lanes (round robin), priority fill, replay,
+IB        0     Request handshake into a free entry of the lane's input
+                buffer
+S0        1     Bank choice among buffer entries (round robin), priority fill,
+                replay,
                 lookup, response credit check. Tag word read of the set, or a
                 fill's tag word read or write. Valid bit snapshot. Victim
-                choice, valid bit and pseudo-LRU update of a fill
+                choice of a fill (read cycle), its valid bit and pseudo-LRU
+                update (write cycle)
 S1        2     Eight tag compares against the snapshot, sixteen MSHR line
                 compares, line compare with the operation in S2
 S2        3     Data RAM read of the hit way, or data RAM write of a fill.
                 MSHR join, allocation or retry of a miss, or close of a fill.
                 Pseudo-LRU touch of a hit
-S3        4     Data RAM output, response into the bank's response queue
-Crossbar  5     Per lane, round robin over the bank queue heads, into the lane
-                output register
+S3        4     Data RAM output, response into the bank's output register, or
+                into its queue when the queue holds older responses
+Crossbar  5     Per lane, round robin over the bank output registers, into the
+                lane output register
 Lane      6     ``rsp_valid`` and the response at the lane port
 ========= ===== ===============================================================
 
-The hit latency is therefore six cycles. A fill arrives in the fill register
-(FR) in the cycle it is taken, together with its MSHR's line. It reads its
-set's tag word in S0 in the next cycle and writes the word back in S0 in the
-cycle after, from where it moves down the pipeline like any operation. A fill
-with a memory error writes no tag, so it skips the read and issues in the
-cycle after it arrives. An MSHR allocated in S2 loads the bank's miss register in
+The hit latency is therefore six cycles. A fill taken from tg_mem lands in its
+channel's head register, or in the channel's spare register while the head
+waits for its bank. The bank takes it from the head into the fill register
+(FR) together with its MSHR's line, reads the set's tag word in S0 in the next
+cycle and writes the word back in S0 in the cycle after, from where it moves
+down the pipeline like any operation. A fill with a memory error writes no
+tag, so it skips the read and issues in the cycle after it reaches FR. An MSHR allocated in S2 loads the bank's miss register in
 the next cycle and a miss channel register in the cycle after, so the miss is
 on ``miss_valid`` three cycles after S2 at the earliest.
 
@@ -137,16 +146,18 @@ S0 takes a fill if one is in FR, in its read or its write cycle, otherwise
 the next waiter of the replay engine, otherwise a lane lookup. A bank takes a
 new fill while FR is empty or in its write cycle (``fill_ready`` of the bank,
 from flops), so a fill is held for at most one cycle by its own bank and a
-bank installs at most one line every two cycles. Fill channels that target
+bank installs at most one line every two cycles. Channel heads that target
 one bank in the same cycle are taken one per cycle in round-robin order.
 
 A lookup or a replay takes a response credit in S0, and gives it back when
-its response leaves the response queue. It issues only while the operations
-of that kind in S1, S2 and S3 plus the queue entries number fewer than
-RSP_DEPTH. The response queue therefore never fills, even when the crossbar
-holds a bank's responses back for another bank. With RSP_DEPTH = 4 a bank
-whose responses leave at once issues one lookup per cycle. A fill needs no
-credit, because a fill produces no response of its own.
+its response leaves the output register. It issues only while the operations
+of that kind in S1, S2 and S3, the queue entries and the output register
+number fewer than RSP_DEPTH + 1. The response queue therefore never fills,
+even when the crossbar holds a bank's responses back for another bank. A
+response goes from S3 straight to a free output register when the queue is
+empty, so with RSP_DEPTH = 4 a bank whose responses leave at once issues one
+lookup per cycle. A fill needs no credit, because a fill produces no
+response of its own.
 
 3.3 Ordering rules
 ------------------
@@ -176,10 +187,10 @@ Rule Case                                          Outcome
      is one stage behind                           the last cycle (rule 3), so the lookup
                                                    allocates its own MSHR.
 5    A fill and a hit touch one set's pseudo-LRU   Both updates apply, the fill's last. The
-     in the same cycle                             fill's victim is chosen from the state
-                                                   before the hit's touch, which can evict
-                                                   the line just hit. That costs a miss, not
-                                                   correctness.
+     in the same cycle                             fill's victim is chosen in its read cycle
+                                                   from the state before the hit's touch,
+                                                   which can evict the line just hit. That
+                                                   costs a miss, not correctness.
 6    A waiter is replayed after the line was       The replay is an ordinary lookup. It
      evicted again                                 misses and joins, allocates or retries
                                                    like a new request.
@@ -199,10 +210,13 @@ line is never held in two ways of a set and never has two pending MSHRs.
 
 A fill builds its new tag word from the RAM's read data of the cycle before,
 with the victim way's tag replaced by the fill's tag, and writes it in one
-cycle. The victim is chosen in the write cycle from the valid bits and the
-pseudo-LRU tree, so it sees a hit's touch of that cycle exactly as before the
-tag word was introduced (rule 5). The valid bit of the victim is set in the
-same cycle as the tag word is written. The read data is used only in the
+cycle. The victim is chosen in the read cycle from the valid bits and the
+pseudo-LRU tree and held in a register, so the 64-way set select and the tree
+walk stay apart from the update of every set in the write cycle. The set's
+valid bits cannot change between the two cycles, because only the fill in FR
+sets them and the invalidate waits for an empty FR. A hit's touch in either
+cycle is not seen by the victim choice (rule 5). The valid bit of the victim
+is set in the same cycle as the tag word is written. The read data is used only in the
 cycle right after the read, and the RAM output is never relied on to hold
 past it.
 
@@ -262,11 +276,12 @@ winner.
 ================== ============================ ==================================
 Arbiter            Requesters                   Rule
 ================== ============================ ==================================
-Lane to bank       Lane input registers, one    Round robin per bank, only while
-                   bank each                    the bank's lookup slot is free
-Bank to lane       Bank response queue heads    Round robin per lane into the lane
+Lane to bank       Lane input buffer entries,   Round robin per bank, only while
+                   two per lane, one bank each  the bank's lookup slot is free
+Bank to lane       Bank output registers        Round robin per lane into the lane
                                                 output register
-Fill to bank       Fill channels of one bank    Round robin per bank, one a cycle
+Fill to bank       Fill channel heads of one    Round robin per bank, one a cycle
+                   bank
 Bank to channel    Bank miss registers of one   Channel c serves the banks b with
                    group                        b mod 4 = (c + r) mod 4, where r
                                                 counts cycles. Round robin within
@@ -281,13 +296,22 @@ four groups, and one per cycle when they all come from one group. Because the
 banks interleave on line address bits [3:0], the groups see equal traffic
 on average.
 
-A lane's ``req_ready`` is high while its input register is empty or is taken
-by its bank in the same cycle, so a lane can issue one request per cycle. It
-drops only for bank arbitration, during an invalidate, in reset and in the
-first cycle after reset.
+A lane's input buffer has two entries, and its bank may take either of them,
+so a request that waits for a busy bank does not hold the lane's next request
+to another bank. The lane's ``req_ready`` is high while an entry is free, so a
+lane can issue one request per cycle while its banks keep up. It is low while
+both entries are full, while ``invalidate_busy`` is high, in reset and in the
+first cycle after reset. Two requests of one lane can therefore reach their
+banks out of order, and their responses can return in any order anyway.
 
-A pulse on ``csr.invalidate`` stops lane requests from that cycle on and
-raises ``invalidate_busy`` in the next one. The banks then drain: every
+A fill channel's ``fill_ready`` is high while its spare register is empty. A
+fill whose bank is busy waits in the head, and the next fill of the channel
+waits in the spare, so one bank conflict does not stop the channel.
+
+A pulse on ``csr.invalidate`` raises ``invalidate_busy`` in the next cycle,
+which stops lane requests and the lookups of the input buffers. A lookup that
+its bank takes in the pulse cycle is answered before the clear, from the old
+contents. The banks then drain: every
 pipeline stage, response queue and MSHR must be empty, so every outstanding
 miss has returned and no fill can land after the clear. Then every valid bit
 and pseudo-LRU tree is cleared in one cycle, ``invalidate_busy`` falls, and
@@ -303,11 +327,15 @@ arrive afterwards, which holds because tg_mem is reset with the cache.
 6 Pipeline model
 ================
 
-model/cache_bank.m models one bank's pipeline cycle by cycle: the lane input
-registers and bank arbitration, FR with its tag word read and write cycles,
-S1 to S3, the tag RAM with its read data, the data RAM, valid bits,
-replacement, the invalidate, the MSHR table with the last-allocation bypass, the replay
-engine, the miss register and the response queue with its credits. The
+model/cache_bank.m models one bank's pipeline cycle by cycle: one input
+register per lane and the bank arbitration, FR with its tag word read and
+write cycles and the victim chosen in the read cycle, S1 to S3, the tag RAM
+with its read data, the data RAM, valid bits, replacement, the invalidate,
+the MSHR table with the last-allocation bypass, the replay engine, the miss
+register and the response queue with its credits. The model's queue stands
+for the bank's queue and output register together, because a response that
+goes from S3 to the output register can leave in the next cycle, exactly as
+from the head of the model's queue. The
 memory returns any sent miss at any later cycle, with or without an error.
 The crossbar may hold the queue head in any cycle. The lanes issue at any
 time and reissue after a retry. ``make model`` runs it. Its size is given
@@ -337,22 +365,27 @@ valid way holds the tag that its own fill installed, that no line has two
 pending MSHRs, that every busy MSHR has a waiter, that a fill
 finds its MSHR pending and sent, that the response queue never overflows, and
 (as a liveness property) that from every state all outstanding requests can
-be answered, so the bank cannot deadlock. It explores 204,522 states and runs
-in about 40 seconds on eight threads, most of it in the liveness proof. No
-error is found.
+be answered, so the bank cannot deadlock. ``make model`` was run on the
+retimed bank. It explores 204,522 states and finds no error, in 66 seconds on
+eight shared threads, most of it in the liveness proof.
 
 The model leaves out reset, the query field, fairness among more than two
-lanes, the miss channel allocator and the other banks (their contention
-appears only as the held queue head). The read data of the tag RAM is
+lanes, the second entry of each lane's input buffer, the fill channel head
+and spare registers (a fill enters FR straight from memory), the miss channel
+allocator and the other banks (their contention appears only as the held
+queue head). The order in which a lane's two buffer entries reach the bank
+is therefore not explored, which is harmless because the bank sees two
+entries of one lane as two lanes with one tag each. The read data of the tag RAM is
 undefined except in the cycle after a read, which is stricter than the
 macro. With two lines in two ways no line is ever evicted, so replacement
 under a full set is covered only by the earlier runs below.
 
 The constant EARLY_READ plants the rejected order of section 3.4, in which a
-fill takes the tag word when it arrives and writes it in one slot. The model
-then fails within 390 states: two fills of the set arrive in consecutive
-cycles, the second writes the word that it read before the first write, and
-the first fill's way is left valid without its tag.
+fill takes the tag word when it arrives and writes it in one slot. With the
+retimed model it fails after 668 states: two fills of the set arrive in
+consecutive cycles, the second writes the word that it read before the first
+write, and the first fill's way is left valid without its tag. That
+counterexample is the Fill pair phase of the testbench (section 7).
 
 The runs below were made on the model before the tag word was introduced,
 when each way had its own tag RAM, and were not repeated. The first was the
@@ -387,6 +420,8 @@ Stale match ignored (rule 4)         After an error fill frees an MSHR and it is
                                      end up pending for one line
 Response credits (section 3.2)       The queue overflows while the crossbar       Response burst
                                      holds it
+Tag word read at arrival (EARLY_READ Two fills of one set in consecutive cycles,  Fill pair
+planted)                             and the first fill's tag is lost
 ==================================== ============================================ ==========================
 
 7 Verification
@@ -425,6 +460,15 @@ Response burst         Up to 64 waiters on 16 banks answered toward one lane
 Error then reuse       MEMERR for the failed line, then one new miss for it
 Invalidate             Requests wait while busy, every line misses afterwards and
                        returns the new data
+Fill pair              Six ways of a set valid, then two fills of the set taken
+                       from two channels in one cycle, and again in consecutive
+                       cycles. All eight lines hit afterwards
+Miss rate              Misses held back, then released at once: 128 spread over
+                       every bank, and 32 from the four banks of one channel
+                       group. The group sends at most one miss per cycle, and no
+                       bank of it sends twice in a row while the others wait
+Fill rate              128 fills due together over every bank, while every lane
+                       keeps reading lines that hit in the same banks
 Random                 Data, exactly one response, drain, with reset
 ====================== ==========================================================
 
@@ -436,10 +480,10 @@ Property                   Rule
 a_tag_free                 A lane does not reuse a tag before its response
 a_response_known           Every response is for an outstanding tag, so a
                            request gets at most one response
-a_invalidate_holds         No request is taken during an invalidate
-a_fill_taken, a_fill_one   A fill without a bank conflict is taken at once by a
-                           bank whose FR is free, and such a bank with fills takes
-                           exactly one
+a_invalidate_holds         No request is taken while ``invalidate_busy`` is high
+a_fill_taken, a_fill_one   A channel head without a bank conflict is taken at
+                           once by a bank whose FR is free, and such a bank with
+                           heads takes exactly one
 a_fill_register_frees      A bank refuses fills for one cycle at most
 a_fill_when_ready,         A bank is offered a fill only while FR is free, and a
 a_fill_read_write          fill's tag word read is followed by its write
@@ -453,6 +497,8 @@ a_one_way_per_line         No fill installs a line that a valid way of the set h
 a_one_pending_per_line     No two pending MSHRs hold one line
 a_waiter_bounds            A busy MSHR has 1 to MSHR_WAITERS waiters, a free one none
 a_queue_room               The response queue is never pushed when full
+a_credit_count             The credit register equals the lookups and replays in
+                           S1 to S3, the queue and the output register
 a_fill_pending             A fill finds its MSHR pending
 ========================== =====================================================
 
@@ -460,44 +506,117 @@ The tests in dv/cache/tests.list run the default build with 8 lanes, a 64 KiB
 build with 8 lanes, LANES = 1 and 2, and the pnr build. The testbench also
 builds and passes in Verilator with assertions on.
 
-8 Notes and limits
+8 Timing and rates
 ==================
 
-The synthesis tool's estimate at the slow corner (RVT cells, the layout
-estimated, ports given a fifth of the period) was run at 1739 ps on one bank
-of the default build, on the whole unit of the pnr build, and on the whole
-unit with eight lanes and 64 KiB. All three meet the clock. The whole unit of
-the default build was not synthesized. The latest path of the unit runs from ``fill_valid`` to
-``fill_ready``, because a fill channel's ready depends on the banks that the
-other channels target in the same cycle. A first version of the miss channel
-allocator, which ranked all sixteen banks in one cycle, missed the clock by
-about 0.9 ns and was replaced by the rotating groups of section 5.
+8.1 Synthesis
+-------------
 
-The table below gives the synthesis figures at 1739 ps before and after the
-tags moved from one RAM per way into one tag word RAM per bank. Slack is the
-netlist's timing at the slow corner.
+The table below gives the results of ``make synth SYNTH_TOPS=tg_cache`` on the
+default build at the slow corner, before and after the retiming. The unit's
+ports carry the half-period budget of the synthesis notes. Slacks are in ps.
 
-=========================== ========= ========= ====== ==========
-Block                       Cells     Registers Macros Slack (ps)
-=========================== ========= ========= ====== ==========
-One bank, default, before   84,465    22,908    4      -145.5
-One bank, default, after    26,072    6,270     5      -147.3
-Unit, pnr build, before     485,725   123,769   32     -845.1
-Unit, pnr build, after      486,972   123,785   32     -840.2
-=========================== ========= ========= ====== ==========
+=================== ========= ========= ====== ======== =========
+Version             Cells     Registers Macros Estimate Netlist
+=================== ========= ========= ====== ======== =========
+Before retiming     512,939   105,217   80     -837.0   -1,114.5
+After retiming      524,857   119,041   80     11.0     -286.3
+=================== ========= ========= ====== ======== =========
 
-In the default build each bank loses 16,384 tag flops and their read
-registers to one fakeram7_64x256, so the whole unit holds about 266,000 fewer
-registers. The 64 KiB builds keep their 2,240 tag bits per bank in flops, so
-the pnr build's figures barely move. Neither bank's worst path is in the tag
-logic. Before the change it ran from ``lookup_line`` into the tag RAM flops,
-and after it runs from ``invalidate`` into the pseudo-LRU flops and through
-the replay engine's MSHR pointer, both of which fail the clock by about
-0.15 ns and are still to be fixed. The estimate quoted above for the pnr
-build no longer holds for the unit as it stands. Its netlist misses the clock
-by about 0.84 ns both before and after this change, on the fill channel paths
-into ``fill_ready`` and into the fill register's line.
+The macros are 64 fakeram7_256x256 for the data and 16 fakeram7_64x256 for
+the tag words. The registers added by the retiming are the bank output
+registers, the fill channel head and spare registers and the second lane
+buffer entries. The changes and the paths that each one removed are listed
+below.
+
+================================== =============================================
+Change                             Path removed
+================================== =============================================
+Fill channel head and spare        ``fill_valid`` of one channel through the bank
+registers                          arbitration to ``fill_ready`` of another
+                                   (-1,114.5)
+Bank output register, one-hot      One bank's queue head through a lane's round
+round robin per lane               robin into another bank's queue (-832.0)
+Two-entry lane input buffers       The bank round robin to ``req_ready``
+                                   (-632.2)
+Victim chosen in the read cycle    The fill's set through the 64-set select and
+                                   the tree walk into every set's valid bits
+                                   and tree (-448.8)
+Replay pick by mask, one-hot copy  The replay pointer through a rotating
+                                   16-entry search into the replay registers
+                                   (-362.2)
+Credit count in a register         The credit sum into the issue choice and the
+                                   valid bit snapshot
+Invalidate taken from the          ``csr.invalidate`` into the valid bit
+registered state only              snapshot (the estimate's latest path)
+================================== =============================================
+
+The worst netlist path left (-286.3) runs from a fill channel head through
+the bank's round robin, the 521-bit fill select and the MSHR line select into
+the fill register's line. It is 18 cells deep, and three of its nets, with
+fan-outs of 170 to 176, take about 1,000 ps of it unbuffered. The estimate,
+which buffers them, meets the clock, so it is a fan-out to be buffered and
+not a logic path. The paths from ``miss_ready`` (-258.4) start at a unit port
+under the half-period budget. In tg_top that port is driven from a register
+of tg_mem's miss skid buffer. The estimate's latest path runs from a bank's
+output register through a lane's round robin into the bank's queue and meets
+the clock by 11 ps.
+
+8.2 Rates
+---------
+
+The table below gives the rates that cache_lane8_1 measures in the default
+build (``make test TEST_LISTS=dv/cache/tests.list``), with the phase of
+section 7 that measures each. The misses and fills of the rate phases are held
+back and released at once, and the first cycle's burst is not counted.
+
+=============================================== ===================== ==========
+Figure                                          Measured              Phase
+=============================================== ===================== ==========
+Misses per cycle, from every bank               4.00                  Miss rate
+Misses per cycle, from one channel group        1.00                  Miss rate
+Fills per cycle, to every bank                  3.02                  Fill rate
+Hit latency, idle bank                          6 cycles              Hit latency
+Hit latency under fills                         9.1 mean, 21 at most  Fill rate
+=============================================== ===================== ==========
+
+The miss channels carry four misses per cycle when the misses come from all
+four groups and one per cycle when they come from one group, as section 5
+gives. The fills reach 3.02 per cycle rather than four because the memory
+agent picks due fills at random, so two channels often hold fills for one
+bank, and a bank installs one line every two cycles. A hit waits behind each
+fill of its bank, which holds S0 for two cycles.
 
 A waiter's response costs one more pass through the pipeline after its fill,
 so a waiter is answered about eleven cycles after its fill is taken, and the
 waiters of one MSHR leave one per cycle.
+
+8.3 Seek-bound rate
+-------------------
+
+``top_default_seek_rate`` with ``+CACHE_MONITOR`` prints the cache's misses,
+RETRY responses and outstanding misses in windows of 2,500 cycles from the
+first miss. The run on the retimed cache gave the figures below.
+
+===================== ============== ============== ===================
+Cycles from the first Misses per     RETRY per      Misses outstanding
+miss                  cycle          cycle          at the read ports
+===================== ============== ============== ===================
+0 to 5,000            0.67           1.47           110
+5,000 to 40,000       1.20           1.44           202
+40,000 to 53,022      0.56           0.16           95
+Whole run             0.99           1.13           167
+===================== ============== ============== ===================
+
+While every context has work, the cache sustains 1.20 misses per cycle. About
+202 of the 256 MSHRs then wait on a read port round trip of about 169 cycles,
+and on average 3.6 banks have all 16 MSHRs busy, which is the RETRY rate of
+the table. The rate of the whole run (0.986 line reads per cycle against the
+target of 1.2) is held down by the first 5,000 cycles, while the contexts
+start, and by the last 13,000, while the root keys run out and fewer contexts
+have a seek in flight. The costs of section 8.2 do not limit it. Over the
+whole run the miss channels carry under one miss per cycle against four, and
+fills hold S0 in 2 of every 16 bank cycles. The two-entry lane buffers, which
+let a lane's request pass one held by a busy bank, raised the figure from
+0.977 to 0.986 and no further. The figure of 3.6 full banks comes from a
+monitor of the MSHR states that was run by hand and is not in the testbench.

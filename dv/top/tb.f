@@ -7,6 +7,7 @@
 tg_tb_axi_mem.sv
 tg_tb_axil_host.sv
 tg_tb_axi_chk.sv
+tg_tb_cache_mon.sv
 tb.sv
 ../model/tg_image.c
 ../model/tg_ref.c
