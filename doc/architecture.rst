@@ -856,7 +856,7 @@ budget.
        cache sustains 1.20 misses per cycle with about 202 misses
        outstanding over a 169-cycle round trip while every context has
        work, but the whole run gives 0.986, because the start of the query
-       and the end, when root keys run out, take a quarter of the run at
+       and the end, when root keys run out, take a third of the run at
        about 0.6. The cache datasheet gives the breakdown.
    * - A seek across a gap of g IDs costs at most
        2*max(0, ceil(log2(g/16)))+2 line reads
