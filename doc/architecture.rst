@@ -462,8 +462,9 @@ step operations.
 8.1 Adjacency cache
 -------------------
 
-tg_cache serves line reads from the lanes. It has 16 banks selected by line
-address bits [3:0] (byte address bits [9:6]). Each bank has 8 ways with tree
+tg_cache serves line reads from the lanes. It has 16 banks selected by the XOR
+of every four-bit group of the line address, so that lists laid out on a
+power-of-two stride spread over the banks. Each bank has 8 ways with tree
 pseudo-LRU, one-port tag and data RAMs, so it starts one lookup or one fill
 per cycle, and 16 MSHRs of up to MSHR_WAITERS = 4 waiters each. A crossbar,
 registered on both sides, takes one request per lane per cycle and returns

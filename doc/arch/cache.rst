@@ -6,8 +6,9 @@ Tanager-WCOJ adjacency cache datasheet
 ========
 
 tg_cache is a read-only, non-blocking cache of adjacency lines between the
-lanes and tg_mem. It has CACHE_BANKS = 16 banks chosen by line address bits
-[3:0] (byte address bits [9:6]). Each bank holds CACHE_SETS sets of
+lanes and tg_mem. It has CACHE_BANKS = 16 banks. The bank of a line is the
+XOR of every four-bit group of its line address, bits [3:0] with [7:4], [11:8]
+and so on. Each bank holds CACHE_SETS sets of
 CACHE_WAYS = 8 ways with tree pseudo-LRU replacement, CACHE_MSHRS = 16 miss
 status registers with up to MSHR_WAITERS = 4 waiters each, and its own
 one-port tag and data RAMs, so each bank starts one lookup per cycle or one
@@ -70,6 +71,14 @@ RSP_RETRY   No free MSHR in the bank, or no free waiter slot in the line's
             MSHR. Nothing was kept, and the lane must issue the read again.
 RSP_MEMERR  The fill that the request waited for came back with an error
 =========== ==================================================================
+
+Lists that start on a power-of-two stride, as the neighbor lists of equal
+degree do, would place the lines at one offset of every list in one bank if
+the bank were bits [3:0] alone, and seeks that start together would then
+meet in a few banks. The fold spreads them. A bank keeps the line address
+above bits [3:0] as its local line, and the set is the low SET_W bits of it,
+so the line's low bits are rebuilt for a miss from the bank number and the
+local line.
 
 The sizes below are derived from the package. The figures in parentheses are
 for the default build and for a 64 KiB build.
@@ -293,8 +302,8 @@ The group that each channel serves moves on every cycle, so a channel that
 tg_mem holds off delays its banks by at most three cycles, and every bank
 reaches every channel. Up to four misses leave per cycle when they come from
 four groups, and one per cycle when they all come from one group. Because the
-banks interleave on line address bits [3:0], the groups see equal traffic
-on average.
+bank folds every bit of the line address, the groups see equal traffic on
+average.
 
 A lane's input buffer has two entries, and its bank may take either of them,
 so a request that waits for a busy bank does not hold the lane's next request

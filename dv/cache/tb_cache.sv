@@ -80,8 +80,19 @@ module tb_cache;
     return data;
   endfunction
 
+  // The bank is every nibble of the line address folded by XOR, so the low
+  // nibble is chosen to land the line in the wanted bank
+  function automatic int bank_of(line_addr_t addr);
+    logic [BANK_W-1:0] bank;
+    bank = '0;
+    for (int i = 0; i < LINE_ADDR_W; i++) bank[i%BANK_W] ^= addr[i];
+    return int'(bank);
+  endfunction
+
   function automatic line_addr_t make_line(int bank, int set, int tag);
-    return line_addr_t'((longint'(tag) << (BANK_W + SET_W)) | (longint'(set % CACHE_SETS) << BANK_W) | bank);
+    line_addr_t addr;
+    addr = line_addr_t'((longint'(tag) << (BANK_W + SET_W)) | (longint'(set % CACHE_SETS) << BANK_W));
+    return addr | line_addr_t'(bank_of(addr) ^ bank);
   endfunction
 
   int         issue_rate = 100;
@@ -178,8 +189,8 @@ module tb_cache;
       RSP_RETRY: begin
         retry_total++;
         retry_count[s.line] = retry_count.exists(s.line) ? retry_count[s.line] + 1 : 1;
-        if (bank_fills[s.line[BANK_W-1:0]] == 0) begin
-          bank_early_retries[s.line[BANK_W-1:0]]++;
+        if (bank_fills[bank_of(s.line)] == 0) begin
+          bank_early_retries[bank_of(s.line)]++;
         end
         retry_q[l].push_back('{line: s.line, due: cycle + $urandom_range(retry_max, retry_min)});
       end

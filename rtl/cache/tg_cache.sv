@@ -74,6 +74,22 @@ module tg_cache
   assign csr.invalidate_busy = inv_state != INV_IDLE;
 
   // ==========================================================================
+  // Bank of a line
+  // ==========================================================================
+  // The low four line bits are folded with every higher nibble, so that lists
+  // laid out on a power-of-two stride, whose lines at one offset would share a
+  // bank, spread over the banks. The folded nibbles stay in the local line, so
+  // the low bits of a miss are rebuilt from its bank and local line.
+  function automatic logic [BANK_W-1:0] fold(logic [LOCAL_W-1:0] local_line);
+    logic [BANK_W-1:0] folded;
+    folded = '0;
+    for (int i = 0; i < LOCAL_W; i += BANK_W) begin
+      folded ^= BANK_W'(local_line >> i);
+    end
+    return folded;
+  endfunction
+
+  // ==========================================================================
   // Round-robin pick
   // ==========================================================================
   localparam int PICK_W = 32;
@@ -145,7 +161,8 @@ module tg_cache
       for (int e = 0; e < 2; e++) begin
         if (load[e]) begin
           ib_req[l][e]  <= lane_req[l];
-          ib_bank[l][e] <= CACHE_BANKS'(1) << lane_req[l].line[BANK_W-1:0];
+          ib_bank[l][e] <= CACHE_BANKS'(1) << (lane_req[l].line[BANK_W-1:0]
+              ^ fold(lane_req[l].line[LINE_ADDR_W-1:BANK_W]));
         end
       end
     end
@@ -326,6 +343,7 @@ module tg_cache
   logic  [READ_PORTS-1:0][MEMBER_W-1:0] group_ptr;
   logic  [READ_PORTS-1:0]               channel_load;
   logic  [READ_PORTS-1:0][  BANK_W-1:0] channel_bank;
+  logic  [CACHE_BANKS-1:0][  BANK_W-1:0] bank_mem_low;
   logic  [READ_PORTS-1:0][MEMBER_W-1:0] channel_member;
   logic  [READ_PORTS-1:0]               cr_valid;
   miss_t [READ_PORTS-1:0]               cr_miss;
@@ -373,10 +391,17 @@ module tg_cache
     end
   end
 
+  // Low line bits of each bank's miss, from its registered local line
+  always_comb begin
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      bank_mem_low[b] = BANK_W'(b) ^ fold(bank_mem_line[b]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < READ_PORTS; c++) begin
       if (channel_load[c]) begin
-        cr_miss[c].line  <= {bank_mem_line[channel_bank[c]], channel_bank[c]};
+        cr_miss[c].line  <= {bank_mem_line[channel_bank[c]], bank_mem_low[channel_bank[c]]};
         cr_miss[c].query <= bank_mem_query[channel_bank[c]];
         cr_miss[c].bank  <= channel_bank[c];
         cr_miss[c].mshr  <= bank_mem_mshr[channel_bank[c]];

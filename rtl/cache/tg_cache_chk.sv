@@ -36,6 +36,16 @@ module tg_cache_chk
 
   localparam int TAGS = 1 << LANE_TAG_W;
 
+  // Every nibble of the line address folded, written apart from the unit
+  function automatic logic [BANK_W-1:0] bank_of(logic [LINE_ADDR_W-1:0] line_addr);
+    logic [BANK_W-1:0] bank;
+    bank = '0;
+    for (int i = 0; i < LINE_ADDR_W; i++) begin
+      bank[i%BANK_W] ^= line_addr[i];
+    end
+    return bank;
+  endfunction
+
   // ==========================================================================
   // Outstanding tags per lane
   // ==========================================================================
@@ -137,7 +147,7 @@ module tg_cache_chk
 
     a_miss_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        miss_valid[c] |-> miss[c].line[BANK_W-1:0] == miss[c].bank)
+        miss_valid[c] |-> bank_of(miss[c].line) == miss[c].bank)
     else $error("%m: miss line outside its bank");
 
     a_fill_ready_reset :
