@@ -222,6 +222,7 @@ module tg_cache
   fill_t [ READ_PORTS-1:0]                  fq_fill;
   logic  [ READ_PORTS-1:0][CACHE_BANKS-1:0] fq_bank;
   logic  [ READ_PORTS-1:0]                  fs_valid;
+  logic  [ READ_PORTS-1:0]                  fill_ready_q;
   fill_t [ READ_PORTS-1:0]                  fs_fill;
   logic  [ READ_PORTS-1:0][CACHE_BANKS-1:0] fs_bank;
   logic  [CACHE_BANKS-1:0][ READ_PORTS-1:0] fill_mask;
@@ -232,7 +233,7 @@ module tg_cache
     logic                   arrive;
     logic                   head_free;
     logic [CACHE_BANKS-1:0] arrive_bank;
-    assign fill.fill_ready[c] = running && !fs_valid[c];
+    assign fill.fill_ready[c] = fill_ready_q[c];
     assign arrive             = fill.fill_valid[c] && fill.fill_ready[c];
     assign head_free          = !fq_valid[c] || fq_take[c];
     assign arrive_bank        = CACHE_BANKS'(1) << fill.fill[c].bank;
@@ -246,6 +247,16 @@ module tg_cache
         fs_valid[c] <= 1'b0;
       end else if (arrive) begin
         fs_valid[c] <= 1'b1;
+      end
+    end
+
+    // The ready has a register of its own, because the spare's valid also
+    // drives every bit of the head's load select
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fill_ready_q[c] <= 1'b0;
+      end else begin
+        fill_ready_q[c] <= head_free || (!arrive && !fs_valid[c]);
       end
     end
 
