@@ -964,36 +964,50 @@ endtask
 // LIMIT
 // ==========================================================================
 // Triangle tuples are 12 bytes, so the sixth ends 8 bytes into line 1.
+// +ORDERED runs every case in ordered mode.
 task automatic test_limit();
   tb_rel_t edges = load_graph(case_name);
   longint  sorted_total = case_total("triangles_sorted");
+  bit      ordered = $test$plusargs("ORDERED");
   int      ids   [$];
-  int      q;
+  int      q, held;
   setup_rings();
 
-  for (int ordered = 0; ordered < 2; ordered++) begin
-    plan_triangle(edges, 1'b0);
-    void'(query_new(0, 3, 1, .limit(1), .ordered(ordered)));
-    plan_triangle(edges, 1'b0);
-    void'(query_new(0, 3, 1, .limit(6), .ordered(ordered)));
-    plan_triangle(edges, 1'b1);
-    void'(query_new(0, 3, 1, .limit(sorted_total), .ordered(ordered)));
-    plan_triangle(edges, 1'b1);
-    void'(query_new(0, 3, 1, .limit(sorted_total + 1), .ordered(ordered)));
-  end
+  plan_triangle(edges, 1'b0);
+  void'(query_new(0, 3, 1, .limit(1), .ordered(ordered)));
+  plan_triangle(edges, 1'b0);
+  void'(query_new(0, 3, 1, .limit(6), .ordered(ordered)));
+  plan_triangle(edges, 1'b1);
+  void'(query_new(0, 3, 1, .limit(sorted_total), .ordered(ordered)));
+  plan_triangle(edges, 1'b1);
+  void'(query_new(0, 3, 1, .limit(sorted_total + 1), .ordered(ordered)));
 
   // reached while the ring is full and the host is slow
   plan_triangle(edges, 1'b0);
-  q = query_new(0, 3, 1, .limit(100), .ordered(1), .ring_log2(1));
-  queries[q].consume = CONSUME_SLOW;
-  plan_triangle(edges, 1'b0);
-  q = query_new(0, 3, 1, .limit(100), .ring_log2(1));
+  q = query_new(0, 3, 1, .limit(100), .ordered(ordered), .ring_log2(1));
   queries[q].consume = CONSUME_SLOW;
   plan_cycle4(edges);
-  void'(query_new(0, 4, 1, .limit(64'h7FFF_FFFF_FFFF_FFFF), .ordered(1)));
+  void'(query_new(0, 4, 1, .limit(64'h7FFF_FFFF_FFFF_FFFF), .ordered(ordered)));
 
   void'(ids_of(0, query_count - 1, ids));
   run_queries(ids, 4 * budget_base);
+
+  // Abort once the ring is full. A query that had reached its limit ignores
+  // the abort, and which of the two happened is not visible to the host.
+  plan_triangle(edges, 1'b0);
+  held = query_new(0, 3, 1, .limit(20), .ordered(ordered), .ring_log2(1));
+  queries[held].consume       = CONSUME_NONE;
+  queries[held].expect_status = ST_ABORTED;
+  queries[held].allow_ok      = 1;
+  pending.push_back(held);
+  wait_slot(held);
+  repeat (20000) @(posedge clk);
+  if (queries[held].done) fail("LIMIT query with a full ring completed");
+  else if (queries[held].slot >= 0) reg_write(slot_reg(queries[held].slot, SLOT_ABORT), 32'h1);
+  queries[held].consume = CONSUME_NORMAL;
+  host_until_done();
+  $display("note: LIMIT query aborted on its full ring ended with status %0d after %0d tuples",
+           queries[held].status, queries[held].count);
 endtask
 
 // ==========================================================================
