@@ -12,6 +12,10 @@ SIM      := poppy
 SIM_TEST  = $(SIM) sim --top "$$TOP" --seed "$$SEED" \
             --two-state=random:"$$SEED" --two-state-module "$$DUT"
 
+# The same, ended at the 50th error, for runs of deliberate checker bugs
+# whose broken block would otherwise report on every cycle up to the watchdog.
+SIM_TEST_SHORT = $(SIM_TEST) --stop-after-errors 50
+
 # ----------------------------------------------------------------------------
 # Synthesis tool, lint of the design and synthesis
 # ----------------------------------------------------------------------------
@@ -42,3 +46,7 @@ SYNTH_REPORT = $(SYNTH) tools/synth_report.tcl $(1) $(2) $(3) $(4) $(5)
 # ----------------------------------------------------------------------------
 EQUIV    := eqcheck
 ROUTER   := laypnr
+
+# $(EQUIV_MUTANT) ID TOP proves the mutant row ID equal to the design after
+# reset, with TOP as the top of both sides.
+EQUIV_MUTANT = tools/mutant_equiv.sh
