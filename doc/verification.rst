@@ -422,3 +422,17 @@ and LIMIT descriptors. In the runs of this release each of them failed only
 on those refusals (status DESC_FAULT with fault FORM, or fault LIMIT for a
 tuple query with a limit). Their expected values and the group and prefix
 checks of the scoreboard have therefore not met the block yet.
+
+Once LIMIT was accepted in tuple form, the unordered limit test passed on
+lane1 and ctx4. The ordered half of it runs with ``+ORDERED`` and is listed
+as a known failure while ordered mode is refused. On the default build, with
+work split between lanes, the runs found two faults. The first is a false
+LIST_ORDER. A closed 4-walk listing of rmat_s6 alone (seed 333) ended after
+55 tuples with err_addr at neighbor position 192, the first ID of a line and
+the fourth of vertex 9's list (1, 2, 4, 7, and so on), which is strictly
+increasing. The label test, lane_reuse and ring_full end the same way. The
+second is a tuple query that stops short of its last line and never
+completes while other queries run. In the limit test, sorted triangles with a
+limit of 506 wrote 94 of 95 lines and a closed 4-walk listing wrote 12,472
+of 13,999, and in list_order the slowly consumed listing wrote 76 of 95
+lines. Each of these queries completed correctly when it ran alone.
