@@ -435,4 +435,4 @@ second is a tuple query that stops short of its last line and never
 completes while other queries run. In the limit test, sorted triangles with a
 limit of 506 wrote 94 of 95 lines and a closed 4-walk listing wrote 12,472
 of 13,999, and in list_order the slowly consumed listing wrote 76 of 95
-lines. Each of these queries completed correctly when it ran alone.
+lines. The two limit queries completed correctly when each ran alone.
