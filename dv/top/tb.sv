@@ -1398,7 +1398,7 @@ module tb;
       "ordered":    test_ordered();
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();
-      "line_disorder": test_line_disorder();
+      "line_carry": test_line_carry();
       default:      fail($sformatf("unknown test %s", test));
     endcase
 

@@ -10,7 +10,7 @@
 // the carry of the last key from one line to the next sees the disorder.
 // Candidate 60 lies above 50, which keeps the intersection going into the
 // second line. The control shape ends the first line at 19 and must pass.
-task automatic test_line_disorder();
+task automatic test_line_carry();
   tb_rel_t short_list;
   tb_rel_t long_list;
   int      ids        [$];
