@@ -283,6 +283,29 @@ cycle, seek-bound, cold cache    joining an 8-key list with a 1,024-key list, la
 The seek measurement counts every line read, including descriptor, plan and
 offset lines, and cannot tell which read data was used.
 
+The streaming target is measured by a count query on the default build with
+``+LATENCY=160`` and ``+NO_BACKPRESSURE``. It has four root keys, and root key
+k opens two lists of 16,384 IDs that share about half their keys, so that the
+leaf depth is a two-atom merge on four lanes. The window is defined below.
+
+=============== ===============================================================
+Quantity        Definition
+=============== ===============================================================
+Start           The cycle of the first AR handshake, on any read port, whose
+                burst holds a line of one of the eight lists
+End             The cycle of the last R beat that carries a line of one of the
+                eight lists
+W               End minus start plus one, in cycles
+L               8,192, the lines of the eight lists, each counted once however
+                often it is read
+Use             L / (4 W), which must be at least 0.70 (W at most 2,926)
+=============== ===============================================================
+
+Every other read inside the window (descriptor, plan, offset and repeated list
+reads) takes port time but adds nothing to L. The test also fails when the
+count differs from the model or when fewer than four lanes report LANE_BUSY
+during the window.
+
 7 Datasheet gaps
 ================
 
