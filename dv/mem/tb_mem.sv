@@ -17,6 +17,7 @@ module tb_mem;
   localparam int BW_LANES = (LANES < 4) ? LANES : 4;
   localparam int BW_LINES = 1024;
   localparam longint WATCHDOG = 400000;
+  localparam int BALANCE_DIV = 6;
 
   // ==========================================================================
   // Signals
@@ -109,6 +110,7 @@ module tb_mem;
   bit     merge_consumer = 1'b0;
   bit     reset_req = 1'b1;
   bit     first_requests = 1'b0;
+  logic   [READ_PORTS-1:0] ar_block = '0;
 
   longint cycle;
   int     errors;
@@ -183,6 +185,7 @@ module tb_mem;
   longint bw_first_ar;
   longint bw_last_r;
   longint bw_beats;
+  longint bw_port_beats    [READ_PORTS];
   bit     bw_window;
 
   task automatic slave_reset();
@@ -210,6 +213,7 @@ module tb_mem;
         beat_count++;
         if (bw_window) begin
           bw_beats++;
+          bw_port_beats[p]++;
           bw_last_r = cycle;
         end
         slave_q[p][slave_cur[p]].beat++;
@@ -245,7 +249,7 @@ module tb_mem;
           $display("[%0d] AR port %0d id %0d line %h len %0d", cycle, p, b.id, b.line, b.len);
       end
 
-      m_axi_arready[p] <= ($urandom_range(0, 99) >= ar_stall_pct);
+      m_axi_arready[p] <= !ar_block[p] && ($urandom_range(0, 99) >= ar_stall_pct);
 
       // next read beat
       if (slave_cur[p] < 0) begin
@@ -447,6 +451,7 @@ module tb_mem;
   int                       st_lines             [LANES][STREAMS];
   int                       st_got               [LANES][STREAMS];
   bit                       st_hold              [LANES][STREAMS];
+  bit                       st_stall             [LANES][STREAMS];
   longint                   st_opens;
   longint                   st_closes;
   longint                   open_waits;
@@ -468,6 +473,7 @@ module tb_mem;
       for (int s = 0; s < STREAMS; s++) begin
         st_active[l][s] = 1'b0;
         st_hold[l][s]   = 1'b0;
+        st_stall[l][s]  = 1'b0;
       end
     end
     s_open_valid <= '0;
@@ -568,7 +574,8 @@ module tb_mem;
         if (merge_consumer) begin
           s_data_ready[l][s] <= (s == ((st_got[l][1] < st_got[l][0]) ? 1 : 0));
         end else begin
-          s_data_ready[l][s] <= !close_now && ($urandom_range(0, 99) >= data_stall_pct);
+          s_data_ready[l][s] <= !close_now && !st_stall[l][s]
+                             && ($urandom_range(0, 99) >= data_stall_pct);
         end
       end
     end
@@ -796,6 +803,7 @@ module tb_mem;
     @(negedge clk);
     bw_first_ar    = -1;
     bw_beats       = 0;
+    foreach (bw_port_beats[p]) bw_port_beats[p] = 0;
     bw_window      = 1'b1;
     merge_consumer = 1'b1;
     for (int s = 0; s < STREAMS; s++) begin
@@ -818,6 +826,46 @@ module tb_mem;
           "read bandwidth: %0d lanes, %0d beats in %0d cycles, %0.1f%% of %0d ports (target 70%%)",
           BW_LANES, bw_beats, bw_last_r - bw_first_ar + 1, util, READ_PORTS);
     end
+    for (int p = 0; p < READ_PORTS; p++) begin
+      $display("read bandwidth: port %0d carried %0d beats", p, bw_port_beats[p]);
+      if (bw_port_beats[p] * BALANCE_DIV < bw_beats) begin
+        fail($sformatf("port %0d carried %0d of %0d stream beats, under 1/%0d", p,
+                       bw_port_beats[p], bw_beats, BALANCE_DIV));
+      end
+    end
+  endtask
+
+  // Ports 1 to 3 stop taking addresses. A filler stream that is never read
+  // fills their AR skid buffers, so only port 0 stays usable, and every probe
+  // stream opened after that must be read in full through port 0 alone.
+  task automatic single_port();
+    longint start;
+    quiet_knobs();
+    lat_min = 120;
+    lat_max = 200;
+    @(negedge clk);
+    ar_block       = {{(READ_PORTS - 1){1'b1}}, 1'b0};
+    st_stall[0][1] = 1'b1;
+    stream_open(0, 1, 256);
+    @(negedge clk);
+    while (s_open_valid[0]) @(negedge clk);
+    repeat (200) @(negedge clk);
+    for (int l = 0; l < BW_LANES; l++) stream_open(l, 0, 64);
+    @(negedge clk);
+    while (s_open_valid[BW_LANES-1:0] != '0) @(negedge clk);
+    start = cycle;
+    for (int l = 0; l < BW_LANES; l++) begin
+      while (st_active[l][0] && (cycle - start < 4000)) @(negedge clk);
+      if (st_active[l][0]) begin
+        fail($sformatf("single port: lane %0d probe stream stuck at line %0d of 64", l,
+                       st_got[l][0]));
+      end
+    end
+    $display("single port: %0d probe streams of 64 lines read through port 0 in %0d cycles",
+             BW_LANES, cycle - start);
+    ar_block       = '0;
+    st_stall[0][1] = 1'b0;
+    drain("single port", 20000);
   endtask
 
   initial begin
@@ -860,6 +908,7 @@ module tb_mem;
     close_storm();
     stream_rate();
     drain("stream rate", 5000);
+    single_port();
     bandwidth();
 
     $display("ars %0d beats %0d page splits %0d interleaved beats %0d error lines %0d", ar_count,

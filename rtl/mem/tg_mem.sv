@@ -45,6 +45,7 @@ module tg_mem
   stream_req_t [STREAM_TOTAL-1:0]                sreq;
   logic        [STREAM_TOTAL-1:0]                sreq_live;
   logic        [STREAM_TOTAL-1:0]                close_all;
+  logic        [STREAM_TOTAL-1:0]                close_q;
   logic        [STREAM_TOTAL-1:0]                pending;
   logic        [       SID_W-1:0]                sptr;
   logic        [       SID_W-1:0]                win;
@@ -53,7 +54,6 @@ module tg_mem
   logic        [       SID_W-1:0]                cand_sid;
   stream_req_t                                   cand;
   logic                                          cand_drop;
-  logic                                          cand_free;
 
   // Assignment
   logic        [  READ_PORTS-1:0][TAG_CNT_W-1:0] free_tags;
@@ -120,9 +120,11 @@ module tg_mem
   // Stream candidate
   // ==========================================================================
   // One stream burst is offered per cycle. A stream stays out of the choice
-  // while its request is held here, so its next request is never stale.
+  // while its request is held here, so its next request is never stale. A
+  // candidate is held for one cycle only, taken or not, because a stream whose
+  // room lies only on busy ports must not hold back the other streams.
   always_comb begin
-    sreq_live = sreq_valid & ~close_all;
+    sreq_live = sreq_valid & ~close_all & ~close_q;
     win_valid = 1'b0;
     win       = '0;
     for (int i = STREAM_TOTAL - 1; i >= 0; i--) begin
@@ -132,10 +134,8 @@ module tg_mem
       end
     end
     cand_drop = cand_valid && close_all[cand_sid];
-    cand_free = !cand_valid || stream_take || cand_drop;
     for (int s = 0; s < STREAM_TOTAL; s++) begin
-      pending[s] = (cand_valid && (cand_sid == SID_W'(s))) ||
-                   (cand_free && win_valid && (win == SID_W'(s)));
+      pending[s] = (cand_valid && (cand_sid == SID_W'(s))) || (win_valid && (win == SID_W'(s)));
     end
   end
 
@@ -143,7 +143,7 @@ module tg_mem
     if (!rst_n) begin
       cand_valid <= 1'b0;
       sptr       <= '0;
-    end else if (cand_free) begin
+    end else begin
       cand_valid <= win_valid;
       if (win_valid) begin
         sptr <= win + 1'b1;
@@ -152,7 +152,7 @@ module tg_mem
   end
 
   always_ff @(posedge clk) begin
-    if (cand_free && win_valid) begin
+    if (win_valid) begin
       cand_sid <= win;
       cand     <= sreq[win];
     end
@@ -360,13 +360,24 @@ module tg_mem
 
       assign close_all[SID] = stream[lane].close[s];
 
+      // The close reaches the stream a cycle late, so that a unit port does
+      // not drive the reset of its counters. Until then the port-side logic
+      // above withdraws the stream's request and candidate.
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          close_q[SID] <= 1'b0;
+        end else begin
+          close_q[SID] <= close_all[SID];
+        end
+      end
+
       tg_mem_stream u_stream (
           .clk       (clk),
           .rst_n     (rst_n),
           .open_fire (open_fire && (held.stream == STREAM_W'(s))),
           .open      (held),
           .open_ok   (open_ok[s]),
-          .close     (stream[lane].close[s]),
+          .close     (close_q[SID]),
           .pending   (pending[SID]),
           .req_valid (sreq_valid[SID]),
           .req       (sreq[SID]),

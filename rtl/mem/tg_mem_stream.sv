@@ -158,7 +158,7 @@ module tg_mem_stream
     end
   end
 
-  assign open_ok = !active && !flushing && (flight[gen] == '0);
+  assign open_ok = !active && !flushing && !close && (flight[gen] == '0);
 
   // A closed stream may already be back at the generation of bursts still in
   // flight, so beats are taken only while the stream is active.
@@ -308,7 +308,7 @@ module tg_mem_stream
     end
   end
 
-  assign data_valid = out_valid && !flushing;
+  assign data_valid = out_valid && !flushing && !close;
 
   // A read frees its slot and partition space a cycle later, which keeps the
   // read decision off the present bits and the occupancy adders.

@@ -29,11 +29,11 @@ module tg_mem_stream_chk
   a_data_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && data_valid && !data_ready && !close |=>
-      data_valid && $stable(
+      close || (data_valid && $stable(
       data
   ) && $stable(
       data_err
-  ));
+  )));
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
