@@ -165,10 +165,10 @@ synth: $(addprefix synth-,$(SYNTH_TOPS))
 # ============================================================================
 # MUTANTS may name some rows by ID, else every row runs.
 # CI runs every row that a test kills or that is waived, so that each stays
-# killed. The survivors (M06, M10, M27, M31, M32) run only by hand, and the
+# killed. The survivors (M06, M10, M31, M32) run only by hand, and the
 # known-issues list names them until a test kills them.
 CI_MUTANTS := M01 M03 M04 M05 M07 M09 M11 M12 M13 M14 M15 M17 M18 M19 M21 \
-              M23 M25 M26 M28 M29 M30 M33 M34 M35
+              M23 M25 M26 M27 M28 M29 M30 M33 M34 M35
 
 MUTANT_IDS = $(or $(MUTANTS),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
 
