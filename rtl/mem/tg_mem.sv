@@ -53,7 +53,6 @@ module tg_mem
   logic                                          cand_valid;
   logic        [       SID_W-1:0]                cand_sid;
   stream_req_t                                   cand;
-  logic                                          cand_drop;
 
   // Assignment
   logic        [  READ_PORTS-1:0][TAG_CNT_W-1:0] free_tags;
@@ -123,8 +122,11 @@ module tg_mem
   // while its request is held here, so its next request is never stale. A
   // candidate is held for one cycle only, taken or not, because a stream whose
   // room lies only on busy ports must not hold back the other streams.
+  // Closes are seen here a cycle late to keep the unit ports off the port
+  // choice. A burst placed in the cycle after a close belongs to the old
+  // generation, so its lines are dropped like any other line in flight.
   always_comb begin
-    sreq_live = sreq_valid & ~close_all & ~close_q;
+    sreq_live = sreq_valid & ~close_q;
     win_valid = 1'b0;
     win       = '0;
     for (int i = STREAM_TOTAL - 1; i >= 0; i--) begin
@@ -133,7 +135,6 @@ module tg_mem
         win       = SID_W'(sptr + SID_W'(i));
       end
     end
-    cand_drop = cand_valid && close_all[cand_sid];
     for (int s = 0; s < STREAM_TOTAL; s++) begin
       pending[s] = (cand_valid && (cand_sid == SID_W'(s))) || (win_valid && (win == SID_W'(s)));
     end
@@ -169,7 +170,7 @@ module tg_mem
       .free_tags   (free_tags),
       .port_ready  (port_ready),
       .direct_valid(direct_valid),
-      .stream_valid(cand_valid && !cand_drop),
+      .stream_valid(cand_valid),
       .stream_ports(cand.ports),
       .port_take   (port_take),
       .port_src    (port_src),
@@ -298,24 +299,29 @@ module tg_mem
     logic         [STREAMS-1:0] data_valid;
     logic                       held_valid;
     stream_open_t               held;
-    logic                       held_close;
+    logic                       held_cancel;
     logic                       open_fire;
 
     // Open request register
     // An open waits here until its stream is idle, so open_ready comes from a
-    // flop. A close of the named stream cancels a waiting open.
-    assign held_close              = stream[lane].close[held.stream];
-    assign open_fire               = held_valid && open_ok[held.stream] && !held_close;
+    // flop. A close of the named stream cancels a waiting open a cycle later.
+    // An open that fires in the close cycle is undone by the close itself,
+    // which reaches the stream in the next cycle and wins over the open.
+    assign open_fire               = held_valid && open_ok[held.stream];
     assign stream[lane].open_ready = rst_n && !held_valid;
     assign stream[lane].data_valid = rst_n ? data_valid : '0;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        held_valid <= 1'b0;
-      end else if (held_valid) begin
-        held_valid <= !(open_fire || held_close);
+        held_valid  <= 1'b0;
+        held_cancel <= 1'b0;
       end else begin
-        held_valid <= stream[lane].open_valid && stream[lane].open_ready;
+        held_cancel <= held_valid && !open_fire && stream[lane].close[held.stream];
+        if (held_valid) begin
+          held_valid <= !(open_fire || held_cancel);
+        end else begin
+          held_valid <= stream[lane].open_valid && stream[lane].open_ready;
+        end
       end
     end
 
@@ -361,8 +367,7 @@ module tg_mem
       assign close_all[SID] = stream[lane].close[s];
 
       // The close reaches the stream a cycle late, so that a unit port does
-      // not drive the reset of its counters. Until then the port-side logic
-      // above withdraws the stream's request and candidate.
+      // not drive the reset of its counters.
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           close_q[SID] <= 1'b0;
