@@ -419,7 +419,9 @@ key at or above the target, the exponential phase probes blocks 1 and 2
 ahead as a pair, then 4 and 8, then 16 and 32, and so on, each clipped to the
 list's last block, until a probed block reaches the target. A binary search
 between the last two probes follows, one block at a time. A pair costs two
-reads, and at most one probe per seek is wasted. With BLOCK_IDS = 16 a block
+reads, and at most one probe per seek is wasted. The lines that a seek reads
+stay in the lane's paired-line RAM, so the block found is compared without a
+second read. With BLOCK_IDS = 16 a block
 is a whole line, and with BLOCK_IDS = 4 a line holds four blocks. tg_seek
 compares a block against the target in parallel and priority-encodes the
 first position at or above it, in three stages, and tg_isect compares a
@@ -860,15 +862,15 @@ budget.
        its line costs at least one read. A target d lines ahead, with
        d <= ceil(g/16), costs ceil(log2(d)) probes to pass it and
        ceil(log2(d))-1 binary steps back, and the paired probes waste at
-       most one more. The bound holds for a seek that starts galloping from
-       a block that the context has already compared. A seek that must first
-       read the iterator's own block costs one read more, so the lane must
-       start in the gallop phase whenever it can for the bound to hold at the
-       top level. The found block is read again by the following compare
-       or load, normally as a cache hit, and that read is outside the unit's
-       bound, so a top-level count of a seek's reads must either leave it
-       out or meet the bound with it. The seek testbench checks both start
-       cases over gaps of 1 to 2^20 IDs at every start slot.
+       most one more. The lane starts every seek of a non-driver atom in
+       the gallop phase from the block that it has just compared, and it
+       keeps every line that a seek reads, so the compare or load that uses
+       the found block reads no memory. The only seek that reads its own
+       block first is the driver's gallop to its lower bound, whose first
+       read is the LOAD of the block, and which may take one read more than
+       the bound. The seek testbench checks both start cases over gaps of 1
+       to 2^20 IDs at every start slot, and the lane checker bounds every
+       seek of the lane testbench (a_seek_cost).
    * - Triangle listing on the R-MAT graph of 4,096 vertices and 65,536 edges
        with one hub joined to a quarter of the vertices keeps all eight lanes
        busy at least 85% of the run

@@ -181,6 +181,11 @@ The max(0, ...) form applies because the plain formula is negative for gaps
 under 8 IDs. A search that starts in SEEK_CHECK reads one line more. A paired
 step counts as two reads.
 
+The block found is always one that the search has read: probe_a or probe_b
+of the last step, or in the binary phase the lowest block known to reach the
+target (block ``lo + span``), which an earlier step read. The lane keeps
+these lines (section 9), so it never reads the found block again.
+
 4 tg_isect
 ==========
 
@@ -360,8 +365,8 @@ LOAD       a valid key reaches the lower bound           first atom, or resoluti
 LOAD       gallop needed                                 SEEK of the driver
 LOAD       list ends below the lower bound               advance
 SEEK       NEXT                                          SEEK
-SEEK       FOUND for the driver                          LOAD
-SEEK       FOUND for another atom                        ISECT of that atom
+SEEK       FOUND for the driver                          LOAD from the pair buffer
+SEEK       FOUND for another atom                        ISECT of that atom from the pair buffer
 SEEK       END for the driver                            advance
 SEEK       END for another atom                          its open candidates fail, the depth ends after this block, next atom
 ISECT      no open candidate left                        next atom
@@ -416,9 +421,26 @@ opens into the frame of the later depth, and each entry to that depth copies
 the begins into the positions and clears the last keys.
 
 A scratch RAM with one word per context holds the gallop in progress: the seek
-state of tg_seek, the target, the atom and whether it is the driver. A pair
-buffer RAM with two lines per context holds the first line of a paired read
-until the second returns.
+state of tg_seek, the target, the atom, whether it is the driver, and the
+pair buffer word that holds block ``lo + span`` of the binary phase (hold). A
+pair buffer RAM with two lines per context holds the first line of a paired
+read until the second returns. It also keeps every line that a SEEK reads, so
+that the block a seek finds is used without a second read. The lines are
+placed as below.
+
+================= ============================================================
+Step              Pair buffer word written
+================= ============================================================
+Paired read       Each half in its own word (half 0 in word 0)
+SEEK, gallop      Word 0 for a single probe, words 0 and 1 for a pair
+SEEK, binary      The word that does not hold block ``lo + span``
+================= ============================================================
+
+When a SEEK ends with FOUND, its write-back names the word that holds the
+found block: the probe's word, or hold when the binary phase found block
+``lo + span``. The following ISECT (another atom) or LOAD (the driver) is then
+a local operation whose line is read from that word at PR, and it reads no
+memory. The list checker still checks that line.
 
 The per-context summary in flops is listed below.
 
@@ -433,6 +455,7 @@ base, off_a/b    Line base and the line offsets of the pending read
 pair             The pending read is a paired read
 need, issued     Per half: still to be issued, and issued but not returned
 got              Per half: returned and kept in the pair buffer
+word, stored     Pair buffer word of the next step's line, and whether the next local operation reads its line from there
 memerr           A returned half carried a memory error
 local_rdy        A local operation waits for the scheduler
 in_pipe          An operation is in the local slot or the step pipeline
@@ -517,7 +540,18 @@ a_key_rises           Bound keys rise within one entry of a depth
 a_never_backward      A seek never returns a position below the iterator
 a_next_pair           A paired probe is ordered
 a_binary_span         A binary search step has a span of two or more
+a_seek_cost           With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
+a_found_kept          The operation after a FOUND reads its line from the pair buffer
 ===================== ========================================================
+
+a_seek_cost counts the lines of every SEEK step of a search, a pair as two,
+from the step after the compare that started it to the FOUND. g runs from the
+iterator position to the position found. A driver search to its lower bound
+starts with a LOAD, which reads the iterator's own block and is not counted,
+as section 3.4 allows one line more for a search that starts in SEEK_CHECK.
+The directed cases ``long lists`` of the lane testbench search lists of 2,000
+to 20,000 IDs with 4 to 60 driver keys, so that gaps of up to about 2^14 IDs
+are seen in both forms and with the driver's gallop to its lower bound.
 
 13 Timing
 =========
@@ -566,6 +600,7 @@ built. The frame already holds what a split hands over (driver position of
 the block, resolved survivors, every opened list with its position), and the
 operation set leaves room for a split operation and a stream hand-off.
 
-A seek ends with the position found, and the block at that position is read
-again by the following ISECT or LOAD, normally as a cache hit. That read is
-not counted in the bound of section 3.4.
+A driver search to its lower bound reads its own block with LOAD before it
+gallops, so it costs one line more than the bound of section 3.4 in the worst
+case. Every other search starts in the gallop phase from a block that the
+context has already compared.

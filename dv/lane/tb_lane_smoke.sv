@@ -424,6 +424,154 @@ module tb_lane_smoke #(
   endfunction
 
   // ==========================================================================
+  // Long lists: leaf depth of two atoms, one far longer than the other
+  // ==========================================================================
+  localparam int SEEK_KEYS = 6;
+  localparam int SEEK_ROOT = 3000;
+  localparam int SEEK_SPACE = 1 << 20;
+  localparam longint SEEK_BASE = 64'h100_0000;
+
+  int unsigned seek_list[2][SEEK_KEYS][$];
+
+  function automatic void random_sorted(ref int unsigned list[$], input int size,
+                                        input int unsigned top);
+    bit taken[int unsigned];
+    while (taken.size() < size) taken[$urandom_range(0, top - 1)] = 1'b1;
+    list.delete();
+    foreach (taken[k]) list.push_back(k);
+  endfunction
+
+  // Atom 1 is 2,000 to 20,000 IDs. Atom 0 is 4 to 60 IDs, about half of them
+  // taken from atom 1 and, with below set, most of them under the root key.
+  task automatic build_long_lists(bit below, bit top_key);
+    for (int k = 0; k < SEEK_KEYS; k++) begin
+      int unsigned short_ids[$];
+      bit          pick[int unsigned];
+      random_sorted(seek_list[1][k], $urandom_range(2000, 20000), SEEK_SPACE);
+      if (top_key) seek_list[1][k].push_back(32'hFFFF_FFFF);
+      repeat ($urandom_range(4, 60)) begin
+        int unsigned id;
+        if ($urandom_range(0, 1) == 0) begin
+          id = seek_list[1][k][$urandom_range(0, seek_list[1][k].size() - 1)];
+        end else if (below && ($urandom_range(0, 3) != 0)) begin
+          id = $urandom_range(0, SEEK_ROOT - 1);
+        end else begin
+          id = $urandom_range(0, SEEK_SPACE - 1);
+        end
+        pick[id] = 1'b1;
+      end
+      if (top_key) pick[32'hFFFF_FFFF] = 1'b1;
+      seek_list[0][k].delete();
+      foreach (pick[id]) seek_list[0][k].push_back(id);
+    end
+    mem.delete();
+    for (int r = 0; r < 2; r++) begin
+      longint ob;
+      longint nb;
+      int     pos;
+      ob  = SEEK_BASE + r * 64'h100_0000;
+      nb  = ob + 64'h10_0000;
+      pos = 0;
+      for (int k = 0; k < SEEK_KEYS; k++) begin
+        poke32(ob + 8 * (SEEK_ROOT + k), pos);
+        poke32(ob + 8 * (SEEK_ROOT + k) + 4, 0);
+        foreach (seek_list[r][k][i]) begin
+          poke32(nb + 4 * pos, seek_list[r][k][i]);
+          pos++;
+        end
+      end
+      poke32(ob + 8 * (SEEK_ROOT + SEEK_KEYS), pos);
+      poke32(ob + 8 * (SEEK_ROOT + SEEK_KEYS) + 4, 0);
+    end
+  endtask
+
+  function automatic rel_t long_rel(int r);
+    rel_t rec;
+    int   total;
+    total = 0;
+    for (int k = 0; k < SEEK_KEYS; k++) total += seek_list[r][k].size();
+    rec          = '0;
+    rec.off_base = SEEK_BASE + r * 64'h100_0000;
+    rec.nbr_base = SEEK_BASE + r * 64'h100_0000 + 64'h10_0000;
+    rec.n        = SEEK_ROOT + SEEK_KEYS;
+    rec.e        = total;
+    return rec;
+  endfunction
+
+  function automatic void ref_long(bit above, output longint unsigned total,
+                                   output string list[$]);
+    total = 0;
+    for (int k = 0; k < SEEK_KEYS; k++) begin
+      bit in_long[int unsigned];
+      foreach (seek_list[1][k][i]) in_long[seek_list[1][k][i]] = 1'b1;
+      foreach (seek_list[0][k][i]) begin
+        int unsigned id;
+        id = seek_list[0][k][i];
+        if (in_long.exists(id) && (!above || (id > SEEK_ROOT + k))) begin
+          total++;
+          list.push_back($sformatf("%0d,%0d", SEEK_ROOT + k, id));
+        end
+      end
+    end
+  endfunction
+
+  // Atom 1 is searched in seek mode, and with above set the driver gallops to
+  // its lower bound first. The lane checker bounds the lines of every seek.
+  task automatic long_list_case(string name, bit above, bit top_key, form_e form);
+    var_t            vrec     [LEVELS];
+    longint unsigned expect_total;
+    string           want     [$];
+    longint          reads_at;
+    build_long_lists(above, top_key);
+    foreach (vrec[v]) vrec[v] = '0;
+    vrec[1].natoms       = 2;
+    vrec[1].atoms[0].rel = 0;
+    vrec[1].atoms[1].rel = 1;
+    vrec[1].gt_mask[0]   = above;
+    load_plan(0, form, 2, vrec, '{long_rel(0), long_rel(1)});
+    ctl.active[0] = 1'b1;
+    ref_long(above, expect_total, want);
+    got_count = 0;
+    finishes  = 0;
+    tuples.delete();
+    reads_at = reads;
+    for (int k = 0; k < SEEK_KEYS; k++) begin
+      work_t item;
+      item       = '0;
+      item.epoch = ctl.epoch[0];
+      item.chunk = k;
+      item.lo    = SEEK_ROOT + k;
+      item.hi    = SEEK_ROOT + k + 1;
+      @(negedge clk);
+      work.item_valid = 1'b1;
+      work.item       = item;
+      while (!work.item_ready) @(negedge clk);
+      @(negedge clk);
+      work.item_valid = 1'b0;
+    end
+    while (finishes < SEEK_KEYS) @(posedge clk);
+    if (form == FORM_COUNT) begin
+      $display("%s: count %0d expected %0d, %0d reads", name, got_count, expect_total, reads - reads_at);
+      if (got_count != expect_total) begin
+        $error("%s: count differs", name);
+        errors++;
+      end
+    end else begin
+      int bad;
+      bad = 0;
+      foreach (want[i]) if (!tuples.exists(want[i]) || tuples[want[i]] != 1) bad++;
+      if (tuples.size() != want.size()) bad++;
+      $display("%s: %0d tuples expected %0d, %0d reads", name, tuples.size(), want.size(),
+               reads - reads_at);
+      if (bad != 0) begin
+        $error("%s: tuple sets differ", name);
+        errors++;
+      end
+    end
+    end_query();
+  endtask
+
+  // ==========================================================================
   // Work
   // ==========================================================================
   task automatic run_chunks(int chunk_size, int expect_finish);
@@ -734,6 +882,13 @@ module tb_lane_smoke #(
       errors++;
     end
     end_query();
+
+    // long lists in seek mode
+    retry_pct = 0;
+    long_list_case("long lists, count", 1'b0, 1'b0, FORM_COUNT);
+    long_list_case("long lists above the root key, tuples", 1'b1, 1'b0, FORM_TUPLES);
+    retry_pct = 5;
+    long_list_case("long lists ending in 0xFFFFFFFF, count", 1'b1, 1'b1, FORM_COUNT);
 
     // random plans
     // The reference join is exhaustive, so random plans run on small graphs only.

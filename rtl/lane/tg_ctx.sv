@@ -46,6 +46,8 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  memerr;
   logic       [CTX_PER_LANE-1:0]                  memerr_half;
   logic       [CTX_PER_LANE-1:0]                  pair;
+  logic       [CTX_PER_LANE-1:0]                  word;
+  logic       [CTX_PER_LANE-1:0]                  stored;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
@@ -273,6 +275,8 @@ module tg_ctx
     step.sub         = sub[p0_ctx];
     step.query       = p0_start ? p0_work.query : query[p0_ctx];
     step.pair        = pair[p0_ctx] && !p0_local;
+    step.word        = word[p0_ctx];
+    step.stored      = stored[p0_ctx] && p0_local && !p0_start;
     step.memerr      = memerr[p0_ctx] || p0_err;
     step.memerr_half = p0_err ? p0_half : memerr_half[p0_ctx];
     step.lo          = p0_work.lo;
@@ -314,6 +318,8 @@ module tg_ctx
         issued[c]    <= 2'b00;
         got[c]       <= 2'b00;
         memerr[c]    <= 1'b0;
+        word[c]      <= 1'b0;
+        stored[c]    <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -355,6 +361,8 @@ module tg_ctx
           off_a[c]   <= wb_r.off_a;
           off_b[c]   <= wb_r.off_b;
           pair[c]    <= wb_r.pair && !wb_r.local_op;
+          word[c]    <= wb_r.word;
+          stored[c]  <= wb_r.stored && wb_r.local_op;
           if (wb_r.free || wb_kill) begin
             state[c] <= CTX_IDLE;
           end else if (wb_r.local_op) begin
@@ -376,6 +384,7 @@ module tg_ctx
 
         // allocate
         if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+          stored[c]    <= 1'b0;
           op[c]        <= OP_START;
           depth[c]     <= '0;
           state[c]     <= CTX_RUN;

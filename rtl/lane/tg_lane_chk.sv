@@ -39,6 +39,14 @@ module tg_lane_chk
     // step datapath at write-back
     input logic               p5_valid,
     input op_e                p5_op,
+    input logic [  CTX_W-1:0] p5_ctx,
+    input seek_state_t        p5_seek,
+    input logic [  POS_W-1:0] p5_pos,
+    input seek_result_e       seek_result,
+    input logic [  POS_W-1:0] seek_pos,
+    input logic               wb_local,
+    input logic               wb_stored,
+    input logic               wb_free,
     input logic [  QID_W-1:0] p5_query,
     input logic [LEVEL_W-1:0] p5_depth,
     input logic [  KEY_W-1:0] p5_key,
@@ -136,6 +144,64 @@ module tg_lane_chk
       |-> ({1'b0, p5_key} < rel[p5_query][vars[p5_query][p5_target_depth].atoms[p5_target_atom].rel].n)
   )
   else $error("offset read for a key at or above the relation size");
+
+  // ==========================================================================
+  // Seek cost
+  // ==========================================================================
+  // Every line that the seek steps read counts, a pair as two. The block found
+  // must be used from the pair buffer with no further read.
+  function automatic int seek_bound(input logic [POS_W-1:0] gap);
+    int bits;
+    bits = 0;
+    while ((POS_W'(1) << bits) < gap) bits++;
+    return (bits > SLOT_W) ? 2 * (bits - SLOT_W) + 2 : 2;
+  endfunction
+
+  logic [CTX_PER_LANE-1:0]                  seeking;
+  logic [CTX_PER_LANE-1:0][            7:0] seek_reads;
+  logic [CTX_PER_LANE-1:0][      POS_W-1:0] seek_from;
+  logic [             7:0]                  step_reads;
+  logic [             7:0]                  total_reads;
+  logic [       POS_W-1:0]                  start_pos;
+
+  always_comb begin
+    step_reads  = p5_seek.pair ? 8'd2 : 8'd1;
+    total_reads = (seeking[p5_ctx] ? seek_reads[p5_ctx] : 8'd0) + step_reads;
+    start_pos   = seeking[p5_ctx] ? seek_from[p5_ctx] : p5_pos;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seeking <= '0;
+    end else if (p5_valid) begin
+      if ((p5_op == OP_SEEK) && (seek_result == SEEK_NEXT) && !wb_free) begin
+        seeking[p5_ctx]    <= 1'b1;
+        seek_reads[p5_ctx] <= total_reads;
+        seek_from[p5_ctx]  <= start_pos;
+      end else begin
+        seeking[p5_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  if (BLOCK_IDS == 16) begin : g_seek_cost
+    a_seek_cost :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      p5_valid && (p5_op == OP_SEEK) && (seek_result == SEEK_FOUND)
+        |-> (int'(total_reads) <= seek_bound(seek_pos - start_pos))
+    )
+    else $error("seek across %0d IDs read %0d lines", $sampled(seek_pos - start_pos),
+                $sampled(total_reads));
+  end
+
+  a_found_kept :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    p5_valid && (p5_op == OP_SEEK) && (seek_result == SEEK_FOUND) && !wb_free
+      |-> wb_local && wb_stored
+  )
+  else $error("block found by a seek is read again");
 
   // ==========================================================================
   // Bound keys rise within one entry of a depth

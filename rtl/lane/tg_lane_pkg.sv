@@ -158,11 +158,14 @@ package tg_lane_pkg;
     iter_t [ATOMS-1:0]               iter;
   } frame_t;
 
+  // hold names the pair buffer word with the lowest block known to reach the
+  // target, kept for the binary phase.
   typedef struct packed {
     seek_state_t        state;
     logic [BOUND_W-1:0] target;
     logic [ATOM_W-1:0]  atom;
     logic               driver;
+    logic               hold;
   } scratch_t;
 
   // ==========================================================================
@@ -177,6 +180,8 @@ package tg_lane_pkg;
     logic [OPEN_W-1:0]  sub;
     logic [QID_W-1:0]   query;
     logic               pair;
+    logic               word;
+    logic               stored;
     logic               memerr;
     logic               memerr_half;
     logic [BOUND_W-1:0] lo;
@@ -196,6 +201,8 @@ package tg_lane_pkg;
     logic [LINE_ADDR_W-1:0] off_a;
     logic [LINE_ADDR_W-1:0] off_b;
     logic                   pair;
+    logic                   word;
+    logic                   stored;
     logic                   res_valid;
     result_t                res;
     logic                   err_valid;

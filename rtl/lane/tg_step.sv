@@ -88,7 +88,7 @@ module tg_step
       pr_valid <= step_valid;
       pr_read  <= step_valid && !step.partial;
       for (int k = 0; k < COPIES; k++) begin
-        pr_re[k] <= step_valid && !step.partial && ((k != COPY_PAIR) || step.pair);
+        pr_re[k] <= step_valid && !step.partial && ((k != COPY_PAIR) || step.pair || step.stored);
       end
     end
   end
@@ -96,7 +96,7 @@ module tg_step
   always_ff @(posedge clk) begin
     pr <= step;
     pr_addr    <= {COPIES{step.ctx}};
-    pr_partner <= !step.half;
+    pr_partner <= step.stored ? step.word : !step.half;
   end
 
   frame_t   [ DEPTHS-1:0]            frame_rd;
@@ -147,13 +147,15 @@ module tg_step
       .rdata(scratch_rd)
   );
 
+  // Every line of a seek step is kept as well, in the word that the step
+  // record names, so that the block a seek finds is used without a re-read.
   tg_ram_1r1w #(
       .WORDS(2 * CTX_PER_LANE),
       .WIDTH(LINE_W)
   ) u_pair (
       .clk  (clk),
-      .we   (pr_valid && pr.partial),
-      .waddr({pr.ctx, pr.half}),
+      .we   (pr_valid && (pr.partial || (pr.op == OP_SEEK))),
+      .waddr({pr.ctx, pr.half ^ pr.word}),
       .wdata(pr.data),
       .re   (pr_re[COPY_PAIR]),
       .raddr({pr_addr[COPY_PAIR], pr_partner}),
@@ -205,7 +207,7 @@ module tg_step
     endcase
     p1_it            = p1_frd.iter[p1_index];
 
-    p1_line_a        = (p1.pair && p1.half) ? partner_rd : p1.data;
+    p1_line_a        = ((p1.pair && p1.half) || p1.stored) ? partner_rd : p1.data;
     p1_line_b        = (p1.pair && !p1.half) ? partner_rd : p1.data;
 
     p1_seek          = '0;

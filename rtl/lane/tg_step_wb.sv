@@ -123,6 +123,8 @@ module tg_step_wb
   logic     [  LEVEL_W-1:0] wb_d;
   logic                     wb_leaf;
   logic                     list_bad;
+  logic                     found_word;
+  logic                     seek_found;
 
   // ==========================================================================
   // Frame update and next operation
@@ -133,6 +135,14 @@ module tg_step_wb
     wb_var     = plan_var[wb_q][wb_d];
     wb_leaf    = (wb_d == qry[wb_q].nvars - LEVEL_W'(1));
     list_bad   = (check_a_valid && check_a_bad) || (check_b_valid && check_b_bad);
+
+    // Pair buffer word of the block that a seek found, or of its new known-high block
+    if (p5_sc.state.phase == SEEK_BINARY) begin
+      found_word = (|seek_out.ge_a) ? p5.word : p5_sc.hold;
+    end else begin
+      found_word = p5_sc.state.pair && !(|seek_out.ge_a);
+    end
+    seek_found = (p5.op == OP_SEEK) && (seek_out.result == SEEK_FOUND);
 
     nf         = p5_fr;
     nsc        = p5_sc;
@@ -228,6 +238,7 @@ module tg_step_wb
           end
           SEEK_NEXT: begin
             nsc.state  = seek_out.next;
+            nsc.hold   = found_word;
             wr_scratch = 1'b1;
           end
           default: begin
@@ -321,10 +332,16 @@ module tg_step_wb
             w.off_a = LINE_ADDR_W'(nsc.state.probe_a >> LINE_SHIFT);
             w.off_b = LINE_ADDR_W'(nsc.state.probe_b >> LINE_SHIFT);
             w.pair  = nsc.state.pair;
+            w.word  = (nsc.state.phase == SEEK_BINARY) && !found_word;
           end else begin
-            w.op    = OP_ISECT;
-            w.base  = line_of(rel[wb_q][wb_var.atoms[p5_sc.atom].rel].nbr_base);
-            w.off_a = LINE_ADDR_W'(seek_out.pos >> 4);
+            // The found line is still in the pair buffer, so the compare
+            // runs as a local operation with no read.
+            w.op       = OP_ISECT;
+            w.local_op = 1'b1;
+            w.stored   = 1'b1;
+            w.word     = found_word;
+            w.base     = line_of(rel[wb_q][wb_var.atoms[p5_sc.atom].rel].nbr_base);
+            w.off_a    = LINE_ADDR_W'(seek_out.pos >> 4);
           end
         end
       end
@@ -473,9 +490,12 @@ module tg_step_wb
           w.op       = OP_ROOT;
           w.local_op = 1'b1;
         end else begin
-          w.op    = OP_LOAD;
-          w.base  = line_of(rel[wb_q][wb_var.atoms[nf.driver].rel].nbr_base);
-          w.off_a = LINE_ADDR_W'(nf.iter[nf.driver].pos >> 4);
+          w.op       = OP_LOAD;
+          w.base     = line_of(rel[wb_q][wb_var.atoms[nf.driver].rel].nbr_base);
+          w.off_a    = LINE_ADDR_W'(nf.iter[nf.driver].pos >> 4);
+          w.local_op = seek_found;
+          w.stored   = seek_found;
+          w.word     = found_word;
         end
       end else if (wb_d == '0) begin
         w.op       = OP_FINISH;
