@@ -91,8 +91,10 @@ A stream burst is sized as the smallest of BURST_MAX, the lines left to
 request, and the lines left in the current 4 KiB page. One stream candidate is
 offered per cycle, chosen round robin among the streams with a request. A
 stream whose request is held as the candidate takes no part in the next
-choice, so each request is computed from settled state. One stream issues at
-most one burst every three cycles.
+choice, so each request is computed from settled state. A candidate is held
+for one cycle, whether or not it is placed, so a stream whose partitions have
+room only on busy ports never holds back the other streams. One stream issues
+at most one burst every three cycles.
 
 3.2 Port choice
 ---------------
@@ -194,11 +196,18 @@ no lines of a close remain in its FIFOs, and no burst of its current
 generation is still in flight. It then takes effect, and the register is free
 again in the next cycle, so a lane can place one open every two cycles. A
 close of the named stream while its open waits cancels the open. An open with
-zero lines is accepted and leaves the stream idle. Asserting ``close[s]`` for one cycle abandons stream s at once: its
-request is withdrawn, its generation advances, and the lines in flight are
-received and dropped. The order and output FIFOs are drained within
+zero lines is accepted and leaves the stream idle. Asserting ``close[s]`` for
+one cycle abandons stream s. The close is registered before it reaches the
+stream and the port choice, so that no unit port drives the stream's counters
+or the tag tables. In the cycle after the close ``data_valid[s]`` is low, the
+generation advances and the lines in flight are received and dropped. A line
+offered in the cycle of the close itself must not be taken. A burst placed in
+the cycle after the close still belongs to the old generation, so its lines
+are dropped as well. The order and output FIFOs are drained within
 ORDER_DEPTH cycles, during which ``data_valid`` is low. A close on an idle
-stream only advances the generation.
+stream only advances the generation. A close of the stream named by a waiting
+open cancels the open a cycle later, and an open that takes effect in the
+cycle of the close is undone by the close.
 
 Four generations are used. A closed stream can come back to the generation of
 bursts still in flight after four closes. Beats are therefore taken only while
@@ -300,30 +309,40 @@ at 120 to 200 cycles of latency. It measured 1.53 fills per cycle, which is
 256 misses in flight over the mean round trip. The four ports hold 256 tags,
 and the cache has as many MSHRs.
 
+A directed run holds ARREADY low on ports 1 to 3 and opens a stream that is
+never read, so that its bursts fill the AR skid buffers of those ports and
+only port 0 stays usable. A probe stream of 64 lines on each lane must then be
+read in full through port 0 within 4,000 cycles. A stream burst placed on any
+rank but the best (mutant M27) or a candidate that waits for a busy port stalls
+every probe.
+
 The bandwidth run opens two streams of 1,024 lines on each of four lanes at a
 fixed latency of 160 cycles with no backpressure. Each lane takes one line per
 cycle from its streams in turn, as the merge engine would. Use is counted from
 the first AR to the last R beat and printed against the requirement's target
-of 70%. It does not fail the test. In the default build the seeds of the test
-list and one further seed in Verilator gave between 87% and 90%. The pnr build
-(64 stream lines) and the one and two lane builds run the same test with
-fewer lanes, where the figure is reported but the target does not apply.
+of 70%. It does not fail the test, and the top-level streaming test is the
+measure of the target. In the default build the seeds of the test list gave
+between 86% and 90%. Every port must carry at least one sixth of the beats of
+this run. The pnr build (64 stream lines) and the one and two lane builds run
+the same test with fewer lanes, where the figure is reported but the target
+does not apply.
 
-The test also builds in Verilator, where one seed of the default build reached
-every line of the unit's RTL. Synthesis of the default build's unit alone at
-the slow corner, with the block's SDC (870 ps on the ports that face other
-units), gave 247,536 cells and 59,603 registers. It meets the 1.74 ns clock
-by the layout estimate (23 ps) but not by the netlist's own path report, whose
-worst paths are listed below. Neither is pipelined yet.
+The test also builds in Verilator, where one seed of an earlier state of the
+unit reached every line of its RTL. That has not been repeated since the
+close and candidate changes. Synthesis of the default build's unit alone at
+the slow corner (``make synth SYNTH_TOPS=tg_mem``), with the block's SDC
+(870 ps on the ports that face other units), gives the figures below. The
+stream close and the reset no longer reach any counter from a port, and the
+worst path from a unit port now has 20 ps of slack.
 
-=============================================== ======== =====================
-Path                                            Netlist  Cause
-=============================================== ======== =====================
-``close[s]`` of a stream port to that stream's  -445 ps  Close priority over
-undelivered count                                        the open and the
-                                                         40-bit count, from a
-                                                         unit port
-Free tag counts of the ports to the tag table   -201 ps  Port ranking and
-write and the free mask                                  lowest free tag in
-                                                         one cycle
-=============================================== ======== =====================
+========================== ========= ========== ========== ==================
+Build                      Cells     Registers  Estimate   Netlist
+========================== ========= ========== ========== ==================
+Default                    246,640   59,627     3 ps       -378 ps
+========================== ========= ========== ========== ==================
+
+The netlist misses the clock on one path, from the free tag counts of the
+ports through the port ranking and the lowest free tag to the tag table
+write and the AR skid buffer. Earlier runs of the same logic gave -201 ps and
+-231 ps, so the figure moves with how synthesis shapes the ranking. The
+ranking is not pipelined yet.

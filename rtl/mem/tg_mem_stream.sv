@@ -197,14 +197,11 @@ module tg_mem_stream
       head_count  <= '0;
     end else if (open_fire) begin
       active      <= (open.lines != '0);
-      query       <= open.query;
-      next_line   <= open.line;
       remaining   <= open.lines;
       undelivered <= open.lines;
     end else begin
       // issue
       if (issue) begin
-        next_line          <= next_line + LINE_ADDR_W'(issue_lines);
         remaining          <= remaining - POS_W'(issue_lines);
         wr_ptr[issue_port] <= wr_ptr[issue_port] + PART_W'(issue_lines);
       end
@@ -234,6 +231,17 @@ module tg_mem_stream
           active <= 1'b0;
         end
       end
+    end
+  end
+
+  // The query and the next line are data, kept out of the reset branch so that
+  // the reset port does not reach their adder.
+  always_ff @(posedge clk) begin
+    if (!close && open_fire) begin
+      query     <= open.query;
+      next_line <= open.line;
+    end else if (!close && issue) begin
+      next_line <= next_line + LINE_ADDR_W'(issue_lines);
     end
   end
 
