@@ -92,9 +92,9 @@ with *(not built)*. The table below gives the state of each feature.
      - Not built
      - Section 9.2. Work items carry only a root key range.
    * - Leaf merge stream engine
-     - Not built
-     - Section 7.4. tg_mem builds the stream buffers and prefetch, but no
-       lane opens a stream.
+     - Built
+     - Section 7.4. Built where a block is a line (BLOCK_IDS = 16). The
+       streaming target has no top-level measurement yet.
    * - Ordered mode
      - Not built
      - Section 10.3
@@ -446,17 +446,22 @@ outstanding. A response of RETRY makes the context re-issue the same operation
 later. A miss costs the context the memory latency plus at most 16 cycles.
 Every line that reaches the lane passes the list checker before it is used.
 
-*(not built)* A leaf depth with exactly two atoms, both lists at least 8 lines
-long and in merge mode and no label bitmap, goes to the lane's merge stream
-engine when the engine is free. tg_mem then streams both lists in order into
-the lane's two stream buffers with bursts of up to 8 lines, and the engine
-advances one line per cycle. Each stream buffer sustains one write and one
-read per cycle. The advance decision is a single 32-bit compare of the two
-lines' last keys, and the 16-by-16 compare runs behind it in three stages.
-The engine applies the bounds and the not-equal mask, sends result blocks, or
-in count form one count when the stream ends. A stream is never split, and
-one that stalls on output gives the shared compare array back to the lane's
-step operations.
+A leaf depth with exactly two atoms, both lists at least 8 lines long and in
+merge mode and no label bitmap, goes to the lane's merge stream engine when
+the engine is free. tg_mem then streams both lists in order into the lane's
+two stream buffers with bursts of up to 8 lines, and the engine advances one
+line per cycle. Each stream buffer sustains one write and one read per
+cycle. The advance decision is a single 32-bit compare of the two lines' last
+keys, and the 16-by-16 compare runs behind it in three stages. The engine
+applies the bounds and the not-equal mask, and sends result blocks through
+the lane's result queue or adds to the context's count. When the remainder
+of the other list grows past SEEK_RATIO times the driver's, the engine hands
+the context back to the step operations at the next line of each list, where
+the other list is searched in seek mode. A memory error or a list order error
+in a streamed line ends the query, and the engine closes both streams on
+every end. A stream is never split. The engine has its own compare array, so
+a merge held on output keeps nothing that the step operations need. Leaves
+with a label bitmap are not merged.
 
 8 Memory system
 ===============
@@ -500,9 +505,9 @@ may read.
 
 tg_mem owns the four read ports. Its requesters are the cache's four miss
 channels, which issue single-line bursts so that seek reads stay at one line,
-tg_cmd's descriptor and plan reads, and stream prefetch in bursts of up to 8
-lines. The stream side of tg_mem is built, but it stays idle until the merge
-stream engine opens streams. A burst never crosses a 4 KiB boundary. Each
+tg_cmd's descriptor and plan reads, and the stream prefetch of the lanes'
+merge engines in bursts of up to 8 lines. A burst never crosses a 4 KiB
+boundary. Each
 port has 64 tags, and every outstanding burst holds one of them as its AXI
 ID. Requests are placed on the ports with the most free tags, up to four per
 cycle and one per port, and a miss can reach ARVALID two cycles after it is
@@ -837,9 +842,7 @@ budget.
        of about 170 cycles the expected use is about 92%. The read port
        testbench, which takes one line per cycle per lane from two such
        streams on four lanes at 160 cycles, reports 87% to 90% for the
-       default build. The budget rests on the merge stream engine, which is
-       not built. Without it each list pair is walked by one context with
-       one line in flight, far below the target.
+       default build. The top-level test of the target is not written yet.
    * - A seek-bound query on a cold cache, latency uniform from 120 to 200
        cycles with the memory model's default backpressure, sustains at
        least 1.2 line reads per cycle, counting only reads whose data was

@@ -249,10 +249,11 @@ is reported as neither matched nor resolved.
 ================
 
 tg_lane holds its own copy of the plans (tg_plan_table), the context control
-unit tg_ctx, the step datapath tg_step and a checker binding. tg_step holds the
-frame RAMs, tg_seek, tg_isect, two list checkers (tg_err_lane), one for each
-line of a paired read, and the write-back logic (tg_step_wb). The merge stream port is tied off in this release, so
-``open_valid``, ``close`` and ``data_ready`` are held low.
+unit tg_ctx, the step datapath tg_step, the merge stream engine tg_merge and
+the checker bindings. tg_step holds the frame RAMs, tg_seek, tg_isect, two
+list checkers (tg_err_lane), one for each line of a paired read, and the
+write-back logic (tg_step_wb). tg_merge drives the lane's stream port
+(section 15).
 
 The lane ports are listed below.
 
@@ -263,7 +264,7 @@ plan     tg_plan_if.unit    Plan records, copied into the lane's plan table
 ctl      tg_ctl_if.unit     Slot active, epoch and kill per query
 work     tg_work_if.lane    Work items in, idle context count and busy out
 line     tg_line_if.lane    Line reads to the cache and their responses
-stream   tg_stream_if.lane  Merge stream port, tied off
+stream   tg_stream_if.lane  Stream opens, closes and lines of the merge engine
 result   tg_result_if.lane  Result messages and returned credits
 err      tg_err_if.src      List order, bounds and memory error events
 quiet    QUERIES bits       No context holds work of the query and no message of it is queued
@@ -337,6 +338,8 @@ BIND       0      Next survivor bound. A key at or above a relation's N rejects 
 OPEN       1-2    Two offsets of one opened list written into the later frame. An empty list rejects the binding
 EMIT       0      Result block of a leaf, against a credit
 FINISH     0      RES_FINISH of the chunk, against a credit. The context turns idle
+MERGE      0      The context waits while tg_merge runs its leaf entry
+MRET       0      Positions from tg_merge written into the leaf frame
 ========== ====== ===================================================================
 
 8 Search sequence
@@ -360,7 +363,9 @@ Operation  Condition                                     Next
 ========== ============================================= ==========================
 START      always                                        ROOT
 ROOT       always                                        resolution done
-ENTER      always                                        LOAD
+ENTER      merge hand-off (section 15)                   MERGE
+ENTER      otherwise                                     LOAD
+MRET       always                                        advance
 LOAD       a valid key reaches the lower bound           first atom, or resolution done
 LOAD       gallop needed                                 SEEK of the driver
 LOAD       list ends below the lower bound               advance
@@ -595,12 +600,192 @@ local operation and the credit select into the credit counters of tg_ctx.
 14 Limits of this release
 =========================
 
-The merge stream engine, splitting, ordered mode and the grouped form are not
-built. The frame already holds what a split hands over (driver position of
-the block, resolved survivors, every opened list with its position), and the
-operation set leaves room for a split operation and a stream hand-off.
+The merge stream engine is built only where a block is a whole line
+(BLOCK_IDS = 16). In the four-key build it is instantiated but never offered a
+leaf. Leaves with a label bitmap, or with other than two atoms, run as step
+operations.
+
+Splitting, ordered mode and the grouped form are not built. The frame
+already holds what a split hands over (driver position of the block,
+resolved survivors, every opened list with its position), and the operation
+set leaves room for a split operation.
 
 A driver search to its lower bound reads its own block with LOAD before it
 gallops, so it costs one line more than the bound of section 3.4 in the worst
 case. Every other search starts in the gallop phase from a block that the
 context has already compared.
+
+15 Merge stream engine
+======================
+
+15.1 Function
+-------------
+
+tg_merge walks the two lists of a leaf entry as sorted streams and compares a
+whole line of each list in every cycle. A depth entry is handed to it at the
+write-back of ENTER when all of the conditions below hold. Any other entry
+runs as step operations.
+
+* The depth is the last one, and its variable has no label bitmap.
+* The variable has exactly two atoms, and both lists hold at least
+  MERGE_MIN_IDS = 128 IDs (8 lines).
+* Neither list is more than SEEK_RATIO times longer than the other, which
+  puts both in merge mode.
+* The engine is idle. A lane has one engine.
+
+The context then waits in MERGE, counted as busy and not quiescent, until the
+engine returns it. List 0 is the driver's list and list 1 the other atom's.
+The engine opens stream 0 on list 0 and stream 1 on list 1, from the list's
+begin to its end, and takes their lines in order.
+
+15.2 Merge
+----------
+
+The engine holds the current line of each list (cur) and a two-line queue of
+lines behind it. In every cycle in which both current lines are present, the
+line after every advancing list is queued, and the output has room, one step
+is taken. The pair of current lines enters the compare, and the list whose
+last valid key is lower moves to its next line. Both move when the last keys
+are equal. The decision is the single 32-bit compare of the two last keys.
+
+The compare has three stages. The first compares every key of line 0 with
+every valid key of line 1 and checks each key of line 0 against the bounds
+of the depth (lb inclusive, ub exclusive) and against the keys of the depths
+above whose not-equal bit is set. The second reduces this to a mask of the
+valid keys of line 0 that match and pass. The third registers the mask and
+its count. In tuple form a non-empty mask leaves as a RES_BLOCK with the
+prefix of the depth and the 16 keys of line 0. In count form the count is
+added to the context's count through the lane's count adders. Every key of
+list 0 is compared with every key of list 1 that can equal it exactly once,
+so no result is sent twice.
+
+15.3 End of a merge
+-------------------
+
+The merge ends in one of the ways below. In every case the engine waits
+until nothing of the merge is left in its pipe, its output queue or its
+count, closes both streams, and returns the context.
+
+================= ============================================================
+End               Return
+================= ============================================================
+A list ends       RESUME with the entry finished, so the context continues
+                  with BIND at the depth above
+Lists diverge     RESUME with the positions of the next lines, so the context
+                  continues with LOAD and SEEK from there
+Bad line          ERROR: the context stops and the lane raises the event
+Kill              KILLED: the context stops silently
+================= ============================================================
+
+The lists diverge when, at a step that moves list 0, the lines left in
+list 1 exceed SEEK_RATIO times the lines left in list 0. The step is taken,
+but neither list moves. List 0 restarts at its next line, and list 1 at its
+current line, or at its next line when it would have moved too. Everything
+before those positions has been compared, so the step operations find no
+result again. A RESUME is taken by an MRET operation, which writes both
+positions into the leaf frame with their last keys cleared. The engine keeps
+the positions until that MRET reaches write-back, or until the context is
+idle.
+
+A line is bad when it carries ``data_err`` (ST_MEM_ERROR) or when its valid
+keys do not rise strictly, or its first valid key is not above the last key
+of the line before it (ST_LIST_ORDER). The event carries the address of that
+line. Lines are read only inside ``[begin, end)`` of their list, and the end
+was checked against E when the list was opened. A kill of the query, seen a
+cycle after ``ctl.kill``, drops the pipe, the output queue and the count.
+
+15.4 Results, counts and credits
+--------------------------------
+
+The engine's result blocks enter the lane's result queue directly, with the
+query, epoch and chunk of the owning context. A block is pushed in a cycle in
+which its query has a credit, the queue has room and no write-back pushes a
+message. The block takes its credit and its queue entry as it is pushed.
+While the engine holds a block and its query has a credit, no EMIT or FINISH
+is picked, so the last credit of a query is never taken twice in a cycle.
+The count of a merge is added to the context's count in cycles in which no
+write-back adds one. The engine stops comparing when its output queue
+(MERGE_OUT = 4 blocks, less the blocks in the compare) or its count is full,
+so a merge that is held on output loses nothing.
+
+The engine has its own compare array, so a merge held on output keeps no
+resource of the step operations.
+
+15.5 Ports of tg_merge
+----------------------
+
+The ports are listed below.
+
+============== ====== ================= =========================================
+Port           Dir    Type              Description
+============== ====== ================= =========================================
+kill           in     QUERIES bits      Kill per query
+busy           out    logic             A merge is staged, running or held
+offer_valid    in     logic             Hand-off from the write-back of ENTER
+offer          in     merge_start_t     Context, query, depth, form, lists, bounds, not-equal keys
+go_valid, go   in     logic             The hand-off reached P6, and the context was not killed
+stream         -      tg_stream_if.lane Opens, closes and lines of both lists
+res_valid      out    logic             A result block waits
+res            out    result_t          Result block, without query, epoch and chunk
+res_take       in     logic             The block was pushed into the result queue
+cnt_valid      out    logic             A count waits
+cnt_inc        out    32 bits           Count to add to the owner's count
+cnt_take       in     logic             The count was taken
+owner          out    CTX_W bits        Context of the merge
+owner_query    out    QID_W bits        Query of the merge
+ret_valid      out    logic             The context is returned
+ret            out    merge_ret_t       Context, RESUME, ERROR or KILLED, event code and address
+ret_take       in     logic             The return was taken
+ret_pos        out    2 x POS_W         Positions of list 0 and list 1 for MRET
+ret_done       out    logic             The entry is finished
+mret_used      in     logic             MRET reached write-back
+owner_idle     in     logic             The owning context is idle
+============== ====== ================= =========================================
+
+15.6 Assertions
+---------------
+
+tg_merge_chk is bound to every lane from ``rtl/lane/lane_chk.f``. Its
+properties are listed below.
+
+===================== ========================================================
+Property              Meaning
+===================== ========================================================
+a_offer_idle          A hand-off is offered only to an idle engine
+a_go_staged           A confirmation comes only for a staged hand-off
+a_owner_parked        A merge step runs only for a context waiting in MERGE
+a_open_hold           A stream open is held stable until it is taken
+a_read_inside         No stream line is taken beyond the lines opened
+a_close_quiet         No line is taken in the cycle of a close
+a_advance             Every step moves at least one list
+a_result_bounds       Every key of a result block lies inside the bounds
+===================== ========================================================
+
+15.7 Verification
+-----------------
+
+The lane testbench serves the stream port from its memory image, with a
+random delay after each open, random gaps, a random ``open_ready`` and
+``data_err`` on the line of a set memory error. Its merge cases run root keys
+whose two lists hold 300 to 4,000 IDs against a brute-force reference, as
+listed below. The testbench counts the engine's returns inside the lane, and
+a case fails when the engine opened no stream, when a sparse case was never
+handed back to the seek path, or when a fault never reached the engine.
+
+=============================================== ==================================
+Case                                            Checks
+=============================================== ==================================
+merge, count and tuples                         Count, tuple multiset
+merge above the root key, not equal, tuples     Bound and not-equal masks
+merge handed back to seek, count and tuples     Hand-back in mid-list
+merge ending in 0xFFFFFFFF, count               The top key in both lists
+merge cut by a kill                             No message after the kill, lane quiet
+merge cut by a memory error                     ST_MEM_ERROR at the line, lane quiet
+merge cut by a list order error                 ST_LIST_ORDER at the line, lane quiet
+=============================================== ==================================
+
+The cases without the lower bound also give one root key an empty second
+list, whose binding is rejected before any hand-off. The top-level test ``merge`` (lane1 and
+default builds) joins two lists of 1,000 to 4,000 IDs under every root key in
+count and tuple form against the reference model, and fails when no burst of
+more than one line was read. No timing run of tg_merge has been made.

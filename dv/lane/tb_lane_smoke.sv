@@ -9,6 +9,7 @@ module tb_lane_smoke #(
     parameter int WATCHDOG = 1000000
 );
   import tg_pkg::*;
+  import tg_lane_pkg::*;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -48,10 +49,6 @@ module tb_lane_smoke #(
   assign split.req        = '0;
   assign split.beat_ready = 1'b0;
 
-  assign stream.open_ready = 1'b0;
-  assign stream.data_valid = '0;
-  assign stream.data_err   = '0;
-  assign stream.data       = '0;
 
   // ==========================================================================
   // Memory image
@@ -196,6 +193,66 @@ module tb_lane_smoke #(
         line.rsp_valid <= 1'b1;
         line.rsp       <= r;
         pending.delete(pick);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stream prefetch model: lines in list order after a random delay
+  // ==========================================================================
+  bit     st_on  [STREAMS];
+  longint st_line[STREAMS];
+  longint st_left[STREAMS];
+  longint st_due [STREAMS];
+  int     stream_opens;
+  int     stream_lines;
+  int     merge_returns [3];
+  int     merge_handbacks;
+
+  // Returns of the engine, seen inside the lane
+  always @(posedge clk) begin
+    if (rst_n && dut.u_merge.ret_valid && dut.u_merge.ret_take) begin
+      merge_returns[dut.u_merge.ret.kind]++;
+      if ((dut.u_merge.ret.kind == tg_lane_pkg::MRET_RESUME) && !dut.u_merge.ret_done) begin
+        merge_handbacks++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (st_on[k]) st_on[k] = 1'b0;
+      stream.open_ready <= 1'b0;
+      stream.data_valid <= '0;
+    end else begin
+      if (stream.open_valid && stream.open_ready) begin
+        int k;
+        k          = stream.open.stream;
+        st_on[k]   = 1'b1;
+        st_line[k] = stream.open.line;
+        st_left[k] = stream.open.lines;
+        st_due[k]  = cycle + $urandom_range(10, 60);
+        stream_opens++;
+      end
+      stream.open_ready <= ($urandom_range(0, 99) < 70);
+      for (int k = 0; k < STREAMS; k++) begin
+        if (stream.close[k]) begin
+          st_on[k] = 1'b0;
+          stream.data_valid[k] <= 1'b0;
+        end else begin
+          if (stream.data_valid[k] && stream.data_ready[k]) begin
+            st_line[k]++;
+            st_left[k]--;
+            stream_lines++;
+            stream.data_valid[k] <= 1'b0;
+          end
+          if ((!stream.data_valid[k] || stream.data_ready[k]) && st_on[k] && (st_left[k] > 0)
+              && (cycle >= st_due[k]) && ($urandom_range(0, 99) < 85)) begin
+            stream.data_valid[k] <= 1'b1;
+            stream.data[k]       <= mem.exists(st_line[k]) ? mem[st_line[k]] : {16{32'hDEAD_BEEF}};
+            stream.data_err[k]   <= (st_line[k] == bad_line);
+          end
+        end
       end
     end
   end
@@ -475,7 +532,7 @@ module tb_lane_smoke #(
       for (int k = 0; k < SEEK_KEYS; k++) begin
         poke32(ob + 8 * (SEEK_ROOT + k), pos);
         poke32(ob + 8 * (SEEK_ROOT + k) + 4, 0);
-        foreach (seek_list[r][k][i]) begin
+        for (int i = 0; i < seek_list[r][k].size(); i++) begin
           poke32(nb + 4 * pos, seek_list[r][k][i]);
           pos++;
         end
@@ -503,8 +560,8 @@ module tb_lane_smoke #(
     total = 0;
     for (int k = 0; k < SEEK_KEYS; k++) begin
       bit in_long[int unsigned];
-      foreach (seek_list[1][k][i]) in_long[seek_list[1][k][i]] = 1'b1;
-      foreach (seek_list[0][k][i]) begin
+      for (int i = 0; i < seek_list[1][k].size(); i++) in_long[seek_list[1][k][i]] = 1'b1;
+      for (int i = 0; i < seek_list[0][k].size(); i++) begin
         int unsigned id;
         id = seek_list[0][k][i];
         if (in_long.exists(id) && (!above || (id > SEEK_ROOT + k))) begin
@@ -568,6 +625,202 @@ module tb_lane_smoke #(
         errors++;
       end
     end
+    end_query();
+  endtask
+
+  // ==========================================================================
+  // Lists for the merge stream engine
+  // ==========================================================================
+  // List 0 has dense IDs under MERGE_LOW and sparse ones above, so with
+  // sparse set the engine hands a long list back to the seek path halfway.
+  // Keys equal to the root key are put in both lists for the not-equal mask.
+  localparam int MERGE_LOW = 6000;
+
+  task automatic build_merge_lists(int len0, int len1, bit sparse, bit top_key, bit empty_one);
+    for (int k = 0; k < SEEK_KEYS; k++) begin
+      bit pick[int unsigned];
+      random_sorted(seek_list[1][k], len1, SEEK_SPACE);
+      pick[SEEK_ROOT + k] = 1'b1;
+      seek_list[1][k].push_back(SEEK_ROOT + k);
+      while (pick.size() < len0) begin
+        int unsigned id;
+        if ($urandom_range(0, 1) == 0) begin
+          id = seek_list[1][k][$urandom_range(0, seek_list[1][k].size() - 1)];
+        end else if (sparse && ($urandom_range(0, 9) != 0)) begin
+          id = $urandom_range(0, MERGE_LOW - 1);
+        end else begin
+          id = $urandom_range(0, SEEK_SPACE - 1);
+        end
+        pick[id] = 1'b1;
+      end
+      seek_list[1][k].sort();
+      if (top_key) begin
+        pick[32'hFFFF_FFFF] = 1'b1;
+        seek_list[1][k].push_back(32'hFFFF_FFFF);
+      end
+      seek_list[0][k].delete();
+      foreach (pick[id]) seek_list[0][k].push_back(id);
+    end
+    if (empty_one) seek_list[1][2].delete();
+    mem.delete();
+    for (int r = 0; r < 2; r++) begin
+      longint ob;
+      longint nb;
+      int     pos;
+      ob  = SEEK_BASE + r * 64'h100_0000;
+      nb  = ob + 64'h10_0000;
+      pos = 0;
+      for (int k = 0; k < SEEK_KEYS; k++) begin
+        poke32(ob + 8 * (SEEK_ROOT + k), pos);
+        poke32(ob + 8 * (SEEK_ROOT + k) + 4, 0);
+        for (int i = 0; i < seek_list[r][k].size(); i++) begin
+          poke32(nb + 4 * pos, seek_list[r][k][i]);
+          pos++;
+        end
+      end
+      poke32(ob + 8 * (SEEK_ROOT + SEEK_KEYS), pos);
+      poke32(ob + 8 * (SEEK_ROOT + SEEK_KEYS) + 4, 0);
+    end
+  endtask
+
+  function automatic void ref_merge(bit above, bit not_equal, output longint unsigned total,
+                                    output string list[$]);
+    total = 0;
+    for (int k = 0; k < SEEK_KEYS; k++) begin
+      bit in_other[int unsigned];
+      for (int i = 0; i < seek_list[1][k].size(); i++) in_other[seek_list[1][k][i]] = 1'b1;
+      for (int i = 0; i < seek_list[0][k].size(); i++) begin
+        int unsigned id;
+        id = seek_list[0][k][i];
+        if (in_other.exists(id) && (!above || (id > SEEK_ROOT + k))
+            && (!not_equal || (id != SEEK_ROOT + k))) begin
+          total++;
+          list.push_back($sformatf("%0d,%0d", SEEK_ROOT + k, id));
+        end
+      end
+    end
+  endfunction
+
+  task automatic send_seek_keys(int first_gap = 0);
+    for (int k = 0; k < SEEK_KEYS; k++) begin
+      work_t item;
+      if (k == 1) repeat (first_gap) @(posedge clk);
+      item       = '0;
+      item.epoch = ctl.epoch[0];
+      item.chunk = k;
+      item.lo    = SEEK_ROOT + k;
+      item.hi    = SEEK_ROOT + k + 1;
+      @(negedge clk);
+      work.item_valid = 1'b1;
+      work.item       = item;
+      while (!work.item_ready) @(negedge clk);
+      @(negedge clk);
+      work.item_valid = 1'b0;
+    end
+  endtask
+
+  task automatic load_merge_plan(bit above, bit not_equal, form_e form);
+    var_t vrec[LEVELS];
+    foreach (vrec[v]) vrec[v] = '0;
+    vrec[1].natoms       = 2;
+    vrec[1].atoms[0].rel = 0;
+    vrec[1].atoms[1].rel = 1;
+    vrec[1].gt_mask[0]   = above;
+    vrec[1].ne_mask[0]   = not_equal;
+    load_plan(0, form, 2, vrec, '{long_rel(0), long_rel(1)});
+    ctl.active[0] = 1'b1;
+  endtask
+
+  task automatic merge_case(string name, int len0, int len1, bit sparse, bit above,
+                            bit not_equal, bit top_key, form_e form);
+    longint unsigned expect_total;
+    string           want          [$];
+    int              opens_at;
+    int              handbacks_at;
+    build_merge_lists(len0, len1, sparse, top_key, !above);
+    load_merge_plan(above, not_equal, form);
+    ref_merge(above, not_equal, expect_total, want);
+    got_count = 0;
+    finishes  = 0;
+    tuples.delete();
+    opens_at     = stream_opens;
+    handbacks_at = merge_handbacks;
+    send_seek_keys();
+    while (finishes < SEEK_KEYS) @(posedge clk);
+    if (MERGE_BUILT && (stream_opens == opens_at)) begin
+      $error("%s: the merge engine opened no stream", name);
+      errors++;
+    end
+    if (MERGE_BUILT && sparse && (merge_handbacks == handbacks_at)) begin
+      $error("%s: the engine never handed a list back to the seek path", name);
+      errors++;
+    end
+    if (form == FORM_COUNT) begin
+      $display("%s: count %0d expected %0d, %0d stream opens", name, got_count, expect_total,
+               stream_opens - opens_at);
+      if (got_count != expect_total) begin
+        $error("%s: count differs", name);
+        errors++;
+      end
+    end else begin
+      int bad;
+      bad = 0;
+      foreach (want[i]) if (!tuples.exists(want[i]) || tuples[want[i]] != 1) bad++;
+      if (tuples.size() != want.size()) bad++;
+      $display("%s: %0d tuples expected %0d, %0d stream opens", name, tuples.size(), want.size(),
+               stream_opens - opens_at);
+      if (bad != 0) begin
+        $error("%s: tuple sets differ", name);
+        errors++;
+      end
+    end
+    end_query();
+  endtask
+
+  // A fault in a streamed list ends the query with its event and no message
+  // after it, and leaves the lane quiet.
+  task automatic merge_fault(string name, int what);
+    int  list;
+    int  at;
+    int  returns_at;
+    longint addr;
+    build_merge_lists(400, 1200, 1'b0, 1'b0, 1'b0);
+    list = (what == 2) ? 0 : 1;
+    at   = seek_list[list][0].size() / 2;
+    addr = SEEK_BASE + list * 64'h100_0000 + 64'h10_0000 + 4 * at;
+    if (what == 1) begin
+      bad_line = addr >> 6;
+    end else if (what == 2) begin
+      poke32(addr, seek_list[list][0][at+1]);
+      poke32(addr + 4, seek_list[list][0][at]);
+    end
+    load_merge_plan(1'b0, 1'b0, FORM_TUPLES);
+    returns_at = merge_returns[(what == 0) ? MRET_KILLED : MRET_ERROR];
+    fork
+      send_seek_keys(200);
+      if (what == 0) begin
+        repeat (300) @(posedge clk);
+        ctl.kill[0] = 1'b1;
+      end
+    join
+    while (!ctl.kill[0]) @(posedge clk);
+    repeat (RES_QUEUE_SLACK) @(posedge clk);
+    messages = 0;
+    wait_quiet(name);
+    repeat (50) @(posedge clk);
+    if (messages != 0) begin
+      $error("%s: %0d messages after the query ended", name, messages);
+      errors++;
+    end
+    if (what == 1) expect_event(name, ST_MEM_ERROR, bad_line << 6, (bad_line << 6) + 1);
+    if (what == 2) expect_event(name, ST_LIST_ORDER, addr - 64, addr + 64);
+    if (what == 0) events.delete();
+    if (MERGE_BUILT && (merge_returns[(what == 0) ? MRET_KILLED : MRET_ERROR] == returns_at)) begin
+      $error("%s: the fault did not reach the merge engine", name);
+      errors++;
+    end
+    $display("%s: lane quiet", name);
+    bad_line = -1;
     end_query();
   endtask
 
@@ -889,6 +1142,19 @@ module tb_lane_smoke #(
     long_list_case("long lists above the root key, tuples", 1'b1, 1'b0, FORM_TUPLES);
     retry_pct = 5;
     long_list_case("long lists ending in 0xFFFFFFFF, count", 1'b1, 1'b1, FORM_COUNT);
+
+    // leaf merges through the stream engine
+    merge_case("merge, count", 300, 2000, 1'b0, 1'b0, 1'b0, 1'b0, FORM_COUNT);
+    merge_case("merge, tuples", 500, 900, 1'b0, 1'b0, 1'b0, 1'b0, FORM_TUPLES);
+    merge_case("merge above the root key, not equal, tuples", 400, 3000, 1'b0, 1'b1, 1'b1, 1'b0,
+               FORM_TUPLES);
+    merge_case("merge handed back to seek, count", 300, 4000, 1'b1, 1'b0, 1'b0, 1'b0, FORM_COUNT);
+    merge_case("merge handed back to seek, tuples", 300, 4000, 1'b1, 1'b1, 1'b1, 1'b0,
+               FORM_TUPLES);
+    merge_case("merge ending in 0xFFFFFFFF, count", 600, 600, 1'b0, 1'b0, 1'b1, 1'b1, FORM_COUNT);
+    merge_fault("merge cut by a kill", 0);
+    merge_fault("merge cut by a memory error", 1);
+    merge_fault("merge cut by a list order error", 2);
 
     // random plans
     // The reference join is exhaustive, so random plans run on small graphs only.

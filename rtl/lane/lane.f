@@ -3,6 +3,7 @@ tg_seek.sv
 tg_isect.sv
 tg_err_lane.sv
 tg_step_wb.sv
+tg_merge.sv
 tg_step.sv
 tg_ctx.sv
 tg_lane.sv

@@ -1,3 +1,4 @@
 tg_lane_chk.sv
 tg_seek_chk.sv
+tg_merge_chk.sv
 tg_lane_bind.sv

@@ -17,7 +17,23 @@ module tg_ctx
     output logic             [QUERIES-1:0] quiet,
     output logic                           step_valid,
     output step_t                          step,
-    input  wb_t                            wb
+    input  wb_t                            wb,
+
+    // Merge stream engine
+    input  logic                           merge_res_valid,
+    input  result_t                        merge_res,
+    output logic                           merge_res_take,
+    input  logic                           merge_cnt_valid,
+    input  logic             [  KEY_W-1:0] merge_cnt_inc,
+    output logic                           merge_cnt_take,
+    input  logic             [  CTX_W-1:0] merge_owner,
+    input  logic             [  QID_W-1:0] merge_query,
+    input  logic                           merge_ret_valid,
+    input  merge_ret_t                     merge_ret,
+    output logic                           merge_ret_take,
+    output logic                           merge_go_valid,
+    output logic                           merge_go,
+    output logic                           merge_owner_idle
 );
 
   localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
@@ -48,6 +64,7 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  pair;
   logic       [CTX_PER_LANE-1:0]                  word;
   logic       [CTX_PER_LANE-1:0]                  stored;
+  logic       [CTX_PER_LANE-1:0]                  merging;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
@@ -73,6 +90,7 @@ module tg_ctx
   logic [      RESV_W-1:0]               reserved;
   logic                                  res_space;
 
+  logic                                  merge_claim;
   logic [CTX_PER_LANE-1:0]               mem_ready;
   logic [CTX_PER_LANE-1:0]               loc_ready;
   logic [CTX_PER_LANE-1:0]               quiescent;
@@ -106,8 +124,8 @@ module tg_ctx
       picked = i1_take && (i1_ctx == CTX_W'(c));
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked;
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || ((credit[query[c]] != '0) && res_space));
-      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked;
+                  && (!credit_op || ((credit[query[c]] != '0) && res_space && !merge_claim));
+      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked && !merging[c];
     end
   end
 
@@ -306,6 +324,12 @@ module tg_ctx
 
   assign wb_kill = wb_r.valid && killed[wb_r.ctx];
 
+  // A context parked for the merge engine is confirmed, or not, at P6
+  assign merge_go_valid   = wb_r.valid && (wb_r.op == OP_MERGE);
+  assign merge_go         = !wb_kill && !wb_r.free;
+  assign merge_owner_idle = (state[merge_owner] == CTX_IDLE);
+  assign merge_ret_take   = merge_ret_valid && !(wb_r.valid && wb_r.err_valid);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -320,6 +344,7 @@ module tg_ctx
         memerr[c]    <= 1'b0;
         word[c]      <= 1'b0;
         stored[c]    <= 1'b0;
+        merging[c]   <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -367,8 +392,21 @@ module tg_ctx
             state[c] <= CTX_IDLE;
           end else if (wb_r.local_op) begin
             local_rdy[c] <= 1'b1;
+          end else if (wb_r.op == OP_MERGE) begin
+            merging[c] <= 1'b1;
           end else begin
             need[c] <= wb_r.pair ? 2'b11 : 2'b01;
+          end
+        end
+
+        // return from the merge engine
+        if (merge_ret_take && (merge_ret.ctx == CTX_W'(c))) begin
+          merging[c] <= 1'b0;
+          if (merge_ret.kind == MRET_RESUME) begin
+            op[c]        <= OP_MRET;
+            local_rdy[c] <= 1'b1;
+          end else begin
+            state[c] <= CTX_IDLE;
           end
         end
 
@@ -385,6 +423,7 @@ module tg_ctx
         // allocate
         if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
           stored[c]    <= 1'b0;
+          merging[c]   <= 1'b0;
           op[c]        <= OP_START;
           depth[c]     <= '0;
           state[c]     <= CTX_RUN;
@@ -413,26 +452,27 @@ module tg_ctx
   // ==========================================================================
   logic                 c1_valid;
   logic [    CTX_W-1:0] c1_ctx;
-  logic [CNT_IDS_W-1:0] c1_inc;
+  logic [    KEY_W-1:0] c1_inc;
   logic                 c2_valid;
   logic [    CTX_W-1:0] c2_ctx;
   logic [      KEY_W:0] c1_sum;
 
-  assign c1_sum = {1'b0, count_lo[c1_ctx]} + (KEY_W + 1)'(c1_inc);
+  assign c1_sum = {1'b0, count_lo[c1_ctx]} + {1'b0, c1_inc};
+  assign merge_cnt_take = merge_cnt_valid && !(wb_r.valid && wb_r.count_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c1_valid <= 1'b0;
       c2_valid <= 1'b0;
     end else begin
-      c1_valid <= wb_r.valid && wb_r.count_valid && !wb_kill;
+      c1_valid <= (wb_r.valid && wb_r.count_valid && !wb_kill) || merge_cnt_take;
       c2_valid <= c1_valid && c1_sum[KEY_W];
     end
   end
 
   always_ff @(posedge clk) begin
-    c1_ctx <= wb_r.ctx;
-    c1_inc <= wb_r.count_inc;
+    c1_ctx <= merge_cnt_take ? merge_owner : wb_r.ctx;
+    c1_inc <= merge_cnt_take ? merge_cnt_inc : KEY_W'(wb_r.count_inc);
     c2_ctx <= c1_ctx;
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
@@ -461,7 +501,15 @@ module tg_ctx
 
   assign credit_take = loc_go && ((op[loc_pick[CTX_W-1:0]] == OP_EMIT)
                                  || (op[loc_pick[CTX_W-1:0]] == OP_FINISH));
-  assign res_push = wb_r.valid && wb_r.res_valid && !wb_kill;
+  logic    res_push_wb;
+
+  // The engine's block takes its credit and queue entry as it is pushed. Local
+  // EMIT and FINISH picks wait while it holds a credit, so the two never take
+  // the last credit of a query in one cycle.
+  assign merge_claim    = merge_res_valid && (credit[merge_query] != '0);
+  assign merge_res_take = merge_claim && res_space && !res_push_wb;
+  assign res_push_wb    = wb_r.valid && wb_r.res_valid && !wb_kill;
+  assign res_push       = res_push_wb || merge_res_take;
   assign res_drop = wb_r.valid && wb_r.res_valid && wb_kill;
   assign res_pop = result.valid && result.ready;
 
@@ -470,6 +518,12 @@ module tg_ctx
     res_in.query = query[wb_r.ctx];
     res_in.epoch = epoch[wb_r.ctx];
     res_in.chunk = chunk[wb_r.ctx];
+    if (!res_push_wb) begin
+      res_in       = merge_res;
+      res_in.query = query[merge_owner];
+      res_in.epoch = epoch[merge_owner];
+      res_in.chunk = chunk[merge_owner];
+    end
     if ((wb_r.res.kind == RES_FINISH) && (qry[query[wb_r.ctx]].form == FORM_COUNT)) begin
       res_in.count = {count_hi[wb_r.ctx], count_lo[wb_r.ctx]};
     end
@@ -480,13 +534,15 @@ module tg_ctx
       reserved <= '0;
       for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
     end else begin
-      reserved <= reserved + RESV_W'(credit_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
+      reserved <= reserved + RESV_W'(credit_take) + RESV_W'(merge_res_take) - RESV_W'(res_pop)
+                - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!ctl.active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
         end else begin
           credit[q] <= credit[q]
                      - CREDIT_W'(credit_take && (query[loc_pick[CTX_W-1:0]] == QID_W'(q)))
+                     - CREDIT_W'(merge_res_take && (merge_query == QID_W'(q)))
                      + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)));
         end
       end
@@ -532,14 +588,21 @@ module tg_ctx
     if (!rst_n) begin
       err.valid <= 1'b0;
     end else begin
-      err.valid <= wb_r.valid && wb_r.err_valid && !wb_kill;
+      err.valid <= (wb_r.valid && wb_r.err_valid && !wb_kill)
+                || (merge_ret_take && (merge_ret.kind == MRET_ERROR) && !killed[merge_ret.ctx]);
     end
   end
 
   always_ff @(posedge clk) begin
-    err.ev.query <= query[wb_r.ctx];
-    err.ev.code  <= wb_r.err_code;
-    err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+    if (wb_r.valid && wb_r.err_valid) begin
+      err.ev.query <= query[wb_r.ctx];
+      err.ev.code  <= wb_r.err_code;
+      err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+    end else begin
+      err.ev.query <= query[merge_ret.ctx];
+      err.ev.code  <= merge_ret.code;
+      err.ev.addr  <= merge_ret.addr;
+    end
   end
 
   logic [CTX_CNT_W-1:0] idle_count;

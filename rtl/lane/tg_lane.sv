@@ -46,6 +46,27 @@ module tg_lane
   step_t step;
   wb_t   wb;
 
+  logic                         merge_busy;
+  logic                         merge_offer_valid;
+  merge_start_t                 merge_offer;
+  logic                         merge_go_valid;
+  logic                         merge_go;
+  logic                         merge_res_valid;
+  result_t                      merge_res;
+  logic                         merge_res_take;
+  logic                         merge_cnt_valid;
+  logic         [  KEY_W-1:0]   merge_cnt_inc;
+  logic                         merge_cnt_take;
+  logic         [  CTX_W-1:0]   merge_owner;
+  logic         [  QID_W-1:0]   merge_query;
+  logic                         merge_ret_valid;
+  merge_ret_t                   merge_ret;
+  logic                         merge_ret_take;
+  logic         [1:0][POS_W-1:0] merge_ret_pos;
+  logic                         merge_ret_done;
+  logic                         mret_used;
+  logic                         merge_owner_idle;
+
   tg_ctx u_ctx (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -58,7 +79,21 @@ module tg_lane
       .quiet     (quiet),
       .step_valid(step_valid),
       .step      (step),
-      .wb        (wb)
+      .wb        (wb),
+      .merge_res_valid (merge_res_valid),
+      .merge_res       (merge_res),
+      .merge_res_take  (merge_res_take),
+      .merge_cnt_valid (merge_cnt_valid),
+      .merge_cnt_inc   (merge_cnt_inc),
+      .merge_cnt_take  (merge_cnt_take),
+      .merge_owner     (merge_owner),
+      .merge_query     (merge_query),
+      .merge_ret_valid (merge_ret_valid),
+      .merge_ret       (merge_ret),
+      .merge_ret_take  (merge_ret_take),
+      .merge_go_valid  (merge_go_valid),
+      .merge_go        (merge_go),
+      .merge_owner_idle(merge_owner_idle)
   );
 
   tg_step u_step (
@@ -69,16 +104,44 @@ module tg_lane
       .vars      (vars),
       .step_valid(step_valid),
       .step      (step),
-      .wb        (wb)
+      .wb        (wb),
+      .merge_busy       (merge_busy),
+      .merge_offer_valid(merge_offer_valid),
+      .merge_offer      (merge_offer),
+      .merge_ret_pos    (merge_ret_pos),
+      .merge_ret_done   (merge_ret_done),
+      .mret_used        (mret_used)
   );
 
   // ==========================================================================
-  // Merge stream engine port, not used by the step operations
+  // Merge stream engine
   // ==========================================================================
-  assign stream.open_valid = 1'b0;
-  assign stream.open       = '0;
-  assign stream.close      = '0;
-  assign stream.data_ready = '0;
+  tg_merge u_merge (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .kill       (ctl.kill),
+      .busy       (merge_busy),
+      .offer_valid(merge_offer_valid),
+      .offer      (merge_offer),
+      .go_valid   (merge_go_valid),
+      .go         (merge_go),
+      .stream     (stream),
+      .res_valid  (merge_res_valid),
+      .res        (merge_res),
+      .res_take   (merge_res_take),
+      .cnt_valid  (merge_cnt_valid),
+      .cnt_inc    (merge_cnt_inc),
+      .cnt_take   (merge_cnt_take),
+      .owner      (merge_owner),
+      .owner_query(merge_query),
+      .ret_valid  (merge_ret_valid),
+      .ret        (merge_ret),
+      .ret_take   (merge_ret_take),
+      .ret_pos    (merge_ret_pos),
+      .ret_done   (merge_ret_done),
+      .mret_used  (mret_used),
+      .owner_idle (merge_owner_idle)
+  );
 
   assign work.beat_ready = 1'b0;
 

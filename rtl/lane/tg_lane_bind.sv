@@ -56,3 +56,27 @@ bind tg_seek tg_seek_chk u_chk (
     .out         (out),
     .out_from_pos(out_from_pos)
 );
+
+bind tg_lane tg_merge_chk u_merge_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .idle       (u_merge.state == u_merge.M_IDLE),
+    .staged     (u_merge.state == u_merge.M_STAGED),
+    .offer_valid(u_merge.offer_valid),
+    .go_valid   (u_merge.go_valid),
+    .step       (u_merge.step),
+    .adv        (u_merge.adv),
+    .owner      (u_merge.owner),
+    .popped     (u_merge.popped),
+    .total      (u_merge.total),
+    .lb         (u_merge.st.lb),
+    .ub         (u_merge.st.ub),
+    .res_valid  (u_merge.res_valid),
+    .res        (u_merge.res),
+    .open_valid (u_merge.stream.open_valid),
+    .open_ready (u_merge.stream.open_ready),
+    .open       (u_merge.stream.open),
+    .data_ready (u_merge.stream.data_ready),
+    .close      (u_merge.stream.close),
+    .merging    (u_ctx.merging)
+);

@@ -129,7 +129,9 @@ package tg_lane_pkg;
     OP_BIND   = 4'd7,
     OP_OPEN   = 4'd8,
     OP_EMIT   = 4'd9,
-    OP_FINISH = 4'd10
+    OP_FINISH = 4'd10,
+    OP_MERGE  = 4'd11,
+    OP_MRET   = 4'd12
   } op_e;
 
   // ==========================================================================
@@ -167,6 +169,42 @@ package tg_lane_pkg;
     logic               driver;
     logic               hold;
   } scratch_t;
+
+  // ==========================================================================
+  // Merge stream engine
+  // ==========================================================================
+  // The engine takes whole lines, so it is built only where a block is a line.
+  localparam bit MERGE_BUILT = (BLOCK_IDS == LINE_IDS);
+  localparam int MERGE_MIN_IDS = 8 * LINE_IDS;
+  localparam int MERGE_OUT = 4;
+
+  // List 0 is the driver atom's list, list 1 the other atom's.
+  typedef struct packed {
+    logic [CTX_W-1:0]                  ctx;
+    logic [QID_W-1:0]                  query;
+    logic [LEVEL_W-1:0]                depth;
+    logic                              tuples;
+    logic [1:0][LINE_ADDR_W-1:0]       base;
+    logic [1:0][POS_W-1:0]             pos;
+    logic [1:0][POS_W-1:0]             end_pos;
+    logic [BOUND_W-1:0]                lb;
+    logic [BOUND_W-1:0]                ub;
+    logic [LEVELS-1:0]                 ne_mask;
+    logic [LEVELS-2:0][KEY_W-1:0]      prefix;
+  } merge_start_t;
+
+  typedef enum logic [1:0] {
+    MRET_RESUME = 2'd0,
+    MRET_ERROR  = 2'd1,
+    MRET_KILLED = 2'd2
+  } mret_kind_e;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    mret_kind_e        kind;
+    status_e           code;
+    logic [ADDR_W-1:0] addr;
+  } merge_ret_t;
 
   // ==========================================================================
   // Records between context control and the step datapath

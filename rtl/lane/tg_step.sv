@@ -13,7 +13,15 @@ module tg_step
     input  var_t   [QUERIES-1:0][   LEVELS-1:0] vars,
     input  logic                                step_valid,
     input  step_t                               step,
-    output wb_t                                 wb
+    output wb_t                                 wb,
+
+    // Merge stream engine hand-off and return
+    input  logic                                merge_busy,
+    output logic                                merge_offer_valid,
+    output merge_start_t                        merge_offer,
+    input  logic   [1:0][POS_W-1:0]             merge_ret_pos,
+    input  logic                                merge_ret_done,
+    output logic                                mret_used
 );
 
   // A list length is subtracted in two halves, the high one both with and
@@ -538,6 +546,7 @@ module tg_step
   logic     [  BLOCK_IDS-1:0]              p4_label_hit;
   logic     [  BLOCK_IDS-1:0]              p4_label_bit;
   logic     [    BOUND_W-1:0]              p4_start_ub;
+  logic                                    p4_merge_ok;
 
   logic     [      QID_W-1:0]              p3_q;
   logic     [    LEVEL_W-1:0]              p3_d;
@@ -582,6 +591,11 @@ module tg_step
       p4_ne_ok[i] <= !hit;
     end
     p4_drv_last   <= p3_drv_keys[p3_is_last ? p3_end_slot : SLOT_W'(BLOCK_IDS - 1)];
+    // two lists of at least 8 lines, neither SEEK_RATIO times the other
+    p4_merge_ok   <= MERGE_BUILT && (p3_len_ok == 4'b0011)
+                  && (p3_len[0] >= POS_W'(MERGE_MIN_IDS)) && (p3_len[1] >= POS_W'(MERGE_MIN_IDS))
+                  && (p3_len[0] <= (p3_len[1] << $clog2(SEEK_RATIO)))
+                  && (p3_len[1] <= (p3_len[0] << $clog2(SEEK_RATIO)));
     p4_probe_a    <= (p3_block1 < p3_last_block) ? p3_block1 : p3_last_block;
     p4_probe_b    <= (p3_block2 < {1'b0, p3_last_block}) ? p3_block2[BLK_W-1:0] : p3_last_block;
     p4_probe_pair <= (p3_block1 < p3_last_block);
@@ -684,6 +698,7 @@ module tg_step
   logic     [  BLOCK_IDS-1:0]            p5_label_hit;
   logic     [  BLOCK_IDS-1:0]            p5_label_bit;
   logic     [    BOUND_W-1:0]            p5_start_ub;
+  logic                                  p5_merge_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -732,6 +747,7 @@ module tg_step
     p5_label_hit    <= p4_label_hit;
     p5_label_bit    <= p4_label_bit;
     p5_start_ub     <= p4_start_ub;
+    p5_merge_ok     <= p4_merge_ok;
   end
 
   // ==========================================================================
@@ -783,6 +799,13 @@ module tg_step
       .p5_label_hit   (p5_label_hit),
       .p5_label_bit   (p5_label_bit),
       .p5_start_ub    (p5_start_ub),
+      .p5_merge_ok    (p5_merge_ok),
+      .merge_busy     (merge_busy),
+      .merge_ret_pos  (merge_ret_pos),
+      .merge_ret_done (merge_ret_done),
+      .merge_offer_valid(merge_offer_valid),
+      .merge_offer    (merge_offer),
+      .mret_used      (mret_used),
       .seek_out       (seek_out),
       .isect_out      (isect_out),
       .check_a_valid  (check_a_valid),

@@ -59,6 +59,15 @@ module tg_step_wb
     input logic     [  BLOCK_IDS-1:0]            p5_label_hit,
     input logic     [  BLOCK_IDS-1:0]            p5_label_bit,
     input logic     [    BOUND_W-1:0]            p5_start_ub,
+    input logic                                  p5_merge_ok,
+
+    // Merge stream engine
+    input  logic                     merge_busy,
+    input  logic     [1:0][POS_W-1:0] merge_ret_pos,
+    input  logic                     merge_ret_done,
+    output logic                     merge_offer_valid,
+    output merge_start_t             merge_offer,
+    output logic                     mret_used,
 
     // The units have a fixed latency, and the lane uses only some of their
     // result fields.
@@ -125,6 +134,7 @@ module tg_step_wb
   logic                     list_bad;
   logic                     found_word;
   logic                     seek_found;
+  logic                     merge_enter;
 
   // ==========================================================================
   // Frame update and next operation
@@ -143,6 +153,10 @@ module tg_step_wb
       found_word = p5_sc.state.pair && !(|seek_out.ge_a);
     end
     seek_found = (p5.op == OP_SEEK) && (seek_out.result == SEEK_FOUND);
+
+    // A leaf of two atoms in merge mode and without a label goes to the engine
+    merge_enter = (p5.op == OP_ENTER) && p5_merge_ok && wb_leaf && !wb_var.has_label
+               && !merge_busy;
 
     nf         = p5_fr;
     nsc        = p5_sc;
@@ -194,7 +208,22 @@ module tg_step_wb
         nf.lpend    = '0;
         nf.drv_done = 1'b0;
         wr_frame    = 1'b1;
-        act         = ACT_ADVANCE;
+        if (merge_enter) begin
+          w.op = OP_MERGE;
+        end else begin
+          act = ACT_ADVANCE;
+        end
+      end
+
+      OP_MRET: begin
+        nf.iter[p5_fr.driver].pos         = merge_ret_pos[0];
+        nf.iter[p5_fr.driver].last_valid  = 1'b0;
+        nf.iter[p5_fr.driver ^ ATOM_W'(1)].pos        = merge_ret_pos[1];
+        nf.iter[p5_fr.driver ^ ATOM_W'(1)].last_valid = 1'b0;
+        nf.drv_done                       = merge_ret_done;
+        m                                 = '0;
+        wr_frame                          = 1'b1;
+        act                               = ACT_ADVANCE;
       end
 
       OP_LOAD: begin
@@ -538,6 +567,33 @@ module tg_step_wb
     wr_ctx          = p5.ctx;
     wr_frame        = wr_frame && p5_valid;
     wr_scratch      = wr_scratch && p5_valid;
+  end
+
+  // ==========================================================================
+  // Merge hand-off record
+  // ==========================================================================
+  always_comb begin
+    logic [ATOM_W-1:0] other;
+    other                     = p5_driver ^ ATOM_W'(1);
+    merge_offer_valid         = p5_valid && merge_enter;
+    mret_used                 = p5_valid && (p5.op == OP_MRET);
+    merge_offer               = '0;
+    merge_offer.ctx           = p5.ctx;
+    merge_offer.query         = wb_q;
+    merge_offer.depth         = wb_d;
+    merge_offer.tuples        = (qry[wb_q].form != FORM_COUNT);
+    merge_offer.base[0]       = line_of(rel[wb_q][wb_var.atoms[p5_driver].rel].nbr_base);
+    merge_offer.base[1]       = line_of(rel[wb_q][wb_var.atoms[other].rel].nbr_base);
+    merge_offer.pos[0]        = p5_fr.iter[p5_driver].first_pos;
+    merge_offer.pos[1]        = p5_fr.iter[other].first_pos;
+    merge_offer.end_pos[0]    = p5_fr.iter[p5_driver].end_pos;
+    merge_offer.end_pos[1]    = p5_fr.iter[other].end_pos;
+    merge_offer.lb            = nf.lb;
+    merge_offer.ub            = nf.ub;
+    merge_offer.ne_mask       = wb_var.ne_mask;
+    for (int d = 0; d < LEVELS - 1; d++) begin
+      merge_offer.prefix[d] = (LEVEL_W'(d) < wb_d) ? p5_keys[d] : '0;
+    end
   end
 
   assign wb = w;

@@ -13,10 +13,6 @@
 // a unit linted alone, uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/tg_pkg.sv"
 
-// The lane reads no stream data until the merge stream engine is built, so
-// the stream buffer outputs reach no logic in the lane.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_stream_if.sv" -match "*data*"
-
 // "abort" is the register name of the datasheet. Verilator escapes C++ words
 // in the model it generates, so the match is harmless.
 lint_off -rule SYMRSVDWORD -file "*rtl/common/tg_csr_if.sv" -match "*abort*"
