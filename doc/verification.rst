@@ -185,6 +185,9 @@ limit        Tuple queries with a LIMIT, refused with fault LIMIT in this releas
 ordered      Ordered listings, refused with fault FORM in this release
 balance      Measurement of the lane busy fraction, see section 6 (targets list)
 seek_rate    Measurement of line reads per cycle, see section 6
+merge        Two lists of 1,000 to 4,000 IDs under every root key, in count and tuple
+             form, which the lanes' merge engines stream. Fails when no burst of more
+             than one line is read
 ============ ============================================================================
 
 The tests run on the builds below, small graphs on the large builds. The
@@ -195,7 +198,7 @@ Build     Tests
 ========= ==================================================================================
 lane1     Every test except balance and seek_rate, and regs with ``+STRICT_RESET``
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset
-default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate
+default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, merge
 ctx4      triangle, ordered, abort, multi, ring_full
 block4    triangle, cycle4, lane_reuse, corner
 ========= ==================================================================================

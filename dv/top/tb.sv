@@ -1302,6 +1302,7 @@ module tb;
       "ordered":    test_ordered();
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();
+      "merge":      test_merge();
       default:      fail($sformatf("unknown test %s", test));
     endcase
 

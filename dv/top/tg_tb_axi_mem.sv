@@ -86,6 +86,7 @@ module tg_tb_axi_mem
   longint            cycle;
   longint            beats_total;
   longint            ar_total;
+  longint            burst_total;
   longint            first_ar_cycle;
   longint            last_beat_cycle;
   int                errors;
@@ -119,6 +120,7 @@ module tg_tb_axi_mem
   function automatic void clear_stats();
     beats_total     = 0;
     ar_total        = 0;
+    burst_total     = 0;
     first_ar_cycle  = -1;
     last_beat_cycle = -1;
   endfunction
@@ -195,6 +197,7 @@ module tg_tb_axi_mem
           burst.due   = cycle + $urandom_range(latency_max, latency_min);
           bursts[p].push_back(burst);
           ar_total++;
+          if (arlen[p] != 0) burst_total++;
           if (first_ar_cycle < 0) first_ar_cycle = cycle;
         end
         arready[p] <= draw_ready();

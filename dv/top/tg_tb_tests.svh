@@ -772,3 +772,37 @@ task automatic test_seek_rate();
            mem.beats_total, window, real'(mem.beats_total) / real'(window));
   $display("measure: the read count includes descriptor, plan and offset lines");
 endtask
+
+// Every root key opens two lists of 1,000 to 4,000 IDs that share about a
+// third of their keys, so each leaf is a two-atom merge for the stream
+// engines. Only stream prefetch issues bursts of more than one line.
+task automatic test_merge();
+  tb_rel_t evens, thirds;
+  int      keys = 2 * LANES;
+  int      ids  [$];
+  if (keys > 16) keys = 16;
+  for (int k = 0; k < keys; k++) begin
+    int start = $urandom_range(0, 500);
+    for (int i = 0; i < $urandom_range(1000, 4000); i++) tg_rel_edge(k, 2 * (start + i));
+  end
+  evens = store_relation(keys, 1'b1);
+  for (int k = 0; k < keys; k++) begin
+    int start = $urandom_range(0, 500);
+    for (int i = 0; i < $urandom_range(1000, 3000); i++) tg_rel_edge(k, 3 * (start + i));
+  end
+  thirds = store_relation(keys, 1'b1);
+  setup_rings();
+
+  plan_clear();
+  plan_rel[0] = evens;
+  plan_rel[1] = thirds;
+  plan_atom(1, 0, 0);
+  plan_atom(1, 1, 0);
+  void'(query_new(1, 2, 2));
+  void'(query_new(0, 2, 2));
+  void'(ids_of(0, query_count - 1, ids));
+  mem.clear_stats();
+  run_queries(ids);
+  $display("merge: %0d bursts of more than one line", mem.burst_total);
+  if (mem.burst_total == 0) fail("no stream burst was read, so no leaf went to a merge engine");
+endtask
