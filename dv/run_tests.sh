@@ -24,6 +24,14 @@
 #
 # A test passes when the simulator exits 0 within TEST_TIMEOUT seconds (600)
 # and its log holds the line "TEST PASSED" and no error line.
+#
+# TEST_SKIP may name a file of tests that this simulator cannot run, one a
+# line as NAME REASON. Those tests are left out and printed with their reason.
+#
+# Every run of a test has a folder of its own, build/test/NAME/RUN, so that
+# runs at once never share one. RUN is TEST_RUN when it is set, else the start
+# time and the process number of the runner. build/test/NAME/last points to
+# the latest run.
 
 set -uo pipefail
 
@@ -32,6 +40,7 @@ out="$root/build/test"
 macros="$root/rtl/macros/macros.f"
 timeout_s=${TEST_TIMEOUT:-600}
 jobs=${TEST_JOBS:-$(nproc)}
+run=${TEST_RUN:-$(date -u +%Y%m%d-%H%M%S)-$$}
 error_re='^[%*]*[[:space:]]*(error|fatal)\b'
 
 die() {
@@ -41,15 +50,17 @@ die() {
 
 [[ -n ${SIM_TEST:-} ]] || die "SIM_TEST is not set; run through make test"
 [[ -f $macros ]] || die "missing $macros"
+[[ $run =~ ^[A-Za-z0-9_.-]+$ && $run != last ]] || die "bad run name '$run'"
 
 # ============================================================================
 # One test
 # ============================================================================
 run_one() {
   local name=$1 build=$2 top=$3 files=$4 seed=$5 dut=$6 args=$7
-  local dir="$out/$name" lists="" start rc reason=""
+  local dir="$out/$name/$run" lists="" start rc reason=""
   rm -rf "$dir"
   mkdir -p "$dir"
+  ln -sfn "$run" "$out/$name/last"
   [[ $build != - ]] && lists="-F $root/$build"
   lists="$lists -F $root/$files -F $macros"
   start=$(date +%s)
@@ -85,7 +96,18 @@ if (($# == 0)); then
   set -- dv/*/tests.list
 fi
 
+declare -A skip_reason
+if [[ -n ${TEST_SKIP:-} ]]; then
+  [[ -f $TEST_SKIP ]] || die "missing skip list $TEST_SKIP"
+  while read -r name reason || [[ -n $name ]]; do
+    [[ -z $name || $name == \#* ]] && continue
+    [[ -n $reason ]] || die "$TEST_SKIP: no reason given for $name"
+    skip_reason[$name]=$reason
+  done <"$TEST_SKIP"
+fi
+
 names=()
+skipped=()
 declare -A line_of known_of
 for list in "$@"; do
   [[ -f $list ]] || die "missing test list $list"
@@ -103,6 +125,11 @@ for list in "$@"; do
     name=${word[0]}
     [[ $name =~ ^[A-Za-z0-9_.-]+$ ]] || die "$list:$number: bad test name '$name'"
     [[ -z ${line_of[$name]+set} ]] || die "$list:$number: test $name listed twice"
+    if [[ -n ${skip_reason[$name]+set} ]]; then
+      skipped+=("$name")
+      line_of[$name]=skipped
+      continue
+    fi
     [[ ${word[1]} == - || -f ${word[1]} ]] || die "$list:$number: missing build list ${word[1]}"
     [[ -f ${word[3]} ]] || die "$list:$number: missing testbench list ${word[3]}"
     [[ ${word[4]} =~ ^[0-9]+$ ]] || die "$list:$number: seed '${word[4]}' is not a number"
@@ -111,7 +138,7 @@ for list in "$@"; do
     known_of[$name]=$known
   done <"$list"
 done
-((${#names[@]} > 0)) || die "no tests listed"
+((${#names[@]} + ${#skipped[@]} > 0)) || die "no tests listed"
 
 # ============================================================================
 # Parallel run
@@ -134,7 +161,7 @@ passed=0
 failed=0
 known_failed=()
 for name in "${names[@]}"; do
-  result=$(cat "$out/$name/result" 2>/dev/null || echo "FAIL 0 no result")
+  result=$(cat "$out/$name/$run/result" 2>/dev/null || echo "FAIL 0 no result")
   read -r verdict seconds reason <<<"$result"
   if [[ $verdict == PASS ]]; then
     passed=$((passed + 1))
@@ -143,11 +170,14 @@ for name in "${names[@]}"; do
     printf 'PASS   %-40s %5s s%s\n' "$name" "$seconds" "$note"
   elif ((known_of[$name])); then
     known_failed+=("$name")
-    printf 'KNOWN  %-40s %5s s  %s, see build/test/%s/sim.log\n' "$name" "$seconds" "$reason" "$name"
+    printf 'KNOWN  %-40s %5s s  %s, see build/test/%s/%s/sim.log\n' "$name" "$seconds" "$reason" "$name" "$run"
   else
     failed=$((failed + 1))
-    printf 'FAIL   %-40s %5s s  %s, see build/test/%s/sim.log\n' "$name" "$seconds" "$reason" "$name"
+    printf 'FAIL   %-40s %5s s  %s, see build/test/%s/%s/sim.log\n' "$name" "$seconds" "$reason" "$name" "$run"
   fi
+done
+for name in "${skipped[@]}"; do
+  printf 'SKIP   %-40s %s\n' "$name" "${skip_reason[$name]}"
 done
 if ((${#known_failed[@]} > 0)); then
   echo "Known failures: ${known_failed[*]}"
