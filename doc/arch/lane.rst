@@ -597,6 +597,21 @@ The netlist figure still misses the clock by 207 ps. That path runs from the
 local pick pointer (``loc_last``) through the 32-way round-robin pick of a
 local operation and the credit select into the credit counters of tg_ctx.
 
+With the kept seek lines and the merge stream engine (before range splitting
+joined the lane), the same run gave the figures below.
+
+============ ======= ======= =============== ===============
+Top          Cells   Macros  Estimate        Netlist
+============ ======= ======= =============== ===============
+tg_lane      217,861 138     28 ps           -236 ps
+============ ======= ======= =============== ===============
+
+The engine adds about 48,700 cells, and none of its paths is among the 30
+worst endpoints. The worst path now runs from the P5 record through the
+next-operation choice of tg_step_wb into the line base field of the
+registered write-back record. Work item fields reach the count registers of
+tg_ctx with -160 ps from the port.
+
 14 Limits of this release
 =========================
 
@@ -788,4 +803,5 @@ The cases without the lower bound also give one root key an empty second
 list, whose binding is rejected before any hand-off. The top-level test ``merge`` (lane1 and
 default builds) joins two lists of 1,000 to 4,000 IDs under every root key in
 count and tuple form against the reference model, and fails when no burst of
-more than one line was read. No timing run of tg_merge has been made.
+more than one line was read. Section 13 gives the synthesis figures of the
+lane with the engine.
