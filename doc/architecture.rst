@@ -92,9 +92,9 @@ with *(not built)*. The table below gives the state of each feature.
      - Built
      - Section 9.2
    * - Leaf merge stream engine
-     - Not built
-     - Section 7.4. tg_mem builds the stream buffers and prefetch, but no
-       lane opens a stream.
+     - Built
+     - Section 7.4. Built where a block is a line (BLOCK_IDS = 16). The
+       streaming target has no top-level measurement yet.
    * - Ordered mode
      - Not built
      - Section 10.3
@@ -426,7 +426,9 @@ key at or above the target, the exponential phase probes blocks 1 and 2
 ahead as a pair, then 4 and 8, then 16 and 32, and so on, each clipped to the
 list's last block, until a probed block reaches the target. A binary search
 between the last two probes follows, one block at a time. A pair costs two
-reads, and at most one probe per seek is wasted. With BLOCK_IDS = 16 a block
+reads, and at most one probe per seek is wasted. The lines that a seek reads
+stay in the lane's paired-line RAM, so the block found is compared without a
+second read. With BLOCK_IDS = 16 a block
 is a whole line, and with BLOCK_IDS = 4 a line holds four blocks. tg_seek
 compares a block against the target in parallel and priority-encodes the
 first position at or above it, in three stages, and tg_isect compares a
@@ -451,17 +453,22 @@ outstanding. A response of RETRY makes the context re-issue the same operation
 later. A miss costs the context the memory latency plus at most 16 cycles.
 Every line that reaches the lane passes the list checker before it is used.
 
-*(not built)* A leaf depth with exactly two atoms, both lists at least 8 lines
-long and in merge mode and no label bitmap, goes to the lane's merge stream
-engine when the engine is free. tg_mem then streams both lists in order into
-the lane's two stream buffers with bursts of up to 8 lines, and the engine
-advances one line per cycle. Each stream buffer sustains one write and one
-read per cycle. The advance decision is a single 32-bit compare of the two
-lines' last keys, and the 16-by-16 compare runs behind it in three stages.
-The engine applies the bounds and the not-equal mask, sends result blocks, or
-in count form one count when the stream ends. A stream is never split, and
-one that stalls on output gives the shared compare array back to the lane's
-step operations.
+A leaf depth with exactly two atoms, both lists at least 8 lines long and in
+merge mode and no label bitmap, goes to the lane's merge stream engine when
+the engine is free. tg_mem then streams both lists in order into the lane's
+two stream buffers with bursts of up to 8 lines, and the engine advances one
+line per cycle. Each stream buffer sustains one write and one read per
+cycle. The advance decision is a single 32-bit compare of the two lines' last
+keys, and the 16-by-16 compare runs behind it in three stages. The engine
+applies the bounds and the not-equal mask, and sends result blocks through
+the lane's result queue or adds to the context's count. When the remainder
+of the other list grows past SEEK_RATIO times the driver's, the engine hands
+the context back to the step operations at the next line of each list, where
+the other list is searched in seek mode. A memory error or a list order error
+in a streamed line ends the query, and the engine closes both streams on
+every end. A stream is never split. The engine has its own compare array, so
+a merge held on output keeps nothing that the step operations need. Leaves
+with a label bitmap are not merged.
 
 8 Memory system
 ===============
@@ -506,9 +513,9 @@ may read.
 
 tg_mem owns the four read ports. Its requesters are the cache's four miss
 channels, which issue single-line bursts so that seek reads stay at one line,
-tg_cmd's descriptor and plan reads, and stream prefetch in bursts of up to 8
-lines. The stream side of tg_mem is built, but it stays idle until the merge
-stream engine opens streams. A burst never crosses a 4 KiB boundary. Each
+tg_cmd's descriptor and plan reads, and the stream prefetch of the lanes'
+merge engines in bursts of up to 8 lines. A burst never crosses a 4 KiB
+boundary. Each
 port has 64 tags, and every outstanding burst holds one of them as its AXI
 ID. Requests are placed on the ports with the most free tags, up to four per
 cycle and one per port, and a miss can reach ARVALID two cycles after it is
@@ -974,9 +981,7 @@ budget.
        of about 170 cycles the expected use is about 92%. The read port
        testbench, which takes one line per cycle per lane from two such
        streams on four lanes at 160 cycles, reports 87% to 90% for the
-       default build. The budget rests on the merge stream engine, which is
-       not built. Without it each list pair is walked by one context with
-       one line in flight, far below the target.
+       default build. The top-level test of the target is not written yet.
    * - A seek-bound query on a cold cache, latency uniform from 120 to 200
        cycles with the memory model's default backpressure, sustains at
        least 1.2 line reads per cycle, counting only reads whose data was
@@ -1005,15 +1010,15 @@ budget.
        its line costs at least one read. A target d lines ahead, with
        d <= ceil(g/16), costs ceil(log2(d)) probes to pass it and
        ceil(log2(d))-1 binary steps back, and the paired probes waste at
-       most one more. The bound holds for a seek that starts galloping from
-       a block that the context has already compared. A seek that must first
-       read the iterator's own block costs one read more, so the lane must
-       start in the gallop phase whenever it can for the bound to hold at the
-       top level. The found block is read again by the following compare
-       or load, normally as a cache hit, and that read is outside the unit's
-       bound, so a top-level count of a seek's reads must either leave it
-       out or meet the bound with it. The seek testbench checks both start
-       cases over gaps of 1 to 2^20 IDs at every start slot.
+       most one more. The lane starts every seek of a non-driver atom in
+       the gallop phase from the block that it has just compared, and it
+       keeps every line that a seek reads, so the compare or load that uses
+       the found block reads no memory. The only seek that reads its own
+       block first is the driver's gallop to its lower bound, whose first
+       read is the LOAD of the block, and which may take one read more than
+       the bound. The seek testbench checks both start cases over gaps of 1
+       to 2^20 IDs at every start slot, and the lane checker bounds every
+       seek of the lane testbench (a_seek_cost).
    * - Triangle listing on the R-MAT graph of 4,096 vertices and 65,536 edges
        with one hub joined to a quarter of the vertices keeps all eight lanes
        busy at least 85% of the run

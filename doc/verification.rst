@@ -168,6 +168,43 @@ Each test runs from a random start state of the block, with assertions on and
 on a fixed seed, and ends with ``TEST PASSED`` or fails with ``$error``. The
 tests are listed below.
 
+Test         Sequence
+============ ============================================================================
+regs         Access in the first cycle after reset, reset values, ID and build words,
+             read-only writes, byte strobes, SLVERR on unmapped addresses, abort of a
+             free slot, INVALIDATE, a small triangle count
+triangle     Ordered and a < b < c triangle counts against the model and SciPy, and with
+             ``+TUPLES`` both listings against the model through a wrapping ring
+cycle4       Closed 4-walk count against the model and SciPy, listing with ``+TUPLES``
+lane_reuse   A vertex list spanning many lines reused by sibling bindings two depths
+             down, several survivors per depth-1 block, sorted and unsorted triangles
+             and 4-cliques in tuple and count form
+corner       Empty lists, relations with N = 0 and with E = 0, the path R(x,y), S(y,z)
+             with N_S < N_R, a relation over N = 2^32 with root keys up to 0xFFFFFFFF,
+             and 0xFFFFFFFF as the last key of adjacent lists, in both forms
+desc_fault   One descriptor for each fault code 1 to 15, two with several faults,
+             grouped, ordered and LIMIT descriptors, and a valid query behind them
+abort        Abort of a running count query, abort of a query stalled on its full ring,
+             abort of a free slot, then a new query
+list_order   An unsorted list, a duplicate within a line and across a line boundary,
+             decreasing offsets, an offset above E and upper offset bits, each ending
+             its own query while a slowly consumed tuple query keeps streaming
+mem_error    SLVERR on neighbor lines, DECERR on offset lines, SLVERR on one output ring
+             line, beside a healthy query
+ring_full    A tuple query whose ring is never consumed beside a count query, which must
+             complete, then the stalled query resumes, then a two-line ring consumed slowly
+multi        Two or four mixed queries at once with a two-record completion ring
+reset        Reset in mid-traffic twice, a read or a write in the first cycle after it,
+             reset values, then a new query
+limit        Tuple queries with a LIMIT, refused with fault LIMIT in this release
+ordered      Ordered listings, refused with fault FORM in this release
+balance      Measurement of the lane busy fraction, see section 6 (targets list)
+seek_rate    Measurement of line reads per cycle, see section 6
+merge        Two lists of 1,000 to 4,000 IDs under every root key, in count and tuple
+             form, which the lanes' merge engines stream. Fails when no burst of more
+             than one line is read
+============ ============================================================================
+=======
 ================== ============================================================================
 Test               Sequence
 ================== ============================================================================
@@ -224,6 +261,9 @@ grouped_hub        Grouped sorted triangles over root keys 0 and 1 of rmat_hub, 
 forms4             Tuples, a count, grouped counts and ordered tuples in four slots at once
 balance            Measurement of the lane busy fraction, see section 6 (targets list)
 seek_rate          Measurement of line reads per cycle, see section 6
+merge              Two lists of 1,000 to 4,000 IDs under every root key, in count and tuple
+                   form, which the lanes' merge engines stream. Fails when no burst of more
+                   than one line is read
 ================== ============================================================================
 
 The tests run on the builds below, small graphs on the large builds. The
@@ -237,7 +277,8 @@ lane1     Every test except balance, seek_rate, grouped_hub and forms4, and regs
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset, clique4, labels,
           grouped
 default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
-          labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4
+          labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4,
+          merge
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped
@@ -330,6 +371,29 @@ cycle, seek-bound, cold cache    joining an 8-key list with a 1,024-key list, la
 
 The seek measurement counts every line read, including descriptor, plan and
 offset lines, and cannot tell which read data was used.
+
+The streaming target is measured by a count query on the default build with
+``+LATENCY=160`` and ``+NO_BACKPRESSURE``. It has four root keys, and root key
+k opens two lists of 16,384 IDs that share about half their keys, so that the
+leaf depth is a two-atom merge on four lanes. The window is defined below.
+
+=============== ===============================================================
+Quantity        Definition
+=============== ===============================================================
+Start           The cycle of the first AR handshake, on any read port, whose
+                burst holds a line of one of the eight lists
+End             The cycle of the last R beat that carries a line of one of the
+                eight lists
+W               End minus start plus one, in cycles
+L               8,192, the lines of the eight lists, each counted once however
+                often it is read
+Use             L / (4 W), which must be at least 0.70 (W at most 2,926)
+=============== ===============================================================
+
+Every other read inside the window (descriptor, plan, offset and repeated list
+reads) takes port time but adds nothing to L. The test also fails when the
+count differs from the model or when fewer than four lanes report LANE_BUSY
+during the window.
 
 7 Datasheet gaps
 ================

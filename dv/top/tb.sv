@@ -1401,6 +1401,7 @@ module tb;
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();
       "line_carry": test_line_carry();
+      "merge":      test_merge();
       default:      run_sequence(test);
     endcase
 
