@@ -492,13 +492,15 @@ checks of the scoreboard have therefore not met the block yet.
 Once LIMIT was accepted in tuple form, the unordered limit test passed on
 lane1 and ctx4. The ordered half of it runs with ``+ORDERED`` and is listed
 as a known failure while ordered mode is refused. On the default build, with
-work split between lanes, the runs found two faults. The first is a false
-LIST_ORDER. A closed 4-walk listing of rmat_s6 alone (seed 333) ended after
-55 tuples with err_addr at neighbor position 192, the first ID of a line and
-the fourth of vertex 9's list (1, 2, 4, 7, and so on), which is strictly
-increasing. The label test, lane_reuse and ring_full end the same way. The
-second is a tuple query that stops short of its last line and never
-completes while other queries run. In the limit test, sorted triangles with a
-limit of 506 wrote 94 of 95 lines and a closed 4-walk listing wrote 12,472
-of 13,999, and in list_order the slowly consumed listing wrote 76 of 95
-lines. The two limit queries completed correctly when each ran alone.
+work split between lanes, it fails. Sorted triangles of rmat_s6 with a
+limit of 506, above the 505 in the result, submitted together with unsorted
+triangles with a limit of 1, wrote 92 of their 95 lines after the second
+query ended with LIMIT, and stayed running for 800,000 cycles. In the limit
+test the closed 4-walk listing wrote 12,896 of its 13,999 lines in the same
+way. Each of the two queries completed correctly when it ran alone, and with
+a count query or an aborted query beside it in place of the LIMIT query.
+
+An earlier state of the split design also ended queries on the default build
+with a false LIST_ORDER at the first ID of a line inside a sorted list (the
+label, lane_reuse, ring_full and list_order tests, and a closed 4-walk
+listing alone). Those tests pass on the present design.
