@@ -497,9 +497,9 @@ limit of 506, above the 505 in the result, submitted together with unsorted
 triangles with a limit of 1, wrote 92 of their 95 lines after the second
 query ended with LIMIT, and stayed running for 800,000 cycles. In the limit
 test the closed 4-walk listing wrote 12,896 of its 13,999 lines in the same
-way. In runs on an earlier state of the design the triangle query with a
-limit of 506 completed when it ran alone and when a count query ran beside
-it, and the 4-walk listing completed alone.
+way. The triangle query with a limit of 506 completed when it ran alone and
+when a count query ran beside it, and on an earlier state of the design the
+4-walk listing completed alone.
 
 An earlier state of the split design also ended queries on the default build
 with a false LIST_ORDER at the first ID of a line inside a sorted list (the

@@ -848,7 +848,8 @@ task automatic test_labels();
   top = store_relation(KEY_SPACE, 1'b1);
   setup_rings();
 
-  // triangle, labels at every depth: the root's covers N, b's ends early, c's runs past N
+  // Triangle labelled at every depth. The root's bitmap covers N, b's ends
+  // below N and c's runs past it.
   for (int form = 0; form < 2; form++) begin
     plan_triangle(edges, 1'b0);
     plan_label(0, label_bitmap(n, 60), n);
