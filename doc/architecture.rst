@@ -685,7 +685,8 @@ recipient runs a chunk that is not yet in the order list. With SIDE_REGISTER
 the registration travels apart from the donor's later results, and the model
 fails after 3,709 states. There a grouped query's donor splits its root key at
 depth 1 one position before it leaves the key, and its group report reaches
-tg_out before the group slot is registered.
+tg_out before the group slot is registered. The split_register tests run both
+shapes at the top level, a grouped and an ordered query over one hub key.
 
 10 Results and ordering
 =======================

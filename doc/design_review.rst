@@ -51,9 +51,12 @@ yet and what is needed.
        block, or all of them when they span less, or the resolved survivors
        of the current block as keys and mask. A block still being resolved is
        never handed over.
-     - Not covered yet, because splitting is not built. Needs a directed
-       split of a range inside one line and a random split storm with the
-       exactly-once check.
+     - top_lane2_split_clique_line and top_ctx4_split_clique_line list the
+       4-cliques of an 8-clique, whose lists each lie in one line, over root
+       key 0, and the split_storm tests on lane1, lane2, default and ctx4 run
+       the exactly-once check under constant splitting. The lane2 and default
+       storms are known failures, because a split query can end with
+       LIST_ORDER.
    * - 4
      - An ordered query runs on one lane of four contexts. Chunks that are
        not at the head fill the query's window share and hold every credit,
@@ -86,6 +89,8 @@ yet and what is needed.
        that finishes right after a split is not forced. The split protocol
        model (``make model``) holds the rule, and with the registration
        carried apart from the donor's later results it finds the case.
+       top_lane2_split_register and top_ctx4_split_register run that shape
+       (known failures until grouped and ordered forms are on main).
    * - 6
      - Query 0's ring is full and its contexts stall at their first result.
        tg_disp keeps handing it chunks until it holds all 256 contexts, and
@@ -121,10 +126,11 @@ yet and what is needed.
        frees the reserved context, and counts as finished. A pending split
        request is refused. Slots carry an epoch, and arrivals with an old
        epoch are dropped.
-     - Partly. top_lane1_abort and top_ctx4_abort abort running queries and
-       start a new query in the freed slot, and the dispatcher tests withdraw
-       items at a kill and reuse slots. The split part is not covered,
-       because splitting is not built.
+     - top_lane1_abort and top_ctx4_abort abort running queries and start a
+       new query in the freed slot, top_ctx4_split_abort aborts a query while
+       its contexts split and then runs a listing in the freed slot, and the
+       dispatcher tests withdraw items at a kill and reuse slots. The split
+       protocol model kills a query at every point of a split.
    * - 9
      - In the seek-bound budget, 16 MSHRs per bank under binomial load leave
        about 25 contexts on retry, so one miss per context gives about 1.31
@@ -134,10 +140,9 @@ yet and what is needed.
        loop overhead beyond memory latency is at most 16 cycles. The test
        states its latency and backpressure and counts only reads whose data
        was used.
-     - Partly. top_default_seek_rate prints the read rate, 1.00 line reads
-       per cycle, which misses the target. It counts every line read,
-       including descriptor, plan and offset lines, and it does not fail
-       below the target.
+     - Partly. top_default_target_seek_rate measures 0.97 line reads per
+       cycle and fails below the target, so it is a known failure. It counts
+       every line read, including descriptor, plan and offset lines.
    * - 10
      - In tuple form the streaming target cannot be met, because each match
        makes an 8-byte tuple and a packer of four tuples per cycle limits the
@@ -207,7 +212,10 @@ the case stands in the test plan for that feature.
      - The work item is released to the recipient only after tg_out has
        acknowledged the split's registration. A registration needs no result
        credit.
-     - Not covered yet, because splitting is not built.
+     - The split protocol model holds the rule, and with the hand-over sent
+       before reg_ack it finds the case. top_lane2_split_register and
+       top_ctx4_split_register run the shape with an ordered listing of one
+       root key (known failures until ordered mode is on main).
    * - B
      - A query that already holds every context fills its ring and blocks
        every other query from starting.
@@ -223,7 +231,10 @@ the case stands in the test plan for that feature.
      - Each iterator keeps its last key in its frame. A recipient that starts
        beyond a list's begin first reads the ID just before its start and
        checks the order across the boundary.
-     - Not covered yet, because splitting is not built.
+     - top_default_split_boundary_dup: lists with a duplicate on both sides
+       of the line boundary that a split of the first block hands over at,
+       ending with LIST_ORDER while a tuple query keeps streaming. The
+       boundary is hit only when a donor splits from its first block.
    * - D
      - An abort of a query whose output ring is full never completes,
        because its contexts and packer wait for ring space that the host will

@@ -224,6 +224,24 @@ grouped_hub        Grouped sorted triangles over root keys 0 and 1 of rmat_hub, 
 forms4             Tuples, a count, grouped counts and ordered tuples in four slots at once
 balance            Measurement of the lane busy fraction, see section 6 (targets list)
 seek_rate          Measurement of line reads per cycle, see section 6
+split_storm        Sorted triangles and 4-cliques over root key 0, triangles over keys 0 to 3
+                   and over the whole range, in tuple and count form, so that idle contexts
+                   split the busy ones throughout. The tuple queries pass the exactly-once
+                   check and the whole-range counts are also checked against SciPy
+split_abort        A 4-clique count over keys 0 and 1 aborted while its contexts split, then
+                   a triangle listing in the freed slot
+split_last_key     One root key whose 39 triangles form a chain, in both forms, so that split
+                   requests meet the busy context on its last key at each depth
+split_clique_line  4-cliques of an 8-clique, whose lists each lie in one line, over root key 0
+                   in both forms and over the whole range
+split_boundary_dup Lists of 32 IDs with a duplicate at positions 15 and 16, the boundary that
+                   a split of a donor in the first block hands over at, over 64 root keys
+                   and over one, each ending with LIST_ORDER while a slowly consumed tuple
+                   query keeps streaming
+split_register     A hub joined to 300 vertices, over root key 0: grouped triangles, ordered
+                   and unordered, an ordered listing, and ordered grouped 4-cliques over keys
+                   0 and 1, so that donors leave a shared key right after their splits
+target_*           The measured targets of section 6, failing when a figure is missed
 ================== ============================================================================
 
 The tests run on the builds below, small graphs on the large builds. The
@@ -232,14 +250,17 @@ The tests run on the builds below, small graphs on the large builds. The
 ========= ==================================================================================
 Build     Tests
 ========= ==================================================================================
-lane1     Every test except balance, seek_rate, grouped_hub and forms4, and regs with
-          ``+STRICT_RESET``
+lane1     Every test above balance except grouped_hub and forms4, regs with
+          ``+STRICT_RESET``, split_storm and target_seek_cost
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset, clique4, labels,
-          grouped
-default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
-          labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4
+          grouped, split_storm, split_last_key, split_clique_line, split_register
+default   regs, triangle, lane_reuse, multi, list_order, ring_full, clique4,
+          labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4,
+          split_storm, split_last_key, split_boundary_dup, target_seek_rate,
+          target_stream, and target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
-          ordered_ring_full, grouped, limit
+          ordered_ring_full, grouped, limit, split_storm, split_abort, split_clique_line,
+          split_register
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped
 ========= ==================================================================================
 
@@ -256,41 +277,26 @@ Finding Top-level test
 1       lane_reuse on every build, the sorted triangle and 4-clique cases, against the
         model, and triangle against SciPy
 2       lane_reuse and triangle ``+TUPLES``, exact multiset check, BLOCK_IDS 16 and 4
-3       Not covered, because range splitting is not built. The multi-lane triangle,
-        cycle4 and clique4 runs check exactly-once delivery across root chunks only
+3       split_clique_line on lane2 and ctx4, and split_storm on lane1, lane2, default
+        and ctx4 with the exactly-once check
 4       top_ctx4_ordered: ordered tuples and groups on ctx4 with small rings, slow
         hosts and a 4,000,000-cycle watchdog, and top_ctx4_ordered_ring_full. Both
         are known failures until ordered mode is on main
-5       Partly. top_default_grouped_hub shares the hub key's group between split work
-        in grouped and ordered grouped form, and top_default_forms4 runs ordered and
-        grouped queries beside others. Neither forces a donor to finish right after
-        a split, and both are known failures until the features are on main
+5       Partly. split_register on lane2 and ctx4 (known failures until grouped and
+        ordered forms are on main) makes donors leave a shared key right after their
+        splits, top_default_grouped_hub shares the hub key's group between split work,
+        and top_default_forms4 runs ordered and grouped queries beside others. None
+        can force the order of a registration and a report at the ports
 6       ring_full on lane1, default and ctx4, and ordered_ring_full (known failure
         until ordered mode is on main)
 7       corner: the path query with N_S < N_R and both kinds of empty relation
-8       abort on ctx4 (LANES 1, CTX_PER_LANE 4), then a new query in the freed slot
-9       seek_rate on default, measured and reported
-10      Not measured at the top level (streaming target, count form)
-12      balance on default, measured from doorbell to completion record
-13      Not measured at the top level
+8       abort and split_abort on ctx4 (LANES 1, CTX_PER_LANE 4), each followed by a
+        new query in the freed slot
+9       target_seek_rate on default, against the target
+10      target_stream on default, count form, against the target
+12      target_balance on default, measured from doorbell to completion record
+13      target_seek_cost on lane1, against the bound of section 6
 ======= ================================================================================
-
-The cases below belong to features that are not built. They stand in the
-plan as the tests that those features must pass before they are enabled.
-
-================================ ==============================================================
-Case                             Planned test
-================================ ==============================================================
-Split registration race          A recipient with little work in another lane reports before
-                                 the donor's registration, in grouped and ordered form; the
-                                 group total and the tuple order must match the model
-Disorder at a split boundary     A duplicate key on both sides of a line boundary that a split
-                                 rounds to; the query must end with LIST_ORDER
-Split of a sub-line range        A directed 4-clique split inside one line (finding 3), and a
-                                 random split storm with the exactly-once check
-Abort in a split storm           LANES 1, CTX_PER_LANE 4, abort while split items are queued,
-                                 then a new query in the same slot (finding 8)
-================================ ==============================================================
 
 5 Cover points
 ==============
@@ -310,24 +316,37 @@ c_partial_strobe     An output line written with a partial strobe
 6 Measured targets
 ==================
 
-The two measurements below are printed with the prefix ``measure:`` and do not
-fail the suite. The targets are the requirements' figures.
+The targets are the requirements' figures. Each target test prints its
+measurement with the prefix ``measure:`` and fails when the figure is missed,
+and while it is missed it is listed as a known failure. The measurements are
+given below.
 
 ================================ ============================================================
 Target                           Measurement
 ================================ ============================================================
-All eight lanes busy at least    balance on the default build: a < b < c triangle count on
-85% of the run                   rmat_hub. Each lane's LANE_BUSY increase over the cycles
-                                 from the doorbell write to the completion record's write,
-                                 printed per lane with the mean and the lowest
-At least 1.2 line reads per      seek_rate on the default build: 1,024 root keys, each
-cycle, seek-bound, cold cache    joining an 8-key list with a 1,024-key list, latency 120 to
-                                 200 cycles and default backpressure. R beats over the cycles
-                                 from the first AR to the last R beat
+All eight lanes busy at least    target_balance on the default build: a < b < c triangle
+85% of the run                   listing on rmat_hub in tuple form, against the model and
+                                 SciPy. Each lane's LANE_BUSY increase over the cycles from
+                                 the doorbell write to the completion record's write
+At least 1.2 line reads per      target_seek_rate on the default build: up to 1,024 root
+cycle, seek-bound, cold cache    keys, each joining an 8-key list with a 1,024-key list,
+                                 latency 120 to 200 cycles and default backpressure. R beats
+                                 over the cycles from the first AR to the last R beat
+A seek across g IDs costs at     target_seek_cost on lane1: one root key joins A = {1, 1+g}
+most 2*max(0, ceil(log2(g/16)))  with B = {0, ..., g+16} for g from 16 to 20,000, each on
++2 line reads                    lines never read before. The cost is the R beats of that
+                                 query less those of the same query with A = {1}
+At least 70% of the four ports'  target_stream on the default build: four root keys, each
+read bandwidth when streaming    joining two 16,384-ID lists (every second and every fourth
+                                 ID), count form, latency 160 cycles and no backpressure.
+                                 R beats of all four ports over four times the cycles from
+                                 the first AR to the last R beat
 ================================ ============================================================
 
-The seek measurement counts every line read, including descriptor, plan and
-offset lines, and cannot tell which read data was used.
+The seek-rate and streaming measurements count every line read, including
+descriptor, plan and offset lines, and cannot tell which read data was used.
+The balance and seek_rate tests of the targets list print the older
+count-form measurements and fail only on wrong results.
 
 7 Datasheet gaps
 ================
@@ -395,8 +414,12 @@ the measured targets.
 ============================== ============== =============================================
 Target                         Requirement    Measured
 ============================== ============== =============================================
-Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308)
+Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308),
+                                              0.97 (target_seek_rate, seed 614)
 Lane busy fraction, triangles  at least 0.85  0.33 mean, 0.09 lowest, lane 0 at 1.00 (balance)
+Line reads of a seek across g  at most the    g/16, 16 at g = 256 against 10 and 1,250 at
+IDs, top level                 bound          g = 20,000 against 24 (target_seek_cost, lane1)
+Read bandwidth, streaming      at least 0.70  0.005 (target_stream, default build, seed 615)
 ============================== ============== =============================================
 
 The balance run took 4,886,436 cycles from doorbell to completion record and

@@ -1363,6 +1363,7 @@ module tb;
   endfunction
 
   `include "tg_tb_tests.svh"
+  `include "tg_tb_split_tests.svh"
   `include "tg_tb_chk_tests.svh"
 
   // ==========================================================================
@@ -1401,7 +1402,9 @@ module tb;
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();
       "line_disorder": test_line_disorder();
-      default:      run_sequence(test);
+      default:
+        if (split_test(test)) run_split_test(test);
+        else run_sequence(test);
     endcase
 
     repeat (20) @(posedge clk);

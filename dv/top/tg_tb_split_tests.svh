@@ -1,0 +1,365 @@
+// ============================================================================
+// tg_tb_split_tests.svh : range split sequences and measured targets
+// ============================================================================
+
+// ==========================================================================
+// Helpers
+// ==========================================================================
+// Sorted triangles over a short root range, so that every other context is
+// idle once the range is handed out and asks for a split.
+function automatic int split_query(tb_rel_t edges, int form, int nvars, longint root_lo,
+                                   longint root_hi, bit ordered = 0, int ring_log2 = 8);
+  if (nvars == 4) plan_clique4(edges);
+  else plan_triangle(edges, 1'b1);
+  return query_new(form, nvars, 1, .ordered(ordered), .ring_log2(ring_log2), .root_lo(root_lo),
+                   .root_hi(root_hi));
+endfunction
+
+// Print where a split query's list error was reported, from its completion
+// record, as an index into the relation's neighbor array.
+function automatic void show_error_address(int index, tb_rel_t rel);
+  for (int p = 0; p < (1 << cmpl_log2); p++) begin
+    longint rec = cmpl_base + 64 * p;
+    if (16'(tg_mem_read32(rec)) == queries[index].tag && queries[index].status == ST_LIST_ORDER)
+      $display("query %0d: LIST_ORDER at 0x%0h, neighbor index %0d", index,
+               tg_mem_read64(rec + 'h20), (tg_mem_read64(rec + 'h20) - rel.nbr_base) / 4);
+  end
+endfunction
+
+function automatic longint seek_bound(longint gap);
+  int steps = 0;
+  while ((longint'(16) << steps) < gap) steps++;
+  return 2 * steps + 2;
+endfunction
+
+// ==========================================================================
+// Split storms
+// ==========================================================================
+// Tuples and counts of one root key, of four root keys and of the whole
+// range, every query against the reference model. The tuple queries also go
+// through the exactly-once check, and their count must equal the tuples
+// written.
+task automatic test_split_storm();
+  tb_rel_t edges = load_graph(case_name);
+  int      ids   [$];
+  int      whole [2];
+  int      single, lanes_used = 0;
+  longint  busy_start[LANES];
+  longint  busy;
+  setup_rings();
+
+  // root key 0 alone reaches a second lane only through a split
+  for (int l = 0; l < LANES; l++) reg_read64(REG_LANE_BUSY + 12'(8 * l), busy_start[l]);
+  single = split_query(edges, 1, 4, 0, 1);
+  run_one(single, 8 * budget_base);
+  for (int l = 0; l < LANES; l++) begin
+    reg_read64(REG_LANE_BUSY + 12'(8 * l), busy);
+    if (busy > busy_start[l]) lanes_used++;
+  end
+  $display("split storm: root key 0 kept %0d of %0d lanes busy", lanes_used, LANES);
+  if (LANES > 1 && lanes_used < 2)
+    fail($sformatf("root key 0 ran on %0d lane, so no split reached another lane", lanes_used));
+
+  for (int form = 0; form < 2; form++) begin
+    ids.delete();
+    ids.push_back(split_query(edges, form, 3, 0, 1));
+    ids.push_back(split_query(edges, form, 4, 0, 1));
+    ids.push_back(split_query(edges, form, 3, 0, 4));
+    whole[form] = split_query(edges, form, 3, 0, edges.n);
+    ids.push_back(whole[form]);
+    run_queries(ids, 8 * budget_base);
+    foreach (ids[i]) show_error_address(ids[i], edges);
+    check_scipy(whole[form], "triangles_sorted");
+  end
+endtask
+
+// A count storm aborted while its contexts split, then a tuple storm in the
+// freed slot, which must see none of the old query.
+task automatic test_split_abort();
+  tb_rel_t edges = load_graph(case_name);
+  int      storm, after;
+  setup_rings();
+
+  storm                        = split_query(edges, 1, 4, 0, 2);
+  queries[storm].expect_status = ST_ABORTED;
+  queries[storm].allow_ok      = 1;
+  pending.push_back(storm);
+  wait_slot(storm);
+  repeat ($urandom_range(4000, 1500)) @(posedge clk);
+  if (queries[storm].slot >= 0 && !queries[storm].done)
+    reg_write(slot_reg(queries[storm].slot, SLOT_ABORT), 32'h1);
+  else fail("storm query ended before it could be aborted");
+  host_until_done();
+
+  after = split_query(edges, 0, 3, 0, 2);
+  run_one(after, 8 * budget_base);
+  if (queries[after].slot != queries[storm].slot)
+    $display("note: new query took slot %0d, aborted one had %0d", queries[after].slot,
+             queries[storm].slot);
+endtask
+
+// ==========================================================================
+// Directed split cases
+// ==========================================================================
+// Vertex 0 reaches 1 to 40 and every v to v + 1, so one root key holds a
+// chain of 39 triangles. Idle contexts keep asking while the only busy
+// context walks its last keys at each depth, where it must refuse.
+task automatic test_split_last_key();
+  tb_rel_t edges;
+  int      ids   [$];
+  for (int v = 1; v <= 40; v++) stage_undirected(0, v);
+  for (int v = 1; v < 40; v++) stage_undirected(v, v + 1);
+  edges = store_relation(41, 1'b1);
+  setup_rings();
+
+  void'(split_query(edges, 0, 3, 0, 1));
+  void'(split_query(edges, 1, 3, 0, 1));
+  void'(split_query(edges, 0, 3, 39, 41));
+  void'(ids_of(0, 2, ids));
+  run_queries(ids, 2 * budget_base);
+  if (tg_ref_count(queries[1].handle) != 39)
+    fail($sformatf("last key case: the model counts %0d triangles, not 39",
+                   tg_ref_count(queries[1].handle)));
+endtask
+
+// An 8-clique on vertices 0 to 7, so every list of the 4-clique query lies in
+// one line and a split at depth 2 or 3 falls inside a resolved block.
+task automatic test_split_clique_line();
+  tb_rel_t edges;
+  int      ids   [$];
+  for (int u = 0; u < 8; u++) for (int v = u + 1; v < 8; v++) stage_undirected(u, v);
+  edges = store_relation(8, 1'b1);
+  setup_rings();
+
+  void'(split_query(edges, 0, 4, 0, 1));
+  void'(split_query(edges, 1, 4, 0, 1));
+  void'(split_query(edges, 0, 4, 0, 8));
+  void'(ids_of(0, 2, ids));
+  run_queries(ids, 2 * budget_base);
+  if (tg_ref_count(queries[1].handle) != 35)
+    fail($sformatf("clique line case: the model counts %0d 4-cliques, not 35",
+                   tg_ref_count(queries[1].handle)));
+endtask
+
+// Every list holds 32 IDs, two lines, with its duplicate at positions 15 and
+// 16. A donor in the first block hands over the whole second line, so the
+// split boundary falls between the two copies. The query must end with
+// LIST_ORDER while a tuple query keeps streaming.
+task automatic test_split_boundary_dup();
+  tb_rel_t edges = load_graph(case_name);
+  tb_rel_t dup;
+  int      ids   [$];
+  int      streaming, bad;
+  int      sources = LANES * CTX_PER_LANE;
+  if (sources > 64) sources = 64;
+  setup_rings();
+
+  streaming = split_query(edges, 0, 3, 0, edges.n, .ring_log2(4));
+  queries[streaming].consume = CONSUME_SLOW;
+
+  for (int s = 0; s < sources; s++) begin
+    for (int i = 1; i <= 15; i++) tg_rel_edge(s, i);
+    tg_rel_edge(s, 20);
+    tg_rel_edge(s, 20);
+    for (int i = 21; i <= 35; i++) tg_rel_edge(s, i);
+  end
+  dup = store_relation(sources, 1'b0);
+  plan_clear();
+  plan_rel[0] = dup;
+  plan_atom(1, 0, 0);
+  bad = query_new(1, 2, 1);
+  plan_clear();
+  plan_rel[0] = dup;
+  plan_atom(1, 0, 0);
+  void'(query_new(0, 2, 1, .root_lo(0), .root_hi(1)));
+
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 4 * budget_base);
+  for (int i = bad; i < query_count; i++)
+    if (tg_ref_status(queries[i].handle) != ST_LIST_ORDER)
+      fail($sformatf("query %0d: the model gives status %0d, not LIST_ORDER", i,
+                     tg_ref_status(queries[i].handle)));
+endtask
+
+// A hub joined to 300 vertices with a chain among them, over root key 0
+// only. Grouped queries share the hub key between every split, and each
+// donor leaves the key soon after its split, so its group report follows
+// the registration closely. The ordered listing needs the split chunk in
+// the order list before the recipient's first block.
+task automatic test_split_register();
+  tb_rel_t edges;
+  int      ids   [$];
+  for (int v = 1; v <= 300; v++) stage_undirected(0, v);
+  for (int v = 1; v < 300; v++) stage_undirected(v, v + 1);
+  for (int v = 1; v < 298; v += 3) stage_undirected(v, v + 2);
+  edges = store_relation(301, 1'b1);
+  setup_rings();
+
+  void'(split_query(edges, 2, 3, 0, 1, .ring_log2(2)));
+  void'(split_query(edges, 2, 3, 0, 1, .ordered(1), .ring_log2(2)));
+  void'(split_query(edges, 0, 3, 0, 1, .ordered(1), .ring_log2(3)));
+  void'(split_query(edges, 2, 4, 0, 2, .ordered(1), .ring_log2(2)));
+  void'(ids_of(0, 3, ids));
+  run_queries(ids, 4 * budget_base);
+endtask
+
+// ==========================================================================
+// Measured targets
+// ==========================================================================
+// Triangle listing on rmat_hub: every lane busy at least 85% of the run,
+// from the doorbell to the completion record.
+task automatic test_target_balance();
+  tb_rel_t edges = load_graph(case_name);
+  longint  busy_start[LANES];
+  longint  after_busy;
+  longint  run_cycles;
+  real     fraction;
+  int      q;
+  setup_rings();
+
+  for (int l = 0; l < LANES; l++) reg_read64(REG_LANE_BUSY + 12'(8 * l), busy_start[l]);
+  plan_triangle(edges, 1'b1);
+  q = query_new(0, 3, 1, .ring_log2(12));
+  run_one(q, 200_000_000);
+  check_scipy(q, "triangles_sorted");
+
+  run_cycles = queries[q].record_cycle - queries[q].doorbell_cycle;
+  for (int l = 0; l < LANES; l++) begin
+    reg_read64(REG_LANE_BUSY + 12'(8 * l), after_busy);
+    fraction = real'(after_busy - busy_start[l]) / real'(run_cycles);
+    $display("measure: lane %0d busy %0d of %0d cycles, %.3f, target at least 0.85", l,
+             after_busy - busy_start[l], run_cycles, fraction);
+    if (fraction < 0.85) fail($sformatf("lane %0d busy %.3f of the run, below 0.85", l, fraction));
+  end
+endtask
+
+// Each root key joins a short list with one sixteen times longer on a cold
+// cache, as seek_rate does. R beats over the cycles from the first AR to the
+// last R beat must reach 1.2 per cycle.
+task automatic test_target_seek_rate();
+  tb_rel_t shorts, longs;
+  int      keys = 8 * LANES * CTX_PER_LANE;
+  int      q;
+  longint  window;
+  real     rate;
+  if (keys > 1024) keys = 1024;
+  for (int k = 0; k < keys; k++)
+    for (int i = 0; i < 8; i++) tg_rel_edge(k, 3 * (i * 128 + $urandom_range(127)));
+  shorts = store_relation(keys, 1'b1);
+  for (int k = 0; k < keys; k++) for (int i = 0; i < 1024; i++) tg_rel_edge(k, 3 * i);
+  longs = store_relation(keys, 1'b1);
+  setup_rings();
+
+  plan_clear();
+  plan_rel[0] = shorts;
+  plan_rel[1] = longs;
+  plan_atom(1, 0, 0);
+  plan_atom(1, 1, 0);
+  q = query_new(1, 2, 2);
+  mem.clear_stats();
+  run_one(q, 20_000_000);
+  window = mem.last_beat_cycle - mem.first_ar_cycle;
+  rate   = real'(mem.beats_total) / real'(window);
+  $display("measure: %0d line reads in %0d cycles, %.3f per cycle, target at least 1.2",
+           mem.beats_total, window, rate);
+  if (rate < 1.2) fail($sformatf("seek-bound rate %.3f line reads per cycle, below 1.2", rate));
+endtask
+
+// One root key joins A = {1, 1 + g} with B = {0, 1, ..., 1 + g + 15}, each
+// on fresh lines. The seek of B from 1 to 1 + g crosses a gap of g IDs. Its
+// cost is the line reads of the query less those of the same query with
+// A = {1}, both counted from the read port beats.
+task automatic test_target_seek_cost();
+  longint gaps[$] = '{16, 40, 100, 256, 1000, 4096, 20000};
+  longint reads[2];
+  longint cost;
+  setup_rings();
+
+  foreach (gaps[i]) begin
+    for (int with_seek = 0; with_seek < 2; with_seek++) begin
+      tb_rel_t a, b;
+      int      q;
+      tg_rel_edge(0, 1);
+      if (with_seek) tg_rel_edge(0, 32'(1 + gaps[i]));
+      a = store_relation(1, 1'b1);
+      for (longint k = 0; k <= 1 + gaps[i] + 15; k++) tg_rel_edge(0, 32'(k));
+      b = store_relation(1, 1'b1);
+      plan_clear();
+      plan_rel[0] = a;
+      plan_rel[1] = b;
+      plan_atom(1, 0, 0);
+      plan_atom(1, 1, 0);
+      q = query_new(1, 2, 2);
+      mem.clear_stats();
+      run_one(q, 2_000_000);
+      reads[with_seek] = mem.beats_total;
+      if (queries[q].count != 1 + with_seek)
+        fail($sformatf("seek case gap %0d: count %0d", gaps[i], queries[q].count));
+    end
+    cost = reads[1] - reads[0];
+    $display("measure: seek across %0d IDs, %0d line reads, bound %0d", gaps[i], cost,
+             seek_bound(gaps[i]));
+    if (cost > seek_bound(gaps[i]))
+      fail($sformatf("seek across %0d IDs took %0d line reads, bound %0d", gaps[i], cost,
+                     seek_bound(gaps[i])));
+  end
+endtask
+
+// Four root keys, each joining two 16,384-ID lists that share every other
+// ID, at 160 cycles of latency without backpressure. R beats over four
+// ports and the cycles from the first AR to the last R beat must reach 70%.
+task automatic test_target_stream();
+  tb_rel_t a, b;
+  int      q;
+  longint  window;
+  real     used;
+  for (int k = 0; k < 4; k++) for (int i = 0; i < 16384; i++) tg_rel_edge(k, 2 * i);
+  a = store_relation(4, 1'b1);
+  for (int k = 0; k < 4; k++) for (int i = 0; i < 16384; i++) tg_rel_edge(k, 4 * i);
+  b = store_relation(4, 1'b1);
+  setup_rings();
+
+  plan_clear();
+  plan_rel[0] = a;
+  plan_rel[1] = b;
+  plan_atom(1, 0, 0);
+  plan_atom(1, 1, 0);
+  q = query_new(1, 2, 2);
+  mem.clear_stats();
+  run_one(q, 5_000_000);
+  if (queries[q].count != 4 * 8192) fail($sformatf("stream case: count %0d", queries[q].count));
+  window = mem.last_beat_cycle - mem.first_ar_cycle;
+  used   = real'(mem.beats_total) / real'(4 * window);
+  $display("measure: %0d line reads in %0d cycles on 4 ports, %.3f of the bandwidth, target 0.70",
+           mem.beats_total, window, used);
+  if (used < 0.70) fail($sformatf("streaming uses %.3f of the read bandwidth, below 0.70", used));
+endtask
+
+// ==========================================================================
+// Dispatch
+// ==========================================================================
+function automatic bit split_test(string test);
+  case (test)
+    "split_storm", "split_abort", "split_last_key", "split_clique_line", "split_boundary_dup",
+        "split_register", "target_balance", "target_seek_rate", "target_seek_cost",
+        "target_stream":
+    return 1;
+    default: return 0;
+  endcase
+endfunction
+
+task automatic run_split_test(string test);
+  case (test)
+    "split_storm":        test_split_storm();
+    "split_abort":        test_split_abort();
+    "split_last_key":     test_split_last_key();
+    "split_clique_line":  test_split_clique_line();
+    "split_boundary_dup": test_split_boundary_dup();
+    "split_register":     test_split_register();
+    "target_balance":     test_target_balance();
+    "target_seek_rate":   test_target_seek_rate();
+    "target_seek_cost":   test_target_seek_cost();
+    "target_stream":      test_target_stream();
+    default:              fail($sformatf("unknown split test %s", test));
+  endcase
+endtask
