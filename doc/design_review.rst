@@ -140,8 +140,8 @@ yet and what is needed.
        loop overhead beyond memory latency is at most 16 cycles. The test
        states its latency and backpressure and counts only reads whose data
        was used.
-     - Partly. top_default_target_seek_rate measures 0.97 line reads per
-       cycle and fails below the target, so it is a known failure. It counts
+     - Partly. top_default_seek_rate measures the read rate, which misses
+       the target, and fails below it, so it is a known failure. It counts
        every line read, including descriptor, plan and offset lines.
    * - 10
      - In tuple form the streaming target cannot be met, because each match

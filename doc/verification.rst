@@ -168,6 +168,43 @@ Each test runs from a random start state of the block, with assertions on and
 on a fixed seed, and ends with ``TEST PASSED`` or fails with ``$error``. The
 tests are listed below.
 
+Test         Sequence
+============ ============================================================================
+regs         Access in the first cycle after reset, reset values, ID and build words,
+             read-only writes, byte strobes, SLVERR on unmapped addresses, abort of a
+             free slot, INVALIDATE, a small triangle count
+triangle     Ordered and a < b < c triangle counts against the model and SciPy, and with
+             ``+TUPLES`` both listings against the model through a wrapping ring
+cycle4       Closed 4-walk count against the model and SciPy, listing with ``+TUPLES``
+lane_reuse   A vertex list spanning many lines reused by sibling bindings two depths
+             down, several survivors per depth-1 block, sorted and unsorted triangles
+             and 4-cliques in tuple and count form
+corner       Empty lists, relations with N = 0 and with E = 0, the path R(x,y), S(y,z)
+             with N_S < N_R, a relation over N = 2^32 with root keys up to 0xFFFFFFFF,
+             and 0xFFFFFFFF as the last key of adjacent lists, in both forms
+desc_fault   One descriptor for each fault code 1 to 15, two with several faults,
+             grouped, ordered and LIMIT descriptors, and a valid query behind them
+abort        Abort of a running count query, abort of a query stalled on its full ring,
+             abort of a free slot, then a new query
+list_order   An unsorted list, a duplicate within a line and across a line boundary,
+             decreasing offsets, an offset above E and upper offset bits, each ending
+             its own query while a slowly consumed tuple query keeps streaming
+mem_error    SLVERR on neighbor lines, DECERR on offset lines, SLVERR on one output ring
+             line, beside a healthy query
+ring_full    A tuple query whose ring is never consumed beside a count query, which must
+             complete, then the stalled query resumes, then a two-line ring consumed slowly
+multi        Two or four mixed queries at once with a two-record completion ring
+reset        Reset in mid-traffic twice, a read or a write in the first cycle after it,
+             reset values, then a new query
+limit        Tuple queries with a LIMIT, refused with fault LIMIT in this release
+ordered      Ordered listings, refused with fault FORM in this release
+balance      Measurement of the lane busy fraction, see section 6 (targets list)
+seek_rate    Measurement of line reads per cycle, see section 6
+merge        Two lists of 1,000 to 4,000 IDs under every root key, in count and tuple
+             form, which the lanes' merge engines stream. Fails when no burst of more
+             than one line is read
+============ ============================================================================
+=======
 ================== ============================================================================
 Test               Sequence
 ================== ============================================================================
@@ -224,6 +261,9 @@ grouped_hub        Grouped sorted triangles over root keys 0 and 1 of rmat_hub, 
 forms4             Tuples, a count, grouped counts and ordered tuples in four slots at once
 balance            Measurement of the lane busy fraction, see section 6 (targets list)
 seek_rate          Measurement of line reads per cycle, see section 6
+merge              Two lists of 1,000 to 4,000 IDs under every root key, in count and tuple
+                   form, which the lanes' merge engines stream. Fails when no burst of more
+                   than one line is read
 split_storm        Sorted triangles and 4-cliques over root key 0, triangles over keys 0 to 3
                    and over the whole range, in tuple and count form, so that idle contexts
                    split the busy ones throughout. The tuple queries pass the exactly-once
@@ -254,10 +294,10 @@ lane1     Every test above balance except grouped_hub and forms4, regs with
           ``+STRICT_RESET``, split_storm and target_seek_cost
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset, clique4, labels,
           grouped, split_storm, split_last_key, split_clique_line, split_register
-default   regs, triangle, lane_reuse, multi, list_order, ring_full, clique4,
+default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
           labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4,
-          split_storm, split_last_key, split_boundary_dup, target_seek_rate,
-          target_stream, and target_balance in the targets list
+          merge, split_storm, split_last_key, split_boundary_dup, target_stream, and
+          target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm, split_abort, split_clique_line,
           split_register
@@ -292,7 +332,7 @@ Finding Top-level test
 7       corner: the path query with N_S < N_R and both kinds of empty relation
 8       abort and split_abort on ctx4 (LANES 1, CTX_PER_LANE 4), each followed by a
         new query in the freed slot
-9       target_seek_rate on default, against the target
+9       seek_rate on default, against the target
 10      target_stream on default, count form, against the target
 12      target_balance on default, measured from doorbell to completion record
 13      target_seek_cost on lane1, against the bound of section 6
@@ -318,8 +358,9 @@ c_partial_strobe     An output line written with a partial strobe
 
 The targets are the requirements' figures. Each target test prints its
 measurement with the prefix ``measure:`` and fails when the figure is missed,
-and while it is missed it is listed as a known failure. The measurements are
-given below.
+and while it is missed it is listed as a known failure. balance, the older
+count-form measurement of the targets list, does not fail the suite. The
+measurements are given below.
 
 ================================ ============================================================
 Target                           Measurement
@@ -328,25 +369,44 @@ All eight lanes busy at least    target_balance on the default build: a < b < c 
 85% of the run                   listing on rmat_hub in tuple form, against the model and
                                  SciPy. Each lane's LANE_BUSY increase over the cycles from
                                  the doorbell write to the completion record's write
-At least 1.2 line reads per      target_seek_rate on the default build: up to 1,024 root
+At least 1.2 line reads per      seek_rate on the default build: up to 1,024 root
 cycle, seek-bound, cold cache    keys, each joining an 8-key list with a 1,024-key list,
                                  latency 120 to 200 cycles and default backpressure. R beats
                                  over the cycles from the first AR to the last R beat
 A seek across g IDs costs at     target_seek_cost on lane1: one root key joins A = {1, 1+g}
 most 2*max(0, ceil(log2(g/16)))  with B = {0, ..., g+16} for g from 16 to 20,000, each on
-+2 line reads                    lines never read before. The cost is the R beats of that
-                                 query less those of the same query with A = {1}
-At least 70% of the four ports'  target_stream on the default build: four root keys, each
-read bandwidth when streaming    joining two 16,384-ID lists (every second and every fourth
-                                 ID), count form, latency 160 cycles and no backpressure.
-                                 R beats of all four ports over four times the cycles from
-                                 the first AR to the last R beat
++2 line reads                    lines never read before. The cost is the number of R beats
+                                 at the read ports that carry a line of B, less the same
+                                 number for the query with A = {1}
+At least 70% of the four ports'  target_stream on the default build, with the lists and the
+read bandwidth when streaming    window defined below (every second and every fourth ID)
 ================================ ============================================================
 
-The seek-rate and streaming measurements count every line read, including
-descriptor, plan and offset lines, and cannot tell which read data was used.
-The balance and seek_rate tests of the targets list print the older
-count-form measurements and fail only on wrong results.
+The seek-rate measurement counts every line read, including descriptor, plan
+and offset lines, and cannot tell which read data was used.
+
+The streaming target is measured by a count query on the default build with
+``+LATENCY=160`` and ``+NO_BACKPRESSURE``. It has four root keys, and root key
+k opens two lists of 16,384 IDs that share about half their keys, so that the
+leaf depth is a two-atom merge on four lanes. The window is defined below.
+
+=============== ===============================================================
+Quantity        Definition
+=============== ===============================================================
+Start           The cycle of the first AR handshake, on any read port, whose
+                burst holds a line of one of the eight lists
+End             The cycle of the last R beat that carries a line of one of the
+                eight lists
+W               End minus start plus one, in cycles
+L               8,192, the lines of the eight lists, each counted once however
+                often it is read
+Use             L / (4 W), which must be at least 0.70 (W at most 2,926)
+=============== ===============================================================
+
+Every other read inside the window (descriptor, plan, offset and repeated list
+reads) takes port time but adds nothing to L. The test also fails when the
+count differs from the model or when fewer than four lanes report LANE_BUSY
+during the window.
 
 7 Datasheet gaps
 ================
@@ -414,8 +474,7 @@ the measured targets.
 ============================== ============== =============================================
 Target                         Requirement    Measured
 ============================== ============== =============================================
-Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308),
-                                              0.97 (target_seek_rate, seed 614)
+Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308)
 Lane busy fraction, triangles  at least 0.85  0.33 mean, 0.09 lowest, lane 0 at 1.00 (balance)
 Line reads of a seek across g  at most the    g/16, 16 at g = 256 against 10 and 1,250 at
 IDs, top level                 bound          g = 20,000 against 24 (target_seek_cost, lane1)
@@ -445,3 +504,17 @@ and LIMIT descriptors. In the runs of this release each of them failed only
 on those refusals (status DESC_FAULT with fault FORM, or fault LIMIT for a
 tuple query with a limit). Their expected values and the group and prefix
 checks of the scoreboard have therefore not met the block yet.
+
+Once LIMIT was accepted in tuple form, the unordered limit test passed on
+lane1 and ctx4. The ordered half of it runs with ``+ORDERED`` and is listed
+as a known failure while ordered mode is refused. On the default build, with
+work split between lanes, the runs found two faults. The first is a false
+LIST_ORDER. A closed 4-walk listing of rmat_s6 alone (seed 333) ended after
+55 tuples with err_addr at neighbor position 192, the first ID of a line and
+the fourth of vertex 9's list (1, 2, 4, 7, and so on), which is strictly
+increasing. The label test, lane_reuse and ring_full end the same way. The
+second is a tuple query that stops short of its last line and never
+completes while other queries run. In the limit test, sorted triangles with a
+limit of 506 wrote 94 of 95 lines and a closed 4-walk listing wrote 12,472
+of 13,999, and in list_order the slowly consumed listing wrote 76 of 95
+lines. The two limit queries completed correctly when each ran alone.

@@ -1401,7 +1401,8 @@ module tb;
       "ordered":    test_ordered();
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();
-      "line_disorder": test_line_disorder();
+      "line_carry": test_line_carry();
+      "merge":      test_merge();
       default:
         if (split_test(test)) run_split_test(test);
         else run_sequence(test);

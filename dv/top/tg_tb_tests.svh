@@ -449,6 +449,9 @@ task automatic test_desc_fault();
   q = query_new(1, 3, 1);
   tg_mem_write8(queries[q].desc + 'h01, 8'h03);
 
+  // a limit outside tuple form
+  q = query_new(1, 3, 1, .limit(10));
+
   // and a valid query behind them
   q = query_new(1, 3, 1);
 
@@ -964,36 +967,50 @@ endtask
 // LIMIT
 // ==========================================================================
 // Triangle tuples are 12 bytes, so the sixth ends 8 bytes into line 1.
+// +ORDERED runs every case in ordered mode.
 task automatic test_limit();
   tb_rel_t edges = load_graph(case_name);
   longint  sorted_total = case_total("triangles_sorted");
+  bit      ordered = $test$plusargs("ORDERED");
   int      ids   [$];
-  int      q;
+  int      q, held;
   setup_rings();
 
-  for (int ordered = 0; ordered < 2; ordered++) begin
-    plan_triangle(edges, 1'b0);
-    void'(query_new(0, 3, 1, .limit(1), .ordered(ordered)));
-    plan_triangle(edges, 1'b0);
-    void'(query_new(0, 3, 1, .limit(6), .ordered(ordered)));
-    plan_triangle(edges, 1'b1);
-    void'(query_new(0, 3, 1, .limit(sorted_total), .ordered(ordered)));
-    plan_triangle(edges, 1'b1);
-    void'(query_new(0, 3, 1, .limit(sorted_total + 1), .ordered(ordered)));
-  end
+  plan_triangle(edges, 1'b0);
+  void'(query_new(0, 3, 1, .limit(1), .ordered(ordered)));
+  plan_triangle(edges, 1'b0);
+  void'(query_new(0, 3, 1, .limit(6), .ordered(ordered)));
+  plan_triangle(edges, 1'b1);
+  void'(query_new(0, 3, 1, .limit(sorted_total), .ordered(ordered)));
+  plan_triangle(edges, 1'b1);
+  void'(query_new(0, 3, 1, .limit(sorted_total + 1), .ordered(ordered)));
 
   // reached while the ring is full and the host is slow
   plan_triangle(edges, 1'b0);
-  q = query_new(0, 3, 1, .limit(100), .ordered(1), .ring_log2(1));
-  queries[q].consume = CONSUME_SLOW;
-  plan_triangle(edges, 1'b0);
-  q = query_new(0, 3, 1, .limit(100), .ring_log2(1));
+  q = query_new(0, 3, 1, .limit(100), .ordered(ordered), .ring_log2(1));
   queries[q].consume = CONSUME_SLOW;
   plan_cycle4(edges);
-  void'(query_new(0, 4, 1, .limit(64'h7FFF_FFFF_FFFF_FFFF), .ordered(1)));
+  void'(query_new(0, 4, 1, .limit(64'h7FFF_FFFF_FFFF_FFFF), .ordered(ordered)));
 
   void'(ids_of(0, query_count - 1, ids));
   run_queries(ids, 4 * budget_base);
+
+  // Abort once the ring is full. A query that had reached its limit ignores
+  // the abort, and which of the two happened is not visible to the host.
+  plan_triangle(edges, 1'b0);
+  held = query_new(0, 3, 1, .limit(20), .ordered(ordered), .ring_log2(1));
+  queries[held].consume       = CONSUME_NONE;
+  queries[held].expect_status = ST_ABORTED;
+  queries[held].allow_ok      = 1;
+  pending.push_back(held);
+  wait_slot(held);
+  repeat (20000) @(posedge clk);
+  if (queries[held].done) fail("LIMIT query with a full ring completed");
+  else if (queries[held].slot >= 0) reg_write(slot_reg(queries[held].slot, SLOT_ABORT), 32'h1);
+  queries[held].consume = CONSUME_NORMAL;
+  host_until_done();
+  $display("note: LIMIT query aborted on its full ring ended with status %0d after %0d tuples",
+           queries[held].status, queries[held].count);
 endtask
 
 // ==========================================================================
@@ -1166,4 +1183,41 @@ task automatic test_seek_rate();
   $display("measure: %0d line reads in %0d cycles, %.3f per cycle, target at least 1.2",
            mem.beats_total, window, real'(mem.beats_total) / real'(window));
   $display("measure: the read count includes descriptor, plan and offset lines");
+  if (real'(mem.beats_total) < 1.2 * real'(window))
+    fail($sformatf("seek rate %.3f line reads per cycle, below the target of 1.2",
+                 real'(mem.beats_total) / real'(window)));
+endtask
+
+// Every root key opens two lists of 1,000 to 4,000 IDs that share about a
+// third of their keys, so each leaf is a two-atom merge for the stream
+// engines. Only stream prefetch issues bursts of more than one line.
+task automatic test_merge();
+  tb_rel_t evens, thirds;
+  int      keys = 2 * LANES;
+  int      ids  [$];
+  if (keys > 16) keys = 16;
+  for (int k = 0; k < keys; k++) begin
+    int start = $urandom_range(0, 500);
+    for (int i = 0; i < $urandom_range(1000, 4000); i++) tg_rel_edge(k, 2 * (start + i));
+  end
+  evens = store_relation(keys, 1'b1);
+  for (int k = 0; k < keys; k++) begin
+    int start = $urandom_range(0, 500);
+    for (int i = 0; i < $urandom_range(1000, 3000); i++) tg_rel_edge(k, 3 * (start + i));
+  end
+  thirds = store_relation(keys, 1'b1);
+  setup_rings();
+
+  plan_clear();
+  plan_rel[0] = evens;
+  plan_rel[1] = thirds;
+  plan_atom(1, 0, 0);
+  plan_atom(1, 1, 0);
+  void'(query_new(1, 2, 2));
+  void'(query_new(0, 2, 2));
+  void'(ids_of(0, query_count - 1, ids));
+  mem.clear_stats();
+  run_queries(ids);
+  $display("merge: %0d bursts of more than one line", mem.burst_total);
+  if (mem.burst_total == 0) fail("no stream burst was read, so no leaf went to a merge engine");
 endtask

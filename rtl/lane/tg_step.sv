@@ -23,7 +23,15 @@ module tg_step
     output logic   [LEVEL_W-1:0]                sum_depth,
     output logic                                sum_survivors,
     output logic                                sum_deeper,
-    output frame_t                              sum_frame
+    output frame_t                              sum_frame,
+
+    // Merge stream engine hand-off and return
+    input  logic                                merge_busy,
+    output logic                                merge_offer_valid,
+    output merge_start_t                        merge_offer,
+    input  logic   [1:0][POS_W-1:0]             merge_ret_pos,
+    input  logic                                merge_ret_done,
+    output logic                                mret_used
 );
 
   // A list length is subtracted in two halves, the high one both with and
@@ -98,7 +106,7 @@ module tg_step
       pr_valid <= step_valid;
       pr_read  <= step_valid && !step.partial;
       for (int k = 0; k < COPIES; k++) begin
-        pr_re[k] <= step_valid && !step.partial && ((k != COPY_PAIR) || step.pair);
+        pr_re[k] <= step_valid && !step.partial && ((k != COPY_PAIR) || step.pair || step.stored);
       end
     end
   end
@@ -106,7 +114,7 @@ module tg_step
   always_ff @(posedge clk) begin
     pr <= step;
     pr_addr    <= {COPIES{step.ctx}};
-    pr_partner <= !step.half;
+    pr_partner <= step.stored ? step.word : !step.half;
   end
 
   frame_t   [ DEPTHS-1:0]            frame_rd;
@@ -157,13 +165,15 @@ module tg_step
       .rdata(scratch_rd)
   );
 
+  // Every line of a seek step is kept as well, in the word that the step
+  // record names, so that the block a seek finds is used without a re-read.
   tg_ram_1r1w #(
       .WORDS(2 * CTX_PER_LANE),
       .WIDTH(LINE_W)
   ) u_pair (
       .clk  (clk),
-      .we   (pr_valid && pr.partial),
-      .waddr({pr.ctx, pr.half}),
+      .we   (pr_valid && (pr.partial || (pr.op == OP_SEEK))),
+      .waddr({pr.ctx, pr.half ^ pr.word}),
       .wdata(pr.data),
       .re   (pr_re[COPY_PAIR]),
       .raddr({pr_addr[COPY_PAIR], pr_partner}),
@@ -216,7 +226,7 @@ module tg_step
     endcase
     p1_it            = p1_frd.iter[p1_index];
 
-    p1_line_a        = (p1.pair && p1.half) ? partner_rd : p1.data;
+    p1_line_a        = ((p1.pair && p1.half) || p1.stored) ? partner_rd : p1.data;
     p1_line_b        = (p1.pair && !p1.half) ? partner_rd : p1.data;
 
     p1_seek          = '0;
@@ -553,6 +563,7 @@ module tg_step
   logic     [  BLOCK_IDS-1:0]              p4_label_hit;
   logic     [  BLOCK_IDS-1:0]              p4_label_bit;
   logic     [    BOUND_W-1:0]              p4_start_ub;
+  logic                                    p4_merge_ok;
   logic     [      KEY_W-1:0]              p4_prior_key;
 
   logic     [      QID_W-1:0]              p3_q;
@@ -599,6 +610,11 @@ module tg_step
       p4_ne_ok[i] <= !hit;
     end
     p4_drv_last   <= p3_drv_keys[p3_is_last ? p3_end_slot : SLOT_W'(BLOCK_IDS - 1)];
+    // two lists of at least 8 lines, neither SEEK_RATIO times the other
+    p4_merge_ok   <= MERGE_BUILT && (p3_len_ok == 4'b0011)
+                  && (p3_len[0] >= POS_W'(MERGE_MIN_IDS)) && (p3_len[1] >= POS_W'(MERGE_MIN_IDS))
+                  && (p3_len[0] <= (p3_len[1] << $clog2(SEEK_RATIO)))
+                  && (p3_len[1] <= (p3_len[0] << $clog2(SEEK_RATIO)));
     p4_probe_a    <= (p3_block1 < p3_last_block) ? p3_block1 : p3_last_block;
     p4_probe_b    <= (p3_block2 < {1'b0, p3_last_block}) ? p3_block2[BLK_W-1:0] : p3_last_block;
     p4_probe_pair <= (p3_block1 < p3_last_block);
@@ -701,6 +717,7 @@ module tg_step
   logic     [  BLOCK_IDS-1:0]            p5_label_hit;
   logic     [  BLOCK_IDS-1:0]            p5_label_bit;
   logic     [    BOUND_W-1:0]            p5_start_ub;
+  logic                                  p5_merge_ok;
   logic     [      KEY_W-1:0]            p5_prior_key;
 
   always_ff @(posedge clk) begin
@@ -750,6 +767,7 @@ module tg_step
     p5_label_hit    <= p4_label_hit;
     p5_label_bit    <= p4_label_bit;
     p5_start_ub     <= p4_start_ub;
+    p5_merge_ok     <= p4_merge_ok;
     p5_prior_key    <= p4_prior_key;
   end
 
@@ -861,6 +879,13 @@ module tg_step
       .p5_label_hit   (p5_label_hit),
       .p5_label_bit   (p5_label_bit),
       .p5_start_ub    (p5_start_ub),
+      .p5_merge_ok    (p5_merge_ok),
+      .merge_busy     (merge_busy),
+      .merge_ret_pos  (merge_ret_pos),
+      .merge_ret_done (merge_ret_done),
+      .merge_offer_valid(merge_offer_valid),
+      .merge_offer    (merge_offer),
+      .mret_used      (mret_used),
       .seek_out       (seek_out),
       .isect_out      (isect_out),
       .check_a_valid  (check_a_valid),

@@ -158,7 +158,7 @@ module tg_mem_stream
     end
   end
 
-  assign open_ok = !active && !flushing && (flight[gen] == '0);
+  assign open_ok = !active && !flushing && !close && (flight[gen] == '0);
 
   // A closed stream may already be back at the generation of bursts still in
   // flight, so beats are taken only while the stream is active.
@@ -197,14 +197,11 @@ module tg_mem_stream
       head_count  <= '0;
     end else if (open_fire) begin
       active      <= (open.lines != '0);
-      query       <= open.query;
-      next_line   <= open.line;
       remaining   <= open.lines;
       undelivered <= open.lines;
     end else begin
       // issue
       if (issue) begin
-        next_line          <= next_line + LINE_ADDR_W'(issue_lines);
         remaining          <= remaining - POS_W'(issue_lines);
         wr_ptr[issue_port] <= wr_ptr[issue_port] + PART_W'(issue_lines);
       end
@@ -234,6 +231,17 @@ module tg_mem_stream
           active <= 1'b0;
         end
       end
+    end
+  end
+
+  // The query and the next line are data, kept out of the reset branch so that
+  // the reset port does not reach their adder.
+  always_ff @(posedge clk) begin
+    if (!close && open_fire) begin
+      query     <= open.query;
+      next_line <= open.line;
+    end else if (!close && issue) begin
+      next_line <= next_line + LINE_ADDR_W'(issue_lines);
     end
   end
 
@@ -308,7 +316,7 @@ module tg_mem_stream
     end
   end
 
-  assign data_valid = out_valid && !flushing;
+  assign data_valid = out_valid && !flushing && !close;
 
   // A read frees its slot and partition space a cycle later, which keeps the
   // read decision off the present bits and the occupancy adders.
