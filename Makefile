@@ -245,7 +245,7 @@ model:
 	  elif [ $$rc != 0 ] || ! grep -q "No error found" $$n.log; then \
 	    echo "FAIL   $$m: error found, see $$n.log"; failed=$$((failed + 1)); \
 	  else \
-	    echo "PASS   $$m: $$(grep -m1 -E 'states? (explored|visited)|[0-9]+ states' $$n.log)"; \
+	    echo "PASS   $$m: $$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $$n.log | tail -n 1 | xargs)"; \
 	  fi; \
 	done; \
 	echo "$$(( $(words $(MODELS)) - failed )) passed, $$failed failed"; \

@@ -54,9 +54,7 @@ yet and what is needed.
      - top_lane2_split_clique_line and top_ctx4_split_clique_line list the
        4-cliques of an 8-clique, whose lists each lie in one line, over root
        key 0, and the split_storm tests on lane1, lane2, default and ctx4 run
-       the exactly-once check under constant splitting. The lane2 and default
-       storms are known failures, because a split query can end with
-       LIST_ORDER.
+       the exactly-once check under constant splitting.
    * - 4
      - An ordered query runs on one lane of four contexts. Chunks that are
        not at the head fill the query's window share and hold every credit,

@@ -5,8 +5,8 @@
 // ==========================================================================
 // Helpers
 // ==========================================================================
-// Sorted triangles over a short root range, so that every other context is
-// idle once the range is handed out and asks for a split.
+// Sorted triangles or 4-cliques over a root range. A short range leaves the
+// other contexts idle once it is handed out, so they ask for splits.
 function automatic int split_query(tb_rel_t edges, int form, int nvars, longint root_lo,
                                    longint root_hi, bit ordered = 0, int ring_log2 = 8);
   if (nvars == 4) plan_clique4(edges);
