@@ -1363,6 +1363,7 @@ module tb;
   endfunction
 
   `include "tg_tb_tests.svh"
+  `include "tg_tb_split_tests.svh"
   `include "tg_tb_chk_tests.svh"
 
   // ==========================================================================
@@ -1402,7 +1403,9 @@ module tb;
       "seek_rate":  test_seek_rate();
       "line_carry": test_line_carry();
       "merge":      test_merge();
-      default:      run_sequence(test);
+      default:
+        if (split_test(test)) run_split_test(test);
+        else run_sequence(test);
     endcase
 
     repeat (20) @(posedge clk);
