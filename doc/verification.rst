@@ -521,4 +521,10 @@ when a count query ran beside it, and on an earlier state of the design the
 An earlier state of the split design also ended queries on the default build
 with a false LIST_ORDER at the first ID of a line inside a sorted list (the
 label, lane_reuse, ring_full and list_order tests, and a closed 4-walk
-listing alone). Those tests pass on the present design.
+listing alone). Those tests pass on the present design, but the fault is
+still seen on rmat_hub. The grouped_hub queries run in count form on the
+default build (sorted triangles over root keys 0 and 1, expected 84,509)
+ended with LIST_ORDER after 36,598 and 67,591 tuples. The err_addr values
+point at neighbor positions 80,304 and 78,288, each the first ID of a line
+inside a strictly increasing list (vertex 1156 at index 68, after 529, and
+vertex 1104 at index 174, after 3329).
