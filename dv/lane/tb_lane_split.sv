@@ -730,6 +730,71 @@ module tb_lane_split #(
     end_query();
   endtask
 
+  // A kill in mid-run with splits in flight, then a split item and beat of
+  // the old epoch, which the recipient lane takes and drops.
+  task automatic kill_case();
+    var_t  vrec[LEVELS];
+    work_t item;
+    int    settled;
+    foreach (vrec[v]) vrec[v] = (v < 4) ? clique_var(v) : '0;
+    load_plan(FORM_COUNT, 4, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    start_counts();
+    finishes   = 0;
+    registered = 0;
+    next_chunk = 1;
+    splitting  = 1'b1;
+    item       = '0;
+    item.epoch = ctl.epoch[0];
+    item.hi    = NV;
+    fork
+      send_item(0, item);
+      split_loop();
+      begin
+        repeat ($urandom_range(1500, 4000)) @(posedge clk);
+        ctl.kill[0] = 1'b1;
+        splitting   = 1'b0;
+      end
+    join
+    wait_quiet("kill");
+    settled  = messages;
+    repeat (200) @(posedge clk);
+    if (messages != settled || splits_asked != splits_taken + splits_refused
+        || work[0].idle != CTX_PER_LANE || work[1].idle != CTX_PER_LANE) begin
+      $error("kill: %0d messages after quiet, %0d of %0d requests answered, idle %0d %0d",
+             messages - settled, splits_taken + splits_refused, splits_asked, work[0].idle,
+             work[1].idle);
+      errors++;
+    end else begin
+      $display("kill: %0d splits taken and %0d refused before the lanes were quiet",
+               splits_taken, splits_refused);
+    end
+    end_query();
+
+    load_plan(FORM_COUNT, 4, vrec, '{graph_rel(NV)});
+    ctl.active[0] = 1'b1;
+    item       = '0;
+    item.epoch = ctl.epoch[0] - 1'b1;
+    item.split = 1'b1;
+    send_item(1, item);
+    @(negedge clk);
+    work[1].beat_valid = 1'b1;
+    work[1].beat_last  = 1'b1;
+    work[1].beat_data  = {BEAT_HEAD, {(SPLIT_BEAT_W - 2) {1'b0}}};
+    while (!work[1].beat_ready) @(negedge clk);
+    @(negedge clk);
+    work[1].beat_valid = 1'b0;
+    work[1].beat_last  = 1'b0;
+    repeat (20) @(posedge clk);
+    if (work[1].idle != CTX_PER_LANE || !quiet[1][0] || work[1].busy) begin
+      $error("old epoch: split item kept, idle %0d", work[1].idle);
+      errors++;
+    end else begin
+      $display("old epoch: split item and beat dropped");
+    end
+    end_query();
+  endtask
+
   initial begin
     rst_n     = 1'b0;
     cycle     = 0;
@@ -770,6 +835,8 @@ module tb_lane_split #(
     boundary_case("long list", 1'b0, 1'b1);
     boundary_case("duplicate without a split", 1'b1, 1'b0);
     boundary_case("duplicate at a split boundary", 1'b1, 1'b1);
+    random_graph(7, 45);
+    kill_case();
 
     if (errors == 0) $display("TEST PASSED");
     $finish;
