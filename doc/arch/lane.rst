@@ -526,8 +526,8 @@ each probed line against the last key below the origin. A key at or above a
 relation's N is not an error. A RSP_RETRY response sets the half to be issued
 again, and nothing else changes.
 
-11.1 Range splitting
---------------------
+12 Range splitting
+==================
 
 The split unit (tg_lane_split) takes one request at a time on the lane's
 tg_split_if. It advertises per query ``splittable`` and ``work_left`` from the
@@ -550,13 +550,13 @@ split depth is the shallowest depth, at or above the current one, with
 driver positions beyond the current block or, above the current depth or
 with a pending BIND, resolved survivors left. The forms are listed below.
 
-====== ============================================================ ==========================================
+====== ============================================================ ================================================
 Form   Condition at the split depth                                  Handed over
-====== ============================================================ ==========================================
+====== ============================================================ ================================================
 HALF   driver positions beyond the current block span 32 or more     upper half, from a line boundary
 REST   driver positions left, spanning less                          every driver position beyond the current block
 SURV   no driver positions left, survivors left                      the survivors, as candidate keys and mask
-====== ============================================================ ==========================================
+====== ============================================================ ================================================
 
 The split is refused when no depth has work, and when the split depth is the
 current one while its driver gallops (SEEK of the driver), because the gallop
@@ -585,7 +585,7 @@ across the boundary. No work item is taken while beats are expected. Beats of
 a dropped item, and beats that arrive after the recipient was killed, are
 taken and dropped.
 
-11.2 Hand-over beats
+12.1 Hand-over beats
 --------------------
 
 A beat is 256 bits. The top 2 bits are the kind, then 3 bits of depth and 2
@@ -597,51 +597,52 @@ Kind   Sent for                    Body
 ====== =========================== =====================================================================
 KEY    each depth above the split  Bound key. The recipient's frame holds only the key and is done
 ITER   the split depth, every atom Iterator (begin, end, position, last key and its valid bit). The driver carries the handed range with no last key
-ITER   deeper depths               Begin and end of each atom whose list comes from a depth above the split
+ITER   deeper depths               Iterator of each atom whose list comes from a depth above the split. Only begin and end are used
 CAND   SURV only, per 7 slots      Slot base (SLOT_W+1 bits) and 7 candidate keys
 HEAD   always, last                Form, driver, lower and upper bound, key of the split depth, position before the handed range (40 bits), handed mask, group valid and group
 ====== =========================== =====================================================================
 
-The head layout from bit 0 up is: group (3), group valid (1), mask
+An iterator body from bit 0 up is: last key (32), last key valid (1),
+position (40), end (40), begin (40). The head layout from bit 0 up is: group (3), group valid (1), mask
 (BLOCK_IDS), prior position (40), key (32), upper bound (33), lower bound
 (33), driver (2), form (2). An atom whose compare has started and whose
 gallop is pending hands on no last key, because its last key already belongs
 to the compared block.
 
-12 Assertions
+13 Assertions
 =============
 
 tg_lane_chk and tg_seek_chk are bound from ``rtl/lane/lane_chk.f``. Their
 properties are listed below.
 
-===================== ========================================================
-Property              Meaning
-===================== ========================================================
-a_local_alone         A local operation is picked only for a context with nothing in flight
-a_memory_alone        No line is issued for a context whose operation is in the pipeline
-a_credit_range        No query holds more than RESULT_CREDITS credits
-a_credit_positive     A message is started only with a credit
-a_result_hold         A result is held stable until it is taken
-a_request_hold        A line request is held stable until it is taken
-a_list_position       LOAD and ISECT read inside ``[begin, end)`` of their list
-a_probe_inside        Seek probes lie inside the list and ahead of the iterator
-a_offsets_inside      Offsets are read only for a key below N
-a_key_rises           Bound keys rise within one entry of a depth
-a_never_backward      A seek never returns a position below the iterator
-a_next_pair           A paired probe is ordered
-a_binary_span         A binary search step has a span of two or more
-a_split_one           At most one donor context of the lane is held
-a_split_answer        A split reply follows a request
-a_split_one_request   No request is taken before the last one is answered
-a_split_idle_answered The split unit returns to idle only with the reply
-a_split_register      RES_SPLIT is pushed only at the split decision
+====================== ========================================================
+Property               Meaning
+====================== ========================================================
+a_local_alone          A local operation is picked only for a context with nothing in flight
+a_memory_alone         No line is issued for a context whose operation is in the pipeline
+a_credit_range         No query holds more than RESULT_CREDITS credits
+a_credit_positive      A message is started only with a credit
+a_result_hold          A result is held stable until it is taken
+a_request_hold         A line request is held stable until it is taken
+a_list_position        LOAD and ISECT read inside ``[begin, end)`` of their list
+a_probe_inside         Seek probes lie inside the list and ahead of the iterator
+a_offsets_inside       Offsets are read only for a key below N
+a_key_rises            Bound keys rise within one entry of a depth
+a_never_backward       A seek never returns a position below the iterator
+a_next_pair            A paired probe is ordered
+a_binary_span          A binary search step has a span of two or more
+a_split_one            At most one donor context of the lane is held
+a_split_answer         A split reply follows a request
+a_split_one_request    No request is taken before the last one is answered
+a_split_idle_answered  The split unit returns to idle only with the reply
+a_split_register       RES_SPLIT is pushed only at the split decision
 a_split_send_after_ack No send operation before ``reg_ack``
 a_split_beat_after_ack No hand-over beat is offered outside the hand-over
-a_split_beat_hold     A hand-over beat is held until it is taken
-a_fill_beats          A work beat is taken only after a split item
-===================== ========================================================
+a_split_beat_hold      A hand-over beat is held until it is taken
+a_fill_beats           A work beat is taken only after a split item
+====================== ========================================================
 
-13 Timing
+14 Timing
 =========
 
 Each lane module was synthesized alone against the ASAP7 RVT slow-corner cells
@@ -680,7 +681,7 @@ The netlist figure still misses the clock by 207 ps. That path runs from the
 local pick pointer (``loc_last``) through the 32-way round-robin pick of a
 local operation and the credit select into the credit counters of tg_ctx.
 
-14 Limits of this release
+15 Limits of this release
 =========================
 
 The merge stream engine and ordered mode are not built. Splitting and the
@@ -688,7 +689,7 @@ grouped form are built in the lane and tested with a two-lane testbench
 (``lane_split`` in dv/lane/tests.list), which plays the dispatcher and the
 output unit. No top-level test splits yet, because the dispatcher and the
 output unit do not drive requests and acknowledges. The timing figures of
-section 13 predate the split unit, and no synthesis has been run on it.
+section 14 predate the split unit, and no synthesis has been run on it.
 
 A seek ends with the position found, and the block at that position is read
 again by the following ISECT or LOAD, normally as a cache hit. That read is

@@ -45,10 +45,10 @@ module tb_lane_split #(
         .quiet (quiet[l])
     );
 
-    assign stream[l].open_ready = 1'b0;
-    assign stream[l].data_valid = '0;
-    assign stream[l].data_err   = '0;
-    assign stream[l].data       = '0;
+    assign stream[l].open_ready    = 1'b0;
+    assign stream[l].data_valid    = '0;
+    assign stream[l].data_err      = '0;
+    assign stream[l].data          = '0;
     assign result[l].credit_window = 1'b0;
     assign result[l].head_valid    = '0;
     assign result[l].head_chunk    = '0;
@@ -60,11 +60,11 @@ module tb_lane_split #(
   localparam longint OFF_BASE = 64'h1_0000;
   localparam longint NBR_BASE = 64'h2_0000;
 
-  bit                       adj[NV][NV];
-  int                       off[NV+1];
-  int unsigned              nbr[$];
-  logic        [LINE_W-1:0] mem[longint];
-  longint unsigned          cycle;
+  bit                           adj   [  NV]    [NV];
+  int                           off   [NV+1];
+  int unsigned                  nbr   [   $];
+  logic            [LINE_W-1:0] mem   [longint];
+  longint unsigned              cycle;
 
   function automatic void poke32(longint addr, logic [31:0] value);
     longint l;
@@ -135,9 +135,9 @@ module tb_lane_split #(
         pick = $urandom_range(0, pending.size() - 1);
         if (pending[pick].due <= cycle) begin
           line_rsp_t r;
-          r.tag    = pending[pick].req.tag;
+          r.tag = pending[pick].req.tag;
           r.status = ($urandom_range(0, 99) < 3) ? RSP_RETRY : RSP_OK;
-          r.data   = mem.exists(pending[pick].req.line) ?
+          r.data = mem.exists(pending[pick].req.line) ?
               mem[pending[pick].req.line] : {16{32'hDEAD_BEEF}};
           line[l].rsp_valid <= 1'b1;
           line[l].rsp       <= r;
@@ -150,15 +150,15 @@ module tb_lane_split #(
   // ==========================================================================
   // Output model: results, credits and registration
   // ==========================================================================
-  int              tuples   [string];
-  longint unsigned groups   [int];
+  int              tuples        [string];
+  longint unsigned groups        [int];
   longint unsigned got_count;
   int              finishes;
   int              registered;
   int              messages;
   int              errors;
   longint unsigned last_progress;
-  err_event_t      events   [$];
+  err_event_t      events        [$];
 
   for (genvar l = 0; l < NL; l++) begin : g_out
     int credit_delay[$];
@@ -248,7 +248,7 @@ module tb_lane_split #(
   int splits_asked;
   int splits_taken;
   int splits_refused;
-  int split_forms  [3];
+  int split_forms[3];
   int next_chunk;
   bit splitting;
   int split_pct;
@@ -306,24 +306,24 @@ module tb_lane_split #(
         while (!split[0].beat_valid) @(negedge clk);
         last = split[0].beat.last;
         work[1].beat_valid = 1'b1;
-        work[1].beat_last  = split[0].beat.last;
-        work[1].beat_data  = split[0].beat.data;
+        work[1].beat_last = split[0].beat.last;
+        work[1].beat_data = split[0].beat.data;
         while (!work[1].beat_ready) @(negedge clk);
         split[0].beat_ready = 1'b1;
         @(negedge clk);
         split[0].beat_ready = 1'b0;
-        work[1].beat_valid = 1'b0;
+        work[1].beat_valid  = 1'b0;
       end else begin
         while (!split[1].beat_valid) @(negedge clk);
         last = split[1].beat.last;
         work[0].beat_valid = 1'b1;
-        work[0].beat_last  = split[1].beat.last;
-        work[0].beat_data  = split[1].beat.data;
+        work[0].beat_last = split[1].beat.last;
+        work[0].beat_data = split[1].beat.data;
         while (!work[0].beat_ready) @(negedge clk);
         split[1].beat_ready = 1'b1;
         @(negedge clk);
         split[1].beat_ready = 1'b0;
-        work[0].beat_valid = 1'b0;
+        work[0].beat_valid  = 1'b0;
       end
     end
     split[0].beat_ready = 1'b0;
@@ -427,7 +427,7 @@ module tb_lane_split #(
           sent++;
         end
         while (finishes < sent + splits_taken || splits_asked != splits_taken + splits_refused)
-          @(posedge clk);
+        @(posedge clk);
         splitting = 1'b0;
       end
       split_loop();
@@ -543,10 +543,10 @@ module tb_lane_split #(
 
   // One clique query in one form, split repeatedly, against the reference
   task automatic clique_case(string name, int k, form_e form, int chunks);
-    var_t            vrec     [LEVELS];
-    int              keys     [LEVELS];
-    int              want     [string];
-    longint unsigned per_root [int];
+    var_t            vrec    [LEVELS];
+    int              keys    [LEVELS];
+    int              want    [string];
+    longint unsigned per_root[int];
     longint unsigned total;
     int              bad;
     foreach (vrec[v]) vrec[v] = (v < k) ? clique_var(v) : '0;
@@ -576,9 +576,8 @@ module tb_lane_split #(
                  bad);
       end
     endcase
-    $display("%s: %0d splits asked, %0d taken, %0d refused, forms %0d %0d %0d", name,
-             splits_asked, splits_taken, splits_refused, split_forms[0], split_forms[1],
-             split_forms[2]);
+    $display("%s: %0d splits asked, %0d taken, %0d refused, forms %0d %0d %0d", name, splits_asked,
+             splits_taken, splits_refused, split_forms[0], split_forms[1], split_forms[2]);
     if (bad != 0) begin
       $error("%s: results differ from the reference", name);
       errors++;
@@ -593,7 +592,8 @@ module tb_lane_split #(
   // Hand-over forms seen at the donors
   for (genvar l = 0; l < NL; l++) begin : g_forms
     always @(posedge clk) begin
-      if (split[l].rep_valid && split[l].rep.accepted) split_forms[g_lane[l].dut.u_split.hand.form]++;
+      if (split[l].rep_valid && split[l].rep.accepted)
+        split_forms[g_lane[l].dut.u_split.hand.form]++;
     end
   end
 
@@ -615,9 +615,9 @@ module tb_lane_split #(
 
   function automatic void path_plan(output var_t vrec[LEVELS]);
     foreach (vrec[v]) vrec[v] = '0;
-    vrec[1].natoms        = 1;
-    vrec[1].atoms[0].rel  = 0;
-    vrec[1].atoms[0].src  = 0;
+    vrec[1].natoms       = 1;
+    vrec[1].atoms[0].rel = 0;
+    vrec[1].atoms[0].src = 0;
   endfunction
 
   task automatic wait_quiet(string name);
@@ -663,8 +663,8 @@ module tb_lane_split #(
             longint mid;
             mid = g_lane[0].dut.u_split.hand.start;
             poke32(NBR_BASE + 4 * mid, peek32(NBR_BASE + 4 * (mid - 1)));
-            $display("%s: split at position %0d, key %0d placed twice", name, mid,
-                     peek32(NBR_BASE + 4 * mid));
+            $display("%s: split at position %0d, key %0d placed twice", name, mid, peek32(
+                     NBR_BASE + 4 * mid));
           end
         end
       join
@@ -757,7 +757,7 @@ module tb_lane_split #(
       end
     join
     wait_quiet("kill");
-    settled  = messages;
+    settled = messages;
     repeat (200) @(posedge clk);
     if (messages != settled || splits_asked != splits_taken + splits_refused
         || work[0].idle != CTX_PER_LANE || work[1].idle != CTX_PER_LANE) begin
@@ -766,16 +766,16 @@ module tb_lane_split #(
              work[1].idle);
       errors++;
     end else begin
-      $display("kill: %0d splits taken and %0d refused before the lanes were quiet",
-               splits_taken, splits_refused);
+      $display("kill: %0d splits taken and %0d refused before the lanes were quiet", splits_taken,
+               splits_refused);
     end
     end_query();
 
     load_plan(FORM_COUNT, 4, vrec, '{graph_rel(NV)});
     ctl.active[0] = 1'b1;
-    item       = '0;
-    item.epoch = ctl.epoch[0] - 1'b1;
-    item.split = 1'b1;
+    item          = '0;
+    item.epoch    = ctl.epoch[0] - 1'b1;
+    item.split    = 1'b1;
     send_item(1, item);
     @(negedge clk);
     work[1].beat_valid = 1'b1;
@@ -796,27 +796,27 @@ module tb_lane_split #(
   endtask
 
   initial begin
-    rst_n     = 1'b0;
-    cycle     = 0;
-    errors    = 0;
-    split_pct = 100;
-    plan.valid = 1'b0;
-    ctl.active = '0;
-    ctl.epoch  = '0;
-    ctl.kill   = '0;
-    last_progress = 0;
-    work[0].item_valid = 1'b0;
-    work[1].item_valid = 1'b0;
-    work[0].beat_valid = 1'b0;
-    work[1].beat_valid = 1'b0;
-    work[0].beat_last  = 1'b0;
-    work[1].beat_last  = 1'b0;
-    work[0].beat_data  = '0;
-    work[1].beat_data  = '0;
-    split[0].req_valid = 1'b0;
-    split[1].req_valid = 1'b0;
-    split[0].req       = '0;
-    split[1].req       = '0;
+    rst_n               = 1'b0;
+    cycle               = 0;
+    errors              = 0;
+    split_pct           = 100;
+    plan.valid          = 1'b0;
+    ctl.active          = '0;
+    ctl.epoch           = '0;
+    ctl.kill            = '0;
+    last_progress       = 0;
+    work[0].item_valid  = 1'b0;
+    work[1].item_valid  = 1'b0;
+    work[0].beat_valid  = 1'b0;
+    work[1].beat_valid  = 1'b0;
+    work[0].beat_last   = 1'b0;
+    work[1].beat_last   = 1'b0;
+    work[0].beat_data   = '0;
+    work[1].beat_data   = '0;
+    split[0].req_valid  = 1'b0;
+    split[1].req_valid  = 1'b0;
+    split[0].req        = '0;
+    split[1].req        = '0;
     split[0].beat_ready = 1'b0;
     split[1].beat_ready = 1'b0;
     repeat (5) @(posedge clk);

@@ -26,24 +26,24 @@ module tg_ctx
     output logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
     output logic       [CTX_PER_LANE-1:0]              ctx_alloc,
     input  logic                                       inj_valid,
-    input  logic       [  CTX_W-1:0]                   inj_ctx,
+    input  logic       [       CTX_W-1:0]              inj_ctx,
     input  op_e                                        inj_op,
-    input  logic       [LEVEL_W-1:0]                   inj_depth,
-    input  logic       [ OPEN_W-1:0]                   inj_sub,
+    input  logic       [     LEVEL_W-1:0]              inj_depth,
+    input  logic       [      OPEN_W-1:0]              inj_sub,
     input  beat_kind_e                                 inj_beat,
     output logic                                       inj_go,
     output wb_t                                        wb_out,
     output logic                                       split_push,
     output logic                                       split_group_valid,
-    output logic       [GROUP_W-1:0]                   split_group,
+    output logic       [     GROUP_W-1:0]              split_group,
     output logic                                       split_group_used,
     // Only the new chunk and the reserved group of a request are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  split_req_t                                 split_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                       release_valid,
-    input  logic       [  CTX_W-1:0]                   donor,
-    input  logic       [QUERIES-1:0]                   split_busy
+    input  logic       [       CTX_W-1:0]              donor,
+    input  logic       [     QUERIES-1:0]              split_busy
 );
 
   localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
@@ -158,22 +158,22 @@ module tg_ctx
   // ==========================================================================
   // Work intake and local slot
   // ==========================================================================
-  logic                     slot_valid;
-  logic  [       CTX_W-1:0] slot_ctx;
-  logic                     slot_start;
-  logic                     slot_force;
-  op_e                      slot_op;
-  logic  [     LEVEL_W-1:0] slot_depth;
-  logic  [      OPEN_W-1:0] slot_sub;
-  beat_kind_e               slot_beat;
-  logic  [SPLIT_BEAT_W-1:0] slot_data;
-  work_t                    slot_work;
-  logic  [         CTX_W:0] idle_pick;
-  logic                     item_take;
-  logic                     item_keep;
-  logic                     loc_go;
-  logic                     slot_drain;
-  logic  [CTX_PER_LANE-1:0] idle_vec;
+  logic                          slot_valid;
+  logic       [       CTX_W-1:0] slot_ctx;
+  logic                          slot_start;
+  logic                          slot_force;
+  op_e                           slot_op;
+  logic       [     LEVEL_W-1:0] slot_depth;
+  logic       [      OPEN_W-1:0] slot_sub;
+  beat_kind_e                    slot_beat;
+  logic       [SPLIT_BEAT_W-1:0] slot_data;
+  work_t                         slot_work;
+  logic       [         CTX_W:0] idle_pick;
+  logic                          item_take;
+  logic                          item_keep;
+  logic                          loc_go;
+  logic                          slot_drain;
+  logic       [CTX_PER_LANE-1:0] idle_vec;
 
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) idle_vec[c] = (state[c] == CTX_IDLE);
@@ -192,21 +192,21 @@ module tg_ctx
 
   // A split item takes a context without the slot, and its beats follow
   // through the slot as fill operations, one in flight.
-  logic                     start_keep;
-  logic                     fill_busy;
-  logic                     fill_drop;
-  logic [        CTX_W-1:0] fill_ctx;
-  logic [        QID_W-1:0] fill_query;
-  logic                     fill_dead;
-  logic                     beat_slot;
-  logic                     beat_take;
-  logic                     beat_keep;
-  logic                     slot_free;
-  logic                     donor_ready;
+  logic                   start_keep;
+  logic                   fill_busy;
+  logic                   fill_drop;
+  logic       [CTX_W-1:0] fill_ctx;
+  logic       [QID_W-1:0] fill_query;
+  logic                   fill_dead;
+  logic                   beat_slot;
+  logic                   beat_take;
+  logic                   beat_keep;
+  logic                   slot_free;
+  logic                   donor_ready;
   // Only the kind, the depth and the group of a beat are used at intake.
   /* verilator lint_off UNUSEDSIGNAL */
-  hand_beat_t               beat_in;
-  hand_head_t               beat_head;
+  hand_beat_t             beat_in;
+  hand_head_t             beat_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign idle_pick = pick(idle_vec, '1);
@@ -331,22 +331,22 @@ module tg_ctx
   // ==========================================================================
   // Response intake
   // ==========================================================================
-  logic               p0_valid;
-  logic               p0_local;
-  logic  [ CTX_W-1:0] p0_ctx;
-  logic               p0_half;
-  rsp_e               p0_status;
-  logic               p0_start;
-  logic               p0_force;
-  op_e                p0_op;
-  logic  [LEVEL_W-1:0] p0_depth;
-  logic  [ OPEN_W-1:0] p0_sub;
-  beat_kind_e         p0_beat;
+  logic                     p0_valid;
+  logic                     p0_local;
+  logic       [  CTX_W-1:0] p0_ctx;
+  logic                     p0_half;
+  rsp_e                     p0_status;
+  logic                     p0_start;
+  logic                     p0_force;
+  op_e                      p0_op;
+  logic       [LEVEL_W-1:0] p0_depth;
+  logic       [ OPEN_W-1:0] p0_sub;
+  beat_kind_e               p0_beat;
   // The chunk and epoch of a work item are kept in the summary at intake.
   /* verilator lint_off UNUSEDSIGNAL */
-  work_t              p0_work;
+  work_t                    p0_work;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [LINE_W-1:0] p0_data;
+  logic       [ LINE_W-1:0] p0_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -377,29 +377,29 @@ module tg_ctx
   logic       p0_err;
 
   always_comb begin
-    p0_retry         = !p0_local && (p0_status == RSP_RETRY);
-    p0_err           = !p0_local && (p0_status == RSP_MEMERR);
-    p0_got           = got[p0_ctx] | (p0_half ? 2'b10 : 2'b01);
-    p0_complete      = p0_local || (pair[p0_ctx] ? (p0_got == 2'b11) : 1'b1);
+    p0_retry = !p0_local && (p0_status == RSP_RETRY);
+    p0_err = !p0_local && (p0_status == RSP_MEMERR);
+    p0_got = got[p0_ctx] | (p0_half ? 2'b10 : 2'b01);
+    p0_complete = p0_local || (pair[p0_ctx] ? (p0_got == 2'b11) : 1'b1);
 
-    step_valid       = p0_valid && !p0_retry;
-    step             = '0;
-    step.ctx         = p0_ctx;
-    step.half        = p0_half;
-    step.partial     = !p0_complete;
-    step.op          = p0_force ? p0_op : op[p0_ctx];
+    step_valid = p0_valid && !p0_retry;
+    step = '0;
+    step.ctx = p0_ctx;
+    step.half = p0_half;
+    step.partial = !p0_complete;
+    step.op = p0_force ? p0_op : op[p0_ctx];
     step.depth       = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND))) ? p0_depth
                                                                         : depth[p0_ctx];
-    step.sub         = p0_force ? p0_sub : sub[p0_ctx];
-    step.pend        = op[p0_ctx];
-    step.beat        = p0_beat;
-    step.query       = p0_start ? p0_work.query : query[p0_ctx];
-    step.pair        = pair[p0_ctx] && !p0_local;
-    step.memerr      = memerr[p0_ctx] || p0_err;
+    step.sub = p0_force ? p0_sub : sub[p0_ctx];
+    step.pend = op[p0_ctx];
+    step.beat = p0_beat;
+    step.query = p0_start ? p0_work.query : query[p0_ctx];
+    step.pair = pair[p0_ctx] && !p0_local;
+    step.memerr = memerr[p0_ctx] || p0_err;
     step.memerr_half = p0_err ? p0_half : memerr_half[p0_ctx];
-    step.lo          = p0_work.lo;
-    step.hi          = p0_work.hi;
-    step.data        = p0_data;
+    step.lo = p0_work.lo;
+    step.hi = p0_work.hi;
+    step.data = p0_data;
   end
 
   // ==========================================================================
@@ -643,10 +643,10 @@ module tg_ctx
                                    || (wb_r.split_done && !wb_r.res_valid));
   assign res_pop = result.valid && result.ready;
 
-  assign split_push        = res_push && (wb_r.res.kind == RES_SPLIT);
+  assign split_push = res_push && (wb_r.res.kind == RES_SPLIT);
   assign split_group_valid = split_share;
-  assign split_group       = grp_valid[wb_r.ctx] ? grp[wb_r.ctx] : split_req.group;
-  assign split_group_used  = split_share && !grp_valid[wb_r.ctx];
+  assign split_group = grp_valid[wb_r.ctx] ? grp[wb_r.ctx] : split_req.group;
+  assign split_group_used = split_share && !grp_valid[wb_r.ctx];
 
   always_comb begin
     res_in       = wb_r.res;

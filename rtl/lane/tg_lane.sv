@@ -42,12 +42,12 @@ module tg_lane
   // ==========================================================================
   // Contexts and step datapath
   // ==========================================================================
-  logic  step_valid;
-  step_t step;
-  wb_t   wb;
+  logic                                       step_valid;
+  step_t                                      step;
+  wb_t                                        wb;
   // Only the split and beat fields of the registered write-back are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wb_t   wb_out;
+  wb_t                                        wb_out;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [CTX_PER_LANE-1:0]              ctx_run;
@@ -56,44 +56,44 @@ module tg_lane
   logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth;
   logic       [CTX_PER_LANE-1:0]              ctx_alloc;
   logic                                       inj_valid;
-  logic       [  CTX_W-1:0]                   inj_ctx;
+  logic       [       CTX_W-1:0]              inj_ctx;
   op_e                                        inj_op;
-  logic       [LEVEL_W-1:0]                   inj_depth;
-  logic       [ OPEN_W-1:0]                   inj_sub;
+  logic       [     LEVEL_W-1:0]              inj_depth;
+  logic       [      OPEN_W-1:0]              inj_sub;
   beat_kind_e                                 inj_beat;
   logic                                       inj_go;
   logic                                       split_push;
   logic                                       split_group_valid;
-  logic       [GROUP_W-1:0]                   split_group;
+  logic       [     GROUP_W-1:0]              split_group;
   logic                                       split_group_used;
   split_req_t                                 split_req;
   logic                                       release_valid;
-  logic       [  CTX_W-1:0]                   donor;
-  logic       [QUERIES-1:0]                   split_busy;
+  logic       [       CTX_W-1:0]              donor;
+  logic       [     QUERIES-1:0]              split_busy;
   hand_t                                      hand;
-  logic       [  POS_W-1:0]                   hand_prior;
+  logic       [       POS_W-1:0]              hand_prior;
   logic                                       hand_group_valid;
-  logic       [GROUP_W-1:0]                   hand_group;
+  logic       [     GROUP_W-1:0]              hand_group;
   logic                                       sum_valid;
-  logic       [  CTX_W-1:0]                   sum_ctx;
-  logic       [LEVEL_W-1:0]                   sum_depth;
+  logic       [       CTX_W-1:0]              sum_ctx;
+  logic       [     LEVEL_W-1:0]              sum_depth;
   logic                                       sum_survivors;
   logic                                       sum_deeper;
   frame_t                                     sum_frame;
 
   tg_ctx u_ctx (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .qry       (qry),
-      .ctl       (ctl),
-      .work      (work),
-      .line      (line),
-      .result    (result),
-      .err       (err),
-      .quiet     (quiet),
-      .step_valid(step_valid),
-      .step      (step),
-      .wb        (wb),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .qry              (qry),
+      .ctl              (ctl),
+      .work             (work),
+      .line             (line),
+      .result           (result),
+      .err              (err),
+      .quiet            (quiet),
+      .step_valid       (step_valid),
+      .step             (step),
+      .wb               (wb),
       .ctx_run          (ctx_run),
       .ctx_query        (ctx_query),
       .ctx_epoch        (ctx_epoch),
@@ -118,14 +118,14 @@ module tg_lane
   );
 
   tg_step u_step (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .qry       (qry),
-      .rel       (rel),
-      .vars      (vars),
-      .step_valid(step_valid),
-      .step      (step),
-      .wb        (wb),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .qry             (qry),
+      .rel             (rel),
+      .vars            (vars),
+      .step_valid      (step_valid),
+      .step            (step),
+      .wb              (wb),
       .hand            (hand),
       .hand_prior      (hand_prior),
       .hand_group_valid(hand_group_valid),

@@ -159,19 +159,19 @@ package tg_lane_pkg;
 
   // Decision of a split operation, held by the donor until the hand-over ends
   typedef struct packed {
-    logic [LEVEL_W-1:0] depth;
-    hand_form_e         form;
-    logic               advance;
-    logic [POS_W-1:0]   start;
-    logic [POS_W-1:0]   stop;
+    logic [LEVEL_W-1:0]   depth;
+    hand_form_e           form;
+    logic                 advance;
+    logic [POS_W-1:0]     start;
+    logic [POS_W-1:0]     stop;
     logic [BLOCK_IDS-1:0] mask;
   } hand_t;
 
   typedef struct packed {
-    beat_kind_e                kind;
-    logic [LEVEL_W-1:0]        depth;
-    logic [ATOM_W-1:0]         atom;
-    logic [BEAT_BODY_W-1:0]    body;
+    beat_kind_e             kind;
+    logic [LEVEL_W-1:0]     depth;
+    logic [ATOM_W-1:0]      atom;
+    logic [BEAT_BODY_W-1:0] body;
   } hand_beat_t;
 
   typedef struct packed {
@@ -182,15 +182,15 @@ package tg_lane_pkg;
 
   typedef struct packed {
     logic [BEAT_BODY_W-103-POS_W-BLOCK_IDS-GROUP_W-1:0] pad;
-    hand_form_e            form;
-    logic [ATOM_W-1:0]     driver;
-    logic [BOUND_W-1:0]    lb;
-    logic [BOUND_W-1:0]    ub;
-    logic [KEY_W-1:0]      key;
-    logic [POS_W-1:0]      prior;
-    logic [BLOCK_IDS-1:0]  mask;
-    logic                  group_valid;
-    logic [GROUP_W-1:0]    group;
+    hand_form_e                                         form;
+    logic [ATOM_W-1:0]                                  driver;
+    logic [BOUND_W-1:0]                                 lb;
+    logic [BOUND_W-1:0]                                 ub;
+    logic [KEY_W-1:0]                                   key;
+    logic [POS_W-1:0]                                   prior;
+    logic [BLOCK_IDS-1:0]                               mask;
+    logic                                               group_valid;
+    logic [GROUP_W-1:0]                                 group;
   } hand_head_t;
 
   // ==========================================================================
@@ -248,29 +248,29 @@ package tg_lane_pkg;
   } step_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic [CTX_W-1:0]       ctx;
-    logic                   free;
-    op_e                    op;
-    logic                   local_op;
-    logic [LEVEL_W-1:0]     depth;
-    logic [OPEN_W-1:0]      sub;
-    logic [LINE_ADDR_W-1:0] base;
-    logic [LINE_ADDR_W-1:0] off_a;
-    logic [LINE_ADDR_W-1:0] off_b;
-    logic                   pair;
-    logic                   res_valid;
-    result_t                res;
-    logic                   err_valid;
-    status_e                err_code;
-    logic                   err_half;
-    logic                   count_valid;
-    logic [CNT_IDS_W-1:0]   count_inc;
-    logic                   keep;
-    logic                   split_done;
-    logic                   split_ok;
-    hand_t                  hand;
-    logic                   beat_valid;
+    logic                    valid;
+    logic [CTX_W-1:0]        ctx;
+    logic                    free;
+    op_e                     op;
+    logic                    local_op;
+    logic [LEVEL_W-1:0]      depth;
+    logic [OPEN_W-1:0]       sub;
+    logic [LINE_ADDR_W-1:0]  base;
+    logic [LINE_ADDR_W-1:0]  off_a;
+    logic [LINE_ADDR_W-1:0]  off_b;
+    logic                    pair;
+    logic                    res_valid;
+    result_t                 res;
+    logic                    err_valid;
+    status_e                 err_code;
+    logic                    err_half;
+    logic                    count_valid;
+    logic [CNT_IDS_W-1:0]    count_inc;
+    logic                    keep;
+    logic                    split_done;
+    logic                    split_ok;
+    hand_t                   hand;
+    logic                    beat_valid;
     logic [SPLIT_BEAT_W-1:0] beat;
   } wb_t;
 

@@ -6,65 +6,65 @@ module tg_lane_split
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  query_t          [QUERIES-1:0]             qry,
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input query_t          [QUERIES-1:0]              qry,
     // Only the atom counts and sources of the variable records are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  var_t            [QUERIES-1:0][LEVELS-1:0] vars,
+    input var_t            [QUERIES-1:0][ LEVELS-1:0] vars,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            [QUERIES-1:0]             active,
-    input  logic            [QUERIES-1:0][EPOCH_W-1:0] epoch,
-    input  logic            [QUERIES-1:0]             kill,
-           tg_split_if.lane                           split,
-    input  logic                                      reg_ack,
+    input logic            [QUERIES-1:0]              active,
+    input logic            [QUERIES-1:0][EPOCH_W-1:0] epoch,
+    input logic            [QUERIES-1:0]              kill,
+          tg_split_if.lane                            split,
+    input logic                                       reg_ack,
 
     // context summaries
-    input  logic            [CTX_PER_LANE-1:0]              ctx_run,
-    input  logic            [CTX_PER_LANE-1:0][  QID_W-1:0] ctx_query,
-    input  logic            [CTX_PER_LANE-1:0][EPOCH_W-1:0] ctx_epoch,
-    input  logic            [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
-    input  logic            [CTX_PER_LANE-1:0]              ctx_alloc,
+    input logic [CTX_PER_LANE-1:0]              ctx_run,
+    input logic [CTX_PER_LANE-1:0][  QID_W-1:0] ctx_query,
+    input logic [CTX_PER_LANE-1:0][EPOCH_W-1:0] ctx_epoch,
+    input logic [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
+    input logic [CTX_PER_LANE-1:0]              ctx_alloc,
 
     // frame writes
-    input  logic                                      sum_valid,
-    input  logic            [  CTX_W-1:0]             sum_ctx,
-    input  logic            [LEVEL_W-1:0]             sum_depth,
-    input  logic                                      sum_survivors,
-    input  logic                                      sum_deeper,
+    input logic                 sum_valid,
+    input logic   [  CTX_W-1:0] sum_ctx,
+    input logic   [LEVEL_W-1:0] sum_depth,
+    input logic                 sum_survivors,
+    input logic                 sum_deeper,
     // Only the driver iterator, bounds, mask and done flag are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t                                    sum_frame,
+    input frame_t               sum_frame,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // operations into the local slot
-    output logic                                      inj_valid,
-    output logic            [  CTX_W-1:0]             inj_ctx,
-    output op_e                                       inj_op,
-    output logic            [LEVEL_W-1:0]             inj_depth,
-    output logic            [ OPEN_W-1:0]             inj_sub,
-    output beat_kind_e                                inj_beat,
-    input  logic                                      inj_go,
+    output logic                     inj_valid,
+    output logic       [  CTX_W-1:0] inj_ctx,
+    output op_e                      inj_op,
+    output logic       [LEVEL_W-1:0] inj_depth,
+    output logic       [ OPEN_W-1:0] inj_sub,
+    output beat_kind_e               inj_beat,
+    input  logic                     inj_go,
 
     // write-back
-    input  logic                                      wb_valid,
-    input  logic                                      wb_split_done,
-    input  logic                                      wb_beat_valid,
-    input  logic            [SPLIT_BEAT_W-1:0]        wb_beat,
-    input  hand_t                                     wb_hand,
-    input  logic                                      split_push,
-    input  logic                                      split_group_valid,
-    input  logic            [GROUP_W-1:0]             split_group,
-    input  logic                                      split_group_used,
+    input logic                     wb_valid,
+    input logic                     wb_split_done,
+    input logic                     wb_beat_valid,
+    input logic  [SPLIT_BEAT_W-1:0] wb_beat,
+    input hand_t                    wb_hand,
+    input logic                     split_push,
+    input logic                     split_group_valid,
+    input logic  [     GROUP_W-1:0] split_group,
+    input logic                     split_group_used,
 
-    output split_req_t                                req,
-    output hand_t                                     hand,
-    output logic            [  POS_W-1:0]             hand_prior,
-    output logic                                      hand_group_valid,
-    output logic            [GROUP_W-1:0]             hand_group,
-    output logic                                      release_valid,
-    output logic            [  CTX_W-1:0]             donor,
-    output logic            [QUERIES-1:0]             busy
+    output split_req_t               req,
+    output hand_t                    hand,
+    output logic       [  POS_W-1:0] hand_prior,
+    output logic                     hand_group_valid,
+    output logic       [GROUP_W-1:0] hand_group,
+    output logic                     release_valid,
+    output logic       [  CTX_W-1:0] donor,
+    output logic       [QUERIES-1:0] busy
 );
 
   localparam int BEAT_QUEUE = 4;
@@ -85,13 +85,13 @@ module tg_lane_split
   // ==========================================================================
   // Work per depth, from every frame write
   // ==========================================================================
-  logic                 a_valid;
-  logic [  CTX_W-1:0]   a_ctx;
-  logic [LEVEL_W-1:0]   a_depth;
-  logic                 a_deeper;
-  logic [    POS_W:0]   a_span;
-  logic                 a_done;
-  logic                 a_survivors;
+  logic               a_valid;
+  logic [  CTX_W-1:0] a_ctx;
+  logic [LEVEL_W-1:0] a_depth;
+  logic               a_deeper;
+  logic [    POS_W:0] a_span;
+  logic               a_done;
+  logic               a_survivors;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,8 +119,8 @@ module tg_lane_split
     a_survivors <= sum_survivors && (sum_frame.mask != '0);
   end
 
-  logic [CTX_PER_LANE-1:0][LEVELS-1:0]                  more;
-  logic [CTX_PER_LANE-1:0][LEVELS-1:0][WORK_LOG_W-1:0]  wlog;
+  logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 more;
+  logic [CTX_PER_LANE-1:0][LEVELS-1:0][WORK_LOG_W-1:0] wlog;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -198,7 +198,7 @@ module tg_lane_split
           any[c]  = (c < CTX_PER_LANE) && ctx_ok[c % CTX_PER_LANE]
                  && (ctx_query[c % CTX_PER_LANE] == QID_W'(q));
           pick[c] = CTX_W'(c);
-          top[c]  = ctx_log[c % CTX_PER_LANE];
+          top[c] = ctx_log[c%CTX_PER_LANE];
         end
         for (int span = 1; span < PICK_N; span *= 2) begin
           for (int c = 0; c < PICK_N; c += 2 * span) begin
@@ -222,46 +222,46 @@ module tg_lane_split
   // ==========================================================================
   // Request sequence
   // ==========================================================================
-  sp_state_e                state;
-  logic                     used;
-  logic [      ROOM_W-1:0]  inflight;
-  logic [$clog2(BEAT_QUEUE+1)-1:0] queued;
-  logic                     room;
+  sp_state_e                             state;
+  logic                                  used;
+  logic       [              ROOM_W-1:0] inflight;
+  logic       [$clog2(BEAT_QUEUE+1)-1:0] queued;
+  logic                                  room;
 
   // sequencer position
-  beat_kind_e               seq_kind;
-  logic [     LEVEL_W-1:0]  seq_depth;
-  logic [      ATOM_W-1:0]  seq_atom;
-  logic                     seq_want;
-  logic                     seq_end;
-  logic [     LEVEL_W-1:0]  nvars;
+  beat_kind_e                            seq_kind;
+  logic       [             LEVEL_W-1:0] seq_depth;
+  logic       [              ATOM_W-1:0] seq_atom;
+  logic                                  seq_want;
+  logic                                  seq_end;
+  logic       [             LEVEL_W-1:0] nvars;
   // Only the atom count and sources of a variable are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  var_t                     seq_var;
+  var_t                                  seq_var;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     donor_live;
+  logic                                  donor_live;
 
-  logic req_take;
-  logic rep_fire;
-  logic beat_valid;
-  logic beat_ready;
+  logic                                  req_take;
+  logic                                  rep_fire;
+  logic                                  beat_valid;
+  logic                                  beat_ready;
 
   assign split.req_ready = (state == SP_IDLE);
-  assign req_take        = split.req_valid && (state == SP_IDLE);
+  assign req_take = split.req_valid && (state == SP_IDLE);
   assign split.rep_valid = rep_fire;
   assign split.beat_valid = beat_valid;
-  assign beat_ready       = split.beat_ready;
-  assign room            = (ROOM_W'(queued) + inflight) < ROOM_W'(BEAT_QUEUE);
-  assign nvars           = qry[req.query].nvars;
-  assign seq_var         = vars[req.query][seq_depth];
+  assign beat_ready = split.beat_ready;
+  assign room = (ROOM_W'(queued) + inflight) < ROOM_W'(BEAT_QUEUE);
+  assign nvars = qry[req.query].nvars;
+  assign seq_var = vars[req.query][seq_depth];
   assign donor_live      = ctx_run[donor] && (ctx_query[donor] == req.query)
                         && (ctx_epoch[donor] == req.epoch) && !kill[req.query];
 
   always_comb begin
-    seq_want  = 1'b1;
-    seq_end   = 1'b0;
+    seq_want = 1'b1;
+    seq_end  = 1'b0;
     unique case (seq_kind)
-      BEAT_KEY: seq_end = (seq_depth + LEVEL_W'(1) >= hand.depth);
+      BEAT_KEY:  seq_end = (seq_depth + LEVEL_W'(1) >= hand.depth);
       BEAT_ITER: begin
         if (seq_depth == hand.depth) begin
           seq_want = (seq_depth == '0) ? (seq_atom == '0) : (3'(seq_atom) < seq_var.natoms);
@@ -379,8 +379,8 @@ module tg_lane_split
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rep_fire        <= 1'b0;
-      release_valid   <= 1'b0;
+      rep_fire      <= 1'b0;
+      release_valid <= 1'b0;
     end else begin
       rep_fire        <= (state == SP_REFUSE)
                       || ((state == SP_DRAIN) && (inflight == '0) && (queued == '0));
@@ -411,7 +411,7 @@ module tg_lane_split
   // The head beat is the last of a hand-over.
   assign beat_last = (beat_kind_e'(wb_beat[SPLIT_BEAT_W-1-:2]) == BEAT_HEAD);
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                  beat_in_ready;
+  logic beat_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   tg_fifo #(

@@ -6,23 +6,23 @@ module tg_split_scan
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     p1_valid,
-    input  op_e                                      p1_op,
-    input  op_e                                      p1_pend,
-    input  logic             [LEVEL_W-1:0]           p1_depth,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                p1_valid,
+    input  op_e                                 p1_op,
+    input  op_e                                 p1_pend,
+    input  logic   [LEVEL_W-1:0]                p1_depth,
     // Only the driver iterators, bounds, masks and done flags are scanned.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t           [ DEPTHS-1:0]           frame_rd,
+    input  frame_t [ DEPTHS-1:0]                frame_rd,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic             [ LEVELS-1:0]           p5_work,
-    output logic             [ LEVELS-1:0]           p5_drive,
-    output logic             [ LEVELS-1:0]           p5_wide,
-    output logic             [ LEVELS-1:0][POS_W-1:0] p5_start,
-    output logic             [ LEVELS-1:0][POS_W-1:0] p5_half,
-    output logic             [ LEVELS-1:0][POS_W-1:0] p5_stop,
-    output logic             [ LEVELS-1:0][BLOCK_IDS-1:0] p5_mask
+    output logic   [ LEVELS-1:0]                p5_work,
+    output logic   [ LEVELS-1:0]                p5_drive,
+    output logic   [ LEVELS-1:0]                p5_wide,
+    output logic   [ LEVELS-1:0][    POS_W-1:0] p5_start,
+    output logic   [ LEVELS-1:0][    POS_W-1:0] p5_half,
+    output logic   [ LEVELS-1:0][    POS_W-1:0] p5_stop,
+    output logic   [ LEVELS-1:0][BLOCK_IDS-1:0] p5_mask
 );
 
   // The driver range of every depth is scanned in four stages, so that the
@@ -31,13 +31,13 @@ module tg_split_scan
   // ==========================================================================
   // P1: driver range of every depth
   // ==========================================================================
-  logic                                  s2_scan;
-  logic [LEVEL_W-1:0]                    s2_cur;
-  op_e                                   s2_pend;
-  logic [ LEVELS-1:0][    POS_W-1:0]     s2_pos;
-  logic [ LEVELS-1:0][    POS_W-1:0]     s2_stop;
-  logic [ LEVELS-1:0]                    s2_done;
-  logic [ LEVELS-1:0][BLOCK_IDS-1:0]     s2_mask;
+  logic                              s2_scan;
+  logic [LEVEL_W-1:0]                s2_cur;
+  op_e                               s2_pend;
+  logic [ LEVELS-1:0][    POS_W-1:0] s2_pos;
+  logic [ LEVELS-1:0][    POS_W-1:0] s2_stop;
+  logic [ LEVELS-1:0]                s2_done;
+  logic [ LEVELS-1:0][BLOCK_IDS-1:0] s2_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -11,31 +11,31 @@ module tg_step_hand
     /* verilator lint_off UNUSEDSIGNAL */
     input var_t [QUERIES-1:0][   DEPTHS-1:0] plan_var,
 
-    input step_t                            p5,
-    input frame_t                           p5_fr,
-    input keys_t                            p5_keys,
-    input scratch_t                         p5_sc,
-    input iter_t                            p5_it,
+    input step_t                p5,
+    input frame_t               p5_fr,
+    input keys_t                p5_keys,
+    input scratch_t             p5_sc,
+    input iter_t                p5_it,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [KEY_W-1:0]             p5_prior_key,
+    input logic     [KEY_W-1:0] p5_prior_key,
 
-    input logic [LEVELS-1:0]                 scan_work,
-    input logic [LEVELS-1:0]                 scan_drive,
-    input logic [LEVELS-1:0]                 scan_wide,
-    input logic [LEVELS-1:0][    POS_W-1:0]  scan_start,
-    input logic [LEVELS-1:0][    POS_W-1:0]  scan_half,
-    input logic [LEVELS-1:0][    POS_W-1:0]  scan_stop,
-    input logic [LEVELS-1:0][BLOCK_IDS-1:0]  scan_mask,
+    input logic [LEVELS-1:0]                scan_work,
+    input logic [LEVELS-1:0]                scan_drive,
+    input logic [LEVELS-1:0]                scan_wide,
+    input logic [LEVELS-1:0][    POS_W-1:0] scan_start,
+    input logic [LEVELS-1:0][    POS_W-1:0] scan_half,
+    input logic [LEVELS-1:0][    POS_W-1:0] scan_stop,
+    input logic [LEVELS-1:0][BLOCK_IDS-1:0] scan_mask,
 
-    input hand_t              hand,
-    input logic [POS_W-1:0]   hand_prior,
-    input logic               hand_group_valid,
-    input logic [GROUP_W-1:0] hand_group,
+    input hand_t               hand,
+    input logic  [  POS_W-1:0] hand_prior,
+    input logic                hand_group_valid,
+    input logic  [GROUP_W-1:0] hand_group,
 
-    output logic               hand_op,
-    output wb_t                hand_wb,
-    output frame_t             hand_frame,
-    output logic               hand_write
+    output logic   hand_op,
+    output wb_t    hand_wb,
+    output frame_t hand_frame,
+    output logic   hand_write
 );
 
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
@@ -50,8 +50,8 @@ module tg_step_hand
   /* verilator lint_on UNUSEDSIGNAL */
   hand_beat_t               beat_out;
 
-  assign q       = p5.query;
-  assign d       = p5.depth;
+  assign q = p5.query;
+  assign d = p5.depth;
   assign beat_in = hand_beat_t'(p5.data[SPLIT_BEAT_W-1:0]);
   assign hand_op = (p5.op == OP_SPLIT) || (p5.op == OP_SEND) || (p5.op == OP_FILL)
                 || (p5.op == OP_PRIOR);
@@ -84,14 +84,14 @@ module tg_step_hand
         for (int k = LEVELS - 1; k >= 0; k--) if (scan_work[k]) sd = LEVEL_W'(k);
         // A gallop of the driver in progress holds probes of the old range.
         blocked = scan_drive[sd] && (sd == d) && (p5.pend == OP_SEEK) && p5_sc.driver;
-        w.keep         = 1'b1;
-        w.split_done   = 1'b1;
-        w.split_ok     = (scan_work != '0) && !blocked;
-        w.hand.depth   = sd;
+        w.keep = 1'b1;
+        w.split_done = 1'b1;
+        w.split_ok = (scan_work != '0) && !blocked;
+        w.hand.depth = sd;
         w.hand.advance = ((p5.pend == OP_LOAD) || (p5.pend == OP_ROOT) || (p5.pend == OP_PRIOR))
                       && (sd == d);
-        w.hand.stop    = scan_stop[sd];
-        w.hand.mask    = scan_mask[sd];
+        w.hand.stop = scan_stop[sd];
+        w.hand.mask = scan_mask[sd];
         if (!scan_drive[sd]) begin
           w.hand.form  = HAND_SURV;
           w.hand.start = scan_start[sd];
@@ -111,11 +111,11 @@ module tg_step_hand
       // Donor: one hand-over beat from the frames
       // ----------------------------------------------------------------------
       OP_SEND: begin
-        w.keep          = 1'b1;
-        w.beat_valid    = 1'b1;
-        beat_out.kind   = p5.beat;
-        beat_out.depth  = d;
-        beat_out.atom   = ATOM_W'(p5.sub);
+        w.keep         = 1'b1;
+        w.beat_valid   = 1'b1;
+        beat_out.kind  = p5.beat;
+        beat_out.depth = d;
+        beat_out.atom  = ATOM_W'(p5.sub);
         unique case (p5.beat)
           BEAT_KEY: beat_out.body = BEAT_BODY_W'(p5_keys[d]);
           BEAT_ITER: begin
@@ -138,22 +138,22 @@ module tg_step_hand
             cand.base = (SLOT_W + 1)'(CAND_BEAT * int'(p5.sub));
             for (int j = 0; j < CAND_BEAT; j++) begin
               if (CAND_BEAT * int'(p5.sub) + j < BLOCK_IDS) begin
-                cand.keys[j] = p5_fr.cand[SLOT_W'(CAND_BEAT * int'(p5.sub) + j)];
+                cand.keys[j] = p5_fr.cand[SLOT_W'(CAND_BEAT*int'(p5.sub)+j)];
               end
             end
             beat_out.body = BEAT_BODY_W'(cand);
           end
           default: begin
-            head.form        = hand.form;
-            head.driver      = p5_fr.driver;
-            head.lb          = p5_fr.lb;
-            head.ub          = ((d == '0) && (hand.form != HAND_SURV)) ? BOUND_W'(hand.stop) : p5_fr.ub;
-            head.key         = p5_fr.key;
-            head.prior       = hand_prior;
-            head.mask        = (hand.form == HAND_SURV) ? hand.mask : '0;
+            head.form = hand.form;
+            head.driver = p5_fr.driver;
+            head.lb = p5_fr.lb;
+            head.ub = ((d == '0) && (hand.form != HAND_SURV)) ? BOUND_W'(hand.stop) : p5_fr.ub;
+            head.key = p5_fr.key;
+            head.prior = hand_prior;
+            head.mask = (hand.form == HAND_SURV) ? hand.mask : '0;
             head.group_valid = hand_group_valid;
-            head.group       = hand_group;
-            beat_out.body    = BEAT_BODY_W'(head);
+            head.group = hand_group;
+            beat_out.body = BEAT_BODY_W'(head);
 
             // The donor gives up what the beats carry.
             hand_write = 1'b1;
@@ -221,11 +221,11 @@ module tg_step_hand
       // Recipient: last key below the handed driver range
       // ----------------------------------------------------------------------
       OP_PRIOR: begin
-        hand_write                       = 1'b1;
+        hand_write = 1'b1;
         nf.iter[p5_fr.driver].last_valid = 1'b1;
-        nf.iter[p5_fr.driver].last_key   = p5_prior_key;
-        w.op    = OP_LOAD;
-        w.base  = line_of(rel[q][plan_var[q][d].atoms[p5_fr.driver].rel].nbr_base);
+        nf.iter[p5_fr.driver].last_key = p5_prior_key;
+        w.op = OP_LOAD;
+        w.base = line_of(rel[q][plan_var[q][d].atoms[p5_fr.driver].rel].nbr_base);
         w.off_a = LINE_ADDR_W'(p5_it.pos >> 4);
       end
 

@@ -71,10 +71,10 @@ module tg_step_wb
     input logic       check_b_valid,
     input logic       check_b_bad,
 
-    input logic       hand_op,
-    input wb_t        hand_wb,
-    input frame_t     hand_frame,
-    input logic       hand_write,
+    input logic   hand_op,
+    input wb_t    hand_wb,
+    input frame_t hand_frame,
+    input logic   hand_write,
 
     output wb_t                    wb,
     output logic                   wr_frame,
