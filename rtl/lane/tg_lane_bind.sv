@@ -53,12 +53,12 @@ bind tg_lane tg_lane_chk #(
     .send_go         (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SEND)),
     .work_beat_take  (u_ctx.beat_take),
     .fill_busy       (u_ctx.fill_busy),
-    .req_valid      (line.req_valid),
-    .req_ready      (line.req_ready),
-    .req            (line.req),
-    .res_valid      (result.valid),
-    .res_ready      (result.ready),
-    .res            (result.result)
+    .req_valid       (line.req_valid),
+    .req_ready       (line.req_ready),
+    .req             (line.req),
+    .res_valid       (result.valid),
+    .res_ready       (result.ready),
+    .res             (result.result)
 );
 
 bind tg_seek tg_seek_chk u_chk (
