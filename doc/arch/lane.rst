@@ -649,7 +649,9 @@ runs as step operations.
 * The engine is idle. A lane has one engine.
 
 The context then waits in MERGE, counted as busy and not quiescent, until the
-engine returns it. List 0 is the driver's list and list 1 the other atom's.
+engine returns it. Neither in MERGE nor with its MRET pending is it offered
+as a split donor, because its leaf frame does not hold the engine's
+positions until MRET has written them. List 0 is the driver's list and list 1 the other atom's.
 The engine opens stream 0 on list 0 and stream 1 on list 1, from the list's
 begin to its end, and takes their lines in order.
 
@@ -760,8 +762,8 @@ owner_idle     in     logic             The owning context is idle
 15.6 Assertions
 ---------------
 
-tg_merge_chk is bound to every lane from ``rtl/lane/lane_chk.f``. Its
-properties are listed below.
+tg_merge_chk is bound to every lane from ``rtl/lane/lane_chk.f``, which the
+lane and top-level testbenches both read. Its properties are listed below.
 
 ===================== ========================================================
 Property              Meaning
@@ -769,6 +771,7 @@ Property              Meaning
 a_offer_idle          A hand-off is offered only to an idle engine
 a_go_staged           A confirmation comes only for a staged hand-off
 a_owner_parked        A merge step runs only for a context waiting in MERGE
+a_no_split_donor      No split is taken from a context in MERGE or with MRET pending
 a_open_hold           A stream open is held stable until it is taken
 a_read_inside         No stream line is taken beyond the lines opened
 a_close_quiet         No line is taken in the cycle of a close

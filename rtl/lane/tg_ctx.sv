@@ -600,7 +600,10 @@ module tg_ctx
 
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) begin
-      ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c];
+      // A context in a merge, or with its return pending, is never a donor,
+      // because its leaf frame lags the engine's positions.
+      ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c] && !merging[c]
+                  && (op[c] != OP_MRET);
       ctx_alloc[c] = item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c));
     end
     ctx_query = query;

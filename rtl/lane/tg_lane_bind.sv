@@ -78,5 +78,8 @@ bind tg_lane tg_merge_chk u_merge_chk (
     .open       (u_merge.stream.open),
     .data_ready (u_merge.stream.data_ready),
     .close      (u_merge.stream.close),
-    .merging    (u_ctx.merging)
+    .merging    (u_ctx.merging),
+    .split_take (u_ctx.split_take),
+    .split_donor(u_ctx.inj_ctx),
+    .donor_returning(u_ctx.op[u_ctx.inj_ctx] == tg_lane_pkg::OP_MRET)
 );

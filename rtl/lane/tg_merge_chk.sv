@@ -35,7 +35,10 @@ module tg_merge_chk
     input logic [STREAMS-1:0]              close,
 
     // contexts
-    input logic [CTX_PER_LANE-1:0]         merging
+    input logic [CTX_PER_LANE-1:0]         merging,
+    input logic                            split_take,
+    input logic [CTX_W-1:0]                split_donor,
+    input logic                            donor_returning
 );
 
   // ==========================================================================
@@ -48,6 +51,11 @@ module tg_merge_chk
   a_go_staged :
   assert property (@(posedge clk) disable iff (!rst_n) go_valid |-> staged)
   else $error("merge confirmed with no offer staged");
+
+  a_no_split_donor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    split_take |-> !merging[split_donor] && !donor_returning)
+  else $error("split taken from a context whose leaf is with the merge engine");
 
   a_owner_parked :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> merging[owner])
