@@ -601,10 +601,9 @@ module tg_ctx
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       // A context in a merge, or with its return pending, is never a donor,
-      // because its leaf frame lags the engine's positions. Nor is a recipient
-      // whose PRIOR read is still pending, whose driver range can be cut empty.
+      // because its leaf frame lags the engine's positions.
       ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c] && !merging[c]
-                  && (op[c] != OP_MRET) && (op[c] != OP_PRIOR);
+                  && (op[c] != OP_MRET);
       ctx_alloc[c] = item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c));
     end
     ctx_query = query;
