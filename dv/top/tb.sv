@@ -1363,6 +1363,7 @@ module tb;
   endfunction
 
   `include "tg_tb_tests.svh"
+  `include "tg_tb_split_tests.svh"
   `include "tg_tb_chk_tests.svh"
 
   // ==========================================================================
@@ -1400,9 +1401,11 @@ module tb;
       "ordered":    test_ordered();
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();
+      "line_carry": test_line_carry();
       "merge":      test_merge();
-      "line_disorder": test_line_disorder();
-      default:      run_sequence(test);
+      default:
+        if (split_test(test)) run_split_test(test);
+        else run_sequence(test);
     endcase
 
     repeat (20) @(posedge clk);

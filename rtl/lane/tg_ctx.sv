@@ -120,13 +120,26 @@ module tg_ctx
   logic [     QUERIES-1:0][CREDIT_W-1:0] credit;
   logic [      RESV_W-1:0]               reserved;
   logic                                  res_space;
+  logic [     QUERIES-1:0]               credit_ok;
+  logic                                  charge_pending;
+  logic [       QID_W-1:0]               charge_query;
 
   logic                                  merge_claim;
   logic [CTX_PER_LANE-1:0]               mem_ready;
   logic [CTX_PER_LANE-1:0]               loc_ready;
   logic [CTX_PER_LANE-1:0]               quiescent;
+  logic [CTX_PER_LANE-1:0]               fresh;
 
-  assign res_space = (reserved < RESV_W'(RES_QUEUE));
+  // A picked result is charged to the credit and queue counts a cycle after
+  // its pick, to keep the pick out of the counters' input path. The charge
+  // still pending is taken off here.
+  assign res_space = ((reserved + RESV_W'(charge_pending)) < RESV_W'(RES_QUEUE));
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      credit_ok[q] = credit[q] > CREDIT_W'(charge_pending && (charge_query == QID_W'(q)));
+    end
+  end
 
   // Kill per context
   // The kill is registered per context so that it reaches the pickers from a
@@ -153,9 +166,14 @@ module tg_ctx
       logic picked;
       credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH) || (op[c] == OP_GROUP);
       picked = i1_take && (i1_ctx == CTX_W'(c));
-      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked;
+      // A donor waiting for its split operation issues no line, or the
+      // split would rarely find it between operations.
+      fresh[c] = (issued[c] == 2'b00) && (got[c] == 2'b00)
+              && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
+      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
+                  && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || ((credit[query[c]] != '0) && res_space && !merge_claim));
+                  && (!credit_op || (credit_ok[query[c]] && res_space && !merge_claim));
       quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked && !merging[c];
     end
   end
@@ -241,8 +259,7 @@ module tg_ctx
   assign beat_head = hand_head_t'(beat_in.body);
 
   assign donor_ready = (state[inj_ctx] == CTX_RUN) && !in_pipe[inj_ctx] && !killed[inj_ctx]
-                    && (issued[inj_ctx] == 2'b00) && (got[inj_ctx] == 2'b00)
-                    && (local_rdy[inj_ctx] || (need[inj_ctx] != 2'b00))
+                    && fresh[inj_ctx]
                     && !(i1_take && (i1_ctx == inj_ctx))
                     && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space;
   assign inj_go = inj_valid && slot_free && !start_keep && !beat_keep
@@ -690,7 +707,7 @@ module tg_ctx
   // The engine's block takes its credit and queue entry as it is pushed. Local
   // EMIT, FINISH and GROUP picks wait while it holds a credit, so the two never
   // take the last credit of a query in one cycle.
-  assign merge_claim    = merge_res_valid && (credit[merge_query] != '0);
+  assign merge_claim    = merge_res_valid && credit_ok[merge_query];
   assign merge_res_take = merge_claim && res_space && !res_push_wb && !split_take;
   assign res_push       = res_push_wb || merge_res_take;
   // A refused split gives back the queue entry that it held.
@@ -732,17 +749,29 @@ module tg_ctx
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      charge_pending <= 1'b0;
+    end else begin
+      charge_pending <= credit_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    charge_query <= query[loc_pick[CTX_W-1:0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       reserved <= '0;
       for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
     end else begin
-      reserved <= reserved + RESV_W'(credit_take) + RESV_W'(split_take) + RESV_W'(merge_res_take)
-                - RESV_W'(res_pop) - RESV_W'(res_drop);
+      reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_take)
+                + RESV_W'(merge_res_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!ctl.active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
         end else begin
           credit[q] <= credit[q]
-                     - CREDIT_W'(credit_take && (query[loc_pick[CTX_W-1:0]] == QID_W'(q)))
+                     - CREDIT_W'(charge_pending && (charge_query == QID_W'(q)))
                      - CREDIT_W'(merge_res_take && (merge_query == QID_W'(q)))
                      + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)))
                      + CREDIT_W'(wb_r.valid && wb_r.res_valid && group_empty
