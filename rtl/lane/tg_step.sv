@@ -278,7 +278,9 @@ module tg_step
     p2_keys         <= p1_keys;
     p2_sc           <= scratch_rd;
     p2_it           <= p1_it;
-    p2_drv_pos      <= p1_frd.iter[p1_frd.driver].pos;
+    // The driver's position has already moved past the block being resolved,
+    // so its remainder is counted from the block's first position.
+    p2_drv_pos      <= p1_frd.block_pos;
     p2_drv_end      <= p1_frd.iter[p1_frd.driver].end_pos;
     p2_target_depth <= p1_target_depth;
     p2_target_atom  <= p1_target_atom;
