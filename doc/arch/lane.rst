@@ -304,8 +304,9 @@ The local stages compute what tg_seek and tg_isect do not. They hold the upper
 bound compares and the not-equal compares of a loaded block, the root block,
 the list lengths and bound trees of a depth entry, the merge or seek choice
 (seek when the list's remainder exceeds SEEK_RATIO times the driver's
-remainder, counted from the first position of the driver's current block), the first probes of a gallop, the relation size compares of a
-binding, the offset checks and the label bit selects. Each stage holds at most
+remainder, counted from the first position of the driver's current block),
+the first probes of a gallop, the relation size compares of a binding, the
+offset checks and the label bit selects. Each stage holds at most
 one 32-bit add or compare in series, apart from the 40-bit position adds.
 
 Because every frame RAM is read at PR and written at P6, and a context has one
