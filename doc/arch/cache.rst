@@ -558,6 +558,11 @@ Credit count in a register         The credit sum into the issue choice and the
                                    valid bit snapshot
 Invalidate taken from the          ``csr.invalidate`` into the valid bit
 registered state only              snapshot (the estimate's latest path)
+Fill ready from its own register   The spare register's select fan-out into
+                                   ``fill_ready`` (the estimate's latest path)
+Miss channels pick per group,      The rotation through the group select and
+gated by the serving channel       the bank round robin into the banks' miss
+                                   registers (-324.8)
 ================================== =============================================
 
 The worst netlist path left (-286.3) runs from a fill channel head through
@@ -584,14 +589,14 @@ Figure                                          Measured              Phase
 =============================================== ===================== ==========
 Misses per cycle, from every bank               4.00                  Miss rate
 Misses per cycle, from one channel group        1.00                  Miss rate
-Fills per cycle, to every bank                  3.02                  Fill rate
+Fills per cycle, to every bank                  2.76                  Fill rate
 Hit latency, idle bank                          6 cycles              Hit latency
-Hit latency under fills                         9.1 mean, 21 at most  Fill rate
+Hit latency under fills                         9.0 mean, 27 at most  Fill rate
 =============================================== ===================== ==========
 
 The miss channels carry four misses per cycle when the misses come from all
 four groups and one per cycle when they come from one group, as section 5
-gives. The fills reach 3.02 per cycle rather than four because the memory
+gives. The fills reach 2.76 per cycle rather than four because the memory
 agent picks due fills at random, so two channels often hold fills for one
 bank, and a bank installs one line every two cycles. A hit waits behind each
 fill of its bank, which holds S0 for two cycles.

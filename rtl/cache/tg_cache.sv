@@ -349,38 +349,47 @@ module tg_cache
   // ==========================================================================
   // Channel c serves one group of banks (bank mod READ_PORTS), and the group
   // each channel serves moves on every cycle, so a held channel starves no
-  // bank. The banks of a group take turns.
-  logic  [    PORT_W-1:0]               rotate;
-  logic  [READ_PORTS-1:0][MEMBER_W-1:0] group_ptr;
-  logic  [READ_PORTS-1:0]               channel_load;
-  logic  [READ_PORTS-1:0][  BANK_W-1:0] channel_bank;
+  // bank. The banks of a group take turns. Each group picks its next bank
+  // from flops alone, and the channel that serves it in this cycle only
+  // gates the pick, so the choice never waits on the rotation.
+  logic  [     PORT_W-1:0]               rotate;
+  logic  [ READ_PORTS-1:0][MEMBER_W-1:0] group_ptr;
+  logic  [ READ_PORTS-1:0]               group_load;
+  logic  [ READ_PORTS-1:0][MEMBER_W-1:0] group_member;
+  logic  [ READ_PORTS-1:0]               channel_load;
+  logic  [ READ_PORTS-1:0][  BANK_W-1:0] channel_bank;
   logic  [CACHE_BANKS-1:0][  BANK_W-1:0] bank_mem_low;
-  logic  [READ_PORTS-1:0][MEMBER_W-1:0] channel_member;
-  logic  [READ_PORTS-1:0]               cr_valid;
-  miss_t [READ_PORTS-1:0]               cr_miss;
+  logic  [ READ_PORTS-1:0]               cr_valid;
+  miss_t [ READ_PORTS-1:0]               cr_miss;
 
   always_comb begin
     bank_mem_ready = '0;
-    channel_load   = '0;
-    channel_bank   = '0;
-    channel_member = '0;
-    for (int c = 0; c < READ_PORTS; c++) begin
-      logic [PORT_W-1:0] group;
+    for (int g = 0; g < READ_PORTS; g++) begin
+      logic [PORT_W-1:0] c;
       logic              free;
-      group = PORT_W'(c) + rotate;
-      free  = running && (!cr_valid[c] || fill.miss_ready[c]);
+      logic              found;
+      c               = PORT_W'(g) - rotate;
+      free            = running && (!cr_valid[c] || fill.miss_ready[c]);
+      found           = 1'b0;
+      group_member[g] = '0;
       for (int k = GROUP_BANKS - 1; k >= 0; k--) begin
         logic [MEMBER_W-1:0] member;
-        member = group_ptr[group] + MEMBER_W'(k);
-        if (bank_mem_valid[{member, group}]) begin
-          channel_load[c]   = free;
-          channel_bank[c]   = {member, group};
-          channel_member[c] = member;
+        member = group_ptr[g] + MEMBER_W'(k);
+        if (bank_mem_valid[{member, PORT_W'(g)}]) begin
+          found           = 1'b1;
+          group_member[g] = member;
         end
       end
-      if (channel_load[c]) begin
-        bank_mem_ready[channel_bank[c]] = 1'b1;
+      group_load[g] = found && free;
+      if (group_load[g]) begin
+        bank_mem_ready[{group_member[g], PORT_W'(g)}] = 1'b1;
       end
+    end
+    for (int c = 0; c < READ_PORTS; c++) begin
+      logic [PORT_W-1:0] g;
+      g               = PORT_W'(c) + rotate;
+      channel_load[c] = group_load[g];
+      channel_bank[c] = {group_member[g], g};
     end
   end
 
@@ -391,9 +400,13 @@ module tg_cache
       cr_valid  <= '0;
     end else begin
       rotate <= rotate + 1'b1;
+      for (int g = 0; g < READ_PORTS; g++) begin
+        if (group_load[g]) begin
+          group_ptr[g] <= group_member[g] + 1'b1;
+        end
+      end
       for (int c = 0; c < READ_PORTS; c++) begin
         if (channel_load[c]) begin
-          group_ptr[PORT_W'(c)+rotate] <= channel_member[c] + 1'b1;
           cr_valid[c] <= 1'b1;
         end else if (fill.miss_ready[c]) begin
           cr_valid[c] <= 1'b0;
