@@ -6,11 +6,27 @@ Tanager-WCOJ dispatcher and output datasheet
 ===================
 
 tg_disp keeps one root cursor per query slot and hands out root chunks to the
-lanes, one work item per cycle at most. Each lane has one item register, and
-an item stays in it until the lane takes it with ``item_ready``. Inputs from
-other units (the slot controls, the lanes' idle counts, ``out_stalled`` and
-finish notices) are registered on entry, so a slot start, end or kill acts one
-cycle after it is raised.
+lanes, one work item per cycle at most. Once a query's root range is used up,
+the same hand-out step sends split requests instead, each asking a busy lane
+to give part of a context's work to an idle context of another lane, and the
+dispatcher routes the donor's hand-over beats to that lane. Each lane has one
+item register, and an item stays in it until the lane takes it with
+``item_ready``. Inputs from other units (the slot controls, the lanes' idle
+counts and split advertisements, split replies, ``out_stalled``, finish
+notices and group slot returns) are registered on entry, so a slot start, end
+or kill acts one cycle after it is raised.
+
+The dispatcher is built from the modules listed below.
+
+================= ============================================================
+Module            Contents
+================= ============================================================
+tg_disp           Root cursors, live counts, reserved contexts, query and lane
+                  choice, split request records and releases, item registers,
+                  drain and quiet
+tg_disp_pool      Split chunk identifiers and group slots of one query
+tg_disp_handover  Split item and hand-over beats into one target lane
+================= ============================================================
 
 1.1 Root cursor and chunk size
 ------------------------------
@@ -27,8 +43,9 @@ cut at ``root_hi``.
 
 Setting up a cursor takes four cycles (size, leading one, step and mask, chunk
 count), after which chunks leave in root-key order. Chunk identifiers count
-from zero per query in the same order. The values of S per build are listed
-below.
+from zero per query in the same order. Each root chunk is announced on
+``finish.append`` (query, chunk) in the cycle in which it enters an item
+register. The values of S per build are listed below.
 
 ======= ========= ===
 Build   CTX_TOTAL S
@@ -44,16 +61,21 @@ block4  32        7
 1.2 Hand-out
 ------------
 
-In each cycle the dispatcher picks one query and one lane, and the item is
-written into that lane's register. A query is eligible when it is active, its
-cursor is set up and not used up, it has not been killed, its registered
-``out_stalled`` bit is low, and the reserve rule of section 1.3 allows it. Of
-the eligible queries, the one with the fewest live chunks wins, and the lower
-slot wins a tie. The live counts are compared pairwise in registers, so the
-order used in a cycle is one cycle old. A lane is eligible when its item
-register is empty and it has at least one idle context. Of the eligible
-lanes, the one with the most idle contexts wins, by a tree of compares, and
-the lower lane wins a tie.
+In each cycle the dispatcher picks one query and one lane. A query is
+eligible for a root chunk when it is active, its cursor is set up and not used
+up, it has not been killed, its registered ``out_stalled`` bit is low, and the
+reserve rule of section 1.3 allows it. A query whose cursor is used up is
+eligible for a split request under the further conditions of section 1.4. Of
+the eligible queries, the one with the fewest live chunks wins, whichever kind
+of work it asks for, and the lower slot wins a tie. The live counts are
+compared pairwise in registers, so the order used in a cycle is one cycle old.
+
+A lane is eligible when its item register is empty, it is not taking a
+hand-over, and it has at least one free context, which is an idle context
+that is not reserved for a split. Of the eligible lanes, the one with the most
+free contexts wins, by a tree of compares, and the lower lane wins a tie. A
+root chunk is written into that lane's item register, and a split request
+names that lane as its target.
 
 A lane must count the context that takes an item as busy from the cycle after
 the handshake. The dispatcher subtracts that context itself for the one cycle
@@ -61,59 +83,142 @@ in which its registered copy of ``idle`` is still old. A lane that reports
 later only receives an item that waits in its register for a context.
 
 The back-pressure rule follows from the registered input: ``out_stalled``
-high in cycle t stops any new item of that query from appearing in an item
-register from cycle t+2 on.
+high in cycle t stops any new item or split request of that query from
+appearing from cycle t+2 on.
 
 1.3 Reserve rule
 ----------------
 
 The dispatcher keeps one idle context in the block for each query slot that
 is free and for each active slot that holds no live chunk and still has root
-work. A query may take a context only if the idle contexts left after the
-hand-out still cover every such slot other than itself. Idle contexts are the
-sum of the lanes' idle counts less the items waiting in item registers and
-less the items taken in the last cycle.
+work. A query may take a context, for a root chunk or as a split target, only
+if the free contexts left afterwards still cover every such slot other than
+itself. Free contexts are the sum of the lanes' idle counts less the contexts
+reserved for splits, less the root items waiting in item registers and less
+the items taken in the last cycle.
 
 As a result a query alone in the block holds at most CTX_TOTAL - 3 contexts,
 and a query whose ring is full can never hold the last context, so a query
 started later always gets one and completes. In the ctx4 build this leaves a
-single query with one context.
+single query with one context, so such a query is never split.
 
-1.4 Live chunks, drain and kill
+1.4 Split requests
+------------------
+
+Every lane advertises per query a registered ``splittable`` bit and
+``work_left``, the log2 of the work its best donor context could give. For
+each query the dispatcher picks, in a registered stage, the lane with the
+largest ``work_left`` among those that advertise the query, hold no request
+of the dispatcher and show ``work_left`` of at least 1, and the lower lane
+wins a tie. A query is eligible for a split request when its cursor is used
+up, it has at least one live chunk, that donor is still free of requests,
+the query's spare chunk identifier is ready, a group slot is free in grouped
+form, and the rules for root chunks (active, not killed, not stalled, reserve
+rule) also hold. No split request is sent in the cycle after another, so the
+root chunks of other queries keep at least every second cycle.
+
+When the request is sent, in the cycle of the hand-out decision, the target
+lane's reserved count rises by one, the spare identifier becomes the new
+chunk, the chunk counts as live, and in grouped form the lowest free group
+slot of the query is taken. Each lane has one request record, which holds
+the request (query, epoch, new chunk, group valid and group, target) from the
+decision until the reply and any release have been dealt with, so a lane
+never holds two requests of the dispatcher. The record drives ``req_valid``
+until ``req_ready``. A request whose query is killed before the lane takes it
+is withdrawn and released as a refusal.
+
+The donor answers with one reply on ``rep``. The outcomes and what each
+releases are listed below.
+
+=============================== ================================================
+Reply                           Released by the dispatcher
+=============================== ================================================
+Refused (``accepted`` = 0)      Reserved context, live chunk, chunk identifier
+                                and group slot
+Accepted, ``group_used`` = 0    Group slot, in grouped form
+Accepted, ``group_used`` = 1    Nothing. The slot returns on ``finish.group_free``
+Withdrawn at a kill             As a refusal
+=============================== ================================================
+
+Records that must release something are served one per cycle, round robin,
+through a register stage. A release whose epoch is no longer the slot's
+current one returns only the reserved context.
+
+1.5 Chunk identifiers and group slots
+-------------------------------------
+
+Split chunks take identifiers with bit 15 set, from a pool of CTX_TOTAL per
+query, so they never equal a root chunk's identifier, which stays below
+``2^(S+1)``. The pool is a bitmap of identifiers in use. A spare identifier
+is found ahead of need in three registered steps (a row of 16 with a free
+bit, that row's free bits, the lowest of them) and is marked in use when it
+becomes the spare. An identifier returns to the pool with the finish notice
+of its chunk or with the release of a refused request. A query therefore
+never has two live chunks with one identifier, and an identifier is reused
+only after its chunk's finish notice. When the pool is empty, the query
+waits for a finish before it asks for another split.
+
+Each query has GROUP_SLOTS = 8 group slots, taken lowest first in grouped
+form and returned by the release stage or by ``finish.group_free``. A slot
+start clears both the identifier pool and the group slots of the query.
+
+1.6 Hand-over
+-------------
+
+A donor that has accepted sends its hand-over as beats on ``split.beat``, and
+each beat names its target lane. Each target lane takes one hand-over at a
+time, choosing round robin among the donors whose beats name it. The
+hand-over then claims the target's item register, so no root item is written
+there until the hand-over ends, and a root item already in the register goes
+first. The split item (``split`` = 1, query, epoch, new chunk, group valid and
+group, with a zero range) is written into the register next. Once the lane
+has taken it, the beats are passed from the donor to the lane's
+``beat_valid``, ``beat_last`` and ``beat_data`` through a two-entry skid
+buffer, one beat per cycle, and the hand-over ends with the lane's handshake
+of the last beat. The target's reserved count falls by one when the lane
+takes the split item.
+
+1.7 Live chunks, drain and kill
 -------------------------------
 
-The live count of a query rises by one at each hand-out and falls by one for
-each finish notice (one per cycle at most) and for each item dropped from an
-item register. A finish that finds the count at zero is ignored and flagged
-by the checker. ``drained[q]`` is high while the slot is active, its cursor
-is used up and its live count is zero, so an empty range drains within seven
-cycles of the slot turning active. Items dropped at a kill leave the count
-one cycle after the drop.
+The live count of a query rises by one at each root chunk and split request
+and falls by one for each finish notice (one per cycle at most), for each
+item dropped from an item register or discarded before it is written, and for
+each released refusal. A finish that finds the count at zero is ignored and
+flagged by the checker. ``drained[q]`` is high while the slot is active, its
+cursor is used up, its live count is zero and no request record, release or
+hand-over of the query is open, so an empty range drains within seven cycles
+of the slot turning active. Items dropped at a kill leave the count one cycle
+after the drop.
 
-``ctl.kill[q]`` stops the query's hand-out from the next cycle and empties its
-cursor. An item of the query that waits in an item register and is not taken
-in the cycle after the kill is withdrawn and counted as finished. ``quiet[q]`` is high while no
-item register holds work of the query. Each item carries the slot's epoch at
-hand-out.
-
-Range splitting adds a second source of work items per query next to the
-root cursor. The query choice, the reserve rule and the live counts already
-treat a query as a whole, so a split source only needs its own eligibility
-term and a field in the item register.
+``ctl.kill[q]`` stops the query's hand-out and split requests from the next
+cycle and empties its cursor. An item of the query that waits in an item
+register and is not taken in the cycle after the kill is withdrawn and
+counted as finished. This holds for split items too. The target's reserved
+context is then returned, and the donor's beats for it are taken and
+dropped. A hand-over whose query is killed before its split item is written
+drops the item and its beats in the same way. A hand-over whose item the lane
+has already taken is completed, and the lane drops it. ``quiet[q]`` is high
+while no item register holds work of the query and no request record,
+release or hand-over of it is open. Each item and request carries the slot's
+epoch at hand-out.
 
 2 Output unit design
 ====================
 
-tg_out takes result entries from every lane, packs tuples into 64-byte lines,
-writes them to the query's output ring through the write master, keeps the
-count of count-form queries, forwards chunk finishes to the dispatcher, and
-writes completion records for tg_cmd. Its modules are listed below.
+tg_out takes result entries from every lane, packs tuples and group records
+into 64-byte lines, writes them to the query's output ring through the write
+master, keeps the count of count-form queries, registers split chunks, sums
+shared group counts, cuts a limited query at its limit, forwards chunk
+finishes to the dispatcher, and writes completion records for tg_cmd. Its
+modules are listed below.
 
 ============== ==============================================================
 Module         Contents
 ============== ==============================================================
 tg_out         Slot controls, packer slots, ring space, packer, counts, flush
-tg_out_intake  Intake FIFOs, credits, intake arbiter, rank and compaction
+tg_out_intake  Lane acceptance, intake RAM, credits, arbiter, rank, compaction
+tg_out_group   Split registration, group slots, LIMIT cut
 tg_out_write   Line register, write queue, AXI write channels, responses
 tg_out_pkg     Packer entry type and the word table of the packer
 ============== ==============================================================
@@ -123,11 +228,13 @@ Its datapath is listed below in order.
 ================ ===========================================================
 Stage            Job
 ================ ===========================================================
-Intake           One FIFO of RESULT_CREDITS entries per lane and query
+Acceptance       One lane a cycle, chosen by a one-hot ready register
+Intake           RESULT_CREDITS words of one RAM per lane and query
 Arbiter          Round robin over every intake head, one entry per cycle
 Intake read      The granted head, read and popped a cycle after its grant
 Rank             Position of each set mask bit, tuple and word counts
 Compact          Keys of set mask bits moved to the front, in key order
+Group and LIMIT  Group slot sums, group records, the cut at the limit
 Packer slots     One FIFO of four compacted entries per query
 Packer choice    Round robin over queries that can make progress
 Packer           One step of one query: a line, a finish, a drop or a flush
@@ -139,11 +246,19 @@ Responses        Per-query response count, OUT_PROD, tuples written, errors
 2.1 Intake and credits
 ----------------------
 
-An entry is accepted when the FIFO of its lane and query has room, which the
-lane's credits guarantee. ``ready`` is therefore a register, high from the
-first cycle after reset, and an entry sent without a credit is lost and
-flagged by the checker. The arbiter grants one head per cycle, and the
-granted head is read and popped in the next cycle. A FIFO is not granted in
+Every lane and query owns RESULT_CREDITS words of one intake RAM
+(``tg_ram_1r1w``, LANES x QUERIES x RESULT_CREDITS words of one result
+entry). The RAM takes one entry per cycle, which is the rate at which the
+arbiter takes them out, so ``ready`` is a one-hot register over the lanes,
+and the accepted entry is registered once before it is written.
+It moves to a lane that holds a valid entry and is not being accepted, and
+it stays where it is while no other lane waits, so a lone lane sends every
+cycle. An entry always finds its word free because of the lane's credits,
+and an entry sent without a credit is lost and flagged by the checker. Only
+the kind and epoch of every word stay in flops, for the drop decision. The
+arbiter grants one head per cycle, and the granted head is popped and its
+word read in the next cycle, so the entry leaves the RAM two cycles after
+its grant. A word is never read in the cycle in which it is written. A FIFO is not granted in
 the cycle in which it is popped, so one lane and query gives at most one
 entry every second cycle, while the arbiter as a whole still takes one entry
 per cycle. Heads of a
@@ -155,7 +270,46 @@ returns one credit to its lane in the cycle after its pop, whether it is
 packed, counted or dropped. A query whose packer stalls therefore holds at most the
 credits of its own FIFOs, and the other queries keep moving.
 
-2.2 Packer
+A RES_SPLIT entry is accepted like any other but takes no credit and no
+word. tg_out_group checks it against its query as it is taken and pulses
+``reg_ack`` to the lane two cycles later, whatever the state of its query,
+so the lane sees its acknowledges in the order of its registrations.
+
+2.2 Group slots and LIMIT
+-------------------------
+
+Each query has GROUP_SLOTS group slots, each with a busy flag, a sharer
+count and a 64-bit sum. A registration with ``group_valid`` of a running
+query of the current epoch adds one sharer to the slot it names, or two if
+the slot was idle (donor and recipient). Several lanes can register into one
+slot in the same cycle. A RES_GROUP entry with ``group_valid`` removes one
+sharer and adds its count. The entry that leaves no sharer becomes the key's
+record if the sum is non-zero, idles the slot and pulses
+``finish.group_free`` (query, group). A RES_GROUP entry without
+``group_valid`` becomes a record if its count is non-zero. Any other group
+entry goes on as a count entry, which the packer drops, so the packer slot
+taken at the arbiter is returned in the usual way. A record is a one-tuple
+block of four words (key, zero, count low, count high), and the packer
+treats a grouped-form query as having four variables.
+
+The stage takes two cycles. The first counts sharers and makes every
+decision, and the second adds a record's total from the slot sum before the
+report and the report's own count. Registrations are counted per slot in a
+register stage of their own, and every slot works out its sharer count in
+parallel, so the report's slot select comes after the arithmetic.
+
+In tuple form with a non-zero limit, the stage holds the number of tuples
+still allowed and a flag that fewer than the first power of two above twice
+BLOCK_IDS are left (64 in the default build). The flag is taken from the
+count a cycle late, which is safe because the count falls by at most one
+block a cycle. The block in which the allowed number runs out is cut to it,
+the query's ``limit_hit`` flag is set and a LIMIT event is queued. Later
+blocks go on as count entries. The event leaves on the error port in a cycle
+without a write error event. After the kill that follows, the packer still
+writes every block up to the cut, so the packer treats the query as stopped
+only for its finish entries. The flush answer carries ``limit_hit``.
+
+2.3 Packer
 ----------
 
 A query's tuples form one stream of 32-bit words, nvars words a tuple, and
@@ -178,7 +332,7 @@ channel when it reaches the packer, which is after every earlier entry of
 that lane and query. In count form its count is added to the query's total in
 two registered 32-bit halves.
 
-2.3 Ring space
+2.4 Ring space
 --------------
 
 Line j of a query is written at ``out_base + 64*(j mod 2^out_log2)`` only
@@ -198,7 +352,7 @@ A ring of one line cannot hold both, and there the line is sent with room
 for itself alone. ``stalled[q]`` is high while a tuple-form query has no
 room for its next line.
 
-2.4 Write port
+2.5 Write port
 --------------
 
 Lines and completion records share a four-entry write queue. A slot is
@@ -228,23 +382,24 @@ ST_WRITE_ERROR and the line's address, also four cycles after the handshake. The
 event has left, so the done answer never comes ahead of the event. A record's response is returned
 on ``rec_done_valid`` with ``rec_done_err`` set for SLVERR or DECERR.
 
-2.5 Flush, kill and status
+2.6 Flush, kill and status
 --------------------------
 
 A flush request is taken at once. The flush step runs when nothing of the
 query is left in the intake, the packer slots or the compaction stages. It
-writes the partial line, if any, with the strobes of section 2.4, and the
+writes the partial line, if any, with the strobes of section 2.5, and the
 done answer follows once every write of the query has its response. The
-answer carries the tuples written (tuple form) or the total (count form), the
-write error flag, and ``limit_hit`` low.
+answer carries the tuples written (tuple form), the records written (grouped
+form) or the total (count form), the write error flag and ``limit_hit``.
 
 After ``ctl.kill[q]`` the arbiter drops the query's intake entries, with
-their credits, and the packer drops its slot entries. A block in the middle
+their credits, and the packer drops its slot entries, except those of a query
+that has reached its limit (section 2.2). A block in the middle
 of its steps whose last line ended inside a tuple first moves the rest of
 that tuple into the partial line, and only the remainder is dropped. A flush
 of a killed query writes its partial line only if the ring has room and
 drops it otherwise, so it never waits for the host. A partial line that
-completes a cut tuple always has room by the rule of section 2.3, so the
+completes a cut tuple always has room by the rule of section 2.4, so the
 lines written hold whole tuples only, and the last one carries strobes up to
 a tuple boundary. The done count is the number of tuples that lie wholly in
 lines written without error.
@@ -261,10 +416,8 @@ count add is in flight. The partial line is not counted, because the flush
 that follows writes it. COUNT and OUT_PROD are registered and restart at zero
 when the slot starts a query.
 
-Ordered mode, LIMIT and grouped counts fit in this structure. The per-query
-packer slots are where head and window traffic are kept apart, the per-line
-tuple count at the packer is the point where LIMIT cuts a line, and group
-records are 16-byte tuples of the same packer.
+Ordered mode is not built. It fits in this structure, with the per-query
+packer slots as the point where head and window traffic are kept apart.
 
 3 Checks and tests
 ==================
@@ -275,16 +428,30 @@ they hold are listed below.
 ============== ============================================================
 Checker        Assertions
 ============== ============================================================
-tg_disp_chk    Work items held and stable until taken unless killed, known
-               controls, non-empty ranges, current epoch, one hand-out a
-               cycle, no hand-out to a stalled, killed or free query, no
-               finish without a live chunk, no live count wrap
+tg_disp_chk    Work items and split requests held and stable until taken
+               unless killed, known controls, non-empty root ranges, current
+               epoch, one hand-out a cycle, no hand-out to a stalled, killed
+               or free query, no finish without a live chunk, no release
+               beyond the live count, no live count wrap, one open request
+               per lane, split chunks with bit 15 set, every reply matching
+               an open request, a used group slot only where one was given,
+               donor beats only to the reserved lane, target beats only after
+               a split item and held until ready, no item between a split
+               item and its last beat, a split item only into a lane with a
+               reserved context, reserved contexts never above the lane's
+               idle count, a split only with a live chunk and a free group
+               slot, a group slot returned only while in use, and no drained
+               or quiet query with a request or hand-over open
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response
                without an open write, entries per lane and query never above
-               the credits, no credit beyond the entries taken, one line a
-               cycle, no line into a full ring
+               the credits (registrations excluded), no credit beyond the
+               entries taken, every registration acknowledged exactly two
+               cycles after it is taken, a shared group report only to a
+               busy slot, no more tuples packed than the limit and exactly
+               the limit when it is reached, one line a cycle, no line into
+               a full ring
 ============== ============================================================
 
 The unit tests are listed below. Expected values come from the testbench's
@@ -299,7 +466,20 @@ dv/disp        Chunks cover each range exactly once in order (including the
                lane choice against the idle counts, query fairness, the
                back-pressure rule, the reserve rule with a query holding
                every context it may, drain, kill with item withdrawal, slot
-               reuse and reset under traffic, in five builds
+               reuse and reset under traffic. Lane models then advertise
+               work and answer split requests (accept with one to four
+               beats, refuse, answer up to 300 cycles late, with random
+               request and beat back-pressure) in tuple, count and grouped
+               form. The testbench checks that every request comes after
+               the root range, from a live query, with a split identifier
+               unique among the live chunks and a free group slot, that
+               every split item and beat reaches the reserved lane in order
+               with its data, that the units of work given out all run
+               before the query drains, fairness and back-pressure with
+               splits, a kill in a split storm followed by a new query in
+               the same slot, and a reset in a split storm, and that every
+               reservation and request record is released afterwards. Seven
+               tests in five builds
 dv/out         Packer alignment for one to six variables with random masks
                and ring wrap down to a one-line ring, a full ring of one
                query while another streams, the strobes of the last line,
@@ -307,7 +487,13 @@ dv/out         Packer alignment for one to six variables with random masks
                ring, kills inside 3, 5 and 6-word tuples with the ring full
                or draining, a write error, completion records, reset under
                traffic and the write port quiet from its first cycle,
-               random AW, W and B back-pressure, in four builds
+               random AW, W and B back-pressure, registrations with and
+               without credits held (live, killed and stale), grouped
+               counts with own and shared keys (chained sharers, zero
+               totals, carries into the high word, slot reuse), LIMIT at
+               1, inside a line, at BLOCK_IDS, one below, exactly at and
+               one above the total, and above 2^32, with a slow host and
+               with another query streaming, in four builds
 ============== ============================================================
 
 4 Known limits
@@ -346,9 +532,6 @@ Packer query select into ``block_tuple``     -69 ps      Query select and the
 Count low half into ``sum_low``              -64 ps      32-bit add
 ============================================ =========== =====================
 
-The intake holds LANES x QUERIES x RESULT_CREDITS full result entries in
-flops, which is most of the output unit's 72,000 registers in the default
-build. A RAM of QUERIES x RESULT_CREDITS words per lane, behind
-``tg_ram_1r1w``, fits its access pattern (one write per lane and one read in
-all per cycle) if the arbiter keeps the kind and epoch of every entry in
-flops and reads the rest of the granted entry a cycle later.
+The figures above were taken while the intake held its LANES x QUERIES x
+RESULT_CREDITS result entries in flops. They now sit in the intake RAM of
+section 2.1.

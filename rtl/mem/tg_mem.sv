@@ -45,6 +45,7 @@ module tg_mem
   stream_req_t [STREAM_TOTAL-1:0]                sreq;
   logic        [STREAM_TOTAL-1:0]                sreq_live;
   logic        [STREAM_TOTAL-1:0]                close_all;
+  logic        [STREAM_TOTAL-1:0]                close_q;
   logic        [STREAM_TOTAL-1:0]                pending;
   logic        [       SID_W-1:0]                sptr;
   logic        [       SID_W-1:0]                win;
@@ -52,8 +53,6 @@ module tg_mem
   logic                                          cand_valid;
   logic        [       SID_W-1:0]                cand_sid;
   stream_req_t                                   cand;
-  logic                                          cand_drop;
-  logic                                          cand_free;
 
   // Assignment
   logic        [  READ_PORTS-1:0][TAG_CNT_W-1:0] free_tags;
@@ -120,9 +119,14 @@ module tg_mem
   // Stream candidate
   // ==========================================================================
   // One stream burst is offered per cycle. A stream stays out of the choice
-  // while its request is held here, so its next request is never stale.
+  // while its request is held here, so its next request is never stale. A
+  // candidate is held for one cycle only, taken or not, because a stream whose
+  // room lies only on busy ports must not hold back the other streams.
+  // Closes are seen here a cycle late to keep the unit ports off the port
+  // choice. A burst placed in the cycle after a close belongs to the old
+  // generation, so its lines are dropped like any other line in flight.
   always_comb begin
-    sreq_live = sreq_valid & ~close_all;
+    sreq_live = sreq_valid & ~close_q;
     win_valid = 1'b0;
     win       = '0;
     for (int i = STREAM_TOTAL - 1; i >= 0; i--) begin
@@ -131,11 +135,8 @@ module tg_mem
         win       = SID_W'(sptr + SID_W'(i));
       end
     end
-    cand_drop = cand_valid && close_all[cand_sid];
-    cand_free = !cand_valid || stream_take || cand_drop;
     for (int s = 0; s < STREAM_TOTAL; s++) begin
-      pending[s] = (cand_valid && (cand_sid == SID_W'(s))) ||
-                   (cand_free && win_valid && (win == SID_W'(s)));
+      pending[s] = (cand_valid && (cand_sid == SID_W'(s))) || (win_valid && (win == SID_W'(s)));
     end
   end
 
@@ -143,7 +144,7 @@ module tg_mem
     if (!rst_n) begin
       cand_valid <= 1'b0;
       sptr       <= '0;
-    end else if (cand_free) begin
+    end else begin
       cand_valid <= win_valid;
       if (win_valid) begin
         sptr <= win + 1'b1;
@@ -152,7 +153,7 @@ module tg_mem
   end
 
   always_ff @(posedge clk) begin
-    if (cand_free && win_valid) begin
+    if (win_valid) begin
       cand_sid <= win;
       cand     <= sreq[win];
     end
@@ -169,7 +170,7 @@ module tg_mem
       .free_tags   (free_tags),
       .port_ready  (port_ready),
       .direct_valid(direct_valid),
-      .stream_valid(cand_valid && !cand_drop),
+      .stream_valid(cand_valid),
       .stream_ports(cand.ports),
       .port_take   (port_take),
       .port_src    (port_src),
@@ -298,24 +299,29 @@ module tg_mem
     logic         [STREAMS-1:0] data_valid;
     logic                       held_valid;
     stream_open_t               held;
-    logic                       held_close;
+    logic                       held_cancel;
     logic                       open_fire;
 
     // Open request register
     // An open waits here until its stream is idle, so open_ready comes from a
-    // flop. A close of the named stream cancels a waiting open.
-    assign held_close              = stream[lane].close[held.stream];
-    assign open_fire               = held_valid && open_ok[held.stream] && !held_close;
+    // flop. A close of the named stream cancels a waiting open a cycle later.
+    // An open that fires in the close cycle is undone by the close itself,
+    // which reaches the stream in the next cycle and wins over the open.
+    assign open_fire               = held_valid && open_ok[held.stream];
     assign stream[lane].open_ready = rst_n && !held_valid;
     assign stream[lane].data_valid = rst_n ? data_valid : '0;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        held_valid <= 1'b0;
-      end else if (held_valid) begin
-        held_valid <= !(open_fire || held_close);
+        held_valid  <= 1'b0;
+        held_cancel <= 1'b0;
       end else begin
-        held_valid <= stream[lane].open_valid && stream[lane].open_ready;
+        held_cancel <= held_valid && !open_fire && stream[lane].close[held.stream];
+        if (held_valid) begin
+          held_valid <= !(open_fire || held_cancel);
+        end else begin
+          held_valid <= stream[lane].open_valid && stream[lane].open_ready;
+        end
       end
     end
 
@@ -360,13 +366,23 @@ module tg_mem
 
       assign close_all[SID] = stream[lane].close[s];
 
+      // The close reaches the stream a cycle late, so that a unit port does
+      // not drive the reset of its counters.
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          close_q[SID] <= 1'b0;
+        end else begin
+          close_q[SID] <= close_all[SID];
+        end
+      end
+
       tg_mem_stream u_stream (
           .clk       (clk),
           .rst_n     (rst_n),
           .open_fire (open_fire && (held.stream == STREAM_W'(s))),
           .open      (held),
           .open_ok   (open_ok[s]),
-          .close     (stream[lane].close[s]),
+          .close     (close_q[SID]),
           .pending   (pending[SID]),
           .req_valid (sreq_valid[SID]),
           .req       (sreq[SID]),
