@@ -522,14 +522,15 @@ builds and passes in Verilator with assertions on.
 -------------
 
 The table below gives the results of ``make synth SYNTH_TOPS=tg_cache`` on the
-default build at the slow corner, before and after the retiming. The unit's
-ports carry the half-period budget of the synthesis notes. Slacks are in ps.
+default build at the slow corner, before the retiming (commit 726794d) and
+after it (commit 519ad78). The unit's ports carry the half-period budget of
+the synthesis notes. Slacks are in ps.
 
 =================== ========= ========= ====== ======== =========
 Version             Cells     Registers Macros Estimate Netlist
 =================== ========= ========= ====== ======== =========
 Before retiming     512,939   105,217   80     -837.0   -1,114.5
-After retiming      524,857   119,041   80     11.0     -286.3
+After retiming      524,110   119,061   80     63.0     -170.3
 =================== ========= ========= ====== ======== =========
 
 The macros are 64 fakeram7_256x256 for the data and 16 fakeram7_64x256 for
@@ -565,16 +566,14 @@ gated by the serving channel       the bank round robin into the banks' miss
                                    registers (-324.8)
 ================================== =============================================
 
-The worst netlist path left (-286.3) runs from a fill channel head through
-the bank's round robin, the 521-bit fill select and the MSHR line select into
-the fill register's line. It is 18 cells deep, and three of its nets, with
-fan-outs of 170 to 176, take about 1,000 ps of it unbuffered. The estimate,
-which buffers them, meets the clock, so it is a fan-out to be buffered and
-not a logic path. The paths from ``miss_ready`` (-258.4) start at a unit port
+The worst netlist path left (-170.3) runs from the registered victim of a
+fill to the tag word's write data. It is six cells deep, and every one of its
+nets drives 47 to 96 loads unbuffered, so it is a fan-out to be buffered and
+not a logic path. The paths from ``miss_ready`` (-102.8) start at a unit port
 under the half-period budget. In tg_top that port is driven from a register
-of tg_mem's miss skid buffer. The estimate's latest path runs from a bank's
-output register through a lane's round robin into the bank's queue and meets
-the clock by 11 ps.
+of tg_mem's miss skid buffer. The estimate's latest path runs from a lane
+buffer entry through a bank's round robin and the set select into the valid
+bit snapshot, and meets the clock by 63 ps.
 
 8.2 Rates
 ---------
