@@ -997,11 +997,11 @@ budget.
        120 to 200 cycles, the read port testbench reports 1.53 fills per
        cycle, which is 256 tags in flight over the mean round trip. Measured
        at the top level (top_default_seek_rate with ``+CACHE_MONITOR``), the
-       cache sustains 1.20 misses per cycle with about 202 misses
+       cache sustains 1.24 misses per cycle with about 209 misses
        outstanding over a 169-cycle round trip while every context has
-       work, but the whole run gives 0.986, because the start of the query
-       and the end, when root keys run out, take a third of the run at
-       about 0.6. The cache datasheet gives the breakdown.
+       work, but the whole run gives 1.049, because its last quarter, when
+       root keys run out, runs at about 0.54. The cache datasheet gives the
+       breakdown.
    * - A seek across a gap of g IDs costs at most
        2*max(0, ceil(log2(g/16)))+2 line reads
      - The bound is read with max(0, ...) because the plain formula

@@ -609,27 +609,49 @@ waiters of one MSHR leave one per cycle.
 
 ``top_default_seek_rate`` with ``+CACHE_MONITOR`` prints the cache's misses,
 RETRY responses and outstanding misses in windows of 2,500 cycles from the
-first miss. The run on the retimed cache gave the figures below.
+first miss. The table below compares the run before the bank fold of section
+1 with the run on the retimed cache with the fold, after the merge of the
+other units at commit 1b70cab. Outstanding misses are counted at the read
+ports.
 
-===================== ============== ============== ===================
-Cycles from the first Misses per     RETRY per      Misses outstanding
-miss                  cycle          cycle          at the read ports
-===================== ============== ============== ===================
-0 to 5,000            0.67           1.47           110
-5,000 to 40,000       1.20           1.44           202
-40,000 to 53,022      0.56           0.16           95
-Whole run             0.99           1.13           167
-===================== ============== ============== ===================
+============================ ========== ========= ============ ===========
+Cycles from the first miss   Misses per RETRY per Outstanding  Line reads
+                             cycle      cycle                  per cycle
+============================ ========== ========= ============ ===========
+Without fold, 0 to 5,000     0.67       1.47      110
+Without fold, 5,000 to       1.20       1.44      202
+40,000
+Without fold, whole run      0.99       1.13      167          0.986
+With fold, 0 to 2,500        1.05       2.28      170
+With fold, 2,500 to 37,500   1.24       1.49      209
+With fold, 37,500 to 49,819  0.54       0.09      93
+With fold, whole run         1.06       1.19      178          1.049
+============================ ========== ========= ============ ===========
 
-While every context has work, the cache sustains 1.20 misses per cycle. About
-202 of the 256 MSHRs then wait on a read port round trip of about 169 cycles,
-and on average 3.6 banks have all 16 MSHRs busy, which is the RETRY rate of
-the table. The rate of the whole run (0.986 line reads per cycle against the
-target of 1.2) is held down by the first 5,000 cycles, while the contexts
-start, and by the last 13,000, while the root keys run out and fewer contexts
-have a seek in flight. The costs of section 8.2 do not limit it. Over the
-whole run the miss channels carry under one miss per cycle against four, and
-fills hold S0 in 2 of every 16 bank cycles. The two-entry lane buffers, which
-let a lane's request pass one held by a busy bank, raised the figure from
-0.977 to 0.986 and no further. The figure of 3.6 full banks comes from a
-monitor of the MSHR states that was run by hand and is not in the testbench.
+The bottleneck was found in this order. While every context has work, about
+200 of the 256 MSHRs wait on a read port round trip of about 169 cycles, and
+an MSHR monitor run by hand (not part of the testbench) showed 3.6 of the 16
+banks with all MSHRs busy on average, which is the RETRY rate of the table.
+Without the fold the first 5,000 cycles ran at 0.67. The neighbor lists of
+the test all have 1,024 entries, so they start 64 lines apart, and with the
+bank taken from bits [3:0] the first gallop probes of every context met in
+the same few banks. A monitor of the RETRY causes showed that, after the
+first 750 cycles in which waiter lists overflowed on the shared offset
+lines, every RETRY came from a bank with all MSHRs busy while fewer than 100
+misses were outstanding in the whole cache. The fold removed that start,
+and it also raised the rate while every context has work from 1.20 to 1.24,
+because fewer banks fill.
+
+The rate of the whole run is now held down by its last 12,300 cycles, a
+quarter of the run, in which the root keys run out and fewer contexts have a
+seek in flight. A root key takes about 9,000 cycles here, by the count of
+eight seeks of about six round trips each. A probe of the work item
+handshakes, run by hand on the run without the fold, showed the 1,024 keys
+handed out one per item, the last at about cycle 40,400. The costs of section 8.2 do not limit the rate. Over the
+whole run the miss channels carry about one miss per cycle against four,
+fills hold S0 in 2 of every 16 bank cycles, and the two-entry lane buffers,
+which let a lane's request pass one held by a busy bank, raised the figure
+from 0.977 to 0.986 and no further. The target of 1.2 is therefore missed
+while the last keys run alone, and meeting it needs more misses in flight
+per context at the end of a query or a shorter round trip, not a faster
+cache.
