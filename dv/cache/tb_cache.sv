@@ -104,21 +104,21 @@ module tb_cache;
   int         fill_rate = 100;
   int         err_rate = 0;
   int         fills_per_cycle = READ_PORTS;
-  bit         err_lines             [line_addr_t];
+  bit         err_lines                    [line_addr_t];
 
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
-  slot_t      slots                 [      LANES] [TAGS];
-  line_addr_t lane_q                [      LANES] [   $];
-  delayed_t   retry_q               [      LANES] [   $];
+  slot_t      slots                        [      LANES] [TAGS];
+  line_addr_t lane_q                       [      LANES] [   $];
+  delayed_t   retry_q                      [      LANES] [   $];
 
-  int         miss_count            [line_addr_t];
-  int         ok_count              [line_addr_t];
-  int         retry_count           [line_addr_t];
-  int         memerr_count          [line_addr_t];
-  int         bank_fills            [CACHE_BANKS];
-  int         bank_early_retries    [CACHE_BANKS];
+  int         miss_count                   [line_addr_t];
+  int         ok_count                     [line_addr_t];
+  int         retry_count                  [line_addr_t];
+  int         memerr_count                 [line_addr_t];
+  int         bank_fills                   [CACHE_BANKS];
+  int         bank_early_retries           [CACHE_BANKS];
   int         responses = 0;
   int         ok_total = 0;
   int         last_latency = 0;
@@ -131,12 +131,12 @@ module tb_cache;
     int     bank;
   } event_t;
 
-  event_t     miss_log              [$];
-  event_t     fill_log              [$];
-  bit         timed_lines           [line_addr_t];
-  longint     timed_sum = 0;
-  int         timed_count = 0;
-  int         timed_max = 0;
+  event_t miss_log        [          $];
+  event_t fill_log        [          $];
+  bit     timed_lines     [line_addr_t];
+  longint timed_sum = 0;
+  int     timed_count = 0;
+  int     timed_max = 0;
 
   task automatic fail(string message);
     $error("%s", message);
@@ -705,7 +705,8 @@ module tb_cache;
       fill_rate = 100;
       wait_quiet("fill pair");
       if (fill_log.size() == 2 && round == 1 && fill_log[1].cycle - fill_log[0].cycle != 1) begin
-        fail($sformatf("fill pair: fills taken %0d cycles apart", fill_log[1].cycle - fill_log[0].cycle));
+        fail($sformatf(
+             "fill pair: fills taken %0d cycles apart", fill_log[1].cycle - fill_log[0].cycle));
       end
       resident = {resident, pair[0], pair[1]};
       foreach (resident[i]) begin
@@ -725,11 +726,11 @@ module tb_cache;
   // from the four banks of one channel group. The group must be served in
   // turn, one bank after another.
   task automatic phase_miss_rate();
-    int        per_bank;
-    int        sent     [CACHE_BANKS];
-    int        active;
-    int        group_banks;
-    real       rate;
+    int  per_bank;
+    int  sent        [CACHE_BANKS];
+    int  active;
+    int  group_banks;
+    real rate;
     per_bank    = 8;
     group_banks = CACHE_BANKS / READ_PORTS;
     for (int part = 0; part < 2; part++) begin
@@ -759,8 +760,11 @@ module tb_cache;
         foreach (miss_log[i]) begin
           if (i > 0 && active == group_banks && miss_log[i].cycle > miss_log[0].cycle + 1
               && miss_log[i].bank == miss_log[i-1].bank) begin
-            fail($sformatf("channel fairness: bank %0d sent twice in a row while %0d banks waited",
-                           miss_log[i].bank, active));
+            fail($sformatf(
+                 "channel fairness: bank %0d sent twice in a row while %0d banks waited",
+                 miss_log[i].bank,
+                 active
+                 ));
           end
           sent[miss_log[i].bank]++;
           if (sent[miss_log[i].bank] == per_bank) active--;
@@ -773,7 +777,7 @@ module tb_cache;
   // Every bank holds misses that come back together, while the lanes keep
   // reading lines that hit in the same banks
   task automatic phase_fill_rate();
-    line_addr_t warm[$];
+    line_addr_t warm  [$];
     int         total;
     real        rate;
     total = CACHE_BANKS * 8;
@@ -796,7 +800,7 @@ module tb_cache;
     fill_rate   = 100;
     while (pending.size() != 0 || fill_valid_q != '0) begin
       for (int l = 0; l < LANES; l++) begin
-        if (lane_q[l].size() < 2) lane_q[l].push_back(warm[$urandom_range(CACHE_BANKS - 1)]);
+        if (lane_q[l].size() < 2) lane_q[l].push_back(warm[$urandom_range(CACHE_BANKS-1)]);
       end
       @(posedge clk);
     end

@@ -5,14 +5,14 @@
 module tg_tb_cache_mon
   import tg_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [READ_PORTS-1:0] miss_valid,
-    input logic [READ_PORTS-1:0] miss_ready,
-    input logic [READ_PORTS-1:0] fill_valid,
-    input logic [READ_PORTS-1:0] fill_ready,
-    input logic [     LANES-1:0] out_valid,
-    input line_rsp_t [LANES-1:0] out_rsp
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic      [READ_PORTS-1:0] miss_valid,
+    input logic      [READ_PORTS-1:0] miss_ready,
+    input logic      [READ_PORTS-1:0] fill_valid,
+    input logic      [READ_PORTS-1:0] fill_ready,
+    input logic      [     LANES-1:0] out_valid,
+    input line_rsp_t [     LANES-1:0] out_rsp
 );
 
   localparam int WINDOW = 2500;
@@ -61,9 +61,10 @@ module tg_tb_cache_mon
         total_misses += misses;
         total_held += outstanding;
         if (cycles % WINDOW == 0) begin
-          $display("measure: cache cycles %0d to %0d: %.3f misses, %.3f retries per cycle, %.1f misses outstanding",
-                   cycles - WINDOW, cycles, real'(window_misses) / WINDOW,
-                   real'(window_retries) / WINDOW, real'(window_held) / WINDOW);
+          $display(
+              "measure: cache cycles %0d to %0d: %.3f misses, %.3f retries per cycle, %.1f misses outstanding",
+              cycles - WINDOW, cycles, real'(window_misses) / WINDOW,
+              real'(window_retries) / WINDOW, real'(window_held) / WINDOW);
           window_misses  = 0;
           window_retries = 0;
           window_held    = 0;

@@ -125,13 +125,13 @@ module tg_cache
   // Two entries per lane, either of which its bank may take, so a request
   // held by a busy bank does not stall the lane's next request to another
   // bank. The ready comes from flops, so it never waits on bank arbitration.
-  logic      [LANES-1:0][           1:0]                  ib_valid;
-  line_req_t [LANES-1:0][           1:0]                  ib_req;
-  logic      [LANES-1:0][           1:0][CACHE_BANKS-1:0] ib_bank;
-  logic      [LANES-1:0][           1:0]                  ib_grant;
-  logic      [LANES-1:0]                                  lane_req_valid;
-  logic      [LANES-1:0]                                  lane_req_ready;
-  line_req_t [LANES-1:0]                                  lane_req;
+  logic      [LANES-1:0][1:0]                  ib_valid;
+  line_req_t [LANES-1:0][1:0]                  ib_req;
+  logic      [LANES-1:0][1:0][CACHE_BANKS-1:0] ib_bank;
+  logic      [LANES-1:0][1:0]                  ib_grant;
+  logic      [LANES-1:0]                       lane_req_valid;
+  logic      [LANES-1:0]                       lane_req_ready;
+  line_req_t [LANES-1:0]                       lane_req;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_in
     logic       take;
@@ -160,9 +160,10 @@ module tg_cache
     always_ff @(posedge clk) begin
       for (int e = 0; e < 2; e++) begin
         if (load[e]) begin
-          ib_req[l][e]  <= lane_req[l];
-          ib_bank[l][e] <= CACHE_BANKS'(1) << (lane_req[l].line[BANK_W-1:0]
-              ^ fold(lane_req[l].line[LINE_ADDR_W-1:BANK_W]));
+          ib_req[l][e] <= lane_req[l];
+          ib_bank[l][e] <= CACHE_BANKS'(1) << (lane_req[l].line[BANK_W-1:0] ^ fold(
+              lane_req[l].line[LINE_ADDR_W-1:BANK_W]
+          ));
         end
       end
     end
@@ -192,7 +193,7 @@ module tg_cache
       for (int r = 0; r < REQUESTERS; r++) begin
         if (lane_grant[b][r]) begin
           bank_lookup_lane[b] |= LANE_W'(r / 2);
-          bank_lookup_req[b]  |= ib_req[r/2][r%2];
+          bank_lookup_req[b] |= ib_req[r/2][r%2];
           ib_grant[r/2][r%2] = 1'b1;
         end
       end
@@ -452,8 +453,8 @@ module tg_cache
       for (int b = 0; b < CACHE_BANKS; b++) begin
         request[b] = bank_rsp_valid[b] && bank_rsp_lane[b] == LANE_W'(l);
       end
-      out_grant[l]   = CACHE_BANKS'(pick_first(PICK_W'(request), PICK_W'(bank_mask[l])));
-      out_take[l]    = |request;
+      out_grant[l] = CACHE_BANKS'(pick_first(PICK_W'(request), PICK_W'(bank_mask[l])));
+      out_take[l]  = |request;
       bank_rsp_ready |= out_grant[l];
     end
   end

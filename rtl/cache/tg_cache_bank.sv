@@ -173,10 +173,10 @@ module tg_cache_bank
   // the queue never fills while the lane side is held. The queue and the
   // output register hold RSP_DEPTH + 1. The count is kept in a register, so
   // the issue choice starts from flops.
-  logic [CREDIT_W-1:0] credits_used;
-  logic                credit_take;
-  logic                credit_back;
-  logic                credit_drop;
+  logic [           CREDIT_W-1:0]                 credits_used;
+  logic                                           credit_take;
+  logic                                           credit_back;
+  logic                                           credit_drop;
 
   assign credit_take = take_replay || take_lookup;
   assign credit_back = rsp_valid && rsp_ready;
@@ -462,8 +462,8 @@ module tg_cache_bank
   logic rsp_load;
   logic rsp_queue_valid;
 
-  assign rsp_push   = s3_valid && s3_respond;
-  assign rsp_load   = !rsp_valid || rsp_ready;
+  assign rsp_push = s3_valid && s3_respond;
+  assign rsp_load = !rsp_valid || rsp_ready;
   assign rsp_bypass = rsp_push && rsp_load && rsp_count == '0;
 
   assign rsp_in_data = {

@@ -92,8 +92,12 @@ module tg_cache_bank_chk
   a_credit_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(credits_used) == 32'(rsp_count) + 32'(rsp_valid) + 32'(in_flight))
-  else $error("%m: credit count %0d against %0d held", credits_used,
-              32'(rsp_count) + 32'(rsp_valid) + 32'(in_flight));
+  else
+    $error(
+        "%m: credit count %0d against %0d held",
+        credits_used,
+        32'(rsp_count) + 32'(rsp_valid) + 32'(in_flight)
+    );
 
   a_fill_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_ready)

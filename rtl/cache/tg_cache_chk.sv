@@ -25,9 +25,9 @@ module tg_cache_chk
     input logic  [CACHE_BANKS-1:0] bank_fill_ready,
 
     // Fill channel queue heads
-    input logic  [ READ_PORTS-1:0] head_valid,
-    input logic  [ READ_PORTS-1:0] head_ready,
-    input fill_t [ READ_PORTS-1:0] head,
+    input logic  [READ_PORTS-1:0] head_valid,
+    input logic  [READ_PORTS-1:0] head_ready,
+    input fill_t [READ_PORTS-1:0] head,
 
     // Invalidate
     input logic invalidate,
@@ -90,8 +90,7 @@ module tg_cache_chk
     else $error("%m: lane %0d response with an unknown status", l);
 
     a_invalidate_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        invalidate_busy |-> !lane_req_ready[l])
+    assert property (@(posedge clk) disable iff (!rst_n) invalidate_busy |-> !lane_req_ready[l])
     else $error("%m: lane %0d request taken during an invalidate", l);
 
     a_ready_reset :
@@ -146,8 +145,9 @@ module tg_cache_chk
     else $error("%m: second miss for bank %0d MSHR %0d", miss[c].bank, miss[c].mshr);
 
     a_miss_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        miss_valid[c] |-> bank_of(miss[c].line) == miss[c].bank)
+    assert property (@(posedge clk) disable iff (!rst_n) miss_valid[c] |-> bank_of(
+        miss[c].line
+    ) == miss[c].bank)
     else $error("%m: miss line outside its bank");
 
     a_fill_ready_reset :

@@ -218,11 +218,11 @@ module tg_cache_mshr
   // The entry is copied through a one-hot AND-OR select
   always_ff @(posedge clk) begin
     if (rp_pick) begin
-      logic [WAITER_COUNT_W-1:0] pick_count;
-      logic                      pick_err;
-      logic [       LOCAL_W-1:0] pick_line;
-      logic [         QID_W-1:0] pick_query;
-      waiter_t [MSHR_WAITERS-1:0] pick_waiters;
+      logic    [WAITER_COUNT_W-1:0] pick_count;
+      logic                         pick_err;
+      logic    [       LOCAL_W-1:0] pick_line;
+      logic    [         QID_W-1:0] pick_query;
+      waiter_t [  MSHR_WAITERS-1:0] pick_waiters;
       pick_count   = '0;
       pick_err     = 1'b0;
       pick_line    = '0;
@@ -230,10 +230,10 @@ module tg_cache_mshr
       pick_waiters = '0;
       for (int m = 0; m < CACHE_MSHRS; m++) begin
         if (rp_grant[m]) begin
-          pick_count   |= count[m];
-          pick_err     |= err[m];
-          pick_line    |= line[m];
-          pick_query   |= query[m];
+          pick_count |= count[m];
+          pick_err |= err[m];
+          pick_line |= line[m];
+          pick_query |= query[m];
           pick_waiters |= waiters[m];
         end
       end
