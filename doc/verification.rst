@@ -461,7 +461,7 @@ the measured targets.
 ============================== ============== =============================================
 Target                         Requirement    Measured
 ============================== ============== =============================================
-Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308)
+Line reads per cycle, seek     at least 1.2   1.049 (seek_rate, default build, seed 308)
 Lane busy fraction, triangles  at least 0.85  0.33 mean, 0.09 lowest, lane 0 at 1.00 (balance)
 ============================== ============== =============================================
 
