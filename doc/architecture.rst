@@ -998,11 +998,11 @@ budget.
        120 to 200 cycles, the read port testbench reports 1.53 fills per
        cycle, which is 256 tags in flight over the mean round trip. Measured
        at the top level (top_default_seek_rate with ``+CACHE_MONITOR``), the
-       cache sustains 1.20 misses per cycle with about 202 misses
+       cache sustains 1.24 misses per cycle with about 209 misses
        outstanding over a 169-cycle round trip while every context has
-       work, but the whole run gives 0.986, because the start of the query
-       and the end, when root keys run out, take a third of the run at
-       about 0.6. The cache datasheet gives the breakdown.
+       work, but the whole run gives 1.049, because its last quarter, when
+       root keys run out, runs at about 0.54. The cache datasheet gives the
+       breakdown.
    * - A seek across a gap of g IDs costs at most
        2*max(0, ceil(log2(g/16)))+2 line reads
      - The bound is read with max(0, ...) because the plain formula
@@ -1037,7 +1037,14 @@ takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
 each, and the crossbars are registered on both sides. The default build does
 not meet the clock yet. The synthesis results per unit and the failing paths
 are given in ``syn/README.rst`` and in each unit's section, and the known
-issues of ``README.rst`` list the misses.
+issues of ``README.rst`` list the misses. The cache, synthesized alone after
+its retiming with ``make synth SYNTH_TOPS=tg_cache``, has 524,110 cells,
+119,061 registers and 80 macros, meets the clock by 63 ps by the placement
+estimate and misses it by 170.3 ps in the unbuffered netlist, on a path of
+six cells whose every net drives 47 to 96 loads. A run of ``make synth`` on
+the whole design after the retiming gave no figures, because the shared
+machine gave it too little time, so the whole-design figures are still those
+of the last full run.
 
 14 On-chip storage
 ==================
