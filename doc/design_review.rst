@@ -51,9 +51,9 @@ yet and what is needed.
        block, or all of them when they span less, or the resolved survivors
        of the current block as keys and mask. A block still being resolved is
        never handed over.
-     - Not covered yet, because splitting is not built. Needs a directed
-       split of a range inside one line and a random split storm with the
-       exactly-once check.
+     - Not covered yet by a split case. Needs a directed split of a range
+       inside one line and a random split storm. The exactly-once check that
+       such a storm needs runs in the scoreboard on every tuple query.
    * - 4
      - An ordered query runs on one lane of four contexts. Chunks that are
        not at the head fill the query's window share and hold every credit,
@@ -217,7 +217,10 @@ the case stands in the test plan for that feature.
      - Each iterator keeps its last key in its frame. A recipient that starts
        beyond a list's begin first reads the ID just before its start and
        checks the order across the boundary.
-     - Not covered yet, because splitting is not built.
+     - The split side is not covered yet. The carry of the last key from one
+       line of an intersected list to the next is covered by the
+       line_carry tests (top_lane1_line_carry,
+       top_block4_line_carry), which also kill mutant M32.
    * - D
      - An abort of a query whose output ring is full never completes,
        because its contexts and packer wait for ring space that the host will

@@ -140,10 +140,104 @@ VALID and READY outputs low in the first reset cycle     Protocol checker, with 
 Register reset values, RO, W1C, SLVERR, byte strobes     ``regs`` test
 Counts against sparse matrix products                    check_scipy in the tests
 No test runs past its cycle limit                        Watchdog, ``+WATCHDOG=N``
+Each tuple of a query written once, across lanes         Scoreboard, over the ring lines taken
+Count equal to the complete tuples written               Scoreboard, from the write monitor
+No read outside the plans of the running queries         ``a_read_inside`` at every AR handshake
+No key decreases within a level                          ``a_key_rises`` of the lane checker
+Handshakes and FIFOs of every unit                       Unit checkers, section 2.1
 ======================================================== =========================================
 
-Unit checkers are bound by type from the unit checker lists that
-``dv/top/tb.f`` reads, so their assertions run in every top-level test.
+The exactly-once check keeps every tuple word that the host takes from a
+ring. When the record arrives, the first ``count`` tuples must be distinct,
+and ``count`` must equal the complete tuples in the lines that the write
+monitor saw (64 bytes for each line but the last, whose strobe gives its
+bytes). A query that ends on a write error is exempt from the second rule,
+because lines may be lost. The read check takes the descriptor copy in the
+ring and the plan it names, and allows the descriptor ring, the plan lines,
+and the offset, neighbor and label arrays of the plan's relations. Every beat
+of a burst must fall in one of them for a query that has been submitted and
+whose record has not been read.
+
+2.1 Unit checkers
+-----------------
+
+Every unit checker is bound by module type from the checker lists that
+``dv/top/tb.f`` reads, so its assertions run in every top-level test on every
+build. The unit testbenches read the same lists. The checkers are listed
+below.
+
+================= ======================= ====================================================
+Checker           Bound to                Properties
+================= ======================= ====================================================
+tg_handshake_chk  tg_skid, FIFO outputs   Valid held and data stable until ready, quiet in reset
+tg_fifo_chk       tg_fifo                 Occupancy steps, no overflow or underflow, drain
+tg_ram_chk        tg_ram_1p, tg_ram_1r1w  Address known and in range while enabled
+tg_regs_chk       tg_regs                 AXI4-Lite responses, abort and invalidate pulses
+tg_cmd_chk        tg_cmd                  Read tags, plan broadcast, slot states, flush and
+                                          record handshakes, completion producer
+tg_err_chk        tg_err                  Kill and status of each slot, first error kept
+tg_lane_chk       tg_lane                 One operation per context, credits, result and line
+                                          request handshakes, reads inside lists, keys rise
+tg_seek_chk       tg_seek                 No seek moves back, probe and span shapes
+tg_cache_chk      tg_cache                Lane tags, invalidate, miss and fill channels
+tg_cache_bank_chk tg_cache_bank           One way per line, tag words kept, response queue
+                                          room, MSHR table bounds
+tg_mem_chk        tg_mem                  AXI read shape, page, IDs, open bursts, R handshake,
+                                          misses and fills
+tg_mem_stream_chk tg_mem_stream           Stream delivery, idle state, occupancy
+tg_disp_chk       tg_disp                 Work item handshakes, epochs, hand-out rules, live
+                                          counts, splits
+tg_out_chk        tg_out                  AXI write shape and responses, flush and record
+                                          handshakes, result credits, ring space, LIMIT
+tg_tb_axi_chk     tb, at the block ports  VALID payload held, reset quiet, known controls
+================= ======================= ====================================================
+
+The checkers of tg_cmd, tg_err, tg_lane, tg_cache and tg_mem have ports bound
+to members of the unit's interfaces (``rd.req_valid``, ``fill.miss``,
+``csr.invalidate``). An earlier simulator release read such a port as high
+impedance, so that a property on it passed unchecked. With the simulator now
+in use this was not seen again: every interface member named in these binds
+was probed from a bound module in top_lane1_triangle_s6, and in the unit
+testbenches of the cache, the read ports and the output unit, and each read
+its signal's value and toggles, with no unknown cycle after reset. The binds
+were left as they are. The output unit and the dispatcher keep their internal
+copies. Verilator was not probed this way.
+
+2.2 Deliberate checker bugs
+---------------------------
+
+Each checker has one deliberate test bug in ``dv/mutants/checker_bugs.tsv``,
+which shows that the checker can fire at the top level. A bug is applied to a
+copy of the tree like a mutant and never to the product. It counts as caught
+only when the first error of its test comes from a checker and the named
+checker is among those that fire, so a scoreboard or host model mismatch is
+no catch. The runs stop at the 50th error and under a 200,000-cycle watchdog.
+``make checker-bugs`` runs them two at a time outside CI. The bugs are listed
+below with the property of that checker that fires.
+
+=== ================= ======================================================== ==================
+ID  Checker           Planted bug                                              Property
+=== ================= ======================================================== ==================
+C01 tg_handshake_chk  tg_skid output valid set in reset                        a_valid_reset
+C02 tg_fifo_chk       tg_fifo input ready set in reset                         a_in_ready_reset
+C03 tg_ram_chk        Cache tag RAM one word short of its sets                 a_addr_range
+C04 tg_cmd_chk        Completion producer steps by two                         a_prod_step
+C05 tg_err_chk        A list or memory error sets its status but no kill       a_kill_code
+C06 tg_regs_chk       Abort pulse given to a slot that is not running          a_abort_running
+C07 tg_lane_chk       Result message started without a credit                  a_credit_positive
+C08 tg_seek_chk       A seek found in its first block returns the block start  a_never_backward
+C09 tg_cache_chk      Lane request ready in reset and while invalidating       a_ready_reset
+C10 tg_cache_bank_chk MSHR waiter count kept when the entry is freed           a_waiter_bounds
+C11 tg_mem_chk        RREADY held low with room in the landing buffer          a_rready
+C12 tg_mem_stream_chk Stream line presence set in reset                        a_idle_quiet
+C13 tg_disp_chk       Root work items carry the next epoch                     a_item_epoch
+C14 tg_out_chk        Result credits returned in reset                         a_credit_return
+C15 tg_tb_axi_chk     Write queue popped before its address is taken           a_aw_hold
+=== ================= ======================================================== ==================
+
+C15 also trips ``a_aw_held`` of the output unit checker in the same cycle,
+because both check the AW channel. The other bugs are first reported by the
+checker they are written for.
 
 3 Tests
 =======
@@ -174,6 +268,10 @@ abort        Abort of a running count query, abort of a query stalled on its ful
 list_order   An unsorted list, a duplicate within a line and across a line boundary,
              decreasing offsets, an offset above E and upper offset bits, each ending
              its own query while a slowly consumed tuple query keeps streaming
+line_carry   A list intersected line by line whose second line starts below the
+             end of its first, reached because a driver key lies above the first
+             line, in count and tuple form and at two line offsets, then the same
+             lists in order, which must pass
 mem_error    SLVERR on neighbor lines, DECERR on offset lines, SLVERR on one output ring
              line, beside a healthy query
 ring_full    A tuple query whose ring is never consumed beside a count query, which must
@@ -197,7 +295,7 @@ lane1     Every test except balance and seek_rate, and regs with ``+STRICT_RESET
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset
 default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate
 ctx4      triangle, ordered, abort, multi, ring_full
-block4    triangle, cycle4, lane_reuse, corner
+block4    triangle, cycle4, lane_reuse, corner, line_carry
 ========= ==================================================================================
 
 4 Design review coverage
@@ -316,13 +414,39 @@ The whole top-level list runs with
 ``make test TEST_LISTS=dv/top/tests.list``. The lane balance measurement runs
 for hours of simulated traffic on the default build, so it is kept in
 ``dv/top/targets.list`` and run with
-``TEST_TIMEOUT=14400 make test TEST_LISTS=dv/top/targets.list``. In Verilator
-the testbench builds with ``verilator --binary --timing --assert --top-module tb``
-from the build list, ``dv/top/tb.f`` and the macro models, and a test is chosen
-by the same plusargs. The count file is checked with
-``python3 dv/scripts/ref_counts.py --check`` from the repository root. A case
-is regenerated with ``python3 dv/scripts/rmat.py NAME --scale S --edges E
---seed N --hub H``, followed by ``python3 dv/scripts/ref_counts.py``.
+``TEST_TIMEOUT=14400 make test TEST_LISTS=dv/top/targets.list``. The count
+file is checked with ``python3 dv/scripts/ref_counts.py --check`` from the
+repository root. A case is regenerated with ``python3 dv/scripts/rmat.py NAME
+--scale S --edges E --seed N --hub H``, followed by
+``python3 dv/scripts/ref_counts.py``.
+
+Every run of a test writes into a folder of its own,
+``build/test/NAME/RUN``, where RUN is ``TEST_RUN`` when it is set and
+otherwise the start time and process number of the runner, so runs at once
+never share a folder. ``build/test/NAME/last`` points to the latest.
+
+8.1 Verilator
+-------------
+
+``make test-verilator`` runs the same ``tests.list`` files in Verilator 5.052
+with ``--timing`` and ``--assert``. ``dv/scripts/verilator_test.sh`` stands
+in for the simulator command. It passes every file list, ``+define+``,
+``+incdir+`` and ``-G`` argument to the build and every other plusarg to the
+run, so one test line serves both simulators. Tests with the same build share
+one model under ``build/verilator``, keyed by the options and the contents of
+``rtl/`` and ``dv/``. The first test of a build compiles it under a lock
+within its own time limit, which the target raises to 3,600 s. The model is
+compiled with ``--x-initial unique`` and run with ``+verilator+rand+reset+2``
+and ``+verilator+seed+SEED``, so every register starts from random values on
+the test's seed, testbench registers included. Large models are split into
+small C++ files and compiled at -O1, because the default -Os build of the
+lane1 block had not finished after 25 minutes.
+
+Verilator checks the concurrent assertions of the checkers, the testbench
+and the protocol checker. The tests in ``dv/verilator.skip`` are left out
+and printed with their reasons. No test has needed an entry so far, so the
+file holds none. Verilator stops a test at its first ``$error``, where the
+simulator goes on to the end, so a failing test shows one message there.
 
 9 Status
 ========
@@ -359,3 +483,56 @@ that had just taken an item as idle for one cycle too long, so the dispatcher
 gave the stalled query the context that it keeps back for a later query. Both
 tests pass since the lane counts that context as busy from the next cycle,
 and no top-level test is listed as a known failure.
+
+With every unit checker bound, the read bound check and the exactly-once
+check in place, the simulator ran 32 of the top-level tests to a pass on
+lane1, lane2, default, ctx4 and block4, before and after range splitting was
+merged. None of the newly bound checkers fired. Verilator ran every test of
+the lane1 and lane2 builds, and all passed but top_lane1_desc_fault, which
+fails in both simulators after the merge that accepts LIMIT in tuple form:
+the test still expects its LIMIT tuple descriptor (query 19) to be refused
+with a descriptor fault, and the block now completes it with status LIMIT
+and 10 tuples. The unit lists of the cache and command units passed in
+Verilator, and ``make checker-bugs`` caught all 15 bugs.
+
+10 Mutants
+==========
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs, one RTL line
+each, which ``dv/mutants/run.sh`` applies to copies of the tree. ``make
+mutants`` runs every row, and ``make mutants-ci`` the rows that a test kills
+or that are waived, at most two of them. The checker bugs of section 2.2 use
+the same script. The rows that outlived their first tests are listed below.
+
+=== ============================================================ ================================
+ID  Change                                                       State
+=== ============================================================ ================================
+M06 The flush flag of the finished query stays set, and those    Survives, run by hand
+    of the other queries are cleared
+M10 The MSHR bypass flag is set by reset                         Waived, equal after reset
+M27 The read port rank of stream bursts                          Survives, run by hand
+M31 The rotation of the cache miss channels                      Survives, run by hand
+M32 An iterator's last-key flag is cleared after an intersection Killed by top_lane1_line_carry
+M34 A generate column beyond the word                            Waived, equivalent
+=== ============================================================ ================================
+
+M32 needs a list that an intersection reads across a line whose next line
+starts lower than the last key of the line before. Only the carried last key
+sees that disorder, and the line_carry test builds it (section 3).
+
+M06 can only delay another query's completion, as read from tg_out. A
+cleared flush flag lets that query's flush step run again, but its packer is
+empty by then and a flush writes a line only from a non-zero fill, so its
+record comes a few cycles later with the same contents. No test
+observes that, and the change is not equivalent cycle by cycle, so it is
+neither killed nor waived.
+
+``make mutants-equiv`` proves M10 equal to the design. The row is applied to
+a copy of ``rtl/``, and the unit named with it is synthesized from the copy
+(tg_cache_bank of the default build, with the macros as black boxes). The
+unchanged build is written as the reference, and the equivalence checker
+compares the two in its reset mode with registers free, from one reset cycle
+on. Only its exit 0 counts. The flag is rewritten in the first cycle after
+reset, before the bank's pipeline can bring a miss to the MSHR table. The
+same check on tg_cache_mshr alone fails, because its ports can take a miss
+in that first cycle, so the proof is made on the bank.
