@@ -485,7 +485,7 @@ tests pass since the lane counts that context as busy from the next cycle,
 and no top-level test is listed as a known failure.
 
 With every unit checker bound, the read bound check and the exactly-once
-check in place, the simulator ran 32 of the top-level tests to a pass on
+check in place, the simulator ran 23 of the top-level tests to a pass on
 lane1, lane2, default, ctx4 and block4, before and after range splitting was
 merged. None of the newly bound checkers fired. Verilator ran every test of
 the lane1 and lane2 builds, and all passed but top_lane1_desc_fault, which
