@@ -181,6 +181,11 @@ The max(0, ...) form applies because the plain formula is negative for gaps
 under 8 IDs. A search that starts in SEEK_CHECK reads one line more. A paired
 step counts as two reads.
 
+The block found is always one that the search has read: probe_a or probe_b
+of the last step, or in the binary phase the lowest block known to reach the
+target (block ``lo + span``), which an earlier step read. The lane keeps
+these lines (section 9), so it never reads the found block again.
+
 4 tg_isect
 ==========
 
@@ -244,10 +249,11 @@ is reported as neither matched nor resolved.
 ================
 
 tg_lane holds its own copy of the plans (tg_plan_table), the context control
-unit tg_ctx, the step datapath tg_step and a checker binding. tg_step holds the
-frame RAMs, tg_seek, tg_isect, two list checkers (tg_err_lane), one for each
-line of a paired read, and the write-back logic (tg_step_wb). The merge stream port is tied off in this release, so
-``open_valid``, ``close`` and ``data_ready`` are held low.
+unit tg_ctx, the step datapath tg_step, the merge stream engine tg_merge and
+the checker bindings. tg_step holds the frame RAMs, tg_seek, tg_isect, two
+list checkers (tg_err_lane), one for each line of a paired read, and the
+write-back logic (tg_step_wb). tg_merge drives the lane's stream port
+(section 15).
 
 The lane ports are listed below.
 
@@ -258,7 +264,7 @@ plan     tg_plan_if.unit    Plan records, copied into the lane's plan table
 ctl      tg_ctl_if.unit     Slot active, epoch and kill per query
 work     tg_work_if.lane    Work items in, idle context count and busy out
 line     tg_line_if.lane    Line reads to the cache and their responses
-stream   tg_stream_if.lane  Merge stream port, tied off
+stream   tg_stream_if.lane  Stream opens, closes and lines of the merge engine
 result   tg_result_if.lane  Result messages and returned credits
 err      tg_err_if.src      List order, bounds and memory error events
 quiet    QUERIES bits       No context holds work of the query and no message of it is queued
@@ -332,6 +338,13 @@ BIND       0      Next survivor bound. A key at or above a relation's N rejects 
 OPEN       1-2    Two offsets of one opened list written into the later frame. An empty list rejects the binding
 EMIT       0      Result block of a leaf, against a credit
 FINISH     0      RES_FINISH of the chunk, against a credit. The context turns idle
+GROUP      0      RES_GROUP of the root key being left, in grouped form, against a credit
+SPLIT      0      Donor: reads the frames of every depth and chooses the hand-over, no frame write
+SEND       0      Donor: one hand-over beat from one frame. The head beat also cuts the donor's frame
+FILL       0      Recipient: one hand-over beat written into one frame
+PRIOR      1      Recipient: the key just before the handed driver range becomes the driver's last key
+MERGE      0      The context waits while tg_merge runs its leaf entry
+MRET       0      Positions from tg_merge written into the leaf frame
 ========== ====== ===================================================================
 
 8 Search sequence
@@ -355,13 +368,15 @@ Operation  Condition                                     Next
 ========== ============================================= ==========================
 START      always                                        ROOT
 ROOT       always                                        resolution done
-ENTER      always                                        LOAD
+ENTER      merge hand-off (section 15)                   MERGE
+ENTER      otherwise                                     LOAD
+MRET       always                                        advance
 LOAD       a valid key reaches the lower bound           first atom, or resolution done
 LOAD       gallop needed                                 SEEK of the driver
 LOAD       list ends below the lower bound               advance
 SEEK       NEXT                                          SEEK
-SEEK       FOUND for the driver                          LOAD
-SEEK       FOUND for another atom                        ISECT of that atom
+SEEK       FOUND for the driver                          LOAD from the pair buffer
+SEEK       FOUND for another atom                        ISECT of that atom from the pair buffer
 SEEK       END for the driver                            advance
 SEEK       END for another atom                          its open candidates fail, the depth ends after this block, next atom
 ISECT      no open candidate left                        next atom
@@ -377,6 +392,11 @@ OPEN       list empty                                    BIND
 OPEN       more lists                                    OPEN of the next list
 OPEN       last list                                     ENTER of the next depth
 EMIT       always                                        advance
+GROUP      always                                        BIND at the root
+FILL       head beat, survivors handed over              BIND
+FILL       head beat, root range handed over             ROOT
+FILL       head beat, driver positions handed over       PRIOR
+PRIOR      always                                        LOAD
 ========== ============================================= ==========================
 
 "Next atom" moves to the next atom other than the driver and issues ISECT, or
@@ -385,7 +405,10 @@ done" issues LABEL when the variable has a label bitmap and a candidate
 survives, and is otherwise "block done". "Block done" is advance when nothing
 survives, BIND above the last depth, a count update and advance in count form,
 and EMIT in tuple form. "Advance" is ROOT or LOAD while the driver has keys
-left, FINISH at the root, and BIND at the depth above otherwise.
+left, FINISH at the root, and BIND at the depth above otherwise. In grouped
+form the step from depth 1 to the root goes through GROUP first. SPLIT, SEND
+and the FILL beats before the head leave the pending operation of the context
+unchanged.
 
 9 Frame, scratch and summary
 ============================
@@ -416,9 +439,26 @@ opens into the frame of the later depth, and each entry to that depth copies
 the begins into the positions and clears the last keys.
 
 A scratch RAM with one word per context holds the gallop in progress: the seek
-state of tg_seek, the target, the atom and whether it is the driver. A pair
-buffer RAM with two lines per context holds the first line of a paired read
-until the second returns.
+state of tg_seek, the target, the atom, whether it is the driver, and the
+pair buffer word that holds block ``lo + span`` of the binary phase (hold). A
+pair buffer RAM with two lines per context holds the first line of a paired
+read until the second returns. It also keeps every line that a SEEK reads, so
+that the block a seek finds is used without a second read. The lines are
+placed as below.
+
+================= ============================================================
+Step              Pair buffer word written
+================= ============================================================
+Paired read       Each half in its own word (half 0 in word 0)
+SEEK, gallop      Word 0 for a single probe, words 0 and 1 for a pair
+SEEK, binary      The word that does not hold block ``lo + span``
+================= ============================================================
+
+When a SEEK ends with FOUND, its write-back names the word that holds the
+found block: the probe's word, or hold when the binary phase found block
+``lo + span``. The following ISECT (another atom) or LOAD (the driver) is then
+a local operation whose line is read from that word at PR, and it reads no
+memory. The list checker still checks that line.
 
 The per-context summary in flops is listed below.
 
@@ -433,11 +473,22 @@ base, off_a/b    Line base and the line offsets of the pending read
 pair             The pending read is a paired read
 need, issued     Per half: still to be issued, and issued but not returned
 got              Per half: returned and kept in the pair buffer
+word, stored     Pair buffer word of the next step's line, and whether the next local operation reads its line from there
 memerr           A returned half carried a memory error
 local_rdy        A local operation waits for the scheduler
 in_pipe          An operation is in the local slot or the step pipeline
-count            64-bit count of the chunk, in two 32-bit halves
+count            64-bit count of the chunk, in two 32-bit halves. In grouped form, the count under the current root key
+held             The context is a donor between its SPLIT and the end of its hand-over
+filling          The context is a recipient still taking hand-over beats
+group            A shared root key: valid, group slot, and whether this context held it first
+more, log        Per depth: work beyond the current key, and log2 of the driver positions left (1 for survivors)
 ================ ===============================================================
+
+The per-depth work bits and logs are updated two cycles after every frame
+write from the written frame. A write at depth d clears the bits of the
+deeper depths, except for the head beat of a donor, which cuts a shallower
+frame. The summary is a hint for the donor choice. The SPLIT operation decides
+from the frames themselves.
 
 A context is quiescent when nothing is in the pipeline and no half is
 outstanding at the cache. Only a quiescent context can be stopped or reused,
@@ -452,13 +503,21 @@ for each ``credit_valid`` pulse. EMIT and FINISH are picked only when their
 query has a credit and the result queue (RES_QUEUE = 4 entries) has a free
 entry. Both are taken when the operation is picked, so write-back never waits.
 
+RES_SPLIT takes no credit. Its queue entry is reserved when SPLIT is picked,
+and a refused split gives the entry back. A GROUP with a zero count for a key
+that is not shared sends nothing and returns its credit at once.
+
 In tuple form a leaf block leaves as one RES_BLOCK with ``depth`` = nvars-1,
 ``prefix[i]`` the key of variable i, the candidate keys and the survivor mask.
 In count form no block leaves, and the count of the chunk travels in its
 RES_FINISH. Every chunk ends with exactly one RES_FINISH after all its other
 messages, because a context sends its messages in order through one queue.
-The grouped form is not built in this release, and a query in that form runs
-as tuple form.
+In grouped form the leaves count as in count form, and a context sends
+RES_GROUP with ``prefix[0]`` = root key and the count under it when it leaves
+that root key. The message is sent when the count is non-zero or the key is
+shared, with ``group_valid``, ``group`` and ``group_first`` from the context's
+summary. The count is then cleared. A grouped query with one variable sends
+no RES_GROUP, because the root is its leaf.
 
 11 Kill, epochs and errors
 ==========================
@@ -495,6 +554,88 @@ each probed line against the last key below the origin. A key at or above a
 relation's N is not an error. A RSP_RETRY response sets the half to be issued
 again, and nothing else changes.
 
+11.1 Range splitting
+--------------------
+
+The split unit (tg_lane_split) takes one request at a time on the lane's
+tg_split_if. It advertises per query ``splittable`` and ``work_left`` from the
+context summaries in two registered stages (a per-context select of the
+shallowest depth with work, then a 32-way pick of the context with the largest
+log). A request is refused at once when the query has no splittable context,
+is killed or inactive, or its epoch is not current. Otherwise the unit waits
+until the chosen donor is between operations, with no line issued and none
+returned, holding it out of the line pick meanwhile, and puts SPLIT into the
+local slot. The donor is then held out of both pickers with its pending
+operation kept aside.
+
+SPLIT reads every frame at once. Its scan (tg_split_scan) finds per depth the
+first driver position beyond the current block and the span up to the end of
+the driver's range, one stage each for the increment, the 40-bit subtract and
+the halving add. At the root the positions are keys and the end is the upper
+bound. When the pending operation loads the next driver block (LOAD, ROOT or
+PRIOR), that block counts as the current one and stays with the donor. The
+split depth is the shallowest depth, at or above the current one, with
+driver positions beyond the current block or, above the current depth or
+with a pending BIND, resolved survivors left. The forms are listed below.
+
+====== ============================================================ ==========================================
+Form   Condition at the split depth                                  Handed over
+====== ============================================================ ==========================================
+HALF   driver positions beyond the current block span 32 or more     upper half, from a line boundary
+REST   driver positions left, spanning less                          every driver position beyond the current block
+SURV   no driver positions left, survivors left                      the survivors, as candidate keys and mask
+====== ============================================================ ==========================================
+
+The split is refused when no depth has work, and when the split depth is the
+current one while its driver gallops (SEEK of the driver), because the gallop
+holds probes of the old range. A split below the root in grouped form shares
+the donor's root key, with the donor's group slot if it has one, else the
+reserved one (``group_used``). With neither, the split is refused.
+
+An accepted SPLIT pushes RES_SPLIT (new chunk and group fields) behind the
+donor's earlier messages. After ``reg_ack`` the unit puts one SEND per beat
+into the local slot. SEND reads frames only, so the sends can follow each
+other in consecutive cycles, and every send in flight holds an entry of the
+four-entry beat queue. The head beat is the last, and its SEND also writes the
+cut into the donor's frame at the split depth: the driver's end (at the root
+the upper bound) becomes the start of the handed range, REST without a
+pending load sets the driver done, and SURV clears the mask. The reply
+(accepted) and the release of the donor follow the last beat. When the query
+is killed or its epoch changes before ``reg_ack``, the reply is refused and no
+beat is sent. A held donor is not stopped by a kill until it is released.
+
+A split item (``split`` = 1) takes an idle context without the local slot.
+Its beats go through the slot as FILL operations, one in flight, because a
+fill rewrites part of a frame. The head beat sets the next operation. A driver
+range below the root first reads the key just before its start with PRIOR and
+keeps it as the driver's last key, so that the first LOAD checks the order
+across the boundary. No work item is taken while beats are expected. Beats of
+a dropped item, and beats that arrive after the recipient was killed, are
+taken and dropped.
+
+11.2 Hand-over beats
+--------------------
+
+A beat is 256 bits. The top 2 bits are the kind, then 3 bits of depth and 2
+bits of atom, and the remaining 249 bits are the body, packed from bit 0. The
+beats of one hand-over are sent in the order of the table below.
+
+====== =========================== =====================================================================
+Kind   Sent for                    Body
+====== =========================== =====================================================================
+KEY    each depth above the split  Bound key. The recipient's frame holds only the key and is done
+ITER   the split depth, every atom Iterator (begin, end, position, last key and its valid bit). The driver carries the handed range with no last key
+ITER   deeper depths               Begin and end of each atom whose list comes from a depth above the split
+CAND   SURV only, per 7 slots      Slot base (SLOT_W+1 bits) and 7 candidate keys
+HEAD   always, last                Form, driver, lower and upper bound, key of the split depth, position before the handed range (40 bits), handed mask, group valid and group
+====== =========================== =====================================================================
+
+The head layout from bit 0 up is: group (3), group valid (1), mask
+(BLOCK_IDS), prior position (40), key (32), upper bound (33), lower bound
+(33), driver (2), form (2). An atom whose compare has started and whose
+gallop is pending hands on no last key, because its last key already belongs
+to the compared block.
+
 12 Assertions
 =============
 
@@ -517,7 +658,27 @@ a_key_rises           Bound keys rise within one entry of a depth
 a_never_backward      A seek never returns a position below the iterator
 a_next_pair           A paired probe is ordered
 a_binary_span         A binary search step has a span of two or more
+a_split_one           At most one donor context of the lane is held
+a_split_answer        A split reply follows a request
+a_split_one_request   No request is taken before the last one is answered
+a_split_idle_answered The split unit returns to idle only with the reply
+a_split_register      RES_SPLIT is pushed only at the split decision
+a_split_send_after_ack No send operation before ``reg_ack``
+a_split_beat_after_ack No hand-over beat is offered outside the hand-over
+a_split_beat_hold     A hand-over beat is held until it is taken
+a_fill_beats          A work beat is taken only after a split item
+a_seek_cost           With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
+a_found_kept          The operation after a FOUND reads its line from the pair buffer
 ===================== ========================================================
+
+a_seek_cost counts the lines of every SEEK step of a search, a pair as two,
+from the step after the compare that started it to the FOUND. g runs from the
+iterator position to the position found. A driver search to its lower bound
+starts with a LOAD, which reads the iterator's own block and is not counted,
+as section 3.4 allows one line more for a search that starts in SEEK_CHECK.
+The directed cases ``long lists`` of the lane testbench search lists of 2,000
+to 20,000 IDs with 4 to 60 driver keys, so that gaps of up to about 2^14 IDs
+are seen in both forms and with the driver's gallop to its lower bound.
 
 13 Timing
 =========
@@ -558,14 +719,215 @@ The netlist figure still misses the clock by 207 ps. That path runs from the
 local pick pointer (``loc_last``) through the 32-way round-robin pick of a
 local operation and the credit select into the credit counters of tg_ctx.
 
+With the kept seek lines and the merge stream engine (before range splitting
+joined the lane), the same run gave the figures below.
+
+============ ======= ======= =============== ===============
+Top          Cells   Macros  Estimate        Netlist
+============ ======= ======= =============== ===============
+tg_lane      217,861 138     28 ps           -236 ps
+============ ======= ======= =============== ===============
+
+The engine adds about 48,700 cells, and none of its paths is among the 30
+worst endpoints. The worst path now runs from the P5 record through the
+next-operation choice of tg_step_wb into the line base field of the
+registered write-back record. Work item fields reach the count registers of
+tg_ctx with -160 ps from the port.
+
 14 Limits of this release
 =========================
 
-The merge stream engine, splitting, ordered mode and the grouped form are not
-built. The frame already holds what a split hands over (driver position of
-the block, resolved survivors, every opened list with its position), and the
-operation set leaves room for a split operation and a stream hand-off.
+Ordered mode is not built in the lane. Splitting and the grouped form are
+also tested with a two-lane testbench (``lane_split`` in dv/lane/tests.list),
+which plays the dispatcher and the output unit.
 
-A seek ends with the position found, and the block at that position is read
-again by the following ISECT or LOAD, normally as a cache hit. That read is
-not counted in the bound of section 3.4.
+The merge stream engine is built only where a block is a whole line
+(BLOCK_IDS = 16). In the four-key build it is instantiated but never offered a
+leaf. Leaves with a label bitmap, or with other than two atoms, run as step
+operations.
+
+Splitting, ordered mode and the grouped form are not built. The frame
+already holds what a split hands over (driver position of the block,
+resolved survivors, every opened list with its position), and the operation
+set leaves room for a split operation.
+
+A driver search to its lower bound reads its own block with LOAD before it
+gallops, so it costs one line more than the bound of section 3.4 in the worst
+case. Every other search starts in the gallop phase from a block that the
+context has already compared.
+
+15 Merge stream engine
+======================
+
+15.1 Function
+-------------
+
+tg_merge walks the two lists of a leaf entry as sorted streams and compares a
+whole line of each list in every cycle. A depth entry is handed to it at the
+write-back of ENTER when all of the conditions below hold. Any other entry
+runs as step operations.
+
+* The depth is the last one, and its variable has no label bitmap.
+* The variable has exactly two atoms, and both lists hold at least
+  MERGE_MIN_IDS = 128 IDs (8 lines).
+* Neither list is more than SEEK_RATIO times longer than the other, which
+  puts both in merge mode.
+* The engine is idle. A lane has one engine.
+
+The context then waits in MERGE, counted as busy and not quiescent, until the
+engine returns it. List 0 is the driver's list and list 1 the other atom's.
+The engine opens stream 0 on list 0 and stream 1 on list 1, from the list's
+begin to its end, and takes their lines in order.
+
+15.2 Merge
+----------
+
+The engine holds the current line of each list (cur) and a two-line queue of
+lines behind it. In every cycle in which both current lines are present, the
+line after every advancing list is queued, and the output has room, one step
+is taken. The pair of current lines enters the compare, and the list whose
+last valid key is lower moves to its next line. Both move when the last keys
+are equal. The decision is the single 32-bit compare of the two last keys.
+
+The compare has three stages. The first compares every key of line 0 with
+every valid key of line 1 and checks each key of line 0 against the bounds
+of the depth (lb inclusive, ub exclusive) and against the keys of the depths
+above whose not-equal bit is set. The second reduces this to a mask of the
+valid keys of line 0 that match and pass. The third registers the mask and
+its count. In tuple form a non-empty mask leaves as a RES_BLOCK with the
+prefix of the depth and the 16 keys of line 0. In count form the count is
+added to the context's count through the lane's count adders. Every key of
+list 0 is compared with every key of list 1 that can equal it exactly once,
+so no result is sent twice.
+
+15.3 End of a merge
+-------------------
+
+The merge ends in one of the ways below. In every case the engine waits
+until nothing of the merge is left in its pipe, its output queue or its
+count, closes both streams, and returns the context.
+
+================= ============================================================
+End               Return
+================= ============================================================
+A list ends       RESUME with the entry finished, so the context continues
+                  with BIND at the depth above
+Lists diverge     RESUME with the positions of the next lines, so the context
+                  continues with LOAD and SEEK from there
+Bad line          ERROR: the context stops and the lane raises the event
+Kill              KILLED: the context stops silently
+================= ============================================================
+
+The lists diverge when, at a step that moves list 0, the lines left in
+list 1 exceed SEEK_RATIO times the lines left in list 0. The step is taken,
+but neither list moves. List 0 restarts at its next line, and list 1 at its
+current line, or at its next line when it would have moved too. Everything
+before those positions has been compared, so the step operations find no
+result again. A RESUME is taken by an MRET operation, which writes both
+positions into the leaf frame with their last keys cleared. The engine keeps
+the positions until that MRET reaches write-back, or until the context is
+idle.
+
+A line is bad when it carries ``data_err`` (ST_MEM_ERROR) or when its valid
+keys do not rise strictly, or its first valid key is not above the last key
+of the line before it (ST_LIST_ORDER). The event carries the address of that
+line. Lines are read only inside ``[begin, end)`` of their list, and the end
+was checked against E when the list was opened. A kill of the query, seen a
+cycle after ``ctl.kill``, drops the pipe, the output queue and the count.
+
+15.4 Results, counts and credits
+--------------------------------
+
+The engine's result blocks enter the lane's result queue directly, with the
+query, epoch and chunk of the owning context. A block is pushed in a cycle in
+which its query has a credit, the queue has room and no write-back pushes a
+message. The block takes its credit and its queue entry as it is pushed.
+While the engine holds a block and its query has a credit, no EMIT or FINISH
+is picked, so the last credit of a query is never taken twice in a cycle.
+The count of a merge is added to the context's count in cycles in which no
+write-back adds one. The engine stops comparing when its output queue
+(MERGE_OUT = 4 blocks, less the blocks in the compare) or its count is full,
+so a merge that is held on output loses nothing.
+
+The engine has its own compare array, so a merge held on output keeps no
+resource of the step operations.
+
+15.5 Ports of tg_merge
+----------------------
+
+The ports are listed below.
+
+============== ====== ================= =========================================
+Port           Dir    Type              Description
+============== ====== ================= =========================================
+kill           in     QUERIES bits      Kill per query
+busy           out    logic             A merge is staged, running or held
+offer_valid    in     logic             Hand-off from the write-back of ENTER
+offer          in     merge_start_t     Context, query, depth, form, lists, bounds, not-equal keys
+go_valid, go   in     logic             The hand-off reached P6, and the context was not killed
+stream         -      tg_stream_if.lane Opens, closes and lines of both lists
+res_valid      out    logic             A result block waits
+res            out    result_t          Result block, without query, epoch and chunk
+res_take       in     logic             The block was pushed into the result queue
+cnt_valid      out    logic             A count waits
+cnt_inc        out    32 bits           Count to add to the owner's count
+cnt_take       in     logic             The count was taken
+owner          out    CTX_W bits        Context of the merge
+owner_query    out    QID_W bits        Query of the merge
+ret_valid      out    logic             The context is returned
+ret            out    merge_ret_t       Context, RESUME, ERROR or KILLED, event code and address
+ret_take       in     logic             The return was taken
+ret_pos        out    2 x POS_W         Positions of list 0 and list 1 for MRET
+ret_done       out    logic             The entry is finished
+mret_used      in     logic             MRET reached write-back
+owner_idle     in     logic             The owning context is idle
+============== ====== ================= =========================================
+
+15.6 Assertions
+---------------
+
+tg_merge_chk is bound to every lane from ``rtl/lane/lane_chk.f``. Its
+properties are listed below.
+
+===================== ========================================================
+Property              Meaning
+===================== ========================================================
+a_offer_idle          A hand-off is offered only to an idle engine
+a_go_staged           A confirmation comes only for a staged hand-off
+a_owner_parked        A merge step runs only for a context waiting in MERGE
+a_open_hold           A stream open is held stable until it is taken
+a_read_inside         No stream line is taken beyond the lines opened
+a_close_quiet         No line is taken in the cycle of a close
+a_advance             Every step moves at least one list
+a_result_bounds       Every key of a result block lies inside the bounds
+===================== ========================================================
+
+15.7 Verification
+-----------------
+
+The lane testbench serves the stream port from its memory image, with a
+random delay after each open, random gaps, a random ``open_ready`` and
+``data_err`` on the line of a set memory error. Its merge cases run root keys
+whose two lists hold 300 to 4,000 IDs against a brute-force reference, as
+listed below. The testbench counts the engine's returns inside the lane, and
+a case fails when the engine opened no stream, when a sparse case was never
+handed back to the seek path, or when a fault never reached the engine.
+
+=============================================== ==================================
+Case                                            Checks
+=============================================== ==================================
+merge, count and tuples                         Count, tuple multiset
+merge above the root key, not equal, tuples     Bound and not-equal masks
+merge handed back to seek, count and tuples     Hand-back in mid-list
+merge ending in 0xFFFFFFFF, count               The top key in both lists
+merge cut by a kill                             No message after the kill, lane quiet
+merge cut by a memory error                     ST_MEM_ERROR at the line, lane quiet
+merge cut by a list order error                 ST_LIST_ORDER at the line, lane quiet
+=============================================== ==================================
+
+The cases without the lower bound also give one root key an empty second
+list, whose binding is rejected before any hand-off. The top-level test ``merge`` (lane1 and
+default builds) joins two lists of 1,000 to 4,000 IDs under every root key in
+count and tuple form against the reference model, and fails when no burst of
+more than one line was read. Section 13 gives the synthesis figures of the
+lane with the engine.

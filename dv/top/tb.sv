@@ -1133,6 +1133,8 @@ module tb;
              count,
              queries[index].limit
              ));
+    end else if (queries[index].form == 2 && status != ST_DESC_FAULT) begin
+      check_groups(index, status, count, out_lines);
     end
 
     // slot registers, unless the slot was taken again meanwhile
@@ -1399,7 +1401,8 @@ module tb;
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();
       "line_carry": test_line_carry();
-      default:      fail($sformatf("unknown test %s", test));
+      "merge":      test_merge();
+      default:      run_sequence(test);
     endcase
 
     repeat (20) @(posedge clk);

@@ -19,6 +19,22 @@ module tg_ctx
     output step_t                          step,
     input  wb_t                            wb,
 
+    // Merge stream engine
+    input  logic                           merge_res_valid,
+    input  result_t                        merge_res,
+    output logic                           merge_res_take,
+    input  logic                           merge_cnt_valid,
+    input  logic             [  KEY_W-1:0] merge_cnt_inc,
+    output logic                           merge_cnt_take,
+    input  logic             [  CTX_W-1:0] merge_owner,
+    input  logic             [  QID_W-1:0] merge_query,
+    input  logic                           merge_ret_valid,
+    input  merge_ret_t                     merge_ret,
+    output logic                           merge_ret_take,
+    output logic                           merge_go_valid,
+    output logic                           merge_go,
+    output logic                           merge_owner_idle,
+
     // split unit
     output logic       [CTX_PER_LANE-1:0]              ctx_run,
     output logic       [CTX_PER_LANE-1:0][  QID_W-1:0] ctx_query,
@@ -72,6 +88,9 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  memerr;
   logic       [CTX_PER_LANE-1:0]                  memerr_half;
   logic       [CTX_PER_LANE-1:0]                  pair;
+  logic       [CTX_PER_LANE-1:0]                  word;
+  logic       [CTX_PER_LANE-1:0]                  stored;
+  logic       [CTX_PER_LANE-1:0]                  merging;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
@@ -101,12 +120,26 @@ module tg_ctx
   logic [     QUERIES-1:0][CREDIT_W-1:0] credit;
   logic [      RESV_W-1:0]               reserved;
   logic                                  res_space;
+  logic [     QUERIES-1:0]               credit_ok;
+  logic                                  charge_pending;
+  logic [       QID_W-1:0]               charge_query;
 
+  logic                                  merge_claim;
   logic [CTX_PER_LANE-1:0]               mem_ready;
   logic [CTX_PER_LANE-1:0]               loc_ready;
   logic [CTX_PER_LANE-1:0]               quiescent;
+  logic [CTX_PER_LANE-1:0]               fresh;
 
-  assign res_space = (reserved < RESV_W'(RES_QUEUE));
+  // A picked result is charged to the credit and queue counts a cycle after
+  // its pick, to keep the pick out of the counters' input path. The charge
+  // still pending is taken off here.
+  assign res_space = ((reserved + RESV_W'(charge_pending)) < RESV_W'(RES_QUEUE));
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      credit_ok[q] = credit[q] > CREDIT_W'(charge_pending && (charge_query == QID_W'(q)));
+    end
+  end
 
   // Kill per context
   // The kill is registered per context so that it reaches the pickers from a
@@ -133,10 +166,15 @@ module tg_ctx
       logic picked;
       credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH) || (op[c] == OP_GROUP);
       picked = i1_take && (i1_ctx == CTX_W'(c));
-      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked;
+      // A donor waiting for its split operation issues no line, or the
+      // split would rarely find it between operations.
+      fresh[c] = (issued[c] == 2'b00) && (got[c] == 2'b00)
+              && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
+      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
+                  && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || ((credit[query[c]] != '0) && res_space));
-      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked;
+                  && (!credit_op || (credit_ok[query[c]] && res_space && !merge_claim));
+      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked && !merging[c];
     end
   end
 
@@ -221,8 +259,7 @@ module tg_ctx
   assign beat_head = hand_head_t'(beat_in.body);
 
   assign donor_ready = (state[inj_ctx] == CTX_RUN) && !in_pipe[inj_ctx] && !killed[inj_ctx]
-                    && (issued[inj_ctx] == 2'b00) && (got[inj_ctx] == 2'b00)
-                    && (local_rdy[inj_ctx] || (need[inj_ctx] != 2'b00))
+                    && fresh[inj_ctx]
                     && !(i1_take && (i1_ctx == inj_ctx))
                     && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space;
   assign inj_go = inj_valid && slot_free && !start_keep && !beat_keep
@@ -390,6 +427,8 @@ module tg_ctx
     step.beat        = p0_beat;
     step.query       = p0_start ? p0_work.query : query[p0_ctx];
     step.pair        = pair[p0_ctx] && !p0_local;
+    step.word        = word[p0_ctx];
+    step.stored      = stored[p0_ctx] && p0_local && !p0_start;
     step.memerr      = memerr[p0_ctx] || p0_err;
     step.memerr_half = p0_err ? p0_half : memerr_half[p0_ctx];
     step.lo          = p0_work.lo;
@@ -431,6 +470,12 @@ module tg_ctx
     end
   end
 
+  // A context parked for the merge engine is confirmed, or not, at P6
+  assign merge_go_valid   = wb_r.valid && (wb_r.op == OP_MERGE);
+  assign merge_go         = !wb_kill && !wb_r.free;
+  assign merge_owner_idle = (state[merge_owner] == CTX_IDLE);
+  assign merge_ret_take   = merge_ret_valid && !(wb_r.valid && wb_r.err_valid);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -443,6 +488,9 @@ module tg_ctx
         issued[c]    <= 2'b00;
         got[c]       <= 2'b00;
         memerr[c]    <= 1'b0;
+        word[c]      <= 1'b0;
+        stored[c]    <= 1'b0;
+        merging[c]   <= 1'b0;
         held[c]      <= 1'b0;
         filling[c]   <= 1'b0;
       end
@@ -501,12 +549,27 @@ module tg_ctx
           off_a[c]   <= wb_r.off_a;
           off_b[c]   <= wb_r.off_b;
           pair[c]    <= wb_r.pair && !wb_r.local_op;
+          word[c]    <= wb_r.word;
+          stored[c]  <= wb_r.stored && wb_r.local_op;
           if (wb_r.free || wb_kill) begin
             state[c] <= CTX_IDLE;
           end else if (wb_r.local_op) begin
             local_rdy[c] <= 1'b1;
+          end else if (wb_r.op == OP_MERGE) begin
+            merging[c] <= 1'b1;
           end else begin
             need[c] <= wb_r.pair ? 2'b11 : 2'b01;
+          end
+        end
+
+        // return from the merge engine
+        if (merge_ret_take && (merge_ret.ctx == CTX_W'(c))) begin
+          merging[c] <= 1'b0;
+          if (merge_ret.kind == MRET_RESUME) begin
+            op[c]        <= OP_MRET;
+            local_rdy[c] <= 1'b1;
+          end else begin
+            state[c] <= CTX_IDLE;
           end
         end
 
@@ -525,6 +588,8 @@ module tg_ctx
 
         // allocate
         if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+          stored[c]    <= 1'b0;
+          merging[c]   <= 1'b0;
           op[c]        <= work.item.split ? OP_FILL : OP_START;
           depth[c]     <= '0;
           state[c]     <= CTX_RUN;
@@ -565,26 +630,27 @@ module tg_ctx
   // ==========================================================================
   logic                 c1_valid;
   logic [    CTX_W-1:0] c1_ctx;
-  logic [CNT_IDS_W-1:0] c1_inc;
+  logic [    KEY_W-1:0] c1_inc;
   logic                 c2_valid;
   logic [    CTX_W-1:0] c2_ctx;
   logic [      KEY_W:0] c1_sum;
 
-  assign c1_sum = {1'b0, count_lo[c1_ctx]} + (KEY_W + 1)'(c1_inc);
+  assign c1_sum = {1'b0, count_lo[c1_ctx]} + {1'b0, c1_inc};
+  assign merge_cnt_take = merge_cnt_valid && !(wb_r.valid && wb_r.count_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c1_valid <= 1'b0;
       c2_valid <= 1'b0;
     end else begin
-      c1_valid <= wb_r.valid && wb_r.count_valid && !wb_kill;
+      c1_valid <= (wb_r.valid && wb_r.count_valid && !wb_kill) || merge_cnt_take;
       c2_valid <= c1_valid && c1_sum[KEY_W];
     end
   end
 
   always_ff @(posedge clk) begin
-    c1_ctx <= wb_r.ctx;
-    c1_inc <= wb_r.count_inc;
+    c1_ctx <= merge_cnt_take ? merge_owner : wb_r.ctx;
+    c1_inc <= merge_cnt_take ? merge_cnt_inc : KEY_W'(wb_r.count_inc);
     c2_ctx <= c1_ctx;
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
@@ -605,6 +671,7 @@ module tg_ctx
   // Credits and result queue
   // ==========================================================================
   logic    res_push;
+  logic    res_push_wb;
   result_t res_in;
   logic    res_pop;
   // Reservations bound the queue, so its ready and count are not needed.
@@ -632,13 +699,20 @@ module tg_ctx
   assign split_bad = split_share && !grp_valid[wb_r.ctx] && !split_req.group_valid;
   assign group_empty = (wb_r.res.kind == RES_GROUP) && !grp_valid[wb_r.ctx]
                     && (count_lo[wb_r.ctx] == '0) && (count_hi[wb_r.ctx] == '0);
-  assign res_push = wb_r.valid && wb_r.res_valid && !wb_kill && !split_bad && !group_empty;
+  assign res_push_wb = wb_r.valid && wb_r.res_valid && !wb_kill && !split_bad && !group_empty;
+
+  // The engine's block takes its credit and queue entry as it is pushed. Local
+  // EMIT, FINISH and GROUP picks wait while it holds a credit, so the two never
+  // take the last credit of a query in one cycle.
+  assign merge_claim    = merge_res_valid && credit_ok[merge_query];
+  assign merge_res_take = merge_claim && res_space && !res_push_wb && !split_take;
+  assign res_push       = res_push_wb || merge_res_take;
   // A refused split gives back the queue entry that it held.
   assign res_drop = wb_r.valid && ((wb_r.res_valid && (wb_kill || split_bad || group_empty))
                                    || (wb_r.split_done && !wb_r.res_valid));
   assign res_pop = result.valid && result.ready;
 
-  assign split_push        = res_push && (wb_r.res.kind == RES_SPLIT);
+  assign split_push        = res_push_wb && (wb_r.res.kind == RES_SPLIT);
   assign split_group_valid = split_share;
   assign split_group       = grp_valid[wb_r.ctx] ? grp[wb_r.ctx] : split_req.group;
   assign split_group_used  = split_share && !grp_valid[wb_r.ctx];
@@ -662,6 +736,24 @@ module tg_ctx
       res_in.group_valid = split_group_valid;
       res_in.group       = split_group;
     end
+    if (!res_push_wb) begin
+      res_in       = merge_res;
+      res_in.query = query[merge_owner];
+      res_in.epoch = epoch[merge_owner];
+      res_in.chunk = chunk[merge_owner];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_pending <= 1'b0;
+    end else begin
+      charge_pending <= credit_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    charge_query <= query[loc_pick[CTX_W-1:0]];
   end
 
   always_ff @(posedge clk) begin
@@ -669,14 +761,15 @@ module tg_ctx
       reserved <= '0;
       for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
     end else begin
-      reserved <= reserved + RESV_W'(credit_take) + RESV_W'(split_take) - RESV_W'(res_pop)
-                - RESV_W'(res_drop);
+      reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_take)
+                + RESV_W'(merge_res_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!ctl.active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
         end else begin
           credit[q] <= credit[q]
-                     - CREDIT_W'(credit_take && (query[loc_pick[CTX_W-1:0]] == QID_W'(q)))
+                     - CREDIT_W'(charge_pending && (charge_query == QID_W'(q)))
+                     - CREDIT_W'(merge_res_take && (merge_query == QID_W'(q)))
                      + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)))
                      + CREDIT_W'(wb_r.valid && wb_r.res_valid && group_empty
                                  && (query[wb_r.ctx] == QID_W'(q)));
@@ -701,7 +794,7 @@ module tg_ctx
           grp_valid[c] <= 1'b1;
           grp_first[c] <= 1'b1;
           grp[c]       <= split_req.group;
-        end else if (res_push && (wb_r.ctx == CTX_W'(c)) && (wb_r.res.kind == RES_GROUP)) begin
+        end else if (res_push_wb && (wb_r.ctx == CTX_W'(c)) && (wb_r.res.kind == RES_GROUP)) begin
           grp_valid[c] <= 1'b0;
         end
       end
@@ -747,14 +840,21 @@ module tg_ctx
     if (!rst_n) begin
       err.valid <= 1'b0;
     end else begin
-      err.valid <= wb_r.valid && wb_r.err_valid && !wb_kill;
+      err.valid <= (wb_r.valid && wb_r.err_valid && !wb_kill)
+                || (merge_ret_take && (merge_ret.kind == MRET_ERROR) && !killed[merge_ret.ctx]);
     end
   end
 
   always_ff @(posedge clk) begin
-    err.ev.query <= query[wb_r.ctx];
-    err.ev.code  <= wb_r.err_code;
-    err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+    if (wb_r.valid && wb_r.err_valid) begin
+      err.ev.query <= query[wb_r.ctx];
+      err.ev.code  <= wb_r.err_code;
+      err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+    end else begin
+      err.ev.query <= query[merge_ret.ctx];
+      err.ev.code  <= merge_ret.code;
+      err.ev.addr  <= merge_ret.addr;
+    end
   end
 
   logic [CTX_CNT_W-1:0] idle_count;

@@ -25,6 +25,8 @@ module tg_lane_chk
     input logic [CTX_PER_LANE-1:0][         1:0] need,
     input logic [     QUERIES-1:0][CREDIT_W-1:0] credit,
     input logic                                  credit_take,
+    input logic                                  charge_pending,
+    input logic [       QID_W-1:0]               charge_query,
     input logic [       QID_W-1:0]               take_query,
 
     // step datapath at P2
@@ -39,6 +41,14 @@ module tg_lane_chk
     // step datapath at write-back
     input logic               p5_valid,
     input op_e                p5_op,
+    input logic [  CTX_W-1:0] p5_ctx,
+    input seek_state_t        p5_seek,
+    input logic [  POS_W-1:0] p5_pos,
+    input seek_result_e       seek_result,
+    input logic [  POS_W-1:0] seek_pos,
+    input logic               wb_local,
+    input logic               wb_stored,
+    input logic               wb_free,
     input logic [  QID_W-1:0] p5_query,
     input logic [LEVEL_W-1:0] p5_depth,
     input logic [  KEY_W-1:0] p5_key,
@@ -47,6 +57,18 @@ module tg_lane_chk
     input logic               wr_frame,
     input logic [  CTX_W-1:0] wr_ctx,
     input logic [  KEY_W-1:0] wr_key,
+
+    // splits
+    input logic [CTX_PER_LANE-1:0] held,
+    input logic [             2:0] split_state,
+    input logic                    split_req_take,
+    input logic                    split_rep,
+    input logic                    split_push,
+    input logic                    split_beat_valid,
+    input logic                    split_beat_ready,
+    input logic                    send_go,
+    input logic                    work_beat_take,
+    input logic                    fill_busy,
 
     // ports
     input logic      req_valid,
@@ -84,8 +106,11 @@ module tg_lane_chk
     else $error("query %0d holds more credits than it was given", q);
   end
 
+  // A pick is charged a cycle later, so the credit left must cover it and
+  // the charge still pending.
   a_credit_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_take |-> (credit[take_query] != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) credit_take |->
+      (credit[take_query] > CREDIT_W'(charge_pending && (charge_query == take_query))))
   else $error("result message started without a credit");
 
   // ==========================================================================
@@ -138,6 +163,64 @@ module tg_lane_chk
   else $error("offset read for a key at or above the relation size");
 
   // ==========================================================================
+  // Seek cost
+  // ==========================================================================
+  // Every line that the seek steps read counts, a pair as two. The block found
+  // must be used from the pair buffer with no further read.
+  function automatic int seek_bound(input logic [POS_W-1:0] gap);
+    int bits;
+    bits = 0;
+    while ((POS_W'(1) << bits) < gap) bits++;
+    return (bits > SLOT_W) ? 2 * (bits - SLOT_W) + 2 : 2;
+  endfunction
+
+  logic [CTX_PER_LANE-1:0]                  seeking;
+  logic [CTX_PER_LANE-1:0][            7:0] seek_reads;
+  logic [CTX_PER_LANE-1:0][      POS_W-1:0] seek_from;
+  logic [             7:0]                  step_reads;
+  logic [             7:0]                  total_reads;
+  logic [       POS_W-1:0]                  start_pos;
+
+  always_comb begin
+    step_reads  = p5_seek.pair ? 8'd2 : 8'd1;
+    total_reads = (seeking[p5_ctx] ? seek_reads[p5_ctx] : 8'd0) + step_reads;
+    start_pos   = seeking[p5_ctx] ? seek_from[p5_ctx] : p5_pos;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seeking <= '0;
+    end else if (p5_valid) begin
+      if ((p5_op == OP_SEEK) && (seek_result == SEEK_NEXT) && !wb_free) begin
+        seeking[p5_ctx]    <= 1'b1;
+        seek_reads[p5_ctx] <= total_reads;
+        seek_from[p5_ctx]  <= start_pos;
+      end else begin
+        seeking[p5_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  if (BLOCK_IDS == 16) begin : g_seek_cost
+    a_seek_cost :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      p5_valid && (p5_op == OP_SEEK) && (seek_result == SEEK_FOUND)
+        |-> (int'(total_reads) <= seek_bound(seek_pos - start_pos))
+    )
+    else $error("seek across %0d IDs read %0d lines", $sampled(seek_pos - start_pos),
+                $sampled(total_reads));
+  end
+
+  a_found_kept :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    p5_valid && (p5_op == OP_SEEK) && (seek_result == SEEK_FOUND) && !wb_free
+      |-> wb_local && wb_stored
+  )
+  else $error("block found by a seek is read again");
+
+  // ==========================================================================
   // Bound keys rise within one entry of a depth
   // ==========================================================================
   logic [CTX_PER_LANE-1:0][LEVELS-1:0]            seen;
@@ -163,5 +246,68 @@ module tg_lane_chk
       |-> (wr_key > prior[wr_ctx][p5_depth])
   )
   else $error("bound key did not rise within one entry of a depth");
+
+  // ==========================================================================
+  // Splits
+  // ==========================================================================
+  // The split unit states are numbered as in tg_lane_split.
+  localparam logic [2:0] SP_IDLE = 3'd0;
+  localparam logic [2:0] SP_DECIDE = 3'd3;
+  localparam logic [2:0] SP_SEND = 3'd5;
+  localparam logic [2:0] SP_DRAIN = 3'd6;
+
+  logic asked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      asked <= 1'b0;
+    end else if (split_req_take) begin
+      asked <= 1'b1;
+    end else if (split_rep) begin
+      asked <= 1'b0;
+    end
+  end
+
+  a_split_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held))
+  else $error("more than one donor context held for a split");
+
+  a_split_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) split_rep |-> asked && !split_req_take)
+  else $error("split reply without a request");
+
+  a_split_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) split_req_take |-> !asked)
+  else $error("split request taken before the last one was answered");
+
+  a_split_register :
+  assert property (@(posedge clk) disable iff (!rst_n) split_push |-> (split_state == SP_DECIDE))
+  else $error("split registration outside the split decision");
+
+  a_split_send_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) send_go |-> (split_state == SP_SEND))
+  else $error("hand-over beat built before the registration was acknowledged");
+
+  a_split_beat_after_ack :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    split_beat_valid |-> (split_state == SP_SEND) || (split_state == SP_DRAIN)
+  )
+  else $error("hand-over beat offered outside the hand-over");
+
+  a_split_beat_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    split_beat_valid && !split_beat_ready |=> split_beat_valid
+  )
+  else $error("hand-over beat withdrawn before it was taken");
+
+  a_split_idle_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) (split_state == SP_IDLE) |-> !asked || split_rep)
+  else $error("split request dropped without a reply");
+
+  a_fill_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) work_beat_take |-> fill_busy)
+  else $error("hand-over beat taken with no split item");
 
 endmodule

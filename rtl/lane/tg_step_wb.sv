@@ -59,6 +59,15 @@ module tg_step_wb
     input logic     [  BLOCK_IDS-1:0]            p5_label_hit,
     input logic     [  BLOCK_IDS-1:0]            p5_label_bit,
     input logic     [    BOUND_W-1:0]            p5_start_ub,
+    input logic                                  p5_merge_ok,
+
+    // Merge stream engine
+    input  logic                     merge_busy,
+    input  logic     [1:0][POS_W-1:0] merge_ret_pos,
+    input  logic                     merge_ret_done,
+    output logic                     merge_offer_valid,
+    output merge_start_t             merge_offer,
+    output logic                     mret_used,
 
     // The units have a fixed latency, and the lane uses only some of their
     // result fields.
@@ -128,6 +137,9 @@ module tg_step_wb
   logic     [  LEVEL_W-1:0] wb_d;
   logic                     wb_leaf;
   logic                     list_bad;
+  logic                     found_word;
+  logic                     seek_found;
+  logic                     merge_enter;
 
   // ==========================================================================
   // Frame update and next operation
@@ -138,6 +150,18 @@ module tg_step_wb
     wb_var     = plan_var[wb_q][wb_d];
     wb_leaf    = (wb_d == qry[wb_q].nvars - LEVEL_W'(1));
     list_bad   = (check_a_valid && check_a_bad) || (check_b_valid && check_b_bad);
+
+    // Pair buffer word of the block that a seek found, or of its new known-high block
+    if (p5_sc.state.phase == SEEK_BINARY) begin
+      found_word = (|seek_out.ge_a) ? p5.word : p5_sc.hold;
+    end else begin
+      found_word = p5_sc.state.pair && !(|seek_out.ge_a);
+    end
+    seek_found = (p5.op == OP_SEEK) && (seek_out.result == SEEK_FOUND);
+
+    // A leaf of two atoms in merge mode and without a label goes to the engine
+    merge_enter = (p5.op == OP_ENTER) && p5_merge_ok && wb_leaf && !wb_var.has_label
+               && !merge_busy;
 
     nf         = p5_fr;
     nsc        = p5_sc;
@@ -189,7 +213,22 @@ module tg_step_wb
         nf.lpend    = '0;
         nf.drv_done = 1'b0;
         wr_frame    = 1'b1;
-        act         = ACT_ADVANCE;
+        if (merge_enter) begin
+          w.op = OP_MERGE;
+        end else begin
+          act = ACT_ADVANCE;
+        end
+      end
+
+      OP_MRET: begin
+        nf.iter[p5_fr.driver].pos         = merge_ret_pos[0];
+        nf.iter[p5_fr.driver].last_valid  = 1'b0;
+        nf.iter[p5_fr.driver ^ ATOM_W'(1)].pos        = merge_ret_pos[1];
+        nf.iter[p5_fr.driver ^ ATOM_W'(1)].last_valid = 1'b0;
+        nf.drv_done                       = merge_ret_done;
+        m                                 = '0;
+        wr_frame                          = 1'b1;
+        act                               = ACT_ADVANCE;
       end
 
       OP_LOAD: begin
@@ -233,6 +272,7 @@ module tg_step_wb
           end
           SEEK_NEXT: begin
             nsc.state  = seek_out.next;
+            nsc.hold   = found_word;
             wr_scratch = 1'b1;
           end
           default: begin
@@ -326,10 +366,16 @@ module tg_step_wb
             w.off_a = LINE_ADDR_W'(nsc.state.probe_a >> LINE_SHIFT);
             w.off_b = LINE_ADDR_W'(nsc.state.probe_b >> LINE_SHIFT);
             w.pair  = nsc.state.pair;
+            w.word  = (nsc.state.phase == SEEK_BINARY) && !found_word;
           end else begin
-            w.op    = OP_ISECT;
-            w.base  = line_of(rel[wb_q][wb_var.atoms[p5_sc.atom].rel].nbr_base);
-            w.off_a = LINE_ADDR_W'(seek_out.pos >> 4);
+            // The found line is still in the pair buffer, so the compare
+            // runs as a local operation with no read.
+            w.op       = OP_ISECT;
+            w.local_op = 1'b1;
+            w.stored   = 1'b1;
+            w.word     = found_word;
+            w.base     = line_of(rel[wb_q][wb_var.atoms[p5_sc.atom].rel].nbr_base);
+            w.off_a    = LINE_ADDR_W'(seek_out.pos >> 4);
           end
         end
       end
@@ -486,9 +532,12 @@ module tg_step_wb
           w.op       = OP_ROOT;
           w.local_op = 1'b1;
         end else begin
-          w.op    = OP_LOAD;
-          w.base  = line_of(rel[wb_q][wb_var.atoms[nf.driver].rel].nbr_base);
-          w.off_a = LINE_ADDR_W'(nf.iter[nf.driver].pos >> 4);
+          w.op       = OP_LOAD;
+          w.base     = line_of(rel[wb_q][wb_var.atoms[nf.driver].rel].nbr_base);
+          w.off_a    = LINE_ADDR_W'(nf.iter[nf.driver].pos >> 4);
+          w.local_op = seek_found;
+          w.stored   = seek_found;
+          w.word     = found_word;
         end
       end else if (wb_d == '0) begin
         w.op       = OP_FINISH;
@@ -544,6 +593,33 @@ module tg_step_wb
     wr_ctx          = p5.ctx;
     wr_frame        = wr_frame && p5_valid;
     wr_scratch      = wr_scratch && p5_valid;
+  end
+
+  // ==========================================================================
+  // Merge hand-off record
+  // ==========================================================================
+  always_comb begin
+    logic [ATOM_W-1:0] other;
+    other                     = p5_driver ^ ATOM_W'(1);
+    merge_offer_valid         = p5_valid && merge_enter;
+    mret_used                 = p5_valid && (p5.op == OP_MRET);
+    merge_offer               = '0;
+    merge_offer.ctx           = p5.ctx;
+    merge_offer.query         = wb_q;
+    merge_offer.depth         = wb_d;
+    merge_offer.tuples        = (qry[wb_q].form == FORM_TUPLES);
+    merge_offer.base[0]       = line_of(rel[wb_q][wb_var.atoms[p5_driver].rel].nbr_base);
+    merge_offer.base[1]       = line_of(rel[wb_q][wb_var.atoms[other].rel].nbr_base);
+    merge_offer.pos[0]        = p5_fr.iter[p5_driver].first_pos;
+    merge_offer.pos[1]        = p5_fr.iter[other].first_pos;
+    merge_offer.end_pos[0]    = p5_fr.iter[p5_driver].end_pos;
+    merge_offer.end_pos[1]    = p5_fr.iter[other].end_pos;
+    merge_offer.lb            = nf.lb;
+    merge_offer.ub            = nf.ub;
+    merge_offer.ne_mask       = wb_var.ne_mask;
+    for (int d = 0; d < LEVELS - 1; d++) begin
+      merge_offer.prefix[d] = (LEVEL_W'(d) < wb_d) ? p5_keys[d] : '0;
+    end
   end
 
   assign wb = w;
