@@ -158,7 +158,7 @@ Counts against sparse matrix products                    check_scipy in the test
 No test runs past its cycle limit                        Watchdog, ``+WATCHDOG=N``
 Each tuple of a query written once, across lanes         Scoreboard, over the ring lines taken
 Count equal to the complete tuples written               Scoreboard, from the write monitor
-No read outside the plans of the running queries         ``a_read_inside`` at every AR handshake
+No read outside the plans of the running queries         ``a_read_planned`` at every AR handshake
 No key decreases within a level                          ``a_key_rises`` of the lane checker
 Handshakes and FIFOs of every unit                       Unit checkers, section 2.1
 ======================================================== =========================================
@@ -195,6 +195,8 @@ tg_err_chk        tg_err                  Kill and status of each slot, first er
 tg_lane_chk       tg_lane                 One operation per context, credits, result and line
                                           request handshakes, reads inside lists, keys rise
 tg_seek_chk       tg_seek                 No seek moves back, probe and span shapes
+tg_merge_chk      tg_lane (merge engine)  Offers and steps, stream opens held, no read past
+                                          the opened lines, result keys inside their bounds
 tg_cache_chk      tg_cache                Lane tags, invalidate, miss and fill channels
 tg_cache_bank_chk tg_cache_bank           One way per line, tag words kept, response queue
                                           room, MSHR table bounds
@@ -249,6 +251,7 @@ C12 tg_mem_stream_chk Stream line presence set in reset                        a
 C13 tg_disp_chk       Root work items carry the next epoch                     a_item_epoch
 C14 tg_out_chk        Result credits returned in reset                         a_credit_return
 C15 tg_tb_axi_chk     Write queue popped before its address is taken           a_aw_hold
+C16 tg_merge_chk      Merge stream ready after its last opened line            a_read_inside
 === ================= ======================================================== ==================
 
 C15 also trips ``a_aw_held`` of the output unit checker in the same cycle,
@@ -598,7 +601,7 @@ every test of the lane1 and lane2 builds on that design. All passed but
 top_lane1_desc_fault, which still expected a LIMIT tuple descriptor to be
 refused and failed the same way in the simulator, and which has since been
 changed. The unit lists of the cache and command units passed in Verilator,
-and ``make checker-bugs`` caught all 15 bugs.
+and ``make checker-bugs`` caught all 15 bugs of that time.
 
 10 Mutants
 ==========

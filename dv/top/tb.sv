@@ -526,7 +526,7 @@ module tb;
   endfunction
 
   for (genvar p = 0; p < READ_PORTS; p++) begin : g_read_bounds
-    a_read_inside :
+    a_read_planned :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axi_arvalid[p] && m_axi_arready[p] |-> burst_readable(m_axi_araddr[p], m_axi_arlen[p]))
     else $error("port %0d reads 0x%012x, %0d lines, outside the plans of the running queries",
