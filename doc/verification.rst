@@ -619,13 +619,15 @@ M04 The read port candidate flag is set by reset                 Survives, run b
 M06 The flush flag of the finished query stays set, and those    Survives, run by hand
     of the other queries are cleared
 M10 The MSHR bypass flag is set by reset                         Waived, equal after reset
-M32 An iterator's last-key flag is cleared after an intersection Killed by top_lane1_line_carry
+M32 An iterator's last-key flag is cleared after an intersection Killed by top_block4_line_carry
 M34 A generate column beyond the word                            Waived, equivalent
 === ============================================================ ================================
 
 M32 needs a list that an intersection reads across a line whose next line
 starts lower than the last key of the line before. Only the carried last key
-sees that disorder, and the line_carry test builds it (section 3).
+sees that disorder, and the line_carry test builds it (section 3). On the
+lane1 build that test is a listed known failure, because one of its count
+queries never completes, so M32 is run against the block4 build.
 
 M06 can only delay another query's completion, as read from tg_out. A
 cleared flush flag lets that query's flush step run again, but its packer is
