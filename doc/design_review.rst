@@ -224,9 +224,10 @@ the case stands in the test plan for that feature.
        beyond a list's begin first reads the ID just before its start and
        checks the order across the boundary.
      - The split side is not covered yet. The carry of the last key from one
-       line of an intersected list to the next is covered by the
-       line_carry tests (top_lane1_line_carry,
-       top_block4_line_carry), which also kill mutant M32.
+       line of an intersected list to the next is covered by
+       top_block4_line_carry, which also kills mutant M32.
+       top_lane1_line_carry is a listed known failure, because one of its
+       count queries never completes.
    * - D
      - An abort of a query whose output ring is full never completes,
        because its contexts and packer wait for ring space that the host will
