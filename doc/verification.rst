@@ -600,8 +600,18 @@ merged into the lane. None of the newly bound checkers fired. Verilator ran
 every test of the lane1 and lane2 builds on that design. All passed but
 top_lane1_desc_fault, which still expected a LIMIT tuple descriptor to be
 refused and failed the same way in the simulator, and which has since been
-changed. The unit lists of the cache and command units passed in Verilator,
-and ``make checker-bugs`` caught all 15 bugs of that time.
+changed. The unit lists of the cache and command units passed in Verilator.
+The default, ctx4 and block4 builds and the other unit lists have not been
+run in Verilator, because a build of the default block had not finished
+after 25 minutes on the shared machine.
+
+After the merge engine and the dispatcher's split source were merged, the
+simulator ran most of the top-level list again. No bound checker, read check
+or exactly-once check fired in it. top_lane1_line_carry failed (README
+section 5, item 16), and top_lane1_list_order and top_default_list_order
+failed on a query that never completes. top_default_list_order is the fault
+of item 15, and top_lane1_list_order passed on the later design of the main
+line. ``make checker-bugs`` caught all 16 bugs on this design.
 
 10 Mutants
 ==========
