@@ -606,12 +606,17 @@ run in Verilator, because a build of the default block had not finished
 after 25 minutes on the shared machine.
 
 After the merge engine and the dispatcher's split source were merged, the
-simulator ran most of the top-level list again. No bound checker, read check
-or exactly-once check fired in it. top_lane1_line_carry failed (README
-section 5, item 16), and top_lane1_list_order and top_default_list_order
-failed on a query that never completes. top_default_list_order is the fault
-of item 15, and top_lane1_list_order passed on the later design of the main
-line. ``make checker-bugs`` caught all 16 bugs on this design.
+simulator ran the whole top-level list again, in two parts. The read check
+and the exactly-once check did not fire. The lane checker fired once: in
+top_default_merge, lane 7 read a list block outside its list
+(``a_list_position``) before the count query ended with a false LIST_ORDER.
+top_lane1_line_carry failed (README section 5, item 16), and
+top_lane1_list_order and top_default_list_order failed on a query that never
+completes. top_default_list_order and top_default_merge show the fault of
+item 15 and are listed as known failures, and top_lane1_list_order passed on
+the later design of the main line. Every other test passed or failed only as
+a listed known failure. ``make checker-bugs`` caught all 16 bugs on this
+design.
 
 10 Mutants
 ==========
