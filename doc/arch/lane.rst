@@ -568,6 +568,12 @@ returned, holding it out of the line pick meanwhile, and puts SPLIT into the
 local slot. The donor is then held out of both pickers with its pending
 operation kept aside.
 
+A context whose leaf is with the merge engine is not offered as a donor from
+the hand-off until its MRET has been written back. Its frame still holds the
+list begins of the leaf until then, so a split would hand over part of a range
+that the merge has already counted. A request that waits for such a donor is
+refused.
+
 SPLIT reads every frame at once. Its scan (tg_split_scan) finds per depth the
 first driver position beyond the current block and the span up to the end of
 the driver's range, one stage each for the increment, the 40-bit subtract and

@@ -615,9 +615,13 @@ module tg_ctx
     end
   end
 
+  // A context is no donor from its merge hand-off until its MRET is written
+  // back, because its frame still holds the list begins that the merge has
+  // already passed.
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) begin
-      ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c];
+      ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c] && !merging[c]
+                  && (op[c] != OP_MRET);
       ctx_alloc[c] = item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c));
     end
     ctx_query = query;
