@@ -665,6 +665,7 @@ a_never_backward      A seek never returns a position below the iterator
 a_next_pair           A paired probe is ordered
 a_binary_span         A binary search step has a span of two or more
 a_split_one           At most one donor context of the lane is held
+a_split_frame_current No SPLIT is taken for a context in MERGE or with its MRET pending
 a_split_answer        A split reply follows a request
 a_split_one_request   No request is taken before the last one is answered
 a_split_idle_answered The split unit returns to idle only with the reply

@@ -69,6 +69,10 @@ module tg_lane_chk
     input logic                    send_go,
     input logic                    work_beat_take,
     input logic                    fill_busy,
+    input logic                    split_go,
+    input logic [       CTX_W-1:0] split_ctx,
+    input logic [CTX_PER_LANE-1:0] merging,
+    input op_e  [CTX_PER_LANE-1:0] ctx_op,
 
     // ports
     input logic      req_valid,
@@ -271,6 +275,13 @@ module tg_lane_chk
   a_split_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held))
   else $error("more than one donor context held for a split");
+
+  a_split_frame_current :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    split_go |-> !merging[split_ctx] && (ctx_op[split_ctx] != OP_MRET)
+  )
+  else $error("split of a context whose merge positions are not in its frame");
 
   a_split_answer :
   assert property (@(posedge clk) disable iff (!rst_n) split_rep |-> asked && !split_req_take)
