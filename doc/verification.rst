@@ -476,7 +476,7 @@ Target                         Requirement    Measured
 ============================== ============== =============================================
 Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308)
 Lane busy fraction, triangles  at least 0.85  0.33 mean, 0.09 lowest, lane 0 at 1.00 (balance)
-Line reads of a seek across g  at most the    g/16, 16 at g = 256 against 10 and 1,250 at
+Line reads of a seek across g  at most the    Met, 6 at g = 256 against 10 and 20 at
 IDs, top level                 bound          g = 20,000 against 24 (target_seek_cost, lane1)
 Read bandwidth, streaming      at least 0.70  0.197, ending with a false LIST_ORDER (target_stream,
                                               default build, seed 615)
@@ -509,13 +509,22 @@ checks of the scoreboard have therefore not met the block yet.
 Once LIMIT was accepted in tuple form, the unordered limit test passed on
 lane1 and ctx4. The ordered half of it runs with ``+ORDERED`` and is listed
 as a known failure while ordered mode is refused. On the default build, with
-work split between lanes, the runs found two faults. The first is a false
-LIST_ORDER. A closed 4-walk listing of rmat_s6 alone (seed 333) ended after
-55 tuples with err_addr at neighbor position 192, the first ID of a line and
-the fourth of vertex 9's list (1, 2, 4, 7, and so on), which is strictly
-increasing. The label test, lane_reuse and ring_full end the same way. The
-second is a tuple query that stops short of its last line and never
-completes while other queries run. In the limit test, sorted triangles with a
-limit of 506 wrote 94 of 95 lines and a closed 4-walk listing wrote 12,472
-of 13,999, and in list_order the slowly consumed listing wrote 76 of 95
-lines. The two limit queries completed correctly when each ran alone.
+work split between lanes, it fails. Sorted triangles of rmat_s6 with a
+limit of 506, above the 505 in the result, submitted together with unsorted
+triangles with a limit of 1, wrote 92 of their 95 lines after the second
+query ended with LIMIT, and stayed running for 800,000 cycles. In the limit
+test the closed 4-walk listing wrote 12,896 of its 13,999 lines in the same
+way. The triangle query with a limit of 506 completed when it ran alone and
+when a count query ran beside it, and on an earlier state of the design the
+4-walk listing completed alone.
+
+An earlier state of the split design also ended queries on the default build
+with a false LIST_ORDER at the first ID of a line inside a sorted list (the
+label, lane_reuse, ring_full and list_order tests, and a closed 4-walk
+listing alone). Those tests pass on the present design, but the fault is
+still seen on rmat_hub. The grouped_hub queries run in count form on the
+default build (sorted triangles over root keys 0 and 1, expected 84,509)
+ended with LIST_ORDER after 36,598 and 67,591 tuples. The err_addr values
+point at neighbor positions 80,304 and 78,288, each the first ID of a line
+inside a strictly increasing list (vertex 1156 at index 68, after 529, and
+vertex 1104 at index 174, after 3329).

@@ -304,8 +304,9 @@ The local stages compute what tg_seek and tg_isect do not. They hold the upper
 bound compares and the not-equal compares of a loaded block, the root block,
 the list lengths and bound trees of a depth entry, the merge or seek choice
 (seek when the list's remainder exceeds SEEK_RATIO times the driver's
-remainder), the first probes of a gallop, the relation size compares of a
-binding, the offset checks and the label bit selects. Each stage holds at most
+remainder, counted from the first position of the driver's current block),
+the first probes of a gallop, the relation size compares of a binding, the
+offset checks and the label bit selects. Each stage holds at most
 one 32-bit add or compare in series, apart from the 40-bit position adds.
 
 Because every frame RAM is read at PR and written at P6, and a context has one
@@ -554,8 +555,8 @@ each probed line against the last key below the origin. A key at or above a
 relation's N is not an error. A RSP_RETRY response sets the half to be issued
 again, and nothing else changes.
 
-11.1 Range splitting
---------------------
+12 Range splitting
+==================
 
 The split unit (tg_lane_split) takes one request at a time on the lane's
 tg_split_if. It advertises per query ``splittable`` and ``work_left`` from the
@@ -568,12 +569,6 @@ returned, holding it out of the line pick meanwhile, and puts SPLIT into the
 local slot. The donor is then held out of both pickers with its pending
 operation kept aside.
 
-A context whose leaf is with the merge engine is not offered as a donor from
-the hand-off until its MRET has been written back. Its frame still holds the
-list begins of the leaf until then, so a split would hand over part of a range
-that the merge has already counted. A request that waits for such a donor is
-refused.
-
 SPLIT reads every frame at once. Its scan (tg_split_scan) finds per depth the
 first driver position beyond the current block and the span up to the end of
 the driver's range, one stage each for the increment, the 40-bit subtract and
@@ -584,13 +579,13 @@ split depth is the shallowest depth, at or above the current one, with
 driver positions beyond the current block or, above the current depth or
 with a pending BIND, resolved survivors left. The forms are listed below.
 
-====== ============================================================ ==========================================
+====== ============================================================ ================================================
 Form   Condition at the split depth                                  Handed over
-====== ============================================================ ==========================================
+====== ============================================================ ================================================
 HALF   driver positions beyond the current block span 32 or more     upper half, from a line boundary
 REST   driver positions left, spanning less                          every driver position beyond the current block
 SURV   no driver positions left, survivors left                      the survivors, as candidate keys and mask
-====== ============================================================ ==========================================
+====== ============================================================ ================================================
 
 The split is refused when no depth has work, and when the split depth is the
 current one while its driver gallops (SEEK of the driver), because the gallop
@@ -619,7 +614,7 @@ across the boundary. No work item is taken while beats are expected. Beats of
 a dropped item, and beats that arrive after the recipient was killed, are
 taken and dropped.
 
-11.2 Hand-over beats
+12.1 Hand-over beats
 --------------------
 
 A beat is 256 bits. The top 2 bits are the kind, then 3 bits of depth and 2
@@ -631,45 +626,45 @@ Kind   Sent for                    Body
 ====== =========================== =====================================================================
 KEY    each depth above the split  Bound key. The recipient's frame holds only the key and is done
 ITER   the split depth, every atom Iterator (begin, end, position, last key and its valid bit). The driver carries the handed range with no last key
-ITER   deeper depths               Begin and end of each atom whose list comes from a depth above the split
+ITER   deeper depths               Iterator of each atom whose list comes from a depth above the split. Only begin and end are used
 CAND   SURV only, per 7 slots      Slot base (SLOT_W+1 bits) and 7 candidate keys
 HEAD   always, last                Form, driver, lower and upper bound, key of the split depth, position before the handed range (40 bits), handed mask, group valid and group
 ====== =========================== =====================================================================
 
-The head layout from bit 0 up is: group (3), group valid (1), mask
+An iterator body from bit 0 up is: last key (32), last key valid (1),
+position (40), end (40), begin (40). The head layout from bit 0 up is: group (3), group valid (1), mask
 (BLOCK_IDS), prior position (40), key (32), upper bound (33), lower bound
 (33), driver (2), form (2). An atom whose compare has started and whose
 gallop is pending hands on no last key, because its last key already belongs
 to the compared block.
 
-12 Assertions
+13 Assertions
 =============
 
 tg_lane_chk and tg_seek_chk are bound from ``rtl/lane/lane_chk.f``. Their
 properties are listed below.
 
-===================== ========================================================
-Property              Meaning
-===================== ========================================================
-a_local_alone         A local operation is picked only for a context with nothing in flight
-a_memory_alone        No line is issued for a context whose operation is in the pipeline
-a_credit_range        No query holds more than RESULT_CREDITS credits
-a_credit_positive     A message is started only with a credit
-a_result_hold         A result is held stable until it is taken
-a_request_hold        A line request is held stable until it is taken
-a_list_position       LOAD and ISECT read inside ``[begin, end)`` of their list
-a_probe_inside        Seek probes lie inside the list and ahead of the iterator
-a_offsets_inside      Offsets are read only for a key below N
-a_key_rises           Bound keys rise within one entry of a depth
-a_never_backward      A seek never returns a position below the iterator
-a_next_pair           A paired probe is ordered
-a_binary_span         A binary search step has a span of two or more
-a_split_one           At most one donor context of the lane is held
-a_split_frame_current No SPLIT is taken for a context in MERGE or with its MRET pending
-a_split_answer        A split reply follows a request
-a_split_one_request   No request is taken before the last one is answered
-a_split_idle_answered The split unit returns to idle only with the reply
-a_split_register      RES_SPLIT is pushed only at the split decision
+====================== ========================================================
+Property               Meaning
+====================== ========================================================
+a_local_alone          A local operation is picked only for a context with nothing in flight
+a_memory_alone         No line is issued for a context whose operation is in the pipeline
+a_credit_range         No query holds more than RESULT_CREDITS credits
+a_credit_positive      A message is started only with a credit
+a_result_hold          A result is held stable until it is taken
+a_request_hold         A line request is held stable until it is taken
+a_list_position        LOAD and ISECT read inside ``[begin, end)`` of their list
+a_probe_inside         Seek probes lie inside the list and ahead of the iterator
+a_offsets_inside       Offsets are read only for a key below N
+a_key_rises            Bound keys rise within one entry of a depth
+a_never_backward       A seek never returns a position below the iterator
+a_next_pair            A paired probe is ordered
+a_binary_span          A binary search step has a span of two or more
+a_split_one            At most one donor context of the lane is held
+a_split_answer         A split reply follows a request
+a_split_one_request    No request is taken before the last one is answered
+a_split_idle_answered  The split unit returns to idle only with the reply
+a_split_register       RES_SPLIT is pushed only at the split decision
 a_split_send_after_ack No send operation before ``reg_ack``
 a_split_beat_after_ack No hand-over beat is offered outside the hand-over
 a_split_beat_hold     A hand-over beat is held until it is taken
@@ -687,7 +682,7 @@ The directed cases ``long lists`` of the lane testbench search lists of 2,000
 to 20,000 IDs with 4 to 60 driver keys, so that gaps of up to about 2^14 IDs
 are seen in both forms and with the driver's gallop to its lower bound.
 
-13 Timing
+14 Timing
 =========
 
 Each lane module was synthesized alone against the ASAP7 RVT slow-corner cells
@@ -741,28 +736,6 @@ next-operation choice of tg_step_wb into the line base field of the
 registered write-back record. Work item fields reach the count registers of
 tg_ctx with -160 ps from the port.
 
-14 Limits of this release
-=========================
-
-Ordered mode is not built in the lane. Splitting and the grouped form are
-also tested with a two-lane testbench (``lane_split`` in dv/lane/tests.list),
-which plays the dispatcher and the output unit.
-
-The merge stream engine is built only where a block is a whole line
-(BLOCK_IDS = 16). In the four-key build it is instantiated but never offered a
-leaf. Leaves with a label bitmap, or with other than two atoms, run as step
-operations.
-
-Splitting, ordered mode and the grouped form are not built. The frame
-already holds what a split hands over (driver position of the block,
-resolved survivors, every opened list with its position), and the operation
-set leaves room for a split operation.
-
-A driver search to its lower bound reads its own block with LOAD before it
-gallops, so it costs one line more than the bound of section 3.4 in the worst
-case. Every other search starts in the gallop phase from a block that the
-context has already compared.
-
 15 Merge stream engine
 ======================
 
@@ -782,7 +755,9 @@ runs as step operations.
 * The engine is idle. A lane has one engine.
 
 The context then waits in MERGE, counted as busy and not quiescent, until the
-engine returns it. List 0 is the driver's list and list 1 the other atom's.
+engine returns it. Neither in MERGE nor with its MRET pending is it offered
+as a split donor, because its leaf frame does not hold the engine's
+positions until MRET has written them. List 0 is the driver's list and list 1 the other atom's.
 The engine opens stream 0 on list 0 and stream 1 on list 1, from the list's
 begin to its end, and takes their lines in order.
 
@@ -893,8 +868,8 @@ owner_idle     in     logic             The owning context is idle
 15.6 Assertions
 ---------------
 
-tg_merge_chk is bound to every lane from ``rtl/lane/lane_chk.f``. Its
-properties are listed below.
+tg_merge_chk is bound to every lane from ``rtl/lane/lane_chk.f``, which the
+lane and top-level testbenches both read. Its properties are listed below.
 
 ===================== ========================================================
 Property              Meaning
@@ -902,6 +877,7 @@ Property              Meaning
 a_offer_idle          A hand-off is offered only to an idle engine
 a_go_staged           A confirmation comes only for a staged hand-off
 a_owner_parked        A merge step runs only for a context waiting in MERGE
+a_no_split_donor      No split is taken from a context in MERGE or with MRET pending
 a_open_hold           A stream open is held stable until it is taken
 a_read_inside         No stream line is taken beyond the lines opened
 a_close_quiet         No line is taken in the cycle of a close
@@ -938,3 +914,25 @@ default builds) joins two lists of 1,000 to 4,000 IDs under every root key in
 count and tuple form against the reference model, and fails when no burst of
 more than one line was read. Section 13 gives the synthesis figures of the
 lane with the engine.
+
+16 Limits of this release
+=========================
+
+Ordered mode is not built in the lane. Splitting and the grouped form are
+also tested with a two-lane testbench (``lane_split`` in dv/lane/tests.list),
+which plays the dispatcher and the output unit.
+
+The merge stream engine is built only where a block is a whole line
+(BLOCK_IDS = 16). In the four-key build it is instantiated but never offered a
+leaf. Leaves with a label bitmap, or with other than two atoms, run as step
+operations.
+
+Splitting, ordered mode and the grouped form are not built. The frame
+already holds what a split hands over (driver position of the block,
+resolved survivors, every opened list with its position), and the operation
+set leaves room for a split operation.
+
+A driver search to its lower bound reads its own block with LOAD before it
+gallops, so it costs one line more than the bound of section 3.4 in the worst
+case. Every other search starts in the gallop phase from a block that the
+context has already compared.

@@ -53,16 +53,12 @@ bind tg_lane tg_lane_chk #(
     .send_go         (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SEND)),
     .work_beat_take  (u_ctx.beat_take),
     .fill_busy       (u_ctx.fill_busy),
-    .split_go        (u_ctx.split_take),
-    .split_ctx       (u_ctx.inj_ctx),
-    .merging         (u_ctx.merging),
-    .ctx_op          (u_ctx.op),
-    .req_valid      (line.req_valid),
-    .req_ready      (line.req_ready),
-    .req            (line.req),
-    .res_valid      (result.valid),
-    .res_ready      (result.ready),
-    .res            (result.result)
+    .req_valid       (line.req_valid),
+    .req_ready       (line.req_ready),
+    .req             (line.req),
+    .res_valid       (result.valid),
+    .res_ready       (result.ready),
+    .res             (result.result)
 );
 
 bind tg_seek tg_seek_chk u_chk (
@@ -94,5 +90,8 @@ bind tg_lane tg_merge_chk u_merge_chk (
     .open       (u_merge.stream.open),
     .data_ready (u_merge.stream.data_ready),
     .close      (u_merge.stream.close),
-    .merging    (u_ctx.merging)
+    .merging    (u_ctx.merging),
+    .split_take (u_ctx.split_take),
+    .split_donor(u_ctx.inj_ctx),
+    .donor_returning(u_ctx.op[u_ctx.inj_ctx] == tg_lane_pkg::OP_MRET)
 );
