@@ -38,7 +38,8 @@ module tg_disp
     CUR_LOG  = 3'd2,
     CUR_STEP = 3'd3,
     CUR_CEIL = 3'd4,
-    CUR_RUN  = 3'd5
+    CUR_RUN  = 3'd5,
+    CUR_DIFF = 3'd6
   } cursor_state_e;
 
   // ==========================================================================
@@ -208,6 +209,7 @@ module tg_disp
   logic          [QUERIES-1:0][   BOUND_W-1:0] cur_next;
   logic          [QUERIES-1:0][   BOUND_W-1:0] cur_after;
   logic          [QUERIES-1:0][   BOUND_W-1:0] cur_size;
+  logic          [QUERIES-1:0]                 cur_borrow;
   logic          [QUERIES-1:0][     LOG_W-1:0] cur_log2;
   logic          [QUERIES-1:0][   BOUND_W-1:0] cur_step;
   logic          [QUERIES-1:0][   BOUND_W-1:0] cur_mask;
@@ -228,28 +230,25 @@ module tg_disp
     return index;
   endfunction
 
-  // A ripple sum over all 33 bits misses the clock, so the sum is split at
-  // bit 17 and the upper half is formed for both carries.
+  // A ripple over all 33 bits misses the clock, so the sums are split at
+  // bit 17. The step is a power of two: either the low bits add and the
+  // upper bits take the carry, or the low bits stay and the upper bits add,
+  // and both upper results are formed beside the low sum.
   localparam int LOW_W = 17;
   localparam int HIGH_W = BOUND_W - LOW_W;
 
-  function automatic logic [BOUND_W:0] split_add(input logic [BOUND_W-1:0] a,
-                                                 input logic [BOUND_W-1:0] b, input logic carry);
-    logic [ LOW_W:0] low;
-    logic [HIGH_W:0] high_0;
-    logic [HIGH_W:0] high_1;
-    low    = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(carry);
-    high_0 = {1'b0, a[BOUND_W-1:LOW_W]} + {1'b0, b[BOUND_W-1:LOW_W]};
-    high_1 = {1'b0, a[BOUND_W-1:LOW_W]} + {1'b0, b[BOUND_W-1:LOW_W]} + (HIGH_W + 1)'(1);
-    return {low[LOW_W] ? high_1 : high_0, low[LOW_W-1:0]};
-  endfunction
-
-  // The carry out of hi + ~lo + 1 is clear when hi < lo
-  function automatic logic [BOUND_W-1:0] range_size(input logic [BOUND_W-1:0] lo,
-                                                    input logic [BOUND_W-1:0] hi);
-    logic [BOUND_W:0] diff;
-    diff = split_add(hi, ~lo, 1'b1);
-    return diff[BOUND_W] ? diff[BOUND_W-1:0] : '0;
+  function automatic logic [BOUND_W-1:0] step_add(input logic [BOUND_W-1:0] value,
+                                                  input logic [BOUND_W-1:0] step);
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_add;
+    logic [HIGH_W-1:0] high_inc;
+    low      = {1'b0, value[LOW_W-1:0]} + {1'b0, step[LOW_W-1:0]};
+    high_add = value[BOUND_W-1:LOW_W] + step[BOUND_W-1:LOW_W];
+    high_inc = value[BOUND_W-1:LOW_W] + HIGH_W'(1);
+    if (step[BOUND_W-1:LOW_W] != '0) begin
+      return {high_add, value[LOW_W-1:0]};
+    end
+    return {low[LOW_W] ? high_inc : value[BOUND_W-1:LOW_W], low[LOW_W-1:0]};
   endfunction
 
   // Both chunk-end updates take this one sum of flops, so the add has no
@@ -257,7 +256,7 @@ module tg_disp
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       cur_last[q]  = (cur_left[q] == LEFT_W'(1));
-      cur_after[q] = BOUND_W'(split_add(cur_next[q], cur_step[q], 1'b0));
+      cur_after[q] = step_add(cur_next[q], cur_step[q]);
     end
   end
 
@@ -269,6 +268,7 @@ module tg_disp
       cur_lo    <= '0;
       cur_next  <= '0;
       cur_size  <= '0;
+      cur_borrow <= '0;
       cur_log2  <= '0;
       cur_step  <= '0;
       cur_mask  <= '0;
@@ -278,16 +278,30 @@ module tg_disp
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
         if (start[q]) begin
-          cur_state[q] <= CUR_SIZE;
-          cur_lo[q]    <= qry[q].root_lo;
+          cur_state[q] <= CUR_DIFF;
+          cur_lo[q] <= qry[q].root_lo;
           cur_chunk[q] <= '0;
-          cur_left[q]  <= '0;
-          cur_size[q]  <= range_size(qry[q].root_lo, qry[q].root_hi);
+          cur_left[q] <= '0;
+          {cur_borrow[q], cur_size[q][LOW_W-1:0]} <=
+              {1'b0, qry[q].root_hi[LOW_W-1:0]} - {1'b0, qry[q].root_lo[LOW_W-1:0]};
         end else if (!active[q]) begin
           cur_state[q] <= CUR_IDLE;
           cur_left[q]  <= '0;
         end else begin
           unique case (cur_state[q])
+            // Upper half of the range size, and zero for an empty range
+            CUR_DIFF: begin
+              logic [HIGH_W:0] high;
+              high = {1'b0, qry[q].root_hi[BOUND_W-1:LOW_W]} -
+                  {1'b0, qry[q].root_lo[BOUND_W-1:LOW_W]} - (HIGH_W + 1)'(cur_borrow[q]);
+              cur_state[q] <= CUR_SIZE;
+              if (high[HIGH_W]) begin
+                cur_size[q] <= '0;
+              end else begin
+                cur_size[q][BOUND_W-1:LOW_W] <= high[HIGH_W-1:0];
+              end
+            end
+
             CUR_SIZE: begin
               cur_state[q] <= CUR_LOG;
               if (leading_one(cur_size[q]) > LOG_W'(CHUNK_SHIFT)) begin
