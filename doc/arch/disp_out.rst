@@ -41,8 +41,10 @@ gives between ``2^S`` and ``2^(S+1)`` chunks, which is four to eight per
 context of the whole block, unless it is smaller than that. The last chunk is
 cut at ``root_hi``.
 
-Setting up a cursor takes four cycles (size, leading one, step and mask, chunk
-count), after which chunks leave in root-key order. Chunk identifiers count
+Setting up a cursor takes five cycles (the range size in two halves, leading
+one, step and mask, chunk count), after which chunks leave in root-key order.
+The chunk end is formed from the power-of-two step in two halves split at
+bit 17, because a ripple over 33 bits does not fit in the cycle. Chunk identifiers count
 from zero per query in the same order. Each root chunk is announced on
 ``finish.append`` (query, chunk) in the cycle in which it enters an item
 register. The values of S per build are listed below.
@@ -71,16 +73,21 @@ of work it asks for, and the lower slot wins a tie. The live counts are
 compared pairwise in registers, so the order used in a cycle is one cycle old.
 
 A lane is eligible when its item register is empty, it is not taking a
-hand-over, and it has at least one free context, which is an idle context
-that is not reserved for a split. Of the eligible lanes, the one with the most
-free contexts wins, by a tree of compares, and the lower lane wins a tie. A
-root chunk is written into that lane's item register, and a split request
+hand-over, it has at least one free context, which is an idle context that is
+not reserved for a split, and in the last cycle it neither took an item nor
+became the target of a split request. Of the eligible lanes, the one with the
+most free contexts wins, by a tree of compares, and the lower lane wins a tie.
+A root chunk is written into that lane's item register, and a split request
 names that lane as its target.
 
 A lane must count the context that takes an item as busy from the cycle after
-the handshake. The dispatcher subtracts that context itself for the one cycle
-in which its registered copy of ``idle`` is still old. A lane that reports
-later only receives an item that waits in its register for a context.
+the handshake. The dispatcher keeps each lane's free contexts as a registered
+base (idle count less reserved contexts, with releases added back) and
+applies the events of the last cycle after the register. The reserve rule
+uses the corrected count. The lane choice skips a lane with such an event
+for one cycle instead, so that it compares registered values only. A lane
+that reports later only receives an item that waits in its register for a
+context.
 
 The back-pressure rule follows from the registered input: ``out_stalled``
 high in cycle t stops any new item or split request of that query from
@@ -187,7 +194,7 @@ item dropped from an item register or discarded before it is written, and for
 each released refusal. A finish that finds the count at zero is ignored and
 flagged by the checker. ``drained[q]`` is high while the slot is active, its
 cursor is used up, its live count is zero and no request record, release or
-hand-over of the query is open, so an empty range drains within seven cycles
+hand-over of the query is open, so an empty range drains within eight cycles
 of the slot turning active. Items dropped at a kill leave the count one cycle
 after the drop.
 

@@ -531,9 +531,14 @@ module tg_disp
   // ==========================================================================
   // A split's target context is reserved from the request until the lane
   // takes the split item, the item is withdrawn, or the refusal is released.
+  // The register holds the reservations without the last cycle's request,
+  // which is added after it, so the lane choice does not feed the count.
   logic [LANES-1:0][IDLE_W-1:0] resv;
+  logic [LANES-1:0][IDLE_W-1:0] resv_held;
   logic [LANES-1:0]             resv_add;
+  logic [LANES-1:0]             resv_add_r;
   logic [LANES-1:0]             resv_used;
+  logic [LANES-1:0]             resv_used_r;
   logic [LANES-1:0]             resv_back;
 
   always_comb begin
@@ -541,16 +546,21 @@ module tg_disp
       resv_add[l]  = split_issue && (lane_pick == LANE_W'(l));
       resv_used[l] = ((taken[l] || drop[l]) && item[l].split) || discard[l];
       resv_back[l] = rel_valid && rel_all && (rel_target == LANE_W'(l));
+      resv[l]      = resv_held[l] + IDLE_W'(resv_add_r[l]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      resv <= '0;
+      resv_held   <= '0;
+      resv_add_r  <= '0;
+      resv_used_r <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        resv[l] <= resv[l] + IDLE_W'(resv_add[l]) - IDLE_W'(resv_used[l]) - IDLE_W'(resv_back[l]);
+        resv_held[l] <= resv[l] - IDLE_W'(resv_used[l]) - IDLE_W'(resv_back[l]);
       end
+      resv_add_r  <= resv_add;
+      resv_used_r <= resv_used;
     end
   end
 
@@ -565,8 +575,6 @@ module tg_disp
   // a split item used) are applied after the register, so the hand-out
   // decision never feeds a subtract in its own cycle.
   logic [  LANES-1:0][  IDLE_W:0] base;
-  logic [  LANES-1:0]             resv_add_r;
-  logic [  LANES-1:0]             resv_used_r;
   logic [  LANES-1:0][  IDLE_W:0] avail;
   logic [  LANES-1:0][IDLE_W-1:0] room;
   logic [ FREE_W-1:0]             free_sum;
@@ -579,15 +587,11 @@ module tg_disp
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      base        <= '0;
-      resv_add_r  <= '0;
-      resv_used_r <= '0;
+      base <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
         base[l] <= {1'b0, idle_in[l]} - {1'b0, resv[l]} + (IDLE_W + 1)'(resv_back[l]);
       end
-      resv_add_r  <= resv_add;
-      resv_used_r <= resv_used;
     end
   end
 
@@ -849,11 +853,14 @@ module tg_disp
     end
   end
 
+  // An empty register takes the root item of every cycle, and only its
+  // valid bit waits for the lane choice, which keeps the choice off the
+  // enables of the item bits.
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (place[l]) begin
         item[l] <= place_item[l];
-      end else if (root_issue && (lane_pick == LANE_W'(l))) begin
+      end else if (!item_valid[l]) begin
         item[l] <= next_item;
       end
     end
