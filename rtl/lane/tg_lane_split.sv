@@ -182,27 +182,36 @@ module tg_lane_split
   logic [QUERIES-1:0][     CTX_W-1:0] best_ctx;
   logic [QUERIES-1:0][WORK_LOG_W-1:0] best_log;
 
+  // The pick is a tree of pairwise compares, five levels for 32 contexts, and
+  // the lower context wins a tie.
+  localparam int PICK_N = 2 ** CTX_W;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       best_any <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        logic                  any;
-        logic [     CTX_W-1:0] pick;
-        logic [WORK_LOG_W-1:0] top;
-        any  = 1'b0;
-        pick = '0;
-        top  = '0;
-        for (int c = 0; c < CTX_PER_LANE; c++) begin
-          if (ctx_ok[c] && (ctx_query[c] == QID_W'(q)) && (!any || (ctx_log[c] > top))) begin
-            any  = 1'b1;
-            pick = CTX_W'(c);
-            top  = ctx_log[c];
+        logic [PICK_N-1:0]                 any;
+        logic [PICK_N-1:0][     CTX_W-1:0] pick;
+        logic [PICK_N-1:0][WORK_LOG_W-1:0] top;
+        for (int c = 0; c < PICK_N; c++) begin
+          any[c]  = (c < CTX_PER_LANE) && ctx_ok[c % CTX_PER_LANE]
+                 && (ctx_query[c % CTX_PER_LANE] == QID_W'(q));
+          pick[c] = CTX_W'(c);
+          top[c]  = ctx_log[c % CTX_PER_LANE];
+        end
+        for (int span = 1; span < PICK_N; span *= 2) begin
+          for (int c = 0; c < PICK_N; c += 2 * span) begin
+            if (any[c+span] && (!any[c] || (top[c+span] > top[c]))) begin
+              pick[c] = pick[c+span];
+              top[c]  = top[c+span];
+            end
+            any[c] = any[c] || any[c+span];
           end
         end
-        best_any[q] <= any;
-        best_ctx[q] <= pick;
-        best_log[q] <= top;
+        best_any[q] <= any[0];
+        best_ctx[q] <= pick[0];
+        best_log[q] <= top[0];
       end
     end
   end
@@ -232,7 +241,16 @@ module tg_lane_split
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     donor_live;
 
+  logic req_take;
+  logic rep_fire;
+  logic beat_valid;
+  logic beat_ready;
+
   assign split.req_ready = (state == SP_IDLE);
+  assign req_take        = split.req_valid && (state == SP_IDLE);
+  assign split.rep_valid = rep_fire;
+  assign split.beat_valid = beat_valid;
+  assign beat_ready       = split.beat_ready;
   assign room            = (ROOM_W'(queued) + inflight) < ROOM_W'(BEAT_QUEUE);
   assign nvars           = qry[req.query].nvars;
   assign seq_var         = vars[req.query][seq_depth];
@@ -280,7 +298,7 @@ module tg_lane_split
       inflight <= inflight + ROOM_W'(inj_go && (inj_op == OP_SEND))
                 - ROOM_W'(wb_valid && wb_beat_valid);
       unique case (state)
-        SP_IDLE: if (split.req_valid) state <= SP_PICK;
+        SP_IDLE: if (req_take) state <= SP_PICK;
         SP_PICK: begin
           if (best_any[req.query] && active[req.query] && !kill[req.query]
               && (epoch[req.query] == req.epoch)) begin
@@ -347,7 +365,7 @@ module tg_lane_split
 
   // request, decision and reply
   always_ff @(posedge clk) begin
-    if ((state == SP_IDLE) && split.req_valid) req <= split.req;
+    if (req_take) req <= split.req;
     if (state == SP_PICK) donor <= best_ctx[req.query];
     if ((state == SP_DECIDE) && wb_valid && wb_split_done) begin
       hand             <= wb_hand;
@@ -361,10 +379,10 @@ module tg_lane_split
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      split.rep_valid <= 1'b0;
+      rep_fire        <= 1'b0;
       release_valid   <= 1'b0;
     end else begin
-      split.rep_valid <= (state == SP_REFUSE)
+      rep_fire        <= (state == SP_REFUSE)
                       || ((state == SP_DRAIN) && (inflight == '0) && (queued == '0));
       release_valid   <= ((state == SP_DECIDE) && wb_valid && wb_split_done && !split_push)
                       || ((state == SP_REG) && reg_ack
@@ -406,8 +424,8 @@ module tg_lane_split
       .in_valid (wb_valid && wb_beat_valid),
       .in_ready (beat_in_ready),
       .in_data  ({beat_last, wb_beat}),
-      .out_valid(split.beat_valid),
-      .out_ready(split.beat_ready),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
       .out_data (beat_out),
       .count    (queued)
   );
