@@ -613,14 +613,6 @@ context that waits for a credit may be a donor. Its registration then goes
 ahead of the result that it holds, which is harmless because the order list
 changes only after the donor's chunk.
 
-A work item or split reply dropped for a killed query is answered to its lane
-as no work, which frees the reserved context, and counts as finished. A split
-request pending at a killed query's donor is answered as refused. A donor
-whose registration is on its way when the query is killed still waits for
-reg_ack, which tg_out returns for a killed query too, and then answers
-refused without sending beats, so tg_disp releases the chunk, the target
-context and the group slot.
-
 In tg_disp a split is a second source of work next to the root cursor, and
 it shares the query choice, the reserve rule and the live counts with it. A
 query asks for splits once its root range is used up and it still has live
@@ -632,10 +624,13 @@ followed by the beats, one hand-over at a time per target lane and no root
 item in between. The dispatcher datasheet gives the details.
 
 A split request pending at a killed query's donor is answered as refused,
-and one that the donor has not taken yet is withdrawn. A split item of a
-killed query that waits in tg_disp is withdrawn or never written, its beats
-are taken from the donor and dropped, its reserved context is freed, and it
-counts as finished. A split item that the target lane has already taken is
+and one that the donor has not taken yet is withdrawn. A donor whose
+registration is on its way when the query is killed still waits for
+reg_ack, which tg_out returns for a killed query too, and then answers
+refused without sending beats, so tg_disp releases the chunk, the target
+context and the group slot. A split item of a killed query that waits in
+tg_disp is withdrawn or never written, its beats are taken from the donor
+and dropped, its reserved context is freed, and it counts as finished. A split item that the target lane has already taken is
 completed and dropped by the lane. A donor that has sent the first beat of a
 hand-over sends every beat through the last, also after a kill, because the
 target lane is held for that hand-over until its last beat.
@@ -873,7 +868,7 @@ not built yet.
    * - A split's target context is reserved before the split is requested,
        and every dropped item or reply frees it
      - A split never loses work or a context
-     - Built in tg_disp, lane side not built
+     - Built
    * - The split's registration travels ahead of the donor's later results,
        and the work item is released only after tg_out acknowledges it,
        with no credit needed for a registration
