@@ -453,10 +453,17 @@ report is taken before any buffering.
 ======= =================== ============= ====================================
 Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
-tg_disp 8,420 (1,966)       Met, 2 ps     Met, 5 ps (root cursor step)
+tg_disp 41,210 (8,067)      Met, 3 ps     Met, 31 ps (lane choice into the
+                                          item valid bits)
 tg_out  263,630 (72,437)    -6 ps         -221 ps, ``plan.valid`` into the
                                           plan table enables
 ======= =================== ============= ====================================
+
+The tg_disp row was taken with ``make synth SYNTH_TOPS=tg_disp`` and the
+same unit budget. Its latest path in the
+estimate runs from a hand-over's donor register to a donor lane's
+``beat_ready``. Most of its registers are the eight hand-over skid buffers
+(two entries of 257 bits each) and the four identifier bitmaps of 256 bits.
 
 The tg_out row was taken with the SDC's present unit budget, which gives each
 unit port 870 ps, half the period. The ring room, the ``used`` subtract, the
