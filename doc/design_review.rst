@@ -123,8 +123,12 @@ yet and what is needed.
        epoch are dropped.
      - Partly. top_lane1_abort and top_ctx4_abort abort running queries and
        start a new query in the freed slot, and the dispatcher tests withdraw
-       items at a kill and reuse slots. The split part is not covered,
-       because splitting is not built.
+       items at a kill and reuse slots. The dispatcher tests (disp_seed1 and
+       the other disp tests) also kill a query in a split storm, with split
+       items withdrawn and beats dropped, check that every reserved context,
+       chunk identifier and request is released, and start a new query in
+       the same slot. Whether the top-level abort tests meet a split in
+       progress is not checked.
    * - 9
      - In the seek-bound budget, 16 MSHRs per bank under binomial load leave
        about 25 contexts on retry, so one miss per context gives about 1.31
