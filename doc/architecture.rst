@@ -1008,9 +1008,9 @@ budget.
        holds work, and the run is measured from the doorbell to the
        completion record. The test also reports each lane's issue rate and
        the fraction of cycles stalled on output. The budget rests on range
-       splitting, which spreads the hub's depth-1 range over all lanes. That
-       is not built, so the hub's chunk runs in one context and the last
-       part of the run can leave lanes idle.
+       splitting, which spreads the hub's depth-1 range over all lanes once
+       the root range is used up, so no lane waits for the hub's chunk at
+       the end of the run.
 
 Every pipeline stage holds at most about one 32-bit add or compare, which
 takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages

@@ -174,10 +174,9 @@ yet and what is needed.
        completion record, the test also reports issue rate and output-stall
        fraction, and the packer runs at one line per cycle to keep output
        stalls small.
-     - Partly. top_default_balance prints each lane's busy fraction (0.33
-       on average, which misses the target because range splitting is not
-       built), but not the issue rate or output-stall fraction, and it does
-       not fail below the target.
+     - Partly. top_default_balance prints each lane's busy fraction (0.999
+       on average and 0.998 for the least busy lane), but not the issue rate
+       or output-stall fraction.
    * - 13
      - The seek bound 2*ceil(log2(g/16))+2 is zero or negative for gaps of 8
        IDs or fewer, while any seek that leaves its line costs at least one

@@ -396,15 +396,15 @@ the measured targets.
 Target                         Requirement    Measured
 ============================== ============== =============================================
 Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308)
-Lane busy fraction, triangles  at least 0.85  0.33 mean, 0.09 lowest, lane 0 at 1.00 (balance)
+Lane busy fraction, triangles  at least 0.85  0.999 mean, 0.998 lowest (balance)
 ============================== ============== =============================================
 
-The balance run took 4,886,436 cycles from doorbell to completion record and
-counted 900,720 triangles, equal to the sparse matrix reference. Lane 0 was
-busy for the whole run while the other lanes were busy for 9% to 31% of it,
-so the hub's work was not spread by splitting. A second run in Verilator
-(seed 309 of its own generator) gave a mean of 0.33 and a lowest lane of 0.10
-over 4,871,554 cycles.
+The balance run took 426,050 cycles from doorbell to completion record and
+counted 900,720 triangles, equal to the sparse matrix reference. Every lane
+was busy for at least 99.8% of the run, because splitting spreads the hub's
+work over all lanes once the root range is used up. Before splitting was
+built the same run took 4,886,436 cycles, with lane 0 busy throughout and the
+other lanes for 9% to 31% of it.
 
 The ring_full tests on lane1 and ctx4 failed in the first runs: a triangle
 count beside a query with a full, unconsumed ring did not complete until that
