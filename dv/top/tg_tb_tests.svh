@@ -1137,6 +1137,7 @@ task automatic test_balance();
   end
   $display("measure: lane busy fraction mean %.3f, lowest %.3f, target at least 0.85 on every lane",
            total / LANES, lowest);
+  if (lowest < 0.85) fail($sformatf("lane busy fraction %.3f below the target 0.85", lowest));
 endtask
 
 // Every root key opens a short list and a list over sixteen times longer,
