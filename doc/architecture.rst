@@ -92,9 +92,9 @@ with *(not built)*. The table below gives the state of each feature.
      - Built
      - Section 9.2
    * - Leaf merge stream engine
-     - Not built
-     - Section 7.4. tg_mem builds the stream buffers and prefetch, but no
-       lane opens a stream.
+     - Built
+     - Section 7.4. Built where a block is a line (BLOCK_IDS = 16). The
+       streaming target has no top-level measurement yet.
    * - Ordered mode
      - Not built
      - Section 10.3
@@ -426,7 +426,9 @@ key at or above the target, the exponential phase probes blocks 1 and 2
 ahead as a pair, then 4 and 8, then 16 and 32, and so on, each clipped to the
 list's last block, until a probed block reaches the target. A binary search
 between the last two probes follows, one block at a time. A pair costs two
-reads, and at most one probe per seek is wasted. With BLOCK_IDS = 16 a block
+reads, and at most one probe per seek is wasted. The lines that a seek reads
+stay in the lane's paired-line RAM, so the block found is compared without a
+second read. With BLOCK_IDS = 16 a block
 is a whole line, and with BLOCK_IDS = 4 a line holds four blocks. tg_seek
 compares a block against the target in parallel and priority-encodes the
 first position at or above it, in three stages, and tg_isect compares a
@@ -451,17 +453,22 @@ outstanding. A response of RETRY makes the context re-issue the same operation
 later. A miss costs the context the memory latency plus at most 16 cycles.
 Every line that reaches the lane passes the list checker before it is used.
 
-*(not built)* A leaf depth with exactly two atoms, both lists at least 8 lines
-long and in merge mode and no label bitmap, goes to the lane's merge stream
-engine when the engine is free. tg_mem then streams both lists in order into
-the lane's two stream buffers with bursts of up to 8 lines, and the engine
-advances one line per cycle. Each stream buffer sustains one write and one
-read per cycle. The advance decision is a single 32-bit compare of the two
-lines' last keys, and the 16-by-16 compare runs behind it in three stages.
-The engine applies the bounds and the not-equal mask, sends result blocks, or
-in count form one count when the stream ends. A stream is never split, and
-one that stalls on output gives the shared compare array back to the lane's
-step operations.
+A leaf depth with exactly two atoms, both lists at least 8 lines long and in
+merge mode and no label bitmap, goes to the lane's merge stream engine when
+the engine is free. tg_mem then streams both lists in order into the lane's
+two stream buffers with bursts of up to 8 lines, and the engine advances one
+line per cycle. Each stream buffer sustains one write and one read per
+cycle. The advance decision is a single 32-bit compare of the two lines' last
+keys, and the 16-by-16 compare runs behind it in three stages. The engine
+applies the bounds and the not-equal mask, and sends result blocks through
+the lane's result queue or adds to the context's count. When the remainder
+of the other list grows past SEEK_RATIO times the driver's, the engine hands
+the context back to the step operations at the next line of each list, where
+the other list is searched in seek mode. A memory error or a list order error
+in a streamed line ends the query, and the engine closes both streams on
+every end. A stream is never split. The engine has its own compare array, so
+a merge held on output keeps nothing that the step operations need. Leaves
+with a label bitmap are not merged.
 
 8 Memory system
 ===============
@@ -469,8 +476,9 @@ step operations.
 8.1 Adjacency cache
 -------------------
 
-tg_cache serves line reads from the lanes. It has 16 banks selected by line
-address bits [3:0] (byte address bits [9:6]). Each bank has 8 ways with tree
+tg_cache serves line reads from the lanes. It has 16 banks selected by the XOR
+of every four-bit group of the line address, so that lists laid out on a
+power-of-two stride spread over the banks. Each bank has 8 ways with tree
 pseudo-LRU, one-port tag and data RAMs, so it starts one lookup or one fill
 per cycle, and 16 MSHRs of up to MSHR_WAITERS = 4 waiters each. A crossbar,
 registered on both sides, takes one request per lane per cycle and returns
@@ -505,9 +513,9 @@ may read.
 
 tg_mem owns the four read ports. Its requesters are the cache's four miss
 channels, which issue single-line bursts so that seek reads stay at one line,
-tg_cmd's descriptor and plan reads, and stream prefetch in bursts of up to 8
-lines. The stream side of tg_mem is built, but it stays idle until the merge
-stream engine opens streams. A burst never crosses a 4 KiB boundary. Each
+tg_cmd's descriptor and plan reads, and the stream prefetch of the lanes'
+merge engines in bursts of up to 8 lines. A burst never crosses a 4 KiB
+boundary. Each
 port has 64 tags, and every outstanding burst holds one of them as its AXI
 ID. Requests are placed on the ports with the most free tags, up to four per
 cycle and one per port, and a miss can reach ARVALID two cycles after it is
@@ -704,7 +712,8 @@ recipient runs a chunk that is not yet in the order list. With SIDE_REGISTER
 the registration travels apart from the donor's later results, and the model
 fails after 3,709 states. There a grouped query's donor splits its root key at
 depth 1 one position before it leaves the key, and its group report reaches
-tg_out before the group slot is registered.
+tg_out before the group slot is registered. The split_register tests run both
+shapes at the top level, a grouped and an ordered query over one hub key.
 
 10 Results and ordering
 =======================
@@ -714,9 +723,9 @@ tg_out before the group slot is registered.
 
 A result block or a finish entry goes from a lane to tg_out only against a
 credit of its query. Each lane holds RESULT_CREDITS = 2 credits per query,
-and tg_out has an intake FIFO of the same depth for every lane and query, so
-an entry is always accepted. A context sends its finish entry on the same
-channel after its chunk's last result. In count form each context
+and tg_out keeps RESULT_CREDITS words of its intake RAM for every lane and
+query, so an entry always finds room. A context sends its finish entry on
+the same channel after its chunk's last result. In count form each context
 accumulates its count and sends it with the finish entry.
 
 The stages of tg_out are listed below.
@@ -724,10 +733,12 @@ The stages of tg_out are listed below.
 ================ ===========================================================
 Stage            Job
 ================ ===========================================================
-Intake           One FIFO of RESULT_CREDITS entries per lane and query
+Acceptance       One lane a cycle into the intake RAM
+Intake           RESULT_CREDITS RAM words per lane and query
 Arbiter          Round robin over the intake heads, one entry per cycle, and
                  drop of entries of killed, inactive or old-epoch queries
 Rank, compact    Keys of the set mask bits moved to the front, in key order
+Group and LIMIT  Group slot sums and records, the cut at the limit
 Packer slots     Four compacted entries per query
 Packer           One step of one query per cycle: a line, a finish, a drop
                  or a flush
@@ -736,7 +747,7 @@ Responses        OUT_PROD, tuples written and write errors per query
 ================ ===========================================================
 
 A RES_SPLIT entry registers a split chunk. It takes no credit and no intake
-FIFO, because the lane keeps a result queue entry free for it. tg_out counts
+word, because the lane keeps a result queue entry free for it. tg_out counts
 it into its group slot and pulses ``reg_ack`` to the lane two cycles after
 taking it, one pulse per registration and in the lane's order. A
 registration of a killed query, or one with an old epoch, is acknowledged
@@ -966,9 +977,7 @@ budget.
        of about 170 cycles the expected use is about 92%. The read port
        testbench, which takes one line per cycle per lane from two such
        streams on four lanes at 160 cycles, reports 87% to 90% for the
-       default build. The budget rests on the merge stream engine, which is
-       not built. Without it each list pair is walked by one context with
-       one line in flight, far below the target.
+       default build. The top-level test of the target is not written yet.
    * - A seek-bound query on a cold cache, latency uniform from 120 to 200
        cycles with the memory model's default backpressure, sustains at
        least 1.2 line reads per cycle, counting only reads whose data was
@@ -982,7 +991,13 @@ budget.
        cycle. The one wasted probe per seek is not counted. The read ports
        are not the limit: with a miss on every channel in every cycle at
        120 to 200 cycles, the read port testbench reports 1.53 fills per
-       cycle, which is 256 tags in flight over the mean round trip.
+       cycle, which is 256 tags in flight over the mean round trip. Measured
+       at the top level (top_default_seek_rate with ``+CACHE_MONITOR``), the
+       cache sustains 1.20 misses per cycle with about 202 misses
+       outstanding over a 169-cycle round trip while every context has
+       work, but the whole run gives 0.986, because the start of the query
+       and the end, when root keys run out, take a third of the run at
+       about 0.6. The cache datasheet gives the breakdown.
    * - A seek across a gap of g IDs costs at most
        2*max(0, ceil(log2(g/16)))+2 line reads
      - The bound is read with max(0, ...) because the plain formula
@@ -991,15 +1006,15 @@ budget.
        its line costs at least one read. A target d lines ahead, with
        d <= ceil(g/16), costs ceil(log2(d)) probes to pass it and
        ceil(log2(d))-1 binary steps back, and the paired probes waste at
-       most one more. The bound holds for a seek that starts galloping from
-       a block that the context has already compared. A seek that must first
-       read the iterator's own block costs one read more, so the lane must
-       start in the gallop phase whenever it can for the bound to hold at the
-       top level. The found block is read again by the following compare
-       or load, normally as a cache hit, and that read is outside the unit's
-       bound, so a top-level count of a seek's reads must either leave it
-       out or meet the bound with it. The seek testbench checks both start
-       cases over gaps of 1 to 2^20 IDs at every start slot.
+       most one more. The lane starts every seek of a non-driver atom in
+       the gallop phase from the block that it has just compared, and it
+       keeps every line that a seek reads, so the compare or load that uses
+       the found block reads no memory. The only seek that reads its own
+       block first is the driver's gallop to its lower bound, whose first
+       read is the LOAD of the block, and which may take one read more than
+       the bound. The seek testbench checks both start cases over gaps of 1
+       to 2^20 IDs at every start slot, and the lane checker bounds every
+       seek of the lane testbench (a_seek_cost).
    * - Triangle listing on the R-MAT graph of 4,096 vertices and 65,536 edges
        with one hub joined to a quarter of the vertices keeps all eight lanes
        busy at least 85% of the run
@@ -1038,9 +1053,14 @@ RTL's records.
      - One one-port RAM per bank, 512 lines of 512 bits
      - 512 KiB
    * - Cache tags
-     - Eight RAMs per bank, one per way, 64 x 32 bits each, which the RAM
-       wrapper places in flops, and valid and pseudo-LRU bits in flops
+     - One tag word RAM per bank, 64 words of eight 32-bit tags, in one
+       fakeram7_64x256 macro, and valid and pseudo-LRU bits in flops
      - 32 KiB of tags
+   * - Cache queues
+     - Per bank a four-entry response queue and an output register of 523
+       bits, per fill channel a head and a spare register of 521 bits, and
+       two request entries per lane, all in flops
+     - about 5.8 KiB
    * - MSHRs
      - 16 per bank in flops, each a line, a query, an error flag and four
        waiters
@@ -1075,9 +1095,7 @@ RTL's records.
      - Sized with ordered mode
      - none yet
 
-The cache tags sit in flops, about 262,000 bits in the default build, because
-one way's tag RAM of a bank holds only 2,048 bits, which is below the
-wrapper's macro threshold. The frames are larger than an estimate from the
+The frames are larger than an estimate from the
 block and the iterators' positions alone (about 26 KiB per lane), because each
 frame also holds the pending masks, the two bounds and the last key of every
 iterator.

@@ -168,6 +168,43 @@ Each test runs from a random start state of the block, with assertions on and
 on a fixed seed, and ends with ``TEST PASSED`` or fails with ``$error``. The
 tests are listed below.
 
+Test         Sequence
+============ ============================================================================
+regs         Access in the first cycle after reset, reset values, ID and build words,
+             read-only writes, byte strobes, SLVERR on unmapped addresses, abort of a
+             free slot, INVALIDATE, a small triangle count
+triangle     Ordered and a < b < c triangle counts against the model and SciPy, and with
+             ``+TUPLES`` both listings against the model through a wrapping ring
+cycle4       Closed 4-walk count against the model and SciPy, listing with ``+TUPLES``
+lane_reuse   A vertex list spanning many lines reused by sibling bindings two depths
+             down, several survivors per depth-1 block, sorted and unsorted triangles
+             and 4-cliques in tuple and count form
+corner       Empty lists, relations with N = 0 and with E = 0, the path R(x,y), S(y,z)
+             with N_S < N_R, a relation over N = 2^32 with root keys up to 0xFFFFFFFF,
+             and 0xFFFFFFFF as the last key of adjacent lists, in both forms
+desc_fault   One descriptor for each fault code 1 to 15, two with several faults,
+             grouped, ordered and LIMIT descriptors, and a valid query behind them
+abort        Abort of a running count query, abort of a query stalled on its full ring,
+             abort of a free slot, then a new query
+list_order   An unsorted list, a duplicate within a line and across a line boundary,
+             decreasing offsets, an offset above E and upper offset bits, each ending
+             its own query while a slowly consumed tuple query keeps streaming
+mem_error    SLVERR on neighbor lines, DECERR on offset lines, SLVERR on one output ring
+             line, beside a healthy query
+ring_full    A tuple query whose ring is never consumed beside a count query, which must
+             complete, then the stalled query resumes, then a two-line ring consumed slowly
+multi        Two or four mixed queries at once with a two-record completion ring
+reset        Reset in mid-traffic twice, a read or a write in the first cycle after it,
+             reset values, then a new query
+limit        Tuple queries with a LIMIT, refused with fault LIMIT in this release
+ordered      Ordered listings, refused with fault FORM in this release
+balance      Measurement of the lane busy fraction, see section 6 (targets list)
+seek_rate    Measurement of line reads per cycle, see section 6
+merge        Two lists of 1,000 to 4,000 IDs under every root key, in count and tuple
+             form, which the lanes' merge engines stream. Fails when no burst of more
+             than one line is read
+============ ============================================================================
+=======
 ================== ============================================================================
 Test               Sequence
 ================== ============================================================================
@@ -224,6 +261,27 @@ grouped_hub        Grouped sorted triangles over root keys 0 and 1 of rmat_hub, 
 forms4             Tuples, a count, grouped counts and ordered tuples in four slots at once
 balance            Measurement of the lane busy fraction, see section 6 (targets list)
 seek_rate          Measurement of line reads per cycle, see section 6
+merge              Two lists of 1,000 to 4,000 IDs under every root key, in count and tuple
+                   form, which the lanes' merge engines stream. Fails when no burst of more
+                   than one line is read
+split_storm        Sorted triangles and 4-cliques over root key 0, triangles over keys 0 to 3
+                   and over the whole range, in tuple and count form, so that idle contexts
+                   split the busy ones throughout. The tuple queries pass the exactly-once
+                   check and the whole-range counts are also checked against SciPy
+split_abort        A 4-clique count over keys 0 and 1 aborted while its contexts split, then
+                   a triangle listing in the freed slot
+split_last_key     One root key whose 39 triangles form a chain, in both forms, so that split
+                   requests meet the busy context on its last key at each depth
+split_clique_line  4-cliques of an 8-clique, whose lists each lie in one line, over root key 0
+                   in both forms and over the whole range
+split_boundary_dup Lists of 32 IDs with a duplicate at positions 15 and 16, the boundary that
+                   a split of a donor in the first block hands over at, over 64 root keys
+                   and over one, each ending with LIST_ORDER while a slowly consumed tuple
+                   query keeps streaming
+split_register     A hub joined to 300 vertices, over root key 0: grouped triangles, ordered
+                   and unordered, an ordered listing, and ordered grouped 4-cliques over keys
+                   0 and 1, so that donors leave a shared key right after their splits
+target_*           The measured targets of section 6, failing when a figure is missed
 ================== ============================================================================
 
 The tests run on the builds below, small graphs on the large builds. The
@@ -232,14 +290,17 @@ The tests run on the builds below, small graphs on the large builds. The
 ========= ==================================================================================
 Build     Tests
 ========= ==================================================================================
-lane1     Every test except balance, seek_rate, grouped_hub and forms4, and regs with
-          ``+STRICT_RESET``
+lane1     Every test above balance except grouped_hub and forms4, regs with
+          ``+STRICT_RESET``, split_storm and target_seek_cost
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset, clique4, labels,
-          grouped
+          grouped, split_storm, split_last_key, split_clique_line, split_register
 default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
-          labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4
+          labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4,
+          merge, split_storm, split_last_key, split_boundary_dup, target_stream, and
+          target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
-          ordered_ring_full, grouped, limit
+          ordered_ring_full, grouped, limit, split_storm, split_abort, split_clique_line,
+          split_register
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped
 ========= ==================================================================================
 
@@ -256,41 +317,26 @@ Finding Top-level test
 1       lane_reuse on every build, the sorted triangle and 4-clique cases, against the
         model, and triangle against SciPy
 2       lane_reuse and triangle ``+TUPLES``, exact multiset check, BLOCK_IDS 16 and 4
-3       Not covered, because range splitting is not built. The multi-lane triangle,
-        cycle4 and clique4 runs check exactly-once delivery across root chunks only
+3       split_clique_line on lane2 and ctx4, and split_storm on lane1, lane2, default
+        and ctx4 with the exactly-once check
 4       top_ctx4_ordered: ordered tuples and groups on ctx4 with small rings, slow
         hosts and a 4,000,000-cycle watchdog, and top_ctx4_ordered_ring_full. Both
         are known failures until ordered mode is on main
-5       Partly. top_default_grouped_hub shares the hub key's group between split work
-        in grouped and ordered grouped form, and top_default_forms4 runs ordered and
-        grouped queries beside others. Neither forces a donor to finish right after
-        a split, and both are known failures until the features are on main
+5       Partly. split_register on lane2 and ctx4 (known failures until grouped and
+        ordered forms are on main) makes donors leave a shared key right after their
+        splits, top_default_grouped_hub shares the hub key's group between split work,
+        and top_default_forms4 runs ordered and grouped queries beside others. None
+        can force the order of a registration and a report at the ports
 6       ring_full on lane1, default and ctx4, and ordered_ring_full (known failure
         until ordered mode is on main)
 7       corner: the path query with N_S < N_R and both kinds of empty relation
-8       abort on ctx4 (LANES 1, CTX_PER_LANE 4), then a new query in the freed slot
-9       seek_rate on default, measured and reported
-10      Not measured at the top level (streaming target, count form)
-12      balance on default, measured from doorbell to completion record
-13      Not measured at the top level
+8       abort and split_abort on ctx4 (LANES 1, CTX_PER_LANE 4), each followed by a
+        new query in the freed slot
+9       seek_rate on default, against the target
+10      target_stream on default, count form, against the target
+12      target_balance on default, measured from doorbell to completion record
+13      target_seek_cost on lane1, against the bound of section 6
 ======= ================================================================================
-
-The cases below belong to features that are not built. They stand in the
-plan as the tests that those features must pass before they are enabled.
-
-================================ ==============================================================
-Case                             Planned test
-================================ ==============================================================
-Split registration race          A recipient with little work in another lane reports before
-                                 the donor's registration, in grouped and ordered form; the
-                                 group total and the tuple order must match the model
-Disorder at a split boundary     A duplicate key on both sides of a line boundary that a split
-                                 rounds to; the query must end with LIST_ORDER
-Split of a sub-line range        A directed 4-clique split inside one line (finding 3), and a
-                                 random split storm with the exactly-once check
-Abort in a split storm           LANES 1, CTX_PER_LANE 4, abort while split items are queued,
-                                 then a new query in the same slot (finding 8)
-================================ ==============================================================
 
 5 Cover points
 ==============
@@ -310,24 +356,57 @@ c_partial_strobe     An output line written with a partial strobe
 6 Measured targets
 ==================
 
-The two measurements below are printed with the prefix ``measure:`` and do not
-fail the suite. The targets are the requirements' figures.
+The targets are the requirements' figures. Each target test prints its
+measurement with the prefix ``measure:`` and fails when the figure is missed,
+and while it is missed it is listed as a known failure. balance, the older
+count-form measurement of the targets list, does not fail the suite. The
+measurements are given below.
 
 ================================ ============================================================
 Target                           Measurement
 ================================ ============================================================
-All eight lanes busy at least    balance on the default build: a < b < c triangle count on
-85% of the run                   rmat_hub. Each lane's LANE_BUSY increase over the cycles
-                                 from the doorbell write to the completion record's write,
-                                 printed per lane with the mean and the lowest
-At least 1.2 line reads per      seek_rate on the default build: 1,024 root keys, each
-cycle, seek-bound, cold cache    joining an 8-key list with a 1,024-key list, latency 120 to
-                                 200 cycles and default backpressure. R beats over the cycles
-                                 from the first AR to the last R beat
+All eight lanes busy at least    target_balance on the default build: a < b < c triangle
+85% of the run                   listing on rmat_hub in tuple form, against the model and
+                                 SciPy. Each lane's LANE_BUSY increase over the cycles from
+                                 the doorbell write to the completion record's write
+At least 1.2 line reads per      seek_rate on the default build: up to 1,024 root
+cycle, seek-bound, cold cache    keys, each joining an 8-key list with a 1,024-key list,
+                                 latency 120 to 200 cycles and default backpressure. R beats
+                                 over the cycles from the first AR to the last R beat
+A seek across g IDs costs at     target_seek_cost on lane1: one root key joins A = {1, 1+g}
+most 2*max(0, ceil(log2(g/16)))  with B = {0, ..., g+16} for g from 16 to 20,000, each on
++2 line reads                    lines never read before. The cost is the number of R beats
+                                 at the read ports that carry a line of B, less the same
+                                 number for the query with A = {1}
+At least 70% of the four ports'  target_stream on the default build, with the lists and the
+read bandwidth when streaming    window defined below (every second and every fourth ID)
 ================================ ============================================================
 
-The seek measurement counts every line read, including descriptor, plan and
-offset lines, and cannot tell which read data was used.
+The seek-rate measurement counts every line read, including descriptor, plan
+and offset lines, and cannot tell which read data was used.
+
+The streaming target is measured by a count query on the default build with
+``+LATENCY=160`` and ``+NO_BACKPRESSURE``. It has four root keys, and root key
+k opens two lists of 16,384 IDs that share about half their keys, so that the
+leaf depth is a two-atom merge on four lanes. The window is defined below.
+
+=============== ===============================================================
+Quantity        Definition
+=============== ===============================================================
+Start           The cycle of the first AR handshake, on any read port, whose
+                burst holds a line of one of the eight lists
+End             The cycle of the last R beat that carries a line of one of the
+                eight lists
+W               End minus start plus one, in cycles
+L               8,192, the lines of the eight lists, each counted once however
+                often it is read
+Use             L / (4 W), which must be at least 0.70 (W at most 2,926)
+=============== ===============================================================
+
+Every other read inside the window (descriptor, plan, offset and repeated list
+reads) takes port time but adds nothing to L. The test also fails when the
+count differs from the model or when fewer than four lanes report LANE_BUSY
+during the window.
 
 7 Datasheet gaps
 ================
@@ -397,6 +476,10 @@ Target                         Requirement    Measured
 ============================== ============== =============================================
 Line reads per cycle, seek     at least 1.2   1.00 (seek_rate, default build, seed 308)
 Lane busy fraction, triangles  at least 0.85  0.999 mean, 0.998 lowest (balance)
+Line reads of a seek across g  at most the    g/16, 16 at g = 256 against 10 and 1,250 at
+IDs, top level                 bound          g = 20,000 against 24 (target_seek_cost, lane1)
+Read bandwidth, streaming      at least 0.70  0.197, ending with a false LIST_ORDER (target_stream,
+                                              default build, seed 615)
 ============================== ============== =============================================
 
 The balance run took 426,050 cycles from doorbell to completion record and
@@ -422,3 +505,26 @@ and LIMIT descriptors. In the runs of this release each of them failed only
 on those refusals (status DESC_FAULT with fault FORM, or fault LIMIT for a
 tuple query with a limit). Their expected values and the group and prefix
 checks of the scoreboard have therefore not met the block yet.
+
+Once LIMIT was accepted in tuple form, the unordered limit test passed on
+lane1 and ctx4. The ordered half of it runs with ``+ORDERED`` and is listed
+as a known failure while ordered mode is refused. On the default build, with
+work split between lanes, it fails. Sorted triangles of rmat_s6 with a
+limit of 506, above the 505 in the result, submitted together with unsorted
+triangles with a limit of 1, wrote 92 of their 95 lines after the second
+query ended with LIMIT, and stayed running for 800,000 cycles. In the limit
+test the closed 4-walk listing wrote 12,896 of its 13,999 lines in the same
+way. The triangle query with a limit of 506 completed when it ran alone and
+when a count query ran beside it, and on an earlier state of the design the
+4-walk listing completed alone.
+
+An earlier state of the split design also ended queries on the default build
+with a false LIST_ORDER at the first ID of a line inside a sorted list (the
+label, lane_reuse, ring_full and list_order tests, and a closed 4-walk
+listing alone). Those tests pass on the present design, but the fault is
+still seen on rmat_hub. The grouped_hub queries run in count form on the
+default build (sorted triangles over root keys 0 and 1, expected 84,509)
+ended with LIST_ORDER after 36,598 and 67,591 tuples. The err_addr values
+point at neighbor positions 80,304 and 78,288, each the first ID of a line
+inside a strictly increasing list (vertex 1156 at index 68, after 529, and
+vertex 1104 at index 174, after 3329).

@@ -19,6 +19,22 @@ module tg_ctx
     output step_t                          step,
     input  wb_t                            wb,
 
+    // Merge stream engine
+    input  logic                           merge_res_valid,
+    input  result_t                        merge_res,
+    output logic                           merge_res_take,
+    input  logic                           merge_cnt_valid,
+    input  logic             [  KEY_W-1:0] merge_cnt_inc,
+    output logic                           merge_cnt_take,
+    input  logic             [  CTX_W-1:0] merge_owner,
+    input  logic             [  QID_W-1:0] merge_query,
+    input  logic                           merge_ret_valid,
+    input  merge_ret_t                     merge_ret,
+    output logic                           merge_ret_take,
+    output logic                           merge_go_valid,
+    output logic                           merge_go,
+    output logic                           merge_owner_idle,
+
     // split unit
     output logic       [CTX_PER_LANE-1:0]              ctx_run,
     output logic       [CTX_PER_LANE-1:0][  QID_W-1:0] ctx_query,
@@ -26,24 +42,24 @@ module tg_ctx
     output logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
     output logic       [CTX_PER_LANE-1:0]              ctx_alloc,
     input  logic                                       inj_valid,
-    input  logic       [  CTX_W-1:0]                   inj_ctx,
+    input  logic       [       CTX_W-1:0]              inj_ctx,
     input  op_e                                        inj_op,
-    input  logic       [LEVEL_W-1:0]                   inj_depth,
-    input  logic       [ OPEN_W-1:0]                   inj_sub,
+    input  logic       [     LEVEL_W-1:0]              inj_depth,
+    input  logic       [      OPEN_W-1:0]              inj_sub,
     input  beat_kind_e                                 inj_beat,
     output logic                                       inj_go,
     output wb_t                                        wb_out,
     output logic                                       split_push,
     output logic                                       split_group_valid,
-    output logic       [GROUP_W-1:0]                   split_group,
+    output logic       [     GROUP_W-1:0]              split_group,
     output logic                                       split_group_used,
     // Only the new chunk and the reserved group of a request are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  split_req_t                                 split_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                       release_valid,
-    input  logic       [  CTX_W-1:0]                   donor,
-    input  logic       [QUERIES-1:0]                   split_busy
+    input  logic       [       CTX_W-1:0]              donor,
+    input  logic       [     QUERIES-1:0]              split_busy
 );
 
   localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
@@ -72,6 +88,9 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  memerr;
   logic       [CTX_PER_LANE-1:0]                  memerr_half;
   logic       [CTX_PER_LANE-1:0]                  pair;
+  logic       [CTX_PER_LANE-1:0]                  word;
+  logic       [CTX_PER_LANE-1:0]                  stored;
+  logic       [CTX_PER_LANE-1:0]                  merging;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
@@ -101,13 +120,26 @@ module tg_ctx
   logic [     QUERIES-1:0][CREDIT_W-1:0] credit;
   logic [      RESV_W-1:0]               reserved;
   logic                                  res_space;
+  logic [     QUERIES-1:0]               credit_ok;
+  logic                                  charge_pending;
+  logic [       QID_W-1:0]               charge_query;
 
+  logic                                  merge_claim;
   logic [CTX_PER_LANE-1:0]               mem_ready;
   logic [CTX_PER_LANE-1:0]               loc_ready;
   logic [CTX_PER_LANE-1:0]               quiescent;
   logic [CTX_PER_LANE-1:0]               fresh;
 
-  assign res_space = (reserved < RESV_W'(RES_QUEUE));
+  // A picked result is charged to the credit and queue counts a cycle after
+  // its pick, to keep the pick out of the counters' input path. The charge
+  // still pending is taken off here.
+  assign res_space = ((reserved + RESV_W'(charge_pending)) < RESV_W'(RES_QUEUE));
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      credit_ok[q] = credit[q] > CREDIT_W'(charge_pending && (charge_query == QID_W'(q)));
+    end
+  end
 
   // Kill per context
   // The kill is registered per context so that it reaches the pickers from a
@@ -141,8 +173,8 @@ module tg_ctx
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
                   && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || ((credit[query[c]] != '0) && res_space));
-      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked;
+                  && (!credit_op || (credit_ok[query[c]] && res_space && !merge_claim));
+      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked && !merging[c];
     end
   end
 
@@ -158,22 +190,22 @@ module tg_ctx
   // ==========================================================================
   // Work intake and local slot
   // ==========================================================================
-  logic                     slot_valid;
-  logic  [       CTX_W-1:0] slot_ctx;
-  logic                     slot_start;
-  logic                     slot_force;
-  op_e                      slot_op;
-  logic  [     LEVEL_W-1:0] slot_depth;
-  logic  [      OPEN_W-1:0] slot_sub;
-  beat_kind_e               slot_beat;
-  logic  [SPLIT_BEAT_W-1:0] slot_data;
-  work_t                    slot_work;
-  logic  [         CTX_W:0] idle_pick;
-  logic                     item_take;
-  logic                     item_keep;
-  logic                     loc_go;
-  logic                     slot_drain;
-  logic  [CTX_PER_LANE-1:0] idle_vec;
+  logic                          slot_valid;
+  logic       [       CTX_W-1:0] slot_ctx;
+  logic                          slot_start;
+  logic                          slot_force;
+  op_e                           slot_op;
+  logic       [     LEVEL_W-1:0] slot_depth;
+  logic       [      OPEN_W-1:0] slot_sub;
+  beat_kind_e                    slot_beat;
+  logic       [SPLIT_BEAT_W-1:0] slot_data;
+  work_t                         slot_work;
+  logic       [         CTX_W:0] idle_pick;
+  logic                          item_take;
+  logic                          item_keep;
+  logic                          loc_go;
+  logic                          slot_drain;
+  logic       [CTX_PER_LANE-1:0] idle_vec;
 
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) idle_vec[c] = (state[c] == CTX_IDLE);
@@ -192,21 +224,21 @@ module tg_ctx
 
   // A split item takes a context without the slot, and its beats follow
   // through the slot as fill operations, one in flight.
-  logic                     start_keep;
-  logic                     fill_busy;
-  logic                     fill_drop;
-  logic [        CTX_W-1:0] fill_ctx;
-  logic [        QID_W-1:0] fill_query;
-  logic                     fill_dead;
-  logic                     beat_slot;
-  logic                     beat_take;
-  logic                     beat_keep;
-  logic                     slot_free;
-  logic                     donor_ready;
+  logic                   start_keep;
+  logic                   fill_busy;
+  logic                   fill_drop;
+  logic       [CTX_W-1:0] fill_ctx;
+  logic       [QID_W-1:0] fill_query;
+  logic                   fill_dead;
+  logic                   beat_slot;
+  logic                   beat_take;
+  logic                   beat_keep;
+  logic                   slot_free;
+  logic                   donor_ready;
   // Only the kind, the depth and the group of a beat are used at intake.
   /* verilator lint_off UNUSEDSIGNAL */
-  hand_beat_t               beat_in;
-  hand_head_t               beat_head;
+  hand_beat_t             beat_in;
+  hand_head_t             beat_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign idle_pick = pick(idle_vec, '1);
@@ -331,22 +363,22 @@ module tg_ctx
   // ==========================================================================
   // Response intake
   // ==========================================================================
-  logic               p0_valid;
-  logic               p0_local;
-  logic  [ CTX_W-1:0] p0_ctx;
-  logic               p0_half;
-  rsp_e               p0_status;
-  logic               p0_start;
-  logic               p0_force;
-  op_e                p0_op;
-  logic  [LEVEL_W-1:0] p0_depth;
-  logic  [ OPEN_W-1:0] p0_sub;
-  beat_kind_e         p0_beat;
+  logic                     p0_valid;
+  logic                     p0_local;
+  logic       [  CTX_W-1:0] p0_ctx;
+  logic                     p0_half;
+  rsp_e                     p0_status;
+  logic                     p0_start;
+  logic                     p0_force;
+  op_e                      p0_op;
+  logic       [LEVEL_W-1:0] p0_depth;
+  logic       [ OPEN_W-1:0] p0_sub;
+  beat_kind_e               p0_beat;
   // The chunk and epoch of a work item are kept in the summary at intake.
   /* verilator lint_off UNUSEDSIGNAL */
-  work_t              p0_work;
+  work_t                    p0_work;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [LINE_W-1:0] p0_data;
+  logic       [ LINE_W-1:0] p0_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -377,17 +409,17 @@ module tg_ctx
   logic       p0_err;
 
   always_comb begin
-    p0_retry         = !p0_local && (p0_status == RSP_RETRY);
-    p0_err           = !p0_local && (p0_status == RSP_MEMERR);
-    p0_got           = got[p0_ctx] | (p0_half ? 2'b10 : 2'b01);
-    p0_complete      = p0_local || (pair[p0_ctx] ? (p0_got == 2'b11) : 1'b1);
+    p0_retry = !p0_local && (p0_status == RSP_RETRY);
+    p0_err = !p0_local && (p0_status == RSP_MEMERR);
+    p0_got = got[p0_ctx] | (p0_half ? 2'b10 : 2'b01);
+    p0_complete = p0_local || (pair[p0_ctx] ? (p0_got == 2'b11) : 1'b1);
 
-    step_valid       = p0_valid && !p0_retry;
-    step             = '0;
-    step.ctx         = p0_ctx;
-    step.half        = p0_half;
-    step.partial     = !p0_complete;
-    step.op          = p0_force ? p0_op : op[p0_ctx];
+    step_valid = p0_valid && !p0_retry;
+    step = '0;
+    step.ctx = p0_ctx;
+    step.half = p0_half;
+    step.partial = !p0_complete;
+    step.op = p0_force ? p0_op : op[p0_ctx];
     step.depth       = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND))) ? p0_depth
                                                                         : depth[p0_ctx];
     step.sub         = p0_force ? p0_sub : sub[p0_ctx];
@@ -395,11 +427,13 @@ module tg_ctx
     step.beat        = p0_beat;
     step.query       = p0_start ? p0_work.query : query[p0_ctx];
     step.pair        = pair[p0_ctx] && !p0_local;
+    step.word        = word[p0_ctx];
+    step.stored      = stored[p0_ctx] && p0_local && !p0_start;
     step.memerr      = memerr[p0_ctx] || p0_err;
     step.memerr_half = p0_err ? p0_half : memerr_half[p0_ctx];
-    step.lo          = p0_work.lo;
-    step.hi          = p0_work.hi;
-    step.data        = p0_data;
+    step.lo = p0_work.lo;
+    step.hi = p0_work.hi;
+    step.data = p0_data;
   end
 
   // ==========================================================================
@@ -436,6 +470,12 @@ module tg_ctx
     end
   end
 
+  // A context parked for the merge engine is confirmed, or not, at P6
+  assign merge_go_valid   = wb_r.valid && (wb_r.op == OP_MERGE);
+  assign merge_go         = !wb_kill && !wb_r.free;
+  assign merge_owner_idle = (state[merge_owner] == CTX_IDLE);
+  assign merge_ret_take   = merge_ret_valid && !(wb_r.valid && wb_r.err_valid);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -448,6 +488,9 @@ module tg_ctx
         issued[c]    <= 2'b00;
         got[c]       <= 2'b00;
         memerr[c]    <= 1'b0;
+        word[c]      <= 1'b0;
+        stored[c]    <= 1'b0;
+        merging[c]   <= 1'b0;
         held[c]      <= 1'b0;
         filling[c]   <= 1'b0;
       end
@@ -506,12 +549,27 @@ module tg_ctx
           off_a[c]   <= wb_r.off_a;
           off_b[c]   <= wb_r.off_b;
           pair[c]    <= wb_r.pair && !wb_r.local_op;
+          word[c]    <= wb_r.word;
+          stored[c]  <= wb_r.stored && wb_r.local_op;
           if (wb_r.free || wb_kill) begin
             state[c] <= CTX_IDLE;
           end else if (wb_r.local_op) begin
             local_rdy[c] <= 1'b1;
+          end else if (wb_r.op == OP_MERGE) begin
+            merging[c] <= 1'b1;
           end else begin
             need[c] <= wb_r.pair ? 2'b11 : 2'b01;
+          end
+        end
+
+        // return from the merge engine
+        if (merge_ret_take && (merge_ret.ctx == CTX_W'(c))) begin
+          merging[c] <= 1'b0;
+          if (merge_ret.kind == MRET_RESUME) begin
+            op[c]        <= OP_MRET;
+            local_rdy[c] <= 1'b1;
+          end else begin
+            state[c] <= CTX_IDLE;
           end
         end
 
@@ -530,6 +588,8 @@ module tg_ctx
 
         // allocate
         if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+          stored[c]    <= 1'b0;
+          merging[c]   <= 1'b0;
           op[c]        <= work.item.split ? OP_FILL : OP_START;
           depth[c]     <= '0;
           state[c]     <= CTX_RUN;
@@ -570,26 +630,27 @@ module tg_ctx
   // ==========================================================================
   logic                 c1_valid;
   logic [    CTX_W-1:0] c1_ctx;
-  logic [CNT_IDS_W-1:0] c1_inc;
+  logic [    KEY_W-1:0] c1_inc;
   logic                 c2_valid;
   logic [    CTX_W-1:0] c2_ctx;
   logic [      KEY_W:0] c1_sum;
 
-  assign c1_sum = {1'b0, count_lo[c1_ctx]} + (KEY_W + 1)'(c1_inc);
+  assign c1_sum = {1'b0, count_lo[c1_ctx]} + {1'b0, c1_inc};
+  assign merge_cnt_take = merge_cnt_valid && !(wb_r.valid && wb_r.count_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c1_valid <= 1'b0;
       c2_valid <= 1'b0;
     end else begin
-      c1_valid <= wb_r.valid && wb_r.count_valid && !wb_kill;
+      c1_valid <= (wb_r.valid && wb_r.count_valid && !wb_kill) || merge_cnt_take;
       c2_valid <= c1_valid && c1_sum[KEY_W];
     end
   end
 
   always_ff @(posedge clk) begin
-    c1_ctx <= wb_r.ctx;
-    c1_inc <= wb_r.count_inc;
+    c1_ctx <= merge_cnt_take ? merge_owner : wb_r.ctx;
+    c1_inc <= merge_cnt_take ? merge_cnt_inc : KEY_W'(wb_r.count_inc);
     c2_ctx <= c1_ctx;
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
@@ -610,6 +671,7 @@ module tg_ctx
   // Credits and result queue
   // ==========================================================================
   logic    res_push;
+  logic    res_push_wb;
   result_t res_in;
   logic    res_pop;
   // Reservations bound the queue, so its ready and count are not needed.
@@ -637,16 +699,23 @@ module tg_ctx
   assign split_bad = split_share && !grp_valid[wb_r.ctx] && !split_req.group_valid;
   assign group_empty = (wb_r.res.kind == RES_GROUP) && !grp_valid[wb_r.ctx]
                     && (count_lo[wb_r.ctx] == '0) && (count_hi[wb_r.ctx] == '0);
-  assign res_push = wb_r.valid && wb_r.res_valid && !wb_kill && !split_bad && !group_empty;
+  assign res_push_wb = wb_r.valid && wb_r.res_valid && !wb_kill && !split_bad && !group_empty;
+
+  // The engine's block takes its credit and queue entry as it is pushed. Local
+  // EMIT, FINISH and GROUP picks wait while it holds a credit, so the two never
+  // take the last credit of a query in one cycle.
+  assign merge_claim    = merge_res_valid && credit_ok[merge_query];
+  assign merge_res_take = merge_claim && res_space && !res_push_wb && !split_take;
+  assign res_push       = res_push_wb || merge_res_take;
   // A refused split gives back the queue entry that it held.
   assign res_drop = wb_r.valid && ((wb_r.res_valid && (wb_kill || split_bad || group_empty))
                                    || (wb_r.split_done && !wb_r.res_valid));
   assign res_pop = result.valid && result.ready;
 
-  assign split_push        = res_push && (wb_r.res.kind == RES_SPLIT);
+  assign split_push        = res_push_wb && (wb_r.res.kind == RES_SPLIT);
   assign split_group_valid = split_share;
-  assign split_group       = grp_valid[wb_r.ctx] ? grp[wb_r.ctx] : split_req.group;
-  assign split_group_used  = split_share && !grp_valid[wb_r.ctx];
+  assign split_group = grp_valid[wb_r.ctx] ? grp[wb_r.ctx] : split_req.group;
+  assign split_group_used = split_share && !grp_valid[wb_r.ctx];
 
   always_comb begin
     res_in       = wb_r.res;
@@ -667,6 +736,24 @@ module tg_ctx
       res_in.group_valid = split_group_valid;
       res_in.group       = split_group;
     end
+    if (!res_push_wb) begin
+      res_in       = merge_res;
+      res_in.query = query[merge_owner];
+      res_in.epoch = epoch[merge_owner];
+      res_in.chunk = chunk[merge_owner];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_pending <= 1'b0;
+    end else begin
+      charge_pending <= credit_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    charge_query <= query[loc_pick[CTX_W-1:0]];
   end
 
   always_ff @(posedge clk) begin
@@ -674,14 +761,15 @@ module tg_ctx
       reserved <= '0;
       for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
     end else begin
-      reserved <= reserved + RESV_W'(credit_take) + RESV_W'(split_take) - RESV_W'(res_pop)
-                - RESV_W'(res_drop);
+      reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_take)
+                + RESV_W'(merge_res_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!ctl.active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
         end else begin
           credit[q] <= credit[q]
-                     - CREDIT_W'(credit_take && (query[loc_pick[CTX_W-1:0]] == QID_W'(q)))
+                     - CREDIT_W'(charge_pending && (charge_query == QID_W'(q)))
+                     - CREDIT_W'(merge_res_take && (merge_query == QID_W'(q)))
                      + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)))
                      + CREDIT_W'(wb_r.valid && wb_r.res_valid && group_empty
                                  && (query[wb_r.ctx] == QID_W'(q)));
@@ -706,7 +794,7 @@ module tg_ctx
           grp_valid[c] <= 1'b1;
           grp_first[c] <= 1'b1;
           grp[c]       <= split_req.group;
-        end else if (res_push && (wb_r.ctx == CTX_W'(c)) && (wb_r.res.kind == RES_GROUP)) begin
+        end else if (res_push_wb && (wb_r.ctx == CTX_W'(c)) && (wb_r.res.kind == RES_GROUP)) begin
           grp_valid[c] <= 1'b0;
         end
       end
@@ -752,14 +840,21 @@ module tg_ctx
     if (!rst_n) begin
       err.valid <= 1'b0;
     end else begin
-      err.valid <= wb_r.valid && wb_r.err_valid && !wb_kill;
+      err.valid <= (wb_r.valid && wb_r.err_valid && !wb_kill)
+                || (merge_ret_take && (merge_ret.kind == MRET_ERROR) && !killed[merge_ret.ctx]);
     end
   end
 
   always_ff @(posedge clk) begin
-    err.ev.query <= query[wb_r.ctx];
-    err.ev.code  <= wb_r.err_code;
-    err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+    if (wb_r.valid && wb_r.err_valid) begin
+      err.ev.query <= query[wb_r.ctx];
+      err.ev.code  <= wb_r.err_code;
+      err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+    end else begin
+      err.ev.query <= query[merge_ret.ctx];
+      err.ev.code  <= merge_ret.code;
+      err.ev.addr  <= merge_ret.addr;
+    end
   end
 
   logic [CTX_CNT_W-1:0] idle_count;

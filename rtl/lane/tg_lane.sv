@@ -42,12 +42,12 @@ module tg_lane
   // ==========================================================================
   // Contexts and step datapath
   // ==========================================================================
-  logic  step_valid;
-  step_t step;
-  wb_t   wb;
+  logic                                       step_valid;
+  step_t                                      step;
+  wb_t                                        wb;
   // Only the split and beat fields of the registered write-back are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wb_t   wb_out;
+  wb_t                                        wb_out;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [CTX_PER_LANE-1:0]              ctx_run;
@@ -56,44 +56,65 @@ module tg_lane
   logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth;
   logic       [CTX_PER_LANE-1:0]              ctx_alloc;
   logic                                       inj_valid;
-  logic       [  CTX_W-1:0]                   inj_ctx;
+  logic       [       CTX_W-1:0]              inj_ctx;
   op_e                                        inj_op;
-  logic       [LEVEL_W-1:0]                   inj_depth;
-  logic       [ OPEN_W-1:0]                   inj_sub;
+  logic       [     LEVEL_W-1:0]              inj_depth;
+  logic       [      OPEN_W-1:0]              inj_sub;
   beat_kind_e                                 inj_beat;
   logic                                       inj_go;
   logic                                       split_push;
   logic                                       split_group_valid;
-  logic       [GROUP_W-1:0]                   split_group;
+  logic       [     GROUP_W-1:0]              split_group;
   logic                                       split_group_used;
   split_req_t                                 split_req;
   logic                                       release_valid;
-  logic       [  CTX_W-1:0]                   donor;
-  logic       [QUERIES-1:0]                   split_busy;
+  logic       [       CTX_W-1:0]              donor;
+  logic       [     QUERIES-1:0]              split_busy;
   hand_t                                      hand;
-  logic       [  POS_W-1:0]                   hand_prior;
+  logic       [       POS_W-1:0]              hand_prior;
   logic                                       hand_group_valid;
-  logic       [GROUP_W-1:0]                   hand_group;
+  logic       [     GROUP_W-1:0]              hand_group;
   logic                                       sum_valid;
-  logic       [  CTX_W-1:0]                   sum_ctx;
-  logic       [LEVEL_W-1:0]                   sum_depth;
+  logic       [       CTX_W-1:0]              sum_ctx;
+  logic       [     LEVEL_W-1:0]              sum_depth;
   logic                                       sum_survivors;
   logic                                       sum_deeper;
   frame_t                                     sum_frame;
 
+  logic                         merge_busy;
+  logic                         merge_offer_valid;
+  merge_start_t                 merge_offer;
+  logic                         merge_go_valid;
+  logic                         merge_go;
+  logic                         merge_res_valid;
+  result_t                      merge_res;
+  logic                         merge_res_take;
+  logic                         merge_cnt_valid;
+  logic         [  KEY_W-1:0]   merge_cnt_inc;
+  logic                         merge_cnt_take;
+  logic         [  CTX_W-1:0]   merge_owner;
+  logic         [  QID_W-1:0]   merge_query;
+  logic                         merge_ret_valid;
+  merge_ret_t                   merge_ret;
+  logic                         merge_ret_take;
+  logic         [1:0][POS_W-1:0] merge_ret_pos;
+  logic                         merge_ret_done;
+  logic                         mret_used;
+  logic                         merge_owner_idle;
+
   tg_ctx u_ctx (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .qry       (qry),
-      .ctl       (ctl),
-      .work      (work),
-      .line      (line),
-      .result    (result),
-      .err       (err),
-      .quiet     (quiet),
-      .step_valid(step_valid),
-      .step      (step),
-      .wb        (wb),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .qry              (qry),
+      .ctl              (ctl),
+      .work             (work),
+      .line             (line),
+      .result           (result),
+      .err              (err),
+      .quiet            (quiet),
+      .step_valid       (step_valid),
+      .step             (step),
+      .wb               (wb),
       .ctx_run          (ctx_run),
       .ctx_query        (ctx_query),
       .ctx_epoch        (ctx_epoch),
@@ -114,18 +135,32 @@ module tg_lane
       .split_req        (split_req),
       .release_valid    (release_valid),
       .donor            (donor),
-      .split_busy       (split_busy)
+      .split_busy       (split_busy),
+      .merge_res_valid (merge_res_valid),
+      .merge_res       (merge_res),
+      .merge_res_take  (merge_res_take),
+      .merge_cnt_valid (merge_cnt_valid),
+      .merge_cnt_inc   (merge_cnt_inc),
+      .merge_cnt_take  (merge_cnt_take),
+      .merge_owner     (merge_owner),
+      .merge_query     (merge_query),
+      .merge_ret_valid (merge_ret_valid),
+      .merge_ret       (merge_ret),
+      .merge_ret_take  (merge_ret_take),
+      .merge_go_valid  (merge_go_valid),
+      .merge_go        (merge_go),
+      .merge_owner_idle(merge_owner_idle)
   );
 
   tg_step u_step (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .qry       (qry),
-      .rel       (rel),
-      .vars      (vars),
-      .step_valid(step_valid),
-      .step      (step),
-      .wb        (wb),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .qry             (qry),
+      .rel             (rel),
+      .vars            (vars),
+      .step_valid      (step_valid),
+      .step            (step),
+      .wb              (wb),
       .hand            (hand),
       .hand_prior      (hand_prior),
       .hand_group_valid(hand_group_valid),
@@ -135,7 +170,13 @@ module tg_lane
       .sum_depth       (sum_depth),
       .sum_survivors   (sum_survivors),
       .sum_deeper      (sum_deeper),
-      .sum_frame       (sum_frame)
+      .sum_frame       (sum_frame),
+      .merge_busy       (merge_busy),
+      .merge_offer_valid(merge_offer_valid),
+      .merge_offer      (merge_offer),
+      .merge_ret_pos    (merge_ret_pos),
+      .merge_ret_done   (merge_ret_done),
+      .mret_used        (mret_used)
   );
 
   // ==========================================================================
@@ -189,11 +230,33 @@ module tg_lane
   );
 
   // ==========================================================================
-  // Merge stream engine port, not used by the step operations
+  // Merge stream engine
   // ==========================================================================
-  assign stream.open_valid = 1'b0;
-  assign stream.open       = '0;
-  assign stream.close      = '0;
-  assign stream.data_ready = '0;
+  tg_merge u_merge (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .kill       (ctl.kill),
+      .busy       (merge_busy),
+      .offer_valid(merge_offer_valid),
+      .offer      (merge_offer),
+      .go_valid   (merge_go_valid),
+      .go         (merge_go),
+      .stream     (stream),
+      .res_valid  (merge_res_valid),
+      .res        (merge_res),
+      .res_take   (merge_res_take),
+      .cnt_valid  (merge_cnt_valid),
+      .cnt_inc    (merge_cnt_inc),
+      .cnt_take   (merge_cnt_take),
+      .owner      (merge_owner),
+      .owner_query(merge_query),
+      .ret_valid  (merge_ret_valid),
+      .ret        (merge_ret),
+      .ret_take   (merge_ret_take),
+      .ret_pos    (merge_ret_pos),
+      .ret_done   (merge_ret_done),
+      .mret_used  (mret_used),
+      .owner_idle (merge_owner_idle)
+  );
 
 endmodule

@@ -18,6 +18,8 @@ bind tg_lane tg_lane_chk #(
     .need           (u_ctx.need),
     .credit         (u_ctx.credit),
     .credit_take    (u_ctx.credit_take),
+    .charge_pending (u_ctx.charge_pending),
+    .charge_query   (u_ctx.charge_query),
     .take_query     (u_ctx.query[u_ctx.loc_pick[tg_pkg::CTX_W-1:0]]),
     .p2_valid       (u_step.p2_valid),
     .p2_op          (u_step.p2.op),
@@ -25,6 +27,14 @@ bind tg_lane tg_lane_chk #(
     .p2_seek        (u_step.p2_sc.state),
     .p5_valid       (u_step.p5_valid),
     .p5_op          (u_step.p5.op),
+    .p5_ctx         (u_step.p5.ctx),
+    .p5_seek        (u_step.p5_sc.state),
+    .p5_pos         (u_step.p5_it.pos),
+    .seek_result    (u_step.seek_out.result),
+    .seek_pos       (u_step.seek_out.pos),
+    .wb_local       (u_step.wb.local_op),
+    .wb_stored      (u_step.wb.stored),
+    .wb_free        (u_step.wb.free),
     .p5_query       (u_step.p5.query),
     .p5_depth       (u_step.p5.depth),
     .p5_key         (u_step.p5_keys[u_step.p5.depth]),
@@ -43,12 +53,12 @@ bind tg_lane tg_lane_chk #(
     .send_go         (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SEND)),
     .work_beat_take  (u_ctx.beat_take),
     .fill_busy       (u_ctx.fill_busy),
-    .req_valid      (line.req_valid),
-    .req_ready      (line.req_ready),
-    .req            (line.req),
-    .res_valid      (result.valid),
-    .res_ready      (result.ready),
-    .res            (result.result)
+    .req_valid       (line.req_valid),
+    .req_ready       (line.req_ready),
+    .req             (line.req),
+    .res_valid       (result.valid),
+    .res_ready       (result.ready),
+    .res             (result.result)
 );
 
 bind tg_seek tg_seek_chk u_chk (
@@ -57,4 +67,28 @@ bind tg_seek tg_seek_chk u_chk (
     .out_valid   (out_valid),
     .out         (out),
     .out_from_pos(out_from_pos)
+);
+
+bind tg_lane tg_merge_chk u_merge_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .idle       (u_merge.state == u_merge.M_IDLE),
+    .staged     (u_merge.state == u_merge.M_STAGED),
+    .offer_valid(u_merge.offer_valid),
+    .go_valid   (u_merge.go_valid),
+    .step       (u_merge.step),
+    .adv        (u_merge.adv),
+    .owner      (u_merge.owner),
+    .popped     (u_merge.popped),
+    .total      (u_merge.total),
+    .lb         (u_merge.st.lb),
+    .ub         (u_merge.st.ub),
+    .res_valid  (u_merge.res_valid),
+    .res        (u_merge.res),
+    .open_valid (u_merge.stream.open_valid),
+    .open_ready (u_merge.stream.open_ready),
+    .open       (u_merge.stream.open),
+    .data_ready (u_merge.stream.data_ready),
+    .close      (u_merge.stream.close),
+    .merging    (u_ctx.merging)
 );
