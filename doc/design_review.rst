@@ -127,8 +127,12 @@ yet and what is needed.
      - top_lane1_abort and top_ctx4_abort abort running queries and start a
        new query in the freed slot, top_ctx4_split_abort aborts a query while
        its contexts split and then runs a listing in the freed slot, and the
-       dispatcher tests withdraw items at a kill and reuse slots. The split
-       protocol model kills a query at every point of a split.
+       dispatcher tests withdraw items at a kill and reuse slots. The
+       dispatcher tests (disp_seed1 and the other disp tests) also kill a
+       query in a split storm, check that every reserved context, chunk
+       identifier and request is released, and start a new query in the
+       same slot. The split protocol model kills a query at every point of a
+       split.
    * - 9
      - In the seek-bound budget, 16 MSHRs per bank under binomial load leave
        about 25 contexts on retry, so one miss per context gives about 1.31
@@ -173,10 +177,9 @@ yet and what is needed.
        completion record, the test also reports issue rate and output-stall
        fraction, and the packer runs at one line per cycle to keep output
        stalls small.
-     - Partly. top_default_balance prints each lane's busy fraction (0.33
-       on average, which misses the target because range splitting is not
-       built), but not the issue rate or output-stall fraction, and it does
-       not fail below the target.
+     - Partly. top_default_balance prints each lane's busy fraction (0.999
+       on average and 0.998 for the least busy lane), but not the issue rate
+       or output-stall fraction.
    * - 13
      - The seek bound 2*ceil(log2(g/16))+2 is zero or negative for gaps of 8
        IDs or fewer, while any seek that leaves its line costs at least one
