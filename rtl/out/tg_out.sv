@@ -345,14 +345,7 @@ module tg_out
   slot_t                                     cur;
   // verilator lint_on UNUSEDSIGNAL
   logic  [         3:0]                      cur_fill;
-  logic  [         2:0]                      cur_nvars;
-  logic  [ TUPLE_W-1:0]                      cur_tuple;
-  logic  [         2:0]                      cur_field;
   logic                                      emit;
-  logic  [LINE_IDS-1:0]                      word_acc;
-  logic  [LINE_IDS-1:0]                      word_prefix;
-  logic  [LINE_IDS-1:0][          2:0]       word_field;
-  logic  [LINE_IDS-1:0][KEY_SEL_W-1:0]       word_key;
   logic                                      tail_cut;
   logic                                      op_drop;
   logic                                      op_finish;
@@ -399,38 +392,22 @@ module tg_out
       if (step_tail[q]) begin
         step_left[q] = WORD_W'(nvars[q] - step_field[q]);
       end
+      // Both word table reads are made before the line-end compare is known
       room_words    = 5'd16 - 5'(fill[q]);
       step_emit[q]  = (WORD_W'(room_words) <= step_left[q]);
       step_taken[q] = step_emit[q] ? room_words : 5'(step_left[q]);
       step_last[q]  = (step_left[q] == WORD_W'(step_taken[q]));
-      step_split[q] = split_words(nvars[q], 5'(step_field[q]) + step_taken[q]);
+      step_split[q] = step_emit[q] ? split_words(nvars[q], 5'(step_field[q]) + room_words) :
+          split_words(nvars[q], 5'(step_field[q]) + 5'(step_left[q]));
     end
   end
 
   always_comb begin
     cur         = slot_head[merge_query];
-    cur_nvars   = nvars[merge_query];
     cur_fill    = fill[merge_query];
-    cur_tuple   = step_tuple[merge_query];
-    cur_field   = step_field[merge_query];
     tail_cut    = step_tail[merge_query];
     emit        = step_emit[merge_query];
 
-    // Line words: the carried partial line, then the block's tuple stream
-    for (int i = 0; i < LINE_IDS; i++) begin
-      logic [        4:0] offset;
-      logic [        7:0] split;
-      // verilator lint_off UNUSEDSIGNAL
-      logic [INDEX_W-1:0] index;
-      // verilator lint_on UNUSEDSIGNAL
-      offset = 5'(cur_field) + 5'(i) - 5'(cur_fill);
-      split  = split_words(cur_nvars, offset);
-      index  = INDEX_W'(cur_tuple) + INDEX_W'(split[7:3]);
-      word_acc[i]    = (i < int'(cur_fill));
-      word_prefix[i] = (split[2:0] < cur_nvars - 3'd1);
-      word_field[i]  = split[2:0];
-      word_key[i]    = index[KEY_SEL_W-1:0];
-    end
 
     op_tail = merge_valid && slot_valid[merge_query] && tail_cut && (cur.kind == RES_BLOCK);
     op_drop   = merge_valid && slot_valid[merge_query] && !op_tail &&
@@ -510,10 +487,12 @@ module tg_out
   logic [   QSEL_W-1:0]                move_query;
   logic [         31:0]                move_index;
   logic [          3:0]                move_fill;
-  logic [ LINE_IDS-1:0]                move_word_acc;
-  logic [ LINE_IDS-1:0]                move_word_prefix;
-  logic [ LINE_IDS-1:0][          2:0] move_word_field;
-  logic [ LINE_IDS-1:0][KEY_SEL_W-1:0] move_word_key;
+  logic [ LINE_IDS-1:0]                word_acc;
+  logic [ LINE_IDS-1:0]                word_prefix;
+  logic [ LINE_IDS-1:0][          2:0] word_field;
+  logic [ LINE_IDS-1:0][KEY_SEL_W-1:0] word_key;
+  logic [ LINE_IDS-1:0][          4:0] word_tuple;
+  logic [  TUPLE_W-1:0]                move_tuple;
   logic [          7:0][    KEY_W-1:0] move_prefix;
   logic [BLOCK_IDS-1:0][    KEY_W-1:0] move_keys;
   logic [ LINE_IDS-1:0][         31:0] merged;
@@ -534,22 +513,60 @@ module tg_out
     move_query       <= merge_query;
     move_index       <= lines_made[merge_query];
     move_fill        <= cur_fill;
-    move_word_acc    <= word_acc;
-    move_word_prefix <= word_prefix;
-    move_word_field  <= word_field;
-    move_word_key    <= word_key;
     move_prefix      <= prefix_ext;
     move_keys        <= cur.keys;
   end
 
+  // Line words: the carried partial line, then the block's tuple stream. The
+  // source of every word is worked out for every query from its own flops
+  // and selected in the choice cycle.
+  logic [QUERIES-1:0][ LINE_IDS-1:0]                step_word_acc;
+  logic [QUERIES-1:0][ LINE_IDS-1:0]                step_word_prefix;
+  logic [QUERIES-1:0][ LINE_IDS-1:0][          2:0] step_word_field;
+  logic [QUERIES-1:0][ LINE_IDS-1:0][          4:0] step_word_tuple;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      for (int i = 0; i < LINE_IDS; i++) begin
+        logic [4:0] offset;
+        logic [7:0] split;
+        offset                 = 5'(step_field[q]) + 5'(i) - 5'(fill[q]);
+        split                  = split_words(nvars[q], offset);
+        step_word_acc[q][i]    = (i < int'(fill[q]));
+        step_word_prefix[q][i] = (split[2:0] < nvars[q] - 3'd1);
+        step_word_field[q][i]  = split[2:0];
+        step_word_tuple[q][i]  = split[7:3];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    word_acc    <= step_word_acc[merge_query];
+    word_prefix <= step_word_prefix[merge_query];
+    word_field  <= step_word_field[merge_query];
+    word_tuple  <= step_word_tuple[merge_query];
+    move_tuple  <= step_tuple[merge_query];
+  end
+
+  // The key of a word is its tuple within the block, added in the move cycle
   always_comb begin
     for (int i = 0; i < LINE_IDS; i++) begin
-      if (move_word_acc[i]) begin
+      // verilator lint_off UNUSEDSIGNAL
+      logic [INDEX_W-1:0] index;
+      // verilator lint_on UNUSEDSIGNAL
+      index       = INDEX_W'(move_tuple) + INDEX_W'(word_tuple[i]);
+      word_key[i] = index[KEY_SEL_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LINE_IDS; i++) begin
+      if (word_acc[i]) begin
         merged[i] = acc[move_query][i];
-      end else if (move_word_prefix[i]) begin
-        merged[i] = move_prefix[move_word_field[i]];
+      end else if (word_prefix[i]) begin
+        merged[i] = move_prefix[word_field[i]];
       end else begin
-        merged[i] = move_keys[move_word_key[i]];
+        merged[i] = move_keys[word_key[i]];
       end
     end
   end

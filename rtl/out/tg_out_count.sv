@@ -15,44 +15,42 @@ module tg_out_count
     output logic [QUERIES-1:0]                busy
 );
 
-  logic [QUERIES-1:0]       low_valid;
-  logic [QUERIES-1:0][31:0] low_add;
-  logic [QUERIES-1:0][31:0] high_add;
-  logic [QUERIES-1:0]       high_valid;
-  logic [QUERIES-1:0][31:0] high_add_late;
-  logic [QUERIES-1:0]       low_carry;
-  logic [QUERIES-1:0][31:0] sum_low;
-  logic [QUERIES-1:0][31:0] sum_high;
+  localparam int LIMBS = 4;
+  localparam int LIMB_W = COUNT_W / LIMBS;
 
-  // The count is steered to its query first, and each half is then added
-  // every cycle without a select: the low half, then the high half with the
-  // low half's carry a cycle later.
+  // The count is steered to its query first and then added in 16-bit limbs,
+  // one limb a cycle from the lowest, each with the carry of the limb below
+  // from the cycle before. A limb's adder has no select in front of it.
+  logic [QUERIES-1:0][LIMBS-1:0]              stage_valid;
+  logic [QUERIES-1:0][LIMBS-1:0][COUNT_W-1:0] stage_add;
+  logic [QUERIES-1:0][LIMBS-1:0]              carry;
+  logic [QUERIES-1:0][LIMBS-1:0][ LIMB_W-1:0] sum;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      low_valid     <= '0;
-      low_add       <= '0;
-      high_add      <= '0;
-      high_valid    <= '0;
-      high_add_late <= '0;
-      low_carry     <= '0;
-      sum_low       <= '0;
-      sum_high      <= '0;
+      stage_valid <= '0;
+      stage_add   <= '0;
+      carry       <= '0;
+      sum         <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
         logic hit;
         hit = count_valid && (count_query == QID_W'(q));
-        low_valid[q]     <= hit;
-        low_add[q]       <= hit ? count_value[31:0] : '0;
-        high_add[q]      <= hit ? count_value[63:32] : '0;
-        high_valid[q]    <= low_valid[q];
-        high_add_late[q] <= high_add[q];
-        if (start[q]) begin
-          low_carry[q] <= 1'b0;
-          sum_low[q]   <= '0;
-          sum_high[q]  <= '0;
-        end else begin
-          {low_carry[q], sum_low[q]} <= {1'b0, sum_low[q]} + {1'b0, low_add[q]};
-          sum_high[q] <= sum_high[q] + high_add_late[q] + 32'(low_carry[q]);
+        stage_valid[q][0] <= hit;
+        stage_add[q][0]   <= hit ? count_value : '0;
+        for (int k = 1; k < LIMBS; k++) begin
+          stage_valid[q][k] <= stage_valid[q][k-1];
+          stage_add[q][k]   <= stage_add[q][k-1];
+        end
+        for (int k = 0; k < LIMBS; k++) begin
+          if (start[q]) begin
+            carry[q][k] <= 1'b0;
+            sum[q][k]   <= '0;
+          end else begin
+            {carry[q][k], sum[q][k]} <= {1'b0, sum[q][k]} +
+                {1'b0, stage_add[q][k][k*LIMB_W+:LIMB_W]} +
+                (LIMB_W + 1)'((k > 0) && carry[q][(k>0)?k-1:0]);
+          end
         end
       end
     end
@@ -60,8 +58,8 @@ module tg_out_count
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      total[q] = {sum_high[q], sum_low[q]};
-      busy[q]  = low_valid[q] || high_valid[q];
+      total[q] = sum[q];
+      busy[q]  = (stage_valid[q] != '0) || (carry[q] != '0);
     end
   end
 
