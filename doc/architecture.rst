@@ -627,7 +627,7 @@ Arbiter          Round robin over the intake heads, one entry per cycle, and
                  drop of entries of killed, inactive or old-epoch queries
 Rank, compact    Keys of the set mask bits moved to the front, in key order
 Group and LIMIT  Group slot sums and records, the cut at the limit
-Packer slots     Four compacted entries per query
+Packer slots     Five compacted entries per query
 Packer           One step of one query per cycle: a line, a finish, a drop
                  or a flush
 Write queue      Four lines or completion records, AW and W together

@@ -133,7 +133,7 @@ Intake read      The granted head, read and popped a cycle after its grant
 Rank             Position of each set mask bit, tuple and word counts
 Compact          Keys of set mask bits moved to the front, in key order
 Group and LIMIT  Group slot sums, group records, the cut at the limit
-Packer slots     One FIFO of four compacted entries per query
+Packer slots     One FIFO of five compacted entries per query
 Packer choice    Round robin over queries that can make progress
 Packer           One step of one query: a line, a finish, a drop or a flush
 Packer words     The words of that step, into the partial line or a line
@@ -159,14 +159,14 @@ word read in the next cycle, so the entry leaves the RAM two cycles after
 its grant. A word is never read in the cycle in which it is written. A FIFO is not granted in
 the cycle in which it is popped, so one lane and query gives at most one
 entry every second cycle, while the arbiter as a whole still takes one entry
-per cycle. Heads of a
-killed or inactive query, heads with an old epoch, count entries and blocks of
-a count-form query are dropped there. The arbiter takes a head to the packer
-only while its query holds fewer than four packer slots, counting the entries
-still in the rank and compact stages. Every entry that leaves an intake FIFO
-returns one credit to its lane in the cycle after its pop, whether it is
-packed, counted or dropped. A query whose packer stalls therefore holds at most the
-credits of its own FIFOs, and the other queries keep moving.
+per cycle. Heads of a killed or inactive query, heads with an old epoch,
+count entries, blocks outside tuple form and group reports outside grouped
+form are dropped there. The arbiter takes a head to the packer only while its
+query holds fewer than five packer slots, counting the entries still in the
+rank, compact and group stages. Every entry that leaves the intake returns
+one credit to its lane in the cycle after its pop, whether it is packed,
+counted or dropped. A query whose packer stalls therefore holds at most its
+own intake words, and the other queries keep moving.
 
 A RES_SPLIT entry is accepted like any other but takes no credit and no
 word. tg_out_group checks it against its query as it is taken and pulses
@@ -190,11 +190,16 @@ taken at the arbiter is returned in the usual way. A record is a one-tuple
 block of four words (key, zero, count low, count high), and the packer
 treats a grouped-form query as having four variables.
 
-The stage takes two cycles. The first counts sharers and makes every
-decision, and the second adds a record's total from the slot sum before the
-report and the report's own count. Registrations are counted per slot in a
-register stage of their own, and every slot works out its sharer count in
-parallel, so the report's slot select comes after the arithmetic.
+The stage takes four cycles. The first counts sharers and makes every
+decision. A shared report's count is added to its slot in 16-bit limbs, one
+limb a cycle from the lowest with the carry of the limb below, and the
+fourth cycle reads a finished slot's sum into the record and clears the
+slot, after which ``group_free`` is pulsed. Registrations are counted per
+slot in a register stage of their own, and every slot works out its sharer
+count and its limbs in parallel, so the report's slot select comes after the
+arithmetic. The four stages lengthen the loop from an arbiter grant to the
+packer's pop, so a query has five packer slots rather than four, which keeps
+its packer fed at the same rate.
 
 In tuple form with a non-zero limit, the stage holds the number of tuples
 still allowed and a flag that fewer than the first power of two above twice
@@ -284,9 +289,9 @@ on ``rec_done_valid`` with ``rec_done_err`` set for SLVERR or DECERR.
 --------------------------
 
 A flush request is taken at once. The flush step runs when nothing of the
-query is left in the intake, the packer slots or the compaction stages. It
-writes the partial line, if any, with the strobes of section 2.5, and the
-done answer follows once every write of the query has its response. The
+query is left in the intake, the packer slots or the compaction and group
+stages. It writes the partial line, if any, with the strobes of section 2.5,
+and the done answer follows once every write of the query has its response. The
 answer carries the tuples written (tuple form), the records written (grouped
 form) or the total (count form), the write error flag and ``limit_hit``.
 
@@ -309,8 +314,8 @@ datasheet's rule for aborts with a full ring cannot be met there without
 waiting for the host.
 
 ``quiet[q]`` is high while nothing of the query is in the intake, the packer
-slots, the compaction stages, the write queue or awaiting a response, and no
-count add is in flight. The partial line is not counted, because the flush
+slots, the compaction and group stages, the write queue or awaiting a
+response, and no count add is in flight. The partial line is not counted, because the flush
 that follows writes it. COUNT and OUT_PROD are registered and restart at zero
 when the slot starts a query.
 

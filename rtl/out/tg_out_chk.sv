@@ -235,7 +235,7 @@ module tg_out_chk
 
     a_limit_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $rose(limit_hit[q]) |-> ##2 (packed_tuples == limit[q]))
+        $rose(limit_hit[q]) |-> ##5 (packed_tuples == limit[q]))
     else $error("%m: query %0d limit reached at %0d tuples of %0d", q, packed_tuples, limit[q]);
   end
 

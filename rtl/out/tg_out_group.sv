@@ -46,6 +46,9 @@ module tg_out_group
 
   localparam int HITS_W = $clog2(LANES + 1);
   localparam int NEAR_W = $clog2(2 * BLOCK_IDS + 1);
+  localparam int LIMBS = 4;
+  localparam int LIMB_W = COUNT_W / LIMBS;
+  localparam int STAGES = LIMBS;
 
   // ==========================================================================
   // Registration inputs
@@ -105,15 +108,20 @@ module tg_out_group
   // A slot counts its sharers: two at its first registration (donor and
   // recipient), one more at each later one, one less at each shared report.
   // Every slot works out its own count after a report, so the report's slot
-  // select comes after the arithmetic.
-  logic [QUERIES-1:0][GROUP_SLOTS-1:0][SHARER_W-1:0] sharers;
-  logic [QUERIES-1:0][GROUP_SLOTS-1:0][SHARER_W-1:0] joined;
-  logic [QUERIES-1:0][GROUP_SLOTS-1:0]               slot_last;
-  logic [QUERIES-1:0][GROUP_SLOTS-1:0][ COUNT_W-1:0] sum;
-  logic                                              shared;
-  logic                                              own;
-  logic                                              last;
-  logic                                              sum_zero;
+  // select comes after the arithmetic. A slot's sum is added in 16-bit
+  // limbs, one limb a cycle from the lowest, and the finished sum is read for
+  // the record and cleared in the cycle after the top limb.
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][SHARER_W-1:0]           sharers;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][SHARER_W-1:0]           joined;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0]                         slot_last;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][LIMBS-1:0][LIMB_W-1:0]  sum;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][LIMBS-1:0]              carry;
+  logic [LIMBS-1:0][QUERIES-1:0][GROUP_SLOTS-1:0]              limb_take;
+  logic [LIMBS-1:0][QUERIES-1:0][GROUP_SLOTS-1:0]              last_take;
+  logic [LIMBS-1:0][COUNT_W-1:0]                               limb_count;
+  logic                                                        shared;
+  logic                                                        own;
+  logic                                                        last;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
@@ -123,10 +131,25 @@ module tg_out_group
         slot_last[q][g] = (joined[q][g] == SHARER_W'(1));
       end
     end
-    shared   = in_valid && (in.kind == RES_GROUP) && in.group_valid;
-    own      = in_valid && (in.kind == RES_GROUP) && !in.group_valid;
-    last     = shared && slot_last[in_query][in.group];
-    sum_zero = (sum[in_query][in.group] == '0) || !shared;
+    shared = in_valid && (in.kind == RES_GROUP) && in.group_valid;
+    own    = in_valid && (in.kind == RES_GROUP) && !in.group_valid;
+    last   = shared && slot_last[in_query][in.group];
+  end
+
+  // Limb k of a report is added k cycles after the report
+  always_comb begin
+    limb_count[0] = in.count;
+    for (int q = 0; q < QUERIES; q++) begin
+      for (int g = 0; g < GROUP_SLOTS; g++) begin
+        limb_take[0][q][g] = shared && (in_query == QID_W'(q)) && (in.group == GROUP_W'(g));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 1; k < LIMBS; k++) begin
+      limb_count[k] <= limb_count[k-1];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -134,39 +157,64 @@ module tg_out_group
       group_busy <= '0;
       sharers    <= '0;
       sum        <= '0;
+      carry      <= '0;
+      last_take  <= '0;
+      for (int k = 1; k < LIMBS; k++) begin
+        limb_take[k] <= '0;
+      end
     end else begin
+      for (int k = 1; k < LIMBS; k++) begin
+        limb_take[k] <= limb_take[k-1];
+      end
+      last_take <= {last_take[LIMBS-2:0], limb_take[0] & slot_last};
       for (int q = 0; q < QUERIES; q++) begin
         for (int g = 0; g < GROUP_SLOTS; g++) begin
-          logic take;
-          take = shared && (in_query == QID_W'(q)) && (in.group == GROUP_W'(g));
-          if (start[q] || (take && slot_last[q][g])) begin
+          if (start[q] || (limb_take[0][q][g] && slot_last[q][g])) begin
             group_busy[q][g] <= 1'b0;
             sharers[q][g]    <= '0;
-            sum[q][g]        <= '0;
-          end else if (take) begin
+          end else if (limb_take[0][q][g]) begin
             group_busy[q][g] <= 1'b1;
             sharers[q][g]    <= joined[q][g] - SHARER_W'(1);
-            sum[q][g]        <= sum[q][g] + in.count;
           end else if (hits[q][g] != '0) begin
             group_busy[q][g] <= 1'b1;
             sharers[q][g]    <= joined[q][g];
+          end
+          for (int k = 0; k < LIMBS; k++) begin
+            logic [LIMB_W-1:0] addend;
+            addend = limb_take[k][q][g] ? limb_count[k][k*LIMB_W+:LIMB_W] : '0;
+            if (start[q] || last_take[LIMBS-1][q][g]) begin
+              sum[q][g][k]   <= '0;
+              carry[q][g][k] <= 1'b0;
+            end else begin
+              {carry[q][g][k], sum[q][g][k]} <= {1'b0, sum[q][g][k]} + {1'b0, addend} +
+                  (LIMB_W + 1)'((k > 0) && carry[q][g][(k>0)?k-1:0]);
+            end
           end
         end
       end
     end
   end
 
+  // A slot is returned once its record has been read
+  logic [STAGES-1:0]              free_stage;
+  logic [STAGES-1:0][QID_W-1:0]   free_query;
+  logic [STAGES-1:0][GROUP_W-1:0] free_group;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      free_stage       <= '0;
       group_free_valid <= 1'b0;
     end else begin
-      group_free_valid <= last;
+      free_stage       <= {free_stage[STAGES-2:0], last};
+      group_free_valid <= free_stage[STAGES-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    group_free.query <= in_query;
-    group_free.group <= in.group;
+    free_query       <= {free_query[STAGES-2:0], in_query};
+    free_group       <= {free_group[STAGES-2:0], in.group};
+    group_free.query <= free_query[STAGES-1];
+    group_free.group <= free_group[STAGES-1];
   end
 
   // ==========================================================================
@@ -272,59 +320,71 @@ module tg_out_group
   // ==========================================================================
   // Entries that write nothing go on as count entries, which the packer drops,
   // so the packer slot reservation made at the arbiter is returned as usual.
-  // A record's total is added in the second stage, from the slot sum before
-  // the report and the report's own count.
-  logic               record_valid;
-  logic               record;
-  logic [QID_W-1:0]   record_query;
-  slot_t              record_entry;
-  logic [COUNT_W-1:0] record_sum;
+  // A shared key's record takes its total from the slot STAGES cycles on,
+  // once every limb of the last report is in.
+  logic             stage_valid [STAGES];
+  logic [QID_W-1:0] stage_query [STAGES];
+  slot_t            stage_entry [STAGES];
+  logic             stage_shared[STAGES];
+  logic             stage_own   [STAGES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      record_valid <= 1'b0;
-      out_valid    <= 1'b0;
+      for (int k = 0; k < STAGES; k++) begin
+        stage_valid[k] <= 1'b0;
+      end
+      out_valid <= 1'b0;
     end else begin
-      record_valid <= in_valid;
-      out_valid    <= record_valid;
+      stage_valid[0] <= in_valid;
+      for (int k = 1; k < STAGES; k++) begin
+        stage_valid[k] <= stage_valid[k-1];
+      end
+      out_valid <= stage_valid[STAGES-1];
     end
   end
 
   always_ff @(posedge clk) begin
     slot_t entry;
-    entry  = in;
-    record <= 1'b0;
-    if (over) begin
+    entry = in;
+    if (over || (shared && !last)) begin
       entry.kind = RES_COUNT;
     end else if (cut) begin
       entry.tuples = TUPLE_W'(left[in_query][NEAR_W-1:0]);
       entry.words  = WORD_W'(left[in_query][NEAR_W-1:0]) * WORD_W'(nvars[in_query]);
-    end else if ((shared && !last) || ((shared || own) && sum_zero && (in.count == '0))) begin
-      entry.kind = RES_COUNT;
-    end else if (shared || own) begin
-      record <= 1'b1;
     end
-    record_query <= in_query;
-    record_entry <= entry;
-    record_sum   <= shared ? sum[in_query][in.group] : '0;
+    stage_query[0]  <= in_query;
+    stage_entry[0]  <= entry;
+    stage_shared[0] <= last;
+    stage_own[0]    <= own;
+    for (int k = 1; k < STAGES; k++) begin
+      stage_query[k]  <= stage_query[k-1];
+      stage_entry[k]  <= stage_entry[k-1];
+      stage_shared[k] <= stage_shared[k-1];
+      stage_own[k]    <= stage_own[k-1];
+    end
   end
 
   always_ff @(posedge clk) begin
     slot_t              entry;
     logic [COUNT_W-1:0] total;
-    entry = record_entry;
-    total = record_sum + record_entry.count;
-    if (record) begin
-      entry.kind      = RES_BLOCK;
-      entry.prefix    = '0;
-      entry.prefix[0] = record_entry.prefix[0];
-      entry.prefix[2] = total[31:0];
-      entry.keys      = '0;
-      entry.keys[0]   = total[63:32];
-      entry.tuples    = TUPLE_W'(1);
-      entry.words     = WORD_W'(RECORD_WORDS);
+    entry = stage_entry[STAGES-1];
+    total = stage_own[STAGES-1] ? stage_entry[STAGES-1].count :
+        sum[stage_query[STAGES-1]][stage_entry[STAGES-1].group];
+    if (stage_shared[STAGES-1] || stage_own[STAGES-1]) begin
+      if (total == '0) begin
+        entry.kind = RES_COUNT;
+      end else begin
+        entry.kind      = RES_BLOCK;
+        entry.prefix    = '0;
+        entry.prefix[0] = stage_entry[STAGES-1].prefix[0];
+        entry.prefix[2] = total[31:0];
+        entry.keys      = '0;
+        entry.keys[0]   = total[63:32];
+        entry.tuples    = TUPLE_W'(1);
+        entry.words     = WORD_W'(RECORD_WORDS);
+      end
     end
-    out_query <= record_query;
+    out_query <= stage_query[STAGES-1];
     out       <= entry;
   end
 

@@ -218,6 +218,18 @@ module tg_out_intake
   logic [   QID_W-1:0] grant_query;
   logic                grant_drop;
 
+  // A packer slot is charged to its query in the pop cycle, a cycle after the
+  // grant, to keep the grant out of the slot counts. The arbiter takes the
+  // charge still pending into account, and the entry stays counted in its
+  // intake queue until then.
+  logic [QUERIES-1:0] charge;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      charge[q] = pop_valid && !pop_drop && (pop_query == QID_W'(q));
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       int q;
@@ -226,7 +238,7 @@ module tg_out_intake
           (head_kind[s] == RES_COUNT) || ((head_kind[s] == RES_BLOCK) && !tuple_form[q]) ||
           ((head_kind[s] == RES_GROUP) && !group_form[q]);
       request[s] = head_valid[s] && !(pop_valid && pop_source[s]) &&
-          (drop[s] || (reserved[q] != RESV_W'(SLOT_DEPTH)));
+          (drop[s] || ((reserved[q] + RESV_W'(charge[q])) < RESV_W'(SLOT_DEPTH)));
     end
   end
 
@@ -273,9 +285,7 @@ module tg_out_intake
         credit_query[l] <= pop_query;
       end
       for (int q = 0; q < QUERIES; q++) begin
-        reserved[q] <= reserved[q]
-            + RESV_W'(grant_valid && !grant_drop && (grant_query == QID_W'(q)))
-            - RESV_W'(slot_pop[q]);
+        reserved[q] <= reserved[q] + RESV_W'(charge[q]) - RESV_W'(slot_pop[q]);
       end
     end
   end

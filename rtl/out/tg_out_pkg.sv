@@ -5,7 +5,7 @@
 package tg_out_pkg;
   import tg_pkg::*;
 
-  localparam int SLOT_DEPTH = 4;
+  localparam int SLOT_DEPTH = 5;
   localparam int RESV_W = $clog2(SLOT_DEPTH + 1);
   localparam int TUPLE_W = $clog2(BLOCK_IDS + 1);
   localparam int WORD_W = $clog2(BLOCK_IDS * LEVELS + 1);
