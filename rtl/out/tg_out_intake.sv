@@ -219,9 +219,9 @@ module tg_out_intake
   logic                grant_drop;
 
   // A packer slot is charged to its query in the pop cycle, a cycle after the
-  // grant, to keep the grant out of the slot counts. The arbiter takes the
-  // charge still pending into account, and the entry stays counted in its
-  // intake queue until then.
+  // grant, to keep the grant out of the slot counts. At most one charge is
+  // pending, so the arbiter grants only while one slot more than it needs is
+  // free. The entry stays counted in its intake queue until it is charged.
   logic [QUERIES-1:0] charge;
 
   always_comb begin
@@ -238,7 +238,7 @@ module tg_out_intake
           (head_kind[s] == RES_COUNT) || ((head_kind[s] == RES_BLOCK) && !tuple_form[q]) ||
           ((head_kind[s] == RES_GROUP) && !group_form[q]);
       request[s] = head_valid[s] && !(pop_valid && pop_source[s]) &&
-          (drop[s] || ((reserved[q] + RESV_W'(charge[q])) < RESV_W'(SLOT_DEPTH)));
+          (drop[s] || (reserved[q] < RESV_W'(SLOT_DEPTH - 1)));
     end
   end
 

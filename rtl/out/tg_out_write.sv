@@ -388,15 +388,17 @@ module tg_out_write
     end
   end
 
+  // The ring base is selected in the first stage, so the second adds flops
+  logic [ADDR_W-1:0] err_base_1;
+
   always_ff @(posedge clk) begin
-    logic [ADDR_W-1:0] base;
     err_query_1 <= resp_query;
+    err_base_1  <= out_base[resp_query];
     err_offset_1    <= (OFFSET_W'(resp_line[resp_query]) &
                         ~({OFFSET_W{1'b1}} << out_log2[resp_query])) << 6;
-    base = out_base[err_query_1];
     err_query_2 <= err_query_1;
-    err_sum_low <= {1'b0, base[ADD_LOW_W-1:0]} + {1'b0, err_offset_1[ADD_LOW_W-1:0]};
-    err_base_high <= base[ADDR_W-1:ADD_LOW_W];
+    err_sum_low <= {1'b0, err_base_1[ADD_LOW_W-1:0]} + {1'b0, err_offset_1[ADD_LOW_W-1:0]};
+    err_base_high <= err_base_1[ADDR_W-1:ADD_LOW_W];
     err_offset_high <= err_offset_1[OFFSET_W-1:ADD_LOW_W];
     err_ev.query <= err_query_2;
     err_ev.code <= ST_WRITE_ERROR;
