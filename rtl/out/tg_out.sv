@@ -93,14 +93,22 @@ module tg_out
   // kill, and the packer writes them out before the flush.
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      stop[q]       = killed[q] && !limit_hit[q];
-      tuple_form[q] = (qry[q].form == FORM_TUPLES);
-      count_form[q] = (qry[q].form == FORM_COUNT);
-      group_form[q] = (qry[q].form == FORM_GROUPED);
-      nvars[q]      = group_form[q] ? 3'(RECORD_WORDS) : qry[q].nvars;
-      limit[q]      = tuple_form[q] ? qry[q].limit : '0;
-      out_base[q]   = qry[q].out_base;
-      out_log2[q]   = qry[q].out_log2;
+      stop[q]     = killed[q] && !limit_hit[q];
+      out_base[q] = qry[q].out_base;
+      out_log2[q] = qry[q].out_log2;
+    end
+  end
+
+  // The decoded plan fields are registered, a cycle behind the plan copy and
+  // still well ahead of the slot start, because they fan out to every query's
+  // packer step.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUERIES; q++) begin
+      tuple_form[q] <= (qry[q].form == FORM_TUPLES);
+      count_form[q] <= (qry[q].form == FORM_COUNT);
+      group_form[q] <= (qry[q].form == FORM_GROUPED);
+      nvars[q]      <= (qry[q].form == FORM_GROUPED) ? 3'(RECORD_WORDS) : qry[q].nvars;
+      limit[q]      <= (qry[q].form == FORM_TUPLES) ? qry[q].limit : '0;
     end
   end
 
