@@ -388,30 +388,22 @@ report is taken before any buffering.
 Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
 tg_disp 8,420 (1,966)       Met, 2 ps     Met, 5 ps (root cursor step)
-tg_out  263,630 (72,437)    -6 ps         -221 ps, ``plan.valid`` into the
-                                          plan table enables
+tg_out  147,132 (34,783)    Met, 3 ps     -35 ps, intake head kind through
+                                          the arbiter into ``pop_drop``
 ======= =================== ============= ====================================
 
-The tg_out row was taken with the SDC's present unit budget, which gives each
-unit port 870 ps, half the period. The ring room, the ``used`` subtract, the
-write response to the error event address, the intake head select, the packer
-query select into the partial lines and the result ``ready`` now meet the
-clock. The path groups that still miss it are listed below with their worst
-slack.
+The tg_out row comes from ``make synth SYNTH_TOPS=tg_out`` with the SDC's
+present unit budget, which gives each unit port 870 ps, half the period. It
+uses 13 register file macros (fakeregfile_64x64) for the intake RAM. The
+only path group that misses the clock in the netlist report runs from an
+intake queue's read place through its head kind, the drop decision, the
+64-way round robin and the granted head's drop flag into ``pop_drop``.
 
-============================================ =========== =====================
-Path                                         Netlist     Cause
-============================================ =========== =====================
-``plan.valid`` into the plan table enables   -221 ps     Input budget and the
-                                                         fanout to every plan
-                                                         flop
-Slot start into ``lines_written``            -79 ps      Epoch compare, then a
-                                                         32-bit increment
-Packer query select into ``block_tuple``     -69 ps      Query select and the
-                                                         word table
-Count low half into ``sum_low``              -64 ps      32-bit add
-============================================ =========== =====================
-
-The figures above were taken while the intake held its LANES x QUERIES x
-RESULT_CREDITS result entries in flops. They now sit in the intake RAM of
-section 2.1.
+The netlist report is taken before buffering, and synthesis sizes its adders
+for the layout estimate. In the runs made while the unit was retimed, adds
+of 24 to 64 bits on paths that the estimate met were built as ripple-carry
+chains and missed in the netlist report by up to 300 ps, and which adds did
+so changed from run to run. The group slot sums and the count totals are
+therefore added in 16-bit limbs. The 64-bit LIMIT count, the 32-bit line
+and tuple counts of the write unit and the ring address adds are still
+single adds and can appear in a later run.
