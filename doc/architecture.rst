@@ -89,12 +89,12 @@ with *(not built)*. The table below gives the state of each feature.
      - Built
      - Section 12
    * - Range splitting of busy contexts
-     - Not built
-     - Section 9.2. Work items carry only a root key range.
+     - Built
+     - Section 9.2
    * - Leaf merge stream engine
-     - Not built
-     - Section 7.4. tg_mem builds the stream buffers and prefetch, but no
-       lane opens a stream.
+     - Built
+     - Section 7.4. Built where a block is a line (BLOCK_IDS = 16). The
+       streaming target has no top-level measurement yet.
    * - Ordered mode
      - Not built
      - Section 10.3
@@ -280,7 +280,14 @@ below.
    * - tg_work_if
      - disp, lane, mon
      - Work items to one lane (query, epoch, chunk, root key range
-       [lo, hi)), and the lane's idle context count and busy flag
+       [lo, hi), or a split item with its group slot), the hand-over beats
+       that follow a split item, and the lane's idle context count and busy
+       flag
+   * - tg_split_if
+     - disp, lane, mon
+     - Split requests to one lane (query, epoch, new chunk, group slot,
+       target lane) and their replies, the lane's hand-over beats, and its
+       per-query splittable flags and remaining work
    * - tg_line_if
      - lane, cache, mon
      - One line read per lane per cycle (line, query, tag), and one response
@@ -301,7 +308,7 @@ below.
    * - tg_finish_if
      - out, disp
      - Chunk finish notices, sent by tg_out once it holds every result of
-       the chunk
+       the chunk, group slot returns, and root chunk appends from tg_disp
    * - tg_flush_if
      - cmd, out
      - Flush of one query (last partial line, wait for write responses) and
@@ -419,7 +426,9 @@ key at or above the target, the exponential phase probes blocks 1 and 2
 ahead as a pair, then 4 and 8, then 16 and 32, and so on, each clipped to the
 list's last block, until a probed block reaches the target. A binary search
 between the last two probes follows, one block at a time. A pair costs two
-reads, and at most one probe per seek is wasted. With BLOCK_IDS = 16 a block
+reads, and at most one probe per seek is wasted. The lines that a seek reads
+stay in the lane's paired-line RAM, so the block found is compared without a
+second read. With BLOCK_IDS = 16 a block
 is a whole line, and with BLOCK_IDS = 4 a line holds four blocks. tg_seek
 compares a block against the target in parallel and priority-encodes the
 first position at or above it, in three stages, and tg_isect compares a
@@ -444,17 +453,22 @@ outstanding. A response of RETRY makes the context re-issue the same operation
 later. A miss costs the context the memory latency plus at most 16 cycles.
 Every line that reaches the lane passes the list checker before it is used.
 
-*(not built)* A leaf depth with exactly two atoms, both lists at least 8 lines
-long and in merge mode and no label bitmap, goes to the lane's merge stream
-engine when the engine is free. tg_mem then streams both lists in order into
-the lane's two stream buffers with bursts of up to 8 lines, and the engine
-advances one line per cycle. Each stream buffer sustains one write and one
-read per cycle. The advance decision is a single 32-bit compare of the two
-lines' last keys, and the 16-by-16 compare runs behind it in three stages.
-The engine applies the bounds and the not-equal mask, sends result blocks, or
-in count form one count when the stream ends. A stream is never split, and
-one that stalls on output gives the shared compare array back to the lane's
-step operations.
+A leaf depth with exactly two atoms, both lists at least 8 lines long and in
+merge mode and no label bitmap, goes to the lane's merge stream engine when
+the engine is free. tg_mem then streams both lists in order into the lane's
+two stream buffers with bursts of up to 8 lines, and the engine advances one
+line per cycle. Each stream buffer sustains one write and one read per
+cycle. The advance decision is a single 32-bit compare of the two lines' last
+keys, and the 16-by-16 compare runs behind it in three stages. The engine
+applies the bounds and the not-equal mask, and sends result blocks through
+the lane's result queue or adds to the context's count. When the remainder
+of the other list grows past SEEK_RATIO times the driver's, the engine hands
+the context back to the step operations at the next line of each list, where
+the other list is searched in seek mode. A memory error or a list order error
+in a streamed line ends the query, and the engine closes both streams on
+every end. A stream is never split. The engine has its own compare array, so
+a merge held on output keeps nothing that the step operations need. Leaves
+with a label bitmap are not merged.
 
 8 Memory system
 ===============
@@ -462,8 +476,9 @@ step operations.
 8.1 Adjacency cache
 -------------------
 
-tg_cache serves line reads from the lanes. It has 16 banks selected by line
-address bits [3:0] (byte address bits [9:6]). Each bank has 8 ways with tree
+tg_cache serves line reads from the lanes. It has 16 banks selected by the XOR
+of every four-bit group of the line address, so that lists laid out on a
+power-of-two stride spread over the banks. Each bank has 8 ways with tree
 pseudo-LRU, one-port tag and data RAMs, so it starts one lookup or one fill
 per cycle, and 16 MSHRs of up to MSHR_WAITERS = 4 waiters each. A crossbar,
 registered on both sides, takes one request per lane per cycle and returns
@@ -498,9 +513,9 @@ may read.
 
 tg_mem owns the four read ports. Its requesters are the cache's four miss
 channels, which issue single-line bursts so that seek reads stay at one line,
-tg_cmd's descriptor and plan reads, and stream prefetch in bursts of up to 8
-lines. The stream side of tg_mem is built, but it stays idle until the merge
-stream engine opens streams. A burst never crosses a 4 KiB boundary. Each
+tg_cmd's descriptor and plan reads, and the stream prefetch of the lanes'
+merge engines in bursts of up to 8 lines. A burst never crosses a 4 KiB
+boundary. Each
 port has 64 tags, and every outstanding burst holds one of them as its AXI
 ID. Requests are placed on the ports with the most free tags, up to four per
 cycle and one per port, and a miss can reach ARVALID two cycles after it is
@@ -556,13 +571,13 @@ is drained when its cursor is used up and no chunk is live. Every slot
 carries an epoch that changes when the slot is reused, and every unit drops
 an arrival whose epoch is not current.
 
-9.2 Range splitting *(not built)*
----------------------------------
+9.2 Range splitting
+-------------------
 
 Once a query's root range is used up, an idle lane's request for work is
 answered with a split of a busy context. tg_disp reserves the target context,
-allocates the new chunk identifier and counts the chunk live when it sends
-the split request, and releases both on a refusal. It asks the lane that
+allocates the new chunk identifier and a group slot and counts the chunk live
+when it sends the split request, and releases them on a refusal. It asks the lane that
 advertises the most remaining work, and that lane's tg_ctx picks the donor
 from its summaries.
 
@@ -581,10 +596,11 @@ A block that is still being resolved is not handed over. A donor with nothing
 else at that depth, or whose current key is the last at every depth, refuses.
 At the root, positions are keys. The split is atomic with respect to the
 donor's own operations, and every driver position and survivor belongs to
-exactly one context, so every tuple is found once. The work item carries the
-query and epoch, the chunk and order identifiers, the group slot, the split
-depth, the bound prefix, every list opened for that depth and below (begin,
-end and lower bound), and the range or survivors handed over.
+exactly one context, so every tuple is found once. The split item carries
+the query and epoch, the new chunk and the group slot, and the hand-over beats
+that follow it carry the split depth, the bound prefix, every list opened for
+that depth and below (begin, end and lower bound), and the range or survivors
+handed over, in the lane's own format.
 
 The donor's result channel carries the split's registration (insert the new
 chunk after the donor's chunk, add a sharer to the group slot) ahead of any
@@ -595,13 +611,114 @@ frame. A recipient that starts beyond a list's begin first reads the ID just
 before its start and checks the order across the boundary, so a duplicate or
 a disorder at a split boundary is caught as it would be without the split.
 
+tg_out applies a registration as the entry arrives from the lane, before head
+and window entries are separated, so it is in place before any later entry of
+that lane is buffered or committed. The donor chooses the group slot of a
+shared key (its own slot for the key when it has one, else the reserved one).
+tg_disp cannot know that choice when it forms the work item, so the hand-over
+carries group_valid and group, and the recipient takes them from there. A
+context that waits for a credit may be a donor. Its registration then goes
+ahead of the result that it holds, which is harmless because the order list
+changes only after the donor's chunk.
+
 A work item or split reply dropped for a killed query is answered to its lane
 as no work, which frees the reserved context, and counts as finished. A split
-request pending at a killed query's donor is answered as refused. In tg_disp
-a split is a second source of work items next to the root cursor. The query
-choice, the reserve rule and the live counts already treat a query as a
-whole, so the split source adds only its own eligibility and a field in the
-item register.
+request pending at a killed query's donor is answered as refused. A donor
+whose registration is on its way when the query is killed still waits for
+reg_ack, which tg_out returns for a killed query too, and then answers
+refused without sending beats, so tg_disp releases the chunk, the target
+context and the group slot.
+
+In tg_disp a split is a second source of work next to the root cursor, and
+it shares the query choice, the reserve rule and the live counts with it. A
+query asks for splits once its root range is used up and it still has live
+chunks. Each lane holds at most one split request of the dispatcher, no split
+request follows another in consecutive cycles, and a split chunk takes an
+identifier with bit 15 set from a pool of CTX_TOTAL per query. The
+dispatcher passes each hand-over to its target lane as the split item
+followed by the beats, one hand-over at a time per target lane and no root
+item in between. The dispatcher datasheet gives the details.
+
+A split request pending at a killed query's donor is answered as refused,
+and one that the donor has not taken yet is withdrawn. A split item of a
+killed query that waits in tg_disp is withdrawn or never written, its beats
+are taken from the donor and dropped, its reserved context is freed, and it
+counts as finished. A split item that the target lane has already taken is
+completed and dropped by the lane. A donor that has sent the first beat of a
+hand-over sends every beat through the last, also after a kill, because the
+target lane is held for that hand-over until its last beat.
+
+9.3 Split protocol model
+------------------------
+
+model/split.m models splitting, registration and ordered commit at the level
+of messages, one transfer per rule, and ``make model`` runs it. The size it
+runs at is given below.
+
+===================== =========================================================
+Item                  Size
+===================== =========================================================
+Lanes                 2, with two contexts in lane 0 and one in lane 1
+Query slots           1, reused after every query, with two epochs
+Root range            2 keys, each with 3 positions at depth 1, and one
+                      position (key 1, first position) without a tuple
+Root chunk            2 keys, so the range is one chunk
+Chunk identifiers     3
+Group slots           2
+Credits per lane      1 ordinary and 1 window credit, the window share being 1
+===================== =========================================================
+
+tg_disp hands out root chunks and appends them, and once the range is used up
+it sends split requests to any lane that runs a context of the query, which
+covers a stale splittable flag. It reserves the target context, the chunk and,
+in grouped form, a group slot. The donor lane takes any context, splits it at
+the shallowest depth with work beyond its current position at any cut,
+registers the split, waits for reg_ack and hands over. Contexts search one
+position per rule and send blocks, group reports and finishes against ordinary
+or window credits. tg_out registers splits, keeps the order list, grants
+window credits to a lane that has a non-head result waiting, stores non-head
+entries in the window, commits the head's entries and sums the group slots.
+Tuple or grouped form, both ordered, is chosen when a query starts, and one
+kill may fall anywhere in the run.
+
+The model checks that every position of the root range is owned by exactly one
+of the root cursor, an item register, a hand-over or a context until it is
+searched, and is searched once. Every tuple must be written once and in order,
+and every group record once, in key order, with the full count. A query that
+drains must have written every tuple or record and left no chunk in the order
+list and no group slot open. Every live chunk must hold a context, a reserved
+context or an item register, or have its finish on the way to tg_out, and a
+running chunk must be in the order list. A reserved context must stay idle,
+every ordinary credit must return before the slot is reused, and no queue,
+window or list may overflow. As a liveness property, every query can end from
+every state, so the head chunk always progresses and nothing deadlocks. The
+run explores 592,863 states in about 80 seconds on two threads and finds no
+error, and every cover point is reached: a root split, a split at depth 1, a
+key shared by three contexts, a kill while a split waits for reg_ack, a
+non-head entry in the window and a head entry waiting behind it.
+
+Chunk and group identifiers and epochs are symmetric in the model, which keeps
+its size down. With three root keys and four chunk identifiers it took 284
+seconds on eight threads of a loaded machine, too close to the five-minute
+limit, so it holds one root chunk, and a root chunk appended behind split
+chunks is not modelled. Three identifiers also hold back a split while three
+chunks are live. The model leaves out the other query slots, and with them the
+fair share, the out_stalled rule and the per-slot reserve. It also leaves out
+unordered mode, count form and LIMIT (which ends a query through the same
+kill), the beats (one message per hand-over), the third hand-over form
+(treated as positions), the list check at a split boundary (an error ends the
+query like any kill), the registered idle counts, and all cycle timing. The
+slot is reused only once every unit is quiet, so no arrival of an old epoch
+can occur in the model.
+
+Two constants plant rejected orders. With EARLY_HANDOVER the donor hands over
+without waiting for reg_ack, and the model fails after 142 states because the
+recipient runs a chunk that is not yet in the order list. With SIDE_REGISTER
+the registration travels apart from the donor's later results, and the model
+fails after 3,709 states. There a grouped query's donor splits its root key at
+depth 1 one position before it leaves the key, and its group report reaches
+tg_out before the group slot is registered. The split_register tests run both
+shapes at the top level, a grouped and an ordered query over one hub key.
 
 10 Results and ordering
 =======================
@@ -702,9 +819,14 @@ half. A context with a non-head result and no window credit waits in its own
 state, off the lane's shared result path, until a credit arrives or its
 chunk becomes head. The intake keeps head and window traffic apart, so a
 non-head result never sits in front of the head's. When the head finishes,
-the next chunk's buffered results drain before its live ones flow. The
-per-query packer slots of tg_out are where head and window traffic are kept
-apart.
+the next chunk's buffered results drain before its live ones flow, and a head
+entry that arrives while its chunk still has entries in the window waits at
+the intake until they have drained. The per-query packer slots of tg_out are
+where head and window traffic are kept apart. Every arriving entry names a
+chunk that is already in the order list, because root chunks are appended
+when they are handed out and a split's chunk is registered before its
+hand-over. Window credits that a lane has not used are cleared with the
+slot's other state when a new query starts.
 
 In this release tg_cmd refuses a descriptor with the ordered flag set with
 fault FORM.
@@ -762,7 +884,7 @@ not built yet.
    * - A split's target context is reserved before the split is requested,
        and every dropped item or reply frees it
      - A split never loses work or a context
-     - Not built
+     - Built in tg_disp, lane side not built
    * - The split's registration travels ahead of the donor's later results,
        and the work item is released only after tg_out acknowledges it,
        with no credit needed for a registration
@@ -860,9 +982,7 @@ budget.
        of about 170 cycles the expected use is about 92%. The read port
        testbench, which takes one line per cycle per lane from two such
        streams on four lanes at 160 cycles, reports 87% to 90% for the
-       default build. The budget rests on the merge stream engine, which is
-       not built. Without it each list pair is walked by one context with
-       one line in flight, far below the target.
+       default build. The top-level test of the target is not written yet.
    * - A seek-bound query on a cold cache, latency uniform from 120 to 200
        cycles with the memory model's default backpressure, sustains at
        least 1.2 line reads per cycle, counting only reads whose data was
@@ -876,7 +996,13 @@ budget.
        cycle. The one wasted probe per seek is not counted. The read ports
        are not the limit: with a miss on every channel in every cycle at
        120 to 200 cycles, the read port testbench reports 1.53 fills per
-       cycle, which is 256 tags in flight over the mean round trip.
+       cycle, which is 256 tags in flight over the mean round trip. Measured
+       at the top level (top_default_seek_rate with ``+CACHE_MONITOR``), the
+       cache sustains 1.20 misses per cycle with about 202 misses
+       outstanding over a 169-cycle round trip while every context has
+       work, but the whole run gives 0.986, because the start of the query
+       and the end, when root keys run out, take a third of the run at
+       about 0.6. The cache datasheet gives the breakdown.
    * - A seek across a gap of g IDs costs at most
        2*max(0, ceil(log2(g/16)))+2 line reads
      - The bound is read with max(0, ...) because the plain formula
@@ -885,15 +1011,15 @@ budget.
        its line costs at least one read. A target d lines ahead, with
        d <= ceil(g/16), costs ceil(log2(d)) probes to pass it and
        ceil(log2(d))-1 binary steps back, and the paired probes waste at
-       most one more. The bound holds for a seek that starts galloping from
-       a block that the context has already compared. A seek that must first
-       read the iterator's own block costs one read more, so the lane must
-       start in the gallop phase whenever it can for the bound to hold at the
-       top level. The found block is read again by the following compare
-       or load, normally as a cache hit, and that read is outside the unit's
-       bound, so a top-level count of a seek's reads must either leave it
-       out or meet the bound with it. The seek testbench checks both start
-       cases over gaps of 1 to 2^20 IDs at every start slot.
+       most one more. The lane starts every seek of a non-driver atom in
+       the gallop phase from the block that it has just compared, and it
+       keeps every line that a seek reads, so the compare or load that uses
+       the found block reads no memory. The only seek that reads its own
+       block first is the driver's gallop to its lower bound, whose first
+       read is the LOAD of the block, and which may take one read more than
+       the bound. The seek testbench checks both start cases over gaps of 1
+       to 2^20 IDs at every start slot, and the lane checker bounds every
+       seek of the lane testbench (a_seek_cost).
    * - Triangle listing on the R-MAT graph of 4,096 vertices and 65,536 edges
        with one hub joined to a quarter of the vertices keeps all eight lanes
        busy at least 85% of the run
@@ -932,9 +1058,14 @@ RTL's records.
      - One one-port RAM per bank, 512 lines of 512 bits
      - 512 KiB
    * - Cache tags
-     - Eight RAMs per bank, one per way, 64 x 32 bits each, which the RAM
-       wrapper places in flops, and valid and pseudo-LRU bits in flops
+     - One tag word RAM per bank, 64 words of eight 32-bit tags, in one
+       fakeram7_64x256 macro, and valid and pseudo-LRU bits in flops
      - 32 KiB of tags
+   * - Cache queues
+     - Per bank a four-entry response queue and an output register of 523
+       bits, per fill channel a head and a spare register of 521 bits, and
+       two request entries per lane, all in flops
+     - about 5.8 KiB
    * - MSHRs
      - 16 per bank in flops, each a line, a query, an error flag and four
        waiters
@@ -969,9 +1100,7 @@ RTL's records.
      - Sized with ordered mode
      - none yet
 
-The cache tags sit in flops, about 262,000 bits in the default build, because
-one way's tag RAM of a bank holds only 2,048 bits, which is below the
-wrapper's macro threshold. The frames are larger than an estimate from the
+The frames are larger than an estimate from the
 block and the iterators' positions alone (about 26 KiB per lane), because each
 frame also holds the pending masks, the two bounds and the last key of every
 iterator.

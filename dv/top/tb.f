@@ -4,9 +4,15 @@
 -F ../../rtl/cmd/cmd_chk.f
 -F ../../rtl/err/err_chk.f
 -F ../../rtl/regs/regs_chk.f
+-F ../../rtl/lane/lane_chk.f
+-F ../cache/chk.f
+-F ../mem/chk.f
+-F ../disp/chk.f
+-F ../out/chk.f
 tg_tb_axi_mem.sv
 tg_tb_axil_host.sv
 tg_tb_axi_chk.sv
+tg_tb_cache_mon.sv
 tb.sv
 ../model/tg_image.c
 ../model/tg_ref.c

@@ -51,7 +51,7 @@ module tg_cache_bank
 );
 
   localparam int PLRU_W = CACHE_WAYS - 1;
-  localparam int CREDIT_W = $clog2(RSP_DEPTH + 4);
+  localparam int CREDIT_W = $clog2(RSP_DEPTH + 2);
   localparam int RSP_W = LANE_W + LANE_TAG_W + $bits(rsp_e) + LINE_W;
 
   if (SETS < 2 || (1 << SET_W) != SETS) begin : g_sets_check
@@ -169,14 +169,27 @@ module tg_cache_bank
   logic                                           install;
 
   // A lookup or replay holds a response credit from S0 until its response
-  // leaves the queue, so the queue never fills while the lane side is held.
-  always_comb begin
-    logic [CREDIT_W-1:0] used;
-    used = CREDIT_W'(rsp_count);
-    used += CREDIT_W'(s1_valid && !s1_fill);
-    used += CREDIT_W'(s2_valid && !s2_fill);
-    used += CREDIT_W'(s3_valid);
-    credit_ok = used < CREDIT_W'(RSP_DEPTH);
+  // leaves the output register, or until it leaves S3 without a response, so
+  // the queue never fills while the lane side is held. The queue and the
+  // output register hold RSP_DEPTH + 1. The count is kept in a register, so
+  // the issue choice starts from flops.
+  logic [CREDIT_W-1:0] credits_used;
+  logic                credit_take;
+  logic                credit_back;
+  logic                credit_drop;
+
+  assign credit_take = take_replay || take_lookup;
+  assign credit_back = rsp_valid && rsp_ready;
+  assign credit_drop = s3_valid && !s3_respond;
+  assign credit_ok   = credits_used < CREDIT_W'(RSP_DEPTH + 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits_used <= '0;
+    end else begin
+      credits_used <= credits_used + CREDIT_W'(credit_take) - CREDIT_W'(credit_back)
+          - CREDIT_W'(credit_drop);
+    end
   end
 
   assign fill_read    = fr_valid && !fr_write;
@@ -204,15 +217,27 @@ module tg_cache_bank
     s0_set = fr_valid ? fr_line[SET_W-1:0] : s0_line[SET_W-1:0];
   end
 
-  // Victim: first invalid way, else the tree's choice
+  // Victim: first invalid way, else the tree's choice. It is chosen in the
+  // tag word read cycle and registered, to keep the set select and the tree
+  // walk apart from the update of every set in the write cycle. The set's
+  // valid bits cannot change in between, because only this fill sets them
+  // and the invalidate waits for an empty FR.
+  logic [WAY_W-1:0] victim_pick;
+
   always_comb begin
     logic [CACHE_WAYS-1:0] set_valid;
-    set_valid = valid_bits[fr_line[SET_W-1:0]];
-    victim    = plru_victim(plru[fr_line[SET_W-1:0]]);
+    set_valid   = valid_bits[fr_line[SET_W-1:0]];
+    victim_pick = plru_victim(plru[fr_line[SET_W-1:0]]);
     for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
       if (!set_valid[w]) begin
-        victim = WAY_W'(w);
+        victim_pick = WAY_W'(w);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_read) begin
+      victim <= victim_pick;
     end
   end
 
@@ -427,8 +452,20 @@ module tg_cache_bank
   end
 
   // ==========================================================================
-  // S3: response queue
+  // S3: response queue and output register
   // ==========================================================================
+  // A response goes straight to the output register when the queue is empty
+  // and the register is free, else through the queue, in order. The crossbar
+  // sees only flops.
+  logic rsp_push;
+  logic rsp_bypass;
+  logic rsp_load;
+  logic rsp_queue_valid;
+
+  assign rsp_push   = s3_valid && s3_respond;
+  assign rsp_load   = !rsp_valid || rsp_ready;
+  assign rsp_bypass = rsp_push && rsp_load && rsp_count == '0;
+
   assign rsp_in_data = {
     s3_lane, s3_tag, s3_status, (s3_status == RSP_OK) ? data_rdata : LINE_W'(0)
   };
@@ -440,17 +477,32 @@ module tg_cache_bank
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (s3_valid && s3_respond),
+      .in_valid (rsp_push && !rsp_bypass),
       .in_ready (),
       .in_data  (rsp_in_data),
-      .out_valid(rsp_valid),
-      .out_ready(rsp_ready),
+      .out_valid(rsp_queue_valid),
+      .out_ready(rsp_load),
       .out_data (rsp_out_data),
       .count    (rsp_count)
   );
 
-  assign {rsp_lane, rsp_tag, rsp_status, rsp_data} = rsp_out_data;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else if (rsp_load) begin
+      rsp_valid <= rsp_queue_valid || rsp_bypass;
+    end
+  end
 
-  assign idle = !fr_valid && !s1_valid && !s2_valid && !s3_valid && rsp_count == '0 && !mshr_busy;
+  always_ff @(posedge clk) begin
+    if (rsp_load && rsp_queue_valid) begin
+      {rsp_lane, rsp_tag, rsp_status, rsp_data} <= rsp_out_data;
+    end else if (rsp_bypass) begin
+      {rsp_lane, rsp_tag, rsp_status, rsp_data} <= rsp_in_data;
+    end
+  end
+
+  assign idle = !fr_valid && !s1_valid && !s2_valid && !s3_valid && rsp_count == '0 && !rsp_valid
+      && !mshr_busy;
 
 endmodule

@@ -17,7 +17,49 @@ module tg_ctx
     output logic             [QUERIES-1:0] quiet,
     output logic                           step_valid,
     output step_t                          step,
-    input  wb_t                            wb
+    input  wb_t                            wb,
+
+    // Merge stream engine
+    input  logic                           merge_res_valid,
+    input  result_t                        merge_res,
+    output logic                           merge_res_take,
+    input  logic                           merge_cnt_valid,
+    input  logic             [  KEY_W-1:0] merge_cnt_inc,
+    output logic                           merge_cnt_take,
+    input  logic             [  CTX_W-1:0] merge_owner,
+    input  logic             [  QID_W-1:0] merge_query,
+    input  logic                           merge_ret_valid,
+    input  merge_ret_t                     merge_ret,
+    output logic                           merge_ret_take,
+    output logic                           merge_go_valid,
+    output logic                           merge_go,
+    output logic                           merge_owner_idle,
+
+    // split unit
+    output logic       [CTX_PER_LANE-1:0]              ctx_run,
+    output logic       [CTX_PER_LANE-1:0][  QID_W-1:0] ctx_query,
+    output logic       [CTX_PER_LANE-1:0][EPOCH_W-1:0] ctx_epoch,
+    output logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
+    output logic       [CTX_PER_LANE-1:0]              ctx_alloc,
+    input  logic                                       inj_valid,
+    input  logic       [  CTX_W-1:0]                   inj_ctx,
+    input  op_e                                        inj_op,
+    input  logic       [LEVEL_W-1:0]                   inj_depth,
+    input  logic       [ OPEN_W-1:0]                   inj_sub,
+    input  beat_kind_e                                 inj_beat,
+    output logic                                       inj_go,
+    output wb_t                                        wb_out,
+    output logic                                       split_push,
+    output logic                                       split_group_valid,
+    output logic       [GROUP_W-1:0]                   split_group,
+    output logic                                       split_group_used,
+    // Only the new chunk and the reserved group of a request are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  split_req_t                                 split_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                       release_valid,
+    input  logic       [  CTX_W-1:0]                   donor,
+    input  logic       [QUERIES-1:0]                   split_busy
 );
 
   localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
@@ -46,11 +88,19 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  memerr;
   logic       [CTX_PER_LANE-1:0]                  memerr_half;
   logic       [CTX_PER_LANE-1:0]                  pair;
+  logic       [CTX_PER_LANE-1:0]                  word;
+  logic       [CTX_PER_LANE-1:0]                  stored;
+  logic       [CTX_PER_LANE-1:0]                  merging;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
   logic       [CTX_PER_LANE-1:0][      KEY_W-1:0] count_lo;
   logic       [CTX_PER_LANE-1:0][      KEY_W-1:0] count_hi;
+  logic       [CTX_PER_LANE-1:0]                  held;
+  logic       [CTX_PER_LANE-1:0]                  filling;
+  logic       [CTX_PER_LANE-1:0]                  grp_valid;
+  logic       [CTX_PER_LANE-1:0]                  grp_first;
+  logic       [CTX_PER_LANE-1:0][    GROUP_W-1:0] grp;
 
   // ==========================================================================
   // Round-robin pickers
@@ -74,9 +124,11 @@ module tg_ctx
   logic                                  charge_pending;
   logic [       QID_W-1:0]               charge_query;
 
+  logic                                  merge_claim;
   logic [CTX_PER_LANE-1:0]               mem_ready;
   logic [CTX_PER_LANE-1:0]               loc_ready;
   logic [CTX_PER_LANE-1:0]               quiescent;
+  logic [CTX_PER_LANE-1:0]               fresh;
 
   // A picked result is charged to the credit and queue counts a cycle after
   // its pick, to keep the pick out of the counters' input path. The charge
@@ -112,12 +164,17 @@ module tg_ctx
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       logic credit_op;
       logic picked;
-      credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH);
+      credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH) || (op[c] == OP_GROUP);
       picked = i1_take && (i1_ctx == CTX_W'(c));
-      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked;
+      // A donor waiting for its split operation issues no line, or the
+      // split would rarely find it between operations.
+      fresh[c] = (issued[c] == 2'b00) && (got[c] == 2'b00)
+              && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
+      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
+                  && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || (credit_ok[query[c]] && res_space));
-      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked;
+                  && (!credit_op || (credit_ok[query[c]] && res_space && !merge_claim));
+      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked && !merging[c];
     end
   end
 
@@ -125,6 +182,7 @@ module tg_ctx
   logic [CTX_W-1:0] loc_last;
   logic [  CTX_W:0] mem_pick;
   logic [  CTX_W:0] loc_pick;
+  logic             mem_go;
 
   assign mem_pick = pick(mem_ready, mem_last);
   assign loc_pick = pick(loc_ready, loc_last);
@@ -135,6 +193,12 @@ module tg_ctx
   logic                     slot_valid;
   logic  [       CTX_W-1:0] slot_ctx;
   logic                     slot_start;
+  logic                     slot_force;
+  op_e                      slot_op;
+  logic  [     LEVEL_W-1:0] slot_depth;
+  logic  [      OPEN_W-1:0] slot_sub;
+  beat_kind_e               slot_beat;
+  logic  [SPLIT_BEAT_W-1:0] slot_data;
   work_t                    slot_work;
   logic  [         CTX_W:0] idle_pick;
   logic                     item_take;
@@ -158,20 +222,58 @@ module tg_ctx
     end
   end
 
+  // A split item takes a context without the slot, and its beats follow
+  // through the slot as fill operations, one in flight.
+  logic                     start_keep;
+  logic                     fill_busy;
+  logic                     fill_drop;
+  logic [        CTX_W-1:0] fill_ctx;
+  logic [        QID_W-1:0] fill_query;
+  logic                     fill_dead;
+  logic                     beat_slot;
+  logic                     beat_take;
+  logic                     beat_keep;
+  logic                     slot_free;
+  logic                     donor_ready;
+  // Only the kind, the depth and the group of a beat are used at intake.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hand_beat_t               beat_in;
+  hand_head_t               beat_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign idle_pick = pick(idle_vec, '1);
-  assign work.item_ready = running && idle_pick[CTX_W] && !slot_valid;
+  assign work.item_ready = running && idle_pick[CTX_W] && !slot_valid && !fill_busy;
   assign item_take = work.item_valid && work.item_ready;
   assign item_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
                         && (ctl.epoch[work.item.query] == work.item.epoch);
+  assign start_keep = item_keep && !work.item.split;
   assign slot_drain = slot_valid && !line.rsp_valid;
-  assign loc_go = loc_pick[CTX_W] && (!slot_valid || slot_drain) && !item_keep;
+  assign slot_free = !slot_valid || slot_drain;
+
+  assign fill_dead = (state[fill_ctx] != CTX_RUN) || killed[fill_ctx];
+  assign beat_slot = !fill_drop && !fill_dead && !in_pipe[fill_ctx] && slot_free;
+  assign work.beat_ready = running && fill_busy && (fill_drop || fill_dead || beat_slot);
+  assign beat_take = work.beat_valid && work.beat_ready;
+  assign beat_keep = beat_take && beat_slot;
+  assign beat_in = hand_beat_t'(work.beat_data);
+  assign beat_head = hand_head_t'(beat_in.body);
+
+  assign donor_ready = (state[inj_ctx] == CTX_RUN) && !in_pipe[inj_ctx] && !killed[inj_ctx]
+                    && fresh[inj_ctx]
+                    && !(i1_take && (i1_ctx == inj_ctx))
+                    && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space;
+  assign inj_go = inj_valid && slot_free && !start_keep && !beat_keep
+               && ((inj_op != OP_SPLIT) || donor_ready);
+  assign loc_go = loc_pick[CTX_W] && slot_free && !start_keep && !beat_keep && !inj_go;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_valid <= 1'b0;
       loc_last   <= '0;
+      fill_busy  <= 1'b0;
+      fill_drop  <= 1'b0;
     end else begin
-      if (item_keep) begin
+      if (start_keep || beat_keep || inj_go) begin
         slot_valid <= 1'b1;
       end else if (loc_go) begin
         slot_valid <= 1'b1;
@@ -179,17 +281,45 @@ module tg_ctx
       end else if (slot_drain) begin
         slot_valid <= 1'b0;
       end
+      if (item_take && work.item.split) begin
+        fill_busy <= 1'b1;
+        fill_drop <= !item_keep;
+      end else if (beat_take && work.beat_last) begin
+        fill_busy <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (item_keep) begin
+    if (item_take) begin
+      fill_ctx   <= idle_pick[CTX_W-1:0];
+      fill_query <= work.item.query;
+    end
+    if (start_keep) begin
       slot_ctx   <= idle_pick[CTX_W-1:0];
       slot_start <= 1'b1;
+      slot_force <= 1'b1;
+      slot_op    <= OP_START;
       slot_work  <= work.item;
+    end else if (beat_keep) begin
+      slot_ctx   <= fill_ctx;
+      slot_start <= 1'b0;
+      slot_force <= 1'b1;
+      slot_op    <= OP_FILL;
+      slot_depth <= beat_in.depth;
+      slot_data  <= work.beat_data;
+    end else if (inj_go) begin
+      slot_ctx   <= inj_ctx;
+      slot_start <= 1'b0;
+      slot_force <= 1'b1;
+      slot_op    <= inj_op;
+      slot_depth <= inj_depth;
+      slot_sub   <= inj_sub;
+      slot_beat  <= inj_beat;
     end else if (loc_go) begin
       slot_ctx   <= loc_pick[CTX_W-1:0];
       slot_start <= 1'b0;
+      slot_force <= 1'b0;
     end
   end
 
@@ -197,7 +327,6 @@ module tg_ctx
   // Line issue
   // ==========================================================================
   logic issue_adv;
-  logic mem_go;
   logic i1_valid;
   logic mem_half;
 
@@ -240,6 +369,11 @@ module tg_ctx
   logic               p0_half;
   rsp_e               p0_status;
   logic               p0_start;
+  logic               p0_force;
+  op_e                p0_op;
+  logic  [LEVEL_W-1:0] p0_depth;
+  logic  [ OPEN_W-1:0] p0_sub;
+  beat_kind_e         p0_beat;
   // The chunk and epoch of a work item are kept in the summary at intake.
   /* verilator lint_off UNUSEDSIGNAL */
   work_t              p0_work;
@@ -260,8 +394,13 @@ module tg_ctx
     p0_half   <= line.rsp_valid && line.rsp.tag[0];
     p0_status <= line.rsp_valid ? line.rsp.status : RSP_OK;
     p0_start  <= !line.rsp_valid && slot_start;
+    p0_force  <= !line.rsp_valid && slot_force;
+    p0_op     <= slot_op;
+    p0_depth  <= slot_depth;
+    p0_sub    <= slot_sub;
+    p0_beat   <= slot_beat;
     p0_work   <= slot_work;
-    p0_data   <= line.rsp.data;
+    p0_data   <= line.rsp_valid ? line.rsp.data : LINE_W'(slot_data);
   end
 
   logic [1:0] p0_got;
@@ -280,11 +419,16 @@ module tg_ctx
     step.ctx         = p0_ctx;
     step.half        = p0_half;
     step.partial     = !p0_complete;
-    step.op          = p0_start ? OP_START : op[p0_ctx];
-    step.depth       = depth[p0_ctx];
-    step.sub         = sub[p0_ctx];
+    step.op          = p0_force ? p0_op : op[p0_ctx];
+    step.depth       = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND))) ? p0_depth
+                                                                        : depth[p0_ctx];
+    step.sub         = p0_force ? p0_sub : sub[p0_ctx];
+    step.pend        = op[p0_ctx];
+    step.beat        = p0_beat;
     step.query       = p0_start ? p0_work.query : query[p0_ctx];
     step.pair        = pair[p0_ctx] && !p0_local;
+    step.word        = word[p0_ctx];
+    step.stored      = stored[p0_ctx] && p0_local && !p0_start;
     step.memerr      = memerr[p0_ctx] || p0_err;
     step.memerr_half = p0_err ? p0_half : memerr_half[p0_ctx];
     step.lo          = p0_work.lo;
@@ -313,6 +457,24 @@ module tg_ctx
   end
 
   assign wb_kill = wb_r.valid && killed[wb_r.ctx];
+  assign wb_out  = wb_r;
+
+  // A split holds its donor out of both pickers until the hand-over ends.
+  logic       saved_local;
+  logic [1:0] saved_need;
+
+  always_ff @(posedge clk) begin
+    if (inj_go && (inj_op == OP_SPLIT)) begin
+      saved_local <= local_rdy[inj_ctx];
+      saved_need  <= need[inj_ctx];
+    end
+  end
+
+  // A context parked for the merge engine is confirmed, or not, at P6
+  assign merge_go_valid   = wb_r.valid && (wb_r.op == OP_MERGE);
+  assign merge_go         = !wb_kill && !wb_r.free;
+  assign merge_owner_idle = (state[merge_owner] == CTX_IDLE);
+  assign merge_ret_take   = merge_ret_valid && !(wb_r.valid && wb_r.err_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -326,6 +488,11 @@ module tg_ctx
         issued[c]    <= 2'b00;
         got[c]       <= 2'b00;
         memerr[c]    <= 1'b0;
+        word[c]      <= 1'b0;
+        stored[c]    <= 1'b0;
+        merging[c]   <= 1'b0;
+        held[c]      <= 1'b0;
+        filling[c]   <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -337,6 +504,18 @@ module tg_ctx
         if (loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c))) begin
           local_rdy[c] <= 1'b0;
           in_pipe[c]   <= 1'b1;
+        end
+        if (inj_go && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c))) begin
+          local_rdy[c] <= 1'b0;
+          need[c]      <= 2'b00;
+          in_pipe[c]   <= 1'b1;
+          held[c]      <= 1'b1;
+        end
+        if (beat_keep && (fill_ctx == CTX_W'(c))) in_pipe[c] <= 1'b1;
+        if (release_valid && (donor == CTX_W'(c)) && held[c]) begin
+          local_rdy[c] <= saved_local;
+          need[c]      <= saved_need;
+          held[c]      <= 1'b0;
         end
 
         // responses
@@ -358,8 +537,11 @@ module tg_ctx
         end
 
         // write-back
-        if (wb_r.valid && (wb_r.ctx == CTX_W'(c))) begin
+        if (wb_r.valid && (wb_r.ctx == CTX_W'(c)) && wb_r.keep) begin
           in_pipe[c] <= 1'b0;
+        end else if (wb_r.valid && (wb_r.ctx == CTX_W'(c))) begin
+          in_pipe[c] <= 1'b0;
+          filling[c] <= 1'b0;
           op[c]      <= wb_r.op;
           depth[c]   <= wb_r.depth;
           sub[c]     <= wb_r.sub;
@@ -367,35 +549,57 @@ module tg_ctx
           off_a[c]   <= wb_r.off_a;
           off_b[c]   <= wb_r.off_b;
           pair[c]    <= wb_r.pair && !wb_r.local_op;
+          word[c]    <= wb_r.word;
+          stored[c]  <= wb_r.stored && wb_r.local_op;
           if (wb_r.free || wb_kill) begin
             state[c] <= CTX_IDLE;
           end else if (wb_r.local_op) begin
             local_rdy[c] <= 1'b1;
+          end else if (wb_r.op == OP_MERGE) begin
+            merging[c] <= 1'b1;
           end else begin
             need[c] <= wb_r.pair ? 2'b11 : 2'b01;
           end
         end
 
+        // return from the merge engine
+        if (merge_ret_take && (merge_ret.ctx == CTX_W'(c))) begin
+          merging[c] <= 1'b0;
+          if (merge_ret.kind == MRET_RESUME) begin
+            op[c]        <= OP_MRET;
+            local_rdy[c] <= 1'b1;
+          end else begin
+            state[c] <= CTX_IDLE;
+          end
+        end
+
         // stop a killed context that has nothing in flight
-        if ((state[c] == CTX_RUN) && killed[c] && quiescent[c]
-            && !(loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c)))) begin
+        if ((state[c] == CTX_RUN) && killed[c] && quiescent[c] && !held[c]
+            && !(loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c)))
+            && !(beat_keep && (fill_ctx == CTX_W'(c)))
+            && !(inj_go && (inj_ctx == CTX_W'(c)))) begin
           state[c]     <= CTX_IDLE;
           local_rdy[c] <= 1'b0;
           need[c]      <= 2'b00;
           got[c]       <= 2'b00;
           memerr[c]    <= 1'b0;
+          filling[c]   <= 1'b0;
         end
 
         // allocate
         if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
-          op[c]        <= OP_START;
+          stored[c]    <= 1'b0;
+          merging[c]   <= 1'b0;
+          op[c]        <= work.item.split ? OP_FILL : OP_START;
           depth[c]     <= '0;
           state[c]     <= CTX_RUN;
-          in_pipe[c]   <= 1'b1;
+          in_pipe[c]   <= !work.item.split;
           local_rdy[c] <= 1'b0;
           need[c]      <= 2'b00;
           got[c]       <= 2'b00;
           memerr[c]    <= 1'b0;
+          held[c]      <= 1'b0;
+          filling[c]   <= work.item.split;
         end
       end
     end
@@ -411,34 +615,49 @@ module tg_ctx
     end
   end
 
+  always_comb begin
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c];
+      ctx_alloc[c] = item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c));
+    end
+    ctx_query = query;
+    ctx_epoch = epoch;
+    ctx_depth = depth;
+  end
+
   // ==========================================================================
   // Counts, two registered 32-bit halves
   // ==========================================================================
   logic                 c1_valid;
   logic [    CTX_W-1:0] c1_ctx;
-  logic [CNT_IDS_W-1:0] c1_inc;
+  logic [    KEY_W-1:0] c1_inc;
   logic                 c2_valid;
   logic [    CTX_W-1:0] c2_ctx;
   logic [      KEY_W:0] c1_sum;
 
-  assign c1_sum = {1'b0, count_lo[c1_ctx]} + (KEY_W + 1)'(c1_inc);
+  assign c1_sum = {1'b0, count_lo[c1_ctx]} + {1'b0, c1_inc};
+  assign merge_cnt_take = merge_cnt_valid && !(wb_r.valid && wb_r.count_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c1_valid <= 1'b0;
       c2_valid <= 1'b0;
     end else begin
-      c1_valid <= wb_r.valid && wb_r.count_valid && !wb_kill;
+      c1_valid <= (wb_r.valid && wb_r.count_valid && !wb_kill) || merge_cnt_take;
       c2_valid <= c1_valid && c1_sum[KEY_W];
     end
   end
 
   always_ff @(posedge clk) begin
-    c1_ctx <= wb_r.ctx;
-    c1_inc <= wb_r.count_inc;
+    c1_ctx <= merge_cnt_take ? merge_owner : wb_r.ctx;
+    c1_inc <= merge_cnt_take ? merge_cnt_inc : KEY_W'(wb_r.count_inc);
     c2_ctx <= c1_ctx;
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+        count_lo[c] <= '0;
+        count_hi[c] <= '0;
+      end else if (wb_r.valid && (wb_r.ctx == CTX_W'(c)) && wb_r.res_valid
+                   && (wb_r.res.kind == RES_GROUP)) begin
         count_lo[c] <= '0;
         count_hi[c] <= '0;
       end else begin
@@ -452,6 +671,7 @@ module tg_ctx
   // Credits and result queue
   // ==========================================================================
   logic    res_push;
+  logic    res_push_wb;
   result_t res_in;
   logic    res_pop;
   // Reservations bound the queue, so its ready and count are not needed.
@@ -462,11 +682,40 @@ module tg_ctx
   logic    res_drop;
   logic    credit_take;
 
+  logic    split_share;
+  logic    split_bad;
+  logic    group_empty;
+  logic    split_take;
+
   assign credit_take = loc_go && ((op[loc_pick[CTX_W-1:0]] == OP_EMIT)
-                                 || (op[loc_pick[CTX_W-1:0]] == OP_FINISH));
-  assign res_push = wb_r.valid && wb_r.res_valid && !wb_kill;
-  assign res_drop = wb_r.valid && wb_r.res_valid && wb_kill;
+                                 || (op[loc_pick[CTX_W-1:0]] == OP_FINISH)
+                                 || (op[loc_pick[CTX_W-1:0]] == OP_GROUP));
+  assign split_take = inj_go && (inj_op == OP_SPLIT);
+
+  // A split below the root shares the donor's root key. Without a group slot
+  // to put it in, the split is refused.
+  assign split_share = (wb_r.res.kind == RES_SPLIT) && (wb_r.hand.depth != '0)
+                    && (qry[query[wb_r.ctx]].form == FORM_GROUPED);
+  assign split_bad = split_share && !grp_valid[wb_r.ctx] && !split_req.group_valid;
+  assign group_empty = (wb_r.res.kind == RES_GROUP) && !grp_valid[wb_r.ctx]
+                    && (count_lo[wb_r.ctx] == '0) && (count_hi[wb_r.ctx] == '0);
+  assign res_push_wb = wb_r.valid && wb_r.res_valid && !wb_kill && !split_bad && !group_empty;
+
+  // The engine's block takes its credit and queue entry as it is pushed. Local
+  // EMIT, FINISH and GROUP picks wait while it holds a credit, so the two never
+  // take the last credit of a query in one cycle.
+  assign merge_claim    = merge_res_valid && credit_ok[merge_query];
+  assign merge_res_take = merge_claim && res_space && !res_push_wb && !split_take;
+  assign res_push       = res_push_wb || merge_res_take;
+  // A refused split gives back the queue entry that it held.
+  assign res_drop = wb_r.valid && ((wb_r.res_valid && (wb_kill || split_bad || group_empty))
+                                   || (wb_r.split_done && !wb_r.res_valid));
   assign res_pop = result.valid && result.ready;
+
+  assign split_push        = res_push_wb && (wb_r.res.kind == RES_SPLIT);
+  assign split_group_valid = split_share;
+  assign split_group       = grp_valid[wb_r.ctx] ? grp[wb_r.ctx] : split_req.group;
+  assign split_group_used  = split_share && !grp_valid[wb_r.ctx];
 
   always_comb begin
     res_in       = wb_r.res;
@@ -475,6 +724,23 @@ module tg_ctx
     res_in.chunk = chunk[wb_r.ctx];
     if ((wb_r.res.kind == RES_FINISH) && (qry[query[wb_r.ctx]].form == FORM_COUNT)) begin
       res_in.count = {count_hi[wb_r.ctx], count_lo[wb_r.ctx]};
+    end
+    if (wb_r.res.kind == RES_GROUP) begin
+      res_in.count       = {count_hi[wb_r.ctx], count_lo[wb_r.ctx]};
+      res_in.group_valid = grp_valid[wb_r.ctx];
+      res_in.group_first = grp_first[wb_r.ctx];
+      res_in.group       = grp[wb_r.ctx];
+    end
+    if (wb_r.res.kind == RES_SPLIT) begin
+      res_in.new_chunk   = split_req.chunk;
+      res_in.group_valid = split_group_valid;
+      res_in.group       = split_group;
+    end
+    if (!res_push_wb) begin
+      res_in       = merge_res;
+      res_in.query = query[merge_owner];
+      res_in.epoch = epoch[merge_owner];
+      res_in.chunk = chunk[merge_owner];
     end
   end
 
@@ -495,14 +761,41 @@ module tg_ctx
       reserved <= '0;
       for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
     end else begin
-      reserved <= reserved + RESV_W'(charge_pending) - RESV_W'(res_pop) - RESV_W'(res_drop);
+      reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_take)
+                + RESV_W'(merge_res_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!ctl.active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
         end else begin
           credit[q] <= credit[q]
                      - CREDIT_W'(charge_pending && (charge_query == QID_W'(q)))
-                     + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)));
+                     - CREDIT_W'(merge_res_take && (merge_query == QID_W'(q)))
+                     + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)))
+                     + CREDIT_W'(wb_r.valid && wb_r.res_valid && group_empty
+                                 && (query[wb_r.ctx] == QID_W'(q)));
+        end
+      end
+    end
+  end
+
+  // Shared root key of each context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grp_valid <= '0;
+    end else begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+          grp_valid[c] <= 1'b0;
+        end else if (beat_keep && (fill_ctx == CTX_W'(c)) && (beat_in.kind == BEAT_HEAD)) begin
+          grp_valid[c] <= beat_head.group_valid;
+          grp_first[c] <= 1'b0;
+          grp[c]       <= beat_head.group;
+        end else if (split_push && (wb_r.ctx == CTX_W'(c)) && split_group_used) begin
+          grp_valid[c] <= 1'b1;
+          grp_first[c] <= 1'b1;
+          grp[c]       <= split_req.group;
+        end else if (res_push_wb && (wb_r.ctx == CTX_W'(c)) && (wb_r.res.kind == RES_GROUP)) begin
+          grp_valid[c] <= 1'b0;
         end
       end
     end
@@ -547,14 +840,21 @@ module tg_ctx
     if (!rst_n) begin
       err.valid <= 1'b0;
     end else begin
-      err.valid <= wb_r.valid && wb_r.err_valid && !wb_kill;
+      err.valid <= (wb_r.valid && wb_r.err_valid && !wb_kill)
+                || (merge_ret_take && (merge_ret.kind == MRET_ERROR) && !killed[merge_ret.ctx]);
     end
   end
 
   always_ff @(posedge clk) begin
-    err.ev.query <= query[wb_r.ctx];
-    err.ev.code  <= wb_r.err_code;
-    err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+    if (wb_r.valid && wb_r.err_valid) begin
+      err.ev.query <= query[wb_r.ctx];
+      err.ev.code  <= wb_r.err_code;
+      err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+    end else begin
+      err.ev.query <= query[merge_ret.ctx];
+      err.ev.code  <= merge_ret.code;
+      err.ev.addr  <= merge_ret.addr;
+    end
   end
 
   logic [CTX_CNT_W-1:0] idle_count;
@@ -580,7 +880,8 @@ module tg_ctx
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           holds |= (state[c] == CTX_RUN) && (query[c] == QID_W'(q));
         end
-        quiet[q] <= !holds && (queued[q] == '0) && !(item_keep && (work.item.query == QID_W'(q)));
+        quiet[q] <= !holds && (queued[q] == '0) && !(item_keep && (work.item.query == QID_W'(q)))
+                 && !split_busy[q] && !(fill_busy && (fill_query == QID_W'(q)));
       end
     end
   end

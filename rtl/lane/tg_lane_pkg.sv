@@ -118,19 +118,82 @@ package tg_lane_pkg;
   // ==========================================================================
   // Context operations
   // ==========================================================================
-  typedef enum logic [3:0] {
-    OP_START  = 4'd0,
-    OP_ROOT   = 4'd1,
-    OP_ENTER  = 4'd2,
-    OP_LOAD   = 4'd3,
-    OP_SEEK   = 4'd4,
-    OP_ISECT  = 4'd5,
-    OP_LABEL  = 4'd6,
-    OP_BIND   = 4'd7,
-    OP_OPEN   = 4'd8,
-    OP_EMIT   = 4'd9,
-    OP_FINISH = 4'd10
+  typedef enum logic [4:0] {
+    OP_START  = 5'd0,
+    OP_ROOT   = 5'd1,
+    OP_ENTER  = 5'd2,
+    OP_LOAD   = 5'd3,
+    OP_SEEK   = 5'd4,
+    OP_ISECT  = 5'd5,
+    OP_LABEL  = 5'd6,
+    OP_BIND   = 5'd7,
+    OP_OPEN   = 5'd8,
+    OP_EMIT   = 5'd9,
+    OP_FINISH = 5'd10,
+    OP_SPLIT  = 5'd11,
+    OP_SEND   = 5'd12,
+    OP_FILL   = 5'd13,
+    OP_PRIOR  = 5'd14,
+    OP_GROUP  = 5'd15,
+    OP_MERGE  = 5'd16,
+    OP_MRET   = 5'd17
   } op_e;
+
+  // ==========================================================================
+  // Split hand-over
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    HAND_HALF = 2'd0,
+    HAND_REST = 2'd1,
+    HAND_SURV = 2'd2
+  } hand_form_e;
+
+  typedef enum logic [1:0] {
+    BEAT_KEY  = 2'd0,
+    BEAT_ITER = 2'd1,
+    BEAT_CAND = 2'd2,
+    BEAT_HEAD = 2'd3
+  } beat_kind_e;
+
+  localparam int CAND_BEAT = 7;
+  localparam int CAND_BEATS = (BLOCK_IDS + CAND_BEAT - 1) / CAND_BEAT;
+  localparam int BEAT_BODY_W = SPLIT_BEAT_W - 2 - LEVEL_W - ATOM_W;
+
+  // Decision of a split operation, held by the donor until the hand-over ends
+  typedef struct packed {
+    logic [LEVEL_W-1:0] depth;
+    hand_form_e         form;
+    logic               advance;
+    logic [POS_W-1:0]   start;
+    logic [POS_W-1:0]   stop;
+    logic [BLOCK_IDS-1:0] mask;
+  } hand_t;
+
+  typedef struct packed {
+    beat_kind_e                kind;
+    logic [LEVEL_W-1:0]        depth;
+    logic [ATOM_W-1:0]         atom;
+    logic [BEAT_BODY_W-1:0]    body;
+  } hand_beat_t;
+
+  typedef struct packed {
+    logic [BEAT_BODY_W-SLOT_W-1-CAND_BEAT*KEY_W-1:0] pad;
+    logic [SLOT_W:0]                                 base;
+    logic [CAND_BEAT-1:0][KEY_W-1:0]                 keys;
+  } hand_cand_t;
+
+  typedef struct packed {
+    logic [BEAT_BODY_W-103-POS_W-BLOCK_IDS-GROUP_W-1:0] pad;
+    hand_form_e            form;
+    logic [ATOM_W-1:0]     driver;
+    logic [BOUND_W-1:0]    lb;
+    logic [BOUND_W-1:0]    ub;
+    logic [KEY_W-1:0]      key;
+    logic [POS_W-1:0]      prior;
+    logic [BLOCK_IDS-1:0]  mask;
+    logic                  group_valid;
+    logic [GROUP_W-1:0]    group;
+  } hand_head_t;
 
   // ==========================================================================
   // Frame, one per depth per context
@@ -158,12 +221,51 @@ package tg_lane_pkg;
     iter_t [ATOMS-1:0]               iter;
   } frame_t;
 
+  // hold names the pair buffer word with the lowest block known to reach the
+  // target, kept for the binary phase.
   typedef struct packed {
     seek_state_t        state;
     logic [BOUND_W-1:0] target;
     logic [ATOM_W-1:0]  atom;
     logic               driver;
+    logic               hold;
   } scratch_t;
+
+  // ==========================================================================
+  // Merge stream engine
+  // ==========================================================================
+  // The engine takes whole lines, so it is built only where a block is a line.
+  localparam bit MERGE_BUILT = (BLOCK_IDS == LINE_IDS);
+  localparam int MERGE_MIN_IDS = 8 * LINE_IDS;
+  localparam int MERGE_OUT = 4;
+
+  // List 0 is the driver atom's list, list 1 the other atom's.
+  typedef struct packed {
+    logic [CTX_W-1:0]                  ctx;
+    logic [QID_W-1:0]                  query;
+    logic [LEVEL_W-1:0]                depth;
+    logic                              tuples;
+    logic [1:0][LINE_ADDR_W-1:0]       base;
+    logic [1:0][POS_W-1:0]             pos;
+    logic [1:0][POS_W-1:0]             end_pos;
+    logic [BOUND_W-1:0]                lb;
+    logic [BOUND_W-1:0]                ub;
+    logic [LEVELS-1:0]                 ne_mask;
+    logic [LEVELS-2:0][KEY_W-1:0]      prefix;
+  } merge_start_t;
+
+  typedef enum logic [1:0] {
+    MRET_RESUME = 2'd0,
+    MRET_ERROR  = 2'd1,
+    MRET_KILLED = 2'd2
+  } mret_kind_e;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    mret_kind_e        kind;
+    status_e           code;
+    logic [ADDR_W-1:0] addr;
+  } merge_ret_t;
 
   // ==========================================================================
   // Records between context control and the step datapath
@@ -177,10 +279,14 @@ package tg_lane_pkg;
     logic [OPEN_W-1:0]  sub;
     logic [QID_W-1:0]   query;
     logic               pair;
+    logic               word;
+    logic               stored;
     logic               memerr;
     logic               memerr_half;
     logic [BOUND_W-1:0] lo;
     logic [BOUND_W-1:0] hi;
+    op_e                pend;
+    beat_kind_e         beat;
     logic [LINE_W-1:0]  data;
   } step_t;
 
@@ -196,6 +302,8 @@ package tg_lane_pkg;
     logic [LINE_ADDR_W-1:0] off_a;
     logic [LINE_ADDR_W-1:0] off_b;
     logic                   pair;
+    logic                   word;
+    logic                   stored;
     logic                   res_valid;
     result_t                res;
     logic                   err_valid;
@@ -203,6 +311,12 @@ package tg_lane_pkg;
     logic                   err_half;
     logic                   count_valid;
     logic [CNT_IDS_W-1:0]   count_inc;
+    logic                   keep;
+    logic                   split_done;
+    logic                   split_ok;
+    hand_t                  hand;
+    logic                   beat_valid;
+    logic [SPLIT_BEAT_W-1:0] beat;
   } wb_t;
 
 endpackage
