@@ -152,7 +152,7 @@ module tg_out_intake
 
   always_comb begin
     logic [SOURCE_W-1:0] source;
-    source     = SOURCE_W'({1'b0, write_lane} << QID_W) | SOURCE_W'(write_entry.query);
+    source     = SOURCE_W'({write_lane, write_entry.query});
     write_addr = WORD_ADDR_W'({source, write_place[source]});
   end
 
