@@ -116,9 +116,10 @@ module tg_out_group
   logic [QUERIES-1:0][GROUP_SLOTS-1:0]                         slot_last;
   logic [QUERIES-1:0][GROUP_SLOTS-1:0][LIMBS-1:0][LIMB_W-1:0]  sum;
   logic [QUERIES-1:0][GROUP_SLOTS-1:0][LIMBS-1:0]              carry;
-  logic [LIMBS-1:0][QUERIES-1:0][GROUP_SLOTS-1:0]              limb_take;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0]                         take_now;
+  logic [LIMBS-1:1][QUERIES-1:0][GROUP_SLOTS-1:0]              limb_take;
   logic [LIMBS-1:0][QUERIES-1:0][GROUP_SLOTS-1:0]              last_take;
-  logic [LIMBS-1:0][COUNT_W-1:0]                               limb_count;
+  logic [LIMBS-1:1][COUNT_W-1:0]                               limb_count;
   logic                                                        shared;
   logic                                                        own;
   logic                                                        last;
@@ -138,16 +139,16 @@ module tg_out_group
 
   // Limb k of a report is added k cycles after the report
   always_comb begin
-    limb_count[0] = in.count;
     for (int q = 0; q < QUERIES; q++) begin
       for (int g = 0; g < GROUP_SLOTS; g++) begin
-        limb_take[0][q][g] = shared && (in_query == QID_W'(q)) && (in.group == GROUP_W'(g));
+        take_now[q][g] = shared && (in_query == QID_W'(q)) && (in.group == GROUP_W'(g));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 1; k < LIMBS; k++) begin
+    limb_count[1] <= in.count;
+    for (int k = 2; k < LIMBS; k++) begin
       limb_count[k] <= limb_count[k-1];
     end
   end
@@ -163,16 +164,17 @@ module tg_out_group
         limb_take[k] <= '0;
       end
     end else begin
-      for (int k = 1; k < LIMBS; k++) begin
+      limb_take[1] <= take_now;
+      for (int k = 2; k < LIMBS; k++) begin
         limb_take[k] <= limb_take[k-1];
       end
-      last_take <= {last_take[LIMBS-2:0], limb_take[0] & slot_last};
+      last_take <= {last_take[LIMBS-2:0], take_now & slot_last};
       for (int q = 0; q < QUERIES; q++) begin
         for (int g = 0; g < GROUP_SLOTS; g++) begin
-          if (start[q] || (limb_take[0][q][g] && slot_last[q][g])) begin
+          if (start[q] || (take_now[q][g] && slot_last[q][g])) begin
             group_busy[q][g] <= 1'b0;
             sharers[q][g]    <= '0;
-          end else if (limb_take[0][q][g]) begin
+          end else if (take_now[q][g]) begin
             group_busy[q][g] <= 1'b1;
             sharers[q][g]    <= joined[q][g] - SHARER_W'(1);
           end else if (hits[q][g] != '0) begin
@@ -181,7 +183,11 @@ module tg_out_group
           end
           for (int k = 0; k < LIMBS; k++) begin
             logic [LIMB_W-1:0] addend;
-            addend = limb_take[k][q][g] ? limb_count[k][k*LIMB_W+:LIMB_W] : '0;
+            if (k == 0) begin
+              addend = take_now[q][g] ? in.count[LIMB_W-1:0] : '0;
+            end else begin
+              addend = limb_take[(k>0)?k:1][q][g] ? limb_count[(k>0)?k:1][k*LIMB_W+:LIMB_W] : '0;
+            end
             if (start[q] || last_take[LIMBS-1][q][g]) begin
               sum[q][g][k]   <= '0;
               carry[q][g][k] <= 1'b0;
