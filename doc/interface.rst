@@ -403,7 +403,7 @@ checks fail, the lowest code is reported.
 Code  Name         Check that failed
 ===== ============ ============================================================
 1     OPCODE       opcode is 0x01
-2     FORM         form is 0 or 1, and the ordered flag is clear
+2     FORM         form is 0, 1 or 2, and the ordered flag is clear
 3     NVARS        nvars is 1 to 6
 4     NREL         nrel is 1 to 8
 5     PLAN         plan_lines is 4 + ceil(nvars/2)
@@ -419,10 +419,9 @@ Code  Name         Check that failed
 15    OPENS        no variable is the source of more than four atoms
 ===== ============ ============================================================
 
-Grouped counts and ordered mode are specified in this datasheet but not built
-in this release. A descriptor that asks for one of them (grouped form or the
-ordered flag) is answered with fault FORM, so that it never returns a wrong
-result.
+Ordered mode is specified in this datasheet but not built in this release. A
+descriptor with the ordered flag set is answered with fault FORM, so that it
+never returns a wrong result.
 
 7 Concurrent requests
 =====================

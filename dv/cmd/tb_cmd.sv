@@ -148,7 +148,7 @@ module tb_cmd;
     hi = get_bytes(d.desc, 24, 8);
     c = '0;
     c[1] = field(d, 0) != 1;
-    c[2] = form > 1 || field(d, 2) % 2 == 1;
+    c[2] = form > 2 || field(d, 2) % 2 == 1;
     c[3] = nvars < 1 || nvars > 6;
     c[4] = nrel < 1 || nrel > 8;
     c[5] = field(d, 5) != 4 + (nvars + 1) / 2;

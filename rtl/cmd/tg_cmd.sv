@@ -164,10 +164,9 @@ module tg_cmd
   always_comb begin
     check_flags = '0;
     check_flags[FAULT_OPCODE] = d_opcode != OP_JOIN;
-    // Grouped counts and ordered mode are refused until the lanes report
-    // group counts and the output unit keeps chunk order, so such a query
-    // ends with a fault, not a wrong result.
-    check_flags[FAULT_FORM] = d_form > 8'(FORM_COUNT) || d_flags[0];
+    // Ordered mode is refused until the output unit keeps chunk order, so
+    // such a query ends with a fault, not a wrong result.
+    check_flags[FAULT_FORM] = d_form > 8'(FORM_GROUPED) || d_flags[0];
     check_flags[FAULT_NVARS] = d_nvars == 8'd0 || d_nvars > 8'(LEVELS);
     check_flags[FAULT_NREL] = d_nrel == 8'd0 || d_nrel > 8'(RELATIONS);
     check_flags[FAULT_PLAN] = d_plan_lines != 8'd4 + ((d_nvars + 8'd1) >> 1);
