@@ -83,7 +83,10 @@ module tg_step_hand
         sd = '0;
         for (int k = LEVELS - 1; k >= 0; k--) if (scan_work[k]) sd = LEVEL_W'(k);
         // A gallop of the driver in progress holds probes of the old range.
-        blocked = scan_drive[sd] && (sd == d) && (p5.pend == OP_SEEK) && p5_sc.driver;
+        // Until MRET writes back, the frame holds the positions from before
+        // the merge, and the merge may already have passed the cut.
+        blocked = (sd == d) && ((scan_drive[sd] && (p5.pend == OP_SEEK) && p5_sc.driver)
+                             || (p5.pend == OP_MRET));
         w.keep = 1'b1;
         w.split_done = 1'b1;
         w.split_ok = (scan_work != '0) && !blocked;
