@@ -51,6 +51,7 @@ module tg_lane_chk
     input logic               wb_free,
     input logic [  QID_W-1:0] p5_query,
     input logic [LEVEL_W-1:0] p5_depth,
+    input op_e                p5_pend,
     input logic [  KEY_W-1:0] p5_key,
     input logic [LEVEL_W-1:0] p5_target_depth,
     input logic [ ATOM_W-1:0] p5_target_atom,
@@ -60,6 +61,8 @@ module tg_lane_chk
 
     // splits
     input logic [CTX_PER_LANE-1:0] held,
+    input logic                    split_ok,
+    input logic [     LEVEL_W-1:0] split_depth,
     input logic [             2:0] split_state,
     input logic                    split_req_take,
     input logic                    split_rep,
@@ -305,6 +308,15 @@ module tg_lane_chk
   a_split_idle_answered :
   assert property (@(posedge clk) disable iff (!rst_n) (split_state == SP_IDLE) |-> !asked || split_rep)
   else $error("split request dropped without a reply");
+
+  // The merge engine may have passed the cut, which the frame does not show
+  // before MRET writes the returned positions.
+  a_split_merge_returned :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    p5_valid && (p5_op == OP_SPLIT) && split_ok && (p5_pend == OP_MRET) |-> (split_depth != p5_depth)
+  )
+  else $error("split accepted at a depth whose merge positions are not written back");
 
   a_fill_beats :
   assert property (@(posedge clk) disable iff (!rst_n) work_beat_take |-> fill_busy)
