@@ -199,6 +199,20 @@ task automatic test_split_clique_line();
                    tg_ref_count(queries[1].handle)));
 endtask
 
+// Sorted triangle counts over root keys 0 and 1 of rmat_hub. Nearly all the
+// work comes from splits below the root, and the hub lists are long enough
+// for the merge engine, so donors are often found with a merge return still
+// to be written back.
+task automatic test_split_hub();
+  tb_rel_t edges = load_graph(case_name);
+  int      hub;
+  setup_rings();
+
+  hub = split_query(edges, 1, 3, 0, 2);
+  run_one(hub, 40 * budget_base);
+  show_error_address(hub, edges);
+endtask
+
 // Every list holds 32 IDs, two lines, with its duplicate at positions 15 and
 // 16. A donor in the first block hands over the whole second line, so the
 // split boundary falls between the two copies. The query must end with
@@ -383,7 +397,7 @@ endtask
 function automatic bit split_test(string test);
   case (test)
     "split_storm", "split_abort", "split_last_key", "split_clique_line", "split_boundary_dup",
-        "split_register", "target_balance", "target_seek_cost", "target_stream":
+        "split_register", "split_hub", "target_balance", "target_seek_cost", "target_stream":
     return 1;
     default: return 0;
   endcase
@@ -397,6 +411,7 @@ task automatic run_split_test(string test);
     "split_clique_line":  test_split_clique_line();
     "split_boundary_dup": test_split_boundary_dup();
     "split_register":     test_split_register();
+    "split_hub":          test_split_hub();
     "target_balance":     test_target_balance();
     "target_seek_cost":   test_target_seek_cost();
     "target_stream":      test_target_stream();
