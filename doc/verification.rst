@@ -278,6 +278,9 @@ split_boundary_dup Lists of 32 IDs with a duplicate at positions 15 and 16, the 
                    a split of a donor in the first block hands over at, over 64 root keys
                    and over one, each ending with LIST_ORDER while a slowly consumed tuple
                    query keeps streaming
+split_hub          Sorted triangle counts over root keys 0 and 1 of rmat_hub, where nearly all
+                   work is split below the root and donors are met between a merge's return
+                   and its MRET
 split_register     A hub joined to 300 vertices, over root key 0: grouped triangles, ordered
                    and unordered, an ordered listing, and ordered grouped 4-cliques over keys
                    0 and 1, so that donors leave a shared key right after their splits
@@ -296,7 +299,8 @@ lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset, clique4, lab
           grouped, split_storm, split_last_key, split_clique_line, split_register
 default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
           labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4,
-          merge, split_storm, split_last_key, split_boundary_dup, target_stream, and
+          merge, split_storm, split_last_key, split_boundary_dup, split_hub,
+          target_stream, and
           target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm, split_abort, split_clique_line,
@@ -521,10 +525,12 @@ when a count query ran beside it, and on an earlier state of the design the
 An earlier state of the split design also ended queries on the default build
 with a false LIST_ORDER at the first ID of a line inside a sorted list (the
 label, lane_reuse, ring_full and list_order tests, and a closed 4-walk
-listing alone). Those tests pass on the present design, but the fault is
-still seen on rmat_hub. The grouped_hub queries run in count form on the
-default build (sorted triangles over root keys 0 and 1, expected 84,509)
-ended with LIST_ORDER after 36,598 and 67,591 tuples. The err_addr values
-point at neighbor positions 80,304 and 78,288, each the first ID of a line
-inside a strictly increasing list (vertex 1156 at index 68, after 529, and
-vertex 1104 at index 174, after 3329).
+listing alone). Those tests pass on the present design. The same fault was
+seen on the hub keys of rmat_hub. A split was accepted at the leaf depth of a
+context whose merge had returned but whose MRET had not yet written the
+returned positions. The cut was placed from the positions of before the
+merge, so the recipient was handed IDs that the merge had already passed, and
+MRET then left the donor's position beyond its new end. Such a split is now
+refused, and a_split_merge_returned checks it. top_default_split_hub counts
+the sorted triangles over root keys 0 and 1 of rmat_hub (84,509 in the
+reference model) and ended with LIST_ORDER after 8,871 before the change.

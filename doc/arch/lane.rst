@@ -588,7 +588,10 @@ SURV   no driver positions left, survivors left                      the survivo
 
 The split is refused when no depth has work, and when the split depth is the
 current one while its driver gallops (SEEK of the driver), because the gallop
-holds probes of the old range. A split below the root in grouped form shares
+holds probes of the old range. It is also refused when the split depth is the
+current one and MRET is pending. The merge engine has then returned, but the
+frame still holds the positions from before the merge, and the merge may
+already have passed the point where the range would be cut. A split below the root in grouped form shares
 the donor's root key, with the donor's group slot if it has one, else the
 reserved one (``group_used``). With neither, the split is refused.
 
@@ -667,10 +670,11 @@ a_split_register       RES_SPLIT is pushed only at the split decision
 a_split_send_after_ack No send operation before ``reg_ack``
 a_split_beat_after_ack No hand-over beat is offered outside the hand-over
 a_split_beat_hold     A hand-over beat is held until it is taken
+a_split_merge_returned No split is accepted at the current depth while MRET is pending
 a_fill_beats          A work beat is taken only after a split item
 a_seek_cost           With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
 a_found_kept          The operation after a FOUND reads its line from the pair buffer
-===================== ========================================================
+====================== ========================================================
 
 a_seek_cost counts the lines of every SEEK step of a search, a pair as two,
 from the step after the compare that started it to the FOUND. g runs from the
