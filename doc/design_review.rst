@@ -232,7 +232,9 @@ the case stands in the test plan for that feature.
      - top_default_split_boundary_dup: lists with a duplicate on both sides
        of the line boundary that a split of the first block hands over at,
        ending with LIST_ORDER while a tuple query keeps streaming. The
-       boundary is hit only when a donor splits from its first block.
+       boundary is hit only when a donor splits from its first block. The carry of the last key from one
+       line of an intersected list to the next is covered by top_block4_line_carry,
+       which also kills mutant M32.
    * - D
      - An abort of a query whose output ring is full never completes,
        because its contexts and packer wait for ring space that the host will

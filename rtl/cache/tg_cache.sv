@@ -125,13 +125,13 @@ module tg_cache
   // Two entries per lane, either of which its bank may take, so a request
   // held by a busy bank does not stall the lane's next request to another
   // bank. The ready comes from flops, so it never waits on bank arbitration.
-  logic      [LANES-1:0][           1:0]                  ib_valid;
-  line_req_t [LANES-1:0][           1:0]                  ib_req;
-  logic      [LANES-1:0][           1:0][CACHE_BANKS-1:0] ib_bank;
-  logic      [LANES-1:0][           1:0]                  ib_grant;
-  logic      [LANES-1:0]                                  lane_req_valid;
-  logic      [LANES-1:0]                                  lane_req_ready;
-  line_req_t [LANES-1:0]                                  lane_req;
+  logic      [LANES-1:0][1:0]                  ib_valid;
+  line_req_t [LANES-1:0][1:0]                  ib_req;
+  logic      [LANES-1:0][1:0][CACHE_BANKS-1:0] ib_bank;
+  logic      [LANES-1:0][1:0]                  ib_grant;
+  logic      [LANES-1:0]                       lane_req_valid;
+  logic      [LANES-1:0]                       lane_req_ready;
+  line_req_t [LANES-1:0]                       lane_req;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_in
     logic       take;
@@ -160,9 +160,10 @@ module tg_cache
     always_ff @(posedge clk) begin
       for (int e = 0; e < 2; e++) begin
         if (load[e]) begin
-          ib_req[l][e]  <= lane_req[l];
-          ib_bank[l][e] <= CACHE_BANKS'(1) << (lane_req[l].line[BANK_W-1:0]
-              ^ fold(lane_req[l].line[LINE_ADDR_W-1:BANK_W]));
+          ib_req[l][e] <= lane_req[l];
+          ib_bank[l][e] <= CACHE_BANKS'(1) << (lane_req[l].line[BANK_W-1:0] ^ fold(
+              lane_req[l].line[LINE_ADDR_W-1:BANK_W]
+          ));
         end
       end
     end
@@ -192,7 +193,7 @@ module tg_cache
       for (int r = 0; r < REQUESTERS; r++) begin
         if (lane_grant[b][r]) begin
           bank_lookup_lane[b] |= LANE_W'(r / 2);
-          bank_lookup_req[b]  |= ib_req[r/2][r%2];
+          bank_lookup_req[b] |= ib_req[r/2][r%2];
           ib_grant[r/2][r%2] = 1'b1;
         end
       end
@@ -349,38 +350,47 @@ module tg_cache
   // ==========================================================================
   // Channel c serves one group of banks (bank mod READ_PORTS), and the group
   // each channel serves moves on every cycle, so a held channel starves no
-  // bank. The banks of a group take turns.
-  logic  [    PORT_W-1:0]               rotate;
-  logic  [READ_PORTS-1:0][MEMBER_W-1:0] group_ptr;
-  logic  [READ_PORTS-1:0]               channel_load;
-  logic  [READ_PORTS-1:0][  BANK_W-1:0] channel_bank;
+  // bank. The banks of a group take turns. Each group picks its next bank
+  // from flops alone, and the channel that serves it in this cycle only
+  // gates the pick, so the choice never waits on the rotation.
+  logic  [     PORT_W-1:0]               rotate;
+  logic  [ READ_PORTS-1:0][MEMBER_W-1:0] group_ptr;
+  logic  [ READ_PORTS-1:0]               group_load;
+  logic  [ READ_PORTS-1:0][MEMBER_W-1:0] group_member;
+  logic  [ READ_PORTS-1:0]               channel_load;
+  logic  [ READ_PORTS-1:0][  BANK_W-1:0] channel_bank;
   logic  [CACHE_BANKS-1:0][  BANK_W-1:0] bank_mem_low;
-  logic  [READ_PORTS-1:0][MEMBER_W-1:0] channel_member;
-  logic  [READ_PORTS-1:0]               cr_valid;
-  miss_t [READ_PORTS-1:0]               cr_miss;
+  logic  [ READ_PORTS-1:0]               cr_valid;
+  miss_t [ READ_PORTS-1:0]               cr_miss;
 
   always_comb begin
     bank_mem_ready = '0;
-    channel_load   = '0;
-    channel_bank   = '0;
-    channel_member = '0;
-    for (int c = 0; c < READ_PORTS; c++) begin
-      logic [PORT_W-1:0] group;
+    for (int g = 0; g < READ_PORTS; g++) begin
+      logic [PORT_W-1:0] c;
       logic              free;
-      group = PORT_W'(c) + rotate;
-      free  = running && (!cr_valid[c] || fill.miss_ready[c]);
+      logic              found;
+      c               = PORT_W'(g) - rotate;
+      free            = running && (!cr_valid[c] || fill.miss_ready[c]);
+      found           = 1'b0;
+      group_member[g] = '0;
       for (int k = GROUP_BANKS - 1; k >= 0; k--) begin
         logic [MEMBER_W-1:0] member;
-        member = group_ptr[group] + MEMBER_W'(k);
-        if (bank_mem_valid[{member, group}]) begin
-          channel_load[c]   = free;
-          channel_bank[c]   = {member, group};
-          channel_member[c] = member;
+        member = group_ptr[g] + MEMBER_W'(k);
+        if (bank_mem_valid[{member, PORT_W'(g)}]) begin
+          found           = 1'b1;
+          group_member[g] = member;
         end
       end
-      if (channel_load[c]) begin
-        bank_mem_ready[channel_bank[c]] = 1'b1;
+      group_load[g] = found && free;
+      if (group_load[g]) begin
+        bank_mem_ready[{group_member[g], PORT_W'(g)}] = 1'b1;
       end
+    end
+    for (int c = 0; c < READ_PORTS; c++) begin
+      logic [PORT_W-1:0] g;
+      g               = PORT_W'(c) + rotate;
+      channel_load[c] = group_load[g];
+      channel_bank[c] = {group_member[g], g};
     end
   end
 
@@ -391,9 +401,13 @@ module tg_cache
       cr_valid  <= '0;
     end else begin
       rotate <= rotate + 1'b1;
+      for (int g = 0; g < READ_PORTS; g++) begin
+        if (group_load[g]) begin
+          group_ptr[g] <= group_member[g] + 1'b1;
+        end
+      end
       for (int c = 0; c < READ_PORTS; c++) begin
         if (channel_load[c]) begin
-          group_ptr[PORT_W'(c)+rotate] <= channel_member[c] + 1'b1;
           cr_valid[c] <= 1'b1;
         end else if (fill.miss_ready[c]) begin
           cr_valid[c] <= 1'b0;
@@ -439,8 +453,8 @@ module tg_cache
       for (int b = 0; b < CACHE_BANKS; b++) begin
         request[b] = bank_rsp_valid[b] && bank_rsp_lane[b] == LANE_W'(l);
       end
-      out_grant[l]   = CACHE_BANKS'(pick_first(PICK_W'(request), PICK_W'(bank_mask[l])));
-      out_take[l]    = |request;
+      out_grant[l] = CACHE_BANKS'(pick_first(PICK_W'(request), PICK_W'(bank_mask[l])));
+      out_take[l]  = |request;
       bank_rsp_ready |= out_grant[l];
     end
   end
