@@ -661,6 +661,11 @@ the later design of the main line. Every other test passed or failed only as
 a listed known failure. ``make checker-bugs`` caught all 16 bugs on this
 design.
 
+With splits refused while a merge return is pending, top_default_merge,
+top_default_list_order and top_default_lane_reuse passed (one run each) and
+are no longer listed as known failures. top_default_limit still fails with a
+query that never completes, and stays listed.
+
 10 Mutants
 ==========
 
