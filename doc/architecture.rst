@@ -594,6 +594,9 @@ ordered mode depends on it. It hands over, in this order of preference:
 
 A block that is still being resolved is not handed over. A donor with nothing
 else at that depth, or whose current key is the last at every depth, refuses.
+A donor also refuses a split at a leaf depth whose merge has returned but
+whose positions are not yet written back, because its frame does not show
+how far the merge went.
 At the root, positions are keys. The split is atomic with respect to the
 donor's own operations, and every driver position and survivor belongs to
 exactly one context, so every tuple is found once. The split item carries

@@ -342,9 +342,9 @@ split_boundary_dup Lists of 32 IDs with a duplicate at positions 15 and 16, the 
                    a split of a donor in the first block hands over at, over 64 root keys
                    and over one, each ending with LIST_ORDER while a slowly consumed tuple
                    query keeps streaming
-split_hub          Sorted triangle counts over root keys 0 and 1 of rmat_hub, where nearly all
-                   work is split below the root and donors are met between a merge's return
-                   and its MRET
+split_hub          Two sorted triangle counts over root keys 0 and 1 of rmat_hub at once, where
+                   nearly all work is split below the root and donors are met between a
+                   merge's return and its MRET
 split_register     A hub joined to 300 vertices, over root key 0: grouped triangles, ordered
                    and unordered, an ordered listing, and ordered grouped 4-cliques over keys
                    0 and 1, so that donors leave a shared key right after their splits
@@ -621,9 +621,11 @@ context whose merge had returned but whose MRET had not yet written the
 returned positions. The cut was placed from the positions of before the
 merge, so the recipient was handed IDs that the merge had already passed, and
 MRET then left the donor's position beyond its new end. Such a split is now
-refused, and a_split_merge_returned checks it. top_default_split_hub counts
-the sorted triangles over root keys 0 and 1 of rmat_hub (84,509 in the
-reference model) and ended with LIST_ORDER after 8,871 before the change.
+refused, and a_split_merge_returned checks it. top_default_split_hub runs
+two counts of the sorted triangles over root keys 0 and 1 of rmat_hub at
+once (84,509 each in the reference model). Before the change they ended with
+LIST_ORDER after 36,598 and 67,591, at neighbor positions 80,304 (vertex 1156
+at index 68) and 78,288 (vertex 1104 at index 174).
 
 work split between lanes, the runs found two faults. The first is a false
 LIST_ORDER. A closed 4-walk listing of rmat_s6 alone (seed 333) ended after

@@ -199,18 +199,19 @@ task automatic test_split_clique_line();
                    tg_ref_count(queries[1].handle)));
 endtask
 
-// Sorted triangle counts over root keys 0 and 1 of rmat_hub. Nearly all the
-// work comes from splits below the root, and the hub lists are long enough
-// for the merge engine, so donors are often found with a merge return still
-// to be written back.
+// Two sorted triangle counts over root keys 0 and 1 of rmat_hub at once.
+// Nearly all the work comes from splits below the root, and the hub lists are
+// long enough for the merge engine, so donors are often found with a merge
+// return still to be written back.
 task automatic test_split_hub();
   tb_rel_t edges = load_graph(case_name);
-  int      hub;
+  int      ids   [$];
   setup_rings();
 
-  hub = split_query(edges, 1, 3, 0, 2);
-  run_one(hub, 40 * budget_base);
-  show_error_address(hub, edges);
+  ids.push_back(split_query(edges, 1, 3, 0, 2));
+  ids.push_back(split_query(edges, 1, 3, 0, 2));
+  run_queries(ids, 40 * budget_base);
+  foreach (ids[i]) show_error_address(ids[i], edges);
 endtask
 
 // Every list holds 32 IDs, two lines, with its duplicate at positions 15 and
