@@ -182,6 +182,8 @@ synth: $(addprefix synth-,$(SYNTH_TOPS))
 CI_MUTANTS := M01 M03 M05 M07 M09 M10 M11 M12 M13 M14 M15 M17 M18 M19 M21 \
               M23 M25 M26 M27 M28 M29 M30 M31 M32 M34 M35
 
+# Each run stops at its 50th error, because a mutant that makes a checker
+# fail in every cycle would otherwise run into the wall-clock limit.
 MUTANT_IDS = $(or $(MUTANTS),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
 
 mutants:
@@ -189,7 +191,7 @@ mutants:
 	@$(call have,dv/mutants/mutants.tsv)
 	@mkdir -p build
 	@printf '%s\n' $(MUTANT_IDS) | \
-	  xargs -P $(NPROC) -n 1 env SIM_TEST='$(SIM_TEST)' dv/mutants/run.sh | \
+	  xargs -P $(NPROC) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' dv/mutants/run.sh | \
 	  tee build/mutants.log | grep '^MUTANT'
 	@! grep -qE 'SURVIVED|no kill|is gone|does not build|not in any' build/mutants.log
 	@# Each row runs in its own process, so the limit of two waivers is

@@ -447,7 +447,7 @@ most 2*max(0, ceil(log2(g/16)))  with B = {0, ..., g+16} for g from 16 to 20,000
                                  at the read ports that carry a line of B, less the same
                                  number for the query with A = {1}
 At least 70% of the four ports'  target_stream on the default build, with the lists and the
-read bandwidth when streaming    window defined below (every second and every fourth ID)
+read bandwidth when streaming    window defined below (every second ID against pairs of IDs)
 ================================ ============================================================
 
 The seek-rate measurement counts every line read, including descriptor, plan
@@ -455,8 +455,9 @@ and offset lines, and cannot tell which read data was used.
 
 The streaming target is measured by a count query on the default build with
 ``+LATENCY=160`` and ``+NO_BACKPRESSURE``. It has four root keys, and root key
-k opens two lists of 16,384 IDs that share about half their keys, so that the
-leaf depth is a two-atom merge on four lanes. The window is defined below.
+k opens two lists of 16,384 IDs over the same key range, every even ID and
+the IDs 4i and 4i+1, so that the leaf depth is a two-atom merge on four lanes
+that must read both lists to their ends. The count is 32,768. The window is defined below.
 
 =============== ===============================================================
 Quantity        Definition
@@ -572,7 +573,7 @@ Line reads per cycle, seek     at least 1.2   1.049 (seek_rate, default build, s
 Lane busy fraction, triangles  at least 0.85  0.999 mean, 0.998 lowest (balance)
 Line reads of a seek across g  at most the    Met, 6 at g = 256 against 10 and 20 at
 IDs, top level                 bound          g = 20,000 against 24 (target_seek_cost, lane1)
-Read bandwidth, streaming      at least 0.70  0.197, ending with a false LIST_ORDER (target_stream,
+Read bandwidth, streaming      at least 0.70  0.837, 8,192 lines in 2,448 cycles (target_stream,
                                               default build, seed 615)
 ============================== ============== =============================================
 

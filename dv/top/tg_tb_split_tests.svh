@@ -361,7 +361,12 @@ task automatic test_target_stream();
   real     used;
   for (int k = 0; k < 4; k++) for (int i = 0; i < 16384; i++) tg_rel_edge(k, 2 * i);
   a = store_relation(4, 1'b1);
-  for (int k = 0; k < 4; k++) for (int i = 0; i < 16384; i++) tg_rel_edge(k, 4 * i);
+  // Both lists of a key span the same IDs, so that a merge reads both to the end
+  for (int k = 0; k < 4; k++)
+    for (int i = 0; i < 8192; i++) begin
+      tg_rel_edge(k, 4 * i);
+      tg_rel_edge(k, 4 * i + 1);
+    end
   b = store_relation(4, 1'b1);
   setup_rings();
 

@@ -914,6 +914,8 @@ task automatic test_grouped();
   tb_rel_t edges = load_graph(case_name);
   int      ids   [$];
   int      q;
+  // +UNORDERED runs the ordered cases unordered
+  bit      ordered = !$test$plusargs("UNORDERED");
   setup_rings();
 
   plan_triangle(edges, 1'b1);
@@ -924,13 +926,13 @@ task automatic test_grouped();
   plan_clique4(edges);
   void'(query_new(2, 4, 1, .ring_log2(2)));
   plan_cycle4(edges);
-  void'(query_new(2, 4, 1, .ordered(1), .ring_log2(4)));
+  void'(query_new(2, 4, 1, .ordered(ordered), .ring_log2(4)));
 
   // a given root range, and a range whose keys all count zero
   plan_triangle(edges, 1'b1);
   void'(query_new(2, 3, 1, .root_lo(3), .root_hi(edges.n / 2)));
   plan_triangle(edges, 1'b1);
-  void'(query_new(2, 3, 1, .ordered(1), .root_lo(edges.n - 2), .root_hi(edges.n)));
+  void'(query_new(2, 3, 1, .ordered(ordered), .root_lo(edges.n - 2), .root_hi(edges.n)));
 
   // LIMIT applies to tuple form only
   plan_triangle(edges, 1'b1);
@@ -954,12 +956,14 @@ endtask
 task automatic test_grouped_hub();
   tb_rel_t edges = load_graph(case_name);
   int      ids   [$];
+  // +UNORDERED runs the ordered case unordered
+  bit      ordered = !$test$plusargs("UNORDERED");
   setup_rings();
 
   plan_triangle(edges, 1'b1);
   void'(query_new(2, 3, 1, .ring_log2(2), .root_lo(0), .root_hi(2)));
   plan_triangle(edges, 1'b1);
-  void'(query_new(2, 3, 1, .ordered(1), .ring_log2(2), .root_lo(0), .root_hi(2)));
+  void'(query_new(2, 3, 1, .ordered(ordered), .ring_log2(2), .root_lo(0), .root_hi(2)));
   void'(ids_of(0, query_count - 1, ids));
   run_queries(ids, 40 * budget_base);
 endtask
@@ -1152,6 +1156,7 @@ task automatic test_balance();
     if (fraction < lowest) lowest = fraction;
     $display("measure: lane %0d busy %0d of %0d cycles, %.3f", l, after_busy - busy_start[l],
              run_cycles, fraction);
+    if (fraction < 0.85) fail($sformatf("lane %0d busy %.3f of the run, below 0.85", l, fraction));
   end
   $display("measure: lane busy fraction mean %.3f, lowest %.3f, target at least 0.85 on every lane",
            total / LANES, lowest);

@@ -59,9 +59,9 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/cache/tg_cache_bank.sv" -match "*in_r
 // ----------------------------------------------------------------------------
 // Interface members whose consumers are not connected yet
 // ----------------------------------------------------------------------------
-// The split hand-over, chunk append, registration acknowledge, head chunk and
-// window credit members are driven idle until splitting and ordered mode use
-// them.
+// The chunk append, head chunk and window credit members serve ordered mode,
+// which is not built. The dispatcher drives the appends and the output unit
+// drives the others idle.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_finish_if.sv" -match "*append*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*credit_window*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*head_*"
