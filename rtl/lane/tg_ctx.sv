@@ -146,14 +146,6 @@ module tg_ctx
   // flop. Every reaction to it comes one cycle late, as if it rose a cycle later.
   logic [CTX_PER_LANE-1:0] killed;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      killed <= '0;
-    end else begin
-      for (int c = 0; c < CTX_PER_LANE; c++) killed[c] <= ctl.kill[query[c]];
-    end
-  end
-
   // A picked half is cleared from need one cycle after the pick, so the
   // context is held out of the memory pick and counts as busy until then.
   logic             i1_take;
@@ -265,6 +257,19 @@ module tg_ctx
   assign inj_go = inj_valid && slot_free && !start_keep && !beat_keep
                && ((inj_op != OP_SPLIT) || donor_ready);
   assign loc_go = loc_pick[CTX_W] && slot_free && !start_keep && !beat_keep && !inj_go;
+
+  // A context taking an item starts unkilled, because query still names the
+  // previous owner in that cycle and a kill of that query would stop the new
+  // work (a split recipient is quiescent from its first cycle).
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      killed <= '0;
+    end else begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        killed[c] <= ctl.kill[query[c]] && !(item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c)));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
