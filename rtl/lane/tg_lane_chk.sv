@@ -29,6 +29,11 @@ module tg_lane_chk
     input logic [       QID_W-1:0]               charge_query,
     input logic [       QID_W-1:0]               take_query,
 
+    // kills
+    input logic [     QUERIES-1:0]            kill,
+    input logic [CTX_PER_LANE-1:0]            killed,
+    input logic [CTX_PER_LANE-1:0][QID_W-1:0] ctx_query,
+
     // step datapath at P2
     input logic        p2_valid,
     input op_e         p2_op,
@@ -246,6 +251,25 @@ module tg_lane_chk
       |-> (wr_key > prior[wr_ctx][p5_depth])
   )
   else $error("bound key did not rise within one entry of a depth");
+
+  // ==========================================================================
+  // Kill per context
+  // ==========================================================================
+  logic [QUERIES-1:0] kill_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_d <= '0;
+    end else begin
+      kill_d <= kill;
+    end
+  end
+
+  for (genvar c = 0; c < CTX_PER_LANE; c++) begin : g_killed
+    a_killed_own_query :
+    assert property (@(posedge clk) disable iff (!rst_n) killed[c] |-> kill_d[ctx_query[c]])
+    else $error("context %0d killed by a kill of a query it does not hold", c);
+  end
 
   // ==========================================================================
   // Splits
