@@ -594,6 +594,9 @@ ordered mode depends on it. It hands over, in this order of preference:
 
 A block that is still being resolved is not handed over. A donor with nothing
 else at that depth, or whose current key is the last at every depth, refuses.
+A donor also refuses a split at a leaf depth whose merge has returned but
+whose positions are not yet written back, because its frame does not show
+how far the merge went.
 At the root, positions are keys. The split is atomic with respect to the
 donor's own operations, and every driver position and survivor belongs to
 exactly one context, so every tuple is found once. The split item carries
@@ -739,7 +742,7 @@ Arbiter          Round robin over the intake heads, one entry per cycle, and
                  drop of entries of killed, inactive or old-epoch queries
 Rank, compact    Keys of the set mask bits moved to the front, in key order
 Group and LIMIT  Group slot sums and records, the cut at the limit
-Packer slots     Four compacted entries per query
+Packer slots     Five compacted entries per query
 Packer           One step of one query per cycle: a line, a finish, a drop
                  or a flush
 Write queue      Four lines or completion records, AW and W together
