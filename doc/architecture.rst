@@ -93,21 +93,20 @@ with *(not built)*. The table below gives the state of each feature.
      - Section 9.2
    * - Leaf merge stream engine
      - Built
-     - Section 7.4. Built where a block is a line (BLOCK_IDS = 16). The
-       streaming target has no top-level measurement yet.
+     - Section 7.4. Built where a block is a line (BLOCK_IDS = 16)
    * - Ordered mode
      - Not built
-     - Section 10.3
+     - Section 10.3. The command unit refuses the ordered flag with fault
+       FORM.
    * - Grouped counts
-     - Not built
-     - Section 10.2
+     - Built
+     - Section 10.2, in unordered mode
    * - LIMIT
-     - Not built
-     - Section 10.1
+     - Built
+     - Section 10.1, in tuple form
    * - Label bitmap
      - Built
-     - Section 7.2. The lane testbench sets label bitmaps, and no top-level
-       test does yet.
+     - Section 7.2
 
 2 Clock and reset
 =================
@@ -392,8 +391,8 @@ reused by every sibling binding in between. Positions and keys never decrease
 within one entry of a depth. A summary per context in flops (state, query,
 epoch, chunk, depth, next operation, its line addresses, the lines still to
 issue and to receive, and the count) feeds the scheduler, so nothing searches
-a RAM. *(not built)* Range splitting adds the shallowest splittable depth and
-the log2 of the remaining work to the summary.
+a RAM. For range splitting the summary also holds the shallowest splittable
+depth and the log2 of the remaining work.
 
 7.2 Search step
 ---------------
@@ -780,8 +779,8 @@ query's entries up to the cut, waiting for ring space if it must, and only
 finish entries are dropped. The flush answer carries ``limit_hit``, and the
 completion count is the number of tuples written.
 
-10.2 Grouped counts *(lanes not built)*
----------------------------------------
+10.2 Grouped counts
+-------------------
 
 In grouped form a context reports (root key, count) when it leaves a root
 key, with a non-zero count or as a sharer of a split key. A root key shared
@@ -797,9 +796,8 @@ directly when its count is non-zero.
 A group record is packed as a tuple of four words (key, zero, count low,
 count high), so it uses the packer, the ring space rule and the last-line
 strobes of tuple form unchanged, and the tuples written are the records
-written. tg_out handles grouped form in full. The lanes do not send group
-reports yet, so in this release tg_cmd refuses a grouped-form descriptor
-with fault FORM. A kill does not free the query's busy slots, which tg_disp
+written. Grouped form runs unordered in this release, because ordered mode
+is not built. A kill does not free the query's busy slots, which tg_disp
 releases when the next query starts in the slot.
 
 10.3 Ordered mode *(not built)*
@@ -888,7 +886,7 @@ not built yet.
        with no credit needed for a registration
      - The order list and group slots are complete before either side of
        the split sends a result
-     - Not built
+     - Built
    * - Head credits are kept apart from window credits, and each query may
        use at most half of the reorder window
      - Non-head chunks cannot starve the head, and every query's head moves
@@ -896,7 +894,7 @@ not built yet.
      - Not built
    * - A stream that stalls keeps only its own buffer
      - The other contexts of the lane keep running
-     - Not built
+     - Built
 
 12 Errors and aborts
 ====================

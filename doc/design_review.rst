@@ -80,15 +80,16 @@ yet and what is needed.
        donor's result channel carries the registration ahead of its later
        results. Every sharer reports when it leaves the key, even with a zero
        count.
-     - Partly. top_default_grouped_hub shares the hub key of rmat_hub
-       between split work in grouped and ordered grouped form, and
+     - Partly. top_default_grouped_unordered_hub shares the hub key of
+       rmat_hub between split work in grouped form and passes.
+       top_default_grouped_hub adds the ordered grouped case and
        top_default_forms4 runs ordered and grouped queries beside others,
-       each listed as a known failure until the features are built. A donor
+       both listed as known failures until ordered mode is built. A donor
        that finishes right after a split is not forced. The split protocol
        model (``make model``) holds the rule, and with the registration
        carried apart from the donor's later results it finds the case.
        top_lane2_split_register and top_ctx4_split_register run that shape
-       (known failures until grouped and ordered forms are on main).
+       (known failures until ordered mode is built).
    * - 6
      - Query 0's ring is full and its contexts stall at their first result.
        tg_disp keeps handing it chunks until it holds all 256 contexts, and
@@ -155,10 +156,10 @@ yet and what is needed.
        the stream engine and are sent at the end of the stream, 64-bit adds
        are split into two registered halves, and each stream buffer takes
        one read and one write per cycle.
-     - Partly. The read port tests (mem_seed1 to mem_seed3) run both stream
-       buffers of a lane at one line per cycle and print the bandwidth of
-       four lanes of streams. The streaming target test is not written,
-       because the stream engine is not built.
+     - top_default_target_stream measures the target in count form with
+       four lanes streaming two 16,384-ID lists each and meets it (0.837).
+       The read port tests (mem_seed1 to mem_seed3) run both stream buffers
+       of a lane at one line per cycle.
    * - 11
      - Binding x writes frames at depths 1 and 2 in one operation, which one
        frame RAM per lane cannot do, and frame storage was undercounted.
@@ -216,7 +217,7 @@ the case stands in the test plan for that feature.
      - The split protocol model holds the rule, and with the hand-over sent
        before reg_ack it finds the case. top_lane2_split_register and
        top_ctx4_split_register run the shape with an ordered listing of one
-       root key (known failures until ordered mode is on main).
+       root key (known failures until ordered mode is built).
    * - B
      - A query that already holds every context fills its ring and blocks
        every other query from starting.

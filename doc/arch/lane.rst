@@ -931,11 +931,6 @@ The merge stream engine is built only where a block is a whole line
 leaf. Leaves with a label bitmap, or with other than two atoms, run as step
 operations.
 
-Splitting, ordered mode and the grouped form are not built. The frame
-already holds what a split hands over (driver position of the block,
-resolved survivors, every opened list with its position), and the operation
-set leaves room for a split operation.
-
 A driver search to its lower bound reads its own block with LOAD before it
 gallops, so it costs one line more than the bound of section 3.4 in the worst
 case. Every other search starts in the gallop phase from a block that the
