@@ -556,7 +556,7 @@ simulator goes on to the end, so a failing test shows one message there.
 ========
 
 The suite was run in the simulator on the design of this release with
-``make test`` (TEST_TOTALS). Every test listed as a known failure in a
+``make test``, 165 tests of which 19 are listed known failures. Every test listed as a known failure in a
 ``tests.list`` fails for the reason given beside it, and the README's
 known-issues list names each. In Verilator (``make test-verilator``) every
 test of the lane1 and lane2 builds and the cache and command unit lists
