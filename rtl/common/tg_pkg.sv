@@ -40,6 +40,8 @@ package tg_pkg;
   localparam int STREAM_LINES  = `TG_STREAM_LINES;
   localparam int STREAMS       = 2;
   localparam int RESULT_CREDITS = 2;
+  localparam int WINDOW_WORDS  = 64;
+  localparam int WINDOW_CREDITS = 2;
   localparam int SEEK_RATIO    = 16;
   localparam int CMD_READS     = 8;
   localparam int MAX_OPENS     = 4;
@@ -284,9 +286,11 @@ package tg_pkg;
   } result_kind_e;
 
   // RES_SPLIT registers new_chunk after chunk. RES_GROUP reports the count of
-  // root key prefix[0], and group names its slot when the key is shared.
+  // root key prefix[0], and group names its slot when the key is shared. An
+  // entry of an ordered query sent against a window credit has window set.
   typedef struct packed {
     result_kind_e                          kind;
+    logic                                  window;
     logic [QID_W-1:0]                      query;
     logic [EPOCH_W-1:0]                    epoch;
     logic [CHUNK_W-1:0]                    chunk;

@@ -12,15 +12,16 @@ interface tg_result_if
   logic [QID_W-1:0]                  credit_query;
   logic                              credit_window;
   logic                              reg_ack;
+  logic [QUERIES-1:0]                window_wait;
   logic [QUERIES-1:0]                head_valid;
   logic [QUERIES-1:0][CHUNK_W-1:0]   head_chunk;
 
-  modport lane (output valid, result,
+  modport lane (output valid, result, window_wait,
                 input  ready, credit_valid, credit_query, credit_window, reg_ack, head_valid,
                        head_chunk);
-  modport out  (input  valid, result,
+  modport out  (input  valid, result, window_wait,
                 output ready, credit_valid, credit_query, credit_window, reg_ack, head_valid,
                        head_chunk);
-  modport mon  (input  valid, result, ready, credit_valid, credit_query, credit_window, reg_ack,
+  modport mon  (input  valid, result, window_wait, ready, credit_valid, credit_query, credit_window, reg_ack,
                        head_valid, head_chunk);
 endinterface

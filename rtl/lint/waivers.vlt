@@ -65,3 +65,4 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/cache/tg_cache_bank.sv" -match "*in_r
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_finish_if.sv" -match "*append*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*credit_window*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*head_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*window_wait*"
