@@ -800,32 +800,61 @@ written. Grouped form runs unordered in this release, because ordered mode
 is not built. A kill does not free the query's busy slots, which tg_disp
 releases when the next query starts in the slot.
 
-10.3 Ordered mode *(not built)*
--------------------------------
+10.3 Ordered mode
+-----------------
 
 Ordered mode, for tuples or groups, commits chunks in lexicographic order.
 tg_out keeps the chunks of each query in a linked list. Root chunks are
 appended, and a split's chunk is inserted right after its donor's chunk when
 the registration arrives. The shallowest-first split rule makes this order
-exact. tg_out broadcasts each query's head chunk. Each query and lane pair
-then has two kinds of credit. A head credit lets the head chunk's results go
-straight to the packer. A window credit is granted only against reserved
-space in a shared SRAM reorder window, of which no query holds more than
-half. A context with a non-head result and no window credit waits in its own
-state, off the lane's shared result path, until a credit arrives or its
-chunk becomes head. The intake keeps head and window traffic apart, so a
-non-head result never sits in front of the head's. When the head finishes,
-the next chunk's buffered results drain before its live ones flow, and a head
-entry that arrives while its chunk still has entries in the window waits at
-the intake until they have drained. The per-query packer slots of tg_out are
-where head and window traffic are kept apart. Every arriving entry names a
-chunk that is already in the order list, because root chunks are appended
-when they are handed out and a split's chunk is registered before its
-hand-over. Window credits that a lane has not used are cleared with the
-slot's other state when a new query starts.
+exact. Every arriving entry names a chunk that is already in the order list,
+because root chunks are appended when they are handed out and a split's chunk
+is registered before its hand-over.
 
-In this release tg_cmd refuses a descriptor with the ordered flag set with
-fault FORM.
+tg_out broadcasts each query's head chunk on ``head_valid`` and
+``head_chunk``, from a register that changes only when the head's finish
+entry is committed. A context of an ordered query is the head when
+``head_valid`` is set and ``head_chunk`` equals its chunk. Each query and
+lane pair then has two kinds of credit, both on the result interface's one
+credit channel:
+
+=============== ============================== ===================================
+Credit          Given by                       Taken by
+=============== ============================== ===================================
+Head (ordinary) Returned as an entry leaves    A BLOCK, COUNT, FINISH or GROUP
+                the intake, ``credit_window``  entry of the head chunk, or of an
+                clear. RESULT_CREDITS per lane unordered query, ``window`` clear
+                and query at reset and at a
+                query's start
+Window          Granted against reserved       A BLOCK, FINISH or GROUP entry of
+                space in the reorder window,   a non-head chunk of an ordered
+                ``credit_window`` set. None at query, ``window`` set
+                reset or at a query's start,
+                at most WINDOW_CREDITS unused
+                per lane and query
+=============== ============================== ===================================
+
+A context with a non-head result and no window credit waits in its own state,
+off the lane's shared result path, until a credit arrives or its chunk
+becomes head. While one of its contexts waits so, the lane holds
+``window_wait[q]`` high, and tg_out grants window credits only to lane and
+query pairs that ask. The reorder window is one shared SRAM of WINDOW_WORDS
+entries behind ``tg_ram_1r1w``, and a query's reserved space (credits granted
+and not used, and entries stored) never passes WINDOW_WORDS / 2. Window
+credits that a lane has not used are dropped on both sides when the slot
+starts a new query.
+
+The intake keeps head and window traffic apart, so a non-head result never
+sits in front of the head's. A window entry is stored under its chunk as it
+arrives. When the head finishes, the next chunk's stored entries drain in
+order before its live ones flow, and a head entry that arrives while its
+chunk still has entries in the window waits at the intake until they have
+drained. Registrations need no credit in either mode and are applied as they
+arrive.
+
+Grouped records come out in root key order because the group stage sees the
+entries in commit order, and LIMIT counts tuples in commit order, so the
+first LIMIT tuples in order are the ones written.
 
 11 Flow-control rules
 =====================
