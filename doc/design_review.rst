@@ -64,11 +64,14 @@ yet and what is needed.
        lane. A window credit is granted only against reserved window space,
        tg_out broadcasts the head chunk, and non-head traffic never queues
        in front of the head's.
-     - top_ctx4_ordered runs the case: ordered tuples and groups at once on
-       the ctx4 build, on small rings with slow hosts, under a watchdog of
-       4,000,000 cycles. top_ctx4_ordered_ring_full holds an ordered query on
-       its full ring beside later queries. Both are listed as known failures
-       until ordered mode is built.
+     - top_ctx4_ordered and top_ctx4_ordered_credit run ordered tuples and
+       groups on the ctx4 build, on two-line rings with slow hosts, under a
+       watchdog. The reserve of one idle context per free slot leaves an
+       ordered query a single context there, so the case itself forms on
+       lane1, where top_lane1_ordered_credit gives one query 29 contexts of
+       one lane. top_ctx4_ordered_ring_full and the ordered_hold tests hold an
+       ordered query on its full ring beside later queries. All are listed as
+       known failures until ordered mode is built.
    * - 5
      - A donor finishes before tg_out has registered its split chunk. tg_out
        retires the donor's chunk and moves the head on, so the split's tuples
@@ -88,8 +91,10 @@ yet and what is needed.
        that finishes right after a split is not forced. The split protocol
        model (``make model``) holds the rule, and with the registration
        carried apart from the donor's later results it finds the case.
-       top_lane2_split_register and top_ctx4_split_register run that shape
-       (known failures until ordered mode is built).
+       top_lane2_split_register, top_ctx4_split_register and
+       top_default_split_register run that shape, and the ordered split_storm
+       and split_last_key tests split ordered tuples and groups on lane2,
+       ctx4 and default (known failures until ordered mode is built).
    * - 6
      - Query 0's ring is full and its contexts stall at their first result.
        tg_disp keeps handing it chunks until it holds all 256 contexts, and
@@ -98,8 +103,8 @@ yet and what is needed.
      - No new chunk or split goes to a back-pressured query, and new work
        goes to the active query that holds the fewest contexts.
      - top_lane1_ring_full, top_default_ring_full and top_ctx4_ring_full,
-       the ordered_ring_full tests on lane1, default and ctx4 (known
-       failures until ordered mode is built), and the back-pressure check of the dispatcher tests (disp_seed1 and
+       the ordered_ring_full and ordered_hold tests on lane1, default and ctx4
+       (known failures until ordered mode is built), and the back-pressure check of the dispatcher tests (disp_seed1 and
        the other disp tests). The ring_full tests first failed because a
        lane reported a context that had just taken an item as idle for one
        cycle too long, so the dispatcher handed out the reserve of case B.
@@ -127,7 +132,9 @@ yet and what is needed.
        epoch are dropped.
      - top_lane1_abort and top_ctx4_abort abort running queries and start a
        new query in the freed slot, top_ctx4_split_abort aborts a query while
-       its contexts split and then runs a listing in the freed slot, and the
+       its contexts split and then runs a listing in the freed slot,
+       top_*_split_block abort a query in the middle of its candidate
+       blocks, where splits inside a block fall, and the
        dispatcher tests withdraw items at a kill and reuse slots. The
        dispatcher tests (disp_seed1 and the other disp tests) also kill a
        query in a split storm, check that every reserved context, chunk
@@ -236,7 +243,10 @@ the case stands in the test plan for that feature.
      - top_default_split_boundary_dup: lists with a duplicate on both sides
        of the line boundary that a split of the first block hands over at,
        ending with LIST_ORDER while a tuple query keeps streaming. The
-       boundary is hit only when a donor splits from its first block. The carry of the last key from one
+       boundary is hit only when a donor splits from its first block.
+       top_*_split_block_error put a duplicate or a disorder at every
+       position pair of a candidate block that a split inside the block can
+       cut. The carry of the last key from one
        line of an intersected list to the next is covered by top_block4_line_carry,
        which also kills mutant M32.
    * - D
@@ -249,5 +259,8 @@ the case stands in the test plan for that feature.
      - top_lane1_abort and top_ctx4_abort abort a tuple query whose ring
        the host never consumes, the ordered_ring_full tests abort an ordered
        query held on its full ring (known failures until ordered mode is
-       built), and the output unit tests (out_seed1 and the
+       built), the ordered_hold tests abort an ordered listing and ordered
+       groups held with later chunks in the window (known failures until
+       ordered mode is built), limit_abort aborts a query that reached its
+       limit with the ring full, and the output unit tests (out_seed1 and the
        other out tests) kill a query with a full ring.

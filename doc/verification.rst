@@ -137,7 +137,7 @@ Tuples of a query, as a multiset                         tg_sb_check against the
 Tuple order in ordered mode, and the first LIMIT tuples  tg_sb_check against the model
 Group records: key and count, each key once, reserved 0  tg_sb_check_groups against the model
 Group record order in ordered mode                       tg_sb_check_groups against the model
-Ordered output of an aborted query is a prefix           check_prefix in the ordered_ring_full test
+Ordered output cut short is a prefix of the order        tg_sb_check and tg_sb_check_groups
 Count equals the tuples or records written               Completion record check
 Count, status, fault code, slot, desc_index              Completion record check
 Reserved record bytes zero, err_addr set on errors       Completion record check
@@ -331,10 +331,13 @@ merge              Two lists of 1,000 to 4,000 IDs under every root key, in coun
 split_storm        Sorted triangles and 4-cliques over root key 0, triangles over keys 0 to 3
                    and over the whole range, in tuple and count form, so that idle contexts
                    split the busy ones throughout. The tuple queries pass the exactly-once
-                   check and the whole-range counts are also checked against SciPy
+                   check and the whole-range counts are also checked against SciPy. With
+                   ``+ORDERED`` the listings are ordered and ordered grouped triangles and
+                   4-cliques over the same ranges follow
 split_abort        A 4-clique count over keys 0 and 1 aborted while its contexts split, then
                    a triangle listing in the freed slot
-split_last_key     One root key whose 39 triangles form a chain, in both forms, so that split
+split_last_key     One root key whose 39 triangles form a chain, in both forms (with
+                   ``+ORDERED`` the listings ordered and an ordered group added), so that split
                    requests meet the busy context on its last key at each depth
 split_clique_line  4-cliques of an 8-clique, whose lists each lie in one line, over root key 0
                    in both forms and over the whole range
@@ -348,6 +351,36 @@ split_hub          Two sorted triangle counts over root keys 0 and 1 of rmat_hub
 split_register     A hub joined to 300 vertices, over root key 0: grouped triangles, ordered
                    and unordered, an ordered listing, and ordered grouped 4-cliques over keys
                    0 and 1, so that donors leave a shared key right after their splits
+ordered_credit     Ordered unsorted triangles and ordered grouped 4-walks, each alone so that
+                   it holds every context it may, then both beside an unordered 4-clique
+                   listing, all on two-line rings with a slow host and under the watchdog
+ordered_hold       An ordered listing left on its full two-line ring while a slow listing, a
+                   triangle count and an ordered listing complete beside it, with no line written
+                   meanwhile. The host then drains it and it must finish in order. Then an
+                   ordered listing and ordered grouped 4-walks held the same way are aborted
+                   with the host still away, and must complete with ABORTED, a prefix of the
+                   order and the count of tuples or records written, while a 4-clique listing
+                   keeps streaming. A new ordered query then runs in a freed slot
+limit_abort        A limit of 24 over lists of 16 IDs on a two-line ring that the host leaves,
+                   so the limit is reached with the ring full, then aborted. It must complete
+                   with ABORTED and the 16 tuples written without OUT_CONS moving, while a
+                   slow listing streams. A new limited query then runs (``+ORDERED``: both
+                   ordered)
+grouped_single     Grouped queries of one variable over root ranges with a label bitmap at
+                   the root, and over the top keys with and without a bitmap, unordered and
+                   ordered (``+UNORDERED`` leaves out the ordered ones), so every key that
+                   binds is a group with count 1, then the same keys in tuple and count form
+split_block        One root key whose variable 1 joins a block of eight candidates with two
+                   long lists (about 7,000 and 10,500 IDs), so its only work is one block and
+                   each candidate costs two long seeks. Tuples and counts over one and four
+                   root keys with two and three variables, blocks of two candidates whose
+                   last one is far, and a count aborted while its blocks are split, followed
+                   by a listing in the freed slot. The cache is cleared before each case.
+                   With ``+ORDERED`` the listings are ordered and ordered groups are added
+split_block_error  The split_block shape with a duplicate or a disorder at each of the seven
+                   neighbouring position pairs of the candidate block, one query each, every
+                   one ending with LIST_ORDER while a slowly consumed triangle listing keeps
+                   streaming and ends with OK
 target_*           The measured targets of section 6, failing when a figure is missed
 ================== ============================================================================
 
@@ -358,17 +391,22 @@ The tests run on the builds below, small graphs on the large builds. The
 Build     Tests
 ========= ==================================================================================
 lane1     Every test above balance except grouped_hub and forms4, regs with
-          ``+STRICT_RESET``, split_storm and target_seek_cost
+          ``+STRICT_RESET``, split_storm and target_seek_cost, ordered_credit,
+          ordered_hold, limit_abort, grouped_single, split_block (also ordered) and
+          split_block_error
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset, clique4, labels,
-          grouped, split_storm, split_last_key, split_clique_line, split_register
+          grouped, split_storm (also ordered), split_last_key (also ordered),
+          split_clique_line, split_register
 default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
           labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4,
-          merge, split_storm, split_last_key, split_boundary_dup, split_hub,
-          target_stream, and
-          target_balance in the targets list
+          merge, split_storm (also ordered), split_last_key (also ordered),
+          split_boundary_dup, split_hub, split_register, ordered_hold, limit_abort
+          (also ordered), grouped_single (unordered), split_block (also ordered),
+          split_block_error, target_stream, and target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
-          ordered_ring_full, grouped, limit, split_storm, split_abort, split_clique_line,
-          split_register
+          ordered_ring_full, grouped, limit, split_storm (also ordered), split_abort,
+          split_clique_line, split_register, split_last_key (ordered), ordered_credit,
+          ordered_hold, limit_abort (ordered), split_block, split_block_error
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry
 ========= ==================================================================================
 
@@ -376,7 +414,7 @@ block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_c
 ========================
 
 The table below names the top-level test that covers each finding of the
-design review. Findings without a row here are covered by unit testbenches or
+design review, and the split cases C and D of its second table. Findings without a row here are covered by unit testbenches or
 by synthesis.
 
 ======= ================================================================================
@@ -385,25 +423,37 @@ Finding Top-level test
 1       lane_reuse on every build, the sorted triangle and 4-clique cases, against the
         model, and triangle against SciPy
 2       lane_reuse and triangle ``+TUPLES``, exact multiset check, BLOCK_IDS 16 and 4
-3       split_clique_line on lane2 and ctx4, and split_storm on lane1, lane2, default
-        and ctx4 with the exactly-once check
-4       top_ctx4_ordered: ordered tuples and groups on ctx4 with small rings, slow
-        hosts and a 4,000,000-cycle watchdog, and top_ctx4_ordered_ring_full. Both
-        are known failures until ordered mode is on main
-5       Partly. split_register on lane2 and ctx4 (known failures until grouped and
-        ordered forms are on main) makes donors leave a shared key right after their
+3       split_clique_line on lane2 and ctx4, split_storm on lane1, lane2, default
+        and ctx4 with the exactly-once check, and split_block on lane1, ctx4 and
+        default, where the only work left is the rest of one candidate block
+4       top_ctx4_ordered and top_ctx4_ordered_credit: ordered tuples and groups on
+        ctx4 with two-line rings, slow hosts and a watchdog, and
+        top_lane1_ordered_credit. On ctx4 the reserve of one idle context per free
+        slot leaves an ordered query a single context, so no non-head chunk forms
+        there, and the lane1 run, where a query alone holds 29 contexts of one lane,
+        carries the case. All are known failures until ordered mode is on main
+5       Partly. split_register on lane2, ctx4 and default (known failures until
+        ordered mode is on main) makes donors leave a shared key right after their
         splits, top_default_grouped_hub shares the hub key's group between split work,
-        and top_default_forms4 runs ordered and grouped queries beside others. None
-        can force the order of a registration and a report at the ports
-6       ring_full on lane1, default and ctx4, and ordered_ring_full (known failure
-        until ordered mode is on main)
+        top_default_forms4 runs ordered and grouped queries beside others, and the
+        ordered split_storm and split_last_key runs split ordered tuples and groups.
+        None can force the order of a registration and a report at the ports
+6       ring_full on lane1, default and ctx4, and ordered_ring_full and ordered_hold
+        on lane1, default and ctx4 (known failures until ordered mode is on main)
 7       corner: the path query with N_S < N_R and both kinds of empty relation
 8       abort and split_abort on ctx4 (LANES 1, CTX_PER_LANE 4), each followed by a
-        new query in the freed slot
+        new query in the freed slot, and split_block on lane1, ctx4 and default, which
+        aborts a query while its blocks are split
 9       seek_rate on default, against the target
 10      target_stream on default, count form, against the target
 12      target_balance on default, measured from doorbell to completion record
 13      target_seek_cost on lane1, against the bound of section 6
+C       split_boundary_dup on default, and split_block_error on lane1, ctx4 and
+        default with the defect at every position pair of the candidate block
+D       abort and ordered_ring_full, ordered_hold on lane1, ctx4 and default (an
+        ordered listing and ordered groups held with chunks in the window), and
+        limit_abort on lane1 and default, also ordered on ctx4 and default (a
+        limit reached with the ring full)
 ======= ================================================================================
 
 5 Cover points
@@ -504,9 +554,27 @@ the reading given, and the affected checks are noted.
   valid plan.
 * Form 3 and above are read as failing check FORM once grouped form is
   accepted. The ordered flag in count form is not given, and no test sets it.
-* The datasheet does not say which tuples or records an aborted ordered query
-  has written. Because they are written in order, the testbench requires them
-  to be the first ones of the order.
+* The datasheet does not say which tuples or records an ordered query cut
+  short by an abort or an error has written. Because they are written in
+  order, the testbench requires them to be the first ones of the order, for
+  every ordered query that ends with ABORTED, LIMIT or MEM_ERROR.
+* An abort after the limit is reached is ignored in the datasheet (section 4.7
+  and the table of section 7), so such a query waits for ring space and ends
+  with LIMIT. The rule that replaces it lets the abort win, with status ABORTED,
+  the count of tuples written and no wait for OUT_CONS. limit_abort follows the
+  new rule. Whether the limit was reached before the abort cannot be seen at
+  the ports, so the test builds a case where it must have been (a limit of 24
+  in blocks of 16 tuples with room for 16). Whether the abort also wins over a
+  LIMIT whose last line is already queued for writing is not given.
+* Whether a split happens inside a block, or at all, cannot be seen at the
+  ports, and the datasheet promises none. split_block on the default build
+  takes it as shown when the second busiest lane's LANE_BUSY rises by an
+  eighth of the cycles of a query whose only work is one block of eight
+  candidates. A bare rise is not enough: without splits inside a block, a
+  second lane counted 90 of 26,678 cycles in that query, so LANE_BUSY also
+  counts a context that only briefly held work (split_storm's check of root
+  key 0 is of that weaker kind). The lane1 and ctx4 runs have one lane and
+  check only results.
 * The size of the reorder window is not given and cannot be set. The ordered
   tests use each build's own window, so the ctx4 test relies on its small
   rings and slow host to fill the window.
@@ -556,9 +624,15 @@ simulator goes on to the end, so a failing test shows one message there.
 ========
 
 The suite was run in the simulator on the design of this release with
-``make test``, 165 tests of which 19 are listed known failures. Every test listed as a known failure in a
-``tests.list`` fails for the reason given beside it, and the README's
-known-issues list names each. In Verilator (``make test-verilator``) every
+``make test``, 165 tests of which 19 are listed known failures. The 26
+top-level tests added after that run (ordered_credit, ordered_hold,
+limit_abort, grouped_single, split_block, split_block_error, and
+split_storm, split_last_key and split_register in ordered form on further
+builds) were run in small lists on the same design, and the suite now holds
+191 tests, of which 39 are known failures. Every test listed as a known
+failure in a ``tests.list`` fails for the reason given beside it, and the
+README's known-issues list names each. The new tests have not been run in
+Verilator. In Verilator (``make test-verilator``) every
 test of the lane1 and lane2 builds and the cache and command unit lists
 passed on an earlier state of this release. The default, ctx4 and block4
 builds and the other unit lists have not been run there. Coverage has not
@@ -615,11 +689,24 @@ and the test named beside it passes.
        join could read 8,192 lines. Both lists of a key now span one range.
      - top_default_target_stream
 
-The ordered, ordered_ring_full, limit_ordered, grouped, grouped_hub, forms4
-and split_register tests fail only because the command unit refuses the
-ordered flag. Their ordered expected values and the prefix checks of the
-scoreboard have not met the block. The unordered grouped queries run as
-top_*_grouped_unordered_* and pass.
+The ordered, ordered_ring_full, limit_ordered, grouped, grouped_hub, forms4,
+split_register, ordered_credit, ordered_hold, the ordered limit_abort,
+split_storm, split_last_key and split_block runs fail only because the
+command unit refuses the ordered flag. Their logs show no other error. Their
+ordered expected values and the prefix checks of the scoreboard have not met
+the block. The unordered grouped queries run as top_*_grouped_unordered_* and
+pass. These tests were read against the Interface Datasheet before the
+ordered tests were added. One disagreement was found and fixed: an ordered
+query that ended with ABORTED was checked as a multiset only, so its order
+went unchecked. The scoreboard now checks every ordered query cut short as a
+prefix of the order (section 7), and the separate prefix check of the
+ordered_ring_full test was dropped.
+
+top_default_limit_abort fails because the default build still waits for ring
+space after its limit (section 7), and top_*_grouped_single because a
+single-variable grouped query writes no records. top_default_split_block
+fails because no block being resolved is split, so the second lane of its
+one-block query was busy for 90 of 26,678 cycles.
 
 10 Mutants
 ==========

@@ -1116,12 +1116,8 @@ module tb;
       take_lines(index, out_lines);
       check_once(index, count, status == ST_WRITE_ERROR);
       if (status == ST_OK || status == ST_LIMIT || status == ST_ABORTED || status == ST_MEM_ERROR) begin
-        int bad = tg_sb_check(
-            handle,
-            count,
-            int'(queries[index].ordered && status != ST_ABORTED),
-            int'(status != ST_OK)
-        );
+        // Ordered output cut short must be the head of the reference order.
+        int bad = tg_sb_check(handle, count, int'(queries[index].ordered), int'(status != ST_OK));
         if (bad != 0)
           fail($sformatf("query %0d: %0d tuple mismatches against the reference model", index, bad
                ));
@@ -1364,6 +1360,7 @@ module tb;
 
   `include "tg_tb_tests.svh"
   `include "tg_tb_split_tests.svh"
+  `include "tg_tb_order_tests.svh"
   `include "tg_tb_chk_tests.svh"
 
   // ==========================================================================
@@ -1405,6 +1402,7 @@ module tb;
       "merge":      test_merge();
       default:
         if (split_test(test)) run_split_test(test);
+        else if (order_test(test)) run_order_test(test);
         else run_sequence(test);
     endcase
 

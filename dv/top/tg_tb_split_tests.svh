@@ -96,9 +96,11 @@ end
 // Tuples and counts of one root key, of four root keys and of the whole
 // range, every query against the reference model. The tuple queries also go
 // through the exactly-once check, and their count must equal the tuples
-// written.
+// written. +ORDERED runs the tuple queries in ordered mode and adds ordered
+// groups of the same ranges.
 task automatic test_split_storm();
   tb_rel_t edges = load_graph(case_name);
+  bit      ordered = $test$plusargs("ORDERED");
   int      ids   [$];
   int      whole [2];
   int      single, lanes_used = 0;
@@ -119,15 +121,24 @@ task automatic test_split_storm();
     fail($sformatf("root key 0 ran on %0d lane, so no split reached another lane", lanes_used));
 
   for (int form = 0; form < 2; form++) begin
+    bit in_order = ordered && form == 0;
     ids.delete();
-    ids.push_back(split_query(edges, form, 3, 0, 1));
-    ids.push_back(split_query(edges, form, 4, 0, 1));
-    ids.push_back(split_query(edges, form, 3, 0, 4));
-    whole[form] = split_query(edges, form, 3, 0, edges.n);
+    ids.push_back(split_query(edges, form, 3, 0, 1, in_order));
+    ids.push_back(split_query(edges, form, 4, 0, 1, in_order));
+    ids.push_back(split_query(edges, form, 3, 0, 4, in_order));
+    whole[form] = split_query(edges, form, 3, 0, edges.n, in_order);
     ids.push_back(whole[form]);
     run_queries(ids, 8 * budget_base);
     foreach (ids[i]) show_error_address(ids[i], edges);
     check_scipy(whole[form], "triangles_sorted");
+  end
+
+  if (ordered) begin
+    ids.delete();
+    ids.push_back(split_query(edges, 2, 3, 0, 1, 1'b1, 1));
+    ids.push_back(split_query(edges, 2, 4, 0, 4, 1'b1, 2));
+    ids.push_back(split_query(edges, 2, 3, 0, edges.n, 1'b1, 3));
+    run_queries(ids, 8 * budget_base);
   end
 endtask
 
@@ -161,19 +172,22 @@ endtask
 // ==========================================================================
 // Vertex 0 reaches 1 to 40 and every v to v + 1, so one root key holds a
 // chain of 39 triangles. Idle contexts keep asking while the only busy
-// context walks its last keys at each depth, where it must refuse.
+// context walks its last keys at each depth, where it must refuse. +ORDERED
+// runs the listings in ordered mode and adds an ordered group of the key.
 task automatic test_split_last_key();
   tb_rel_t edges;
+  bit      ordered = $test$plusargs("ORDERED");
   int      ids   [$];
   for (int v = 1; v <= 40; v++) stage_undirected(0, v);
   for (int v = 1; v < 40; v++) stage_undirected(v, v + 1);
   edges = store_relation(41, 1'b1);
   setup_rings();
 
-  void'(split_query(edges, 0, 3, 0, 1));
+  void'(split_query(edges, 0, 3, 0, 1, ordered));
   void'(split_query(edges, 1, 3, 0, 1));
-  void'(split_query(edges, 0, 3, 39, 41));
-  void'(ids_of(0, 2, ids));
+  void'(split_query(edges, 0, 3, 39, 41, ordered));
+  if (ordered) void'(split_query(edges, 2, 3, 0, 2, 1'b1, 1));
+  void'(ids_of(0, query_count - 1, ids));
   run_queries(ids, 2 * budget_base);
   if (tg_ref_count(queries[1].handle) != 39)
     fail($sformatf("last key case: the model counts %0d triangles, not 39",

@@ -765,17 +765,6 @@ task automatic check_groups(int index, int status, longint count, longint out_li
   end
 endtask
 
-// Ordered output cut short must be the head of the reference order.
-function automatic void check_prefix(int index);
-  int bad;
-  if (!queries[index].done || queries[index].status == ST_DESC_FAULT) return;
-  if (queries[index].form == 2)
-    bad = tg_sb_check_groups(queries[index].handle, queries[index].count, 1, 1);
-  else bad = tg_sb_check(queries[index].handle, queries[index].count, 1, 1);
-  if (bad != 0)
-    fail($sformatf("query %0d: ordered output is not a prefix of the reference order", index));
-endfunction
-
 function automatic longint case_total(string kind);
   longint total = tg_case_count({cases_dir, "/ref_counts.txt"}, case_name, kind);
   if (total < 0) fail($sformatf("no %s count for %s in ref_counts.txt", kind, case_name));
@@ -1086,7 +1075,6 @@ task automatic test_ordered_ring_full();
   if (queries[held].done) fail("ordered query with a full ring completed");
   else if (queries[held].slot >= 0) reg_write(slot_reg(queries[held].slot, SLOT_ABORT), 32'h1);
   host_until_done();
-  check_prefix(held);
 
   plan_triangle(edges, 1'b0);
   after = query_new(0, 3, 1, .ordered(1), .ring_log2(4));
