@@ -146,7 +146,7 @@ task automatic test_ordered_hold();
     check_held(held[i]);
     abort_query(held[i]);
   end
-  wait_done(held, budget_base, "aborted ordered queries on full rings");
+  wait_done(held, 100_000, "aborted ordered queries on full rings");
   host_until_done(4 * budget_base);
 
   plan_triangle(edges, 1'b0);
@@ -189,7 +189,7 @@ task automatic test_limit_abort();
   check_held(held);
   abort_query(held);
   waited.push_back(held);
-  wait_done(waited, budget_base, "aborted LIMIT query on its full ring");
+  wait_done(waited, 100_000, "aborted LIMIT query on its full ring");
   if (!queries[held].done) begin
     host_until_done(1);
     return;

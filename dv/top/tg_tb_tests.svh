@@ -989,8 +989,10 @@ task automatic test_limit();
   void'(ids_of(0, query_count - 1, ids));
   run_queries(ids, 4 * budget_base);
 
-  // Abort once the ring is full. A query that had reached its limit ignores
-  // the abort, and which of the two happened is not visible to the host.
+  // Abort once the ring is full. Whether the limit was reached first is not
+  // visible to the host, so ABORTED and LIMIT are both taken, and the host
+  // consumes the ring after the abort. limit_abort holds the case where the
+  // limit must have been reached.
   plan_triangle(edges, 1'b0);
   held = query_new(0, 3, 1, .limit(20), .ordered(ordered), .ring_log2(1));
   queries[held].consume       = CONSUME_NONE;
