@@ -33,8 +33,11 @@ mkdir -p "$dir/in/lib" "$dir/mutant"
 # ============================================================================
 # Mutant copy
 # ============================================================================
-if [[ $(sed -n "${line}p" "$dir/mutant/$file") != "$old" ]]; then
-  line=$(grep -nxF -- "$old" "$dir/mutant/$file" | cut -d: -f1)
+# A moved line is found again by its text within MUTANT_WINDOW lines only
+window=${MUTANT_WINDOW:-150}
+if [[ $(sed -n "${line}p" "$dir/mutant/$file" 2>/dev/null) != "$old" ]]; then
+  line=$(OLD="$old" awk -v low=$((line - window)) -v high=$((line + window)) \
+    'FNR >= low && FNR <= high && $0 == ENVIRON["OLD"] { print FNR }' "$dir/mutant/$file" 2>/dev/null)
   [[ $(wc -w <<<"$line") == 1 ]] || { echo "EQUIV $id $file: line is gone"; exit 1; }
 fi
 NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' \
