@@ -1102,6 +1102,65 @@ module tb_out;
     kill_on_limit = 1'b0;
     host_delay    = 2;
 
+    // ------------------------------------------------------------------------
+    // Flushes of every query at once, under slow write responses
+    // ------------------------------------------------------------------------
+    // Each flush step writes a partial line, so every query waits for its
+    // write response while the others finish and answer their flushes.
+    $display("phase: flush overlap");
+    b_pct = 10;
+    for (int q = 0; q < QUERIES; q++) begin
+      start_query(q, FORM_TUPLES, q + 2, 3);
+    end
+    for (int c = 0; c < 3; c++) begin
+      for (int q = 0; q < QUERIES; q++) begin
+        send_chunk(q, (c + q) % LANES, 2, 70);
+      end
+    end
+    for (int q = 0; q < QUERIES; q++) begin
+      wait_finishes(q, 50000);
+    end
+    begin
+      flush_rsp_t           answer [QUERIES];
+      logic     [QUERIES-1:0] answered;
+      int                   waited;
+      answered = '0;
+      waited   = 0;
+      fork
+        begin
+          for (int q = 0; q < QUERIES; q++) begin
+            flush.flush_valid <= 1'b1;
+            flush.flush_query <= QID_W'(q);
+            do @(posedge clk); while (!flush.flush_ready);
+          end
+          flush.flush_valid <= 1'b0;
+        end
+        begin
+          while (answered != '1 && waited < 50000) begin
+            @(posedge clk);
+            waited++;
+            if (flush.done_valid) begin
+              if (answered[flush.done_query]) begin
+                $error("query %0d flush answered twice", flush.done_query);
+                errors++;
+              end
+              answer[flush.done_query]   = flush.done;
+              answered[flush.done_query] = 1'b1;
+            end
+          end
+        end
+      join
+      if (answered != '1) begin
+        $error("flushes answered for queries %b only", answered);
+        errors++;
+      end
+      b_pct = 70;
+      for (int q = 0; q < QUERIES; q++) begin
+        check_tuples(q, answer[q], 1'b1);
+        end_query(q);
+      end
+    end
+
     if (errors == 0) begin
       $display("cycles: %0d", cycle);
       $display("TEST PASSED");

@@ -51,5 +51,7 @@ bind tg_out tg_out_chk u_chk (
     .active       (active),
     .tuple_form   (tuple_form),
     .limit        (limit),
-    .limit_hit    (limit_hit)
+    .limit_hit    (limit_hit),
+    .step_flush   (op_flush),
+    .step_query   (QID_W'(merge_query))
 );

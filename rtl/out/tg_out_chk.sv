@@ -54,7 +54,9 @@ module tg_out_chk
     input logic       [   QUERIES-1:0]            active,
     input logic       [   QUERIES-1:0]            tuple_form,
     input logic       [   QUERIES-1:0][COUNT_W-1:0] limit,
-    input logic       [   QUERIES-1:0]            limit_hit
+    input logic       [   QUERIES-1:0]            limit_hit,
+    input logic                                   step_flush,
+    input logic       [     QID_W-1:0]            step_query
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -140,6 +142,24 @@ module tg_out_chk
       rec
   ))
   else $error("%m: record withdrawn before ready");
+
+  // One flush step per flush request. The step writes the partial line, and a
+  // second step of the same request would only come from a lost flag.
+  for (genvar q = 0; q < QUERIES; q++) begin : g_flush
+    logic [1:0] steps;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start[q] || (flush_valid && flush_ready && (flush_query == QID_W'(q)))) begin
+        steps <= '0;
+      end else if (step_flush && (step_query == QID_W'(q)) && (steps != 2'd3)) begin
+        steps <= steps + 2'd1;
+      end
+    end
+
+    a_flush_once :
+    assert property (@(posedge clk) disable iff (!rst_n) steps <= 2'd1)
+    else $error("%m: query %0d flushed %0d times for one request", q, steps);
+  end
 
   a_out_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |->
