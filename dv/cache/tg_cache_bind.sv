@@ -47,5 +47,11 @@ bind tg_cache_bank tg_cache_bank_chk #(
     .credits_used(credits_used),
     .mshr_state  (u_mshr.state),
     .mshr_count  (u_mshr.count),
-    .mshr_line   (u_mshr.line)
+    .mshr_line   (u_mshr.line),
+    .wait_take   (u_mshr.do_join || u_mshr.do_alloc),
+    .wait_lane   (s2_lane),
+    .wait_tag    (s2_tag),
+    .answer      (take_replay),
+    .answer_lane (replay_lane),
+    .answer_tag  (replay_tag)
 );

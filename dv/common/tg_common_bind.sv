@@ -11,22 +11,29 @@ bind tg_fifo tg_fifo_chk #(
     .clear    (clear),
     .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
     .count    (count)
 );
 
-bind tg_skid tg_handshake_chk #(
-    .WIDTH          (WIDTH),
-    .VALID_RESET_LOW(1'b1),
-    .READY_RESET_LOW(1'b0)
-) u_out_chk (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .valid(out_valid),
-    .ready(out_ready),
-    .data (out_data)
+// The skid buffer is checked as a FIFO of two words without a count
+bind tg_skid tg_fifo_chk #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (2),
+    .COUNTED(1'b0)
+) u_skid_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (1'b0),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (2'd0)
 );
 
 bind tg_ram_1p tg_ram_chk #(

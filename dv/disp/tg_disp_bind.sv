@@ -4,7 +4,8 @@
 
 bind tg_disp tg_disp_chk #(
     .LIVE_W(LIVE_W),
-    .IDLE_W(IDLE_W)
+    .IDLE_W(IDLE_W),
+    .ID_W  (SPLIT_ID_W)
 ) u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -42,5 +43,12 @@ bind tg_disp tg_disp_chk #(
     .group_free_valid_r(group_free_valid_r),
     .group_free_r      (group_free_r),
     .drained           (drained),
-    .quiet             (quiet)
+    .quiet             (quiet),
+    .split_issue       (split_issue),
+    .issue_busy        (rec_busy[donor_pick]),
+    .spare_id          (spare_id),
+    .id_free           (id_free),
+    .free_id           (SPLIT_ID_W'(finish_chunk_r)),
+    .id_release        (id_release),
+    .release_id        (rel_chunk)
 );

@@ -39,7 +39,15 @@ module tg_cache_bank_chk
     // MSHR table
     input logic [CACHE_MSHRS-1:0][               1:0] mshr_state,
     input logic [CACHE_MSHRS-1:0][WAITER_COUNT_W-1:0] mshr_count,
-    input logic [CACHE_MSHRS-1:0][       LOCAL_W-1:0] mshr_line
+    input logic [CACHE_MSHRS-1:0][       LOCAL_W-1:0] mshr_line,
+
+    // Waiters taken into the table and answered by replays
+    input logic                  wait_take,
+    input logic [    LANE_W-1:0] wait_lane,
+    input logic [LANE_TAG_W-1:0] wait_tag,
+    input logic                  answer,
+    input logic [    LANE_W-1:0] answer_lane,
+    input logic [LANE_TAG_W-1:0] answer_tag
 );
 
   localparam logic [1:0] M_FREE = 2'd0;
@@ -140,5 +148,33 @@ module tg_cache_bank_chk
   a_one_pending_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice)
   else $error("%m: two pending MSHRs hold one line");
+
+  // ==========================================================================
+  // Waiters
+  // ==========================================================================
+  // A lane tag waits in the table at most once, and each wait ends in
+  // exactly one replay of that tag.
+  logic [LANES-1:0][(1<<LANE_TAG_W)-1:0] waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= '0;
+    end else begin
+      if (answer) begin
+        waiting[answer_lane][answer_tag] <= 1'b0;
+      end
+      if (wait_take) begin
+        waiting[wait_lane][wait_tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_wait_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_take |-> !waiting[wait_lane][wait_tag])
+  else $error("%m: lane %0d tag %0d waits twice", wait_lane, wait_tag);
+
+  a_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> waiting[answer_lane][answer_tag])
+  else $error("%m: replay of lane %0d tag %0d, which does not wait", answer_lane, answer_tag);
 
 endmodule

@@ -5,6 +5,7 @@
 module tg_fifo_chk #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 4,
+    parameter  bit COUNTED = 1'b1,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
@@ -12,6 +13,7 @@ module tg_fifo_chk #(
     input logic               clear,
     input logic               in_valid,
     input logic               in_ready,
+    input logic [  WIDTH-1:0] in_data,
     input logic               out_valid,
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
@@ -20,6 +22,7 @@ module tg_fifo_chk #(
 
   // Longest wait from a stored word to out_valid, in the RAM form
   localparam int FILL_CYCLES = 3;
+  localparam int SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   logic               push;
   logic               pop;
@@ -37,27 +40,60 @@ module tg_fifo_chk #(
   end
 
   // ==========================================================================
+  // Order
+  // ==========================================================================
+  // A ring of the words taken in, read in the order they came, so a word
+  // that is lost, repeated or passed shows as the wrong word at the output.
+  logic [ WIDTH-1:0] shadow     [DEPTH];
+  logic [SLOT_W-1:0] shadow_in;
+  logic [SLOT_W-1:0] shadow_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      shadow_in  <= '0;
+      shadow_out <= '0;
+    end else begin
+      if (push) begin
+        shadow[shadow_in] <= in_data;
+        shadow_in         <= (shadow_in == SLOT_W'(DEPTH - 1)) ? '0 : shadow_in + 1'b1;
+      end
+      if (pop) begin
+        shadow_out <= (shadow_out == SLOT_W'(DEPTH - 1)) ? '0 : shadow_out + 1'b1;
+      end
+    end
+  end
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      pop |-> out_data == shadow[shadow_out])
+  else $error("%m: word %0h out of order, %0h expected", out_data, shadow[shadow_out]);
+
+  // ==========================================================================
   // Occupancy
   // ==========================================================================
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> count < COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_ready |-> expected_count < COUNT_W'(DEPTH))
   else $error("%m: ready while full");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> expected_count != '0)
   else $error("%m: valid while empty");
 
-  a_count_max :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
-  else $error("%m: count %0d above depth", count);
+  // The skid buffer keeps no count
+  if (COUNTED) begin : g_counted
+    a_count_max :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+    else $error("%m: count %0d above depth", count);
 
-  a_count_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) count == expected_count)
-  else $error("%m: count %0d, transfers give %0d", count, expected_count);
+    a_count_steps :
+    assert property (@(posedge clk) disable iff (!rst_n) count == expected_count)
+    else $error("%m: count %0d, transfers give %0d", count, expected_count);
+  end
 
   a_drains :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      count != '0 |-> ##[0:FILL_CYCLES] out_valid)
+      expected_count != '0 |-> ##[0:FILL_CYCLES] out_valid)
   else $error("%m: stored words never reach the output");
 
   a_in_ready_known :

@@ -6,7 +6,8 @@ module tg_disp_chk
   import tg_pkg::*;
 #(
     parameter int LIVE_W = CTX_TOTAL_W + 2,
-    parameter int IDLE_W = CTX_CNT_W
+    parameter int IDLE_W = CTX_CNT_W,
+    parameter int ID_W   = $clog2(CTX_TOTAL)
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -44,7 +45,14 @@ module tg_disp_chk
     input logic                                        group_free_valid_r,
     input group_free_t                                 group_free_r,
     input logic        [QUERIES-1:0]                   drained,
-    input logic        [QUERIES-1:0]                   quiet
+    input logic        [QUERIES-1:0]                   quiet,
+    input logic                                        split_issue,
+    input logic                                        issue_busy,
+    input logic        [QUERIES-1:0][        ID_W-1:0] spare_id,
+    input logic        [QUERIES-1:0]                   id_free,
+    input logic        [   ID_W-1:0]                   free_id,
+    input logic        [QUERIES-1:0]                   id_release,
+    input logic        [   ID_W-1:0]                   release_id
 );
 
   // ==========================================================================
@@ -266,6 +274,46 @@ module tg_disp_chk
     a_quiet_clean :
     assert property (@(posedge clk) disable iff (!rst_n) quiet[q] |-> !pending)
     else $error("%m: query %0d quiet with a split request or hand-over open", q);
+
+    // A split identifier is out from its hand-out until its chunk finishes or
+    // its request is released, and only one party holds it at a time.
+    logic [(1<<ID_W)-1:0] owned;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start[q]) begin
+        owned <= '0;
+      end else begin
+        if (id_free[q]) begin
+          owned[free_id] <= 1'b0;
+        end
+        if (id_release[q]) begin
+          owned[release_id] <= 1'b0;
+        end
+        if (split_handout[q]) begin
+          owned[spare_id[q]] <= 1'b1;
+        end
+      end
+    end
+
+    a_id_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n || start[q])
+        split_handout[q] |-> !owned[spare_id[q]])
+    else $error("%m: query %0d split identifier %0d handed out twice", q, spare_id[q]);
+
+    a_id_freed_once :
+    assert property (@(posedge clk) disable iff (!rst_n || start[q])
+        id_free[q] && active[q] |-> owned[free_id])
+    else $error("%m: query %0d frees split identifier %0d, which is not out", q, free_id);
+
+    a_id_released_once :
+    assert property (@(posedge clk) disable iff (!rst_n || start[q])
+        id_release[q] |-> owned[release_id])
+    else $error("%m: query %0d releases split identifier %0d, which is not out", q, release_id);
   end
+
+  // A split request goes only to a lane whose request record is free
+  a_issue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) split_issue |-> !issue_busy)
+  else $error("%m: split request issued to a lane with one open");
 
 endmodule
