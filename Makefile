@@ -64,7 +64,7 @@ SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
 
-.PHONY: lint test test-verilator elab synth model mutants mutants-ci mutants-equiv checker-bugs
+.PHONY: lint test test-verilator elab synth formal model mutants mutants-ci mutants-equiv checker-bugs
 .PHONY: clean lint-unit elab-unit
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
 .PHONY: $(addprefix synth-,$(SYNTH_ALL))
@@ -175,39 +175,46 @@ synth: $(addprefix synth-,$(SYNTH_TOPS))
 # ============================================================================
 # Mutants: deliberate test bugs applied to copies of the tree
 # ============================================================================
-# MUTANTS may name some rows by ID, else every row runs.
-# CI runs every row that a test kills or that is waived, so that each stays
-# killed. The survivors (M04, M06) run only by hand, and the
-# known-issues list names them until a test kills them.
-CI_MUTANTS := M01 M03 M05 M07 M09 M10 M11 M12 M13 M14 M15 M17 M18 M19 M21 \
-              M23 M25 M26 M27 M28 M29 M30 M31 M32 M34 M35
-
-# Each run stops at its 50th error, because a mutant that makes a checker
-# fail in every cycle would otherwise run into the wall-clock limit.
-MUTANT_IDS = $(or $(MUTANTS),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
+# MUTANTS may name some rows by ID, else every row runs. Each row runs its one
+# test in its own copy, MUTANT_JOBS rows at a time, and no further row starts
+# once a row is neither killed, waived nor proved equal. Each run stops at its
+# 50th error, because a mutant that makes a checker fail in every cycle would
+# otherwise run into the wall-clock limit.
+MUTANT_JOBS ?= $(NPROC)
+MUTANT_IDS   = $(or $(MUTANTS),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
 
 mutants:
 	@$(call need,$(SIM)); $(call need,$(VERILATOR))
 	@$(call have,dv/mutants/mutants.tsv)
 	@mkdir -p build
 	@printf '%s\n' $(MUTANT_IDS) | \
-	  xargs -P $(NPROC) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' dv/mutants/run.sh | \
+	  xargs -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' \
+	    bash -c 'dv/mutants/run.sh "$$0" || exit 255' | \
 	  tee build/mutants.log | grep '^MUTANT'
 	@! grep -qE 'SURVIVED|no kill|is gone|does not build|not in any' build/mutants.log
 	@# Each row runs in its own process, so the limit of two waivers is
 	@# counted over the whole log.
 	@test "$$(grep -c '^MUTANT .*: survived, waived' build/mutants.log)" -le 2
+	@grep -c '^MUTANT' build/mutants.log | xargs printf 'mutants: %s rows run\n'
 
-mutants-ci:
-	@$(MAKE) --no-print-directory mutants MUTANTS="$(CI_MUTANTS)"
+mutants-ci: mutants
 
-# Waived rows that no test can kill are proved equal to the design after
-# reset, each as ID:TOP with the unit that holds its line and what drives it.
-EQUIV_MUTANTS := M10:tg_cache_bank
+# Rows that no test can kill are proved equal to the design, and carry
+# "proved:" in their last column. EQUIV_MUTANTS are proved after reset by the
+# equivalence checker, each as ID:TOP with the unit that holds the line and
+# what drives it. FORMAL_MUTANTS are proved in a unit's proof harness, each as
+# ID:PROOF, where formal/PROOF.sby holds the design and a renamed mutant copy
+# side by side, because only the harness gives the unit its environment.
+EQUIV_MUTANTS  := M10:tg_cache_bank
+FORMAL_MUTANTS := M37:mshr_mutant
 
 mutants-equiv:
-	@$(call need,$(SYNTH)); $(call need,$(EQUIV))
+	@$(call need,$(SYNTH)); $(call need,$(EQUIV)); $(call need,sby)
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@for m in $(FORMAL_MUTANTS); do \
+	  formal/mutant_copy.sh $${m%%:*} build/mutant_equal && \
+	  formal/prove.sh $${m#*:} build/mutant_equal || exit 1; \
+	done
 	@for m in $(EQUIV_MUTANTS); do $(EQUIV_MUTANT) $${m%%:*} $${m#*:} || exit 1; done
 
 # One deliberate test bug per checker, each of which that checker must catch
@@ -223,6 +230,28 @@ checker-bugs:
 	    dv/mutants/run.sh | tee build/checker_bugs.log | grep '^MUTANT'
 	@! grep -qE 'SURVIVED|no kill|silent|time-out|is gone|does not build|not in any' \
 	  build/checker_bugs.log
+
+# ============================================================================
+# Formal proofs at small sizes
+# ============================================================================
+# Each entry is FILE:TASK of formal/FILE.sby, or FILE for a file without
+# tasks. A proof that fails, ends undecided or runs past its time-out fails
+# the target. The output unit's ordered commit joins as one more entry.
+FORMAL_PROOFS := fifo:flops_d4 fifo:flops_d5 fifo:flops_d1 fifo:ram_d64 fifo:skid \
+                 mshr:table mshr:waiters mem:port mem:page disp:pool disp:split \
+                 out:intake out:intake_cover
+FORMAL_JOBS   ?= $(NPROC)
+
+formal:
+	@$(call need,sby); $(call need,yosys)
+	@mkdir -p build/formal
+	@printf '%s\n' $(FORMAL_PROOFS) | \
+	  xargs -P $(FORMAL_JOBS) -n 1 bash -c 'formal/prove.sh "$$0" build/formal || true' | \
+	  tee build/formal/summary.txt
+	@passed=$$(grep -c '^PASS' build/formal/summary.txt); \
+	  failed=$$(( $(words $(FORMAL_PROOFS)) - passed )); \
+	  echo "formal: $$passed passed, $$failed failed"; \
+	  test $$failed = 0
 
 # ============================================================================
 # Protocol models, outside CI

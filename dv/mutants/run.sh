@@ -8,7 +8,10 @@
 # Each row of the table (mutants.tsv unless MUTANT_TABLE is set) is applied to
 # its own copy of the tree under build/mutants/ID. The copy must still pass
 # Verilator's lint without warnings turned into errors, or the row is
-# reported as not building. The mutant is killed when its test fails inside
+# reported as not building. A surviving row whose last column begins with
+# "proved:" is one that make mutants-equiv proves equal to the design, and any
+# other text there is a waiver. A row whose text is not found exactly once near
+# its line is reported as gone. The mutant is killed when its test fails inside
 # the simulator, a cycle watchdog included. A wall-clock time-out is no kill.
 #
 # In checker_bugs.tsv the second column names a checker module instead of a
@@ -21,10 +24,11 @@
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
+window=${MUTANT_WINDOW:-150}
 [[ -n ${SIM_TEST:-} ]] || { echo "run.sh: SIM_TEST is not set" >&2; exit 2; }
 [[ -f $table ]] || { echo "run.sh: missing $table" >&2; exit 2; }
 
-killed=0 survived=0 broken=0 waived=0
+killed=0 survived=0 broken=0 waived=0 proved=0
 while IFS=$'\t' read -r id kind file line old new test extra; do
   [[ $id == \#* || -z $id ]] && continue
   [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
@@ -38,10 +42,13 @@ while IFS=$'\t' read -r id kind file line old new test extra; do
   mkdir -p "$copy"
   (cd "$root" && git ls-files -z rtl dv tools Makefile | xargs -0 cp --parents -t "$copy")
 
-  # A line that moved is found again by its text, when that text is unique
-  current=$(sed -n "${line}p" "$copy/$file")
+  # A line that moved is found again by its text within MUTANT_WINDOW lines of
+  # its row's number. Text found nowhere in the window, or more than once, is
+  # a gone line, so a row is never applied to some other copy of its text.
+  current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null)
   if [[ $current != "$old" ]]; then
-    matches=$(grep -nxF -- "$old" "$copy/$file" | cut -d: -f1)
+    matches=$(OLD="$old" awk -v low=$((line - window)) -v high=$((line + window)) \
+      'FNR >= low && FNR <= high && $0 == ENVIRON["OLD"] { print FNR }' "$copy/$file" 2>/dev/null)
     if [[ $(wc -w <<<"$matches") != 1 ]]; then
       echo "MUTANT $id $file:$line: line is gone"
       broken=$((broken + 1))
@@ -88,7 +95,10 @@ while IFS=$'\t' read -r id kind file line old new test extra; do
     continue
   fi
   if [[ $result == PASS* ]]; then
-    if [[ -n ${waiver:-} ]]; then
+    if [[ ${waiver:-} == proved:* ]]; then
+      echo "MUTANT $id $file:$line: survived, proved equal by make mutants-equiv"
+      proved=$((proved + 1))
+    elif [[ -n ${waiver:-} ]]; then
       echo "MUTANT $id $file:$line: survived, waived ($waiver)"
       waived=$((waived + 1))
     else
@@ -104,5 +114,5 @@ while IFS=$'\t' read -r id kind file line old new test extra; do
   fi
 done <"$table"
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $broken not building"
+echo "mutants: $killed killed, $survived survived, $proved proved equal, $waived waived, $broken not building"
 ((survived == 0 && waived <= 2))
