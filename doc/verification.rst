@@ -185,8 +185,9 @@ below.
 ================= ======================= ====================================================
 Checker           Bound to                Properties
 ================= ======================= ====================================================
-tg_handshake_chk  tg_skid, FIFO outputs   Valid held and data stable until ready, quiet in reset
-tg_fifo_chk       tg_fifo                 Occupancy steps, no overflow or underflow, drain
+tg_handshake_chk  FIFO and skid outputs   Valid held and data stable until ready, quiet in reset
+tg_fifo_chk       tg_fifo, tg_skid        Occupancy steps, no overflow or underflow, drain,
+                                          words leave in order against a shadow ring
 tg_ram_chk        tg_ram_1p, tg_ram_1r1w  Address known and in range while enabled
 tg_regs_chk       tg_regs                 AXI4-Lite responses, abort and invalidate pulses
 tg_cmd_chk        tg_cmd                  Read tags, plan broadcast, slot states, flush and
@@ -199,14 +200,17 @@ tg_merge_chk      tg_lane (merge engine)  Offers and steps, stream opens held, n
                                           the opened lines, result keys inside their bounds
 tg_cache_chk      tg_cache                Lane tags, invalidate, miss and fill channels
 tg_cache_bank_chk tg_cache_bank           One way per line, tag words kept, response queue
-                                          room, MSHR table bounds
+                                          room, MSHR table bounds, a lane tag waits once and
+                                          is answered once
 tg_mem_chk        tg_mem                  AXI read shape, page, IDs, open bursts, R handshake,
                                           misses and fills
 tg_mem_stream_chk tg_mem_stream           Stream delivery, idle state, occupancy
 tg_disp_chk       tg_disp                 Work item handshakes, epochs, hand-out rules, live
-                                          counts, splits
+                                          counts, splits, one holder per split identifier,
+                                          requests only to free records
 tg_out_chk        tg_out                  AXI write shape and responses, flush and record
-                                          handshakes, result credits, ring space, LIMIT
+                                          handshakes, one flush step per request, result
+                                          credits, ring space, LIMIT
 tg_tb_axi_chk     tb, at the block ports  VALID payload held, reset quiet, known controls
 ================= ======================= ====================================================
 
@@ -625,21 +629,62 @@ top_*_grouped_unordered_* and pass.
 ==========
 
 The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs, one RTL line
-each, which ``dv/mutants/run.sh`` applies to copies of the tree. ``make
-mutants`` runs every row, and ``make mutants-ci`` the rows that a test kills
-or that are waived. At most two rows may be waived. Each run stops at its 50th error. The
-checker bugs of section 2.2 use the same script. The rows that outlived their first tests are listed below.
+each, and none of them is ever applied to the product. ``dv/mutants/run.sh``
+applies a row to its own copy of the tree and runs the row's one test there.
+``make mutants`` runs all 30 rows, several at a time, and starts no further
+row once a row is neither killed, waived nor proved equal. CI runs the same
+target, and ``make mutants-ci`` is another name for it. Each run stops at its
+50th error. The checker bugs of section 2.2 use the same script.
 
-=== ============================================================ ================================
-ID  Change                                                       State
-=== ============================================================ ================================
-M04 The read port candidate flag is set by reset                 Survives, run by hand
-M06 The flush flag of the finished query stays set, and those    Survives, run by hand
-    of the other queries are cleared
-M10 The MSHR bypass flag is set by reset                         Waived, equal after reset
-M32 An iterator's last-key flag is cleared after an intersection Killed by top_block4_line_carry
-M34 A generate column beyond the word                            Waived, equivalent
-=== ============================================================ ================================
+The table holds 15 rows in control logic and 15 in other logic. They were
+drawn by ``dv/mutants/draw.sh`` with seeds 1 to 4, and the last draw (2 rows,
+seed 4) added M37 and M38. A row leaves the table only when it does not
+build or its line is gone.
+
+Because other branches move lines, a row whose line number no longer holds
+its old text is searched for within 150 lines of that number
+(``MUTANT_WINDOW``). It is applied only where the old text is found exactly
+once in that window, and otherwise it is reported as a gone line, which fails
+the run. A row is never applied at another copy of its text elsewhere in the
+file.
+
+The rows and their state are listed below. The state is that of one run of
+every row on this release.
+
+=== ======= ================================ ====================== ==========================
+ID  Kind    Line                             Test                   State
+=== ======= ================================ ====================== ==========================
+M01 control rtl/cmd/tg_cmd.sv:404            cmd_1                  Killed
+M03 control rtl/regs/tg_regs.sv:129          regs_map_1             Killed
+M04 control rtl/mem/tg_mem.sv:145            mem_seed1              Waived
+M05 control rtl/regs/tg_regs.sv:338          regs_map_1             Killed
+M06 control rtl/out/tg_out.sv:480            out_seed1              Killed (a_flush_once)
+M07 control rtl/cmd/tg_cmd_plan.sv:302       cmd_1                  Killed
+M09 control rtl/mem/tg_mem.sv:130            mem_seed1              Killed
+M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1          Proved equal after reset
+M11 control rtl/mem/tg_mem.sv:116            mem_seed1              Killed
+M12 control rtl/out/tg_out_write.sv:242      out_seed1              Killed
+M13 control rtl/lane/tg_step_wb.sv:570       top_lane1_mem_error    Killed
+M14 control rtl/mem/tg_mem.sv:134            mem_seed1              Killed
+M15 control rtl/out/tg_out.sv:604            out_seed1              Killed
+M17 data    rtl/common/tg_ram_1r1w.sv:122    common_ram_1r1w_128x64 Killed
+M18 data    rtl/regs/tg_regs.sv:165          regs_map_1             Killed
+M19 data    rtl/lane/tg_step_wb.sv:437       top_lane1_triangle_s6  Killed
+M21 data    rtl/lane/tg_step_wb.sv:215       top_lane1_triangle_s6  Killed
+M23 data    rtl/out/tg_out_write.sv:113      out_seed1              Killed
+M25 data    rtl/lane/tg_ctx.sv:112           top_lane1_triangle_s6  Killed
+M26 data    rtl/lane/tg_step_wb.sv:151       top_lane1_triangle_s6  Killed
+M27 data    rtl/mem/tg_mem_alloc.sv:123      mem_seed1              Killed
+M28 data    rtl/lane/tg_ctx.sv:699           top_lane1_triangle_s6  Killed
+M29 data    rtl/mem/tg_mem_alloc.sv:65       mem_seed1              Killed
+M30 data    rtl/regs/tg_regs.sv:281          regs_map_1             Killed
+M31 data    rtl/cache/tg_cache.sv:406        cache_lane8_1          Killed
+M32 control rtl/lane/tg_step_wb.sv:301       top_block4_line_carry  Killed
+M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64 Waived
+M35 data    rtl/cmd/tg_cmd.sv:345            cmd_1                  Killed
+M37 control rtl/cache/tg_cache_mshr.sv:348   cache_lane8_1          Proved equal
+M38 data    rtl/mem/tg_mem_stream.sv:243     mem_seed1              Killed
+=== ======= ================================ ====================== ==========================
 
 M32 needs a list that an intersection reads across a line whose next line
 starts lower than the last key of the line before. Only the carried last key
@@ -647,19 +692,156 @@ sees that disorder, and the line_carry test builds it (section 3). The row
 names the block4 build's test, because on the lane1 build the merge stream
 engine takes two-atom leaves and does not carry the flag.
 
-M06 can only delay another query's completion, as read from tg_out. A
-cleared flush flag lets that query's flush step run again, but its packer is
-empty by then and a flush writes a line only from a non-zero fill, so its
-record comes a few cycles later with the same contents. No test
-observes that, and the change is not equivalent cycle by cycle, so it is
-neither killed nor waived.
+M06 leaves the flush flag of the finished query set and clears those of the
+other queries. A query whose flush step has run but whose done answer still
+waits for write responses then runs its flush step a second time. Its packer
+is empty by then, so no result differs, and its record only comes later. The
+output unit checker now allows one flush step per flush request
+(``a_flush_once``), and the output unit testbench flushes all four queries at
+once under slow write responses. out_seed1 kills the row.
 
-``make mutants-equiv`` proves M10 equal to the design. The row is applied to
-a copy of ``rtl/``, and the unit named with it is synthesized from the copy
-(tg_cache_bank of the default build, with the macros as black boxes). The
-unchanged build is written as the reference, and the equivalence checker
-compares the two in its reset mode with registers free, from one reset cycle
-on. Only its exit 0 counts. The flag is rewritten in the first cycle after
-reset, before the bank's pipeline can bring a miss to the MSHR table. The
-same check on tg_cache_mshr alone fails, because its ports can take a miss
-in that first cycle, so the proof is made on the bank.
+The two waivers are M04 and M34. M04 sets the stream candidate flag in reset.
+The flag is rewritten in the first cycle after reset, while every read port
+still refuses requests, so no burst is placed from it, but the port arbiter
+flips its stream-first turn once on it. Later bursts can therefore take
+another port or tag than in the design, so the row is not equivalent cycle by
+cycle, and the interface datasheet fixes no port or tag for a read, so no test
+can tell. M34 adds a generate column past the word, whose bits no output
+reads. It was argued equivalent and not proved.
+
+Two rows are proved equal to the design by ``make mutants-equiv`` and carry
+``proved:`` in their last column, so that ``make mutants`` reports them as
+proved and not as waived.
+
+* M10 sets the MSHR bypass flag in reset. The row is applied to a copy of
+  ``rtl/``, and the bank (tg_cache_bank of the default build, with the macros
+  as black boxes) is synthesized from the copy. The unchanged build is written
+  as the reference, and the equivalence checker compares the two in its reset
+  mode with registers free, from one reset cycle on. Only its exit 0 counts.
+  The flag is rewritten in the first cycle after reset, before the bank's
+  pipeline can bring a miss to the MSHR table. The same check on
+  tg_cache_mshr alone fails, because its ports can take a miss in that first
+  cycle.
+* M37 turns the OR of the replay and miss register flags in the MSHR busy
+  output into an AND. Both flags imply an entry in use, which busy already
+  includes, but only when fills arrive for requested entries, which the bank's
+  ports do not guarantee on their own. The row is therefore proved in the
+  MSHR proof harness of section 11, which holds the bank's S2 stage and the
+  memory side. ``formal/mutant_copy.sh`` writes the row as a renamed copy of
+  the module, the harness runs both from one state on the same inputs, and
+  ``formal/mshr_mutant.sby`` proves every output equal by k-induction at
+  depth 2.
+
+11 Formal proofs
+================
+
+``make formal`` runs the SymbiYosys proofs of ``formal/``, several at a time,
+and each proof must end PASS. A proof that fails, ends undecided, errors or
+runs past its time-out (20 to 30 minutes) fails the target. Every proof
+starts from arbitrary register values, holds reset low in its first cycle and
+lets reset rise and fall freely after that. Each harness fixes what the unit's
+neighbours guarantee (the environment) with assumptions, and small build
+parameters keep the state small. Yosys takes only immediate assertions here,
+so the proof copies are immediate assertions in the harnesses, and the same
+properties run as concurrent assertions in the unit checkers in every test.
+
+The standard data-independence arguments are used. One tracked word, entry,
+waiter, tag, identifier or lane is picked freely by the solver at the start
+of the run (a register without reset that holds its value), and every other
+one is left free. A property of the tracked one therefore holds for all.
+The MSHR lines are drawn from 32 values, more than the table and its stages
+hold at once, because the table only compares lines for equality.
+
+The proofs are listed below. Depth is the induction depth of a k-induction,
+or the number of cycles of a bounded check. PDR (property-directed
+reachability) proofs are unbounded and have no depth.
+
+===================== ================================================= ============= ======= ============================
+Proof                 Properties                                        Kind          Depth   Checker in simulation
+===================== ================================================= ============= ======= ============================
+fifo:flops_d4,        tg_fifo on flops (4, 5 and 1 words of 8 bits):    PDR           \-      tg_fifo_chk a_in_order,
+fifo:flops_d5,        a tracked word leaves after exactly the words                           a_no_overflow,
+fifo:flops_d1         ahead of it, with its data, so none is lost,                            a_no_underflow,
+                      repeated or passed; no overflow or underflow;                           a_count_steps, a_drains,
+                      count exact; output within 3 cycles; output held                        tg_handshake_chk
+                      until taken; quiet in reset                                             a_valid_held, a_data_stable
+fifo:ram_d64          The same on the RAM form (64 words of 65 bits on  k-induction   4       as above
+                      two register file macro models)
+fifo:skid             The same on tg_skid (8 bits, two words)           PDR           \-      as above, bound to tg_skid
+mshr:table            MSHR table of one bank (16 entries, 4 waiters,    k-induction   2       tg_cache_bank_chk
+                      2 lanes, 4 contexts): at most one pending entry                         a_one_pending_per_line,
+                      per line; a fill always finds its entry pending,                        a_fill_pending
+                      so none is lost; waiter counts in bounds
+mshr:waiters          A tracked lane tag is answered by exactly one     k-induction   2       a_wait_once,
+                      replay, only while it waits, with its line; a                           a_answer_once
+                      miss is never both taken and retried (the table
+                      properties assumed as proved)
+mem:port              One read port (64 tags, 8-beat bursts): a tag is  k-induction   3       tg_mem_chk a_id_unique,
+                      allocated once at a time; an ARID is never                              a_r_last, a_fill_once,
+                      outstanding twice; every beat of a burst leaves                         a_miss_answered
+                      once, in order, with its own destination, beat
+                      index and last flag; the landing buffer never
+                      overflows; the free tag count is exact
+mem:page              Every stream burst offered ends in the 4 KiB      k-induction   2       tg_mem_chk a_ar_page
+                      page of its first line
+disp:pool             Split identifier pool (32 identifiers, 2 rows):   PDR           \-      tg_disp_chk
+                      an identifier is in the pool, the spare or out,                         a_id_one_owner,
+                      never two of these; the refill takes only a free                        a_id_freed_once,
+                      one; a group slot is handed out once                                    a_id_released_once,
+                                                                                              a_group_free_used
+disp:split            Split request records (2 lanes): one open request k-induction   4       a_req_single,
+                      per lane; the request sent is the one issued;                           a_issue_idle
+                      every request ends handed over or with exactly
+                      one release, which carries its own fields
+out:intake            Output intake (1 lane, 4-ID blocks): the entries  bounded       16      tg_out_chk a_credit_bound,
+                      of a lane and query reach the packer in order,                          a_credit_return
+                      each once, with their fields; reserved slots in
+                      bounds
+out:intake_cover      The tracked entry reaches the packer behind       cover         16      \-
+                      another of its queue
+===================== ================================================= ============= ======= ============================
+
+The environment of each harness is given below. Where it is a promise of a
+neighbouring unit, that promise is checked in simulation by the property
+named.
+
+* FIFO and skid: none. Clear, reset and both handshake sides are free.
+* MSHR table: the harness repeats the bank's S1 to S2 stage, its compare
+  vector and its same-line bypass, and a fill enters S1 only for an entry
+  whose miss was sent and not yet filled, with that entry's line
+  (``a_fill_pending`` of the bank checker). A lane tag enters S1 only while it
+  waits nowhere (``a_wait_once``).
+* Read port: read data comes only for an outstanding burst, with RLAST on its
+  last beat (the testbench memory model and ``a_r_last``). The port takes a
+  request only while ready.
+* Pool: the dispatcher takes the spare only while it is valid, and only the
+  holder of an identifier returns it (``a_id_freed_once``,
+  ``a_id_released_once``).
+* Split records: a request is issued only for a query whose donor is ready,
+  to that donor, as the dispatcher's hand-out does (``a_issue_idle``), and a
+  lane replies only to a request it holds (``a_rep_expected``).
+* Intake: every query runs in tuple form with a fixed epoch, so no entry is
+  dropped, a lane holds an entry until it is taken and keeps within its
+  result credits (``a_credit_bound``), and the packer frees only charged
+  slots.
+
+Six of the proofs were also run once against a copy of their unit with a
+planted fault, and none of those runs passed. The faults were a flop FIFO
+read pointer that does not wrap at five words, a RAM-form FIFO that reads
+past its buffer room, a pool refill while the spare is held, a split record
+that leaves its release state without a grant, a port tag allocated without
+clearing its free bit, and the MSHR same-line bypass replaced by the plain
+compare. The RAM-form run ended undecided, and the others with a
+counterexample. The copies were made by hand for that check and are not
+kept. The skid, waiter, page and intake proofs were not checked this way.
+
+The following were not proved. The intake proof is bounded at 16 cycles,
+with one lane and no drops, because its induction needs invariants of the
+RAM places that were not written. The read port beats are proved per port
+and the routing of beats between ports and units in tg_mem is not. The
+dispatcher proofs cover the pool and the split records and not the hand-out
+logic of tg_disp around them. No liveness beyond the FIFO drain bound is
+proved, so a waiter that waits forever on a replay engine that is never
+given a turn is not caught. The output unit's ordered commit is not built,
+and its proof joins ``FORMAL_PROOFS`` in the Makefile as one more entry when
+it is.
