@@ -205,17 +205,20 @@ mutants-ci: mutants
 # what drives it. FORMAL_MUTANTS are proved in a unit's proof harness, each as
 # ID:PROOF, where formal/PROOF.sby holds the design and a renamed mutant copy
 # side by side, because only the harness gives the unit its environment.
-EQUIV_MUTANTS  := M10:tg_cache_bank
-FORMAL_MUTANTS := M37:mshr_mutant
+EQUIV_MUTANTS  :=
+FORMAL_MUTANTS := M10:mshr_mutant M37:mshr_mutant
 
 mutants-equiv:
-	@$(call need,$(SYNTH)); $(call need,$(EQUIV)); $(call need,sby)
-	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call need,sby)
 	@for m in $(FORMAL_MUTANTS); do \
-	  formal/mutant_copy.sh $${m%%:*} build/mutant_equal && \
-	  formal/prove.sh $${m#*:} build/mutant_equal || exit 1; \
+	  printf '%s ' $${m%%:*}; formal/mutant_copy.sh $${m%%:*} build/mutant_equal && \
+	  formal/prove.sh $${m#*:} build/mutant_equal/$${m%%:*} || exit 1; \
 	done
-	@for m in $(EQUIV_MUTANTS); do $(EQUIV_MUTANT) $${m%%:*} $${m#*:} || exit 1; done
+	@for m in $(EQUIV_MUTANTS); do \
+	  $(call need,$(SYNTH)); $(call need,$(EQUIV)); \
+	  test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }; \
+	  $(EQUIV_MUTANT) $${m%%:*} $${m#*:} || exit 1; \
+	done
 
 # One deliberate test bug per checker, each of which that checker must catch
 # at the top level before any scoreboard check. CHECKER_BUGS may name rows.

@@ -191,54 +191,64 @@ module tg_cache_mshr_formal
         .busy         (mutant_busy)
     );
 
+    // A row may change a reset value, so registers with a reset may differ
+    // in the first cycle after reset, as in the equivalence checker's reset
+    // mode. Every other cycle the copies hold the same state.
+    logic last_rst_n;
+
+    always_ff @(posedge clk) begin
+      last_rst_n <= rst_n;
+    end
+
     always_comb begin
-      // The copies hold the same state, since only the row's line differs
       if (!started) begin
         assume (u_mutant.state == u_dut.state);
         assume (u_mutant.unsent == u_dut.unsent);
         assume (u_mutant.err == u_dut.err);
         assume (u_mutant.count == u_dut.count);
-        assume (u_mutant.line == u_dut.line);
-        assume (u_mutant.query == u_dut.query);
-        assume (u_mutant.waiters == u_dut.waiters);
         assume (u_mutant.alloc_last_valid == u_dut.alloc_last_valid);
         assume (u_mutant.alloc_last == u_dut.alloc_last);
         assume (u_mutant.rp_busy == u_dut.rp_busy);
-        assume (u_mutant.rp_id == u_dut.rp_id);
         assume (u_mutant.rp_index == u_dut.rp_index);
+        assume (u_mutant.rp_mask == u_dut.rp_mask);
+        assume (mutant_mem_valid == mem_valid);
+        assume (u_mutant.line == u_dut.line);
+        assume (u_mutant.query == u_dut.query);
+        assume (u_mutant.waiters == u_dut.waiters);
+        assume (u_mutant.rp_id == u_dut.rp_id);
         assume (u_mutant.rp_count == u_dut.rp_count);
         assume (u_mutant.rp_err == u_dut.rp_err);
         assume (u_mutant.rp_line == u_dut.rp_line);
         assume (u_mutant.rp_query == u_dut.rp_query);
         assume (u_mutant.rp_waiters == u_dut.rp_waiters);
-        assume (u_mutant.rp_mask == u_dut.rp_mask);
-        assume (mutant_mem_valid == mem_valid);
         assume (mutant_mem_line == mem_line);
         assume (mutant_mem_query == mem_query);
         assume (mutant_mem_mshr == mem_mshr);
       end else begin
-        assert (u_mutant.state == u_dut.state);
-        assert (u_mutant.unsent == u_dut.unsent);
-        assert (u_mutant.err == u_dut.err);
-        assert (u_mutant.count == u_dut.count);
         assert (u_mutant.line == u_dut.line);
         assert (u_mutant.query == u_dut.query);
         assert (u_mutant.waiters == u_dut.waiters);
-        assert (u_mutant.alloc_last_valid == u_dut.alloc_last_valid);
-        assert (u_mutant.alloc_last == u_dut.alloc_last);
-        assert (u_mutant.rp_busy == u_dut.rp_busy);
         assert (u_mutant.rp_id == u_dut.rp_id);
-        assert (u_mutant.rp_index == u_dut.rp_index);
         assert (u_mutant.rp_count == u_dut.rp_count);
         assert (u_mutant.rp_err == u_dut.rp_err);
         assert (u_mutant.rp_line == u_dut.rp_line);
         assert (u_mutant.rp_query == u_dut.rp_query);
         assert (u_mutant.rp_waiters == u_dut.rp_waiters);
-        assert (u_mutant.rp_mask == u_dut.rp_mask);
-        assert (mutant_mem_valid == mem_valid);
         assert (mutant_mem_line == mem_line);
         assert (mutant_mem_query == mem_query);
         assert (mutant_mem_mshr == mem_mshr);
+        if (last_rst_n) begin
+          assert (u_mutant.state == u_dut.state);
+          assert (u_mutant.unsent == u_dut.unsent);
+          assert (u_mutant.err == u_dut.err);
+          assert (u_mutant.count == u_dut.count);
+          assert (u_mutant.alloc_last_valid == u_dut.alloc_last_valid);
+          assert (u_mutant.alloc_last == u_dut.alloc_last);
+          assert (u_mutant.rp_busy == u_dut.rp_busy);
+          assert (u_mutant.rp_index == u_dut.rp_index);
+          assert (u_mutant.rp_mask == u_dut.rp_mask);
+          assert (mutant_mem_valid == mem_valid);
+        end
       end
       if (started && rst_n) begin
         assert (mutant_compare_match == compare_match);
