@@ -661,7 +661,7 @@ M05 control rtl/regs/tg_regs.sv:338          regs_map_1             Killed
 M06 control rtl/out/tg_out.sv:480            out_seed1              Killed (a_flush_once)
 M07 control rtl/cmd/tg_cmd_plan.sv:302       cmd_1                  Killed
 M09 control rtl/mem/tg_mem.sv:130            mem_seed1              Killed
-M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1          Proved equal after reset
+M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1          Proved equal
 M11 control rtl/mem/tg_mem.sv:116            mem_seed1              Killed
 M12 control rtl/out/tg_out_write.sv:242      out_seed1              Killed
 M13 control rtl/lane/tg_step_wb.sv:570       top_lane1_mem_error    Killed
@@ -713,15 +713,17 @@ Two rows are proved equal to the design by ``make mutants-equiv`` and carry
 ``proved:`` in their last column, so that ``make mutants`` reports them as
 proved and not as waived.
 
-* M10 sets the MSHR bypass flag in reset. The row is applied to a copy of
-  ``rtl/``, and the bank (tg_cache_bank of the default build, with the macros
-  as black boxes) is synthesized from the copy. The unchanged build is written
-  as the reference, and the equivalence checker compares the two in its reset
-  mode with registers free, from one reset cycle on. Only its exit 0 counts.
-  The flag is rewritten in the first cycle after reset, before the bank's
-  pipeline can bring a miss to the MSHR table. The same check on
-  tg_cache_mshr alone fails, because its ports can take a miss in that first
-  cycle.
+* M10 sets the MSHR bypass flag in reset. The flag is rewritten in the
+  first cycle after reset, while the bank's S2 stage is still empty, so no
+  miss can use it. The equivalence checker proved the row equal after reset
+  on an earlier state of the bank. Rerun on the retimed bank (tg_cache_bank
+  of the default build, in its reset mode from one reset cycle, with the
+  macros as black boxes) it ended without an answer, because its search for
+  a relation between the registers ran out of its budget, so that proof no
+  longer stands. The row is now proved in the MSHR proof harness, in the
+  same way as M37 below. Registers with a reset may differ between the
+  copies in the first cycle after reset, and all state must agree from the
+  second cycle on.
 * M37 turns the OR of the replay and miss register flags in the MSHR busy
   output into an AND. Both flags imply an entry in use, which busy already
   includes, but only when fills arrive for requested entries, which the bank's
@@ -730,7 +732,9 @@ proved and not as waived.
   memory side. ``formal/mutant_copy.sh`` writes the row as a renamed copy of
   the module, the harness runs both from one state on the same inputs, and
   ``formal/mshr_mutant.sby`` proves every output equal by k-induction at
-  depth 2.
+  depth 2. On a copy whose freed entries keep their waiter count, tried once
+  as a check of the method, the same proof did not pass and ended
+  undecided.
 
 11 Formal proofs
 ================
