@@ -196,15 +196,18 @@ mutants:
 	@# counted over the whole log.
 	@test "$$(grep -c '^MUTANT .*: survived, waived' build/mutants.log)" -le 2
 	@grep -c '^MUTANT' build/mutants.log | xargs printf 'mutants: %s rows run\n'
+	@# A row that survives as proved equal stands only while its proof passes
+	@$(if $(MUTANTS),true,$(MAKE) --no-print-directory mutants-equiv)
 
 mutants-ci: mutants
 
 # Rows that no test can kill are proved equal to the design, and carry
-# "proved:" in their last column. EQUIV_MUTANTS are proved after reset by the
-# equivalence checker, each as ID:TOP with the unit that holds the line and
-# what drives it. FORMAL_MUTANTS are proved in a unit's proof harness, each as
-# ID:PROOF, where formal/PROOF.sby holds the design and a renamed mutant copy
-# side by side, because only the harness gives the unit its environment.
+# "proved:" in their last column. make mutants runs these proofs after the
+# full table. EQUIV_MUTANTS are proved after reset by the equivalence checker,
+# each as ID:TOP with the unit that holds the line and what drives it.
+# FORMAL_MUTANTS are proved in a unit's proof harness, each as ID:PROOF,
+# where formal/PROOF.sby holds the design and a renamed mutant copy side by
+# side, because only the harness gives the unit its environment.
 EQUIV_MUTANTS  :=
 FORMAL_MUTANTS := M10:mshr_mutant M37:mshr_mutant
 

@@ -711,7 +711,8 @@ reads. It was argued equivalent and not proved.
 
 Two rows are proved equal to the design by ``make mutants-equiv`` and carry
 ``proved:`` in their last column, so that ``make mutants`` reports them as
-proved and not as waived.
+proved and not as waived. ``make mutants`` runs these proofs after the full
+table, so CI repeats them.
 
 * M10 sets the MSHR bypass flag in reset. The flag is rewritten in the
   first cycle after reset, while the bank's S2 stage is still empty, so no
