@@ -758,8 +758,10 @@ The MSHR lines are drawn from 32 values, more than the table and its stages
 hold at once, because the table only compares lines for equality.
 
 The proofs are listed below. Depth is the induction depth of a k-induction,
-or the number of cycles of a bounded check. PDR (property-directed
-reachability) proofs are unbounded and have no depth.
+or the number of cycles of a bounded check or a cover search. PDR
+(property-directed reachability) proofs are unbounded and have no depth. A
+cover task passes when its event is reached, which shows that the
+assumptions of its harness leave the tracked traffic possible.
 
 ===================== ================================================= ============= ======= ============================
 Proof                 Properties                                        Kind          Depth   Checker in simulation
@@ -781,12 +783,16 @@ mshr:waiters          A tracked lane tag is answered by exactly one     k-induct
                       replay, only while it waits, with its line; a                           a_answer_once
                       miss is never both taken and retried (the table
                       properties assumed as proved)
+mshr:waiters_cover    The tracked waiter is answered behind another     cover         12      \-
+                      waiter of its entry
 mem:port              One read port (64 tags, 8-beat bursts): a tag is  k-induction   3       tg_mem_chk a_id_unique,
                       allocated once at a time; an ARID is never                              a_r_last, a_fill_once,
                       outstanding twice; every beat of a burst leaves                         a_miss_answered
                       once, in order, with its own destination, beat
                       index and last flag; the landing buffer never
                       overflows; the free tag count is exact
+mem:port_cover        The last beat of a tracked burst of two or more   cover         10      \-
+                      beats leaves the port
 mem:page              Every stream burst offered ends in the 4 KiB      k-induction   2       tg_mem_chk a_ar_page
                       page of its first line
 disp:pool             Split identifier pool (32 identifiers, 2 rows):   PDR           \-      tg_disp_chk

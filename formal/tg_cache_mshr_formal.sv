@@ -474,6 +474,13 @@ module tg_cache_mshr_formal
         end
       end
     end
+
+    // The tracked waiter is answered after a fill, behind another waiter
+    always_comb begin
+      if (started && rst_n) begin
+        cover (replay_mark && waiting && (mark_index != '0));
+      end
+    end
   end
 
 endmodule

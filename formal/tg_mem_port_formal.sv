@@ -209,6 +209,13 @@ module tg_mem_port_formal
     end
   end
 
+  // The last beat of a tracked burst of two or more beats leaves the port
+  always_comb begin
+    if (checking) begin
+      cover (stage2 && u_dut.s2_beat.last && (mark_len != '0));
+    end
+  end
+
   // Invariants that make the properties inductive
   always_comb begin
     if (checking) begin
