@@ -250,7 +250,11 @@ is reported as neither matched nor resolved.
 
 tg_lane holds its own copy of the plans (tg_plan_table), the context control
 unit tg_ctx, the step datapath tg_step, the merge stream engine tg_merge and
-the checker bindings. tg_step holds the frame RAMs, tg_seek, tg_isect, two
+the checker bindings. tg_ctx keeps the context summaries, the response intake
+and the write-back apply, and holds two parts of its own: tg_ctx_sched (the
+round-robin pickers, the work intake with the local slot, and the line issue)
+and tg_ctx_res (the counts, the result credits, the group state and the result
+queue). tg_step holds the frame RAMs, tg_seek, tg_isect, two
 list checkers (tg_err_lane), one for each line of a paired read, and the
 write-back logic (tg_step_wb). tg_merge drives the lane's stream port
 (section 15).

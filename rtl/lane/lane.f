@@ -7,6 +7,8 @@ tg_step_hand.sv
 tg_step_wb.sv
 tg_merge.sv
 tg_step.sv
+tg_ctx_sched.sv
+tg_ctx_res.sv
 tg_ctx.sv
 tg_lane_split.sv
 tg_lane.sv

@@ -53,22 +53,11 @@ module tg_ctx
     output logic                                       split_group_valid,
     output logic       [     GROUP_W-1:0]              split_group,
     output logic                                       split_group_used,
-    // Only the new chunk and the reserved group of a request are used here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  split_req_t                                 split_req,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                       release_valid,
     input  logic       [       CTX_W-1:0]              donor,
     input  logic       [     QUERIES-1:0]              split_busy
 );
-
-  localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
-  localparam int RESV_W = $clog2(RES_QUEUE + 1);
-
-  typedef enum logic {
-    CTX_IDLE = 1'b0,
-    CTX_RUN  = 1'b1
-  } ctx_state_e;
 
   // ==========================================================================
   // Context summaries
@@ -94,276 +83,94 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
-  logic       [CTX_PER_LANE-1:0][      KEY_W-1:0] count_lo;
-  logic       [CTX_PER_LANE-1:0][      KEY_W-1:0] count_hi;
   logic       [CTX_PER_LANE-1:0]                  held;
   logic       [CTX_PER_LANE-1:0]                  filling;
-  logic       [CTX_PER_LANE-1:0]                  grp_valid;
-  logic       [CTX_PER_LANE-1:0]                  grp_first;
-  logic       [CTX_PER_LANE-1:0][    GROUP_W-1:0] grp;
 
   // ==========================================================================
-  // Round-robin pickers
+  // Pickers, work intake and line issue
   // ==========================================================================
-  function automatic logic [CTX_W:0] pick(input logic [CTX_PER_LANE-1:0] ready,
-                                          input logic [CTX_W-1:0] after);
-    logic [CTX_W:0] found;
-    found = '0;
-    for (int k = CTX_PER_LANE - 1; k >= 0; k--) begin
-      logic [CTX_W-1:0] index;
-      index = after + CTX_W'(1) + CTX_W'(k);
-      if (ready[index]) found = {1'b1, index};
-    end
-    return found;
-  endfunction
+  logic       [CTX_PER_LANE-1:0]             killed;
+  logic       [CTX_PER_LANE-1:0]             quiescent;
+  logic                                      loc_go;
+  logic       [       CTX_W-1:0]             loc_ctx;
+  logic                                      i1_take;
+  logic       [       CTX_W-1:0]             i1_ctx;
+  logic                                      i1_half;
+  logic                                      item_keep;
+  logic       [       CTX_W-1:0]             idle_ctx;
+  logic                                      beat_keep;
+  hand_beat_t                                beat_in;
+  logic                                      fill_busy;
+  logic       [       CTX_W-1:0]             fill_ctx;
+  logic       [       QID_W-1:0]             fill_query;
+  logic                                      slot_valid;
+  logic       [       CTX_W-1:0]             slot_ctx;
+  logic                                      slot_start;
+  logic                                      slot_force;
+  op_e                                       slot_op;
+  logic       [     LEVEL_W-1:0]             slot_depth;
+  logic       [      OPEN_W-1:0]             slot_sub;
+  beat_kind_e                                slot_beat;
+  logic       [SPLIT_BEAT_W-1:0]             slot_data;
+  work_t                                     slot_work;
+  logic       [     QUERIES-1:0]             credit_ok;
+  logic                                      res_space;
+  logic                                      merge_claim;
 
-  logic [     QUERIES-1:0][CREDIT_W-1:0] credit;
-  logic [      RESV_W-1:0]               reserved;
-  logic                                  res_space;
-  logic [     QUERIES-1:0]               credit_ok;
-  logic                                  charge_pending;
-  logic [       QID_W-1:0]               charge_query;
-
-  logic                                  merge_claim;
-  logic [CTX_PER_LANE-1:0]               mem_ready;
-  logic [CTX_PER_LANE-1:0]               loc_ready;
-  logic [CTX_PER_LANE-1:0]               quiescent;
-  logic [CTX_PER_LANE-1:0]               fresh;
-
-  // A picked result is charged to the credit and queue counts a cycle after
-  // its pick, to keep the pick out of the counters' input path. The charge
-  // still pending is taken off here.
-  assign res_space = ((reserved + RESV_W'(charge_pending)) < RESV_W'(RES_QUEUE));
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      credit_ok[q] = credit[q] > CREDIT_W'(charge_pending && (charge_query == QID_W'(q)));
-    end
-  end
-
-  // Kill per context
-  // The kill is registered per context so that it reaches the pickers from a
-  // flop. Every reaction to it comes one cycle late, as if it rose a cycle later.
-  logic [CTX_PER_LANE-1:0] killed;
-
-  // A picked half is cleared from need one cycle after the pick, so the
-  // context is held out of the memory pick and counts as busy until then.
-  logic             i1_take;
-  logic [CTX_W-1:0] i1_ctx;
-  logic             i1_half;
-
-  always_comb begin
-    for (int c = 0; c < CTX_PER_LANE; c++) begin
-      logic credit_op;
-      logic picked;
-      credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH) || (op[c] == OP_GROUP);
-      picked = i1_take && (i1_ctx == CTX_W'(c));
-      // A donor waiting for its split operation issues no line, or the
-      // split would rarely find it between operations.
-      fresh[c] = (issued[c] == 2'b00) && (got[c] == 2'b00)
-              && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
-      mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
-                  && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
-      loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || (credit_ok[query[c]] && res_space && !merge_claim));
-      quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked && !merging[c];
-    end
-  end
-
-  logic [CTX_W-1:0] mem_last;
-  logic [CTX_W-1:0] loc_last;
-  logic [  CTX_W:0] mem_pick;
-  logic [  CTX_W:0] loc_pick;
-  logic             mem_go;
-
-  assign mem_pick = pick(mem_ready, mem_last);
-  assign loc_pick = pick(loc_ready, loc_last);
-
-  // ==========================================================================
-  // Work intake and local slot
-  // ==========================================================================
-  logic                          slot_valid;
-  logic       [       CTX_W-1:0] slot_ctx;
-  logic                          slot_start;
-  logic                          slot_force;
-  op_e                           slot_op;
-  logic       [     LEVEL_W-1:0] slot_depth;
-  logic       [      OPEN_W-1:0] slot_sub;
-  beat_kind_e                    slot_beat;
-  logic       [SPLIT_BEAT_W-1:0] slot_data;
-  work_t                         slot_work;
-  logic       [         CTX_W:0] idle_pick;
-  logic                          item_take;
-  logic                          item_keep;
-  logic                          loc_go;
-  logic                          slot_drain;
-  logic       [CTX_PER_LANE-1:0] idle_vec;
-
-  always_comb begin
-    for (int c = 0; c < CTX_PER_LANE; c++) idle_vec[c] = (state[c] == CTX_IDLE);
-  end
-
-  // Work is refused while reset is asserted.
-  logic running;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-    end else begin
-      running <= 1'b1;
-    end
-  end
-
-  // A split item takes a context without the slot, and its beats follow
-  // through the slot as fill operations, one in flight.
-  logic                   start_keep;
-  logic                   fill_busy;
-  logic                   fill_drop;
-  logic       [CTX_W-1:0] fill_ctx;
-  logic       [QID_W-1:0] fill_query;
-  logic                   fill_dead;
-  logic                   beat_slot;
-  logic                   beat_take;
-  logic                   beat_keep;
-  logic                   slot_free;
-  logic                   donor_ready;
-  // Only the kind, the depth and the group of a beat are used at intake.
-  /* verilator lint_off UNUSEDSIGNAL */
-  hand_beat_t             beat_in;
-  hand_head_t             beat_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign idle_pick = pick(idle_vec, '1);
-  assign work.item_ready = running && idle_pick[CTX_W] && !slot_valid && !fill_busy;
-  assign item_take = work.item_valid && work.item_ready;
-  assign item_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
-                        && (ctl.epoch[work.item.query] == work.item.epoch);
-  assign start_keep = item_keep && !work.item.split;
-  assign slot_drain = slot_valid && !line.rsp_valid;
-  assign slot_free = !slot_valid || slot_drain;
-
-  assign fill_dead = (state[fill_ctx] != CTX_RUN) || killed[fill_ctx];
-  assign beat_slot = !fill_drop && !fill_dead && !in_pipe[fill_ctx] && slot_free;
-  assign work.beat_ready = running && fill_busy && (fill_drop || fill_dead || beat_slot);
-  assign beat_take = work.beat_valid && work.beat_ready;
-  assign beat_keep = beat_take && beat_slot;
-  assign beat_in = hand_beat_t'(work.beat_data);
-  assign beat_head = hand_head_t'(beat_in.body);
-
-  assign donor_ready = (state[inj_ctx] == CTX_RUN) && !in_pipe[inj_ctx] && !killed[inj_ctx]
-                    && fresh[inj_ctx]
-                    && !(i1_take && (i1_ctx == inj_ctx))
-                    && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space;
-  assign inj_go = inj_valid && slot_free && !start_keep && !beat_keep
-               && ((inj_op != OP_SPLIT) || donor_ready);
-  assign loc_go = loc_pick[CTX_W] && slot_free && !start_keep && !beat_keep && !inj_go;
-
-  // A context taking an item starts unkilled, because query still names the
-  // previous owner in that cycle and a kill of that query would stop the new
-  // work (a split recipient is quiescent from its first cycle).
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      killed <= '0;
-    end else begin
-      for (int c = 0; c < CTX_PER_LANE; c++) begin
-        killed[c] <= ctl.kill[query[c]] && !(item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c)));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_valid <= 1'b0;
-      loc_last   <= '0;
-      fill_busy  <= 1'b0;
-      fill_drop  <= 1'b0;
-    end else begin
-      if (start_keep || beat_keep || inj_go) begin
-        slot_valid <= 1'b1;
-      end else if (loc_go) begin
-        slot_valid <= 1'b1;
-        loc_last   <= loc_pick[CTX_W-1:0];
-      end else if (slot_drain) begin
-        slot_valid <= 1'b0;
-      end
-      if (item_take && work.item.split) begin
-        fill_busy <= 1'b1;
-        fill_drop <= !item_keep;
-      end else if (beat_take && work.beat_last) begin
-        fill_busy <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (item_take) begin
-      fill_ctx   <= idle_pick[CTX_W-1:0];
-      fill_query <= work.item.query;
-    end
-    if (start_keep) begin
-      slot_ctx   <= idle_pick[CTX_W-1:0];
-      slot_start <= 1'b1;
-      slot_force <= 1'b1;
-      slot_op    <= OP_START;
-      slot_work  <= work.item;
-    end else if (beat_keep) begin
-      slot_ctx   <= fill_ctx;
-      slot_start <= 1'b0;
-      slot_force <= 1'b1;
-      slot_op    <= OP_FILL;
-      slot_depth <= beat_in.depth;
-      slot_data  <= work.beat_data;
-    end else if (inj_go) begin
-      slot_ctx   <= inj_ctx;
-      slot_start <= 1'b0;
-      slot_force <= 1'b1;
-      slot_op    <= inj_op;
-      slot_depth <= inj_depth;
-      slot_sub   <= inj_sub;
-      slot_beat  <= inj_beat;
-    end else if (loc_go) begin
-      slot_ctx   <= loc_pick[CTX_W-1:0];
-      slot_start <= 1'b0;
-      slot_force <= 1'b0;
-    end
-  end
-
-  // ==========================================================================
-  // Line issue
-  // ==========================================================================
-  logic issue_adv;
-  logic i1_valid;
-  logic mem_half;
-
-  assign issue_adv = !line.req_valid || line.req_ready;
-  assign mem_go    = mem_pick[CTX_W] && issue_adv;
-  assign mem_half  = !need[mem_pick[CTX_W-1:0]][0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      i1_valid       <= 1'b0;
-      i1_take        <= 1'b0;
-      line.req_valid <= 1'b0;
-      mem_last       <= '0;
-    end else begin
-      i1_take <= mem_go;
-      if (issue_adv) begin
-        i1_valid       <= mem_pick[CTX_W];
-        line.req_valid <= i1_valid;
-        if (mem_pick[CTX_W]) mem_last <= mem_pick[CTX_W-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_adv) begin
-      i1_ctx         <= mem_pick[CTX_W-1:0];
-      i1_half        <= mem_half;
-      line.req.line  <= base[i1_ctx] + (i1_half ? off_b[i1_ctx] : off_a[i1_ctx]);
-      line.req.query <= query[i1_ctx];
-      line.req.tag   <= {i1_ctx, i1_half};
-    end
-  end
+  tg_ctx_sched u_sched (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl        (ctl),
+      .work       (work),
+      .line       (line),
+      .state      (state),
+      .op         (op),
+      .query      (query),
+      .local_rdy  (local_rdy),
+      .in_pipe    (in_pipe),
+      .need       (need),
+      .issued     (issued),
+      .got        (got),
+      .pair       (pair),
+      .merging    (merging),
+      .base       (base),
+      .off_a      (off_a),
+      .off_b      (off_b),
+      .credit_ok  (credit_ok),
+      .res_space  (res_space),
+      .merge_claim(merge_claim),
+      .inj_valid  (inj_valid),
+      .inj_ctx    (inj_ctx),
+      .inj_op     (inj_op),
+      .inj_depth  (inj_depth),
+      .inj_sub    (inj_sub),
+      .inj_beat   (inj_beat),
+      .inj_go     (inj_go),
+      .killed     (killed),
+      .quiescent  (quiescent),
+      .loc_go     (loc_go),
+      .loc_ctx    (loc_ctx),
+      .i1_take    (i1_take),
+      .i1_ctx     (i1_ctx),
+      .i1_half    (i1_half),
+      .item_keep  (item_keep),
+      .idle_ctx   (idle_ctx),
+      .beat_keep  (beat_keep),
+      .beat_in    (beat_in),
+      .fill_busy  (fill_busy),
+      .fill_ctx   (fill_ctx),
+      .fill_query (fill_query),
+      .slot_valid (slot_valid),
+      .slot_ctx   (slot_ctx),
+      .slot_start (slot_start),
+      .slot_force (slot_force),
+      .slot_op    (slot_op),
+      .slot_depth (slot_depth),
+      .slot_sub   (slot_sub),
+      .slot_beat  (slot_beat),
+      .slot_data  (slot_data),
+      .slot_work  (slot_work)
+  );
 
   // ==========================================================================
   // Response intake
@@ -506,7 +313,7 @@ module tg_ctx
           need[c][i1_half]   <= 1'b0;
           issued[c][i1_half] <= 1'b1;
         end
-        if (loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c))) begin
+        if (loc_go && (loc_ctx == CTX_W'(c))) begin
           local_rdy[c] <= 1'b0;
           in_pipe[c]   <= 1'b1;
         end
@@ -580,7 +387,7 @@ module tg_ctx
 
         // stop a killed context that has nothing in flight
         if ((state[c] == CTX_RUN) && killed[c] && quiescent[c] && !held[c]
-            && !(loc_go && (loc_pick[CTX_W-1:0] == CTX_W'(c)))
+            && !(loc_go && (loc_ctx == CTX_W'(c)))
             && !(beat_keep && (fill_ctx == CTX_W'(c)))
             && !(inj_go && (inj_ctx == CTX_W'(c)))) begin
           state[c]     <= CTX_IDLE;
@@ -592,7 +399,7 @@ module tg_ctx
         end
 
         // allocate
-        if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+        if (item_keep && (idle_ctx == CTX_W'(c))) begin
           stored[c]    <= 1'b0;
           merging[c]   <= 1'b0;
           op[c]        <= work.item.split ? OP_FILL : OP_START;
@@ -612,7 +419,7 @@ module tg_ctx
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTX_PER_LANE; c++) begin
-      if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
+      if (item_keep && (idle_ctx == CTX_W'(c))) begin
         query[c] <= work.item.query;
         epoch[c] <= work.item.epoch;
         chunk[c] <= work.item.chunk;
@@ -626,7 +433,7 @@ module tg_ctx
       // because its leaf frame lags the engine's positions.
       ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c] && !merging[c]
                   && (op[c] != OP_MRET);
-      ctx_alloc[c] = item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c));
+      ctx_alloc[c] = item_keep && (idle_ctx == CTX_W'(c));
     end
     ctx_query = query;
     ctx_epoch = epoch;
@@ -634,212 +441,49 @@ module tg_ctx
   end
 
   // ==========================================================================
-  // Counts, two registered 32-bit halves
+  // Counts, credits and result queue
   // ==========================================================================
-  logic                 c1_valid;
-  logic [    CTX_W-1:0] c1_ctx;
-  logic [    KEY_W-1:0] c1_inc;
-  logic                 c2_valid;
-  logic [    CTX_W-1:0] c2_ctx;
-  logic [      KEY_W:0] c1_sum;
+  logic [QUERIES-1:0] res_queued;
 
-  assign c1_sum = {1'b0, count_lo[c1_ctx]} + {1'b0, c1_inc};
-  assign merge_cnt_take = merge_cnt_valid && !(wb_r.valid && wb_r.count_valid);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c1_valid <= 1'b0;
-      c2_valid <= 1'b0;
-    end else begin
-      c1_valid <= (wb_r.valid && wb_r.count_valid && !wb_kill) || merge_cnt_take;
-      c2_valid <= c1_valid && c1_sum[KEY_W];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    c1_ctx <= merge_cnt_take ? merge_owner : wb_r.ctx;
-    c1_inc <= merge_cnt_take ? merge_cnt_inc : KEY_W'(wb_r.count_inc);
-    c2_ctx <= c1_ctx;
-    for (int c = 0; c < CTX_PER_LANE; c++) begin
-      if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
-        count_lo[c] <= '0;
-        count_hi[c] <= '0;
-      end else if (wb_r.valid && (wb_r.ctx == CTX_W'(c)) && wb_r.res_valid
-                   && (wb_r.res.kind == RES_GROUP)) begin
-        count_lo[c] <= '0;
-        count_hi[c] <= '0;
-      end else begin
-        if (c1_valid && (c1_ctx == CTX_W'(c))) count_lo[c] <= c1_sum[KEY_W-1:0];
-        if (c2_valid && (c2_ctx == CTX_W'(c))) count_hi[c] <= count_hi[c] + KEY_W'(1);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Credits and result queue
-  // ==========================================================================
-  logic    res_push;
-  logic    res_push_wb;
-  result_t res_in;
-  logic    res_pop;
-  // Reservations bound the queue, so its ready and count are not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic    res_in_ready;
-  logic [$clog2(RES_QUEUE+1)-1:0] res_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic    res_drop;
-  logic    credit_take;
-
-  logic    split_share;
-  logic    split_bad;
-  logic    group_empty;
-  logic    split_take;
-
-  assign credit_take = loc_go && ((op[loc_pick[CTX_W-1:0]] == OP_EMIT)
-                                 || (op[loc_pick[CTX_W-1:0]] == OP_FINISH)
-                                 || (op[loc_pick[CTX_W-1:0]] == OP_GROUP));
-  assign split_take = inj_go && (inj_op == OP_SPLIT);
-
-  // A split below the root shares the donor's root key. Without a group slot
-  // to put it in, the split is refused.
-  assign split_share = (wb_r.res.kind == RES_SPLIT) && (wb_r.hand.depth != '0)
-                    && (qry[query[wb_r.ctx]].form == FORM_GROUPED);
-  assign split_bad = split_share && !grp_valid[wb_r.ctx] && !split_req.group_valid;
-  assign group_empty = (wb_r.res.kind == RES_GROUP) && !grp_valid[wb_r.ctx]
-                    && (count_lo[wb_r.ctx] == '0) && (count_hi[wb_r.ctx] == '0);
-  assign res_push_wb = wb_r.valid && wb_r.res_valid && !wb_kill && !split_bad && !group_empty;
-
-  // The engine's block takes its credit and queue entry as it is pushed. Local
-  // EMIT, FINISH and GROUP picks wait while it holds a credit, so the two never
-  // take the last credit of a query in one cycle.
-  assign merge_claim    = merge_res_valid && credit_ok[merge_query];
-  assign merge_res_take = merge_claim && res_space && !res_push_wb && !split_take;
-  assign res_push       = res_push_wb || merge_res_take;
-  // A refused split gives back the queue entry that it held.
-  assign res_drop = wb_r.valid && ((wb_r.res_valid && (wb_kill || split_bad || group_empty))
-                                   || (wb_r.split_done && !wb_r.res_valid));
-  assign res_pop = result.valid && result.ready;
-
-  assign split_push        = res_push_wb && (wb_r.res.kind == RES_SPLIT);
-  assign split_group_valid = split_share;
-  assign split_group = grp_valid[wb_r.ctx] ? grp[wb_r.ctx] : split_req.group;
-  assign split_group_used = split_share && !grp_valid[wb_r.ctx];
-
-  always_comb begin
-    res_in       = wb_r.res;
-    res_in.query = query[wb_r.ctx];
-    res_in.epoch = epoch[wb_r.ctx];
-    res_in.chunk = chunk[wb_r.ctx];
-    if ((wb_r.res.kind == RES_FINISH) && (qry[query[wb_r.ctx]].form == FORM_COUNT)) begin
-      res_in.count = {count_hi[wb_r.ctx], count_lo[wb_r.ctx]};
-    end
-    if (wb_r.res.kind == RES_GROUP) begin
-      res_in.count       = {count_hi[wb_r.ctx], count_lo[wb_r.ctx]};
-      res_in.group_valid = grp_valid[wb_r.ctx];
-      res_in.group_first = grp_first[wb_r.ctx];
-      res_in.group       = grp[wb_r.ctx];
-    end
-    if (wb_r.res.kind == RES_SPLIT) begin
-      res_in.new_chunk   = split_req.chunk;
-      res_in.group_valid = split_group_valid;
-      res_in.group       = split_group;
-    end
-    if (!res_push_wb) begin
-      res_in       = merge_res;
-      res_in.query = query[merge_owner];
-      res_in.epoch = epoch[merge_owner];
-      res_in.chunk = chunk[merge_owner];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      charge_pending <= 1'b0;
-    end else begin
-      charge_pending <= credit_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    charge_query <= query[loc_pick[CTX_W-1:0]];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reserved <= '0;
-      for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
-    end else begin
-      reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_take)
-                + RESV_W'(merge_res_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
-      for (int q = 0; q < QUERIES; q++) begin
-        if (!ctl.active[q]) begin
-          credit[q] <= CREDIT_W'(RESULT_CREDITS);
-        end else begin
-          credit[q] <= credit[q]
-                     - CREDIT_W'(charge_pending && (charge_query == QID_W'(q)))
-                     - CREDIT_W'(merge_res_take && (merge_query == QID_W'(q)))
-                     + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)))
-                     + CREDIT_W'(wb_r.valid && wb_r.res_valid && group_empty
-                                 && (query[wb_r.ctx] == QID_W'(q)));
-        end
-      end
-    end
-  end
-
-  // Shared root key of each context
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grp_valid <= '0;
-    end else begin
-      for (int c = 0; c < CTX_PER_LANE; c++) begin
-        if (item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c))) begin
-          grp_valid[c] <= 1'b0;
-        end else if (beat_keep && (fill_ctx == CTX_W'(c)) && (beat_in.kind == BEAT_HEAD)) begin
-          grp_valid[c] <= beat_head.group_valid;
-          grp_first[c] <= 1'b0;
-          grp[c]       <= beat_head.group;
-        end else if (split_push && (wb_r.ctx == CTX_W'(c)) && split_group_used) begin
-          grp_valid[c] <= 1'b1;
-          grp_first[c] <= 1'b1;
-          grp[c]       <= split_req.group;
-        end else if (res_push_wb && (wb_r.ctx == CTX_W'(c)) && (wb_r.res.kind == RES_GROUP)) begin
-          grp_valid[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // The queue never refuses a push, because every message holds a
-  // reservation from the moment its operation is picked.
-  tg_fifo #(
-      .WIDTH($bits(result_t)),
-      .DEPTH(RES_QUEUE)
-  ) u_res_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (res_push),
-      .in_ready (res_in_ready),
-      .in_data  (res_in),
-      .out_valid(result.valid),
-      .out_ready(result.ready),
-      .out_data (result.result),
-      .count    (res_count)
+  tg_ctx_res u_res (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .qry              (qry),
+      .active           (ctl.active),
+      .result           (result),
+      .op               (op),
+      .query            (query),
+      .epoch            (epoch),
+      .chunk            (chunk),
+      .loc_go           (loc_go),
+      .loc_ctx          (loc_ctx),
+      .inj_go           (inj_go),
+      .inj_op           (inj_op),
+      .item_keep        (item_keep),
+      .idle_ctx         (idle_ctx),
+      .beat_keep        (beat_keep),
+      .fill_ctx         (fill_ctx),
+      .beat_in          (beat_in),
+      .wb_r             (wb_r),
+      .wb_kill          (wb_kill),
+      .merge_res_valid  (merge_res_valid),
+      .merge_res        (merge_res),
+      .merge_res_take   (merge_res_take),
+      .merge_cnt_valid  (merge_cnt_valid),
+      .merge_cnt_inc    (merge_cnt_inc),
+      .merge_cnt_take   (merge_cnt_take),
+      .merge_owner      (merge_owner),
+      .merge_query      (merge_query),
+      .split_req        (split_req),
+      .split_push       (split_push),
+      .split_group_valid(split_group_valid),
+      .split_group      (split_group),
+      .split_group_used (split_group_used),
+      .credit_ok        (credit_ok),
+      .res_space        (res_space),
+      .merge_claim      (merge_claim),
+      .res_queued       (res_queued)
   );
-
-  // Queued messages per query, for quiet
-  logic [QUERIES-1:0][RESV_W-1:0] queued;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queued <= '0;
-    end else begin
-      for (int q = 0; q < QUERIES; q++) begin
-        queued[q] <= queued[q] + RESV_W'(res_push && (res_in.query == QID_W'(q)))
-                   - RESV_W'(res_pop && (result.result.query == QID_W'(q)));
-      end
-    end
-  end
 
   // ==========================================================================
   // Errors, status outputs
@@ -888,7 +532,7 @@ module tg_ctx
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           holds |= (state[c] == CTX_RUN) && (query[c] == QID_W'(q));
         end
-        quiet[q] <= !holds && (queued[q] == '0) && !(item_keep && (work.item.query == QID_W'(q)))
+        quiet[q] <= !holds && !res_queued[q] && !(item_keep && (work.item.query == QID_W'(q)))
                  && !split_busy[q] && !(fill_busy && (fill_query == QID_W'(q)));
       end
     end

@@ -3,24 +3,24 @@
 // ============================================================================
 
 bind tg_lane tg_lane_chk #(
-    .CREDIT_W($bits(u_ctx.credit[0]))
+    .CREDIT_W($bits(u_ctx.u_res.credit[0]))
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .rel            (rel),
     .vars           (vars),
-    .mem_go         (u_ctx.mem_go),
-    .mem_pick       (u_ctx.mem_pick),
+    .mem_go         (u_ctx.u_sched.mem_go),
+    .mem_pick       (u_ctx.u_sched.mem_pick),
     .loc_go         (u_ctx.loc_go),
-    .loc_pick       (u_ctx.loc_pick),
+    .loc_pick       (u_ctx.u_sched.loc_pick),
     .in_pipe        (u_ctx.in_pipe),
     .issued         (u_ctx.issued),
     .need           (u_ctx.need),
-    .credit         (u_ctx.credit),
-    .credit_take    (u_ctx.credit_take),
-    .charge_pending (u_ctx.charge_pending),
-    .charge_query   (u_ctx.charge_query),
-    .take_query     (u_ctx.query[u_ctx.loc_pick[tg_pkg::CTX_W-1:0]]),
+    .credit         (u_ctx.u_res.credit),
+    .credit_take    (u_ctx.u_res.credit_take),
+    .charge_pending (u_ctx.u_res.charge_pending),
+    .charge_query   (u_ctx.u_res.charge_query),
+    .take_query     (u_ctx.query[u_ctx.loc_ctx]),
     .kill           (ctl.kill),
     .killed         (u_ctx.killed),
     .ctx_query      (u_ctx.query),
@@ -57,7 +57,7 @@ bind tg_lane tg_lane_chk #(
     .split_beat_valid(u_split.beat_valid),
     .split_beat_ready(u_split.beat_ready),
     .send_go         (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SEND)),
-    .work_beat_take  (u_ctx.beat_take),
+    .work_beat_take  (u_ctx.u_sched.beat_take),
     .fill_busy       (u_ctx.fill_busy),
     .req_valid       (line.req_valid),
     .req_ready       (line.req_ready),
@@ -97,7 +97,7 @@ bind tg_lane tg_merge_chk u_merge_chk (
     .data_ready (u_merge.stream.data_ready),
     .close      (u_merge.stream.close),
     .merging    (u_ctx.merging),
-    .split_take (u_ctx.split_take),
+    .split_take (u_ctx.u_res.split_take),
     .split_donor(u_ctx.inj_ctx),
     .donor_returning(u_ctx.op[u_ctx.inj_ctx] == tg_lane_pkg::OP_MRET)
 );
