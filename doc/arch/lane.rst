@@ -253,8 +253,8 @@ unit tg_ctx, the step datapath tg_step, the merge stream engine tg_merge and
 the checker bindings. tg_ctx keeps the context summaries, the response intake
 and the write-back apply, and holds two parts of its own: tg_ctx_sched (the
 round-robin pickers, the work intake with the local slot, and the line issue)
-and tg_ctx_res (the counts, the result credits, the group state and the result
-queue). tg_step holds the frame RAMs, tg_seek, tg_isect, two
+and tg_ctx_res (the counts, the head and window credits, the head flags, the
+group state and the result queue). tg_step holds the frame RAMs, tg_seek, tg_isect, two
 list checkers (tg_err_lane), one for each line of a paired read, and the
 write-back logic (tg_step_wb). tg_merge drives the lane's stream port
 (section 15).
@@ -269,7 +269,7 @@ ctl      tg_ctl_if.unit     Slot active, epoch and kill per query
 work     tg_work_if.lane    Work items in, idle context count and busy out
 line     tg_line_if.lane    Line reads to the cache and their responses
 stream   tg_stream_if.lane  Stream opens, closes and lines of the merge engine
-result   tg_result_if.lane  Result messages and returned credits
+result   tg_result_if.lane  Result messages, head and window credits, head chunk in, window wait out
 err      tg_err_if.src      List order, bounds and memory error events
 quiet    QUERIES bits       No context holds work of the query and no message of it is queued
 ======== ================== ==================================================
@@ -470,7 +470,7 @@ The per-context summary in flops is listed below.
 ================ ===============================================================
 Field            Description
 ================ ===============================================================
-state            IDLE or RUN
+state            IDLE, RUN, or WAIT for a window credit (section 10.2)
 op, depth, sub   Pending operation, its depth, and the open index of OPEN
 query, epoch     Query slot and epoch of the work
 chunk            Chunk identifier, copied into every message
@@ -480,6 +480,7 @@ need, issued     Per half: still to be issued, and issued but not returned
 got              Per half: returned and kept in the pair buffer
 word, stored     Pair buffer word of the next step's line, and whether the next local operation reads its line from there
 memerr           A returned half carried a memory error
+window           The chunk is not the head of an ordered query, so a result needs a window credit, and whether the result in flight took one
 local_rdy        A local operation waits for the scheduler
 in_pipe          An operation is in the local slot or the step pipeline
 count            64-bit count of the chunk, in two 32-bit halves. In grouped form, the count under the current root key
@@ -502,15 +503,78 @@ so a late response never meets a new owner.
 10 Results and credits
 ======================
 
-Every message takes one credit of its query. The lane starts each query with
-RESULT_CREDITS credits, resets them while the slot is not active, and adds one
-for each ``credit_valid`` pulse. EMIT and FINISH are picked only when their
-query has a credit and the result queue (RES_QUEUE = 4 entries) has a free
-entry. Both are taken when the operation is picked, so write-back never waits.
+10.1 Head credits
+-----------------
+
+Every EMIT, FINISH and GROUP takes one credit of its query. An unordered
+query, and the head chunk of an ordered one, use the head credits. The lane
+starts each query with RESULT_CREDITS head credits, resets them while the
+slot is not active, and adds one for each ``credit_valid`` pulse with
+``credit_window`` clear. An operation that sends a result is picked only when
+its credit is there and the result queue (RES_QUEUE = 4 entries) has a free
+entry. Both are taken when the operation is picked, so write-back never
+waits. A context that lacks a head credit stays in RUN and is passed over by
+the local pick.
 
 RES_SPLIT takes no credit. Its queue entry is reserved when SPLIT is picked,
 and a refused split gives the entry back. A GROUP with a zero count for a key
-that is not shared sends nothing and returns its credit at once.
+that is not shared sends nothing and returns its credit, of the kind it took,
+at once.
+
+10.2 Ordered mode
+-----------------
+
+A context of an ordered query (``qrec.ordered``) is the head when
+``head_valid[q]`` is set and ``head_chunk[q]`` equals its chunk. tg_ctx_res
+compares every context with the head of its query and registers the result,
+so the lane acts on a new head one cycle after it arrives. A running context
+never loses the head, because the head moves on only when its finish is
+committed. The lag can therefore only send the first results of a new head
+against window credits, which the output unit accepts.
+
+A result of a context that is not the head takes a window credit of its query
+and leaves with ``window`` set. The window credits are counted per query as
+listed below. The output unit keeps the count at or below WINDOW_CREDITS = 2.
+
+==================================================== ==========
+Event                                                Count
+==================================================== ==========
+Reset, or the slot not active                        Set to 0
+``credit_valid`` with ``credit_window`` set          Plus one
+EMIT, FINISH or GROUP picked for a non-head context  Minus one
+Merge block of a non-head chunk pushed               Minus one
+GROUP that sends nothing, after taking a window one  Plus one
+==================================================== ==========
+
+A RUN context whose pending operation sends a result, whose chunk is not the
+head and whose query has no window credit left moves to WAIT. A charge still
+pending from a pick in the cycle before counts as taken. In WAIT the context
+holds no queue entry and is not seen by the local pick, so it blocks neither
+the head's results nor those of another query. It returns to RUN in the cycle
+after a window credit arrives or its chunk becomes the head, and is then
+picked as usual. When several contexts of a query wait for one credit, they
+all return to RUN and those not picked go back to WAIT. ``window_wait[q]`` is
+a register, high in the cycle after any context of query q was in WAIT or the
+merge engine held a block of q without a window credit.
+
+A kill stops a waiting context as it stops any quiescent context. A waiting
+context can be a split donor. SPLIT takes it out of WAIT, its registration
+leaves ahead of the result it holds, and the result follows the hand-over.
+The recipient's chunk is inserted right after the donor's, so its results
+need window credits until its chunk becomes the head.
+
+The merge stream engine follows the same rule for its blocks. A block of a
+non-head chunk is pushed only against a window credit and leaves with
+``window`` set. Without one, the engine keeps the block in its own output
+queue and stops comparing once that queue is full, and the lane raises
+``window_wait`` for the query. The block never enters the shared result
+queue before it has its credit, and it holds back the local picks only while
+it has a credit of its kind, so the head and the other queries go on. The
+engine still takes leaves of non-head chunks, because the head never depends
+on it: a leaf entered while the engine is busy runs as step operations.
+
+10.3 Result forms
+-----------------
 
 In tuple form a leaf block leaves as one RES_BLOCK with ``depth`` = nvars-1,
 ``prefix[i]`` the key of variable i, the candidate keys and the survivor mask.
@@ -524,14 +588,42 @@ shared, with ``group_valid``, ``group`` and ``group_first`` from the context's
 summary. The count is then cleared. A grouped query with one variable sends
 no RES_GROUP, because the root is its leaf.
 
+10.4 Verification
+-----------------
+
+Both lane testbenches hold a model of the output unit in ordered mode. It
+keeps the chunk order (root chunks as they are handed out, split chunks as
+their registration arrives), broadcasts the head, and grants window credits
+only to a lane that raises ``window_wait``, up to WINDOW_CREDITS unused per
+lane and half the window per query. It checks the flag of every entry
+against the head it holds and commits the entries in order, checking that
+tuples rise and group keys never fall. A window entry of the head chunk is
+accepted only before the first head entry of that chunk and within the few
+entries that the lanes can have picked before they saw the head move. The
+cases are listed below.
+
+=============================================== ================================
+Case                                            Checks
+=============================================== ================================
+lane_smoke: labelled triangles, merge tuples,   Tuple multiset, commit order,
+merge handed back to seek, random plans         every chunk committed
+(ordered at random)
+lane_smoke: kill while waiting                  Window grants withheld until a
+                                                context waits, then a kill. No
+                                                message after it, lane quiet,
+                                                ``window_wait`` low
+lane_split: triangles and 4-cliques in tuple    Tuple multiset or group counts,
+and grouped form, ordered                       commit order across splits
+=============================================== ================================
+
 11 Kill, epochs and errors
 ==========================
 
 A work item is accepted whenever a context is idle and the local slot is free,
 and never while reset is asserted.
 It is dropped without taking a context when its slot is not active, its query
-is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a
-quiescent context of query q stops, and a context with an operation in
+is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a quiescent context of query q stops,
+whether it runs or waits, and a context with an operation in
 flight stops at its write-back with no message, no event and no count. A
 message of a killed query that is already queued is still sent.
 
@@ -657,7 +749,14 @@ Property               Meaning
 a_local_alone          A local operation is picked only for a context with nothing in flight
 a_memory_alone         No line is issued for a context whose operation is in the pipeline
 a_credit_range         No query holds more than RESULT_CREDITS credits
-a_credit_positive      A message is started only with a credit
+a_credit_positive      A message is started only with a head credit
+a_window_positive      A window entry is started only with a window credit
+a_window_range         No query holds more than WINDOW_CREDITS window credits
+a_window_wait          ``window_wait[q]`` is high only in the cycle after a context of q waited, or the merge engine held a block of q that needs a window credit
+a_window_nonhead       A window credit is taken only for a chunk of an ordered query that was not the head in the cycle before
+a_head_credit_head     A head credit of an ordered query is taken only for the chunk that was its head in the cycle before
+a_merge_window_nonhead The same rule as a_window_nonhead for a merge block
+a_merge_head_credit    The same rule as a_head_credit_head for a merge block
 a_result_hold          A result is held stable until it is taken
 a_request_hold         A line request is held stable until it is taken
 a_list_position        LOAD and ISECT read inside ``[begin, end)`` of their list
@@ -830,10 +929,12 @@ cycle after ``ctl.kill``, drops the pipe, the output queue and the count.
 
 The engine's result blocks enter the lane's result queue directly, with the
 query, epoch and chunk of the owning context. A block is pushed in a cycle in
-which its query has a credit, the queue has room and no write-back pushes a
-message. The block takes its credit and its queue entry as it is pushed.
-While the engine holds a block and its query has a credit, no EMIT or FINISH
-is picked, so the last credit of a query is never taken twice in a cycle.
+which its query has a credit of the kind that the block needs (a window
+credit for a non-head chunk of an ordered query, section 10.2), the queue has
+room and no write-back pushes a message. The block takes its credit and its
+queue entry as it is pushed. While the engine holds a block that has its
+credit, no EMIT, FINISH or GROUP is picked, so the last credit of a query is
+never taken twice in a cycle.
 The count of a merge is added to the context's count in cycles in which no
 write-back adds one. The engine stops comparing when its output queue
 (MERGE_OUT = 4 blocks, less the blocks in the compare) or its count is full,
@@ -926,9 +1027,9 @@ lane with the engine.
 16 Limits of this release
 =========================
 
-Ordered mode is not built in the lane. Splitting and the grouped form are
-also tested with a two-lane testbench (``lane_split`` in dv/lane/tests.list),
-which plays the dispatcher and the output unit.
+Splitting, the grouped form and ordered mode are also tested with a two-lane
+testbench (``lane_split`` in dv/lane/tests.list), which plays the dispatcher
+and the output unit.
 
 The merge stream engine is built only where a block is a whole line
 (BLOCK_IDS = 16). In the four-key build it is instantiated but never offered a

@@ -2,4 +2,5 @@
 -F ../../rtl/common/common.f
 -F ../../rtl/lane/lane.f
 -F ../../rtl/lane/lane_chk.f
+tb_lane_order.sv
 tb_lane_split.sv

@@ -10,6 +10,7 @@ module tb_lane_smoke #(
 );
   import tg_pkg::*;
   import tg_lane_pkg::*;
+  import tb_lane_order_pkg::*;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -108,12 +109,15 @@ module tb_lane_smoke #(
   // ==========================================================================
   // Plan load
   // ==========================================================================
-  task automatic load_plan(int q, form_e form, int nvars, var_t vrec[LEVELS], rel_t rrec[$]);
+  task automatic load_plan(int q, form_e form, int nvars, var_t vrec[LEVELS], rel_t rrec[$],
+                           bit ordered = 1'b0);
     plan_wr_t wr;
+    model.start(ordered);
     wr              = '0;
     wr.kind         = PLAN_QUERY;
     wr.query        = q;
     wr.qrec.form    = form;
+    wr.qrec.ordered = ordered;
     wr.qrec.nvars   = nvars;
     wr.qrec.nrel    = rrec.size();
     wr.qrec.root_hi = NV;
@@ -258,23 +262,48 @@ module tb_lane_smoke #(
   end
 
   // ==========================================================================
-  // Result sink with credits
+  // Result sink with credits, and the order of ordered queries
   // ==========================================================================
   longint unsigned got_count;
   int              finishes;
   int              messages;
   int              tuples      [string];
+  longint unsigned groups      [int];
   int              credit_delay[$];
+  order_model      model = new(1);
+
+  // Root chunks enter the order as they are handed out.
+  always @(posedge clk) begin
+    if (rst_n && work.item_valid && work.item_ready && !work.item.split
+        && ctl.active[work.item.query] && !ctl.kill[work.item.query]
+        && (work.item.epoch == ctl.epoch[work.item.query])) begin
+      model.append(work.item.chunk);
+    end
+  end
 
   always @(posedge clk) begin
-    result.ready        <= ($urandom_range(0, 99) < 70);
-    result.credit_valid <= 1'b0;
-    if (!rst_n) credit_delay.delete();
+    result.head_valid    <= {{(QUERIES - 1) {1'b0}}, model.head_valid()};
+    result.head_chunk    <= '0;
+    result.head_chunk[0] <= CHUNK_W'(model.head());
+  end
+
+  always @(posedge clk) begin
+    result.ready         <= ($urandom_range(0, 99) < 70);
+    result.credit_valid  <= 1'b0;
+    result.credit_window <= 1'b0;
+    result.credit_query  <= 0;
+    if (!rst_n) begin
+      credit_delay.delete();
+      model.start(1'b0);
+    end
     if (result.valid && result.ready) begin
       result_t r;
       r = result.result;
       messages++;
-      if (r.kind == RES_FINISH) begin
+      if (model.take(0, r)) credit_delay.push_back($urandom_range(1, 6));
+      if (r.kind == RES_GROUP) begin
+        groups[int'(r.prefix[0])] += r.count;
+      end else if (r.kind == RES_FINISH) begin
         finishes++;
         got_count += r.count;
       end else if (r.kind == RES_BLOCK) begin
@@ -288,13 +317,14 @@ module tb_lane_smoke #(
           end
         end
       end
-      credit_delay.push_back($urandom_range(1, 6));
     end
     foreach (credit_delay[k]) credit_delay[k]--;
     if (credit_delay.size() > 0 && credit_delay[0] <= 0) begin
       result.credit_valid <= 1'b1;
-      result.credit_query <= 0;
       void'(credit_delay.pop_front());
+    end else if (rst_n && model.grant(0, result.window_wait[0])) begin
+      result.credit_valid  <= 1'b1;
+      result.credit_window <= 1'b1;
     end
   end
 
@@ -719,7 +749,7 @@ module tb_lane_smoke #(
     end
   endtask
 
-  task automatic load_merge_plan(bit above, bit not_equal, form_e form);
+  task automatic load_merge_plan(bit above, bit not_equal, form_e form, bit ordered = 1'b0);
     var_t vrec[LEVELS];
     foreach (vrec[v]) vrec[v] = '0;
     vrec[1].natoms       = 2;
@@ -727,18 +757,18 @@ module tb_lane_smoke #(
     vrec[1].atoms[1].rel = 1;
     vrec[1].gt_mask[0]   = above;
     vrec[1].ne_mask[0]   = not_equal;
-    load_plan(0, form, 2, vrec, '{long_rel(0), long_rel(1)});
+    load_plan(0, form, 2, vrec, '{long_rel(0), long_rel(1)}, ordered);
     ctl.active[0] = 1'b1;
   endtask
 
   task automatic merge_case(string name, int len0, int len1, bit sparse, bit above,
-                            bit not_equal, bit top_key, form_e form);
+                            bit not_equal, bit top_key, form_e form, bit ordered = 1'b0);
     longint unsigned expect_total;
     string           want          [$];
     int              opens_at;
     int              handbacks_at;
     build_merge_lists(len0, len1, sparse, top_key, !above);
-    load_merge_plan(above, not_equal, form);
+    load_merge_plan(above, not_equal, form, ordered);
     ref_merge(above, not_equal, expect_total, want);
     got_count = 0;
     finishes  = 0;
@@ -767,8 +797,9 @@ module tb_lane_smoke #(
       bad = 0;
       foreach (want[i]) if (!tuples.exists(want[i]) || tuples[want[i]] != 1) bad++;
       if (tuples.size() != want.size()) bad++;
-      $display("%s: %0d tuples expected %0d, %0d stream opens", name, tuples.size(), want.size(),
-               stream_opens - opens_at);
+      $display("%s: %0d tuples expected %0d, %0d stream opens, %0d window entries", name,
+               tuples.size(), want.size(), stream_opens - opens_at, model.window_entries);
+      model.check_drained(name);
       if (bad != 0) begin
         $error("%s: tuple sets differ", name);
         errors++;
@@ -960,7 +991,7 @@ module tb_lane_smoke #(
     vrec[2].has_label  = 1'b1;
     vrec[2].label_base = LBL_BASE;
     vrec[2].label_n    = NV - 2;
-    load_plan(0, FORM_TUPLES, 3, vrec, '{graph_rel(NV)});
+    load_plan(0, FORM_TUPLES, 3, vrec, '{graph_rel(NV)}, 1'b1);
     ctl.active[0] = 1'b1;
     want.delete();
     for (int i = NV - 2; i < NV; i++) label[i] = 0;
@@ -982,7 +1013,9 @@ module tb_lane_smoke #(
         $error("tuple set size %0d, expected %0d", tuples.size(), want.size());
         errors++;
       end
-      $display("labelled triangles: %0d of %0d", matched, want.size());
+      $display("labelled triangles, ordered: %0d of %0d, %0d window entries", matched, want.size(),
+               model.window_entries);
+      model.check_drained("labelled triangles");
     end
 
     // 4-clique count on a denser graph
@@ -1025,6 +1058,47 @@ module tb_lane_smoke #(
       end
       end_query();
     end
+
+    // kill of an ordered query while its contexts wait for window credits
+    build_graph(5, 30);
+    foreach (vrec[v]) vrec[v] = (v < 3) ? clique_var(v) : '0;
+    load_plan(0, FORM_TUPLES, 3, vrec, '{graph_rel(NV)}, 1'b1);
+    ctl.active[0] = 1'b1;
+    model.hold    = 1'b1;
+    fork
+      send_chunks(3, ctl.epoch[0]);
+      begin
+        int waited;
+        waited = 0;
+        while (!result.window_wait[0] && (waited < 20000)) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (50) @(posedge clk);
+        while (!result.window_wait[0] && (waited < 40000)) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (!result.window_wait[0]) begin
+          $error("kill while waiting: no context waited for a window credit");
+          errors++;
+        end
+        ctl.kill[0] = 1'b1;
+      end
+    join
+    repeat (RES_QUEUE_SLACK) @(posedge clk);
+    messages = 0;
+    wait_quiet("kill while waiting");
+    repeat (50) @(posedge clk);
+    if ((messages != 0) || (result.window_wait != '0)) begin
+      $error("kill while waiting: %0d messages after the kill, window wait %b", messages,
+             result.window_wait);
+      errors++;
+    end else begin
+      $display("kill while waiting: lane quiet, %0d finishes before the kill", finishes);
+    end
+    model.hold = 1'b0;
+    end_query();
 
     // kill in mid-run, then the slot is reused and a stale item is dropped
     build_graph(5, 30);
@@ -1145,12 +1219,12 @@ module tb_lane_smoke #(
 
     // leaf merges through the stream engine
     merge_case("merge, count", 300, 2000, 1'b0, 1'b0, 1'b0, 1'b0, FORM_COUNT);
-    merge_case("merge, tuples", 500, 900, 1'b0, 1'b0, 1'b0, 1'b0, FORM_TUPLES);
+    merge_case("merge, tuples, ordered", 500, 900, 1'b0, 1'b0, 1'b0, 1'b0, FORM_TUPLES, 1'b1);
     merge_case("merge above the root key, not equal, tuples", 400, 3000, 1'b0, 1'b1, 1'b1, 1'b0,
                FORM_TUPLES);
     merge_case("merge handed back to seek, count", 300, 4000, 1'b1, 1'b0, 1'b0, 1'b0, FORM_COUNT);
-    merge_case("merge handed back to seek, tuples", 300, 4000, 1'b1, 1'b1, 1'b1, 1'b0,
-               FORM_TUPLES);
+    merge_case("merge handed back to seek, tuples, ordered", 300, 4000, 1'b1, 1'b1, 1'b1, 1'b0,
+               FORM_TUPLES, 1'b1);
     merge_case("merge ending in 0xFFFFFFFF, count", 600, 600, 1'b0, 1'b0, 1'b1, 1'b1, FORM_COUNT);
     merge_fault("merge cut by a kill", 0);
     merge_fault("merge cut by a memory error", 1);
@@ -1161,10 +1235,12 @@ module tb_lane_smoke #(
     for (int t = 0; t < ((NV <= 64) ? RANDOM_PLANS : 0); t++) begin
       int keys[LEVELS];
       bit tuples_form;
+      bit ordered;
       rel_t recs[$];
       // Plans with a very large answer or search are drawn again, to bound
       // the run time.
       tuples_form = $urandom_range(0, 1);
+      ordered     = $urandom_range(0, 1);
       do begin
         build_relations();
         random_plan();
@@ -1176,7 +1252,7 @@ module tb_lane_smoke #(
       end while (ref_total > 20000 || ref_nodes > 40000);
       recs.delete();
       for (int r = 0; r < RELS; r++) recs.push_back(random_rel(r));
-      load_plan(0, tuples_form ? FORM_TUPLES : FORM_COUNT, rnvars, rvar, recs);
+      load_plan(0, tuples_form ? FORM_TUPLES : FORM_COUNT, rnvars, rvar, recs, ordered);
       ctl.active[0] = 1'b1;
       got_count = 0;
       finishes = 0;
@@ -1187,23 +1263,25 @@ module tb_lane_smoke #(
         bad = 0;
         foreach (ref_tuples[k]) if (!tuples.exists(k) || tuples[k] != ref_tuples[k]) bad++;
         foreach (tuples[k]) if (!ref_tuples.exists(k)) bad++;
-        $display("random plan %0d: %0d variables, tuples %0d expected %0d, %0d wrong", t, rnvars,
-                 tuples.size(), ref_tuples.size(), bad);
+        $display("random plan %0d: %0d variables, ordered %0b, tuples %0d expected %0d, %0d wrong",
+                 t, rnvars, ordered, tuples.size(), ref_tuples.size(), bad);
         if (bad != 0) begin
           $error("random plan %0d: tuple sets differ", t);
           errors++;
         end
       end else begin
-        $display("random plan %0d: %0d variables, count %0d expected %0d", t, rnvars, got_count,
-                 ref_total);
+        $display("random plan %0d: %0d variables, ordered %0b, count %0d expected %0d", t, rnvars,
+                 ordered, got_count, ref_total);
         if (got_count != ref_total) begin
           $error("random plan %0d: count differs", t);
           errors++;
         end
       end
+      model.check_drained($sformatf("random plan %0d", t));
       end_query();
     end
 
+    errors += model.errors;
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

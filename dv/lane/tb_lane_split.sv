@@ -10,6 +10,7 @@ module tb_lane_split #(
 );
   import tg_pkg::*;
   import tg_lane_pkg::*;
+  import tb_lane_order_pkg::*;
 
   localparam int NL = 2;
 
@@ -49,9 +50,6 @@ module tb_lane_split #(
     assign stream[l].data_valid    = '0;
     assign stream[l].data_err      = '0;
     assign stream[l].data          = '0;
-    assign result[l].credit_window = 1'b0;
-    assign result[l].head_valid    = '0;
-    assign result[l].head_chunk    = '0;
   end
 
   // ==========================================================================
@@ -159,15 +157,33 @@ module tb_lane_split #(
   int              errors;
   longint unsigned last_progress;
   err_event_t      events        [$];
+  order_model      model = new(NL);
 
   for (genvar l = 0; l < NL; l++) begin : g_out
     int credit_delay[$];
     int ack_delay   [$];
 
+    // Root chunks enter the order as they are handed out, and split chunks
+    // as their registration arrives.
     always @(posedge clk) begin
-      result[l].ready        <= ($urandom_range(0, 99) < 70);
-      result[l].credit_valid <= 1'b0;
-      result[l].reg_ack      <= 1'b0;
+      if (rst_n && work[l].item_valid && work[l].item_ready && !work[l].item.split
+          && ctl.active[0] && !ctl.kill[0] && (work[l].item.epoch == ctl.epoch[0])) begin
+        model.append(work[l].item.chunk);
+      end
+    end
+
+    always @(posedge clk) begin
+      result[l].head_valid    <= {{(QUERIES - 1) {1'b0}}, model.head_valid()};
+      result[l].head_chunk    <= '0;
+      result[l].head_chunk[0] <= CHUNK_W'(model.head());
+    end
+
+    always @(posedge clk) begin
+      result[l].ready         <= ($urandom_range(0, 99) < 70);
+      result[l].credit_valid  <= 1'b0;
+      result[l].credit_window <= 1'b0;
+      result[l].credit_query  <= 0;
+      result[l].reg_ack       <= 1'b0;
       if (!rst_n) begin
         credit_delay.delete();
         ack_delay.delete();
@@ -177,11 +193,11 @@ module tb_lane_split #(
         r = result[l].result;
         messages++;
         last_progress <= cycle;
+        if (model.take(l, r)) credit_delay.push_back($urandom_range(1, 6));
         unique case (r.kind)
           RES_FINISH: begin
             finishes++;
             got_count += r.count;
-            credit_delay.push_back($urandom_range(1, 6));
           end
           RES_BLOCK: begin
             for (int i = 0; i < BLOCK_IDS; i++) begin
@@ -193,11 +209,9 @@ module tb_lane_split #(
                 tuples[key]++;
               end
             end
-            credit_delay.push_back($urandom_range(1, 6));
           end
           RES_GROUP: begin
             groups[int'(r.prefix[0])] += r.count;
-            credit_delay.push_back($urandom_range(1, 6));
           end
           RES_SPLIT: begin
             // A registration takes no credit and is acknowledged in order.
@@ -213,8 +227,10 @@ module tb_lane_split #(
       foreach (credit_delay[k]) credit_delay[k]--;
       if (credit_delay.size() > 0 && credit_delay[0] <= 0) begin
         result[l].credit_valid <= 1'b1;
-        result[l].credit_query <= 0;
         void'(credit_delay.pop_front());
+      end else if (rst_n && model.grant(l, result[l].window_wait[0])) begin
+        result[l].credit_valid  <= 1'b1;
+        result[l].credit_window <= 1'b1;
       end
       foreach (ack_delay[k]) ack_delay[k]--;
       if (ack_delay.size() > 0 && ack_delay[0] <= 0) begin
@@ -249,6 +265,7 @@ module tb_lane_split #(
   int splits_taken;
   int splits_refused;
   int split_forms[3];
+  int wait_donors;
   int next_chunk;
   bit splitting;
   int split_pct;
@@ -446,12 +463,15 @@ module tb_lane_split #(
   // ==========================================================================
   // Plans and references
   // ==========================================================================
-  task automatic load_plan(form_e form, int nvars, var_t vrec[LEVELS], rel_t rrec[$]);
+  task automatic load_plan(form_e form, int nvars, var_t vrec[LEVELS], rel_t rrec[$],
+                           bit ordered = 1'b0);
     plan_wr_t wr;
+    model.start(ordered);
     wr              = '0;
     wr.kind         = PLAN_QUERY;
     wr.query        = 0;
     wr.qrec.form    = form;
+    wr.qrec.ordered = ordered;
     wr.qrec.nvars   = nvars;
     wr.qrec.nrel    = rrec.size();
     wr.qrec.root_hi = NV;
@@ -537,12 +557,13 @@ module tb_lane_split #(
     splits_refused = 0;
     got_count      = 0;
     foreach (split_forms[f]) split_forms[f] = 0;
+    wait_donors = 0;
     tuples.delete();
     groups.delete();
   endtask
 
   // One clique query in one form, split repeatedly, against the reference
-  task automatic clique_case(string name, int k, form_e form, int chunks);
+  task automatic clique_case(string name, int k, form_e form, int chunks, bit ordered = 1'b0);
     var_t            vrec    [LEVELS];
     int              keys    [LEVELS];
     int              want    [string];
@@ -554,10 +575,11 @@ module tb_lane_split #(
     ref_cliques(k, 0, keys, want, per_root);
     total = 0;
     foreach (per_root[r]) total += per_root[r];
-    load_plan(form, k, vrec, '{graph_rel(NV)});
+    load_plan(form, k, vrec, '{graph_rel(NV)}, ordered);
     ctl.active[0] = 1'b1;
     start_counts();
     run_query(chunks, 0, NV);
+    model.check_drained(name);
     bad = 0;
     unique case (form)
       FORM_TUPLES: begin
@@ -578,6 +600,8 @@ module tb_lane_split #(
     endcase
     $display("%s: %0d splits asked, %0d taken, %0d refused, forms %0d %0d %0d", name, splits_asked,
              splits_taken, splits_refused, split_forms[0], split_forms[1], split_forms[2]);
+    $display("%s: %0d window entries, %0d donors waiting for a window credit", name,
+             model.window_entries, wait_donors);
     if (bad != 0) begin
       $error("%s: results differ from the reference", name);
       errors++;
@@ -589,11 +613,16 @@ module tb_lane_split #(
     end_query();
   endtask
 
-  // Hand-over forms seen at the donors
+  // Hand-over forms seen at the donors, and donors that waited for a window
+  // credit when the split reached them
+
   for (genvar l = 0; l < NL; l++) begin : g_forms
     always @(posedge clk) begin
       if (split[l].rep_valid && split[l].rep.accepted)
         split_forms[g_lane[l].dut.u_split.hand.form]++;
+      if (g_lane[l].dut.u_ctx.inj_go && (g_lane[l].dut.u_ctx.inj_op == OP_SPLIT)
+          && g_lane[l].dut.u_ctx.ctx_wait[g_lane[l].dut.u_ctx.inj_ctx])
+        wait_donors++;
     end
   end
 
@@ -824,12 +853,16 @@ module tb_lane_split #(
 
     random_graph(1, 25);
     clique_case("triangle tuples", 3, FORM_TUPLES, 2);
+    clique_case("triangle tuples, ordered", 3, FORM_TUPLES, 2, 1'b1);
     clique_case("triangle count", 3, FORM_COUNT, 1);
     clique_case("triangle groups", 3, FORM_GROUPED, 2);
+    clique_case("triangle groups, ordered", 3, FORM_GROUPED, 2, 1'b1);
     random_graph(7, 45);
     clique_case("4-clique count", 4, FORM_COUNT, 1);
     clique_case("4-clique tuples", 4, FORM_TUPLES, 3);
+    clique_case("4-clique tuples, ordered", 4, FORM_TUPLES, 3, 1'b1);
     clique_case("4-clique groups", 4, FORM_GROUPED, 1);
+    clique_case("4-clique groups, ordered", 4, FORM_GROUPED, 1, 1'b1);
 
     last_key_case();
     boundary_case("long list", 1'b0, 1'b1);
@@ -838,6 +871,7 @@ module tb_lane_split #(
     random_graph(7, 45);
     kill_case();
 
+    errors += model.errors;
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

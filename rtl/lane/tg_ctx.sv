@@ -20,20 +20,20 @@ module tg_ctx
     input  wb_t                            wb,
 
     // Merge stream engine
-    input  logic                           merge_res_valid,
-    input  result_t                        merge_res,
-    output logic                           merge_res_take,
-    input  logic                           merge_cnt_valid,
-    input  logic             [  KEY_W-1:0] merge_cnt_inc,
-    output logic                           merge_cnt_take,
-    input  logic             [  CTX_W-1:0] merge_owner,
-    input  logic             [  QID_W-1:0] merge_query,
-    input  logic                           merge_ret_valid,
-    input  merge_ret_t                     merge_ret,
-    output logic                           merge_ret_take,
-    output logic                           merge_go_valid,
-    output logic                           merge_go,
-    output logic                           merge_owner_idle,
+    input  logic                   merge_res_valid,
+    input  result_t                merge_res,
+    output logic                   merge_res_take,
+    input  logic                   merge_cnt_valid,
+    input  logic       [KEY_W-1:0] merge_cnt_inc,
+    output logic                   merge_cnt_take,
+    input  logic       [CTX_W-1:0] merge_owner,
+    input  logic       [QID_W-1:0] merge_query,
+    input  logic                   merge_ret_valid,
+    input  merge_ret_t             merge_ret,
+    output logic                   merge_ret_take,
+    output logic                   merge_go_valid,
+    output logic                   merge_go,
+    output logic                   merge_owner_idle,
 
     // split unit
     output logic       [CTX_PER_LANE-1:0]              ctx_run,
@@ -89,87 +89,89 @@ module tg_ctx
   // ==========================================================================
   // Pickers, work intake and line issue
   // ==========================================================================
-  logic       [CTX_PER_LANE-1:0]             killed;
-  logic       [CTX_PER_LANE-1:0]             quiescent;
-  logic                                      loc_go;
-  logic       [       CTX_W-1:0]             loc_ctx;
-  logic                                      i1_take;
-  logic       [       CTX_W-1:0]             i1_ctx;
-  logic                                      i1_half;
-  logic                                      item_keep;
-  logic       [       CTX_W-1:0]             idle_ctx;
-  logic                                      beat_keep;
-  hand_beat_t                                beat_in;
-  logic                                      fill_busy;
-  logic       [       CTX_W-1:0]             fill_ctx;
-  logic       [       QID_W-1:0]             fill_query;
-  logic                                      slot_valid;
-  logic       [       CTX_W-1:0]             slot_ctx;
-  logic                                      slot_start;
-  logic                                      slot_force;
-  op_e                                       slot_op;
-  logic       [     LEVEL_W-1:0]             slot_depth;
-  logic       [      OPEN_W-1:0]             slot_sub;
-  beat_kind_e                                slot_beat;
-  logic       [SPLIT_BEAT_W-1:0]             slot_data;
-  work_t                                     slot_work;
-  logic       [     QUERIES-1:0]             credit_ok;
-  logic                                      res_space;
-  logic                                      merge_claim;
+  logic       [CTX_PER_LANE-1:0]                  killed;
+  logic       [CTX_PER_LANE-1:0]                  quiescent;
+  logic                                           loc_go;
+  logic       [       CTX_W-1:0]                  loc_ctx;
+  logic                                           i1_take;
+  logic       [       CTX_W-1:0]                  i1_ctx;
+  logic                                           i1_half;
+  logic                                           item_keep;
+  logic       [       CTX_W-1:0]                  idle_ctx;
+  logic                                           beat_keep;
+  hand_beat_t                                     beat_in;
+  logic                                           fill_busy;
+  logic       [       CTX_W-1:0]                  fill_ctx;
+  logic       [       QID_W-1:0]                  fill_query;
+  logic                                           slot_valid;
+  logic       [       CTX_W-1:0]                  slot_ctx;
+  logic                                           slot_start;
+  logic                                           slot_force;
+  op_e                                            slot_op;
+  logic       [     LEVEL_W-1:0]                  slot_depth;
+  logic       [      OPEN_W-1:0]                  slot_sub;
+  beat_kind_e                                     slot_beat;
+  logic       [SPLIT_BEAT_W-1:0]                  slot_data;
+  work_t                                          slot_work;
+  logic       [CTX_PER_LANE-1:0]                  credit_ready;
+  logic       [CTX_PER_LANE-1:0]                  window_short;
+  logic       [CTX_PER_LANE-1:0]                  ctx_wait;
+  logic                                           res_space;
+  logic                                           merge_claim;
 
   tg_ctx_sched u_sched (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctl        (ctl),
-      .work       (work),
-      .line       (line),
-      .state      (state),
-      .op         (op),
-      .query      (query),
-      .local_rdy  (local_rdy),
-      .in_pipe    (in_pipe),
-      .need       (need),
-      .issued     (issued),
-      .got        (got),
-      .pair       (pair),
-      .merging    (merging),
-      .base       (base),
-      .off_a      (off_a),
-      .off_b      (off_b),
-      .credit_ok  (credit_ok),
-      .res_space  (res_space),
-      .merge_claim(merge_claim),
-      .inj_valid  (inj_valid),
-      .inj_ctx    (inj_ctx),
-      .inj_op     (inj_op),
-      .inj_depth  (inj_depth),
-      .inj_sub    (inj_sub),
-      .inj_beat   (inj_beat),
-      .inj_go     (inj_go),
-      .killed     (killed),
-      .quiescent  (quiescent),
-      .loc_go     (loc_go),
-      .loc_ctx    (loc_ctx),
-      .i1_take    (i1_take),
-      .i1_ctx     (i1_ctx),
-      .i1_half    (i1_half),
-      .item_keep  (item_keep),
-      .idle_ctx   (idle_ctx),
-      .beat_keep  (beat_keep),
-      .beat_in    (beat_in),
-      .fill_busy  (fill_busy),
-      .fill_ctx   (fill_ctx),
-      .fill_query (fill_query),
-      .slot_valid (slot_valid),
-      .slot_ctx   (slot_ctx),
-      .slot_start (slot_start),
-      .slot_force (slot_force),
-      .slot_op    (slot_op),
-      .slot_depth (slot_depth),
-      .slot_sub   (slot_sub),
-      .slot_beat  (slot_beat),
-      .slot_data  (slot_data),
-      .slot_work  (slot_work)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctl         (ctl),
+      .work        (work),
+      .line        (line),
+      .state       (state),
+      .op          (op),
+      .query       (query),
+      .local_rdy   (local_rdy),
+      .in_pipe     (in_pipe),
+      .need        (need),
+      .issued      (issued),
+      .got         (got),
+      .pair        (pair),
+      .merging     (merging),
+      .base        (base),
+      .off_a       (off_a),
+      .off_b       (off_b),
+      .credit_ready(credit_ready),
+      .res_space   (res_space),
+      .merge_claim (merge_claim),
+      .inj_valid   (inj_valid),
+      .inj_ctx     (inj_ctx),
+      .inj_op      (inj_op),
+      .inj_depth   (inj_depth),
+      .inj_sub     (inj_sub),
+      .inj_beat    (inj_beat),
+      .inj_go      (inj_go),
+      .killed      (killed),
+      .quiescent   (quiescent),
+      .loc_go      (loc_go),
+      .loc_ctx     (loc_ctx),
+      .i1_take     (i1_take),
+      .i1_ctx      (i1_ctx),
+      .i1_half     (i1_half),
+      .item_keep   (item_keep),
+      .idle_ctx    (idle_ctx),
+      .beat_keep   (beat_keep),
+      .beat_in     (beat_in),
+      .fill_busy   (fill_busy),
+      .fill_ctx    (fill_ctx),
+      .fill_query  (fill_query),
+      .slot_valid  (slot_valid),
+      .slot_ctx    (slot_ctx),
+      .slot_start  (slot_start),
+      .slot_force  (slot_force),
+      .slot_op     (slot_op),
+      .slot_depth  (slot_depth),
+      .slot_sub    (slot_sub),
+      .slot_beat   (slot_beat),
+      .slot_data   (slot_data),
+      .slot_work   (slot_work)
   );
 
   // ==========================================================================
@@ -234,14 +236,14 @@ module tg_ctx
     step.op = p0_force ? p0_op : op[p0_ctx];
     step.depth       = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND))) ? p0_depth
                                                                         : depth[p0_ctx];
-    step.sub         = p0_force ? p0_sub : sub[p0_ctx];
-    step.pend        = op[p0_ctx];
-    step.beat        = p0_beat;
-    step.query       = p0_start ? p0_work.query : query[p0_ctx];
-    step.pair        = pair[p0_ctx] && !p0_local;
-    step.word        = word[p0_ctx];
-    step.stored      = stored[p0_ctx] && p0_local && !p0_start;
-    step.memerr      = memerr[p0_ctx] || p0_err;
+    step.sub = p0_force ? p0_sub : sub[p0_ctx];
+    step.pend = op[p0_ctx];
+    step.beat = p0_beat;
+    step.query = p0_start ? p0_work.query : query[p0_ctx];
+    step.pair = pair[p0_ctx] && !p0_local;
+    step.word = word[p0_ctx];
+    step.stored = stored[p0_ctx] && p0_local && !p0_start;
+    step.memerr = memerr[p0_ctx] || p0_err;
     step.memerr_half = p0_err ? p0_half : memerr_half[p0_ctx];
     step.lo = p0_work.lo;
     step.hi = p0_work.hi;
@@ -286,7 +288,17 @@ module tg_ctx
   assign merge_go_valid   = wb_r.valid && (wb_r.op == OP_MERGE);
   assign merge_go         = !wb_kill && !wb_r.free;
   assign merge_owner_idle = (state[merge_owner] == CTX_IDLE);
-  assign merge_ret_take   = merge_ret_valid && !(wb_r.valid && wb_r.err_valid);
+
+  // Pending operations that send a result against a credit
+  logic [CTX_PER_LANE-1:0] result_op;
+
+  always_comb begin
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      result_op[c] = (op[c] == OP_EMIT) || (op[c] == OP_FINISH) || (op[c] == OP_GROUP);
+      ctx_wait[c]  = (state[c] == CTX_WAIT);
+    end
+  end
+  assign merge_ret_take = merge_ret_valid && !(wb_r.valid && wb_r.err_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -308,6 +320,14 @@ module tg_ctx
       end
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
+        // window wait
+        if ((state[c] == CTX_RUN) && result_op[c] && local_rdy[c] && !in_pipe[c]
+            && window_short[c] && !(inj_go && (inj_ctx == CTX_W'(c)))) begin
+          state[c] <= CTX_WAIT;
+        end else if ((state[c] == CTX_WAIT) && (!window_short[c] || !local_rdy[c])) begin
+          state[c] <= CTX_RUN;
+        end
+
         // issue, one cycle after the pick
         if (i1_take && (i1_ctx == CTX_W'(c))) begin
           need[c][i1_half]   <= 1'b0;
@@ -386,7 +406,7 @@ module tg_ctx
         end
 
         // stop a killed context that has nothing in flight
-        if ((state[c] == CTX_RUN) && killed[c] && quiescent[c] && !held[c]
+        if ((state[c] != CTX_IDLE) && killed[c] && quiescent[c] && !held[c]
             && !(loc_go && (loc_ctx == CTX_W'(c)))
             && !(beat_keep && (fill_ctx == CTX_W'(c)))
             && !(inj_go && (inj_ctx == CTX_W'(c)))) begin
@@ -431,7 +451,7 @@ module tg_ctx
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       // A context in a merge, or with its return pending, is never a donor,
       // because its leaf frame lags the engine's positions.
-      ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c] && !merging[c]
+      ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !merging[c]
                   && (op[c] != OP_MRET);
       ctx_alloc[c] = item_keep && (idle_ctx == CTX_W'(c));
     end
@@ -451,6 +471,7 @@ module tg_ctx
       .qry              (qry),
       .active           (ctl.active),
       .result           (result),
+      .ctx_wait         (ctx_wait),
       .op               (op),
       .query            (query),
       .epoch            (epoch),
@@ -479,7 +500,8 @@ module tg_ctx
       .split_group_valid(split_group_valid),
       .split_group      (split_group),
       .split_group_used (split_group_used),
-      .credit_ok        (credit_ok),
+      .credit_ready     (credit_ready),
+      .window_short     (window_short),
       .res_space        (res_space),
       .merge_claim      (merge_claim),
       .res_queued       (res_queued)
@@ -530,7 +552,7 @@ module tg_ctx
         logic holds;
         holds = 1'b0;
         for (int c = 0; c < CTX_PER_LANE; c++) begin
-          holds |= (state[c] == CTX_RUN) && (query[c] == QID_W'(q));
+          holds |= (state[c] != CTX_IDLE) && (query[c] == QID_W'(q));
         end
         quiet[q] <= !holds && !res_queued[q] && !(item_keep && (work.item.query == QID_W'(q)))
                  && !split_busy[q] && !(fill_busy && (fill_query == QID_W'(q)));

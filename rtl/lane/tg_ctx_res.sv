@@ -6,85 +6,114 @@ module tg_ctx_res
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  query_t     [     QUERIES-1:0]             qry,
-    input  logic       [     QUERIES-1:0]             active,
-           tg_result_if.lane                          result,
+    input logic                           clk,
+    input logic                           rst_n,
+    input query_t           [QUERIES-1:0] qry,
+    input logic             [QUERIES-1:0] active,
+          tg_result_if.lane               result,
 
     // Context summaries
-    input  op_e        [CTX_PER_LANE-1:0]             op,
-    input  logic       [CTX_PER_LANE-1:0][  QID_W-1:0] query,
-    input  logic       [CTX_PER_LANE-1:0][EPOCH_W-1:0] epoch,
-    input  logic       [CTX_PER_LANE-1:0][CHUNK_W-1:0] chunk,
+    input logic [CTX_PER_LANE-1:0]              ctx_wait,
+    input op_e  [CTX_PER_LANE-1:0]              op,
+    input logic [CTX_PER_LANE-1:0][  QID_W-1:0] query,
+    input logic [CTX_PER_LANE-1:0][EPOCH_W-1:0] epoch,
+    input logic [CTX_PER_LANE-1:0][CHUNK_W-1:0] chunk,
 
     // Picks and intake
-    input  logic                                      loc_go,
-    input  logic       [       CTX_W-1:0]             loc_ctx,
-    input  logic                                      inj_go,
-    input  op_e                                       inj_op,
-    input  logic                                      item_keep,
-    input  logic       [       CTX_W-1:0]             idle_ctx,
-    input  logic                                      beat_keep,
-    input  logic       [       CTX_W-1:0]             fill_ctx,
+    input logic                   loc_go,
+    input logic       [CTX_W-1:0] loc_ctx,
+    input logic                   inj_go,
+    input op_e                    inj_op,
+    input logic                   item_keep,
+    input logic       [CTX_W-1:0] idle_ctx,
+    input logic                   beat_keep,
+    input logic       [CTX_W-1:0] fill_ctx,
     // Only the kind and the head body of a beat are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hand_beat_t                                beat_in,
+    input hand_beat_t             beat_in,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Write-back record
     // Only the result, count and split fields of the record are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wb_t                                       wb_r,
+    input wb_t  wb_r,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      wb_kill,
+    input logic wb_kill,
 
     // Merge stream engine
-    input  logic                                      merge_res_valid,
-    input  result_t                                   merge_res,
-    output logic                                      merge_res_take,
-    input  logic                                      merge_cnt_valid,
-    input  logic       [       KEY_W-1:0]             merge_cnt_inc,
-    output logic                                      merge_cnt_take,
-    input  logic       [       CTX_W-1:0]             merge_owner,
-    input  logic       [       QID_W-1:0]             merge_query,
+    input  logic                merge_res_valid,
+    input  result_t             merge_res,
+    output logic                merge_res_take,
+    input  logic                merge_cnt_valid,
+    input  logic    [KEY_W-1:0] merge_cnt_inc,
+    output logic                merge_cnt_take,
+    input  logic    [CTX_W-1:0] merge_owner,
+    input  logic    [QID_W-1:0] merge_query,
 
     // Split registration
     // Only the new chunk and the reserved group of a request are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  split_req_t                                split_req,
+    input  split_req_t               split_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                      split_push,
-    output logic                                      split_group_valid,
-    output logic       [     GROUP_W-1:0]             split_group,
-    output logic                                      split_group_used,
+    output logic                     split_push,
+    output logic                     split_group_valid,
+    output logic       [GROUP_W-1:0] split_group,
+    output logic                     split_group_used,
 
     // Result space
-    output logic       [     QUERIES-1:0]             credit_ok,
-    output logic                                      res_space,
-    output logic                                      merge_claim,
-    output logic       [     QUERIES-1:0]             res_queued
+    output logic [CTX_PER_LANE-1:0] credit_ready,
+    output logic [CTX_PER_LANE-1:0] window_short,
+    output logic                    res_space,
+    output logic                    merge_claim,
+    output logic [     QUERIES-1:0] res_queued
 );
 
   localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
   localparam int RESV_W = $clog2(RES_QUEUE + 1);
 
-  logic [CTX_PER_LANE-1:0][KEY_W-1:0] count_lo;
-  logic [CTX_PER_LANE-1:0][KEY_W-1:0] count_hi;
-  logic [CTX_PER_LANE-1:0]            grp_valid;
-  logic [CTX_PER_LANE-1:0]            grp_first;
-  logic [CTX_PER_LANE-1:0][GROUP_W-1:0] grp;
+  logic       [CTX_PER_LANE-1:0][  KEY_W-1:0] count_lo;
+  logic       [CTX_PER_LANE-1:0][  KEY_W-1:0] count_hi;
+  logic       [CTX_PER_LANE-1:0]              grp_valid;
+  logic       [CTX_PER_LANE-1:0]              grp_first;
+  logic       [CTX_PER_LANE-1:0][GROUP_W-1:0] grp;
   // Only the group fields of a head beat are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  hand_head_t                         beat_head;
+  hand_head_t                                 beat_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign beat_head = hand_head_t'(beat_in.body);
 
-  logic [QUERIES-1:0][CREDIT_W-1:0] credit;
-  logic [ RESV_W-1:0]               reserved;
-  logic                             charge_pending;
-  logic [  QID_W-1:0]               charge_query;
+  // ==========================================================================
+  // Head and window credit per context
+  // ==========================================================================
+  localparam int WINDOW_W = $clog2(WINDOW_CREDITS + 1);
+
+  logic [     QUERIES-1:0][CREDIT_W-1:0] credit;
+  logic [     QUERIES-1:0][WINDOW_W-1:0] window;
+  logic [     QUERIES-1:0]               credit_ok;
+  logic [     QUERIES-1:0]               window_ok;
+  logic [      RESV_W-1:0]               reserved;
+  logic                                  charge_pending;
+  logic [       QID_W-1:0]               charge_query;
+  logic                                  charge_window;
+  logic [CTX_PER_LANE-1:0]               window_need;
+  logic [CTX_PER_LANE-1:0]               window_taken;
+  logic                                  merge_window;
+
+  // A context of an ordered query whose chunk is not the head sends against a
+  // window credit. The flag is registered and lags the head by a cycle. A
+  // running context never loses the head, so the lag can only send a new
+  // head's entry as a window entry, which the output unit accepts.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_need <= '0;
+    end else begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        window_need[c] <= qry[query[c]].ordered
+                       && !(result.head_valid[query[c]] && (result.head_chunk[query[c]] == chunk[c]));
+      end
+    end
+  end
 
   // A picked result is charged to the credit and queue counts a cycle after
   // its pick, to keep the pick out of the counters' input path. The charge
@@ -93,19 +122,26 @@ module tg_ctx_res
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      credit_ok[q] = credit[q] > CREDIT_W'(charge_pending && (charge_query == QID_W'(q)));
+      credit_ok[q] = credit[q] > CREDIT_W'(charge_pending && !charge_window
+                                           && (charge_query == QID_W'(q)));
+      window_ok[q] = window[q] > WINDOW_W'(charge_pending && charge_window
+                                           && (charge_query == QID_W'(q)));
+    end
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      credit_ready[c] = window_need[c] ? window_ok[query[c]] : credit_ok[query[c]];
+      window_short[c] = window_need[c] && !window_ok[query[c]];
     end
   end
 
   // ==========================================================================
   // Counts, two registered 32-bit halves
   // ==========================================================================
-  logic                 c1_valid;
-  logic [    CTX_W-1:0] c1_ctx;
-  logic [    KEY_W-1:0] c1_inc;
-  logic                 c2_valid;
-  logic [    CTX_W-1:0] c2_ctx;
-  logic [      KEY_W:0] c1_sum;
+  logic             c1_valid;
+  logic [CTX_W-1:0] c1_ctx;
+  logic [KEY_W-1:0] c1_inc;
+  logic             c2_valid;
+  logic [CTX_W-1:0] c2_ctx;
+  logic [  KEY_W:0] c1_sum;
 
   assign c1_sum = {1'b0, count_lo[c1_ctx]} + {1'b0, c1_inc};
   assign merge_cnt_take = merge_cnt_valid && !(wb_r.valid && wb_r.count_valid);
@@ -157,6 +193,7 @@ module tg_ctx_res
   logic    split_share;
   logic    split_bad;
   logic    group_empty;
+  logic    give_back;
   logic    split_take;
 
   assign credit_take = loc_go && ((op[loc_ctx] == OP_EMIT)
@@ -176,24 +213,28 @@ module tg_ctx_res
   // The engine's block takes its credit and queue entry as it is pushed. Local
   // EMIT, FINISH and GROUP picks wait while it holds a credit, so the two never
   // take the last credit of a query in one cycle.
-  assign merge_claim    = merge_res_valid && credit_ok[merge_query];
+  assign merge_window = window_need[merge_owner];
+  assign merge_claim    = merge_res_valid
+                       && (merge_window ? window_ok[merge_query] : credit_ok[merge_query]);
   assign merge_res_take = merge_claim && res_space && !res_push_wb && !split_take;
-  assign res_push       = res_push_wb || merge_res_take;
+  assign res_push = res_push_wb || merge_res_take;
   // A refused split gives back the queue entry that it held.
   assign res_drop = wb_r.valid && ((wb_r.res_valid && (wb_kill || split_bad || group_empty))
                                    || (wb_r.split_done && !wb_r.res_valid));
   assign res_pop = result.valid && result.ready;
+  assign give_back = wb_r.valid && wb_r.res_valid && group_empty;
 
-  assign split_push        = res_push_wb && (wb_r.res.kind == RES_SPLIT);
+  assign split_push = res_push_wb && (wb_r.res.kind == RES_SPLIT);
   assign split_group_valid = split_share;
   assign split_group = grp_valid[wb_r.ctx] ? grp[wb_r.ctx] : split_req.group;
   assign split_group_used = split_share && !grp_valid[wb_r.ctx];
 
   always_comb begin
-    res_in       = wb_r.res;
-    res_in.query = query[wb_r.ctx];
-    res_in.epoch = epoch[wb_r.ctx];
-    res_in.chunk = chunk[wb_r.ctx];
+    res_in        = wb_r.res;
+    res_in.query  = query[wb_r.ctx];
+    res_in.epoch  = epoch[wb_r.ctx];
+    res_in.chunk  = chunk[wb_r.ctx];
+    res_in.window = window_taken[wb_r.ctx] && (wb_r.res.kind != RES_SPLIT);
     if ((wb_r.res.kind == RES_FINISH) && (qry[query[wb_r.ctx]].form == FORM_COUNT)) begin
       res_in.count = {count_hi[wb_r.ctx], count_lo[wb_r.ctx]};
     end
@@ -209,10 +250,11 @@ module tg_ctx_res
       res_in.group       = split_group;
     end
     if (!res_push_wb) begin
-      res_in       = merge_res;
-      res_in.query = query[merge_owner];
-      res_in.epoch = epoch[merge_owner];
-      res_in.chunk = chunk[merge_owner];
+      res_in        = merge_res;
+      res_in.query  = query[merge_owner];
+      res_in.epoch  = epoch[merge_owner];
+      res_in.chunk  = chunk[merge_owner];
+      res_in.window = merge_window;
     end
   end
 
@@ -225,25 +267,39 @@ module tg_ctx_res
   end
 
   always_ff @(posedge clk) begin
-    charge_query <= query[loc_ctx];
+    charge_query  <= query[loc_ctx];
+    charge_window <= window_need[loc_ctx];
+    if (credit_take) window_taken[loc_ctx] <= window_need[loc_ctx];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved <= '0;
-      for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
+      for (int q = 0; q < QUERIES; q++) begin
+        credit[q] <= CREDIT_W'(RESULT_CREDITS);
+        window[q] <= '0;
+      end
     end else begin
       reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_take)
                 + RESV_W'(merge_res_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
+          window[q] <= '0;
         end else begin
           credit[q] <= credit[q]
-                     - CREDIT_W'(charge_pending && (charge_query == QID_W'(q)))
-                     - CREDIT_W'(merge_res_take && (merge_query == QID_W'(q)))
-                     + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)))
-                     + CREDIT_W'(wb_r.valid && wb_r.res_valid && group_empty
+                     - CREDIT_W'(charge_pending && !charge_window && (charge_query == QID_W'(q)))
+                     - CREDIT_W'(merge_res_take && !merge_window && (merge_query == QID_W'(q)))
+                     + CREDIT_W'(result.credit_valid && !result.credit_window
+                                 && (result.credit_query == QID_W'(q)))
+                     + CREDIT_W'(give_back && !window_taken[wb_r.ctx]
+                                 && (query[wb_r.ctx] == QID_W'(q)));
+          window[q] <= window[q]
+                     - WINDOW_W'(charge_pending && charge_window && (charge_query == QID_W'(q)))
+                     - WINDOW_W'(merge_res_take && merge_window && (merge_query == QID_W'(q)))
+                     + WINDOW_W'(result.credit_valid && result.credit_window
+                                 && (result.credit_query == QID_W'(q)))
+                     + WINDOW_W'(give_back && window_taken[wb_r.ctx]
                                  && (query[wb_r.ctx] == QID_W'(q)));
         end
       end
@@ -290,6 +346,29 @@ module tg_ctx_res
       .out_data (result.result),
       .count    (res_count)
   );
+
+  // Window wait per query
+  // A context waits in its own state, and the engine holds its block, so
+  // neither takes a place on the shared result path while it waits.
+  logic [QUERIES-1:0] wait_now;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      wait_now[q] = merge_res_valid && merge_window && !window_ok[merge_query]
+                 && (merge_query == QID_W'(q));
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        wait_now[q] |= ctx_wait[c] && (query[c] == QID_W'(q));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result.window_wait <= '0;
+    end else begin
+      result.window_wait <= wait_now;
+    end
+  end
 
   // Queued messages per query, for quiet
   logic [QUERIES-1:0][RESV_W-1:0] queued;

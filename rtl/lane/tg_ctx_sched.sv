@@ -6,70 +6,70 @@ module tg_ctx_sched
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-           tg_ctl_if.unit                               ctl,
-           tg_work_if.lane                              work,
-           tg_line_if.lane                              line,
+    input logic           clk,
+    input logic           rst_n,
+          tg_ctl_if.unit  ctl,
+          tg_work_if.lane work,
+          tg_line_if.lane line,
 
     // Context summaries
-    input  ctx_state_e [CTX_PER_LANE-1:0]                  state,
-    input  op_e        [CTX_PER_LANE-1:0]                  op,
-    input  logic       [CTX_PER_LANE-1:0][      QID_W-1:0] query,
-    input  logic       [CTX_PER_LANE-1:0]                  local_rdy,
-    input  logic       [CTX_PER_LANE-1:0]                  in_pipe,
-    input  logic       [CTX_PER_LANE-1:0][            1:0] need,
-    input  logic       [CTX_PER_LANE-1:0][            1:0] issued,
-    input  logic       [CTX_PER_LANE-1:0][            1:0] got,
-    input  logic       [CTX_PER_LANE-1:0]                  pair,
-    input  logic       [CTX_PER_LANE-1:0]                  merging,
-    input  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base,
-    input  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a,
-    input  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b,
+    input ctx_state_e [CTX_PER_LANE-1:0]                  state,
+    input op_e        [CTX_PER_LANE-1:0]                  op,
+    input logic       [CTX_PER_LANE-1:0][      QID_W-1:0] query,
+    input logic       [CTX_PER_LANE-1:0]                  local_rdy,
+    input logic       [CTX_PER_LANE-1:0]                  in_pipe,
+    input logic       [CTX_PER_LANE-1:0][            1:0] need,
+    input logic       [CTX_PER_LANE-1:0][            1:0] issued,
+    input logic       [CTX_PER_LANE-1:0][            1:0] got,
+    input logic       [CTX_PER_LANE-1:0]                  pair,
+    input logic       [CTX_PER_LANE-1:0]                  merging,
+    input logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base,
+    input logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a,
+    input logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b,
 
     // Result space
-    input  logic             [QUERIES-1:0] credit_ok,
-    input  logic                           res_space,
-    input  logic                           merge_claim,
+    input logic [CTX_PER_LANE-1:0] credit_ready,
+    input logic                    res_space,
+    input logic                    merge_claim,
 
     // Split unit operations
-    input  logic                           inj_valid,
-    input  logic             [  CTX_W-1:0] inj_ctx,
-    input  op_e                            inj_op,
-    input  logic             [LEVEL_W-1:0] inj_depth,
-    input  logic             [ OPEN_W-1:0] inj_sub,
-    input  beat_kind_e                     inj_beat,
-    output logic                           inj_go,
+    input  logic                     inj_valid,
+    input  logic       [  CTX_W-1:0] inj_ctx,
+    input  op_e                      inj_op,
+    input  logic       [LEVEL_W-1:0] inj_depth,
+    input  logic       [ OPEN_W-1:0] inj_sub,
+    input  beat_kind_e               inj_beat,
+    output logic                     inj_go,
 
     // Picks
-    output logic       [CTX_PER_LANE-1:0]             killed,
-    output logic       [CTX_PER_LANE-1:0]             quiescent,
-    output logic                                      loc_go,
-    output logic       [       CTX_W-1:0]             loc_ctx,
-    output logic                                      i1_take,
-    output logic       [       CTX_W-1:0]             i1_ctx,
-    output logic                                      i1_half,
+    output logic [CTX_PER_LANE-1:0] killed,
+    output logic [CTX_PER_LANE-1:0] quiescent,
+    output logic                    loc_go,
+    output logic [       CTX_W-1:0] loc_ctx,
+    output logic                    i1_take,
+    output logic [       CTX_W-1:0] i1_ctx,
+    output logic                    i1_half,
 
     // Work intake
-    output logic                                      item_keep,
-    output logic       [       CTX_W-1:0]             idle_ctx,
-    output logic                                      beat_keep,
-    output hand_beat_t                                beat_in,
-    output logic                                      fill_busy,
-    output logic       [       CTX_W-1:0]             fill_ctx,
-    output logic       [       QID_W-1:0]             fill_query,
+    output logic                   item_keep,
+    output logic       [CTX_W-1:0] idle_ctx,
+    output logic                   beat_keep,
+    output hand_beat_t             beat_in,
+    output logic                   fill_busy,
+    output logic       [CTX_W-1:0] fill_ctx,
+    output logic       [QID_W-1:0] fill_query,
 
     // Local slot
-    output logic                                      slot_valid,
-    output logic       [       CTX_W-1:0]             slot_ctx,
-    output logic                                      slot_start,
-    output logic                                      slot_force,
-    output op_e                                       slot_op,
-    output logic       [     LEVEL_W-1:0]             slot_depth,
-    output logic       [      OPEN_W-1:0]             slot_sub,
-    output beat_kind_e                                slot_beat,
-    output logic       [SPLIT_BEAT_W-1:0]             slot_data,
-    output work_t                                     slot_work
+    output logic                          slot_valid,
+    output logic       [       CTX_W-1:0] slot_ctx,
+    output logic                          slot_start,
+    output logic                          slot_force,
+    output op_e                           slot_op,
+    output logic       [     LEVEL_W-1:0] slot_depth,
+    output logic       [      OPEN_W-1:0] slot_sub,
+    output beat_kind_e                    slot_beat,
+    output logic       [SPLIT_BEAT_W-1:0] slot_data,
+    output work_t                         slot_work
 );
 
   // ==========================================================================
@@ -112,7 +112,7 @@ module tg_ctx_sched
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
                   && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || (credit_ok[query[c]] && res_space && !merge_claim));
+                  && (!credit_op || (credit_ready[c] && res_space && !merge_claim));
       quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked && !merging[c];
     end
   end
@@ -127,8 +127,8 @@ module tg_ctx_sched
   // ==========================================================================
   // Work intake and local slot
   // ==========================================================================
-  logic                          slot_drain;
-  logic       [CTX_PER_LANE-1:0] idle_vec;
+  logic                    slot_drain;
+  logic [CTX_PER_LANE-1:0] idle_vec;
 
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) idle_vec[c] = (state[c] == CTX_IDLE);
@@ -147,15 +147,15 @@ module tg_ctx_sched
 
   // A split item takes a context without the slot, and its beats follow
   // through the slot as fill operations, one in flight.
-  logic                   start_keep;
-  logic                   fill_drop;
-  logic                   fill_dead;
-  logic                   beat_slot;
-  logic                   slot_free;
-  logic                   donor_ready;
+  logic start_keep;
+  logic fill_drop;
+  logic fill_dead;
+  logic beat_slot;
+  logic slot_free;
+  logic donor_ready;
 
   assign idle_pick = pick(idle_vec, '1);
-  assign idle_ctx  = idle_pick[CTX_W-1:0];
+  assign idle_ctx = idle_pick[CTX_W-1:0];
   assign work.item_ready = running && idle_pick[CTX_W] && !slot_valid && !fill_busy;
   assign item_take = work.item_valid && work.item_ready;
   assign item_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
@@ -164,14 +164,14 @@ module tg_ctx_sched
   assign slot_drain = slot_valid && !line.rsp_valid;
   assign slot_free = !slot_valid || slot_drain;
 
-  assign fill_dead = (state[fill_ctx] != CTX_RUN) || killed[fill_ctx];
+  assign fill_dead = (state[fill_ctx] == CTX_IDLE) || killed[fill_ctx];
   assign beat_slot = !fill_drop && !fill_dead && !in_pipe[fill_ctx] && slot_free;
   assign work.beat_ready = running && fill_busy && (fill_drop || fill_dead || beat_slot);
   assign beat_take = work.beat_valid && work.beat_ready;
   assign beat_keep = beat_take && beat_slot;
   assign beat_in = hand_beat_t'(work.beat_data);
 
-  assign donor_ready = (state[inj_ctx] == CTX_RUN) && !in_pipe[inj_ctx] && !killed[inj_ctx]
+  assign donor_ready = (state[inj_ctx] != CTX_IDLE) && !in_pipe[inj_ctx] && !killed[inj_ctx]
                     && fresh[inj_ctx]
                     && !(i1_take && (i1_ctx == inj_ctx))
                     && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space;

@@ -179,9 +179,6 @@ module tg_lane
       .mret_used        (mret_used)
   );
 
-  // Ordered mode is not built in the lane yet
-  assign result.window_wait = '0;
-
   // ==========================================================================
   // Split requests and hand-over
   // ==========================================================================

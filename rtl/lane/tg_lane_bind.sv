@@ -3,7 +3,8 @@
 // ============================================================================
 
 bind tg_lane tg_lane_chk #(
-    .CREDIT_W($bits(u_ctx.u_res.credit[0]))
+    .CREDIT_W($clog2(tg_pkg::RESULT_CREDITS + 1)),
+    .WINDOW_W($clog2(tg_pkg::WINDOW_CREDITS + 1))
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -20,7 +21,21 @@ bind tg_lane tg_lane_chk #(
     .credit_take    (u_ctx.u_res.credit_take),
     .charge_pending (u_ctx.u_res.charge_pending),
     .charge_query   (u_ctx.u_res.charge_query),
+    .charge_window  (u_ctx.u_res.charge_window),
     .take_query     (u_ctx.query[u_ctx.loc_ctx]),
+    .qry            (qry),
+    .head_valid     (result.head_valid),
+    .head_chunk     (result.head_chunk),
+    .window         (u_ctx.u_res.window),
+    .take_window    (u_ctx.u_res.window_need[u_ctx.loc_ctx]),
+    .take_chunk     (u_ctx.chunk[u_ctx.loc_ctx]),
+    .merge_take     (u_ctx.merge_res_take),
+    .merge_valid    (u_ctx.merge_res_valid),
+    .merge_window   (u_ctx.u_res.merge_window),
+    .merge_query    (u_ctx.merge_query),
+    .merge_chunk    (u_ctx.chunk[u_ctx.merge_owner]),
+    .ctx_wait       (u_ctx.ctx_wait),
+    .window_wait    (result.window_wait),
     .kill           (ctl.kill),
     .killed         (u_ctx.killed),
     .ctx_query      (u_ctx.query),

@@ -6,7 +6,8 @@ module tg_lane_chk
   import tg_pkg::*;
   import tg_lane_pkg::*;
 #(
-    parameter int CREDIT_W = 2
+    parameter int CREDIT_W = 2,
+    parameter int WINDOW_W = 2
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -27,7 +28,26 @@ module tg_lane_chk
     input logic                                  credit_take,
     input logic                                  charge_pending,
     input logic [       QID_W-1:0]               charge_query,
+    input logic                                  charge_window,
     input logic [       QID_W-1:0]               take_query,
+
+    // ordered mode
+    // Only the ordered flag of a query record is checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input query_t [     QUERIES-1:0]                qry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [     QUERIES-1:0]                  head_valid,
+    input logic [     QUERIES-1:0][  CHUNK_W-1:0]   head_chunk,
+    input logic [     QUERIES-1:0][ WINDOW_W-1:0]   window,
+    input logic                                     take_window,
+    input logic [     CHUNK_W-1:0]                  take_chunk,
+    input logic                                     merge_take,
+    input logic                                     merge_valid,
+    input logic                                     merge_window,
+    input logic [       QID_W-1:0]                  merge_query,
+    input logic [     CHUNK_W-1:0]                  merge_chunk,
+    input logic [CTX_PER_LANE-1:0]                  ctx_wait,
+    input logic [     QUERIES-1:0]                  window_wait,
 
     // kills
     input logic [     QUERIES-1:0]            kill,
@@ -115,11 +135,76 @@ module tg_lane_chk
   end
 
   // A pick is charged a cycle later, so the credit left must cover it and
-  // the charge still pending.
+  // the charge still pending of the same kind.
   a_credit_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_take |->
-      (credit[take_query] > CREDIT_W'(charge_pending && (charge_query == take_query))))
+  assert property (@(posedge clk) disable iff (!rst_n) credit_take && !take_window |->
+      (credit[take_query] > CREDIT_W'(charge_pending && !charge_window
+                                      && (charge_query == take_query))))
   else $error("result message started without a credit");
+
+  a_window_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_take && take_window |->
+      (window[take_query] > WINDOW_W'(charge_pending && charge_window
+                                      && (charge_query == take_query))))
+  else $error("window entry started without a window credit");
+
+  // ==========================================================================
+  // Ordered mode
+  // ==========================================================================
+  // The lane decides from the head it saw a cycle before the pick.
+  logic [QUERIES-1:0]              head_valid_d;
+  logic [QUERIES-1:0][CHUNK_W-1:0] head_chunk_d;
+  logic [QUERIES-1:0]              waiting;
+  logic [QUERIES-1:0]              waiting_d;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      waiting[q] = merge_valid && merge_window && (merge_query == QID_W'(q));
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        waiting[q] |= ctx_wait[c] && (ctx_query[c] == QID_W'(q));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_valid_d <= head_valid;
+    head_chunk_d <= head_chunk;
+    waiting_d    <= waiting;
+  end
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_window
+    a_window_range :
+    assert property (@(posedge clk) disable iff (!rst_n) window[q] <= WINDOW_W'(WINDOW_CREDITS))
+    else $error("query %0d holds more window credits than WINDOW_CREDITS", q);
+
+    a_window_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) window_wait[q] |-> waiting_d[q])
+    else $error("window wait of query %0d raised with no context or merge block waiting", q);
+  end
+
+  a_window_nonhead :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_take && take_window |->
+      qry[take_query].ordered
+      && !(head_valid_d[take_query] && (head_chunk_d[take_query] == take_chunk)))
+  else $error("window entry from the head or from an unordered query");
+
+  a_head_credit_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_take && !take_window && qry[take_query].ordered |->
+      head_valid_d[take_query] && (head_chunk_d[take_query] == take_chunk))
+  else $error("head credit taken by a chunk that is not the head");
+
+  a_merge_window_nonhead :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_take && merge_window |->
+      qry[merge_query].ordered
+      && !(head_valid_d[merge_query] && (head_chunk_d[merge_query] == merge_chunk)))
+  else $error("merge block sent as a window entry from the head or an unordered query");
+
+  a_merge_head_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_take && !merge_window && qry[merge_query].ordered |->
+      head_valid_d[merge_query] && (head_chunk_d[merge_query] == merge_chunk))
+  else $error("merge block took a head credit for a chunk that is not the head");
 
   // ==========================================================================
   // Result and line request handshakes

@@ -139,9 +139,10 @@ package tg_lane_pkg;
     OP_MRET   = 5'd17
   } op_e;
 
-  typedef enum logic {
-    CTX_IDLE = 1'b0,
-    CTX_RUN  = 1'b1
+  typedef enum logic [1:0] {
+    CTX_IDLE = 2'd0,
+    CTX_RUN  = 2'd1,
+    CTX_WAIT = 2'd2
   } ctx_state_e;
 
   // ==========================================================================
