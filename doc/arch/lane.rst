@@ -585,8 +585,9 @@ In grouped form the leaves count as in count form, and a context sends
 RES_GROUP with ``prefix[0]`` = root key and the count under it when it leaves
 that root key. The message is sent when the count is non-zero or the key is
 shared, with ``group_valid``, ``group`` and ``group_first`` from the context's
-summary. The count is then cleared. A grouped query with one variable sends
-no RES_GROUP, because the root is its leaf.
+summary. The count is then cleared. In a grouped query with one variable the
+root is the leaf. Each surviving root key is then bound with BIND, which adds
+one to the count, and GROUP reports it as a group of count 1.
 
 10.4 Verification
 -----------------
@@ -608,12 +609,14 @@ Case                                            Checks
 lane_smoke: labelled triangles, merge tuples,   Tuple multiset, commit order,
 merge handed back to seek, random plans         every chunk committed
 (ordered at random)
+lane_smoke: one-variable groups, unordered and  One group of count 1 for each
+ordered                                         root key that passes its label
 lane_smoke: kill while waiting                  Window grants withheld until a
                                                 context waits, then a kill. No
                                                 message after it, lane quiet,
                                                 ``window_wait`` low
 lane_split: triangles and 4-cliques in tuple    Tuple multiset or group counts,
-and grouped form, ordered                       commit order across splits
+and grouped form, one-variable groups, ordered  commit order across splits
 =============================================== ================================
 
 11 Kill, epochs and errors
@@ -622,10 +625,11 @@ and grouped form, ordered                       commit order across splits
 A work item is accepted whenever a context is idle and the local slot is free,
 and never while reset is asserted.
 It is dropped without taking a context when its slot is not active, its query
-is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a quiescent context of query q stops,
-whether it runs or waits, and a context with an operation in
-flight stops at its write-back with no message, no event and no count. A
-message of a killed query that is already queued is still sent.
+is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a
+quiescent context of query q stops, whether it runs or waits, and a context
+with an operation in flight stops at its write-back with no message, no event
+and no count. A message of a killed query that is already queued is still
+sent.
 
 The kill is registered once for every context, so a context acts on it one
 cycle after ``ctl.kill[q]`` is first high. In that cycle a context can still

@@ -938,6 +938,42 @@ module tb_lane_smoke #(
     ctl.epoch[0] = ctl.epoch[0] + 1'b1;
   endtask
 
+  // A grouped query of one variable: every root key that passes the label is
+  // a group of count 1.
+  task automatic group_one_case(string name, bit ordered);
+    var_t vrec[LEVELS];
+    int   bad;
+    int   want;
+    build_graph(11, 20);
+    foreach (vrec[v]) vrec[v] = '0;
+    vrec[0].has_label  = 1'b1;
+    vrec[0].label_base = LBL_BASE;
+    vrec[0].label_n    = NV - 3;
+    load_plan(0, FORM_GROUPED, 1, vrec, '{graph_rel(NV)}, ordered);
+    ctl.active[0] = 1'b1;
+    groups.delete();
+    finishes = 0;
+    run_chunks(6, 0);
+    bad  = 0;
+    want = 0;
+    for (int k = 0; k < NV; k++) begin
+      if ((k < NV - 3) && label[k]) begin
+        want++;
+        if (!groups.exists(k) || (groups[k] != 1)) bad++;
+      end else if (groups.exists(k)) begin
+        bad++;
+      end
+    end
+    $display("%s: %0d groups expected %0d, %0d wrong, %0d window entries", name, groups.size(),
+             want, bad, model.window_entries);
+    if (bad != 0) begin
+      $error("%s: groups differ", name);
+      errors++;
+    end
+    model.check_drained(name);
+    end_query();
+  endtask
+
   function automatic var_t clique_var(int v);
     var_t r;
     r = '0;
@@ -1017,6 +1053,11 @@ module tb_lane_smoke #(
                model.window_entries);
       model.check_drained("labelled triangles");
     end
+
+    // grouped form with one variable
+    end_query();
+    group_one_case("one-variable groups", 1'b0);
+    group_one_case("one-variable groups, ordered", 1'b1);
 
     // 4-clique count on a denser graph
     end_query();

@@ -857,6 +857,7 @@ module tb_lane_split #(
     clique_case("triangle count", 3, FORM_COUNT, 1);
     clique_case("triangle groups", 3, FORM_GROUPED, 2);
     clique_case("triangle groups, ordered", 3, FORM_GROUPED, 2, 1'b1);
+    clique_case("one-variable groups, ordered", 1, FORM_GROUPED, 1, 1'b1);
     random_graph(7, 45);
     clique_case("4-clique count", 4, FORM_COUNT, 1);
     clique_case("4-clique tuples", 4, FORM_TUPLES, 3);

@@ -136,6 +136,7 @@ module tg_step_wb
   logic     [    QID_W-1:0] wb_q;
   logic     [  LEVEL_W-1:0] wb_d;
   logic                     wb_leaf;
+  logic                     group_leaf;
   logic                     list_bad;
   logic                     found_word;
   logic                     seek_found;
@@ -149,6 +150,9 @@ module tg_step_wb
     wb_d       = p5.depth;
     wb_var     = plan_var[wb_q][wb_d];
     wb_leaf    = (wb_d == qry[wb_q].nvars - LEVEL_W'(1));
+    // A grouped query of one variable binds each root key, which counts one
+    // and is reported as its own group.
+    group_leaf = wb_leaf && (wb_d == '0) && (qry[wb_q].form == FORM_GROUPED);
     list_bad   = (check_a_valid && check_a_bad) || (check_b_valid && check_b_bad);
 
     // Pair buffer word of the block that a seek found, or of its new known-high block
@@ -409,6 +413,11 @@ module tg_step_wb
           if (p5_bind_reject) begin
             w.op       = OP_BIND;
             w.local_op = 1'b1;
+          end else if (group_leaf) begin
+            w.count_valid = 1'b1;
+            w.count_inc   = CNT_IDS_W'(1);
+            w.op          = OP_GROUP;
+            w.local_op    = 1'b1;
           end else if (open_n[wb_q][wb_d] == '0) begin
             w.op       = OP_ENTER;
             w.local_op = 1'b1;
@@ -513,7 +522,7 @@ module tg_step_wb
     if (act == ACT_BLOCK_DONE) begin
       if (m == '0) begin
         act = ACT_ADVANCE;
-      end else if (!wb_leaf) begin
+      end else if (!wb_leaf || group_leaf) begin
         w.op       = OP_BIND;
         w.local_op = 1'b1;
       end else if (qry[wb_q].form != FORM_TUPLES) begin
