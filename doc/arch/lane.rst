@@ -290,6 +290,8 @@ The stages are listed below.
 ====== ======================== ===============================================
 Stage  Unit                     Work
 ====== ======================== ===============================================
+W0     tg_ctx                   Work item accepted into the intake register, with its slot, kill and epoch check and the pick of an idle context
+W1     tg_ctx                   The picked context takes the item. START enters the local slot in this cycle or, while the slot is busy, a later one
 I0     tg_ctx                   Round-robin pick of a context with a line to read
 I1     tg_ctx                   Line address: base plus offset of the picked half. The half leaves need and enters issued
 REQ    tg_ctx                   Line request register, held while ``req_ready`` is low
@@ -622,14 +624,16 @@ and grouped form, one-variable groups, ordered  commit order across splits
 11 Kill, epochs and errors
 ==========================
 
-A work item is accepted whenever a context is idle and the local slot is free,
-and never while reset is asserted.
-It is dropped without taking a context when its slot is not active, its query
-is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a
-quiescent context of query q stops, whether it runs or waits, and a context
-with an operation in flight stops at its write-back with no message, no event
-and no count. A message of a killed query that is already queued is still
-sent.
+A work item is accepted whenever a context is idle, the intake register is
+empty and no hand-over beats are expected, and never while reset is asserted.
+It is checked as it is accepted, and dropped without taking a context when its
+slot is not active, its query is killed or its epoch is not current. An
+accepted item counts as a busy context in ``idle`` from the next cycle, and
+it takes its context one cycle after acceptance (stages W0 and W1 of section
+6). While ``ctl.kill[q]`` is high, a quiescent context of query q stops,
+whether it runs or waits, and a context with an operation in flight stops at
+its write-back with no message, no event and no count. A message of a killed
+query that is already queued is still sent.
 
 The kill is registered once for every context, so a context acts on it one
 cycle after ``ctl.kill[q]`` is first high. In that cycle a context can still

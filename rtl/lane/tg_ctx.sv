@@ -96,8 +96,13 @@ module tg_ctx
   logic                                           i1_take;
   logic       [       CTX_W-1:0]                  i1_ctx;
   logic                                           i1_half;
-  logic                                           item_keep;
-  logic       [       CTX_W-1:0]                  idle_ctx;
+  logic                                           take_keep;
+  logic                                           intake_valid;
+  // The owner fields and the split flag of the item are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  work_t                                          intake_item;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [CTX_PER_LANE-1:0]                  alloc_sel;
   logic                                           beat_keep;
   hand_beat_t                                     beat_in;
   logic                                           fill_busy;
@@ -155,8 +160,10 @@ module tg_ctx
       .i1_take     (i1_take),
       .i1_ctx      (i1_ctx),
       .i1_half     (i1_half),
-      .item_keep   (item_keep),
-      .idle_ctx    (idle_ctx),
+      .take_keep   (take_keep),
+      .intake_valid(intake_valid),
+      .intake_item (intake_item),
+      .alloc_sel   (alloc_sel),
       .beat_keep   (beat_keep),
       .beat_in     (beat_in),
       .fill_busy   (fill_busy),
@@ -419,19 +426,19 @@ module tg_ctx
         end
 
         // allocate
-        if (item_keep && (idle_ctx == CTX_W'(c))) begin
+        if (alloc_sel[c]) begin
           stored[c]    <= 1'b0;
           merging[c]   <= 1'b0;
-          op[c]        <= work.item.split ? OP_FILL : OP_START;
+          op[c]        <= intake_item.split ? OP_FILL : OP_START;
           depth[c]     <= '0;
           state[c]     <= CTX_RUN;
-          in_pipe[c]   <= !work.item.split;
+          in_pipe[c]   <= !intake_item.split;
           local_rdy[c] <= 1'b0;
           need[c]      <= 2'b00;
           got[c]       <= 2'b00;
           memerr[c]    <= 1'b0;
           held[c]      <= 1'b0;
-          filling[c]   <= work.item.split;
+          filling[c]   <= intake_item.split;
         end
       end
     end
@@ -439,10 +446,10 @@ module tg_ctx
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTX_PER_LANE; c++) begin
-      if (item_keep && (idle_ctx == CTX_W'(c))) begin
-        query[c] <= work.item.query;
-        epoch[c] <= work.item.epoch;
-        chunk[c] <= work.item.chunk;
+      if (alloc_sel[c]) begin
+        query[c] <= intake_item.query;
+        epoch[c] <= intake_item.epoch;
+        chunk[c] <= intake_item.chunk;
       end
     end
   end
@@ -453,7 +460,7 @@ module tg_ctx
       // because its leaf frame lags the engine's positions.
       ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !merging[c]
                   && (op[c] != OP_MRET);
-      ctx_alloc[c] = item_keep && (idle_ctx == CTX_W'(c));
+      ctx_alloc[c] = alloc_sel[c];
     end
     ctx_query = query;
     ctx_epoch = epoch;
@@ -480,8 +487,7 @@ module tg_ctx
       .loc_ctx          (loc_ctx),
       .inj_go           (inj_go),
       .inj_op           (inj_op),
-      .item_keep        (item_keep),
-      .idle_ctx         (idle_ctx),
+      .alloc_sel        (alloc_sel),
       .beat_keep        (beat_keep),
       .fill_ctx         (fill_ctx),
       .beat_in          (beat_in),
@@ -544,9 +550,10 @@ module tg_ctx
       work.busy <= 1'b0;
       quiet     <= '1;
     end else begin
-      // The context that takes an item counts as busy from the next cycle,
-      // as the dispatcher's reserve accounting expects.
-      work.idle <= idle_count - CTX_CNT_W'(item_keep);
+      // An item counts as a busy context from the cycle after it is taken,
+      // while it waits in the intake register, as the dispatcher's reserve
+      // accounting expects.
+      work.idle <= idle_count - CTX_CNT_W'(take_keep) - CTX_CNT_W'(|alloc_sel);
       work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
       for (int q = 0; q < QUERIES; q++) begin
         logic holds;
@@ -554,7 +561,8 @@ module tg_ctx
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           holds |= (state[c] != CTX_IDLE) && (query[c] == QID_W'(q));
         end
-        quiet[q] <= !holds && !res_queued[q] && !(item_keep && (work.item.query == QID_W'(q)))
+        quiet[q] <= !holds && !res_queued[q] && !(take_keep && (work.item.query == QID_W'(q)))
+                 && !(intake_valid && (intake_item.query == QID_W'(q)))
                  && !split_busy[q] && !(fill_busy && (fill_query == QID_W'(q)));
       end
     end

@@ -20,17 +20,16 @@ module tg_ctx_res
     input logic [CTX_PER_LANE-1:0][CHUNK_W-1:0] chunk,
 
     // Picks and intake
-    input logic                   loc_go,
-    input logic       [CTX_W-1:0] loc_ctx,
-    input logic                   inj_go,
-    input op_e                    inj_op,
-    input logic                   item_keep,
-    input logic       [CTX_W-1:0] idle_ctx,
-    input logic                   beat_keep,
-    input logic       [CTX_W-1:0] fill_ctx,
+    input logic                          loc_go,
+    input logic       [       CTX_W-1:0] loc_ctx,
+    input logic                          inj_go,
+    input op_e                           inj_op,
+    input logic       [CTX_PER_LANE-1:0] alloc_sel,
+    input logic                          beat_keep,
+    input logic       [       CTX_W-1:0] fill_ctx,
     // Only the kind and the head body of a beat are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input hand_beat_t             beat_in,
+    input hand_beat_t                    beat_in,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Write-back record
@@ -161,7 +160,7 @@ module tg_ctx_res
     c1_inc <= merge_cnt_take ? merge_cnt_inc : KEY_W'(wb_r.count_inc);
     c2_ctx <= c1_ctx;
     for (int c = 0; c < CTX_PER_LANE; c++) begin
-      if (item_keep && (idle_ctx == CTX_W'(c))) begin
+      if (alloc_sel[c]) begin
         count_lo[c] <= '0;
         count_hi[c] <= '0;
       end else if (wb_r.valid && (wb_r.ctx == CTX_W'(c)) && wb_r.res_valid
@@ -312,7 +311,7 @@ module tg_ctx_res
       grp_valid <= '0;
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
-        if (item_keep && (idle_ctx == CTX_W'(c))) begin
+        if (alloc_sel[c]) begin
           grp_valid[c] <= 1'b0;
         end else if (beat_keep && (fill_ctx == CTX_W'(c)) && (beat_in.kind == BEAT_HEAD)) begin
           grp_valid[c] <= beat_head.group_valid;

@@ -51,13 +51,15 @@ module tg_ctx_sched
     output logic                    i1_half,
 
     // Work intake
-    output logic                   item_keep,
-    output logic       [CTX_W-1:0] idle_ctx,
-    output logic                   beat_keep,
-    output hand_beat_t             beat_in,
-    output logic                   fill_busy,
-    output logic       [CTX_W-1:0] fill_ctx,
-    output logic       [QID_W-1:0] fill_query,
+    output logic                          take_keep,
+    output logic                          intake_valid,
+    output work_t                         intake_item,
+    output logic       [CTX_PER_LANE-1:0] alloc_sel,
+    output logic                          beat_keep,
+    output hand_beat_t                    beat_in,
+    output logic                          fill_busy,
+    output logic       [       CTX_W-1:0] fill_ctx,
+    output logic       [       QID_W-1:0] fill_query,
 
     // Local slot
     output logic                          slot_valid,
@@ -91,6 +93,9 @@ module tg_ctx_sched
   logic [         CTX_W:0] mem_pick;
   logic [         CTX_W:0] loc_pick;
   logic [         CTX_W:0] idle_pick;
+  logic [       CTX_W-1:0] intake_ctx;
+  logic                    intake_keep;
+  logic                    start_wait;
   logic                    item_take;
   logic                    beat_take;
   logic [CTX_PER_LANE-1:0] mem_ready;
@@ -147,20 +152,23 @@ module tg_ctx_sched
 
   // A split item takes a context without the slot, and its beats follow
   // through the slot as fill operations, one in flight.
-  logic start_keep;
+  logic start_go;
   logic fill_drop;
   logic fill_dead;
   logic beat_slot;
   logic slot_free;
   logic donor_ready;
 
+  // An item is registered at the port and takes its context in the next
+  // cycle, so that the port drives no context state. Its START waits there
+  // for the local slot, and no further item is taken meanwhile.
   assign idle_pick = pick(idle_vec, '1);
-  assign idle_ctx = idle_pick[CTX_W-1:0];
-  assign work.item_ready = running && idle_pick[CTX_W] && !slot_valid && !fill_busy;
+  assign work.item_ready = running && idle_pick[CTX_W] && !intake_valid && !start_wait
+                        && !fill_busy;
   assign item_take = work.item_valid && work.item_ready;
-  assign item_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
+  assign take_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
                         && (ctl.epoch[work.item.query] == work.item.epoch);
-  assign start_keep = item_keep && !work.item.split;
+  assign start_go = start_wait && slot_free;
   assign slot_drain = slot_valid && !line.rsp_valid;
   assign slot_free = !slot_valid || slot_drain;
 
@@ -175,9 +183,39 @@ module tg_ctx_sched
                     && fresh[inj_ctx]
                     && !(i1_take && (i1_ctx == inj_ctx))
                     && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space;
-  assign inj_go = inj_valid && slot_free && !start_keep && !beat_keep
+  assign inj_go = inj_valid && slot_free && !start_go && !beat_keep
                && ((inj_op != OP_SPLIT) || donor_ready);
-  assign loc_go = loc_pick[CTX_W] && slot_free && !start_keep && !beat_keep && !inj_go;
+  assign loc_go = loc_pick[CTX_W] && slot_free && !start_go && !beat_keep && !inj_go;
+
+  // Intake register
+  // The allocation select is kept one-hot per context, so the context that
+  // takes the item decodes nothing.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      intake_valid <= 1'b0;
+      intake_keep  <= 1'b0;
+      start_wait   <= 1'b0;
+      alloc_sel    <= '0;
+    end else begin
+      intake_valid <= item_take;
+      intake_keep  <= take_keep;
+      if (item_take) begin
+        start_wait <= take_keep && !work.item.split;
+      end else if (start_go) begin
+        start_wait <= 1'b0;
+      end
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        alloc_sel[c] <= take_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (item_take) begin
+      intake_ctx  <= idle_pick[CTX_W-1:0];
+      intake_item <= work.item;
+    end
+  end
 
   // Kill per context
   // The kill is registered per context so that it reaches the pickers from a
@@ -190,7 +228,7 @@ module tg_ctx_sched
       killed <= '0;
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
-        killed[c] <= ctl.kill[query[c]] && !(item_keep && (idle_pick[CTX_W-1:0] == CTX_W'(c)));
+        killed[c] <= ctl.kill[query[c]] && !alloc_sel[c];
       end
     end
   end
@@ -202,7 +240,7 @@ module tg_ctx_sched
       fill_busy  <= 1'b0;
       fill_drop  <= 1'b0;
     end else begin
-      if (start_keep || beat_keep || inj_go) begin
+      if (start_go || beat_keep || inj_go) begin
         slot_valid <= 1'b1;
       end else if (loc_go) begin
         slot_valid <= 1'b1;
@@ -210,9 +248,9 @@ module tg_ctx_sched
       end else if (slot_drain) begin
         slot_valid <= 1'b0;
       end
-      if (item_take && work.item.split) begin
+      if (intake_valid && intake_item.split) begin
         fill_busy <= 1'b1;
-        fill_drop <= !item_keep;
+        fill_drop <= !intake_keep;
       end else if (beat_take && work.beat_last) begin
         fill_busy <= 1'b0;
       end
@@ -220,16 +258,16 @@ module tg_ctx_sched
   end
 
   always_ff @(posedge clk) begin
-    if (item_take) begin
-      fill_ctx   <= idle_pick[CTX_W-1:0];
-      fill_query <= work.item.query;
+    if (intake_valid) begin
+      fill_ctx   <= intake_ctx;
+      fill_query <= intake_item.query;
     end
-    if (start_keep) begin
-      slot_ctx   <= idle_pick[CTX_W-1:0];
+    if (start_go) begin
+      slot_ctx   <= intake_ctx;
       slot_start <= 1'b1;
       slot_force <= 1'b1;
       slot_op    <= OP_START;
-      slot_work  <= work.item;
+      slot_work  <= intake_item;
     end else if (beat_keep) begin
       slot_ctx   <= fill_ctx;
       slot_start <= 1'b0;
