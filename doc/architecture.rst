@@ -846,7 +846,10 @@ starts a new query.
 
 The intake keeps head and window traffic apart, so a non-head result never
 sits in front of the head's. A window entry is stored under its chunk as it
-arrives. When the head finishes, the next chunk's stored entries drain in
+arrives. Because a lane decides the kind of credit when it picks an entry,
+and sees a new head a cycle after it is broadcast, a window entry can arrive
+after its chunk has become the head, but never after a head entry of that
+chunk. tg_out then drains it like any stored entry of the head. When the head finishes, the next chunk's stored entries drain in
 order before its live ones flow, and a head entry that arrives while its
 chunk still has entries in the window waits at the intake until they have
 drained. Registrations need no credit in either mode and are applied as they
