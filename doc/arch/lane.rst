@@ -567,7 +567,8 @@ need window credits until its chunk becomes the head.
 
 The merge stream engine follows the same rule for its blocks. A block of a
 non-head chunk is pushed only against a window credit and leaves with
-``window`` set. Without one, the engine keeps the block in its own output
+``window`` set. The flag of the engine's owner is registered once more, so a
+merge block acts on a new head two cycles after it arrives. Without one, the engine keeps the block in its own output
 queue and stops comparing once that queue is full, and the lane raises
 ``window_wait`` for the query. The block never enters the shared result
 queue before it has its credit, and it holds back the local picks only while
@@ -763,8 +764,8 @@ a_window_range         No query holds more than WINDOW_CREDITS window credits
 a_window_wait          ``window_wait[q]`` is high only in the cycle after a context of q waited, or the merge engine held a block of q that needs a window credit
 a_window_nonhead       A window credit is taken only for a chunk of an ordered query that was not the head in the cycle before
 a_head_credit_head     A head credit of an ordered query is taken only for the chunk that was its head in the cycle before
-a_merge_window_nonhead The same rule as a_window_nonhead for a merge block
-a_merge_head_credit    The same rule as a_head_credit_head for a merge block
+a_merge_window_nonhead The same rule as a_window_nonhead for a merge block, against the head two cycles before
+a_merge_head_credit    The same rule as a_head_credit_head for a merge block, against the head two cycles before
 a_result_hold          A result is held stable until it is taken
 a_request_hold         A line request is held stable until it is taken
 a_list_position        LOAD and ISECT read inside ``[begin, end)`` of their list

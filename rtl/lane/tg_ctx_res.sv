@@ -212,7 +212,16 @@ module tg_ctx_res
   // The engine's block takes its credit and queue entry as it is pushed. Local
   // EMIT, FINISH and GROUP picks wait while it holds a credit, so the two never
   // take the last credit of a query in one cycle.
-  assign merge_window = window_need[merge_owner];
+  // The flag of the engine's owner is registered once more, to keep the
+  // owner select out of the local pick. The owner is fixed for a whole merge.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_window <= 1'b0;
+    end else begin
+      merge_window <= window_need[merge_owner];
+    end
+  end
+
   assign merge_claim    = merge_res_valid
                        && (merge_window ? window_ok[merge_query] : credit_ok[merge_query]);
   assign merge_res_take = merge_claim && res_space && !res_push_wb && !split_take;

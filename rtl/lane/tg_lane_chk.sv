@@ -154,6 +154,8 @@ module tg_lane_chk
   // The lane decides from the head it saw a cycle before the pick.
   logic [QUERIES-1:0]              head_valid_d;
   logic [QUERIES-1:0][CHUNK_W-1:0] head_chunk_d;
+  logic [QUERIES-1:0]              head_valid_dd;
+  logic [QUERIES-1:0][CHUNK_W-1:0] head_chunk_dd;
   logic [QUERIES-1:0]              waiting;
   logic [QUERIES-1:0]              waiting_d;
 
@@ -167,9 +169,11 @@ module tg_lane_chk
   end
 
   always_ff @(posedge clk) begin
-    head_valid_d <= head_valid;
-    head_chunk_d <= head_chunk;
-    waiting_d    <= waiting;
+    head_valid_d  <= head_valid;
+    head_chunk_d  <= head_chunk;
+    head_valid_dd <= head_valid_d;
+    head_chunk_dd <= head_chunk_d;
+    waiting_d     <= waiting;
   end
 
   for (genvar q = 0; q < QUERIES; q++) begin : g_window
@@ -194,16 +198,17 @@ module tg_lane_chk
       head_valid_d[take_query] && (head_chunk_d[take_query] == take_chunk))
   else $error("head credit taken by a chunk that is not the head");
 
+  // The flag of a merge block lags the head by one more cycle.
   a_merge_window_nonhead :
   assert property (@(posedge clk) disable iff (!rst_n) merge_take && merge_window |->
       qry[merge_query].ordered
-      && !(head_valid_d[merge_query] && (head_chunk_d[merge_query] == merge_chunk)))
+      && !(head_valid_dd[merge_query] && (head_chunk_dd[merge_query] == merge_chunk)))
   else $error("merge block sent as a window entry from the head or an unordered query");
 
   a_merge_head_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_take && !merge_window && qry[merge_query].ordered |->
-      head_valid_d[merge_query] && (head_chunk_d[merge_query] == merge_chunk))
+      head_valid_dd[merge_query] && (head_chunk_dd[merge_query] == merge_chunk))
   else $error("merge block took a head credit for a chunk that is not the head");
 
   // ==========================================================================
