@@ -459,7 +459,7 @@ module tg_ctx
       // A context in a merge, or with its return pending, is never a donor,
       // because its leaf frame lags the engine's positions.
       ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !merging[c]
-                  && (op[c] != OP_MRET);
+                  && (op[c] != OP_MRET) && (op[c] != OP_FINISH);
       ctx_alloc[c] = alloc_sel[c];
     end
     ctx_query = query;
