@@ -852,6 +852,13 @@ next-operation choice of tg_step_wb into the line base field of the
 registered write-back record. Work item fields reach the count registers of
 tg_ctx with -160 ps from the port.
 
+A later run with the split unit in the lane gave +17 ps by the estimate and
+-392 ps in the netlist report, on the path from the work item port into the
+context state. The port now ends at the intake register of stage W0 (the
+checks of the item, a one-hot select of the idle context, and the item), and
+the context takes the item from there in stage W1, so no context register
+is loaded from the port.
+
 15 Merge stream engine
 ======================
 
