@@ -302,7 +302,10 @@ module tg_ctx
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       result_op[c] = (op[c] == OP_EMIT) || (op[c] == OP_FINISH) || (op[c] == OP_GROUP);
-      ctx_wait[c]  = (state[c] == CTX_WAIT);
+      // A context taken for a split in the cycle that it starts to wait
+      // spends one cycle in WAIT with its operation in flight, which is not
+      // counted as waiting.
+      ctx_wait[c]  = (state[c] == CTX_WAIT) && local_rdy[c];
     end
   end
   assign merge_ret_take = merge_ret_valid && !(wb_r.valid && wb_r.err_valid);
@@ -329,7 +332,7 @@ module tg_ctx
       for (int c = 0; c < CTX_PER_LANE; c++) begin
         // window wait
         if ((state[c] == CTX_RUN) && result_op[c] && local_rdy[c] && !in_pipe[c]
-            && window_short[c] && !(inj_go && (inj_ctx == CTX_W'(c)))) begin
+            && window_short[c]) begin
           state[c] <= CTX_WAIT;
         end else if ((state[c] == CTX_WAIT) && (!window_short[c] || !local_rdy[c])) begin
           state[c] <= CTX_RUN;
@@ -413,10 +416,10 @@ module tg_ctx
         end
 
         // stop a killed context that has nothing in flight
-        if ((state[c] != CTX_IDLE) && killed[c] && quiescent[c] && !held[c]
-            && !(loc_go && (loc_ctx == CTX_W'(c)))
-            && !(beat_keep && (fill_ctx == CTX_W'(c)))
-            && !(inj_go && (inj_ctx == CTX_W'(c)))) begin
+        // No pick of this cycle can name it, because the local, fill and split
+        // picks all pass over a killed context and a send names a held donor.
+        // Leaving the picks out keeps the split unit's kill input off this path.
+        if ((state[c] != CTX_IDLE) && killed[c] && quiescent[c] && !held[c]) begin
           state[c]     <= CTX_IDLE;
           local_rdy[c] <= 1'b0;
           need[c]      <= 2'b00;

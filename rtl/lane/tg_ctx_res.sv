@@ -210,8 +210,8 @@ module tg_ctx_res
   assign res_push_wb = wb_r.valid && wb_r.res_valid && !wb_kill && !split_bad && !group_empty;
 
   // The engine's block takes its credit and queue entry as it is pushed. Local
-  // EMIT, FINISH and GROUP picks wait while it holds a credit, so the two never
-  // take the last credit of a query in one cycle.
+  // EMIT, FINISH and GROUP picks and split picks wait while it holds a credit,
+  // so no two of them take the last credit or queue entry in one cycle.
   // The flag of the engine's owner is registered once more, to keep the
   // owner select out of the local pick. The owner is fixed for a whole merge.
   always_ff @(posedge clk) begin
@@ -224,7 +224,7 @@ module tg_ctx_res
 
   assign merge_claim    = merge_res_valid
                        && (merge_window ? window_ok[merge_query] : credit_ok[merge_query]);
-  assign merge_res_take = merge_claim && res_space && !res_push_wb && !split_take;
+  assign merge_res_take = merge_claim && res_space && !res_push_wb;
   assign res_push = res_push_wb || merge_res_take;
   // A refused split gives back the queue entry that it held.
   assign res_drop = wb_r.valid && ((wb_r.res_valid && (wb_kill || split_bad || group_empty))

@@ -173,7 +173,9 @@ module tg_ctx_sched
   assign slot_free = !slot_valid || slot_drain;
 
   assign fill_dead = (state[fill_ctx] == CTX_IDLE) || killed[fill_ctx];
-  assign beat_slot = !fill_drop && !fill_dead && !in_pipe[fill_ctx] && slot_free;
+  // A beat waits for an empty slot rather than one that drains in this
+  // cycle, so beat_ready does not depend on the line response port.
+  assign beat_slot = !fill_drop && !fill_dead && !in_pipe[fill_ctx] && !slot_valid;
   assign work.beat_ready = running && fill_busy && (fill_drop || fill_dead || beat_slot);
   assign beat_take = work.beat_valid && work.beat_ready;
   assign beat_keep = beat_take && beat_slot;
@@ -182,7 +184,8 @@ module tg_ctx_sched
   assign donor_ready = (state[inj_ctx] != CTX_IDLE) && !in_pipe[inj_ctx] && !killed[inj_ctx]
                     && fresh[inj_ctx]
                     && !(i1_take && (i1_ctx == inj_ctx))
-                    && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space;
+                    && !(mem_go && (mem_pick[CTX_W-1:0] == inj_ctx)) && res_space
+                    && !merge_claim;
   assign inj_go = inj_valid && slot_free && !start_go && !beat_keep
                && ((inj_op != OP_SPLIT) || donor_ready);
   assign loc_go = loc_pick[CTX_W] && slot_free && !start_go && !beat_keep && !inj_go;
