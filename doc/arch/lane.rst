@@ -859,6 +859,29 @@ checks of the item, a one-hot select of the idle context, and the item), and
 the context takes the item from there in stage W1, so no context register
 is loaded from the port.
 
+The run after that change, with ordered mode in the lane, gives the figures
+below.
+
+============ ======= ======= =============== ===============
+Top          Cells   Macros  Estimate        Netlist
+============ ======= ======= =============== ===============
+tg_lane      256,527 138     -84 ps          -631 ps
+============ ======= ======= =============== ===============
+
+No path from the work item fields remains among the 30 worst endpoints. The
+worst paths now start at ``ctl.kill``, which the split unit reads to decide
+whether to put SPLIT into the local slot. From there they run through the
+slot arbitration into the per-context summary, the local pick and the result
+queue. The worst register-to-register path (-349 ps) is the issue stage into
+the line request address, and ``work.beat_ready`` depended on the line
+response port (-122 ps). The stop of a killed context, the wait entry and
+the merge push no longer depend on the slot arbitration, which takes the
+result queue and the stop out of the kill path. The kill still reaches the
+summary through the split pick and the local pick, until the split unit
+reads it from a register. A hand-over beat now waits for an empty slot, so
+``work.beat_ready`` no longer depends on the line response port. These last
+changes have not been synthesized.
+
 15 Merge stream engine
 ======================
 
