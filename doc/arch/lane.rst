@@ -879,8 +879,22 @@ the merge push no longer depend on the slot arbitration, which takes the
 result queue and the stop out of the kill path. The kill still reaches the
 summary through the split pick and the local pick, until the split unit
 reads it from a register. A hand-over beat now waits for an empty slot, so
-``work.beat_ready`` no longer depends on the line response port. These last
-changes have not been synthesized.
+``work.beat_ready`` no longer depends on the line response port. With these
+changes the lane gives the figures below.
+
+============ ======= ======= =============== ===============
+Top          Cells   Macros  Estimate        Netlist
+============ ======= ======= =============== ===============
+tg_lane      266,084 138     2 ps            -310 ps
+============ ======= ======= =============== ===============
+
+The estimate now meets the clock, its latest path lying in the split scan.
+In the netlist report the worst paths still run from ``ctl.kill`` through
+the split unit's donor check and the split pick into the local pick and the
+summary (-310 ps at ``local_rdy``). The worst register-to-register path
+(-259 ps) runs from the frame read data into the split unit's span register,
+and the seek unit's next-probe register follows at -229 ps. No output port
+misses.
 
 15 Merge stream engine
 ======================
