@@ -23,10 +23,15 @@ SYNTH    := gatesyn
 
 # $(call ELAB_RUN,TOP,FILE_LISTS,MACRO_MODELS)
 # Refuses latches, loops and undriven or multiply driven nets. The macro
-# models are read as trusted black boxes, so only their ports count.
+# models are read as trusted black boxes, so only their ports count. The
+# warning SV-276, a read whose index can pass the end of its array, fails the
+# run too, because simulation gives x there and the netlist any value.
 ELAB_RUN  = $(SYNTH) lint --top $(1) --rules chip --no-latches \
             $(foreach m,$(3),--ours $(m) --blackbox $(basename $(notdir $(m)))) \
-            $(addprefix -F ,$(2))
+            $(addprefix -F ,$(2)) 2>&1 | \
+            awk '{ print } /\[SV-276\]/ { past_end++ } \
+              END { if (past_end) print "error: SV-276 was reported " past_end " times, reads that can pass the end of an array"; \
+                    exit past_end > 0 }'
 
 # $(call SYNTH_RUN,TOP,FILE_LIST,SDC,NETLIST,STAGE_DIR,LIBERTY_FILES[,DONT_USE])
 # Liberty files go with the cells first and the macros last, because the first
