@@ -95,7 +95,14 @@ module tg_fifo #(
       end
     end
 
-    assign out_data = mem[read_ptr];
+    // The read select names only the DEPTH rows, because a depth that is no
+    // power of two leaves pointer values past the last row.
+    always_comb begin
+      out_data = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        out_data = out_data | (mem[i] & {WIDTH{read_ptr == PTR_W'(i)}});
+      end
+    end
 
     // ==========================================================================
     // RAM storage with a two-word output buffer
