@@ -36,6 +36,10 @@ module tg_disp_pool
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int BIT_W = $clog2(ROW_BITS);
 
+  if ((1 << ID_W) != IDS) begin : g_ids_check
+    $error("tg_disp_pool: IDS must be a power of two");
+  end
+
   // ==========================================================================
   // Identifiers in use
   // ==========================================================================
@@ -118,11 +122,24 @@ module tg_disp_pool
   end
 
   always_ff @(posedge clk) begin
-    pick_row  <= row_pick;
-    read_row  <= pick_row;
-    read_free <= ~used[pick_row*ROW_BITS+:ROW_BITS];
+    pick_row <= row_pick;
+    read_row <= pick_row;
     if (fill) begin
       spare_id <= fill_id;
+    end
+  end
+
+  if (ROWS > 1) begin : g_row_read
+    logic [ROWS-1:0][ROW_BITS-1:0] used_rows;
+
+    assign used_rows = used;
+
+    always_ff @(posedge clk) begin
+      read_free <= ~used_rows[pick_row];
+    end
+  end else begin : g_one_read
+    always_ff @(posedge clk) begin
+      read_free <= ~used;
     end
   end
 
