@@ -33,6 +33,7 @@ bind tg_cache_bank tg_cache_bank_chk #(
     .install     (install),
     .fr_line     (fr_line),
     .victim      (victim),
+    .victim_way  (victim_way),
     .valid_bits  (valid_bits),
     .tag_wdata   (tag_wdata),
     .fill_ready  (fill_ready),

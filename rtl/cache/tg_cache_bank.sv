@@ -81,6 +81,17 @@ module tg_cache_bank
     end
   endfunction
 
+  // Nodes on the way's path
+  function automatic logic [PLRU_W-1:0] plru_path(logic [WAY_W-1:0] way);
+    int node;
+    node = 0;
+    plru_path = '0;
+    for (int level = 0; level < WAY_W; level++) begin
+      plru_path[node] = 1'b1;
+      node = 2 * node + 1 + int'(way[WAY_W-1-level]);
+    end
+  endfunction
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -165,8 +176,13 @@ module tg_cache_bank
   logic [            LOCAL_W-1:0]                 s0_line;
   logic                                           s0_err;
   logic [              SET_W-1:0]                 s0_set;
-  logic [              WAY_W-1:0]                 victim;
   logic                                           install;
+
+  // Victim of the fill in FR, one register per use
+  logic [              WAY_W-1:0]                 victim;
+  logic [         CACHE_WAYS-1:0]                 victim_way;
+  logic [             PLRU_W-1:0]                 victim_path;
+  logic [             PLRU_W-1:0]                 victim_tree;
 
   // A lookup or replay holds a response credit from S0 until its response
   // leaves the output register, or until it leaves S3 without a response, so
@@ -221,7 +237,10 @@ module tg_cache_bank
   // tag word read cycle and registered, to keep the set select and the tree
   // walk apart from the update of every set in the write cycle. The set's
   // valid bits cannot change in between, because only this fill sets them
-  // and the invalidate waits for an empty FR.
+  // and the invalidate waits for an empty FR. The victim is held as a way
+  // number for S1, one-hot for the tag word select, and as the path and
+  // values of its tree touch, so that no register drives more than one of
+  // these wide selects. The valid bit update needs no victim at all.
   logic [WAY_W-1:0] victim_pick;
 
   always_comb begin
@@ -237,14 +256,19 @@ module tg_cache_bank
 
   always_ff @(posedge clk) begin
     if (fill_read) begin
-      victim <= victim_pick;
+      victim      <= victim_pick;
+      victim_path <= plru_path(victim_pick);
+      victim_tree <= plru_touch('0, victim_pick);
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        victim_way[w] <= (victim_pick == WAY_W'(w));
+      end
     end
   end
 
   // Tag word of the fill: the set as read in the last cycle, victim replaced
   always_comb begin
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      tag_wdata[w] = (victim == WAY_W'(w)) ? fr_line[LOCAL_W-1:SET_W] : tag_rdata[w];
+      tag_wdata[w] = victim_way[w] ? fr_line[LOCAL_W-1:SET_W] : tag_rdata[w];
     end
   end
 
@@ -427,7 +451,9 @@ module tg_cache_bank
   // Valid bits and replacement state
   // ==========================================================================
   // A fill at S0 and a hit at S2 may touch one set in the same cycle. Both
-  // updates apply, the fill's last.
+  // updates apply, the fill's last. The fill's victim is the set's lowest
+  // invalid way whenever the set has one, so the fill sets that bit of its
+  // own set, v | (v + 1), and leaves a full set as it is.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_bits <= '0;
@@ -443,8 +469,8 @@ module tg_cache_bank
           tree = plru_touch(tree, s2_way);
         end
         if (install && fr_line[SET_W-1:0] == SET_W'(s)) begin
-          tree = plru_touch(tree, victim);
-          valid_bits[s][victim] <= 1'b1;
+          tree = (tree & ~victim_path) | victim_tree;
+          valid_bits[s] <= valid_bits[s] | (valid_bits[s] + 1'b1);
         end
         plru[s] <= tree;
       end

@@ -19,6 +19,7 @@ module tg_cache_bank_chk
     input logic                                  install,
     input logic [   LOCAL_W-1:0]                 fr_line,
     input logic [     WAY_W-1:0]                 victim,
+    input logic [CACHE_WAYS-1:0]                 victim_way,
     input logic [      SETS-1:0][CACHE_WAYS-1:0] valid_bits,
     input logic [CACHE_WAYS-1:0][     TAG_W-1:0] tag_wdata,
 
@@ -80,6 +81,26 @@ module tg_cache_bank_chk
   a_tag_word_kept :
   assert property (@(posedge clk) disable iff (!rst_n) install |-> !stale)
   else $error("%m: install of line %h rewrites another valid way's tag", fr_line);
+
+  // ==========================================================================
+  // Victim copies
+  // ==========================================================================
+  // The bank keeps the victim once per use, and sets the lowest invalid way's
+  // valid bit without reading the victim, so both must name the same way.
+  logic [CACHE_WAYS-1:0] set_valid;
+  logic [CACHE_WAYS-1:0] victim_bit;
+
+  assign set_valid  = valid_bits[fr_line[SET_W-1:0]];
+  assign victim_bit = CACHE_WAYS'(1) << victim;
+
+  a_victim_way :
+  assert property (@(posedge clk) disable iff (!rst_n) install |-> victim_way == victim_bit)
+  else $error("%m: one-hot victim %b against victim %0d", victim_way, victim);
+
+  a_victim_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install |-> (set_valid | (set_valid + 1'b1)) == (set_valid | victim_bit))
+  else $error("%m: victim %0d is not the lowest invalid way of %b", victim, set_valid);
 
   // ==========================================================================
   // Response queue and fills
