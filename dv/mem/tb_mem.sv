@@ -835,20 +835,26 @@ module tb_mem;
     end
   endtask
 
-  // Ports 1 to 3 stop taking addresses. A filler stream that is never read
-  // fills their AR skid buffers, so only port 0 stays usable, and every probe
-  // stream opened after that must be read in full through port 0 alone.
+  // Ports 1 to 3 stop taking addresses. Filler streams that are never read
+  // fill their request registers and AR skid buffers, three bursts a port, so
+  // only port 0 stays usable, and every probe stream opened after that must be
+  // read in full through port 0 alone. A 64-line filler holds only two bursts
+  // a partition, so the builds with two lanes or more take a filler on the
+  // second stream of lanes 0 and 1.
   task automatic single_port();
+    localparam int FILL_LANES = (LANES < 2) ? LANES : 2;
     longint start;
     quiet_knobs();
     lat_min = 120;
     lat_max = 200;
     @(negedge clk);
-    ar_block       = {{(READ_PORTS - 1){1'b1}}, 1'b0};
-    st_stall[0][1] = 1'b1;
-    stream_open(0, 1, 256);
+    ar_block = {{(READ_PORTS - 1){1'b1}}, 1'b0};
+    for (int l = 0; l < FILL_LANES; l++) begin
+      st_stall[l][1] = 1'b1;
+      stream_open(l, 1, 256);
+    end
     @(negedge clk);
-    while (s_open_valid[0]) @(negedge clk);
+    while (s_open_valid[FILL_LANES-1:0] != '0) @(negedge clk);
     repeat (200) @(negedge clk);
     for (int l = 0; l < BW_LANES; l++) stream_open(l, 0, 64);
     @(negedge clk);
@@ -863,8 +869,8 @@ module tb_mem;
     end
     $display("single port: %0d probe streams of 64 lines read through port 0 in %0d cycles",
              BW_LANES, cycle - start);
-    ar_block       = '0;
-    st_stall[0][1] = 1'b0;
+    ar_block = '0;
+    for (int l = 0; l < FILL_LANES; l++) st_stall[l][1] = 1'b0;
     drain("single port", 20000);
   endtask
 

@@ -28,44 +28,63 @@ module tg_mem_alloc
 
   localparam int RANK_W = $clog2(DIRECT_SRCS + 2);
 
-  logic [     PORT_W-1:0]                tie_ptr;
-  logic [      SRC_W-1:0]                src_ptr;
-  logic                                  stream_first;
+  logic [     PORT_W-1:0]                 tie_ptr;
+  logic [      SRC_W-1:0]                 src_ptr;
+  logic                                   stream_first;
 
-  logic [ READ_PORTS-1:0]                usable;
-  logic [ READ_PORTS-1:0][TAG_CNT_W-1:0] score;
-  logic [ READ_PORTS-1:0][   PORT_W-1:0] rank;
-  logic [ READ_PORTS-1:0][   PORT_W-1:0] port_at;
-  logic [     RANK_W-1:0]                usable_count;
-  logic [DIRECT_SRCS-1:0][    SRC_W-1:0] order;
-  logic [DIRECT_SRCS-1:0][   RANK_W-1:0] position;
-  logic [     RANK_W-1:0]                direct_count;
-  logic [     RANK_W-1:0]                stream_floor;
-  logic [     RANK_W-1:0]                stream_rank;
-  logic                                  stream_found;
+  logic [ READ_PORTS-1:0]                 usable;
+  logic [ READ_PORTS-1:0][ TAG_CNT_W-1:0] score;
+  logic [ READ_PORTS-1:0][READ_PORTS-1:0] ahead;
+  logic [ READ_PORTS-1:0][READ_PORTS-1:0] ahead_q;
+  logic [ READ_PORTS-1:0][    PORT_W-1:0] rank;
+  logic [ READ_PORTS-1:0][    PORT_W-1:0] port_at;
+  logic [     RANK_W-1:0]                 usable_count;
+  logic [DIRECT_SRCS-1:0][     SRC_W-1:0] order;
+  logic [DIRECT_SRCS-1:0][    RANK_W-1:0] position;
+  logic [     RANK_W-1:0]                 direct_count;
+  logic [     RANK_W-1:0]                 stream_floor;
+  logic [     RANK_W-1:0]                 stream_rank;
+  logic                                   stream_found;
 
   // ==========================================================================
   // Port ranking by free tags
   // ==========================================================================
-  // Ports are ranked by free tags with a rotating tie order, so every port
-  // holds a distinct rank and usable ports always rank ahead of full ones.
+  // The order of the ports by free tags, with a rotating tie order, is
+  // registered a cycle ahead as a matrix of which port ranks ahead of which.
+  // Each port's rank is then its count of usable ports ahead of it, so the
+  // usable ports hold distinct ranks below usable_count from flops through a
+  // three-input count.
+  always_comb begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      score[p] = free_tags[p];
+    end
+
+    for (int i = 0; i < READ_PORTS; i++) begin
+      for (int j = 0; j < READ_PORTS; j++) begin
+        ahead[i][j] = 1'b0;
+        if (j != i) begin
+          if ((score[j] > score[i]) ||
+              ((score[j] == score[i]) &&
+               (PORT_W'(PORT_W'(j) - tie_ptr) < PORT_W'(PORT_W'(i) - tie_ptr)))) begin
+            ahead[i][j] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     usable_count = '0;
     for (int p = 0; p < READ_PORTS; p++) begin
-      usable[p]    = port_ready[p] && (free_tags[p] != '0);
-      score[p]     = usable[p] ? free_tags[p] : '0;
+      usable[p]    = port_ready[p];
       usable_count = usable_count + RANK_W'(usable[p]);
     end
 
     for (int i = 0; i < READ_PORTS; i++) begin
       rank[i] = '0;
       for (int j = 0; j < READ_PORTS; j++) begin
-        if (j != i) begin
-          if ((score[j] > score[i]) ||
-              ((score[j] == score[i]) &&
-               (PORT_W'(PORT_W'(j) - tie_ptr) < PORT_W'(PORT_W'(i) - tie_ptr)))) begin
-            rank[i] = rank[i] + 1'b1;
-          end
+        if (usable[j] && ahead_q[i][j]) begin
+          rank[i] = rank[i] + 1'b1;
         end
       end
     end
@@ -73,8 +92,8 @@ module tg_mem_alloc
     port_at = '0;
     for (int r = 0; r < READ_PORTS; r++) begin
       for (int i = 0; i < READ_PORTS; i++) begin
-        if (rank[i] == PORT_W'(r)) begin
-          port_at[r] = PORT_W'(i);
+        if (usable[i] && (rank[i] == PORT_W'(r))) begin
+          port_at[r] = port_at[r] | PORT_W'(i);
         end
       end
     end
@@ -163,13 +182,20 @@ module tg_mem_alloc
   // ==========================================================================
   // Fairness pointers
   // ==========================================================================
+  // The reset order ranks the lower port ahead
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tie_ptr      <= '0;
       src_ptr      <= '0;
       stream_first <= 1'b0;
+      for (int i = 0; i < READ_PORTS; i++) begin
+        for (int j = 0; j < READ_PORTS; j++) begin
+          ahead_q[i][j] <= (j < i);
+        end
+      end
     end else begin
       tie_ptr <= tie_ptr + 1'b1;
+      ahead_q <= ahead;
       if (|direct_take) begin
         src_ptr <= (src_ptr == SRC_W'(DIRECT_SRCS - 1)) ? '0 : src_ptr + 1'b1;
       end

@@ -52,31 +52,59 @@ module tg_mem_port
 
   localparam int BEAT_W = $clog2(BURST_MAX);
 
-  logic  [ PORT_TAGS-1:0]             free_mask;
-  logic  [  AXI_ID_W-1:0]             alloc_id;
-  logic  [ PORT_TAGS-1:0][BEAT_W-1:0] beat_count;
+  logic                                   req_valid;
+  port_req_t                              req_q;
+  logic                                   issue;
 
-  logic                               ar_in_ready;
-  ar_t                                ar_in;
-  ar_t                                ar_out;
+  logic      [ PORT_TAGS-1:0]             free_mask;
+  logic      [  AXI_ID_W-1:0]             alloc_id;
+  logic      [ PORT_TAGS-1:0][BEAT_W-1:0] beat_count;
 
-  logic                               r_fire;
-  logic                               s1_valid;
-  logic  [  AXI_ID_W-1:0]             s1_id;
-  logic                               s1_err;
-  logic                               s1_last;
-  logic  [    LINE_W-1:0]             s1_data;
-  dest_t                              s1_dest;
+  logic                                   ar_in_ready;
+  ar_t                                    ar_in;
+  ar_t                                    ar_out;
 
-  logic                               s2_valid;
-  beat_t                              s2_beat;
+  logic                                   r_fire;
+  logic                                   s1_valid;
+  logic      [  AXI_ID_W-1:0]             s1_id;
+  logic                                   s1_err;
+  logic                                   s1_last;
+  logic      [    LINE_W-1:0]             s1_data;
+  dest_t                                  s1_dest;
 
-  logic                               land_push;
-  logic                               land_valid;
-  logic                               land_ready;
-  fill_t                              land_fill;
-  logic  [LAND_CNT_W-1:0]             land_count;
-  logic  [LAND_CNT_W+1:0]             land_claim;
+  logic                                   s2_valid;
+  beat_t                                  s2_beat;
+
+  logic                                   land_push;
+  logic                                   land_valid;
+  logic                                   land_ready;
+  fill_t                                  land_fill;
+  logic      [LAND_CNT_W-1:0]             land_count;
+  logic      [LAND_CNT_W+1:0]             land_claim;
+
+  // ==========================================================================
+  // Request register
+  // ==========================================================================
+  // A placed request waits here for a cycle before it takes its tag and
+  // enters the AR skid buffer, so that the port choice ends at this register.
+  // free_tags already counts the tag of the waiting request as taken. The
+  // port is ready unless the request is stuck behind a full skid buffer.
+  assign issue = req_valid && ar_in_ready;
+  assign ready = !(req_valid && !ar_in_ready) && (free_tags != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else begin
+      req_valid <= take || (req_valid && !ar_in_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      req_q <= req;
+    end
+  end
 
   // ==========================================================================
   // Tag allocation
@@ -90,14 +118,12 @@ module tg_mem_port
     end
   end
 
-  assign ready = ar_in_ready && (free_tags != '0);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_mask <= '1;
       free_tags <= TAG_CNT_W'(PORT_TAGS);
     end else begin
-      if (take) begin
+      if (issue) begin
         free_mask[alloc_id] <= 1'b0;
       end
       if (s1_valid && s1_last) begin
@@ -112,10 +138,10 @@ module tg_mem_port
   // ==========================================================================
   assign ar_in = '{
           id: alloc_id,
-          line: req.line,
-          len: req.len,
-          query: req.query,
-          counted: req.counted
+          line: req_q.line,
+          len: req_q.len,
+          query: req_q.query,
+          counted: req_q.counted
       };
 
   tg_skid #(
@@ -123,7 +149,7 @@ module tg_mem_port
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (take),
+      .in_valid (issue),
       .in_ready (ar_in_ready),
       .in_data  (ar_in),
       .out_valid(arvalid),
@@ -149,9 +175,9 @@ module tg_mem_port
       .WIDTH($bits(dest_t))
   ) u_tag_table (
       .clk  (clk),
-      .we   (take),
+      .we   (issue),
       .waddr(alloc_id),
-      .wdata(req.dest),
+      .wdata(req_q.dest),
       .re   (r_fire),
       .raddr(rid),
       .rdata(s1_dest)
