@@ -117,6 +117,7 @@ module tb_cache;
   int         ok_count                     [line_addr_t];
   int         retry_count                  [line_addr_t];
   int         memerr_count                 [line_addr_t];
+  longint     error_fill_at                [line_addr_t];
   int         bank_fills                   [CACHE_BANKS];
   int         bank_early_retries           [CACHE_BANKS];
   int         responses = 0;
@@ -195,7 +196,11 @@ module tb_cache;
         retry_q[l].push_back('{line: s.line, due: cycle + $urandom_range(retry_max, retry_min)});
       end
       RSP_MEMERR: begin
-        if (!s.errseen) begin
+        // A request taken at the edge that also takes the error fill still
+        // joins the fill's MSHR, and the two agents see that edge in either
+        // order, so it counts as waiting on the fill.
+        if (!s.errseen && !(error_fill_at.exists(s.line) && error_fill_at[s.line] == s.sent_at))
+        begin
           fail(
               $sformatf(
               "lane %0d tag %0d: memory error for line %h without an error fill", l, rsp.tag, s.line
@@ -307,6 +312,7 @@ module tb_cache;
           bank_fills[fill_q[c].bank]++;
           fill_log.push_back('{cycle: cycle, bank: int'(fill_q[c].bank)});
           if (fill_q[c].err) begin
+            error_fill_at[fill_line[c]] = cycle;
             for (int l = 0; l < LANES; l++) begin
               for (int t = 0; t < TAGS; t++) begin
                 if (slots[l][t].busy && slots[l][t].sent && slots[l][t].line == fill_line[c]) begin
@@ -671,14 +677,15 @@ module tb_cache;
     end
   endtask
 
-  // Events after the first cycle over the cycles after it, so that a burst
-  // held back until the first cycle does not count
-  function automatic real per_cycle(ref event_t log[$]);
+  // Events after the first held cycles over the cycles after them, so that a
+  // burst held back in the channel registers does not count. A fill channel
+  // holds one fill at its port and a miss channel two, in its skid buffer.
+  function automatic real per_cycle(ref event_t log[$], input int held);
     int first;
     first = 0;
-    foreach (log[i]) first += int'(log[i].cycle == log[0].cycle);
+    foreach (log[i]) first += int'(log[i].cycle < log[0].cycle + held);
     if (log.size() <= first) return 0.0;
-    return real'(log.size() - first) / real'(log[$].cycle - log[0].cycle);
+    return real'(log.size() - first) / real'(log[$].cycle - log[0].cycle - held + 1);
   endfunction
 
   // Two fills of one set taken by the bank back to back, first from two
@@ -749,7 +756,7 @@ module tb_cache;
       miss_log.delete();
       miss_ready_rate = 100;
       wait_quiet("miss rate");
-      rate = per_cycle(miss_log);
+      rate = per_cycle(miss_log, 2);
       $display("measure: misses per cycle, %0s: %.2f (%0d misses in %0d cycles)",
                part == 0 ? "every bank" : "one channel group", rate, miss_log.size(),
                miss_log.size() > 0 ? miss_log[$].cycle - miss_log[0].cycle + 1 : 0);
@@ -806,7 +813,7 @@ module tb_cache;
     end
     timed_lines.delete();
     wait_quiet("fill rate");
-    rate = per_cycle(fill_log);
+    rate = per_cycle(fill_log, 1);
     $display("measure: fills per cycle, every bank: %.2f (%0d fills in %0d cycles)", rate,
              fill_log.size(), fill_log.size() > 0 ? fill_log[$].cycle - fill_log[0].cycle + 1 : 0);
     $display("measure: hit latency under fills: mean %.1f, max %0d cycles over %0d hits",

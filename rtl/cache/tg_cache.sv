@@ -352,7 +352,9 @@ module tg_cache
   // each channel serves moves on every cycle, so a held channel starves no
   // bank. The banks of a group take turns. Each group picks its next bank
   // from flops alone, and the channel that serves it in this cycle only
-  // gates the pick, so the choice never waits on the rotation.
+  // gates the pick, so the choice never waits on the rotation. Each channel
+  // leaves through a skid buffer, so miss_ready reaches only the buffer and
+  // not the pick.
   logic  [     PORT_W-1:0]               rotate;
   logic  [ READ_PORTS-1:0][MEMBER_W-1:0] group_ptr;
   logic  [ READ_PORTS-1:0]               group_load;
@@ -360,8 +362,8 @@ module tg_cache
   logic  [ READ_PORTS-1:0]               channel_load;
   logic  [ READ_PORTS-1:0][  BANK_W-1:0] channel_bank;
   logic  [CACHE_BANKS-1:0][  BANK_W-1:0] bank_mem_low;
-  logic  [ READ_PORTS-1:0]               cr_valid;
-  miss_t [ READ_PORTS-1:0]               cr_miss;
+  logic  [ READ_PORTS-1:0]               channel_ready;
+  miss_t [ READ_PORTS-1:0]               channel_miss;
 
   always_comb begin
     bank_mem_ready = '0;
@@ -370,7 +372,7 @@ module tg_cache
       logic              free;
       logic              found;
       c               = PORT_W'(g) - rotate;
-      free            = running && (!cr_valid[c] || fill.miss_ready[c]);
+      free            = running && channel_ready[c];
       found           = 1'b0;
       group_member[g] = '0;
       for (int k = GROUP_BANKS - 1; k >= 0; k--) begin
@@ -398,19 +400,11 @@ module tg_cache
     if (!rst_n) begin
       rotate    <= '0;
       group_ptr <= '0;
-      cr_valid  <= '0;
     end else begin
       rotate <= rotate + 1'b1;
       for (int g = 0; g < READ_PORTS; g++) begin
         if (group_load[g]) begin
           group_ptr[g] <= group_member[g] + 1'b1;
-        end
-      end
-      for (int c = 0; c < READ_PORTS; c++) begin
-        if (channel_load[c]) begin
-          cr_valid[c] <= 1'b1;
-        end else if (fill.miss_ready[c]) begin
-          cr_valid[c] <= 1'b0;
         end
       end
     end
@@ -423,19 +417,29 @@ module tg_cache
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int c = 0; c < READ_PORTS; c++) begin
-      if (channel_load[c]) begin
-        cr_miss[c].line  <= {bank_mem_line[channel_bank[c]], bank_mem_low[channel_bank[c]]};
-        cr_miss[c].query <= bank_mem_query[channel_bank[c]];
-        cr_miss[c].bank  <= channel_bank[c];
-        cr_miss[c].mshr  <= bank_mem_mshr[channel_bank[c]];
-      end
+      channel_miss[c].line  = {bank_mem_line[channel_bank[c]], bank_mem_low[channel_bank[c]]};
+      channel_miss[c].query = bank_mem_query[channel_bank[c]];
+      channel_miss[c].bank  = channel_bank[c];
+      channel_miss[c].mshr  = bank_mem_mshr[channel_bank[c]];
     end
   end
 
-  assign fill.miss_valid = cr_valid;
-  assign fill.miss       = cr_miss;
+  for (genvar c = 0; c < READ_PORTS; c++) begin : g_miss_channel
+    tg_skid #(
+        .WIDTH($bits(miss_t))
+    ) u_miss_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (channel_load[c]),
+        .in_ready (channel_ready[c]),
+        .in_data  (channel_miss[c]),
+        .out_valid(fill.miss_valid[c]),
+        .out_ready(fill.miss_ready[c]),
+        .out_data (fill.miss[c])
+    );
+  end
 
   // ==========================================================================
   // Banks to lanes: round robin per lane, registered
