@@ -28,7 +28,8 @@ Module            Contents
 tg_mem            Input skid buffers, stream candidate choice, beat routing,
                   open registers
 tg_mem_alloc      Port ranking and the assignment of requests to ports
-tg_mem_port       Tags, AR skid buffer, tag table, read data pipeline, landing
+tg_mem_port       Held request, tags, AR skid buffer, tag table, read data
+                  pipeline, landing
 tg_mem_stream     One stream: burst sizing, partitions, order FIFO, reader
 tg_mem_cmd        Command landing slots and responses
 tg_mem_pkg        Derived sizes and internal records
@@ -99,19 +100,32 @@ at most one burst every three cycles.
 3.2 Port choice
 ---------------
 
-A port is usable when it has a free tag and its AR skid buffer has room.
-Usable ports are ranked by free tags, and equal counts are ordered by a
-pointer that rotates every cycle. In one cycle up to four requests are placed,
-one per port. The miss channels and the command unit are taken in a rotating
-order and placed on the ports in rank order. The stream candidate is placed
-first on alternate cycles and last otherwise, so busy miss channels cannot
-starve prefetch. A stream burst may only go to a port whose partition has room
-for the whole burst, and it takes the best ranked such port that is left.
+A port is usable when it has a free tag and no request of the port waits on a
+full AR skid buffer. The free tag count of a port leaves out the tag of a
+request that was placed but has not yet entered the skid buffer. Usable ports
+are ranked by their free tag counts of the cycle before, and equal counts are
+ordered by a pointer that rotates every cycle. The order is registered as a
+matrix of which port ranks ahead of which, so a port's rank is the number of
+usable ports ahead of it, and the assignment starts from flops. A port whose
+count changed in the last cycle may therefore rank one place off, which
+changes only the balance between ports. In one cycle up to four requests are
+placed, one per port. The miss channels and the command unit are taken in a
+rotating order and placed on the ports in rank order. The stream candidate is
+placed first on alternate cycles and last otherwise, so busy miss channels
+cannot starve prefetch. A stream burst may only go to a port whose partition
+has room for the whole burst, and it takes the best ranked such port that is
+left.
 
-The lowest free tag of the chosen port becomes the ARID, and the tag table
-entry (destination, and for a stream its partition slot and generation) is
-written in the same cycle. The AR leaves through a skid buffer with ARSIZE = 6
-and ARBURST = INCR. A miss presented at cycle t can be on ARVALID at t+2.
+The requester's handshake completes in the cycle of the placement, and the
+port only notes that it was chosen. The head of every requester and the
+assignment are registered in every cycle, so the port builds its request in
+the next cycle from flops. Then, or as soon as the AR skid buffer has room,
+the lowest free tag of the port becomes the ARID, the tag table entry
+(destination, and for a stream its partition slot and generation) is
+written, and the AR enters the skid buffer, which drives it with ARSIZE = 6
+and ARBURST = INCR. A request that finds the skid buffer full waits in the
+port's held register, so a port holds up to three ARs while ARREADY is low.
+A miss presented at cycle t can be on ARVALID at t+3.
 
 3.3 Read counts
 ---------------
@@ -242,6 +256,9 @@ Storage                          Size                          Built from
 ================================ ============================= ==============
 Stream partitions                16 streams x 4 x 32 x 513 bit tg_ram_1r1w
 Tag tables                       4 x 64 x 24 bit               tg_ram_1r1w
+Requester head copies            4 misses, a command read and  Flops
+                                 a stream burst, about 350 bit
+Held requests                    4 x 72 bit                    Flops
 Landing buffers                  4 x 4 fills                   tg_fifo
 Fill skid buffers                4 x 2 fills                   tg_skid
 Stream beat registers            4 x 513 bit, and 16 streams   Flops
@@ -310,7 +327,8 @@ at 120 to 200 cycles of latency. It measured 1.53 fills per cycle, which is
 and the cache has as many MSHRs.
 
 A directed run holds ARREADY low on ports 1 to 3 and opens a stream that is
-never read, so that its bursts fill the AR skid buffers of those ports and
+never read on lane 0, and on lane 1 where the build has one, so that their
+bursts fill the request registers and AR skid buffers of those ports and
 only port 0 stays usable. A probe stream of 64 lines on each lane must then be
 read in full through port 0 within 4,000 cycles. A stream burst placed on any
 rank but the best (mutant M27) or a candidate that waits for a busy port stalls

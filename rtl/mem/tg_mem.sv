@@ -65,6 +65,14 @@ module tg_mem
   logic        [      PORT_W-1:0]                stream_port;
   port_req_t   [  READ_PORTS-1:0]                port_req;
 
+  // Requester heads and assignment, registered for the ports' second stage
+  miss_t       [  READ_PORTS-1:0]                miss_q;
+  cmd_rd_req_t                                   cmd_req_q;
+  logic        [   CMD_TAG_W-1:0]                cmd_slot_q;
+  stream_req_t                                   cand_q;
+  logic        [       SID_W-1:0]                cand_sid_q;
+  logic        [  READ_PORTS-1:0][    SRC_W-1:0] port_src_q;
+
   // Returned beats
   logic        [  READ_PORTS-1:0]                beat_valid;
   beat_t       [  READ_PORTS-1:0]                beat;
@@ -179,33 +187,46 @@ module tg_mem
       .stream_port (stream_port)
   );
 
+  // The assignment ends in the ports' request flags and the requesters'
+  // handshakes. Every requester's head is copied in every cycle, so that the
+  // ports build their requests in the next cycle from flops, and no wide
+  // select hangs on the assignment.
+  always_ff @(posedge clk) begin
+    miss_q     <= miss;
+    cmd_req_q  <= cmd_req;
+    cmd_slot_q <= cmd_slot;
+    cand_q     <= cand;
+    cand_sid_q <= cand_sid;
+    port_src_q <= port_src;
+  end
+
   always_comb begin
     for (int p = 0; p < READ_PORTS; p++) begin
       port_req[p] = '0;
-      if (port_src[p] == SRC_W'(SRC_STREAM)) begin
-        port_req[p].line       = cand.line;
-        port_req[p].len        = cand.len;
-        port_req[p].query      = cand.query;
+      if (port_src_q[p] == SRC_W'(SRC_STREAM)) begin
+        port_req[p].line       = cand_q.line;
+        port_req[p].len        = cand_q.len;
+        port_req[p].query      = cand_q.query;
         port_req[p].counted    = 1'b1;
         port_req[p].dest.kind  = DEST_STREAM;
-        port_req[p].dest.sid   = cand_sid;
-        port_req[p].dest.gen   = cand.gen;
-        port_req[p].dest.index = cand.index[p];
-      end else if (port_src[p] == SRC_W'(SRC_CMD)) begin
-        port_req[p].line      = cmd_req.line;
-        port_req[p].query     = cmd_req.query;
-        port_req[p].counted   = cmd_req.counted;
+        port_req[p].dest.sid   = cand_sid_q;
+        port_req[p].dest.gen   = cand_q.gen;
+        port_req[p].dest.index = cand_q.index[p];
+      end else if (port_src_q[p] == SRC_W'(SRC_CMD)) begin
+        port_req[p].line      = cmd_req_q.line;
+        port_req[p].query     = cmd_req_q.query;
+        port_req[p].counted   = cmd_req_q.counted;
         port_req[p].dest.kind = DEST_CMD;
-        port_req[p].dest.slot = cmd_slot;
+        port_req[p].dest.slot = cmd_slot_q;
       end else begin
         for (int k = 0; k < READ_PORTS; k++) begin
-          if (port_src[p] == SRC_W'(k)) begin
-            port_req[p].line      = miss[k].line;
-            port_req[p].query     = miss[k].query;
+          if (port_src_q[p] == SRC_W'(k)) begin
+            port_req[p].line      = miss_q[k].line;
+            port_req[p].query     = miss_q[k].query;
             port_req[p].counted   = 1'b1;
             port_req[p].dest.kind = DEST_MISS;
-            port_req[p].dest.bank = miss[k].bank;
-            port_req[p].dest.mshr = miss[k].mshr;
+            port_req[p].dest.bank = miss_q[k].bank;
+            port_req[p].dest.mshr = miss_q[k].mshr;
           end
         end
       end

@@ -9,7 +9,7 @@ module tg_mem_port
     input logic clk,
     input logic rst_n,
 
-    // Assignment
+    // Assignment, and the request a cycle later
     input  logic                      take,
     input  port_req_t                 req,
     output logic                      ready,
@@ -52,8 +52,11 @@ module tg_mem_port
 
   localparam int BEAT_W = $clog2(BURST_MAX);
 
-  logic                                   req_valid;
-  port_req_t                              req_q;
+  logic                                   take_q;
+  logic                                   held_valid;
+  port_req_t                              held;
+  logic                                   pending;
+  port_req_t                              req_now;
   logic                                   issue;
 
   logic      [ PORT_TAGS-1:0]             free_mask;
@@ -83,26 +86,30 @@ module tg_mem_port
   logic      [LAND_CNT_W+1:0]             land_claim;
 
   // ==========================================================================
-  // Request register
+  // Placed request
   // ==========================================================================
-  // A placed request waits here for a cycle before it takes its tag and
-  // enters the AR skid buffer, so that the port choice ends at this register.
-  // free_tags already counts the tag of the waiting request as taken. The
-  // port is ready unless the request is stuck behind a full skid buffer.
-  assign issue = req_valid && ar_in_ready;
-  assign ready = !(req_valid && !ar_in_ready) && (free_tags != '0);
+  // A request placed in one cycle arrives on req in the next, where it takes
+  // its tag and enters the AR skid buffer. While the skid buffer is full it
+  // waits in the held register, and the port takes no new request. free_tags
+  // already counts the tag of a waiting request as taken.
+  assign pending = take_q || held_valid;
+  assign req_now = take_q ? req : held;
+  assign issue   = pending && ar_in_ready;
+  assign ready   = !(pending && !ar_in_ready) && (free_tags != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_valid <= 1'b0;
+      take_q     <= 1'b0;
+      held_valid <= 1'b0;
     end else begin
-      req_valid <= take || (req_valid && !ar_in_ready);
+      take_q     <= take;
+      held_valid <= pending && !ar_in_ready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      req_q <= req;
+    if (take_q) begin
+      held <= req;
     end
   end
 
@@ -138,10 +145,10 @@ module tg_mem_port
   // ==========================================================================
   assign ar_in = '{
           id: alloc_id,
-          line: req_q.line,
-          len: req_q.len,
-          query: req_q.query,
-          counted: req_q.counted
+          line: req_now.line,
+          len: req_now.len,
+          query: req_now.query,
+          counted: req_now.counted
       };
 
   tg_skid #(
@@ -177,7 +184,7 @@ module tg_mem_port
       .clk  (clk),
       .we   (issue),
       .waddr(alloc_id),
-      .wdata(req_q.dest),
+      .wdata(req_now.dest),
       .re   (r_fire),
       .raddr(rid),
       .rdata(s1_dest)

@@ -176,33 +176,26 @@ module tg_mem_stream
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active      <= 1'b0;
-      gen         <= '0;
-      remaining   <= '0;
-      undelivered <= '0;
-      wr_ptr      <= '0;
-      rd_ptr      <= '0;
-      used        <= '0;
-      present     <= '0;
-      head_count  <= '0;
+      active     <= 1'b0;
+      gen        <= '0;
+      wr_ptr     <= '0;
+      rd_ptr     <= '0;
+      used       <= '0;
+      present    <= '0;
+      head_count <= '0;
     end else if (close) begin
-      active      <= 1'b0;
-      gen         <= gen + 1'b1;
-      remaining   <= '0;
-      undelivered <= '0;
-      wr_ptr      <= '0;
-      rd_ptr      <= '0;
-      used        <= '0;
-      present     <= '0;
-      head_count  <= '0;
+      active     <= 1'b0;
+      gen        <= gen + 1'b1;
+      wr_ptr     <= '0;
+      rd_ptr     <= '0;
+      used       <= '0;
+      present    <= '0;
+      head_count <= '0;
     end else if (open_fire) begin
-      active      <= (open.lines != '0);
-      remaining   <= open.lines;
-      undelivered <= open.lines;
+      active <= (open.lines != '0);
     end else begin
       // issue
       if (issue) begin
-        remaining          <= remaining - POS_W'(issue_lines);
         wr_ptr[issue_port] <= wr_ptr[issue_port] + PART_W'(issue_lines);
       end
 
@@ -225,23 +218,30 @@ module tg_mem_stream
       end
 
       // delivery
-      if (out_pop) begin
-        undelivered <= undelivered - 1'b1;
-        if (undelivered == POS_W'(1)) begin
-          active <= 1'b0;
-        end
+      if (out_pop && (undelivered == POS_W'(1))) begin
+        active <= 1'b0;
       end
     end
   end
 
-  // The query and the next line are data, kept out of the reset branch so that
-  // the reset port does not reach their adder.
+  // An idle stream copies the lane's waiting open in every cycle, so the open
+  // only has to set active, and its fire signal drives no wide load. The
+  // counts and the line are data, read only while the stream is active, so
+  // they carry no reset and the reset port reaches none of their adders.
   always_ff @(posedge clk) begin
-    if (!close && open_fire) begin
-      query     <= open.query;
-      next_line <= open.line;
-    end else if (!close && issue) begin
-      next_line <= next_line + LINE_ADDR_W'(issue_lines);
+    if (!active) begin
+      query       <= open.query;
+      next_line   <= open.line;
+      remaining   <= open.lines;
+      undelivered <= open.lines;
+    end else begin
+      if (issue) begin
+        next_line <= next_line + LINE_ADDR_W'(issue_lines);
+        remaining <= remaining - POS_W'(issue_lines);
+      end
+      if (out_pop) begin
+        undelivered <= undelivered - 1'b1;
+      end
     end
   end
 
