@@ -44,6 +44,7 @@ bind tg_cache_bank tg_cache_bank_chk #(
     .push        (rsp_push && !rsp_bypass),
     .rsp_count   (rsp_count),
     .rsp_valid   (rsp_valid),
+    .rsp_spare   (rsp_valid && !out_ready),
     .in_flight   (3'(s1_valid && !s1_fill) + 3'(s2_valid && !s2_fill) + 3'(s3_valid)),
     .credits_used(credits_used),
     .mshr_state  (u_mshr.state),

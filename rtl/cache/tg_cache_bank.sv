@@ -478,19 +478,21 @@ module tg_cache_bank
   end
 
   // ==========================================================================
-  // S3: response queue and output register
+  // S3: response queue and output skid buffer
   // ==========================================================================
-  // A response goes straight to the output register when the queue is empty
-  // and the register is free, else through the queue, in order. The crossbar
-  // sees only flops.
+  // A response goes straight to the output skid buffer when the queue is
+  // empty and the buffer has room, else through the queue, in order. The
+  // buffer's room comes from a register, so the crossbar's rsp_ready reaches
+  // only the buffer and never the queue. The crossbar sees only flops. The
+  // queue and the buffer hold RSP_DEPTH + 2 responses, one more than the
+  // credits allow.
   logic rsp_push;
   logic rsp_bypass;
-  logic rsp_load;
   logic rsp_queue_valid;
+  logic out_ready;
 
   assign rsp_push = s3_valid && s3_respond;
-  assign rsp_load = !rsp_valid || rsp_ready;
-  assign rsp_bypass = rsp_push && rsp_load && rsp_count == '0;
+  assign rsp_bypass = rsp_push && out_ready && rsp_count == '0;
 
   assign rsp_in_data = {
     s3_lane, s3_tag, s3_status, (s3_status == RSP_OK) ? data_rdata : LINE_W'(0)
@@ -507,26 +509,23 @@ module tg_cache_bank
       .in_ready (),
       .in_data  (rsp_in_data),
       .out_valid(rsp_queue_valid),
-      .out_ready(rsp_load),
+      .out_ready(out_ready),
       .out_data (rsp_out_data),
       .count    (rsp_count)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_valid <= 1'b0;
-    end else if (rsp_load) begin
-      rsp_valid <= rsp_queue_valid || rsp_bypass;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_load && rsp_queue_valid) begin
-      {rsp_lane, rsp_tag, rsp_status, rsp_data} <= rsp_out_data;
-    end else if (rsp_bypass) begin
-      {rsp_lane, rsp_tag, rsp_status, rsp_data} <= rsp_in_data;
-    end
-  end
+  tg_skid #(
+      .WIDTH(RSP_W)
+  ) u_rsp_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_queue_valid || rsp_bypass),
+      .in_ready (out_ready),
+      .in_data  (rsp_queue_valid ? rsp_out_data : rsp_in_data),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_ready),
+      .out_data ({rsp_lane, rsp_tag, rsp_status, rsp_data})
+  );
 
   assign idle = !fr_valid && !s1_valid && !s2_valid && !s3_valid && rsp_count == '0 && !rsp_valid
       && !mshr_busy;

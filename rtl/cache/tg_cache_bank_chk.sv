@@ -30,10 +30,11 @@ module tg_cache_bank_chk
     input logic              fill_read,
     input logic              fill_write,
 
-    // Response queue, output register and credits
+    // Response queue, output skid buffer and credits
     input logic                           push,
     input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_count,
     input logic                           rsp_valid,
+    input logic                           rsp_spare,
     input logic [                    2:0] in_flight,
     input logic [$clog2(RSP_DEPTH+2)-1:0] credits_used,
 
@@ -112,12 +113,12 @@ module tg_cache_bank_chk
   // The credit register counts every lookup and replay from S1 to the output
   a_credit_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(credits_used) == 32'(rsp_count) + 32'(rsp_valid) + 32'(in_flight))
+      32'(credits_used) == 32'(rsp_count) + 32'(rsp_valid) + 32'(rsp_spare) + 32'(in_flight))
   else
     $error(
         "%m: credit count %0d against %0d held",
         credits_used,
-        32'(rsp_count) + 32'(rsp_valid) + 32'(in_flight)
+        32'(rsp_count) + 32'(rsp_valid) + 32'(rsp_spare) + 32'(in_flight)
     );
 
   a_fill_when_ready :
