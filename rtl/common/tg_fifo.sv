@@ -26,6 +26,7 @@ module tg_fifo #(
   logic               push;
   logic               pop;
   logic [COUNT_W-1:0] count_next;
+  logic               ready_next;
   logic [  PTR_W-1:0] write_ptr;
 
   assign push = in_valid && in_ready;
@@ -34,15 +35,21 @@ module tg_fifo #(
   // ==========================================================================
   // Occupancy and input ready
   // ==========================================================================
-  // A clear empties the FIFO at the next edge and drops a word pushed with it
+  // A clear empties the FIFO at the next edge and drops a word pushed with it.
+  // The ready and valid flags compare the present count and are only chosen
+  // by push and pop, which keeps the pop off the count's adder.
   always_comb begin
     count_next = count;
+    ready_next = (count != FULL);
     if (clear) begin
       count_next = '0;
+      ready_next = 1'b1;
     end else if (push && !pop) begin
       count_next = count + 1'b1;
+      ready_next = (count != FULL - 1'b1);
     end else if (pop && !push) begin
       count_next = count - 1'b1;
+      ready_next = 1'b1;
     end
   end
 
@@ -54,7 +61,7 @@ module tg_fifo #(
       in_ready <= 1'b0;
     end else begin
       count    <= count_next;
-      in_ready <= (count_next != FULL);
+      in_ready <= ready_next;
     end
   end
 
@@ -72,8 +79,20 @@ module tg_fifo #(
   // Flop storage
   // ==========================================================================
   if (WIDTH * DEPTH <= FLOP_BITS) begin : g_flops
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem        [DEPTH];
     logic [PTR_W-1:0] read_ptr;
+    logic             valid_next;
+
+    always_comb begin
+      valid_next = (count != '0);
+      if (clear) begin
+        valid_next = 1'b0;
+      end else if (push && !pop) begin
+        valid_next = 1'b1;
+      end else if (pop && !push) begin
+        valid_next = (count != COUNT_W'(1));
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (push) begin
@@ -91,16 +110,20 @@ module tg_fifo #(
         end else if (pop) begin
           read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
         end
-        out_valid <= (count_next != '0);
+        out_valid <= valid_next;
       end
     end
 
-    // The read select names only the DEPTH rows, because a depth that is no
-    // power of two leaves pointer values past the last row.
-    always_comb begin
-      out_data = '0;
-      for (int i = 0; i < DEPTH; i++) begin
-        out_data = out_data | (mem[i] & {WIDTH{read_ptr == PTR_W'(i)}});
+    // A depth that is no power of two leaves pointer values past the last
+    // row, so its read select names only the DEPTH rows.
+    if ((1 << PTR_W) == DEPTH) begin : g_full_read
+      assign out_data = mem[read_ptr];
+    end else begin : g_row_read
+      always_comb begin
+        out_data = '0;
+        for (int i = 0; i < DEPTH; i++) begin
+          out_data = out_data | (mem[i] & {WIDTH{read_ptr == PTR_W'(i)}});
+        end
       end
     end
 
