@@ -53,6 +53,8 @@ module tg_mem
   logic                                          cand_valid;
   logic        [       SID_W-1:0]                cand_sid;
   stream_req_t                                   cand;
+  logic                                          issue_valid;
+  logic        [      PORT_W-1:0]                issue_port;
 
   // Assignment
   logic        [  READ_PORTS-1:0][TAG_CNT_W-1:0] free_tags;
@@ -132,7 +134,9 @@ module tg_mem
   // room lies only on busy ports must not hold back the other streams.
   // Closes are seen here a cycle late to keep the unit ports off the port
   // choice. A burst placed in the cycle after a close belongs to the old
-  // generation, so its lines are dropped like any other line in flight.
+  // generation, so its lines are dropped like any other line in flight. A
+  // placed burst reaches its stream's counts a cycle later, and the stream
+  // stays out of the choice until then.
   always_comb begin
     sreq_live = sreq_valid & ~close_q;
     win_valid = 1'b0;
@@ -144,16 +148,19 @@ module tg_mem
       end
     end
     for (int s = 0; s < STREAM_TOTAL; s++) begin
-      pending[s] = (cand_valid && (cand_sid == SID_W'(s))) || (win_valid && (win == SID_W'(s)));
+      pending[s] = (cand_valid && (cand_sid == SID_W'(s))) || (win_valid && (win == SID_W'(s))) ||
+          (issue_valid && (cand_sid_q == SID_W'(s)));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_valid <= 1'b0;
-      sptr       <= '0;
+      cand_valid  <= 1'b0;
+      issue_valid <= 1'b0;
+      sptr        <= '0;
     end else begin
-      cand_valid <= win_valid;
+      cand_valid  <= win_valid;
+      issue_valid <= stream_take;
       if (win_valid) begin
         sptr <= win + 1'b1;
       end
@@ -198,6 +205,7 @@ module tg_mem
     cand_q     <= cand;
     cand_sid_q <= cand_sid;
     port_src_q <= port_src;
+    issue_port <= stream_port;
   end
 
   always_comb begin
@@ -407,9 +415,10 @@ module tg_mem
           .pending   (pending[SID]),
           .req_valid (sreq_valid[SID]),
           .req       (sreq[SID]),
-          .issue     (stream_take && (cand_sid == SID_W'(SID))),
-          .issue_port(stream_port),
-          .issue_len (cand.len),
+          .issue     (issue_valid && (cand_sid_q == SID_W'(SID))),
+          .issue_port(issue_port),
+          .issue_len (cand_q.len),
+          .issue_gen (cand_q.gen),
           .wr_valid  (wr_valid),
           .wr_beat   (wr_beat),
           .wr_line   (stream_line),

@@ -25,6 +25,7 @@ module tg_mem_stream
     input  logic                     issue,
     input  logic        [PORT_W-1:0] issue_port,
     input  logic        [ LEN_W-1:0] issue_len,
+    input  logic        [ GEN_W-1:0] issue_gen,
 
     // Beats from the ports
     input logic         [READ_PORTS-1:0]           wr_valid,
@@ -83,6 +84,7 @@ module tg_mem_stream
   logic                                     out_valid;
   logic                                     flushing;
   logic                                     head_present;
+  logic   [ READ_PORTS-1:0]                 next_present;
 
   // Burst sizing
   logic   [ PAGE_LINES_W:0]                 to_page;
@@ -91,6 +93,7 @@ module tg_mem_stream
   logic   [ READ_PORTS-1:0]                 fits;
   logic                                     req_next;
   logic   [       GENS-1:0][           2:0] done;
+  logic                                     issue_here;
   logic   [BURST_CNT_W-1:0]                 issue_lines;
 
   // ==========================================================================
@@ -153,7 +156,7 @@ module tg_mem_stream
       flight <= '0;
     end else begin
       for (int g = 0; g < GENS; g++) begin
-        flight[g] <= flight[g] + FLIGHT_W'(issue && (gen == GEN_W'(g))) - FLIGHT_W'(done[g]);
+        flight[g] <= flight[g] + FLIGHT_W'(issue && (issue_gen == GEN_W'(g))) - FLIGHT_W'(done[g]);
       end
     end
   end
@@ -171,8 +174,12 @@ module tg_mem_stream
   // ==========================================================================
   // Stream state
   // ==========================================================================
+  // A burst reaches the stream a cycle after it was placed. If the stream
+  // was closed in between, the burst belongs to the old generation and only
+  // counts as in flight.
+  assign issue_here  = issue && (issue_gen == gen);
   assign issue_lines = BURST_CNT_W'(issue_len) + 1'b1;
-  assign order_push  = issue && !close;
+  assign order_push  = issue_here && !close;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,13 +202,13 @@ module tg_mem_stream
       active <= (open.lines != '0);
     end else begin
       // issue
-      if (issue) begin
+      if (issue_here) begin
         wr_ptr[issue_port] <= wr_ptr[issue_port] + PART_W'(issue_lines);
       end
 
       // partition occupancy
       for (int p = 0; p < READ_PORTS; p++) begin
-        used[p] <= used[p] + ((issue && (issue_port == PORT_W'(p))) ? USED_W'(issue_lines) : '0) -
+        used[p] <= used[p] + ((issue_here && (issue_port == PORT_W'(p))) ? USED_W'(issue_lines) : '0) -
                    USED_W'(read_q && (read_port_q == PORT_W'(p)));
         if (accept[p]) begin
           present[p][wr_beat[p].index] <= 1'b1;
@@ -235,7 +242,7 @@ module tg_mem_stream
       remaining   <= open.lines;
       undelivered <= open.lines;
     end else begin
-      if (issue) begin
+      if (issue_here) begin
         next_line <= next_line + LINE_ADDR_W'(issue_lines);
         remaining <= remaining - POS_W'(issue_lines);
       end
@@ -289,7 +296,15 @@ module tg_mem_stream
   // ==========================================================================
   // Reader
   // ==========================================================================
-  assign head_present = present[order_head.port][rd_ptr[order_head.port]];
+  // The next slot of every partition is looked up from flops, so the order
+  // FIFO's head only picks one of four bits.
+  always_comb begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      next_present[p] = present[p][rd_ptr[p]];
+    end
+  end
+
+  assign head_present = next_present[order_head.port];
   assign out_pop = data_valid && data_ready;
   assign read_go      = order_valid && head_present && !close && !flushing &&
                         ((3'(out_count) + 3'(read_q)) < (3'(OUT_DEPTH) + 3'(out_pop)));
