@@ -517,8 +517,8 @@ merge engines in bursts of up to 8 lines. A burst never crosses a 4 KiB
 boundary. Each
 port has 64 tags, and every outstanding burst holds one of them as its AXI
 ID. Requests are placed on the ports with the most free tags, up to four per
-cycle and one per port, and a miss can reach ARVALID two cycles after it is
-presented. Beats of different IDs may interleave and return in any order.
+cycle and one per port, and a miss can reach ARVALID three cycles after it
+is presented. Beats of different IDs may interleave and return in any order.
 Each beat is looked up in its port's tag table and routed to the fill channel
 of that port, a command landing slot or a stream buffer partition.
 
@@ -1094,10 +1094,11 @@ RTL's records.
        fakeram7_64x256 macro, and valid and pseudo-LRU bits in flops
      - 32 KiB of tags
    * - Cache queues
-     - Per bank a four-entry response queue and an output register of 523
-       bits, per fill channel a head and a spare register of 521 bits, and
-       two request entries per lane, all in flops
-     - about 5.8 KiB
+     - Per bank a four-entry response queue and a two-entry output skid
+       buffer of 523 bits, per fill channel a head and a spare register of
+       521 bits, per miss channel a two-entry skid buffer, and two request
+       entries per lane, all in flops
+     - about 6.9 KiB
    * - MSHRs
      - 16 per bank in flops, each a line, a query, an error flag and four
        waiters

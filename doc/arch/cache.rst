@@ -91,7 +91,7 @@ SET_W          log2(SETS) (6, 3)              Set bits, line address above the
                                               bank bits
 TAG_W          LINE_ADDR_W - 4 - SET_W        Tag bits (32, 35)
 RSP_DEPTH      4                              Response queue entries per bank,
-                                              besides the output register
+                                              besides the output skid buffer
 Tag RAM        1 per bank, SETS x 8*TAG_W     One word holds every way of a
                                               set
 Data RAM       1 per bank, SETS*8 x 512       Address {set, way}
@@ -131,10 +131,11 @@ S1        2     Eight tag compares against the snapshot, sixteen MSHR line
 S2        3     Data RAM read of the hit way, or data RAM write of a fill.
                 MSHR join, allocation or retry of a miss, or close of a fill.
                 Pseudo-LRU touch of a hit
-S3        4     Data RAM output, response into the bank's output register, or
-                into its queue when the queue holds older responses
-Crossbar  5     Per lane, round robin over the bank output registers, into the
-                lane output register
+S3        4     Data RAM output, response into the bank's output skid
+                buffer, or into its queue when the queue holds older
+                responses or the buffer is full
+Crossbar  5     Per lane, round robin over the bank output skid buffers, into
+                the lane output register
 Lane      6     ``rsp_valid`` and the response at the lane port
 ========= ===== ===============================================================
 
@@ -145,8 +146,8 @@ waits for its bank. The bank takes it from the head into the fill register
 cycle and writes the word back in S0 in the cycle after, from where it moves
 down the pipeline like any operation. A fill with a memory error writes no
 tag, so it skips the read and issues in the cycle after it reaches FR. An MSHR allocated in S2 loads the bank's miss register in
-the next cycle and a miss channel register in the cycle after, so the miss is
-on ``miss_valid`` three cycles after S2 at the earliest.
+the next cycle and a miss channel's skid buffer in the cycle after, so the
+miss is on ``miss_valid`` three cycles after S2 at the earliest.
 
 3.2 Issue rules
 ---------------
@@ -159,13 +160,16 @@ bank installs at most one line every two cycles. Channel heads that target
 one bank in the same cycle are taken one per cycle in round-robin order.
 
 A lookup or a replay takes a response credit in S0, and gives it back when
-its response leaves the output register. It issues only while the operations
-of that kind in S1, S2 and S3, the queue entries and the output register
-number fewer than RSP_DEPTH + 1. The response queue therefore never fills,
-even when the crossbar holds a bank's responses back for another bank. A
-response goes from S3 straight to a free output register when the queue is
-empty, so with RSP_DEPTH = 4 a bank whose responses leave at once issues one
-lookup per cycle. A fill needs no credit, because a fill produces no
+its response leaves the output skid buffer. It issues only while the
+operations of that kind in S1, S2 and S3, the queue entries and the skid
+buffer entries number fewer than RSP_DEPTH + 1. The queue and the two-entry
+skid buffer hold one response more than that, so the queue never fills, even
+when the crossbar holds a bank's responses back for another bank. A response
+goes from S3 straight into the skid buffer when the queue is empty and the
+buffer has room, so with RSP_DEPTH = 4 a bank whose responses leave at once
+issues one lookup per cycle. The buffer's room is a register, so the
+crossbar's ``rsp_ready`` moves only the buffer and never reaches the queue or
+the choice between the queue head and S3. A fill needs no credit, because a fill produces no
 response of its own.
 
 3.3 Ordering rules
@@ -220,8 +224,15 @@ line is never held in two ways of a set and never has two pending MSHRs.
 A fill builds its new tag word from the RAM's read data of the cycle before,
 with the victim way's tag replaced by the fill's tag, and writes it in one
 cycle. The victim is chosen in the read cycle from the valid bits and the
-pseudo-LRU tree and held in a register, so the 64-way set select and the tree
-walk stay apart from the update of every set in the write cycle. The set's
+pseudo-LRU tree and held in registers, so the 64-way set select and the tree
+walk stay apart from the update of every set in the write cycle. It is held
+once for each use: as a way number for S1, one-hot for the tag word select,
+and as the path and new values of its pseudo-LRU touch. No register of the
+victim therefore drives more than one of these wide selects. The fill sets the
+valid bit of the lowest invalid way of its set, v | (v + 1), from the set's
+own bits. That is the victim's bit whenever the set has an invalid way, and a
+full set keeps every bit, so the valid bit update reads no victim register.
+The bank checker asserts both equalities on every install. The set's
 valid bits cannot change between the two cycles, because only the fill in FR
 sets them and the invalidate waits for an empty FR. A hit's touch in either
 cycle is not seen by the victim choice (rule 5). The valid bit of the victim
@@ -287,7 +298,7 @@ Arbiter            Requesters                   Rule
 ================== ============================ ==================================
 Lane to bank       Lane input buffer entries,   Round robin per bank, only while
                    two per lane, one bank each  the bank's lookup slot is free
-Bank to lane       Bank output registers        Round robin per lane into the lane
+Bank to lane       Bank output skid buffers     Round robin per lane into the lane
                                                 output register
 Fill to bank       Fill channel heads of one    Round robin per bank, one a cycle
                    bank
@@ -303,7 +314,11 @@ tg_mem holds off delays its banks by at most three cycles, and every bank
 reaches every channel. Up to four misses leave per cycle when they come from
 four groups, and one per cycle when they all come from one group. Because the
 bank folds every bit of the line address, the groups see equal traffic on
-average.
+average. Each channel leaves through a two-entry skid buffer. A channel takes
+a miss while its buffer has room, which a register tells, so ``miss_ready``
+reaches only the buffer and never the group pick or the banks. A channel that
+tg_mem holds off therefore keeps up to two misses, and both leave in the
+first two cycles after ``miss_ready`` rises again.
 
 A lane's input buffer has two entries, and its bank may take either of them,
 so a request that waits for a busy bank does not hold the lane's next request
@@ -328,7 +343,9 @@ requests are taken again. A request that waited meanwhile misses and reads
 the new memory contents. A pulse while ``invalidate_busy`` is high is ignored.
 
 Reset clears every valid bit, MSHR, queue, pointer and pipeline stage and
-abandons every miss in flight. The tag and data RAMs keep their contents, but
+abandons every miss in flight. The valid bits and pseudo-LRU trees are
+cleared through a register of the reset, in reset and once more in the first
+cycle after it, which no operation reaches because every ready is low then. The tag and data RAMs keep their contents, but
 no valid bit refers to them. Every ready and valid output is low in reset and
 in the first cycle after it. A fill for a miss sent before the reset must not
 arrive afterwards, which holds because tg_mem is reset with the cache.
@@ -342,8 +359,8 @@ write cycles and the victim chosen in the read cycle, S1 to S3, the tag RAM
 with its read data, the data RAM, valid bits, replacement, the invalidate,
 the MSHR table with the last-allocation bypass, the replay engine, the miss
 register and the response queue with its credits. The model's queue stands
-for the bank's queue and output register together, because a response that
-goes from S3 to the output register can leave in the next cycle, exactly as
+for the bank's queue and output skid buffer together, because a response
+that goes from S3 to the skid buffer can leave in the next cycle, exactly as
 from the head of the model's queue. The
 memory returns any sent miss at any later cycle, with or without an error.
 The crossbar may hold the queue head in any cycle. The lanes issue at any
@@ -503,11 +520,16 @@ a_miss_new                 open
 a_ready_reset,             Readies and valids are low in reset
 a_fill_ready_reset
 a_one_way_per_line         No fill installs a line that a valid way of the set holds
+a_victim_way,              The one-hot victim matches the victim's way number, and
+a_victim_valid             the lowest invalid way of the set is the victim whenever
+                           the set has one
+a_reset_clear_quiet        No operation reaches S0 in the first cycle after reset,
+                           while the valid bits are still being cleared
 a_one_pending_per_line     No two pending MSHRs hold one line
 a_waiter_bounds            A busy MSHR has 1 to MSHR_WAITERS waiters, a free one none
 a_queue_room               The response queue is never pushed when full
 a_credit_count             The credit register equals the lookups and replays in
-                           S1 to S3, the queue and the output register
+                           S1 to S3, the queue and the output skid buffer
 a_fill_pending             A fill finds its MSHR pending
 ========================== =====================================================
 
@@ -581,21 +603,23 @@ bit snapshot, and meets the clock by 63 ps.
 The table below gives the rates that cache_lane8_1 measures in the default
 build (``make test TEST_LISTS=dv/cache/tests.list``), with the phase of
 section 7 that measures each. The misses and fills of the rate phases are held
-back and released at once, and the first cycle's burst is not counted.
+back and released at once. The first cycle's burst of fills is not counted,
+nor are the misses of the first two cycles, which the channel skid buffers
+held.
 
 =============================================== ===================== ==========
 Figure                                          Measured              Phase
 =============================================== ===================== ==========
 Misses per cycle, from every bank               4.00                  Miss rate
 Misses per cycle, from one channel group        1.00                  Miss rate
-Fills per cycle, to every bank                  2.76                  Fill rate
+Fills per cycle, to every bank                  2.95                  Fill rate
 Hit latency, idle bank                          6 cycles              Hit latency
-Hit latency under fills                         9.0 mean, 27 at most  Fill rate
+Hit latency under fills                         9.1 mean, 26 at most  Fill rate
 =============================================== ===================== ==========
 
 The miss channels carry four misses per cycle when the misses come from all
 four groups and one per cycle when they come from one group, as section 5
-gives. The fills reach 2.76 per cycle rather than four because the memory
+gives. The fills reach 2.95 per cycle rather than four because the memory
 agent picks due fills at random, so two channels often hold fills for one
 bank, and a bank installs one line every two cycles. A hit waits behind each
 fill of its bank, which holds S0 for two cycles.

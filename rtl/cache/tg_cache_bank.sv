@@ -454,11 +454,18 @@ module tg_cache_bank
   // updates apply, the fill's last. The fill's victim is the set's lowest
   // invalid way whenever the set has one, so the fill sets that bit of its
   // own set, v | (v + 1), and leaves a full set as it is.
+  //
+  // The reset clears these bits through a register, so that the reset port
+  // drives no select of every set. They are cleared in the first cycle after
+  // reset as well, in which no operation can reach S0.
+  logic reset_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_bits <= '0;
-      plru       <= '0;
-    end else if (invalidate) begin
+    reset_q <= !rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_q || invalidate) begin
       valid_bits <= '0;
       plru       <= '0;
     end else begin

@@ -22,6 +22,8 @@ module tg_cache_bank_chk
     input logic [CACHE_WAYS-1:0]                 victim_way,
     input logic [      SETS-1:0][CACHE_WAYS-1:0] valid_bits,
     input logic [CACHE_WAYS-1:0][     TAG_W-1:0] tag_wdata,
+    input logic                                  reset_clear,
+    input logic                                  s0_take,
 
     // Fill register
     input logic              fill_ready,
@@ -102,6 +104,11 @@ module tg_cache_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       install |-> (set_valid | (set_valid + 1'b1)) == (set_valid | victim_bit))
   else $error("%m: victim %0d is not the lowest invalid way of %b", victim, set_valid);
+
+  // The valid bits are still being cleared in the first cycle after reset
+  a_reset_clear_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_clear |-> !s0_take)
+  else $error("%m: an operation reached S0 while the valid bits were cleared after reset");
 
   // ==========================================================================
   // Response queue and fills
