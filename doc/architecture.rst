@@ -1094,8 +1094,8 @@ RTL's records.
        fakeram7_64x256 macro, and valid and pseudo-LRU bits in flops
      - 32 KiB of tags
    * - Cache queues
-     - Per bank a four-entry response queue and a two-entry output skid
-       buffer of 523 bits, per fill channel a head and a spare register of
+     - Per bank a four-entry response queue and two output slots of 523
+       bits, per fill channel a head and a spare register of
        521 bits, per miss channel a two-entry skid buffer, and two request
        entries per lane, all in flops
      - about 6.9 KiB

@@ -91,7 +91,7 @@ SET_W          log2(SETS) (6, 3)              Set bits, line address above the
                                               bank bits
 TAG_W          LINE_ADDR_W - 4 - SET_W        Tag bits (32, 35)
 RSP_DEPTH      4                              Response queue entries per bank,
-                                              besides the output skid buffer
+                                              besides the two output slots
 Tag RAM        1 per bank, SETS x 8*TAG_W     One word holds every way of a
                                               set
 Data RAM       1 per bank, SETS*8 x 512       Address {set, way}
@@ -131,11 +131,11 @@ S1        2     Eight tag compares against the snapshot, sixteen MSHR line
 S2        3     Data RAM read of the hit way, or data RAM write of a fill.
                 MSHR join, allocation or retry of a miss, or close of a fill.
                 Pseudo-LRU touch of a hit
-S3        4     Data RAM output, response into the bank's output skid
-                buffer, or into its queue when the queue holds older
-                responses or the buffer is full
-Crossbar  5     Per lane, round robin over the bank output skid buffers, into
-                the lane output register
+S3        4     Data RAM output, response into the bank's two output slots,
+                or into its queue when the queue holds older responses or
+                both slots are full
+Crossbar  5     Per lane, round robin over the banks' head slots, into the
+                lane output register
 Lane      6     ``rsp_valid`` and the response at the lane port
 ========= ===== ===============================================================
 
@@ -160,16 +160,18 @@ bank installs at most one line every two cycles. Channel heads that target
 one bank in the same cycle are taken one per cycle in round-robin order.
 
 A lookup or a replay takes a response credit in S0, and gives it back when
-its response leaves the output skid buffer. It issues only while the
-operations of that kind in S1, S2 and S3, the queue entries and the skid
-buffer entries number fewer than RSP_DEPTH + 1. The queue and the two-entry
-skid buffer hold one response more than that, so the queue never fills, even
-when the crossbar holds a bank's responses back for another bank. A response
-goes from S3 straight into the skid buffer when the queue is empty and the
-buffer has room, so with RSP_DEPTH = 4 a bank whose responses leave at once
-issues one lookup per cycle. The buffer's room is a register, so the
-crossbar's ``rsp_ready`` moves only the buffer and never reaches the queue or
-the choice between the queue head and S3. A fill needs no credit, because a fill produces no
+its response leaves the output slots. It issues only while the operations of
+that kind in S1, S2 and S3, the queue entries and the full output slots
+number fewer than RSP_DEPTH + 1. The queue and the two slots hold one
+response more than that, so the queue never fills, even when the crossbar
+holds a bank's responses back for another bank. A response goes from S3
+straight into a slot when the queue is empty and a slot is free, so with
+RSP_DEPTH = 4 a bank whose responses leave at once issues one lookup per
+cycle. The slots are read in turn, and the head's valid flag and lane are
+kept in registers of their own. The crossbar's grant therefore starts from
+flops, and its ``rsp_ready`` only moves the slot pointers and those two
+registers. It reaches no wide load, the queue or the choice between the
+queue head and S3. A fill needs no credit, because a fill produces no
 response of its own.
 
 3.3 Ordering rules
@@ -298,7 +300,7 @@ Arbiter            Requesters                   Rule
 ================== ============================ ==================================
 Lane to bank       Lane input buffer entries,   Round robin per bank, only while
                    two per lane, one bank each  the bank's lookup slot is free
-Bank to lane       Bank output skid buffers     Round robin per lane into the lane
+Bank to lane       Bank head slots              Round robin per lane into the lane
                                                 output register
 Fill to bank       Fill channel heads of one    Round robin per bank, one a cycle
                    bank
@@ -359,8 +361,8 @@ write cycles and the victim chosen in the read cycle, S1 to S3, the tag RAM
 with its read data, the data RAM, valid bits, replacement, the invalidate,
 the MSHR table with the last-allocation bypass, the replay engine, the miss
 register and the response queue with its credits. The model's queue stands
-for the bank's queue and output skid buffer together, because a response
-that goes from S3 to the skid buffer can leave in the next cycle, exactly as
+for the bank's queue and output slots together, because a response that
+goes from S3 to a slot can leave in the next cycle, exactly as
 from the head of the model's queue. The
 memory returns any sent miss at any later cycle, with or without an error.
 The crossbar may hold the queue head in any cycle. The lanes issue at any
@@ -529,7 +531,8 @@ a_one_pending_per_line     No two pending MSHRs hold one line
 a_waiter_bounds            A busy MSHR has 1 to MSHR_WAITERS waiters, a free one none
 a_queue_room               The response queue is never pushed when full
 a_credit_count             The credit register equals the lookups and replays in
-                           S1 to S3, the queue and the output skid buffer
+                           S1 to S3, the queue and the output slots
+a_rsp_hold                 A bank's head response holds until the crossbar takes it
 a_fill_pending             A fill finds its MSHR pending
 ========================== =====================================================
 

@@ -485,18 +485,30 @@ module tg_cache_bank
   end
 
   // ==========================================================================
-  // S3: response queue and output skid buffer
+  // S3: response queue and output slots
   // ==========================================================================
-  // A response goes straight to the output skid buffer when the queue is
-  // empty and the buffer has room, else through the queue, in order. The
-  // buffer's room comes from a register, so the crossbar's rsp_ready reaches
-  // only the buffer and never the queue. The crossbar sees only flops. The
-  // queue and the buffer hold RSP_DEPTH + 2 responses, one more than the
+  // A response goes straight to the two output slots when the queue is empty
+  // and a slot is free, else through the queue, in order. The slots are read
+  // in turn. The crossbar sees the head's valid flag and lane in registers of
+  // their own, so its grant starts from flops, and its rsp_ready only moves
+  // the slot pointers and those registers, never a wide load or the queue.
+  // The queue and the slots hold RSP_DEPTH + 2 responses, one more than the
   // credits allow.
-  logic rsp_push;
-  logic rsp_bypass;
-  logic rsp_queue_valid;
-  logic out_ready;
+  localparam int OUT_W = LANE_TAG_W + $bits(rsp_e) + LINE_W;
+
+  logic                         rsp_push;
+  logic                         rsp_bypass;
+  logic                         rsp_queue_valid;
+  logic                         out_ready;
+  logic                         out_push;
+  logic                         out_pop;
+  logic [RSP_W-1:0]             out_in_data;
+  logic [      1:0]             out_count;
+  logic                         write_slot;
+  logic                         read_slot;
+  logic                         read_next;
+  logic [      1:0][ OUT_W-1:0] slot_data;
+  logic [      1:0][LANE_W-1:0] slot_lane;
 
   assign rsp_push = s3_valid && s3_respond;
   assign rsp_bypass = rsp_push && out_ready && rsp_count == '0;
@@ -521,18 +533,47 @@ module tg_cache_bank
       .count    (rsp_count)
   );
 
-  tg_skid #(
-      .WIDTH(RSP_W)
-  ) u_rsp_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rsp_queue_valid || rsp_bypass),
-      .in_ready (out_ready),
-      .in_data  (rsp_queue_valid ? rsp_out_data : rsp_in_data),
-      .out_valid(rsp_valid),
-      .out_ready(rsp_ready),
-      .out_data ({rsp_lane, rsp_tag, rsp_status, rsp_data})
-  );
+  assign out_ready   = out_count != 2'd2;
+  assign out_in_data = rsp_queue_valid ? rsp_out_data : rsp_in_data;
+  assign out_push    = (rsp_queue_valid || rsp_bypass) && out_ready;
+  assign out_pop     = rsp_valid && rsp_ready;
+  assign read_next   = read_slot ^ out_pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_count  <= '0;
+      write_slot <= 1'b0;
+      read_slot  <= 1'b0;
+      rsp_valid  <= 1'b0;
+    end else begin
+      out_count  <= out_count + 2'(out_push) - 2'(out_pop);
+      write_slot <= write_slot ^ out_push;
+      read_slot  <= read_next;
+      if (out_push) begin
+        rsp_valid <= 1'b1;
+      end else if (out_pop) begin
+        rsp_valid <= out_count == 2'd2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) begin
+      {slot_lane[write_slot], slot_data[write_slot]} <= out_in_data;
+    end
+  end
+
+  // Lane of the next head: the response written now if it lands in the head
+  // slot, else the slot's own
+  always_ff @(posedge clk) begin
+    if (out_push && (write_slot == read_next)) begin
+      rsp_lane <= out_in_data[RSP_W-1-:LANE_W];
+    end else begin
+      rsp_lane <= slot_lane[read_next];
+    end
+  end
+
+  assign {rsp_tag, rsp_status, rsp_data} = slot_data[read_slot];
 
   assign idle = !fr_valid && !s1_valid && !s2_valid && !s3_valid && rsp_count == '0 && !rsp_valid
       && !mshr_busy;

@@ -32,11 +32,13 @@ module tg_cache_bank_chk
     input logic              fill_read,
     input logic              fill_write,
 
-    // Response queue, output skid buffer and credits
+    // Response queue, output slots and credits
     input logic                           push,
     input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_count,
     input logic                           rsp_valid,
     input logic                           rsp_spare,
+    input logic                           rsp_ready,
+    input logic [  LANE_W+LANE_TAG_W-1:0] rsp_head,
     input logic [                    2:0] in_flight,
     input logic [$clog2(RSP_DEPTH+2)-1:0] credits_used,
 
@@ -116,6 +118,14 @@ module tg_cache_bank_chk
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> rsp_count < RSP_DEPTH)
   else $error("%m: response pushed into a full queue");
+
+  // The output slots hold the head until the crossbar takes it
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp_head
+  ))
+  else $error("%m: response head changed before the crossbar took it");
 
   // The credit register counts every lookup and replay from S1 to the output
   a_credit_count :
