@@ -155,15 +155,21 @@ module tg_mem
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_valid  <= 1'b0;
-      issue_valid <= 1'b0;
-      sptr        <= '0;
+      cand_valid <= 1'b0;
+      sptr       <= '0;
     end else begin
-      cand_valid  <= win_valid;
-      issue_valid <= stream_take;
+      cand_valid <= win_valid;
       if (win_valid) begin
         sptr <= win + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+    end else begin
+      issue_valid <= stream_take;
     end
   end
 
