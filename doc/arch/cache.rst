@@ -494,7 +494,8 @@ Fill pair              Six ways of a set valid, then two fills of the set taken
 Miss rate              Misses held back, then released at once: 128 spread over
                        every bank, and 32 from the four banks of one channel
                        group. The group sends at most one miss per cycle, and no
-                       bank of it sends twice in a row while the others wait
+                       bank of it sends twice in a row while three or more of
+                       its banks wait
 Fill rate              128 fills due together over every bank, while every lane
                        keeps reading lines that hit in the same banks
 Random                 Data, exactly one response, drain, with reset

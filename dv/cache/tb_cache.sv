@@ -731,7 +731,9 @@ module tb_cache;
 
   // Misses held back, then released at once: spread over every bank, then
   // from the four banks of one channel group. The group must be served in
-  // turn, one bank after another.
+  // turn, one bank after another. The channel skid buffers can hold all of
+  // one bank's misses during the hold, so the turns are checked while at
+  // least three banks of the group still wait.
   task automatic phase_miss_rate();
     int  per_bank;
     int  sent        [CACHE_BANKS];
@@ -765,7 +767,7 @@ module tb_cache;
         for (int b = 0; b < CACHE_BANKS; b++) sent[b] = 0;
         active = group_banks;
         foreach (miss_log[i]) begin
-          if (i > 0 && active == group_banks && miss_log[i].cycle > miss_log[0].cycle + 1
+          if (i > 0 && active >= group_banks - 1 && miss_log[i].cycle > miss_log[0].cycle + 1
               && miss_log[i].bank == miss_log[i-1].bank) begin
             fail($sformatf(
                  "channel fairness: bank %0d sent twice in a row while %0d banks waited",
