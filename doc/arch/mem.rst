@@ -94,8 +94,12 @@ offered per cycle, chosen round robin among the streams with a request. A
 stream whose request is held as the candidate takes no part in the next
 choice, so each request is computed from settled state. A candidate is held
 for one cycle, whether or not it is placed, so a stream whose partitions have
-room only on busy ports never holds back the other streams. One stream issues
-at most one burst every three cycles.
+room only on busy ports never holds back the other streams. A placed burst
+reaches its stream's counts a cycle after the placement, together with the
+generation it was placed under, and the stream stays out of the choice until
+then. A burst whose stream was closed in between only counts as in flight for
+its old generation. One stream therefore places at most one burst every four
+cycles.
 
 3.2 Port choice
 ---------------
@@ -339,8 +343,8 @@ fixed latency of 160 cycles with no backpressure. Each lane takes one line per
 cycle from its streams in turn, as the merge engine would. Use is counted from
 the first AR to the last R beat and printed against the requirement's target
 of 70%. It does not fail the test, and the top-level streaming test is the
-measure of the target. In the default build the seeds of the test list gave
-between 86% and 90%. Every port must carry at least one sixth of the beats of
+measure of the target. In the default build the three seeds of the test list
+gave 81.5% to 89.0%. Every port must carry at least one sixth of the beats of
 this run. The pnr build (64 stream lines) and the one and two lane builds run
 the same test with fewer lanes, where the figure is reported but the target
 does not apply.
