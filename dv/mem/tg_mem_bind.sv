@@ -44,5 +44,8 @@ bind tg_mem_stream tg_mem_stream_chk u_stream_chk (
     .present    (present),
     .order_count(order_count),
     .flight     (flight),
-    .done       (done)
+    .done       (done),
+    .issue_here (issue_here),
+    .issue_len  (issue_len),
+    .req_len    (req.len)
 );

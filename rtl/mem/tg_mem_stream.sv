@@ -84,6 +84,10 @@ module tg_mem_stream
   logic                                     out_valid;
   logic                                     flushing;
   logic                                     head_present;
+  logic                                     out_room;
+  logic                                     pop_room;
+  logic   [LINE_ADDR_W-1:0]                 next_line_after;
+  logic   [      POS_W-1:0]                 remaining_after;
   logic   [ READ_PORTS-1:0]                 next_present;
 
   // Burst sizing
@@ -231,6 +235,15 @@ module tg_mem_stream
     end
   end
 
+  // The line and count after the offered burst are summed a cycle ahead from
+  // the request register. The stream's state holds still from its request
+  // until the burst reaches it, so the sums are settled by then, and the wide
+  // adds take a stage of their own.
+  always_ff @(posedge clk) begin
+    next_line_after <= next_line + LINE_ADDR_W'(req.len) + 1'b1;
+    remaining_after <= remaining - POS_W'(req.len) - 1'b1;
+  end
+
   // An idle stream copies the lane's waiting open in every cycle, so the open
   // only has to set active, and its fire signal drives no wide load. The
   // counts and the line are data, read only while the stream is active, so
@@ -243,8 +256,8 @@ module tg_mem_stream
       undelivered <= open.lines;
     end else begin
       if (issue_here) begin
-        next_line <= next_line + LINE_ADDR_W'(issue_lines);
-        remaining <= remaining - POS_W'(issue_lines);
+        next_line <= next_line_after;
+        remaining <= remaining_after;
       end
       if (out_pop) begin
         undelivered <= undelivered - 1'b1;
@@ -306,8 +319,12 @@ module tg_mem_stream
 
   assign head_present = next_present[order_head.port];
   assign out_pop = data_valid && data_ready;
-  assign read_go      = order_valid && head_present && !close && !flushing &&
-                        ((3'(out_count) + 3'(read_q)) < (3'(OUT_DEPTH) + 3'(out_pop)));
+  // A line leaving the output FIFO makes room for one more read. The room
+  // is compared on flops, so the lane's data_ready only passes two gates.
+  assign out_room = (3'(out_count) + 3'(read_q)) < 3'(OUT_DEPTH);
+  assign pop_room = (3'(out_count) + 3'(read_q)) < 3'(OUT_DEPTH + 1);
+  assign read_go  = order_valid && head_present && !close && !flushing &&
+                    (out_room || (out_pop && pop_room));
   assign order_pop = read_go && (head_count == order_head.len);
   assign out_push = read_q && !close;
 

@@ -20,7 +20,10 @@ module tg_mem_stream_chk
     input logic [ READ_PORTS-1:0][PART_LINES-1:0] present,
     input logic [ORDER_CNT_W-1:0]                 order_count,
     input logic [       GENS-1:0][  FLIGHT_W-1:0] flight,
-    input logic [       GENS-1:0][           2:0] done
+    input logic [       GENS-1:0][           2:0] done,
+    input logic                                   issue_here,
+    input logic [      LEN_W-1:0]                 issue_len,
+    input logic [      LEN_W-1:0]                 req_len
 );
 
   // ==========================================================================
@@ -34,6 +37,13 @@ module tg_mem_stream_chk
   ) && $stable(
       data_err
   )));
+
+  // The stream sums its next line and count from the request register, so a
+  // burst that reaches it must be the one that it still offers
+  a_issue_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_here |-> issue_len == req_len)
+  else
+    $error("%m: burst of %0d lines reached a stream that offers %0d", issue_len + 1, req_len + 1);
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
