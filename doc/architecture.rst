@@ -1062,14 +1062,11 @@ takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
 each, and the crossbars are registered on both sides. The default build does
 not meet the clock yet. The synthesis results per unit and the failing paths
 are given in ``syn/README.rst`` and in each unit's section, and the known
-issues of ``README.rst`` list the misses. The cache, synthesized alone after
-its retiming with ``make synth SYNTH_TOPS=tg_cache``, has 524,110 cells,
-119,061 registers and 80 macros, meets the clock by 63 ps by the placement
-estimate and misses it by 170.3 ps in the unbuffered netlist, on a path of
-six cells whose every net drives 47 to 96 loads. A run of ``make synth`` on
-the whole design after the retiming gave no figures, because the shared
-machine gave it too little time, so the whole-design figures are still those
-of the last full run.
+issues of ``README.rst`` list the misses. The read port and cache
+datasheets give the figures of their units after the later timing changes.
+A run of ``make synth`` on the whole design after the retiming gave no
+figures, because the shared machine gave it too little time, so the
+whole-design figures are still those of the last full run.
 
 14 On-chip storage
 ==================

@@ -548,22 +548,29 @@ builds and passes in Verilator with assertions on.
 -------------
 
 The table below gives the results of ``make synth SYNTH_TOPS=tg_cache`` on the
-default build at the slow corner, before the retiming (commit 726794d) and
-after it (commit 519ad78). The unit's ports carry the half-period budget of
-the synthesis notes. Slacks are in ps.
+default build at the slow corner, each on the commit named: before the
+retiming, after it, and after each step of the later timing changes. The
+unit's ports carry the half-period budget of the synthesis notes. Every run
+has 80 macros. Slacks are in ps.
 
-=================== ========= ========= ====== ======== =========
-Version             Cells     Registers Macros Estimate Netlist
-=================== ========= ========= ====== ======== =========
-Before retiming     512,939   105,217   80     -837.0   -1,114.5
-After retiming      524,110   119,061   80     63.0     -170.3
-=================== ========= ========= ====== ======== =========
+======= ========= ========= ======== ========= ================================
+Commit  Cells     Registers Estimate Netlist   Worst netlist path
+======= ========= ========= ======== ========= ================================
+726794d 512,939   105,217   -837.0   -1,114.5  ``fill_valid`` of one channel to
+                                               ``fill_ready`` of another
+519ad78 524,110   119,061   63.0     -170.3    Registered victim into the tag
+                                               word's write data
+9026010 520,390   119,597   44.0     -299.6    Crossbar grant through a bank's
+                                               ready into its output register
+14221fc 545,524   127,997   19.0     -186.2    Crossbar grant through a bank's
+                                               ready into its output skid buffer
+d00d746 542,245   128,093   2.0      -290.3    Crossbar grant through a bank's
+                                               pop into its head lane register
+======= ========= ========= ======== ========= ================================
 
 The macros are 64 fakeram7_256x256 for the data and 16 fakeram7_64x256 for
-the tag words. The registers added by the retiming are the bank output
-registers, the fill channel head and spare registers and the second lane
-buffer entries. The changes and the paths that each one removed are listed
-below.
+the tag words. The changes of the retiming, and the paths that each removed,
+are listed below.
 
 ================================== =============================================
 Change                             Path removed
@@ -592,14 +599,44 @@ gated by the serving channel       the bank round robin into the banks' miss
                                    registers (-324.8)
 ================================== =============================================
 
-The worst netlist path left (-170.3) runs from the registered victim of a
-fill to the tag word's write data. It is six cells deep, and every one of its
-nets drives 47 to 96 loads unbuffered, so it is a fan-out to be buffered and
-not a logic path. The paths from ``miss_ready`` (-102.8) start at a unit port
-under the half-period budget. In tg_top that port is driven from a register
-of tg_mem's miss skid buffer. The estimate's latest path runs from a lane
-buffer entry through a bank's round robin and the set select into the valid
-bit snapshot, and meets the clock by 63 ps.
+The later timing changes, and the paths that each removed, are listed below.
+
+================================== =============================================
+Change                             Path removed
+================================== =============================================
+Victim held once per use, and the  The registered victim into the tag word's
+fill's valid bit set from the      write data over six nets of 47 to 96 loads
+set's own bits                     each (-170.3)
+Miss channel skid buffers          ``miss_ready`` through the group pick into
+                                   the channel registers and the banks (-102.8
+                                   from the port)
+Valid bits and trees cleared from  The reset port through a shared enable of
+a register of the reset            every set's valid bits (-115.6 from the port)
+Two output slots read in turn,     The crossbar grant through a bank's ready
+head lane and valid in registers   into its output register and queue (-299.6),
+                                   and, with a skid buffer in its place, into
+                                   the buffer's 1,046 data loads (-186.2). The
+                                   grant still reaches the pop, as below
+================================== =============================================
+
+The unit meets the clock by the estimate in every run since the retiming and
+misses it in the netlist figure in every run. The filed path, the registered
+victim into the tag word (-170.3), is gone, and so are the paths from
+``miss_ready`` and from the reset port. The best netlist figure, -186.2, is
+that of commit 14221fc. The final run (commit d00d746) meets the estimate by
+2 ps and misses the netlist figure by 290.3 ps. Its worst path starts at a
+bank's head registers, passes the lane's round robin, and reaches the banks'
+pop logic only behind the grant's buffer tree of 34 and 463 loads, which
+synthesis shares with the grant's 523 data loads in the lane output register.
+The pop then passes a second net of 396 loads before the head lane register.
+The next paths run from a fill channel head into the fill register (-149.8)
+and from a lane buffer entry through the bank round robin and the set select
+into the valid bit snapshot (-158.1), which is also the estimate's latest
+path. The output slots took the response data off the pop, yet the grant
+still drives the 523 bits of every lane output register in the same cycle.
+A registered grant, with the lane capturing the popped slot a cycle later,
+would remove that fan-out at the cost of a seventh cycle of hit latency, and
+has not been built.
 
 8.2 Rates
 ---------

@@ -350,21 +350,56 @@ the same test with fewer lanes, where the figure is reported but the target
 does not apply.
 
 The test also builds in Verilator, where one seed of an earlier state of the
-unit reached every line of its RTL. That has not been repeated since the
-close and candidate changes. Synthesis of the default build's unit alone at
-the slow corner (``make synth SYNTH_TOPS=tg_mem``), with the block's SDC
-(870 ps on the ports that face other units), gives the figures below. The
-stream close and the reset no longer reach any counter from a port, and the
-worst path from a unit port now has 20 ps of slack.
+unit reached every line of its RTL. Line coverage has not been collected
+since. mem_seed1 and mem_pnr pass in Verilator (``make test-verilator``) on
+the unit with the timing changes of section 10.
 
-========================== ========= ========== ========== ==================
-Build                      Cells     Registers  Estimate   Netlist
-========================== ========= ========== ========== ==================
-Default                    246,640   59,627     3 ps       -378 ps
-========================== ========= ========== ========== ==================
+10 Synthesis
+============
 
-The netlist misses the clock on one path, from the free tag counts of the
-ports through the port ranking and the lowest free tag to the tag table
-write and the AR skid buffer. Earlier runs of the same logic gave -201 ps and
--231 ps, so the figure moves with how synthesis shapes the ranking. The
-ranking is not pipelined yet.
+The unit is synthesized alone at the slow corner with the block's SDC, which
+gives 870 ps to the ports that face other units and 435 ps to the AXI ports
+and the reset. The table below lists the runs of ``make synth
+SYNTH_TOPS=tg_mem`` on the default build, each on the commit named, with the
+worst path of its netlist figure. Slacks are in ps.
+
+======= ======= ========= ======== ========= ====================================
+Commit  Cells   Registers Estimate Netlist   Worst netlist path
+======= ======= ========= ======== ========= ====================================
+4a44ed7 246,640 59,627    3.0      -377.6    Free tag counts through the port
+                                             ranking into the tag table
+c18d762 248,225 59,928    0.0      -191.3    Open register through the open's
+                                             fire into the stream counts
+9189c8c 247,993 60,273    -17.0    -214.8    Order FIFO head through the present
+                                             bits into the FIFO flags
+9f5b9d8 247,213 60,276    -26.0    -264.0    Offered burst through a 42-bit
+                                             ripple add into the next line
+@FINAL@
+======= ======= ========= ======== ========= ====================================
+
+The changes and the paths that each one removed are listed below.
+
+=================================== ==========================================
+Change                              Path removed
+=================================== ==========================================
+Port order registered a cycle ahead The free tag counts through the ranking
+as a matrix                         compares (-377.6)
+Requester heads and the assignment  The assignment through the request select,
+registered, the port builds its     whose selects drive 79 to 252 loads, into
+request a cycle later               the tag table and the AR skid buffer
+                                    (-184.0)
+Idle stream loads the waiting open  The open's fire into every count of the
+                                    stream (-191.3), and the reset into the
+                                    count of lines left (-145.6)
+Placed burst reaches its stream a   The assignment into the stream's write
+cycle later                         pointers (-172.3)
+Partition next slot looked up from  The order FIFO head through the present
+flops, FIFO flags chosen by push    bits and the FIFO count adder (-214.8)
+and pop
+Next line and count after the       The 42-bit and 40-bit ripple adds behind
+burst summed a stage ahead          the offered burst (-264.0), and data_ready
+                                    through the read room adder into the read
+                                    pointers (-142.8 from the port)
+=================================== ==========================================
+
+@REMAIN@
