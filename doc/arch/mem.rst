@@ -374,7 +374,6 @@ c18d762 248,225 59,928    0.0      -191.3    Open register through the open's
                                              bits into the FIFO flags
 9f5b9d8 247,213 60,276    -26.0    -264.0    Offered burst through a 42-bit
                                              ripple add into the next line
-@FINAL@
 ======= ======= ========= ======== ========= ====================================
 
 The changes and the paths that each one removed are listed below.
@@ -396,10 +395,19 @@ cycle later                         pointers (-172.3)
 Partition next slot looked up from  The order FIFO head through the present
 flops, FIFO flags chosen by push    bits and the FIFO count adder (-214.8)
 and pop
-Next line and count after the       The 42-bit and 40-bit ripple adds behind
-burst summed a stage ahead          the offered burst (-264.0), and data_ready
-                                    through the read room adder into the read
-                                    pointers (-142.8 from the port)
+Next line and count after the       Aimed at the 42-bit and 40-bit ripple adds
+burst summed a stage ahead, read    behind the offered burst (-264.0), and at
+room compared on flops (7e8ff58,    data_ready through the read room adder
+not synthesized)                    into the read pointers (-142.8 from the
+                                    port)
 =================================== ==========================================
 
-@REMAIN@
+Every run before the last change misses on the netlist figure, and the last
+two also miss the estimate, by 17 and 26 ps. The estimate's latest path in
+both runs runs from the reset port through the gating of a unit output
+(``cmd_rd.rsp_valid``, ``fill.fill_valid``), which keeps the outputs low in
+the first cycle of reset. It is one gate between the two port budgets, and the
+estimate's buffering of the reset's wide fan-out sets its figure. The last
+change (commit 7e8ff58) has not been synthesized, so the unit has no figure
+for its final state, and the pnr build of the unit has not been synthesized
+either.
