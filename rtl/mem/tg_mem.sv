@@ -69,9 +69,13 @@ module tg_mem
 
   // Requester heads and assignment, registered for the ports' second stage
   miss_t       [  READ_PORTS-1:0]                miss_q;
+  // The command tag and the stream's free ports are spent in the cycle of
+  // the assignment, so their copies are not read
+  // verilator lint_off UNUSEDSIGNAL
   cmd_rd_req_t                                   cmd_req_q;
   logic        [   CMD_TAG_W-1:0]                cmd_slot_q;
   stream_req_t                                   cand_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic        [       SID_W-1:0]                cand_sid_q;
   logic        [  READ_PORTS-1:0][    SRC_W-1:0] port_src_q;
 
