@@ -58,6 +58,8 @@ module tg_mem_port
   logic                                   pending;
   port_req_t                              req_now;
   logic                                   issue;
+  logic      [ TAG_CNT_W-1:0]             tags_kept;
+  logic      [ TAG_CNT_W-1:0]             tags_taken;
 
   logic      [ PORT_TAGS-1:0]             free_mask;
   logic      [  AXI_ID_W-1:0]             alloc_id;
@@ -125,6 +127,10 @@ module tg_mem_port
     end
   end
 
+  // Both counts are summed from flops, so the take only chooses between them
+  assign tags_kept  = free_tags + TAG_CNT_W'(s1_valid && s1_last);
+  assign tags_taken = tags_kept - 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_mask <= '1;
@@ -136,7 +142,7 @@ module tg_mem_port
       if (s1_valid && s1_last) begin
         free_mask[s1_id] <= 1'b1;
       end
-      free_tags <= free_tags - TAG_CNT_W'(take) + TAG_CNT_W'(s1_valid && s1_last);
+      free_tags <= take ? tags_taken : tags_kept;
     end
   end
 

@@ -41,7 +41,7 @@ module tg_mem_stream
 
   localparam int BURST_CNT_W = $clog2(BURST_MAX + 1);
   localparam int USED_W = PART_W + 1;
-  localparam int OUT_DEPTH = 2;
+  localparam int OUT_DEPTH = 3;
 
   typedef struct packed {
     logic [PORT_W-1:0] port;
@@ -85,7 +85,6 @@ module tg_mem_stream
   logic                                     flushing;
   logic                                     head_present;
   logic                                     out_room;
-  logic                                     pop_room;
   logic   [LINE_ADDR_W-1:0]                 next_line_after;
   logic   [      POS_W-1:0]                 remaining_after;
   logic   [ READ_PORTS-1:0]                 next_present;
@@ -319,12 +318,12 @@ module tg_mem_stream
 
   assign head_present = next_present[order_head.port];
   assign out_pop = data_valid && data_ready;
-  // A line leaving the output FIFO makes room for one more read. The room
-  // is compared on flops, so the lane's data_ready only passes two gates.
+  // A read needs room for its line and the line of the read before it. The
+  // output FIFO holds three lines, so the room can be counted without this
+  // cycle's delivery and the lane's data_ready never reaches the reader, yet
+  // one line per cycle still flows.
   assign out_room = (3'(out_count) + 3'(read_q)) < 3'(OUT_DEPTH);
-  assign pop_room = (3'(out_count) + 3'(read_q)) < 3'(OUT_DEPTH + 1);
-  assign read_go  = order_valid && head_present && !close && !flushing &&
-                    (out_room || (out_pop && pop_room));
+  assign read_go = order_valid && head_present && !close && !flushing && out_room;
   assign order_pop = read_go && (head_count == order_head.len);
   assign out_push = read_q && !close;
 
