@@ -195,8 +195,11 @@ line has landed.
 5.2 Delivery
 ------------
 
-The reader reads at most one line per cycle per stream into a two-entry output
-FIFO, which drives ``data_valid``, ``data``, and ``data_err``. A line is
+The reader reads at most one line per cycle per stream into a three-entry
+output FIFO, which drives ``data_valid``, ``data``, and ``data_err``. A read
+needs room for its own line and for the line of the read before it, counted
+without the delivery of the same cycle, so ``data_ready`` reaches only the
+FIFO and never the reader. A line is
 delivered when ``data_valid`` and ``data_ready`` are both high, and the lines
 of a stream are delivered in list order. When the lines have landed, a stream
 delivers one line per cycle with ``data_ready`` held high, independently of the
@@ -269,7 +272,7 @@ Stream beat registers            4 x 513 bit, and 16 streams   Flops
                                  x 4 x 8 bit
 Open registers                   8 opens                       Flops
 Order FIFOs                      16 x 32 x 5 bit               tg_fifo
-Output FIFOs                     16 x 2 x 513 bit              tg_fifo
+Output FIFOs                     16 x 3 x 513 bit              tg_fifo
 Command landing slots            8 x 513 bit                   Flops, four
                                                                write ports
 ================================ ============================= ==============
@@ -374,6 +377,9 @@ c18d762 248,225 59,928    0.0      -191.3    Open register through the open's
                                              bits into the FIFO flags
 9f5b9d8 247,213 60,276    -26.0    -264.0    Offered burst through a 42-bit
                                              ripple add into the next line
+7e8ff58 250,210 61,588    3.0      -195.6    Port's request flag through the
+                                             assignment into the free tag
+                                             counters
 ======= ======= ========= ======== ========= ====================================
 
 The changes and the paths that each one removed are listed below.
@@ -395,19 +401,24 @@ cycle later                         pointers (-172.3)
 Partition next slot looked up from  The order FIFO head through the present
 flops, FIFO flags chosen by push    bits and the FIFO count adder (-214.8)
 and pop
-Next line and count after the       Aimed at the 42-bit and 40-bit ripple adds
-burst summed a stage ahead, read    behind the offered burst (-264.0), and at
-room compared on flops (7e8ff58,    data_ready through the read room adder
-not synthesized)                    into the read pointers (-142.8 from the
-                                    port)
+Next line and count after the       The 42-bit and 40-bit ripple adds behind
+burst summed a stage ahead, read    the offered burst (-264.0), and data_ready
+room compared on flops              through the read room adder into the read
+                                    pointers (-142.8 from the port, -127.8
+                                    once compared on flops)
+Free tag counts summed before the   The port's request flag through the
+take, three-line output FIFO        assignment into the free tag counters
+                                    (-195.6), and data_ready into the read
+                                    pointers (-127.8 from the port)
 =================================== ==========================================
 
-Every run before the last change misses on the netlist figure, and the last
-two also miss the estimate, by 17 and 26 ps. The estimate's latest path in
-both runs runs from the reset port through the gating of a unit output
-(``cmd_rd.rsp_valid``, ``fill.fill_valid``), which keeps the outputs low in
-the first cycle of reset. It is one gate between the two port budgets, and the
-estimate's buffering of the reset's wide fan-out sets its figure. The last
-change (commit 7e8ff58) has not been synthesized, so the unit has no figure
-for its final state, and the pnr build of the unit has not been synthesized
-either.
+Every run misses on the netlist figure. The runs of commits 9189c8c and
+9f5b9d8 also miss the estimate, by 17 and 26 ps, on a path from the reset
+port through the gating of a unit output (``cmd_rd.rsp_valid``,
+``fill.fill_valid``), which keeps the outputs low in the first cycle of
+reset. That path is one gate between the two port budgets, and the
+estimate's buffering of the reset's wide fan-out sets its figure. The run of
+commit 7e8ff58 meets the estimate by 3 ps, on the stream output FIFO's read
+select into the lane's data port. The last change (commit 3a710b7) has not
+been synthesized, so the unit has no figure for its final state, and the pnr
+build of the unit has not been synthesized either.
