@@ -380,6 +380,9 @@ c18d762 248,225 59,928    0.0      -191.3    Open register through the open's
 7e8ff58 250,210 61,588    3.0      -195.6    Port's request flag through the
                                              assignment into the free tag
                                              counters
+3a710b7 281,272 69,828    3.0      -265.2    Port's request flag through the
+                                             assignment into the free tag
+                                             counters
 ======= ======= ========= ======== ========= ====================================
 
 The changes and the paths that each one removed are listed below.
@@ -406,10 +409,10 @@ burst summed a stage ahead, read    the offered burst (-264.0), and data_ready
 room compared on flops              through the read room adder into the read
                                     pointers (-142.8 from the port, -127.8
                                     once compared on flops)
-Free tag counts summed before the   The port's request flag through the
-take, three-line output FIFO        assignment into the free tag counters
-                                    (-195.6), and data_ready into the read
-                                    pointers (-127.8 from the port)
+Free tag counts summed before the   data_ready into the read pointers (-127.8
+take, three-line output FIFO        from the port). The assignment into the
+                                    free tag counters remains (-195.6, then
+                                    -265.2)
 =================================== ==========================================
 
 Every run misses on the netlist figure. The runs of commits 9189c8c and
@@ -417,8 +420,17 @@ Every run misses on the netlist figure. The runs of commits 9189c8c and
 port through the gating of a unit output (``cmd_rd.rsp_valid``,
 ``fill.fill_valid``), which keeps the outputs low in the first cycle of
 reset. That path is one gate between the two port budgets, and the
-estimate's buffering of the reset's wide fan-out sets its figure. The run of
-commit 7e8ff58 meets the estimate by 3 ps, on the stream output FIFO's read
-select into the lane's data port. The last change (commit 3a710b7) has not
-been synthesized, so the unit has no figure for its final state, and the pnr
-build of the unit has not been synthesized either.
+estimate's buffering of the reset's wide fan-out sets its figure. The last
+two runs meet the estimate by 3 ps, on the stream output FIFO's read select
+into the lane's data port.
+
+The final state (commit 3a710b7) misses the netlist figure by 265.2 ps on the
+assignment itself. The path runs from a port's request flags through its
+ready, the count of usable ports, the requester positions, the stream
+placement and the slot compare into the take of another port, about 33 cells
+of small fan-out, so it is logic depth and not a load. Each port's free tag
+count now only chooses between two sums at its end. Meeting the clock needs a
+stage inside the assignment, for example positions and usable counts of the
+cycle before with a check of the present cycle's readiness, which has not
+been built. The three-line output FIFOs add about 8,300 registers and 31,000
+cells to the unit. The pnr build of the unit has not been synthesized.
