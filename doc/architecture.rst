@@ -1006,7 +1006,7 @@ budget.
        cover a 170-cycle loop at 1.5 lines per cycle. With the pipeline fill
        of about 170 cycles the expected use is about 92%. The read port
        testbench, which takes one line per cycle per lane from two such
-       streams on four lanes at 160 cycles, reports 81% to 89% for the
+       streams on four lanes at 160 cycles, reports 84% to 89% for the
        default build. The top-level test of the target is not written yet.
    * - A seek-bound query on a cold cache, latency uniform from 120 to 200
        cycles with the memory model's default backpressure, sustains at

@@ -347,7 +347,7 @@ cycle from its streams in turn, as the merge engine would. Use is counted from
 the first AR to the last R beat and printed against the requirement's target
 of 70%. It does not fail the test, and the top-level streaming test is the
 measure of the target. In the default build the three seeds of the test list
-gave 81.5% to 89.0%. Every port must carry at least one sixth of the beats of
+gave 84.4% to 88.8%. Every port must carry at least one sixth of the beats of
 this run. The pnr build (64 stream lines) and the one and two lane builds run
 the same test with fewer lanes, where the figure is reported but the target
 does not apply.
