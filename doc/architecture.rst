@@ -517,8 +517,8 @@ merge engines in bursts of up to 8 lines. A burst never crosses a 4 KiB
 boundary. Each
 port has 64 tags, and every outstanding burst holds one of them as its AXI
 ID. Requests are placed on the ports with the most free tags, up to four per
-cycle and one per port, and a miss can reach ARVALID two cycles after it is
-presented. Beats of different IDs may interleave and return in any order.
+cycle and one per port, and a miss can reach ARVALID three cycles after it
+is presented. Beats of different IDs may interleave and return in any order.
 Each beat is looked up in its port's tag table and routed to the fill channel
 of that port, a command landing slot or a stream buffer partition.
 
@@ -1009,7 +1009,7 @@ budget.
        cover a 170-cycle loop at 1.5 lines per cycle. With the pipeline fill
        of about 170 cycles the expected use is about 92%. The read port
        testbench, which takes one line per cycle per lane from two such
-       streams on four lanes at 160 cycles, reports 87% to 90% for the
+       streams on four lanes at 160 cycles, reports 84% to 89% for the
        default build. The top-level test of the target is not written yet.
    * - A seek-bound query on a cold cache, latency uniform from 120 to 200
        cycles with the memory model's default backpressure, sustains at
@@ -1065,14 +1065,11 @@ takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
 each, and the crossbars are registered on both sides. The default build does
 not meet the clock yet. The synthesis results per unit and the failing paths
 are given in ``syn/README.rst`` and in each unit's section, and the known
-issues of ``README.rst`` list the misses. The cache, synthesized alone after
-its retiming with ``make synth SYNTH_TOPS=tg_cache``, has 524,110 cells,
-119,061 registers and 80 macros, meets the clock by 63 ps by the placement
-estimate and misses it by 170.3 ps in the unbuffered netlist, on a path of
-six cells whose every net drives 47 to 96 loads. A run of ``make synth`` on
-the whole design after the retiming gave no figures, because the shared
-machine gave it too little time, so the whole-design figures are still those
-of the last full run.
+issues of ``README.rst`` list the misses. The read port and cache
+datasheets give the figures of their units after the later timing changes.
+A run of ``make synth`` on the whole design after the retiming gave no
+figures, because the shared machine gave it too little time, so the
+whole-design figures are still those of the last full run.
 
 14 On-chip storage
 ==================
@@ -1097,10 +1094,11 @@ RTL's records.
        fakeram7_64x256 macro, and valid and pseudo-LRU bits in flops
      - 32 KiB of tags
    * - Cache queues
-     - Per bank a four-entry response queue and an output register of 523
-       bits, per fill channel a head and a spare register of 521 bits, and
-       two request entries per lane, all in flops
-     - about 5.8 KiB
+     - Per bank a four-entry response queue and two output slots of 523
+       bits, per fill channel a head and a spare register of
+       521 bits, per miss channel a two-entry skid buffer, and two request
+       entries per lane, all in flops
+     - about 6.9 KiB
    * - MSHRs
      - 16 per bank in flops, each a line, a query, an error flag and four
        waiters

@@ -91,7 +91,7 @@ SET_W          log2(SETS) (6, 3)              Set bits, line address above the
                                               bank bits
 TAG_W          LINE_ADDR_W - 4 - SET_W        Tag bits (32, 35)
 RSP_DEPTH      4                              Response queue entries per bank,
-                                              besides the output register
+                                              besides the two output slots
 Tag RAM        1 per bank, SETS x 8*TAG_W     One word holds every way of a
                                               set
 Data RAM       1 per bank, SETS*8 x 512       Address {set, way}
@@ -131,9 +131,10 @@ S1        2     Eight tag compares against the snapshot, sixteen MSHR line
 S2        3     Data RAM read of the hit way, or data RAM write of a fill.
                 MSHR join, allocation or retry of a miss, or close of a fill.
                 Pseudo-LRU touch of a hit
-S3        4     Data RAM output, response into the bank's output register, or
-                into its queue when the queue holds older responses
-Crossbar  5     Per lane, round robin over the bank output registers, into the
+S3        4     Data RAM output, response into the bank's two output slots,
+                or into its queue when the queue holds older responses or
+                both slots are full
+Crossbar  5     Per lane, round robin over the banks' head slots, into the
                 lane output register
 Lane      6     ``rsp_valid`` and the response at the lane port
 ========= ===== ===============================================================
@@ -145,8 +146,8 @@ waits for its bank. The bank takes it from the head into the fill register
 cycle and writes the word back in S0 in the cycle after, from where it moves
 down the pipeline like any operation. A fill with a memory error writes no
 tag, so it skips the read and issues in the cycle after it reaches FR. An MSHR allocated in S2 loads the bank's miss register in
-the next cycle and a miss channel register in the cycle after, so the miss is
-on ``miss_valid`` three cycles after S2 at the earliest.
+the next cycle and a miss channel's skid buffer in the cycle after, so the
+miss is on ``miss_valid`` three cycles after S2 at the earliest.
 
 3.2 Issue rules
 ---------------
@@ -159,13 +160,18 @@ bank installs at most one line every two cycles. Channel heads that target
 one bank in the same cycle are taken one per cycle in round-robin order.
 
 A lookup or a replay takes a response credit in S0, and gives it back when
-its response leaves the output register. It issues only while the operations
-of that kind in S1, S2 and S3, the queue entries and the output register
-number fewer than RSP_DEPTH + 1. The response queue therefore never fills,
-even when the crossbar holds a bank's responses back for another bank. A
-response goes from S3 straight to a free output register when the queue is
-empty, so with RSP_DEPTH = 4 a bank whose responses leave at once issues one
-lookup per cycle. A fill needs no credit, because a fill produces no
+its response leaves the output slots. It issues only while the operations of
+that kind in S1, S2 and S3, the queue entries and the full output slots
+number fewer than RSP_DEPTH + 1. The queue and the two slots hold one
+response more than that, so the queue never fills, even when the crossbar
+holds a bank's responses back for another bank. A response goes from S3
+straight into a slot when the queue is empty and a slot is free, so with
+RSP_DEPTH = 4 a bank whose responses leave at once issues one lookup per
+cycle. The slots are read in turn, and the head's valid flag and lane are
+kept in registers of their own. The crossbar's grant therefore starts from
+flops, and its ``rsp_ready`` only moves the slot pointers and those two
+registers. It reaches no wide load, the queue or the choice between the
+queue head and S3. A fill needs no credit, because a fill produces no
 response of its own.
 
 3.3 Ordering rules
@@ -220,8 +226,15 @@ line is never held in two ways of a set and never has two pending MSHRs.
 A fill builds its new tag word from the RAM's read data of the cycle before,
 with the victim way's tag replaced by the fill's tag, and writes it in one
 cycle. The victim is chosen in the read cycle from the valid bits and the
-pseudo-LRU tree and held in a register, so the 64-way set select and the tree
-walk stay apart from the update of every set in the write cycle. The set's
+pseudo-LRU tree and held in registers, so the 64-way set select and the tree
+walk stay apart from the update of every set in the write cycle. It is held
+once for each use: as a way number for S1, one-hot for the tag word select,
+and as the path and new values of its pseudo-LRU touch. No register of the
+victim therefore drives more than one of these wide selects. The fill sets the
+valid bit of the lowest invalid way of its set, v | (v + 1), from the set's
+own bits. That is the victim's bit whenever the set has an invalid way, and a
+full set keeps every bit, so the valid bit update reads no victim register.
+The bank checker asserts both equalities on every install. The set's
 valid bits cannot change between the two cycles, because only the fill in FR
 sets them and the invalidate waits for an empty FR. A hit's touch in either
 cycle is not seen by the victim choice (rule 5). The valid bit of the victim
@@ -287,7 +300,7 @@ Arbiter            Requesters                   Rule
 ================== ============================ ==================================
 Lane to bank       Lane input buffer entries,   Round robin per bank, only while
                    two per lane, one bank each  the bank's lookup slot is free
-Bank to lane       Bank output registers        Round robin per lane into the lane
+Bank to lane       Bank head slots              Round robin per lane into the lane
                                                 output register
 Fill to bank       Fill channel heads of one    Round robin per bank, one a cycle
                    bank
@@ -303,7 +316,11 @@ tg_mem holds off delays its banks by at most three cycles, and every bank
 reaches every channel. Up to four misses leave per cycle when they come from
 four groups, and one per cycle when they all come from one group. Because the
 bank folds every bit of the line address, the groups see equal traffic on
-average.
+average. Each channel leaves through a two-entry skid buffer. A channel takes
+a miss while its buffer has room, which a register tells, so ``miss_ready``
+reaches only the buffer and never the group pick or the banks. A channel that
+tg_mem holds off therefore keeps up to two misses, and both leave in the
+first two cycles after ``miss_ready`` rises again.
 
 A lane's input buffer has two entries, and its bank may take either of them,
 so a request that waits for a busy bank does not hold the lane's next request
@@ -328,7 +345,9 @@ requests are taken again. A request that waited meanwhile misses and reads
 the new memory contents. A pulse while ``invalidate_busy`` is high is ignored.
 
 Reset clears every valid bit, MSHR, queue, pointer and pipeline stage and
-abandons every miss in flight. The tag and data RAMs keep their contents, but
+abandons every miss in flight. The valid bits and pseudo-LRU trees are
+cleared through a register of the reset, in reset and once more in the first
+cycle after it, which no operation reaches because every ready is low then. The tag and data RAMs keep their contents, but
 no valid bit refers to them. Every ready and valid output is low in reset and
 in the first cycle after it. A fill for a miss sent before the reset must not
 arrive afterwards, which holds because tg_mem is reset with the cache.
@@ -342,8 +361,8 @@ write cycles and the victim chosen in the read cycle, S1 to S3, the tag RAM
 with its read data, the data RAM, valid bits, replacement, the invalidate,
 the MSHR table with the last-allocation bypass, the replay engine, the miss
 register and the response queue with its credits. The model's queue stands
-for the bank's queue and output register together, because a response that
-goes from S3 to the output register can leave in the next cycle, exactly as
+for the bank's queue and output slots together, because a response that
+goes from S3 to a slot can leave in the next cycle, exactly as
 from the head of the model's queue. The
 memory returns any sent miss at any later cycle, with or without an error.
 The crossbar may hold the queue head in any cycle. The lanes issue at any
@@ -475,7 +494,8 @@ Fill pair              Six ways of a set valid, then two fills of the set taken
 Miss rate              Misses held back, then released at once: 128 spread over
                        every bank, and 32 from the four banks of one channel
                        group. The group sends at most one miss per cycle, and no
-                       bank of it sends twice in a row while the others wait
+                       bank of it sends twice in a row while three or more of
+                       its banks wait
 Fill rate              128 fills due together over every bank, while every lane
                        keeps reading lines that hit in the same banks
 Random                 Data, exactly one response, drain, with reset
@@ -503,11 +523,17 @@ a_miss_new                 open
 a_ready_reset,             Readies and valids are low in reset
 a_fill_ready_reset
 a_one_way_per_line         No fill installs a line that a valid way of the set holds
+a_victim_way,              The one-hot victim matches the victim's way number, and
+a_victim_valid             the lowest invalid way of the set is the victim whenever
+                           the set has one
+a_reset_clear_quiet        No operation reaches S0 in the first cycle after reset,
+                           while the valid bits are still being cleared
 a_one_pending_per_line     No two pending MSHRs hold one line
 a_waiter_bounds            A busy MSHR has 1 to MSHR_WAITERS waiters, a free one none
 a_queue_room               The response queue is never pushed when full
 a_credit_count             The credit register equals the lookups and replays in
-                           S1 to S3, the queue and the output register
+                           S1 to S3, the queue and the output slots
+a_rsp_hold                 A bank's head response holds until the crossbar takes it
 a_fill_pending             A fill finds its MSHR pending
 ========================== =====================================================
 
@@ -522,22 +548,29 @@ builds and passes in Verilator with assertions on.
 -------------
 
 The table below gives the results of ``make synth SYNTH_TOPS=tg_cache`` on the
-default build at the slow corner, before the retiming (commit 726794d) and
-after it (commit 519ad78). The unit's ports carry the half-period budget of
-the synthesis notes. Slacks are in ps.
+default build at the slow corner, each on the commit named: before the
+retiming, after it, and after each step of the later timing changes. The
+unit's ports carry the half-period budget of the synthesis notes. Every run
+has 80 macros. Slacks are in ps.
 
-=================== ========= ========= ====== ======== =========
-Version             Cells     Registers Macros Estimate Netlist
-=================== ========= ========= ====== ======== =========
-Before retiming     512,939   105,217   80     -837.0   -1,114.5
-After retiming      524,110   119,061   80     63.0     -170.3
-=================== ========= ========= ====== ======== =========
+======= ========= ========= ======== ========= ================================
+Commit  Cells     Registers Estimate Netlist   Worst netlist path
+======= ========= ========= ======== ========= ================================
+726794d 512,939   105,217   -837.0   -1,114.5  ``fill_valid`` of one channel to
+                                               ``fill_ready`` of another
+519ad78 524,110   119,061   63.0     -170.3    Registered victim into the tag
+                                               word's write data
+9026010 520,390   119,597   44.0     -299.6    Crossbar grant through a bank's
+                                               ready into its output register
+14221fc 545,524   127,997   19.0     -186.2    Crossbar grant through a bank's
+                                               ready into its output skid buffer
+d00d746 542,245   128,093   2.0      -290.3    Crossbar grant through a bank's
+                                               pop into its head lane register
+======= ========= ========= ======== ========= ================================
 
 The macros are 64 fakeram7_256x256 for the data and 16 fakeram7_64x256 for
-the tag words. The registers added by the retiming are the bank output
-registers, the fill channel head and spare registers and the second lane
-buffer entries. The changes and the paths that each one removed are listed
-below.
+the tag words. The changes of the retiming, and the paths that each removed,
+are listed below.
 
 ================================== =============================================
 Change                             Path removed
@@ -566,14 +599,44 @@ gated by the serving channel       the bank round robin into the banks' miss
                                    registers (-324.8)
 ================================== =============================================
 
-The worst netlist path left (-170.3) runs from the registered victim of a
-fill to the tag word's write data. It is six cells deep, and every one of its
-nets drives 47 to 96 loads unbuffered, so it is a fan-out to be buffered and
-not a logic path. The paths from ``miss_ready`` (-102.8) start at a unit port
-under the half-period budget. In tg_top that port is driven from a register
-of tg_mem's miss skid buffer. The estimate's latest path runs from a lane
-buffer entry through a bank's round robin and the set select into the valid
-bit snapshot, and meets the clock by 63 ps.
+The later timing changes, and the paths that each removed, are listed below.
+
+================================== =============================================
+Change                             Path removed
+================================== =============================================
+Victim held once per use, and the  The registered victim into the tag word's
+fill's valid bit set from the      write data over six nets of 47 to 96 loads
+set's own bits                     each (-170.3)
+Miss channel skid buffers          ``miss_ready`` through the group pick into
+                                   the channel registers and the banks (-102.8
+                                   from the port)
+Valid bits and trees cleared from  The reset port through a shared enable of
+a register of the reset            every set's valid bits (-115.6 from the port)
+Two output slots read in turn,     The crossbar grant through a bank's ready
+head lane and valid in registers   into its output register and queue (-299.6),
+                                   and, with a skid buffer in its place, into
+                                   the buffer's 1,046 data loads (-186.2). The
+                                   grant still reaches the pop, as below
+================================== =============================================
+
+The unit meets the clock by the estimate in every run since the retiming and
+misses it in the netlist figure in every run. The filed path, the registered
+victim into the tag word (-170.3), is gone, and so are the paths from
+``miss_ready`` and from the reset port. The best netlist figure, -186.2, is
+that of commit 14221fc. The final run (commit d00d746) meets the estimate by
+2 ps and misses the netlist figure by 290.3 ps. Its worst path starts at a
+bank's head registers, passes the lane's round robin, and reaches the banks'
+pop logic only behind the grant's buffer tree of 34 and 463 loads, which
+synthesis shares with the grant's 523 data loads in the lane output register.
+The pop then passes a second net of 396 loads before the head lane register.
+The next paths run from a fill channel head into the fill register (-149.8)
+and from a lane buffer entry through the bank round robin and the set select
+into the valid bit snapshot (-158.1), which is also the estimate's latest
+path. The output slots took the response data off the pop, yet the grant
+still drives the 523 bits of every lane output register in the same cycle.
+A registered grant, with the lane capturing the popped slot a cycle later,
+would remove that fan-out at the cost of a seventh cycle of hit latency, and
+has not been built.
 
 8.2 Rates
 ---------
@@ -581,21 +644,23 @@ bit snapshot, and meets the clock by 63 ps.
 The table below gives the rates that cache_lane8_1 measures in the default
 build (``make test TEST_LISTS=dv/cache/tests.list``), with the phase of
 section 7 that measures each. The misses and fills of the rate phases are held
-back and released at once, and the first cycle's burst is not counted.
+back and released at once. The first cycle's burst of fills is not counted,
+nor are the misses of the first two cycles, which the channel skid buffers
+held.
 
 =============================================== ===================== ==========
 Figure                                          Measured              Phase
 =============================================== ===================== ==========
 Misses per cycle, from every bank               4.00                  Miss rate
 Misses per cycle, from one channel group        1.00                  Miss rate
-Fills per cycle, to every bank                  2.76                  Fill rate
+Fills per cycle, to every bank                  2.95                  Fill rate
 Hit latency, idle bank                          6 cycles              Hit latency
-Hit latency under fills                         9.0 mean, 27 at most  Fill rate
+Hit latency under fills                         9.1 mean, 26 at most  Fill rate
 =============================================== ===================== ==========
 
 The miss channels carry four misses per cycle when the misses come from all
 four groups and one per cycle when they come from one group, as section 5
-gives. The fills reach 2.76 per cycle rather than four because the memory
+gives. The fills reach 2.95 per cycle rather than four because the memory
 agent picks due fills at random, so two channels often hold fills for one
 bank, and a bank installs one line every two cycles. A hit waits behind each
 fill of its bank, which holds S0 for two cycles.

@@ -28,7 +28,8 @@ Module            Contents
 tg_mem            Input skid buffers, stream candidate choice, beat routing,
                   open registers
 tg_mem_alloc      Port ranking and the assignment of requests to ports
-tg_mem_port       Tags, AR skid buffer, tag table, read data pipeline, landing
+tg_mem_port       Held request, tags, AR skid buffer, tag table, read data
+                  pipeline, landing
 tg_mem_stream     One stream: burst sizing, partitions, order FIFO, reader
 tg_mem_cmd        Command landing slots and responses
 tg_mem_pkg        Derived sizes and internal records
@@ -93,25 +94,42 @@ offered per cycle, chosen round robin among the streams with a request. A
 stream whose request is held as the candidate takes no part in the next
 choice, so each request is computed from settled state. A candidate is held
 for one cycle, whether or not it is placed, so a stream whose partitions have
-room only on busy ports never holds back the other streams. One stream issues
-at most one burst every three cycles.
+room only on busy ports never holds back the other streams. A placed burst
+reaches its stream's counts a cycle after the placement, together with the
+generation it was placed under, and the stream stays out of the choice until
+then. A burst whose stream was closed in between only counts as in flight for
+its old generation. One stream therefore places at most one burst every four
+cycles.
 
 3.2 Port choice
 ---------------
 
-A port is usable when it has a free tag and its AR skid buffer has room.
-Usable ports are ranked by free tags, and equal counts are ordered by a
-pointer that rotates every cycle. In one cycle up to four requests are placed,
-one per port. The miss channels and the command unit are taken in a rotating
-order and placed on the ports in rank order. The stream candidate is placed
-first on alternate cycles and last otherwise, so busy miss channels cannot
-starve prefetch. A stream burst may only go to a port whose partition has room
-for the whole burst, and it takes the best ranked such port that is left.
+A port is usable when it has a free tag and no request of the port waits on a
+full AR skid buffer. The free tag count of a port leaves out the tag of a
+request that was placed but has not yet entered the skid buffer. Usable ports
+are ranked by their free tag counts of the cycle before, and equal counts are
+ordered by a pointer that rotates every cycle. The order is registered as a
+matrix of which port ranks ahead of which, so a port's rank is the number of
+usable ports ahead of it, and the assignment starts from flops. A port whose
+count changed in the last cycle may therefore rank one place off, which
+changes only the balance between ports. In one cycle up to four requests are
+placed, one per port. The miss channels and the command unit are taken in a
+rotating order and placed on the ports in rank order. The stream candidate is
+placed first on alternate cycles and last otherwise, so busy miss channels
+cannot starve prefetch. A stream burst may only go to a port whose partition
+has room for the whole burst, and it takes the best ranked such port that is
+left.
 
-The lowest free tag of the chosen port becomes the ARID, and the tag table
-entry (destination, and for a stream its partition slot and generation) is
-written in the same cycle. The AR leaves through a skid buffer with ARSIZE = 6
-and ARBURST = INCR. A miss presented at cycle t can be on ARVALID at t+2.
+The requester's handshake completes in the cycle of the placement, and the
+port only notes that it was chosen. The head of every requester and the
+assignment are registered in every cycle, so the port builds its request in
+the next cycle from flops. Then, or as soon as the AR skid buffer has room,
+the lowest free tag of the port becomes the ARID, the tag table entry
+(destination, and for a stream its partition slot and generation) is
+written, and the AR enters the skid buffer, which drives it with ARSIZE = 6
+and ARBURST = INCR. A request that finds the skid buffer full waits in the
+port's held register, so a port holds up to three ARs while ARREADY is low.
+A miss presented at cycle t can be on ARVALID at t+3.
 
 3.3 Read counts
 ---------------
@@ -177,8 +195,11 @@ line has landed.
 5.2 Delivery
 ------------
 
-The reader reads at most one line per cycle per stream into a two-entry output
-FIFO, which drives ``data_valid``, ``data``, and ``data_err``. A line is
+The reader reads at most one line per cycle per stream into a three-entry
+output FIFO, which drives ``data_valid``, ``data``, and ``data_err``. A read
+needs room for its own line and for the line of the read before it, counted
+without the delivery of the same cycle, so ``data_ready`` reaches only the
+FIFO and never the reader. A line is
 delivered when ``data_valid`` and ``data_ready`` are both high, and the lines
 of a stream are delivered in list order. When the lines have landed, a stream
 delivers one line per cycle with ``data_ready`` held high, independently of the
@@ -242,13 +263,16 @@ Storage                          Size                          Built from
 ================================ ============================= ==============
 Stream partitions                16 streams x 4 x 32 x 513 bit tg_ram_1r1w
 Tag tables                       4 x 64 x 24 bit               tg_ram_1r1w
+Requester head copies            4 misses, a command read and  Flops
+                                 a stream burst, about 350 bit
+Held requests                    4 x 72 bit                    Flops
 Landing buffers                  4 x 4 fills                   tg_fifo
 Fill skid buffers                4 x 2 fills                   tg_skid
 Stream beat registers            4 x 513 bit, and 16 streams   Flops
                                  x 4 x 8 bit
 Open registers                   8 opens                       Flops
 Order FIFOs                      16 x 32 x 5 bit               tg_fifo
-Output FIFOs                     16 x 2 x 513 bit              tg_fifo
+Output FIFOs                     16 x 3 x 513 bit              tg_fifo
 Command landing slots            8 x 513 bit                   Flops, four
                                                                write ports
 ================================ ============================= ==============
@@ -310,7 +334,8 @@ at 120 to 200 cycles of latency. It measured 1.53 fills per cycle, which is
 and the cache has as many MSHRs.
 
 A directed run holds ARREADY low on ports 1 to 3 and opens a stream that is
-never read, so that its bursts fill the AR skid buffers of those ports and
+never read on lane 0, and on lane 1 where the build has one, so that their
+bursts fill the request registers and AR skid buffers of those ports and
 only port 0 stays usable. A probe stream of 64 lines on each lane must then be
 read in full through port 0 within 4,000 cycles. A stream burst placed on any
 rank but the best (mutant M27) or a candidate that waits for a busy port stalls
@@ -321,28 +346,91 @@ fixed latency of 160 cycles with no backpressure. Each lane takes one line per
 cycle from its streams in turn, as the merge engine would. Use is counted from
 the first AR to the last R beat and printed against the requirement's target
 of 70%. It does not fail the test, and the top-level streaming test is the
-measure of the target. In the default build the seeds of the test list gave
-between 86% and 90%. Every port must carry at least one sixth of the beats of
+measure of the target. In the default build the three seeds of the test list
+gave 84.4% to 88.8%. Every port must carry at least one sixth of the beats of
 this run. The pnr build (64 stream lines) and the one and two lane builds run
 the same test with fewer lanes, where the figure is reported but the target
 does not apply.
 
 The test also builds in Verilator, where one seed of an earlier state of the
-unit reached every line of its RTL. That has not been repeated since the
-close and candidate changes. Synthesis of the default build's unit alone at
-the slow corner (``make synth SYNTH_TOPS=tg_mem``), with the block's SDC
-(870 ps on the ports that face other units), gives the figures below. The
-stream close and the reset no longer reach any counter from a port, and the
-worst path from a unit port now has 20 ps of slack.
+unit reached every line of its RTL. Line coverage has not been collected
+since. mem_seed1 and mem_pnr pass in Verilator (``make test-verilator``) on
+the unit with the timing changes of section 10.
 
-========================== ========= ========== ========== ==================
-Build                      Cells     Registers  Estimate   Netlist
-========================== ========= ========== ========== ==================
-Default                    246,640   59,627     3 ps       -378 ps
-========================== ========= ========== ========== ==================
+10 Synthesis
+============
 
-The netlist misses the clock on one path, from the free tag counts of the
-ports through the port ranking and the lowest free tag to the tag table
-write and the AR skid buffer. Earlier runs of the same logic gave -201 ps and
--231 ps, so the figure moves with how synthesis shapes the ranking. The
-ranking is not pipelined yet.
+The unit is synthesized alone at the slow corner with the block's SDC, which
+gives 870 ps to the ports that face other units and 435 ps to the AXI ports
+and the reset. The table below lists the runs of ``make synth
+SYNTH_TOPS=tg_mem`` on the default build, each on the commit named, with the
+worst path of its netlist figure. Slacks are in ps.
+
+======= ======= ========= ======== ========= ====================================
+Commit  Cells   Registers Estimate Netlist   Worst netlist path
+======= ======= ========= ======== ========= ====================================
+4a44ed7 246,640 59,627    3.0      -377.6    Free tag counts through the port
+                                             ranking into the tag table
+c18d762 248,225 59,928    0.0      -191.3    Open register through the open's
+                                             fire into the stream counts
+9189c8c 247,993 60,273    -17.0    -214.8    Order FIFO head through the present
+                                             bits into the FIFO flags
+9f5b9d8 247,213 60,276    -26.0    -264.0    Offered burst through a 42-bit
+                                             ripple add into the next line
+7e8ff58 250,210 61,588    3.0      -195.6    Port's request flag through the
+                                             assignment into the free tag
+                                             counters
+3a710b7 281,272 69,828    3.0      -265.2    Port's request flag through the
+                                             assignment into the free tag
+                                             counters
+======= ======= ========= ======== ========= ====================================
+
+The changes and the paths that each one removed are listed below.
+
+=================================== ==========================================
+Change                              Path removed
+=================================== ==========================================
+Port order registered a cycle ahead The free tag counts through the ranking
+as a matrix                         compares (-377.6)
+Requester heads and the assignment  The assignment through the request select,
+registered, the port builds its     whose selects drive 79 to 252 loads, into
+request a cycle later               the tag table and the AR skid buffer
+                                    (-184.0)
+Idle stream loads the waiting open  The open's fire into every count of the
+                                    stream (-191.3), and the reset into the
+                                    count of lines left (-145.6)
+Placed burst reaches its stream a   The assignment into the stream's write
+cycle later                         pointers (-172.3)
+Partition next slot looked up from  The order FIFO head through the present
+flops, FIFO flags chosen by push    bits and the FIFO count adder (-214.8)
+and pop
+Next line and count after the       The 42-bit and 40-bit ripple adds behind
+burst summed a stage ahead, read    the offered burst (-264.0), and data_ready
+room compared on flops              through the read room adder into the read
+                                    pointers (-142.8 from the port, -127.8
+                                    once compared on flops)
+Free tag counts summed before the   data_ready into the read pointers (-127.8
+take, three-line output FIFO        from the port). The assignment into the
+                                    free tag counters remains (-195.6, then
+                                    -265.2)
+=================================== ==========================================
+
+Every run misses on the netlist figure. The runs of commits 9189c8c and
+9f5b9d8 also miss the estimate, by 17 and 26 ps, on a path from the reset
+port through the gating of a unit output (``cmd_rd.rsp_valid``,
+``fill.fill_valid``), which keeps the outputs low in the first cycle of
+reset. That path is one gate between the two port budgets, and the
+estimate's buffering of the reset's wide fan-out sets its figure. The last
+two runs meet the estimate by 3 ps, on the stream output FIFO's read select
+into the lane's data port.
+
+The final state (commit 3a710b7) misses the netlist figure by 265.2 ps on the
+assignment itself. The path runs from a port's request flags through its
+ready, the count of usable ports, the requester positions, the stream
+placement and the slot compare into the take of another port, about 33 cells
+of small fan-out, so it is logic depth and not a load. Each port's free tag
+count now only chooses between two sums at its end. Meeting the clock needs a
+stage inside the assignment, for example positions and usable counts of the
+cycle before with a check of the present cycle's readiness, which has not
+been built. The three-line output FIFOs add about 8,300 registers and 31,000
+cells to the unit. The pnr build of the unit has not been synthesized.

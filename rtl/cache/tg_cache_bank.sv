@@ -81,6 +81,17 @@ module tg_cache_bank
     end
   endfunction
 
+  // Nodes on the way's path
+  function automatic logic [PLRU_W-1:0] plru_path(logic [WAY_W-1:0] way);
+    int node;
+    node = 0;
+    plru_path = '0;
+    for (int level = 0; level < WAY_W; level++) begin
+      plru_path[node] = 1'b1;
+      node = 2 * node + 1 + int'(way[WAY_W-1-level]);
+    end
+  endfunction
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -165,8 +176,13 @@ module tg_cache_bank
   logic [            LOCAL_W-1:0]                 s0_line;
   logic                                           s0_err;
   logic [              SET_W-1:0]                 s0_set;
-  logic [              WAY_W-1:0]                 victim;
   logic                                           install;
+
+  // Victim of the fill in FR, one register per use
+  logic [              WAY_W-1:0]                 victim;
+  logic [         CACHE_WAYS-1:0]                 victim_way;
+  logic [             PLRU_W-1:0]                 victim_path;
+  logic [             PLRU_W-1:0]                 victim_tree;
 
   // A lookup or replay holds a response credit from S0 until its response
   // leaves the output register, or until it leaves S3 without a response, so
@@ -221,7 +237,10 @@ module tg_cache_bank
   // tag word read cycle and registered, to keep the set select and the tree
   // walk apart from the update of every set in the write cycle. The set's
   // valid bits cannot change in between, because only this fill sets them
-  // and the invalidate waits for an empty FR.
+  // and the invalidate waits for an empty FR. The victim is held as a way
+  // number for S1, one-hot for the tag word select, and as the path and
+  // values of its tree touch, so that no register drives more than one of
+  // these wide selects. The valid bit update needs no victim at all.
   logic [WAY_W-1:0] victim_pick;
 
   always_comb begin
@@ -237,14 +256,19 @@ module tg_cache_bank
 
   always_ff @(posedge clk) begin
     if (fill_read) begin
-      victim <= victim_pick;
+      victim      <= victim_pick;
+      victim_path <= plru_path(victim_pick);
+      victim_tree <= plru_touch('0, victim_pick);
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        victim_way[w] <= (victim_pick == WAY_W'(w));
+      end
     end
   end
 
   // Tag word of the fill: the set as read in the last cycle, victim replaced
   always_comb begin
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      tag_wdata[w] = (victim == WAY_W'(w)) ? fr_line[LOCAL_W-1:SET_W] : tag_rdata[w];
+      tag_wdata[w] = victim_way[w] ? fr_line[LOCAL_W-1:SET_W] : tag_rdata[w];
     end
   end
 
@@ -427,12 +451,21 @@ module tg_cache_bank
   // Valid bits and replacement state
   // ==========================================================================
   // A fill at S0 and a hit at S2 may touch one set in the same cycle. Both
-  // updates apply, the fill's last.
+  // updates apply, the fill's last. The fill's victim is the set's lowest
+  // invalid way whenever the set has one, so the fill sets that bit of its
+  // own set, v | (v + 1), and leaves a full set as it is.
+  //
+  // The reset clears these bits through a register, so that the reset port
+  // drives no select of every set. They are cleared in the first cycle after
+  // reset as well, in which no operation can reach S0.
+  logic reset_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_bits <= '0;
-      plru       <= '0;
-    end else if (invalidate) begin
+    reset_q <= !rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_q || invalidate) begin
       valid_bits <= '0;
       plru       <= '0;
     end else begin
@@ -443,8 +476,8 @@ module tg_cache_bank
           tree = plru_touch(tree, s2_way);
         end
         if (install && fr_line[SET_W-1:0] == SET_W'(s)) begin
-          tree = plru_touch(tree, victim);
-          valid_bits[s][victim] <= 1'b1;
+          tree = (tree & ~victim_path) | victim_tree;
+          valid_bits[s] <= valid_bits[s] | (valid_bits[s] + 1'b1);
         end
         plru[s] <= tree;
       end
@@ -452,19 +485,33 @@ module tg_cache_bank
   end
 
   // ==========================================================================
-  // S3: response queue and output register
+  // S3: response queue and output slots
   // ==========================================================================
-  // A response goes straight to the output register when the queue is empty
-  // and the register is free, else through the queue, in order. The crossbar
-  // sees only flops.
-  logic rsp_push;
-  logic rsp_bypass;
-  logic rsp_load;
-  logic rsp_queue_valid;
+  // A response goes straight to the two output slots when the queue is empty
+  // and a slot is free, else through the queue, in order. The slots are read
+  // in turn. The crossbar sees the head's valid flag and lane in registers of
+  // their own, so its grant starts from flops, and its rsp_ready only moves
+  // the slot pointers and those registers, never a wide load or the queue.
+  // The queue and the slots hold RSP_DEPTH + 2 responses, one more than the
+  // credits allow.
+  localparam int OUT_W = LANE_TAG_W + $bits(rsp_e) + LINE_W;
+
+  logic                         rsp_push;
+  logic                         rsp_bypass;
+  logic                         rsp_queue_valid;
+  logic                         out_ready;
+  logic                         out_push;
+  logic                         out_pop;
+  logic [RSP_W-1:0]             out_in_data;
+  logic [      1:0]             out_count;
+  logic                         write_slot;
+  logic                         read_slot;
+  logic                         read_next;
+  logic [      1:0][ OUT_W-1:0] slot_data;
+  logic [      1:0][LANE_W-1:0] slot_lane;
 
   assign rsp_push = s3_valid && s3_respond;
-  assign rsp_load = !rsp_valid || rsp_ready;
-  assign rsp_bypass = rsp_push && rsp_load && rsp_count == '0;
+  assign rsp_bypass = rsp_push && out_ready && rsp_count == '0;
 
   assign rsp_in_data = {
     s3_lane, s3_tag, s3_status, (s3_status == RSP_OK) ? data_rdata : LINE_W'(0)
@@ -481,26 +528,52 @@ module tg_cache_bank
       .in_ready (),
       .in_data  (rsp_in_data),
       .out_valid(rsp_queue_valid),
-      .out_ready(rsp_load),
+      .out_ready(out_ready),
       .out_data (rsp_out_data),
       .count    (rsp_count)
   );
 
+  assign out_ready   = out_count != 2'd2;
+  assign out_in_data = rsp_queue_valid ? rsp_out_data : rsp_in_data;
+  assign out_push    = (rsp_queue_valid || rsp_bypass) && out_ready;
+  assign out_pop     = rsp_valid && rsp_ready;
+  assign read_next   = read_slot ^ out_pop;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid <= 1'b0;
-    end else if (rsp_load) begin
-      rsp_valid <= rsp_queue_valid || rsp_bypass;
+      out_count  <= '0;
+      write_slot <= 1'b0;
+      read_slot  <= 1'b0;
+      rsp_valid  <= 1'b0;
+    end else begin
+      out_count  <= out_count + 2'(out_push) - 2'(out_pop);
+      write_slot <= write_slot ^ out_push;
+      read_slot  <= read_next;
+      if (out_push) begin
+        rsp_valid <= 1'b1;
+      end else if (out_pop) begin
+        rsp_valid <= out_count == 2'd2;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_load && rsp_queue_valid) begin
-      {rsp_lane, rsp_tag, rsp_status, rsp_data} <= rsp_out_data;
-    end else if (rsp_bypass) begin
-      {rsp_lane, rsp_tag, rsp_status, rsp_data} <= rsp_in_data;
+    if (out_push) begin
+      {slot_lane[write_slot], slot_data[write_slot]} <= out_in_data;
     end
   end
+
+  // Lane of the next head: the response written now if it lands in the head
+  // slot, else the slot's own
+  always_ff @(posedge clk) begin
+    if (out_push && (write_slot == read_next)) begin
+      rsp_lane <= out_in_data[RSP_W-1-:LANE_W];
+    end else begin
+      rsp_lane <= slot_lane[read_next];
+    end
+  end
+
+  assign {rsp_tag, rsp_status, rsp_data} = slot_data[read_slot];
 
   assign idle = !fr_valid && !s1_valid && !s2_valid && !s3_valid && rsp_count == '0 && !rsp_valid
       && !mshr_busy;

@@ -19,8 +19,11 @@ module tg_cache_bank_chk
     input logic                                  install,
     input logic [   LOCAL_W-1:0]                 fr_line,
     input logic [     WAY_W-1:0]                 victim,
+    input logic [CACHE_WAYS-1:0]                 victim_way,
     input logic [      SETS-1:0][CACHE_WAYS-1:0] valid_bits,
     input logic [CACHE_WAYS-1:0][     TAG_W-1:0] tag_wdata,
+    input logic                                  reset_clear,
+    input logic                                  s0_take,
 
     // Fill register
     input logic              fill_ready,
@@ -29,10 +32,13 @@ module tg_cache_bank_chk
     input logic              fill_read,
     input logic              fill_write,
 
-    // Response queue, output register and credits
+    // Response queue, output slots and credits
     input logic                           push,
     input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_count,
     input logic                           rsp_valid,
+    input logic                           rsp_spare,
+    input logic                           rsp_ready,
+    input logic [  LANE_W+LANE_TAG_W-1:0] rsp_head,
     input logic [                    2:0] in_flight,
     input logic [$clog2(RSP_DEPTH+2)-1:0] credits_used,
 
@@ -90,21 +96,54 @@ module tg_cache_bank_chk
   else $error("%m: install of line %h rewrites another valid way's tag", fr_line);
 
   // ==========================================================================
+  // Victim copies
+  // ==========================================================================
+  // The bank keeps the victim once per use, and sets the lowest invalid way's
+  // valid bit without reading the victim, so both must name the same way.
+  logic [CACHE_WAYS-1:0] set_valid;
+  logic [CACHE_WAYS-1:0] victim_bit;
+
+  assign set_valid  = valid_bits[fr_line[SET_W-1:0]];
+  assign victim_bit = CACHE_WAYS'(1) << victim;
+
+  a_victim_way :
+  assert property (@(posedge clk) disable iff (!rst_n) install |-> victim_way == victim_bit)
+  else $error("%m: one-hot victim %b against victim %0d", victim_way, victim);
+
+  a_victim_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install |-> (set_valid | (set_valid + 1'b1)) == (set_valid | victim_bit))
+  else $error("%m: victim %0d is not the lowest invalid way of %b", victim, set_valid);
+
+  // The valid bits are still being cleared in the first cycle after reset
+  a_reset_clear_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_clear |-> !s0_take)
+  else $error("%m: an operation reached S0 while the valid bits were cleared after reset");
+
+  // ==========================================================================
   // Response queue and fills
   // ==========================================================================
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> rsp_count < RSP_DEPTH)
   else $error("%m: response pushed into a full queue");
 
+  // The output slots hold the head until the crossbar takes it
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp_head
+  ))
+  else $error("%m: response head changed before the crossbar took it");
+
   // The credit register counts every lookup and replay from S1 to the output
   a_credit_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(credits_used) == 32'(rsp_count) + 32'(rsp_valid) + 32'(in_flight))
+      32'(credits_used) == 32'(rsp_count) + 32'(rsp_valid) + 32'(rsp_spare) + 32'(in_flight))
   else
     $error(
         "%m: credit count %0d against %0d held",
         credits_used,
-        32'(rsp_count) + 32'(rsp_valid) + 32'(in_flight)
+        32'(rsp_count) + 32'(rsp_valid) + 32'(rsp_spare) + 32'(in_flight)
     );
 
   a_fill_when_ready :

@@ -9,7 +9,7 @@ module tg_mem_port
     input logic clk,
     input logic rst_n,
 
-    // Assignment
+    // Assignment, and the request a cycle later
     input  logic                      take,
     input  port_req_t                 req,
     output logic                      ready,
@@ -52,31 +52,68 @@ module tg_mem_port
 
   localparam int BEAT_W = $clog2(BURST_MAX);
 
-  logic  [ PORT_TAGS-1:0]             free_mask;
-  logic  [  AXI_ID_W-1:0]             alloc_id;
-  logic  [ PORT_TAGS-1:0][BEAT_W-1:0] beat_count;
+  logic                                   take_q;
+  logic                                   held_valid;
+  port_req_t                              held;
+  logic                                   pending;
+  port_req_t                              req_now;
+  logic                                   issue;
+  logic      [ TAG_CNT_W-1:0]             tags_kept;
+  logic      [ TAG_CNT_W-1:0]             tags_taken;
 
-  logic                               ar_in_ready;
-  ar_t                                ar_in;
-  ar_t                                ar_out;
+  logic      [ PORT_TAGS-1:0]             free_mask;
+  logic      [  AXI_ID_W-1:0]             alloc_id;
+  logic      [ PORT_TAGS-1:0][BEAT_W-1:0] beat_count;
 
-  logic                               r_fire;
-  logic                               s1_valid;
-  logic  [  AXI_ID_W-1:0]             s1_id;
-  logic                               s1_err;
-  logic                               s1_last;
-  logic  [    LINE_W-1:0]             s1_data;
-  dest_t                              s1_dest;
+  logic                                   ar_in_ready;
+  ar_t                                    ar_in;
+  ar_t                                    ar_out;
 
-  logic                               s2_valid;
-  beat_t                              s2_beat;
+  logic                                   r_fire;
+  logic                                   s1_valid;
+  logic      [  AXI_ID_W-1:0]             s1_id;
+  logic                                   s1_err;
+  logic                                   s1_last;
+  logic      [    LINE_W-1:0]             s1_data;
+  dest_t                                  s1_dest;
 
-  logic                               land_push;
-  logic                               land_valid;
-  logic                               land_ready;
-  fill_t                              land_fill;
-  logic  [LAND_CNT_W-1:0]             land_count;
-  logic  [LAND_CNT_W+1:0]             land_claim;
+  logic                                   s2_valid;
+  beat_t                                  s2_beat;
+
+  logic                                   land_push;
+  logic                                   land_valid;
+  logic                                   land_ready;
+  fill_t                                  land_fill;
+  logic      [LAND_CNT_W-1:0]             land_count;
+  logic      [LAND_CNT_W+1:0]             land_claim;
+
+  // ==========================================================================
+  // Placed request
+  // ==========================================================================
+  // A request placed in one cycle arrives on req in the next, where it takes
+  // its tag and enters the AR skid buffer. While the skid buffer is full it
+  // waits in the held register, and the port takes no new request. free_tags
+  // already counts the tag of a waiting request as taken.
+  assign pending = take_q || held_valid;
+  assign req_now = take_q ? req : held;
+  assign issue   = pending && ar_in_ready;
+  assign ready   = !(pending && !ar_in_ready) && (free_tags != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q     <= 1'b0;
+      held_valid <= 1'b0;
+    end else begin
+      take_q     <= take;
+      held_valid <= pending && !ar_in_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_q) begin
+      held <= req;
+    end
+  end
 
   // ==========================================================================
   // Tag allocation
@@ -90,20 +127,22 @@ module tg_mem_port
     end
   end
 
-  assign ready = ar_in_ready && (free_tags != '0);
+  // Both counts are summed from flops, so the take only chooses between them
+  assign tags_kept  = free_tags + TAG_CNT_W'(s1_valid && s1_last);
+  assign tags_taken = tags_kept - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_mask <= '1;
       free_tags <= TAG_CNT_W'(PORT_TAGS);
     end else begin
-      if (take) begin
+      if (issue) begin
         free_mask[alloc_id] <= 1'b0;
       end
       if (s1_valid && s1_last) begin
         free_mask[s1_id] <= 1'b1;
       end
-      free_tags <= free_tags - TAG_CNT_W'(take) + TAG_CNT_W'(s1_valid && s1_last);
+      free_tags <= take ? tags_taken : tags_kept;
     end
   end
 
@@ -112,10 +151,10 @@ module tg_mem_port
   // ==========================================================================
   assign ar_in = '{
           id: alloc_id,
-          line: req.line,
-          len: req.len,
-          query: req.query,
-          counted: req.counted
+          line: req_now.line,
+          len: req_now.len,
+          query: req_now.query,
+          counted: req_now.counted
       };
 
   tg_skid #(
@@ -123,7 +162,7 @@ module tg_mem_port
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (take),
+      .in_valid (issue),
       .in_ready (ar_in_ready),
       .in_data  (ar_in),
       .out_valid(arvalid),
@@ -149,9 +188,9 @@ module tg_mem_port
       .WIDTH($bits(dest_t))
   ) u_tag_table (
       .clk  (clk),
-      .we   (take),
+      .we   (issue),
       .waddr(alloc_id),
-      .wdata(req.dest),
+      .wdata(req_now.dest),
       .re   (r_fire),
       .raddr(rid),
       .rdata(s1_dest)

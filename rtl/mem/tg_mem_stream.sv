@@ -25,6 +25,7 @@ module tg_mem_stream
     input  logic                     issue,
     input  logic        [PORT_W-1:0] issue_port,
     input  logic        [ LEN_W-1:0] issue_len,
+    input  logic        [ GEN_W-1:0] issue_gen,
 
     // Beats from the ports
     input logic         [READ_PORTS-1:0]           wr_valid,
@@ -40,7 +41,7 @@ module tg_mem_stream
 
   localparam int BURST_CNT_W = $clog2(BURST_MAX + 1);
   localparam int USED_W = PART_W + 1;
-  localparam int OUT_DEPTH = 2;
+  localparam int OUT_DEPTH = 3;
 
   typedef struct packed {
     logic [PORT_W-1:0] port;
@@ -83,6 +84,10 @@ module tg_mem_stream
   logic                                     out_valid;
   logic                                     flushing;
   logic                                     head_present;
+  logic                                     out_room;
+  logic   [LINE_ADDR_W-1:0]                 next_line_after;
+  logic   [      POS_W-1:0]                 remaining_after;
+  logic   [ READ_PORTS-1:0]                 next_present;
 
   // Burst sizing
   logic   [ PAGE_LINES_W:0]                 to_page;
@@ -91,6 +96,7 @@ module tg_mem_stream
   logic   [ READ_PORTS-1:0]                 fits;
   logic                                     req_next;
   logic   [       GENS-1:0][           2:0] done;
+  logic                                     issue_here;
   logic   [BURST_CNT_W-1:0]                 issue_lines;
 
   // ==========================================================================
@@ -153,7 +159,7 @@ module tg_mem_stream
       flight <= '0;
     end else begin
       for (int g = 0; g < GENS; g++) begin
-        flight[g] <= flight[g] + FLIGHT_W'(issue && (gen == GEN_W'(g))) - FLIGHT_W'(done[g]);
+        flight[g] <= flight[g] + FLIGHT_W'(issue && (issue_gen == GEN_W'(g))) - FLIGHT_W'(done[g]);
       end
     end
   end
@@ -171,44 +177,41 @@ module tg_mem_stream
   // ==========================================================================
   // Stream state
   // ==========================================================================
+  // A burst reaches the stream a cycle after it was placed. If the stream
+  // was closed in between, the burst belongs to the old generation and only
+  // counts as in flight.
+  assign issue_here  = issue && (issue_gen == gen);
   assign issue_lines = BURST_CNT_W'(issue_len) + 1'b1;
-  assign order_push  = issue && !close;
+  assign order_push  = issue_here && !close;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active      <= 1'b0;
-      gen         <= '0;
-      remaining   <= '0;
-      undelivered <= '0;
-      wr_ptr      <= '0;
-      rd_ptr      <= '0;
-      used        <= '0;
-      present     <= '0;
-      head_count  <= '0;
+      active     <= 1'b0;
+      gen        <= '0;
+      wr_ptr     <= '0;
+      rd_ptr     <= '0;
+      used       <= '0;
+      present    <= '0;
+      head_count <= '0;
     end else if (close) begin
-      active      <= 1'b0;
-      gen         <= gen + 1'b1;
-      remaining   <= '0;
-      undelivered <= '0;
-      wr_ptr      <= '0;
-      rd_ptr      <= '0;
-      used        <= '0;
-      present     <= '0;
-      head_count  <= '0;
+      active     <= 1'b0;
+      gen        <= gen + 1'b1;
+      wr_ptr     <= '0;
+      rd_ptr     <= '0;
+      used       <= '0;
+      present    <= '0;
+      head_count <= '0;
     end else if (open_fire) begin
-      active      <= (open.lines != '0);
-      remaining   <= open.lines;
-      undelivered <= open.lines;
+      active <= (open.lines != '0);
     end else begin
       // issue
-      if (issue) begin
-        remaining          <= remaining - POS_W'(issue_lines);
+      if (issue_here) begin
         wr_ptr[issue_port] <= wr_ptr[issue_port] + PART_W'(issue_lines);
       end
 
       // partition occupancy
       for (int p = 0; p < READ_PORTS; p++) begin
-        used[p] <= used[p] + ((issue && (issue_port == PORT_W'(p))) ? USED_W'(issue_lines) : '0) -
+        used[p] <= used[p] + ((issue_here && (issue_port == PORT_W'(p))) ? USED_W'(issue_lines) : '0) -
                    USED_W'(read_q && (read_port_q == PORT_W'(p)));
         if (accept[p]) begin
           present[p][wr_beat[p].index] <= 1'b1;
@@ -225,23 +228,39 @@ module tg_mem_stream
       end
 
       // delivery
-      if (out_pop) begin
-        undelivered <= undelivered - 1'b1;
-        if (undelivered == POS_W'(1)) begin
-          active <= 1'b0;
-        end
+      if (out_pop && (undelivered == POS_W'(1))) begin
+        active <= 1'b0;
       end
     end
   end
 
-  // The query and the next line are data, kept out of the reset branch so that
-  // the reset port does not reach their adder.
+  // The line and count after the offered burst are summed a cycle ahead from
+  // the request register. The stream's state holds still from its request
+  // until the burst reaches it, so the sums are settled by then, and the wide
+  // adds take a stage of their own.
   always_ff @(posedge clk) begin
-    if (!close && open_fire) begin
-      query     <= open.query;
-      next_line <= open.line;
-    end else if (!close && issue) begin
-      next_line <= next_line + LINE_ADDR_W'(issue_lines);
+    next_line_after <= next_line + LINE_ADDR_W'(req.len) + 1'b1;
+    remaining_after <= remaining - POS_W'(req.len) - 1'b1;
+  end
+
+  // An idle stream copies the lane's waiting open in every cycle, so the open
+  // only has to set active, and its fire signal drives no wide load. The
+  // counts and the line are data, read only while the stream is active, so
+  // they carry no reset and the reset port reaches none of their adders.
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      query       <= open.query;
+      next_line   <= open.line;
+      remaining   <= open.lines;
+      undelivered <= open.lines;
+    end else begin
+      if (issue_here) begin
+        next_line <= next_line_after;
+        remaining <= remaining_after;
+      end
+      if (out_pop) begin
+        undelivered <= undelivered - 1'b1;
+      end
     end
   end
 
@@ -289,10 +308,22 @@ module tg_mem_stream
   // ==========================================================================
   // Reader
   // ==========================================================================
-  assign head_present = present[order_head.port][rd_ptr[order_head.port]];
+  // The next slot of every partition is looked up from flops, so the order
+  // FIFO's head only picks one of four bits.
+  always_comb begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      next_present[p] = present[p][rd_ptr[p]];
+    end
+  end
+
+  assign head_present = next_present[order_head.port];
   assign out_pop = data_valid && data_ready;
-  assign read_go      = order_valid && head_present && !close && !flushing &&
-                        ((3'(out_count) + 3'(read_q)) < (3'(OUT_DEPTH) + 3'(out_pop)));
+  // A read needs room for its line and the line of the read before it. The
+  // output FIFO holds three lines, so the room can be counted without this
+  // cycle's delivery and the lane's data_ready never reaches the reader, yet
+  // one line per cycle still flows.
+  assign out_room = (3'(out_count) + 3'(read_q)) < 3'(OUT_DEPTH);
+  assign read_go = order_valid && head_present && !close && !flushing && out_room;
   assign order_pop = read_go && (head_count == order_head.len);
   assign out_push = read_q && !close;
 
