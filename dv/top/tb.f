@@ -13,6 +13,12 @@ tg_tb_axi_mem.sv
 tg_tb_axil_host.sv
 tg_tb_axi_chk.sv
 tg_tb_cache_mon.sv
+tg_tb_split_pkg.sv
+tg_tb_split_unit_probe.sv
+tg_tb_split_step_probe.sv
+tg_tb_split_ctx_probe.sv
+tg_tb_split_disp_probe.sv
+tg_tb_split_mon.sv
 tb.sv
 ../model/tg_image.c
 ../model/tg_ref.c

@@ -1,0 +1,54 @@
+// ============================================================================
+// tg_tb_split_step_probe.sv : Split decisions at the donor's write-back
+// ============================================================================
+
+module tg_tb_split_step_probe
+  import tg_pkg::*;
+  import tg_lane_pkg::*;
+  import tg_tb_split_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  p5_valid,
+    input step_t                 p5,
+    input frame_t                p5_fr,
+    input scratch_t              p5_sc,
+    input logic     [LEVELS-1:0] scan_work,
+    input logic     [LEVELS-1:0] scan_drive
+);
+
+  // The refusal causes repeat the decision of the split write-back. A block
+  // still being resolved with two or more open candidates is counted apart,
+  // because a cut inside that block would give the recipient work.
+  always @(posedge clk) begin
+    if (enabled && started && rst_n && p5_valid && (p5.op == OP_SPLIT)) begin
+      int sd;
+      sd = 0;
+      for (int k = LEVELS - 1; k >= 0; k--) if (scan_work[k]) sd = k;
+      if (scan_work == '0) begin
+        refuse(REFUSE_NO_WORK);
+        if ($countones(p5_fr.mask & p5_fr.unres) >= 2) begin
+          open_refused++;
+          total_open++;
+        end
+      end else if ((sd == int'(p5.depth)) && scan_drive[sd] && (p5.pend == OP_SEEK)
+                   && p5_sc.driver) begin
+        refuse(REFUSE_GALLOP);
+      end else if ((sd == int'(p5.depth)) && (p5.pend == OP_MRET)) begin
+        refuse(REFUSE_MERGE);
+      end
+    end
+  end
+
+endmodule
+
+bind tg_step tg_tb_split_step_probe u_split_probe (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .p5_valid  (p5_valid),
+    .p5        (p5),
+    .p5_fr     (p5_fr),
+    .p5_sc     (p5_sc),
+    .scan_work (scan_work),
+    .scan_drive(scan_drive)
+);
