@@ -576,42 +576,91 @@ an arrival whose epoch is not current.
 Once a query's root range is used up, an idle lane's request for work is
 answered with a split of a busy context. tg_disp reserves the target context,
 allocates the new chunk identifier and a group slot and counts the chunk live
-when it sends the split request, and releases them on a refusal. It asks the lane that
-advertises the most remaining work, and that lane's tg_ctx picks the donor
-from its summaries.
+when it sends the split request, and releases them on a refusal. It asks the
+lane that advertises the most remaining work, and that lane's tg_ctx picks the
+donor from its summaries. The target is the donor's own lane when that lane
+has an idle context that is not reserved, and otherwise the lane with the most
+idle contexts. A split within one lane is copied from frame to frame there
+and never passes through the dispatcher.
 
-The donor splits at its shallowest depth that still has work beyond the
-current key, and never deeper while a shallower depth has work left, because
-ordered mode depends on it. It hands over, in this order of preference:
+The donor splits at its shallowest depth that still has work beyond the key
+it is on, and never deeper while a shallower depth has work left, because
+ordered mode depends on it. At that depth it hands over one of the four forms
+below. The first that applies is taken.
 
-1. the upper half of the driver positions beyond the current block, rounded
-   to a line boundary when they span two lines or more, with its own current
-   positions in the other lists as lower bounds,
-2. every driver position beyond the current block, when they span less,
-3. the resolved survivors of the current block after the current key, as
-   keys and mask, which the recipient binds without comparing again.
+===== ======================================== ==================================================
+Form  Condition at the split depth             Handed over
+===== ======================================== ==================================================
+HALF  Driver positions beyond the current      The upper half of them, from a line boundary
+      block span 32 or more
+REST  Driver positions beyond the current      All of them
+      block span less
+SURV  None beyond the block, and the block is  The survivors after the bound key, as keys and
+      resolved                                 mask, which the recipient binds without comparing
+BLOCK None beyond the block, and the block is  The upper half of the open candidates after the
+      still being resolved                     key being sought, rounded up
+===== ======================================== ==================================================
 
-A block that is still being resolved is not handed over. A donor with nothing
-else at that depth, or whose current key is the last at every depth, refuses.
-A donor also refuses a split at a leaf depth whose merge has returned but
-whose positions are not yet written back, because its frame does not show
-how far the merge went.
-At the root, positions are keys. The split is atomic with respect to the
-donor's own operations, and every driver position and survivor belongs to
-exactly one context, so every tuple is found once. The split item carries
-the query and epoch, the new chunk and the group slot, and the hand-over beats
-that follow it carry the split depth, the bound prefix, every list opened for
-that depth and below (begin, end and lower bound), and the range or survivors
-handed over, in the lane's own format.
+A block is being resolved from the load of its candidates until the last atom
+and the label check are done with it. The key being sought is the lowest
+candidate still open against the resolving atom, and during the label check
+the lowest survivor whose label bit is not yet checked. When n candidates lie
+after it, the recipient gets the upper ceil(n/2) of them, so one left after
+the key being sought is handed over whole. The candidates below the cut stay
+with the donor, with the key being sought among them. Every atom's current
+position goes with the hand-over as a lower bound, and the recipient resumes
+at the resolving atom, or at the label check, with the handed candidates as
+its open set. SURV applies only above the donor's current depth or when a
+binding is pending there, and BLOCK only at the current depth, so the two
+never meet at one depth.
+
+What the donor keeps is cut in its own frame of the split depth. HALF and
+REST end its driver range at the first handed position, and REST also marks
+the driver done unless the donor is about to load its next block, which it
+keeps. SURV clears the handed survivors from the mask. BLOCK clears the
+handed candidates from the mask and from the unresolved and label-pending
+masks, and leaves the driver as it is, because it has nothing beyond the
+block.
+
+A donor refuses when no depth has work, when the split depth is the current
+one and its driver gallops (the gallop holds probes of the old range), and
+when the split depth is the current one and a merge return is pending,
+because its frame does not show how far the merge went. At the root,
+positions are keys. The split is atomic with respect to the donor's own
+operations, and every driver position, survivor and candidate belongs to
+exactly one context, so every tuple is found once. The split item carries the
+query and epoch, the new chunk and the group slot, and the hand-over that
+follows carries the split depth, the bound prefix, every list opened for that
+depth and below (begin, end, position and last key), the range, survivors or
+candidates handed over, and for BLOCK the resolving atom and its masks, in
+the lane's own format.
+
+Every iterator of the split depth is handed on with the key just below its
+position, in every form. An atom that has been compared and whose gallop is
+still pending keeps in its frame the last key of the compared list block,
+which lies above its position. The donor then hands on the first position
+after that block, clipped to the list's end, with that key as its last key.
+This is a valid lower bound, because every candidate that the compare left
+open lies above that key. A driver range handed over by HALF or REST starts
+with no known key below it. A recipient reads the ID just before every
+handed position that lies beyond its list's begin and has no last key (a
+driver range, or a position written by a merge return), and checks the order
+across it at its first compare. A duplicate or a disorder at a split boundary
+is therefore caught as it would be without the split.
+
+Ordered mode stays exact for every form. The split depth is the shallowest
+with work, so the donor's tuples and the recipient's share the bound prefix
+above it, and every key handed over at that depth lies above every key the
+donor keeps there. BLOCK is taken only when the driver has nothing beyond the
+block, so its candidates are the highest of the donor's remaining work. The
+recipient's chunk, inserted right after the donor's, therefore holds the
+tuples that follow the donor's and precede those of the next chunk.
 
 The donor's result channel carries the split's registration (insert the new
 chunk after the donor's chunk, add a sharer to the group slot) ahead of any
 later result or finish of the donor. The work item is released to the
 recipient only after tg_out has acknowledged the registration, and a
-registration needs no result credit. Each iterator keeps its last key in its
-frame. A recipient that starts beyond a list's begin first reads the ID just
-before its start and checks the order across the boundary, so a duplicate or
-a disorder at a split boundary is caught as it would be without the split.
+registration needs no result credit.
 
 tg_out applies a registration as the entry arrives from the lane, before head
 and window entries are separated, so it is in place before any later entry of
@@ -629,19 +678,26 @@ query asks for splits once its root range is used up and it still has live
 chunks. Each lane holds at most one split request of the dispatcher, no split
 request follows another in consecutive cycles, and a split chunk takes an
 identifier with bit 15 set from a pool of CTX_TOTAL per query. The
-dispatcher passes each hand-over to its target lane as the split item
-followed by the beats, one hand-over at a time per target lane and no root
-item in between. The dispatcher datasheet gives the details.
+dispatcher passes each hand-over between two lanes to its target lane as the
+split item followed by the beats, one hand-over at a time per target lane and
+no root item in between. A split within one lane sends no item and no beats.
+The donor lane takes an idle context for the recipient when ``reg_ack``
+arrives, before it sends the reply, and the dispatcher releases the
+reservation when the accepted reply arrives, as it does when a split item is
+taken. The dispatcher datasheet gives the details.
 
-A split request pending at a killed query's donor is answered as refused,
-and one that the donor has not taken yet is withdrawn. A donor whose
-registration is on its way when the query is killed still waits for
-reg_ack, which tg_out returns for a killed query too, and then answers
-refused without sending beats, so tg_disp releases the chunk, the target
-context and the group slot. A split item of a killed query that waits in
-tg_disp is withdrawn or never written, its beats are taken from the donor
-and dropped, its reserved context is freed, and it counts as finished. A split item that the target lane has already taken is
-completed and dropped by the lane. A donor that has sent the first beat of a
+A split request pending at a killed query's donor is answered as refused, and
+one that the donor has not taken yet is withdrawn. A donor whose registration
+is on its way when the query is killed still waits for reg_ack, which tg_out
+returns for a killed query too, and then answers refused without sending
+beats, so tg_disp releases the chunk, the target context and the group slot. A
+split item of a killed query that waits in tg_disp is withdrawn or never
+written, its beats are taken from the donor and dropped, its reserved context
+is freed, and it counts as finished. A split item that the target lane has
+already taken is completed and dropped by the lane. A split within one lane
+whose query is killed before ``reg_ack`` is refused in the same way and takes
+no context, and one killed after it is completed and its recipient stops at
+the kill like any other context. A donor that has sent the first beat of a
 hand-over sends every beat through the last, also after a kill, because the
 target lane is held for that hand-over until its last beat.
 

@@ -655,3 +655,62 @@ from 0.977 to 0.986 and no further. The target of 1.2 is therefore missed
 while the last keys run alone, and meeting it needs more misses in flight
 per context at the end of a query or a shorter round trip, not a faster
 cache.
+
+With ``+SPLIT_MONITOR`` the same test also prints, per window of 2,500 cycles
+from the first read request, the line reads, the idle contexts, the
+dispatcher's split hand-out and every split request with its outcome. On the
+current design the run reads 43,615 lines in 39,317 cycles, 1.109 per cycle.
+The root range is used up at cycle 31,389, and the windows from there on are
+listed below (the first row covers only the last 1,111 cycles of its window).
+
+================ =========== ============== ========== ========== ===========
+Cycles           Line reads  Idle contexts  No donor   Requests   Accepted
+                 per cycle   of 256         (cycles)
+================ =========== ============== ========== ========== ===========
+31,389 to 32,500 1.286       7.1            1,028      15         0
+32,500 to 35,000 1.082       66.6           2,500      0          0
+35,000 to 37,500 0.347       196.5          2,500      0          0
+37,500 to 39,449 0.041       248.8          1,877      0          0
+================ =========== ============== ========== ========== ===========
+
+A lane advertised a donor in only 83 cycles of the first window, and the 15
+requests sent then were all refused by the donor for want of work. Six of
+those donors were resolving a block that held two or more open candidates.
+No lane advertised a splittable context in 7,905 of the 7,988 cycles in
+which the query asked for splits, nor in any cycle after 32,500, so the idle
+contexts rose to 249 with no request sent. The last row runs to the end of
+the simulation, past the last read at 39,317. Each
+context on its last root key holds one driver block of 8 candidates, which
+the split rules of the architecture (section 9.2) do not hand over. The
+per-lane request limit, the spacing of requests and the fill operations did
+not come into play, because no split got that far.
+
+Up to the range's end the run reads about 38,540 lines in 31,389 cycles
+(about 1.23 per cycle), and the remaining 5,080 or so take 7,928 cycles (0.64
+per cycle). The split at cycle 31,389 falls inside a window, so its reads are
+apportioned by the window's mean. The target of 1.2 over the whole run allows the tail 4,957 cycles,
+or 1.03 reads per cycle. Splitting inside the block being resolved, with
+the refill path of the lane datasheet (section 12), is the change planned
+for it.
+
+The hand-over time of accepted splits was taken from
+``top_default_split_storm_s8`` with ``+SPLIT_MONITOR``, where the lines
+mostly hit. The phases are listed below, each counted from the end of the
+one before, and the whole runs from the donor lane's request to the
+recipient's first line read.
+
+========================== ====================================================
+Phase                      Mean cycles over 1,753 hand-overs
+========================== ====================================================
+Hold (donor's operation)   22
+Register (to ``reg_ack``)  13
+Send (beats to the reply)  94
+Fill (reply to last fill)  28
+First read                 11
+Whole hand-over            159, at most 415
+========================== ====================================================
+
+Of 2,885 requests in that run 1,132 were refused: 991 for want of work (371
+of them while the donor resolved a block with two or more open candidates),
+133 for a driver gallop and 8 because the lane's summary no longer showed a
+donor.

@@ -343,7 +343,9 @@ GROUP      0      RES_GROUP of the root key being left, in grouped form, against
 SPLIT      0      Donor: reads the frames of every depth and chooses the hand-over, no frame write
 SEND       0      Donor: one hand-over beat from one frame. The head beat also cuts the donor's frame
 FILL       0      Recipient: one hand-over beat written into one frame
-PRIOR      1      Recipient: the key just before the handed driver range becomes the driver's last key
+COPY       0      Split within the lane: one frame of the donor written into the recipient's frame of the same depth, with the hand-over applied at the split depth
+CUT        0      Split within the lane: the donor's cut written into its own frame of the split depth
+PRIOR      1      Recipient: the key just before a handed position becomes that atom's last key
 MERGE      0      The context waits while tg_merge runs its leaf entry
 MRET       0      Positions from tg_merge written into the leaf frame
 ========== ====== ===================================================================
@@ -394,10 +396,14 @@ OPEN       more lists                                    OPEN of the next list
 OPEN       last list                                     ENTER of the next depth
 EMIT       always                                        advance
 GROUP      always                                        BIND at the root
+FILL       head beat, a handed position needs its key    PRIOR of the lowest such atom
 FILL       head beat, survivors handed over              BIND
 FILL       head beat, root range handed over             ROOT
-FILL       head beat, driver positions handed over       PRIOR
-PRIOR      always                                        LOAD
+FILL       head beat, driver positions handed over       LOAD
+FILL       head beat, open candidates, label check       LABEL
+FILL       head beat, open candidates                    ISECT of the resolving atom at its position
+PRIOR      another handed position needs its key         PRIOR of the next such atom
+PRIOR      otherwise                                     as FILL of the head beat
 ========== ============================================= ==========================
 
 "Next atom" moves to the next atom other than the driver and issues ISECT, or
@@ -407,9 +413,10 @@ survives, and is otherwise "block done". "Block done" is advance when nothing
 survives, BIND above the last depth, a count update and advance in count form,
 and EMIT in tuple form. "Advance" is ROOT or LOAD while the driver has keys
 left, FINISH at the root, and BIND at the depth above otherwise. In grouped
-form the step from depth 1 to the root goes through GROUP first. SPLIT, SEND
-and the FILL beats before the head leave the pending operation of the context
-unchanged.
+form the step from depth 1 to the root goes through GROUP first. SPLIT, SEND,
+COPY, CUT and the FILL beats before the head leave the pending operation of
+the context unchanged, except that the COPY of the split depth chooses the
+recipient's next operation as the FILL of a head beat does.
 
 9 Frame, scratch and summary
 ============================
@@ -480,13 +487,17 @@ local_rdy        A local operation waits for the scheduler
 in_pipe          An operation is in the local slot or the step pipeline
 count            64-bit count of the chunk, in two 32-bit halves. In grouped form, the count under the current root key
 held             The context is a donor between its SPLIT and the end of its hand-over
-filling          The context is a recipient still taking hand-over beats
+filling          The context is a recipient still taking hand-over beats or copies
 group            A shared root key: valid, group slot, and whether this context held it first
-more, log        Per depth: work beyond the current key, and log2 of the driver positions left (1 for survivors)
+more, log        Per depth: work beyond the current key by the split forms of section 12, and the bit length of its size
 ================ ===============================================================
 
 The per-depth work bits and logs are updated two cycles after every frame
-write from the written frame. A write at depth d clears the bits of the
+write from the written frame. The size is the number of driver positions
+after the block that the driver's position lies in, else the survivors after
+the bound key of a resolved block, else the open candidates after the key
+being sought in a block being resolved. A context on one driver block
+therefore advertises its open candidates and no driver positions. A write at depth d clears the bits of the
 deeper depths, except for the head beat of a donor, which cuts a shallower
 frame. The summary is a hint for the donor choice. The SPLIT operation decides
 from the frames themselves.
@@ -564,60 +575,184 @@ context summaries in two registered stages (a per-context select of the
 shallowest depth with work, then a 32-way pick of the context with the largest
 log). A request is refused at once when the query has no splittable context,
 is killed or inactive, or its epoch is not current. Otherwise the unit waits
-until the chosen donor is between operations, with no line issued and none
-returned, holding it out of the line pick meanwhile, and puts SPLIT into the
-local slot. The donor is then held out of both pickers with its pending
-operation kept aside.
+for a splittable context of the query that is between operations, with no
+line issued and none returned, and takes as donor the one with the largest
+log among those that are, the lower context on a tie. The pick is
+registered, and it holds the chosen context out of the line pick in the next
+cycle, when the unit puts SPLIT into the local slot. A context whose line
+read was picked in the same cycle is passed over, and the unit picks again.
+The request is refused when the query has no splittable context left. The
+donor is then held out of both pickers with its pending operation kept aside.
+
+A donor is taken between operations so that its frames hold no write in
+flight. At the end of a seek-bound query nearly every context waits on a
+miss, and a fixed donor would hold the split for the rest of its round trip
+(about 169 cycles at the read ports). With round trips of that length, a lane
+with 20 splittable contexts has one of them between operations about every 8
+cycles.
+
+12.1 Split decision
+-------------------
 
 SPLIT reads every frame at once. Its scan (tg_split_scan) finds per depth the
 first driver position beyond the current block and the span up to the end of
 the driver's range, one stage each for the increment, the 40-bit subtract and
 the halving add. At the root the positions are keys and the end is the upper
 bound. When the pending operation loads the next driver block (LOAD, ROOT or
-PRIOR), that block counts as the current one and stays with the donor. The
-split depth is the shallowest depth, at or above the current one, with
-driver positions beyond the current block or, above the current depth or
-with a pending BIND, resolved survivors left. The forms are listed below.
+PRIOR of the driver), that block counts as the current one and stays with the
+donor. In the same stages the scan ranks the open candidates of the current
+depth's block, the candidates set in both the mask and the unresolved mask
+(the label-pending mask while LABEL is pending). Rank 0 is the key being
+sought, and with n candidates after it the cut falls after rank
+floor(n/2). The split depth is the shallowest depth, at or above the current
+one, with work by the forms below, which are tried in this order.
 
 ====== ============================================================ ================================================
 Form   Condition at the split depth                                  Handed over
 ====== ============================================================ ================================================
 HALF   driver positions beyond the current block span 32 or more     upper half, from a line boundary
 REST   driver positions left, spanning less                          every driver position beyond the current block
-SURV   no driver positions left, survivors left                      the survivors, as candidate keys and mask
+SURV   no driver positions left, survivors left, the depth above     the survivors, as candidate keys and mask
+       the current one or BIND pending
+BLOCK  no driver positions left, the current depth, ISECT, SEEK of   the open candidates above the cut, as
+       another atom or LABEL pending, one open candidate or more     candidate keys, mask, unresolved and
+       after the key being sought                                    label-pending masks, and the resolving atom
 ====== ============================================================ ================================================
 
 The split is refused when no depth has work, and when the split depth is the
-current one while its driver gallops (SEEK of the driver), because the gallop
-holds probes of the old range. It is also refused when the split depth is the
-current one and MRET is pending. The merge engine has then returned, but the
-frame still holds the positions from before the merge, and the merge may
-already have passed the point where the range would be cut. A split below the root in grouped form shares
-the donor's root key, with the donor's group slot if it has one, else the
-reserved one (``group_used``). With neither, the split is refused.
+current one while its driver gallops (SEEK of the driver), because the gallop holds probes of the old range. It is also refused
+when the split depth is the current one and MRET is pending. The merge engine
+has then returned, but the frame still holds the positions from before the
+merge, and the merge may already have passed the point where the range would
+be cut. A split below the root in grouped form shares the donor's root key,
+with the donor's group slot if it has one, else the reserved one
+(``group_used``). With neither, the split is refused.
 
-An accepted SPLIT pushes RES_SPLIT (new chunk and group fields) behind the
-donor's earlier messages. After ``reg_ack`` the unit puts one SEND per beat
-into the local slot. SEND reads frames only, so the sends can follow each
-other in consecutive cycles, and every send in flight holds an entry of the
-four-entry beat queue. The head beat is the last, and its SEND also writes the
-cut into the donor's frame at the split depth: the driver's end (at the root
-the upper bound) becomes the start of the handed range, REST without a
-pending load sets the driver done, and SURV clears the mask. The reply
-(accepted) and the release of the donor follow the last beat. When the query
-is killed or its epoch changes before ``reg_ack``, the reply is refused and no
-beat is sent. A held donor is not stopped by a kill until it is released.
+The hand-over record (``hand``) keeps from the decision the form, the depth,
+the handed range or mask and, for BLOCK, the handed mask (open candidates
+above the cut), the resolving atom and whether LABEL is pending. Every later
+operation of the split takes the cut from this record, so nothing that the
+frames hold after the decision changes what is handed over. An accepted
+SPLIT pushes RES_SPLIT (new chunk and group fields) behind the donor's
+earlier messages.
+
+12.2 Hand-over between lanes
+----------------------------
+
+A request whose target is another lane is handed over as beats. After
+``reg_ack`` the unit puts one SEND per beat into the local slot. SEND reads
+frames only, so the sends can follow each other in consecutive cycles, and
+every send in flight holds an entry of the four-entry beat queue. The head
+beat is the last, and its SEND also writes the cut into the donor's frame at
+the split depth, as listed below. The reply (accepted) and the release of the
+donor follow the last beat. When the query is killed or its epoch changes
+before ``reg_ack``, the reply is refused and no beat is sent. A held donor is
+not stopped by a kill until it is released.
+
+====== ======================================================================
+Form   Cut written into the donor's frame of the split depth
+====== ======================================================================
+HALF   The driver's end (the upper bound at the root) becomes the handed start
+REST   As HALF, and the driver is marked done unless a load of its next block is pending
+SURV   The mask is cleared
+BLOCK  The handed mask is cleared from the mask, the unresolved mask and the label-pending mask
+====== ======================================================================
 
 A split item (``split`` = 1) takes an idle context without the local slot.
 Its beats go through the slot as FILL operations, one in flight, because a
-fill rewrites part of a frame. The head beat sets the next operation. A driver
-range below the root first reads the key just before its start with PRIOR and
-keeps it as the driver's last key, so that the first LOAD checks the order
-across the boundary. No work item is taken while beats are expected. Beats of
-a dropped item, and beats that arrive after the recipient was killed, are
-taken and dropped.
+fill rewrites part of a frame. The head beat sets the next operation (section
+8). No work item is taken while beats are expected. Beats of a dropped item,
+and beats that arrive after the recipient was killed, are taken and dropped.
 
-12.1 Hand-over beats
+12.3 Hand-over within the lane
+------------------------------
+
+A request whose target is the donor's own lane never leaves the lane. At
+``reg_ack`` the unit takes an idle context of the lane for the recipient and
+marks it filling, as a split item does, and then puts COPY operations into
+the local slot, one per depth of the query, the split depth last, followed by
+one CUT. COPY reads the donor's frame of its depth at PR and writes the
+recipient's frame of the same depth at P6, from the hand-over record at the
+split depth and unchanged at every other depth. Above the split depth only
+the bound key counts, and the frame is marked done. Below it only the begins
+and ends of the lists opened above the split count, because the recipient's
+own bindings write the others before it enters those depths. Every COPY
+writes a whole frame and none reads a frame that another COPY writes, so they
+can follow each other in consecutive cycles. The COPY of the split depth
+chooses the recipient's next operation as the FILL of a head beat does.
+
+CUT then writes the cut of the table in section 12.2 into the donor's frame,
+and the reply (accepted) and the release of the donor follow its write-back.
+The recipient may start before CUT, because the donor is held until then.
+When the query is killed or its epoch changes before ``reg_ack``, the reply is
+refused and no context is taken. A kill after ``reg_ack`` lets the copies and
+the cut complete, and the recipient then stops at the kill like any other
+context. The lane takes the recipient's context before it sends the reply, so
+the dispatcher, which releases its reservation at the reply, never counts it
+free.
+
+12.4 Handed iterators and last keys
+-----------------------------------
+
+Every iterator of the split depth is handed on with its position and the key
+just below it. The donor's frame holds that key in every case but one. After
+an ISECT or a SEEK of the resolving atom that leaves candidates open, and
+until the gallop that follows it finds them, the frame holds the last key of
+the compared list block while the position still lies at or before that
+block. The hand-over then gives the first position after the compared block,
+clipped to the list's end, with that block's last key. Every candidate the
+compare left open lies above that key, so the position is a valid lower
+bound for every handed candidate.
+
+A handed position needs its key when it lies beyond its list's begin, has no
+valid last key, and the recipient compares it again: a handed driver range
+of HALF or REST, and with BLOCK the resolving atom and the atoms after it,
+where the position was written by a merge return. For each such atom, in
+atom order, the recipient runs PRIOR, which reads the ID just before the
+position and makes it the atom's last key, so that the first compare checks
+the order across the boundary. A position at its list's begin needs no key.
+
+12.5 Refill rate
+----------------
+
+The split monitor of the cache datasheet (section 8.3) measured the refill
+path at the end of the seek-bound query. There no context had work by the
+split forms HALF, REST and SURV, so no split got past the donor's decision,
+and the other limits did not come into play. With hits, in the split storm
+test, a hand-over between lanes took 159 cycles on average from the request
+to the recipient's first line read. The phases were 22 cycles of hold on the
+donor's operation, 13 of registration, 94 of beats on their way through the
+dispatcher, 28 of one-at-a-time fills and 11 to the first read.
+
+The tail of the seek-bound query holds about 5,080 line reads at about 5.3
+reads per candidate, some 960 candidates for 256 contexts, and meeting the
+target leaves it about 4,950 cycles. Balancing it takes several hundred
+splits, one every 6 to 20 cycles. With a fixed donor that waits on a miss
+and the beats between lanes, a lane completes a split in about 220 cycles
+and eight lanes one every 28 cycles, which is too slow. The refill path
+therefore changes in three ways:
+
+* BLOCK work is advertised and handed over, so a context on its last driver
+  block is a donor.
+* A split whose target is the donor's lane is copied within the lane (section
+  12.3). The dispatcher targets the donor's lane whenever it has an idle
+  context that is not reserved, which is the usual case at the end of a
+  query.
+* The donor is the first splittable context between operations, not a fixed
+  one (section 12).
+
+A split within the lane then takes a few cycles of wait, the SPLIT pipeline,
+the registration (13 cycles) and one COPY per depth and a CUT in consecutive
+cycles, about 40 cycles, so eight lanes complete one every 5 cycles. The
+request rules stay as they are: one open request per lane, and no request in
+the cycle after another (one every 2 cycles). A request refused because the
+summary hint was a cycle or two stale costs the dispatcher only the request.
+
+The beat sequencer counts depths only up to the query's last variable, and
+the plan record that it reads is indexed with a depth held below LEVELS, so
+synthesis reads no frame depth beyond the six levels.
+
+12.6 Hand-over beats
 --------------------
 
 A beat is 256 bits. The top 2 bits are the kind, then 3 bits of depth and 2
@@ -628,18 +763,20 @@ beats of one hand-over are sent in the order of the table below.
 Kind   Sent for                    Body
 ====== =========================== =====================================================================
 KEY    each depth above the split  Bound key. The recipient's frame holds only the key and is done
-ITER   the split depth, every atom Iterator (begin, end, position, last key and its valid bit). The driver carries the handed range with no last key
+ITER   the split depth, every atom Iterator (begin, end, position, last key and its valid bit), as section 12.4 gives it. The driver of HALF and REST carries the handed range
 ITER   deeper depths               Iterator of each atom whose list comes from a depth above the split. Only begin and end are used
-CAND   SURV only, per 7 slots      Slot base (SLOT_W+1 bits) and 7 candidate keys
-HEAD   always, last                Form, driver, lower and upper bound, key of the split depth, position before the handed range (40 bits), handed mask, group valid and group
+CAND   SURV and BLOCK, per 7 slots Slot base (SLOT_W+1 bits) and 7 candidate keys
+HEAD   always, last                Form, driver, lower and upper bound, key of the split depth, resolving atom, handed masks, group valid and group
 ====== =========================== =====================================================================
 
 An iterator body from bit 0 up is: last key (32), last key valid (1),
-position (40), end (40), begin (40). The head layout from bit 0 up is: group (3), group valid (1), mask
-(BLOCK_IDS), prior position (40), key (32), upper bound (33), lower bound
-(33), driver (2), form (2). An atom whose compare has started and whose
-gallop is pending hands on no last key, because its last key already belongs
-to the compared block.
+position (40), end (40), begin (40). The head layout from bit 0 up is: group
+(3), group valid (1), mask (BLOCK_IDS), label-pending mask (BLOCK_IDS),
+unresolved mask (BLOCK_IDS), resolving atom (2), key (32), upper bound (33),
+lower bound (33), driver (2), form (2). With BLOCK_IDS = 16 it uses 156 of the
+249 bits. The form is coded HALF = 0, REST = 1, SURV = 2 and BLOCK = 3. The
+head carries no prior position, because PRIOR takes the address from the
+handed iterator.
 
 13 Assertions
 =============
@@ -670,11 +807,16 @@ a_split_idle_answered  The split unit returns to idle only with the reply
 a_split_register       RES_SPLIT is pushed only at the split decision
 a_split_send_after_ack No send operation before ``reg_ack``
 a_split_beat_after_ack No hand-over beat is offered outside the hand-over
-a_split_beat_hold     A hand-over beat is held until it is taken
+a_split_beat_hold      A hand-over beat is held until it is taken
 a_split_merge_returned No split is accepted at the current depth while MRET is pending
-a_fill_beats          A work beat is taken only after a split item
-a_seek_cost           With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
-a_found_kept          The operation after a FOUND reads its line from the pair buffer
+a_split_block_keeps    A BLOCK cut leaves the key being sought in the donor's mask
+a_split_block_disjoint The handed mask and the donor's mask after a BLOCK cut are disjoint, and together hold the open candidates before it
+a_split_copy_after_ack No COPY or CUT before ``reg_ack``
+a_split_copy_idle      A split within the lane takes only an idle context, and only at ``reg_ack``
+a_split_last_key       Every handed position that the recipient compares again carries a last key, lies at its list's begin, or gets PRIOR before its first compare
+a_fill_beats           A work beat is taken only after a split item
+a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
+a_found_kept           The operation after a FOUND reads its line from the pair buffer
 ====================== ========================================================
 
 a_seek_cost counts the lines of every SEEK step of a search, a pair as two,
