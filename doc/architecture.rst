@@ -715,6 +715,7 @@ Lanes                 2, with two contexts in lane 0 and one in lane 1
 Query slots           1, reused after every query, with two epochs
 Root range            2 keys, each with 3 positions at depth 1, and one
                       position (key 1, first position) without a tuple
+Blocks                2 positions, so a key's positions form two blocks
 Root chunk            2 keys, so the range is one chunk
 Chunk identifiers     3
 Group slots           2
@@ -726,13 +727,15 @@ it sends split requests to any lane that runs a context of the query, which
 covers a stale splittable flag. It reserves the target context, the chunk and,
 in grouped form, a group slot. The donor lane takes any context, splits it at
 the shallowest depth with work beyond its current position at any cut,
-registers the split, waits for reg_ack and hands over. Contexts search one
-position per rule and send blocks, group reports and finishes against ordinary
-or window credits. tg_out registers splits, keeps the order list, grants
-window credits to a lane that has a non-head result waiting, stores non-head
-entries in the window, commits the head's entries and sums the group slots.
-Tuple or grouped form, both ordered, is chosen when a query starts, and one
-kill may fall anywhere in the run.
+registers the split, waits for reg_ack and hands over. A hand-over to another
+lane goes through that lane's item register, and one to the donor's own lane
+goes straight into an idle context there and releases the reservation.
+Contexts search one position per rule and send blocks, group reports and
+finishes against ordinary or window credits. tg_out registers splits, keeps
+the order list, grants window credits to a lane that has a non-head result
+waiting, stores non-head entries in the window, commits the head's entries and
+sums the group slots. Tuple or grouped form, both ordered, is chosen when a
+query starts, and one kill may fall anywhere in the run.
 
 The model checks that every position of the root range is owned by exactly one
 of the root cursor, an item register, a hand-over or a context until it is
@@ -745,10 +748,18 @@ running chunk must be in the order list. A reserved context must stay idle,
 every ordinary credit must return before the slot is reused, and no queue,
 window or list may overflow. As a liveness property, every query can end from
 every state, so the head chunk always progresses and nothing deadlocks. The
-run explores 592,863 states in about 80 seconds on two threads and finds no
+run explores 550,379 states in about 70 seconds on eight threads and finds no
 error, and every cover point is reached: a root split, a split at depth 1, a
-key shared by three contexts, a kill while a split waits for reg_ack, a
-non-head entry in the window and a head entry waiting behind it.
+cut inside a block after a position that the donor has already searched, a
+hand-over within the donor's lane, a key shared by three contexts, a kill
+while a split waits for reg_ack, a non-head entry in the window and a head
+entry waiting behind it.
+
+The model searches a position in one rule, so at the level of messages a cut
+inside a block is a cut after any searched position, which the model allowed
+before the cut inside a block was planned. The hand-over within a lane
+removes the states in which a split for the donor's own lane waits in the
+item register, so the run explores fewer states than before it.
 
 Chunk and group identifiers and epochs are symmetric in the model, which keeps
 its size down. With three root keys and four chunk identifiers it took 284
@@ -758,17 +769,18 @@ chunks is not modelled. Three identifiers also hold back a split while three
 chunks are live. The model leaves out the other query slots, and with them the
 fair share, the out_stalled rule and the per-slot reserve. It also leaves out
 unordered mode, count form and LIMIT (which ends a query through the same
-kill), the beats (one message per hand-over), the third hand-over form
-(treated as positions), the list check at a split boundary (an error ends the
-query like any kill), the registered idle counts, and all cycle timing. The
-slot is reused only once every unit is quiet, so no arrival of an old epoch
-can occur in the model.
+kill), the beats and the copies (one message per hand-over), the SURV and
+BLOCK forms (treated as positions), the donor's operation in flight and the
+choice of a donor between operations, the last keys and PRIOR at a split
+boundary (an error ends the query like any kill), the registered idle counts,
+and all cycle timing. The slot is reused only once every unit is quiet, so no
+arrival of an old epoch can occur in the model.
 
 Two constants plant rejected orders. With EARLY_HANDOVER the donor hands over
-without waiting for reg_ack, and the model fails after 142 states because the
+without waiting for reg_ack, and the model fails after 107 states because the
 recipient runs a chunk that is not yet in the order list. With SIDE_REGISTER
 the registration travels apart from the donor's later results, and the model
-fails after 3,709 states. There a grouped query's donor splits its root key at
+fails after 2,632 states. There a grouped query's donor splits its root key at
 depth 1 one position before it leaves the key, and its group report reaches
 tg_out before the group slot is registered. The split_register tests run both
 shapes at the top level, a grouped and an ordered query over one hub key.

@@ -10,6 +10,7 @@ const
   CTXS        : 3;
   KEYS        : 2;
   SUBS        : 3;
+  BLOCK_SUBS  : 2;
   CHUNK_KEYS  : 2;
   CHUNKS      : 3;
   GROUPS      : 2;
@@ -687,16 +688,37 @@ ruleset l : lane_t do
     Reply(l, false, false);
   end;
 
+  -- A split whose target is the donor's own lane goes straight into the
+  -- reserved idle context there, without the item register.
   rule "hand-over"
     splitter[l].state = S_HANDOVER
-    & (killed | splitter[l].epoch != epoch | !item[splitter[l].target].valid)
+    & (killed | splitter[l].epoch != epoch | splitter[l].target = l
+       | !item[splitter[l].target].valid)
   ==>
-  var t : lane_t;
+  var t : lane_t; i : item_t; r : ctx_t;
   begin
     t := splitter[l].target;
     if killed | splitter[l].epoch != epoch then
       -- the donor waited for reg_ack, then refuses without beats
       Reply(l, false, false);
+    elsif t = l then
+      if Idle(l) = 0 then error "local hand-over without an idle context"; endif;
+      for k : ctx_t do
+        if LaneOf(k) = l & context[k].state = C_IDLE then r := k; endif;
+      endfor;
+      undefine i;
+      i.valid := true;
+      i.split := true;
+      i.epoch := splitter[l].epoch;
+      i.chunk := splitter[l].chunk;
+      i.work := splitter[l].work;
+      i.group_valid := splitter[l].group_valid;
+      if splitter[l].group_valid then
+        i.group := splitter[l].group;
+      endif;
+      reserved[l] := reserved[l] - 1;
+      Start(r, i);
+      Reply(l, true, splitter[l].group_used);
     else
       item[t].valid := true;
       item[t].split := true;
@@ -1056,6 +1078,16 @@ cover "root split" exists l : lane_t do
 end;
 cover "deep split" exists l : lane_t do
   splitter[l].state != S_IDLE & splitter[l].work.sub > 0
+end;
+-- A block holds BLOCK_SUBS positions of a key, so a deep cut that is not a
+-- multiple of it falls inside a block, here after a position the donor has
+-- already searched.
+cover "cut inside a block" exists l : lane_t do
+  splitter[l].state != S_IDLE & splitter[l].work.sub % BLOCK_SUBS != 0
+  & done[splitter[l].work.key][splitter[l].work.sub - 1]
+end;
+cover "hand-over inside the donor's lane" exists l : lane_t do
+  splitter[l].state = S_HANDOVER & splitter[l].target = l
 end;
 cover "key shared three ways" exists g : group_t do slot[g].active & slot[g].sharers = 3 end;
 cover "split waits for reg_ack at a kill" killed & exists l : lane_t do splitter[l].state = S_WAIT_ACK end;
