@@ -401,6 +401,7 @@ FILL       head beat, survivors handed over              BIND
 FILL       head beat, root range handed over             ROOT
 FILL       head beat, driver positions handed over       LOAD
 FILL       head beat, open candidates, label check       LABEL
+FILL       head beat, resolving atom at its list's end   as SEEK END for another atom
 FILL       head beat, open candidates                    ISECT of the resolving atom at its position
 PRIOR      another handed position needs its key         PRIOR of the next such atom
 PRIOR      otherwise                                     as FILL of the head beat
@@ -578,9 +579,9 @@ is killed or inactive, or its epoch is not current. Otherwise the unit waits
 for a splittable context of the query that is between operations, with no
 line issued and none returned, and takes as donor the one with the largest
 log among those that are, the lower context on a tie. The pick is
-registered, and it holds the chosen context out of the line pick in the next
-cycle, when the unit puts SPLIT into the local slot. A context whose line
-read was picked in the same cycle is passed over, and the unit picks again.
+registered, and it holds the chosen context out of both pickers in the next
+cycle, when the unit puts SPLIT into the local slot. A context that either
+picker took in the same cycle is passed over, and the unit picks again.
 The request is refused when the query has no splittable context left. The
 donor is then held out of both pickers with its pending operation kept aside.
 
