@@ -77,8 +77,12 @@ hand-over, it has at least one free context, which is an idle context that is
 not reserved for a split, and in the last cycle it neither took an item nor
 became the target of a split request. Of the eligible lanes, the one with the
 most free contexts wins, by a tree of compares, and the lower lane wins a tie.
-A root chunk is written into that lane's item register, and a split request
-names that lane as its target.
+A root chunk is written into that lane's item register. A split request names
+the donor's lane as its target when that lane has a free context and in the
+last cycle neither took an item nor became the target of a split request,
+whatever its item register holds, because a split within a lane uses neither
+the register nor the hand-over path. Otherwise it names the lane that the
+tree picked.
 
 A lane must count the context that takes an item as busy from the cycle after
 the handshake. The dispatcher keeps each lane's free contexts as a registered
@@ -144,6 +148,8 @@ Refused (``accepted`` = 0)      Reserved context, live chunk, chunk identifier
                                 and group slot
 Accepted, ``group_used`` = 0    Group slot, in grouped form
 Accepted, ``group_used`` = 1    Nothing. The slot returns on ``finish.group_free``
+Accepted, target is the donor   The reserved context as well, which the lane
+                                has taken for the recipient
 Withdrawn at a kill             As a refusal
 =============================== ================================================
 
@@ -183,7 +189,9 @@ has taken it, the beats are passed from the donor to the lane's
 ``beat_valid``, ``beat_last`` and ``beat_data`` through a two-entry skid
 buffer, one beat per cycle, and the hand-over ends with the lane's handshake
 of the last beat. The target's reserved count falls by one when the lane
-takes the split item.
+takes the split item. A split whose target is the donor's own lane sends no
+beats and no split item, and its target's reserved count falls by one with
+the accepted reply.
 
 1.7 Live chunks, drain and kill
 -------------------------------
