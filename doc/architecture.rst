@@ -579,8 +579,9 @@ allocates the new chunk identifier and a group slot and counts the chunk live
 when it sends the split request, and releases them on a refusal. It asks the
 lane that advertises the most remaining work, and that lane's tg_ctx picks the
 donor from its summaries. The target is the donor's own lane when that lane
-has an idle context that is not reserved, and otherwise the lane with the most
-idle contexts. A split within one lane is copied from frame to frame there
+has an idle context that is neither reserved nor claimed by a root item
+waiting in its item register, and otherwise the lane with the most idle
+contexts. A split within one lane is copied from frame to frame there
 and never passes through the dispatcher.
 
 The donor splits at its shallowest depth that still has work beyond the key
@@ -696,8 +697,10 @@ written, its beats are taken from the donor and dropped, its reserved context
 is freed, and it counts as finished. A split item that the target lane has
 already taken is completed and dropped by the lane. A split within one lane
 whose query is killed before ``reg_ack`` is refused in the same way and takes
-no context, and one killed after it is completed and its recipient stops at
-the kill like any other context. A donor that has sent the first beat of a
+no context. One killed after it is completed, and its recipient is held
+against the kill until the donor's cut is written, so that no other work can
+take the context while copies to it are on their way, and then stops like
+any other context. A donor that has sent the first beat of a
 hand-over sends every beat through the last, also after a kill, because the
 target lane is held for that hand-over until its last beat.
 

@@ -251,3 +251,106 @@ the case stands in the test plan for that feature.
        query held on its full ring (known failures until ordered mode is
        built), and the output unit tests (out_seed1 and the
        other out tests) kill a query with a full ring.
+
+3 Splitting inside a block and within a lane
+=============================================
+
+The rows below come from a review of the changed splitting plan, which cuts
+inside the block being resolved and hands a split within the donor's lane
+over from frame to frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - A context on its last driver block, with candidates 20, 30, 40 and 50
+       open against atom 1, has its ISECT of the next line picked at I0. In
+       the next cycle the half is in I1 and still shows as waiting to be
+       issued, so the context is taken as donor and a BLOCK cut hands over
+       40 and 50. The ISECT then matches 40 and moves atom 1 past it, so the
+       recipient cannot find 40 and its tuples are lost.
+     - High, lost tuples
+     - A donor must be between operations by a per-context bit of tg_ctx
+       that is low from the I0 or local pick until the operation's
+       write-back, the cycle in I1 included. SPLIT is asserted to be picked
+       only for a context with no half in I1, REQ, issued or returned and
+       nothing in the pipeline.
+     - Not yet. The donor choice between operations and the assertion are
+       not built, and the lane testbench has no case that lines the donor
+       pick up with I1.
+   * - 15
+     - A root item is written into a lane's item register while the lane has
+       one free context. In the next cycle a split request of another query
+       names that lane as the donor's lane, because the register was not
+       counted. The root item takes the context, and at ``reg_ack`` no idle
+       context is left, so the split either stalls its donor or is refused
+       after tg_out registered the chunk, which then never finishes.
+     - High, hang
+     - A root item waiting in the donor lane's item register counts against
+       its free contexts for a target in that lane. Only one item or request
+       is handed out per cycle, so the register is seen as held from the
+       next cycle. The lane asserts an idle context at every such
+       ``reg_ack``.
+     - The split protocol model, whose split request rule and invariant
+       "reserved contexts stay idle" count the root item in the register,
+       ran with no error. The target rule in the dispatcher is not built.
+   * - 16
+     - ``reg_ack`` of a split within lane 3, a split item from lane 5 and a
+       root item meet in one cycle while contexts 17 and 20 are idle. If
+       each source took the lowest idle context on its own, two would take
+       context 17 and one chunk would never run.
+     - High, wrong results under one reading
+     - One allocator takes at most one idle context per cycle, the lowest,
+       serving ``reg_ack`` first, then a split item, then a root item. The
+       losing source waits. An assertion checks that no context is taken
+       twice.
+     - Not yet. The hand-over within the lane is not built.
+   * - 17
+     - A query is killed between two COPYs of its split within a lane. The
+       filling recipient has nothing in flight, so it stops and turns idle,
+       another query's waiting split item takes it, and the remaining COPYs
+       overwrite that query's frames and its next operation.
+     - High, wrong results in another query
+     - The recipient stays filling from ``reg_ack`` to the write-back of the
+       donor's CUT, and in that time it is neither idle nor stopped by the
+       kill. It stops at the kill after that.
+     - Not yet. A lane testbench case that kills between two COPYs while
+       another item waits for the lane is planned with the hand-over within
+       the lane.
+   * - 18
+     - The head beat of a BLOCK hand-over carries no label check flag, no
+       block position and no driver-done flag, so the recipient takes them
+       from a stale frame. It can run LABEL for a variable without a bitmap,
+       walk a long list in merge mode, or load a driver block that the donor
+       had finished.
+     - Medium, wrong results under one reading and lost throughput
+     - The head beat carries the label check flag, the driver-done flag and
+       the block position. It then uses 198 of its 249 body bits.
+     - Not yet. The BLOCK form is not built.
+   * - 19
+     - The phases of a hand-over between lanes add up to 168 cycles against
+       a stated mean of 159, and the period of a split within a lane left out
+       the reply, the release stage and the next request.
+     - Low, budget
+     - The phase means are sums over every hand-over that ended the phase,
+       divided by those that reached a first read, and the datasheet says
+       so. The period is restated as about 49 cycles with 20 splittable
+       contexts in a lane (one split every 6.1 cycles over eight lanes) and
+       about 77 with five.
+     - The split monitor of the seek-bound test (``+SPLIT_MONITOR``) prints
+       the hand-over phases and the split rate of each window.
+   * - 20
+     - A donor at depth 3 with work at depth 1 and survivors at depth 2 is
+       split at depth 1 within its lane. The CUT writes depth 1 and clears
+       the work bits of depths 2 and 3, so those survivors are not offered
+       until the donor writes depth 2 again.
+     - Low, missed splits
+     - The CUT, like the head beat, leaves the work bits of deeper depths in
+       place.
+     - Not yet. The CUT is not built.

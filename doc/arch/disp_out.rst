@@ -78,11 +78,16 @@ not reserved for a split, and in the last cycle it neither took an item nor
 became the target of a split request. Of the eligible lanes, the one with the
 most free contexts wins, by a tree of compares, and the lower lane wins a tie.
 A root chunk is written into that lane's item register. A split request names
-the donor's lane as its target when that lane has a free context and in the
-last cycle neither took an item nor became the target of a split request,
-whatever its item register holds, because a split within a lane uses neither
-the register nor the hand-over path. Otherwise it names the lane that the
-tree picked.
+the donor's lane as its target when that lane has a free context beyond the
+one that a root item waiting in its item register will take, and in the last
+cycle it neither took an item nor became the target of a split request. A
+split within a lane uses neither the register nor the hand-over path, but
+the root item in the register takes one of the lane's idle contexts, and a
+split item there already holds a reservation. Only one item or request is
+handed out per cycle, so a root item written into the register in one cycle
+is seen there in the next. Otherwise the request names the lane that the
+tree picked. The donor lane therefore finds an idle context at ``reg_ack``,
+and the lane asserts that it does.
 
 A lane must count the context that takes an item as busy from the cycle after
 the handshake. The dispatcher keeps each lane's free contexts as a registered

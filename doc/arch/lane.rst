@@ -503,8 +503,8 @@ after the block that the driver's position lies in, else the survivors after
 the bound key of a resolved block, else the open candidates after the key
 being sought in a block being resolved. A context on one driver block
 therefore advertises its open candidates and no driver positions. A write at depth d clears the bits of the
-deeper depths, except for the head beat of a donor, which cuts a shallower
-frame. The summary is a hint for the donor choice. The SPLIT operation decides
+deeper depths, except for the head beat and the CUT of a donor, which cut a
+shallower frame and leave the deeper work in place. The summary is a hint for the donor choice. The SPLIT operation decides
 from the frames themselves.
 
 A context is quiescent when nothing is in the pipeline and no half is
@@ -539,8 +539,9 @@ no RES_GROUP, because the root is its leaf.
 11 Kill, epochs and errors
 ==========================
 
-A work item is accepted whenever a context is idle and the local slot is free,
-and never while reset is asserted.
+A work item is accepted whenever a context is idle, the local slot is free
+and the allocator of section 12.2 serves no source ahead of it, and never
+while reset is asserted.
 It is dropped without taking a context when its slot is not active, its query
 is killed or its epoch is not current. While ``ctl.kill[q]`` is high, a
 quiescent context of query q stops, and a context with an operation in
@@ -580,14 +581,21 @@ context summaries in two registered stages (a per-context select of the
 shallowest depth with work, then a 32-way pick of the context with the largest
 log). A request is refused at once when the query has no splittable context,
 is killed or inactive, or its epoch is not current. Otherwise the unit waits
-for a splittable context of the query that is between operations, with no
-line issued and none returned, and takes as donor the one with the largest
-log among those that are, the lower context on a tie. The pick is
-registered, and it holds the chosen context out of both pickers in the next
-cycle, when the unit puts SPLIT into the local slot. A context that either
-picker took in the same cycle is passed over, and the unit picks again.
-The request is refused when the query has no splittable context left. The
-donor is then held out of both pickers with its pending operation kept aside.
+for a splittable context of the query that is between operations, and takes
+as donor the one with the largest log among those that are, the lower
+context on a tie. The request is refused when the query has no splittable
+context left.
+
+tg_ctx exports one ``between`` bit per context. It is set when the context
+runs, is not killed, has nothing in the local slot or the step pipeline and
+no half issued or returned, and neither picker took it in the current cycle
+nor I0 in the cycle before. The last term is needed because a half picked at
+I0 leaves need only at the end of I1, so for one cycle the summary still
+shows it waiting to be issued. The donor pick is registered, and it holds the
+chosen context out of both pickers in the next cycle, when the unit puts
+SPLIT into the local slot. A context that either picker took in the cycle of
+the donor pick is passed over, and the unit picks again. From SPLIT on the
+donor is held out of both pickers with its pending operation kept aside.
 
 A donor is taken between operations so that its frames hold no write in
 flight. At the end of a seek-bound query nearly every context waits on a
@@ -665,18 +673,36 @@ BLOCK  The handed mask is cleared from the mask, the unresolved mask and the lab
 
 A split item (``split`` = 1) takes an idle context without the local slot.
 Its beats go through the slot as FILL operations, one in flight, because a
-fill rewrites part of a frame. The head beat sets the next operation (section
-8). No work item is taken while beats are expected. Beats of a dropped item,
-and beats that arrive after the recipient was killed, are taken and dropped.
+fill rewrites part of a frame. The head beat writes every field of the split
+depth that the beats before it leave open, the block position, the
+driver-done flag and the label check flag included, and sets the next
+operation (section 8). No work item is taken while beats are expected. Beats
+of a dropped item, and beats that arrive after the recipient was killed, are
+taken and dropped.
+
+The lane takes at most one idle context per cycle, the lowest, through one
+allocator. The sources are served in the order below, and a source that
+loses waits, with ``item_ready`` low for a work item.
+
+======== ============================================ =========================
+Priority Source                                       Context taken
+======== ============================================ =========================
+1        ``reg_ack`` of a split within the lane       Recipient, marked filling
+2        Split item                                   Recipient, marked filling
+3        Root work item, with the local slot free     Starts with START
+======== ============================================ =========================
 
 12.3 Hand-over within the lane
 ------------------------------
 
 A request whose target is the donor's own lane never leaves the lane. At
-``reg_ack`` the unit takes an idle context of the lane for the recipient and
-marks it filling, as a split item does, and then puts COPY operations into
-the local slot, one per depth of the query, the split depth last, followed by
-one CUT. COPY reads the donor's frame of its depth at PR and writes the
+``reg_ack`` the unit takes an idle context of the lane for the recipient
+through the allocator, ahead of any work item, and marks it filling. It then
+puts COPY operations into the local slot, one per depth of the query, the
+split depth last, followed by one CUT. An idle context is always there at
+``reg_ack``, because the dispatcher reserved it and counts a root item
+waiting in the lane's item register against the lane's free contexts
+(dispatcher datasheet, section 1.2). tg_lane_chk asserts it. COPY reads the donor's frame of its depth at PR and writes the
 recipient's frame of the same depth at P6, from the hand-over record at the
 split depth and unchanged at every other depth. Above the split depth only
 the bound key counts, and the frame is marked done. Below it only the begins
@@ -690,11 +716,15 @@ CUT then writes the cut of the table in section 12.2 into the donor's frame,
 and the reply (accepted) and the release of the donor follow its write-back.
 The recipient may start before CUT, because the donor is held until then.
 When the query is killed or its epoch changes before ``reg_ack``, the reply is
-refused and no context is taken. A kill after ``reg_ack`` lets the copies and
-the cut complete, and the recipient then stops at the kill like any other
-context. The lane takes the recipient's context before it sends the reply, so
-the dispatcher, which releases its reservation at the reply, never counts it
-free.
+refused and no context is taken.
+
+The recipient stays filling from ``reg_ack`` to the write-back of CUT. In
+that time it is neither idle nor stopped by a kill, so no work item can
+take it while copies to its frames are still on their way. A kill after
+``reg_ack`` therefore lets the copies and the cut complete, and the recipient
+then stops at the kill like any other quiescent context. The lane takes the
+recipient's context before it sends the reply, so the dispatcher, which
+releases its reservation at the reply, never counts it free.
 
 12.4 Handed iterators and last keys
 -----------------------------------
@@ -727,7 +757,11 @@ and the other limits did not come into play. With hits, in the split storm
 test, a hand-over between lanes took 159 cycles on average from the request
 to the recipient's first line read. The phases were 22 cycles of hold on the
 donor's operation, 13 of registration, 94 of beats on their way through the
-dispatcher, 28 of one-at-a-time fills and 11 to the first read.
+dispatcher, 28 of one-at-a-time fills and 11 to the first read. These add up
+to 168, not 159, because the monitor adds the cycles of a phase for every
+hand-over that ends the phase but divides by the 1,753 hand-overs that
+reached a first read, so hand-overs that never read a line add to the
+phases and not to the whole.
 
 The tail of the seek-bound query holds about 5,080 line reads at about 5.3
 reads per candidate, some 960 candidates for 256 contexts, and meeting the
@@ -746,11 +780,29 @@ therefore changes in three ways:
 * The donor is the first splittable context between operations, not a fixed
   one (section 12).
 
-A split within the lane then takes a few cycles of wait, the SPLIT pipeline,
-the registration (13 cycles) and one COPY per depth and a CUT in consecutive
-cycles, about 40 cycles, so eight lanes complete one every 5 cycles. The
-request rules stay as they are: one open request per lane, and no request in
-the cycle after another (one every 2 cycles). A request refused because the
+A lane holds one open request, so the period of its splits runs from one
+request to the next. The parts of a split within the lane are listed below,
+with the wait for a donor taken from the rule of section 12 (20 splittable
+contexts).
+
+================================================ ==========
+Part                                             Cycles
+================================================ ==========
+Wait for a donor between operations              8
+Registered donor pick                            1
+SPLIT from the local slot to P6                  8
+Registration, to ``reg_ack``                     13
+Six COPYs and a CUT, to the CUT's write-back     15
+Reply to tg_disp, release stage, next request    4
+Period of one lane                               49
+================================================ ==========
+
+Eight lanes then complete one split every 6.1 cycles, at the fast end of
+the one every 6 to 20 cycles that the tail needs and without margin. With
+five splittable contexts left in a lane the wait grows to about 36 cycles,
+the period to about 77 cycles and the rate to one split every 10 cycles.
+The request rules stay as they are: one open request per lane, and no
+request in the cycle after another (one every 2 cycles). A request refused because the
 summary hint was a cycle or two stale costs the dispatcher only the request.
 
 The beat sequencer counts depths only up to the query's last variable, and
@@ -778,8 +830,12 @@ An iterator body from bit 0 up is: last key (32), last key valid (1),
 position (40), end (40), begin (40). The head layout from bit 0 up is: group
 (3), group valid (1), mask (BLOCK_IDS), label-pending mask (BLOCK_IDS),
 unresolved mask (BLOCK_IDS), resolving atom (2), key (32), upper bound (33),
-lower bound (33), driver (2), form (2). With BLOCK_IDS = 16 it uses 156 of the
-249 bits. The form is coded HALF = 0, REST = 1, SURV = 2 and BLOCK = 3. The
+lower bound (33), driver (2), form (2), label check pending (1), driver done
+(1), block position (40). With BLOCK_IDS = 16 it uses 198 of the 249 bits.
+HALF and REST send driver done as 0 and the handed start as the block
+position, which the recipient's LOAD rewrites. SURV and BLOCK send the
+donor's own driver-done flag and block position, so the recipient's merge or
+seek choice counts from the same block as the donor's would. The form is coded HALF = 0, REST = 1, SURV = 2 and BLOCK = 3. The
 head carries no prior position, because PRIOR takes the address from the
 handed iterator.
 
@@ -817,7 +873,10 @@ a_split_merge_returned No split is accepted at the current depth while MRET is p
 a_split_block_keeps    A BLOCK cut leaves the key being sought in the donor's mask
 a_split_block_disjoint The handed mask and the donor's mask after a BLOCK cut are disjoint, and together hold the open candidates before it
 a_split_copy_after_ack No COPY or CUT before ``reg_ack``
-a_split_copy_idle      A split within the lane takes only an idle context, and only at ``reg_ack``
+a_split_copy_idle      A split within the lane takes only an idle context, and only at ``reg_ack``, and one is idle at every such ``reg_ack``
+a_split_donor_between  SPLIT is picked only for a context with no half in I1, REQ, issued or returned and nothing in the pipeline
+a_ctx_take_once        At most one context leaves idle in a cycle, and never one that is filling
+a_split_fill_kill      A recipient filled within the lane is not stopped before the write-back of its CUT
 a_split_last_key       Every handed position that the recipient compares again carries a last key, lies at its list's begin, or gets PRIOR before its first compare
 a_fill_beats           A work beat is taken only after a split item
 a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
