@@ -806,8 +806,9 @@ request in the cycle after another (one every 2 cycles). A request refused becau
 summary hint was a cycle or two stale costs the dispatcher only the request.
 
 The beat sequencer counts depths only up to the query's last variable, and
-the plan record that it reads is indexed with a depth held below LEVELS, so
-synthesis reads no frame depth beyond the six levels.
+the plan records that it reads are padded with empty records to the eight
+depths that its depth field can name, so synthesis reads no record beyond
+the six levels.
 
 12.6 Hand-over beats
 --------------------

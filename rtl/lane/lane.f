@@ -5,6 +5,7 @@ tg_err_lane.sv
 tg_split_scan.sv
 tg_step_hand.sv
 tg_step_wb.sv
+tg_step_frames.sv
 tg_merge.sv
 tg_step.sv
 tg_ctx_sched.sv

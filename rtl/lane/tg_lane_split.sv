@@ -240,11 +240,23 @@ module tg_lane_split
   var_t                                  seq_var;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                  donor_live;
+  /* verilator lint_off UNUSEDSIGNAL */
+  var_t       [              DEPTHS-1:0] query_vars;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                  req_take;
   logic                                  rep_fire;
   logic                                  beat_valid;
   logic                                  beat_ready;
+
+  // The records are padded to every depth that the sequencer can name.
+  for (genvar d = 0; d < DEPTHS; d++) begin : g_query_vars
+    if (d < LEVELS) begin : g_used
+      assign query_vars[d] = vars[req.query][d];
+    end else begin : g_pad
+      assign query_vars[d] = '0;
+    end
+  end
 
   assign split.req_ready = (state == SP_IDLE);
   assign req_take = split.req_valid && (state == SP_IDLE);
@@ -253,7 +265,7 @@ module tg_lane_split
   assign beat_ready = split.beat_ready;
   assign room = (ROOM_W'(queued) + inflight) < ROOM_W'(BEAT_QUEUE);
   assign nvars = qry[req.query].nvars;
-  assign seq_var = vars[req.query][seq_depth];
+  assign seq_var = query_vars[seq_depth];
   assign donor_live      = ctx_run[donor] && (ctx_query[donor] == req.query)
                         && (ctx_epoch[donor] == req.epoch) && !kill[req.query];
 

@@ -140,9 +140,9 @@ module tg_step_hand
           BEAT_CAND: begin
             cand.base = (SLOT_W + 1)'(CAND_BEAT * int'(p5.sub));
             for (int j = 0; j < CAND_BEAT; j++) begin
-              if (CAND_BEAT * int'(p5.sub) + j < BLOCK_IDS) begin
-                cand.keys[j] = p5_fr.cand[SLOT_W'(CAND_BEAT*int'(p5.sub)+j)];
-              end
+              int unsigned slot;
+              slot = CAND_BEAT * int'(p5.sub) + j;
+              if (slot < BLOCK_IDS) cand.keys[j] = p5_fr.cand[slot[SLOT_W-1:0]];
             end
             beat_out.body = BEAT_BODY_W'(cand);
           end
