@@ -248,7 +248,7 @@ module tb_lane_split #(
   int splits_asked;
   int splits_taken;
   int splits_refused;
-  int split_forms[3];
+  int split_forms[4];
   int next_chunk;
   bit splitting;
   int split_pct;
@@ -576,8 +576,9 @@ module tb_lane_split #(
                  bad);
       end
     endcase
-    $display("%s: %0d splits asked, %0d taken, %0d refused, forms %0d %0d %0d", name, splits_asked,
-             splits_taken, splits_refused, split_forms[0], split_forms[1], split_forms[2]);
+    $display("%s: %0d splits asked, %0d taken, %0d refused, forms %0d %0d %0d %0d", name,
+             splits_asked, splits_taken, splits_refused, split_forms[0], split_forms[1],
+             split_forms[2], split_forms[3]);
     if (bad != 0) begin
       $error("%s: results differ from the reference", name);
       errors++;
@@ -681,8 +682,8 @@ module tb_lane_split #(
       end
     end else begin
       while (finishes < 1 + splits_taken) @(posedge clk);
-      $display("%s: count %0d, expected %0d, forms %0d %0d %0d", name, got_count, LEN,
-               split_forms[0], split_forms[1], split_forms[2]);
+      $display("%s: count %0d, expected %0d, forms %0d %0d %0d %0d", name, got_count, LEN,
+               split_forms[0], split_forms[1], split_forms[2], split_forms[3]);
       if (got_count != LEN || (do_split && split_forms[HAND_HALF] != 1)) begin
         $error("%s: wrong count or no half split", name);
         errors++;

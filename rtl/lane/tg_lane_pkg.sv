@@ -148,9 +148,10 @@ package tg_lane_pkg;
   // Split hand-over
   // ==========================================================================
   typedef enum logic [1:0] {
-    HAND_HALF = 2'd0,
-    HAND_REST = 2'd1,
-    HAND_SURV = 2'd2
+    HAND_HALF  = 2'd0,
+    HAND_REST  = 2'd1,
+    HAND_SURV  = 2'd2,
+    HAND_BLOCK = 2'd3
   } hand_form_e;
 
   typedef enum logic [1:0] {
@@ -164,7 +165,9 @@ package tg_lane_pkg;
   localparam int CAND_BEATS = (BLOCK_IDS + CAND_BEAT - 1) / CAND_BEAT;
   localparam int BEAT_BODY_W = SPLIT_BEAT_W - 2 - LEVEL_W - ATOM_W;
 
-  // Decision of a split operation, held by the donor until the hand-over ends
+  // Decision of a split operation, held by the donor until the hand-over ends.
+  // The resolving atom's fields are used by BLOCK, and by any form whose
+  // split depth has that atom's gallop pending (moved).
   typedef struct packed {
     logic [LEVEL_W-1:0]   depth;
     hand_form_e           form;
@@ -172,7 +175,31 @@ package tg_lane_pkg;
     logic [POS_W-1:0]     start;
     logic [POS_W-1:0]     stop;
     logic [BLOCK_IDS-1:0] mask;
+    logic [ATOM_W-1:0]    ratom;
+    logic [POS_W-1:0]     rpos;
+    logic                 moved;
+    logic                 rprior;
+    logic                 label;
   } hand_t;
+
+  // Split scan of every depth, and the open candidates of the current one
+  typedef struct packed {
+    logic [LEVELS-1:0]                work;
+    logic [LEVELS-1:0]                drive;
+    logic [LEVELS-1:0]                wide;
+    logic [LEVELS-1:0][POS_W-1:0]     start;
+    logic [LEVELS-1:0][POS_W-1:0]     half;
+    logic [LEVELS-1:0][POS_W-1:0]     stop;
+    logic [LEVELS-1:0][BLOCK_IDS-1:0] mask;
+    logic                             block;
+    logic [BLOCK_IDS-1:0]             cut;
+    logic [ATOM_W-1:0]                ratom;
+    logic [POS_W-1:0]                 rpos;
+    logic                             moved;
+    logic                             rprior;
+    logic                             rend;
+    logic                             label;
+  } scan_t;
 
   typedef struct packed {
     beat_kind_e             kind;
@@ -187,17 +214,27 @@ package tg_lane_pkg;
     logic [CAND_BEAT-1:0][KEY_W-1:0]                 keys;
   } hand_cand_t;
 
+  localparam int HEAD_W = GROUP_W + 1 + 3 * BLOCK_IDS + 2 * ATOM_W + KEY_W + 2 * BOUND_W + 2
+                       + 3 + 2 * POS_W;
+
   typedef struct packed {
-    logic [BEAT_BODY_W-103-POS_W-BLOCK_IDS-GROUP_W-1:0] pad;
-    hand_form_e                                         form;
-    logic [ATOM_W-1:0]                                  driver;
-    logic [BOUND_W-1:0]                                 lb;
-    logic [BOUND_W-1:0]                                 ub;
-    logic [KEY_W-1:0]                                   key;
-    logic [POS_W-1:0]                                   prior;
-    logic [BLOCK_IDS-1:0]                               mask;
-    logic                                               group_valid;
-    logic [GROUP_W-1:0]                                 group;
+    logic [BEAT_BODY_W-HEAD_W-1:0] pad;
+    logic                          rprior;
+    logic [POS_W-1:0]              prior;
+    logic [POS_W-1:0]              block_pos;
+    logic                          drv_done;
+    logic                          label;
+    hand_form_e                    form;
+    logic [ATOM_W-1:0]             driver;
+    logic [BOUND_W-1:0]            lb;
+    logic [BOUND_W-1:0]            ub;
+    logic [KEY_W-1:0]              key;
+    logic [ATOM_W-1:0]             ratom;
+    logic [BLOCK_IDS-1:0]          unres;
+    logic [BLOCK_IDS-1:0]          lpend;
+    logic [BLOCK_IDS-1:0]          mask;
+    logic                          group_valid;
+    logic [GROUP_W-1:0]            group;
   } hand_head_t;
 
   // ==========================================================================
@@ -246,17 +283,17 @@ package tg_lane_pkg;
 
   // List 0 is the driver atom's list, list 1 the other atom's.
   typedef struct packed {
-    logic [CTX_W-1:0]                  ctx;
-    logic [QID_W-1:0]                  query;
-    logic [LEVEL_W-1:0]                depth;
-    logic                              tuples;
-    logic [1:0][LINE_ADDR_W-1:0]       base;
-    logic [1:0][POS_W-1:0]             pos;
-    logic [1:0][POS_W-1:0]             end_pos;
-    logic [BOUND_W-1:0]                lb;
-    logic [BOUND_W-1:0]                ub;
-    logic [LEVELS-1:0]                 ne_mask;
-    logic [LEVELS-2:0][KEY_W-1:0]      prefix;
+    logic [CTX_W-1:0]             ctx;
+    logic [QID_W-1:0]             query;
+    logic [LEVEL_W-1:0]           depth;
+    logic                         tuples;
+    logic [1:0][LINE_ADDR_W-1:0]  base;
+    logic [1:0][POS_W-1:0]        pos;
+    logic [1:0][POS_W-1:0]        end_pos;
+    logic [BOUND_W-1:0]           lb;
+    logic [BOUND_W-1:0]           ub;
+    logic [LEVELS-1:0]            ne_mask;
+    logic [LEVELS-2:0][KEY_W-1:0] prefix;
   } merge_start_t;
 
   typedef enum logic [1:0] {
@@ -296,31 +333,31 @@ package tg_lane_pkg;
   } step_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic [CTX_W-1:0]       ctx;
-    logic                   free;
-    op_e                    op;
-    logic                   local_op;
-    logic [LEVEL_W-1:0]     depth;
-    logic [OPEN_W-1:0]      sub;
-    logic [LINE_ADDR_W-1:0] base;
-    logic [LINE_ADDR_W-1:0] off_a;
-    logic [LINE_ADDR_W-1:0] off_b;
-    logic                   pair;
-    logic                   word;
-    logic                   stored;
-    logic                   res_valid;
-    result_t                res;
-    logic                   err_valid;
-    status_e                err_code;
-    logic                   err_half;
-    logic                   count_valid;
-    logic [CNT_IDS_W-1:0]   count_inc;
-    logic                   keep;
-    logic                   split_done;
-    logic                   split_ok;
-    hand_t                  hand;
-    logic                   beat_valid;
+    logic                    valid;
+    logic [CTX_W-1:0]        ctx;
+    logic                    free;
+    op_e                     op;
+    logic                    local_op;
+    logic [LEVEL_W-1:0]      depth;
+    logic [OPEN_W-1:0]       sub;
+    logic [LINE_ADDR_W-1:0]  base;
+    logic [LINE_ADDR_W-1:0]  off_a;
+    logic [LINE_ADDR_W-1:0]  off_b;
+    logic                    pair;
+    logic                    word;
+    logic                    stored;
+    logic                    res_valid;
+    result_t                 res;
+    logic                    err_valid;
+    status_e                 err_code;
+    logic                    err_half;
+    logic                    count_valid;
+    logic [CNT_IDS_W-1:0]    count_inc;
+    logic                    keep;
+    logic                    split_done;
+    logic                    split_ok;
+    hand_t                   hand;
+    logic                    beat_valid;
     logic [SPLIT_BEAT_W-1:0] beat;
   } wb_t;
 

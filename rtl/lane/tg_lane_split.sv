@@ -32,7 +32,7 @@ module tg_lane_split
     input logic   [LEVEL_W-1:0] sum_depth,
     input logic                 sum_survivors,
     input logic                 sum_deeper,
-    // Only the driver iterator, bounds, mask and done flag are read.
+    // Only the driver iterator, bounds, masks and done flag are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input frame_t               sum_frame,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -92,6 +92,7 @@ module tg_lane_split
   logic [    POS_W:0] a_span;
   logic               a_done;
   logic               a_survivors;
+  logic               a_block;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -102,8 +103,9 @@ module tg_lane_split
   end
 
   always_ff @(posedge clk) begin
-    logic [POS_W-1:0] pos;
-    logic [POS_W-1:0] stop;
+    logic [    POS_W-1:0] pos;
+    logic [    POS_W-1:0] stop;
+    logic [BLOCK_IDS-1:0] open;
     if (sum_depth == '0) begin
       pos  = sum_frame.iter[0].pos;
       stop = POS_W'(sum_frame.ub);
@@ -116,7 +118,12 @@ module tg_lane_split
     a_deeper    <= sum_deeper;
     a_span      <= {1'b0, stop} - {1'b0, pos};
     a_done      <= sum_frame.drv_done;
-    a_survivors <= sum_survivors && (sum_frame.mask != '0);
+    // A block being resolved has work when two or more candidates are open,
+    // because the key being sought stays with the donor.
+    open = sum_frame.mask & (sum_frame.unres | sum_frame.lpend);
+    a_survivors <= sum_survivors && (sum_frame.mask != '0)
+                && ((sum_frame.unres | sum_frame.lpend) == '0);
+    a_block <= ((open & (open - BLOCK_IDS'(1))) != '0);
   end
 
   logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 more;
@@ -133,7 +140,7 @@ module tg_lane_split
           logic drive;
           drive = !a_done && !a_span[POS_W] && (a_span != '0);
           for (int d = 0; d < LEVELS; d++) begin
-            if (LEVEL_W'(d) == a_depth) more[c][d] <= drive || a_survivors;
+            if (LEVEL_W'(d) == a_depth) more[c][d] <= drive || a_survivors || a_block;
             else if ((LEVEL_W'(d) > a_depth) && !a_deeper) more[c][d] <= 1'b0;
           end
         end
@@ -362,7 +369,8 @@ module tg_lane_split
             seq_atom  <= '0;
           end
           BEAT_ITER: begin
-            seq_kind  <= (hand.form == HAND_SURV) ? BEAT_CAND : BEAT_HEAD;
+            seq_kind  <= ((hand.form == HAND_SURV) || (hand.form == HAND_BLOCK)) ? BEAT_CAND
+                                                                                : BEAT_HEAD;
             seq_depth <= hand.depth;
             seq_atom  <= '0;
           end
@@ -386,7 +394,7 @@ module tg_lane_split
       used             <= split_push && split_group_used;
     end
     if (state == SP_IDLE) used <= 1'b0;
-    hand_prior <= hand.start - POS_W'(1);
+    hand_prior <= ((hand.form == HAND_BLOCK) ? hand.rpos : hand.start) - POS_W'(1);
   end
 
   always_ff @(posedge clk) begin

@@ -6,23 +6,18 @@ module tg_split_scan
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                p1_valid,
-    input  op_e                                 p1_op,
-    input  op_e                                 p1_pend,
-    input  logic   [LEVEL_W-1:0]                p1_depth,
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 p1_valid,
+    input  op_e                  p1_op,
+    input  op_e                  p1_pend,
+    input  logic   [LEVEL_W-1:0] p1_depth,
+    input  logic                 p1_seek_other,
     // Only the driver iterators, bounds, masks and done flags are scanned.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t [ DEPTHS-1:0]                frame_rd,
+    input  frame_t [ DEPTHS-1:0] frame_rd,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic   [ LEVELS-1:0]                p5_work,
-    output logic   [ LEVELS-1:0]                p5_drive,
-    output logic   [ LEVELS-1:0]                p5_wide,
-    output logic   [ LEVELS-1:0][    POS_W-1:0] p5_start,
-    output logic   [ LEVELS-1:0][    POS_W-1:0] p5_half,
-    output logic   [ LEVELS-1:0][    POS_W-1:0] p5_stop,
-    output logic   [ LEVELS-1:0][BLOCK_IDS-1:0] p5_mask
+    output scan_t                p5_scan
 );
 
   // The driver range of every depth is scanned in four stages, so that the
@@ -137,6 +132,14 @@ module tg_split_scan
   // ==========================================================================
   // P4: work per depth and the halving point
   // ==========================================================================
+  logic [LEVELS-1:0]                r5_work;
+  logic [LEVELS-1:0]                r5_drive;
+  logic [LEVELS-1:0]                r5_wide;
+  logic [LEVELS-1:0][    POS_W-1:0] r5_start;
+  logic [LEVELS-1:0][    POS_W-1:0] r5_half;
+  logic [LEVELS-1:0][    POS_W-1:0] r5_stop;
+  logic [LEVELS-1:0][BLOCK_IDS-1:0] r5_mask;
+
   always_ff @(posedge clk) begin
     for (int d = 0; d < LEVELS; d++) begin
       logic entered;
@@ -147,14 +150,135 @@ module tg_split_scan
             || ((LEVEL_W'(d) == s4_cur) && (s4_pend != OP_ENTER) && (s4_pend != OP_START));
       drive = !s4_done[d] && !s4_span[d][POS_W] && (s4_span[d] != '0);
       survivors = (s4_mask[d] != '0) && ((LEVEL_W'(d) < s4_cur) || (s4_pend == OP_BIND));
-      p5_work[d]  <= s4_scan && entered && (drive || survivors);
-      p5_drive[d] <= drive;
-      p5_wide[d]  <= (s4_span[d][POS_W:5] != '0);
-      p5_half[d]  <= (s4_start[d] + POS_W'(s4_span[d][POS_W:1])) & ~POS_W'(LINE_IDS - 1);
+      r5_work[d]  <= s4_scan && entered && (drive || survivors);
+      r5_drive[d] <= drive;
+      r5_wide[d]  <= (s4_span[d][POS_W:5] != '0);
+      r5_half[d]  <= (s4_start[d] + POS_W'(s4_span[d][POS_W:1])) & ~POS_W'(LINE_IDS - 1);
     end
-    p5_start <= s4_start;
-    p5_stop  <= s4_stop;
-    p5_mask  <= s4_mask;
+    r5_start <= s4_start;
+    r5_stop  <= s4_stop;
+    r5_mask  <= s4_mask;
+  end
+
+  // ==========================================================================
+  // Open candidates of the current depth, P1 to P5
+  // ==========================================================================
+  // The candidates are ranked by slot, which is key order. The cut falls
+  // after rank floor(n/2), where n candidates follow the key being sought.
+  localparam int RANK_W = $clog2(BLOCK_IDS + 1);
+
+  // Only the masks, the resolving atom and its iterator are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_t                 cur_fr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   b2_resolving;
+  logic                   b2_moved;
+  logic                   b2_label;
+  logic   [BLOCK_IDS-1:0] b2_open;
+  logic   [   ATOM_W-1:0] b2_ratom;
+  iter_t                  b2_it;
+
+  assign cur_fr = frame_rd[p1_depth];
+
+  always_ff @(posedge clk) begin
+    b2_resolving <= (p1_pend == OP_ISECT) || (p1_pend == OP_LABEL) || p1_seek_other;
+    b2_moved     <= p1_seek_other;
+    b2_label     <= (p1_pend == OP_LABEL);
+    b2_open      <= cur_fr.mask & ((p1_pend == OP_LABEL) ? cur_fr.lpend : cur_fr.unres);
+    b2_ratom     <= cur_fr.ratom;
+    b2_it        <= cur_fr.iter[cur_fr.ratom];
+  end
+
+  logic                              b3_resolving;
+  logic                              b3_moved;
+  logic                              b3_label;
+  logic  [BLOCK_IDS-1:0]             b3_open;
+  logic  [BLOCK_IDS-1:0][RANK_W-1:0] b3_rank;
+  logic  [   RANK_W-1:0]             b3_total;
+  logic  [   ATOM_W-1:0]             b3_ratom;
+  iter_t                             b3_it;
+  logic  [    POS_W-1:0]             b3_next;
+
+  always_ff @(posedge clk) begin
+    logic [RANK_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      b3_rank[i] <= count;
+      count = count + RANK_W'(b2_open[i]);
+    end
+    b3_total     <= count;
+    b3_resolving <= b2_resolving;
+    b3_moved     <= b2_moved;
+    b3_label     <= b2_label;
+    b3_open      <= b2_open;
+    b3_ratom     <= b2_ratom;
+    b3_it        <= b2_it;
+    b3_next      <= {b2_it.pos[POS_W-1:SLOT_W] + BLK_W'(1), SLOT_W'(0)};
+  end
+
+  logic                  b4_block;
+  logic  [BLOCK_IDS-1:0] b4_cut;
+  logic  [   ATOM_W-1:0] b4_ratom;
+  // The last key itself is not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  iter_t                 b4_it;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [    POS_W-1:0] b4_rpos;
+  logic                  b4_moved;
+  logic                  b4_label;
+
+  // A pending gallop of the resolving atom starts after the compared block,
+  // whose last key the frame already holds.
+  always_ff @(posedge clk) begin
+    logic [RANK_W-1:0] keep;
+    keep = (b3_total - RANK_W'(1)) >> 1;
+    for (int i = 0; i < BLOCK_IDS; i++) b4_cut[i] <= b3_open[i] && (b3_rank[i] > keep);
+    b4_block <= b3_resolving && (b3_total >= RANK_W'(2));
+    b4_ratom <= b3_ratom;
+    b4_it    <= b3_it;
+    b4_moved <= b3_moved;
+    b4_label <= b3_label;
+    if (!b3_moved) b4_rpos <= b3_it.pos;
+    else if (b3_next < b3_it.end_pos) b4_rpos <= b3_next;
+    else b4_rpos <= b3_it.end_pos;
+  end
+
+  logic                 r5_block;
+  logic [BLOCK_IDS-1:0] r5_cut;
+  logic [   ATOM_W-1:0] r5_ratom;
+  logic [    POS_W-1:0] r5_rpos;
+  logic                 r5_moved;
+  logic                 r5_rprior;
+  logic                 r5_rend;
+  logic                 r5_label;
+
+  always_ff @(posedge clk) begin
+    r5_block  <= b4_block;
+    r5_cut    <= b4_cut;
+    r5_ratom  <= b4_ratom;
+    r5_rpos   <= b4_rpos;
+    r5_moved  <= b4_moved;
+    r5_label  <= b4_label;
+    r5_rend   <= (b4_rpos >= b4_it.end_pos);
+    r5_rprior <= !b4_moved && !b4_it.last_valid && (b4_it.pos != b4_it.first_pos);
+  end
+
+  always_comb begin
+    p5_scan.work   = r5_work;
+    p5_scan.drive  = r5_drive;
+    p5_scan.wide   = r5_wide;
+    p5_scan.start  = r5_start;
+    p5_scan.half   = r5_half;
+    p5_scan.stop   = r5_stop;
+    p5_scan.mask   = r5_mask;
+    p5_scan.block  = r5_block;
+    p5_scan.cut    = r5_cut;
+    p5_scan.ratom  = r5_ratom;
+    p5_scan.rpos   = r5_rpos;
+    p5_scan.moved  = r5_moved;
+    p5_scan.rprior = r5_rprior;
+    p5_scan.rend   = r5_rend;
+    p5_scan.label  = r5_label;
   end
 
 endmodule

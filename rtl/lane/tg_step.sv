@@ -76,13 +76,7 @@ module tg_step
   logic       [QUERIES-1:0][   DEPTHS-1:0][OPEN_CNT_W-1:0]              open_n;
   logic       [QUERIES-1:0][   DEPTHS-1:0][ MAX_OPENS-1:0][LEVEL_W-1:0] open_depth;
   logic       [QUERIES-1:0][   DEPTHS-1:0][ MAX_OPENS-1:0][ ATOM_W-1:0] open_atom;
-  logic       [ LEVELS-1:0]                                             scan_work;
-  logic       [ LEVELS-1:0]                                             scan_drive;
-  logic       [ LEVELS-1:0]                                             scan_wide;
-  logic       [ LEVELS-1:0][    POS_W-1:0]                              scan_start;
-  logic       [ LEVELS-1:0][    POS_W-1:0]                              scan_half;
-  logic       [ LEVELS-1:0][    POS_W-1:0]                              scan_stop;
-  logic       [ LEVELS-1:0][BLOCK_IDS-1:0]                              scan_mask;
+  scan_t                                                                scan;
   logic                                                                 wr_frame;
   logic       [LEVEL_W-1:0]                                             wr_depth;
   frame_t                                                               wr_data;
@@ -117,13 +111,7 @@ module tg_step
       .check_a_bad    (check_a_bad),
       .check_b_valid  (check_b_valid),
       .check_b_bad    (check_b_bad),
-      .scan_work      (scan_work),
-      .scan_drive     (scan_drive),
-      .scan_wide      (scan_wide),
-      .scan_start     (scan_start),
-      .scan_half      (scan_half),
-      .scan_stop      (scan_stop),
-      .scan_mask      (scan_mask),
+      .scan           (scan),
       .wr_frame       (wr_frame),
       .wr_depth       (wr_depth),
       .wr_data        (wr_data),
@@ -565,13 +553,7 @@ module tg_step
       .p5_sc           (p5_sc),
       .p5_it           (p5_it),
       .p5_prior_key    (p5_prior_key),
-      .scan_work       (scan_work),
-      .scan_drive      (scan_drive),
-      .scan_wide       (scan_wide),
-      .scan_start      (scan_start),
-      .scan_half       (scan_half),
-      .scan_stop       (scan_stop),
-      .scan_mask       (scan_mask),
+      .scan            (scan),
       .hand            (hand),
       .hand_prior      (hand_prior),
       .hand_group_valid(hand_group_valid),

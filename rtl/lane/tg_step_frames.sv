@@ -38,13 +38,7 @@ module tg_step_frames
     output logic       check_b_bad,
 
     // split scan at P5
-    output logic [LEVELS-1:0]                scan_work,
-    output logic [LEVELS-1:0]                scan_drive,
-    output logic [LEVELS-1:0]                scan_wide,
-    output logic [LEVELS-1:0][    POS_W-1:0] scan_start,
-    output logic [LEVELS-1:0][    POS_W-1:0] scan_half,
-    output logic [LEVELS-1:0][    POS_W-1:0] scan_stop,
-    output logic [LEVELS-1:0][BLOCK_IDS-1:0] scan_mask,
+    output scan_t                            scan,
 
     // P6 writes
     input  logic                   wr_frame,
@@ -219,7 +213,7 @@ module tg_step_frames
       OP_LOAD:  p1_index = p1_frd.driver;
       OP_ISECT: p1_index = p1_frd.ratom;
       OP_SEEK:  p1_index = scratch_rd.atom;
-      OP_PRIOR: p1_index = p1_frd.driver;
+      OP_PRIOR: p1_index = ATOM_W'(p1.sub);
       default:  p1_index = '0;
     endcase
     p1_it            = p1_frd.iter[p1_index];
@@ -348,14 +342,9 @@ module tg_step_frames
       .p1_op   (p1.op),
       .p1_pend (p1.pend),
       .p1_depth(p1.depth),
+      .p1_seek_other((p1.pend == OP_SEEK) && !scratch_rd.driver),
       .frame_rd(frame_rd),
-      .p5_work (scan_work),
-      .p5_drive(scan_drive),
-      .p5_wide (scan_wide),
-      .p5_start(scan_start),
-      .p5_half (scan_half),
-      .p5_stop (scan_stop),
-      .p5_mask (scan_mask)
+      .p5_scan (scan)
   );
 
   // ==========================================================================

@@ -19,13 +19,7 @@ module tg_step_hand
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     [KEY_W-1:0] p5_prior_key,
 
-    input logic [LEVELS-1:0]                scan_work,
-    input logic [LEVELS-1:0]                scan_drive,
-    input logic [LEVELS-1:0]                scan_wide,
-    input logic [LEVELS-1:0][    POS_W-1:0] scan_start,
-    input logic [LEVELS-1:0][    POS_W-1:0] scan_half,
-    input logic [LEVELS-1:0][    POS_W-1:0] scan_stop,
-    input logic [LEVELS-1:0][BLOCK_IDS-1:0] scan_mask,
+    input scan_t scan,
 
     input hand_t               hand,
     input logic  [  POS_W-1:0] hand_prior,
@@ -62,6 +56,8 @@ module tg_step_hand
     hand_cand_t cand;
     hand_head_t head;
     iter_t      it;
+    logic       range;
+    logic       block;
 
     w          = '0;
     w.ctx      = p5.ctx;
@@ -72,6 +68,8 @@ module tg_step_hand
     cand       = '0;
     head       = '0;
     it         = '0;
+    range      = 1'b0;
+    block      = 1'b0;
 
     unique case (p5.op)
       // ----------------------------------------------------------------------
@@ -80,30 +78,47 @@ module tg_step_hand
       OP_SPLIT: begin
         logic [LEVEL_W-1:0] sd;
         logic               blocked;
+        logic [ LEVELS-1:0] work;
+        // Open candidates of the current depth are work once its driver has
+        // nothing beyond the block. A resolving list at its end can match
+        // none of them.
+        for (int k = 0; k < LEVELS; k++) begin
+          work[k] = scan.work[k] || ((LEVEL_W'(k) == d) && !scan.drive[k] && scan.block
+                                     && (scan.label || !scan.rend));
+        end
         sd = '0;
-        for (int k = LEVELS - 1; k >= 0; k--) if (scan_work[k]) sd = LEVEL_W'(k);
+        for (int k = LEVELS - 1; k >= 0; k--) if (work[k]) sd = LEVEL_W'(k);
         // A gallop of the driver in progress holds probes of the old range.
         // Until MRET writes back, the frame holds the positions from before
         // the merge, and the merge may already have passed the cut.
-        blocked = (sd == d) && ((scan_drive[sd] && (p5.pend == OP_SEEK) && p5_sc.driver)
+        blocked = (sd == d) && ((scan.drive[sd] && (p5.pend == OP_SEEK) && p5_sc.driver)
                              || (p5.pend == OP_MRET));
         w.keep = 1'b1;
         w.split_done = 1'b1;
-        w.split_ok = (scan_work != '0) && !blocked;
+        w.split_ok = (work != '0) && !blocked;
         w.hand.depth = sd;
         w.hand.advance = ((p5.pend == OP_LOAD) || (p5.pend == OP_ROOT) || (p5.pend == OP_PRIOR))
                       && (sd == d);
-        w.hand.stop = scan_stop[sd];
-        w.hand.mask = scan_mask[sd];
-        if (!scan_drive[sd]) begin
+        w.hand.stop = scan.stop[sd];
+        w.hand.mask = scan.mask[sd];
+        w.hand.ratom = scan.ratom;
+        w.hand.rpos = scan.rpos;
+        w.hand.moved = scan.moved && (sd == d);
+        w.hand.rprior = scan.rprior && !scan.label;
+        w.hand.label = scan.label;
+        if (!scan.drive[sd] && !scan.work[sd]) begin
+          w.hand.form  = HAND_BLOCK;
+          w.hand.start = scan.start[sd];
+          w.hand.mask  = scan.cut;
+        end else if (!scan.drive[sd]) begin
           w.hand.form  = HAND_SURV;
-          w.hand.start = scan_start[sd];
-        end else if (scan_wide[sd]) begin
+          w.hand.start = scan.start[sd];
+        end else if (scan.wide[sd]) begin
           w.hand.form  = HAND_HALF;
-          w.hand.start = scan_half[sd];
+          w.hand.start = scan.half[sd];
         end else begin
           w.hand.form  = HAND_REST;
-          w.hand.start = scan_start[sd];
+          w.hand.start = scan.start[sd];
         end
         w.res_valid = w.split_ok;
         w.res.kind  = RES_SPLIT;
@@ -123,7 +138,7 @@ module tg_step_hand
           BEAT_KEY: beat_out.body = BEAT_BODY_W'(p5_keys[d]);
           BEAT_ITER: begin
             it = p5_fr.iter[ATOM_W'(p5.sub)];
-            if ((d == hand.depth) && (hand.form != HAND_SURV)
+            if ((d == hand.depth) && ((hand.form == HAND_HALF) || (hand.form == HAND_REST))
                 && ((d == '0) || (ATOM_W'(p5.sub) == p5_fr.driver))) begin
               it.pos        = hand.start;
               it.end_pos    = hand.stop;
@@ -131,9 +146,9 @@ module tg_step_hand
               if (d == '0) it.first_pos = hand.start;
             end
             // Between a compare and its gallop the last key already belongs to
-            // the compared block, ahead of the position, so it is not handed on.
-            if ((d == hand.depth) && (p5.pend == OP_SEEK) && (ATOM_W'(p5.sub) == p5_sc.atom)) begin
-              it.last_valid = 1'b0;
+            // the compared block, so the position moves past that block.
+            if ((d == hand.depth) && hand.moved && (ATOM_W'(p5.sub) == hand.ratom)) begin
+              it.pos = hand.rpos;
             end
             beat_out.body = BEAT_BODY_W'(it);
           end
@@ -147,13 +162,22 @@ module tg_step_hand
             beat_out.body = BEAT_BODY_W'(cand);
           end
           default: begin
+            range = (hand.form == HAND_HALF) || (hand.form == HAND_REST);
+            block = (hand.form == HAND_BLOCK);
             head.form = hand.form;
             head.driver = p5_fr.driver;
             head.lb = p5_fr.lb;
-            head.ub = ((d == '0) && (hand.form != HAND_SURV)) ? BOUND_W'(hand.stop) : p5_fr.ub;
+            head.ub = ((d == '0) && range) ? BOUND_W'(hand.stop) : p5_fr.ub;
             head.key = p5_fr.key;
             head.prior = hand_prior;
-            head.mask = (hand.form == HAND_SURV) ? hand.mask : '0;
+            head.mask = range ? '0 : hand.mask;
+            head.unres = (block && !hand.label) ? hand.mask : '0;
+            head.lpend = (block && hand.label) ? hand.mask : '0;
+            head.ratom = hand.ratom;
+            head.label = block && hand.label;
+            head.rprior = block && hand.rprior;
+            head.drv_done = !range;
+            head.block_pos = range ? hand.start : p5_fr.block_pos;
             head.group_valid = hand_group_valid;
             head.group = hand_group;
             beat_out.body = BEAT_BODY_W'(head);
@@ -162,6 +186,10 @@ module tg_step_hand
             hand_write = 1'b1;
             if (hand.form == HAND_SURV) begin
               nf.mask = '0;
+            end else if (block) begin
+              nf.mask  = p5_fr.mask & ~hand.mask;
+              nf.unres = p5_fr.unres & ~hand.mask;
+              nf.lpend = p5_fr.lpend & ~hand.mask;
             end else begin
               if (d == '0) nf.ub = BOUND_W'(hand.start);
               else nf.iter[p5_fr.driver].end_pos = hand.start;
@@ -194,25 +222,40 @@ module tg_step_hand
             end
           end
           default: begin
-            head        = hand_head_t'(beat_in.body);
-            w.keep      = 1'b0;
-            nf.driver   = head.driver;
-            nf.lb       = head.lb;
-            nf.ub       = head.ub;
-            nf.key      = head.key;
-            nf.mask     = head.mask;
-            nf.unres    = '0;
-            nf.lpend    = '0;
-            nf.ratom    = '0;
-            nf.drv_done = (head.form == HAND_SURV);
+            head         = hand_head_t'(beat_in.body);
+            w.keep       = 1'b0;
+            nf.driver    = head.driver;
+            nf.lb        = head.lb;
+            nf.ub        = head.ub;
+            nf.key       = head.key;
+            nf.mask      = head.mask;
+            nf.unres     = head.unres;
+            nf.lpend     = head.lpend;
+            nf.ratom     = head.ratom;
+            nf.drv_done  = head.drv_done;
+            nf.block_pos = head.block_pos;
             if (head.form == HAND_SURV) begin
               w.op       = OP_BIND;
               w.local_op = 1'b1;
+            end else if ((head.form == HAND_BLOCK) && head.label) begin
+              w.op    = OP_LABEL;
+              w.base  = line_of(plan_var[q][d].label_base);
+              w.off_a = LINE_ADDR_W'(p5_fr.cand[lowest_set(head.lpend)][KEY_W-1:9]);
+            end else if ((head.form == HAND_BLOCK) && !head.rprior) begin
+              w.op    = OP_ISECT;
+              w.base  = line_of(rel[q][plan_var[q][d].atoms[head.ratom].rel].nbr_base);
+              w.off_a = LINE_ADDR_W'(p5_fr.iter[head.ratom].pos >> 4);
+            end else if (head.form == HAND_BLOCK) begin
+              w.op    = OP_PRIOR;
+              w.sub   = OPEN_W'(head.ratom);
+              w.base  = line_of(rel[q][plan_var[q][d].atoms[head.ratom].rel].nbr_base);
+              w.off_a = LINE_ADDR_W'(head.prior >> 4);
             end else if (d == '0) begin
               w.op       = OP_ROOT;
               w.local_op = 1'b1;
             end else begin
               w.op    = OP_PRIOR;
+              w.sub   = OPEN_W'(head.driver);
               w.base  = line_of(rel[q][plan_var[q][d].atoms[head.driver].rel].nbr_base);
               w.off_a = LINE_ADDR_W'(head.prior >> 4);
             end
@@ -224,12 +267,14 @@ module tg_step_hand
       // Recipient: last key below the handed driver range
       // ----------------------------------------------------------------------
       OP_PRIOR: begin
-        hand_write = 1'b1;
-        nf.iter[p5_fr.driver].last_valid = 1'b1;
-        nf.iter[p5_fr.driver].last_key = p5_prior_key;
-        w.op = OP_LOAD;
-        w.base = line_of(rel[q][plan_var[q][d].atoms[p5_fr.driver].rel].nbr_base);
-        w.off_a = LINE_ADDR_W'(p5_it.pos >> 4);
+        logic [ATOM_W-1:0] atom;
+        atom                     = ATOM_W'(p5.sub);
+        hand_write               = 1'b1;
+        nf.iter[atom].last_valid = 1'b1;
+        nf.iter[atom].last_key   = p5_prior_key;
+        w.op                     = (atom == p5_fr.driver) ? OP_LOAD : OP_ISECT;
+        w.base                   = line_of(rel[q][plan_var[q][d].atoms[atom].rel].nbr_base);
+        w.off_a                  = LINE_ADDR_W'(p5_it.pos >> 4);
       end
 
       default: ;
