@@ -41,6 +41,8 @@ module tg_ctx
     output logic       [CTX_PER_LANE-1:0][EPOCH_W-1:0] ctx_epoch,
     output logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
     output logic       [CTX_PER_LANE-1:0]              ctx_alloc,
+    output logic       [CTX_PER_LANE-1:0]              ctx_between,
+    input  logic       [CTX_PER_LANE-1:0]              split_hold,
     input  logic                                       inj_valid,
     input  logic       [       CTX_W-1:0]              inj_ctx,
     input  op_e                                        inj_op,
@@ -128,6 +130,7 @@ module tg_ctx
       .query      (query),
       .local_rdy  (local_rdy),
       .in_pipe    (in_pipe),
+      .split_hold (split_hold),
       .need       (need),
       .issued     (issued),
       .got        (got),
@@ -434,6 +437,11 @@ module tg_ctx
       ctx_run[c]   = (state[c] == CTX_RUN) && !held[c] && !filling[c] && !merging[c]
                   && (op[c] != OP_MRET);
       ctx_alloc[c] = item_keep && (idle_ctx == CTX_W'(c));
+      // Between operations: nothing issued, returned or in the pipeline. A half
+      // picked at I0 still shows in need while it is in I1, so that is excluded.
+      ctx_between[c] = ctx_run[c] && !killed[c] && !in_pipe[c] && (issued[c] == 2'b00)
+                    && (got[c] == 2'b00) && !(i1_take && (i1_ctx == CTX_W'(c)))
+                    && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
     end
     ctx_query = query;
     ctx_epoch = epoch;

@@ -18,6 +18,7 @@ module tg_ctx_sched
     input  logic       [CTX_PER_LANE-1:0][      QID_W-1:0] query,
     input  logic       [CTX_PER_LANE-1:0]                  local_rdy,
     input  logic       [CTX_PER_LANE-1:0]                  in_pipe,
+    input  logic       [CTX_PER_LANE-1:0]                  split_hold,
     input  logic       [CTX_PER_LANE-1:0][            1:0] need,
     input  logic       [CTX_PER_LANE-1:0][            1:0] issued,
     input  logic       [CTX_PER_LANE-1:0][            1:0] got,
@@ -110,6 +111,7 @@ module tg_ctx_sched
       fresh[c] = (issued[c] == 2'b00) && (got[c] == 2'b00)
               && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
+                  && !(split_hold[c] && fresh[c])
                   && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
                   && (!credit_op || (credit_ok[query[c]] && res_space && !merge_claim));

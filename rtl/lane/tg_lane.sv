@@ -55,6 +55,8 @@ module tg_lane
   logic       [CTX_PER_LANE-1:0][EPOCH_W-1:0] ctx_epoch;
   logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth;
   logic       [CTX_PER_LANE-1:0]              ctx_alloc;
+  logic       [CTX_PER_LANE-1:0]              ctx_between;
+  logic       [CTX_PER_LANE-1:0]              split_hold;
   logic                                       inj_valid;
   logic       [       CTX_W-1:0]              inj_ctx;
   op_e                                        inj_op;
@@ -120,6 +122,8 @@ module tg_lane
       .ctx_epoch        (ctx_epoch),
       .ctx_depth        (ctx_depth),
       .ctx_alloc        (ctx_alloc),
+      .ctx_between      (ctx_between),
+      .split_hold       (split_hold),
       .inj_valid        (inj_valid),
       .inj_ctx          (inj_ctx),
       .inj_op           (inj_op),
@@ -200,6 +204,7 @@ module tg_lane
       .ctx_epoch        (ctx_epoch),
       .ctx_depth        (ctx_depth),
       .ctx_alloc        (ctx_alloc),
+      .ctx_between      (ctx_between),
       .sum_valid        (sum_valid),
       .sum_ctx          (sum_ctx),
       .sum_depth        (sum_depth),
@@ -229,7 +234,8 @@ module tg_lane
       .hand_group       (hand_group),
       .release_valid    (release_valid),
       .donor            (donor),
-      .busy             (split_busy)
+      .busy             (split_busy),
+      .hold             (split_hold)
   );
 
   // ==========================================================================

@@ -44,39 +44,47 @@ module tg_lane_chk
     /* verilator lint_on UNUSEDSIGNAL */
 
     // step datapath at write-back
-    input logic               p5_valid,
-    input op_e                p5_op,
-    input logic [  CTX_W-1:0] p5_ctx,
-    input seek_state_t        p5_seek,
-    input logic [  POS_W-1:0] p5_pos,
-    input seek_result_e       seek_result,
-    input logic [  POS_W-1:0] seek_pos,
-    input logic               wb_local,
-    input logic               wb_stored,
-    input logic               wb_free,
-    input logic [  QID_W-1:0] p5_query,
-    input logic [LEVEL_W-1:0] p5_depth,
-    input op_e                p5_pend,
-    input logic [  KEY_W-1:0] p5_key,
-    input logic [LEVEL_W-1:0] p5_target_depth,
-    input logic [ ATOM_W-1:0] p5_target_atom,
-    input logic               wr_frame,
-    input logic [  CTX_W-1:0] wr_ctx,
-    input logic [  KEY_W-1:0] wr_key,
+    input logic                       p5_valid,
+    input op_e                        p5_op,
+    input logic         [  CTX_W-1:0] p5_ctx,
+    input seek_state_t                p5_seek,
+    input logic         [  POS_W-1:0] p5_pos,
+    input seek_result_e               seek_result,
+    input logic         [  POS_W-1:0] seek_pos,
+    input logic                       wb_local,
+    input logic                       wb_stored,
+    input logic                       wb_free,
+    input logic         [  QID_W-1:0] p5_query,
+    input logic         [LEVEL_W-1:0] p5_depth,
+    input op_e                        p5_pend,
+    input logic         [  KEY_W-1:0] p5_key,
+    input logic         [LEVEL_W-1:0] p5_target_depth,
+    input logic         [ ATOM_W-1:0] p5_target_atom,
+    input logic                       wr_frame,
+    input logic         [  CTX_W-1:0] wr_ctx,
+    input logic         [  KEY_W-1:0] wr_key,
 
     // splits
-    input logic [CTX_PER_LANE-1:0] held,
-    input logic                    split_ok,
-    input logic [     LEVEL_W-1:0] split_depth,
-    input logic [             2:0] split_state,
-    input logic                    split_req_take,
-    input logic                    split_rep,
-    input logic                    split_push,
-    input logic                    split_beat_valid,
-    input logic                    split_beat_ready,
-    input logic                    send_go,
-    input logic                    work_beat_take,
-    input logic                    fill_busy,
+    input logic       [CTX_PER_LANE-1:0]      held,
+    input logic                               split_ok,
+    input logic       [     LEVEL_W-1:0]      split_depth,
+    input logic       [             2:0]      split_state,
+    input logic                               split_req_take,
+    input logic                               split_rep,
+    input logic                               split_push,
+    input logic                               split_beat_valid,
+    input logic                               split_beat_ready,
+    input logic                               send_go,
+    input logic                               work_beat_take,
+    input logic                               fill_busy,
+    input logic                               split_go,
+    input logic       [       CTX_W-1:0]      split_ctx,
+    input logic       [CTX_PER_LANE-1:0][1:0] got,
+    input logic                               i1_take,
+    input logic       [       CTX_W-1:0]      i1_ctx,
+    input hand_form_e                         split_form,
+    input logic       [   BLOCK_IDS-1:0]      split_cut,
+    input logic       [   BLOCK_IDS-1:0]      split_open,
 
     // ports
     input logic      req_valid,
@@ -182,12 +190,12 @@ module tg_lane_chk
     return (bits > SLOT_W) ? 2 * (bits - SLOT_W) + 2 : 2;
   endfunction
 
-  logic [CTX_PER_LANE-1:0]                  seeking;
-  logic [CTX_PER_LANE-1:0][            7:0] seek_reads;
-  logic [CTX_PER_LANE-1:0][      POS_W-1:0] seek_from;
-  logic [             7:0]                  step_reads;
-  logic [             7:0]                  total_reads;
-  logic [       POS_W-1:0]                  start_pos;
+  logic [CTX_PER_LANE-1:0]            seeking;
+  logic [CTX_PER_LANE-1:0][      7:0] seek_reads;
+  logic [CTX_PER_LANE-1:0][POS_W-1:0] seek_from;
+  logic [             7:0]            step_reads;
+  logic [             7:0]            total_reads;
+  logic [       POS_W-1:0]            start_pos;
 
   always_comb begin
     step_reads  = p5_seek.pair ? 8'd2 : 8'd1;
@@ -214,10 +222,19 @@ module tg_lane_chk
     assert property (
       @(posedge clk) disable iff (!rst_n)
       p5_valid && (p5_op == OP_SEEK) && (seek_result == SEEK_FOUND)
-        |-> (int'(total_reads) <= seek_bound(seek_pos - start_pos))
-    )
-    else $error("seek across %0d IDs read %0d lines", $sampled(seek_pos - start_pos),
-                $sampled(total_reads));
+        |-> (int'(total_reads) <= seek_bound(
+        seek_pos - start_pos
+    )))
+    else
+      $error(
+          "seek across %0d IDs read %0d lines",
+          $sampled(
+              seek_pos - start_pos
+          ),
+          $sampled(
+              total_reads
+          )
+      );
   end
 
   a_found_kept :
@@ -345,5 +362,32 @@ module tg_lane_chk
   a_fill_beats :
   assert property (@(posedge clk) disable iff (!rst_n) work_beat_take |-> fill_busy)
   else $error("hand-over beat taken with no split item");
+
+  a_split_donor_between :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    split_go |-> !in_pipe[split_ctx] && (issued[split_ctx] == 2'b00)
+                 && (got[split_ctx] == 2'b00) && !(i1_take && (i1_ctx == split_ctx))
+  )
+  else $error("split operation picked for context %0d with an operation in flight", split_ctx);
+
+  // The key being sought is the lowest open candidate, and it stays with the donor.
+  logic split_block;
+
+  assign split_block = p5_valid && (p5_op == OP_SPLIT) && split_ok && (split_form == HAND_BLOCK);
+
+  a_split_block_keeps :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    split_block |-> ((split_cut & split_open & (~split_open + BLOCK_IDS'(1))) == '0)
+  )
+  else $error("block cut hands over the key being sought");
+
+  a_split_block_disjoint :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    split_block |-> (split_cut != '0) && ((split_cut & ~split_open) == '0)
+  )
+  else $error("block cut hands over no open candidate, or one that is not open");
 
 endmodule

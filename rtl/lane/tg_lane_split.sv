@@ -25,6 +25,7 @@ module tg_lane_split
     input logic [CTX_PER_LANE-1:0][EPOCH_W-1:0] ctx_epoch,
     input logic [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
     input logic [CTX_PER_LANE-1:0]              ctx_alloc,
+    input logic [CTX_PER_LANE-1:0]              ctx_between,
 
     // frame writes
     input logic                 sum_valid,
@@ -57,14 +58,15 @@ module tg_lane_split
     input logic  [     GROUP_W-1:0] split_group,
     input logic                     split_group_used,
 
-    output split_req_t               req,
-    output hand_t                    hand,
-    output logic       [  POS_W-1:0] hand_prior,
-    output logic                     hand_group_valid,
-    output logic       [GROUP_W-1:0] hand_group,
-    output logic                     release_valid,
-    output logic       [  CTX_W-1:0] donor,
-    output logic       [QUERIES-1:0] busy
+    output split_req_t                    req,
+    output hand_t                         hand,
+    output logic       [       POS_W-1:0] hand_prior,
+    output logic                          hand_group_valid,
+    output logic       [     GROUP_W-1:0] hand_group,
+    output logic                          release_valid,
+    output logic       [       CTX_W-1:0] donor,
+    output logic       [     QUERIES-1:0] busy,
+    output logic       [CTX_PER_LANE-1:0] hold
 );
 
   localparam int BEAT_QUEUE = 4;
@@ -113,11 +115,11 @@ module tg_lane_split
       pos  = sum_frame.iter[sum_frame.driver].pos;
       stop = sum_frame.iter[sum_frame.driver].end_pos;
     end
-    a_ctx       <= sum_ctx;
-    a_depth     <= sum_depth;
-    a_deeper    <= sum_deeper;
-    a_span      <= {1'b0, stop} - {1'b0, pos};
-    a_done      <= sum_frame.drv_done;
+    a_ctx    <= sum_ctx;
+    a_depth  <= sum_depth;
+    a_deeper <= sum_deeper;
+    a_span   <= {1'b0, stop} - {1'b0, pos};
+    a_done   <= sum_frame.drv_done;
     // A block being resolved has work when two or more candidates are open,
     // because the key being sought stays with the donor.
     open = sum_frame.mask & (sum_frame.unres | sum_frame.lpend);
@@ -186,10 +188,9 @@ module tg_lane_split
   end
 
   logic [QUERIES-1:0]                 best_any;
-  logic [QUERIES-1:0][     CTX_W-1:0] best_ctx;
   logic [QUERIES-1:0][WORK_LOG_W-1:0] best_log;
 
-  // The pick is a tree of pairwise compares, five levels for 32 contexts, and
+  // The picks are trees of pairwise compares, five levels for 32 contexts, and
   // the lower context wins a tie.
   localparam int PICK_N = 2 ** CTX_W;
 
@@ -199,25 +200,19 @@ module tg_lane_split
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
         logic [PICK_N-1:0]                 any;
-        logic [PICK_N-1:0][     CTX_W-1:0] pick;
         logic [PICK_N-1:0][WORK_LOG_W-1:0] top;
         for (int c = 0; c < PICK_N; c++) begin
-          any[c]  = (c < CTX_PER_LANE) && ctx_ok[c % CTX_PER_LANE]
-                 && (ctx_query[c % CTX_PER_LANE] == QID_W'(q));
-          pick[c] = CTX_W'(c);
+          any[c] = (c < CTX_PER_LANE) && ctx_ok[c % CTX_PER_LANE]
+                && (ctx_query[c % CTX_PER_LANE] == QID_W'(q));
           top[c] = ctx_log[c%CTX_PER_LANE];
         end
         for (int span = 1; span < PICK_N; span *= 2) begin
           for (int c = 0; c < PICK_N; c += 2 * span) begin
-            if (any[c+span] && (!any[c] || (top[c+span] > top[c]))) begin
-              pick[c] = pick[c+span];
-              top[c]  = top[c+span];
-            end
+            if (any[c+span] && (!any[c] || (top[c+span] > top[c]))) top[c] = top[c+span];
             any[c] = any[c] || any[c+span];
           end
         end
         best_any[q] <= any[0];
-        best_ctx[q] <= pick[0];
         best_log[q] <= top[0];
       end
     end
@@ -225,6 +220,40 @@ module tg_lane_split
 
   assign split.splittable = best_any;
   assign split.work_left  = best_log;
+
+  // ==========================================================================
+  // Donor among the contexts between operations
+  // ==========================================================================
+  // The pick is registered and tried in the next cycle. A context that a
+  // picker took meanwhile is refused by the local slot, and the unit picks
+  // again. While the unit waits, the splittable contexts of the query are
+  // held out of the line pick, because an idle line picker would otherwise
+  // take each of them in the first cycle that it is between operations.
+  logic             pick_any;
+  logic [CTX_W-1:0] pick_ctx;
+
+  always_ff @(posedge clk) begin
+    logic [PICK_N-1:0]                 any;
+    logic [PICK_N-1:0][     CTX_W-1:0] pick;
+    logic [PICK_N-1:0][WORK_LOG_W-1:0] top;
+    for (int c = 0; c < PICK_N; c++) begin
+      any[c]  = (c < CTX_PER_LANE) && ctx_ok[c % CTX_PER_LANE] && ctx_between[c % CTX_PER_LANE]
+             && (ctx_query[c % CTX_PER_LANE] == req.query);
+      pick[c] = CTX_W'(c);
+      top[c] = ctx_log[c%CTX_PER_LANE];
+    end
+    for (int span = 1; span < PICK_N; span *= 2) begin
+      for (int c = 0; c < PICK_N; c += 2 * span) begin
+        if (any[c+span] && (!any[c] || (top[c+span] > top[c]))) begin
+          pick[c] = pick[c+span];
+          top[c]  = top[c+span];
+        end
+        any[c] = any[c] || any[c+span];
+      end
+    end
+    pick_any <= any[0];
+    pick_ctx <= pick[0];
+  end
 
   // ==========================================================================
   // Request sequence
@@ -246,7 +275,7 @@ module tg_lane_split
   /* verilator lint_off UNUSEDSIGNAL */
   var_t                                  seq_var;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  donor_live;
+  logic                                  pick_live;
   /* verilator lint_off UNUSEDSIGNAL */
   var_t       [              DEPTHS-1:0] query_vars;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -265,6 +294,18 @@ module tg_lane_split
     end
   end
 
+  // Splittable contexts of the query, held out of the line pick
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        hold[c] <= ((state == SP_PICK) || (state == SP_WAIT)) && ctx_ok[c]
+                && (ctx_query[c] == req.query);
+      end
+    end
+  end
+
   assign split.req_ready = (state == SP_IDLE);
   assign req_take = split.req_valid && (state == SP_IDLE);
   assign split.rep_valid = rep_fire;
@@ -273,8 +314,8 @@ module tg_lane_split
   assign room = (ROOM_W'(queued) + inflight) < ROOM_W'(BEAT_QUEUE);
   assign nvars = qry[req.query].nvars;
   assign seq_var = query_vars[seq_depth];
-  assign donor_live      = ctx_run[donor] && (ctx_query[donor] == req.query)
-                        && (ctx_epoch[donor] == req.epoch) && !kill[req.query];
+  assign pick_live       = ctx_run[pick_ctx] && (ctx_query[pick_ctx] == req.query)
+                        && (ctx_epoch[pick_ctx] == req.epoch) && !kill[req.query];
 
   always_comb begin
     seq_want = 1'b1;
@@ -296,12 +337,12 @@ module tg_lane_split
 
   always_comb begin
     inj_valid = 1'b0;
-    inj_ctx   = donor;
+    inj_ctx   = (state == SP_WAIT) ? pick_ctx : donor;
     inj_op    = OP_SEND;
     inj_depth = seq_depth;
     inj_sub   = OPEN_W'(seq_atom);
     inj_beat  = seq_kind;
-    if ((state == SP_WAIT) && donor_live) begin
+    if ((state == SP_WAIT) && pick_any && pick_live) begin
       inj_valid = 1'b1;
       inj_op    = OP_SPLIT;
     end else if ((state == SP_SEND) && seq_want && room) begin
@@ -328,7 +369,10 @@ module tg_lane_split
         end
         SP_WAIT: begin
           if (inj_go) state <= SP_DECIDE;
-          else if (!donor_live) state <= SP_REFUSE;
+          else if (!best_any[req.query] || !active[req.query] || kill[req.query]
+                   || (epoch[req.query] != req.epoch)) begin
+            state <= SP_REFUSE;
+          end
         end
         SP_DECIDE: begin
           if (wb_valid && wb_split_done) state <= split_push ? SP_REG : SP_REFUSE;
@@ -372,7 +416,7 @@ module tg_lane_split
             seq_kind  <= ((hand.form == HAND_SURV) || (hand.form == HAND_BLOCK)) ? BEAT_CAND
                                                                                 : BEAT_HEAD;
             seq_depth <= hand.depth;
-            seq_atom  <= '0;
+            seq_atom <= '0;
           end
           default: begin
             seq_kind  <= BEAT_HEAD;
@@ -386,7 +430,7 @@ module tg_lane_split
   // request, decision and reply
   always_ff @(posedge clk) begin
     if (req_take) req <= split.req;
-    if (state == SP_PICK) donor <= best_ctx[req.query];
+    if ((state == SP_WAIT) && inj_go) donor <= pick_ctx;
     if ((state == SP_DECIDE) && wb_valid && wb_split_done) begin
       hand             <= wb_hand;
       hand_group_valid <= split_group_valid;
