@@ -87,6 +87,17 @@ module tg_lane_split
   // ==========================================================================
   // Work per depth, from every frame write
   // ==========================================================================
+  // The driver range is selected in one stage and subtracted in the next.
+  logic               b_valid;
+  logic [  CTX_W-1:0] b_ctx;
+  logic [LEVEL_W-1:0] b_depth;
+  logic               b_deeper;
+  logic [  POS_W-1:0] b_pos;
+  logic [  POS_W-1:0] b_stop;
+  logic               b_done;
+  logic               b_survivors;
+  logic               b_block;
+
   logic               a_valid;
   logic [  CTX_W-1:0] a_ctx;
   logic [LEVEL_W-1:0] a_depth;
@@ -98,34 +109,43 @@ module tg_lane_split
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      b_valid <= 1'b0;
       a_valid <= 1'b0;
     end else begin
-      a_valid <= sum_valid;
+      b_valid <= sum_valid;
+      a_valid <= b_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [    POS_W-1:0] pos;
-    logic [    POS_W-1:0] stop;
     logic [BLOCK_IDS-1:0] open;
     if (sum_depth == '0) begin
-      pos  = sum_frame.iter[0].pos;
-      stop = POS_W'(sum_frame.ub);
+      b_pos  <= sum_frame.iter[0].pos;
+      b_stop <= POS_W'(sum_frame.ub);
     end else begin
-      pos  = sum_frame.iter[sum_frame.driver].pos;
-      stop = sum_frame.iter[sum_frame.driver].end_pos;
+      b_pos  <= sum_frame.iter[sum_frame.driver].pos;
+      b_stop <= sum_frame.iter[sum_frame.driver].end_pos;
     end
-    a_ctx    <= sum_ctx;
-    a_depth  <= sum_depth;
-    a_deeper <= sum_deeper;
-    a_span   <= {1'b0, stop} - {1'b0, pos};
-    a_done   <= sum_frame.drv_done;
+    b_ctx    <= sum_ctx;
+    b_depth  <= sum_depth;
+    b_deeper <= sum_deeper;
+    b_done   <= sum_frame.drv_done;
     // A block being resolved has work when two or more candidates are open,
     // because the key being sought stays with the donor.
     open = sum_frame.mask & (sum_frame.unres | sum_frame.lpend);
-    a_survivors <= sum_survivors && (sum_frame.mask != '0)
+    b_survivors <= sum_survivors && (sum_frame.mask != '0)
                 && ((sum_frame.unres | sum_frame.lpend) == '0);
-    a_block <= ((open & (open - BLOCK_IDS'(1))) != '0);
+    b_block <= ((open & (open - BLOCK_IDS'(1))) != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    a_ctx       <= b_ctx;
+    a_depth     <= b_depth;
+    a_deeper    <= b_deeper;
+    a_span      <= {1'b0, b_stop} - {1'b0, b_pos};
+    a_done      <= b_done;
+    a_survivors <= b_survivors;
+    a_block     <= b_block;
   end
 
   logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 more;
