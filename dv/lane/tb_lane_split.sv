@@ -249,6 +249,10 @@ module tb_lane_split #(
   int splits_taken;
   int splits_refused;
   int split_forms[4];
+  // BLOCK hand-overs of one candidate, with a gallop pending, with LABEL pending
+  int block_single;
+  int block_moved;
+  int block_label;
   int next_chunk;
   bit splitting;
   int split_pct;
@@ -593,8 +597,14 @@ module tb_lane_split #(
   // Hand-over forms seen at the donors
   for (genvar l = 0; l < NL; l++) begin : g_forms
     always @(posedge clk) begin
-      if (split[l].rep_valid && split[l].rep.accepted)
+      if (split[l].rep_valid && split[l].rep.accepted) begin
         split_forms[g_lane[l].dut.u_split.hand.form]++;
+        if (g_lane[l].dut.u_split.hand.form == HAND_BLOCK) begin
+          if ($countones(g_lane[l].dut.u_split.hand.mask) == 1) block_single++;
+          if (g_lane[l].dut.u_split.hand.moved) block_moved++;
+          if (g_lane[l].dut.u_split.hand.label) block_label++;
+        end
+      end
     end
   end
 
@@ -801,6 +811,9 @@ module tb_lane_split #(
     cycle               = 0;
     errors              = 0;
     split_pct           = 100;
+    block_single        = 0;
+    block_moved         = 0;
+    block_label         = 0;
     plan.valid          = 1'b0;
     ctl.active          = '0;
     ctl.epoch           = '0;
@@ -838,6 +851,15 @@ module tb_lane_split #(
     boundary_case("duplicate at a split boundary", 1'b1, 1'b1);
     random_graph(7, 45);
     kill_case();
+
+    // With +BLOCK_COVER the random splits must reach the BLOCK cut on one
+    // candidate and the BLOCK cut of an atom whose gallop is pending.
+    $display("BLOCK hand-overs: %0d of one candidate, %0d with a gallop pending, %0d with LABEL pending",
+             block_single, block_moved, block_label);
+    if ($test$plusargs("BLOCK_COVER") && (block_single == 0 || block_moved == 0)) begin
+      $error("no BLOCK hand-over of one candidate, or none with a gallop pending");
+      errors++;
+    end
 
     if (errors == 0) $display("TEST PASSED");
     $finish;
