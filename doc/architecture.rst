@@ -90,7 +90,10 @@ with *(not built)*. The table below gives the state of each feature.
      - Section 12
    * - Range splitting of busy contexts
      - Built
-     - Section 9.2
+     - Section 9.2, with the forms HALF, REST, SURV and BLOCK
+   * - Split within the donor's lane
+     - Not built
+     - Section 9.2. Every split is handed over as beats through tg_disp
    * - Leaf merge stream engine
      - Built
      - Section 7.4. Built where a block is a line (BLOCK_IDS = 16)
@@ -582,7 +585,7 @@ donor from its summaries. The target is the donor's own lane when that lane
 has an idle context that is neither reserved nor claimed by a root item
 waiting in its item register, and otherwise the lane with the most idle
 contexts. A split within one lane is copied from frame to frame there
-and never passes through the dispatcher.
+and never passes through the dispatcher *(not built)*.
 
 The donor splits at its shallowest depth that still has work beyond the key
 it is on, and never deeper while a shallower depth has work left, because
@@ -751,7 +754,7 @@ running chunk must be in the order list. A reserved context must stay idle,
 every ordinary credit must return before the slot is reused, and no queue,
 window or list may overflow. As a liveness property, every query can end from
 every state, so the head chunk always progresses and nothing deadlocks. The
-run explores 550,379 states in about 70 seconds on eight threads and finds no
+run explores 550,379 states in about 90 seconds on two threads and finds no
 error, and every cover point is reached: a root split, a split at depth 1, a
 cut inside a block after a position that the donor has already searched, a
 hand-over within the donor's lane, a key shared by three contexts, a kill

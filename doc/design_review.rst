@@ -281,9 +281,9 @@ over from frame to frame.
        write-back, the cycle in I1 included. SPLIT is asserted to be picked
        only for a context with no half in I1, REQ, issued or returned and
        nothing in the pipeline.
-     - Not yet. The donor choice between operations and the assertion are
-       not built, and the lane testbench has no case that lines the donor
-       pick up with I1.
+     - The assertion a_split_donor_between in every lane of the lane_split
+       tests and the top-level split tests, which pass. No directed case
+       lines the donor pick up with I1.
    * - 15
      - A root item is written into a lane's item register while the lane has
        one free context. In the next cycle a split request of another query
@@ -310,7 +310,8 @@ over from frame to frame.
        serving ``reg_ack`` first, then a split item, then a root item. The
        losing source waits. An assertion checks that no context is taken
        twice.
-     - Not yet. The hand-over within the lane is not built.
+     - Not yet. The hand-over within the lane is not built, so only the
+       split item and the root item take contexts.
    * - 17
      - A query is killed between two COPYs of its split within a lane. The
        filling recipient has nothing in flight, so it stops and turns idle,
@@ -332,7 +333,11 @@ over from frame to frame.
      - Medium, wrong results under one reading and lost throughput
      - The head beat carries the label check flag, the driver-done flag and
        the block position. It then uses 198 of its 249 body bits.
-     - Not yet. The BLOCK form is not built.
+     - The lane_split tests (triangles and 4-cliques in tuple, count and
+       grouped form against a brute-force reference) and the top-level
+       split tests, which pass with BLOCK hand-overs among their splits. No
+       directed case puts a BLOCK split on a variable without a label
+       bitmap with stale label bits.
    * - 19
      - The phases of a hand-over between lanes add up to 168 cycles against
        a stated mean of 159, and the period of a split within a lane left out

@@ -689,9 +689,14 @@ Up to the range's end the run reads about 38,540 lines in 31,389 cycles
 (about 1.23 per cycle), and the remaining 5,080 or so take 7,928 cycles (0.64
 per cycle). The split at cycle 31,389 falls inside a window, so its reads are
 apportioned by the window's mean. The target of 1.2 over the whole run allows the tail 4,957 cycles,
-or 1.03 reads per cycle. Splitting inside the block being resolved, with
-the refill path of the lane datasheet (section 12), is the change planned
-for it.
+or 1.03 reads per cycle. Splitting inside the block being resolved (the BLOCK form
+of the lane datasheet, section 12) was then built, with the donor chosen
+among the contexts between operations. The same run then reads 43,628 lines
+in 37,065 cycles, 1.177 per cycle. From cycle 32,500 to 35,000 it reads
+1.177 per cycle with 132 splits accepted, and in its last 2,200 cycles 0.32,
+with 195 contexts idle and no donor advertised in 2,075 of them. The
+hand-overs then take 151 cycles on average (hold 29, register 14, send 81,
+fill 29, first read 4). The hand-over within the donor's lane is not built.
 
 The hand-over time of accepted splits was taken from
 ``top_default_split_storm_s8`` with ``+SPLIT_MONITOR``, where the lines

@@ -87,7 +87,9 @@ split item there already holds a reservation. Only one item or request is
 handed out per cycle, so a root item written into the register in one cycle
 is seen there in the next. Otherwise the request names the lane that the
 tree picked. The donor lane therefore finds an idle context at ``reg_ack``,
-and the lane asserts that it does.
+and the lane asserts that it does. The target in the donor's lane is not
+built in this release, so every split request names the lane that the tree
+picked.
 
 A lane must count the context that takes an item as busy from the cycle after
 the handshake. The dispatcher keeps each lane's free contexts as a registered

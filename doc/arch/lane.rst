@@ -405,7 +405,6 @@ FILL       head beat, survivors handed over              BIND
 FILL       head beat, root range handed over             ROOT
 FILL       head beat, driver positions handed over       LOAD
 FILL       head beat, open candidates, label check       LABEL
-FILL       head beat, resolving atom at its list's end   as SEEK END for another atom
 FILL       head beat, open candidates                    ISECT of the resolving atom at its position
 PRIOR      another handed position needs its key         PRIOR of the next such atom
 PRIOR      otherwise                                     as FILL of the head beat
@@ -497,12 +496,14 @@ group            A shared root key: valid, group slot, and whether this context 
 more, log        Per depth: work beyond the current key by the split forms of section 12, and the bit length of its size
 ================ ===============================================================
 
-The per-depth work bits and logs are updated two cycles after every frame
+The per-depth work bits and logs are updated three cycles after every frame
 write from the written frame. The size is the number of driver positions
 after the block that the driver's position lies in, else the survivors after
 the bound key of a resolved block, else the open candidates after the key
 being sought in a block being resolved. A context on one driver block
-therefore advertises its open candidates and no driver positions. A write at depth d clears the bits of the
+therefore advertises its open candidates and no driver positions. A block
+being resolved counts as work when two or more of its candidates are open,
+with a log of 1. A write at depth d clears the bits of the
 deeper depths, except for the head beat and the CUT of a donor, which cut a
 shallower frame and leave the deeper work in place. The summary is a hint for the donor choice. The SPLIT operation decides
 from the frames themselves.
@@ -597,6 +598,16 @@ SPLIT into the local slot. A context that either picker took in the cycle of
 the donor pick is passed over, and the unit picks again. From SPLIT on the
 donor is held out of both pickers with its pending operation kept aside.
 
+While the unit waits for a donor, every splittable context of the query that
+has nothing issued or returned is held out of the line pick (``split_hold``,
+registered from the summaries). Without it an idle line picker takes a
+context in the first cycle that its read is due, which is also the first
+cycle in which it is between operations, and the donor pick loses every
+time. A held context is between operations as soon as its operation in
+flight has written back, so the wait is the time to the first such write-back
+among the splittable contexts. A context with one half of a paired read
+issued is not held, so that its second half can still leave.
+
 A donor is taken between operations so that its frames hold no write in
 flight. At the end of a seek-bound query nearly every context waits on a
 miss, and a fixed donor would hold the split for the rest of its round trip
@@ -631,6 +642,9 @@ BLOCK  no driver positions left, the current depth, ISECT, SEEK of   the open ca
        another atom or LABEL pending, one open candidate or more     candidate keys, mask, unresolved and
        after the key being sought                                    label-pending masks, and the resolving atom
 ====== ============================================================ ================================================
+
+BLOCK is not chosen while the resolving atom's handed position lies at its
+list's end, because none of the open candidates can then match.
 
 The split is refused when no depth has work, and when the split depth is the
 current one while its driver gallops (SEEK of the driver), because the gallop holds probes of the old range. It is also refused
@@ -742,8 +756,9 @@ bound for every handed candidate.
 A handed position needs its key when it lies beyond its list's begin, has no
 valid last key, and the recipient compares it again: a handed driver range
 of HALF or REST, and with BLOCK the resolving atom and the atoms after it,
-where the position was written by a merge return. For each such atom, in
-atom order, the recipient runs PRIOR, which reads the ID just before the
+where the position was written by a merge return. Only leaves of two atoms
+are merged, so with BLOCK only the resolving atom can need it. For each such
+atom, in atom order, the recipient runs PRIOR, which reads the ID just before the
 position and makes it the atom's last key, so that the first compare checks
 the order across the boundary. A position at its list's begin needs no key.
 
@@ -832,13 +847,14 @@ position (40), end (40), begin (40). The head layout from bit 0 up is: group
 (3), group valid (1), mask (BLOCK_IDS), label-pending mask (BLOCK_IDS),
 unresolved mask (BLOCK_IDS), resolving atom (2), key (32), upper bound (33),
 lower bound (33), driver (2), form (2), label check pending (1), driver done
-(1), block position (40). With BLOCK_IDS = 16 it uses 198 of the 249 bits.
-HALF and REST send driver done as 0 and the handed start as the block
-position, which the recipient's LOAD rewrites. SURV and BLOCK send the
-donor's own driver-done flag and block position, so the recipient's merge or
-seek choice counts from the same block as the donor's would. The form is coded HALF = 0, REST = 1, SURV = 2 and BLOCK = 3. The
-head carries no prior position, because PRIOR takes the address from the
-handed iterator.
+(1), block position (40), prior position (40), PRIOR needed (1). With
+BLOCK_IDS = 16 it uses 240 of the 249 bits. HALF and REST send driver done
+as 0 and the handed start as the block position, which the recipient's LOAD
+rewrites. SURV and BLOCK send driver done as 1, because no driver position
+beyond the block is handed over, and the donor's own block position, so the
+recipient's merge or seek choice counts from the same block as the donor's
+would. The prior position is the handed position less one, of the driver for
+HALF and REST and of the resolving atom for BLOCK, and PRIOR reads its line. The form is coded HALF = 0, REST = 1, SURV = 2 and BLOCK = 3.
 
 13 Assertions
 =============
@@ -872,7 +888,7 @@ a_split_beat_after_ack No hand-over beat is offered outside the hand-over
 a_split_beat_hold      A hand-over beat is held until it is taken
 a_split_merge_returned No split is accepted at the current depth while MRET is pending
 a_split_block_keeps    A BLOCK cut leaves the key being sought in the donor's mask
-a_split_block_disjoint The handed mask and the donor's mask after a BLOCK cut are disjoint, and together hold the open candidates before it
+a_split_block_disjoint A BLOCK cut hands over at least one candidate, and only open ones, which the donor's cut then clears
 a_split_copy_after_ack No COPY or CUT before ``reg_ack``
 a_split_copy_idle      A split within the lane takes only an idle context, and only at ``reg_ack``, and one is idle at every such ``reg_ack``
 a_split_donor_between  SPLIT is picked only for a context with no half in I1, REQ, issued or returned and nothing in the pipeline
@@ -946,6 +962,47 @@ worst endpoints. The worst path now runs from the P5 record through the
 next-operation choice of tg_step_wb into the line base field of the
 registered write-back record. Work item fields reach the count registers of
 tg_ctx with -160 ps from the port.
+
+With the BLOCK form and the donor choice among contexts between operations,
+the same run gave the figures below. The second row was taken after the
+split unit's summary span was split into two stages.
+
+============ ======= ========= ======= =============== ===============
+Top          Cells   Registers Macros  Estimate        Netlist
+============ ======= ========= ======= =============== ===============
+tg_lane      266,178 59,313    138     -58 ps          -296 ps
+tg_lane      267,207 59,406    138     -68 ps          -467 ps
+============ ======= ========= ======= =============== ===============
+
+The worst paths of these runs are listed below. The split unit and step
+figures of the second run come from a static timing run of OpenSTA on the
+written netlist with the same SDC, which reports the netlist before any
+buffering.
+
+=============================================== ======== ======== =====================================
+Path                                            First    Second   Unit
+=============================================== ======== ======== =====================================
+Credit charge through the 32-way local pick     -259 ps  -467 ps  tg_ctx_sched and tg_ctx_res
+back into ``charge_pending``                    or less
+``ctl.kill`` port into the result queue         -296 ps  -345 ps  tg_ctx work intake and result queue
+Frame write data (``pw_data``) into the span    -259 ps  met      tg_lane_split summary stage
+of the split unit's summary stage
+``ctl.kill`` port through the work intake and   not      -76 ps   tg_ctx_sched slot choice into
+``inj_go`` into the split unit's beat count     listed            tg_lane_split
+and sequencer
+``line.rsp_valid`` port to ``work.beat_ready``  -12 ps   -13 ps   tg_ctx_sched local slot check
+Into the step datapath, the hand-over           met      +163 ps  tg_step and tg_step_frames
+write-back included
+=============================================== ======== ======== =====================================
+
+The span path belongs to the split unit. Its driver select and subtract now
+take a stage each, so the summary is updated three cycles after a frame
+write. The split unit still misses by 76 ps in the second run, on paths from
+the ``ctl.kill`` port, which the work intake reads directly, through the
+local slot's choice between a work item and the split unit's operation into
+``inj_go``. The estimate's worst path is the port-to-port path to
+``work.beat_ready``. The local pick path into ``charge_pending`` varies from
+run to run and was reported at -207 ps before splitting joined the lane.
 
 15 Merge stream engine
 ======================
@@ -1132,6 +1189,20 @@ lane with the engine.
 Ordered mode is not built in the lane. Splitting and the grouped form are
 also tested with a two-lane testbench (``lane_split`` in dv/lane/tests.list),
 which plays the dispatcher and the output unit.
+
+The two-lane testbench counts the BLOCK hand-overs of one candidate, with a
+gallop pending and with LABEL pending. With ``+BLOCK_COVER``
+(lane_split_block_cover) it fails when none of the first two kinds was seen,
+and it does fail, because its graphs reach no BLOCK split while a gallop of
+the resolving atom is pending.
+
+The hand-over within the lane of section 12.3 is not built. The split unit
+has no COPY or CUT operation, the lane has no allocator that serves
+``reg_ack`` and takes no recipient at ``reg_ack``, and the dispatcher never
+names the donor's lane as the target, so every split is handed over as beats
+through the dispatcher. The assertions a_split_copy_after_ack,
+a_split_copy_idle, a_ctx_take_once, a_split_fill_kill and a_split_last_key
+are not written.
 
 The merge stream engine is built only where a block is a whole line
 (BLOCK_IDS = 16). In the four-key build it is instantiated but never offered a
