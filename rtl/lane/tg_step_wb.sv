@@ -106,7 +106,7 @@ module tg_step_wb
   function automatic logic [CNT_IDS_W-1:0] popcount(input logic [BLOCK_IDS-1:0] mask);
     logic [CNT_IDS_W-1:0] total;
     total = '0;
-    for (int i = 0; i < BLOCK_IDS; i++) total += CNT_IDS_W'(mask[i]);
+    for (int k = 0; k < BLOCK_IDS; k++) total += CNT_IDS_W'(mask[k]);
     return total;
   endfunction
 
