@@ -90,7 +90,10 @@ with *(not built)*. The table below gives the state of each feature.
      - Section 12
    * - Range splitting of busy contexts
      - Built
-     - Section 9.2
+     - Section 9.2, with the forms HALF, REST, SURV and BLOCK
+   * - Split within the donor's lane
+     - Not built
+     - Section 9.2. Every split is handed over as beats through tg_disp
    * - Leaf merge stream engine
      - Built
      - Section 7.4. Built where a block is a line (BLOCK_IDS = 16)
@@ -576,42 +579,92 @@ an arrival whose epoch is not current.
 Once a query's root range is used up, an idle lane's request for work is
 answered with a split of a busy context. tg_disp reserves the target context,
 allocates the new chunk identifier and a group slot and counts the chunk live
-when it sends the split request, and releases them on a refusal. It asks the lane that
-advertises the most remaining work, and that lane's tg_ctx picks the donor
-from its summaries.
+when it sends the split request, and releases them on a refusal. It asks the
+lane that advertises the most remaining work, and that lane's tg_ctx picks the
+donor from its summaries. The target is the donor's own lane when that lane
+has an idle context that is neither reserved nor claimed by a root item
+waiting in its item register, and otherwise the lane with the most idle
+contexts. A split within one lane is copied from frame to frame there
+and never passes through the dispatcher *(not built)*.
 
-The donor splits at its shallowest depth that still has work beyond the
-current key, and never deeper while a shallower depth has work left, because
-ordered mode depends on it. It hands over, in this order of preference:
+The donor splits at its shallowest depth that still has work beyond the key
+it is on, and never deeper while a shallower depth has work left, because
+ordered mode depends on it. At that depth it hands over one of the four forms
+below. The first that applies is taken.
 
-1. the upper half of the driver positions beyond the current block, rounded
-   to a line boundary when they span two lines or more, with its own current
-   positions in the other lists as lower bounds,
-2. every driver position beyond the current block, when they span less,
-3. the resolved survivors of the current block after the current key, as
-   keys and mask, which the recipient binds without comparing again.
+===== ======================================== ==================================================
+Form  Condition at the split depth             Handed over
+===== ======================================== ==================================================
+HALF  Driver positions beyond the current      The upper half of them, from a line boundary
+      block span 32 or more
+REST  Driver positions beyond the current      All of them
+      block span less
+SURV  None beyond the block, and the block is  The survivors after the bound key, as keys and
+      resolved                                 mask, which the recipient binds without comparing
+BLOCK None beyond the block, and the block is  The upper half of the open candidates after the
+      still being resolved                     key being sought, rounded up
+===== ======================================== ==================================================
 
-A block that is still being resolved is not handed over. A donor with nothing
-else at that depth, or whose current key is the last at every depth, refuses.
-A donor also refuses a split at a leaf depth whose merge has returned but
-whose positions are not yet written back, because its frame does not show
-how far the merge went.
-At the root, positions are keys. The split is atomic with respect to the
-donor's own operations, and every driver position and survivor belongs to
-exactly one context, so every tuple is found once. The split item carries
-the query and epoch, the new chunk and the group slot, and the hand-over beats
-that follow it carry the split depth, the bound prefix, every list opened for
-that depth and below (begin, end and lower bound), and the range or survivors
-handed over, in the lane's own format.
+A block is being resolved from the load of its candidates until the last atom
+and the label check are done with it. The key being sought is the lowest
+candidate still open against the resolving atom, and during the label check
+the lowest survivor whose label bit is not yet checked. When n candidates lie
+after it, the recipient gets the upper ceil(n/2) of them, so one left after
+the key being sought is handed over whole. The candidates below the cut stay
+with the donor, with the key being sought among them. Every atom's current
+position goes with the hand-over as a lower bound, and the recipient resumes
+at the resolving atom, or at the label check, with the handed candidates as
+its open set. SURV applies only above the donor's current depth or when a
+binding is pending there, and BLOCK only at the current depth, so the two
+never meet at one depth.
+
+What the donor keeps is cut in its own frame of the split depth. HALF and
+REST end its driver range at the first handed position, and REST also marks
+the driver done unless the donor is about to load its next block, which it
+keeps. SURV clears the handed survivors from the mask. BLOCK clears the
+handed candidates from the mask and from the unresolved and label-pending
+masks, and leaves the driver as it is, because it has nothing beyond the
+block.
+
+A donor refuses when no depth has work, when the split depth is the current
+one and its driver gallops (the gallop holds probes of the old range), and
+when the split depth is the current one and a merge return is pending,
+because its frame does not show how far the merge went. At the root,
+positions are keys. The split is atomic with respect to the donor's own
+operations, and every driver position, survivor and candidate belongs to
+exactly one context, so every tuple is found once. The split item carries the
+query and epoch, the new chunk and the group slot, and the hand-over that
+follows carries the split depth, the bound prefix, every list opened for that
+depth and below (begin, end, position and last key), the range, survivors or
+candidates handed over, and for BLOCK the resolving atom and its masks, in
+the lane's own format.
+
+Every iterator of the split depth is handed on with the key just below its
+position, in every form. An atom that has been compared and whose gallop is
+still pending keeps in its frame the last key of the compared list block,
+which lies above its position. The donor then hands on the first position
+after that block, clipped to the list's end, with that key as its last key.
+This is a valid lower bound, because every candidate that the compare left
+open lies above that key. A driver range handed over by HALF or REST starts
+with no known key below it. A recipient reads the ID just before every
+handed position that lies beyond its list's begin and has no last key (a
+driver range, or a position written by a merge return), and checks the order
+across it at its first compare. A duplicate or a disorder at a split boundary
+is therefore caught as it would be without the split.
+
+Ordered mode stays exact for every form. The split depth is the shallowest
+with work, so the donor's tuples and the recipient's share the bound prefix
+above it, and every key handed over at that depth lies above every key the
+donor keeps there. BLOCK is taken only when the driver has nothing beyond the
+block, so its candidates are the highest of the donor's remaining work. The
+recipient's chunk, inserted right after the donor's, therefore holds the
+tuples that follow the donor's and precede those of the next chunk.
 
 The donor's result channel carries the split's registration (insert the new
 chunk after the donor's chunk, add a sharer to the group slot) ahead of any
 later result or finish of the donor. The work item is released to the
 recipient only after tg_out has acknowledged the registration, and a
-registration needs no result credit. Each iterator keeps its last key in its
-frame. A recipient that starts beyond a list's begin first reads the ID just
-before its start and checks the order across the boundary, so a duplicate or
-a disorder at a split boundary is caught as it would be without the split.
+registration needs no result credit.
 
 tg_out applies a registration as the entry arrives from the lane, before head
 and window entries are separated, so it is in place before any later entry of
@@ -629,19 +682,28 @@ query asks for splits once its root range is used up and it still has live
 chunks. Each lane holds at most one split request of the dispatcher, no split
 request follows another in consecutive cycles, and a split chunk takes an
 identifier with bit 15 set from a pool of CTX_TOTAL per query. The
-dispatcher passes each hand-over to its target lane as the split item
-followed by the beats, one hand-over at a time per target lane and no root
-item in between. The dispatcher datasheet gives the details.
+dispatcher passes each hand-over between two lanes to its target lane as the
+split item followed by the beats, one hand-over at a time per target lane and
+no root item in between. A split within one lane sends no item and no beats.
+The donor lane takes an idle context for the recipient when ``reg_ack``
+arrives, before it sends the reply, and the dispatcher releases the
+reservation when the accepted reply arrives, as it does when a split item is
+taken. The dispatcher datasheet gives the details.
 
-A split request pending at a killed query's donor is answered as refused,
-and one that the donor has not taken yet is withdrawn. A donor whose
-registration is on its way when the query is killed still waits for
-reg_ack, which tg_out returns for a killed query too, and then answers
-refused without sending beats, so tg_disp releases the chunk, the target
-context and the group slot. A split item of a killed query that waits in
-tg_disp is withdrawn or never written, its beats are taken from the donor
-and dropped, its reserved context is freed, and it counts as finished. A split item that the target lane has already taken is
-completed and dropped by the lane. A donor that has sent the first beat of a
+A split request pending at a killed query's donor is answered as refused, and
+one that the donor has not taken yet is withdrawn. A donor whose registration
+is on its way when the query is killed still waits for reg_ack, which tg_out
+returns for a killed query too, and then answers refused without sending
+beats, so tg_disp releases the chunk, the target context and the group slot. A
+split item of a killed query that waits in tg_disp is withdrawn or never
+written, its beats are taken from the donor and dropped, its reserved context
+is freed, and it counts as finished. A split item that the target lane has
+already taken is completed and dropped by the lane. A split within one lane
+whose query is killed before ``reg_ack`` is refused in the same way and takes
+no context. One killed after it is completed, and its recipient is held
+against the kill until the donor's cut is written, so that no other work can
+take the context while copies to it are on their way, and then stops like
+any other context. A donor that has sent the first beat of a
 hand-over sends every beat through the last, also after a kill, because the
 target lane is held for that hand-over until its last beat.
 
@@ -659,6 +721,7 @@ Lanes                 2, with two contexts in lane 0 and one in lane 1
 Query slots           1, reused after every query, with two epochs
 Root range            2 keys, each with 3 positions at depth 1, and one
                       position (key 1, first position) without a tuple
+Blocks                2 positions, so a key's positions form two blocks
 Root chunk            2 keys, so the range is one chunk
 Chunk identifiers     3
 Group slots           2
@@ -670,13 +733,15 @@ it sends split requests to any lane that runs a context of the query, which
 covers a stale splittable flag. It reserves the target context, the chunk and,
 in grouped form, a group slot. The donor lane takes any context, splits it at
 the shallowest depth with work beyond its current position at any cut,
-registers the split, waits for reg_ack and hands over. Contexts search one
-position per rule and send blocks, group reports and finishes against ordinary
-or window credits. tg_out registers splits, keeps the order list, grants
-window credits to a lane that has a non-head result waiting, stores non-head
-entries in the window, commits the head's entries and sums the group slots.
-Tuple or grouped form, both ordered, is chosen when a query starts, and one
-kill may fall anywhere in the run.
+registers the split, waits for reg_ack and hands over. A hand-over to another
+lane goes through that lane's item register, and one to the donor's own lane
+goes straight into an idle context there and releases the reservation.
+Contexts search one position per rule and send blocks, group reports and
+finishes against ordinary or window credits. tg_out registers splits, keeps
+the order list, grants window credits to a lane that has a non-head result
+waiting, stores non-head entries in the window, commits the head's entries and
+sums the group slots. Tuple or grouped form, both ordered, is chosen when a
+query starts, and one kill may fall anywhere in the run.
 
 The model checks that every position of the root range is owned by exactly one
 of the root cursor, an item register, a hand-over or a context until it is
@@ -689,10 +754,18 @@ running chunk must be in the order list. A reserved context must stay idle,
 every ordinary credit must return before the slot is reused, and no queue,
 window or list may overflow. As a liveness property, every query can end from
 every state, so the head chunk always progresses and nothing deadlocks. The
-run explores 592,863 states in about 80 seconds on two threads and finds no
+run explores 550,379 states in about 90 seconds on two threads and finds no
 error, and every cover point is reached: a root split, a split at depth 1, a
-key shared by three contexts, a kill while a split waits for reg_ack, a
-non-head entry in the window and a head entry waiting behind it.
+cut inside a block after a position that the donor has already searched, a
+hand-over within the donor's lane, a key shared by three contexts, a kill
+while a split waits for reg_ack, a non-head entry in the window and a head
+entry waiting behind it.
+
+The model searches a position in one rule, so at the level of messages a cut
+inside a block is a cut after any searched position, which the model allowed
+before the cut inside a block was planned. The hand-over within a lane
+removes the states in which a split for the donor's own lane waits in the
+item register, so the run explores fewer states than before it.
 
 Chunk and group identifiers and epochs are symmetric in the model, which keeps
 its size down. With three root keys and four chunk identifiers it took 284
@@ -702,17 +775,18 @@ chunks is not modelled. Three identifiers also hold back a split while three
 chunks are live. The model leaves out the other query slots, and with them the
 fair share, the out_stalled rule and the per-slot reserve. It also leaves out
 unordered mode, count form and LIMIT (which ends a query through the same
-kill), the beats (one message per hand-over), the third hand-over form
-(treated as positions), the list check at a split boundary (an error ends the
-query like any kill), the registered idle counts, and all cycle timing. The
-slot is reused only once every unit is quiet, so no arrival of an old epoch
-can occur in the model.
+kill), the beats and the copies (one message per hand-over), the SURV and
+BLOCK forms (treated as positions), the donor's operation in flight and the
+choice of a donor between operations, the last keys and PRIOR at a split
+boundary (an error ends the query like any kill), the registered idle counts,
+and all cycle timing. The slot is reused only once every unit is quiet, so no
+arrival of an old epoch can occur in the model.
 
 Two constants plant rejected orders. With EARLY_HANDOVER the donor hands over
-without waiting for reg_ack, and the model fails after 142 states because the
+without waiting for reg_ack, and the model fails after 107 states because the
 recipient runs a chunk that is not yet in the order list. With SIDE_REGISTER
 the registration travels apart from the donor's later results, and the model
-fails after 3,709 states. There a grouped query's donor splits its root key at
+fails after 2,632 states. There a grouped query's donor splits its root key at
 depth 1 one position before it leaves the key, and its group report reaches
 tg_out before the group slot is registered. The split_register tests run both
 shapes at the top level, a grouped and an ordered query over one hub key.

@@ -264,8 +264,12 @@ module tb_lane_split #(
   int splits_asked;
   int splits_taken;
   int splits_refused;
-  int split_forms[3];
+  int split_forms[4];
   int wait_donors;
+  // BLOCK hand-overs of one candidate, with a gallop pending, with LABEL pending
+  int block_single;
+  int block_moved;
+  int block_label;
   int next_chunk;
   bit splitting;
   int split_pct;
@@ -598,8 +602,9 @@ module tb_lane_split #(
                  bad);
       end
     endcase
-    $display("%s: %0d splits asked, %0d taken, %0d refused, forms %0d %0d %0d", name, splits_asked,
-             splits_taken, splits_refused, split_forms[0], split_forms[1], split_forms[2]);
+    $display("%s: %0d splits asked, %0d taken, %0d refused, forms %0d %0d %0d %0d", name,
+             splits_asked, splits_taken, splits_refused, split_forms[0], split_forms[1],
+             split_forms[2], split_forms[3]);
     $display("%s: %0d window entries, %0d donors waiting for a window credit", name,
              model.window_entries, wait_donors);
     if (bad != 0) begin
@@ -618,8 +623,14 @@ module tb_lane_split #(
 
   for (genvar l = 0; l < NL; l++) begin : g_forms
     always @(posedge clk) begin
-      if (split[l].rep_valid && split[l].rep.accepted)
+      if (split[l].rep_valid && split[l].rep.accepted) begin
         split_forms[g_lane[l].dut.u_split.hand.form]++;
+        if (g_lane[l].dut.u_split.hand.form == HAND_BLOCK) begin
+          if ($countones(g_lane[l].dut.u_split.hand.mask) == 1) block_single++;
+          if (g_lane[l].dut.u_split.hand.moved) block_moved++;
+          if (g_lane[l].dut.u_split.hand.label) block_label++;
+        end
+      end
       if (g_lane[l].dut.u_ctx.inj_go && (g_lane[l].dut.u_ctx.inj_op == OP_SPLIT)
           && g_lane[l].dut.u_ctx.ctx_wait[g_lane[l].dut.u_ctx.inj_ctx])
         wait_donors++;
@@ -710,8 +721,8 @@ module tb_lane_split #(
       end
     end else begin
       while (finishes < 1 + splits_taken) @(posedge clk);
-      $display("%s: count %0d, expected %0d, forms %0d %0d %0d", name, got_count, LEN,
-               split_forms[0], split_forms[1], split_forms[2]);
+      $display("%s: count %0d, expected %0d, forms %0d %0d %0d %0d", name, got_count, LEN,
+               split_forms[0], split_forms[1], split_forms[2], split_forms[3]);
       if (got_count != LEN || (do_split && split_forms[HAND_HALF] != 1)) begin
         $error("%s: wrong count or no half split", name);
         errors++;
@@ -829,6 +840,9 @@ module tb_lane_split #(
     cycle               = 0;
     errors              = 0;
     split_pct           = 100;
+    block_single        = 0;
+    block_moved         = 0;
+    block_label         = 0;
     plan.valid          = 1'b0;
     ctl.active          = '0;
     ctl.epoch           = '0;
@@ -873,6 +887,15 @@ module tb_lane_split #(
     kill_case();
 
     errors += model.errors;
+    // With +BLOCK_COVER the random splits must reach the BLOCK cut on one
+    // candidate and the BLOCK cut of an atom whose gallop is pending.
+    $display("BLOCK hand-overs: %0d of one candidate, %0d with a gallop pending, %0d with LABEL pending",
+             block_single, block_moved, block_label);
+    if ($test$plusargs("BLOCK_COVER") && (block_single == 0 || block_moved == 0)) begin
+      $error("no BLOCK hand-over of one candidate, or none with a gallop pending");
+      errors++;
+    end
+
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
