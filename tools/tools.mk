@@ -50,3 +50,25 @@ ROUTER   := laypnr
 # $(EQUIV_MUTANT) ID TOP proves the mutant row ID equal to the design after
 # reset, with TOP as the top of both sides.
 EQUIV_MUTANT = tools/mutant_equiv.sh
+
+# ----------------------------------------------------------------------------
+# Layout and gate-level runs
+# ----------------------------------------------------------------------------
+# $(call LAYOUT_RUN,CONFIG,TOP,NETLIST,WORK_HOME,CORES)
+# The stock flow with laypnr in place of openroad. NETLIST already stands in
+# the results folder as 1_2_yosys.v beside 1_2_yosys.sdc, and -o marks both as
+# old, so the flow reads them as they are instead of running its synthesis.
+LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) \
+             SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4)) \
+             NUM_CORES=$(5) OPENROAD_EXE=$$(command -v $(ROUTER)) \
+             -o $(abspath $(dir $(3)))/1_2_yosys.v -o $(abspath $(dir $(3)))/1_2_yosys.sdc
+
+# $(PNR_EQUIV) TOP LIST NETLIST STAGES DIR proves a routed netlist equal to
+# the RTL of the build list, register by register.
+PNR_EQUIV = tools/pnr_equiv.sh
+
+# $(call GATE_SIM,TOP,TESTBENCH_LIST,FILES)
+# A netlist in four states from unknown values, with the kit's cell models
+# and no specify blocks, so the cells switch at the clock edge.
+GATE_SIM  = $(SIM) sim --top $(1) --seed 1 -nospecify -F $(2) $(3)

@@ -1,0 +1,95 @@
+#!/usr/bin/env bash
+# ============================================================================
+# pnr_equiv.sh : Prove a routed netlist equal to the RTL
+# ============================================================================
+#
+# Usage: tools/pnr_equiv.sh TOP LIST NETLIST STAGES DIR
+#
+# The reference is written from the build list LIST with TOP as top and the
+# macros as black boxes. eqcheck compares NETLIST with it register by register
+# (no mode is named), guided by the synthesis stages in STAGES. Only its exit
+# 0 passes, so a difference, no answer or a refused input fails.
+
+set -uo pipefail
+top=${1:?top module}
+list=$(realpath "${2:?build list}")
+netlist=$(realpath "${3:?routed netlist}")
+stages=$(realpath "${4:?stage folder}")
+root=$(cd "$(dirname "$0")/.." && pwd)
+lib_dir="${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM"
+cells=(AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+# eqcheck refuses inputs in its own folder and paths through links
+dir=$(realpath -m "${5:?work folder}")
+rm -rf "$dir"
+mkdir -p "$dir/in/lib"
+for file in "$netlist" "$stages"; do
+  [[ -e $file ]] || { echo "EQUIV $top: missing $file"; exit 2; }
+done
+
+# ============================================================================
+# Reference, netlist and libraries
+# ============================================================================
+boxes=()
+macros=()
+for model in "$root"/rtl/macros/*.sv; do
+  boxes+=(--blackbox "$(basename "$model" .sv)")
+  macros+=("$model")
+done
+job_libs=()
+for cell in "${cells[@]}"; do
+  plain="$dir/in/lib/${cell%.gz}"
+  if [[ $cell == *.gz ]]; then zcat "$lib_dir/asap7sc7p5t_$cell" >"$plain"; else cp "$lib_dir/asap7sc7p5t_$cell" "$plain"; fi
+  job_libs+=("'in/lib/${cell%.gz}'")
+done
+cp "$netlist" "$dir/in/net.v"
+cp -r "$stages" "$dir/in/stages"
+
+if ! gatesyn ref --top "$top" "${boxes[@]}" -o "$dir/in/ref.v" --findings "$dir/findings.txt" \
+  -F "$list" "${macros[@]}" >"$dir/ref.log" 2>&1; then
+  echo "EQUIV $top: reference failed, see $dir/ref.log"
+  exit 2
+fi
+
+# ============================================================================
+# Check
+# ============================================================================
+# An x of the reference (a read past the end of an array, an undriven net or
+# a case without a match) stands for any value, as synthesis was free to pick
+# one, so such findings turn golden_x to dont_care.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$dir/findings.txt"; then
+  golden_x=dont_care
+  echo "EQUIV $top: golden_x dont_care for $(grep -cE '^(x|undriven|full_case|parallel_case)\b' "$dir/findings.txt") findings"
+fi
+
+cat >"$dir/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$(
+  IFS=,
+  echo "${job_libs[*]}"
+)]
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'equiv.log'
+budget_wall_s: ${EQUIV_WALL_S:-3600}
+threads: ${EQUIV_THREADS:-4}
+JOB
+
+(cd "$dir" && eqcheck --config job.yaml >run.log 2>&1)
+rc=$?
+verdict=$(grep -m 1 'Verdict' "$dir/run.log" | sed 's/.*Verdict: //' | cut -c1-160)
+case $rc in
+  0) echo "EQUIV $top: equivalent ($verdict)" ;;
+  1) echo "EQUIV $top: NOT EQUIVALENT, see $dir/run.log" ;;
+  *) echo "EQUIV $top: no answer (exit $rc), see $dir/run.log" ;;
+esac
+exit "$rc"
