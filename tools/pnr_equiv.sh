@@ -6,9 +6,9 @@
 # Usage: tools/pnr_equiv.sh TOP LIST NETLIST STAGES DIR
 #
 # The reference is written from the build list LIST with TOP as top and the
-# macros as black boxes. eqcheck compares NETLIST with it register by register
-# (no mode is named), guided by the synthesis stages in STAGES. Only its exit
-# 0 passes, so a difference, no answer or a refused input fails.
+# macros as black boxes. eqcheck compares NETLIST with it in mode replace,
+# guided by the synthesis stages in STAGES. Only its exit 0 passes, so a
+# difference, no answer or a refused input fails.
 
 set -uo pipefail
 top=${1:?top module}
@@ -55,6 +55,8 @@ fi
 # ============================================================================
 # Check
 # ============================================================================
+# Mode replace leaves the registers free, because the reference names them
+# by their output nets and the netlist by their cells, so no name pairs them.
 # An x of the reference (a read past the end of an array, an undriven net or
 # a case without a match) stands for any value, as synthesis was free to pick
 # one, so such findings turn golden_x to dont_care.
@@ -74,6 +76,7 @@ liberty_files: [$(
   IFS=,
   echo "${job_libs[*]}"
 )]
+mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
