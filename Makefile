@@ -255,3 +255,97 @@ model:
 
 clean:
 	rm -rf build
+
+# ============================================================================
+# Layout of the pnr build, outside CI
+# ============================================================================
+# make pnr synthesizes each top of PNR_TOPS from the pnr build list, lays it
+# out with the stock OpenROAD-flow-scripts flow at the WC and BC corners,
+# proves the routed netlist equal to the RTL and prints the figures of every
+# layout. It then runs the gate-level tests of the whole pnr netlist. Each
+# step is also a target of its own, per top where it has one.
+PNR_LIST     := rtl/tg_pnr.f
+PNR_DIR      := build/pnr
+PNR_CONFIG   := pnr/config.mk
+PNR_REPORT   := pnr/report.py
+PNR_UNITS    := tg_regs tg_cmd tg_err tg_disp tg_out tg_cache tg_mem tg_lane
+PNR_TOPS     ?= $(PNR_UNITS)
+PNR_CORES    ?= 4
+PNR_FLOW      = $(PNR_DIR)/$(1)/flow
+PNR_RESULTS   = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+GATE_DIR     := $(PNR_DIR)/gate
+GATE_NETLIST := $(PNR_DIR)/tg_top/syn/netlist.v
+GATE_TOP_x   := tg_tb_gate_x
+GATE_TOP_triangle := tb
+GATE_CELLS   := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: pnr pnr-synth pnr-layout pnr-equiv pnr-report pnr-gate pnr-gate-x pnr-gate-triangle
+.PHONY: $(foreach s,synth layout equiv,$(addprefix pnr-$(s)-,$(PNR_UNITS) tg_top))
+
+pnr:
+	@$(MAKE) --no-print-directory pnr-synth pnr-layout
+	@$(MAKE) --no-print-directory -k pnr-equiv pnr-gate pnr-report
+
+pnr-synth: $(addprefix pnr-synth-,$(sort $(PNR_TOPS) tg_top))
+pnr-layout: $(addprefix pnr-layout-,$(PNR_TOPS))
+pnr-equiv: $(addprefix pnr-equiv-,$(PNR_TOPS))
+pnr-gate: pnr-gate-x pnr-gate-triangle
+
+# The netlist and the SDC take the places of the flow's own synthesis
+# results, which the layout run then marks as old (tools/tools.mk).
+$(addprefix pnr-synth-,$(PNR_UNITS) tg_top): pnr-synth-%:
+	@$(call need,$(SYNTH))
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call have,$(PNR_LIST) $(SYNTH_SDC) $(SYNTH_LIBS))
+	@echo "pnr synth $*"
+	@rm -rf $(PNR_DIR)/$*/syn && mkdir -p $(PNR_DIR)/$*/syn $(call PNR_RESULTS,$*)
+	@$(call SYNTH_RUN,$*,$(PNR_LIST),$(SYNTH_SDC),$(PNR_DIR)/$*/syn/netlist.v,$(PNR_DIR)/$*/syn/stages,$(SYNTH_LIBS),$(SYNTH_DONT_USE)) \
+	  >$(PNR_DIR)/$*/syn/synth.log 2>&1 || \
+	  { tail -n 20 $(PNR_DIR)/$*/syn/synth.log; echo "error: synthesis of $* failed" >&2; exit 1; }
+	@$(call have,$(PNR_DIR)/$*/syn/netlist.v)
+	@grep -h 'FLOW-040' $(PNR_DIR)/$*/syn/synth.log
+	cp $(PNR_DIR)/$*/syn/netlist.v $(call PNR_RESULTS,$*)/1_2_yosys.v
+	cp $(SYNTH_SDC) $(call PNR_RESULTS,$*)/1_2_yosys.sdc
+
+$(addprefix pnr-layout-,$(PNR_UNITS) tg_top): pnr-layout-%:
+	@$(call need,$(ROUTER))
+	@$(call have,$(PNR_CONFIG) $(call PNR_RESULTS,$*)/1_2_yosys.v $(call PNR_RESULTS,$*)/1_2_yosys.sdc)
+	@echo "pnr layout $*"
+	@# A new layout starts from the synthesis results alone
+	@rm -rf $(addprefix $(call PNR_FLOW,$*)/,logs reports objects)
+	@find $(call PNR_RESULTS,$*) -type f ! -name '1_2_yosys.*' -delete
+	@$(call LAYOUT_RUN,$(PNR_CONFIG),$*,$(call PNR_RESULTS,$*)/1_2_yosys.v,$(call PNR_FLOW,$*),$(PNR_CORES)) \
+	  >$(PNR_DIR)/$*/layout.log 2>&1 || \
+	  { tail -n 30 $(PNR_DIR)/$*/layout.log; echo "error: layout of $* failed" >&2; exit 1; }
+
+$(addprefix pnr-equiv-,$(PNR_UNITS) tg_top): pnr-equiv-%:
+	@$(call need,$(SYNTH)); $(call need,$(EQUIV))
+	@$(PNR_EQUIV) $* $(PNR_LIST) $(call PNR_RESULTS,$*)/6_final.v $(PNR_DIR)/$*/syn/stages \
+	  $(PNR_DIR)/$*/equiv
+
+# Figures of every layout per corner. It fails on a missing or unreadable
+# figure, and on any unrouted net, router DRC violation or negative slack.
+pnr-report:
+	@$(call have,$(PNR_REPORT))
+	@python3 $(PNR_REPORT) $(foreach t,$(PNR_TOPS),$(call PNR_FLOW,$(t))/reports/asap7/$(t)/base) \
+	  | tee $(PNR_DIR)/report.txt
+
+# ----------------------------------------------------------------------------
+# Gate-level tests of the whole pnr netlist
+# ----------------------------------------------------------------------------
+# pnr-gate-x starts the netlist from unknown values and asserts that every
+# control output is known once reset ends. pnr-gate-triangle runs the top
+# testbench's triangle count against the C reference model on the netlist.
+pnr-gate-x pnr-gate-triangle: pnr-gate-%:
+	@$(call need,$(SIM))
+	@$(call have,$(GATE_NETLIST) $(GATE_CELLS) dv/gate/$*.f $(MACRO_MODELS))
+	@echo "pnr gate $*"
+	@rm -rf $(GATE_DIR)/$* && mkdir -p $(GATE_DIR)/$*
+	@cd $(GATE_DIR)/$* && $(call GATE_SIM,$(GATE_TOP_$*),$(CURDIR)/dv/gate/$*.f,$(addprefix $(CURDIR)/,$(GATE_NETLIST) $(MACRO_MODELS)) $(GATE_CELLS)) \
+	  >sim.log 2>&1 || { tail -n 20 sim.log; echo "error: pnr-gate-$* failed" >&2; exit 1; }
+	@! grep -qiE '^[%*]*[[:space:]]*(error|fatal)\b' $(GATE_DIR)/$*/sim.log || \
+	  { grep -iE '(error|fatal)' $(GATE_DIR)/$*/sim.log | head; echo "error: pnr-gate-$* failed" >&2; exit 1; }
+	@grep -q '^TEST PASSED' $(GATE_DIR)/$*/sim.log || \
+	  { tail -n 20 $(GATE_DIR)/$*/sim.log; echo "error: pnr-gate-$* did not pass" >&2; exit 1; }
+	@echo "pnr gate $*: passed"

@@ -1,0 +1,16 @@
+// Top testbench on the pnr netlist, without the unit checkers
++define+TG_LANES=2
++define+TG_CTX_PER_LANE=8
++define+TG_BLOCK_IDS=16
++define+TG_CACHE_KIB=64
++define+TG_STREAM_LINES=64
++incdir+../top
+../../rtl/common/tg_pkg.sv
+../top/tg_tb_axi_mem.sv
+../top/tg_tb_axil_host.sv
+../top/tg_tb_axi_chk.sv
+../top/tb.sv
+../model/tg_image.c
+../model/tg_ref.c
++TEST=triangle
++CASE=rmat_s6
