@@ -1137,6 +1137,31 @@ block and the iterators' positions alone (about 26 KiB per lane), because each
 frame also holds the pending masks, the two bounds and the last key of every
 iterator.
 
+14.1 Layout of the pnr build
+----------------------------
+
+The pnr build synthesizes to 1,273,556 cells with 457 macros, far more than
+the router takes in reasonable time, so each unit is laid out alone from the
+same flow configuration and constraint file. A unit gets a square die whose
+core holds its cells and macros at 40% utilization, inside a 2 um margin,
+and the cells are spread to a placement density of 0.60. The pins are placed
+by the flow on M4 and M5 around the edge, which suits the half-period budgets
+of the unit ports. Every input has a minimum delay of 0 ps, while the clock
+tree reaches the registers some 80 ps after the port, so each input path
+gets hold buffers after the clock tree, and these raise the utilization of
+a small unit from 40% to between 48% and 62%. The reset is left out of
+timing until placement has buffered it.
+
+The SRAM and register-file macros that the RAM wrappers instantiate (the
+platform's fakeram7 and fakeregfile macros, listed with their Liberty and
+LEF files in the flow configuration) are placed by the flow's macro placer
+before the standard cells, with a 2 um halo on every side that is kept free
+of cells. The power grid is the platform's own, with M1 and M2 rails along
+the rows and M5 and M6 straps at a 5.4 um pitch, and each macro is joined
+from its M4 pins to the M5 straps inside its halo. The units laid out so far
+(tg_err, tg_regs and tg_disp) hold no macros, so no macro placement has been
+seen yet.
+
 15 Unit design
 ==============
 
