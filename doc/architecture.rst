@@ -1145,12 +1145,11 @@ the router takes in reasonable time, so each unit is laid out alone from the
 same flow configuration and constraint file. A unit gets a square die whose
 core holds its cells and macros at 40% utilization, inside a 2 um margin,
 and the cells are spread to a placement density of 0.60. The pins are placed
-by the flow on M4 and M5 around the edge, which suits the half-period budgets
-of the unit ports. Every input has a minimum delay of 0 ps, while the clock
+by the flow on M4 and M5 around the edge. Every input has a minimum delay of 0 ps, while the clock
 tree reaches the registers some 80 ps after the port, so each input path
 gets hold buffers after the clock tree, and these raise the utilization of
-a small unit from 40% to between 48% and 62%. The reset is left out of
-timing until placement has buffered it.
+a small unit from 40% to between 48% and 62%. The reset is left out of the
+floorplan's timing repair, because it is buffered only during placement.
 
 The SRAM and register-file macros that the RAM wrappers instantiate (the
 platform's fakeram7 and fakeregfile macros, listed with their Liberty and
