@@ -1158,8 +1158,8 @@ before the standard cells, with a 2 um halo on every side that is kept free
 of cells. The power grid is the platform's own, with M1 and M2 rails along
 the rows and M5 and M6 straps at a 5.4 um pitch, and each macro is joined
 from its M4 pins to the M5 straps inside its halo. The units laid out so far
-(tg_err, tg_regs and tg_disp) hold no macros, so no macro placement has been
-seen yet.
+(tg_err, tg_regs, tg_disp and tg_cmd) hold no macros, so no macro placement
+has been seen yet.
 
 15 Unit design
 ==============
