@@ -8,9 +8,13 @@
 SIM      := poppy
 
 # One test. The test runner evaluates it in the shell with TOP, SEED and DUT
-# set, then appends the file lists and the arguments of the test line.
+# set, then appends the file lists and the arguments of the test line. DUT -
+# leaves every module in four states, so that the block starts from X. Such a
+# run stops at its 50th error, because one unknown register can fail a
+# checker on every later cycle.
 SIM_TEST  = $(SIM) sim --top "$$TOP" --seed "$$SEED" \
-            --two-state=random:"$$SEED" --two-state-module "$$DUT"
+            $$(if [ "$$DUT" = - ]; then echo --stop-after-errors 50; \
+               else echo --two-state=random:"$$SEED" --two-state-module "$$DUT"; fi)
 
 # The same, ended at the 50th error, for runs of deliberate checker bugs
 # whose broken block would otherwise report on every cycle up to the watchdog.
