@@ -9,7 +9,9 @@
 # -F list, +define+, +incdir+ and -G argument goes to the build, and every
 # other + argument goes to the run. Tests with the same build share one model
 # under build/verilator/HASH, which the first of them makes while the others
-# wait on its lock. The model starts from random values, seeded by SEED.
+# wait on its lock. The model starts from random values, seeded by SEED, and
+# writes its line, branch and cover point counts to coverage.dat in the
+# test's folder.
 
 set -uo pipefail
 
@@ -39,29 +41,48 @@ done
 # ============================================================================
 # Build, shared by tests with the same sources and options
 # ============================================================================
-# The model is rebuilt when any source named by the lists changes, because
-# the hash covers the file contents, not only the command.
-# Large models are split into small files and compiled at -O1, because the
-# default -Os build of the whole block takes well over half an hour.
-options=(--binary --timing --assert --x-assign unique --x-initial unique
+# The model is rebuilt when any file it was converted from changes, as listed
+# in its dependency file, or any C source of the reference model.
+options=(--cc --exe --main --timing --assert --x-assign unique --x-initial unique
+  --coverage-line --coverage-user
   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --output-split 20000
-  --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-  --top-module "$top")
-sources=$(cd "$root" && git ls-files -z rtl dv | xargs -0 cat | sha1sum | cut -c1-12)
-key=$(printf '%s\n' "${options[@]}" "${build_args[@]}" "$sources" | sha1sum | cut -c1-16)
+  --output-split-cfuncs 2000 --top-module "$top")
+make_flags=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+key=$(printf '%s\n' "${options[@]}" "${make_flags[@]}" "${build_args[@]}" | sha1sum | cut -c1-16)
 model="$root/build/verilator/$key"
 mkdir -p "$model"
 
+stamp() {
+  local depends="$model/obj/V${top}__ver.d"
+  [[ -f $depends ]] || return 1
+  { sed 's/^[^:]*: //' "$depends" | tr ' ' '\n' | grep -v -e '^$' -e "^$model/"
+    ls "$root"/dv/model/*.[ch]; } | sort -u | xargs cat | sha1sum
+}
+
+# The testbench's test process inlines every task into one coroutine of
+# several megabytes, which gcc takes over half an hour to compile at -O1. Any
+# file over 4 MB is compiled at -O0 without the precompiled header instead.
+build() {
+  local obj="$model/obj" prefix="V$top" big
+  verilator "${options[@]}" --Mdir "$obj" "${build_args[@]}" || return 1
+  cp "$obj/${prefix}__pch.h" "$obj/${prefix}__pch.h.fast"
+  for big in $(find "$obj" -name "${prefix}*.cpp" ! -name '*__Slow*' -size +4M -printf '%f\n'); do
+    echo "${big%.cpp}.o: private override OPT_FAST = -O0"
+  done >"$obj/large.mk"
+  make -C "$obj" -f "$prefix.mk" -f large.mk -j "$jobs" "${make_flags[@]}"
+}
+
 (
   flock 9
-  if [[ ! -x $model/obj/V$top ]]; then
+  if [[ ! -x $model/obj/V$top || $(stamp) != $(cat "$model/stamp" 2>/dev/null) ]]; then
     printf '%s\n' "${build_args[@]}" >"$model/args"
-    if ! verilator "${options[@]}" --Mdir "$model/obj" -j "$jobs" \
-      "${build_args[@]}" >"$model/build.log" 2>&1; then
+    rm -rf "$model/obj" "$model/stamp"
+    if ! build >"$model/build.log" 2>&1; then
       echo "verilator_test: build failed, see $model/build.log" >&2
-      grep -m 10 '%Error' "$model/build.log" >&2
+      grep -m 10 -E '%Error|error:' "$model/build.log" >&2
       exit 1
     fi
+    stamp >"$model/stamp"
   fi
 ) 9>"$model/lock" || exit 1
 
@@ -69,4 +90,5 @@ mkdir -p "$model"
 # Run
 # ============================================================================
 echo "model $model"
-exec "$model/obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "${run_args[@]}"
+exec "$model/obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  +verilator+coverage+file+coverage.dat "${run_args[@]}"
