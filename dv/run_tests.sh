@@ -15,7 +15,8 @@
 #   TOP    testbench top module
 #   FILES  testbench file list from the repository root
 #   SEED   simulator seed, which also seeds the random start state
-#   DUT    module whose every instance starts from a random two-state state
+#   DUT    module whose every instance starts from a random two-state state,
+#          or - for a start from X in four states
 #   ARGS   the rest of the line, further simulator arguments (-GNAME=VALUE, +PLUSARG)
 # The build list is read first, then the testbench list, then the macro models.
 # A line that begins with the word "known" is a listed known failure, whose
@@ -27,6 +28,8 @@
 #
 # TEST_SKIP may name a file of tests that this simulator cannot run, one a
 # line as NAME REASON. Those tests are left out and printed with their reason.
+# TEST_SELECT may name a file of test names, one a line, and then only those
+# tests run, in the order of that file. Each name must be in a list read.
 #
 # Every run of a test has a folder of its own, build/test/NAME/RUN, so that
 # runs at once never share one. RUN is TEST_RUN when it is set, else the start
@@ -106,6 +109,18 @@ if [[ -n ${TEST_SKIP:-} ]]; then
   done <"$TEST_SKIP"
 fi
 
+declare -A selected
+select_order=()
+if [[ -n ${TEST_SELECT:-} ]]; then
+  [[ -f $TEST_SELECT ]] || die "missing selection $TEST_SELECT"
+  while read -r name rest || [[ -n $name ]]; do
+    [[ -z $name || $name == \#* ]] && continue
+    [[ -z ${selected[$name]+set} ]] || die "$TEST_SELECT: $name selected twice"
+    selected[$name]=1
+    select_order+=("$name")
+  done <"$TEST_SELECT"
+fi
+
 names=()
 skipped=()
 declare -A line_of known_of
@@ -125,6 +140,10 @@ for list in "$@"; do
     name=${word[0]}
     [[ $name =~ ^[A-Za-z0-9_.-]+$ ]] || die "$list:$number: bad test name '$name'"
     [[ -z ${line_of[$name]+set} ]] || die "$list:$number: test $name listed twice"
+    if [[ -n ${TEST_SELECT:-} && -z ${selected[$name]+set} ]]; then
+      line_of[$name]=unselected
+      continue
+    fi
     if [[ -n ${skip_reason[$name]+set} ]]; then
       skipped+=("$name")
       line_of[$name]=skipped
@@ -138,6 +157,13 @@ for list in "$@"; do
     known_of[$name]=$known
   done <"$list"
 done
+if [[ -n ${TEST_SELECT:-} ]]; then
+  for name in "${select_order[@]}"; do
+    [[ -n ${line_of[$name]+set} ]] || die "$TEST_SELECT: $name is in no list read"
+    [[ -n ${skip_reason[$name]+set} ]] && die "$TEST_SELECT: $name is skipped in $TEST_SKIP"
+  done
+  names=("${select_order[@]}")
+fi
 ((${#names[@]} + ${#skipped[@]} > 0)) || die "no tests listed"
 
 # ============================================================================
