@@ -12,6 +12,8 @@
 tg_tb_axi_mem.sv
 tg_tb_axil_host.sv
 tg_tb_axi_chk.sv
+tg_tb_cov.sv
+tg_tb_known_chk.sv
 tg_tb_cache_mon.sv
 tb.sv
 ../model/tg_image.c

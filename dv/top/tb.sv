@@ -1365,6 +1365,7 @@ module tb;
   `include "tg_tb_tests.svh"
   `include "tg_tb_split_tests.svh"
   `include "tg_tb_chk_tests.svh"
+  `include "tg_tb_cov_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1403,6 +1404,7 @@ module tb;
       "seek_rate":  test_seek_rate();
       "line_carry": test_line_carry();
       "merge":      test_merge();
+      "slot_ends":  test_slot_ends();
       default:
         if (split_test(test)) run_split_test(test);
         else run_sequence(test);

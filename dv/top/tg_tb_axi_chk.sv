@@ -233,8 +233,6 @@ module tg_tb_axi_chk
     m_axi_rvalid[0] && m_axi_rready[0] && m_axi_rid[0] != $past(
       m_axi_rid[0]
   ));
-  c_r_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid[0] && !m_axi_rready[0]);
   c_aw_wait :
   cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready);
   c_partial_strobe :
