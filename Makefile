@@ -64,7 +64,7 @@ SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
 
-.PHONY: lint test test-verilator elab synth model mutants mutants-ci mutants-equiv checker-bugs
+.PHONY: lint test test-verilator coverage elab synth model mutants mutants-ci mutants-equiv checker-bugs
 .PHONY: clean lint-unit elab-unit
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
 .PHONY: $(addprefix synth-,$(SYNTH_ALL))
@@ -110,6 +110,56 @@ test-verilator:
 	@$(call have,dv/verilator.skip)
 	@TEST_TIMEOUT=$${TEST_TIMEOUT:-3600} TEST_SKIP=dv/verilator.skip \
 	  SIM_TEST='$(VERILATOR_TEST)' dv/run_tests.sh $(TEST_LISTS)
+
+# ============================================================================
+# Line, branch and cover point coverage in Verilator
+# ============================================================================
+# The tests of COVERAGE_SELECT run in Verilator, in that order and
+# COVERAGE_JOBS at a time, each build's model shared by its tests. Their
+# counts are merged into build/coverage/merged.dat with an annotated copy of
+# the sources in build/coverage/annotated. Meanwhile the default build is
+# converted to C++ alone, so that every point it holds can be looked up among
+# the runs. The figures are written to build/coverage/summary.txt.
+COVERAGE_SELECT  := dv/coverage.list
+COVERAGE_EXCLUDE := dv/coverage.exclude
+COVERAGE_DIR     := build/coverage
+COVERAGE_RUN     := coverage
+COVERAGE_JOBS    ?= $(NPROC)
+COVERAGE_FLOOR   := 90
+COVERAGE_DEFAULT := $(VERILATOR) --cc --exe --main --timing --assert --coverage-line \
+                    --coverage-user -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+                    --top-module tb -F rtl/tg_default.f -F dv/top/tb.f -F $(MACRO_LIST)
+
+coverage:
+	@$(call need,$(VERILATOR)); $(call need,verilator_coverage); $(call need,python3)
+	@$(call have,$(COVERAGE_SELECT) $(COVERAGE_EXCLUDE) dv/verilator.skip)
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@start=$$(date +%s); \
+	$(COVERAGE_DEFAULT) --Mdir $(COVERAGE_DIR)/default >$(COVERAGE_DIR)/default.log 2>&1 & \
+	default=$$!; \
+	TEST_RUN=$(COVERAGE_RUN) TEST_JOBS=$(COVERAGE_JOBS) TEST_TIMEOUT=$${TEST_TIMEOUT:-1800} \
+	  TEST_SKIP=dv/verilator.skip TEST_SELECT=$(COVERAGE_SELECT) \
+	  SIM_TEST='$(VERILATOR_TEST)' dv/run_tests.sh | tee $(COVERAGE_DIR)/tests.log || \
+	  { wait $$default; echo "error: a coverage run failed" >&2; exit 1; }; \
+	wait $$default || { echo "error: the default build did not convert, see $(COVERAGE_DIR)/default.log" >&2; exit 1; }; \
+	dats=(); \
+	for name in $$(awk '!/^#/ && NF {print $$1}' $(COVERAGE_SELECT)); do \
+	  dat=build/test/$$name/$(COVERAGE_RUN)/coverage.dat; \
+	  test -s $$dat || { echo "error: missing $$dat" >&2; exit 1; }; \
+	  dats+=($$dat); \
+	done; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${dats[@]}" >$(COVERAGE_DIR)/merge.log 2>&1 || \
+	  { cat $(COVERAGE_DIR)/merge.log; echo "error: merging the coverage data failed" >&2; exit 1; }; \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat \
+	  >$(COVERAGE_DIR)/annotate.log 2>&1 || \
+	  { cat $(COVERAGE_DIR)/annotate.log; echo "error: annotating the sources failed" >&2; exit 1; }; \
+	rc=0; dv/scripts/coverage.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_EXCLUDE) $(COVERAGE_FLOOR) \
+	  $(COVERAGE_DIR)/default >$(COVERAGE_DIR)/summary.txt || rc=$$?; \
+	grep -q '^coverage: lines' $(COVERAGE_DIR)/summary.txt || \
+	  { echo "error: no figures in $(COVERAGE_DIR)/summary.txt" >&2; rc=1; }; \
+	echo "wall time $$(( $$(date +%s) - start )) s" >>$(COVERAGE_DIR)/summary.txt; \
+	grep -E '^(coverage|default build|cover points|error|wall)' $(COVERAGE_DIR)/summary.txt; \
+	exit $$rc
 
 # ============================================================================
 # Elaboration by the synthesis tool's lint
