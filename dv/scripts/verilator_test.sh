@@ -47,6 +47,8 @@ options=(--cc --exe --main --timing --assert --x-assign unique --x-initial uniqu
   --coverage-line --coverage-user
   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --output-split 20000
   --output-split-cfuncs 2000 --top-module "$top")
+# Small files at -O1, because the default -Os build of the whole block took
+# well over half an hour.
 make_flags=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 key=$(printf '%s\n' "${options[@]}" "${make_flags[@]}" "${build_args[@]}" | sha1sum | cut -c1-16)
 model="$root/build/verilator/$key"
