@@ -686,7 +686,8 @@ their own, and their logic is counted in the modules they hold.
 9.2 Figures
 -----------
 
-The figures of the last run of ``make coverage`` are given below.
+The figures of the last run of ``make coverage``, which passed, are given
+below.
 
 ============================== ============== ==========================================
 Figure                         Required       Measured
@@ -695,17 +696,21 @@ Lines of the shipped RTL       at least 90%   96.6% (1,082 of 1,120)
 Branches of the shipped RTL    at least 90%   98.2% (1,288 of 1,312)
 Cover points of section 5      every one hit  113 of 113 (104 bins, 9 properties)
 Default-build points in a run  every one      2,427 of 2,429, the other two excluded
-Wall time                      about 10 min   2,161 s, see below
+Wall time                      about 10 min   706 s with the models built, 2,161 s
+                                              with every model compiled, see below
 ============================== ============== ==========================================
 
-The run that gave these figures used ``COVERAGE_JOBS=2`` and two compile
-threads per model on the shared machine, whose load average stood between 35
-and 72 on 8 cores throughout, and it took 2,161 s (36 minutes). Most of it
-was compiling: the lane1 model took about 13 minutes and the eight-lane
-cache testbench about 11. The longest run, top_lane1_cycle4_s8, took about
-8 minutes at that load, against 148 s in an earlier run at a load near 40.
-The run that CI makes, eight at a time on an otherwise idle machine, has not
-been timed, so the aim of about ten minutes is not shown.
+Both runs were made on the shared machine, whose load average stood
+between 35 and 72 on 8 cores throughout. The first compiled every model, with
+``COVERAGE_JOBS=2`` and two compile threads per model, and took 2,161 s (36
+minutes). Most of it was compiling: the lane1 model took about 13 minutes and
+the eight-lane cache testbench about 11. It gave the figures above but failed
+on the two default-build points of section 9.3, which no run can count, and
+which were then excluded. The second run, with ``COVERAGE_JOBS=1`` and every
+model already built, passed in 706 s, of which the 37 runs took 696 s one
+after another. The run that CI makes, compiling every model eight at a time
+on an otherwise idle machine, has not been timed, so the aim of about ten
+minutes is not shown.
 
 The figures of each unit are given below.
 
