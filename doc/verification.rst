@@ -658,10 +658,12 @@ The target fails when any of the following holds:
 9.1 Builds and tests
 --------------------
 
-The default build is not run for coverage. Converting it to C++ took 446 s
-alone on the shared machine, and compiling it takes several times as long as
-the lane1 build, whose tests run at about 3,000 cycles per second. The
-figures are collected on the builds below instead.
+The default build is not run for coverage. Converting it to C++ alone took
+446 s on the shared machine against about 100 s for lane1, whose compiled
+model then runs at about 3,000 cycles per second, and an eight-lane model
+would compile and run longer still within the time CI gives coverage. The
+default model was not compiled, so its own times are not known. The figures
+are collected on the builds below instead.
 
 ============ ========================================================================
 Build        Tests
@@ -772,10 +774,20 @@ known-issues list names each. The slot_ends and merge_seed tests were
 added after that run and pass when run alone in the simulator, and the two
 from_x tests, also added since, fail there as the README lists.
 
-In Verilator (``make test-verilator``) every lane1 top-level test passed on
-this release except the four that hold ordered queries, which fail as in
-the simulator. {VERILATOR} The default, ctx4 and block4 top-level tests
-have not been run in Verilator. Building the lane2 and default models first
+In Verilator (``make test-verilator``) every lane1 and lane2 top-level test
+passed on this release except those that hold ordered queries, which fail as
+in the simulator. top_lane2_regs failed once, when the build it made could
+not open its log for writing, and passed when run again. Of the ctx4
+top-level tests, the nine without ordered queries that ran passed and the
+four with them failed as listed, and split_storm, split_abort,
+split_clique_line and split_register were not run. The default and block4
+top-level tests have not been run in Verilator. Of the unit lists, every
+test of common, regs, cmd, seek, mem and out passed, and disp_seed1 to 3,
+disp_lane2 and disp_pnr passed. disp_lane1 and disp_ctx4 failed because
+Verilator was killed (signal 9) while converting the dispatcher testbench
+with one lane, twice, on a machine short of memory, and the cause has not
+been found. Of the cache and lane lists only cache_lane8_1 and lane_smoke
+have been run, and they passed. Building the lane2 and default models first
 failed, because the merge checker's bind read the stream signals through the
 merge engine's interface port (``u_merge.stream``), which Verilator cannot
 resolve once a lane is built more than once. The bind now reads the same
