@@ -12,6 +12,8 @@
 tg_tb_axi_mem.sv
 tg_tb_axil_host.sv
 tg_tb_axi_chk.sv
+tg_tb_cov.sv
+tg_tb_known_chk.sv
 tg_tb_cache_mon.sv
 tg_tb_split_pkg.sv
 tg_tb_split_unit_probe.sv
