@@ -164,9 +164,7 @@ module tg_cmd
   always_comb begin
     check_flags = '0;
     check_flags[FAULT_OPCODE] = d_opcode != OP_JOIN;
-    // Ordered mode is refused until the output unit keeps chunk order, so
-    // such a query ends with a fault, not a wrong result.
-    check_flags[FAULT_FORM] = d_form > 8'(FORM_GROUPED) || d_flags[0];
+    check_flags[FAULT_FORM] = d_form > 8'(FORM_GROUPED);
     check_flags[FAULT_NVARS] = d_nvars == 8'd0 || d_nvars > 8'(LEVELS);
     check_flags[FAULT_NREL] = d_nrel == 8'd0 || d_nrel > 8'(RELATIONS);
     check_flags[FAULT_PLAN] = d_plan_lines != 8'd4 + ((d_nvars + 8'd1) >> 1);
@@ -614,11 +612,14 @@ module tg_cmd
     assign done_hit = flush.done_valid && flush.done_query == QID_W'(q)
                       && slot_state[q] == QS_FLUSH && flush_issued[q];
 
-    // A code caught when the search ended wins over the flush outcome
+    // A code caught when the search ended wins over the flush outcome, but an
+    // abort that the output unit saw after the limit turns LIMIT into ABORTED.
     always_comb begin
       done_code = ST_OK;
       done_addr = '0;
-      if (end_code[q] != ST_OK) begin
+      if ((end_code[q] == ST_LIMIT) && flush.done.aborted) begin
+        done_code = ST_ABORTED;
+      end else if (end_code[q] != ST_OK) begin
         done_code = end_code[q];
         done_addr = end_addr[q];
       end else if (flush.done.write_err) begin
