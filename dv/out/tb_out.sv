@@ -662,6 +662,7 @@ module tb_out;
     flush.flush_query = '0;
     flush.rec_valid   = 1'b0;
     flush.rec         = '0;
+    csr.abort         = '0;
     aw_pct            = 70;
     w_pct             = 70;
     b_pct             = 70;

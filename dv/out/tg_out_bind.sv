@@ -51,5 +51,19 @@ bind tg_out tg_out_chk u_chk (
     .active       (active),
     .tuple_form   (tuple_form),
     .limit        (limit),
-    .limit_hit    (limit_hit)
+    .limit_hit    (limit_hit),
+    .credit_window (credit_window),
+    .window_wait   (window_wait),
+    .ordered       (ordered),
+    .killed        (killed),
+    .epoch         (epoch),
+    .head_valid    (head_valid),
+    .head_chunk    (head_chunk),
+    .block_free    (block_free),
+    .commit_valid  (commit_valid),
+    .commit_query  (commit_query),
+    .commit_entry  (commit_entry),
+    .window_reserved(window_reserved),
+    .insert_valid  (insert_live),
+    .insert_ready  (u_order.insert_in_ready)
 );

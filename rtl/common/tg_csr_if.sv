@@ -45,7 +45,7 @@ interface tg_csr_if
   modport cmd   (input  enable, desc_base, desc_log2, desc_prod, cmpl_base, cmpl_log2, cmpl_cons,
                         q_cycles, q_reads, out_prod, invalidate_busy,
                  output desc_cons, cmpl_prod, q_state, q_status, q_tag, cmpl_event, fatal);
-  modport out   (input  out_cons, output out_prod, q_count);
+  modport out   (input  out_cons, abort, output out_prod, q_count);
   modport err   (input  abort);
   modport cache (input  invalidate, output invalidate_busy);
 endinterface

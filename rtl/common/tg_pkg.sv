@@ -359,6 +359,7 @@ package tg_pkg;
   typedef struct packed {
     logic [COUNT_W-1:0]     count;
     logic                   limit_hit;
+    logic                   aborted;
     logic                   write_err;
   } flush_rsp_t;
 

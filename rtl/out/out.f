@@ -1,6 +1,8 @@
 tg_out_pkg.sv
 tg_out_intake.sv
 tg_out_group.sv
+tg_out_order.sv
+tg_out_window.sv
 tg_out_room.sv
 tg_out_count.sv
 tg_out_write.sv

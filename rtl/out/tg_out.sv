@@ -83,6 +83,8 @@ module tg_out
   logic [QUERIES-1:0]              tuple_form;
   logic [QUERIES-1:0]              count_form;
   logic [QUERIES-1:0]              group_form;
+  logic [QUERIES-1:0]              ordered;
+  logic [QUERIES-1:0]              aborted;
   logic [QUERIES-1:0][        2:0] nvars;
   logic [QUERIES-1:0][COUNT_W-1:0] limit;
   logic [QUERIES-1:0]              limit_hit;
@@ -90,10 +92,11 @@ module tg_out
   logic [QUERIES-1:0][        4:0] out_log2;
 
   // A query that met its limit keeps every tuple up to the limit after its
-  // kill, and the packer writes them out before the flush.
+  // kill, and the packer writes them out before the flush, unless the host
+  // aborts it as well.
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      stop[q]     = killed[q] && !limit_hit[q];
+      stop[q]     = killed[q] && (!limit_hit[q] || aborted[q]);
       out_base[q] = qry[q].out_base;
       out_log2[q] = qry[q].out_log2;
     end
@@ -107,6 +110,7 @@ module tg_out
       tuple_form[q] <= (qry[q].form == FORM_TUPLES);
       count_form[q] <= (qry[q].form == FORM_COUNT);
       group_form[q] <= (qry[q].form == FORM_GROUPED);
+      ordered[q]    <= qry[q].ordered;
       nvars[q]      <= (qry[q].form == FORM_GROUPED) ? 3'(RECORD_WORDS) : qry[q].nvars;
       limit[q]      <= (qry[q].form == FORM_TUPLES) ? qry[q].limit : '0;
     end
@@ -120,8 +124,16 @@ module tg_out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_late <= '0;
+      aborted    <= '0;
     end else begin
       start_late <= start;
+      for (int q = 0; q < QUERIES; q++) begin
+        if (start[q]) begin
+          aborted[q] <= 1'b0;
+        end else if (csr.abort[q] && active[q]) begin
+          aborted[q] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -159,6 +171,44 @@ module tg_out
   logic    [  LANES-1:0][ QID_W-1:0] lane_query;
   logic    [  LANES-1:0]             credit_valid;
   logic    [  LANES-1:0][ QID_W-1:0] credit_query;
+  logic    [  LANES-1:0]             credit_window;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Ordered mode between the intake, the order list and the window
+  logic                                   hold;
+  logic                                   store_valid;
+  logic    [ LANE_W-1:0]                  store_lane;
+  result_t                                store_entry;
+  logic                                   insert_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  result_t                                insert_entry;
+  result_t                                commit_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                   insert_live;
+  logic    [QUERIES-1:0]                  head_valid;
+  logic    [QUERIES-1:0][CHUNK_W-1:0]     head_chunk;
+  logic    [QUERIES-1:0][ NODE_W-1:0]     head_node;
+  logic    [QUERIES-1:0]                  head_load;
+  logic    [QUERIES-1:0]                  head_stored;
+  logic    [QUERIES-1:0]                  drain_ready;
+  logic                                   drain_pop;
+  logic    [  QID_W-1:0]                  drain_query;
+  result_t                                drain_entry;
+  logic    [  LANES-1:0][QUERIES-1:0]     window_wait;
+  logic    [  LANES-1:0]                  return_busy;
+  logic                                   grant_valid;
+  logic    [ LANE_W-1:0]                  grant_lane;
+  logic    [  QID_W-1:0]                  grant_query;
+  logic    [QUERIES-1:0]                  window_empty;
+  logic                                   commit_valid;
+  logic    [  QID_W-1:0]                  commit_query;
+  logic    [QUERIES-1:0]                  run_stall;
+  logic    [QUERIES-1:0]                  ring_stall;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                   order_busy;
+  logic    [  LANES-1:0][QUERIES-1:0][  WCRED_W-1:0] window_unused;
+  logic    [QUERIES-1:0][WIN_CNT_W-1:0]   window_reserved;
+  logic    [QUERIES-1:0][WIN_CNT_W-1:0]   window_stored;
   // verilator lint_on UNUSEDSIGNAL
 
   tg_out_intake u_intake (
@@ -172,6 +222,27 @@ module tg_out
       .group_form  (group_form),
       .nvars       (nvars),
       .slot_pop    (slot_pop),
+      .head_valid  (head_valid),
+      .head_chunk  (head_chunk),
+      .hold        (hold),
+      .store_valid (store_valid),
+      .store_lane  (store_lane),
+      .store_entry (store_entry),
+      .insert_valid(insert_valid),
+      .insert_entry(insert_entry),
+      .head_stored (head_stored),
+      .drain_ready (drain_ready),
+      .drain_pop   (drain_pop),
+      .drain_query (drain_query),
+      .drain_entry (drain_entry),
+      .window_wait (window_wait),
+      .return_busy (return_busy),
+      .grant_valid (grant_valid),
+      .grant_lane  (grant_lane),
+      .grant_query (grant_query),
+      .commit_valid(commit_valid),
+      .commit_query(commit_query),
+      .commit_entry(commit_entry),
       .entry_valid (intake_valid),
       .entry_query (intake_query),
       .entry       (intake_entry),
@@ -186,7 +257,69 @@ module tg_out
       .lane_push   (lane_push),
       .lane_query  (lane_query),
       .credit_valid(credit_valid),
-      .credit_query(credit_query)
+      .credit_query(credit_query),
+      .credit_window(credit_window)
+  );
+
+  // ==========================================================================
+  // Chunk order and reorder window
+  // ==========================================================================
+  assign insert_live = insert_valid && active[insert_entry.query] &&
+      !killed[insert_entry.query] && ordered[insert_entry.query] &&
+      (insert_entry.epoch == epoch[insert_entry.query]);
+
+  tg_out_order u_order (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .ordered     (ordered),
+      .epoch       (epoch),
+      .append_valid(finish.append_valid),
+      .append      (finish.append),
+      .insert_valid(insert_live),
+      .insert_query(insert_entry.query),
+      .insert_epoch(insert_entry.epoch),
+      .insert_donor(insert_entry.chunk),
+      .insert_chunk(insert_entry.new_chunk),
+      .insert_full (hold),
+      .remove_valid(commit_valid && (commit_entry.kind == RES_FINISH) && ordered[commit_query]),
+      .remove_query(commit_query),
+      .head_valid  (head_valid),
+      .head_chunk  (head_chunk),
+      .head_node   (head_node),
+      .head_load   (head_load),
+      .run_stall   (run_stall),
+      .busy        (order_busy)
+  );
+
+  tg_out_window u_window (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .active      (active),
+      .killed      (killed),
+      .ordered     (ordered),
+      .epoch       (epoch),
+      .store_valid (store_valid),
+      .store_lane  (store_lane),
+      .store_entry (store_entry),
+      .head_valid  (head_valid),
+      .head_node   (head_node),
+      .head_load   (head_load),
+      .drain_ready (drain_ready),
+      .head_stored (head_stored),
+      .drain_pop   (drain_pop),
+      .drain_query (drain_query),
+      .drain_entry (drain_entry),
+      .window_wait (window_wait),
+      .return_busy (return_busy),
+      .grant_valid (grant_valid),
+      .grant_lane  (grant_lane),
+      .grant_query (grant_query),
+      .window_empty(window_empty),
+      .unused      (window_unused),
+      .reserved    (window_reserved),
+      .stored      (window_stored)
   );
 
   // ==========================================================================
@@ -278,8 +411,10 @@ module tg_out
       .room_ok   (room_ok),
       .room_two  (room_two),
       .need_two  (need_two),
-      .stalled   (stalled)
+      .stalled   (ring_stall)
   );
+
+  assign stalled = ring_stall | run_stall;
 
   // ==========================================================================
   // Packer choice
@@ -302,7 +437,7 @@ module tg_out
       line_free[q] = room_ok[q] && line_room;
       block_free[q] = (need_two[q] ? room_two[q] : room_ok[q]) && line_room;
       can_block[q]  = slot_valid[q] && (stop[q] || (slot_head[q].kind != RES_BLOCK) || block_free[q]);
-      can_flush[q] = flush_want[q] && !flush_line_done[q] && intake_empty[q] &&
+      can_flush[q] = flush_want[q] && !flush_line_done[q] && intake_empty[q] && window_empty[q] &&
           (reserved[q] == '0) && ((fill[q] == '0) || line_free[q] || (stop[q] && !room_ok[q]));
       candidate[q] = can_block[q] || can_flush[q];
     end
@@ -739,6 +874,7 @@ module tg_out
           flush.done.count     <= count_form[q] ? total[q] : tuples_written[q];
           flush.done.write_err <= write_err[q];
           flush.done.limit_hit <= limit_hit[q];
+          flush.done.aborted   <= limit_hit[q] && aborted[q];
         end
       end
       for (int q = 0; q < QUERIES; q++) begin
@@ -758,7 +894,8 @@ module tg_out
       csr.q_count  <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        quiet[q] <= intake_empty[q] && (reserved[q] == '0) && write_idle[q] && !count_busy[q];
+        quiet[q] <= intake_empty[q] && window_empty[q] && (reserved[q] == '0) && write_idle[q] &&
+            !count_busy[q];
         if (start[q] || start_late[q]) begin
           csr.out_prod[q] <= '0;
           csr.q_count[q]  <= '0;

@@ -54,7 +54,21 @@ module tg_out_chk
     input logic       [   QUERIES-1:0]            active,
     input logic       [   QUERIES-1:0]            tuple_form,
     input logic       [   QUERIES-1:0][COUNT_W-1:0] limit,
-    input logic       [   QUERIES-1:0]            limit_hit
+    input logic       [   QUERIES-1:0]            limit_hit,
+    input logic       [     LANES-1:0]            credit_window,
+    input logic       [     LANES-1:0][QUERIES-1:0] window_wait,
+    input logic       [   QUERIES-1:0]            ordered,
+    input logic       [   QUERIES-1:0]            killed,
+    input logic       [   QUERIES-1:0][EPOCH_W-1:0] epoch,
+    input logic       [   QUERIES-1:0]            head_valid,
+    input logic       [   QUERIES-1:0][CHUNK_W-1:0] head_chunk,
+    input logic       [   QUERIES-1:0]            block_free,
+    input logic                                   commit_valid,
+    input logic       [     QID_W-1:0]            commit_query,
+    input result_t                                commit_entry,
+    input logic       [   QUERIES-1:0][WIN_CNT_W-1:0] window_reserved,
+    input logic                                   insert_valid,
+    input logic                                   insert_ready
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -169,8 +183,8 @@ module tg_out_chk
       logic back;
 
       assign push = lane_push[l] && (lane_query[l] == QID_W'(q)) &&
-          (lane_entry[l].kind != RES_SPLIT);
-      assign back = credit_valid[l] && (credit_query[l] == QID_W'(q));
+          (lane_entry[l].kind != RES_SPLIT) && !lane_entry[l].window;
+      assign back = credit_valid[l] && !credit_window[l] && (credit_query[l] == QID_W'(q));
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -189,6 +203,129 @@ module tg_out_chk
       else $error("%m: lane %0d query %0d credit above its initial count", l, q);
     end
   end
+
+  // ==========================================================================
+  // Ordered mode
+  // ==========================================================================
+  // Cycles with ring and write queue room within which an entry of a head
+  // chunk at the intake is taken: a full window share of the head chunk and
+  // the packer slots ahead of it, each granted within one round of the
+  // arbiter and packed within six lines of every query.
+  localparam int PROGRESS_BOUND = (WIN_SHARE + SLOT_DEPTH + RESULT_CREDITS) *
+      (LANES * QUERIES + QUERIES + 6 * QUERIES + 16);
+  localparam int WAIT_W = $clog2(PROGRESS_BOUND + 2);
+  localparam int WHELD_W = $clog2(WINDOW_CREDITS + 2) + 1;
+
+  function automatic logic live(input logic [QID_W-1:0] q, input logic [EPOCH_W-1:0] ep);
+    return active[q] && !killed[q] && (ep == epoch[q]);
+  endfunction
+
+  for (genvar l = 0; l < LANES; l++) begin : g_window
+    for (genvar q = 0; q < QUERIES; q++) begin : g_query
+      logic               grant;
+      logic               use_credit;
+      logic               head_push;
+      logic               head_back;
+      logic [WHELD_W-1:0] held;
+      logic [ HELD_W-1:0] pending;
+      logic [ WAIT_W-1:0] waited;
+
+      assign grant = credit_valid[l] && credit_window[l] && (credit_query[l] == QID_W'(q));
+      assign use_credit = lane_push[l] && (lane_query[l] == QID_W'(q)) &&
+          (lane_entry[l].kind != RES_SPLIT) && lane_entry[l].window &&
+          (lane_entry[l].epoch == epoch[q]);
+
+      // Window credits held by the lane, dropped on both sides at a start
+      always_ff @(posedge clk) begin
+        if (!rst_n || start[q] || !active[q]) begin
+          held <= '0;
+        end else begin
+          held <= held + WHELD_W'(grant) - WHELD_W'(use_credit);
+        end
+      end
+
+      a_window_credit_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) held <= WHELD_W'(WINDOW_CREDITS))
+      else $error("%m: lane %0d query %0d holds %0d window credits", l, q, held);
+
+      a_window_credit_used :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          use_credit && active[q] |-> (held != '0))
+      else $error("%m: lane %0d query %0d window entry without a window credit", l, q);
+
+      a_window_grant_asked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          grant |-> $past(window_wait[l][q], 2) && ordered[q])
+      else $error("%m: lane %0d query %0d window credit granted without window_wait", l, q);
+
+      // An ordinary entry of a live ordered query belongs to the head chunk
+      a_head_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_push[l] && (lane_query[l] == QID_W'(q)) && ordered[q] &&
+          (lane_entry[l].kind != RES_SPLIT) && !lane_entry[l].window &&
+          live(QID_W'(q), lane_entry[l].epoch) |->
+          head_valid[q] && (lane_entry[l].chunk == head_chunk[q]))
+      else $error("%m: lane %0d query %0d entry of chunk %0h on a head credit, head %0h", l, q,
+                  lane_entry[l].chunk, head_chunk[q]);
+
+      // Bounded progress of the head chunk: an entry waiting in the intake
+      // queue of a live ordered query leaves it within PROGRESS_BOUND cycles
+      // in which the query's ring and the write queue have room.
+      assign head_push = lane_push[l] && (lane_query[l] == QID_W'(q)) &&
+          (lane_entry[l].kind != RES_SPLIT) && !lane_entry[l].window;
+      assign head_back = credit_valid[l] && !credit_window[l] && (credit_query[l] == QID_W'(q));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          pending <= '0;
+          waited  <= '0;
+        end else begin
+          pending <= pending + HELD_W'(head_push) - HELD_W'(head_back);
+          if (head_back || (pending == '0) || !ordered[q] || !active[q] || killed[q]) begin
+            waited <= '0;
+          end else if (block_free[q] && (waited != '1)) begin
+            waited <= waited + 1'b1;
+          end
+        end
+      end
+
+      a_head_progress :
+      assert property (@(posedge clk) disable iff (!rst_n) waited <= WAIT_W'(PROGRESS_BOUND))
+      else $error("%m: lane %0d query %0d head entry waited %0d cycles with room", l, q, waited);
+    end
+  end
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_order
+    // Entries of a live ordered query leave the intake in commit order, so
+    // each belongs to the head chunk of its time.
+    a_commit_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid && (commit_query == QID_W'(q)) && ordered[q] &&
+        live(QID_W'(q), commit_entry.epoch) |->
+        head_valid[q] && (commit_entry.chunk == head_chunk[q]))
+    else $error("%m: query %0d committed chunk %0h ahead of head %0h", q, commit_entry.chunk,
+                head_chunk[q]);
+
+    a_window_share :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_reserved[q] <= WIN_CNT_W'(WIN_SHARE))
+    else $error("%m: query %0d reserves %0d window words", q, window_reserved[q]);
+
+    a_head_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid[q] && $past(head_valid[q]) && !start[q] |-> $stable(head_chunk[q]))
+    else $error("%m: query %0d head chunk changed without a finish", q);
+  end
+
+  a_window_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ({2'b0, window_reserved[0]} + {2'b0, window_reserved[1]} + {2'b0, window_reserved[2]} +
+       {2'b0, window_reserved[3]}) <= (WIN_CNT_W + 2)'(WINDOW_WORDS))
+  else $error("%m: window reservations above %0d words", WINDOW_WORDS);
+
+  a_insert_room :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> insert_ready)
+  else $error("%m: registration queue of the order list overflowed");
 
   // ==========================================================================
   // Registration and group slots

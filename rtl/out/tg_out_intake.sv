@@ -16,6 +16,27 @@ module tg_out_intake
     input  logic            [QUERIES-1:0]              group_form,
     input  logic            [QUERIES-1:0][        2:0] nvars,
     input  logic            [QUERIES-1:0]              slot_pop,
+    input  logic            [QUERIES-1:0]              head_valid,
+    input  logic            [QUERIES-1:0][CHUNK_W-1:0] head_chunk,
+    input  logic                                       hold,
+    output logic                                       store_valid,
+    output logic            [ LANE_W-1:0]              store_lane,
+    output result_t                                    store_entry,
+    output logic                                       insert_valid,
+    output result_t                                    insert_entry,
+    input  logic            [QUERIES-1:0]              head_stored,
+    input  logic            [QUERIES-1:0]              drain_ready,
+    output logic                                       drain_pop,
+    output logic            [  QID_W-1:0]              drain_query,
+    input  result_t                                    drain_entry,
+    output logic            [  LANES-1:0][QUERIES-1:0] window_wait,
+    output logic            [  LANES-1:0]              return_busy,
+    input  logic                                       grant_valid,
+    input  logic            [ LANE_W-1:0]              grant_lane,
+    input  logic            [  QID_W-1:0]              grant_query,
+    output logic                                       commit_valid,
+    output logic            [  QID_W-1:0]              commit_query,
+    output result_t                                    commit_entry,
     output logic                                       entry_valid,
     output logic            [  QID_W-1:0]              entry_query,
     output slot_t                                      entry,
@@ -30,11 +51,14 @@ module tg_out_intake
     output logic            [  LANES-1:0]              lane_push,
     output logic            [  LANES-1:0][  QID_W-1:0] lane_query,
     output logic            [  LANES-1:0]              credit_valid,
-    output logic            [  LANES-1:0][  QID_W-1:0] credit_query
+    output logic            [  LANES-1:0][  QID_W-1:0] credit_query,
+    output logic            [  LANES-1:0]              credit_window
 );
 
   localparam int SOURCES = LANES * QUERIES;
-  localparam int SOURCE_W = $clog2(SOURCES);
+  localparam int ALL = SOURCES + QUERIES;
+  localparam int SOURCE_W = $clog2(ALL);
+  localparam int QUEUE_W = $clog2(SOURCES);
   localparam int INTAKE_CNT_W = $clog2(RESULT_CREDITS + 1);
   localparam int PLACE_W = (RESULT_CREDITS > 1) ? $clog2(RESULT_CREDITS) : 1;
   localparam int WORDS = SOURCES << PLACE_W;
@@ -47,7 +71,8 @@ module tg_out_intake
   // query, one entry a cycle, which is what the arbiter takes out. Ready is a
   // one-hot register. It moves to a lane that waits, and stays on the lane it
   // is on while no other lane waits, so a lone lane sends every cycle.
-  // Registrations take no credit and no word.
+  // Registrations take no credit and no word. Acceptance holds while the
+  // order list's registration queue is half full.
   logic [LANES-1:0] ready;
   logic [LANES-1:0] accept;
   logic [LANES-1:0] waiting;
@@ -64,6 +89,8 @@ module tg_out_intake
     if (!rst_n) begin
       ready      <= '0;
       last_ready <= '0;
+    end else if (hold) begin
+      ready <= '0;
     end else if (waiting != '0) begin
       logic [2*LANES-1:0] doubled;
       logic [2*LANES-1:0] masked;
@@ -92,12 +119,13 @@ module tg_out_intake
     assign lane_accept[l]         = ready[l];
     assign lane_entry[l]          = result[l].result;
     assign lane_query[l]          = result[l].result.query;
-    assign result[l].credit_valid = credit_valid[l];
-    assign result[l].credit_query = credit_query[l];
-    assign result[l].credit_window = 1'b0;
+    assign result[l].credit_valid  = credit_valid[l];
+    assign result[l].credit_query  = credit_query[l];
+    assign result[l].credit_window = credit_window[l];
     assign result[l].reg_ack       = reg_ack[l];
-    assign result[l].head_valid    = '0;
-    assign result[l].head_chunk    = '0;
+    assign result[l].head_valid    = head_valid;
+    assign result[l].head_chunk    = head_chunk;
+    assign window_wait[l]          = result[l].window_wait;
   end
 
   // ==========================================================================
@@ -113,30 +141,44 @@ module tg_out_intake
   logic    [WORD_ADDR_W-1:0]               read_addr;
   result_t                                 read_entry;
 
-  logic    [SOURCES-1:0]                   head_valid;
+  logic    [SOURCES-1:0]                   queue_valid;
   logic    [SOURCES-1:0]                   head_pop;
   logic    [SOURCES-1:0][INTAKE_CNT_W-1:0] queue_count;
   logic    [SOURCES-1:0][     PLACE_W-1:0] write_place;
   logic    [SOURCES-1:0][     PLACE_W-1:0] read_place;
   result_kind_e [SOURCES-1:0][RESULT_CREDITS-1:0] word_kind;
   logic    [SOURCES-1:0][RESULT_CREDITS-1:0][EPOCH_W-1:0] word_epoch;
-  result_kind_e [SOURCES-1:0]              head_kind;
-  logic    [SOURCES-1:0][     EPOCH_W-1:0] head_epoch;
 
   // The accepted entry is registered before it is written, which keeps the
   // lane ports off the RAM's address and enable pins.
+  // Entries sent against a window credit go to the reorder window from the
+  // same register, and registrations go to the order list.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write <= 1'b0;
+      write        <= 1'b0;
+      store_valid  <= 1'b0;
+      insert_valid <= 1'b0;
     end else begin
-      write <= 1'b0;
+      write        <= 1'b0;
+      store_valid  <= 1'b0;
+      insert_valid <= 1'b0;
       for (int l = 0; l < LANES; l++) begin
-        if (accept[l] && (lane_entry[l].kind != RES_SPLIT)) begin
-          write <= 1'b1;
+        if (accept[l]) begin
+          if (lane_entry[l].kind == RES_SPLIT) begin
+            insert_valid <= 1'b1;
+          end else if (lane_entry[l].window) begin
+            store_valid <= 1'b1;
+          end else begin
+            write <= 1'b1;
+          end
         end
       end
     end
   end
+
+  assign store_lane   = write_lane;
+  assign store_entry  = write_entry;
+  assign insert_entry = write_entry;
 
   always_ff @(posedge clk) begin
     result_t selected;
@@ -151,8 +193,8 @@ module tg_out_intake
   end
 
   always_comb begin
-    logic [SOURCE_W-1:0] source;
-    source     = SOURCE_W'((32'(write_lane) << QID_W) | 32'(write_entry.query));
+    logic [QUEUE_W-1:0] source;
+    source     = QUEUE_W'((32'(write_lane) << QID_W) | 32'(write_entry.query));
     write_addr = WORD_ADDR_W'({source, write_place[source]});
   end
 
@@ -191,31 +233,67 @@ module tg_out_intake
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      head_valid[s] = (queue_count[s] != '0);
-      head_kind[s]  = word_kind[s][read_place[s]];
-      head_epoch[s] = word_epoch[s][read_place[s]];
+      queue_valid[s] = (queue_count[s] != '0);
+    end
+  end
+
+  // The drop flag of every queue head is registered. It is worked out from
+  // the head that the queue will show in the next cycle, and from the query
+  // state of this cycle. A kill that the flag misses by a cycle reaches the
+  // packer, which drops the entry there.
+  logic [SOURCES-1:0] drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop <= '0;
+    end else begin
+      for (int s = 0; s < SOURCES; s++) begin
+        int                 q;
+        logic               push;
+        logic [PLACE_W-1:0] next_place;
+        result_kind_e       kind;
+        logic [EPOCH_W-1:0] word_ep;
+        q    = s % QUERIES;
+        push = write && (write_lane == LANE_W'(s / QUERIES)) &&
+            (write_entry.query == QID_W'(s % QUERIES));
+        next_place = read_place[s];
+        if (head_pop[s]) begin
+          next_place = (read_place[s] == PLACE_W'(RESULT_CREDITS - 1)) ? '0 :
+              read_place[s] + PLACE_W'(1);
+        end
+        kind    = word_kind[s][next_place];
+        word_ep = word_epoch[s][next_place];
+        if (push && (queue_count[s] == INTAKE_CNT_W'(head_pop[s]))) begin
+          kind    = write_entry.kind;
+          word_ep = write_entry.epoch;
+        end
+        drop[s] <= !active[q] || stop[q] || (word_ep != epoch[q]) || (kind == RES_COUNT) ||
+            ((kind == RES_BLOCK) && !tuple_form[q]) || ((kind == RES_GROUP) && !group_form[q]);
+      end
     end
   end
 
   // ==========================================================================
   // Intake arbiter
   // ==========================================================================
-  // Entries that are dropped need no packer slot. Every entry taken out of a
-  // queue returns one credit to its lane. The granted head is read and popped
-  // in the cycle after the grant, so that source is not granted again then.
-  logic [ SOURCES-1:0] drop;
+  // The sources are every intake queue and, after them, the window drain of
+  // each query. Entries that are dropped need no packer slot. Every entry
+  // taken out of a queue returns one credit to its lane. The granted head is
+  // read and popped in the cycle after the grant, so that source is not
+  // granted again then. A queue of an ordered query waits while the window
+  // still holds entries of the query's head chunk.
   logic                pop_valid;
   logic [ SOURCES-1:0] pop_source;
-  logic [SOURCE_W-1:0] pop_index;
+  logic                pop_window;
+  logic [ QUEUE_W-1:0] pop_index;
   logic [  LANE_W-1:0] pop_lane;
   logic [   QID_W-1:0] pop_query;
   logic                pop_drop;
-  logic [ SOURCES-1:0] request;
-  logic [SOURCE_W-1:0] last_grant;
-  logic                grant_valid;
+  logic [     ALL-1:0] request;
+  logic [     ALL-1:0] after_last;
+  logic [     ALL-1:0] granted;
+  logic                grant_valid_any;
   logic [SOURCE_W-1:0] grant;
-  logic [  LANE_W-1:0] grant_lane;
-  logic [   QID_W-1:0] grant_query;
   logic                grant_drop;
 
   // A packer slot is charged to its query in the pop cycle, a cycle after the
@@ -223,42 +301,47 @@ module tg_out_intake
   // pending, so the arbiter grants only while one slot more than it needs is
   // free. The entry stays counted in its intake queue until it is charged.
   logic [QUERIES-1:0] charge;
+  logic [QUERIES-1:0] slot_free;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      charge[q] = pop_valid && !pop_drop && (pop_query == QID_W'(q));
+      charge[q]    = pop_valid && !pop_drop && (pop_query == QID_W'(q));
+      slot_free[q] = (reserved[q] < RESV_W'(SLOT_DEPTH - 1));
     end
   end
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      int q;
-      q = s % QUERIES;
-      drop[s] = !active[q] || stop[q] || (head_epoch[s] != epoch[q]) ||
-          (head_kind[s] == RES_COUNT) || ((head_kind[s] == RES_BLOCK) && !tuple_form[q]) ||
-          ((head_kind[s] == RES_GROUP) && !group_form[q]);
-      request[s] = head_valid[s] && !(pop_valid && pop_source[s]) &&
-          (drop[s] || (reserved[q] < RESV_W'(SLOT_DEPTH - 1)));
+      request[s] = queue_valid[s] && !(pop_valid && pop_source[s]) &&
+          (drop[s] || (slot_free[s%QUERIES] && !head_stored[s%QUERIES]));
+    end
+    for (int q = 0; q < QUERIES; q++) begin
+      request[SOURCES+q] = drain_ready[q] && slot_free[q] &&
+          !(pop_valid && pop_window && (pop_query == QID_W'(q)));
     end
   end
 
-  // Round robin from the source after the last grant
+  // Round robin from the source after the last grant, as a one-hot grant
   always_comb begin
-    logic [2*SOURCES-1:0] doubled;
-    logic [2*SOURCES-1:0] masked;
-    grant_valid = 1'b0;
-    grant       = '0;
-    doubled     = {request, request};
-    masked      = doubled & ({2 * SOURCES{1'b1}} << (int'(last_grant) + 1));
-    for (int s = 2 * SOURCES - 1; s >= 0; s--) begin
-      if (masked[s]) begin
-        grant_valid = 1'b1;
-        grant       = SOURCE_W'(s);
+    logic [ALL-1:0] masked;
+    logic [ALL-1:0] choice;
+    logic           seen;
+    masked     = request & after_last;
+    choice     = (masked != '0) ? masked : request;
+    seen       = 1'b0;
+    grant      = '0;
+    grant_drop = 1'b0;
+    for (int s = 0; s < ALL; s++) begin
+      granted[s] = choice[s] && !seen;
+      seen       = seen || choice[s];
+      if (granted[s]) begin
+        grant = grant | SOURCE_W'(s);
       end
     end
-    grant_lane  = LANE_W'({1'b0, grant} >> QID_W);
-    grant_query = QID_W'(grant);
-    grant_drop  = drop[grant];
+    for (int s = 0; s < SOURCES; s++) begin
+      grant_drop = grant_drop || (granted[s] && drop[s]);
+    end
+    grant_valid_any = (request != '0);
     for (int s = 0; s < SOURCES; s++) begin
       head_pop[s] = pop_valid && pop_source[s];
     end
@@ -266,27 +349,42 @@ module tg_out_intake
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_grant   <= '0;
-      pop_valid    <= 1'b0;
-      pop_source   <= '0;
-      credit_valid <= '0;
-      credit_query <= '0;
-      reserved     <= '0;
+      after_last    <= '0;
+      pop_valid     <= 1'b0;
+      pop_source    <= '0;
+      pop_window    <= 1'b0;
+      credit_valid  <= '0;
+      credit_query  <= '0;
+      credit_window <= '0;
+      reserved      <= '0;
     end else begin
-      if (grant_valid) begin
-        last_grant <= grant;
+      if (grant_valid_any) begin
+        logic seen;
+        seen = 1'b0;
+        for (int s = 0; s < ALL; s++) begin
+          after_last[s] <= seen;
+          seen = seen || granted[s];
+        end
       end
-      pop_valid <= grant_valid;
-      for (int s = 0; s < SOURCES; s++) begin
-        pop_source[s] <= grant_valid && (grant == SOURCE_W'(s));
-      end
+      pop_valid  <= grant_valid_any;
+      pop_source <= granted[SOURCES-1:0];
+      pop_window <= (granted[ALL-1:SOURCES] != '0);
       for (int l = 0; l < LANES; l++) begin
-        credit_valid[l] <= pop_valid && (pop_lane == LANE_W'(l));
-        credit_query[l] <= pop_query;
+        logic window_grant;
+        window_grant     = grant_valid && (grant_lane == LANE_W'(l));
+        credit_valid[l]  <= return_busy[l] || window_grant;
+        credit_window[l] <= !return_busy[l];
+        credit_query[l]  <= return_busy[l] ? pop_query : grant_query;
       end
       for (int q = 0; q < QUERIES; q++) begin
         reserved[q] <= reserved[q] + RESV_W'(charge[q]) - RESV_W'(slot_pop[q]);
       end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      return_busy[l] = pop_valid && !pop_window && (pop_lane == LANE_W'(l));
     end
   end
 
@@ -314,17 +412,20 @@ module tg_out_intake
       .we   (write),
       .waddr(write_addr),
       .wdata(write_entry),
-      .re   (pop_valid),
+      .re   (pop_valid && !pop_window),
       .raddr(read_addr),
       .rdata(read_entry)
   );
 
   always_ff @(posedge clk) begin
-    pop_index <= grant;
-    pop_lane  <= grant_lane;
-    pop_query <= grant_query;
+    pop_index <= QUEUE_W'(grant);
+    pop_lane  <= LANE_W'({1'b0, grant} >> QID_W);
+    pop_query <= QID_W'(grant);
     pop_drop  <= grant_drop;
   end
+
+  assign drain_pop   = pop_valid && pop_window;
+  assign drain_query = pop_query;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -336,11 +437,20 @@ module tg_out_intake
     end
   end
 
+  logic take_window;
+
   always_ff @(posedge clk) begin
-    take_query <= pop_query;
+    take_query  <= pop_query;
+    take_window <= pop_window;
   end
 
-  assign take = read_entry;
+  assign take = take_window ? drain_entry : read_entry;
+
+  // Entries leave the intake here in commit order, and a head chunk's finish
+  // moves the order list on.
+  assign commit_valid = take_valid;
+  assign commit_query = take_query;
+  assign commit_entry = take;
 
   // Rank of every key among the set mask bits, and the block's word count
   always_ff @(posedge clk) begin

@@ -11,6 +11,19 @@ package tg_out_pkg;
   localparam int WORD_W = $clog2(BLOCK_IDS * LEVELS + 1);
   localparam int SHARER_W = $clog2(CTX_TOTAL + 2);
 
+  // Order list nodes: root chunks by their identifier modulo ROOT_NODES, split
+  // chunks by the low bits of theirs, with the split flag on top
+  localparam int ROOT_NODES = 1 << (($clog2(CTX_TOTAL) > 4) ? $clog2(CTX_TOTAL) : 4);
+  localparam int NODE_IDX_W = $clog2(ROOT_NODES);
+  localparam int NODE_W = NODE_IDX_W + 1;
+  localparam int RUN_MARGIN = 4;
+
+  // Reorder window
+  localparam int WIN_W = $clog2(WINDOW_WORDS);
+  localparam int WIN_SHARE = WINDOW_WORDS / 2;
+  localparam int WIN_CNT_W = $clog2(WINDOW_WORDS + 1);
+  localparam int WCRED_W = $clog2(WINDOW_CREDITS + 1);
+
   // A group record packs as a tuple of four words: key, zero, count low, count high
   localparam int RECORD_WORDS = 4;
 
@@ -58,6 +71,10 @@ package tg_out_pkg;
       sum = sum - 4'(size);
     end
     return sum[2:0];
+  endfunction
+
+  function automatic logic [NODE_W-1:0] node_of(input logic [CHUNK_W-1:0] chunk);
+    return {chunk[CHUNK_W-1], chunk[NODE_IDX_W-1:0]};
   endfunction
 
 endpackage

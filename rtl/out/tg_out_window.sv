@@ -1,0 +1,314 @@
+// ============================================================================
+// tg_out_window.sv : Reorder window, its chunk lists and window credits
+// ============================================================================
+
+module tg_out_window
+  import tg_pkg::*;
+  import tg_out_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Query state
+    input logic [QUERIES-1:0]              start,
+    input logic [QUERIES-1:0]              active,
+    input logic [QUERIES-1:0]              killed,
+    input logic [QUERIES-1:0]              ordered,
+    input logic [QUERIES-1:0][EPOCH_W-1:0] epoch,
+
+    // Window entries from the intake's write stage
+    input logic                store_valid,
+    input logic   [LANE_W-1:0] store_lane,
+    input result_t             store_entry,
+
+    // Head chunk of each query
+    input logic [QUERIES-1:0]             head_valid,
+    input logic [QUERIES-1:0][NODE_W-1:0] head_node,
+    input logic [QUERIES-1:0]             head_load,
+
+    // Drain of the head chunk's entries, popped by the arbiter
+    output logic         [QUERIES-1:0] drain_ready,
+    output logic         [QUERIES-1:0] head_stored,
+    input  logic                       drain_pop,
+    input  logic         [  QID_W-1:0] drain_query,
+    output result_t                    drain_entry,
+
+    // Window credits, one grant a cycle on a lane whose credit channel is free
+    input  logic [  LANES-1:0][QUERIES-1:0] window_wait,
+    input  logic [  LANES-1:0]              return_busy,
+    output logic                            grant_valid,
+    output logic [ LANE_W-1:0]              grant_lane,
+    output logic [  QID_W-1:0]              grant_query,
+    output logic [QUERIES-1:0]              window_empty,
+
+    // Reservations, watched by the checker
+    output logic [  LANES-1:0][QUERIES-1:0][  WCRED_W-1:0] unused,
+    output logic [QUERIES-1:0]             [WIN_CNT_W-1:0] reserved,
+    output logic [QUERIES-1:0]             [WIN_CNT_W-1:0] stored
+);
+
+  localparam int PAIRS = LANES * QUERIES;
+  localparam int PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
+
+  // ==========================================================================
+  // Word tags
+  // ==========================================================================
+  // The entries sit in the SRAM, and each word's query, chunk node and kind
+  // stay in flops with its list links. A chunk's words form a list in arrival
+  // order, whose first word is marked for the cycle in which the chunk
+  // becomes head, and whose last word takes the next arrival's link.
+  logic         [WINDOW_WORDS-1:0]                  word_valid;
+  logic         [WINDOW_WORDS-1:0][        QID_W-1:0] word_query;
+  logic         [WINDOW_WORDS-1:0][       NODE_W-1:0] word_node;
+  logic         [WINDOW_WORDS-1:0]                  word_first;
+  logic         [WINDOW_WORDS-1:0]                  word_last;
+  logic         [WINDOW_WORDS-1:0][        WIN_W-1:0] word_link;
+  logic         [       WIN_W-1:0]                  alloc;
+
+  logic                                             store_live;
+  logic                                             store_drop;
+  logic         [       QID_W-1:0]                  store_query;
+  logic         [      NODE_W-1:0]                  store_node;
+  logic         [WINDOW_WORDS-1:0]                  tail_match;
+  logic                                             tail_found;
+  logic                                             store_head;
+
+  always_comb begin
+    store_query = store_entry.query;
+    store_node  = node_of(store_entry.chunk);
+    store_live  = store_valid && active[store_query] && !killed[store_query] &&
+        ordered[store_query] && (store_entry.epoch == epoch[store_query]);
+    store_drop  = store_valid && !store_live && (store_entry.epoch == epoch[store_query]);
+    for (int w = 0; w < WINDOW_WORDS; w++) begin
+      tail_match[w] = word_valid[w] && word_last[w] && (word_query[w] == store_query) &&
+          (word_node[w] == store_node);
+    end
+    tail_found = (tail_match != '0);
+    store_head = store_live && head_valid[store_query] && (head_node[store_query] == store_node);
+  end
+
+  // ==========================================================================
+  // Drain lists of the head chunks
+  // ==========================================================================
+  // In the first cycle of a new head its first stored word is found by
+  // compare. After that the drain follows the links, and a word stored for
+  // the head while its list is empty starts it again.
+  logic [QUERIES-1:0]                    drain_valid;
+  logic [QUERIES-1:0][        WIN_W-1:0] drain_ptr;
+  logic [QUERIES-1:0][WINDOW_WORDS-1:0]  first_hit;
+  logic [QUERIES-1:0]                    first_found;
+  logic [QUERIES-1:0][        WIN_W-1:0] first_ptr;
+  logic [        WIN_W-1:0]              pop_word;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      first_ptr[q] = '0;
+      for (int w = 0; w < WINDOW_WORDS; w++) begin
+        first_hit[q][w] = word_valid[w] && word_first[w] && (word_query[w] == QID_W'(q)) &&
+            (word_node[w] == head_node[q]);
+        if (first_hit[q][w]) begin
+          first_ptr[q] = first_ptr[q] | WIN_W'(w);
+        end
+      end
+      first_found[q] = (first_hit[q] != '0);
+      drain_ready[q] = drain_valid[q] && head_valid[q] && !killed[q];
+      head_stored[q] = drain_valid[q];
+    end
+    pop_word = drain_ptr[drain_query];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_valid <= '0;
+      drain_ptr   <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic popped;
+        logic head_here;
+        popped    = drain_pop && (drain_query == QID_W'(q));
+        head_here = store_head && (store_query == QID_W'(q));
+        if (start[q] || killed[q]) begin
+          drain_valid[q] <= 1'b0;
+        end else if (head_load[q]) begin
+          drain_valid[q] <= first_found[q] || head_here;
+          drain_ptr[q]   <= first_found[q] ? first_ptr[q] : alloc;
+        end else if (popped) begin
+          if (!word_last[pop_word]) begin
+            drain_ptr[q] <= word_link[pop_word];
+          end else if (head_here) begin
+            drain_ptr[q] <= alloc;
+          end else begin
+            drain_valid[q] <= 1'b0;
+          end
+        end else if (head_here && !drain_valid[q]) begin
+          drain_valid[q] <= 1'b1;
+          drain_ptr[q]   <= alloc;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Word allocation, links and release
+  // ==========================================================================
+  // The next free word is found from the next state of the valid bits, so a
+  // store in every cycle always has its word. The words of a killed or ended
+  // query are all released at once.
+  logic [WINDOW_WORDS-1:0] word_valid_next;
+  logic [WINDOW_WORDS-1:0] release_mask;
+
+  always_comb begin
+    release_mask = '0;
+    for (int w = 0; w < WINDOW_WORDS; w++) begin
+      if (word_valid[w] && (killed[word_query[w]] || !active[word_query[w]])) begin
+        release_mask[w] = 1'b1;
+      end
+    end
+    if (drain_pop) begin
+      release_mask[pop_word] = 1'b1;
+    end
+    word_valid_next = word_valid & ~release_mask;
+    if (store_live) begin
+      word_valid_next[alloc] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid <= '0;
+      alloc      <= '0;
+    end else begin
+      word_valid <= word_valid_next;
+      alloc      <= '0;
+      for (int w = WINDOW_WORDS - 1; w >= 0; w--) begin
+        if (!word_valid_next[w]) begin
+          alloc <= WIN_W'(w);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_live) begin
+      word_query[alloc] <= store_query;
+      word_node[alloc]  <= store_node;
+      word_first[alloc] <= !tail_found;
+      word_last[alloc]  <= 1'b1;
+      for (int w = 0; w < WINDOW_WORDS; w++) begin
+        if (tail_match[w]) begin
+          word_link[w] <= alloc;
+          word_last[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  tg_ram_1r1w #(
+      .WORDS(WINDOW_WORDS),
+      .WIDTH($bits(result_t))
+  ) u_ram (
+      .clk  (clk),
+      .we   (store_live),
+      .waddr(alloc),
+      .wdata(store_entry),
+      .re   (drain_pop),
+      .raddr(pop_word),
+      .rdata(drain_entry)
+  );
+
+  // ==========================================================================
+  // Reservations
+  // ==========================================================================
+  // A query's reservation is its unused window credits and its stored words.
+  // A window entry that arrives for a killed query frees its reservation.
+  logic [LANES-1:0][QUERIES-1:0] wait_reg;
+  logic [WIN_CNT_W+1:0]          total;
+  logic [PAIRS-1:0]              want;
+  logic [PAIR_W-1:0]             last_grant;
+  logic                          pick_valid;
+  logic [PAIR_W-1:0]             pick;
+
+  always_comb begin
+    total = '0;
+    for (int q = 0; q < QUERIES; q++) begin
+      total = total + (WIN_CNT_W + 2)'(reserved[q]);
+      window_empty[q] = (stored[q] == '0);
+    end
+    for (int l = 0; l < LANES; l++) begin
+      for (int q = 0; q < QUERIES; q++) begin
+        want[l*QUERIES+q] = wait_reg[l][q] && !return_busy[l] && active[q] && !killed[q] &&
+            ordered[q] && (unused[l][q] < WCRED_W'(WINDOW_CREDITS)) &&
+            (reserved[q] < WIN_CNT_W'(WIN_SHARE)) && (total < (WIN_CNT_W + 2)'(WINDOW_WORDS));
+      end
+    end
+  end
+
+  // Round robin from the pair after the last grant
+  always_comb begin
+    logic [2*PAIRS-1:0] doubled;
+    logic [2*PAIRS-1:0] masked;
+    pick_valid = 1'b0;
+    pick       = '0;
+    doubled    = {want, want};
+    masked     = doubled & ({2 * PAIRS{1'b1}} << (int'(last_grant) + 1));
+    for (int s = 2 * PAIRS - 1; s >= 0; s--) begin
+      if (masked[s]) begin
+        pick_valid = 1'b1;
+        pick       = PAIR_W'(s);
+      end
+    end
+    grant_valid = pick_valid;
+    grant_lane  = LANE_W'({1'b0, pick} >> QID_W);
+    grant_query = QID_W'(pick);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg   <= '0;
+      last_grant <= '0;
+      unused     <= '0;
+      reserved   <= '0;
+      stored     <= '0;
+    end else begin
+      wait_reg <= window_wait;
+      if (pick_valid) begin
+        last_grant <= pick;
+      end
+      for (int q = 0; q < QUERIES; q++) begin
+        logic                 granted;
+        logic                 kept;
+        logic                 freed;
+        logic [WIN_CNT_W-1:0] stored_next;
+        logic [WIN_CNT_W-1:0] reserved_next;
+        granted = pick_valid && (grant_query == QID_W'(q));
+        kept    = store_live && (store_query == QID_W'(q));
+        freed   = drain_pop && (drain_query == QID_W'(q));
+        for (int l = 0; l < LANES; l++) begin
+          logic used;
+          used = store_valid && (store_lane == LANE_W'(l)) && (store_query == QID_W'(q)) &&
+              (store_entry.epoch == epoch[q]);
+          if (start[q] || !active[q]) begin
+            unused[l][q] <= '0;
+          end else begin
+            unused[l][q] <= unused[l][q] + WCRED_W'(granted && (grant_lane == LANE_W'(l))) -
+                WCRED_W'(used);
+          end
+        end
+        stored_next   = stored[q] + WIN_CNT_W'(kept) - WIN_CNT_W'(freed);
+        reserved_next = reserved[q] + WIN_CNT_W'(granted) -
+            WIN_CNT_W'(store_drop && (store_query == QID_W'(q))) - WIN_CNT_W'(freed);
+        if (start[q] || !active[q]) begin
+          stored[q]   <= '0;
+          reserved[q] <= '0;
+        end else if (killed[q]) begin
+          stored[q]   <= '0;
+          reserved[q] <= reserved_next - stored_next;
+        end else begin
+          stored[q]   <= stored_next;
+          reserved[q] <= reserved_next;
+        end
+      end
+    end
+  end
+
+endmodule
