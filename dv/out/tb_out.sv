@@ -119,6 +119,125 @@ module tb_out;
   bit                    kill_on_limit;
 
   // ==========================================================================
+  // Ordered lane contexts
+  // ==========================================================================
+  // Each chunk of an ordered query is a context of one lane with its list of
+  // entries. A root chunk runs once the dispatcher model has appended it, a
+  // split chunk once its donor's registration has been acknowledged. An
+  // entry goes on a result credit when its chunk is the broadcast head, else
+  // on a window credit, and a context without either raises window_wait.
+  localparam int OCTX = 8192;
+
+  bit                      oc_run      [OCTX];
+  int                      oc_lane     [OCTX];
+  int                      oc_query    [OCTX];
+  logic    [CHUNK_W-1:0]   oc_chunk    [OCTX];
+  int                      oc_ack_lane [OCTX];
+  int                      oc_ack_need [OCTX];
+  result_t                 oc_entries  [OCTX][$];
+  int                      oc_children [OCTX][$];
+  int                      oc_count;
+  int                      lane_ctx    [LANES][$];
+  int                      root_pending[QUERIES][$];
+  int                      wcred       [LANES][QUERIES];
+  logic [QUERIES-1:0]      window_wait_bits[LANES];
+  logic [QUERIES-1:0]      head_valid_seen [LANES];
+  logic [QUERIES-1:0][CHUNK_W-1:0] head_chunk_seen[LANES];
+  tuple_key_t              exp_order   [QUERIES][$];
+  int                      window_sends;
+
+  function automatic bit ctx_ready(int c);
+    return oc_run[c] && acks[oc_ack_lane[c]] >= oc_ack_need[c] && oc_entries[c].size() != 0;
+  endfunction
+
+  function automatic bit ctx_head(int l, int c);
+    int q;
+    q = oc_query[c];
+    return head_valid_seen[l][q] && head_chunk_seen[l][q] == oc_chunk[c];
+  endfunction
+
+  function automatic logic [QUERIES-1:0] ordered_waits(int l);
+    logic [QUERIES-1:0] waits;
+    waits = '0;
+    for (int i = 0; i < lane_ctx[l].size(); i++) begin
+      int c;
+      c = lane_ctx[l][i];
+      if (ctx_ready(c) && oc_entries[c][0].kind != RES_SPLIT && !ctx_head(l, c) &&
+          wcred[l][oc_query[c]] == 0) begin
+        waits[oc_query[c]] = 1'b1;
+      end
+    end
+    return waits;
+  endfunction
+
+  function automatic bit ordered_pick(int l, output result_t m);
+    int n;
+    int first;
+    n = lane_ctx[l].size();
+    if (n == 0) return 1'b0;
+    first = $urandom_range(n - 1);
+    for (int k = 0; k < n; k++) begin
+      int c;
+      int q;
+      int i;
+      i = (first + k) % n;
+      c = lane_ctx[l][i];
+      q = oc_query[c];
+      if (!ctx_ready(c)) continue;
+      m = oc_entries[c][0];
+      if (m.kind == RES_SPLIT) begin
+        int child;
+        child = oc_children[c].pop_front();
+        splits_sent[l]++;
+        oc_run[child]      = 1'b1;
+        oc_ack_lane[child] = l;
+        oc_ack_need[child] = splits_sent[l];
+      end else if (ctx_head(l, c)) begin
+        if (credits[l][q] == 0) continue;
+        credits[l][q]--;
+        m.window = 1'b0;
+      end else begin
+        if (wcred[l][q] == 0) continue;
+        wcred[l][q]--;
+        m.window = 1'b1;
+        window_sends++;
+      end
+      void'(oc_entries[c].pop_front());
+      if (oc_entries[c].size() == 0) begin
+        lane_ctx[l].delete(i);
+      end
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Dispatcher model: root chunks are appended in order, while the query's
+  // output is not stalled
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      finish.append_valid <= 1'b0;
+      finish.append       <= '0;
+    end else begin
+      int first;
+      finish.append_valid <= 1'b0;
+      first = $urandom_range(QUERIES - 1);
+      for (int k = 0; k < QUERIES; k++) begin
+        int q;
+        q = (first + k) % QUERIES;
+        if (root_pending[q].size() != 0 && !stalled[q] && $urandom_range(3) != 0) begin
+          int c;
+          c = root_pending[q].pop_front();
+          finish.append_valid <= 1'b1;
+          finish.append.query <= QID_W'(q);
+          finish.append.chunk <= oc_chunk[c];
+          oc_run[c] = 1'b1;
+          break;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Lane models
   // ==========================================================================
   // Each lane keeps a queue per query and sends any query that holds a credit.
@@ -128,16 +247,21 @@ module tb_out;
   logic    [  LANES-1:0] lane_ready;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign result[l].valid  = lane_valid[l];
-    assign result[l].result = lane_msg[l];
-    assign lane_ready[l]    = result[l].ready;
+    assign result[l].valid       = lane_valid[l];
+    assign result[l].result      = lane_msg[l];
+    assign result[l].window_wait = window_wait_bits[l];
+    assign lane_ready[l]         = result[l].ready;
+    assign head_valid_seen[l]    = result[l].head_valid;
+    assign head_chunk_seen[l]    = result[l].head_chunk;
 
     always @(posedge clk) begin
       if (!rst_n) begin
         lane_valid[l] <= 1'b0;
         lane_msg[l]   <= '0;
+        window_wait_bits[l] <= '0;
         for (int q = 0; q < QUERIES; q++) begin
           credits[l][q] = RESULT_CREDITS;
+          wcred[l][q]   = 0;
         end
       end else begin
         if (result[l].reg_ack) begin
@@ -148,7 +272,14 @@ module tb_out;
             errors++;
           end
         end
-        if (result[l].credit_valid) begin
+        if (result[l].credit_valid && result[l].credit_window) begin
+          wcred[l][result[l].credit_query]++;
+          if (wcred[l][result[l].credit_query] > WINDOW_CREDITS) begin
+            $error("lane %0d query %0d window credits above %0d", l, result[l].credit_query,
+                   WINDOW_CREDITS);
+            errors++;
+          end
+        end else if (result[l].credit_valid) begin
           credits[l][result[l].credit_query]++;
           if (credits[l][result[l].credit_query] > RESULT_CREDITS) begin
             $error("lane %0d query %0d credit above %0d", l, result[l].credit_query,
@@ -156,6 +287,7 @@ module tb_out;
             errors++;
           end
         end
+        window_wait_bits[l] <= ordered_waits(l);
         if (!lane_valid[l] || lane_ready[l]) begin
           int pick;
           int first;
@@ -179,6 +311,12 @@ module tb_out;
               splits_sent[l]++;
             end else begin
               credits[l][pick]--;
+            end
+          end else if ($urandom_range(99) < send_pct) begin
+            result_t m;
+            if (ordered_pick(l, m)) begin
+              lane_valid[l] <= 1'b1;
+              lane_msg[l]   <= m;
             end
           end
         end
@@ -390,6 +528,9 @@ module tb_out;
     groups_freed[q]  = 0;
     cons[q]          = '0;
     host_ready[q]    = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      wcred[l][q] = 0;
+    end
     @(posedge clk);
     ctl.epoch[q]  <= ctl.epoch[q] + 1'b1;
     ctl.active[q] <= 1'b1;
@@ -621,10 +762,347 @@ module tb_out;
       for (int q = 0; q < QUERIES; q++) begin
         lane_queue[l][q].delete();
       end
+      lane_ctx[l].delete();
+    end
+    for (int q = 0; q < QUERIES; q++) begin
+      root_pending[q].delete();
+    end
+    for (int l = 0; l < LANES; l++) begin
+      splits_queued[l] = splits_sent[l];
+      acks[l]          = splits_sent[l];
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+  endtask
+
+
+  // ==========================================================================
+  // Ordered queries
+  // ==========================================================================
+  function automatic int new_ctx(int q, logic [CHUNK_W-1:0] chunk);
+    int c;
+    c = oc_count++;
+    if (oc_count > OCTX) begin
+      $fatal(1, "out of ordered contexts");
+    end
+    oc_run[c]      = 1'b0;
+    oc_lane[c]     = $urandom_range(LANES - 1);
+    oc_query[c]    = q;
+    oc_chunk[c]    = chunk;
+    oc_ack_lane[c] = 0;
+    oc_ack_need[c] = 0;
+    oc_entries[c].delete();
+    oc_children[c].delete();
+    return c;
+  endfunction
+
+  // A query plan: root chunks in order, then splits each inserted right after
+  // a donor chosen at random. Every chunk's entries carry keys that rise with
+  // its final place in the order, so the expected output is the entries in
+  // that order. In grouped form each split shares the donor's last key
+  // through its own group slot, and a chunk gives at most one split.
+  task automatic plan_ordered(int q, int roots, int splits, int blocks_max, int density,
+                              bit grouped);
+    int          order   [$];
+    int          donor_of[int];
+    bit          donated [int];
+    int          group_of[int];
+    logic [31:0] shared_key[int];
+    logic [63:0] shared_sum[int];
+    int          shared_left[int];
+    for (int r = 0; r < roots; r++) begin
+      int c;
+      c = new_ctx(q, CHUNK_W'(r));
+      order.push_back(c);
+      root_pending[q].push_back(c);
+    end
+    for (int i = 0; i < splits; i++) begin
+      int p;
+      int d;
+      int c;
+      int tries;
+      tries = 0;
+      do begin
+        p = $urandom_range(order.size() - 1);
+        tries++;
+      end while (grouped && donated.exists(order[p]) && tries < 100);
+      if (grouped && donated.exists(order[p])) break;
+      d = order[p];
+      c = new_ctx(q, {1'b1, (CHUNK_W - 1)'(i)});
+      order.insert(p + 1, c);
+      donor_of[c] = d;
+      donated[d]  = 1'b1;
+      group_of[c] = i % GROUP_SLOTS;
+      oc_children[d].push_back(c);
+      splits_queued[oc_lane[d]]++;
+    end
+    chunks_sent[q] += order.size();
+    exp_order[q].delete();
+
+    // Entries in final order, registrations at random places before the finish
+    for (int pos = 0; pos < order.size(); pos++) begin
+      int      c;
+      int      blocks;
+      result_t stream_[$];
+      int      regs;
+      c = order[pos];
+      stream_.delete();
+      if (grouped && donor_of.exists(c)) begin
+        result_t m;
+        m             = '0;
+        m.kind        = RES_GROUP;
+        m.query       = QID_W'(q);
+        m.epoch       = ctl.epoch[q];
+        m.chunk       = oc_chunk[c];
+        m.prefix[0]   = shared_key[c];
+        m.count       = COUNT_W'($urandom_range(30));
+        m.group_valid = 1'b1;
+        m.group       = GROUP_W'(group_of[c]);
+        stream_.push_back(m);
+        shared_sum[c] += m.count;
+        if (shared_sum[c] != 0) begin
+          exp_order[q].push_back({{((LEVELS - 4) * KEY_W) {1'b0}}, shared_sum[c], 32'd0,
+                                  shared_key[c]});
+        end
+      end
+      blocks = (blocks_max < 0) ? -blocks_max : $urandom_range(blocks_max);
+      for (int b = 0; b < blocks; b++) begin
+        result_t m;
+        m       = '0;
+        m.query = QID_W'(q);
+        m.epoch = ctl.epoch[q];
+        m.chunk = oc_chunk[c];
+        if (grouped) begin
+          m.kind      = RES_GROUP;
+          m.prefix[0] = (32'(pos) << 20) | (32'(b) << 4);
+          m.count     = COUNT_W'($urandom_range(40, 1));
+          exp_order[q].push_back({{((LEVELS - 4) * KEY_W) {1'b0}}, m.count, 32'd0, m.prefix[0]});
+        end else begin
+          int depth;
+          depth   = nvars_of[q] - 1;
+          m.kind  = RES_BLOCK;
+          m.depth = LEVEL_W'(depth);
+          for (int p = 0; p < LEVELS - 1; p++) begin
+            m.prefix[p] = (p < depth) ? $urandom() : 32'hdead_0000 + p;
+          end
+          if (depth > 0) begin
+            m.prefix[0] = (32'(pos) << 20) | (32'(b) << 8);
+          end
+          for (int k = 0; k < BLOCK_IDS; k++) begin
+            m.keys[k] = (depth > 0) ? ((32'(k) << 24) | 32'($urandom_range(24'hff_ffff))) :
+                ((32'(pos) << 20) | (32'(b) << 8) | 32'(k));
+            m.mask[k] = ($urandom_range(99) < density);
+            if (m.mask[k]) begin
+              tuple_key_t key;
+              key = '0;
+              for (int p = 0; p < depth; p++) begin
+                key[p*KEY_W+:KEY_W] = m.prefix[p];
+              end
+              key[depth*KEY_W+:KEY_W] = m.keys[k];
+              exp_order[q].push_back(key);
+            end
+          end
+        end
+        stream_.push_back(m);
+      end
+
+      // Registrations, and in grouped form the shared last key of the donor
+      regs = oc_children[c].size();
+      for (int r = 0; r < regs; r++) begin
+        result_t m;
+        int      at;
+        int      child;
+        child       = oc_children[c][r];
+        m           = '0;
+        m.kind      = RES_SPLIT;
+        m.query     = QID_W'(q);
+        m.epoch     = ctl.epoch[q];
+        m.chunk     = oc_chunk[c];
+        m.new_chunk = oc_chunk[child];
+        if (grouped) begin
+          result_t g;
+          m.group_valid = 1'b1;
+          m.group       = GROUP_W'(group_of[child]);
+          shared_key[child] = (32'(pos) << 20) | 32'hf_fff0;
+          g             = '0;
+          g.kind        = RES_GROUP;
+          g.query       = QID_W'(q);
+          g.epoch       = ctl.epoch[q];
+          g.chunk       = oc_chunk[c];
+          g.prefix[0]   = shared_key[child];
+          g.count       = COUNT_W'($urandom_range(30));
+          g.group_valid = 1'b1;
+          g.group       = m.group;
+          shared_sum[child] = g.count;
+          stream_.push_back(m);
+          stream_.push_back(g);
+        end else begin
+          at = $urandom_range(stream_.size());
+          // children registered later sit closer to the donor, so they are
+          // registered later in the donor's stream
+          for (int k = 0; k < stream_.size(); k++) begin
+            if (stream_[k].kind == RES_SPLIT && k >= at) at = k + 1;
+          end
+          stream_.insert(at, m);
+        end
+      end
+      begin
+        result_t m;
+        m       = '0;
+        m.kind  = RES_FINISH;
+        m.query = QID_W'(q);
+        m.epoch = ctl.epoch[q];
+        m.chunk = oc_chunk[c];
+        stream_.push_back(m);
+      end
+      foreach (stream_[k]) begin
+        oc_entries[c].push_back(stream_[k]);
+      end
+      lane_ctx[oc_lane[c]].push_back(c);
+    end
+    sent_tuples[q] = exp_order[q].size();
+  endtask
+
+  // Drain the ring and compare the tuples in order with the plan. The
+  // stream must be the first tuples of the order, all of them when complete.
+  task automatic check_ordered(int q, flush_rsp_t rsp, int expect_count);
+    int         size;
+    int         ntuples;
+    int         waited;
+    tuple_key_t key;
+    host_run[q] = 1'b1;
+    waited = 0;
+    while (cons[q] != csr.out_prod[q] && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    size = 4 * nvars_of[q];
+    if (stream[q].size() % size != 0) begin
+      $error("query %0d stream of %0d bytes is not whole %0d-byte tuples", q, stream[q].size(),
+             size);
+      errors++;
+    end
+    ntuples = stream[q].size() / size;
+    for (int t = 0; t < ntuples; t++) begin
+      key = '0;
+      for (int b = 0; b < size; b++) begin
+        key[8*b+:8] = stream[q][t*size+b];
+      end
+      if (t >= exp_order[q].size() || key != exp_order[q][t]) begin
+        $error("query %0d tuple %0d is %0h, expected %0h", q, t, key,
+               (t < exp_order[q].size()) ? exp_order[q][t] : '0);
+        errors++;
+        break;
+      end
+      if (t > 0) begin
+        tuple_key_t a;
+        tuple_key_t b;
+        // compare in lexicographic order, first word most significant
+        for (int w = 0; w < LEVELS; w++) begin
+          a[(LEVELS-1-w)*KEY_W+:KEY_W] = exp_order[q][t-1][w*KEY_W+:KEY_W];
+          b[(LEVELS-1-w)*KEY_W+:KEY_W] = key[w*KEY_W+:KEY_W];
+        end
+        if (a >= b) begin
+          $error("query %0d tuple %0d not above the one before", q, t);
+          errors++;
+        end
+      end
+    end
+    if (rsp.count != COUNT_W'(ntuples) || csr.q_count[q] != COUNT_W'(ntuples)) begin
+      $error("query %0d completion count %0d, COUNT %0d, tuples written %0d", q, rsp.count,
+             csr.q_count[q], ntuples);
+      errors++;
+    end
+    if (expect_count >= 0 && ntuples != expect_count) begin
+      $error("query %0d wrote %0d tuples, expected %0d", q, ntuples, expect_count);
+      errors++;
+    end
+  endtask
+
+  task automatic start_ordered(int q, form_e form, int nvars, int log2,
+                               logic [COUNT_W-1:0] limit = '0);
+    plan_wr_t wr;
+    wr               = '0;
+    wr.kind          = PLAN_QUERY;
+    wr.query         = QID_W'(q);
+    wr.qrec.form     = form;
+    wr.qrec.ordered  = 1'b1;
+    wr.qrec.nvars    = 3'(nvars);
+    wr.qrec.out_base = RING_BASE[q];
+    wr.qrec.out_log2 = 5'(log2);
+    wr.qrec.limit    = limit;
+    @(posedge clk);
+    plan.valid <= 1'b1;
+    plan.wr    <= wr;
+    @(posedge clk);
+    plan.valid <= 1'b0;
+    nvars_of[q] = (form == FORM_GROUPED) ? 4 : nvars;
+    log2_of[q]  = log2;
+    expected[q].delete();
+    exp_order[q].delete();
+    stream[q].delete();
+    sent_tuples[q]   = 0;
+    count_sum[q]     = '0;
+    chunks_sent[q]   = 0;
+    finishes[q]      = 0;
+    partial_lines[q] = 0;
+    limit_events[q]  = 0;
+    groups_freed[q]  = 0;
+    cons[q]          = '0;
+    host_ready[q]    = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      wcred[l][q] = 0;
+    end
+    @(posedge clk);
+    ctl.epoch[q]  <= ctl.epoch[q] + 1'b1;
+    ctl.active[q] <= 1'b1;
+    repeat (4) @(posedge clk);
+    host_ready[q] = 1'b1;
+  endtask
+
+  function automatic bit ordered_idle(int q);
+    if (root_pending[q].size() != 0) return 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      for (int i = 0; i < lane_ctx[l].size(); i++) begin
+        if (oc_query[lane_ctx[l][i]] == q) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Stop an ordered query's lane contexts, as a kill does
+  task automatic drop_ordered(int q);
+    for (int l = 0; l < LANES; l++) begin
+      for (int i = lane_ctx[l].size() - 1; i >= 0; i--) begin
+        int c;
+        c = lane_ctx[l][i];
+        if (oc_query[c] == q) begin
+          splits_queued[l] -= oc_children[c].size();
+          lane_ctx[l].delete(i);
+        end
+      end
+    end
+    root_pending[q].delete();
+  endtask
+
+  task automatic wait_ordered(int q, int limit);
+    int waited;
+    waited = 0;
+    while ((finishes[q] != chunks_sent[q] || !ordered_idle(q)) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (finishes[q] != chunks_sent[q]) begin
+      $error("query %0d: %0d finish notices for %0d chunks", q, finishes[q], chunks_sent[q]);
+      errors++;
+    end
+  endtask
+
+  task automatic pulse_kill(int q);
+    ctl.kill[q] <= 1'b1;
+    @(posedge clk);
+    ctl.kill[q] <= 1'b0;
   endtask
 
   // ==========================================================================
@@ -1103,6 +1581,285 @@ module tb_out;
     kill_on_limit = 1'b0;
     host_delay    = 2;
 
+
+    // ------------------------------------------------------------------------
+    // Ordered tuples: random chunk orders with splits, next to an unordered
+    // query
+    // ------------------------------------------------------------------------
+    for (int round = 0; round < 3; round++) begin
+      int nv;
+      $display("phase: ordered tuples round %0d", round);
+      aw_pct = 70 + 10 * round;
+      w_pct  = 70 + 10 * round;
+      b_pct  = 70 + 10 * round;
+      for (int q = 0; q < 2; q++) begin
+        nv = 1 + ((round * 2 + q) % LEVELS);
+        start_ordered(q, FORM_TUPLES, nv, 2 + q + round);
+        plan_ordered(q, $urandom_range(20, 6), $urandom_range(CTX_TOTAL < 16 ? CTX_TOTAL : 16),
+                     3, (round == 1) ? 100 : 50, 1'b0);
+      end
+      start_query(2, FORM_TUPLES, 3, 3);
+      for (int c = 0; c < 12; c++) begin
+        send_chunk(2, c % LANES, 2, 60);
+      end
+      for (int q = 0; q < 2; q++) begin
+        wait_ordered(q, 100000);
+        do_flush(q, rsp, 50000);
+        check_ordered(q, rsp, exp_order[q].size());
+        end_query(q);
+      end
+      wait_finishes(2, 50000);
+      do_flush(2, rsp, 50000);
+      check_tuples(2, rsp, 1'b1);
+      end_query(2);
+    end
+    wait_acks(4000);
+    if (window_sends == 0) begin
+      $error("no entry went through the reorder window");
+      errors++;
+    end
+
+    // ------------------------------------------------------------------------
+    // Ordered groups: records in key order, shared keys met in commit order
+    // ------------------------------------------------------------------------
+    $display("phase: ordered groups");
+    for (int round = 0; round < 2; round++) begin
+      start_ordered(1 + round, FORM_GROUPED, 3, 2);
+      plan_ordered(1 + round, $urandom_range(10, 4), GROUP_SLOTS - 1, 3, 0, 1'b1);
+      wait_ordered(1 + round, 100000);
+      do_flush(1 + round, rsp, 50000);
+      check_ordered(1 + round, rsp, exp_order[1+round].size());
+      end_query(1 + round);
+    end
+    wait_acks(4000);
+
+    // ------------------------------------------------------------------------
+    // Ordered LIMIT: one tuple, a tuple across a line end, the total, above it
+    // ------------------------------------------------------------------------
+    $display("phase: ordered limit");
+    kill_on_limit = 1'b1;
+    for (int c = 0; c < 5; c++) begin
+      int                 q;
+      int                 nv;
+      int                 total;
+      logic [COUNT_W-1:0] limit;
+      q     = c % QUERIES;
+      nv    = (c == 1) ? 3 : 2;
+      total = 12 * 2 * BLOCK_IDS;
+      case (c)
+        0:       limit = 1;
+        1:       limit = 6;
+        2:       limit = COUNT_W'(total);
+        3:       limit = COUNT_W'(total + 1);
+        default: limit = COUNT_W'(total / 2 + 3);
+      endcase
+      start_ordered(q, FORM_TUPLES, nv, 2 + c % 2, limit);
+      host_delay = (c % 2 == 0) ? 6 : 1;
+      plan_ordered(q, 8, 4, -2, 100, 1'b0);
+      if (exp_order[q].size() != total) begin
+        $error("ordered limit plan of %0d tuples, not %0d", exp_order[q].size(), total);
+        errors++;
+      end
+      begin
+        int waited;
+        waited = 0;
+        while (limit_events[q] == 0 && !(finishes[q] == chunks_sent[q] && ordered_idle(q)) &&
+               waited < 100000) begin
+          @(posedge clk);
+          waited++;
+        end
+      end
+      repeat (40) @(posedge clk);
+      drop_ordered(q);
+      repeat (40) @(posedge clk);
+      do_flush(q, rsp, 50000);
+      check_ordered(q, rsp, (limit <= COUNT_W'(total)) ? int'(limit) : total);
+      if (rsp.limit_hit != (limit <= COUNT_W'(total)) || limit_events[q] != int'(rsp.limit_hit)) begin
+        $error("ordered limit %0d of %0d tuples: count %0d, limit_hit %0d, %0d events", limit,
+               total, rsp.count, rsp.limit_hit, limit_events[q]);
+        errors++;
+      end
+      end_query(q);
+    end
+    host_delay = 2;
+    kill_on_limit = 1'b0;
+    wait_acks(4000);
+
+    // ------------------------------------------------------------------------
+    // Root run bound: many short root chunks appended ahead of a slow head
+    // ------------------------------------------------------------------------
+    $display("phase: ordered root run");
+    begin
+      int stall_cycles;
+      host_delay = 12;
+      start_ordered(3, FORM_TUPLES, 2, 3);
+      plan_ordered(3, 3 * tg_out_pkg::ROOT_NODES, 0, 1, 40, 1'b0);
+      stall_cycles = 0;
+      while (!(finishes[3] == chunks_sent[3] && ordered_idle(3)) && cycle < WATCHDOG) begin
+        @(posedge clk);
+        if (stalled[3] && !u_out.ring_stall[3]) stall_cycles++;
+      end
+      do_flush(3, rsp, 50000);
+      check_ordered(3, rsp, exp_order[3].size());
+      end_query(3);
+      host_delay = 2;
+      if (stall_cycles == 0) begin
+        $error("the root run never held the dispatcher off");
+        errors++;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Full ring while the window holds entries, then the host drains it
+    // ------------------------------------------------------------------------
+    $display("phase: ordered full ring");
+    start_ordered(0, FORM_TUPLES, 3, 2);
+    host_run[0] = 1'b0;
+    plan_ordered(0, 16, 8, 3, 100, 1'b0);
+    repeat (3000) @(posedge clk);
+    if (!stalled[0] || u_out.window_stored[0] == 0) begin
+      $error("ordered full ring: stalled %0d with %0d window entries", stalled[0],
+             u_out.window_stored[0]);
+      errors++;
+    end
+    host_run[0] = 1'b1;
+    wait_ordered(0, 100000);
+    do_flush(0, rsp, 50000);
+    check_ordered(0, rsp, exp_order[0].size());
+    end_query(0);
+
+    // ------------------------------------------------------------------------
+    // Abort with the ring full and the window holding entries
+    // ------------------------------------------------------------------------
+    $display("phase: ordered abort with a full ring");
+    for (int round = 0; round < 2; round++) begin
+      start_ordered(1, round ? FORM_GROUPED : FORM_TUPLES, 5, 1);
+      host_run[1] = 1'b0;
+      plan_ordered(1, 16, round ? GROUP_SLOTS - 1 : 8, 3, 100, round);
+      repeat (3000) @(posedge clk);
+      if (u_out.window_stored[1] == 0) begin
+        $error("ordered abort: no window entries with the ring full");
+        errors++;
+      end
+      pulse_kill(1);
+      repeat (20) @(posedge clk);
+      drop_ordered(1);
+      repeat (100) @(posedge clk);
+      if (!quiet[1]) begin
+        $error("aborted ordered query not quiet with its ring full");
+        errors++;
+      end
+      do_flush(1, rsp, 2000);
+      check_ordered(1, rsp, -1);
+      end_query(1);
+    end
+    wait_acks(4000);
+
+    // ------------------------------------------------------------------------
+    // Abort after LIMIT with a full ring: the abort wins
+    // ------------------------------------------------------------------------
+    $display("phase: abort after limit");
+    kill_on_limit = 1'b1;
+    // A ring of two lines holds 16 two-word tuples, and the limit lies two
+    // blocks beyond, within reach of the packer slots while the ring is full.
+    for (int round = 0; round < 2; round++) begin
+      int q;
+      int limit;
+      q     = 2;
+      limit = 16 + 2 * BLOCK_IDS;
+      if (round == 0) begin
+        start_ordered(q, FORM_TUPLES, 2, 1, limit);
+        host_run[q] = 1'b0;
+        plan_ordered(q, 12, 4, -2, 100, 1'b0);
+      end else begin
+        start_query(q, FORM_TUPLES, 2, 1, limit);
+        host_run[q] = 1'b0;
+        for (int c = 0; c < 8; c++) begin
+          send_chunk(q, c % LANES, 2, 100);
+        end
+      end
+      while (limit_events[q] == 0 && cycle < WATCHDOG) begin
+        @(posedge clk);
+      end
+      repeat (200) @(posedge clk);
+      @(posedge clk);
+      csr.abort[q] <= 1'b1;
+      @(posedge clk);
+      csr.abort[q] <= 1'b0;
+      drop_ordered(q);
+      for (int l = 0; l < LANES; l++) begin
+        lane_queue[l][q].delete();
+      end
+      repeat (100) @(posedge clk);
+      if (!quiet[q]) begin
+        $error("query aborted after its limit not quiet with its ring full");
+        errors++;
+      end
+      do_flush(q, rsp, 2000);
+      if (!rsp.aborted || !rsp.limit_hit || rsp.count >= limit) begin
+        $error("abort after limit: aborted %0d, limit_hit %0d, count %0d", rsp.aborted,
+               rsp.limit_hit, rsp.count);
+        errors++;
+      end
+      if (round == 0) begin
+        check_ordered(q, rsp, -1);
+      end else begin
+        check_tuples(q, rsp, 1'b0);
+      end
+      end_query(q);
+    end
+    kill_on_limit = 1'b0;
+
+    // ------------------------------------------------------------------------
+    // Window share: two ordered queries with their rings full
+    // ------------------------------------------------------------------------
+    $display("phase: window share");
+    begin
+      int most[2];
+      start_ordered(0, FORM_TUPLES, 2, 1);
+      start_ordered(1, FORM_TUPLES, 4, 1);
+      host_run[0] = 1'b0;
+      host_run[1] = 1'b0;
+      plan_ordered(0, 30, 10, 3, 100, 1'b0);
+      plan_ordered(1, 30, 10, 3, 100, 1'b0);
+      most = '{0, 0};
+      for (int t = 0; t < 4000; t++) begin
+        @(posedge clk);
+        for (int q = 0; q < 2; q++) begin
+          if (u_out.window_reserved[q] > most[q]) most[q] = u_out.window_reserved[q];
+        end
+      end
+      // The checker holds each share to half the window. Both queries must
+      // have had a fair part of it.
+      if (most[0] < WINDOW_WORDS / 4 || most[1] < WINDOW_WORDS / 4) begin
+        $error("window share: queries reserved at most %0d and %0d words", most[0], most[1]);
+        errors++;
+      end
+      host_run[0] = 1'b1;
+      host_run[1] = 1'b1;
+      for (int q = 0; q < 2; q++) begin
+        wait_ordered(q, 100000);
+        do_flush(q, rsp, 50000);
+        check_ordered(q, rsp, exp_order[q].size());
+        end_query(q);
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Reset under ordered traffic, then a clean ordered query
+    // ------------------------------------------------------------------------
+    $display("phase: ordered reset");
+    start_ordered(2, FORM_TUPLES, 3, 2);
+    plan_ordered(2, 12, 8, 3, 70, 1'b0);
+    repeat (300) @(posedge clk);
+    do_reset();
+    start_ordered(2, FORM_TUPLES, 3, 2);
+    plan_ordered(2, 12, 8, 3, 70, 1'b0);
+    wait_ordered(2, 100000);
+    do_flush(2, rsp, 50000);
+    check_ordered(2, rsp, exp_order[2].size());
+    end_query(2);
+    wait_acks(4000);
     if (errors == 0) begin
       $display("cycles: %0d", cycle);
       $display("TEST PASSED");
