@@ -5,5 +5,7 @@ tg_out_order.sv
 tg_out_window.sv
 tg_out_room.sv
 tg_out_count.sv
+tg_out_words.sv
+tg_out_status.sv
 tg_out_write.sv
 tg_out.sv

@@ -39,9 +39,7 @@ module tg_out
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int INDEX_W = $clog2(BLOCK_IDS + LINE_IDS + LEVELS);
   localparam int QSEL_W = $clog2(QUERIES);
-  localparam int KEY_SEL_W = (BLOCK_IDS > 1) ? $clog2(BLOCK_IDS) : 1;
 
   // ==========================================================================
   // Plan copy and slot events
@@ -482,7 +480,6 @@ module tg_out
   logic  [ QUERIES-1:0][  TUPLE_W-1:0]       block_tuple;
   logic  [ QUERIES-1:0][          2:0]       block_field;
   logic  [ QUERIES-1:0][   WORD_W-1:0]       block_left;
-  logic  [ QUERIES-1:0][ LINE_IDS-1:0][31:0] acc;
 
   // verilator lint_off UNUSEDSIGNAL
   slot_t                                     cur;
@@ -622,103 +619,35 @@ module tg_out
   // ==========================================================================
   // Packer words
   // ==========================================================================
-  // The word moves of a step take the cycle after its choice. The partial
-  // line is written there, so the next step of the query reads it in time.
-  logic                                move_acc;
-  logic                                move_line;
-  logic                                move_flush;
-  logic [   QSEL_W-1:0]                move_query;
-  logic [         31:0]                move_index;
-  logic [          3:0]                move_fill;
-  logic [ LINE_IDS-1:0]                word_acc;
-  logic [ LINE_IDS-1:0]                word_prefix;
-  logic [ LINE_IDS-1:0][          2:0] word_field;
-  logic [ LINE_IDS-1:0][KEY_SEL_W-1:0] word_key;
-  logic [ LINE_IDS-1:0][          4:0] word_tuple;
-  logic [  TUPLE_W-1:0]                move_tuple;
-  logic [          7:0][    KEY_W-1:0] move_prefix;
-  logic [BLOCK_IDS-1:0][    KEY_W-1:0] move_keys;
-  logic [ LINE_IDS-1:0][         31:0] merged;
+  logic                            move_line;
+  logic                            move_flush;
+  logic [ QID_W-1:0]               move_query;
+  logic [      31:0]               move_index;
+  logic [       3:0]               move_fill;
+  logic [LINE_W-1:0]               line_data;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      move_acc   <= 1'b0;
-      move_line  <= 1'b0;
-      move_flush <= 1'b0;
-    end else begin
-      move_acc   <= (op_block || op_tail) && !emit;
-      move_line  <= (op_block && emit) || flush_emit;
-      move_flush <= op_flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    move_query       <= merge_query;
-    move_index       <= lines_made[merge_query];
-    move_fill        <= cur_fill;
-    move_prefix      <= prefix_ext;
-    move_keys        <= cur.keys;
-  end
-
-  // Line words: the carried partial line, then the block's tuple stream. The
-  // source of every word is worked out for every query from its own flops
-  // and selected in the choice cycle.
-  logic [QUERIES-1:0][ LINE_IDS-1:0]                step_word_acc;
-  logic [QUERIES-1:0][ LINE_IDS-1:0]                step_word_prefix;
-  logic [QUERIES-1:0][ LINE_IDS-1:0][          2:0] step_word_field;
-  logic [QUERIES-1:0][ LINE_IDS-1:0][          4:0] step_word_tuple;
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      for (int i = 0; i < LINE_IDS; i++) begin
-        logic [4:0] offset;
-        logic [7:0] split;
-        offset                 = 5'(step_field[q]) + 5'(i) - 5'(fill[q]);
-        split                  = split_words(nvars[q], offset);
-        step_word_acc[q][i]    = (i < int'(fill[q]));
-        step_word_prefix[q][i] = (split[2:0] < nvars[q] - 3'd1);
-        step_word_field[q][i]  = split[2:0];
-        step_word_tuple[q][i]  = split[7:3];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    word_acc    <= step_word_acc[merge_query];
-    word_prefix <= step_word_prefix[merge_query];
-    word_field  <= step_word_field[merge_query];
-    word_tuple  <= step_word_tuple[merge_query];
-    move_tuple  <= step_tuple[merge_query];
-  end
-
-  // The key of a word is its tuple within the block, added in the move cycle
-  always_comb begin
-    for (int i = 0; i < LINE_IDS; i++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      logic [INDEX_W-1:0] index;
-      // verilator lint_on UNUSEDSIGNAL
-      index       = INDEX_W'(move_tuple) + INDEX_W'(word_tuple[i]);
-      word_key[i] = index[KEY_SEL_W-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < LINE_IDS; i++) begin
-      if (word_acc[i]) begin
-        merged[i] = acc[move_query][i];
-      end else if (word_prefix[i]) begin
-        merged[i] = move_prefix[word_field[i]];
-      end else begin
-        merged[i] = move_keys[word_key[i]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (move_acc) begin
-      acc[move_query] <= merged;
-    end
-  end
+  tg_out_words u_words (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .nvars      (nvars),
+      .fill       (fill),
+      .step_field (step_field),
+      .step_tuple (step_tuple),
+      .pick_query (QID_W'(merge_query)),
+      .pick_index (lines_made[merge_query]),
+      .pick_fill  (cur_fill),
+      .pick_prefix(prefix_ext),
+      .pick_keys  (cur.keys),
+      .to_partial ((op_block || op_tail) && !emit),
+      .to_line    ((op_block && emit) || flush_emit),
+      .to_flush   (op_flush),
+      .move_line  (move_line),
+      .move_flush (move_flush),
+      .move_query (move_query),
+      .move_index (move_index),
+      .move_fill  (move_fill),
+      .line_data  (line_data)
+  );
 
   // verilator lint_off UNUSEDSIGNAL
   logic flush_discard_unused;
@@ -726,50 +655,43 @@ module tg_out
   assign flush_discard_unused = flush_discard;
 
   // ==========================================================================
-  // Chunk finishes and counts
-  // ==========================================================================
-  logic                     count_valid;
-  logic [ QSEL_W-1:0]       count_query;
-  logic [COUNT_W-1:0]       count_value;
-  logic [QUERIES-1:0][COUNT_W-1:0] total;
-  logic [QUERIES-1:0]              total_busy;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      finish.valid <= 1'b0;
-      count_valid  <= 1'b0;
-    end else begin
-      finish.valid <= op_finish;
-      count_valid  <= op_finish && count_form[merge_query];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    finish.finish.query <= QID_W'(merge_query);
-    finish.finish.chunk <= cur.chunk;
-    count_query         <= merge_query;
-    count_value         <= cur.count;
-  end
-
-  tg_out_count u_count (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start),
-      .count_valid(count_valid),
-      .count_query(QID_W'(count_query)),
-      .count_value(count_value),
-      .total      (total),
-      .busy       (total_busy)
-  );
-
-  // ==========================================================================
-  // Write port
+  // Chunk finishes, counts, flush answers and query status
   // ==========================================================================
   logic [QUERIES-1:0]              write_idle;
   logic [QUERIES-1:0][       31:0] lines_written;
   logic [QUERIES-1:0][COUNT_W-1:0] tuples_written;
   logic [QUERIES-1:0]              write_err;
 
+  tg_out_status u_status (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .start_late     (start_late),
+      .count_form     (count_form),
+      .limit_hit      (limit_hit),
+      .aborted        (aborted),
+      .finish_valid   (op_finish),
+      .finish_query   (QID_W'(merge_query)),
+      .finish_chunk   (cur.chunk),
+      .finish_count   (cur.count),
+      .flush_emit     (flush_emit),
+      .flush_line_done(flush_line_done),
+      .intake_empty   (intake_empty & window_empty),
+      .reserved       (reserved),
+      .write_idle     (write_idle),
+      .lines_written  (lines_written),
+      .tuples_written (tuples_written),
+      .write_err      (write_err),
+      .finish         (finish),
+      .flush          (flush),
+      .csr            (csr),
+      .flush_want     (flush_want),
+      .quiet          (quiet)
+  );
+
+  // ==========================================================================
+  // Write port
+  // ==========================================================================
   tg_out_write u_write (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -783,7 +705,7 @@ module tg_out
       .line_valid    (move_line),
       .line_query    (QID_W'(move_query)),
       .line_index    (move_index),
-      .line_data     (move_flush ? acc[move_query] : merged),
+      .line_data     (line_data),
       .line_words    (5'(move_fill)),
       .line_last     (move_flush),
       .rec_valid     (flush.rec_valid),
@@ -839,72 +761,5 @@ module tg_out
   assign tap_finish_valid = finish.valid;
   assign tap_done_valid   = flush.done_valid;
   assign tap_out_cons     = csr.out_cons;
-
-  // ==========================================================================
-  // Flush and query status
-  // ==========================================================================
-  logic [QUERIES-1:0] count_busy;
-  logic [QUERIES-1:0] done_ready;
-  logic               flush_accept;
-
-  assign flush_accept = flush.flush_valid && flush.flush_ready;
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      count_busy[q] = (count_valid && (count_query == QSEL_W'(q))) || total_busy[q];
-      done_ready[q] = flush_want[q] && flush_line_done[q] && write_idle[q] && !count_busy[q] &&
-          !flush_emit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flush.flush_ready <= 1'b0;
-      flush_want        <= '0;
-      flush.done_valid  <= 1'b0;
-      flush.done_query  <= '0;
-      flush.done        <= '0;
-    end else begin
-      flush.flush_ready <= 1'b1;
-      flush.done_valid  <= 1'b0;
-      for (int q = QUERIES - 1; q >= 0; q--) begin
-        if (done_ready[q] && !flush.done_valid) begin
-          flush.done_valid     <= 1'b1;
-          flush.done_query     <= QID_W'(q);
-          flush.done.count     <= count_form[q] ? total[q] : tuples_written[q];
-          flush.done.write_err <= write_err[q];
-          flush.done.limit_hit <= limit_hit[q];
-          flush.done.aborted   <= limit_hit[q] && aborted[q];
-        end
-      end
-      for (int q = 0; q < QUERIES; q++) begin
-        if (start[q] || (flush.done_valid && (flush.done_query == QID_W'(q)))) begin
-          flush_want[q] <= 1'b0;
-        end else if (flush_accept && (flush.flush_query == QID_W'(q))) begin
-          flush_want[q] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      quiet        <= '0;
-      csr.out_prod <= '0;
-      csr.q_count  <= '0;
-    end else begin
-      for (int q = 0; q < QUERIES; q++) begin
-        quiet[q] <= intake_empty[q] && window_empty[q] && (reserved[q] == '0) && write_idle[q] &&
-            !count_busy[q];
-        if (start[q] || start_late[q]) begin
-          csr.out_prod[q] <= '0;
-          csr.q_count[q]  <= '0;
-        end else begin
-          csr.out_prod[q] <= lines_written[q];
-          csr.q_count[q]  <= count_form[q] ? total[q] : tuples_written[q];
-        end
-      end
-    end
-  end
 
 endmodule
