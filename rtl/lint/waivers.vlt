@@ -59,10 +59,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/cache/tg_cache_bank.sv" -match "*in_r
 // ----------------------------------------------------------------------------
 // Interface members whose consumers are not connected yet
 // ----------------------------------------------------------------------------
-// The chunk append, head chunk and window credit members serve ordered mode,
-// which is not built. The dispatcher drives the appends and the output unit
-// drives the others idle.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_finish_if.sv" -match "*append*"
+// The head chunk and window credit members are read by the lanes in ordered
+// mode, and the lanes of this build do not read them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*credit_window*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*head_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*window_wait*"
