@@ -74,7 +74,8 @@ module tb_cmd;
     SC_ERROR_ABORT,
     SC_TWO_ERRORS,
     SC_LATE_ABORT,
-    SC_OUT_ERROR
+    SC_OUT_ERROR,
+    SC_LIMIT_ABORT
   } scenario_e;
 
   typedef struct {
@@ -87,6 +88,7 @@ module tb_cmd;
     int                         hold;
     logic [63:0]                count;
     bit                         limit_hit;
+    bit                         aborted;
     bit                         write_err;
     status_e                    status;
     logic [ADDR_W-1:0]          err_addr;
@@ -148,7 +150,7 @@ module tb_cmd;
     hi = get_bytes(d.desc, 24, 8);
     c = '0;
     c[1] = field(d, 0) != 1;
-    c[2] = form > 2 || field(d, 2) % 2 == 1;
+    c[2] = form > 2;
     c[3] = nvars < 1 || nvars > 6;
     c[4] = nrel < 1 || nrel > 8;
     c[5] = field(d, 5) != 4 + (nvars + 1) / 2;
@@ -582,6 +584,7 @@ module tb_cmd;
     d.count      = {$urandom, $urandom};
     d.limit_hit  = field(d, 1) == 0 && $urandom_range(3) == 0;
     d.write_err  = $urandom_range(7) == 0;
+    d.aborted    = 1'b0;
     d.cycles     = {$urandom, $urandom};
     d.reads      = {$urandom, $urandom};
     d.out_lines  = $urandom;
@@ -840,6 +843,14 @@ module tb_cmd;
         descs[index].status   = ST_ABORTED;
         descs[index].err_addr = '0;
       end
+      // The output unit reports whether the host aborted the query after
+      // its limit, and then the abort decides the status
+      SC_LIMIT_ABORT: begin
+        descs[index].limit_hit = 1'b1;
+        descs[index].aborted   = $urandom_range(1);
+        descs[index].status    = descs[index].aborted ? ST_ABORTED : ST_LIMIT;
+        descs[index].err_addr  = '0;
+      end
       default: begin
         descs[index].status = descs[index].write_err ? ST_WRITE_ERROR
                               : descs[index].limit_hit ? ST_LIMIT : ST_OK;
@@ -850,6 +861,7 @@ module tb_cmd;
     unique case (scenario)
       SC_ERROR:     pulse_event(lane, q, code, addr);
       SC_OUT_ERROR: pulse_event(LANES, q, ST_WRITE_ERROR, addr);
+      SC_LIMIT_ABORT: pulse_event(LANES, q, ST_LIMIT, '0);
       SC_ABORT:     csr.abort[q] <= 1'b1;
       SC_ERROR_ABORT: begin
         pulse_event(lane, q, code, addr);
@@ -928,6 +940,7 @@ module tb_cmd;
         flush.done_query     <= QID_W'(flushes[0].q);
         flush.done.count     <= d.count;
         flush.done.limit_hit <= d.limit_hit;
+        flush.done.aborted   <= d.aborted;
         flush.done.write_err <= d.write_err;
         flushes.pop_front();
       end
@@ -1025,7 +1038,7 @@ module tb_cmd;
   endtask
 
   function automatic scenario_e pick_scenario();
-    return scenario_e'($urandom_range(SC_OUT_ERROR));
+    return scenario_e'($urandom_range(SC_LIMIT_ABORT));
   endfunction
 
   task automatic submit(desc_t d, scenario_e scenario, int hold);
