@@ -95,12 +95,11 @@ with *(not built)*. The table below gives the state of each feature.
      - Built
      - Section 7.4. Built where a block is a line (BLOCK_IDS = 16)
    * - Ordered mode
-     - Not built
-     - Section 10.3. The command unit refuses the ordered flag with fault
-       FORM.
+     - Built
+     - Section 10.3
    * - Grouped counts
      - Built
-     - Section 10.2, in unordered mode
+     - Section 10.2, in both modes
    * - LIMIT
      - Built
      - Section 10.1, in tuple form
@@ -700,7 +699,8 @@ seconds on eight threads of a loaded machine, too close to the five-minute
 limit, so it holds one root chunk, and a root chunk appended behind split
 chunks is not modelled. Three identifiers also hold back a split while three
 chunks are live. The model leaves out the other query slots, and with them the
-fair share, the out_stalled rule and the per-slot reserve. It also leaves out
+fair share, the out_stalled rule and the per-slot reserve, the output unit's
+bound on the run of root chunks and the window limit over all queries. It also leaves out
 unordered mode, count form and LIMIT (which ends a query through the same
 kill), the beats (one message per hand-over), the third hand-over form
 (treated as positions), the list check at a split boundary (an error ends the
@@ -776,7 +776,9 @@ of the query are turned into entries that the packer drops. tg_out then
 raises an error event with ST_LIMIT, and the query ends through the same
 kill and drain as an abort. After that kill the packer still writes the
 query's entries up to the cut, waiting for ring space if it must, and only
-finish entries are dropped. The flush answer carries ``limit_hit``, and the
+finish entries are dropped. A host abort of the query in that state stops
+its output as any kill does, so it completes without ring space, and the
+flush answer tells tg_cmd to report ABORTED instead of LIMIT. The flush answer carries ``limit_hit``, and the
 completion count is the number of tuples written.
 
 10.2 Grouped counts
@@ -796,8 +798,7 @@ directly when its count is non-zero.
 A group record is packed as a tuple of four words (key, zero, count low,
 count high), so it uses the packer, the ring space rule and the last-line
 strobes of tuple form unchanged, and the tuples written are the records
-written. Grouped form runs unordered in this release, because ordered mode
-is not built. A kill does not free the query's busy slots, which tg_disp
+written. A kill does not free the query's busy slots, which tg_disp
 releases when the next query starts in the slot.
 
 10.3 Ordered mode
@@ -856,6 +857,48 @@ Grouped records come out in root key order because the group stage sees the
 entries in commit order, and LIMIT counts tuples in commit order, so the
 first LIMIT tuples in order are the ones written.
 
+The order list is a table of next pointers, one per chunk node, indexed by
+the chunk identifier without a search. A root chunk's node is its identifier
+modulo ROOT_NODES, the power of two at or above CTX_TOTAL and at least 16. A
+split chunk's node is the low bits of its identifier with a split flag on
+top. Root chunks are committed in identifier order, so the root nodes in use
+are a contiguous run from the head's root chunk to the last one appended.
+tg_out raises ``out_stalled`` for a query whose run reaches ROOT_NODES - 4,
+and the dispatcher then hands that query nothing new until its head has
+passed enough root chunks. A registration waits in a short queue and is in
+the list before any later finish of its donor moves the head, which is the
+order the split protocol needs.
+
+Commit order is the order in which entries leave tg_out's intake, after the
+arbiter. The head registers change in the cycle after the head's finish
+leaves the intake. ``head_valid`` then reads zero for at least two cycles,
+until the next node is read from the list, and stays at zero while the next
+root chunk has not been appended. The window drain of each query is a source
+of the intake arbiter like an intake queue, and it gives at most one entry
+every second cycle. Window credits are granted one per cycle, round robin
+over lane and query pairs whose ``window_wait`` bit was set two cycles
+earlier, on a lane whose credit channel does not return a head credit in
+that cycle. The reservations of all queries together never pass
+WINDOW_WORDS. tg_out drops its count of a query's unused window credits when
+the query ends, ahead of the lane, which drops its own at the next start.
+
+The chunk at the head of the order always progresses. Its entries use head
+credits only, its intake queue waits only behind the window entries of the
+same chunk, and the window reservation of other chunks and queries never
+touches its path. An entry of a head chunk at the head of its intake queue
+leaves the queue within PROGRESS_BOUND cycles in which its query's ring and
+the write queue have room, with the bound below.
+
+::
+
+    PROGRESS_BOUND = (WINDOW_WORDS / 2 + 5 + RESULT_CREDITS)
+                     x (LANES x QUERIES + 7 x QUERIES + 16)
+
+It is 2,964 cycles in the default build. The bound covers a full window
+share of the head chunk and the five packer slots ahead of the entry, each
+granted within one round of the arbiter and packed within six lines of every
+query. The output checker asserts it.
+
 11 Flow-control rules
 =====================
 
@@ -898,7 +941,7 @@ not built yet.
      - A new query never sees an old query's responses
      - Built
    * - Kill also ends contexts that wait for credits, and output without
-       ring space is dropped after an abort or error
+       ring space is dropped after an abort or error, also after the limit
      - Aborting a query whose ring is full completes without the host
        freeing space
      - Built
@@ -920,7 +963,7 @@ not built yet.
        use at most half of the reorder window
      - Non-head chunks cannot starve the head, and every query's head moves
        once the host frees ring space
-     - Not built
+     - Built
    * - A stream that stalls keeps only its own buffer
      - The other contexts of the lane keep running
      - Built
@@ -1128,9 +1171,14 @@ RTL's records.
      - About 9,300 bits per copy in flops, one copy in each unit that reads
        the plan, of which synthesis keeps only the fields that unit uses
      - about 1.1 KiB per copy
-   * - Reorder window *(not built)*
-     - Sized with ordered mode
-     - none yet
+   * - Reorder window
+     - One 1R1W RAM of WINDOW_WORDS = 64 result entries, with each word's
+       query, chunk node, list link and flags in flops
+     - 6.3 KiB
+   * - Order list
+     - One 1R1W RAM of QUERIES x 2 x ROOT_NODES next pointers of 9 bits,
+       and one linked flag per root node in flops
+     - 2.4 KiB
 
 The frames are larger than an estimate from the
 block and the iterators' positions alone (about 26 KiB per lane), because each

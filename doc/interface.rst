@@ -252,9 +252,12 @@ ends is the last line of the query and is written with byte strobes up to
 the end of that tuple. In ordered mode the L tuples are the first L in
 order, and in unordered mode they are any L tuples of the result.
 
-A query that has reached its limit still writes its L tuples before it
-completes, also when the host aborts it, so the host must keep advancing
-OUT_CONS until the completion record arrives.
+A query that has reached its limit writes its L tuples before it completes,
+which needs ring space. A host abort of such a query before its completion
+record is written ends it with status ABORTED instead. Output that finds no
+ring space after the abort is dropped, the query completes without the host
+advancing OUT_CONS, and the completion record's count is the number of
+tuples completely written, which is L or fewer.
 
 4.8 Grouped count output
 ------------------------
@@ -403,7 +406,7 @@ checks fail, the lowest code is reported.
 Code  Name         Check that failed
 ===== ============ ============================================================
 1     OPCODE       opcode is 0x01
-2     FORM         form is 0, 1 or 2, and the ordered flag is clear
+2     FORM         form is 0, 1 or 2
 3     NVARS        nvars is 1 to 6
 4     NREL         nrel is 1 to 8
 5     PLAN         plan_lines is 4 + ceil(nvars/2)
@@ -418,10 +421,6 @@ Code  Name         Check that failed
 14    MASK         no mask bit names the variable itself or a later one
 15    OPENS        no variable is the source of more than four atoms
 ===== ============ ============================================================
-
-Ordered mode is specified in this datasheet but not built in this release. A
-descriptor with the ordered flag set is answered with fault FORM, so that it
-never returns a wrong result.
 
 7 Concurrent requests
 =====================
@@ -442,7 +441,7 @@ Completion ring full                    Records wait in order; running queries g
 Register writes during a query          Ring base and size registers must not change while ENABLE is set or a slot is busy; the effect otherwise is undefined
 INVALIDATE while a slot is busy         Ignored
 Abort or error with the ring full       The query completes without the host advancing OUT_CONS. Output that finds no ring space after the abort or error is dropped, and the completion record's count is the number of tuples completely written
-Abort after the limit is reached        Ignored. The query writes its L tuples, which needs ring space, and completes with status LIMIT
+Abort after the limit is reached        Status ABORTED, unless the completion record is already being written. Output that finds no ring space after the abort is dropped, and the count is the number of tuples completely written
 Ring full in a query holding all work   A query started later still gets a context and completes, because one idle context is kept for each slot that holds none
 Work of one chunk split between lanes   Not visible: every tuple is written exactly once, the count is exact, and the order of section 4.7 holds. A split's work starts only after the output unit has registered the split
 List disorder at a split boundary       The query ends with LIST_ORDER, as it would without the split, because the receiving side also checks the ID just before its start

@@ -215,19 +215,26 @@ epoch at hand-out.
 
 tg_out takes result entries from every lane, packs tuples and group records
 into 64-byte lines, writes them to the query's output ring through the write
-master, keeps the count of count-form queries, registers split chunks, sums
-shared group counts, cuts a limited query at its limit, forwards chunk
-finishes to the dispatcher, and writes completion records for tg_cmd. Its
-modules are listed below.
+master, keeps the count of count-form queries, registers split chunks, keeps
+the chunk order of ordered queries and holds their out-of-order entries in a
+reorder window, sums shared group counts, cuts a limited query at its limit,
+forwards chunk finishes to the dispatcher, and writes completion records for
+tg_cmd. Its modules are listed below.
 
 ============== ==============================================================
 Module         Contents
 ============== ==============================================================
-tg_out         Slot controls, packer slots, ring space, packer, counts, flush
+tg_out         Slot controls, packer slots, packer choice and steps
 tg_out_intake  Lane acceptance, intake RAM, credits, arbiter, rank, compaction
+tg_out_order   Chunk order list, head chunk of each query, root run bound
+tg_out_window  Reorder window, its chunk lists, window credits
 tg_out_group   Split registration, group slots, LIMIT cut
+tg_out_room    Ring room and tuple phase per query
+tg_out_words   Word moves of a packer step and the partial lines
+tg_out_status  Finish notices, counts, flush answers, quiet and status
+tg_out_count   Count-form totals in 16-bit limbs
 tg_out_write   Line register, write queue, AXI write channels, responses
-tg_out_pkg     Packer entry type and the word table of the packer
+tg_out_pkg     Packer entry type, node and window sizes, the word table
 ============== ==============================================================
 
 Its datapath is listed below in order.
@@ -236,8 +243,10 @@ Its datapath is listed below in order.
 Stage            Job
 ================ ===========================================================
 Acceptance       One lane a cycle, chosen by a one-hot ready register
-Intake           RESULT_CREDITS words of one RAM per lane and query
-Arbiter          Round robin over every intake head, one entry per cycle
+Intake           RESULT_CREDITS words of one RAM per lane and query, and
+                 window entries into the reorder window
+Arbiter          Round robin over every intake head and every query's
+                 window drain, one entry per cycle
 Intake read      The granted head, read and popped a cycle after its grant
 Rank             Position of each set mask bit, tuple and word counts
 Compact          Keys of set mask bits moved to the front, in key order
@@ -270,7 +279,11 @@ the cycle in which it is popped, so one lane and query gives at most one
 entry every second cycle, while the arbiter as a whole still takes one entry
 per cycle. Heads of a killed or inactive query, heads with an old epoch,
 count entries, blocks outside tuple form and group reports outside grouped
-form are dropped there. The arbiter takes a head to the packer only while its
+form are dropped there. The drop flag of every queue head is registered,
+worked out from the head that the queue will show next and from the query
+state of the cycle before, so a kill can reach the arbiter one cycle late.
+Such an entry takes a packer slot and is dropped by the packer. The grant is
+one-hot, and the granted drop flag is an AND-OR of the flags. The arbiter takes a head to the packer only while its
 query holds fewer than five packer slots, counting the entries still in the
 rank, compact and group stages. Every entry that leaves the intake returns
 one credit to its lane in the cycle after its pop, whether it is packed,
@@ -428,8 +441,83 @@ response, and no count add is in flight. The partial line is not counted, becaus
 that follows writes it. COUNT and OUT_PROD are registered and restart at zero
 when the slot starts a query.
 
-Ordered mode is not built. It fits in this structure, with the per-query
-packer slots as the point where head and window traffic are kept apart.
+A host abort of a query that has reached its limit stops its output as any
+kill does, from the cycle after the abort. Its flush answer then carries
+``aborted``, and tg_cmd reports ABORTED instead of LIMIT.
+
+2.7 Ordered mode
+----------------
+
+The order list and the window keep to the rules of Microarchitecture,
+section 10.3. An ordinary entry of an ordered query always belongs to the
+head chunk and goes to the intake queues. An entry with ``window`` set goes
+from the acceptance register to the window, and a registration goes to the
+order list, in the cycle in which an ordinary entry is written to the intake
+RAM.
+
+The order list (tg_out_order) keeps one next pointer per chunk node in one
+``tg_ram_1r1w`` of QUERIES x 2 x ROOT_NODES words, with the node index of
+section 10.3 of the microarchitecture. A root node that no split follows
+points implicitly at the next root node, which one linked flag per root
+node in flops tells, so an append only counts. Each query keeps its head
+chunk and node, the count of root chunks appended and the next root chunk to
+become head, all in flops. A sequencer applies one operation at a time. An
+insert takes three cycles (read the donor's pointer, write it into the new
+node, point the donor at the new node) and a head removal two (read the
+head's pointer, load the new head). Inserts go first, so every registration
+taken before a head's finish is in the list when the head moves on, and a
+later insert never names the removed head as donor. Registrations of live
+ordered queries wait in an eight-entry queue, and acceptance stops while four
+or more of them wait. An operation of a query whose epoch has changed is
+skipped.
+
+The window (tg_out_window) holds the entries in one ``tg_ram_1r1w`` of
+WINDOW_WORDS words. Each word's query, chunk node, first and last flags and
+link to the next word of its chunk stay in flops. A stored entry takes the
+lowest free word, found in the cycle before from the next state of the valid
+bits, and is linked behind the last word of its chunk, found by compare. In
+the first cycle of a new head, the first word of the head chunk is found by
+compare, and from then on the drain follows the links. A window entry that
+arrives for the head chunk while its list is empty starts the list again,
+and the intake queues of the query wait while the list holds a word. The
+drain is popped by the arbiter like an intake queue, one entry every second
+cycle, and it returns no lane credit. Every word of a killed or ended query
+is released at once.
+
+Window credits are granted by the same module, as listed below.
+
+=============== ================================================================
+Item            Rule
+=============== ================================================================
+Grant           One a cycle, round robin over lane and query pairs
+Asked           ``window_wait[q]`` of the lane, registered, so a grant follows
+                the request by two cycles
+Channel         Only on a lane whose credit channel returns no head credit in
+                that cycle, with ``credit_window`` set
+Per lane        At most WINDOW_CREDITS = 2 unused per lane and query
+Per query       Unused credits and stored entries at most WINDOW_WORDS / 2 = 32
+All queries     At most WINDOW_WORDS = 64 reserved
+Dropped         Unused credits when the query ends or the slot starts, and the
+                reservation of a window entry that arrives after a kill
+=============== ================================================================
+
+The node table and the window sizes of the builds are listed below.
+
+======= ========= ========== ============== ============
+Build   CTX_TOTAL ROOT_NODES Order list     Stall at run
+======= ========= ========== ============== ============
+default 256       256        2,048 x 9 bits 252 roots
+pnr     16        16         128 x 5 bits   12 roots
+lane1   32        32         256 x 6 bits   28 roots
+lane2   64        64         512 x 7 bits   60 roots
+ctx4    4         16         128 x 5 bits   12 roots
+block4  32        32         256 x 6 bits   28 roots
+======= ========= ========== ============== ============
+
+Every build has a 64-word window of 802-bit entries. The progress bound of
+section 10.3 of the microarchitecture is asserted by the checker, counted
+per lane and query over the cycles in which the query's ring room for its
+next line and a free write queue slot are both present.
 
 3 Checks and tests
 ==================
@@ -463,12 +551,23 @@ tg_out_chk     AW and W held and stable until ready, single aligned beats
                cycles after it is taken, a shared group report only to a
                busy slot, no more tuples packed than the limit and exactly
                the limit when it is reached, one line a cycle, no line into
-               a full ring
+               a full ring. In ordered mode: window credits per lane and
+               query never above WINDOW_CREDITS and never used without one,
+               granted only where ``window_wait`` was set, every ordinary
+               entry of a live ordered query of the head chunk, every entry
+               leaving the intake of the head chunk, the head chunk stable
+               while valid, each query's window reservation at most half the
+               window and all together at most the window, no overflow of
+               the registration queue, and bounded progress of the head (an
+               entry of a head chunk leaves its intake queue within
+               PROGRESS_BOUND cycles with ring and write queue room)
 ============== ============================================================
 
 The unit tests are listed below. Expected values come from the testbench's
 own model of the interface datasheet: the chunk size from the range, the tuple
-stream as a multiset of the tuples sent, and the count as the sum sent.
+stream as a multiset of the tuples sent, the count as the sum sent, and in
+ordered mode the tuples and records in the order of the testbench's own chunk
+list, whose keys rise with each chunk's place in it.
 
 ============== ============================================================
 Test           What it covers
@@ -505,7 +604,19 @@ dv/out         Packer alignment for one to six variables with random masks
                totals, carries into the high word, slot reuse), LIMIT at
                1, inside a line, at BLOCK_IDS, one below, exactly at and
                one above the total, and above 2^32, with a slow host and
-               with another query streaming, in four builds
+               with another query streaming, in four builds. Ordered mode
+               with lane models that keep the head test, window credits on
+               request and window entries: random chunk orders with splits
+               registered after their donors, ordered tuples for one to six
+               variables beside an unordered query, ordered groups with keys
+               shared through group slots, all checked exactly and in order,
+               ordered LIMIT at 1, at a tuple across a line end, at exactly
+               the total and above it, a run of root chunks that holds the
+               dispatcher off, a full ring while the window holds entries,
+               an abort in that state (tuples and groups) completing without
+               ring space, an abort after LIMIT with a full ring (ordered and
+               unordered), the window share of two ordered queries, and
+               reset under ordered traffic
 ============== ============================================================
 
 4 Known limits
