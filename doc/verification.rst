@@ -206,7 +206,8 @@ tg_mem_stream_chk tg_mem_stream           Stream delivery, idle state, occupancy
 tg_disp_chk       tg_disp                 Work item handshakes, epochs, hand-out rules, live
                                           counts, splits
 tg_out_chk        tg_out                  AXI write shape and responses, flush and record
-                                          handshakes, result credits, ring space, LIMIT
+                                          handshakes, result credits, ring space, LIMIT,
+                                          window credits, ordered commit, head progress
 tg_tb_axi_chk     tb, at the block ports  VALID payload held, reset quiet, known controls
 ================= ======================= ====================================================
 
