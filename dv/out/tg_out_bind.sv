@@ -65,5 +65,8 @@ bind tg_out tg_out_chk u_chk (
     .commit_entry  (commit_entry),
     .window_reserved(window_reserved),
     .insert_valid  (insert_live),
-    .insert_ready  (u_order.insert_in_ready)
+    .insert_ready  (u_order.insert_in_ready),
+    .head_stored   (head_stored),
+    .drain_pop     (drain_pop),
+    .drain_query   (drain_query)
 );

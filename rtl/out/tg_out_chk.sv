@@ -68,7 +68,10 @@ module tg_out_chk
     input result_t                                commit_entry,
     input logic       [   QUERIES-1:0][WIN_CNT_W-1:0] window_reserved,
     input logic                                   insert_valid,
-    input logic                                   insert_ready
+    input logic                                   insert_ready,
+    input logic       [   QUERIES-1:0]            head_stored,
+    input logic                                   drain_pop,
+    input logic       [     QID_W-1:0]            drain_query
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -305,6 +308,24 @@ module tg_out_chk
         head_valid[q] && (commit_entry.chunk == head_chunk[q]))
     else $error("%m: query %0d committed chunk %0h ahead of head %0h", q, commit_entry.chunk,
                 head_chunk[q]);
+
+    // The window entries of a head chunk drain within the same bound
+    logic [WAIT_W-1:0] drain_waited;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !head_stored[q] || !active[q] || killed[q] ||
+          (drain_pop && (drain_query == QID_W'(q)))) begin
+        drain_waited <= '0;
+      end else if (block_free[q] && (drain_waited != '1)) begin
+        drain_waited <= drain_waited + 1'b1;
+      end
+    end
+
+    a_window_progress :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_waited <= WAIT_W'(PROGRESS_BOUND))
+    else $error("%m: query %0d head chunk window entries waited %0d cycles with room", q,
+                drain_waited);
 
     a_window_share :
     assert property (@(posedge clk) disable iff (!rst_n)
