@@ -68,5 +68,7 @@ bind tg_out tg_out_chk u_chk (
     .insert_ready  (u_order.insert_in_ready),
     .head_stored   (head_stored),
     .drain_pop     (drain_pop),
-    .drain_query   (drain_query)
+    .drain_query   (drain_query),
+    .order_appended (u_order.appended),
+    .order_root_next(u_order.root_next)
 );

@@ -71,7 +71,9 @@ module tg_out_chk
     input logic                                   insert_ready,
     input logic       [   QUERIES-1:0]            head_stored,
     input logic                                   drain_pop,
-    input logic       [     QID_W-1:0]            drain_query
+    input logic       [     QID_W-1:0]            drain_query,
+    input logic       [   QUERIES-1:0][CHUNK_W-1:0] order_appended,
+    input logic       [   QUERIES-1:0][CHUNK_W-1:0] order_root_next
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -326,6 +328,13 @@ module tg_out_chk
         drain_waited <= WAIT_W'(PROGRESS_BOUND))
     else $error("%m: query %0d head chunk window entries waited %0d cycles with room", q,
                 drain_waited);
+
+    // Root nodes in use never wrap onto one another
+    a_root_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ordered[q] |-> ((order_appended[q] - order_root_next[q]) < CHUNK_W'(ROOT_NODES)))
+    else $error("%m: query %0d holds a run of %0d root chunks", q,
+                order_appended[q] - order_root_next[q]);
 
     a_window_share :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -50,8 +50,9 @@ module tg_out_order
     logic [NODE_W-1:0]  chunk;
   } insert_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SEQ_IDLE,
+    SEQ_READ,
     SEQ_LINK_NEW,
     SEQ_LINK_DONOR,
     SEQ_RESOLVE
@@ -128,25 +129,28 @@ module tg_out_order
   // ==========================================================================
   // Sequencer
   // ==========================================================================
-  // One list operation at a time. An insert reads the donor's next pointer,
-  // writes it into the new node and then points the donor at the new node.
-  // A removal reads the head's next pointer and makes that node the head.
-  // Inserts go first, so every registration taken before a head's finish is
-  // in the list before the head moves on. A later insert never names the
-  // removed head as donor, so the two orders give the same list.
-  seq_e                           seq_state;
-  logic        [     QID_W-1:0] seq_query;
-  logic        [   EPOCH_W-1:0] seq_epoch;
-  logic        [    NODE_W-1:0] seq_donor;
-  logic        [    NODE_W-1:0] seq_chunk;
-  logic                         seq_implicit;
-  logic        [QUERIES-1:0]    remove_pend;
-  logic                         remove_pick_valid;
-  logic        [     QID_W-1:0] remove_pick;
-  logic        [    NODE_W-1:0] start_node;
-  logic                         start_implicit;
-  logic        [    NODE_W-1:0] seq_next;
-  logic                         resolve;
+  // One list operation at a time, taken into registers before the node
+  // table is read. An insert reads the donor's next pointer, writes it into
+  // the new node and then points the donor at the new node. A removal reads
+  // the head's next pointer and makes that node the head. Inserts go first,
+  // so every registration taken before a head's finish is in the list before
+  // the head moves on. A later insert never names the removed head as donor,
+  // so the two orders give the same list.
+  seq_e                   seq_state;
+  logic                   seq_insert;
+  logic [   QID_W-1:0]    seq_query;
+  logic [ EPOCH_W-1:0]    seq_epoch;
+  logic [  NODE_W-1:0]    seq_donor;
+  logic [  NODE_W-1:0]    seq_chunk;
+  logic                   seq_implicit;
+  logic [ QUERIES-1:0]    remove_pend;
+  logic                   remove_pick_valid;
+  logic [   QID_W-1:0]    remove_pick;
+  logic [   QID_W-1:0]    start_query;
+  logic [  NODE_W-1:0]    start_node;
+  logic [  NODE_W-1:0]    seq_next;
+  logic                   seq_live;
+  logic                   resolve;
 
   always_comb begin
     remove_pick_valid = 1'b0;
@@ -160,24 +164,23 @@ module tg_out_order
   end
 
   always_comb begin
-    insert_pop     = (seq_state == SEQ_IDLE) && insert_pending;
-    start_node     = insert_pending ? insert_head.donor : head_node[remove_pick];
-    start_implicit = !start_node[NODE_W-1] &&
-        !root_linked[insert_pending ? insert_head.query : remove_pick][start_node[NODE_IDX_W-1:0]];
-    node_re        = (seq_state == SEQ_IDLE) && (insert_pending || remove_pick_valid) &&
-        !start_implicit;
-    node_raddr     = {insert_pending ? insert_head.query : remove_pick, start_node};
-    seq_next       = seq_implicit ? {1'b0, NODE_IDX_W'(seq_donor[NODE_IDX_W-1:0] + 1'b1)} :
+    insert_pop  = (seq_state == SEQ_IDLE) && insert_pending;
+    start_query = insert_pending ? insert_head.query : remove_pick;
+    start_node  = insert_pending ? insert_head.donor : head_node[remove_pick];
+    seq_live    = (seq_epoch == epoch[seq_query]);
+    seq_next    = seq_implicit ? {1'b0, NODE_IDX_W'(seq_donor[NODE_IDX_W-1:0] + 1'b1)} :
         node_rdata;
-    resolve        = (seq_state == SEQ_RESOLVE) && (seq_epoch == epoch[seq_query]);
+    resolve     = (seq_state == SEQ_RESOLVE) && seq_live;
+    node_re     = (seq_state == SEQ_READ) && !seq_implicit;
+    node_raddr  = {seq_query, seq_donor};
 
-    node_we        = 1'b0;
-    node_waddr     = {seq_query, seq_chunk};
-    node_wdata     = seq_next;
+    node_we     = 1'b0;
+    node_waddr  = {seq_query, seq_chunk};
+    node_wdata  = seq_next;
     if (seq_state == SEQ_LINK_NEW) begin
-      node_we = (seq_epoch == epoch[seq_query]);
+      node_we = seq_live;
     end else if (seq_state == SEQ_LINK_DONOR) begin
-      node_we    = (seq_epoch == epoch[seq_query]);
+      node_we    = seq_live;
       node_waddr = {seq_query, seq_donor};
       node_wdata = seq_chunk;
     end
@@ -190,13 +193,13 @@ module tg_out_order
       unique case (seq_state)
         SEQ_IDLE: begin
           if (insert_pending) begin
-            seq_state <= (insert_head.epoch == epoch[insert_head.query]) ? SEQ_LINK_NEW : SEQ_IDLE;
+            seq_state <= (insert_head.epoch == epoch[insert_head.query]) ? SEQ_READ : SEQ_IDLE;
           end else if (remove_pick_valid) begin
-            seq_state <= SEQ_RESOLVE;
+            seq_state <= SEQ_READ;
           end
         end
+        SEQ_READ:       seq_state <= seq_insert ? SEQ_LINK_NEW : SEQ_RESOLVE;
         SEQ_LINK_NEW:   seq_state <= SEQ_LINK_DONOR;
-        SEQ_LINK_DONOR: seq_state <= SEQ_IDLE;
         default:        seq_state <= SEQ_IDLE;
       endcase
     end
@@ -204,11 +207,13 @@ module tg_out_order
 
   always_ff @(posedge clk) begin
     if (seq_state == SEQ_IDLE) begin
-      seq_query    <= insert_pending ? insert_head.query : remove_pick;
+      seq_insert   <= insert_pending;
+      seq_query    <= start_query;
       seq_epoch    <= insert_pending ? insert_head.epoch : epoch[remove_pick];
       seq_donor    <= start_node;
       seq_chunk    <= insert_head.chunk;
-      seq_implicit <= start_implicit;
+      seq_implicit <= !start_node[NODE_W-1] &&
+          !root_linked[start_query][start_node[NODE_IDX_W-1:0]];
     end
   end
 
@@ -220,10 +225,25 @@ module tg_out_order
   // Root chunks arrive in identifier order from zero, and the head passes
   // them in the same order, so appended less root_next is the run of root
   // nodes in use. The dispatcher is held off that run before it wraps.
+  logic                            append_reg;
+  finish_t                         append_entry;
   logic [QUERIES-1:0][CHUNK_W-1:0] appended;
   logic [QUERIES-1:0][CHUNK_W-1:0] root_next;
   logic [QUERIES-1:0]              want_root;
   logic [QUERIES-1:0]              head_reg;
+
+  // Appends are registered on entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      append_reg <= 1'b0;
+    end else begin
+      append_reg <= append_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    append_entry <= append;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,7 +262,7 @@ module tg_out_order
         logic app;
         logic removed;
         logic [CHUNK_W-1:0] run;
-        app          = append_valid && (append.query == QID_W'(q)) && ordered[q];
+        app          = append_reg && (append_entry.query == QID_W'(q)) && ordered[q];
         removed      = remove_valid && (remove_query == QID_W'(q));
         head_load[q] <= 1'b0;
         run          = appended[q] - root_next[q];
@@ -256,7 +276,7 @@ module tg_out_order
         end else begin
           if (app) begin
             appended[q] <= appended[q] + 1'b1;
-            root_linked[q][append.chunk[NODE_IDX_W-1:0]] <= 1'b0;
+            root_linked[q][append_entry.chunk[NODE_IDX_W-1:0]] <= 1'b0;
           end
           if (removed) begin
             head_reg[q]    <= 1'b0;

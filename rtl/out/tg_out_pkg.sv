@@ -16,7 +16,7 @@ package tg_out_pkg;
   localparam int ROOT_NODES = 1 << (($clog2(CTX_TOTAL) > 4) ? $clog2(CTX_TOTAL) : 4);
   localparam int NODE_IDX_W = $clog2(ROOT_NODES);
   localparam int NODE_W = NODE_IDX_W + 1;
-  localparam int RUN_MARGIN = 4;
+  localparam int RUN_MARGIN = 8;
 
   // Reorder window
   localparam int WIN_W = $clog2(WINDOW_WORDS);

@@ -73,6 +73,13 @@ module tg_out_window
   logic                                             tail_found;
   logic                                             store_head;
 
+  // A released word leaves the valid bits a cycle late, and the compares
+  // skip it from the cycle of its release.
+  logic [WINDOW_WORDS-1:0] word_live;
+  logic [WINDOW_WORDS-1:0] release_reg;
+
+  assign word_live = word_valid & ~release_reg;
+
   always_comb begin
     store_query = store_entry.query;
     store_node  = node_of(store_entry.chunk);
@@ -80,7 +87,7 @@ module tg_out_window
         ordered[store_query] && (store_entry.epoch == epoch[store_query]);
     store_drop  = store_valid && !store_live && (store_entry.epoch == epoch[store_query]);
     for (int w = 0; w < WINDOW_WORDS; w++) begin
-      tail_match[w] = word_valid[w] && word_last[w] && (word_query[w] == store_query) &&
+      tail_match[w] = word_live[w] && word_last[w] && (word_query[w] == store_query) &&
           (word_node[w] == store_node);
     end
     tail_found = (tail_match != '0);
@@ -104,7 +111,7 @@ module tg_out_window
     for (int q = 0; q < QUERIES; q++) begin
       first_ptr[q] = '0;
       for (int w = 0; w < WINDOW_WORDS; w++) begin
-        first_hit[q][w] = word_valid[w] && word_first[w] && (word_query[w] == QID_W'(q)) &&
+        first_hit[q][w] = word_live[w] && word_first[w] && (word_query[w] == QID_W'(q)) &&
             (word_node[w] == head_node[q]);
         if (first_hit[q][w]) begin
           first_ptr[q] = first_ptr[q] | WIN_W'(w);
@@ -115,6 +122,23 @@ module tg_out_window
       head_stored[q] = drain_valid[q];
     end
     pop_word = drain_ptr[drain_query];
+  end
+
+  // The link and last flag of every query's drain word are read a cycle
+  // ahead, so a pop only selects them. A store that links behind that word
+  // in the same cycle is noted beside them.
+  logic [QUERIES-1:0][WIN_W-1:0] ahead_link;
+  logic [QUERIES-1:0]            ahead_last;
+  logic [QUERIES-1:0]            ahead_linked;
+  logic [      WIN_W-1:0]        ahead_alloc;
+
+  always_ff @(posedge clk) begin
+    ahead_alloc <= alloc;
+    for (int q = 0; q < QUERIES; q++) begin
+      ahead_link[q]   <= word_link[drain_ptr[q]];
+      ahead_last[q]   <= word_last[drain_ptr[q]];
+      ahead_linked[q] <= store_live && tail_match[drain_ptr[q]];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -133,8 +157,10 @@ module tg_out_window
           drain_valid[q] <= first_found[q] || head_here;
           drain_ptr[q]   <= first_found[q] ? first_ptr[q] : alloc;
         end else if (popped) begin
-          if (!word_last[pop_word]) begin
-            drain_ptr[q] <= word_link[pop_word];
+          if (ahead_linked[q]) begin
+            drain_ptr[q] <= ahead_alloc;
+          end else if (!ahead_last[q]) begin
+            drain_ptr[q] <= ahead_link[q];
           end else if (head_here) begin
             drain_ptr[q] <= alloc;
           end else begin
@@ -152,22 +178,22 @@ module tg_out_window
   // Word allocation, links and release
   // ==========================================================================
   // The next free word is found from the next state of the valid bits, so a
-  // store in every cycle always has its word. The words of a killed or ended
-  // query are all released at once.
+  // store in every cycle always has its word. Words are released a cycle
+  // after their pop, and the words of a killed or ended query all at once.
   logic [WINDOW_WORDS-1:0] word_valid_next;
-  logic [WINDOW_WORDS-1:0] release_mask;
+  logic [WINDOW_WORDS-1:0] release_now;
 
   always_comb begin
-    release_mask = '0;
+    release_now = '0;
     for (int w = 0; w < WINDOW_WORDS; w++) begin
-      if (word_valid[w] && (killed[word_query[w]] || !active[word_query[w]])) begin
-        release_mask[w] = 1'b1;
+      if (word_live[w] && (killed[word_query[w]] || !active[word_query[w]])) begin
+        release_now[w] = 1'b1;
       end
     end
     if (drain_pop) begin
-      release_mask[pop_word] = 1'b1;
+      release_now[pop_word] = 1'b1;
     end
-    word_valid_next = word_valid & ~release_mask;
+    word_valid_next = word_live;
     if (store_live) begin
       word_valid_next[alloc] = 1'b1;
     end
@@ -175,11 +201,13 @@ module tg_out_window
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      word_valid <= '0;
-      alloc      <= '0;
+      word_valid  <= '0;
+      release_reg <= '0;
+      alloc       <= '0;
     end else begin
-      word_valid <= word_valid_next;
-      alloc      <= '0;
+      word_valid  <= word_valid_next;
+      release_reg <= release_now;
+      alloc       <= '0;
       for (int w = WINDOW_WORDS - 1; w >= 0; w--) begin
         if (!word_valid_next[w]) begin
           alloc <= WIN_W'(w);
