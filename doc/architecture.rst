@@ -863,7 +863,7 @@ modulo ROOT_NODES, the power of two at or above CTX_TOTAL and at least 16. A
 split chunk's node is the low bits of its identifier with a split flag on
 top. Root chunks are committed in identifier order, so the root nodes in use
 are a contiguous run from the head's root chunk to the last one appended.
-tg_out raises ``out_stalled`` for a query whose run reaches ROOT_NODES - 4,
+tg_out raises ``out_stalled`` for a query whose run reaches ROOT_NODES - 8,
 and the dispatcher then hands that query nothing new until its head has
 passed enough root chunks. A registration waits in a short queue and is in
 the list before any later finish of its donor moves the head, which is the
@@ -871,7 +871,7 @@ order the split protocol needs.
 
 Commit order is the order in which entries leave tg_out's intake, after the
 arbiter. The head registers change in the cycle after the head's finish
-leaves the intake. ``head_valid`` then reads zero for at least two cycles,
+leaves the intake. ``head_valid`` then reads zero for at least three cycles,
 until the next node is read from the list, and stays at zero while the next
 root chunk has not been appended. The window drain of each query is a source
 of the intake arbiter like an intake queue, and it gives at most one entry

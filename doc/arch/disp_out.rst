@@ -375,7 +375,8 @@ Such a line is sent only while the ring has room for line j+1 as well, so
 the line that completes the cut tuple always finds room, even after a kill.
 A ring of one line cannot hold both, and there the line is sent with room
 for itself alone. ``stalled[q]`` is high while a tuple-form query has no
-room for its next line.
+room for its next line, and while an ordered query's run of root chunks has
+reached its bound (section 2.7).
 
 2.5 Write port
 --------------
@@ -461,10 +462,11 @@ section 10.3 of the microarchitecture. A root node that no split follows
 points implicitly at the next root node, which one linked flag per root
 node in flops tells, so an append only counts. Each query keeps its head
 chunk and node, the count of root chunks appended and the next root chunk to
-become head, all in flops. A sequencer applies one operation at a time. An
-insert takes three cycles (read the donor's pointer, write it into the new
-node, point the donor at the new node) and a head removal two (read the
-head's pointer, load the new head). Inserts go first, so every registration
+become head, all in flops. Appends are registered on entry. A sequencer
+applies one operation at a time and takes it into registers before the node
+table is read. An insert then takes four cycles (take, read the donor's
+pointer, write it into the new node, point the donor at the new node) and a
+head removal three (take, read the head's pointer, load the new head). Inserts go first, so every registration
 taken before a head's finish is in the list when the head moves on, and a
 later insert never names the removed head as donor. Registrations of live
 ordered queries wait in an eight-entry queue, and acceptance stops while four
@@ -477,7 +479,9 @@ link to the next word of its chunk stay in flops. A stored entry takes the
 lowest free word, found in the cycle before from the next state of the valid
 bits, and is linked behind the last word of its chunk, found by compare. In
 the first cycle of a new head, the first word of the head chunk is found by
-compare, and from then on the drain follows the links. A window entry that
+compare, and from then on the drain follows the links, whose next word is
+read a cycle ahead of each pop. A popped word is released in the cycle
+after, so the next free word is always found from registered bits. A window entry that
 arrives for the head chunk while its list is empty starts the list again,
 and the intake queues of the query wait while the list holds a word. The
 drain is popped by the arbiter like an intake queue, one entry every second
@@ -501,17 +505,18 @@ Dropped         Unused credits when the query ends or the slot starts, and the
                 reservation of a window entry that arrives after a kill
 =============== ================================================================
 
-The node table and the window sizes of the builds are listed below.
+The node table of each build and the run of root chunks at which
+``stalled`` rises are listed below.
 
 ======= ========= ========== ============== ============
 Build   CTX_TOTAL ROOT_NODES Order list     Stall at run
 ======= ========= ========== ============== ============
-default 256       256        2,048 x 9 bits 252 roots
-pnr     16        16         128 x 5 bits   12 roots
-lane1   32        32         256 x 6 bits   28 roots
-lane2   64        64         512 x 7 bits   60 roots
-ctx4    4         16         128 x 5 bits   12 roots
-block4  32        32         256 x 6 bits   28 roots
+default 256       256        2,048 x 9 bits 248 roots
+pnr     16        16         128 x 5 bits   8 roots
+lane1   32        32         256 x 6 bits   24 roots
+lane2   64        64         512 x 7 bits   56 roots
+ctx4    4         16         128 x 5 bits   8 roots
+block4  32        32         256 x 6 bits   24 roots
 ======= ========= ========== ============== ============
 
 Every build has a 64-word window of 802-bit entries. The progress bound of
