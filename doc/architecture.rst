@@ -805,6 +805,9 @@ releases when the next query starts in the slot.
 -----------------
 
 Ordered mode, for tuples or groups, commits chunks in lexicographic order.
+The ordered flag takes effect in count form too, where the lanes and tg_out
+keep the same head and window rules and only the finish entries, which carry
+the counts, are ordered.
 tg_out keeps the chunks of each query in a linked list. Root chunks are
 appended, and a split's chunk is inserted right after its donor's chunk when
 the registration arrives. The shallowest-first split rule makes this order
