@@ -1634,6 +1634,34 @@ module tb_out;
     wait_acks(4000);
 
     // ------------------------------------------------------------------------
+    // Ordered count form: the finish entries carry the counts
+    // ------------------------------------------------------------------------
+    $display("phase: ordered count");
+    start_ordered(3, FORM_COUNT, 3, 0);
+    plan_ordered(3, 12, 6, 0, 0, 1'b0);
+    for (int l = 0; l < LANES; l++) begin
+      for (int i = 0; i < lane_ctx[l].size(); i++) begin
+        int c;
+        int last;
+        c    = lane_ctx[l][i];
+        last = oc_entries[c].size() - 1;
+        if (oc_query[c] == 3 && oc_entries[c][last].kind == RES_FINISH) begin
+          oc_entries[c][last].count = {32'($urandom_range(3)), 32'($urandom())};
+          count_sum[3] += oc_entries[c][last].count;
+        end
+      end
+    end
+    wait_ordered(3, 100000);
+    do_flush(3, rsp, 50000);
+    if (rsp.count != count_sum[3] || csr.out_prod[3] != 0) begin
+      $error("ordered count form: completion %0h, expected %0h, %0d lines", rsp.count,
+             count_sum[3], csr.out_prod[3]);
+      errors++;
+    end
+    end_query(3);
+    wait_acks(4000);
+
+    // ------------------------------------------------------------------------
     // Ordered LIMIT: one tuple, a tuple across a line end, the total, above it
     // ------------------------------------------------------------------------
     $display("phase: ordered limit");
