@@ -615,6 +615,7 @@ dv/out         Packer alignment for one to six variables with random masks
                registered after their donors, ordered tuples for one to six
                variables beside an unordered query, ordered groups with keys
                shared through group slots, all checked exactly and in order,
+               ordered count form,
                ordered LIMIT at 1, at a tuple across a line end, at exactly
                the total and above it, a run of root chunks that holds the
                dispatcher off, a full ring while the window holds entries,
