@@ -70,5 +70,6 @@ bind tg_out tg_out_chk u_chk (
     .drain_pop     (drain_pop),
     .drain_query   (drain_query),
     .order_appended (u_order.appended),
-    .order_root_next(u_order.root_next)
+    .order_root_next(u_order.root_next),
+    .window_pick    (u_window.granted)
 );

@@ -194,9 +194,8 @@ module tg_out
   result_t                                drain_entry;
   logic    [  LANES-1:0][QUERIES-1:0]     window_wait;
   logic    [  LANES-1:0]                  return_busy;
-  logic                                   grant_valid;
-  logic    [ LANE_W-1:0]                  grant_lane;
-  logic    [  QID_W-1:0]                  grant_query;
+  logic    [  LANES-1:0]                  grant_valid;
+  logic    [  LANES-1:0][  QID_W-1:0]     grant_query;
   logic    [QUERIES-1:0]                  window_empty;
   logic                                   commit_valid;
   logic    [  QID_W-1:0]                  commit_query;
@@ -236,7 +235,6 @@ module tg_out
       .window_wait (window_wait),
       .return_busy (return_busy),
       .grant_valid (grant_valid),
-      .grant_lane  (grant_lane),
       .grant_query (grant_query),
       .commit_valid(commit_valid),
       .commit_query(commit_query),
@@ -312,7 +310,6 @@ module tg_out
       .window_wait (window_wait),
       .return_busy (return_busy),
       .grant_valid (grant_valid),
-      .grant_lane  (grant_lane),
       .grant_query (grant_query),
       .window_empty(window_empty),
       .unused      (window_unused),

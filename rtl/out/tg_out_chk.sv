@@ -73,7 +73,8 @@ module tg_out_chk
     input logic                                   drain_pop,
     input logic       [     QID_W-1:0]            drain_query,
     input logic       [   QUERIES-1:0][CHUNK_W-1:0] order_appended,
-    input logic       [   QUERIES-1:0][CHUNK_W-1:0] order_root_next
+    input logic       [   QUERIES-1:0][CHUNK_W-1:0] order_root_next,
+    input logic       [LANES*QUERIES-1:0]         window_pick
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -258,9 +259,10 @@ module tg_out_chk
           use_credit && active[q] |-> (held != '0))
       else $error("%m: lane %0d query %0d window entry without a window credit", l, q);
 
+      // A grant is decided from the lane's window_wait of two cycles before
       a_window_grant_asked :
       assert property (@(posedge clk) disable iff (!rst_n)
-          grant |-> $past(window_wait[l][q], 2) && ordered[q])
+          window_pick[l*QUERIES+q] |-> $past(window_wait[l][q], 2) && ordered[q])
       else $error("%m: lane %0d query %0d window credit granted without window_wait", l, q);
 
       // An ordinary entry of a live ordered query belongs to the head chunk

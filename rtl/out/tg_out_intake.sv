@@ -31,9 +31,8 @@ module tg_out_intake
     input  result_t                                    drain_entry,
     output logic            [  LANES-1:0][QUERIES-1:0] window_wait,
     output logic            [  LANES-1:0]              return_busy,
-    input  logic                                       grant_valid,
-    input  logic            [ LANE_W-1:0]              grant_lane,
-    input  logic            [  QID_W-1:0]              grant_query,
+    input  logic            [  LANES-1:0]              grant_valid,
+    input  logic            [  LANES-1:0][  QID_W-1:0] grant_query,
     output logic                                       commit_valid,
     output logic            [  QID_W-1:0]              commit_query,
     output result_t                                    commit_entry,
@@ -370,11 +369,9 @@ module tg_out_intake
       pop_source <= granted[SOURCES-1:0];
       pop_window <= (granted[ALL-1:SOURCES] != '0);
       for (int l = 0; l < LANES; l++) begin
-        logic window_grant;
-        window_grant     = grant_valid && (grant_lane == LANE_W'(l));
-        credit_valid[l]  <= return_busy[l] || window_grant;
+        credit_valid[l]  <= return_busy[l] || grant_valid[l];
         credit_window[l] <= !return_busy[l];
-        credit_query[l]  <= return_busy[l] ? pop_query : grant_query;
+        credit_query[l]  <= return_busy[l] ? pop_query : grant_query[l];
       end
       for (int q = 0; q < QUERIES; q++) begin
         reserved[q] <= reserved[q] + RESV_W'(charge[q]) - RESV_W'(slot_pop[q]);

@@ -33,12 +33,12 @@ module tg_out_window
     input  logic         [  QID_W-1:0] drain_query,
     output result_t                    drain_entry,
 
-    // Window credits, one grant a cycle on a lane whose credit channel is free
+    // Window credits, one grant a cycle, each held for its lane until the
+    // lane's credit channel is free
     input  logic [  LANES-1:0][QUERIES-1:0] window_wait,
     input  logic [  LANES-1:0]              return_busy,
-    output logic                            grant_valid,
-    output logic [ LANE_W-1:0]              grant_lane,
-    output logic [  QID_W-1:0]              grant_query,
+    output logic [  LANES-1:0]              grant_valid,
+    output logic [  LANES-1:0][  QID_W-1:0] grant_query,
     output logic [QUERIES-1:0]              window_empty,
 
     // Reservations, watched by the checker
@@ -48,7 +48,6 @@ module tg_out_window
 );
 
   localparam int PAIRS = LANES * QUERIES;
-  localparam int PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
 
   // ==========================================================================
   // Word tags
@@ -177,11 +176,14 @@ module tg_out_window
   // ==========================================================================
   // Word allocation, links and release
   // ==========================================================================
-  // The next free word is found from the next state of the valid bits, so a
-  // store in every cycle always has its word. Words are released a cycle
-  // after their pop, and the words of a killed or ended query all at once.
-  logic [WINDOW_WORDS-1:0] word_valid_next;
+  // The next free word is found from registered bits both with and without
+  // this cycle's store, and the store picks one, so a store in every cycle
+  // always has its word. Words are released a cycle after their pop, and the
+  // words of a killed or ended query all at once.
   logic [WINDOW_WORDS-1:0] release_now;
+  logic [WINDOW_WORDS-1:0] taken;
+  logic [       WIN_W-1:0] free_kept;
+  logic [       WIN_W-1:0] free_used;
 
   always_comb begin
     release_now = '0;
@@ -193,9 +195,17 @@ module tg_out_window
     if (drain_pop) begin
       release_now[pop_word] = 1'b1;
     end
-    word_valid_next = word_live;
-    if (store_live) begin
-      word_valid_next[alloc] = 1'b1;
+    taken        = '0;
+    taken[alloc] = 1'b1;
+    free_kept    = '0;
+    free_used    = '0;
+    for (int w = WINDOW_WORDS - 1; w >= 0; w--) begin
+      if (!word_live[w]) begin
+        free_kept = WIN_W'(w);
+      end
+      if (!word_live[w] && !taken[w]) begin
+        free_used = WIN_W'(w);
+      end
     end
   end
 
@@ -205,14 +215,9 @@ module tg_out_window
       release_reg <= '0;
       alloc       <= '0;
     end else begin
-      word_valid  <= word_valid_next;
+      word_valid  <= word_live | (store_live ? taken : '0);
       release_reg <= release_now;
-      alloc       <= '0;
-      for (int w = WINDOW_WORDS - 1; w >= 0; w--) begin
-        if (!word_valid_next[w]) begin
-          alloc <= WIN_W'(w);
-        end
-      end
+      alloc       <= store_live ? free_used : free_kept;
     end
   end
 
@@ -245,16 +250,20 @@ module tg_out_window
   );
 
   // ==========================================================================
-  // Reservations
+  // Reservations and window credits
   // ==========================================================================
   // A query's reservation is its unused window credits and its stored words.
   // A window entry that arrives for a killed query frees its reservation.
+  // The requests are registered, so a grant in this cycle is not yet in the
+  // counts they were formed from. The pair just granted is left out for a
+  // cycle, and the share and total are tested one word short, which keeps
+  // every count within its limit.
   logic [LANES-1:0][QUERIES-1:0] wait_reg;
   logic [WIN_CNT_W+1:0]          total;
   logic [PAIRS-1:0]              want;
-  logic [PAIR_W-1:0]             last_grant;
+  logic [PAIRS-1:0]              after_last;
+  logic [PAIRS-1:0]              granted;
   logic                          pick_valid;
-  logic [PAIR_W-1:0]             pick;
 
   always_comb begin
     total = '0;
@@ -262,68 +271,108 @@ module tg_out_window
       total = total + (WIN_CNT_W + 2)'(reserved[q]);
       window_empty[q] = (stored[q] == '0);
     end
-    for (int l = 0; l < LANES; l++) begin
-      for (int q = 0; q < QUERIES; q++) begin
-        want[l*QUERIES+q] = wait_reg[l][q] && !return_busy[l] && active[q] && !killed[q] &&
-            ordered[q] && (unused[l][q] < WCRED_W'(WINDOW_CREDITS)) &&
-            (reserved[q] < WIN_CNT_W'(WIN_SHARE)) && (total < (WIN_CNT_W + 2)'(WINDOW_WORDS));
-      end
-    end
-  end
-
-  // Round robin from the pair after the last grant
-  always_comb begin
-    logic [2*PAIRS-1:0] doubled;
-    logic [2*PAIRS-1:0] masked;
-    pick_valid = 1'b0;
-    pick       = '0;
-    doubled    = {want, want};
-    masked     = doubled & ({2 * PAIRS{1'b1}} << (int'(last_grant) + 1));
-    for (int s = 2 * PAIRS - 1; s >= 0; s--) begin
-      if (masked[s]) begin
-        pick_valid = 1'b1;
-        pick       = PAIR_W'(s);
-      end
-    end
-    grant_valid = pick_valid;
-    grant_lane  = LANE_W'({1'b0, pick} >> QID_W);
-    grant_query = QID_W'(pick);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wait_reg   <= '0;
-      last_grant <= '0;
-      unused     <= '0;
-      reserved   <= '0;
-      stored     <= '0;
+      want <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int q = 0; q < QUERIES; q++) begin
+          want[l*QUERIES+q] <= wait_reg[l][q] && active[q] && !killed[q] && ordered[q] &&
+              !(grant_valid[l] && return_busy[l]) && !granted[l*QUERIES+q] &&
+              (unused[l][q] < WCRED_W'(WINDOW_CREDITS)) &&
+              (reserved[q] < WIN_CNT_W'(WIN_SHARE - 1)) &&
+              (total < (WIN_CNT_W + 2)'(WINDOW_WORDS - 1));
+        end
+      end
+    end
+  end
+
+  // Round robin from the pair after the last grant, one-hot, and one grant
+  // at most per lane held at a time
+  always_comb begin
+    logic [PAIRS-1:0] open;
+    logic [PAIRS-1:0] masked;
+    logic [PAIRS-1:0] choice;
+    logic             seen;
+    for (int p = 0; p < PAIRS; p++) begin
+      open[p] = want[p] && !grant_valid[p/QUERIES];
+    end
+    masked = open & after_last;
+    choice = (masked != '0) ? masked : open;
+    seen   = 1'b0;
+    for (int p = 0; p < PAIRS; p++) begin
+      granted[p] = choice[p] && !seen;
+      seen       = seen || choice[p];
+    end
+    pick_valid = (open != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg    <= '0;
+      after_last  <= '0;
+      grant_valid <= '0;
+      grant_query <= '0;
     end else begin
       wait_reg <= window_wait;
       if (pick_valid) begin
-        last_grant <= pick;
+        logic seen;
+        seen = 1'b0;
+        for (int p = 0; p < PAIRS; p++) begin
+          after_last[p] <= seen;
+          seen = seen || granted[p];
+        end
       end
+      for (int l = 0; l < LANES; l++) begin
+        logic [QUERIES-1:0] lane_pick;
+        lane_pick = granted[l*QUERIES+:QUERIES];
+        if (start[grant_query[l]] || !active[grant_query[l]]) begin
+          grant_valid[l] <= 1'b0;
+        end else if (grant_valid[l] && !return_busy[l]) begin
+          grant_valid[l] <= 1'b0;
+        end
+        if (lane_pick != '0) begin
+          grant_valid[l] <= 1'b1;
+          for (int q = 0; q < QUERIES; q++) begin
+            if (lane_pick[q]) begin
+              grant_query[l] <= QID_W'(q);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unused   <= '0;
+      reserved <= '0;
+      stored   <= '0;
+    end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        logic                 granted;
+        logic                 granted_q;
         logic                 kept;
         logic                 freed;
         logic [WIN_CNT_W-1:0] stored_next;
         logic [WIN_CNT_W-1:0] reserved_next;
-        granted = pick_valid && (grant_query == QID_W'(q));
-        kept    = store_live && (store_query == QID_W'(q));
-        freed   = drain_pop && (drain_query == QID_W'(q));
+        granted_q = 1'b0;
+        kept      = store_live && (store_query == QID_W'(q));
+        freed     = drain_pop && (drain_query == QID_W'(q));
         for (int l = 0; l < LANES; l++) begin
           logic used;
+          granted_q = granted_q || granted[l*QUERIES+q];
           used = store_valid && (store_lane == LANE_W'(l)) && (store_query == QID_W'(q)) &&
               (store_entry.epoch == epoch[q]);
           if (start[q] || !active[q]) begin
             unused[l][q] <= '0;
           end else begin
-            unused[l][q] <= unused[l][q] + WCRED_W'(granted && (grant_lane == LANE_W'(l))) -
-                WCRED_W'(used);
+            unused[l][q] <= unused[l][q] + WCRED_W'(granted[l*QUERIES+q]) - WCRED_W'(used);
           end
         end
         stored_next   = stored[q] + WIN_CNT_W'(kept) - WIN_CNT_W'(freed);
-        reserved_next = reserved[q] + WIN_CNT_W'(granted) -
+        reserved_next = reserved[q] + WIN_CNT_W'(granted_q) -
             WIN_CNT_W'(store_drop && (store_query == QID_W'(q))) - WIN_CNT_W'(freed);
         if (start[q] || !active[q]) begin
           stored[q]   <= '0;
