@@ -878,11 +878,12 @@ leaves the intake. ``head_valid`` then reads zero for at least three cycles,
 until the next node is read from the list, and stays at zero while the next
 root chunk has not been appended. The window drain of each query is a source
 of the intake arbiter like an intake queue, and it gives at most one entry
-every second cycle. Window credits are granted one per cycle, round robin
+every second cycle. Window credits are decided one per cycle, round robin
 over lane and query pairs whose ``window_wait`` bit was set two cycles
-earlier, on a lane whose credit channel does not return a head credit in
-that cycle. The reservations of all queries together never pass
-WINDOW_WORDS. tg_out drops its count of a query's unused window credits when
+earlier. Each lane holds at most one decided grant, which goes out on its
+credit channel in the first cycle that carries no head credit return, so a
+grant reaches the lane four or more cycles after ``window_wait`` rises. The
+reservations of all queries together never pass WINDOW_WORDS. tg_out drops its count of a query's unused window credits when
 the query ends, ahead of the lane, which drops its own at the next start.
 
 The chunk at the head of the order always progresses. Its entries use head

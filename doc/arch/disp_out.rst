@@ -493,11 +493,16 @@ Window credits are granted by the same module, as listed below.
 =============== ================================================================
 Item            Rule
 =============== ================================================================
-Grant           One a cycle, round robin over lane and query pairs
-Asked           ``window_wait[q]`` of the lane, registered, so a grant follows
-                the request by two cycles
-Channel         Only on a lane whose credit channel returns no head credit in
-                that cycle, with ``credit_window`` set
+Grant           One decided a cycle, round robin over lane and query pairs,
+                from registered requests
+Asked           ``window_wait[q]`` of the lane two cycles before the decision
+Channel         One decided grant held per lane, sent with ``credit_window``
+                set in the first cycle in which the lane's credit channel
+                returns no head credit
+Margin          The pair just granted is left out for a cycle, and a query is
+                granted only below WINDOW_WORDS / 2 - 1 and all queries only
+                below WINDOW_WORDS - 1, because the requests do not yet count
+                the grant decided in the cycle before
 Per lane        At most WINDOW_CREDITS = 2 unused per lane and query
 Per query       Unused credits and stored entries at most WINDOW_WORDS / 2 = 32
 All queries     At most WINDOW_WORDS = 64 reserved
