@@ -466,9 +466,12 @@ become head, all in flops. Appends are registered on entry. A sequencer
 applies one operation at a time and takes it into registers before the node
 table is read. An insert then takes four cycles (take, read the donor's
 pointer, write it into the new node, point the donor at the new node) and a
-head removal three (take, read the head's pointer, load the new head). Inserts go first, so every registration
-taken before a head's finish is in the list when the head moves on, and a
-later insert never names the removed head as donor. Registrations of live
+head removal three (take, read the head's pointer, load the new head). A
+removal waits for the inserts that were queued when the head's finish left
+the intake, so every registration taken before that finish is in the list
+when the head moves on, and it then goes ahead of later inserts, which a
+stream of splits therefore cannot hold back. A later insert never names the
+removed head as donor, so the two orders give the same list. Registrations of live
 ordered queries wait in an eight-entry queue, and acceptance stops while four
 or more of them wait. An operation of a query whose epoch has changed is
 skipped.

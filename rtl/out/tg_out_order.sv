@@ -132,9 +132,11 @@ module tg_out_order
   // One list operation at a time, taken into registers before the node
   // table is read. An insert reads the donor's next pointer, writes it into
   // the new node and then points the donor at the new node. A removal reads
-  // the head's next pointer and makes that node the head. Inserts go first,
-  // so every registration taken before a head's finish is in the list before
-  // the head moves on. A later insert never names the removed head as donor,
+  // the head's next pointer and makes that node the head. A removal waits
+  // for the inserts queued when its finish was taken, so every registration
+  // taken before a head's finish is in the list before the head moves on,
+  // and then goes ahead of later inserts, which a stream of splits therefore
+  // cannot hold back. A later insert never names the removed head as donor,
   // so the two orders give the same list.
   seq_e                   seq_state;
   logic                   seq_insert;
@@ -146,6 +148,9 @@ module tg_out_order
   logic [ QUERIES-1:0]    remove_pend;
   logic                   remove_pick_valid;
   logic [   QID_W-1:0]    remove_pick;
+  logic                   remove_first;
+  logic                   take_insert;
+  logic [QUERIES-1:0][INSERT_CNT_W-1:0] ahead;
   logic [   QID_W-1:0]    start_query;
   logic [  NODE_W-1:0]    start_node;
   logic [  NODE_W-1:0]    seq_next;
@@ -155,18 +160,47 @@ module tg_out_order
   always_comb begin
     remove_pick_valid = 1'b0;
     remove_pick       = '0;
+    remove_first      = 1'b0;
     for (int q = QUERIES - 1; q >= 0; q--) begin
       if (remove_pend[q]) begin
         remove_pick_valid = 1'b1;
         remove_pick       = QID_W'(q);
       end
     end
+    for (int q = 0; q < QUERIES; q++) begin
+      if (remove_pend[q] && (ahead[q] == '0)) begin
+        remove_first = 1'b1;
+      end
+    end
+    if (remove_first) begin
+      for (int q = QUERIES - 1; q >= 0; q--) begin
+        if (remove_pend[q] && (ahead[q] == '0)) begin
+          remove_pick = QID_W'(q);
+        end
+      end
+    end
+    take_insert = insert_pending && !remove_first;
+  end
+
+  // Inserts queued ahead of each pending removal
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        if (remove_valid && (remove_query == QID_W'(q))) begin
+          ahead[q] <= insert_count - INSERT_CNT_W'(insert_pop);
+        end else if (insert_pop && (ahead[q] != '0)) begin
+          ahead[q] <= ahead[q] - 1'b1;
+        end
+      end
+    end
   end
 
   always_comb begin
-    insert_pop  = (seq_state == SEQ_IDLE) && insert_pending;
-    start_query = insert_pending ? insert_head.query : remove_pick;
-    start_node  = insert_pending ? insert_head.donor : head_node[remove_pick];
+    insert_pop  = (seq_state == SEQ_IDLE) && take_insert;
+    start_query = take_insert ? insert_head.query : remove_pick;
+    start_node  = take_insert ? insert_head.donor : head_node[remove_pick];
     seq_live    = (seq_epoch == epoch[seq_query]);
     seq_next    = seq_implicit ? {1'b0, NODE_IDX_W'(seq_donor[NODE_IDX_W-1:0] + 1'b1)} :
         node_rdata;
@@ -192,7 +226,7 @@ module tg_out_order
     end else begin
       unique case (seq_state)
         SEQ_IDLE: begin
-          if (insert_pending) begin
+          if (take_insert) begin
             seq_state <= (insert_head.epoch == epoch[insert_head.query]) ? SEQ_READ : SEQ_IDLE;
           end else if (remove_pick_valid) begin
             seq_state <= SEQ_READ;
@@ -207,9 +241,9 @@ module tg_out_order
 
   always_ff @(posedge clk) begin
     if (seq_state == SEQ_IDLE) begin
-      seq_insert   <= insert_pending;
+      seq_insert   <= take_insert;
       seq_query    <= start_query;
-      seq_epoch    <= insert_pending ? insert_head.epoch : epoch[remove_pick];
+      seq_epoch    <= take_insert ? insert_head.epoch : epoch[remove_pick];
       seq_donor    <= start_node;
       seq_chunk    <= insert_head.chunk;
       seq_implicit <= !start_node[NODE_W-1] &&
@@ -282,7 +316,7 @@ module tg_out_order
             head_reg[q]    <= 1'b0;
             remove_pend[q] <= 1'b1;
           end
-          if ((seq_state == SEQ_IDLE) && !insert_pending && remove_pick_valid &&
+          if ((seq_state == SEQ_IDLE) && !take_insert && remove_pick_valid &&
               (remove_pick == QID_W'(q))) begin
             remove_pend[q] <= 1'b0;
           end
