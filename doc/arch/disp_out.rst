@@ -459,22 +459,21 @@ RAM.
 The order list (tg_out_order) keeps one next pointer per chunk node in one
 ``tg_ram_1r1w`` of QUERIES x 2 x ROOT_NODES words, with the node index of
 section 10.3 of the microarchitecture. A root node that no split follows
-points implicitly at the next root node, which one linked flag per root
-node in flops tells, so an append only counts. Each query keeps its head
-chunk and node, the count of root chunks appended and the next root chunk to
-become head, all in flops. Appends are registered on entry. A sequencer
-applies one operation at a time and takes it into registers before the node
-table is read. An insert then takes four cycles (take, read the donor's
-pointer, write it into the new node, point the donor at the new node) and a
-head removal three (take, read the head's pointer, load the new head). A
-removal waits for the inserts that were queued when the head's finish left
-the intake, so every registration taken before that finish is in the list
-when the head moves on, and it then goes ahead of later inserts, which a
-stream of splits therefore cannot hold back. A later insert never names the
-removed head as donor, so the two orders give the same list. Registrations of live
-ordered queries wait in an eight-entry queue, and acceptance stops while four
-or more of them wait. An operation of a query whose epoch has changed is
-skipped.
+points implicitly at the next root node, which one linked flag per root node
+in flops tells, so an append only counts. Each query keeps its head chunk and
+node, the count of root chunks appended and the next root chunk to become
+head, all in flops. Appends are registered on entry. A sequencer applies one
+operation at a time and takes it into registers before the node table is read.
+An insert then takes four cycles (take, read the donor's pointer, write it
+into the new node, point the donor at the new node) and a head removal three
+(take, read the head's pointer, load the new head). A removal waits for the
+inserts that were queued when the head's finish left the intake, so every
+registration taken before that finish is in the list when the head moves on,
+and it then goes ahead of later inserts, which a stream of splits therefore
+cannot hold back. A later insert never names the removed head as donor, so the
+two orders give the same list. Registrations of live ordered queries wait in
+an eight-entry queue, and acceptance stops while four or more of them wait. An
+operation of a query whose epoch has changed is skipped.
 
 The window (tg_out_window) holds the entries in one ``tg_ram_1r1w`` of
 WINDOW_WORDS words. Each word's query, chunk node, first and last flags and
