@@ -226,29 +226,35 @@ module tg_out_group
   // ==========================================================================
   // LIMIT
   // ==========================================================================
-  // Tuples left before the limit. The flag that fewer than 2^NEAR_W are left
-  // is taken from the count a cycle late. The count only falls, and by at
-  // most one block a cycle, so the flag is already set when the count can
-  // reach the end of a block.
-  logic [QUERIES-1:0]              limit_raise;
-  logic [QUERIES-1:0]              limit_on;
-  logic [QUERIES-1:0][COUNT_W-1:0] left;
-  logic [QUERIES-1:0]              near;
-  logic                            limited;
-  logic                            cut;
-  logic                            over;
+  // Tuples left before the limit, in two 32-bit halves. The borrow of the
+  // low half reaches the high half a cycle later, so the count is the high
+  // half less that borrow, then the low half. The flag that fewer than
+  // 2^NEAR_W are left is taken from the count a cycle late. The count only
+  // falls, and by at most one block a cycle, so the flag is already set when
+  // the count can reach the end of a block.
+  logic [QUERIES-1:0]       limit_raise;
+  logic [QUERIES-1:0]       limit_on;
+  logic [QUERIES-1:0][31:0] left_low;
+  logic [QUERIES-1:0][31:0] left_high;
+  logic [QUERIES-1:0]       borrow;
+  logic [QUERIES-1:0]       near;
+  logic                     limited;
+  logic                     cut;
+  logic                     over;
 
   always_comb begin
     limited = in_valid && (in.kind == RES_BLOCK) && tuple_form[in_query] && limit_on[in_query];
     over    = limited && limit_hit[in_query];
     cut     = limited && !limit_hit[in_query] && near[in_query] &&
-        (left[in_query][NEAR_W-1:0] <= NEAR_W'(in.tuples));
+        (left_low[in_query][NEAR_W-1:0] <= NEAR_W'(in.tuples));
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limit_on    <= '0;
-      left        <= '0;
+      left_low    <= '0;
+      left_high   <= '0;
+      borrow      <= '0;
       near        <= '0;
       limit_hit   <= '0;
       limit_raise <= '0;
@@ -257,17 +263,21 @@ module tg_out_group
         limit_raise[q] <= 1'b0;
         if (start[q]) begin
           limit_on[q]  <= (limit[q] != '0);
-          left[q]      <= limit[q];
+          left_low[q]  <= limit[q][31:0];
+          left_high[q] <= limit[q][63:32];
+          borrow[q]    <= 1'b0;
           near[q]      <= (limit[q][COUNT_W-1:NEAR_W] == '0);
           limit_hit[q] <= 1'b0;
         end else begin
-          near[q] <= (left[q][COUNT_W-1:NEAR_W] == '0);
+          near[q]      <= (left_high[q] == 32'(borrow[q])) && (left_low[q][31:NEAR_W] == '0);
+          left_high[q] <= left_high[q] - 32'(borrow[q]);
+          borrow[q]    <= 1'b0;
           if (in_query == QID_W'(q)) begin
             if (cut) begin
               limit_hit[q]   <= 1'b1;
               limit_raise[q] <= 1'b1;
             end else if (limited && !over) begin
-              left[q] <= left[q] - COUNT_W'(in.tuples);
+              {borrow[q], left_low[q]} <= {1'b0, left_low[q]} - 33'(in.tuples);
             end
           end
         end
@@ -355,8 +365,8 @@ module tg_out_group
     if (over || (shared && !last)) begin
       entry.kind = RES_COUNT;
     end else if (cut) begin
-      entry.tuples = TUPLE_W'(left[in_query][NEAR_W-1:0]);
-      entry.words  = WORD_W'(left[in_query][NEAR_W-1:0]) * WORD_W'(nvars[in_query]);
+      entry.tuples = TUPLE_W'(left_low[in_query][NEAR_W-1:0]);
+      entry.words  = WORD_W'(left_low[in_query][NEAR_W-1:0]) * WORD_W'(nvars[in_query]);
     end
     stage_query[0]  <= in_query;
     stage_entry[0]  <= entry;

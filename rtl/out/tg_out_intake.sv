@@ -285,8 +285,10 @@ module tg_out_intake
   logic [ SOURCES-1:0] pop_source;
   logic                pop_window;
   logic [ QUEUE_W-1:0] pop_index;
-  logic [  LANE_W-1:0] pop_lane;
   logic [   QID_W-1:0] pop_query;
+  logic [ QUERIES-1:0] pop_drain;
+  logic [ QUERIES-1:0] pop_query_hot;
+  logic [   LANES-1:0] pop_lane_hot;
   logic                pop_drop;
   logic [     ALL-1:0] request;
   logic [     ALL-1:0] after_last;
@@ -304,19 +306,19 @@ module tg_out_intake
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      charge[q]    = pop_valid && !pop_drop && (pop_query == QID_W'(q));
+      charge[q]    = pop_query_hot[q] && !pop_drop;
       slot_free[q] = (reserved[q] < RESV_W'(SLOT_DEPTH - 1));
     end
   end
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      request[s] = queue_valid[s] && !(pop_valid && pop_source[s]) &&
+      request[s] = queue_valid[s] && !pop_source[s] &&
           (drop[s] || (slot_free[s%QUERIES] && !head_stored[s%QUERIES]));
     end
     for (int q = 0; q < QUERIES; q++) begin
       request[SOURCES+q] = drain_ready[q] && slot_free[q] &&
-          !(pop_valid && pop_window && (pop_query == QID_W'(q)));
+          !pop_drain[q];
     end
   end
 
@@ -342,7 +344,7 @@ module tg_out_intake
     end
     grant_valid_any = (request != '0);
     for (int s = 0; s < SOURCES; s++) begin
-      head_pop[s] = pop_valid && pop_source[s];
+      head_pop[s] = pop_source[s];
     end
   end
 
@@ -352,6 +354,9 @@ module tg_out_intake
       pop_valid     <= 1'b0;
       pop_source    <= '0;
       pop_window    <= 1'b0;
+      pop_drain     <= '0;
+      pop_query_hot <= '0;
+      pop_lane_hot  <= '0;
       credit_valid  <= '0;
       credit_query  <= '0;
       credit_window <= '0;
@@ -368,6 +373,18 @@ module tg_out_intake
       pop_valid  <= grant_valid_any;
       pop_source <= granted[SOURCES-1:0];
       pop_window <= (granted[ALL-1:SOURCES] != '0);
+      pop_drain  <= granted[ALL-1:SOURCES];
+      for (int q = 0; q < QUERIES; q++) begin
+        logic hit;
+        hit = granted[SOURCES+q];
+        for (int l = 0; l < LANES; l++) begin
+          hit = hit || granted[l*QUERIES+q];
+        end
+        pop_query_hot[q] <= hit;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        pop_lane_hot[l] <= (granted[l*QUERIES+:QUERIES] != '0);
+      end
       for (int l = 0; l < LANES; l++) begin
         credit_valid[l]  <= return_busy[l] || grant_valid[l];
         credit_window[l] <= !return_busy[l];
@@ -381,7 +398,7 @@ module tg_out_intake
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      return_busy[l] = pop_valid && !pop_window && (pop_lane == LANE_W'(l));
+      return_busy[l] = pop_lane_hot[l];
     end
   end
 
@@ -416,7 +433,6 @@ module tg_out_intake
 
   always_ff @(posedge clk) begin
     pop_index <= QUEUE_W'(grant);
-    pop_lane  <= LANE_W'({1'b0, grant} >> QID_W);
     pop_query <= QID_W'(grant);
     pop_drop  <= grant_drop;
   end
