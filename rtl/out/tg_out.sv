@@ -534,8 +534,12 @@ module tg_out
       step_emit[q]  = (WORD_W'(room_words) <= step_left[q]);
       step_taken[q] = step_emit[q] ? room_words : 5'(step_left[q]);
       step_last[q]  = (step_left[q] == WORD_W'(step_taken[q]));
+      // A tail step ends its tuple, at offset nvars, which spares the table
+      // read the subtract of the tail length.
       step_split[q] = step_emit[q] ? split_words(nvars[q], 5'(step_field[q]) + room_words) :
-          split_words(nvars[q], 5'(step_field[q]) + 5'(step_left[q]));
+          (step_tail[q] ? 8'b0000_1000 :
+           split_words(nvars[q], 5'(step_field[q]) + 5'(block_started[q] ? block_left[q] :
+                                                         slot_head[q].words)));
     end
   end
 
