@@ -191,6 +191,7 @@ module tg_out
   logic    [QUERIES-1:0]                  drain_ready;
   logic                                   drain_pop;
   logic    [  QID_W-1:0]                  drain_query;
+  logic    [QUERIES-1:0]                  drain_hot;
   result_t                                drain_entry;
   logic    [  LANES-1:0][QUERIES-1:0]     window_wait;
   logic    [  LANES-1:0]                  return_busy;
@@ -231,6 +232,7 @@ module tg_out
       .drain_ready (drain_ready),
       .drain_pop   (drain_pop),
       .drain_query (drain_query),
+      .drain_hot   (drain_hot),
       .drain_entry (drain_entry),
       .window_wait (window_wait),
       .return_busy (return_busy),
@@ -306,6 +308,7 @@ module tg_out
       .head_stored (head_stored),
       .drain_pop   (drain_pop),
       .drain_query (drain_query),
+      .drain_hot   (drain_hot),
       .drain_entry (drain_entry),
       .window_wait (window_wait),
       .return_busy (return_busy),
@@ -509,10 +512,13 @@ module tg_out
   logic [QUERIES-1:0][        4:0] step_taken;
   logic [QUERIES-1:0]              step_last;
   logic [QUERIES-1:0][        7:0] step_split;
+  logic [QUERIES-1:0][TUPLE_W-1:0] step_next;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       logic [4:0] room_words;
+      logic [7:0] split_emit;
+      logic [7:0] split_rest;
       if (block_started[q]) begin
         step_left[q]  = block_left[q];
         step_tuple[q] = block_tuple[q];
@@ -536,10 +542,14 @@ module tg_out
       step_last[q]  = (step_left[q] == WORD_W'(step_taken[q]));
       // A tail step ends its tuple, at offset nvars, which spares the table
       // read the subtract of the tail length.
-      step_split[q] = step_emit[q] ? split_words(nvars[q], 5'(step_field[q]) + room_words) :
-          (step_tail[q] ? 8'b0000_1000 :
-           split_words(nvars[q], 5'(step_field[q]) + 5'(block_started[q] ? block_left[q] :
-                                                         slot_head[q].words)));
+      split_emit    = split_words(nvars[q], 5'(step_field[q]) + room_words);
+      split_rest    = step_tail[q] ? 8'b0000_1000 :
+          split_words(nvars[q], 5'(step_field[q]) + 5'(block_started[q] ? block_left[q] :
+                                                      slot_head[q].words));
+      step_split[q] = step_emit[q] ? split_emit : split_rest;
+      // The next tuple is added for both table reads, ahead of the select
+      step_next[q]  = step_emit[q] ? step_tuple[q] + TUPLE_W'(split_emit[7:3]) :
+          step_tuple[q] + TUPLE_W'(split_rest[7:3]);
     end
   end
 
@@ -594,7 +604,7 @@ module tg_out
               block_started[q] <= 1'b0;
             end else begin
               block_started[q] <= 1'b1;
-              block_tuple[q]   <= step_tuple[q] + TUPLE_W'(step_split[q][7:3]);
+              block_tuple[q]   <= step_next[q];
               block_field[q]   <= step_split[q][2:0];
               block_left[q]    <= step_left[q] - WORD_W'(step_taken[q]);
             end

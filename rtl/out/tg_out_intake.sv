@@ -28,6 +28,7 @@ module tg_out_intake
     input  logic            [QUERIES-1:0]              drain_ready,
     output logic                                       drain_pop,
     output logic            [  QID_W-1:0]              drain_query,
+    output logic            [QUERIES-1:0]              drain_hot,
     input  result_t                                    drain_entry,
     output logic            [  LANES-1:0][QUERIES-1:0] window_wait,
     output logic            [  LANES-1:0]              return_busy,
@@ -284,7 +285,6 @@ module tg_out_intake
   logic                pop_valid;
   logic [ SOURCES-1:0] pop_source;
   logic                pop_window;
-  logic [ QUEUE_W-1:0] pop_index;
   logic [   QID_W-1:0] pop_query;
   logic [ QUERIES-1:0] pop_drain;
   logic [ QUERIES-1:0] pop_query_hot;
@@ -416,7 +416,18 @@ module tg_out_intake
   logic    [  TUPLE_W-1:0]              rank_tuples;
   logic    [          2:0]              rank_nvars;
 
-  assign read_addr = WORD_ADDR_W'({pop_index, read_place[pop_index]});
+  // The read address is formed with the grant, from the granted queue's
+  // read place, which does not move before its pop.
+  always_ff @(posedge clk) begin
+    logic [WORD_ADDR_W-1:0] addr;
+    addr = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (granted[s]) begin
+        addr = addr | WORD_ADDR_W'({QUEUE_W'(s), read_place[s]});
+      end
+    end
+    read_addr <= addr;
+  end
 
   tg_ram_1r1w #(
       .WORDS(WORDS),
@@ -432,13 +443,13 @@ module tg_out_intake
   );
 
   always_ff @(posedge clk) begin
-    pop_index <= QUEUE_W'(grant);
     pop_query <= QID_W'(grant);
     pop_drop  <= grant_drop;
   end
 
   assign drain_pop   = pop_valid && pop_window;
   assign drain_query = pop_query;
+  assign drain_hot   = pop_drain;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

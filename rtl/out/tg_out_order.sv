@@ -145,6 +145,7 @@ module tg_out_order
   logic [  NODE_W-1:0]    seq_donor;
   logic [  NODE_W-1:0]    seq_chunk;
   logic                   seq_implicit;
+  logic [  NODE_W-1:0]    seq_follow;
   logic [ QUERIES-1:0]    remove_pend;
   logic                   remove_pick_valid;
   logic [   QID_W-1:0]    remove_pick;
@@ -202,8 +203,7 @@ module tg_out_order
     start_query = take_insert ? insert_head.query : remove_pick;
     start_node  = take_insert ? insert_head.donor : head_node[remove_pick];
     seq_live    = (seq_epoch == epoch[seq_query]);
-    seq_next    = seq_implicit ? {1'b0, NODE_IDX_W'(seq_donor[NODE_IDX_W-1:0] + 1'b1)} :
-        node_rdata;
+    seq_next    = seq_implicit ? seq_follow : node_rdata;
     resolve     = (seq_state == SEQ_RESOLVE) && seq_live;
     node_re     = (seq_state == SEQ_READ) && !seq_implicit;
     node_raddr  = {seq_query, seq_donor};
@@ -248,6 +248,7 @@ module tg_out_order
       seq_chunk    <= insert_head.chunk;
       seq_implicit <= !start_node[NODE_W-1] &&
           !root_linked[start_query][start_node[NODE_IDX_W-1:0]];
+      seq_follow   <= {1'b0, NODE_IDX_W'(start_node[NODE_IDX_W-1:0] + 1'b1)};
     end
   end
 

@@ -31,6 +31,7 @@ module tg_out_window
     output logic         [QUERIES-1:0] head_stored,
     input  logic                       drain_pop,
     input  logic         [  QID_W-1:0] drain_query,
+    input  logic         [QUERIES-1:0] drain_hot,
     output result_t                    drain_entry,
 
     // Window credits, one grant a cycle, each held for its lane until the
@@ -101,6 +102,7 @@ module tg_out_window
   // the head while its list is empty starts it again.
   logic [QUERIES-1:0]                    drain_valid;
   logic [QUERIES-1:0][        WIN_W-1:0] drain_ptr;
+  logic [QUERIES-1:0][ WINDOW_WORDS-1:0] drain_word;
   logic [QUERIES-1:0][WINDOW_WORDS-1:0]  first_hit;
   logic [QUERIES-1:0]                    first_found;
   logic [QUERIES-1:0][        WIN_W-1:0] first_ptr;
@@ -140,34 +142,45 @@ module tg_out_window
     end
   end
 
+  // Each drain pointer is also kept one-hot, for the release of its word
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_valid <= '0;
       drain_ptr   <= '0;
+      drain_word  <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        logic popped;
-        logic head_here;
-        popped    = drain_pop && (drain_query == QID_W'(q));
+        logic             head_here;
+        logic             load;
+        logic [WIN_W-1:0] next;
         head_here = store_head && (store_query == QID_W'(q));
+        load      = 1'b0;
+        next      = alloc;
         if (start[q] || killed[q]) begin
           drain_valid[q] <= 1'b0;
         end else if (head_load[q]) begin
           drain_valid[q] <= first_found[q] || head_here;
-          drain_ptr[q]   <= first_found[q] ? first_ptr[q] : alloc;
-        end else if (popped) begin
+          load = 1'b1;
+          next = first_found[q] ? first_ptr[q] : alloc;
+        end else if (drain_hot[q]) begin
           if (ahead_linked[q]) begin
-            drain_ptr[q] <= ahead_alloc;
+            load = 1'b1;
+            next = ahead_alloc;
           end else if (!ahead_last[q]) begin
-            drain_ptr[q] <= ahead_link[q];
+            load = 1'b1;
+            next = ahead_link[q];
           end else if (head_here) begin
-            drain_ptr[q] <= alloc;
+            load = 1'b1;
           end else begin
             drain_valid[q] <= 1'b0;
           end
         end else if (head_here && !drain_valid[q]) begin
           drain_valid[q] <= 1'b1;
-          drain_ptr[q]   <= alloc;
+          load = 1'b1;
+        end
+        if (load) begin
+          drain_ptr[q]  <= next;
+          drain_word[q] <= WINDOW_WORDS'(1) << next;
         end
       end
     end
@@ -192,8 +205,10 @@ module tg_out_window
         release_now[w] = 1'b1;
       end
     end
-    if (drain_pop) begin
-      release_now[pop_word] = 1'b1;
+    for (int q = 0; q < QUERIES; q++) begin
+      if (drain_hot[q]) begin
+        release_now = release_now | drain_word[q];
+      end
     end
     taken        = '0;
     taken[alloc] = 1'b1;
@@ -280,7 +295,7 @@ module tg_out_window
       for (int l = 0; l < LANES; l++) begin
         for (int q = 0; q < QUERIES; q++) begin
           want[l*QUERIES+q] <= wait_reg[l][q] && active[q] && !killed[q] && ordered[q] &&
-              !(grant_valid[l] && return_busy[l]) && !granted[l*QUERIES+q] &&
+              !(grant_valid[l] && return_busy[l]) && (granted[l*QUERIES+:QUERIES] == '0) &&
               (unused[l][q] < WCRED_W'(WINDOW_CREDITS)) &&
               (reserved[q] < WIN_CNT_W'(WIN_SHARE - 1)) &&
               (total < (WIN_CNT_W + 2)'(WINDOW_WORDS - 1));
@@ -296,9 +311,7 @@ module tg_out_window
     logic [PAIRS-1:0] masked;
     logic [PAIRS-1:0] choice;
     logic             seen;
-    for (int p = 0; p < PAIRS; p++) begin
-      open[p] = want[p] && !grant_valid[p/QUERIES];
-    end
+    open = want;
     masked = open & after_last;
     choice = (masked != '0) ? masked : open;
     seen   = 1'b0;
@@ -359,7 +372,7 @@ module tg_out_window
         logic [WIN_CNT_W-1:0] reserved_next;
         granted_q = 1'b0;
         kept      = store_live && (store_query == QID_W'(q));
-        freed     = drain_pop && (drain_query == QID_W'(q));
+        freed     = drain_hot[q];
         for (int l = 0; l < LANES; l++) begin
           logic used;
           granted_q = granted_q || granted[l*QUERIES+q];
@@ -372,8 +385,8 @@ module tg_out_window
           end
         end
         stored_next   = stored[q] + WIN_CNT_W'(kept) - WIN_CNT_W'(freed);
-        reserved_next = reserved[q] + WIN_CNT_W'(granted_q) -
-            WIN_CNT_W'(store_drop && (store_query == QID_W'(q))) - WIN_CNT_W'(freed);
+        reserved_next = (reserved[q] - WIN_CNT_W'(store_drop && (store_query == QID_W'(q))) -
+                         WIN_CNT_W'(freed)) + WIN_CNT_W'(granted_q);
         if (start[q] || !active[q]) begin
           stored[q]   <= '0;
           reserved[q] <= '0;
