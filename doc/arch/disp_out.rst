@@ -645,8 +645,8 @@ Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
 tg_disp 41,210 (8,067)      Met, 3 ps     Met, 31 ps (lane choice into the
                                           item valid bits)
-tg_out  147,132 (34,783)    Met, 3 ps     -35 ps, intake head kind through
-                                          the arbiter into ``pop_drop``
+tg_out  168,203 (38,063)    Met, 13 ps    -286 ps, a drain query through the
+                                          released window word
 ======= =================== ============= ====================================
 
 The tg_disp row was taken with ``make synth SYNTH_TOPS=tg_disp`` and the
@@ -657,16 +657,24 @@ estimate runs from a hand-over's donor register to a donor lane's
 
 The tg_out row comes from ``make synth SYNTH_TOPS=tg_out`` with the SDC's
 present unit budget, which gives each unit port 870 ps, half the period. It
-uses 13 register file macros (fakeregfile_64x64) for the intake RAM. The
-only path group that misses the clock in the netlist report runs from an
-intake queue's read place through its head kind, the drop decision, the
-64-way round robin and the granted head's drop flag into ``pop_drop``.
+uses 42 register file macros (26 fakeregfile_64x64 and 16
+fakeregfile_128x64) for the intake RAM, the reorder window and the order
+list. The worst path of that run in the netlist report ran from the pop's
+query register, with 37 unbuffered loads, through the drain word select and
+its decode into the window's release register. The window credit totals
+(-87 ps), a packer tuple step (-35 ps), the order list's write data (-22 ps)
+and the intake RAM's read address (-13 ps) also missed there. The RTL has
+since been changed on each of these paths (one-hot drain words, registered
+credit requests, the tuple added ahead of its select, the next root node and
+the read address registered), and the earlier miss of an intake head kind
+into ``pop_drop`` is gone, because the drop flags are registered.
 
 The netlist report is taken before buffering, and synthesis sizes its adders
 for the layout estimate. In the runs made while the unit was retimed, adds
 of 24 to 64 bits on paths that the estimate met were built as ripple-carry
 chains and missed in the netlist report by up to 300 ps, and which adds did
 so changed from run to run. The group slot sums and the count totals are
-therefore added in 16-bit limbs. The 64-bit LIMIT count, the 32-bit line
-and tuple counts of the write unit and the ring address adds are still
-single adds and can appear in a later run.
+therefore added in 16-bit limbs, and the LIMIT count in two 32-bit halves
+with a registered borrow. The 32-bit line and tuple counts of the write unit
+and the ring address adds are still single adds and can appear in a later
+run.
