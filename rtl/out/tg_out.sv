@@ -429,6 +429,8 @@ module tg_out
   logic                    pick_valid;
   logic [ QSEL_W-1:0]      pick;
   logic [QUERIES-1:0][3:0] fill;
+  // Words left in the partial line, kept beside the fill to spare a subtract
+  logic [QUERIES-1:0][4:0] space;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
@@ -536,7 +538,7 @@ module tg_out
         step_left[q] = WORD_W'(nvars[q] - step_field[q]);
       end
       // Both word table reads are made before the line-end compare is known
-      room_words    = 5'd16 - 5'(fill[q]);
+      room_words    = space[q];
       step_emit[q]  = (WORD_W'(room_words) <= step_left[q]);
       step_taken[q] = step_emit[q] ? room_words : 5'(step_left[q]);
       step_last[q]  = (step_left[q] == WORD_W'(step_taken[q]));
@@ -586,6 +588,7 @@ module tg_out
       block_field     <= '0;
       block_left      <= '0;
       fill            <= '0;
+      space           <= {QUERIES{5'd16}};
       lines_made      <= '0;
       flush_line_done <= '0;
     end else begin
@@ -593,6 +596,7 @@ module tg_out
         if (start[q]) begin
           block_started[q]   <= 1'b0;
           fill[q]            <= '0;
+          space[q]           <= 5'd16;
           lines_made[q]      <= '0;
           flush_line_done[q] <= 1'b0;
         end else if (merge_query == QSEL_W'(q)) begin
@@ -608,11 +612,13 @@ module tg_out
               block_field[q]   <= step_split[q][2:0];
               block_left[q]    <= step_left[q] - WORD_W'(step_taken[q]);
             end
-            fill[q] <= step_emit[q] ? 4'd0 : fill[q] + 4'(step_taken[q]);
+            fill[q]  <= step_emit[q] ? 4'd0 : fill[q] + 4'(step_taken[q]);
+            space[q] <= step_emit[q] ? 5'd16 : space[q] - step_taken[q];
           end
           if (op_flush) begin
             flush_line_done[q] <= 1'b1;
             fill[q]            <= '0;
+            space[q]           <= 5'd16;
           end
           if (sent[q]) begin
             lines_made[q] <= lines_made[q] + 32'd1;

@@ -191,12 +191,42 @@ module tg_out_window
   // ==========================================================================
   // The next free word is found from registered bits both with and without
   // this cycle's store, and the store picks one, so a store in every cycle
-  // always has its word. Words are released a cycle after their pop, and the
-  // words of a killed or ended query all at once.
+  // always has its word. The word in hand is also kept one-hot, and the
+  // lowest free word is found by groups of eight. Words are released a cycle
+  // after their pop, and the words of a killed or ended query all at once.
+  localparam int GROUP = 8;
+  localparam int GROUPS = WINDOW_WORDS / GROUP;
+
+  function automatic logic [WINDOW_WORDS-1:0] lowest(input logic [WINDOW_WORDS-1:0] free);
+    logic [GROUPS-1:0]                 any;
+    logic [GROUPS-1:0][GROUP-1:0]      first;
+    logic [WINDOW_WORDS-1:0]           hot;
+    logic                              seen;
+    for (int g = 0; g < GROUPS; g++) begin
+      logic inner;
+      any[g] = (free[g*GROUP+:GROUP] != '0);
+      inner  = 1'b0;
+      for (int i = 0; i < GROUP; i++) begin
+        first[g][i] = free[g*GROUP+i] && !inner;
+        inner       = inner || free[g*GROUP+i];
+      end
+    end
+    hot  = '0;
+    seen = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (any[g] && !seen) begin
+        hot[g*GROUP+:GROUP] = first[g];
+      end
+      seen = seen || any[g];
+    end
+    return hot;
+  endfunction
+
   logic [WINDOW_WORDS-1:0] release_now;
   logic [WINDOW_WORDS-1:0] taken;
-  logic [       WIN_W-1:0] free_kept;
-  logic [       WIN_W-1:0] free_used;
+  logic [WINDOW_WORDS-1:0] free_kept;
+  logic [WINDOW_WORDS-1:0] free_used;
+  logic [WINDOW_WORDS-1:0] alloc_next;
 
   always_comb begin
     release_now = '0;
@@ -210,29 +240,29 @@ module tg_out_window
         release_now = release_now | drain_word[q];
       end
     end
-    taken        = '0;
-    taken[alloc] = 1'b1;
-    free_kept    = '0;
-    free_used    = '0;
-    for (int w = WINDOW_WORDS - 1; w >= 0; w--) begin
-      if (!word_live[w]) begin
-        free_kept = WIN_W'(w);
-      end
-      if (!word_live[w] && !taken[w]) begin
-        free_used = WIN_W'(w);
-      end
-    end
+    free_kept  = lowest(~word_live);
+    free_used  = lowest(~word_live & ~taken);
+    alloc_next = store_live ? free_used : free_kept;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       word_valid  <= '0;
       release_reg <= '0;
+      taken       <= WINDOW_WORDS'(1);
       alloc       <= '0;
     end else begin
+      logic [WIN_W-1:0] index;
       word_valid  <= word_live | (store_live ? taken : '0);
       release_reg <= release_now;
-      alloc       <= store_live ? free_used : free_kept;
+      taken       <= alloc_next;
+      index       = '0;
+      for (int w = 0; w < WINDOW_WORDS; w++) begin
+        if (alloc_next[w]) begin
+          index = index | WIN_W'(w);
+        end
+      end
+      alloc <= index;
     end
   end
 
@@ -269,15 +299,17 @@ module tg_out_window
   // ==========================================================================
   // A query's reservation is its unused window credits and its stored words.
   // A window entry that arrives for a killed query frees its reservation.
-  // The requests are registered, so a grant in this cycle is not yet in the
-  // counts they were formed from. The pair just granted is left out for a
-  // cycle, and the share and total are tested one word short, which keeps
-  // every count within its limit.
+  // The requests are registered, and a grant enters the counts a cycle after
+  // it is decided, so the counts a request is formed from can miss the
+  // grants of the two cycles before. The lanes granted in those cycles are
+  // left out, and the share and total are tested two words short, which
+  // keeps every count within its limit.
   logic [LANES-1:0][QUERIES-1:0] wait_reg;
   logic [WIN_CNT_W+1:0]          total;
   logic [PAIRS-1:0]              want;
   logic [PAIRS-1:0]              after_last;
   logic [PAIRS-1:0]              granted;
+  logic [PAIRS-1:0]              granted_reg;
   logic                          pick_valid;
 
   always_comb begin
@@ -296,9 +328,10 @@ module tg_out_window
         for (int q = 0; q < QUERIES; q++) begin
           want[l*QUERIES+q] <= wait_reg[l][q] && active[q] && !killed[q] && ordered[q] &&
               !(grant_valid[l] && return_busy[l]) && (granted[l*QUERIES+:QUERIES] == '0) &&
+              (granted_reg[l*QUERIES+:QUERIES] == '0) &&
               (unused[l][q] < WCRED_W'(WINDOW_CREDITS)) &&
-              (reserved[q] < WIN_CNT_W'(WIN_SHARE - 1)) &&
-              (total < (WIN_CNT_W + 2)'(WINDOW_WORDS - 1));
+              (reserved[q] < WIN_CNT_W'(WIN_SHARE - 2)) &&
+              (total < (WIN_CNT_W + 2)'(WINDOW_WORDS - 2));
         end
       end
     end
@@ -360,10 +393,12 @@ module tg_out_window
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unused   <= '0;
-      reserved <= '0;
-      stored   <= '0;
+      granted_reg <= '0;
+      unused      <= '0;
+      reserved    <= '0;
+      stored      <= '0;
     end else begin
+      granted_reg <= granted;
       for (int q = 0; q < QUERIES; q++) begin
         logic                 granted_q;
         logic                 kept;
@@ -375,13 +410,14 @@ module tg_out_window
         freed     = drain_hot[q];
         for (int l = 0; l < LANES; l++) begin
           logic used;
-          granted_q = granted_q || granted[l*QUERIES+q];
+          granted_q = granted_q || granted_reg[l*QUERIES+q];
           used = store_valid && (store_lane == LANE_W'(l)) && (store_query == QID_W'(q)) &&
               (store_entry.epoch == epoch[q]);
           if (start[q] || !active[q]) begin
             unused[l][q] <= '0;
           end else begin
-            unused[l][q] <= unused[l][q] + WCRED_W'(granted[l*QUERIES+q]) - WCRED_W'(used);
+            unused[l][q] <= unused[l][q] + WCRED_W'(granted_reg[l*QUERIES+q]) -
+                WCRED_W'(used);
           end
         end
         stored_next   = stored[q] + WIN_CNT_W'(kept) - WIN_CNT_W'(freed);
