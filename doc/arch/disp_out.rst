@@ -478,17 +478,17 @@ operation of a query whose epoch has changed is skipped.
 The window (tg_out_window) holds the entries in one ``tg_ram_1r1w`` of
 WINDOW_WORDS words. Each word's query, chunk node, first and last flags and
 link to the next word of its chunk stay in flops. A stored entry takes the
-lowest free word, found in the cycle before from the next state of the valid
-bits, and is linked behind the last word of its chunk, found by compare. In
-the first cycle of a new head, the first word of the head chunk is found by
-compare, and from then on the drain follows the links, whose next word is
-read a cycle ahead of each pop. A popped word is released in the cycle
-after, so the next free word is always found from registered bits. A window entry that
-arrives for the head chunk while its list is empty starts the list again,
-and the intake queues of the query wait while the list holds a word. The
-drain is popped by the arbiter like an intake queue, one entry every second
-cycle, and it returns no lane credit. Every word of a killed or ended query
-is released at once.
+lowest free word, found by groups of eight in the cycle before, both with and
+without that cycle's store, and is linked behind the last word of its chunk,
+found by compare. In the first cycle of a new head, the first word of the head
+chunk is found by compare, and from then on the drain follows the links, whose
+next word is read a cycle ahead of each pop. A popped word is released in the
+cycle after, so the next free word is always found from registered bits. A
+window entry that arrives for the head chunk while its list is empty starts
+the list again, and the intake queues of the query wait while the list holds a
+word. The drain is popped by the arbiter like an intake queue, one entry every
+second cycle, and it returns no lane credit. Every word of a killed or ended
+query is released at once.
 
 Window credits are granted by the same module, as listed below.
 
@@ -501,10 +501,10 @@ Asked           ``window_wait[q]`` of the lane two cycles before the decision
 Channel         One decided grant held per lane, sent with ``credit_window``
                 set in the first cycle in which the lane's credit channel
                 returns no head credit
-Margin          The pair just granted is left out for a cycle, and a query is
-                granted only below WINDOW_WORDS / 2 - 1 and all queries only
-                below WINDOW_WORDS - 1, because the requests do not yet count
-                the grant decided in the cycle before
+Margin          A grant enters the counts a cycle after its decision, so the
+                lanes granted in the two cycles before are left out, and a
+                query is granted only below WINDOW_WORDS / 2 - 2 and all
+                queries only below WINDOW_WORDS - 2
 Per lane        At most WINDOW_CREDITS = 2 unused per lane and query
 Per query       Unused credits and stored entries at most WINDOW_WORDS / 2 = 32
 All queries     At most WINDOW_WORDS = 64 reserved
