@@ -327,7 +327,7 @@ module tg_out_window
       for (int l = 0; l < LANES; l++) begin
         for (int q = 0; q < QUERIES; q++) begin
           want[l*QUERIES+q] <= wait_reg[l][q] && active[q] && !killed[q] && ordered[q] &&
-              !(grant_valid[l] && return_busy[l]) && (granted[l*QUERIES+:QUERIES] == '0) &&
+              !(grant_valid[l] && return_busy[l]) &&
               (granted_reg[l*QUERIES+:QUERIES] == '0) &&
               (unused[l][q] < WCRED_W'(WINDOW_CREDITS)) &&
               (reserved[q] < WIN_CNT_W'(WIN_SHARE - 2)) &&
@@ -338,20 +338,44 @@ module tg_out_window
   end
 
   // Round robin from the pair after the last grant, one-hot, and one grant
-  // at most per lane held at a time
+  // at most per lane held at a time. A lane granted in the cycle before is
+  // left out here, because its grant is not yet in the registered requests.
+  localparam int PICK_GROUP = (PAIRS >= 8) ? 8 : PAIRS;
+  localparam int PICK_GROUPS = PAIRS / PICK_GROUP;
+
+  function automatic logic [PAIRS-1:0] first_pair(input logic [PAIRS-1:0] set);
+    logic [PICK_GROUPS-1:0]                 any;
+    logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] first;
+    logic [      PAIRS-1:0]                 hot;
+    logic                                   seen;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      logic inner;
+      any[g] = (set[g*PICK_GROUP+:PICK_GROUP] != '0);
+      inner  = 1'b0;
+      for (int i = 0; i < PICK_GROUP; i++) begin
+        first[g][i] = set[g*PICK_GROUP+i] && !inner;
+        inner       = inner || set[g*PICK_GROUP+i];
+      end
+    end
+    hot  = '0;
+    seen = 1'b0;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      if (any[g] && !seen) begin
+        hot[g*PICK_GROUP+:PICK_GROUP] = first[g];
+      end
+      seen = seen || any[g];
+    end
+    return hot;
+  endfunction
+
   always_comb begin
     logic [PAIRS-1:0] open;
     logic [PAIRS-1:0] masked;
-    logic [PAIRS-1:0] choice;
-    logic             seen;
-    open = want;
-    masked = open & after_last;
-    choice = (masked != '0) ? masked : open;
-    seen   = 1'b0;
     for (int p = 0; p < PAIRS; p++) begin
-      granted[p] = choice[p] && !seen;
-      seen       = seen || choice[p];
+      open[p] = want[p] && (granted_reg[(p/QUERIES)*QUERIES+:QUERIES] == '0);
     end
+    masked     = open & after_last;
+    granted    = (masked != '0) ? first_pair(masked) : first_pair(open);
     pick_valid = (open != '0);
   end
 
