@@ -645,8 +645,8 @@ Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
 tg_disp 41,210 (8,067)      Met, 3 ps     Met, 31 ps (lane choice into the
                                           item valid bits)
-tg_out  168,203 (38,063)    Met, 13 ps    -286 ps, a drain query through the
-                                          released window word
+tg_out  169,033 (38,440)    Met, 4 ps     -8 ps, the window credit pick into
+                                          its registered requests
 ======= =================== ============= ====================================
 
 The tg_disp row was taken with ``make synth SYNTH_TOPS=tg_disp`` and the
@@ -659,15 +659,13 @@ The tg_out row comes from ``make synth SYNTH_TOPS=tg_out`` with the SDC's
 present unit budget, which gives each unit port 870 ps, half the period. It
 uses 42 register file macros (26 fakeregfile_64x64 and 16
 fakeregfile_128x64) for the intake RAM, the reorder window and the order
-list. The worst path of that run in the netlist report ran from the pop's
-query register, with 37 unbuffered loads, through the drain word select and
-its decode into the window's release register. The window credit totals
-(-87 ps), a packer tuple step (-35 ps), the order list's write data (-22 ps)
-and the intake RAM's read address (-13 ps) also missed there. The RTL has
-since been changed on each of these paths (one-hot drain words, registered
-credit requests, the tuple added ahead of its select, the next root node and
-the read address registered), and the earlier miss of an intake head kind
-into ``pop_drop`` is gone, because the drop flags are registered.
+list. The only paths that miss in the netlist report run from the window
+credit round robin through its pick into the registered requests (-8 ps) and
+into the held grants (-3 ps). The RTL has since been changed on that path
+(the pick by groups of eight, with the lanes granted a cycle before left out
+at the pick), which has not been synthesized yet. The earlier miss of an
+intake head kind into ``pop_drop`` is gone, because the drop flags are
+registered.
 
 The netlist report is taken before buffering, and synthesis sizes its adders
 for the layout estimate. In the runs made while the unit was retimed, adds
