@@ -210,7 +210,8 @@ tg_disp_chk       tg_disp                 Work item handshakes, epochs, hand-out
                                           requests only to free records
 tg_out_chk        tg_out                  AXI write shape and responses, flush and record
                                           handshakes, one flush step per request, result
-                                          credits, ring space, LIMIT
+                                          credits, ring space, LIMIT, window credits, ordered
+                                          commit, head progress
 tg_tb_axi_chk     tb, at the block ports  VALID payload held, reset quiet, known controls
 ================= ======================= ====================================================
 

@@ -230,19 +230,26 @@ epoch at hand-out.
 
 tg_out takes result entries from every lane, packs tuples and group records
 into 64-byte lines, writes them to the query's output ring through the write
-master, keeps the count of count-form queries, registers split chunks, sums
-shared group counts, cuts a limited query at its limit, forwards chunk
-finishes to the dispatcher, and writes completion records for tg_cmd. Its
-modules are listed below.
+master, keeps the count of count-form queries, registers split chunks, keeps
+the chunk order of ordered queries and holds their out-of-order entries in a
+reorder window, sums shared group counts, cuts a limited query at its limit,
+forwards chunk finishes to the dispatcher, and writes completion records for
+tg_cmd. Its modules are listed below.
 
 ============== ==============================================================
 Module         Contents
 ============== ==============================================================
-tg_out         Slot controls, packer slots, ring space, packer, counts, flush
+tg_out         Slot controls, packer slots, packer choice and steps
 tg_out_intake  Lane acceptance, intake RAM, credits, arbiter, rank, compaction
+tg_out_order   Chunk order list, head chunk of each query, root run bound
+tg_out_window  Reorder window, its chunk lists, window credits
 tg_out_group   Split registration, group slots, LIMIT cut
+tg_out_room    Ring room and tuple phase per query
+tg_out_words   Word moves of a packer step and the partial lines
+tg_out_status  Finish notices, counts, flush answers, quiet and status
+tg_out_count   Count-form totals in 16-bit limbs
 tg_out_write   Line register, write queue, AXI write channels, responses
-tg_out_pkg     Packer entry type and the word table of the packer
+tg_out_pkg     Packer entry type, node and window sizes, the word table
 ============== ==============================================================
 
 Its datapath is listed below in order.
@@ -251,8 +258,10 @@ Its datapath is listed below in order.
 Stage            Job
 ================ ===========================================================
 Acceptance       One lane a cycle, chosen by a one-hot ready register
-Intake           RESULT_CREDITS words of one RAM per lane and query
-Arbiter          Round robin over every intake head, one entry per cycle
+Intake           RESULT_CREDITS words of one RAM per lane and query, and
+                 window entries into the reorder window
+Arbiter          Round robin over every intake head and every query's
+                 window drain, one entry per cycle
 Intake read      The granted head, read and popped a cycle after its grant
 Rank             Position of each set mask bit, tuple and word counts
 Compact          Keys of set mask bits moved to the front, in key order
@@ -285,7 +294,11 @@ the cycle in which it is popped, so one lane and query gives at most one
 entry every second cycle, while the arbiter as a whole still takes one entry
 per cycle. Heads of a killed or inactive query, heads with an old epoch,
 count entries, blocks outside tuple form and group reports outside grouped
-form are dropped there. The arbiter takes a head to the packer only while its
+form are dropped there. The drop flag of every queue head is registered,
+worked out from the head that the queue will show next and from the query
+state of the cycle before, so a kill can reach the arbiter one cycle late.
+Such an entry takes a packer slot and is dropped by the packer. The grant is
+one-hot, and the granted drop flag is an AND-OR of the flags. The arbiter takes a head to the packer only while its
 query holds fewer than five packer slots, counting the entries still in the
 rank, compact and group stages. Every entry that leaves the intake returns
 one credit to its lane in the cycle after its pop, whether it is packed,
@@ -377,7 +390,8 @@ Such a line is sent only while the ring has room for line j+1 as well, so
 the line that completes the cut tuple always finds room, even after a kill.
 A ring of one line cannot hold both, and there the line is sent with room
 for itself alone. ``stalled[q]`` is high while a tuple-form query has no
-room for its next line.
+room for its next line, and while an ordered query's run of root chunks has
+reached its bound (section 2.7).
 
 2.5 Write port
 --------------
@@ -443,8 +457,94 @@ response, and no count add is in flight. The partial line is not counted, becaus
 that follows writes it. COUNT and OUT_PROD are registered and restart at zero
 when the slot starts a query.
 
-Ordered mode is not built. It fits in this structure, with the per-query
-packer slots as the point where head and window traffic are kept apart.
+A host abort of a query that has reached its limit stops its output as any
+kill does, from the cycle after the abort. Its flush answer then carries
+``aborted``, and tg_cmd reports ABORTED instead of LIMIT.
+
+2.7 Ordered mode
+----------------
+
+The order list and the window keep to the rules of Microarchitecture,
+section 10.3. An ordinary entry of an ordered query always belongs to the
+head chunk and goes to the intake queues. An entry with ``window`` set goes
+from the acceptance register to the window, and a registration goes to the
+order list, in the cycle in which an ordinary entry is written to the intake
+RAM.
+
+The order list (tg_out_order) keeps one next pointer per chunk node in one
+``tg_ram_1r1w`` of QUERIES x 2 x ROOT_NODES words, with the node index of
+section 10.3 of the microarchitecture. A root node that no split follows
+points implicitly at the next root node, which one linked flag per root node
+in flops tells, so an append only counts. Each query keeps its head chunk and
+node, the count of root chunks appended and the next root chunk to become
+head, all in flops. Appends are registered on entry. A sequencer applies one
+operation at a time and takes it into registers before the node table is read.
+An insert then takes four cycles (take, read the donor's pointer, write it
+into the new node, point the donor at the new node) and a head removal three
+(take, read the head's pointer, load the new head). A removal waits for the
+inserts that were queued when the head's finish left the intake, so every
+registration taken before that finish is in the list when the head moves on,
+and it then goes ahead of later inserts, which a stream of splits therefore
+cannot hold back. A later insert never names the removed head as donor, so the
+two orders give the same list. Registrations of live ordered queries wait in
+an eight-entry queue, and acceptance stops while four or more of them wait. An
+operation of a query whose epoch has changed is skipped.
+
+The window (tg_out_window) holds the entries in one ``tg_ram_1r1w`` of
+WINDOW_WORDS words. Each word's query, chunk node, first and last flags and
+link to the next word of its chunk stay in flops. A stored entry takes the
+lowest free word, found by groups of eight in the cycle before, both with and
+without that cycle's store, and is linked behind the last word of its chunk,
+found by compare. In the first cycle of a new head, the first word of the head
+chunk is found by compare, and from then on the drain follows the links, whose
+next word is read a cycle ahead of each pop. A popped word is released in the
+cycle after, so the next free word is always found from registered bits. A
+window entry that arrives for the head chunk while its list is empty starts
+the list again, and the intake queues of the query wait while the list holds a
+word. The drain is popped by the arbiter like an intake queue, one entry every
+second cycle, and it returns no lane credit. Every word of a killed or ended
+query is released at once.
+
+Window credits are granted by the same module, as listed below.
+
+=============== ================================================================
+Item            Rule
+=============== ================================================================
+Grant           One decided a cycle, round robin over lane and query pairs,
+                from registered requests
+Asked           ``window_wait[q]`` of the lane two cycles before the decision
+Channel         One decided grant held per lane, sent with ``credit_window``
+                set in the first cycle in which the lane's credit channel
+                returns no head credit
+Margin          A grant enters the counts a cycle after its decision, so the
+                lanes granted in the two cycles before are left out, and a
+                query is granted only below WINDOW_WORDS / 2 - 2 and all
+                queries only below WINDOW_WORDS - 2
+Per lane        At most WINDOW_CREDITS = 2 unused per lane and query
+Per query       Unused credits and stored entries at most WINDOW_WORDS / 2 = 32
+All queries     At most WINDOW_WORDS = 64 reserved
+Dropped         Unused credits when the query ends or the slot starts, and the
+                reservation of a window entry that arrives after a kill
+=============== ================================================================
+
+The node table of each build and the run of root chunks at which
+``stalled`` rises are listed below.
+
+======= ========= ========== ============== ============
+Build   CTX_TOTAL ROOT_NODES Order list     Stall at run
+======= ========= ========== ============== ============
+default 256       256        2,048 x 9 bits 248 roots
+pnr     16        16         128 x 5 bits   8 roots
+lane1   32        32         256 x 6 bits   24 roots
+lane2   64        64         512 x 7 bits   56 roots
+ctx4    4         16         128 x 5 bits   8 roots
+block4  32        32         256 x 6 bits   24 roots
+======= ========= ========== ============== ============
+
+Every build has a 64-word window of 802-bit entries. The progress bound of
+section 10.3 of the microarchitecture is asserted by the checker, counted
+per lane and query over the cycles in which the query's ring room for its
+next line and a free write queue slot are both present.
 
 3 Checks and tests
 ==================
@@ -478,12 +578,23 @@ tg_out_chk     AW and W held and stable until ready, single aligned beats
                cycles after it is taken, a shared group report only to a
                busy slot, no more tuples packed than the limit and exactly
                the limit when it is reached, one line a cycle, no line into
-               a full ring
+               a full ring. In ordered mode: window credits per lane and
+               query never above WINDOW_CREDITS and never used without one,
+               granted only where ``window_wait`` was set, every ordinary
+               entry of a live ordered query of the head chunk, every entry
+               leaving the intake of the head chunk, the head chunk stable
+               while valid, each query's window reservation at most half the
+               window and all together at most the window, no overflow of
+               the registration queue, and bounded progress of the head (an
+               entry of a head chunk leaves its intake queue within
+               PROGRESS_BOUND cycles with ring and write queue room)
 ============== ============================================================
 
 The unit tests are listed below. Expected values come from the testbench's
 own model of the interface datasheet: the chunk size from the range, the tuple
-stream as a multiset of the tuples sent, and the count as the sum sent.
+stream as a multiset of the tuples sent, the count as the sum sent, and in
+ordered mode the tuples and records in the order of the testbench's own chunk
+list, whose keys rise with each chunk's place in it.
 
 ============== ============================================================
 Test           What it covers
@@ -520,7 +631,20 @@ dv/out         Packer alignment for one to six variables with random masks
                totals, carries into the high word, slot reuse), LIMIT at
                1, inside a line, at BLOCK_IDS, one below, exactly at and
                one above the total, and above 2^32, with a slow host and
-               with another query streaming, in four builds
+               with another query streaming, in four builds. Ordered mode
+               with lane models that keep the head test, window credits on
+               request and window entries: random chunk orders with splits
+               registered after their donors, ordered tuples for one to six
+               variables beside an unordered query, ordered groups with keys
+               shared through group slots, all checked exactly and in order,
+               ordered count form,
+               ordered LIMIT at 1, at a tuple across a line end, at exactly
+               the total and above it, a run of root chunks that holds the
+               dispatcher off, a full ring while the window holds entries,
+               an abort in that state (tuples and groups) completing without
+               ring space, an abort after LIMIT with a full ring (ordered and
+               unordered), the window share of two ordered queries, and
+               reset under ordered traffic
 ============== ============================================================
 
 4 Known limits
@@ -536,8 +660,8 @@ Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
 tg_disp 41,210 (8,067)      Met, 3 ps     Met, 31 ps (lane choice into the
                                           item valid bits)
-tg_out  147,132 (34,783)    Met, 3 ps     -35 ps, intake head kind through
-                                          the arbiter into ``pop_drop``
+tg_out  169,033 (38,440)    Met, 4 ps     -8 ps, the window credit pick into
+                                          its registered requests
 ======= =================== ============= ====================================
 
 The tg_disp row was taken with ``make synth SYNTH_TOPS=tg_disp`` and the
@@ -548,16 +672,22 @@ estimate runs from a hand-over's donor register to a donor lane's
 
 The tg_out row comes from ``make synth SYNTH_TOPS=tg_out`` with the SDC's
 present unit budget, which gives each unit port 870 ps, half the period. It
-uses 13 register file macros (fakeregfile_64x64) for the intake RAM. The
-only path group that misses the clock in the netlist report runs from an
-intake queue's read place through its head kind, the drop decision, the
-64-way round robin and the granted head's drop flag into ``pop_drop``.
+uses 42 register file macros (26 fakeregfile_64x64 and 16
+fakeregfile_128x64) for the intake RAM, the reorder window and the order
+list. The only paths that miss in the netlist report run from the window
+credit round robin through its pick into the registered requests (-8 ps) and
+into the held grants (-3 ps). The RTL has since been changed on that path
+(the pick by groups of eight, with the lanes granted a cycle before left out
+at the pick), which has not been synthesized yet. The earlier miss of an
+intake head kind into ``pop_drop`` is gone, because the drop flags are
+registered.
 
 The netlist report is taken before buffering, and synthesis sizes its adders
 for the layout estimate. In the runs made while the unit was retimed, adds
 of 24 to 64 bits on paths that the estimate met were built as ripple-carry
 chains and missed in the netlist report by up to 300 ps, and which adds did
 so changed from run to run. The group slot sums and the count totals are
-therefore added in 16-bit limbs. The 64-bit LIMIT count, the 32-bit line
-and tuple counts of the write unit and the ring address adds are still
-single adds and can appear in a later run.
+therefore added in 16-bit limbs, and the LIMIT count in two 32-bit halves
+with a registered borrow. The 32-bit line and tuple counts of the write unit
+and the ring address adds are still single adds and can appear in a later
+run.

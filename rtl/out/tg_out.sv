@@ -39,9 +39,7 @@ module tg_out
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int INDEX_W = $clog2(BLOCK_IDS + LINE_IDS + LEVELS);
   localparam int QSEL_W = $clog2(QUERIES);
-  localparam int KEY_SEL_W = (BLOCK_IDS > 1) ? $clog2(BLOCK_IDS) : 1;
 
   // ==========================================================================
   // Plan copy and slot events
@@ -83,6 +81,8 @@ module tg_out
   logic [QUERIES-1:0]              tuple_form;
   logic [QUERIES-1:0]              count_form;
   logic [QUERIES-1:0]              group_form;
+  logic [QUERIES-1:0]              ordered;
+  logic [QUERIES-1:0]              aborted;
   logic [QUERIES-1:0][        2:0] nvars;
   logic [QUERIES-1:0][COUNT_W-1:0] limit;
   logic [QUERIES-1:0]              limit_hit;
@@ -90,10 +90,11 @@ module tg_out
   logic [QUERIES-1:0][        4:0] out_log2;
 
   // A query that met its limit keeps every tuple up to the limit after its
-  // kill, and the packer writes them out before the flush.
+  // kill, and the packer writes them out before the flush, unless the host
+  // aborts it as well.
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      stop[q]     = killed[q] && !limit_hit[q];
+      stop[q]     = killed[q] && (!limit_hit[q] || aborted[q]);
       out_base[q] = qry[q].out_base;
       out_log2[q] = qry[q].out_log2;
     end
@@ -107,6 +108,7 @@ module tg_out
       tuple_form[q] <= (qry[q].form == FORM_TUPLES);
       count_form[q] <= (qry[q].form == FORM_COUNT);
       group_form[q] <= (qry[q].form == FORM_GROUPED);
+      ordered[q]    <= qry[q].ordered;
       nvars[q]      <= (qry[q].form == FORM_GROUPED) ? 3'(RECORD_WORDS) : qry[q].nvars;
       limit[q]      <= (qry[q].form == FORM_TUPLES) ? qry[q].limit : '0;
     end
@@ -120,8 +122,16 @@ module tg_out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_late <= '0;
+      aborted    <= '0;
     end else begin
       start_late <= start;
+      for (int q = 0; q < QUERIES; q++) begin
+        if (start[q]) begin
+          aborted[q] <= 1'b0;
+        end else if (csr.abort[q] && active[q]) begin
+          aborted[q] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -159,6 +169,44 @@ module tg_out
   logic    [  LANES-1:0][ QID_W-1:0] lane_query;
   logic    [  LANES-1:0]             credit_valid;
   logic    [  LANES-1:0][ QID_W-1:0] credit_query;
+  logic    [  LANES-1:0]             credit_window;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Ordered mode between the intake, the order list and the window
+  logic                                   hold;
+  logic                                   store_valid;
+  logic    [ LANE_W-1:0]                  store_lane;
+  result_t                                store_entry;
+  logic                                   insert_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  result_t                                insert_entry;
+  result_t                                commit_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                   insert_live;
+  logic    [QUERIES-1:0]                  head_valid;
+  logic    [QUERIES-1:0][CHUNK_W-1:0]     head_chunk;
+  logic    [QUERIES-1:0][ NODE_W-1:0]     head_node;
+  logic    [QUERIES-1:0]                  head_load;
+  logic    [QUERIES-1:0]                  head_stored;
+  logic    [QUERIES-1:0]                  drain_ready;
+  logic                                   drain_pop;
+  logic    [  QID_W-1:0]                  drain_query;
+  logic    [QUERIES-1:0]                  drain_hot;
+  result_t                                drain_entry;
+  logic    [  LANES-1:0][QUERIES-1:0]     window_wait;
+  logic    [  LANES-1:0]                  return_busy;
+  logic    [  LANES-1:0]                  grant_valid;
+  logic    [  LANES-1:0][  QID_W-1:0]     grant_query;
+  logic    [QUERIES-1:0]                  window_empty;
+  logic                                   commit_valid;
+  logic    [  QID_W-1:0]                  commit_query;
+  logic    [QUERIES-1:0]                  run_stall;
+  logic    [QUERIES-1:0]                  ring_stall;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                   order_busy;
+  logic    [  LANES-1:0][QUERIES-1:0][  WCRED_W-1:0] window_unused;
+  logic    [QUERIES-1:0][WIN_CNT_W-1:0]   window_reserved;
+  logic    [QUERIES-1:0][WIN_CNT_W-1:0]   window_stored;
   // verilator lint_on UNUSEDSIGNAL
 
   tg_out_intake u_intake (
@@ -172,6 +220,27 @@ module tg_out
       .group_form  (group_form),
       .nvars       (nvars),
       .slot_pop    (slot_pop),
+      .head_valid  (head_valid),
+      .head_chunk  (head_chunk),
+      .hold        (hold),
+      .store_valid (store_valid),
+      .store_lane  (store_lane),
+      .store_entry (store_entry),
+      .insert_valid(insert_valid),
+      .insert_entry(insert_entry),
+      .head_stored (head_stored),
+      .drain_ready (drain_ready),
+      .drain_pop   (drain_pop),
+      .drain_query (drain_query),
+      .drain_hot   (drain_hot),
+      .drain_entry (drain_entry),
+      .window_wait (window_wait),
+      .return_busy (return_busy),
+      .grant_valid (grant_valid),
+      .grant_query (grant_query),
+      .commit_valid(commit_valid),
+      .commit_query(commit_query),
+      .commit_entry(commit_entry),
       .entry_valid (intake_valid),
       .entry_query (intake_query),
       .entry       (intake_entry),
@@ -186,7 +255,69 @@ module tg_out
       .lane_push   (lane_push),
       .lane_query  (lane_query),
       .credit_valid(credit_valid),
-      .credit_query(credit_query)
+      .credit_query(credit_query),
+      .credit_window(credit_window)
+  );
+
+  // ==========================================================================
+  // Chunk order and reorder window
+  // ==========================================================================
+  assign insert_live = insert_valid && active[insert_entry.query] &&
+      !killed[insert_entry.query] && ordered[insert_entry.query] &&
+      (insert_entry.epoch == epoch[insert_entry.query]);
+
+  tg_out_order u_order (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .ordered     (ordered),
+      .epoch       (epoch),
+      .append_valid(finish.append_valid),
+      .append      (finish.append),
+      .insert_valid(insert_live),
+      .insert_query(insert_entry.query),
+      .insert_epoch(insert_entry.epoch),
+      .insert_donor(insert_entry.chunk),
+      .insert_chunk(insert_entry.new_chunk),
+      .insert_full (hold),
+      .remove_valid(commit_valid && (commit_entry.kind == RES_FINISH) && ordered[commit_query]),
+      .remove_query(commit_query),
+      .head_valid  (head_valid),
+      .head_chunk  (head_chunk),
+      .head_node   (head_node),
+      .head_load   (head_load),
+      .run_stall   (run_stall),
+      .busy        (order_busy)
+  );
+
+  tg_out_window u_window (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .active      (active),
+      .killed      (killed),
+      .ordered     (ordered),
+      .epoch       (epoch),
+      .store_valid (store_valid),
+      .store_lane  (store_lane),
+      .store_entry (store_entry),
+      .head_valid  (head_valid),
+      .head_node   (head_node),
+      .head_load   (head_load),
+      .drain_ready (drain_ready),
+      .head_stored (head_stored),
+      .drain_pop   (drain_pop),
+      .drain_query (drain_query),
+      .drain_hot   (drain_hot),
+      .drain_entry (drain_entry),
+      .window_wait (window_wait),
+      .return_busy (return_busy),
+      .grant_valid (grant_valid),
+      .grant_query (grant_query),
+      .window_empty(window_empty),
+      .unused      (window_unused),
+      .reserved    (window_reserved),
+      .stored      (window_stored)
   );
 
   // ==========================================================================
@@ -278,8 +409,10 @@ module tg_out
       .room_ok   (room_ok),
       .room_two  (room_two),
       .need_two  (need_two),
-      .stalled   (stalled)
+      .stalled   (ring_stall)
   );
+
+  assign stalled = ring_stall | run_stall;
 
   // ==========================================================================
   // Packer choice
@@ -296,13 +429,15 @@ module tg_out
   logic                    pick_valid;
   logic [ QSEL_W-1:0]      pick;
   logic [QUERIES-1:0][3:0] fill;
+  // Words left in the partial line, kept beside the fill to spare a subtract
+  logic [QUERIES-1:0][4:0] space;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       line_free[q] = room_ok[q] && line_room;
       block_free[q] = (need_two[q] ? room_two[q] : room_ok[q]) && line_room;
       can_block[q]  = slot_valid[q] && (stop[q] || (slot_head[q].kind != RES_BLOCK) || block_free[q]);
-      can_flush[q] = flush_want[q] && !flush_line_done[q] && intake_empty[q] &&
+      can_flush[q] = flush_want[q] && !flush_line_done[q] && intake_empty[q] && window_empty[q] &&
           (reserved[q] == '0) && ((fill[q] == '0) || line_free[q] || (stop[q] && !room_ok[q]));
       candidate[q] = can_block[q] || can_flush[q];
     end
@@ -347,7 +482,6 @@ module tg_out
   logic  [ QUERIES-1:0][  TUPLE_W-1:0]       block_tuple;
   logic  [ QUERIES-1:0][          2:0]       block_field;
   logic  [ QUERIES-1:0][   WORD_W-1:0]       block_left;
-  logic  [ QUERIES-1:0][ LINE_IDS-1:0][31:0] acc;
 
   // verilator lint_off UNUSEDSIGNAL
   slot_t                                     cur;
@@ -380,10 +514,13 @@ module tg_out
   logic [QUERIES-1:0][        4:0] step_taken;
   logic [QUERIES-1:0]              step_last;
   logic [QUERIES-1:0][        7:0] step_split;
+  logic [QUERIES-1:0][TUPLE_W-1:0] step_next;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       logic [4:0] room_words;
+      logic [7:0] split_emit;
+      logic [7:0] split_rest;
       if (block_started[q]) begin
         step_left[q]  = block_left[q];
         step_tuple[q] = block_tuple[q];
@@ -401,12 +538,20 @@ module tg_out
         step_left[q] = WORD_W'(nvars[q] - step_field[q]);
       end
       // Both word table reads are made before the line-end compare is known
-      room_words    = 5'd16 - 5'(fill[q]);
+      room_words    = space[q];
       step_emit[q]  = (WORD_W'(room_words) <= step_left[q]);
       step_taken[q] = step_emit[q] ? room_words : 5'(step_left[q]);
       step_last[q]  = (step_left[q] == WORD_W'(step_taken[q]));
-      step_split[q] = step_emit[q] ? split_words(nvars[q], 5'(step_field[q]) + room_words) :
-          split_words(nvars[q], 5'(step_field[q]) + 5'(step_left[q]));
+      // A tail step ends its tuple, at offset nvars, which spares the table
+      // read the subtract of the tail length.
+      split_emit    = split_words(nvars[q], 5'(step_field[q]) + room_words);
+      split_rest    = step_tail[q] ? 8'b0000_1000 :
+          split_words(nvars[q], 5'(step_field[q]) + 5'(block_started[q] ? block_left[q] :
+                                                      slot_head[q].words));
+      step_split[q] = step_emit[q] ? split_emit : split_rest;
+      // The next tuple is added for both table reads, ahead of the select
+      step_next[q]  = step_emit[q] ? step_tuple[q] + TUPLE_W'(split_emit[7:3]) :
+          step_tuple[q] + TUPLE_W'(split_rest[7:3]);
     end
   end
 
@@ -443,6 +588,7 @@ module tg_out
       block_field     <= '0;
       block_left      <= '0;
       fill            <= '0;
+      space           <= {QUERIES{5'd16}};
       lines_made      <= '0;
       flush_line_done <= '0;
     end else begin
@@ -450,6 +596,7 @@ module tg_out
         if (start[q]) begin
           block_started[q]   <= 1'b0;
           fill[q]            <= '0;
+          space[q]           <= 5'd16;
           lines_made[q]      <= '0;
           flush_line_done[q] <= 1'b0;
         end else if (merge_query == QSEL_W'(q)) begin
@@ -461,15 +608,17 @@ module tg_out
               block_started[q] <= 1'b0;
             end else begin
               block_started[q] <= 1'b1;
-              block_tuple[q]   <= step_tuple[q] + TUPLE_W'(step_split[q][7:3]);
+              block_tuple[q]   <= step_next[q];
               block_field[q]   <= step_split[q][2:0];
               block_left[q]    <= step_left[q] - WORD_W'(step_taken[q]);
             end
-            fill[q] <= step_emit[q] ? 4'd0 : fill[q] + 4'(step_taken[q]);
+            fill[q]  <= step_emit[q] ? 4'd0 : fill[q] + 4'(step_taken[q]);
+            space[q] <= step_emit[q] ? 5'd16 : space[q] - step_taken[q];
           end
           if (op_flush) begin
             flush_line_done[q] <= 1'b1;
             fill[q]            <= '0;
+            space[q]           <= 5'd16;
           end
           if (sent[q]) begin
             lines_made[q] <= lines_made[q] + 32'd1;
@@ -487,103 +636,35 @@ module tg_out
   // ==========================================================================
   // Packer words
   // ==========================================================================
-  // The word moves of a step take the cycle after its choice. The partial
-  // line is written there, so the next step of the query reads it in time.
-  logic                                move_acc;
-  logic                                move_line;
-  logic                                move_flush;
-  logic [   QSEL_W-1:0]                move_query;
-  logic [         31:0]                move_index;
-  logic [          3:0]                move_fill;
-  logic [ LINE_IDS-1:0]                word_acc;
-  logic [ LINE_IDS-1:0]                word_prefix;
-  logic [ LINE_IDS-1:0][          2:0] word_field;
-  logic [ LINE_IDS-1:0][KEY_SEL_W-1:0] word_key;
-  logic [ LINE_IDS-1:0][          4:0] word_tuple;
-  logic [  TUPLE_W-1:0]                move_tuple;
-  logic [          7:0][    KEY_W-1:0] move_prefix;
-  logic [BLOCK_IDS-1:0][    KEY_W-1:0] move_keys;
-  logic [ LINE_IDS-1:0][         31:0] merged;
+  logic                            move_line;
+  logic                            move_flush;
+  logic [ QID_W-1:0]               move_query;
+  logic [      31:0]               move_index;
+  logic [       3:0]               move_fill;
+  logic [LINE_W-1:0]               line_data;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      move_acc   <= 1'b0;
-      move_line  <= 1'b0;
-      move_flush <= 1'b0;
-    end else begin
-      move_acc   <= (op_block || op_tail) && !emit;
-      move_line  <= (op_block && emit) || flush_emit;
-      move_flush <= op_flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    move_query       <= merge_query;
-    move_index       <= lines_made[merge_query];
-    move_fill        <= cur_fill;
-    move_prefix      <= prefix_ext;
-    move_keys        <= cur.keys;
-  end
-
-  // Line words: the carried partial line, then the block's tuple stream. The
-  // source of every word is worked out for every query from its own flops
-  // and selected in the choice cycle.
-  logic [QUERIES-1:0][ LINE_IDS-1:0]                step_word_acc;
-  logic [QUERIES-1:0][ LINE_IDS-1:0]                step_word_prefix;
-  logic [QUERIES-1:0][ LINE_IDS-1:0][          2:0] step_word_field;
-  logic [QUERIES-1:0][ LINE_IDS-1:0][          4:0] step_word_tuple;
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      for (int i = 0; i < LINE_IDS; i++) begin
-        logic [4:0] offset;
-        logic [7:0] split;
-        offset                 = 5'(step_field[q]) + 5'(i) - 5'(fill[q]);
-        split                  = split_words(nvars[q], offset);
-        step_word_acc[q][i]    = (i < int'(fill[q]));
-        step_word_prefix[q][i] = (split[2:0] < nvars[q] - 3'd1);
-        step_word_field[q][i]  = split[2:0];
-        step_word_tuple[q][i]  = split[7:3];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    word_acc    <= step_word_acc[merge_query];
-    word_prefix <= step_word_prefix[merge_query];
-    word_field  <= step_word_field[merge_query];
-    word_tuple  <= step_word_tuple[merge_query];
-    move_tuple  <= step_tuple[merge_query];
-  end
-
-  // The key of a word is its tuple within the block, added in the move cycle
-  always_comb begin
-    for (int i = 0; i < LINE_IDS; i++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      logic [INDEX_W-1:0] index;
-      // verilator lint_on UNUSEDSIGNAL
-      index       = INDEX_W'(move_tuple) + INDEX_W'(word_tuple[i]);
-      word_key[i] = index[KEY_SEL_W-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < LINE_IDS; i++) begin
-      if (word_acc[i]) begin
-        merged[i] = acc[move_query][i];
-      end else if (word_prefix[i]) begin
-        merged[i] = move_prefix[word_field[i]];
-      end else begin
-        merged[i] = move_keys[word_key[i]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (move_acc) begin
-      acc[move_query] <= merged;
-    end
-  end
+  tg_out_words u_words (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .nvars      (nvars),
+      .fill       (fill),
+      .step_field (step_field),
+      .step_tuple (step_tuple),
+      .pick_query (QID_W'(merge_query)),
+      .pick_index (lines_made[merge_query]),
+      .pick_fill  (cur_fill),
+      .pick_prefix(prefix_ext),
+      .pick_keys  (cur.keys),
+      .to_partial ((op_block || op_tail) && !emit),
+      .to_line    ((op_block && emit) || flush_emit),
+      .to_flush   (op_flush),
+      .move_line  (move_line),
+      .move_flush (move_flush),
+      .move_query (move_query),
+      .move_index (move_index),
+      .move_fill  (move_fill),
+      .line_data  (line_data)
+  );
 
   // verilator lint_off UNUSEDSIGNAL
   logic flush_discard_unused;
@@ -591,50 +672,43 @@ module tg_out
   assign flush_discard_unused = flush_discard;
 
   // ==========================================================================
-  // Chunk finishes and counts
-  // ==========================================================================
-  logic                     count_valid;
-  logic [ QSEL_W-1:0]       count_query;
-  logic [COUNT_W-1:0]       count_value;
-  logic [QUERIES-1:0][COUNT_W-1:0] total;
-  logic [QUERIES-1:0]              total_busy;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      finish.valid <= 1'b0;
-      count_valid  <= 1'b0;
-    end else begin
-      finish.valid <= op_finish;
-      count_valid  <= op_finish && count_form[merge_query];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    finish.finish.query <= QID_W'(merge_query);
-    finish.finish.chunk <= cur.chunk;
-    count_query         <= merge_query;
-    count_value         <= cur.count;
-  end
-
-  tg_out_count u_count (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start),
-      .count_valid(count_valid),
-      .count_query(QID_W'(count_query)),
-      .count_value(count_value),
-      .total      (total),
-      .busy       (total_busy)
-  );
-
-  // ==========================================================================
-  // Write port
+  // Chunk finishes, counts, flush answers and query status
   // ==========================================================================
   logic [QUERIES-1:0]              write_idle;
   logic [QUERIES-1:0][       31:0] lines_written;
   logic [QUERIES-1:0][COUNT_W-1:0] tuples_written;
   logic [QUERIES-1:0]              write_err;
 
+  tg_out_status u_status (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .start_late     (start_late),
+      .count_form     (count_form),
+      .limit_hit      (limit_hit),
+      .aborted        (aborted),
+      .finish_valid   (op_finish),
+      .finish_query   (QID_W'(merge_query)),
+      .finish_chunk   (cur.chunk),
+      .finish_count   (cur.count),
+      .flush_emit     (flush_emit),
+      .flush_line_done(flush_line_done),
+      .intake_empty   (intake_empty & window_empty),
+      .reserved       (reserved),
+      .write_idle     (write_idle),
+      .lines_written  (lines_written),
+      .tuples_written (tuples_written),
+      .write_err      (write_err),
+      .finish         (finish),
+      .flush          (flush),
+      .csr            (csr),
+      .flush_want     (flush_want),
+      .quiet          (quiet)
+  );
+
+  // ==========================================================================
+  // Write port
+  // ==========================================================================
   tg_out_write u_write (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -648,7 +722,7 @@ module tg_out
       .line_valid    (move_line),
       .line_query    (QID_W'(move_query)),
       .line_index    (move_index),
-      .line_data     (move_flush ? acc[move_query] : merged),
+      .line_data     (line_data),
       .line_words    (5'(move_fill)),
       .line_last     (move_flush),
       .rec_valid     (flush.rec_valid),
@@ -704,70 +778,5 @@ module tg_out
   assign tap_finish_valid = finish.valid;
   assign tap_done_valid   = flush.done_valid;
   assign tap_out_cons     = csr.out_cons;
-
-  // ==========================================================================
-  // Flush and query status
-  // ==========================================================================
-  logic [QUERIES-1:0] count_busy;
-  logic [QUERIES-1:0] done_ready;
-  logic               flush_accept;
-
-  assign flush_accept = flush.flush_valid && flush.flush_ready;
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      count_busy[q] = (count_valid && (count_query == QSEL_W'(q))) || total_busy[q];
-      done_ready[q] = flush_want[q] && flush_line_done[q] && write_idle[q] && !count_busy[q] &&
-          !flush_emit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flush.flush_ready <= 1'b0;
-      flush_want        <= '0;
-      flush.done_valid  <= 1'b0;
-      flush.done_query  <= '0;
-      flush.done        <= '0;
-    end else begin
-      flush.flush_ready <= 1'b1;
-      flush.done_valid  <= 1'b0;
-      for (int q = QUERIES - 1; q >= 0; q--) begin
-        if (done_ready[q] && !flush.done_valid) begin
-          flush.done_valid     <= 1'b1;
-          flush.done_query     <= QID_W'(q);
-          flush.done.count     <= count_form[q] ? total[q] : tuples_written[q];
-          flush.done.write_err <= write_err[q];
-          flush.done.limit_hit <= limit_hit[q];
-        end
-      end
-      for (int q = 0; q < QUERIES; q++) begin
-        if (start[q] || (flush.done_valid && (flush.done_query == QID_W'(q)))) begin
-          flush_want[q] <= 1'b0;
-        end else if (flush_accept && (flush.flush_query == QID_W'(q))) begin
-          flush_want[q] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      quiet        <= '0;
-      csr.out_prod <= '0;
-      csr.q_count  <= '0;
-    end else begin
-      for (int q = 0; q < QUERIES; q++) begin
-        quiet[q] <= intake_empty[q] && (reserved[q] == '0) && write_idle[q] && !count_busy[q];
-        if (start[q] || start_late[q]) begin
-          csr.out_prod[q] <= '0;
-          csr.q_count[q]  <= '0;
-        end else begin
-          csr.out_prod[q] <= lines_written[q];
-          csr.q_count[q]  <= count_form[q] ? total[q] : tuples_written[q];
-        end
-      end
-    end
-  end
 
 endmodule
