@@ -55,11 +55,3 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/cache/tg_cache_bank.sv" -match "*in_r
 // ----------------------------------------------------------------------------
 // Top level
 // ----------------------------------------------------------------------------
-
-// ----------------------------------------------------------------------------
-// Interface members whose consumers are not connected yet
-// ----------------------------------------------------------------------------
-// The head chunk and window credit members are read by the lanes in ordered
-// mode, and the lanes of this build do not read them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*credit_window*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tg_result_if.sv" -match "*head_*"
