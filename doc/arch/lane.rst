@@ -700,10 +700,12 @@ donor is held out of both pickers with its pending operation kept aside.
 
 While the unit waits for a donor, every splittable context of the query that
 has nothing issued or returned is held out of the line pick (``split_hold``,
-registered from the summaries). Without it an idle line picker takes a
-context in the first cycle that its read is due, which is also the first
-cycle in which it is between operations, and the donor pick loses every
-time. A held context is between operations as soon as its operation in
+registered from the summaries), and every splittable context of the query is
+held out of the local pick. Without it an idle line picker takes a context in
+the first cycle that its read is due, which is also the first cycle in which
+it is between operations, and the donor pick loses every time. A context whose
+work is local operations only (the root of a one-variable query) is likewise
+never between operations while the local pick serves it. A held context is between operations as soon as its operation in
 flight has written back, so the wait is the time to the first such write-back
 among the splittable contexts. A context with one half of a paired read
 issued is not held, so that its second half can still leave.

@@ -111,15 +111,15 @@ module tg_ctx_sched
       logic picked;
       credit_op = (op[c] == OP_EMIT) || (op[c] == OP_FINISH) || (op[c] == OP_GROUP);
       picked = i1_take && (i1_ctx == CTX_W'(c));
-      // A donor waiting for its split operation issues no line, or the
-      // split would rarely find it between operations.
+      // A donor waiting for its split operation issues no line and takes no
+      // local operation, or the split would rarely find it between operations.
       fresh[c] = (issued[c] == 2'b00) && (got[c] == 2'b00)
               && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
                   && !(split_hold[c] && fresh[c])
                   && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
       loc_ready[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
-                  && (!credit_op || (credit_ready[c] && res_space && !merge_claim));
+                  && !split_hold[c] && (!credit_op || (credit_ready[c] && res_space && !merge_claim));
       quiescent[c] = !in_pipe[c] && (issued[c] == 2'b00) && !picked && !merging[c];
     end
   end

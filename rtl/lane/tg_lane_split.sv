@@ -314,7 +314,7 @@ module tg_lane_split
     end
   end
 
-  // Splittable contexts of the query, held out of the line pick
+  // Splittable contexts of the query, held out of both pickers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold <= '0;
