@@ -1186,11 +1186,36 @@ takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
 each, and the crossbars are registered on both sides. The default build does
 not meet the clock yet. The synthesis results per unit and the failing paths
 are given in ``syn/README.rst`` and in each unit's section, and the known
-issues of ``README.rst`` list the misses. The read port and cache
-datasheets give the figures of their units after the later timing changes.
-A run of ``make synth`` on the whole design after the retiming gave no
-figures, because the shared machine gave it too little time, so the
-whole-design figures are still those of the last full run.
+issues of ``README.rst`` list the misses.
+
+``make synth`` on the whole default build, from a tree that held ordered mode
+and the timing changes of the read ports and the cache but not yet the split
+unit's BLOCK form and two-stage summary span, gave the figures below.
+
+=============================== ==============================================
+Item                            Figure
+=============================== ==============================================
+Cells, macros included          2,997,735
+Registers                       660,923
+Macros                          1,706 fakeregfile_64x64, 16 fakeregfile_128x64,
+                                64 fakeram7_256x256, 16 fakeram7_64x256
+Worst setup slack, estimate     -304 ps
+Worst setup slack, netlist      -569 ps
+Worst input and output paths    +123 ps (``rst_n``), +392 ps (``m_axi_wdata``)
+=============================== ==============================================
+
+Every failing endpoint is register to register and lies in a lane. The worst
+are the split unit's summary span, loaded from the frame write data
+(-569 ps), which has since been split into two stages, and the window credit
+count of the lane's result path, loaded through the context's query
+(-476 ps). The estimate's latest path runs from the split unit's request
+register into a context's ``need``. The two figures differ because the
+estimate includes the buffers that placement inserts and sizes the adders
+for the layout, while the netlist report is taken before any buffering, so
+a wide fan-out (the local pick of a lane, the response grant of the cache's
+crossbar with some 460 loads) or an add built as a ripple chain passes the
+first and fails the second. The unit runs explain their own gaps the same
+way in their sections.
 
 14 On-chip storage
 ==================
