@@ -73,3 +73,34 @@ bind tg_out tg_out_chk u_chk (
     .order_root_next(u_order.root_next),
     .window_pick    (u_window.granted)
 );
+
+bind tg_out tg_out_order_chk u_order_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ordered     (ordered),
+    .active      (active),
+    .killed      (killed),
+    .insert_valid(insert_live),
+    .insert_ready(u_order.insert_in_ready),
+    .head_reg    (u_order.head_reg),
+    .want_root   (u_order.want_root),
+    .appended    (u_order.appended),
+    .root_next   (u_order.root_next),
+    .resolve     (u_order.resolve),
+    .seq_query   (u_order.seq_query),
+    .ahead       (u_order.ahead),
+    .head_valid  (head_valid),
+    .head_node   (u_order.head_node),
+    .head_load   (u_order.head_load),
+    .drain_ready (u_window.drain_ready),
+    .drain_pop   (drain_pop),
+    .drain_query (drain_query),
+    .pop_word    (u_window.pop_word),
+    .store_live  (u_window.store_live),
+    .alloc       (u_window.alloc),
+    .word_live   (u_window.word_live),
+    .word_query  (u_window.word_query),
+    .word_node   (u_window.word_node),
+    .reserved    (u_window.reserved),
+    .stored      (u_window.stored)
+);
