@@ -7,7 +7,7 @@ commit
 
 [options]
 mode bmc
-depth 12
+depth 13
 timeout 1800
 
 [engines]
