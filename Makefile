@@ -292,10 +292,11 @@ checker-bugs:
 # ============================================================================
 # Each entry is FILE:TASK of formal/FILE.sby, or FILE for a file without
 # tasks. A proof that fails, ends undecided or runs past its time-out fails
-# the target, and so does a cover task whose event is not reached. The output unit's ordered commit joins as one more entry.
+# the target, and so does a cover task whose event is not reached.
 FORMAL_PROOFS := fifo:flops_d4 fifo:flops_d5 fifo:flops_d1 fifo:ram_d64 fifo:skid \
                  mshr:table mshr:waiters mshr:waiters_cover mem:port mem:port_cover \
-                 mem:page disp:pool disp:split out:intake out:intake_cover
+                 mem:page disp:pool disp:split out:intake out:intake_cover \
+                 out_order:commit
 FORMAL_JOBS   ?= $(NPROC)
 
 formal:

@@ -1124,6 +1124,19 @@ out:intake            Output intake (1 lane, 4-ID blocks): the entries  bounded 
                       bounds
 out:intake_cover      The tracked entry reaches the packer behind       cover         16      \-
                       another of its queue
+out_order:commit      Order list and reorder window (1 lane, 4          bounded       13      tg_out_order_chk
+                      contexts, 64-word window), one tracked query and                        a_half_window,
+                      one tracked word: each query reserves at most                           a_stored_reserved,
+                      half the window and stores no more than it                              a_window_total,
+                      reserves; a new head is the next chunk of a                             a_words_counted,
+                      reference list built from the appends and                               a_store_free,
+                      registrations; a word leaves only from its                              a_pop_head,
+                      query's head chunk and never ahead of an older                          a_pop_order,
+                      word of its chunk; held words equal the stored                          a_drain_ready,
+                      counts; the registration queue never overflows                          a_insert_room,
+                      and the root run never wraps; a head chunk with                         a_root_run
+                      a stored word is ready to drain from its second
+                      cycle
 ===================== ================================================= ============= ======= ============================
 
 The environment of each harness is given below. Where it is a promise of a
@@ -1145,6 +1158,11 @@ named.
 * Split records: a request is issued only for a query whose donor is ready,
   to that donor, as the dispatcher's hand-out does (``a_issue_idle``), and a
   lane replies only to a request it holds (``a_rep_expected``).
+* Order list and window: roots are appended in identifier order and not
+  while the root run is stalled, a registration comes with a fresh split
+  chunk and a donor in the list, a finish only for the head after its
+  window words have drained, a window store only against an unused credit
+  and for a chunk in the list, and a drain at most every second cycle.
 * Intake: every query runs in tuple form with a fixed epoch, so no entry is
   dropped, a lane holds an entry until it is taken and keeps within its
   result credits (``a_credit_bound``), and the packer frees only charged
@@ -1167,6 +1185,13 @@ and the routing of beats between ports and units in tg_mem is not. The
 dispatcher proofs cover the pool and the split records and not the hand-out
 logic of tg_disp around them. No liveness beyond the FIFO drain bound is
 proved, so a waiter that waits forever on a replay engine that is never
-given a turn is not caught. The output unit's ordered commit is not built,
-and its proof joins ``FORMAL_PROOFS`` in the Makefile as one more entry when
-it is.
+given a turn is not caught. The ordered commit proof is bounded at 13
+cycles, because past step 12 each solver step of the 64-word window takes
+minutes. It drives no kill, query end or epoch change, and its depth is too
+short to reach the 48-cycle bound on the head's return (``a_head_progress``)
+or the 14 steps in which a finish that stops waiting for the registrations
+queued ahead of it would show, so those run in simulation only. The intake
+side of head progress (an entry of the head chunk taken within the output
+datasheet's bound) is checked by ``tg_out_chk`` in simulation and is not in
+this harness. Of three planted faults in the order list and window, two made
+the proof fail, at steps 8 and 12.
