@@ -39,8 +39,8 @@ module tg_out_intake_formal
   // ==========================================================================
   // Running queries
   // ==========================================================================
-  // Every query runs in tuple form with a fixed epoch, so no entry is
-  // dropped and each must reach the packer. The epochs and tuple sizes have
+  // Every query runs unordered in tuple form with a fixed epoch, so no entry
+  // is dropped and each must reach the packer. The epochs and tuple sizes have
   // no reset and hold their values.
   logic [QUERIES-1:0][EPOCH_W-1:0] epoch;
   logic [QUERIES-1:0][        2:0] nvars;
@@ -95,6 +95,27 @@ module tg_out_intake_formal
       .group_form  ('0),
       .nvars       (nvars),
       .slot_pop    (slot_pop),
+      .head_valid  ('0),
+      .head_chunk  ('0),
+      .hold        (1'b0),
+      .store_valid (),
+      .store_lane  (),
+      .store_entry (),
+      .insert_valid(),
+      .insert_entry(),
+      .head_stored ('0),
+      .drain_ready ('0),
+      .drain_pop   (),
+      .drain_query (),
+      .drain_hot   (),
+      .drain_entry ('0),
+      .window_wait (),
+      .return_busy (),
+      .grant_valid ('0),
+      .grant_query ('0),
+      .commit_valid(),
+      .commit_query(),
+      .commit_entry(),
       .entry_valid (entry_valid),
       .entry_query (entry_query),
       .entry       (entry),
@@ -109,7 +130,8 @@ module tg_out_intake_formal
       .lane_push   (lane_push),
       .lane_query  (lane_query),
       .credit_valid(credit_valid),
-      .credit_query(credit_query)
+      .credit_query(credit_query),
+      .credit_window()
   );
 
   // ==========================================================================
@@ -146,6 +168,7 @@ module tg_out_intake_formal
           assume (lane_result[l].kind == RES_BLOCK || lane_result[l].kind == RES_FINISH ||
                   lane_result[l].kind == RES_SPLIT);
           assume (lane_result[l].epoch == epoch[lane_result[l].query]);
+          assume (!lane_result[l].window);
           assume ((lane_result[l].kind == RES_SPLIT) ||
                   (held[l][lane_result[l].query] < HELD_W'(RESULT_CREDITS)));
         end
