@@ -342,7 +342,7 @@ SEEK       1-2    One gallop step of the atom in the scratch record
 ISECT      1      Candidate block against one list block of the resolving atom
 LABEL      1      Label bits of the survivors that fall in one bitmap line
 BIND       0      Next survivor bound. A key at or above a relation's N rejects it with no read
-OPEN       1-2    Two offsets of one opened list written into the later frame. An empty list rejects the binding
+OPEN       1-2    Two offsets of one opened list written into the later frame as its begin, end and position. An empty list rejects the binding
 EMIT       0      Result block of a leaf, against a credit
 FINISH     0      RES_FINISH of the chunk, against a credit. The context turns idle
 GROUP      0      RES_GROUP of the root key being left, in grouped form, against a credit
@@ -449,8 +449,18 @@ iter[4]      153 each         Per atom: begin, end and position (40 bits each), 
 
 The root frame keeps its key cursor in the position of atom 0 and its range
 end in the end of atom 0. A binding writes the begin and end of every list it
-opens into the frame of the later depth, and each entry to that depth copies
-the begins into the positions and clears the last keys.
+opens into the frame of the later depth, with the position at the begin and
+the last key cleared. Each entry to that depth copies the begins into the
+positions and clears the last keys.
+
+The frame RAMs are not reset, so every field is written before it can be read
+after a context takes its work. START writes the whole root frame. ENTER
+writes every field of its depth: the key, the candidates, the block position
+and the resolving atom are cleared, and so are the iterators of the atoms
+beyond the variable's own. A hand-over writes the recipient's frames from its
+beats (section 12). A frame of a depth whose entry is still pending holds
+fields that were never written or are left from an earlier key, so the split
+scan takes nothing from it.
 
 A scratch RAM with one word per context holds the gallop in progress: the seek
 state of tg_seek, the target, the atom, whether it is the driver, and the
@@ -726,8 +736,9 @@ bound. When the pending operation loads the next driver block (LOAD, ROOT or
 PRIOR of the driver), that block counts as the current one and stays with the
 donor. In the same stages the scan ranks the open candidates of the current
 depth's block, the candidates set in both the mask and the unresolved mask
-(the label-pending mask while LABEL is pending). Rank 0 is the key being
-sought, and with n candidates after it the cut falls after rank
+(the label-pending mask while LABEL is pending). With ENTER or START pending
+the current depth has no open candidates and no resolving atom. Rank 0 is the
+key being sought, and with n candidates after it the cut falls after rank
 floor(n/2). The split depth is the shallowest depth, at or above the current
 one, with work by the forms below, which are tried in this order.
 

@@ -180,13 +180,24 @@ module tg_split_scan
 
   assign cur_fr = frame_rd[p1_depth];
 
+  // A depth still to be entered has a frame that was never written, or is
+  // left from an earlier key, so nothing of it goes into the hand-over.
+  logic p1_entered;
+
+  assign p1_entered = (p1_pend != OP_ENTER) && (p1_pend != OP_START);
+
   always_ff @(posedge clk) begin
     b2_resolving <= (p1_pend == OP_ISECT) || (p1_pend == OP_LABEL) || p1_seek_other;
     b2_moved     <= p1_seek_other;
     b2_label     <= (p1_pend == OP_LABEL);
-    b2_open      <= cur_fr.mask & ((p1_pend == OP_LABEL) ? cur_fr.lpend : cur_fr.unres);
-    b2_ratom     <= cur_fr.ratom;
-    b2_it        <= cur_fr.iter[cur_fr.ratom];
+    b2_open      <= '0;
+    b2_ratom     <= '0;
+    b2_it        <= '0;
+    if (p1_entered) begin
+      b2_open  <= cur_fr.mask & ((p1_pend == OP_LABEL) ? cur_fr.lpend : cur_fr.unres);
+      b2_ratom <= cur_fr.ratom;
+      b2_it    <= cur_fr.iter[cur_fr.ratom];
+    end
   end
 
   logic                              b3_resolving;

@@ -204,19 +204,30 @@ module tg_step_wb
       end
 
       OP_ENTER: begin
+        // Every field is written, because the frame RAMs are not reset and
+        // the split scan and the hand-over beats read whole frames.
         for (int a = 0; a < ATOMS; a++) begin
-          nf.iter[a].pos        = p5_fr.iter[a].first_pos;
-          nf.iter[a].last_valid = 1'b0;
+          if (3'(a) < wb_var.natoms) begin
+            nf.iter[a].pos        = p5_fr.iter[a].first_pos;
+            nf.iter[a].last_valid = 1'b0;
+            nf.iter[a].last_key   = '0;
+          end else begin
+            nf.iter[a] = '0;
+          end
         end
-        m           = '0;
-        nf.driver   = p5_driver;
-        nf.lb       = p5_has_gt ? ({1'b0, p5_gt} + BOUND_W'(1)) : '0;
-        nf.ub       = p5_lt;
-        nf.mask     = '0;
-        nf.unres    = '0;
-        nf.lpend    = '0;
-        nf.drv_done = 1'b0;
-        wr_frame    = 1'b1;
+        m            = '0;
+        nf.key       = '0;
+        nf.cand      = '0;
+        nf.block_pos = '0;
+        nf.ratom     = '0;
+        nf.driver    = p5_driver;
+        nf.lb        = p5_has_gt ? ({1'b0, p5_gt} + BOUND_W'(1)) : '0;
+        nf.ub        = p5_lt;
+        nf.mask      = '0;
+        nf.unres     = '0;
+        nf.lpend     = '0;
+        nf.drv_done  = 1'b0;
+        wr_frame     = 1'b1;
         if (merge_enter) begin
           w.op = OP_MERGE;
         end else begin
@@ -347,11 +358,16 @@ module tg_step_wb
         end
       end
 
+      // The whole iterator is written, because a hand-over sends the lists
+      // that lower depths opened above the split depth before it is entered.
       OP_OPEN: begin
-        nf.iter[p5_target_atom].first_pos = p5_off_lo;
-        nf.iter[p5_target_atom].end_pos = p5_off_hi;
-        wr_frame = !p5_off_bad && !p5_off_empty;
-        wr_depth = p5_target_depth;
+        nf.iter[p5_target_atom].first_pos  = p5_off_lo;
+        nf.iter[p5_target_atom].end_pos    = p5_off_hi;
+        nf.iter[p5_target_atom].pos        = p5_off_lo;
+        nf.iter[p5_target_atom].last_valid = 1'b0;
+        nf.iter[p5_target_atom].last_key   = '0;
+        wr_frame                           = !p5_off_bad && !p5_off_empty;
+        wr_depth                           = p5_target_depth;
       end
 
       default: ;
