@@ -989,6 +989,8 @@ a_merge_window_nonhead The same rule as a_window_nonhead for a merge block, agai
 a_merge_head_credit    The same rule as a_head_credit_head for a merge block, against the head two cycles before
 a_result_hold          A result is held stable until it is taken
 a_request_hold         A line request is held stable until it is taken
+a_request_known        A valid line request has a known line, query and tag
+a_hand_beat_known      Every hand-over beat that a donor sends is known in every bit
 a_list_position        LOAD and ISECT read inside ``[begin, end)`` of their list
 a_probe_inside         Seek probes lie inside the list and ahead of the iterator
 a_offsets_inside       Offsets are read only for a key below N

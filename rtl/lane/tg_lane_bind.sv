@@ -83,6 +83,8 @@ bind tg_lane tg_lane_chk #(
     .split_cut       (u_step.hand_wb.hand.mask),
     .split_open      (u_step.p5_fr.mask & (u_step.hand_wb.hand.label ? u_step.p5_fr.lpend
                                                                      : u_step.p5_fr.unres)),
+    .hand_beat_valid (wb_out.valid && wb_out.beat_valid),
+    .hand_beat       (wb_out.beat),
     .req_valid       (line.req_valid),
     .req_ready       (line.req_ready),
     .req             (line.req),

@@ -105,6 +105,8 @@ module tg_lane_chk
     input hand_form_e                         split_form,
     input logic       [   BLOCK_IDS-1:0]      split_cut,
     input logic       [   BLOCK_IDS-1:0]      split_open,
+    input logic                               hand_beat_valid,
+    input hand_beat_t                         hand_beat,
 
     // ports
     input logic      req_valid,
@@ -237,6 +239,22 @@ module tg_lane_chk
       req
   ))
   else $error("line request changed or dropped before it was taken");
+
+  // ==========================================================================
+  // Known values from the frames
+  // ==========================================================================
+  // The frame and scratch RAMs hold no reset, so an address or a hand-over
+  // beat built from a field that was never written shows here as unknown.
+  a_request_known :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !$isunknown(req))
+  else $error("line request with an unknown line, query or tag: %h", $sampled(req));
+
+  a_hand_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_beat_valid |-> !$isunknown(hand_beat))
+  else $error("hand-over beat of kind %0d at depth %0d atom %0d holds unknown bits: %h",
+              $sampled(hand_beat.kind), $sampled(hand_beat.depth), $sampled(hand_beat.atom),
+              $sampled(hand_beat.body));
 
   // ==========================================================================
   // Reads stay inside their list
