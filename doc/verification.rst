@@ -421,6 +421,7 @@ ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           split_clique_line, split_register, split_last_key (ordered), ordered_credit,
           ordered_hold, limit_abort (ordered), split_block, split_block_error
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry
+pnr       from_x, the build of the layout run in RTL
 ========= ==================================================================================
 
 4 Design review coverage
@@ -694,6 +695,7 @@ Test                 Reason
 top_lane1_from_x     Verilator holds two states only, so a start from X cannot be
                      simulated
 top_default_from_x   The same
+top_pnr_from_x       The same
 ==================== ==============================================================
 
 9 Coverage
@@ -842,9 +844,8 @@ branch of a module's own logic is excluded.
 The suite was run in the simulator on the design of this release with
 ``make test``, 165 tests of which 19 are listed known failures. Every test listed as a known failure in a
 ``tests.list`` fails for the reason given beside it, and the README's
-known-issues list names each. The slot_ends and merge_seed tests were
-added after that run and pass when run alone in the simulator, and the two
-from_x tests, also added since, fail there as the README lists.
+known-issues list names each. The slot_ends, merge_seed and the three from_x
+tests were added after that run and pass when run alone in the simulator.
 
 In Verilator (``make test-verilator``) every lane1 and lane2 top-level test
 passed on this release except those that hold ordered queries, which fail as
