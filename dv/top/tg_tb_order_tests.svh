@@ -385,7 +385,9 @@ task automatic test_split_block();
   queries[storm].allow_ok      = 1;
   pending.push_back(storm);
   wait_slot(storm);
-  repeat ($urandom_range(9000, 3000)) @(posedge clk);
+  // The query runs some 8,000 cycles on one lane of 32 contexts, and less
+  // where more contexts share its block, so the abort comes early.
+  repeat ($urandom_range(3000, 800)) @(posedge clk);
   abort_query(storm);
   host_until_done();
   after = inblock_query(drivers, 0, 3, 4, ordered);
