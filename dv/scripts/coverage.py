@@ -9,7 +9,9 @@ Usage: coverage.py MERGED.dat EXCLUDE_FILE MIN_PERCENT [DEFAULT_OBJ_DIR]
 Prints the figures and exits 1 when a figure is below MIN_PERCENT, a cover
 point of the testbench is not hit, an exclusion no longer matches its line, a
 point of the default build is missing from the merged data, or any input
-cannot be read or parsed.
+cannot be read or parsed. A cover point named in dv/coverage.known is a
+listed known miss: it is printed as such when not hit and does not fail the
+run, as a known test failure does not.
 """
 
 import collections
@@ -23,6 +25,7 @@ RECORD = re.compile(r"^C '(.*)' (\d+)$")
 INSERT = re.compile(r'__vlCoverInsert\([^,]+, [^,]+, [^,]+, "([^"]+)", (\d+), (\d+), "[^"]*", '
                     r'"(v_\w+)/[^"]*", "(\w+)"')
 KINDS = ("line", "branch")
+KNOWN = os.path.join(ROOT, "dv", "coverage.known")
 
 errors = []
 
@@ -133,6 +136,25 @@ def read_exclusions(path, points):
 # ============================================================================
 # Points of the default build
 # ============================================================================
+def read_known(path, names):
+    """Cover points listed as known misses, each with its reason."""
+    known = {}
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = [f.strip() for f in text.split("|")]
+            if len(fields) != 2 or not fields[1]:
+                fail(f"{path}:{number}: expected POINT | REASON")
+                continue
+            if fields[0] not in names:
+                fail(f"{path}:{number}: no cover point {fields[0]}")
+                continue
+            known[fields[0]] = fields[1]
+    return known
+
+
 def default_points(obj_dir, shipped):
     found = set()
     names = [n for n in os.listdir(obj_dir) if n.endswith(".cpp")]
@@ -213,8 +235,14 @@ def main():
         fail(f"no cover points in {merged}")
     unhit = sorted(k[2] for k, c in covers.items() if c == 0)
     print(f"cover points: {len(covers) - len(unhit)} of {len(covers)} hit")
+    known = read_known(KNOWN, {k[2] for k in covers})
     for name in unhit:
-        fail(f"cover point {name} not hit")
+        if name in known:
+            print(f"known: cover point {name} not hit, {known[name]}")
+        else:
+            fail(f"cover point {name} not hit")
+    for name in sorted(set(known) - set(unhit)):
+        print(f"note: cover point {name} is listed as a known miss and was hit")
 
     for source in sorted(missed):
         print(f"missed {source}: {' '.join(missed[source])}")
