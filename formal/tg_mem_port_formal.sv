@@ -158,10 +158,10 @@ module tg_mem_port_formal
       stage1_beat <= received;
       stage2      <= stage1;
       stage2_beat <= stage1_beat;
-      if (take && (u_dut.alloc_id == mark)) begin
+      if (u_dut.issue && (u_dut.alloc_id == mark)) begin
         allocated <= 1'b1;
-        mark_dest <= req.dest;
-        mark_len  <= req.len;
+        mark_dest <= u_dut.req_now.dest;
+        mark_len  <= u_dut.req_now.len;
         received  <= '0;
       end else if (r_fire && (rid == mark)) begin
         received <= received + LEFT_W'(1);
@@ -172,7 +172,7 @@ module tg_mem_port_formal
     end
   end
 
-  // The AR skid buffer holds the tag from its take to its address handshake
+  // The AR skid buffer holds the tag from its issue to its address handshake
   ar_t skid_entry;
 
   assign skid_entry = u_dut.u_ar_skid.skid_data;
@@ -185,7 +185,7 @@ module tg_mem_port_formal
   always_comb begin
     if (checking) begin
       // One allocation of a tag at a time, and its address sent once
-      assert (!(take && (u_dut.alloc_id == mark)) || !allocated);
+      assert (!(u_dut.issue && (u_dut.alloc_id == mark)) || !allocated);
       assert (!(ar_fire && (arid == mark)) || (allocated && !outstanding[mark]));
       assert (!ar_fire || (arlen[7:LEN_W] == '0));
 
@@ -205,7 +205,7 @@ module tg_mem_port_formal
       // No fill beat is pushed into a full landing buffer
       assert (!u_dut.land_push || u_dut.u_landing.in_ready);
       assert (!ready || (u_dut.free_mask != '0));
-      assert (32'(free_tags) == $countones(u_dut.free_mask));
+      assert (32'(free_tags) + 32'(u_dut.pending) == $countones(u_dut.free_mask));
     end
   end
 
