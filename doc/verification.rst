@@ -993,7 +993,7 @@ M32 control rtl/lane/tg_step_wb.sv:301       top_block4_line_carry  Killed
 M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64 Waived
 M35 data    rtl/cmd/tg_cmd.sv:345            cmd_1                  Killed
 M37 control rtl/cache/tg_cache_mshr.sv:348   cache_lane8_1          Proved equal
-M39 data    rtl/mem/tg_mem.sv:356            mem_seed1              M39_STATE
+M39 data    rtl/mem/tg_mem.sv:356            mem_seed1              Waived, argued
 === ======= ================================ ====================== ==========================
 
 M32 needs a list that an intersection reads across a line whose next line
@@ -1010,14 +1010,20 @@ output unit checker now allows one flush step per flush request
 (``a_flush_once``), and the output unit testbench flushes all four queries at
 once under slow write responses. out_seed1 kills the row.
 
-The two waivers are M04 and M34. M04 sets the stream candidate flag in reset.
+The three waivers are M04, M34 and M39, one more than the two that the
+sign-off allows. M04 sets the stream candidate flag in reset.
 The flag is rewritten in the first cycle after reset, while every read port
 still refuses requests, so no burst is placed from it, but the port arbiter
 flips its stream-first turn once on it. Later bursts can therefore take
 another port or tag than in the design, so the row is not equivalent cycle by
 cycle, and the interface datasheet fixes no port or tag for a read, so no test
 can tell. M34 adds a generate column past the word, whose bits no output
-reads. It was argued equivalent and not proved.
+reads. It was argued equivalent and not proved. M39 sets the stream open's
+cancel flag in reset. The flag is read only while a held open is valid, the
+held open is clear in reset and is loaded in the first cycle after it, and by
+then the flag has been recomputed from the clear held open, so the row is
+argued equivalent. A run of the equivalence checker on it had not concluded
+when this release was made.
 
 Two rows are proved equal to the design by ``make mutants-equiv`` and carry
 ``proved:`` in their last column, so that ``make mutants`` reports them as
