@@ -842,8 +842,8 @@ branch of a module's own logic is excluded.
 10 Status
 =========
 
-The CI command was run once in full on a clean clone of the final design. It
-passed lint and elab. ``make test`` ran 198 tests, and every one passed but
+The CI command was run once in full on a clean clone of the design before the
+fixes named below. It passed lint and elab. ``make test`` ran 198 tests, and every one passed but
 the two listed known failures (top_default_seek_rate and
 lane_split_block_cover) and top_lane1_split_block, whose abort came after its
 query had ended; its abort now comes within 800 to 3,000 cycles, and the five
