@@ -500,12 +500,13 @@ module tb_out;
   // Stimulus helpers
   // ==========================================================================
   task automatic start_query(int q, form_e form, int nvars, int log2,
-                             logic [COUNT_W-1:0] limit = '0);
+                             logic [COUNT_W-1:0] limit = '0, bit ordered = 1'b0);
     plan_wr_t wr;
     wr               = '0;
     wr.kind          = PLAN_QUERY;
     wr.query         = QID_W'(q);
     wr.qrec.form     = form;
+    wr.qrec.ordered  = ordered;
     wr.qrec.nvars    = 3'(nvars);
     wr.qrec.out_base = RING_BASE[q];
     wr.qrec.out_log2 = 5'(log2);
@@ -515,9 +516,11 @@ module tb_out;
     plan.wr    <= wr;
     @(posedge clk);
     plan.valid <= 1'b0;
-    nvars_of[q] = nvars;
+    // An ordered group record is packed as a tuple of four words
+    nvars_of[q] = (ordered && form == FORM_GROUPED) ? 4 : nvars;
     log2_of[q]  = log2;
     expected[q].delete();
+    exp_order[q].delete();
     stream[q].delete();
     sent_tuples[q]   = 0;
     count_sum[q]     = '0;
@@ -1022,43 +1025,7 @@ module tb_out;
 
   task automatic start_ordered(int q, form_e form, int nvars, int log2,
                                logic [COUNT_W-1:0] limit = '0);
-    plan_wr_t wr;
-    wr               = '0;
-    wr.kind          = PLAN_QUERY;
-    wr.query         = QID_W'(q);
-    wr.qrec.form     = form;
-    wr.qrec.ordered  = 1'b1;
-    wr.qrec.nvars    = 3'(nvars);
-    wr.qrec.out_base = RING_BASE[q];
-    wr.qrec.out_log2 = 5'(log2);
-    wr.qrec.limit    = limit;
-    @(posedge clk);
-    plan.valid <= 1'b1;
-    plan.wr    <= wr;
-    @(posedge clk);
-    plan.valid <= 1'b0;
-    nvars_of[q] = (form == FORM_GROUPED) ? 4 : nvars;
-    log2_of[q]  = log2;
-    expected[q].delete();
-    exp_order[q].delete();
-    stream[q].delete();
-    sent_tuples[q]   = 0;
-    count_sum[q]     = '0;
-    chunks_sent[q]   = 0;
-    finishes[q]      = 0;
-    partial_lines[q] = 0;
-    limit_events[q]  = 0;
-    groups_freed[q]  = 0;
-    cons[q]          = '0;
-    host_ready[q]    = 1'b0;
-    for (int l = 0; l < LANES; l++) begin
-      wcred[l][q] = 0;
-    end
-    @(posedge clk);
-    ctl.epoch[q]  <= ctl.epoch[q] + 1'b1;
-    ctl.active[q] <= 1'b1;
-    repeat (4) @(posedge clk);
-    host_ready[q] = 1'b1;
+    start_query(q, form, nvars, log2, limit, 1'b1);
   endtask
 
   function automatic bit ordered_idle(int q);
