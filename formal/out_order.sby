@@ -14,7 +14,7 @@ timeout 1800
 smtbmc bitwuzla
 
 [script]
-read_slang -D TG_LANES=1 -D TG_CTX_PER_LANE=4 -D TG_BLOCK_IDS=4 --top tg_out_order_formal tg_pkg.sv tg_out_pkg.sv tg_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tg_fifo.sv tg_skid.sv tg_out_order.sv tg_out_window.sv tg_out_order_formal.sv
+read_slang -D TG_LANES=1 -D TG_CTX_PER_LANE=4 -D TG_BLOCK_IDS=4 --top tg_out_order_formal tg_pkg.sv tg_out_pkg.sv tg_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tg_fifo.sv tg_skid.sv tg_first_set.sv tg_out_order.sv tg_out_window.sv tg_out_order_formal.sv
 prep -top tg_out_order_formal
 
 [files]
@@ -25,6 +25,7 @@ prep -top tg_out_order_formal
 ../rtl/macros/fakeregfile_128x64.sv
 ../rtl/common/tg_fifo.sv
 ../rtl/common/tg_skid.sv
+../rtl/common/tg_first_set.sv
 ../rtl/out/tg_out_order.sv
 ../rtl/out/tg_out_window.sv
 tg_out_order_formal.sv

@@ -20,3 +20,4 @@ tg_ram_1p.sv
 tg_ram_1r1w.sv
 tg_fifo.sv
 tg_skid.sv
+tg_first_set.sv

@@ -191,42 +191,36 @@ module tg_out_window
   // ==========================================================================
   // The next free word is found from registered bits both with and without
   // this cycle's store, and the store picks one, so a store in every cycle
-  // always has its word. The word in hand is also kept one-hot, and the
-  // lowest free word is found by groups of eight. Words are released a cycle
-  // after their pop, and the words of a killed or ended query all at once.
-  localparam int GROUP = 8;
-  localparam int GROUPS = WINDOW_WORDS / GROUP;
-
-  function automatic logic [WINDOW_WORDS-1:0] lowest(input logic [WINDOW_WORDS-1:0] free);
-    logic [GROUPS-1:0]                 any;
-    logic [GROUPS-1:0][GROUP-1:0]      first;
-    logic [WINDOW_WORDS-1:0]           hot;
-    logic                              seen;
-    for (int g = 0; g < GROUPS; g++) begin
-      logic inner;
-      any[g] = (free[g*GROUP+:GROUP] != '0);
-      inner  = 1'b0;
-      for (int i = 0; i < GROUP; i++) begin
-        first[g][i] = free[g*GROUP+i] && !inner;
-        inner       = inner || free[g*GROUP+i];
-      end
-    end
-    hot  = '0;
-    seen = 1'b0;
-    for (int g = 0; g < GROUPS; g++) begin
-      if (any[g] && !seen) begin
-        hot[g*GROUP+:GROUP] = first[g];
-      end
-      seen = seen || any[g];
-    end
-    return hot;
-  endfunction
-
+  // always has its word. The word in hand is also kept one-hot. Words are
+  // released a cycle after their pop, and the words of a killed or ended
+  // query all at once.
   logic [WINDOW_WORDS-1:0] release_now;
   logic [WINDOW_WORDS-1:0] taken;
   logic [WINDOW_WORDS-1:0] free_kept;
   logic [WINDOW_WORDS-1:0] free_used;
+  logic [       WIN_W-1:0] kept_index;
+  logic [       WIN_W-1:0] used_index;
+  logic                    kept_found;
+  logic                    used_found;
   logic [WINDOW_WORDS-1:0] alloc_next;
+
+  tg_first_set #(
+      .WIDTH(WINDOW_WORDS)
+  ) u_free_kept (
+      .set  (~word_live),
+      .found(kept_found),
+      .hot  (free_kept),
+      .index(kept_index)
+  );
+
+  tg_first_set #(
+      .WIDTH(WINDOW_WORDS)
+  ) u_free_used (
+      .set  (~word_live & ~taken),
+      .found(used_found),
+      .hot  (free_used),
+      .index(used_index)
+  );
 
   always_comb begin
     release_now = '0;
@@ -240,8 +234,6 @@ module tg_out_window
         release_now = release_now | drain_word[q];
       end
     end
-    free_kept  = lowest(~word_live);
-    free_used  = lowest(~word_live & ~taken);
     alloc_next = store_live ? free_used : free_kept;
   end
 
@@ -252,17 +244,10 @@ module tg_out_window
       taken       <= WINDOW_WORDS'(1);
       alloc       <= '0;
     end else begin
-      logic [WIN_W-1:0] index;
       word_valid  <= word_live | (store_live ? taken : '0);
       release_reg <= release_now;
       taken       <= alloc_next;
-      index       = '0;
-      for (int w = 0; w < WINDOW_WORDS; w++) begin
-        if (alloc_next[w]) begin
-          index = index | WIN_W'(w);
-        end
-      end
-      alloc <= index;
+      alloc       <= store_live ? used_index : kept_index;
     end
   end
 
@@ -340,43 +325,49 @@ module tg_out_window
   // Round robin from the pair after the last grant, one-hot, and one grant
   // at most per lane held at a time. A lane granted in the cycle before is
   // left out here, because its grant is not yet in the registered requests.
-  localparam int PICK_GROUP = (PAIRS >= 8) ? 8 : PAIRS;
-  localparam int PICK_GROUPS = PAIRS / PICK_GROUP;
+  // Pairs are numbered lane by lane, so the low bits of a pick's index are
+  // its query.
+  localparam int PAIR_W = $clog2(PAIRS);
 
-  function automatic logic [PAIRS-1:0] first_pair(input logic [PAIRS-1:0] set);
-    logic [PICK_GROUPS-1:0]                 any;
-    logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] first;
-    logic [      PAIRS-1:0]                 hot;
-    logic                                   seen;
-    for (int g = 0; g < PICK_GROUPS; g++) begin
-      logic inner;
-      any[g] = (set[g*PICK_GROUP+:PICK_GROUP] != '0);
-      inner  = 1'b0;
-      for (int i = 0; i < PICK_GROUP; i++) begin
-        first[g][i] = set[g*PICK_GROUP+i] && !inner;
-        inner       = inner || set[g*PICK_GROUP+i];
-      end
-    end
-    hot  = '0;
-    seen = 1'b0;
-    for (int g = 0; g < PICK_GROUPS; g++) begin
-      if (any[g] && !seen) begin
-        hot[g*PICK_GROUP+:PICK_GROUP] = first[g];
-      end
-      seen = seen || any[g];
-    end
-    return hot;
-  endfunction
+  logic [ PAIRS-1:0] open;
+  logic [ PAIRS-1:0] masked;
+  logic [ PAIRS-1:0] open_first;
+  logic [ PAIRS-1:0] masked_first;
+  logic              masked_found;
+  logic [PAIR_W-1:0] open_index;
+  logic [PAIR_W-1:0] masked_index;
+  logic [ QID_W-1:0] granted_query;
+
+  // The credits keep a word free for every store, and a pair's lane is
+  // taken from its one-hot bits
+  logic unused_pick;
+  assign unused_pick = ^{kept_found, used_found, open_index, masked_index};
+
+  tg_first_set #(
+      .WIDTH(PAIRS)
+  ) u_open_first (
+      .set  (open),
+      .found(pick_valid),
+      .hot  (open_first),
+      .index(open_index)
+  );
+
+  tg_first_set #(
+      .WIDTH(PAIRS)
+  ) u_masked_first (
+      .set  (masked),
+      .found(masked_found),
+      .hot  (masked_first),
+      .index(masked_index)
+  );
 
   always_comb begin
-    logic [PAIRS-1:0] open;
-    logic [PAIRS-1:0] masked;
     for (int p = 0; p < PAIRS; p++) begin
       open[p] = want[p] && (granted_reg[(p/QUERIES)*QUERIES+:QUERIES] == '0);
     end
-    masked     = open & after_last;
-    granted    = (masked != '0) ? first_pair(masked) : first_pair(open);
-    pick_valid = (open != '0);
+    masked        = open & after_last;
+    granted       = masked_found ? masked_first : open_first;
+    granted_query = masked_found ? masked_index[QID_W-1:0] : open_index[QID_W-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -405,11 +396,7 @@ module tg_out_window
         end
         if (lane_pick != '0) begin
           grant_valid[l] <= 1'b1;
-          for (int q = 0; q < QUERIES; q++) begin
-            if (lane_pick[q]) begin
-              grant_query[l] <= QID_W'(q);
-            end
-          end
+          grant_query[l] <= granted_query;
         end
       end
     end
