@@ -97,10 +97,13 @@ module tg_mem
   // ==========================================================================
   // Miss and command inputs
   // ==========================================================================
+  // The inputs are two-entry FIFOs rather than skid buffers, because a take
+  // then moves only a read pointer, and the assignment drives no wide load.
   for (genvar p = 0; p < READ_PORTS; p++) begin : g_miss
-    tg_skid #(
-        .WIDTH($bits(miss_t))
-    ) u_miss_skid (
+    tg_fifo #(
+        .WIDTH($bits(miss_t)),
+        .DEPTH(2)
+    ) u_miss_in (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (fill.miss_valid[p]),
@@ -108,15 +111,19 @@ module tg_mem
         .in_data  (fill.miss[p]),
         .out_valid(miss_valid[p]),
         .out_ready(direct_take[p]),
-        .out_data (miss[p])
+        .out_data (miss[p]),
+        // verilator lint_off PINCONNECTEMPTY
+        .count    ()
+        // verilator lint_on PINCONNECTEMPTY
     );
   end
 
   assign fill.miss_ready = rst_n ? miss_in_ready : '0;
 
-  tg_skid #(
-      .WIDTH($bits(cmd_rd_req_t))
-  ) u_cmd_skid (
+  tg_fifo #(
+      .WIDTH($bits(cmd_rd_req_t)),
+      .DEPTH(2)
+  ) u_cmd_in (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (cmd_rd.req_valid),
@@ -124,7 +131,10 @@ module tg_mem
       .in_data  (cmd_rd.req),
       .out_valid(cmd_valid),
       .out_ready(direct_take[SRC_CMD]),
-      .out_data (cmd_req)
+      .out_data (cmd_req),
+      // verilator lint_off PINCONNECTEMPTY
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   assign cmd_rd.req_ready = rst_n && cmd_in_ready;

@@ -59,7 +59,10 @@ module tg_mem_stream
 
   // Partitions
   logic   [ READ_PORTS-1:0][    PART_W-1:0] wr_ptr;
+  (* keep *)
   logic   [ READ_PORTS-1:0][    PART_W-1:0] rd_ptr;
+  (* keep *)
+  logic   [ READ_PORTS-1:0][    PART_W-1:0] rd_addr;
   logic   [ READ_PORTS-1:0][    USED_W-1:0] used;
   logic   [ READ_PORTS-1:0][PART_LINES-1:0] present;
   logic   [ READ_PORTS-1:0][      LINE_W:0] part_rdata;
@@ -190,6 +193,7 @@ module tg_mem_stream
       gen        <= '0;
       wr_ptr     <= '0;
       rd_ptr     <= '0;
+      rd_addr    <= '0;
       used       <= '0;
       present    <= '0;
       head_count <= '0;
@@ -198,6 +202,7 @@ module tg_mem_stream
       gen        <= gen + 1'b1;
       wr_ptr     <= '0;
       rd_ptr     <= '0;
+      rd_addr    <= '0;
       used       <= '0;
       present    <= '0;
       head_count <= '0;
@@ -223,7 +228,8 @@ module tg_mem_stream
         present[read_port_q][read_slot_q] <= 1'b0;
       end
       if (read_go) begin
-        rd_ptr[order_head.port] <= rd_ptr[order_head.port] + 1'b1;
+        rd_ptr[order_head.port]  <= rd_ptr[order_head.port] + 1'b1;
+        rd_addr[order_head.port] <= rd_addr[order_head.port] + 1'b1;
         head_count <= order_pop ? '0 : head_count + 1'b1;
       end
 
@@ -289,7 +295,11 @@ module tg_mem_stream
   // Partition buffers
   // ==========================================================================
   // Each port writes its own partition, so beats of one stream arriving on
-  // several ports in the same cycle never compete for a write port.
+  // several ports in the same cycle never compete for a write port. The
+  // macros take their read address from a copy of the read pointer, and read
+  // whenever the order FIFO's head names their partition, so neither the
+  // pointer that the reader looks up nor its read decision drives the macro
+  // pins. A read that is not taken leaves a line that nothing consumes.
   for (genvar p = 0; p < READ_PORTS; p++) begin : g_part
     tg_ram_1r1w #(
         .WORDS(PART_LINES),
@@ -299,8 +309,8 @@ module tg_mem_stream
         .we   (accept[p]),
         .waddr(wr_beat[p].index),
         .wdata(wr_line[p]),
-        .re   (read_go && (order_head.port == PORT_W'(p))),
-        .raddr(rd_ptr[p]),
+        .re   (order_valid && (order_head.port == PORT_W'(p))),
+        .raddr(rd_addr[p]),
         .rdata(part_rdata[p])
     );
   end
