@@ -13,6 +13,7 @@ module tg_cache
 );
 
   localparam int LOCAL_W = LINE_ADDR_W - BANK_W;
+  localparam int SLICE_W = 64;
   localparam int GROUP_BANKS = CACHE_BANKS / READ_PORTS;
   localparam int MEMBER_W = $clog2(GROUP_BANKS);
 
@@ -50,7 +51,7 @@ module tg_cache
   // Every ready stays low in reset and in the first cycle after it.
   logic                                         running;
   logic                                         block;
-  logic                                         clear_valid;
+  logic                                         clear_next;
   inv_state_e                                   inv_state;
 
   always_ff @(posedge clk) begin
@@ -61,7 +62,7 @@ module tg_cache
       running <= 1'b1;
       case (inv_state)
         INV_IDLE:  if (csr.invalidate) inv_state <= INV_DRAIN;
-        INV_DRAIN: if (&bank_idle) inv_state <= INV_CLEAR;
+        INV_DRAIN: if (clear_next) inv_state <= INV_CLEAR;
         default:   inv_state <= INV_IDLE;
       endcase
     end
@@ -69,8 +70,10 @@ module tg_cache
 
   // Lookups stop in the cycle after the pulse, and the walk clears the valid
   // bits once every miss has come back, so no fill lands after the clear.
+  // The banks register the clear, so they are told a cycle ahead of the
+  // clear state.
   assign block               = inv_state != INV_IDLE;
-  assign clear_valid         = inv_state == INV_CLEAR;
+  assign clear_next          = (inv_state == INV_DRAIN) && (&bank_idle);
   assign csr.invalidate_busy = inv_state != INV_IDLE;
 
   // ==========================================================================
@@ -217,27 +220,51 @@ module tg_cache
   // ==========================================================================
   // Each channel lands in a head and a spare register, so fill_ready comes
   // from flops and a fill held by a bank conflict does not hold the channel.
-  // The head is always the older fill, so the banks see flops only.
+  // The head is always the older fill, so the banks see flops only. The
+  // head and spare load selects and the banks' data selects are copied per
+  // slice of SLICE_W bits, as for the responses.
+  localparam int FILL_BITS = $bits(fill_t);
+  localparam int FILL_SLICES = (FILL_BITS + SLICE_W - 1) / SLICE_W;
+
   logic  [ READ_PORTS-1:0]                  fq_valid;
+  (* keep *)
   logic  [ READ_PORTS-1:0]                  fq_take;
+  logic  [ READ_PORTS-1:0][FILL_SLICES*SLICE_W-1:0] fq_word;
+  // Observed only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
   fill_t [ READ_PORTS-1:0]                  fq_fill;
+  // verilator lint_on UNUSEDSIGNAL
   logic  [ READ_PORTS-1:0][CACHE_BANKS-1:0] fq_bank;
   logic  [ READ_PORTS-1:0]                  fs_valid;
   logic  [ READ_PORTS-1:0]                  fill_ready_q;
-  fill_t [ READ_PORTS-1:0]                  fs_fill;
   logic  [ READ_PORTS-1:0][CACHE_BANKS-1:0] fs_bank;
   logic  [CACHE_BANKS-1:0][ READ_PORTS-1:0] fill_mask;
+  (* keep *)
+  logic  [CACHE_BANKS-1:0][ READ_PORTS-1:0] fill_request;
   logic  [CACHE_BANKS-1:0][ READ_PORTS-1:0] fill_grant;
+  (* dont_touch *)
+  logic  [CACHE_BANKS-1:0][FILL_SLICES-1:0][READ_PORTS-1:0] fill_select;
   fill_t [CACHE_BANKS-1:0]                  bank_fill;
 
   for (genvar c = 0; c < READ_PORTS; c++) begin : g_fill_in
-    logic                   arrive;
-    logic                   head_free;
-    logic [CACHE_BANKS-1:0] arrive_bank;
+    logic                                     arrive;
+    logic                                     head_free;
+    logic [CACHE_BANKS-1:0]                   arrive_bank;
+    logic [FILL_SLICES*SLICE_W-1:0]           arrive_word;
+    logic [FILL_SLICES*SLICE_W-1:0]           spare_word;
+    (* dont_touch *)
+    logic [FILL_SLICES-1:0]                   head_load;
+    (* dont_touch *)
+    logic [FILL_SLICES-1:0]                   head_from_spare;
+    (* dont_touch *)
+    logic [FILL_SLICES-1:0]                   spare_load;
+
     assign fill.fill_ready[c] = fill_ready_q[c];
     assign arrive             = fill.fill_valid[c] && fill.fill_ready[c];
     assign head_free          = !fq_valid[c] || fq_take[c];
     assign arrive_bank        = CACHE_BANKS'(1) << fill.fill[c].bank;
+    assign arrive_word        = (FILL_SLICES * SLICE_W)'(fill.fill[c]);
+    assign fq_fill[c]         = fill_t'(fq_word[c][FILL_BITS-1:0]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -252,7 +279,7 @@ module tg_cache
     end
 
     // The ready has a register of its own, because the spare's valid also
-    // drives every bit of the head's load select
+    // drives the head's load selects
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         fill_ready_q[c] <= 1'b0;
@@ -263,15 +290,36 @@ module tg_cache
 
     always_ff @(posedge clk) begin
       if (head_free && fs_valid[c]) begin
-        fq_fill[c] <= fs_fill[c];
         fq_bank[c] <= fs_bank[c];
       end else if (head_free) begin
-        fq_fill[c] <= fill.fill[c];
         fq_bank[c] <= arrive_bank;
       end
       if (arrive && !head_free) begin
-        fs_fill[c] <= fill.fill[c];
         fs_bank[c] <= arrive_bank;
+      end
+    end
+
+    for (genvar k = 0; k < FILL_SLICES; k++) begin : g_slice
+      assign head_load[k]       = !fq_valid[c] || fq_take[c];
+      assign head_from_spare[k] = fs_valid[c];
+      assign spare_load[k]      = fill.fill_valid[c] && fill_ready_q[c] && fq_valid[c] && !fq_take[c];
+
+      always_ff @(posedge clk) begin
+        if (head_load[k]) begin
+          fq_word[c][k*SLICE_W+:SLICE_W] <= head_from_spare[k] ? spare_word[k*SLICE_W+:SLICE_W] :
+              arrive_word[k*SLICE_W+:SLICE_W];
+        end
+        if (spare_load[k]) begin
+          spare_word[k*SLICE_W+:SLICE_W] <= arrive_word[k*SLICE_W+:SLICE_W];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      for (int c = 0; c < READ_PORTS; c++) begin
+        fill_request[b][c] = fq_valid[c] && fq_bank[c][b];
       end
     end
   end
@@ -280,22 +328,34 @@ module tg_cache
     fq_take         = '0;
     bank_fill_valid = '0;
     for (int b = 0; b < CACHE_BANKS; b++) begin
-      logic [READ_PORTS-1:0] request;
-      bank_fill[b] = '0;
-      for (int c = 0; c < READ_PORTS; c++) begin
-        request[c] = fq_valid[c] && fq_bank[c][b];
-      end
-      fill_grant[b] = READ_PORTS'(pick_first(PICK_W'(request), PICK_W'(fill_mask[b])));
+      fill_grant[b] = READ_PORTS'(pick_first(PICK_W'(fill_request[b]), PICK_W'(fill_mask[b])));
       if (!bank_fill_ready[b]) begin
         fill_grant[b] = '0;
       end
       bank_fill_valid[b] = |fill_grant[b];
-      for (int c = 0; c < READ_PORTS; c++) begin
-        if (fill_grant[b][c]) begin
-          bank_fill[b] |= fq_fill[c];
-          fq_take[c] = 1'b1;
+      fq_take |= fill_grant[b];
+    end
+  end
+
+  for (genvar b = 0; b < CACHE_BANKS; b++) begin : g_fill_select
+    for (genvar k = 0; k < FILL_SLICES; k++) begin : g_slice
+      assign fill_select[b][k] = bank_fill_ready[b] ?
+          READ_PORTS'(pick_first(PICK_W'(fill_request[b]), PICK_W'(fill_mask[b]))) : '0;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      logic [FILL_SLICES*SLICE_W-1:0] picked;
+      picked = '0;
+      for (int k = 0; k < FILL_SLICES; k++) begin
+        for (int c = 0; c < READ_PORTS; c++) begin
+          if (fill_select[b][k][c]) begin
+            picked[k*SLICE_W+:SLICE_W] |= fq_word[c][k*SLICE_W+:SLICE_W];
+          end
         end
       end
+      bank_fill[b] = fill_t'(picked[FILL_BITS-1:0]);
     end
   end
 
@@ -340,7 +400,7 @@ module tg_cache
         .rsp_tag     (bank_rsp_tag[b]),
         .rsp_status  (bank_rsp_status[b]),
         .rsp_data    (bank_rsp_data[b]),
-        .invalidate  (clear_valid),
+        .invalidate  (clear_next),
         .idle        (bank_idle[b])
     );
   end
@@ -444,22 +504,46 @@ module tg_cache
   // ==========================================================================
   // Banks to lanes: round robin per lane, registered
   // ==========================================================================
-  logic      [LANES-1:0][CACHE_BANKS-1:0] bank_mask;
-  logic      [LANES-1:0][CACHE_BANKS-1:0] out_grant;
-  logic      [LANES-1:0]                  out_take;
-  logic      [LANES-1:0]                  out_valid;
-  line_rsp_t [LANES-1:0]                  out_rsp;
+  // The grant that moves the banks' heads drives only their rsp_ready. The
+  // data select is a copy of the grant per slice of SLICE_W response bits,
+  // each built from the kept requests with gates of its own, so that no net
+  // of the pick drives the whole width of a lane's response register.
+  localparam int RSP_BITS = $bits(line_rsp_t);
+  localparam int RSP_SLICES = (RSP_BITS + SLICE_W - 1) / SLICE_W;
+
+  logic [LANES-1:0][CACHE_BANKS-1:0] bank_mask;
+  logic [LANES-1:0][CACHE_BANKS-1:0] out_grant;
+  logic [LANES-1:0]                  out_take;
+  logic [LANES-1:0]                  out_valid;
+  (* keep *)
+  logic [LANES-1:0][CACHE_BANKS-1:0] rsp_request;
+  (* dont_touch *)
+  logic [LANES-1:0][RSP_SLICES-1:0][CACHE_BANKS-1:0] rsp_select;
+  logic [CACHE_BANKS-1:0][RSP_SLICES*SLICE_W-1:0] bank_word;
+  logic [LANES-1:0][RSP_SLICES*SLICE_W-1:0] out_word;
+  line_rsp_t [LANES-1:0] out_rsp;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int b = 0; b < CACHE_BANKS; b++) begin
+        rsp_request[l][b] = bank_rsp_valid[b] && bank_rsp_lane[b] == LANE_W'(l);
+      end
+    end
+  end
 
   always_comb begin
     bank_rsp_ready = '0;
     for (int l = 0; l < LANES; l++) begin
-      logic [CACHE_BANKS-1:0] request;
-      for (int b = 0; b < CACHE_BANKS; b++) begin
-        request[b] = bank_rsp_valid[b] && bank_rsp_lane[b] == LANE_W'(l);
-      end
-      out_grant[l] = CACHE_BANKS'(pick_first(PICK_W'(request), PICK_W'(bank_mask[l])));
-      out_take[l]  = |request;
+      out_grant[l] = CACHE_BANKS'(pick_first(PICK_W'(rsp_request[l]), PICK_W'(bank_mask[l])));
+      out_take[l]  = |rsp_request[l];
       bank_rsp_ready |= out_grant[l];
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_rsp_select
+    for (genvar k = 0; k < RSP_SLICES; k++) begin : g_slice
+      assign rsp_select[l][k] = CACHE_BANKS'(pick_first(PICK_W'(rsp_request[l]),
+                                                        PICK_W'(bank_mask[l])));
     end
   end
 
@@ -477,23 +561,32 @@ module tg_cache
     end
   end
 
+  // The response register loads in every cycle, because rsp is read only
+  // with rsp_valid, and an enable would put the take on every bit.
+  always_comb begin
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      bank_word[b] = (RSP_SLICES * SLICE_W)'({bank_rsp_tag[b], bank_rsp_status[b], bank_rsp_data[b]});
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      if (out_take[l]) begin
-        logic [$bits(line_rsp_t)-1:0] picked;
+      for (int k = 0; k < RSP_SLICES; k++) begin
+        logic [SLICE_W-1:0] picked;
         picked = '0;
         for (int b = 0; b < CACHE_BANKS; b++) begin
-          if (out_grant[l][b]) begin
-            picked |= {bank_rsp_tag[b], bank_rsp_status[b], bank_rsp_data[b]};
+          if (rsp_select[l][k][b]) begin
+            picked |= bank_word[b][k*SLICE_W+:SLICE_W];
           end
         end
-        out_rsp[l] <= line_rsp_t'(picked);
+        out_word[l][k*SLICE_W+:SLICE_W] <= picked;
       end
     end
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_out
     assign line[l].rsp_valid = out_valid[l];
+    assign out_rsp[l]        = line_rsp_t'(out_word[l][RSP_BITS-1:0]);
     assign line[l].rsp       = out_rsp[l];
   end
 

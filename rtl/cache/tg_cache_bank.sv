@@ -51,6 +51,10 @@ module tg_cache_bank
 );
 
   localparam int PLRU_W = CACHE_WAYS - 1;
+  localparam int SLICE_W = 64;
+  localparam int DATA_SLICES = LINE_W / SLICE_W;
+  localparam int CLEAR_SETS = 4;
+  localparam int CLEAR_GROUPS = (SETS + CLEAR_SETS - 1) / CLEAR_SETS;
   localparam int CREDIT_W = $clog2(RSP_DEPTH + 2);
   localparam int RSP_W = LANE_W + LANE_TAG_W + $bits(rsp_e) + LINE_W;
 
@@ -116,7 +120,8 @@ module tg_cache_bank
   logic                                           s1_err;
   logic [             MSHR_W-1:0]                 s1_mshr;
   logic [              WAY_W-1:0]                 s1_way;
-  logic [         CACHE_WAYS-1:0]                 s1_vsnap;
+  (* keep *)
+  logic [         CACHE_WAYS-1:0][     SET_W-1:0] s1_set;
   logic [             LINE_W-1:0]                 s1_data;
 
   // S2
@@ -241,12 +246,24 @@ module tg_cache_bank
   // number for S1, one-hot for the tag word select, and as the path and
   // values of its tree touch, so that no register drives more than one of
   // these wide selects. The valid bit update needs no victim at all.
+  // The fill's set is also held once per valid bit and tree node that the
+  // victim choice reads, so that each set select has a register of its own.
   logic [WAY_W-1:0] victim_pick;
+  (* keep *)
+  logic [CACHE_WAYS-1:0][SET_W-1:0] fr_valid_set;
+  (* keep *)
+  logic [PLRU_W-1:0][SET_W-1:0] fr_tree_set;
 
   always_comb begin
     logic [CACHE_WAYS-1:0] set_valid;
-    set_valid   = valid_bits[fr_line[SET_W-1:0]];
-    victim_pick = plru_victim(plru[fr_line[SET_W-1:0]]);
+    logic [PLRU_W-1:0]     set_tree;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      set_valid[w] = valid_bits[fr_valid_set[w]][w];
+    end
+    for (int n = 0; n < PLRU_W; n++) begin
+      set_tree[n] = plru[fr_tree_set[n]][n];
+    end
+    victim_pick = plru_victim(set_tree);
     for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
       if (!set_valid[w]) begin
         victim_pick = WAY_W'(w);
@@ -302,7 +319,9 @@ module tg_cache_bank
     s1_err   <= take_fill ? fr_err : s0_err;
     s1_mshr  <= fr_mshr;
     s1_way   <= victim;
-    s1_vsnap <= valid_bits[s0_set];
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      s1_set[w] <= take_fill ? fr_line[SET_W-1:0] : s0_line[SET_W-1:0];
+    end
     s1_data  <= fr_data;
   end
 
@@ -332,23 +351,44 @@ module tg_cache_bank
 
   always_ff @(posedge clk) begin
     if (fill_valid) begin
-      fr_mshr <= fill_mshr;
-      fr_err  <= fill_err;
-      fr_line <= fill_line;
-      fr_data <= fill_data;
+      fr_mshr      <= fill_mshr;
+      fr_err       <= fill_err;
+      fr_line      <= fill_line;
+      fr_valid_set <= {CACHE_WAYS{fill_line[SET_W-1:0]}};
+      fr_tree_set  <= {PLRU_W{fill_line[SET_W-1:0]}};
+    end
+  end
+
+  // The line loads whenever the register can take a fill, so that the late
+  // fill_valid drives no wide enable. A line loaded without a fill is never
+  // read, because fr_valid is then low. The enable is copied per slice.
+  (* dont_touch *)
+  logic [DATA_SLICES-1:0] fr_data_load;
+
+  for (genvar k = 0; k < DATA_SLICES; k++) begin : g_fr_data
+    assign fr_data_load[k] = !fr_valid || fr_write;
+
+    always_ff @(posedge clk) begin
+      if (fr_data_load[k]) begin
+        fr_data[k*SLICE_W+:SLICE_W] <= fill_data[k*SLICE_W+:SLICE_W];
+      end
     end
   end
 
   // ==========================================================================
   // S1: tag compare and MSHR line compare
   // ==========================================================================
+  // The valid bits are read in S1 from a copy of the set per way, which
+  // keeps the set select off the crossbar's path into S0. They equal those of
+  // the tag word's read in S0, because only a fill in S0 sets them, a lookup
+  // in S0 excludes a fill there, and no clear reaches a busy bank.
   logic [CACHE_WAYS-1:0] hit_ways;
   logic [     WAY_W-1:0] hit_way;
 
   always_comb begin
     hit_way = '0;
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      hit_ways[w] = s1_vsnap[w] && tag_rdata[w] == s1_line[LOCAL_W-1:SET_W];
+      hit_ways[w] = valid_bits[s1_set[w]][w] && tag_rdata[w] == s1_line[LOCAL_W-1:SET_W];
       hit_way |= hit_ways[w] ? WAY_W'(w) : '0;
     end
   end
@@ -455,22 +495,27 @@ module tg_cache_bank
   // invalid way whenever the set has one, so the fill sets that bit of its
   // own set, v | (v + 1), and leaves a full set as it is.
   //
-  // The reset clears these bits through a register, so that the reset port
-  // drives no select of every set. They are cleared in the first cycle after
-  // reset as well, in which no operation can reach S0.
-  logic reset_q;
+  // The reset and the invalidate clear these bits through a register per
+  // group of CLEAR_SETS sets, so that neither drives a select of every set.
+  // The invalidate therefore comes a cycle ahead of the clear. The bits are
+  // cleared in the first cycle after reset as well, in which no operation
+  // can reach S0.
+  (* keep *)
+  logic [CLEAR_GROUPS-1:0] clear_q;
 
   always_ff @(posedge clk) begin
-    reset_q <= !rst_n;
+    for (int g = 0; g < CLEAR_GROUPS; g++) begin
+      clear_q[g] <= !rst_n || invalidate;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (reset_q || invalidate) begin
-      valid_bits <= '0;
-      plru       <= '0;
-    end else begin
-      for (int s = 0; s < SETS; s++) begin
-        logic [PLRU_W-1:0] tree;
+    for (int s = 0; s < SETS; s++) begin
+      logic [PLRU_W-1:0] tree;
+      if (clear_q[s/CLEAR_SETS]) begin
+        valid_bits[s] <= '0;
+        plru[s]       <= '0;
+      end else begin
         tree = plru[s];
         if (s2_read && s2_line[SET_W-1:0] == SET_W'(s)) begin
           tree = plru_touch(tree, s2_way);
@@ -494,28 +539,53 @@ module tg_cache_bank
   // the slot pointers and those registers, never a wide load or the queue.
   // The queue and the slots hold RSP_DEPTH + 2 responses, one more than the
   // credits allow.
+  //
+  // Every select and enable of the wide words is copied per slice of
+  // SLICE_W bits, and the head slot's read pointer is kept once per slice,
+  // so that no net drives more than a slice of the line.
   localparam int OUT_W = LANE_TAG_W + $bits(rsp_e) + LINE_W;
+  localparam int OUT_SLICES = (OUT_W + SLICE_W - 1) / SLICE_W;
+  localparam int WORD_BITS = OUT_SLICES * SLICE_W;
 
-  logic                         rsp_push;
-  logic                         rsp_bypass;
-  logic                         rsp_queue_valid;
-  logic                         out_ready;
-  logic                         out_push;
-  logic                         out_pop;
-  logic [RSP_W-1:0]             out_in_data;
-  logic [      1:0]             out_count;
-  logic                         write_slot;
-  logic                         read_slot;
-  logic                         read_next;
-  logic [      1:0][ OUT_W-1:0] slot_data;
-  logic [      1:0][LANE_W-1:0] slot_lane;
+  logic                              rsp_push;
+  logic                              rsp_bypass;
+  logic                              rsp_queue_valid;
+  logic                              out_ready;
+  logic                              out_push;
+  logic                              out_pop;
+  logic [      LANE_W-1:0]           out_in_lane;
+  logic [           1:0]             out_count;
+  logic                              write_slot;
+  logic                              read_slot;
+  logic                              read_next;
+  logic [      LINE_W-1:0]           s3_data;
+  logic [   WORD_BITS-1:0]           queue_word;
+  logic [   WORD_BITS-1:0]           fresh_word;
+  logic [   WORD_BITS-1:0]           out_in_word;
+  // The bits past OUT_W are padding of the last slice
+  // verilator lint_off UNUSEDSIGNAL
+  logic [   WORD_BITS-1:0]           head_word;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [           1:0][WORD_BITS-1:0] slot_word;
+  logic [           1:0][LANE_W-1:0] slot_lane;
+  (* dont_touch *)
+  logic [ DATA_SLICES-1:0]           data_pass;
+  (* dont_touch *)
+  logic [  OUT_SLICES-1:0]           from_queue;
+  (* dont_touch *)
+  logic [           1:0][OUT_SLICES-1:0] slot_write;
+  (* keep *)
+  logic [  OUT_SLICES-1:0]           read_copy;
+
+  // Line of a hit, zero otherwise
+  for (genvar k = 0; k < DATA_SLICES; k++) begin : g_s3_data
+    assign data_pass[k] = s3_status == RSP_OK;
+    assign s3_data[k*SLICE_W+:SLICE_W] = data_pass[k] ? data_rdata[k*SLICE_W+:SLICE_W] : '0;
+  end
 
   assign rsp_push = s3_valid && s3_respond;
   assign rsp_bypass = rsp_push && out_ready && rsp_count == '0;
-
-  assign rsp_in_data = {
-    s3_lane, s3_tag, s3_status, (s3_status == RSP_OK) ? data_rdata : LINE_W'(0)
-  };
+  assign rsp_in_data = {s3_lane, s3_tag, s3_status, s3_data};
 
   tg_fifo #(
       .WIDTH(RSP_W),
@@ -534,10 +604,12 @@ module tg_cache_bank
   );
 
   assign out_ready   = out_count != 2'd2;
-  assign out_in_data = rsp_queue_valid ? rsp_out_data : rsp_in_data;
   assign out_push    = (rsp_queue_valid || rsp_bypass) && out_ready;
   assign out_pop     = rsp_valid && rsp_ready;
   assign read_next   = read_slot ^ out_pop;
+  assign out_in_lane = rsp_queue_valid ? rsp_out_data[RSP_W-1-:LANE_W] : s3_lane;
+  assign queue_word  = WORD_BITS'(rsp_out_data[OUT_W-1:0]);
+  assign fresh_word  = WORD_BITS'(rsp_in_data[OUT_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -559,7 +631,34 @@ module tg_cache_bank
 
   always_ff @(posedge clk) begin
     if (out_push) begin
-      {slot_lane[write_slot], slot_data[write_slot]} <= out_in_data;
+      slot_lane[write_slot] <= out_in_lane;
+    end
+  end
+
+  // The queue is not empty exactly when its count is not zero, and the count
+  // gives each copy of the select gates of its own.
+  for (genvar k = 0; k < OUT_SLICES; k++) begin : g_slot
+    assign from_queue[k] = rsp_count != '0;
+    assign out_in_word[k*SLICE_W+:SLICE_W] = from_queue[k] ? queue_word[k*SLICE_W+:SLICE_W] :
+        fresh_word[k*SLICE_W+:SLICE_W];
+    assign head_word[k*SLICE_W+:SLICE_W] = slot_word[read_copy[k]][k*SLICE_W+:SLICE_W];
+
+    for (genvar w = 0; w < 2; w++) begin : g_write
+      assign slot_write[w][k] = out_push && (write_slot == 1'(w));
+
+      always_ff @(posedge clk) begin
+        if (slot_write[w][k]) begin
+          slot_word[w][k*SLICE_W+:SLICE_W] <= out_in_word[k*SLICE_W+:SLICE_W];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_copy[k] <= 1'b0;
+      end else begin
+        read_copy[k] <= read_next;
+      end
     end
   end
 
@@ -567,13 +666,13 @@ module tg_cache_bank
   // slot, else the slot's own
   always_ff @(posedge clk) begin
     if (out_push && (write_slot == read_next)) begin
-      rsp_lane <= out_in_data[RSP_W-1-:LANE_W];
+      rsp_lane <= out_in_lane;
     end else begin
       rsp_lane <= slot_lane[read_next];
     end
   end
 
-  assign {rsp_tag, rsp_status, rsp_data} = slot_data[read_slot];
+  assign {rsp_tag, rsp_status, rsp_data} = head_word[OUT_W-1:0];
 
   assign idle = !fr_valid && !s1_valid && !s2_valid && !s3_valid && rsp_count == '0 && !rsp_valid
       && !mshr_busy;
