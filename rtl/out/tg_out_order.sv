@@ -156,26 +156,32 @@ module tg_out_order
   logic [  NODE_W-1:0]    start_node;
   logic [  NODE_W-1:0]    seq_next;
   logic                   seq_live;
+  logic [ QUERIES-1:0]    remove_ready;
   logic                   resolve;
+
+  // A removal still pending when its slot starts again belongs to the ended
+  // query. It is never picked in the start cycle, where the epoch already
+  // reads the new query's, and the start then clears it.
+  assign remove_ready = remove_pend & ~start;
 
   always_comb begin
     remove_pick_valid = 1'b0;
     remove_pick       = '0;
     remove_first      = 1'b0;
     for (int q = QUERIES - 1; q >= 0; q--) begin
-      if (remove_pend[q]) begin
+      if (remove_ready[q]) begin
         remove_pick_valid = 1'b1;
         remove_pick       = QID_W'(q);
       end
     end
     for (int q = 0; q < QUERIES; q++) begin
-      if (remove_pend[q] && (ahead[q] == '0)) begin
+      if (remove_ready[q] && (ahead[q] == '0)) begin
         remove_first = 1'b1;
       end
     end
     if (remove_first) begin
       for (int q = QUERIES - 1; q >= 0; q--) begin
-        if (remove_pend[q] && (ahead[q] == '0)) begin
+        if (remove_ready[q] && (ahead[q] == '0)) begin
           remove_pick = QID_W'(q);
         end
       end
