@@ -7,10 +7,11 @@
 -- ============================================================================
 const
   LANES       : 2;
-  CTXS        : 3;
+  CTXS        : 4;
+  LANE0_CTXS  : 3;
   KEYS        : 2;
-  SUBS        : 3;
-  BLOCK_SUBS  : 2;
+  SUBS        : 2;
+  DEPTHS      : 1;
   CHUNK_KEYS  : 2;
   CHUNKS      : 3;
   GROUPS      : 2;
@@ -18,11 +19,20 @@ const
   WINDOW_HALF : 1;
   QUEUE_DEPTH : CREDITS + WINDOW_HALF + 1;
 
-  -- Planted faults, false in make model. EARLY_HANDOVER sends the hand-over
-  -- without waiting for reg_ack. SIDE_REGISTER carries the registration on a
-  -- path of its own, which later results of the donor's lane can overtake.
-  EARLY_HANDOVER : false;
-  SIDE_REGISTER  : false;
+  -- Planted faults, false in make model. EARLY_HANDOVER hands over without
+  -- waiting for reg_ack. TAKE_PICKED lets the recipient pick and a work
+  -- item's pick ignore each other's pending pick.
+  -- NO_ITEM_COUNT targets the donor's lane without counting a root item
+  -- waiting in its item register. RELEASE_AT_ACK replies at reg_ack, before
+  -- the recipient is picked. EARLY_RELEASE releases the donor at the last
+  -- COPY instead of the CUT. LOCAL_AHEAD_OF_CUT lets a filling recipient's
+  -- local operations pass the CUT.
+  EARLY_HANDOVER     : false;
+  TAKE_PICKED        : false;
+  NO_ITEM_COUNT      : false;
+  RELEASE_AT_ACK     : false;
+  EARLY_RELEASE      : false;
+  LOCAL_AHEAD_OF_CUT : false;
 
 type
   lane_t    : 0..LANES-1;
@@ -44,10 +54,11 @@ type
   widx_t    : 0..WINDOW_HALF-1;
   wcount_t  : 0..WINDOW_HALF;
   cut_t     : 1..SUBS-1;
+  copy_t    : 0..DEPTHS;
 
   kind_e    : enum { RES_BLOCK, RES_GROUP, RES_FINISH, RES_SPLIT };
-  context_e : enum { C_IDLE, C_RUN, C_SEND };
-  split_e   : enum { S_IDLE, S_WAIT_ACK, S_HANDOVER };
+  context_e : enum { C_IDLE, C_OTHER, C_FILL, C_RUN, C_SEND };
+  split_e   : enum { S_IDLE, S_WAIT_ACK, S_HANDOVER, S_TAKE, S_COPY, S_CUT };
 
   -- Remaining work: positions (key, sub .. sub_end-1), then every position of
   -- keys key+1 .. key_end-1. A root chunk starts at sub 0 with sub_end SUBS.
@@ -82,11 +93,14 @@ type
     group_first : boolean;
     count       : count_t;
     pending     : entry_t;
+    held        : boolean;
+    filling     : boolean;
   end;
 
   item_t : record
     valid       : boolean;
     split       : boolean;
+    other       : boolean;
     epoch       : epoch_t;
     chunk       : chunk_t;
     work        : work_t;
@@ -113,6 +127,17 @@ type
     group_valid : boolean;
     group       : group_t;
     group_used  : boolean;
+    donor       : ctx_t;
+    picked      : boolean;
+    recipient   : ctx_t;
+    copies      : copy_t;
+    reserving   : boolean;
+  end;
+
+  intake_t : record
+    valid  : boolean;
+    ctx    : ctx_t;
+    item   : item_t;
   end;
 
   group_slot_t : record
@@ -133,6 +158,9 @@ var
   grouped    : boolean;
   kill_spent : boolean;
 
+  -- one root item of another query slot in the whole run
+  other_spent : boolean;
+
   -- dispatcher
   cursor     : key_t;
   live       : list_t;
@@ -148,7 +176,7 @@ var
   credit     : array [lane_t] of hcount_t;
   window     : array [lane_t] of wcount_t;
   queue      : array [lane_t] of record n : qcount_t; e : array [qidx_t] of entry_t; end;
-  side       : array [lane_t] of record valid : boolean; e : entry_t; end;
+  intake     : array [lane_t] of intake_t;
 
   -- output unit
   order      : array [pos_t] of chunk_t;
@@ -168,10 +196,11 @@ var
 -- ============================================================================
 -- Graph and work
 -- ============================================================================
--- Position (1, 0) holds no tuple, so a sharer of key 1 can report zero.
+-- The last position of key 1 holds no tuple, so a sharer of key 1 can report
+-- zero and a recipient handed only that position finishes with no result.
 function Yields(k : kidx_t; s : sidx_t) : boolean;
 begin
-  return !(k = 1 & s = 0);
+  return !(k = 1 & s = SUBS - 1);
 end;
 
 function Expected(k : kidx_t) : count_t;
@@ -191,22 +220,75 @@ end;
 
 function LaneOf(c : ctx_t) : lane_t;
 begin
-  if c < CTXS - 1 then return 0; else return 1; endif;
+  if c < LANE0_CTXS then return 0; else return 1; endif;
 end;
 
+-- A pick of the allocator that is not yet taken
+function Picked(l : lane_t; c : ctx_t) : boolean;
+begin
+  return (intake[l].valid & intake[l].ctx = c)
+       | (splitter[l].state = S_TAKE & splitter[l].picked & splitter[l].recipient = c);
+end;
+
+-- Idle count as the lane reports it, where a pending pick counts as busy
 function Idle(l : lane_t) : 0..CTXS;
 var n : 0..CTXS;
 begin
   n := 0;
   for c : ctx_t do
-    if LaneOf(c) = l & context[c].state = C_IDLE then n := n + 1; endif;
+    if LaneOf(c) = l & context[c].state = C_IDLE & !Picked(l, c) then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function RootItem(l : lane_t) : 0..1;
+begin
+  return (item[l].valid & !item[l].split) ? 1 : 0;
+end;
+
+-- A taken or picked recipient whose reservation the dispatcher still holds
+function Claimed(l : lane_t) : 0..1;
+begin
+  return ((splitter[l].state = S_TAKE & splitter[l].picked)
+          | splitter[l].state = S_COPY | splitter[l].state = S_CUT)
+         & splitter[l].reserving ? 1 : 0;
+end;
+
+-- Lowest idle context of lane l that no pending pick holds. With
+-- TAKE_PICKED the pending picks are not excluded.
+function Lowest(l : lane_t) : 0..CTXS;
+var n : 0..CTXS;
+begin
+  n := CTXS;
+  for c : ctx_t do
+    if n = CTXS & LaneOf(c) = l & context[c].state = C_IDLE
+       & (TAKE_PICKED | !Picked(l, c)) then
+      n := c;
+    endif;
   endfor;
   return n;
 end;
 
 function Working(c : ctx_t) : boolean;
 begin
-  return context[c].state != C_IDLE & context[c].epoch = epoch;
+  return (context[c].state = C_RUN | context[c].state = C_SEND) & context[c].epoch = epoch;
+end;
+
+function Filling(c : ctx_t) : boolean;
+begin
+  return context[c].state = C_FILL
+       | ((context[c].state = C_RUN | context[c].state = C_SEND) & context[c].filling);
+end;
+
+function Held(c : ctx_t) : boolean;
+begin
+  return (context[c].state = C_RUN | context[c].state = C_SEND) & context[c].held;
+end;
+
+function SplitterHolds(l : lane_t) : boolean;
+begin
+  return splitter[l].state = S_WAIT_ACK | splitter[l].state = S_HANDOVER
+       | splitter[l].state = S_TAKE | splitter[l].state = S_COPY;
 end;
 
 -- A lane advertises splittable while a context of the query runs there. The
@@ -244,10 +326,10 @@ end;
 
 function Quiet() : boolean;
 begin
-  return (forall c : ctx_t do context[c].state = C_IDLE end)
+  return (forall c : ctx_t do context[c].state = C_IDLE | context[c].state = C_OTHER end)
        & (forall l : lane_t do
-            !item[l].valid & !request[l].valid & splitter[l].state = S_IDLE
-            & queue[l].n = 0 & !side[l].valid
+            (!item[l].valid | item[l].other) & !request[l].valid & splitter[l].state = S_IDLE
+            & queue[l].n = 0 & (!intake[l].valid | intake[l].item.other)
           end)
        & stored.n = 0;
 end;
@@ -260,26 +342,38 @@ begin
   if done[k][s] then n := n + 1; endif;
   if k >= cursor then n := n + 1; endif;
   for c : ctx_t do
-    if Working(c) & Holds(context[c].work, k, s) then n := n + 1; endif;
+    if Working(c) & Holds(context[c].work, k, s)
+       & !(Held(c) & Holds(splitter[LaneOf(c)].work, k, s)) then
+      n := n + 1;
+    endif;
   endfor;
   for l : lane_t do
-    if item[l].valid & Holds(item[l].work, k, s) then n := n + 1; endif;
-    if splitter[l].state != S_IDLE & Holds(splitter[l].work, k, s) then n := n + 1; endif;
+    if item[l].valid & !item[l].other & Holds(item[l].work, k, s) then n := n + 1; endif;
+    if intake[l].valid & !intake[l].item.other & Holds(intake[l].item.work, k, s) then
+      n := n + 1;
+    endif;
+    if SplitterHolds(l) & Holds(splitter[l].work, k, s) then n := n + 1; endif;
   endfor;
   return n;
 end;
 
--- Live chunks accounted by what holds them
-function Holding() : 0..2*CHUNKS+2*CTXS;
-var n : 0..2*CHUNKS+2*CTXS;
+-- Live chunks accounted by what holds them. A filling recipient's chunk is
+-- still held by its reservation.
+function Holding() : 0..2*CHUNKS+3*CTXS;
+var n : 0..2*CHUNKS+3*CTXS;
 begin
   n := 0;
   for c : ctx_t do
-    if Working(c) then n := n + 1; endif;
+    if Working(c) & !Filling(c) then n := n + 1; endif;
   endfor;
   for l : lane_t do
     n := n + reserved[l];
-    if item[l].valid & !item[l].split then n := n + 1; endif;
+    if item[l].valid & !item[l].split & !item[l].other then n := n + 1; endif;
+    if intake[l].valid & !intake[l].item.other then n := n + 1; endif;
+    if (splitter[l].state = S_TAKE | splitter[l].state = S_COPY | splitter[l].state = S_CUT)
+       & !splitter[l].reserving then
+      n := n + 1;
+    endif;
     for i : qidx_t do
       if i < queue[l].n & queue[l].e[i].kind = RES_FINISH then n := n + 1; endif;
     endfor;
@@ -330,6 +424,8 @@ begin
   if !r.valid | !r.taken then error "reply without a request"; endif;
   if !accepted then
     ReleaseChunk(r.chunk);
+  endif;
+  if !accepted | r.target = l then
     if reserved[r.target] = 0 then error "reservation lost"; endif;
     reserved[r.target] := reserved[r.target] - 1;
   endif;
@@ -351,6 +447,8 @@ end;
 
 procedure ClearContext(c : ctx_t);
 begin
+  if Filling(c) then error "filling recipient turned idle"; endif;
+  if Held(c) then error "held donor turned idle"; endif;
   undefine context[c];
   context[c].state := C_IDLE;
 end;
@@ -373,6 +471,8 @@ begin
     context[c].group_first := false;
   endif;
   context[c].count := 0;
+  context[c].held := false;
+  context[c].filling := false;
 end;
 
 procedure Entry(c : ctx_t; k : kind_e);
@@ -384,6 +484,58 @@ begin
   e.chunk := context[c].chunk;
   context[c].pending := e;
   context[c].state := C_SEND;
+end;
+
+-- Release of the donor, with its cut written into its frame
+procedure Release(l : lane_t; cut : boolean);
+var d : ctx_t;
+begin
+  d := splitter[l].donor;
+  if cut & context[d].state != C_IDLE then
+    if splitter[l].work.sub = 0 then
+      context[d].work.key_end := splitter[l].work.key;
+    else
+      context[d].work.sub_end := splitter[l].work.sub;
+    endif;
+  endif;
+  if Held(d) then
+    context[d].held := false;
+  elsif !EARLY_RELEASE then
+    error "release of a donor that is not held";
+  endif;
+end;
+
+-- The allocator picks the recipient, ahead of any work item
+procedure PickRecipient(l : lane_t);
+var r : 0..CTXS;
+begin
+  if !TAKE_PICKED & Idle(l) = 0 then error "no idle context at reg_ack"; endif;
+  r := Lowest(l);
+  if r = CTXS then error "no idle context at reg_ack"; endif;
+  splitter[l].recipient := r;
+  splitter[l].picked := true;
+end;
+
+-- reg_ack as the donor's lane sees it
+procedure Acknowledge(l : lane_t);
+begin
+  if splitter[l].target != l then
+    splitter[l].state := S_HANDOVER;
+  elsif killed | splitter[l].epoch != epoch then
+    Release(l, false);
+    Reply(l, false, false);
+    ClearSplitter(l);
+  else
+    splitter[l].state := S_TAKE;
+    splitter[l].reserving := true;
+    splitter[l].picked := false;
+    if RELEASE_AT_ACK then
+      Reply(l, true, splitter[l].group_used);
+      splitter[l].reserving := false;
+    else
+      PickRecipient(l);
+    endif;
+  endif;
 end;
 
 -- ============================================================================
@@ -495,7 +647,7 @@ begin
     endif;
   endif;
   if !EARLY_HANDOVER then
-    splitter[l].state := S_HANDOVER;
+    Acknowledge(l);
   endif;
 end;
 
@@ -513,7 +665,7 @@ begin
     if reserved[l] != 0 then error "reservation left by the last query"; endif;
     if credit[l] != CREDITS then error "result credit lost"; endif;
     window[l] := 0;
-    ClearItem(l);
+    if item[l].valid & !item[l].other then error "item left by the last query"; endif;
     ClearRequest(l);
   endfor;
   active := true;
@@ -605,6 +757,7 @@ ruleset l : lane_t; c : chunk_t do
     live := live + 1;
     item[l].valid := true;
     item[l].split := false;
+    item[l].other := false;
     item[l].epoch := epoch;
     item[l].chunk := c;
     item[l].work.key := cursor;
@@ -621,9 +774,34 @@ ruleset l : lane_t; c : chunk_t do
   end;
 end;
 
+-- A root item of another query slot takes a context of lane l for a while.
+-- It comes only once the root range is used up, when splits can meet it.
+ruleset l : lane_t do
+  rule "root item of another query"
+    active & !killed & cursor = KEYS & !other_spent & !item[l].valid & Idle(l) > reserved[l]
+  ==>
+  begin
+    other_spent := true;
+    undefine item[l];
+    item[l].valid := true;
+    item[l].split := false;
+    item[l].other := true;
+  end;
+end;
+
+ruleset c : ctx_t do
+  rule "another query's chunk ends"
+    context[c].state = C_OTHER
+  ==>
+  begin
+    undefine context[c];
+    context[c].state := C_IDLE;
+  end;
+end;
+
 ruleset l : lane_t do
   rule "item withdrawn at kill"
-    killed & item[l].valid
+    killed & item[l].valid & !item[l].other
   ==>
   begin
     if item[l].split then reserved[l] := reserved[l] - 1; endif;
@@ -631,11 +809,18 @@ ruleset l : lane_t do
   end;
 end;
 
--- In tuple form every choice of g gives the same state.
+-- The donor's lane is the target whenever it has a free context beyond the
+-- one that a root item in its item register will take. In tuple form every
+-- choice of g gives the same state.
+function LocalFree(d : lane_t) : boolean;
+begin
+  return Idle(d) > reserved[d] + (NO_ITEM_COUNT ? 0 : RootItem(d));
+end;
+
 ruleset d : lane_t; t : lane_t; c : chunk_t; g : group_t do
   rule "split request"
     active & !killed & cursor = KEYS & !request[d].valid & Advertises(d)
-    & Idle(t) > reserved[t] + ((item[t].valid & !item[t].split) ? 1 : 0)
+    & (t = d ? LocalFree(d) : (!LocalFree(d) & Idle(t) > reserved[t] + RootItem(t)))
     & !chunk_busy[c] & (!grouped | !group_busy[g])
   ==>
   begin
@@ -659,21 +844,39 @@ end;
 -- Rules: lanes
 -- ============================================================================
 ruleset l : lane_t do
-  rule "item taken"
-    item[l].valid & Idle(l) > 0
+  -- W0 and W1 in one step. An item of a killed query is dropped and takes
+  -- no context.
+  rule "item taken and picked"
+    item[l].valid & !intake[l].valid & Idle(l) > 0
   ==>
-  var c : ctx_t;
+  var r : 0..CTXS;
   begin
-    for k : ctx_t do
-      if LaneOf(k) = l & context[k].state = C_IDLE then c := k; endif;
-    endfor;
     if item[l].split then reserved[l] := reserved[l] - 1; endif;
-
-    -- an item of a killed query is dropped here, which frees the context
-    if !killed & item[l].epoch = epoch then
-      Start(c, item[l]);
+    if item[l].other | (!killed & item[l].epoch = epoch) then
+      r := Lowest(l);
+      if r = CTXS then error "no idle context for a work item"; endif;
+      intake[l].valid := true;
+      intake[l].ctx := r;
+      intake[l].item := item[l];
     endif;
     ClearItem(l);
+  end;
+
+  rule "item starts"
+    intake[l].valid
+  ==>
+  begin
+    if context[intake[l].ctx].state != C_IDLE then
+      error "work item takes a context that is not idle";
+    endif;
+    if intake[l].item.other then
+      undefine context[intake[l].ctx];
+      context[intake[l].ctx].state := C_OTHER;
+    else
+      Start(intake[l].ctx, intake[l].item);
+    endif;
+    undefine intake[l];
+    intake[l].valid := false;
   end;
 
   rule "split request refused"
@@ -688,40 +891,21 @@ ruleset l : lane_t do
     Reply(l, false, false);
   end;
 
-  -- A split whose target is the donor's own lane goes straight into the
-  -- reserved idle context there, without the item register.
   rule "hand-over"
     splitter[l].state = S_HANDOVER
-    & (killed | splitter[l].epoch != epoch | splitter[l].target = l
-       | !item[splitter[l].target].valid)
+    & (killed | splitter[l].epoch != epoch | !item[splitter[l].target].valid)
   ==>
-  var t : lane_t; i : item_t; r : ctx_t;
+  var t : lane_t;
   begin
     t := splitter[l].target;
     if killed | splitter[l].epoch != epoch then
       -- the donor waited for reg_ack, then refuses without beats
+      Release(l, false);
       Reply(l, false, false);
-    elsif t = l then
-      if Idle(l) = 0 then error "local hand-over without an idle context"; endif;
-      for k : ctx_t do
-        if LaneOf(k) = l & context[k].state = C_IDLE then r := k; endif;
-      endfor;
-      undefine i;
-      i.valid := true;
-      i.split := true;
-      i.epoch := splitter[l].epoch;
-      i.chunk := splitter[l].chunk;
-      i.work := splitter[l].work;
-      i.group_valid := splitter[l].group_valid;
-      if splitter[l].group_valid then
-        i.group := splitter[l].group;
-      endif;
-      reserved[l] := reserved[l] - 1;
-      Start(r, i);
-      Reply(l, true, splitter[l].group_used);
     else
       item[t].valid := true;
       item[t].split := true;
+      item[t].other := false;
       item[t].epoch := splitter[l].epoch;
       item[t].chunk := splitter[l].chunk;
       item[t].work := splitter[l].work;
@@ -729,6 +913,70 @@ ruleset l : lane_t do
       if splitter[l].group_valid then
         item[t].group := splitter[l].group;
       endif;
+      Release(l, true);
+      Reply(l, true, splitter[l].group_used);
+    endif;
+    ClearSplitter(l);
+  end;
+
+  -- Hand-over within the lane
+  rule "recipient picked"
+    splitter[l].state = S_TAKE & !splitter[l].picked
+  ==>
+  begin
+    PickRecipient(l);
+  end;
+
+  -- A kill from here on lets the copies and the cut finish.
+  rule "recipient taken"
+    splitter[l].state = S_TAKE & splitter[l].picked
+  ==>
+  var r : ctx_t;
+  begin
+    r := splitter[l].recipient;
+    if context[r].state != C_IDLE then error "recipient taken from a context that is not idle"; endif;
+    undefine context[r];
+    context[r].state := C_FILL;
+    context[r].epoch := splitter[l].epoch;
+    context[r].chunk := splitter[l].chunk;
+    splitter[l].copies := DEPTHS;
+    splitter[l].state := S_COPY;
+  end;
+
+  -- The COPY of the split depth is the last one and hands the range over.
+  rule "copy"
+    splitter[l].state = S_COPY
+  ==>
+  var r : ctx_t; i : item_t;
+  begin
+    splitter[l].copies := splitter[l].copies - 1;
+    if splitter[l].copies = 0 then
+      r := splitter[l].recipient;
+      undefine i;
+      i.valid := true;
+      i.split := true;
+      i.other := false;
+      i.epoch := splitter[l].epoch;
+      i.chunk := splitter[l].chunk;
+      i.work := splitter[l].work;
+      i.group_valid := splitter[l].group_valid;
+      if splitter[l].group_valid then
+        i.group := splitter[l].group;
+      endif;
+      Start(r, i);
+      context[r].filling := true;
+      if EARLY_RELEASE then context[splitter[l].donor].held := false; endif;
+      splitter[l].state := S_CUT;
+    endif;
+  end;
+
+  rule "cut"
+    splitter[l].state = S_CUT
+  ==>
+  begin
+    Release(l, true);
+    context[splitter[l].recipient].filling := false;
+    if !RELEASE_AT_ACK then
       Reply(l, true, splitter[l].group_used);
     endif;
     ClearSplitter(l);
@@ -762,7 +1010,9 @@ ruleset c : ctx_t; cut : cut_t do
     e.group_valid := false;
 
     ClearSplitter(l);
-    splitter[l].state := EARLY_HANDOVER ? S_HANDOVER : S_WAIT_ACK;
+    splitter[l].state := S_WAIT_ACK;
+    splitter[l].donor := c;
+    context[c].held := true;
     splitter[l].epoch := epoch;
     splitter[l].chunk := r.chunk;
     splitter[l].target := r.target;
@@ -774,13 +1024,11 @@ ruleset c : ctx_t; cut : cut_t do
       splitter[l].work.sub := 0;
       splitter[l].work.sub_end := SUBS;
       splitter[l].work.key_end := w.key_end;
-      context[c].work.key_end := cut;
     else
       splitter[l].work.key := w.key;
       splitter[l].work.sub := cut;
       splitter[l].work.sub_end := w.sub_end;
       splitter[l].work.key_end := w.key + 1;
-      context[c].work.sub_end := cut;
 
       -- shared root key in grouped form
       if grouped then
@@ -798,19 +1046,17 @@ ruleset c : ctx_t; cut : cut_t do
       endif;
     endif;
 
-    if SIDE_REGISTER then
-      side[l].valid := true;
-      side[l].e := e;
-    else
-      Push(l, e);
-    endif;
+    Push(l, e);
     request[l].taken := true;
+    if EARLY_HANDOVER then Acknowledge(l); endif;
   end;
 end;
 
 ruleset c : ctx_t do
+  -- A filling recipient runs memory operations only, because its local
+  -- operations queue behind the CUT in the local slot.
   rule "search step"
-    context[c].state = C_RUN & context[c].epoch = epoch & !killed
+    context[c].state = C_RUN & context[c].epoch = epoch & !killed & !context[c].held
   ==>
   var w : work_t;
   begin
@@ -854,6 +1100,7 @@ ruleset c : ctx_t do
 
   rule "result sent"
     context[c].state = C_SEND & context[c].epoch = epoch & !killed
+    & !context[c].held & (LOCAL_AHEAD_OF_CUT | !context[c].filling)
     & (IsHead(context[c].chunk) -> credit[LaneOf(c)] > 0)
     & (!IsHead(context[c].chunk) -> window[LaneOf(c)] > 0)
   ==>
@@ -878,7 +1125,8 @@ ruleset c : ctx_t do
   end;
 
   rule "context stops at kill"
-    context[c].state != C_IDLE & (killed | context[c].epoch != epoch)
+    context[c].state != C_IDLE & context[c].state != C_OTHER & !Filling(c) & !Held(c)
+    & (killed | context[c].epoch != epoch)
   ==>
   begin
     ClearContext(c);
@@ -939,17 +1187,6 @@ ruleset l : lane_t do
   end;
 end;
 
-ruleset l : lane_t do
-  rule "side registration"
-    side[l].valid
-  ==>
-  begin
-    Register(l, side[l].e);
-    undefine side[l];
-    side[l].valid := false;
-  end;
-end;
-
 -- The head's buffered entries drain, oldest first, before its live ones.
 rule "window drained"
   !killed & WindowHasHead()
@@ -989,7 +1226,7 @@ begin
   undefine request;
   undefine splitter;
   undefine queue;
-  undefine side;
+  undefine intake;
   undefine stored;
   undefine order;
   undefine slot;
@@ -1006,6 +1243,7 @@ begin
   active := false;
   killed := false;
   kill_spent := false;
+  other_spent := false;
   undefine epoch;
   any_out := false;
   order_n := 0;
@@ -1019,7 +1257,7 @@ begin
     request[l].valid := false;
     splitter[l].state := S_IDLE;
     queue[l].n := 0;
-    side[l].valid := false;
+    intake[l].valid := false;
   endfor;
   for c : ctx_t do
     context[c].state := C_IDLE;
@@ -1040,9 +1278,15 @@ invariant "every position has exactly one owner or is searched"
     end
   end;
 
-invariant "reserved contexts stay idle"
+invariant "the dispatcher counts no taken context as free"
   forall l : lane_t do
-    Idle(l) >= reserved[l] + ((item[l].valid & !item[l].split) ? 1 : 0)
+    Idle(l) + Claimed(l) >= reserved[l] + RootItem(l)
+  end;
+
+invariant "a recipient is filling from its take to its cut"
+  forall l : lane_t do
+    (splitter[l].state = S_COPY | splitter[l].state = S_CUT)
+    -> (LaneOf(splitter[l].recipient) = l & Filling(splitter[l].recipient))
   end;
 
 invariant "live count matches the allocated chunks"
@@ -1079,17 +1323,20 @@ end;
 cover "deep split" exists l : lane_t do
   splitter[l].state != S_IDLE & splitter[l].work.sub > 0
 end;
--- A block holds BLOCK_SUBS positions of a key, so a deep cut that is not a
--- multiple of it falls inside a block, here after a position the donor has
--- already searched.
-cover "cut inside a block" exists l : lane_t do
-  splitter[l].state != S_IDLE & splitter[l].work.sub % BLOCK_SUBS != 0
-  & done[splitter[l].work.key][splitter[l].work.sub - 1]
+cover "hand-over between lanes" exists l : lane_t do splitter[l].state = S_HANDOVER end;
+cover "hand-over inside the donor's lane" exists l : lane_t do splitter[l].state = S_CUT end;
+cover "within-lane split killed before reg_ack" killed & exists l : lane_t do
+  splitter[l].state = S_WAIT_ACK & splitter[l].target = l
 end;
-cover "hand-over inside the donor's lane" exists l : lane_t do
-  splitter[l].state = S_HANDOVER & splitter[l].target = l
+cover "within-lane split killed while it copies" killed & exists l : lane_t do
+  splitter[l].state = S_COPY
 end;
-cover "key shared three ways" exists g : group_t do slot[g].active & slot[g].sharers = 3 end;
+cover "recipient runs before its cut" exists l : lane_t do
+  splitter[l].state = S_CUT & done[splitter[l].work.key][splitter[l].work.sub]
+end;
+cover "root item waits while a within-lane split takes" exists l : lane_t do
+  splitter[l].state = S_TAKE & splitter[l].picked & intake[l].valid
+end;
 cover "split waits for reg_ack at a kill" killed & exists l : lane_t do splitter[l].state = S_WAIT_ACK end;
 cover "non-head result in the window" stored.n > 0;
 cover "head result waits behind the window"
