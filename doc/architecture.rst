@@ -716,80 +716,149 @@ runs at is given below.
 ===================== =========================================================
 Item                  Size
 ===================== =========================================================
-Lanes                 2, with two contexts in lane 0 and one in lane 1
+Lanes                 2, with three contexts in lane 0 and one in lane 1
 Query slots           1, reused after every query, with two epochs
-Root range            2 keys, each with 3 positions at depth 1, and one
-                      position (key 1, first position) without a tuple
-Blocks                2 positions, so a key's positions form two blocks
+Other query slots     One root item of another query in the whole run, which
+                      holds a context of its lane for a while
+Root range            2 keys, each with 2 positions at depth 1, and one
+                      position (key 1, last position) without a tuple
 Root chunk            2 keys, so the range is one chunk
 Chunk identifiers     3
 Group slots           2
+Copies per split      1, the COPY of the split depth
 Credits per lane      1 ordinary and 1 window credit, the window share being 1
 ===================== =========================================================
 
 tg_disp hands out root chunks and appends them, and once the range is used up
 it sends split requests to any lane that runs a context of the query, which
-covers a stale splittable flag. It reserves the target context, the chunk and,
-in grouped form, a group slot. The donor lane takes any context, splits it at
-the shallowest depth with work beyond its current position at any cut,
-registers the split, waits for reg_ack and hands over. A hand-over to another
-lane goes through that lane's item register, and one to the donor's own lane
-goes straight into an idle context there and releases the reservation.
+covers a stale splittable flag. The target is the donor's own lane whenever
+that lane has an idle context beyond its reservations and a root item waiting
+in its item register, and otherwise the other lane. tg_disp reserves the
+target context, the chunk and, in grouped form, a group slot. The donor lane
+takes any context, splits it at the shallowest depth with work beyond its
+current position at any cut, registers the split and holds the donor until
+its release. A work item enters the lane's intake register and is checked
+and given the lowest idle context in one rule (W0 and W1), and the context
+takes it in the next (W2). The lane's idle count treats a picked context as
+busy.
+
+At ``reg_ack`` a hand-over to another lane goes through that lane's item
+register, after which the donor's cut is written, the donor is released and
+the reply is sent. For a split within the donor's lane, a kill before
+``reg_ack`` refuses the split and takes no context. Otherwise the allocator
+picks the lowest idle context that no pending pick holds, the context is
+taken in a later rule and marked filling, the COPY of the split depth hands
+the range to it, and the CUT then writes the donor's cut, releases the donor,
+clears filling and sends the reply, at which tg_disp releases the
+reservation. A kill after ``reg_ack`` stops neither the filling recipient nor
+the held donor, so the copy and the cut finish first. A filling recipient
+may search, but its blocks, group reports and finish wait behind the CUT.
+
 Contexts search one position per rule and send blocks, group reports and
 finishes against ordinary or window credits. tg_out registers splits, keeps
 the order list, grants window credits to a lane that has a non-head result
 waiting, stores non-head entries in the window, commits the head's entries and
 sums the group slots. Tuple or grouped form, both ordered, is chosen when a
-query starts, and one kill may fall anywhere in the run.
+query starts. One kill may fall anywhere in the run, and every query after
+it is explored without one.
 
-The model checks that every position of the root range is owned by exactly one
-of the root cursor, an item register, a hand-over or a context until it is
-searched, and is searched once. Every tuple must be written once and in order,
-and every group record once, in key order, with the full count. A query that
+The model checks that every position of the root range is owned by exactly
+one of the root cursor, an item or intake register, a split in progress, the
+held donor (less the part it hands over) or a context until it is searched,
+and is searched once. Every tuple must be written once and in order, and
+every group record once, in key order, with the full count. A query that
 drains must have written every tuple or record and left no chunk in the order
-list and no group slot open. Every live chunk must hold a context, a reserved
-context or an item register, or have its finish on the way to tg_out, and a
-running chunk must be in the order list. A reserved context must stay idle,
-every ordinary credit must return before the slot is reused, and no queue,
-window or list may overflow. As a liveness property, every query can end from
-every state, so the head chunk always progresses and nothing deadlocks. The
-run explores 550,379 states in about 90 seconds on two threads and finds no
-error, and every cover point is reached: a root split, a split at depth 1, a
-cut inside a block after a position that the donor has already searched, a
-hand-over within the donor's lane, a key shared by three contexts, a kill
-while a split waits for reg_ack, a non-head entry in the window and a head
+list and no group slot open. Every live chunk must hold a context, a
+reservation or an item, or have its finish on the way to tg_out, and a
+running chunk must be in the order list. The idle contexts of a lane, with
+a recipient that is taken while its reservation is still held, must cover
+the lane's reservations and a root item waiting in its item register, so
+tg_disp never counts a taken context as free. A recipient must be filling
+from its take to its CUT, and no filling recipient or held donor may turn
+idle. Every pick must find an idle context, at ``reg_ack`` and for a work
+item, and the context must still be idle when it is taken. Every ordinary
+credit must return before the slot is reused, and no queue, window or list
+may overflow. As a liveness property, every query can end from every state,
+so nothing deadlocks.
+
+The run explores 1,100,349 states in 130 seconds (``make model``, eight
+threads on a loaded machine) and finds no error, and every cover point is
+reached: a root split, a split at depth 1, a hand-over between lanes and one
+within the donor's lane, a within-lane split killed before ``reg_ack`` and
+one killed while it copies, a recipient that searches before its CUT, a root
+item that waits at W2 while a within-lane recipient is picked, a kill while
+a split waits for ``reg_ack``, a non-head entry in the window and a head
 entry waiting behind it.
 
-The model searches a position in one rule, so at the level of messages a cut
-inside a block is a cut after any searched position, which the model allowed
-before the cut inside a block was planned. The hand-over within a lane
-removes the states in which a split for the donor's own lane waits in the
-item register, so the run explores fewer states than before it.
-
 Chunk and group identifiers and epochs are symmetric in the model, which keeps
-its size down. With three root keys and four chunk identifiers it took 284
-seconds on eight threads of a loaded machine, too close to the five-minute
-limit, so it holds one root chunk, and a root chunk appended behind split
-chunks is not modelled. Three identifiers also hold back a split while three
-chunks are live. The model leaves out the other query slots, and with them the
-fair share, the out_stalled rule and the per-slot reserve, the output unit's
-bound on the run of root chunks and the window limit over all queries. It also leaves out
-unordered mode, count form and LIMIT (which ends a query through the same
-kill), the beats and the copies (one message per hand-over), the SURV and
-BLOCK forms (treated as positions), the donor's operation in flight and the
-choice of a donor between operations, the last keys and PRIOR at a split
-boundary (an error ends the query like any kill), the registered idle counts,
-and all cycle timing. The slot is reused only once every unit is quiet, so no
-arrival of an old epoch can occur in the model.
+its size down. The third context in lane 0 is what lets a root item wait for
+a context while a within-lane split takes another, and it costs the positions
+that the model had before. With three positions per key the run did not end
+within seven minutes, so a key has two positions, and a key is split at
+depth 1 at most once. The model therefore leaves out a key shared by three
+contexts and a cut inside a block after a position that the donor has
+searched (the donor is held from its decision, so every cut lies after the
+positions it has searched). Within one query a split is requested only once
+the root range is used up, so a root item waits in an item register during
+a split only for another query. The model gives that query one root item,
+after the range is used up, and nothing else. It holds one root chunk and
+three chunk identifiers, which hold back a split while three chunks are
+live, and a root chunk appended behind split chunks is not modelled.
 
-Two constants plant rejected orders. With EARLY_HANDOVER the donor hands over
-without waiting for reg_ack, and the model fails after 107 states because the
-recipient runs a chunk that is not yet in the order list. With SIDE_REGISTER
-the registration travels apart from the donor's later results, and the model
-fails after 2,632 states. There a grouped query's donor splits its root key at
-depth 1 one position before it leaves the key, and its group report reaches
-tg_out before the group slot is registered. The split_register tests run both
-shapes at the top level, a grouped and an ordered query over one hub key.
+The model leaves out the other query slots beyond that item, and with them
+the fair share, the out_stalled rule and the per-slot reserve, the output
+unit's bound on the run of root chunks and the window limit over all
+queries. It also leaves out unordered mode, count form and LIMIT (which ends
+a query through the same kill), the beats of a hand-over between lanes (one
+message), the COPYs of the depths other than the split depth (which write
+nothing the model holds), the SURV and BLOCK forms (treated as positions),
+the donor's operation in flight and the choice of a donor between
+operations, the last keys and PRIOR at a split boundary (an error ends the
+query like any kill), the registered idle counts of tg_disp and all cycle
+timing. W0 and W1 of the work intake are one rule, since only the pick and
+the take need to be apart. A kill is seen by every unit in the same rule,
+whereas the lane sees it one or two cycles after tg_disp and tg_out. The
+model assumes that the split unit and the allocator read the same registered
+kill, so that ``reg_ack`` either refuses or takes. A recipient taken before
+the contexts see the kill is filling and is not stopped by it. The slot is reused only once every
+unit is quiet, so no arrival of an old epoch occurs, and an epoch change
+during a split is a kill followed by a new query.
+
+Constants plant rejected orders. Each was set by hand in a one-thread run of
+the model, which failed as listed below.
+
+================== ======================================= ================================
+Constant           Planted order                           Caught after
+================== ======================================= ================================
+EARLY_HANDOVER     Hand-over without waiting for           373 states, a running chunk not
+                   ``reg_ack``                             in the order list
+TAKE_PICKED        The recipient pick and a work item's    1,375 states, the recipient's
+                   pick ignore each other's pending pick   context already taken
+NO_ITEM_COUNT      The donor's lane is the target without  2,042 states, a taken context
+                   counting a root item waiting in its     counted free
+                   item register
+RELEASE_AT_ACK     Reply at ``reg_ack``, before the        937 states, a taken context
+                   recipient is picked                     counted free
+EARLY_RELEASE      Donor released at the COPY, before the  607 states, a position with two
+                   CUT                                     owners
+LOCAL_AHEAD_OF_CUT A filling recipient's blocks, group     35,344 states, a filling
+                   reports and finish pass the CUT         recipient turned idle
+================== ======================================= ================================
+
+With TAKE_PICKED a root item of the other query is picked at W1 for the
+lowest idle context of the donor's lane, and ``reg_ack`` of a within-lane
+split picks the same context before the item takes it at W2, so the
+recipient finds its context taken. The lane must exclude every pending pick
+from the next one. With LOCAL_AHEAD_OF_CUT a recipient handed only the last
+position of key 1, which yields nothing, sends its finish and turns idle
+while it is still filling.
+
+A planted order in which the registration travels apart from the donor's
+later results is no longer caught. Its failure needed the donor to send a
+group report between its split decision and ``reg_ack``, which the hold of
+the donor rules out, so it was dropped from the model. The split_register
+tests still run that shape at the top level, a grouped and an ordered query
+over one hub key.
 
 10 Results and ordering
 =======================
