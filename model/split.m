@@ -983,8 +983,9 @@ ruleset l : lane_t do
   end;
 end;
 
--- The donor lane takes the request and splits context c atomically. Cut is
--- the first key (root split) or sub (deeper split) given away.
+-- The donor lane takes the request, decides the split of context c and holds
+-- it until the release writes the cut. Cut is the first key (root split) or
+-- sub (deeper split) given away.
 ruleset c : ctx_t; cut : cut_t do
   rule "split accepted"
     request[LaneOf(c)].valid & !request[LaneOf(c)].taken
