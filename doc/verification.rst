@@ -425,6 +425,41 @@ block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_c
 pnr       from_x, the build of the layout run in RTL
 ========= ==================================================================================
 
+3.1 Lane testbench
+------------------
+
+The two-lane testbench (``tb_lane_split``) plays the dispatcher and the
+output unit for two lanes of the default build. Besides its random splits of
+clique queries, it holds directed split cases over one root key whose
+variable 1 joins one block of 16 candidates, 500 IDs apart, with a list of
+4,000 even IDs. The only work of the context is then that block, and every
+candidate after the first is found by a gallop of the long list. Each case
+runs the query many times. The first split request from lane 0 comes one
+cycle later in every run than in the run before, and a further request
+follows every reply, up to eight. The tuples or the error events of every run
+are checked against the C reference model, and a case fails when its cover
+count stays at zero. The cases are listed below.
+
+====================== ======================= ================================ ===============================================
+Test                   Runs                    Checked against the model        Cover
+====================== ======================= ================================ ===============================================
+lane_split_block_cover 60, first request at    Tuples of every run              A BLOCK hand-over of one candidate, and one
+                       cycles 0 to 59                                           with the resolving atom's gallop pending
+lane_split_block_dup   160, first request at   Every event is LIST_ORDER on the  A BLOCK hand-over whose resolving atom starts
+                       cycles 0 to 159, with   line of position 16, and at      at position 16, the first position after the
+                       ID 30 at positions 15   least one is raised              block that the donor compared
+                       and 16 of the long list
+lane_split_line_up     60, first request at    Tuples of every run              An accepted split whose donor had a line read
+                       cycles 0 to 59                                           in stage I1 while the split unit sought a donor
+====================== ======================= ================================ ===============================================
+
+The testbench serves no merge stream, so no handed position comes from a
+merge return and the recipient runs no PRIOR in these cases. It compares its
+first block with the last key handed over (Lane Datasheet, section 12.4).
+Note that the donor's own gallop reads the line of position 16 too, so
+lane_split_block_dup passes when either lane raises the event. Its log gives
+the number of events that the recipient's lane raised.
+
 4 Design review coverage
 ========================
 

@@ -12,6 +12,29 @@ module tb_lane_split #(
   import tg_lane_pkg::*;
   import tb_lane_order_pkg::*;
 
+  import "DPI-C" function void tg_mem_clear();
+  import "DPI-C" function void tg_mem_write32(
+    input longint addr,
+    input int value
+  );
+  import "DPI-C" function void tg_mem_write64(
+    input longint addr,
+    input longint value
+  );
+  import "DPI-C" function int tg_ref_run(
+    input longint desc,
+    input int read_error
+  );
+  import "DPI-C" function void tg_ref_reset();
+  import "DPI-C" function int tg_ref_status(input int h);
+  import "DPI-C" function longint tg_ref_count(input int h);
+  import "DPI-C" function longint tg_ref_err_addr(input int h);
+  import "DPI-C" function int tg_ref_key(
+    input int h,
+    input longint t,
+    input int v
+  );
+
   localparam int NL = 2;
 
   logic clk = 1'b0;
@@ -69,6 +92,13 @@ module tb_lane_split #(
     l = addr >> 6;
     if (!mem.exists(l)) mem[l] = '0;
     mem[l][(addr[5:0]>>2)*32+:32] = value;
+    tg_mem_write32(addr, value);
+  endfunction
+
+  function automatic void clear_image();
+    mem.delete();
+    nbr.delete();
+    tg_mem_clear();
   endfunction
 
   function automatic logic [31:0] peek32(longint addr);
@@ -78,8 +108,7 @@ module tb_lane_split #(
   endfunction
 
   task automatic write_graph();
-    mem.delete();
-    nbr.delete();
+    clear_image();
     for (int i = 0; i < NV; i++) begin
       off[i] = nbr.size();
       for (int j = 0; j < NV; j++) if (adj[i][j]) nbr.push_back(j);
@@ -643,8 +672,7 @@ module tb_lane_split #(
   localparam int LEN = 400;
 
   task automatic long_list();
-    mem.delete();
-    nbr.delete();
+    clear_image();
     for (int i = 0; i < LEN; i++) nbr.push_back(3 * i);
     poke32(OFF_BASE, 0);
     poke32(OFF_BASE + 4, 0);
@@ -737,8 +765,7 @@ module tb_lane_split #(
     var_t  vrec[LEVELS];
     work_t item;
     bit    accepted;
-    mem.delete();
-    nbr.delete();
+    clear_image();
     nbr.push_back(5);
     poke32(OFF_BASE, 0);
     poke32(OFF_BASE + 8, 1);
@@ -835,6 +862,204 @@ module tb_lane_split #(
     end_query();
   endtask
 
+  // ==========================================================================
+  // Reference model runs
+  // ==========================================================================
+  localparam longint DESC_BASE = 64'h8_0000;
+  localparam longint PLAN_BASE = 64'h8_0040;
+  localparam longint OUT_BASE  = 64'h10_0000;
+
+  // The descriptor and plan go into the model's image only, because the
+  // lanes take the plan from the plan port.
+  function automatic int reference(form_e form, int nvars, var_t vrec[LEVELS], rel_t rrec[$],
+                                   longint lo, longint hi);
+    tg_mem_write32(DESC_BASE, 32'h01 | (int'(form) << 8) | (2 << 16) | (nvars << 24));
+    tg_mem_write32(DESC_BASE + 'h04, rrec.size() | ((4 + (nvars + 1) / 2) << 8));
+    tg_mem_write64(DESC_BASE + 'h08, 0);
+    tg_mem_write64(DESC_BASE + 'h10, lo);
+    tg_mem_write64(DESC_BASE + 'h18, hi);
+    tg_mem_write64(DESC_BASE + 'h20, PLAN_BASE);
+    tg_mem_write64(DESC_BASE + 'h28, OUT_BASE);
+    tg_mem_write32(DESC_BASE + 'h30, 10);
+    foreach (rrec[r]) begin
+      tg_mem_write64(PLAN_BASE + 32 * r, rrec[r].off_base);
+      tg_mem_write64(PLAN_BASE + 32 * r + 'h08, rrec[r].nbr_base);
+      tg_mem_write64(PLAN_BASE + 32 * r + 'h10, rrec[r].n);
+      tg_mem_write64(PLAN_BASE + 32 * r + 'h18, rrec[r].e);
+    end
+    for (int v = 0; v < nvars; v++) begin
+      longint record;
+      int     atoms;
+      record = PLAN_BASE + 256 + 32 * v;
+      atoms  = 0;
+      for (int a = 0; a < ATOMS; a++)
+        atoms |= (int'(vrec[v].atoms[a].rel) | (int'(vrec[v].atoms[a].src) << 4)) << (8 * a);
+      tg_mem_write32(record, int'(vrec[v].natoms) | (int'(vrec[v].gt_mask) << 8)
+                     | (int'(vrec[v].lt_mask) << 16) | (int'(vrec[v].ne_mask) << 24));
+      tg_mem_write32(record + 'h04, atoms);
+      tg_mem_write32(record + 'h08, int'(vrec[v].has_label));
+      tg_mem_write64(record + 'h10, vrec[v].label_base);
+      tg_mem_write64(record + 'h18, vrec[v].label_n);
+    end
+    tg_ref_reset();
+    return tg_ref_run(DESC_BASE, 0);
+  endfunction
+
+  // Tuples that differ from those of model run h
+  function automatic int tuples_wrong(int h, int nvars);
+    int want[string];
+    int bad;
+    for (longint t = 0; t < tg_ref_count(h); t++) begin
+      string key;
+      key = "";
+      for (int v = 0; v < nvars - 1; v++) key = {key, $sformatf("%0d,", tg_ref_key(h, t, v))};
+      key = {key, $sformatf("%0d", tg_ref_key(h, t, nvars - 1))};
+      want[key]++;
+    end
+    bad = 0;
+    foreach (want[t]) if (!tuples.exists(t) || tuples[t] != want[t]) bad++;
+    foreach (tuples[t]) if (!want.exists(t)) bad++;
+    return bad;
+  endfunction
+
+  // ==========================================================================
+  // Directed splits: one root key, a short list against a long one
+  // ==========================================================================
+  localparam longint OFF_LONG = 64'h4_0000;
+  localparam longint NBR_LONG = 64'h5_0000;
+  localparam int     LONG_LEN = 4000;
+  localparam int     GAP      = 2 * LONG_LEN / BLOCK_IDS;
+
+  int     split_target;
+  longint dup_position;
+  int     block_boundary;
+  int     i1_lineups;
+  int     recipient_events;
+
+  // Vertex 0 has one block of candidates in relation 0 and the even keys
+  // below 2*LONG_LEN in relation 1. Candidates lie GAP apart, so that every
+  // candidate after the first is found by a gallop, and every third misses.
+  task automatic two_lists(output var_t vrec[LEVELS], output rel_t rrec[$]);
+    clear_image();
+    for (int i = 0; i < BLOCK_IDS; i++) nbr.push_back(i * GAP + ((i % 3 == 2) ? 1 : 0));
+    poke32(OFF_BASE, 0);
+    poke32(OFF_BASE + 8, nbr.size());
+    foreach (nbr[p]) poke32(NBR_BASE + 4 * p, nbr[p]);
+    poke32(OFF_LONG, 0);
+    poke32(OFF_LONG + 8, LONG_LEN);
+    for (int p = 0; p < LONG_LEN; p++) poke32(NBR_LONG + 4 * p, 2 * p);
+    if (dup_position >= 0) poke32(NBR_LONG + 4 * dup_position, 2 * (dup_position - 1));
+
+    foreach (vrec[v]) vrec[v] = '0;
+    vrec[1].natoms       = 2;
+    vrec[1].atoms[0].rel = 0;
+    vrec[1].atoms[1].rel = 1;
+    rrec.delete();
+    rrec.push_back(graph_rel(1));
+    rrec.push_back(graph_rel(1));
+    rrec[1].off_base = OFF_LONG;
+    rrec[1].nbr_base = NBR_LONG;
+    rrec[1].e        = LONG_LEN;
+  endtask
+
+  // One run of root key 0 on lane 0, whose context is asked for a split
+  // delay cycles after its item and again after every reply.
+  task automatic directed_run(string name, int delay, var_t vrec[LEVELS], rel_t rrec[$], int h);
+    work_t item;
+    bit    accepted;
+    int    asked;
+    load_plan(FORM_TUPLES, 2, vrec, rrec);
+    ctl.active[0] = 1'b1;
+    start_counts();
+    finishes   = 0;
+    registered = 0;
+    next_chunk = 1;
+    item       = '0;
+    item.epoch = ctl.epoch[0];
+    item.hi    = 1;
+    asked      = 0;
+    fork
+      send_item(0, item);
+      begin
+        repeat (delay) @(posedge clk);
+        while (asked < 8 && events.size() == 0 && finishes < 1 + splits_taken) begin
+          ask_split(0, split_target, accepted);
+          asked++;
+          repeat ($urandom_range(0, 40)) @(posedge clk);
+        end
+      end
+    join
+
+    // Status from the model
+    if (tg_ref_status(h) == ST_OK) begin
+      int bad;
+      while (finishes < 1 + splits_taken && events.size() == 0) @(posedge clk);
+      wait_quiet(name);
+      bad = tuples_wrong(h, 2);
+      if (bad != 0 || events.size() != 0 || registered != splits_taken) begin
+        $error("%s, delay %0d: %0d tuples wrong of %0d, %0d events, %0d registrations for %0d splits",
+               name, delay, bad, tg_ref_count(h), events.size(), registered, splits_taken);
+        errors++;
+      end
+      model.check_drained(name);
+    end else begin
+      longint line;
+      line = tg_ref_err_addr(h) >> 6;
+      wait_quiet(name);
+      if (events.size() == 0) begin
+        $error("%s, delay %0d: no event, the model stops with status %0d at line %h", name, delay,
+               tg_ref_status(h), line);
+        errors++;
+      end
+      foreach (events[e]) begin
+        if (events[e].code != status_e'(tg_ref_status(h)) || (events[e].addr >> 6) != line) begin
+          $error("%s, delay %0d: event code %0d at line %h, the model gives %0d at line %h", name,
+                 delay, events[e].code, events[e].addr >> 6, tg_ref_status(h), line);
+          errors++;
+        end
+      end
+    end
+    end_query();
+  endtask
+
+  // Request delays swept over the first part of the run, one cycle apart
+  task automatic directed_sweep(string name, int runs);
+    var_t vrec[LEVELS];
+    rel_t rrec[$];
+    int   h;
+    two_lists(vrec, rrec);
+    h = reference(FORM_TUPLES, 2, vrec, rrec, 0, 1);
+    $display("%s: the model gives status %0d, %0d tuples", name, tg_ref_status(h), tg_ref_count(h));
+    for (int run = 0; run < runs; run++) directed_run(name, run, vrec, rrec, h);
+    $display("%s: BLOCK hand-overs %0d of one candidate, %0d with a gallop pending", name,
+             block_single, block_moved);
+    $display("%s: %0d BLOCK hand-overs at the duplicate, %0d events from lane 1", name,
+             block_boundary, recipient_events);
+    $display("%s: %0d accepted splits whose donor had a line read in I1 during the donor search",
+             name, i1_lineups);
+  endtask
+
+  // BLOCK hand-overs at the duplicate, and donors seen in I1 while the split
+  // unit sought a donor (states PICK and WAIT)
+  for (genvar l = 0; l < NL; l++) begin : g_directed
+    logic [CTX_PER_LANE-1:0] in_i1;
+    always @(posedge clk) begin
+      if (!rst_n || (g_lane[l].dut.u_split.state == 3'd0)) begin
+        in_i1 <= '0;
+      end else if (((g_lane[l].dut.u_split.state == 3'd1) || (g_lane[l].dut.u_split.state == 3'd2))
+                   && g_lane[l].dut.u_ctx.i1_take) begin
+        in_i1[g_lane[l].dut.u_ctx.i1_ctx] <= 1'b1;
+      end
+      if (split[l].rep_valid && split[l].rep.accepted) begin
+        if (in_i1[g_lane[l].dut.u_split.donor]) i1_lineups++;
+        if ((g_lane[l].dut.u_split.hand.form == HAND_BLOCK)
+            && (longint'(g_lane[l].dut.u_split.hand.rpos) == dup_position))
+          block_boundary++;
+      end
+      if (err[l].valid && (l == 1)) recipient_events++;
+    end
+  end
+
   initial begin
     rst_n               = 1'b0;
     cycle               = 0;
@@ -843,6 +1068,11 @@ module tb_lane_split #(
     block_single        = 0;
     block_moved         = 0;
     block_label         = 0;
+    block_boundary      = 0;
+    i1_lineups          = 0;
+    recipient_events    = 0;
+    dup_position        = -1;
+    split_target        = 1;
     plan.valid          = 1'b0;
     ctl.active          = '0;
     ctl.epoch           = '0;
@@ -865,26 +1095,47 @@ module tb_lane_split #(
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
-    random_graph(1, 25);
-    clique_case("triangle tuples", 3, FORM_TUPLES, 2);
-    clique_case("triangle tuples, ordered", 3, FORM_TUPLES, 2, 1'b1);
-    clique_case("triangle count", 3, FORM_COUNT, 1);
-    clique_case("triangle groups", 3, FORM_GROUPED, 2);
-    clique_case("triangle groups, ordered", 3, FORM_GROUPED, 2, 1'b1);
-    clique_case("one-variable groups, ordered", 1, FORM_GROUPED, 1, 1'b1);
-    random_graph(7, 45);
-    clique_case("4-clique count", 4, FORM_COUNT, 1);
-    clique_case("4-clique tuples", 4, FORM_TUPLES, 3);
-    clique_case("4-clique tuples, ordered", 4, FORM_TUPLES, 3, 1'b1);
-    clique_case("4-clique groups", 4, FORM_GROUPED, 1);
-    clique_case("4-clique groups, ordered", 4, FORM_GROUPED, 1, 1'b1);
+    // Directed cases run alone, each against its own cover
+    if ($test$plusargs("BLOCK_COVER") || $test$plusargs("BLOCK_DUP") || $test$plusargs("LINE_UP")) begin
+      if ($test$plusargs("WITHIN")) split_target = 0;
+      if ($test$plusargs("BLOCK_COVER")) directed_sweep("gallop pending", 60);
+      if ($test$plusargs("BLOCK_DUP")) begin
+        dup_position = BLOCK_IDS;
+        directed_sweep("duplicate at a BLOCK boundary", 160);
+        if (block_boundary == 0) begin
+          $error("no BLOCK hand-over at the duplicate");
+          errors++;
+        end
+      end
+      if ($test$plusargs("LINE_UP")) begin
+        directed_sweep("split against a line read in I1", 60);
+        if (i1_lineups == 0) begin
+          $error("no accepted split whose donor had a line read in I1 during the donor search");
+          errors++;
+        end
+      end
+    end else begin
+      random_graph(1, 25);
+      clique_case("triangle tuples", 3, FORM_TUPLES, 2);
+      clique_case("triangle tuples, ordered", 3, FORM_TUPLES, 2, 1'b1);
+      clique_case("triangle count", 3, FORM_COUNT, 1);
+      clique_case("triangle groups", 3, FORM_GROUPED, 2);
+      clique_case("triangle groups, ordered", 3, FORM_GROUPED, 2, 1'b1);
+      clique_case("one-variable groups, ordered", 1, FORM_GROUPED, 1, 1'b1);
+      random_graph(7, 45);
+      clique_case("4-clique count", 4, FORM_COUNT, 1);
+      clique_case("4-clique tuples", 4, FORM_TUPLES, 3);
+      clique_case("4-clique tuples, ordered", 4, FORM_TUPLES, 3, 1'b1);
+      clique_case("4-clique groups", 4, FORM_GROUPED, 1);
+      clique_case("4-clique groups, ordered", 4, FORM_GROUPED, 1, 1'b1);
 
-    last_key_case();
-    boundary_case("long list", 1'b0, 1'b1);
-    boundary_case("duplicate without a split", 1'b1, 1'b0);
-    boundary_case("duplicate at a split boundary", 1'b1, 1'b1);
-    random_graph(7, 45);
-    kill_case();
+      last_key_case();
+      boundary_case("long list", 1'b0, 1'b1);
+      boundary_case("duplicate without a split", 1'b1, 1'b0);
+      boundary_case("duplicate at a split boundary", 1'b1, 1'b1);
+      random_graph(7, 45);
+      kill_case();
+    end
 
     errors += model.errors;
     // With +BLOCK_COVER the random splits must reach the BLOCK cut on one
