@@ -1138,7 +1138,7 @@ module tb_lane_split #(
     end
 
     errors += model.errors;
-    // With +BLOCK_COVER the random splits must reach the BLOCK cut on one
+    // With +BLOCK_COVER the directed runs must reach the BLOCK cut on one
     // candidate and the BLOCK cut of an atom whose gallop is pending.
     $display("BLOCK hand-overs: %0d of one candidate, %0d with a gallop pending, %0d with LABEL pending",
              block_single, block_moved, block_label);
