@@ -36,7 +36,7 @@ bind tg_cache_bank tg_cache_bank_chk #(
     .victim_way  (victim_way),
     .valid_bits  (valid_bits),
     .tag_wdata   (tag_wdata),
-    .reset_clear (clear_q[0]),
+    .reset_clear (reset_q),
     .s0_take     (take_fill || take_replay || take_lookup),
     .fill_ready  (fill_ready),
     .fill_valid  (fill_valid),

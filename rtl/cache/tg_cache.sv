@@ -52,6 +52,8 @@ module tg_cache
   logic                                         running;
   logic                                         block;
   logic                                         clear_next;
+  (* keep *)
+  logic       [CACHE_BANKS-1:0]                 bank_clear;
   inv_state_e                                   inv_state;
 
   always_ff @(posedge clk) begin
@@ -70,10 +72,19 @@ module tg_cache
 
   // Lookups stop in the cycle after the pulse, and the walk clears the valid
   // bits once every miss has come back, so no fill lands after the clear.
-  // The banks register the clear, so they are told a cycle ahead of the
-  // clear state.
+  // The clear passes a register per bank and one per group of sets, so the
+  // bits clear in the cycle after the clear state, when lookups may start
+  // again. They are safe, because a lookup reads the valid bits in S1.
   assign block               = inv_state != INV_IDLE;
   assign clear_next          = (inv_state == INV_DRAIN) && (&bank_idle);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_clear <= '0;
+    end else begin
+      bank_clear <= {CACHE_BANKS{clear_next}};
+    end
+  end
   assign csr.invalidate_busy = inv_state != INV_IDLE;
 
   // ==========================================================================
@@ -400,7 +411,7 @@ module tg_cache
         .rsp_tag     (bank_rsp_tag[b]),
         .rsp_status  (bank_rsp_status[b]),
         .rsp_data    (bank_rsp_data[b]),
-        .invalidate  (clear_next),
+        .invalidate  (bank_clear[b]),
         .idle        (bank_idle[b])
     );
   end

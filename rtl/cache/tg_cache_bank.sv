@@ -497,15 +497,17 @@ module tg_cache_bank
   //
   // The reset and the invalidate clear these bits through a register per
   // group of CLEAR_SETS sets, so that neither drives a select of every set.
-  // The invalidate therefore comes a cycle ahead of the clear. The bits are
-  // cleared in the first cycle after reset as well, in which no operation
-  // can reach S0.
+  // The reset passes a register of its own first, because the reset port
+  // comes late in the cycle. The bits are cleared in the first two cycles
+  // after reset as well, in which no operation can reach S1.
+  logic reset_q;
   (* keep *)
   logic [CLEAR_GROUPS-1:0] clear_q;
 
   always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
     for (int g = 0; g < CLEAR_GROUPS; g++) begin
-      clear_q[g] <= !rst_n || invalidate;
+      clear_q[g] <= reset_q || invalidate;
     end
   end
 
