@@ -47,6 +47,11 @@ options=(--cc --exe --main --timing --assert --x-assign unique --x-initial uniqu
   --coverage-line --coverage-user
   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --output-split 20000
   --output-split-cfuncs 2000 --top-module "$top")
+
+# Wide-word expansion is turned off for the dispatcher testbench. With one
+# lane that pass grew past 6 GB within a minute and was killed, where the
+# two-lane build converts in 3 s and 53 MB.
+[[ $top == tb_disp ]] && options+=(-fno-expand)
 # Small files at -O1, because the default -Os build of the whole block took
 # well over half an hour.
 make_flags=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
@@ -87,6 +92,9 @@ build() {
     stamp >"$model/stamp"
   fi
 ) 9>"$model/lock" || exit 1
+
+# A build alone, for a model that must be made under the synthesis lock
+[[ -n ${VERILATOR_BUILD_ONLY:-} ]] && exit 0
 
 # ============================================================================
 # Run
