@@ -131,6 +131,35 @@ module tg_out_order_chk
       (word_query[pop_word] == drain_query) && (word_node[pop_word] == head_node[drain_query]))
   else $error("%m: query %0d pops word %0d off its head chunk", drain_query, pop_word);
 
+  // A killed or ended query holds no window word from its second cycle
+  for (genvar q = 0; q < QUERIES; q++) begin : g_gone
+    logic gone;
+    logic gone_last;
+    logic holds;
+
+    assign gone = killed[q] || !active[q];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        gone_last <= 1'b0;
+      end else begin
+        gone_last <= gone;
+      end
+    end
+
+    always_comb begin
+      holds = 1'b0;
+      for (int w = 0; w < WINDOW_WORDS; w++) begin
+        holds = holds || (word_live[w] && (word_query[w] == QID_W'(q)));
+      end
+    end
+
+    a_gone_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gone_last && gone |-> (stored[q] == '0) && !holds)
+    else $error("%m: query %0d holds window words after its kill or end", q);
+  end
+
   // Each word is stamped as it is stored, and a pop takes the oldest of its chunk
   logic [     STAMP_W-1:0]              stamp;
   logic [WINDOW_WORDS-1:0][STAMP_W-1:0] word_stamp;
