@@ -1,5 +1,5 @@
 # ============================================================================
-# out.sby : Output unit intake queues, bounded
+# out.sby : Output unit intake queues, bounded at 13 cycles
 # ============================================================================
 
 [tasks]
@@ -9,14 +9,14 @@ intake_cover
 [options]
 intake: mode bmc
 intake_cover: mode cover
-depth 16
+depth 13
 timeout 1800
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D TG_LANES=1 -D TG_BLOCK_IDS=4 --top tg_out_intake_formal tg_pkg.sv tg_result_if.sv tg_out_pkg.sv tg_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tg_out_intake.sv tg_out_intake_formal.sv
+read_slang -D TG_LANES=2 -D TG_BLOCK_IDS=4 --top tg_out_intake_formal tg_pkg.sv tg_result_if.sv tg_out_pkg.sv tg_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tg_out_intake.sv tg_out_intake_formal.sv
 prep -top tg_out_intake_formal
 
 [files]

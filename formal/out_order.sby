@@ -1,13 +1,16 @@
 # ============================================================================
-# out_order.sby : Output unit ordered commit, bounded
+# out_order.sby : Ordered commit with kills and restarts, 13 cycles
 # ============================================================================
 
 [tasks]
 commit
+commit_cover
 
 [options]
-mode bmc
-depth 13
+commit: mode bmc
+commit_cover: mode cover
+commit: depth 13
+commit_cover: depth 13
 timeout 1800
 
 [engines]

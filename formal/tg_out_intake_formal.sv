@@ -180,11 +180,12 @@ module tg_out_intake_formal
   end
 
   // ==========================================================================
-  // One tracked entry of lane 0 and one query
+  // One tracked entry of one lane and query
   // ==========================================================================
   // Entries of the tracked queue are numbered as they are taken and as they
   // reach the packer. The tracked one must arrive at its own number with
   // its own fields, so no entry is lost, repeated or passed.
+  logic    [ LANE_W-1:0] mark_lane;
   logic    [  QID_W-1:0] mark_query;
   logic    [INDEX_W-1:0] taken;
   logic    [INDEX_W-1:0] arrived;
@@ -195,19 +196,23 @@ module tg_out_intake_formal
   logic                  arrive;
 
   always_ff @(posedge clk) begin
+    mark_lane  <= mark_lane;
     mark_query <= mark_query;
   end
 
-  assign take_mark = lane_push[0] && (lane_query[0] == mark_query) &&
-      (lane_result[0].kind != RES_SPLIT);
+  assign take_mark = lane_push[mark_lane] && (lane_query[mark_lane] == mark_query) &&
+      (lane_result[mark_lane].kind != RES_SPLIT);
 
   // Entries of the query from other lanes are left out of the count
   assign arrive = entry_valid && (entry_query == mark_query);
 
   always_comb begin
     if (checking) begin
-      for (int l = 1; l < LANES; l++) begin
-        assume (!(lane_send[l] && (lane_result[l].query == mark_query)));
+      assume (int'(mark_lane) < LANES);
+      for (int l = 0; l < LANES; l++) begin
+        if (l != mark_lane) begin
+          assume (!(lane_send[l] && (lane_result[l].query == mark_query)));
+        end
       end
     end
   end
@@ -223,7 +228,7 @@ module tg_out_intake_formal
         if (track && !watching) begin
           watching   <= 1'b1;
           mark_index <= taken;
-          mark       <= lane_result[0];
+          mark       <= lane_result[mark_lane];
         end
       end
       if (arrive) begin

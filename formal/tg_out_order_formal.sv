@@ -23,6 +23,8 @@ module tg_out_order_formal
     input logic    [  QID_W-1:0]              drain_pick,
     input logic    [  LANES-1:0][QUERIES-1:0] window_wait,
     input logic    [  LANES-1:0]              return_busy,
+    input logic    [QUERIES-1:0]              slot_active,
+    input logic    [QUERIES-1:0]              slot_kill,
     input logic                               track
 );
 
@@ -37,7 +39,6 @@ module tg_out_order_formal
   logic started = 1'b0;
   logic first = 1'b1;
   logic checking;
-  logic [QUERIES-1:0] start;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
@@ -52,19 +53,55 @@ module tg_out_order_formal
     end
   end
 
-  assign start    = first ? '1 : '0;
   assign checking = started && rst_n && !first;
 
-  // Every query runs ordered and live, with an epoch that holds its value
+  // ==========================================================================
+  // Query slots
+  // ==========================================================================
+  // The slots follow the slot controls: a kill takes effect a cycle after it
+  // is raised and holds until the next start, a slot that goes idle ends its
+  // query, and a slot that becomes active again starts the next query with
+  // the next epoch. Every query runs ordered.
+  logic [QUERIES-1:0]              active;
+  logic [QUERIES-1:0]              active_last;
+  logic [QUERIES-1:0]              killed;
+  logic [QUERIES-1:0]              start;
+  logic [QUERIES-1:0]              gone;
+  logic [QUERIES-1:0]              gone_last;
   logic [QUERIES-1:0][EPOCH_W-1:0] epoch;
 
+  assign start = first ? '1 : (active & ~active_last);
+  assign gone  = killed | ~active;
+
   always_ff @(posedge clk) begin
-    epoch <= epoch;
+    if (!started) begin
+      active      <= '1;
+      active_last <= '0;
+      killed      <= '0;
+      gone_last   <= '0;
+    end else begin
+      active      <= slot_active;
+      active_last <= active;
+      gone_last   <= gone;
+      for (int q = 0; q < QUERIES; q++) begin
+        if (start[q]) begin
+          killed[q] <= 1'b0;
+        end else if (slot_kill[q] && active[q]) begin
+          killed[q] <= 1'b1;
+        end
+        if (slot_active[q] && !active[q]) begin
+          epoch[q] <= epoch[q] + 1'b1;
+        end
+      end
+    end
   end
 
   // ==========================================================================
   // Units
   // ==========================================================================
+  // Registrations reach the order list only for a live query, as the output
+  // unit passes them.
+  logic                                              insert_live;
   logic                                              insert_full;
   logic    [QUERIES-1:0]                             head_valid;
   logic    [QUERIES-1:0][  CHUNK_W-1:0]              head_chunk;
@@ -85,6 +122,8 @@ module tg_out_order_formal
   logic    [QUERIES-1:0][WIN_CNT_W-1:0]              reserved;
   logic    [QUERIES-1:0][WIN_CNT_W-1:0]              stored;
 
+  assign insert_live = insert_valid && active[insert_query] && !killed[insert_query];
+
   tg_out_order u_order (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -93,7 +132,7 @@ module tg_out_order_formal
       .epoch       (epoch),
       .append_valid(append_valid),
       .append      (append),
-      .insert_valid(insert_valid),
+      .insert_valid(insert_live),
       .insert_query(insert_query),
       .insert_epoch(epoch[insert_query]),
       .insert_donor(insert_donor),
@@ -113,8 +152,8 @@ module tg_out_order_formal
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (start),
-      .active      ('1),
-      .killed      ('0),
+      .active      (active),
+      .killed      (killed),
       .ordered     ('1),
       .epoch       (epoch),
       .store_valid (store_valid),
@@ -144,14 +183,17 @@ module tg_out_order_formal
   // ==========================================================================
   // A ready drain is granted at most every second cycle and popped in the
   // cycle after its grant, as the intake arbiter does.
+  logic             pop_grant;
   logic             pop_reg;
   logic [QID_W-1:0] pop_query;
+
+  assign pop_grant = drain_go && drain_ready[drain_pick] && !drain_hot[drain_pick];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pop_reg <= 1'b0;
     end else begin
-      pop_reg <= drain_go && drain_ready[drain_pick] && !drain_hot[drain_pick];
+      pop_reg <= pop_grant;
     end
     pop_query <= drain_pick;
   end
@@ -185,35 +227,22 @@ module tg_out_order_formal
   end
 
   assign app_mark   = append_valid && (append.query == mark_query);
-  assign ins_mark   = insert_valid && (insert_query == mark_query);
+  assign ins_mark   = insert_live && (insert_query == mark_query);
   assign rem_mark   = remove_valid && (remove_query == mark_query);
   assign donor_node = node_of(insert_donor);
   assign new_node   = node_of(insert_chunk);
   assign mark_head  = head_node[mark_query];
   assign in_list    = member[mark_query];
 
+  // A start of a query empties its list
   always_ff @(posedge clk) begin
-    if (!rst_n || first) begin
-      member      <= '0;
-      roots       <= '0;
+    if (!rst_n || start[mark_query]) begin
       expect_node <= '0;
       removed     <= 1'b0;
       for (int n = 0; n < NODES; n++) begin
         next_of[n] <= NODE_W'((n + 1) % ROOT_NODES);
       end
     end else begin
-      if (append_valid) begin
-        member[append.query][node_of(append.chunk)] <= 1'b1;
-      end
-      if (insert_valid) begin
-        member[insert_query][new_node] <= 1'b1;
-      end
-      if (remove_valid) begin
-        member[remove_query][head_node[remove_query]] <= 1'b0;
-      end
-      if (append_valid) begin
-        roots[append.query] <= roots[append.query] + 1'b1;
-      end
       if (app_mark) begin
         next_of[node_of(append.chunk)] <=
             NODE_W'((append.chunk[NODE_IDX_W-1:0] + 1'b1) % ROOT_NODES);
@@ -229,6 +258,32 @@ module tg_out_order_formal
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      member <= '0;
+      roots  <= '0;
+    end else begin
+      if (append_valid) begin
+        member[append.query][node_of(append.chunk)] <= 1'b1;
+      end
+      if (insert_live) begin
+        member[insert_query][new_node] <= 1'b1;
+      end
+      if (remove_valid) begin
+        member[remove_query][head_node[remove_query]] <= 1'b0;
+      end
+      if (append_valid) begin
+        roots[append.query] <= roots[append.query] + 1'b1;
+      end
+      for (int q = 0; q < QUERIES; q++) begin
+        if (start[q]) begin
+          member[q] <= '0;
+          roots[q]  <= '0;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Contract of the lanes and the dispatcher
   // ==========================================================================
@@ -236,17 +291,51 @@ module tg_out_order_formal
 
   assign store_node = node_of(store_entry.chunk);
 
-  // Nothing arrives in the cycle of the start
+  // A slot ends only once its window words have drained or its kill has
+  // released them, as the drain and flush steps of the command unit ensure
   always_comb begin
-    if (started && rst_n && first) begin
-      assume (!append_valid && !insert_valid && !remove_valid && !store_valid);
+    if (started && rst_n) begin
+      for (int q = 0; q < QUERIES; q++) begin
+        if (active[q] && !slot_active[q]) begin
+          assume (stored[q] == '0);
+          assume (!(store_valid && (store_entry.query == QID_W'(q))));
+          assume (!(pop_grant && (drain_pick == QID_W'(q))));
+          assume (!(pop_reg && (pop_query == QID_W'(q))));
+        end
+      end
+    end
+  end
+
+  // A slot starts its next query only once the order list holds no removal
+  // for it. A removal still pending at the start is taken with the new epoch
+  // and moves the new query's head, which the end and reload of a slot take
+  // far too long to meet.
+  always_comb begin
+    if (started && rst_n) begin
+      for (int q = 0; q < QUERIES; q++) begin
+        if (slot_active[q] && !active[q]) begin
+          assume (!u_order.remove_pend[q]);
+          assume (!(remove_valid && (remove_query == QID_W'(q))));
+        end
+      end
+    end
+  end
+
+  // Nothing arrives for a query in the cycle of its start
+  always_comb begin
+    if (started && rst_n) begin
+      assume (!(append_valid && start[append.query]));
+      assume (!(insert_valid && start[insert_query]));
+      assume (!(remove_valid && start[remove_query]));
+      assume (!(store_valid && start[store_entry.query]));
     end
   end
 
   always_comb begin
     if (checking) begin
-      // Root chunks in identifier order, held off a full run
+      // Root chunks of a live query in identifier order, held off a full run
       if (append_valid) begin
+        assume (active[append.query] && !killed[append.query]);
         assume (!run_stall[append.query]);
       end
       if (append_valid) begin
@@ -259,13 +348,14 @@ module tg_out_order_formal
         assume (!insert_full);
         assume (insert_chunk[CHUNK_W-1]);
       end
-      if (insert_valid) begin
+      if (insert_live) begin
         assume (member[insert_query][donor_node]);
         assume (!member[insert_query][new_node]);
       end
 
       // A finish of the head chunk after its window entries
       if (remove_valid) begin
+        assume (active[remove_query]);
         assume (head_valid[remove_query]);
         assume (!head_stored[remove_query] && !drain_hot[remove_query]);
         assume (!(store_valid && (store_entry.query == remove_query) &&
@@ -277,12 +367,13 @@ module tg_out_order_formal
       end
 
       // Window entries of the current epoch against a window credit, for a
-      // chunk in the list
+      // chunk in the list. Entries of an earlier query in the slot are free.
       if (store_valid) begin
         assume (store_lane < LANE_W'(LANES));
         assume (store_entry.window);
         assume (store_entry.kind != RES_SPLIT);
-        assume (store_entry.epoch == epoch[store_entry.query]);
+      end
+      if (store_valid && (store_entry.epoch == epoch[store_entry.query])) begin
         assume (unused[store_lane][store_entry.query] != '0);
         assume (member[store_entry.query][store_node]);
       end
@@ -294,16 +385,16 @@ module tg_out_order_formal
   // ==========================================================================
   // The first word stored while track is set is marked, and each later word
   // of its chunk is flagged. No flagged word may leave while the marked one
-  // is still stored.
+  // is still stored. A kill or end of the query releases them all.
   logic                    watching;
   logic [       WIN_W-1:0] mark_word;
   logic [WINDOW_WORDS-1:0] later;
   logic                    store_live;
 
-  assign store_live = store_valid;
+  assign store_live = u_window.store_live;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || first) begin
+    if (!rst_n || start[mark_query] || gone[mark_query]) begin
       watching <= 1'b0;
       later    <= '0;
     end else begin
@@ -328,7 +419,8 @@ module tg_out_order_formal
   logic [WAIT_W-1:0] waited;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || first || head_valid[mark_query] || (in_list == '0)) begin
+    if (!rst_n || start[mark_query] || gone[mark_query] || head_valid[mark_query] ||
+        (in_list == '0)) begin
       waited <= '0;
     end else if (waited != '1) begin
       waited <= waited + 1'b1;
@@ -364,7 +456,8 @@ module tg_out_order_formal
     if (checking) begin
       // Head progress
       assert (waited <= WAIT_W'(ORDER_BOUND));
-      if (head_valid[mark_query] && head_word && !head_load[mark_query]) begin
+      if (head_valid[mark_query] && head_word && !head_load[mark_query] &&
+          !killed[mark_query]) begin
         assert (drain_ready[mark_query]);
       end
 
@@ -386,7 +479,7 @@ module tg_out_order_formal
       end
 
       // Window entries leave from the head chunk in the order stored
-      if (drain_pop) begin
+      if (drain_pop && !killed[drain_query]) begin
         assert (head_valid[drain_query]);
         assert (u_window.word_live[u_window.pop_word]);
         assert (u_window.word_query[u_window.pop_word] == drain_query);
@@ -398,16 +491,60 @@ module tg_out_order_formal
 
       // No window word or list node lost or taken twice
       assert (live_words == stored_words);
-      if (store_valid) begin
+      if (store_live) begin
         assert (!u_window.word_live[u_window.alloc]);
         assert (u_window.taken == (WINDOW_WORDS'(1) << u_window.alloc));
       end
-      if (insert_valid) begin
+      if (insert_live) begin
         assert (u_order.insert_in_ready);
+      end
+
+      // A killed or ended query holds no window word from its second cycle
+      for (int q = 0; q < QUERIES; q++) begin
+        if (gone_last[q] && gone[q]) begin
+          assert (stored[q] == '0);
+        end
+      end
+      for (int w = 0; w < WINDOW_WORDS; w++) begin
+        if (u_window.word_live[w]) begin
+          assert (!(gone_last[u_window.word_query[w]] && gone[u_window.word_query[w]]));
+        end
       end
       for (int q = 0; q < QUERIES; q++) begin
         assert ((u_order.appended[q] - u_order.root_next[q]) < CHUNK_W'(ROOT_NODES));
       end
+    end
+  end
+
+  // ==========================================================================
+  // Kill and restart reached
+  // ==========================================================================
+  logic popped;
+  logic moved;
+  logic restarted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || first) begin
+      popped    <= 1'b0;
+      moved     <= 1'b0;
+      restarted <= 1'b0;
+    end else begin
+      if (drain_pop && (drain_query == mark_query)) begin
+        popped <= 1'b1;
+      end
+      if (rem_mark) begin
+        moved <= 1'b1;
+      end
+      if (start[mark_query] && moved) begin
+        restarted <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      cover (popped && killed[mark_query] && gone_last[mark_query]);
+      cover (restarted && head_load[mark_query]);
     end
   end
 
