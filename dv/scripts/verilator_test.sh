@@ -59,11 +59,15 @@ key=$(printf '%s\n' "${options[@]}" "${make_flags[@]}" "${build_args[@]}" | sha1
 model="$root/build/verilator/$key"
 mkdir -p "$model"
 
-stamp() {
+sources() {
   local depends="$model/obj/V${top}__ver.d"
   [[ -f $depends ]] || return 1
   { sed 's/^[^:]*: //' "$depends" | tr ' ' '\n' | grep -v -e '^$' -e "^$model/"
-    ls "$root"/dv/model/*.[ch]; } | sort -u | xargs cat | sha1sum
+    ls "$root"/dv/model/*.[ch]; } | sort -u
+}
+
+stamp() {
+  sources | xargs cat | sha1sum
 }
 
 # The testbench's test process inlines every task into one coroutine of
@@ -84,12 +88,20 @@ build() {
   if [[ ! -x $model/obj/V$top || $(stamp) != $(cat "$model/stamp" 2>/dev/null) ]]; then
     printf '%s\n' "${build_args[@]}" >"$model/args"
     rm -rf "$model/obj" "$model/stamp"
+    touch "$model/started"
     if ! build >"$model/build.log" 2>&1; then
       echo "verilator_test: build failed, see $model/build.log" >&2
       grep -m 10 -E '%Error|error:' "$model/build.log" >&2
       exit 1
     fi
-    stamp >"$model/stamp"
+
+    # A source changed while the model was built leaves it stale, so the
+    # next test builds it again
+    if [[ -z $(sources | xargs find 2>/dev/null -newer "$model/started") ]]; then
+      stamp >"$model/stamp"
+    else
+      echo "verilator_test: a source changed during the build, the model is stale" >&2
+    fi
   fi
 ) 9>"$model/lock" || exit 1
 
