@@ -257,9 +257,10 @@ mutants-ci: mutants
 # each as ID:TOP with the unit that holds the line and what drives it.
 # FORMAL_MUTANTS are proved in a unit's proof harness, each as ID:PROOF,
 # where formal/PROOF.sby holds the design and a renamed mutant copy side by
-# side, because only the harness gives the unit its environment.
+# side, because only the harness gives the unit its environment, or
+# formal/PROOF.ys matches the two by name and proves them equal by induction.
 EQUIV_MUTANTS  :=
-FORMAL_MUTANTS := M10:mshr_mutant M37:mshr_mutant
+FORMAL_MUTANTS := M10:mshr_mutant M37:mshr_mutant M39:mem_mutant
 
 mutants-equiv:
 	@$(call need,sby)

@@ -8,6 +8,8 @@
 # formal/FILE.sby runs with its task TASK, if one is named, in OUT_DIR/NAME,
 # where NAME is FILE or FILE_TASK. Only a PASS verdict passes. A failed,
 # undecided or timed-out proof, an error or a missing status is a failure.
+# A Yosys equivalence script formal/FILE.ys passes only when it ends with
+# every matched signal proved.
 
 set -uo pipefail
 entry=${1:?FILE[:TASK]}
@@ -18,11 +20,28 @@ task=""
 [[ $entry == *:* ]] && task=${entry#*:}
 name=$file${task:+_$task}
 sby_file="$root/formal/$file.sby"
+ys_file="$root/formal/$file.ys"
 
-[[ -f $sby_file ]] || { echo "FAIL   $name: missing formal/$file.sby"; exit 1; }
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 start=$(date +%s)
+
+# Equivalence by induction over name-matched signals
+if [[ -f $ys_file ]]; then
+  (cd "$root/formal" && timeout "${PROOF_SECONDS:-1800}" yosys -q -l "$out/$name.log" "$ys_file") \
+    >/dev/null 2>&1
+  rc=$?
+  seconds=$(($(date +%s) - start))
+  if ((rc == 0)) && grep -q 'Equivalence successfully proven' "$out/$name.log"; then
+    printf 'PASS   %-22s %-12s %5d s\n' "$name" "equivalence" "$seconds"
+    exit 0
+  fi
+  printf 'FAIL   %-22s %-12s %5d s  %s, see %s\n' "$name" "rc $rc" "$seconds" \
+    "$(grep -m 1 -E '^ERROR' "$out/$name.log" | cut -c1-80)" "$out/$name.log"
+  exit 1
+fi
+
+[[ -f $sby_file ]] || { echo "FAIL   $name: missing formal/$file.sby"; exit 1; }
 
 # The file lists of the .sby files are relative to formal/
 (cd "$root/formal" && sby -f -d "$out/$name" "$sby_file" $task) >"$out/$name.log" 2>&1
