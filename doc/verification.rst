@@ -682,7 +682,14 @@ The C++ is split into small files and compiled at -O1, except for files over
 4 MB, which are compiled at -O0 without the precompiled header. The only such
 file holds the top-level testbench's test process, into which every test task
 is inlined as one coroutine of about 190,000 lines. At -O1 that one file had
-not compiled after 30 minutes, and at -O0 it takes under three.
+not compiled after 30 minutes, and at -O0 it takes under three. The
+dispatcher testbench is converted without Verilator's wide-word expansion
+(``-fno-expand``), because with one lane that pass grew past 6 GB within a
+minute and was killed, where the two-lane build converts in 3 s and 53 MB.
+A model whose sources change while it is built is left without its stamp, so
+the next test builds it again. On the shared machine the default build's
+model is built under the synthesis lock before its tests run, with
+``VERILATOR_BUILD_ONLY=1`` and four compile jobs (``VERILATOR_JOBS=4``).
 
 Verilator checks the concurrent assertions of the checkers, the testbench
 and the protocol checker. It stops a test at its first ``$error``, where the
@@ -690,14 +697,17 @@ simulator goes on to the end, so a failing test shows one message there. The
 tests in ``dv/verilator.skip`` are left out and printed with their reasons.
 They are listed below.
 
-==================== ==============================================================
-Test                 Reason
-==================== ==============================================================
-top_lane1_from_x     Verilator holds two states only, so a start from X cannot be
-                     simulated
-top_default_from_x   The same
-top_pnr_from_x       The same
-==================== ==============================================================
+========================= ==============================================================
+Test                      Reason
+========================= ==============================================================
+top_lane1_from_x          Verilator holds two states only, so a start from X cannot be
+                          simulated
+top_default_from_x        The same
+top_pnr_from_x            The same
+top_default_limit_ordered It runs about 1,040,000 cycles, which the default model
+                          simulates at about 360 cycles per second of processor time,
+                          past the limit of 3,600 s
+========================= ==============================================================
 
 9 Coverage
 ==========
@@ -733,12 +743,15 @@ The target fails when any of the following holds:
 9.1 Builds and tests
 --------------------
 
-The default build is not run for coverage. Converting it to C++ alone took
-446 s on the shared machine against about 100 s for lane1, whose compiled
-model then runs at about 3,000 cycles per second, and an eight-lane model
-would compile and run longer still within the time CI gives coverage. The
-default model was not compiled, so its own times are not known. The figures
-are collected on the builds below instead.
+The default build is not run for coverage. Its model was built once with
+``dv/scripts/verilator_test.sh`` under the synthesis lock, with four compile
+jobs, on the shared machine at a load average of about 35 on 8 cores. The
+conversion took 1,152 s (315 s of processor time, 1.6 GB), and the whole
+build 55 minutes (1,582 s of processor time), with a peak of 2.3 GB in one
+process and 2.9 GB across the build. lane1 converts in about 100 s and its
+model runs at about 3,000 cycles per second, so the default build would take
+most of the time CI gives coverage before a test ran. The figures are
+collected on the builds below instead.
 
 ============ ========================================================================
 Build        Tests
@@ -863,17 +876,61 @@ alone, M38's line no longer exists, and M39 was drawn in its place. The full
 CI command was not run again on the final tree. The full run took about 32
 minutes on the eight-core machine, against the half hour aimed at.
 
+After that run, ``make formal`` passed all 17 proofs (section 12), and the
+mutant proof of M39 passed alone (section 11). ``make mutants`` was not run
+again. The order list checker's new assertion ``a_gone_released`` ran in the
+simulator in out_seed1, out_seed2, out_lane1, out_block4, top_lane1_ordered,
+top_lane1_limit_ordered, top_lane1_split_block_ordered and
+top_lane1_ordered_hold, which all passed.
+
 In Verilator (``make test-verilator``) every lane1 and lane2 top-level test
 passed on an earlier state of this release, before ordered mode was merged.
 Of the ctx4 top-level tests the nine without ordered queries that ran passed,
 and split_storm, split_abort, split_clique_line and split_register were not
-run. The default and block4 top-level tests have not been run in Verilator.
-Of the unit lists, every test of common, regs, cmd, seek, mem and out passed,
-and disp_seed1 to 3, disp_lane2 and disp_pnr passed. disp_lane1 and
-disp_ctx4 failed because Verilator was killed (signal 9) while converting the
-dispatcher testbench with one lane on a machine short of memory, and the
-cause has not been found. Of the cache and lane lists only cache_lane8_1 and
-lane_smoke have been run, and they passed.
+run. Of the unit lists, every test of common, regs, cmd, seek, mem and out
+passed, and so did every test of the dispatcher list that was run
+(disp_seed1 to 3, disp_lane1, disp_lane2, disp_ctx4 and disp_pnr). Of the
+cache and lane lists only cache_lane8_1 and lane_smoke have been run, and
+they passed.
+
+disp_lane1 and disp_ctx4 had failed because Verilator was killed (signal 9)
+while converting the dispatcher testbench. Both run one lane, and a
+conversion of that testbench with one lane under a 6 GB limit showed the
+cause: Verilator's wide-word expansion pass grew past 3 GB in 35 s and past
+the limit within a minute, where the two-lane testbench converts in 3 s and
+53 MB. Without that pass the one-lane conversion takes 2 s and 45 MB.
+The dispatcher testbench is now built without it (section 8.1), and
+disp_lane1, disp_ctx4, disp_seed1 and disp_lane2 then passed.
+
+The default and block4 models were built and their triangle, ordered and
+split tests run in Verilator, with the results below. The default model was
+built first under the synthesis lock (section 9.1: 55 minutes, 2.9 GB at
+most), and the block4 model by its first test, which took 2,428 s with the
+build. The default model was converted before ``a_gone_released`` was added
+to the order list checker, so its runs do not check that property.
+
+=================================== ======= ======= ============================
+Test                                Build   Result  Time
+=================================== ======= ======= ============================
+top_default_triangle_s6             default Pass    85 s
+top_default_ordered                 default Pass    656 s
+top_default_split_block_ordered     default Pass    201 s
+top_default_split_storm_ordered_s8  default Pass    663 s
+top_default_limit_ordered           default Stopped 830 s, see below
+top_block4_triangle_s6              block4  Pass    2,428 s with the build
+top_block4_grouped_s6               block4  Pass    461 s
+top_block4_grouped_unordered_s6     block4  Pass    70 s
+top_block4_line_carry               block4  Pass    3 s
+=================================== ======= ======= ============================
+
+The default model ran at about 140 cycles per second of wall time on the
+shared machine (360 per second of processor time). top_default_limit_ordered
+runs about 1,040,000 cycles in the simulator, most of them in one query of
+56,000 tuples, so it cannot finish within the target's limit of 3,600 s. It
+was stopped after 830 s and is listed in ``dv/verilator.skip``. balance, at
+about 264,000 cycles, would take about 31 minutes at the same rate, but it
+has not been tried. The other default and block4 tests have not been run in
+Verilator.
 
 The table below gives the measured targets of the CI run.
 
@@ -959,7 +1016,9 @@ the run. A row is never applied at another copy of its text elsewhere in the
 file.
 
 The rows and their state are listed below. The state is that of one run of
-every row on this release.
+every row on this release, except M39, whose proof was added after that run
+and was run alone with ``formal/prove.sh``. The full ``make mutants`` has not
+been run since.
 
 === ======= ================================ ====================== ==========================
 ID  Kind    Line                             Test                   State
@@ -993,7 +1052,7 @@ M32 control rtl/lane/tg_step_wb.sv:301       top_block4_line_carry  Killed
 M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64 Waived
 M35 data    rtl/cmd/tg_cmd.sv:345            cmd_1                  Killed
 M37 control rtl/cache/tg_cache_mshr.sv:348   cache_lane8_1          Proved equal
-M39 data    rtl/mem/tg_mem.sv:356            mem_seed1              Waived, argued
+M39 data    rtl/mem/tg_mem.sv:356            mem_seed1              Proved equal
 === ======= ================================ ====================== ==========================
 
 M32 needs a list that an intersection reads across a line whose next line
@@ -1010,22 +1069,17 @@ output unit checker now allows one flush step per flush request
 (``a_flush_once``), and the output unit testbench flushes all four queries at
 once under slow write responses. out_seed1 kills the row.
 
-The three waivers are M04, M34 and M39, one more than the two that the
-sign-off allows. M04 sets the stream candidate flag in reset.
+The two waivers are M04 and M34, the most that the sign-off allows. M04
+sets the stream candidate flag in reset.
 The flag is rewritten in the first cycle after reset, while every read port
 still refuses requests, so no burst is placed from it, but the port arbiter
 flips its stream-first turn once on it. Later bursts can therefore take
 another port or tag than in the design, so the row is not equivalent cycle by
 cycle, and the interface datasheet fixes no port or tag for a read, so no test
 can tell. M34 adds a generate column past the word, whose bits no output
-reads. It was argued equivalent and not proved. M39 sets the stream open's
-cancel flag in reset. The flag is read only while a held open is valid, the
-held open is clear in reset and is loaded in the first cycle after it, and by
-then the flag has been recomputed from the clear held open, so the row is
-argued equivalent. A run of the equivalence checker on it had not concluded
-when this release was made.
+reads. It was argued equivalent and not proved.
 
-Two rows are proved equal to the design by ``make mutants-equiv`` and carry
+Three rows are proved equal to the design by ``make mutants-equiv`` and carry
 ``proved:`` in their last column, so that ``make mutants`` reports them as
 proved and not as waived. ``make mutants`` runs these proofs after the full
 table, so CI repeats them.
@@ -1052,6 +1106,24 @@ table, so CI repeats them.
   depth 2. On a copy whose freed entries keep their waiter count, tried once
   as a check of the method, the same proof did not pass and ended
   undecided.
+* M39 sets the stream open's cancel flag in reset. The flag is read only
+  while a held open is valid, and the held open is clear after every reset
+  cycle. An earlier run of the equivalence checker on the whole unit did not
+  conclude, so ``formal/mem_mutant.ys`` proves the row with the equivalence
+  induction of Yosys. The unit and the renamed mutant copy each sit in the
+  same flat-port wrapper (``formal/tg_mem_mutant_formal.sv``, one lane), and
+  the read ports, the allocator, the command reads, the streams and the skid
+  buffers are kept as black boxes that both copies share, because they are
+  the same modules on inputs that the proof shows equal. Every register and
+  net of the unit's own logic is matched by name, except the mutated flag,
+  and all 19,839 matched bits are proved equal by induction over three
+  cycles. The induction starts from any three cycles in which the copies
+  agree, and they agree from the first cycle because they start from the
+  same state, the flag drives nothing but the held open's next state, and
+  the held open is clear in the cycle after a reset cycle. The proof took
+  332 s on the shared machine. The same script run against M11, a row of the
+  same file that its test kills, left exactly the three names of the mutated
+  ready signal unproven and failed.
 
 12 Formal proofs
 =================
@@ -1079,67 +1151,72 @@ or the number of cycles of a bounded check or a cover search. PDR
 cover task passes when its event is reached, which shows that the
 assumptions of its harness leave the tracked traffic possible.
 
-===================== ================================================= ============= ======= ============================
-Proof                 Properties                                        Kind          Depth   Checker in simulation
-===================== ================================================= ============= ======= ============================
-fifo:flops_d4,        tg_fifo on flops (4, 5 and 1 words of 8 bits):    PDR           \-      tg_fifo_chk a_in_order,
-fifo:flops_d5,        a tracked word leaves after exactly the words                           a_no_overflow,
-fifo:flops_d1         ahead of it, with its data, so none is lost,                            a_no_underflow,
-                      repeated or passed; no overflow or underflow;                           a_count_steps, a_drains,
-                      count exact; output within 3 cycles; output held                        tg_handshake_chk
-                      until taken; quiet in reset                                             a_valid_held, a_data_stable
-fifo:ram_d64          The same on the RAM form (64 words of 65 bits on  k-induction   4       as above
-                      two register file macro models)
-fifo:skid             The same on tg_skid (8 bits, two words)           PDR           \-      as above, bound to tg_skid
-mshr:table            MSHR table of one bank (16 entries, 4 waiters,    k-induction   2       tg_cache_bank_chk
-                      2 lanes, 4 contexts): at most one pending entry                         a_one_pending_per_line,
-                      per line; a fill always finds its entry pending,                        a_fill_pending
-                      so none is lost; waiter counts in bounds
-mshr:waiters          A tracked lane tag is answered by exactly one     k-induction   2       a_wait_once,
-                      replay, only while it waits, with its line; a                           a_answer_once
-                      miss is never both taken and retried (the table
-                      properties assumed as proved)
-mshr:waiters_cover    The tracked waiter is answered behind another     cover         12      \-
-                      waiter of its entry
-mem:port              One read port (64 tags, 8-beat bursts): a tag is  k-induction   3       tg_mem_chk a_id_unique,
-                      allocated once at a time; an ARID is never                              a_r_last, a_fill_once,
-                      outstanding twice; every beat of a burst leaves                         a_miss_answered
-                      once, in order, with its own destination, beat
-                      index and last flag; the landing buffer never
-                      overflows; the free tag count is exact
-mem:port_cover        The last beat of a tracked burst of two or more   cover         10      \-
-                      beats leaves the port
-mem:page              Every stream burst offered ends in the 4 KiB      k-induction   2       tg_mem_chk a_ar_page
-                      page of its first line
-disp:pool             Split identifier pool (32 identifiers, 2 rows):   PDR           \-      tg_disp_chk
-                      an identifier is in the pool, the spare or out,                         a_id_one_owner,
-                      never two of these; the refill takes only a free                        a_id_freed_once,
-                      one; a group slot is handed out once                                    a_id_released_once,
-                                                                                              a_group_free_used
-disp:split            Split request records (2 lanes): one open request k-induction   4       a_req_single,
-                      per lane; the request sent is the one issued;                           a_issue_idle
-                      every request ends handed over or with exactly
-                      one release, which carries its own fields
-out:intake            Output intake (1 lane, 4-ID blocks): the entries  bounded       16      tg_out_chk a_credit_bound,
-                      of a lane and query reach the packer in order,                          a_credit_return
-                      each once, with their fields; reserved slots in
-                      bounds
-out:intake_cover      The tracked entry reaches the packer behind       cover         16      \-
-                      another of its queue
-out_order:commit      Order list and reorder window (1 lane, 4          bounded       13      tg_out_order_chk
-                      contexts, 64-word window), one tracked query and                        a_half_window,
-                      one tracked word: each query reserves at most                           a_stored_reserved,
-                      half the window and stores no more than it                              a_window_total,
-                      reserves; a new head is the next chunk of a                             a_words_counted,
-                      reference list built from the appends and                               a_store_free,
-                      registrations; a word leaves only from its                              a_pop_head,
-                      query's head chunk and never ahead of an older                          a_pop_order,
-                      word of its chunk; held words equal the stored                          a_drain_ready,
-                      counts; the registration queue never overflows                          a_insert_room,
-                      and the root run never wraps; a head chunk with                         a_root_run
-                      a stored word is ready to drain from its second
-                      cycle
-===================== ================================================= ============= ======= ============================
+====================== ================================================= ============= ======= ============================
+Proof                  Properties                                        Kind          Depth   Checker in simulation
+====================== ================================================= ============= ======= ============================
+fifo:flops_d4,         tg_fifo on flops (4, 5 and 1 words of 8 bits):    PDR           \-      tg_fifo_chk a_in_order,
+fifo:flops_d5,         a tracked word leaves after exactly the words                           a_no_overflow,
+fifo:flops_d1          ahead of it, with its data, so none is lost,                            a_no_underflow,
+                       repeated or passed; no overflow or underflow;                           a_count_steps, a_drains,
+                       count exact; output within 3 cycles; output held                        tg_handshake_chk
+                       until taken; quiet in reset                                             a_valid_held, a_data_stable
+fifo:ram_d64           The same on the RAM form (64 words of 65 bits on  k-induction   4       as above
+                       two register file macro models)
+fifo:skid              The same on tg_skid (8 bits, two words)           PDR           \-      as above, bound to tg_skid
+mshr:table             MSHR table of one bank (16 entries, 4 waiters,    k-induction   2       tg_cache_bank_chk
+                       2 lanes, 4 contexts): at most one pending entry                         a_one_pending_per_line,
+                       per line; a fill always finds its entry pending,                        a_fill_pending
+                       so none is lost; waiter counts in bounds
+mshr:waiters           A tracked lane tag is answered by exactly one     k-induction   2       a_wait_once,
+                       replay, only while it waits, with its line; a                           a_answer_once
+                       miss is never both taken and retried (the table
+                       properties assumed as proved)
+mshr:waiters_cover     The tracked waiter is answered behind another     cover         12      \-
+                       waiter of its entry
+mem:port               One read port (64 tags, 8-beat bursts): a tag is  k-induction   3       tg_mem_chk a_id_unique,
+                       allocated once at a time; an ARID is never                              a_r_last, a_fill_once,
+                       outstanding twice; every beat of a burst leaves                         a_miss_answered
+                       once, in order, with its own destination, beat
+                       index and last flag; the landing buffer never
+                       overflows; the free tag count is exact
+mem:port_cover         The last beat of a tracked burst of two or more   cover         10      \-
+                       beats leaves the port
+mem:page               Every stream burst offered ends in the 4 KiB      k-induction   2       tg_mem_chk a_ar_page
+                       page of its first line
+disp:pool              Split identifier pool (32 identifiers, 2 rows):   PDR           \-      tg_disp_chk
+                       an identifier is in the pool, the spare or out,                         a_id_one_owner,
+                       never two of these; the refill takes only a free                        a_id_freed_once,
+                       one; a group slot is handed out once                                    a_id_released_once,
+                                                                                               a_group_free_used
+disp:split             Split request records (2 lanes): one open request k-induction   4       a_req_single,
+                       per lane; the request sent is the one issued;                           a_issue_idle
+                       every request ends handed over or with exactly
+                       one release, which carries its own fields
+out:intake             Output intake (2 lanes, 4-ID blocks): the entries bounded       13      tg_out_chk a_credit_bound,
+                       of a lane and query reach the packer in order,                          a_credit_return
+                       each once, with their fields; reserved slots in
+                       bounds
+out:intake_cover       The tracked entry reaches the packer behind       cover         13      \-
+                       another of its queue
+out_order:commit       Order list and reorder window (1 lane, 4          bounded       13      tg_out_order_chk
+                       contexts, 64-word window), one tracked query and                        a_half_window,
+                       one tracked word, with kills, query ends and                            a_stored_reserved,
+                       restarts: each query reserves at most half the                          a_window_total,
+                       window and stores no more than it reserves; a                           a_words_counted,
+                       new head is the next chunk of a reference list                          a_store_free,
+                       built from the appends and registrations of the                         a_pop_head,
+                       current query; a word leaves only from its                              a_pop_order,
+                       query's head chunk and never ahead of an older                          a_drain_ready,
+                       word of its chunk; held words equal the stored                          a_insert_room,
+                       counts; the registration queue never overflows                          a_root_run,
+                       and the root run never wraps; a head chunk with                         a_gone_released
+                       a stored word is ready to drain from its second
+                       cycle; a killed or ended query holds no window
+                       word from its second cycle
+out_order:commit_cover The tracked query is killed after a pop of its    cover         13      \-
+                       words, and restarts and loads a head after a
+                       removal
+====================== ================================================= ============= ======= ============================
 
 The environment of each harness is given below. Where it is a promise of a
 neighbouring unit, that promise is checked in simulation by the property
@@ -1160,15 +1237,24 @@ named.
 * Split records: a request is issued only for a query whose donor is ready,
   to that donor, as the dispatcher's hand-out does (``a_issue_idle``), and a
   lane replies only to a request it holds (``a_rep_expected``).
-* Order list and window: roots are appended in identifier order and not
-  while the root run is stalled, a registration comes with a fresh split
-  chunk and a donor in the list, a finish only for the head after its
-  window words have drained, a window store only against an unused credit
-  and for a chunk in the list, and a drain at most every second cycle.
+* Order list and window: the slots behave as the slot controls present
+  them. A kill takes effect a cycle after it is raised and holds until the
+  next start, and a slot that becomes active again starts its next query
+  with the next epoch. A slot ends only after its window words have drained
+  or been released by its kill, as the command unit's drain and flush steps
+  ensure, and starts its next query only when the order list holds no
+  removal for it (see below). Roots of a live query are appended in
+  identifier order and not while the root run is stalled. A registration of
+  a live query comes with a fresh split chunk and a donor in the list, a
+  finish only for the head after its window words have drained, a window
+  store of the current epoch only against an unused credit and for a chunk
+  in the list, and a drain at most every second cycle. Window stores of an
+  earlier epoch are free.
 * Intake: every query runs in tuple form with a fixed epoch, so no entry is
   dropped, a lane holds an entry until it is taken and keeps within its
   result credits (``a_credit_bound``), and the packer frees only charged
-  slots.
+  slots. Only the tracked lane, picked freely, sends entries of the tracked
+  query, and the other lane sends those of the other queries.
 
 Six of the proofs were also run once against a copy of their unit with a
 planted fault, and none of those runs passed. The faults were a flop FIFO
@@ -1180,20 +1266,53 @@ compare. The RAM-form run ended undecided, and the others with a
 counterexample. The copies were made by hand for that check and are not
 kept. The skid, waiter, page and intake proofs were not checked this way.
 
-The following were not proved. The intake proof is bounded at 16 cycles,
-with one lane and no drops, because its induction needs invariants of the
-RAM places that were not written. The read port beats are proved per port
-and the routing of beats between ports and units in tg_mem is not. The
-dispatcher proofs cover the pool and the split records and not the hand-out
-logic of tg_disp around them. No liveness beyond the FIFO drain bound is
-proved, so a waiter that waits forever on a replay engine that is never
-given a turn is not caught. The ordered commit proof is bounded at 13
-cycles, because past step 12 each solver step of the 64-word window takes
-minutes. It drives no kill, query end or epoch change, and its depth is too
-short to reach the 48-cycle bound on the head's return (``a_head_progress``)
-or the 14 steps in which a finish that stops waiting for the registrations
-queued ahead of it would show, so those run in simulation only. The intake
-side of head progress (an entry of the head chunk taken within the output
-datasheet's bound) is checked by ``tg_out_chk`` in simulation and is not in
-this harness. Of three planted faults in the order list and window, two made
-the proof fail, at steps 8 and 12.
+The ordered commit proof found a fault in the order list once kills and
+restarts were added. A removal still pending when the next query starts in
+its slot is taken by the sequencer in the start cycle with the new epoch, so
+it is live and makes a split node left in the node table by the old query the
+new query's first head (at step 11, failing the commit order). An ordered
+query in that state would wait for a chunk that never finishes. No test has
+reached it, because a slot's end and reload take hundreds of cycles and a
+removal is taken within a few dozen, but nothing in the output unit enforces
+that. The harness therefore assumes that a slot starts only when the order
+list holds no removal for it, and that assumption goes once the RTL is
+mended.
+
+``make formal FORMAL_JOBS=4`` passed all 17 proofs in 8 minutes on the
+shared machine, whose load average stood between 25 and 30 on its 8 cores.
+The longest were mem:port (301 s), out_order:commit (300 s) and out:intake
+(284 s). The bounded proofs and their covers are given below.
+
+====================== ======= ======= ==================================
+Proof                  Depth   Time    Reached
+====================== ======= ======= ==================================
+out:intake             13      284 s   \-
+out:intake_cover       13      24 s    step 9
+out_order:commit       13      300 s   \-
+out_order:commit_cover 13      192 s   kill at step 8, restart and head
+                                       at step 10
+====================== ======= ======= ==================================
+
+The following were not proved. The intake proof is bounded at 13 cycles with
+two lanes and no drops, because its induction needs invariants of the RAM
+places that were not written, and with two lanes each solver step past the
+eleventh takes over a minute here (the one-lane proof reached 16). The read
+port beats are proved per port and the routing of beats between ports and
+units in tg_mem is not. The dispatcher proofs cover the pool and the split
+records and not the hand-out logic of tg_disp around them. No liveness
+beyond the FIFO drain bound is proved, so a waiter that waits forever on a
+replay engine that is never given a turn is not caught. The ordered commit
+proof is bounded at 13 cycles. A k-induction of it at depth 4 passed its
+base case and failed its step on an unreachable state whose window
+reservations exceed the window (``a_window_total``), because the relation of
+the window's counts to its grant registers and 64 word tags, and of the
+reference list to the node table, was not written as invariants. Past step
+12 each solver step of the 64-word window takes minutes. The depth reaches a
+kill after a pop and a restart with a new head (its cover task), but not the
+48-cycle bound on the head's return (``a_head_progress``) or the 14 steps in
+which a finish that stops waiting for the registrations queued ahead of it
+would show, so those run in simulation only. The intake side of head
+progress (an entry of the head chunk taken within the output datasheet's
+bound) is checked by ``tg_out_chk`` in simulation and is not in this
+harness. Of three planted faults in the order list and window, tried on the
+earlier harness without kills, two made the proof fail, at steps 8 and 12.
