@@ -876,9 +876,9 @@ alone, M38's line no longer exists, and M39 was drawn in its place. The full
 CI command was not run again on the final tree. The full run took about 32
 minutes on the eight-core machine, against the half hour aimed at.
 
-After that run, ``make formal`` passed all 17 proofs (section 12), and the
-mutant proof of M39 passed alone (section 11). ``make mutants`` was not run
-again. The order list checker's new assertion ``a_gone_released`` ran in the
+After that run, ``make formal`` passed all 17 proofs (section 12), and
+``make mutants-equiv`` proved M10, M37 and M39 equal to the design in 5
+minutes (section 11). The full ``make mutants`` was not run again. The order list checker's new assertion ``a_gone_released`` ran in the
 simulator in out_seed1, out_seed2, out_lane1, out_block4, top_lane1_ordered,
 top_lane1_limit_ordered, top_lane1_split_block_ordered and
 top_lane1_ordered_hold, which all passed.
@@ -1017,8 +1017,8 @@ file.
 
 The rows and their state are listed below. The state is that of one run of
 every row on this release, except M39, whose proof was added after that run
-and was run alone with ``formal/prove.sh``. The full ``make mutants`` has not
-been run since.
+and was run with ``make mutants-equiv`` alone. The full ``make mutants`` has
+not been run since.
 
 === ======= ================================ ====================== ==========================
 ID  Kind    Line                             Test                   State
@@ -1120,10 +1120,11 @@ table, so CI repeats them.
   cycles. The induction starts from any three cycles in which the copies
   agree, and they agree from the first cycle because they start from the
   same state, the flag drives nothing but the held open's next state, and
-  the held open is clear in the cycle after a reset cycle. The proof took
-  332 s on the shared machine. The same script run against M11, a row of the
-  same file that its test kills, left exactly the three names of the mutated
-  ready signal unproven and failed.
+  the held open is clear in the cycle after a reset cycle. In ``make
+  mutants-equiv`` the proof took 121 s, after 81 s for M10 and 96 s for
+  M37. The same script run against M11, a row of the same file that its
+  test kills, left exactly the three names of the mutated ready signal
+  unproven and failed.
 
 12 Formal proofs
 =================
