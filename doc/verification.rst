@@ -684,8 +684,9 @@ file holds the top-level testbench's test process, into which every test task
 is inlined as one coroutine of about 190,000 lines. At -O1 that one file had
 not compiled after 30 minutes, and at -O0 it takes under three. The
 dispatcher testbench is converted without Verilator's wide-word expansion
-(``-fno-expand``), because with one lane that pass grew past 6 GB within a
-minute and was killed, where the two-lane build converts in 3 s and 53 MB.
+(``-fno-expand``), because with one lane the conversion grew past 3.3 GB in
+35 s and was still growing, where the two-lane build converts in 3 s and
+53 MB.
 A model whose sources change while it is built is left without its stamp, so
 the next test builds it again. On the shared machine the default build's
 model is built under the synthesis lock before its tests run, with
@@ -894,11 +895,12 @@ cache and lane lists only cache_lane8_1 and lane_smoke have been run, and
 they passed.
 
 disp_lane1 and disp_ctx4 had failed because Verilator was killed (signal 9)
-while converting the dispatcher testbench. Both run one lane, and a
-conversion of that testbench with one lane under a 6 GB limit showed the
-cause: Verilator's wide-word expansion pass grew past 3 GB in 35 s and past
-the limit within a minute, where the two-lane testbench converts in 3 s and
-53 MB. Without that pass the one-lane conversion takes 2 s and 45 MB.
+while converting the dispatcher testbench. Both run one lane. Converted
+alone, the one-lane testbench grew past 3.3 GB in 35 s and was still
+growing, where the two-lane testbench converts in 3 s and 53 MB. Its tree
+dumps end before Verilator's wide-word expansion pass, and turning that pass
+off, alone of the passes tried, lets the one-lane conversion finish in 2 s
+and 45 MB.
 The dispatcher testbench is now built without it (section 8.1), and
 disp_lane1, disp_ctx4, disp_seed1 and disp_lane2 then passed.
 

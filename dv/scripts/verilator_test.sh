@@ -49,7 +49,7 @@ options=(--cc --exe --main --timing --assert --x-assign unique --x-initial uniqu
   --output-split-cfuncs 2000 --top-module "$top")
 
 # Wide-word expansion is turned off for the dispatcher testbench. With one
-# lane that pass grew past 6 GB within a minute and was killed, where the
+# lane the conversion grew past 3.3 GB in 35 s in that pass, where the
 # two-lane build converts in 3 s and 53 MB.
 [[ $top == tb_disp ]] && options+=(-fno-expand)
 # Small files at -O1, because the default -Os build of the whole block took
