@@ -47,6 +47,11 @@ options=(--cc --exe --main --timing --assert --x-assign unique --x-initial uniqu
   --coverage-line --coverage-user
   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --output-split 20000
   --output-split-cfuncs 2000 --top-module "$top")
+
+# Wide-word expansion is turned off for the dispatcher testbench. With one
+# lane the conversion grew past 3.3 GB in 35 s in that pass, where the
+# two-lane build converts in 3 s and 53 MB.
+[[ $top == tb_disp ]] && options+=(-fno-expand)
 # Small files at -O1, because the default -Os build of the whole block took
 # well over half an hour.
 make_flags=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
@@ -54,11 +59,15 @@ key=$(printf '%s\n' "${options[@]}" "${make_flags[@]}" "${build_args[@]}" | sha1
 model="$root/build/verilator/$key"
 mkdir -p "$model"
 
-stamp() {
+sources() {
   local depends="$model/obj/V${top}__ver.d"
   [[ -f $depends ]] || return 1
   { sed 's/^[^:]*: //' "$depends" | tr ' ' '\n' | grep -v -e '^$' -e "^$model/"
-    ls "$root"/dv/model/*.[ch]; } | sort -u | xargs cat | sha1sum
+    ls "$root"/dv/model/*.[ch]; } | sort -u
+}
+
+stamp() {
+  sources | xargs cat | sha1sum
 }
 
 # The testbench's test process inlines every task into one coroutine of
@@ -79,14 +88,25 @@ build() {
   if [[ ! -x $model/obj/V$top || $(stamp) != $(cat "$model/stamp" 2>/dev/null) ]]; then
     printf '%s\n' "${build_args[@]}" >"$model/args"
     rm -rf "$model/obj" "$model/stamp"
+    touch "$model/started"
     if ! build >"$model/build.log" 2>&1; then
       echo "verilator_test: build failed, see $model/build.log" >&2
       grep -m 10 -E '%Error|error:' "$model/build.log" >&2
       exit 1
     fi
-    stamp >"$model/stamp"
+
+    # A source changed while the model was built leaves it stale, so the
+    # next test builds it again
+    if [[ -z $(sources | xargs find 2>/dev/null -newer "$model/started") ]]; then
+      stamp >"$model/stamp"
+    else
+      echo "verilator_test: a source changed during the build, the model is stale" >&2
+    fi
   fi
 ) 9>"$model/lock" || exit 1
+
+# A build alone, for a model that must be made under the synthesis lock
+[[ -n ${VERILATOR_BUILD_ONLY:-} ]] && exit 0
 
 # ============================================================================
 # Run
