@@ -429,9 +429,8 @@ pnr       from_x, the build of the layout run in RTL
 ------------------
 
 The two-lane testbench (``tb_lane_split``) plays the dispatcher and the
-output unit for two lanes of the default build. Besides its random splits of
-clique queries, it holds directed split cases over one root key whose
-variable 1 joins one block of 16 candidates, 500 IDs apart, with a list of
+output unit for two lanes. Besides its random splits of clique queries, it
+holds directed split cases over one root key whose variable 1 joins one block of 16 candidates, 500 IDs apart, with a list of
 4,000 even IDs. The only work of the context is then that block, and every
 candidate after the first is found by a gallop of the long list. Each case
 runs the query many times. The first split request from lane 0 comes one
@@ -453,10 +452,16 @@ lane_split_line_up     60, first request at    Tuples of every run              
                        cycles 0 to 59                                           in stage I1 while the split unit sought a donor
 ====================== ======================= ================================ ===============================================
 
+The three cases run on the default parameters. lane_split_block_cover and
+lane_split_block_dup also run with 4-ID blocks (one block of four
+candidates, 2,000 IDs apart, and ID 6 at positions 3 and 4), and
+lane_split_line_up with four contexts per lane (the ``_block4`` and
+``_ctx4`` lines of ``dv/lane/tests.list``).
+
 The testbench serves no merge stream, so no handed position comes from a
 merge return and the recipient runs no PRIOR in these cases. It compares its
 first block with the last key handed over (Lane Datasheet, section 12.4).
-Note that the donor's own gallop reads the line of position 16 too, so
+Note that the donor's own gallop reads the line of that position too, so
 lane_split_block_dup passes when either lane raises the event. Its log gives
 the number of events that the recipient's lane raised.
 
