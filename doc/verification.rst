@@ -428,16 +428,16 @@ pnr       from_x, the build of the layout run in RTL
 3.1 Lane testbench
 ------------------
 
-The two-lane testbench (``tb_lane_split``) plays the dispatcher and the
-output unit for two lanes. Besides its random splits of clique queries, it
-holds directed split cases over one root key whose variable 1 joins one block of 16 candidates, 500 IDs apart, with a list of
-4,000 even IDs. The only work of the context is then that block, and every
-candidate after the first is found by a gallop of the long list. Each case
-runs the query many times. The first split request from lane 0 comes one
-cycle later in every run than in the run before, and a further request
-follows every reply, up to eight. The tuples or the error events of every run
-are checked against the C reference model, and a case fails when its cover
-count stays at zero. The cases are listed below.
+The two-lane testbench (``tb_lane_split``) plays the dispatcher and the output
+unit for two lanes. Besides its random splits of clique queries, it holds
+directed split cases over one root key whose variable 1 joins one block of 16
+candidates, 500 IDs apart, with a list of 4,000 even IDs. The only work of the
+context is then that block, and every candidate after the first is found by a
+gallop of the long list. Each case runs the query many times. The first split
+request from lane 0 comes one cycle later in every run than in the run before,
+and a further request follows every reply, up to eight. The tuples or the
+error events of every run are checked against the C reference model, and a
+case fails when its cover count stays at zero. The cases are listed below.
 
 ====================== ======================= ================================ ===============================================
 Test                   Runs                    Checked against the model        Cover
