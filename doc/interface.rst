@@ -21,8 +21,10 @@ The block has one clock, ``clk``, specified at 575 MHz. ``rst_n`` is a
 synchronous, active-low reset shared with the AXI peers.
 
 While ``rst_n`` is low, every VALID and READY output of the block is low, and
-no port accepts a transfer. Reset returns every register to its reset value,
-abandons every query and every transaction in flight, and clears the cache.
+no port accepts a transfer. This holds from the first cycle of reset, in which
+the registers still hold their old values. Reset returns every register to
+its reset value, abandons every query and every transaction in flight, and
+clears the cache.
 Because the AXI peers are reset with the block, no response to a transaction
 issued before reset is expected after it. A register access in the first cycle
 after ``rst_n`` rises completes normally.
@@ -143,6 +145,10 @@ Offset Bytes Field        Description
 Without flag bit 1 the root range is ``[0, 2^32)``. The range is then clipped
 to ``[0, N)`` of every relation that an atom with source variable 0 selects.
 
+In count form out_base and out_log2 are ignored and not checked, and the
+ordered flag is ignored, so such a query behaves exactly as it would without
+the flag.
+
 4.3 Plan
 --------
 
@@ -180,7 +186,9 @@ Offset Bytes Field      Description
 Atom i of variable v names relation r and source variable s < v. It binds v to
 the list of relation r selected by the key of variable s. Mask bits may only
 name variables below v. The key k of variable v passes its label bitmap when
-k < label_n and bit (k mod 8) of byte k/8 of the bitmap is set.
+k < label_n and bit (k mod 8) of byte k/8 of the bitmap is set. For a
+variable without a label bitmap, label_base and label_n are ignored and not
+checked.
 
 4.4 Query result
 ----------------
@@ -204,6 +212,9 @@ ring stalls the query until the host advances OUT_CONS. The last line of a
 query is written with byte strobes covering only complete tuples. The order of
 tuples is free in unordered mode.
 
+The lines of one query are issued in stream order, and line j is the query's
+(j+1)-th write with AWID q. Lines of different queries may interleave.
+
 In count form nothing is written to the output ring, and the count appears in
 the completion record and in the COUNT registers.
 
@@ -218,19 +229,26 @@ advances CMPL_PROD. It waits while the ring is full
 ====== ===== =========== ======================================================
 Offset Bytes Field       Description
 ====== ===== =========== ======================================================
-0x00   2     tag         Descriptor tag
+0x00   2     tag         Descriptor tag, 0 when the descriptor read failed
 0x02   1     slot        Query slot, or 0xFF for a descriptor fault
 0x03   1     status      Status code (section 6.1)
 0x04   1     fault       Fault code for status DESC_FAULT, else 0 (section 6.2)
 0x05   3     reserved    Zero
 0x08   8     count       Count form: the count. Tuple form: tuples written
-0x10   8     cycles      Cycles from descriptor accepted to end of query
-0x18   8     reads       Lines read for the query
+0x10   8     cycles      CYCLES of the slot (section 5.3)
+0x18   8     reads       READS of the slot (section 5.3)
 0x20   8     err_addr    Address of the first error, else 0
 0x28   4     desc_index  DESC_CONS value of this descriptor
-0x2C   4     out_lines   Output lines written
+0x2C   4     out_lines   Output lines written, equal to OUT_PROD
 0x30   16    reserved    Zero
 ====== ===== =========== ======================================================
+
+The count and out_lines of a tuple or grouped query cover the lines whose
+write answered OKAY. After a write error they cover only the lines before the
+failing one, and the count is the number of tuples or group records that end
+in those lines. Lines issued after the failing one may still reach memory but
+are not counted. With status WRITE_ERROR, err_addr is the address of the
+first failing line.
 
 4.7 Result order and LIMIT
 --------------------------
@@ -253,11 +271,25 @@ the end of that tuple. In ordered mode the L tuples are the first L in
 order, and in unordered mode they are any L tuples of the result.
 
 A query that has reached its limit writes its L tuples before it completes,
-which needs ring space. A host abort of such a query before its completion
-record is written ends it with status ABORTED instead. Output that finds no
-ring space after the abort is dropped, the query completes without the host
-advancing OUT_CONS, and the completion record's count is the number of
-tuples completely written, which is L or fewer.
+which needs ring space. A host abort of such a query while Q_STATE reads 2,
+3 or 4 ends it with status ABORTED instead. Output that finds no ring space
+after the abort is dropped, the query completes without the host advancing
+OUT_CONS, and the completion record's count is the number of tuples
+completely written, which is L or fewer. A line already issued on the write
+port is still written and counted, so a query aborted just as its last line
+goes out ends with ABORTED and a count of L. The abort is ignored, and the
+status stays LIMIT, once Q_STATE reads 5 and in the few cycles of state 4
+after the last line has been answered.
+
+An ordered query that ends early, with status LIMIT, ABORTED, MEM_ERROR or
+WRITE_ERROR, has written a prefix of the order. Its count tuples are the
+first count tuples of the result in order, and in grouped form its group
+records are those of the count lowest root keys of the result, each with its
+full count.
+
+Ordered queries are reordered in a window of result entries shared by the
+query slots. The window size is free and cannot be set. It limits only the
+speed of ordered queries, never their results.
 
 4.8 Grouped count output
 ------------------------
@@ -353,10 +385,27 @@ Offset Name        Type Reset Description
 ====== =========== ==== ===== ================================================
 
 The slot states are 0 free, 1 loading the plan, 2 running, 3 draining after
-an error or abort, 4 flushing output, 5 writing the completion record. When a
-query starts in a slot, OUT_PROD, OUT_CONS, CYCLES, READS and COUNT are
-cleared, and Q_STATE takes the new tag. They keep their values after the query
-ends, until the slot is reused.
+an error or abort, 4 flushing output, 5 writing the completion record.
+
+CYCLES, READS and OUT_CONS are cleared when a descriptor takes the slot
+(state 1). OUT_PROD and COUNT are cleared, and Q_STATE takes the new tag, when
+the query runs (state 2). The registers keep their values after the query
+ends, until the slot is reused. A descriptor refused for a fault found in its
+plan has held the slot in state 1, so it leaves CYCLES, READS and OUT_CONS
+cleared and the rest as they were.
+
+CYCLES counts every cycle from the one in which the slot enters state 1
+through state 4 and stops when it enters state 5, so once the completion
+record is written it equals the record's cycles field. READS counts the lines
+read on the read ports for the query, its plan lines included. The descriptor
+read counts for no slot, and neither do the plan lines of a descriptor that
+takes no slot.
+
+OUT_CONS reads zero while the slot is in state 1, and writes to it are then
+ignored. A write while the slot is free is kept until the next descriptor
+takes the slot, so a late write meant for an ended query can never move the
+consumer index of the next query in that slot. A write made once Q_STATE
+shows the new query's tag applies to that query.
 
 5.4 Interrupt and fatal status
 ------------------------------
@@ -400,7 +449,14 @@ status and err_addr.
 
 A descriptor that fails validation is answered by a completion record with
 status DESC_FAULT, slot 0xFF and one of the fault codes below. When several
-checks fail, the lowest code is reported.
+checks fail, the lowest code of the checks made is reported.
+
+Some checks need the plan, which is read only when checks 1 to 5 pass and
+plan_addr is aligned. These are checks 6 to 8, 14 and 15 and the ALIGN check
+of the plan's base addresses. A descriptor read that answers an error is
+reported as READ with no other check made. A plan read that answers an error
+leaves the checks that need the plan unmade, and READ is then reported
+unless a descriptor check with a lower code (9 to 12) failed.
 
 ===== ============ ============================================================
 Code  Name         Check that failed
@@ -441,7 +497,8 @@ Completion ring full                    Records wait in order; running queries g
 Register writes during a query          Ring base and size registers must not change while ENABLE is set or a slot is busy; the effect otherwise is undefined
 INVALIDATE while a slot is busy         Ignored
 Abort or error with the ring full       The query completes without the host advancing OUT_CONS. Output that finds no ring space after the abort or error is dropped, and the completion record's count is the number of tuples completely written
-Abort after the limit is reached        Status ABORTED, unless the completion record is already being written. Output that finds no ring space after the abort is dropped, and the count is the number of tuples completely written
+Abort after the limit is reached        Status ABORTED while Q_STATE reads 2, 3 or 4, as section 4.7 gives. Output that finds no ring space after the abort is dropped, and the count is the number of tuples completely written
+OUT_CONS write after the query ended    Kept while the slot is free and cleared when the next descriptor takes it. The next query never sees it
 Ring full in a query holding all work   A query started later still gets a context and completes, because one idle context is kept for each slot that holds none
 Work of one chunk split between lanes   Not visible: every tuple is written exactly once, the count is exact, and the order of section 4.7 holds. A split's work starts only after the output unit has registered the split
 List disorder at a split boundary       The query ends with LIST_ORDER, as it would without the split, because the receiving side also checks the ID just before its start
