@@ -592,42 +592,10 @@ during the window.
 7 Datasheet gaps
 ================
 
-The Interface Datasheet is silent on the points below. The testbench takes
-the reading given, and the affected checks are noted.
+The Interface Datasheet decides every point on which the testbench once had to
+take a reading of its own. One point remains open, because the ports cannot
+show it.
 
-* Whether ALIGN also checks out_base in count form and label_base of a
-  variable without a label bitmap is not given. The tests keep both aligned.
-* The order in which the ring lines of one query are issued is not stated. The
-  write monitor expects line j to be the j-th line write of its query.
-* Whether descriptor and plan reads count in READS is not given. Only the
-  register and the record are compared.
-* Whether CYCLES keeps counting through the flush and the record write is not
-  given. The register may exceed the record's cycles, never fall below them.
-* Read literally, "while rst_n is low" includes the first cycle of reset, in
-  which registered outputs still hold their old values. That reading is checked
-  only with ``+STRICT_RESET``, in a test of its own.
-* OUT_CONS carries no tag. A host that writes it just after its query has
-  ended can move the consumer index of the next query in that slot.
-* After a write error, whether out_lines counts the lines written after the
-  failing one is not given. The record may count fewer lines than were
-  written, never more.
-* The check order for a plan that failed to read (READ, code 13) against the
-  plan-based checks 6 to 8 is not given. The READ test uses an otherwise
-  valid plan.
-* Form 3 and above are read as failing check FORM once grouped form is
-  accepted. The ordered flag in count form is not given, and no test sets it.
-* The datasheet does not say which tuples or records an ordered query cut
-  short by an abort or an error has written. Because they are written in
-  order, the testbench requires them to be the first ones of the order, for
-  every ordered query that ends with ABORTED, LIMIT or MEM_ERROR.
-* An abort after the limit is reached is ignored in the datasheet (section 4.7
-  and the table of section 7), so such a query waits for ring space and ends
-  with LIMIT. The rule that replaces it lets the abort win, with status ABORTED,
-  the count of tuples written and no wait for OUT_CONS. limit_abort follows the
-  new rule. Whether the limit was reached before the abort cannot be seen at
-  the ports, so the test builds a case where it must have been (a limit of 24
-  in blocks of 16 tuples with room for 16). Whether the abort also wins over a
-  LIMIT whose last line is already queued for writing is not given.
 * Whether a split happens inside a block, or at all, cannot be seen at the
   ports, and the datasheet promises none. split_block on the default build
   takes it as shown when the second busiest lane's LANE_BUSY rises by an
@@ -637,9 +605,6 @@ the reading given, and the affected checks are noted.
   counts a context that only briefly held work (split_storm's check of root
   key 0 is of that weaker kind). The lane1 and ctx4 runs have one lane and
   check only results.
-* The size of the reorder window is not given and cannot be set. The ordered
-  tests use each build's own window, so the ctx4 test relies on its small
-  rings and slow host to fill the window.
 
 8 Running
 =========
