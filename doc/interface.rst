@@ -271,15 +271,16 @@ the end of that tuple. In ordered mode the L tuples are the first L in
 order, and in unordered mode they are any L tuples of the result.
 
 A query that has reached its limit writes its L tuples before it completes,
-which needs ring space. A host abort of such a query while Q_STATE reads 2,
-3 or 4 ends it with status ABORTED instead. Output that finds no ring space
+which needs ring space. A host abort of such a query while Q_STATE reads 2
+or 3 ends it with status ABORTED instead. Output that finds no ring space
 after the abort is dropped, the query completes without the host advancing
 OUT_CONS, and the completion record's count is the number of tuples
 completely written, which is L or fewer. A line already issued on the write
-port is still written and counted, so a query aborted just as its last line
-goes out ends with ABORTED and a count of L. The abort is ignored, and the
-status stays LIMIT, once Q_STATE reads 5 and in the few cycles of state 4
-after the last line has been answered.
+port is still written and counted, so a query aborted just after its last
+full line went out ends with ABORTED and a count of L. A query only enters
+state 4 once every line but the partial last one has been answered, and that
+line always has ring space, so an abort from state 4 on is ignored and the
+status stays LIMIT.
 
 An ordered query that ends early, with status LIMIT, ABORTED, MEM_ERROR or
 WRITE_ERROR, has written a prefix of the order. Its count tuples are the
@@ -497,7 +498,7 @@ Completion ring full                    Records wait in order; running queries g
 Register writes during a query          Ring base and size registers must not change while ENABLE is set or a slot is busy; the effect otherwise is undefined
 INVALIDATE while a slot is busy         Ignored
 Abort or error with the ring full       The query completes without the host advancing OUT_CONS. Output that finds no ring space after the abort or error is dropped, and the completion record's count is the number of tuples completely written
-Abort after the limit is reached        Status ABORTED while Q_STATE reads 2, 3 or 4, as section 4.7 gives. Output that finds no ring space after the abort is dropped, and the count is the number of tuples completely written
+Abort after the limit is reached        Status ABORTED while Q_STATE reads 2 or 3, and LIMIT from state 4 on, as section 4.7 gives. Output that finds no ring space after the abort is dropped, and the count is the number of tuples completely written
 OUT_CONS write after the query ended    Kept while the slot is free and cleared when the next descriptor takes it. The next query never sees it
 Ring full in a query holding all work   A query started later still gets a context and completes, because one idle context is kept for each slot that holds none
 Work of one chunk split between lanes   Not visible: every tuple is written exactly once, the count is exact, and the order of section 4.7 holds. A split's work starts only after the output unit has registered the split
