@@ -201,7 +201,7 @@ module tg_cmd
 
   always_comb begin
     qrec.form     = form_e'(d_form[1:0]);
-    qrec.ordered  = d_flags[0];
+    qrec.ordered  = d_flags[0] && (d_form != 8'(FORM_COUNT));
     qrec.nvars    = d_nvars[LEVEL_W-1:0];
     qrec.nrel     = d_nrel[3:0];
     qrec.limit    = d_limit;
