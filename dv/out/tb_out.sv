@@ -1476,6 +1476,90 @@ module tb_out;
     end
 
     // ------------------------------------------------------------------------
+    // Grouped query killed with group slots held, then the slot reused
+    // ------------------------------------------------------------------------
+    // Every slot holds a registered key whose donor has reported and whose
+    // other sharers never will. The kill must return each slot once, before
+    // the query ends, and a grouped query started right after in the same
+    // query slot must find every group slot free and clean.
+    $display("phase: grouped kill");
+    begin
+      int q;
+      int held;
+      q    = 1;
+      held = GROUP_SLOTS - 2;
+      start_query(q, FORM_GROUPED, 3, 2);
+      nvars_of[q] = 4;
+      for (int g = 0; g < held; g++) begin
+        send_split(q, g % LANES, 1'b1, g, ctl.epoch[q]);
+        if (g % 2 == 0) begin
+          send_split(q, (g + 1) % LANES, 1'b1, g, ctl.epoch[q]);
+        end
+      end
+      wait_acks(4000);
+      for (int g = 0; g < held; g++) begin
+        send_group(q, g % LANES, 32'h5000 + 32'(g), COUNT_W'(g + 1), 1'b1, g, 1'b1);
+      end
+      send_group(q, 0, 32'h4fff, COUNT_W'(7), 1'b0, 0, 1'b1);
+      expect_record(q, 32'h4fff, COUNT_W'(7));
+      repeat (300) @(posedge clk);
+      if (groups_freed[q] != 0) begin
+        $error("grouped kill: %0d group slots freed before the kill", groups_freed[q]);
+        errors++;
+      end
+      pulse_kill(q);
+      repeat (4 * GROUP_SLOTS + 20) @(posedge clk);
+      if (groups_freed[q] != held) begin
+        $error("grouped kill: %0d group slots freed at the kill, expected %0d",
+               groups_freed[q], held);
+        errors++;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        lane_queue[l][q].delete();
+      end
+      repeat (50) @(posedge clk);
+      if (!quiet[q]) begin
+        $error("grouped kill: query %0d not quiet", q);
+        errors++;
+      end
+      do_flush(q, rsp, 5000);
+      check_tuples(q, rsp, 1'b0);
+      if (groups_freed[q] != held) begin
+        $error("grouped kill: %0d group slots freed by the end, expected %0d",
+               groups_freed[q], held);
+        errors++;
+      end
+      end_query(q);
+
+      start_query(q, FORM_GROUPED, 3, 2);
+      nvars_of[q] = 4;
+      for (int g = 0; g < GROUP_SLOTS; g++) begin
+        send_split(q, g % LANES, 1'b1, g, ctl.epoch[q]);
+      end
+      wait_acks(4000);
+      for (int g = 0; g < GROUP_SLOTS; g++) begin
+        logic [31:0] key;
+        key = 32'h6000 + 32'(g);
+        send_group(q, g % LANES, key, COUNT_W'(3), 1'b1, g, 1'b1);
+        send_group(q, (g + 1) % LANES, key, COUNT_W'(2 * g + 1), 1'b1, g, 1'b0);
+        expect_record(q, key, COUNT_W'(2 * g + 4));
+      end
+      send_finish(q, 0, '0);
+      wait_finishes(q, 50000);
+      for (int w = 0; w < 5000 && groups_freed[q] != GROUP_SLOTS; w++) begin
+        @(posedge clk);
+      end
+      if (groups_freed[q] != GROUP_SLOTS) begin
+        $error("grouped query after a kill: %0d group slots freed, expected %0d",
+               groups_freed[q], GROUP_SLOTS);
+        errors++;
+      end
+      do_flush(q, rsp, 50000);
+      check_tuples(q, rsp, 1'b1);
+      end_query(q);
+    end
+
+    // ------------------------------------------------------------------------
     // LIMIT: one tuple, a cut inside a line, exactly the total and above it
     // ------------------------------------------------------------------------
     $display("phase: limit");

@@ -392,10 +392,13 @@ module tg_out_chk
     else $error("%m: lane %0d acknowledge without a registration", l);
   end
 
-  // A shared report always follows the registration that made its slot busy
+  // A shared report always follows the registration that made its slot busy.
+  // A killed query's slots are returned at the kill, so its late reports may
+  // find them idle.
   a_group_registered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      intake_valid && (intake_entry.kind == RES_GROUP) && intake_entry.group_valid |->
+      intake_valid && (intake_entry.kind == RES_GROUP) && intake_entry.group_valid &&
+      !killed[intake_query] |->
       group_busy[intake_query][intake_entry.group])
   else $error("%m: query %0d report to idle group slot %0d", intake_query, intake_entry.group);
 

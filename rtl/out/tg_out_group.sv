@@ -120,6 +120,7 @@ module tg_out_group
   logic [LIMBS-1:1][QUERIES-1:0][GROUP_SLOTS-1:0]              limb_take;
   logic [LIMBS-1:0][QUERIES-1:0][GROUP_SLOTS-1:0]              last_take;
   logic [LIMBS-1:1][COUNT_W-1:0]                               limb_count;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0]                         release_hot;
   logic                                                        shared;
   logic                                                        own;
   logic                                                        last;
@@ -132,7 +133,7 @@ module tg_out_group
         slot_last[q][g] = (joined[q][g] == SHARER_W'(1));
       end
     end
-    shared = in_valid && (in.kind == RES_GROUP) && in.group_valid;
+    shared = in_valid && (in.kind == RES_GROUP) && in.group_valid && !killed[in_query];
     own    = in_valid && (in.kind == RES_GROUP) && !in.group_valid;
     last   = shared && slot_last[in_query][in.group];
   end
@@ -171,7 +172,7 @@ module tg_out_group
       last_take <= {last_take[LIMBS-2:0], take_now & slot_last};
       for (int q = 0; q < QUERIES; q++) begin
         for (int g = 0; g < GROUP_SLOTS; g++) begin
-          if (start[q] || (take_now[q][g] && slot_last[q][g])) begin
+          if (start[q] || release_hot[q][g] || (take_now[q][g] && slot_last[q][g])) begin
             group_busy[q][g] <= 1'b0;
             sharers[q][g]    <= '0;
           end else if (take_now[q][g]) begin
@@ -201,10 +202,41 @@ module tg_out_group
     end
   end
 
-  // A slot is returned once its record has been read
+  // ==========================================================================
+  // Slot returns
+  // ==========================================================================
+  // A slot is returned once its record has been read. The slots still held
+  // by a killed query are returned one a cycle in the gaps between those,
+  // and a report that reaches a killed query is not counted, so no slot is
+  // returned twice.
+  localparam int HELD = QUERIES * GROUP_SLOTS;
+
   logic [STAGES-1:0]              free_stage;
   logic [STAGES-1:0][QID_W-1:0]   free_query;
   logic [STAGES-1:0][GROUP_W-1:0] free_group;
+  logic [  HELD-1:0]              held;
+  logic [  HELD-1:0]              held_first;
+  logic [$clog2(HELD)-1:0]        held_index;
+  logic                           held_found;
+  logic                           release_now;
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      held[q*GROUP_SLOTS+:GROUP_SLOTS] = killed[q] ? group_busy[q] : '0;
+    end
+  end
+
+  tg_first_set #(
+      .WIDTH(HELD)
+  ) u_held (
+      .set  (held),
+      .found(held_found),
+      .hot  (held_first),
+      .index(held_index)
+  );
+
+  assign release_now = held_found && !free_stage[STAGES-1];
+  assign release_hot = release_now ? held_first : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,15 +244,20 @@ module tg_out_group
       group_free_valid <= 1'b0;
     end else begin
       free_stage       <= {free_stage[STAGES-2:0], last};
-      group_free_valid <= free_stage[STAGES-1];
+      group_free_valid <= free_stage[STAGES-1] || release_now;
     end
   end
 
   always_ff @(posedge clk) begin
-    free_query       <= {free_query[STAGES-2:0], in_query};
-    free_group       <= {free_group[STAGES-2:0], in.group};
-    group_free.query <= free_query[STAGES-1];
-    group_free.group <= free_group[STAGES-1];
+    free_query <= {free_query[STAGES-2:0], in_query};
+    free_group <= {free_group[STAGES-2:0], in.group};
+    if (free_stage[STAGES-1]) begin
+      group_free.query <= free_query[STAGES-1];
+      group_free.group <= free_group[STAGES-1];
+    end else begin
+      group_free.query <= held_index[GROUP_W+:QID_W];
+      group_free.group <= held_index[GROUP_W-1:0];
+    end
   end
 
   // ==========================================================================
