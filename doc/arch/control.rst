@@ -160,7 +160,10 @@ Bit    Name         Source
 3.1 Ports
 ---------
 
-The ports are listed below.
+tg_cmd holds the fetch engine, the checks of step 1, the slot sequence and
+the flush requests. The plan checks and broadcast are in tg_cmd_plan, the
+completion record engine is in tg_cmd_record, and each ring position is kept
+by a tg_cmd_ring. The ports of tg_cmd are listed below.
 
 =========== ================= ======= ==================================================
 Port        Type              Dir     Description
@@ -253,7 +256,9 @@ record kind does not use are zero. The query record carries the root range
 ``[lo, hi)``, where lo is root_lo (or 0 without flag bit 1) and hi is root_hi
 (or 2^32), clipped to N of every relation that an atom with source variable 0
 names. If the clip leaves hi below lo, hi is set to lo, so an empty range has
-``lo = hi``. ctl.active of the slot rises, and the slot enters RUN, in the
+``lo = hi``. The ordered flag is cleared in count form, where the result is
+a single count, so the other units never treat a count-form query as
+ordered. ctl.active of the slot rises, and the slot enters RUN, in the
 cycle after the last plan record. Q_STATE takes the descriptor's tag with
 status OK at the same edge, which is when tg_out clears OUT_PROD and COUNT, so
 a host that finds its tag in Q_STATE never reads the previous query's output

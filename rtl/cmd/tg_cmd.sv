@@ -21,7 +21,6 @@ module tg_cmd
   localparam int PLAN_HIGH_W = LINE_ADDR_W - PLAN_LOW_W;
   localparam int SETTLE = 4;
   localparam int SETTLE_W = $clog2(SETTLE + 1);
-  localparam logic [7:0] SLOT_NONE = 8'hFF;
 
   typedef enum logic [3:0] {
     F_IDLE,
@@ -35,17 +34,6 @@ module tg_cmd
     F_FAULT,
     F_SETTLE
   } fetch_e;
-
-  typedef enum logic [2:0] {
-    R_IDLE,
-    R_HOLD,
-    R_BUILD,
-    R_ROOM,
-    R_SEND,
-    R_DONE,
-    R_SETTLE,
-    R_STOP
-  } record_e;
 
   // ==========================================================================
   // Ring positions
@@ -473,133 +461,41 @@ module tg_cmd
   // ==========================================================================
   // Completion records
   // ==========================================================================
-  record_e                   record;
-  logic       [SETTLE_W-1:0] record_settle;
-  logic                      record_is_fault;
-  logic       [   QID_W-1:0] record_slot;
-  logic       [ QUERIES-1:0] record_want;
-  logic       [   QID_W-1:0] record_pick;
-  logic                      rec_valid;
-  record_wr_t                rec;
-  logic                      cmpl_event;
-  logic       [ QUERIES-1:0] record_finished;
+  logic [QUERIES-1:0] record_finished;
+  logic               cmpl_event;
 
-  always_comb begin
-    record_pick = '0;
-    for (int q = QUERIES - 1; q >= 0; q--) begin
-      record_want[q] = slot_state[q] == QS_RECORD && !record_done[q];
-      if (record_want[q]) begin
-        record_pick = QID_W'(q);
-      end
-    end
-  end
-
-  assign fault_finished = record == R_DONE && flush.rec_done_valid && !flush.rec_done_err && record_is_fault;
-
-  always_comb begin
-    record_finished = '0;
-    if (record == R_DONE && flush.rec_done_valid && !flush.rec_done_err && !record_is_fault) begin
-      record_finished[record_slot] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record          <= R_IDLE;
-      record_settle   <= '0;
-      record_is_fault <= 1'b0;
-      record_slot     <= '0;
-      rec_valid       <= 1'b0;
-      cmpl_prod       <= '0;
-      cmpl_event      <= 1'b0;
-      fatal           <= 1'b0;
-    end else begin
-      cmpl_event <= 1'b0;
-      unique case (record)
-        R_IDLE: begin
-          if (|record_want) begin
-            record_is_fault <= 1'b0;
-            record_slot     <= record_pick;
-            record          <= R_HOLD;
-          end else if (fault_pending) begin
-            record_is_fault <= 1'b1;
-            record          <= R_HOLD;
-          end
-        end
-        // The register unit's counters reach the record a few cycles after
-        // the slot enters RECORD
-        R_HOLD: begin
-          if (record_settle == SETTLE_W'(SETTLE)) begin
-            record <= R_BUILD;
-          end
-        end
-        R_BUILD: begin
-          record <= R_ROOM;
-        end
-        R_ROOM: begin
-          if (!cmpl_full) begin
-            rec_valid <= 1'b1;
-            record    <= R_SEND;
-          end
-        end
-        R_SEND: begin
-          if (flush.rec_ready) begin
-            rec_valid <= 1'b0;
-            record    <= R_DONE;
-          end
-        end
-        R_DONE: begin
-          if (flush.rec_done_valid) begin
-            if (flush.rec_done_err) begin
-              fatal  <= 1'b1;
-              record <= R_STOP;
-            end else begin
-              cmpl_prod  <= cmpl_prod + 32'd1;
-              cmpl_event <= 1'b1;
-              record     <= R_SETTLE;
-            end
-          end
-        end
-        R_SETTLE: begin
-          if (record_settle == SETTLE_W'(SETTLE)) begin
-            record <= R_IDLE;
-          end
-        end
-        R_STOP:  ;
-        default: record <= R_IDLE;
-      endcase
-
-      record_settle <= (record == R_SETTLE || record == R_HOLD) ? record_settle + 1'b1 : '0;
-    end
-  end
-
-  // Record contents
-  always_ff @(posedge clk) begin
-    if (record == R_BUILD) begin
-      rec.line <= cmpl_line;
-      rec.data <= '0;
-      if (record_is_fault) begin
-        rec.data[0+:16]   <= fault_tag;
-        rec.data[16+:8]   <= SLOT_NONE;
-        rec.data[24+:8]   <= 8'(ST_DESC_FAULT);
-        rec.data[32+:8]   <= 8'(fault_code);
-        rec.data[320+:32] <= fault_index;
-      end else begin
-        rec.data[0+:16]   <= slot_tag[record_slot];
-        rec.data[16+:8]   <= 8'(record_slot);
-        rec.data[24+:8]   <= 8'(end_code[record_slot]);
-        rec.data[64+:64]  <= end_count[record_slot];
-        rec.data[128+:64] <= csr.q_cycles[record_slot];
-        rec.data[192+:64] <= csr.q_reads[record_slot];
-        rec.data[256+:64] <= 64'(end_addr[record_slot]);
-        rec.data[320+:32] <= slot_index[record_slot];
-        rec.data[352+:32] <= csr.out_prod[record_slot];
-      end
-    end
-  end
-
-  assign flush.rec_valid = rec_valid;
-  assign flush.rec       = rec;
+  tg_cmd_record #(
+      .SETTLE(SETTLE)
+  ) u_record (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_state     (slot_state),
+      .record_done    (record_done),
+      .slot_tag       (slot_tag),
+      .slot_index     (slot_index),
+      .end_code       (end_code),
+      .end_addr       (end_addr),
+      .end_count      (end_count),
+      .q_cycles       (csr.q_cycles),
+      .q_reads        (csr.q_reads),
+      .out_prod       (csr.out_prod),
+      .record_finished(record_finished),
+      .fault_pending  (fault_pending),
+      .fault_code     (fault_code),
+      .fault_tag      (fault_tag),
+      .fault_index    (fault_index),
+      .fault_finished (fault_finished),
+      .cmpl_line      (cmpl_line),
+      .cmpl_full      (cmpl_full),
+      .cmpl_prod      (cmpl_prod),
+      .cmpl_event     (cmpl_event),
+      .fatal          (fatal),
+      .rec_valid      (flush.rec_valid),
+      .rec_ready      (flush.rec_ready),
+      .rec            (flush.rec),
+      .rec_done_valid (flush.rec_done_valid),
+      .rec_done_err   (flush.rec_done_err)
+  );
 
   // ==========================================================================
   // Slot sequence
