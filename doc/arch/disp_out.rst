@@ -239,7 +239,8 @@ tg_cmd. Its modules are listed below.
 ============== ==============================================================
 Module         Contents
 ============== ==============================================================
-tg_out         Slot controls, packer slots, packer choice and steps
+tg_out         Plan copy, slot controls, packer slots, unit wiring
+tg_out_pack    Packer choice, packer steps and the move of their words
 tg_out_intake  Lane acceptance, intake RAM, credits, arbiter, rank, compaction
 tg_out_order   Chunk order list, head chunk of each query, root run bound
 tg_out_window  Reorder window, its chunk lists, window credits
@@ -337,6 +338,16 @@ count and its limbs in parallel, so the report's slot select comes after the
 arithmetic. The four stages lengthen the loop from an arbiter grant to the
 packer's pop, so a query has five packer slots rather than four, which keeps
 its packer fed at the same rate.
+
+A kill returns the query's group slots at once, because the sharers that
+have not reported will never do so. From the cycle after ``ctl.kill[q]`` the
+stage pulses ``finish.group_free`` for every busy slot of the query, one a
+cycle in the cycles that carry no ordinary return, and idles each slot as it
+goes. A report that reaches the stage after the kill is not counted, and a
+registration still in its register stage makes its slot busy, after which
+that slot is returned in the same way, so every slot the dispatcher gave out
+and the lanes registered is returned exactly once. A slot start still clears
+every slot of the query.
 
 In tuple form with a non-zero limit, the stage holds the number of tuples
 still allowed and a flag that fewer than the first power of two above twice
@@ -459,7 +470,11 @@ when the slot starts a query.
 
 A host abort of a query that has reached its limit stops its output as any
 kill does, from the cycle after the abort. Its flush answer then carries
-``aborted``, and tg_cmd reports ABORTED instead of LIMIT.
+``aborted``, and tg_cmd reports ABORTED instead of LIMIT. The register unit
+passes an abort only while the slot runs or drains, and such a query leaves
+DRAIN only when every line but its partial last one has been answered. That
+line had ring room when its first words went in (section 2.3), so its flush
+never waits for the host, and an abort from FLUSH on has no effect.
 
 2.7 Ordered mode
 ----------------
@@ -493,7 +508,8 @@ operation of a query whose epoch has changed is skipped.
 The window (tg_out_window) holds the entries in one ``tg_ram_1r1w`` of
 WINDOW_WORDS words. Each word's query, chunk node, first and last flags and
 link to the next word of its chunk stay in flops. A stored entry takes the
-lowest free word, found by groups of eight in the cycle before, both with and
+lowest free word, found by the common two-level picker (tg_first_set, groups
+of eight) in the cycle before, both with and
 without that cycle's store, and is linked behind the last word of its chunk,
 found by compare. In the first cycle of a new head, the first word of the head
 chunk is found by compare, and from then on the drain follows the links, whose
@@ -628,7 +644,10 @@ dv/out         Packer alignment for one to six variables with random masks
                random AW, W and B back-pressure, registrations with and
                without credits held (live, killed and stale), grouped
                counts with own and shared keys (chained sharers, zero
-               totals, carries into the high word, slot reuse), LIMIT at
+               totals, carries into the high word, slot reuse), a grouped
+               query killed with six slots held, which must return each
+               at the kill, followed at once by a grouped query in the same
+               slot that uses all eight, LIMIT at
                1, inside a line, at BLOCK_IDS, one below, exactly at and
                one above the total, and above 2^32, with a slow host and
                with another query streaming, in four builds. Ordered mode

@@ -8,4 +8,5 @@ tg_out_count.sv
 tg_out_words.sv
 tg_out_status.sv
 tg_out_write.sv
+tg_out_pack.sv
 tg_out.sv
