@@ -277,10 +277,9 @@ after the abort is dropped, the query completes without the host advancing
 OUT_CONS, and the completion record's count is the number of tuples
 completely written, which is L or fewer. A line already issued on the write
 port is still written and counted, so a query aborted just after its last
-full line went out ends with ABORTED and a count of L. A query only enters
-state 4 once every line but the partial last one has been answered, and that
-line always has ring space, so an abort from state 4 on is ignored and the
-status stays LIMIT.
+full line went out ends with ABORTED and a count of L. From state 4 on the
+abort is ignored, as for any query whose search has ended, and the query
+writes its L tuples and ends with LIMIT.
 
 An ordered query that ends early, with status LIMIT, ABORTED, MEM_ERROR or
 WRITE_ERROR, has written a prefix of the order. Its count tuples are the
