@@ -471,10 +471,12 @@ when the slot starts a query.
 A host abort of a query that has reached its limit stops its output as any
 kill does, from the cycle after the abort. Its flush answer then carries
 ``aborted``, and tg_cmd reports ABORTED instead of LIMIT. The register unit
-passes an abort only while the slot runs or drains, and such a query leaves
-DRAIN only when every line but its partial last one has been answered. That
-line had ring room when its first words went in (section 2.3), so its flush
-never waits for the host, and an abort from FLUSH on has no effect.
+passes an abort only while the slot runs or drains, so an abort from FLUSH on
+has no effect. A query that leaves DRAIN has every line but its partial last
+one answered, and that line had ring room when its first words went in
+(section 2.3), so its flush never waits for the host. A query that goes to
+FLUSH straight from RUN, because the dispatcher reported it drained before
+the kill, can still wait there for ring room.
 
 2.7 Ordered mode
 ----------------
