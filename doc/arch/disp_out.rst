@@ -681,8 +681,8 @@ Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
 tg_disp 41,210 (8,067)      Met, 3 ps     Met, 31 ps (lane choice into the
                                           item valid bits)
-tg_out  169,033 (38,440)    Met, 4 ps     -8 ps, the window credit pick into
-                                          its registered requests
+tg_out  169,835 (38,446)    Met, 0 ps     -46 ps, a packer step's next tuple
+                                          from the block-started flag
 ======= =================== ============= ====================================
 
 The tg_disp row was taken with ``make synth SYNTH_TOPS=tg_disp`` and the
@@ -695,12 +695,13 @@ The tg_out row comes from ``make synth SYNTH_TOPS=tg_out`` with the SDC's
 present unit budget, which gives each unit port 870 ps, half the period. It
 uses 42 register file macros (26 fakeregfile_64x64 and 16
 fakeregfile_128x64) for the intake RAM, the reorder window and the order
-list. The only paths that miss in the netlist report run from the window
-credit round robin through its pick into the registered requests (-8 ps) and
-into the held grants (-3 ps). The RTL has since been changed on that path
-(the pick by groups of eight, with the lanes granted a cycle before left out
-at the pick), which has not been synthesized yet. The earlier miss of an
-intake head kind into ``pop_drop`` is gone, because the drop flags are
+list. The paths that miss in the netlist report run from a query's
+block-started flag through the step's line-end compare, which drives 35
+loads before buffering, into the next tuple of the block (-46 ps), and from
+the arbiter's window drain flag into the intake read address (-18 ps). The
+window credit pick, which missed by 8 ps in the run before, meets since both
+window picks use the common two-level picker. The earlier miss of an intake
+head kind into ``pop_drop`` is gone, because the drop flags are
 registered.
 
 The netlist report is taken before buffering, and synthesis sizes its adders
