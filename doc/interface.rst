@@ -391,8 +391,9 @@ CYCLES, READS and OUT_CONS are cleared when a descriptor takes the slot
 (state 1). OUT_PROD and COUNT are cleared, and Q_STATE takes the new tag, when
 the query runs (state 2). The registers keep their values after the query
 ends, until the slot is reused. A descriptor refused for a fault found in its
-plan has held the slot in state 1, so it leaves CYCLES, READS and OUT_CONS
-cleared and the rest as they were.
+plan has held the slot in state 1. CYCLES and READS then hold the cycles and
+plan lines of that load, OUT_CONS reads zero, and the other registers keep
+the values of the slot's previous query.
 
 CYCLES counts every cycle from the one in which the slot enters state 1
 through state 4 and stops when it enters state 5, so once the completion
