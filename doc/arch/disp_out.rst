@@ -239,7 +239,8 @@ tg_cmd. Its modules are listed below.
 ============== ==============================================================
 Module         Contents
 ============== ==============================================================
-tg_out         Slot controls, packer slots, packer choice and steps
+tg_out         Plan copy, slot controls, packer slots, unit wiring
+tg_out_pack    Packer choice, packer steps and the move of their words
 tg_out_intake  Lane acceptance, intake RAM, credits, arbiter, rank, compaction
 tg_out_order   Chunk order list, head chunk of each query, root run bound
 tg_out_window  Reorder window, its chunk lists, window credits
@@ -337,6 +338,16 @@ count and its limbs in parallel, so the report's slot select comes after the
 arithmetic. The four stages lengthen the loop from an arbiter grant to the
 packer's pop, so a query has five packer slots rather than four, which keeps
 its packer fed at the same rate.
+
+A kill returns the query's group slots at once, because the sharers that
+have not reported will never do so. From the cycle after ``ctl.kill[q]`` the
+stage pulses ``finish.group_free`` for every busy slot of the query, one a
+cycle in the cycles that carry no ordinary return, and idles each slot as it
+goes. A report that reaches the stage after the kill is not counted, and a
+registration still in its register stage makes its slot busy, after which
+that slot is returned in the same way, so every slot the dispatcher gave out
+and the lanes registered is returned exactly once. A slot start still clears
+every slot of the query.
 
 In tuple form with a non-zero limit, the stage holds the number of tuples
 still allowed and a flag that fewer than the first power of two above twice
@@ -459,7 +470,13 @@ when the slot starts a query.
 
 A host abort of a query that has reached its limit stops its output as any
 kill does, from the cycle after the abort. Its flush answer then carries
-``aborted``, and tg_cmd reports ABORTED instead of LIMIT.
+``aborted``, and tg_cmd reports ABORTED instead of LIMIT. The register unit
+passes an abort only while the slot runs or drains, so an abort from FLUSH on
+has no effect. A query that leaves DRAIN has every line but its partial last
+one answered, and that line had ring room when its first words went in
+(section 2.3), so its flush never waits for the host. A query that goes to
+FLUSH straight from RUN, because the dispatcher reported it drained before
+the kill, can still wait there for ring room.
 
 2.7 Ordered mode
 ----------------
@@ -493,7 +510,8 @@ operation of a query whose epoch has changed is skipped.
 The window (tg_out_window) holds the entries in one ``tg_ram_1r1w`` of
 WINDOW_WORDS words. Each word's query, chunk node, first and last flags and
 link to the next word of its chunk stay in flops. A stored entry takes the
-lowest free word, found by groups of eight in the cycle before, both with and
+lowest free word, found by the common two-level picker (tg_first_set, groups
+of eight) in the cycle before, both with and
 without that cycle's store, and is linked behind the last word of its chunk,
 found by compare. In the first cycle of a new head, the first word of the head
 chunk is found by compare, and from then on the drain follows the links, whose
@@ -628,7 +646,10 @@ dv/out         Packer alignment for one to six variables with random masks
                random AW, W and B back-pressure, registrations with and
                without credits held (live, killed and stale), grouped
                counts with own and shared keys (chained sharers, zero
-               totals, carries into the high word, slot reuse), LIMIT at
+               totals, carries into the high word, slot reuse), a grouped
+               query killed with six slots held, which must return each
+               at the kill, followed at once by a grouped query in the same
+               slot that uses all eight, LIMIT at
                1, inside a line, at BLOCK_IDS, one below, exactly at and
                one above the total, and above 2^32, with a slow host and
                with another query streaming, in four builds. Ordered mode
@@ -660,8 +681,8 @@ Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
 tg_disp 41,210 (8,067)      Met, 3 ps     Met, 31 ps (lane choice into the
                                           item valid bits)
-tg_out  169,033 (38,440)    Met, 4 ps     -8 ps, the window credit pick into
-                                          its registered requests
+tg_out  169,835 (38,446)    Met, 0 ps     -46 ps, a packer step's next tuple
+                                          from the block-started flag
 ======= =================== ============= ====================================
 
 The tg_disp row was taken with ``make synth SYNTH_TOPS=tg_disp`` and the
@@ -674,12 +695,13 @@ The tg_out row comes from ``make synth SYNTH_TOPS=tg_out`` with the SDC's
 present unit budget, which gives each unit port 870 ps, half the period. It
 uses 42 register file macros (26 fakeregfile_64x64 and 16
 fakeregfile_128x64) for the intake RAM, the reorder window and the order
-list. The only paths that miss in the netlist report run from the window
-credit round robin through its pick into the registered requests (-8 ps) and
-into the held grants (-3 ps). The RTL has since been changed on that path
-(the pick by groups of eight, with the lanes granted a cycle before left out
-at the pick), which has not been synthesized yet. The earlier miss of an
-intake head kind into ``pop_drop`` is gone, because the drop flags are
+list. The paths that miss in the netlist report run from a query's
+block-started flag through the step's line-end compare, which drives 35
+loads before buffering, into the next tuple of the block (-46 ps), and from
+the arbiter's window drain flag into the intake read address (-18 ps). The
+window credit pick, which missed by 8 ps in the run before, meets since both
+window picks use the common two-level picker. The earlier miss of an intake
+head kind into ``pop_drop`` is gone, because the drop flags are
 registered.
 
 The netlist report is taken before buffering, and synthesis sizes its adders
