@@ -123,10 +123,9 @@ IB        0     Request handshake into a free entry of the lane's input
 S0        1     Bank choice among buffer entries (round robin), priority fill,
                 replay,
                 lookup, response credit check. Tag word read of the set, or a
-                fill's tag word read or write. Valid bit snapshot. Victim
-                choice of a fill (read cycle), its valid bit and pseudo-LRU
-                update (write cycle)
-S1        2     Eight tag compares against the snapshot, sixteen MSHR line
+                fill's tag word read or write. Victim choice of a fill (read
+                cycle), its valid bit and pseudo-LRU update (write cycle)
+S1        2     Valid bits of the set, eight tag compares, sixteen MSHR line
                 compares, line compare with the operation in S2
 S2        3     Data RAM read of the hit way, or data RAM write of a fill.
                 MSHR join, allocation or retry of a miss, or close of a fill.
@@ -334,6 +333,16 @@ A fill channel's ``fill_ready`` is high while its spare register is empty. A
 fill whose bank is busy waits in the head, and the next fill of the channel
 waits in the spare, so one bank conflict does not stop the channel.
 
+The response and fill crossbars each carry about 520 bits per requester. Every
+grant, select and load enable of these words is copied once per slice of 64
+bits (SLICE_W), and each copy is built with gates of its own from the kept
+request flags, so that no net drives more than one slice. The grant that moves
+a bank's head drives only the bank's ``rsp_ready``, and inside the bank the
+head slot's read pointer is held once per slice. The lane output register
+loads in every cycle, because the response is read only with ``rsp_valid``.
+A fill register takes the line whenever it can take a fill, whether one comes
+or not, so ``fill_valid`` drives no wide enable.
+
 A pulse on ``csr.invalidate`` raises ``invalidate_busy`` in the next cycle,
 which stops lane requests and the lookups of the input buffers. A lookup that
 its bank takes in the pulse cycle is answered before the clear, from the old
@@ -341,13 +350,15 @@ contents. The banks then drain: every
 pipeline stage, response queue and MSHR must be empty, so every outstanding
 miss has returned and no fill can land after the clear. Then every valid bit
 and pseudo-LRU tree is cleared in one cycle, ``invalidate_busy`` falls, and
-requests are taken again. A request that waited meanwhile misses and reads
+requests are taken again. Each bank registers the clear once per group of four
+sets, so it is told in the last cycle of the drain. A request that waited meanwhile misses and reads
 the new memory contents. A pulse while ``invalidate_busy`` is high is ignored.
 
 Reset clears every valid bit, MSHR, queue, pointer and pipeline stage and
 abandons every miss in flight. The valid bits and pseudo-LRU trees are
-cleared through a register of the reset, in reset and once more in the first
-cycle after it, which no operation reaches because every ready is low then. The tag and data RAMs keep their contents, but
+cleared through the same registers, in reset and once more in the first cycle
+after it, which no operation reaches because every ready is low then. The tag
+and data RAMs keep their contents, but
 no valid bit refers to them. Every ready and valid output is low in reset and
 in the first cycle after it. A fill for a miss sent before the reset must not
 arrive afterwards, which holds because tg_mem is reset with the cache.
@@ -566,6 +577,10 @@ Commit  Cells     Registers Estimate Netlist   Worst netlist path
                                                ready into its output skid buffer
 d00d746 542,245   128,093   2.0      -290.3    Crossbar grant through a bank's
                                                pop into its head lane register
+7be555a 567,950   130,557   11.0     -828.7    Reset port and the invalidate
+                                               into 256 clear registers
+74c5a3d 568,106   130,573   20.0     -326.0    MSHR states through the replay
+                                               pick into the replay mask
 ======= ========= ========= ======== ========= ================================
 
 The macros are 64 fakeram7_256x256 for the data and 16 fakeram7_64x256 for
@@ -617,26 +632,39 @@ head lane and valid in registers   into its output register and queue (-299.6),
                                    and, with a skid buffer in its place, into
                                    the buffer's 1,046 data loads (-186.2). The
                                    grant still reaches the pop, as below
+Crossbar selects and enables       The grant's 463 loads behind the banks' pop
+copied per 64-bit slice, head      and the pop's 396 loads into the head lane
+slot pointer kept per slice,       register (-290.3), and the fill channel head
+lane output register without an    into the fill register (-149.8)
+enable
+Valid bits read in S1 from a set   A lane buffer entry through the bank round
+copy per way                       robin and the set select into the valid
+                                   bit snapshot (-158.1)
+Valid bit clear registered per     The reset and invalidate registers' loads
+group of four sets, with a         of every set's valid bits and tree. The
+register per bank in front         first form, with the reset port and the
+                                   drained flag straight into the group
+                                   registers, missed by 828.7 ps on 256 loads
 ================================== =============================================
 
 The unit meets the clock by the estimate in every run since the retiming and
-misses it in the netlist figure in every run. The filed path, the registered
-victim into the tag word (-170.3), is gone, and so are the paths from
-``miss_ready`` and from the reset port. The best netlist figure, -186.2, is
-that of commit 14221fc. The final run (commit d00d746) meets the estimate by
-2 ps and misses the netlist figure by 290.3 ps. Its worst path starts at a
-bank's head registers, passes the lane's round robin, and reaches the banks'
-pop logic only behind the grant's buffer tree of 34 and 463 loads, which
-synthesis shares with the grant's 523 data loads in the lane output register.
-The pop then passes a second net of 396 loads before the head lane register.
-The next paths run from a fill channel head into the fill register (-149.8)
-and from a lane buffer entry through the bank round robin and the set select
-into the valid bit snapshot (-158.1), which is also the estimate's latest
-path. The output slots took the response data off the pop, yet the grant
-still drives the 523 bits of every lane output register in the same cycle.
-A registered grant, with the lane capturing the popped slot a cycle later,
-would remove that fan-out at the cost of a seventh cycle of hit latency, and
-has not been built.
+misses it in the netlist figure in every run. The final run (commit 74c5a3d)
+meets the estimate by 20 ps and misses the netlist figure by 326.0 ps. The
+crossbar grant, whose 463 loads set the figure of commit d00d746, now drives
+only the banks' ``rsp_ready``, and the response and fill paths meet the clock
+in the netlist with at least 116 ps to spare. The worst paths are now the MSHR table's replay pick, from the
+entry states through the round robin into the replay mask and the copied
+entry (-326.0 to -129.6), whose grant drives the entry select of 73 and 77
+loads, and a lane buffer entry through the bank round robin into a bank's
+credit count (-149.7). The replay pick could take the same slice copies as
+the crossbars. It was not changed, so it stands as the unit's remaining path.
+
+In the netlist of commit 74c5a3d no register of the unit drives more than 96
+loads. The registers above about 64 loads are the registered victim path of
+a fill (up to 96 loads, read by the tree update of every set) and the way of
+the operation in S2 (up to 84, read by the pseudo-LRU touch of every set).
+Neither is among the 3,000 worst endpoints of the netlist, and both were
+left as they are.
 
 8.2 Rates
 ---------

@@ -25,8 +25,8 @@ The unit is split into the modules below.
 ================= =============================================================
 Module            Contents
 ================= =============================================================
-tg_mem            Input skid buffers, stream candidate choice, beat routing,
-                  open registers
+tg_mem            Input FIFOs, stream candidate choice, beat routing, open
+                  registers
 tg_mem_alloc      Port ranking and the assignment of requests to ports
 tg_mem_port       Held request, tags, AR skid buffer, tag table, read data
                   pipeline, landing
@@ -73,8 +73,10 @@ CMD_READS      8                       Command landing slots
 3.1 Requesters
 --------------
 
-Every requester enters through a skid buffer or a registered candidate, so the
-port choice sees only flops. The table lists what each requester asks for.
+Each miss channel and the command unit enter through a two-entry FIFO, and the
+streams through a registered candidate, so the port choice sees only flops. A
+take moves only the FIFO's read pointer, so the assignment drives no wide
+load. The table lists what each requester asks for.
 
 =============== ============================== ========================= ======
 Requester       Burst                          Space claimed             Counted
@@ -106,19 +108,25 @@ cycles.
 
 A port is usable when it has a free tag and no request of the port waits on a
 full AR skid buffer. The free tag count of a port leaves out the tag of a
-request that was placed but has not yet entered the skid buffer. Usable ports
-are ranked by their free tag counts of the cycle before, and equal counts are
-ordered by a pointer that rotates every cycle. The order is registered as a
-matrix of which port ranks ahead of which, so a port's rank is the number of
-usable ports ahead of it, and the assignment starts from flops. A port whose
-count changed in the last cycle may therefore rank one place off, which
-changes only the balance between ports. In one cycle up to four requests are
-placed, one per port. The miss channels and the command unit are taken in a
-rotating order and placed on the ports in rank order. The stream candidate is
-placed first on alternate cycles and last otherwise, so busy miss channels
-cannot starve prefetch. A stream burst may only go to a port whose partition
-has room for the whole burst, and it takes the best ranked such port that is
-left.
+request that was placed but has not yet entered the skid buffer.
+
+The port choice takes two cycles. In the first, the ports are ranked, usable
+ports ahead of the others, then by free tag count, and equal counts are
+ordered by a pointer that rotates every cycle. The port at each rank and
+whether it was usable are registered. In the second, the requests are placed
+on the registered ranks, and a rank is open only while its port is still
+usable in that cycle. A port whose count or readiness changed in the last
+cycle may therefore rank one place off, which changes only the balance
+between ports, and a port that has just become usable is placed on a cycle
+later.
+
+In one cycle up to four requests are placed, one per port. The miss channels
+and the command unit are taken in a rotating order and placed on the ranks in
+order. A request whose rank is not open waits for the next cycle, and the
+requests behind it keep their ranks. The stream candidate is placed first on
+alternate cycles and last otherwise, so busy miss channels cannot starve
+prefetch. A stream burst may only go to an open rank whose port's partition
+has room for the whole burst, and it takes the best such rank that is left.
 
 The requester's handshake completes in the cycle of the placement, and the
 port only notes that it was chosen. The head of every requester and the
@@ -196,8 +204,11 @@ line has landed.
 ------------
 
 The reader reads at most one line per cycle per stream into a three-entry
-output FIFO, which drives ``data_valid``, ``data``, and ``data_err``. A read
-needs room for its own line and for the line of the read before it, counted
+output FIFO. A partition reads its RAM at a copy of its read pointer in every
+cycle in which the order FIFO's head names it, whether or not the line is
+taken, so neither the pointer that the reader looks up nor the read decision
+drives the macro pins. The output FIFO drives ``data_valid``, ``data`` and
+``data_err``. A read needs room for its own line and for the line of the read before it, counted
 without the delivery of the same cycle, so ``data_ready`` reaches only the
 FIFO and never the reader. A line is
 delivered when ``data_valid`` and ``data_ready`` are both high, and the lines
@@ -249,9 +260,9 @@ response.
 
 Reset is synchronous. It abandons every burst, tag, stream and slot, because
 the AXI peers are reset with the block. While ``rst_n`` is low every VALID and
-READY output of the unit is low. In the first cycle after reset the input skid
-buffers are not yet ready, so a request presented then is accepted one cycle
-later.
+READY output of the unit is low. In the first cycle after reset the input
+FIFOs are not yet ready, so a request presented then is accepted one cycle
+later, and no port is ranked usable before the second cycle after reset.
 
 8 Storage
 =========
@@ -263,8 +274,10 @@ Storage                          Size                          Built from
 ================================ ============================= ==============
 Stream partitions                16 streams x 4 x 32 x 513 bit tg_ram_1r1w
 Tag tables                       4 x 64 x 24 bit               tg_ram_1r1w
+Input FIFOs                      5 x 2 requests                Flops
 Requester head copies            4 misses, a command read and  Flops
                                  a stream burst, about 350 bit
+Port ranks                       4 x 3 bit                     Flops
 Held requests                    4 x 72 bit                    Flops
 Landing buffers                  4 x 4 fills                   tg_fifo
 Fill skid buffers                4 x 2 fills                   tg_skid
@@ -347,15 +360,18 @@ cycle from its streams in turn, as the merge engine would. Use is counted from
 the first AR to the last R beat and printed against the requirement's target
 of 70%. It does not fail the test, and the top-level streaming test is the
 measure of the target. In the default build the three seeds of the test list
-gave 84.4% to 88.8%. Every port must carry at least one sixth of the beats of
+gave 79.6% to 84.1%. The figure moves by several points with the order in
+which the memory model returns due bursts, so eight more seeds were run on
+the two-cycle port choice alone, giving 84.3% to 89.6%, against 81.6% to
+89.9% for the same seeds before it. Every port must carry at least one sixth of the beats of
 this run. The pnr build (64 stream lines) and the one and two lane builds run
 the same test with fewer lanes, where the figure is reported but the target
 does not apply.
 
 The test also builds in Verilator, where one seed of an earlier state of the
 unit reached every line of its RTL. Line coverage has not been collected
-since. mem_seed1 and mem_pnr pass in Verilator (``make test-verilator``) on
-the unit with the timing changes of section 10.
+since. mem_seed1 and mem_pnr passed in Verilator (``make test-verilator``)
+before the two-cycle port choice and were not run in Verilator since.
 
 10 Synthesis
 ============
@@ -383,6 +399,8 @@ c18d762 248,225 59,928    0.0      -191.3    Open register through the open's
 3a710b7 281,272 69,828    3.0      -265.2    Port's request flag through the
                                              assignment into the free tag
                                              counters
+cdcc321 284,911 70,166    5.0      -118.8    Stream's next line through a 42-bit
+                                             add into the line after the burst
 ======= ======= ========= ======== ========= ====================================
 
 The changes and the paths that each one removed are listed below.
@@ -413,6 +431,19 @@ Free tag counts summed before the   data_ready into the read pointers (-127.8
 take, three-line output FIFO        from the port). The assignment into the
                                     free tag counters remains (-195.6, then
                                     -265.2)
+Port ranks and their usable flags   The assignment's 33 cells from a port's
+registered a cycle ahead, the       request flag through the ranking, the
+present ready only closes a rank    stream placement and the slot compare
+                                    (-265.2). A run of this change alone gave
+                                    -213.1, with the assignment into the miss
+                                    skid buffers' data enables of 52 and 54
+                                    loads at -176.0
+Two-entry input FIFOs in place of   The assignment into the input buffers'
+the miss and command skid buffers   data enables (-176.0)
+Partition macros read from a copy   A stream's read pointer through the
+of the read pointer, enabled by     present bits and the read decision, whose
+the order FIFO's head alone         nets of 62 and 52 fF include the macros'
+                                    pins, into the read pointer (-213.1)
 =================================== ==========================================
 
 Every run misses on the netlist figure. The runs of commits 9189c8c and
@@ -420,17 +451,27 @@ Every run misses on the netlist figure. The runs of commits 9189c8c and
 port through the gating of a unit output (``cmd_rd.rsp_valid``,
 ``fill.fill_valid``), which keeps the outputs low in the first cycle of
 reset. That path is one gate between the two port budgets, and the
-estimate's buffering of the reset's wide fan-out sets its figure. The last
-two runs meet the estimate by 3 ps, on the stream output FIFO's read select
-into the lane's data port.
+estimate's buffering of the reset's wide fan-out sets its figure. The runs
+of commits 7e8ff58 and 3a710b7 meet the estimate by 3 ps, on the stream output
+FIFO's read select into the lane's data port.
 
-The final state (commit 3a710b7) misses the netlist figure by 265.2 ps on the
-assignment itself. The path runs from a port's request flags through its
-ready, the count of usable ports, the requester positions, the stream
-placement and the slot compare into the take of another port, about 33 cells
-of small fan-out, so it is logic depth and not a load. Each port's free tag
-count now only chooses between two sums at its end. Meeting the clock needs a
-stage inside the assignment, for example positions and usable counts of the
-cycle before with a check of the present cycle's readiness, which has not
-been built. The three-line output FIFOs add about 8,300 registers and 31,000
-cells to the unit. The pnr build of the unit has not been synthesized.
+Commit 3a710b7 missed the netlist figure by 265.2 ps on the assignment
+itself, a path from a port's request flags through its ready, the count of
+usable ports, the requester positions, the stream placement and the slot
+compare into the take of another port, about 33 cells of small fan-out. The
+port choice now takes two cycles (section 3.2), and the assignment's last
+path, from a port's request flag through its present ready, the open ranks,
+the requester positions and the take into another port's free tag count, is
+at -112.7 ps. Synthesis merges the take into the free tag adder there, so the
+count's two sums no longer end before the take.
+
+The final state (commit cdcc321) meets the estimate by 5 ps and misses the
+netlist figure by 118.8 ps. Its worst path is the stream's line after the
+burst, a 42-bit sum that synthesis builds as a ripple chain because the
+estimate finds time for it. The next paths are the close register through the
+stream candidate choice into the candidate register (-113.7) and the
+assignment into the free tag counters (-112.7). These three were left as
+they are after the two rounds of change above. In the netlist of commit
+cdcc321 the flag of each lane's open register drives 87 to 89 loads and one
+stream's close register 67, above the limit of about 64 that the cache holds
+to. The pnr build of the unit has not been synthesized.
