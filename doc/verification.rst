@@ -446,8 +446,9 @@ lane_split_block_cover 60, first request at    Tuples of every run              
                        cycles 0 to 59                                           with the resolving atom's gallop pending
 lane_split_block_dup   160, first request at   Every event is LIST_ORDER on the  A BLOCK hand-over whose resolving atom starts
                        cycles 0 to 159, with   line of position 16, and at      at position 16, the first position after the
-                       ID 30 at positions 15   least one is raised              block that the donor compared
-                       and 16 of the long list
+                       ID 30 at positions 15   least one is raised. After a     block that the donor compared
+                       and 16 of the long list hand-over there, the first comes
+                                               from the recipient's lane
 lane_split_line_up     60, first request at    Tuples of every run              An accepted split whose donor had a line read
                        cycles 0 to 59                                           in stage I1 while the split unit sought a donor
 ====================== ======================= ================================ ===============================================
@@ -461,9 +462,10 @@ lane_split_line_up with four contexts per lane (the ``_block4`` and
 The testbench serves no merge stream, so no handed position comes from a
 merge return and the recipient runs no PRIOR in these cases. It compares its
 first block with the last key handed over (Lane Datasheet, section 12.4).
-Note that the donor's own gallop reads the line of that position too, so
-lane_split_block_dup passes when either lane raises the event. Its log gives
-the number of events that the recipient's lane raised.
+The donor's own gallop reads the line of the duplicate too. The testbench
+answers that line on lane 0 400 cycles late to avoid a race between the two
+checks, so the recipient reads it first, and a run with a hand-over at the
+duplicate fails unless the recipient's lane raises the first event.
 
 4 Design review coverage
 ========================

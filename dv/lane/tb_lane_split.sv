@@ -144,6 +144,9 @@ module tb_lane_split #(
     line_req_t       req;
   } pending_t;
 
+  // Lane 0 gets this line 400 cycles late, so that the other lane reads it first.
+  longint slow_line = -1;
+
   for (genvar l = 0; l < NL; l++) begin : g_cache
     pending_t pending[$];
 
@@ -154,6 +157,7 @@ module tb_lane_split #(
         pending_t p;
         p.req = line[l].req;
         p.due = cycle + $urandom_range(3, 30);
+        if ((l == 0) && (longint'(p.req.line) == slow_line)) p.due += 400;
         pending.push_back(p);
       end
       line[l].rsp_valid <= 1'b0;
@@ -186,6 +190,7 @@ module tb_lane_split #(
   int              errors;
   longint unsigned last_progress;
   err_event_t      events        [$];
+  int              event_lanes   [$];
   order_model      model = new(NL);
 
   for (genvar l = 0; l < NL; l++) begin : g_out
@@ -273,6 +278,7 @@ module tb_lane_split #(
       if (err[l].valid) begin
         $display("lane %0d event code %0d address %h", l, err[l].ev.code, err[l].ev.addr);
         events.push_back(err[l].ev);
+        event_lanes.push_back(l);
         ctl.kill[err[l].ev.query] <= 1'b1;
       end
     end
@@ -582,6 +588,7 @@ module tb_lane_split #(
     repeat (3) @(posedge clk);
     ctl.epoch[0] = ctl.epoch[0] + 1'b1;
     events.delete();
+    event_lanes.delete();
   endtask
 
   task automatic start_counts();
@@ -968,6 +975,8 @@ module tb_lane_split #(
     work_t item;
     bit    accepted;
     int    asked;
+    int    boundary_seen;
+    boundary_seen = block_boundary;
     load_plan(FORM_TUPLES, 2, vrec, rrec);
     ctl.active[0] = 1'b1;
     start_counts();
@@ -1009,6 +1018,10 @@ module tb_lane_split #(
       if (events.size() == 0) begin
         $error("%s, delay %0d: no event, the model stops with status %0d at line %h", name, delay,
                tg_ref_status(h), line);
+        errors++;
+      end
+      if ((block_boundary != boundary_seen) && (events.size() > 0) && (event_lanes[0] != 1)) begin
+        $error("%s, delay %0d: the recipient of the duplicate did not report it first", name, delay);
         errors++;
       end
       foreach (events[e]) begin
@@ -1101,6 +1114,7 @@ module tb_lane_split #(
       if ($test$plusargs("BLOCK_COVER")) directed_sweep("gallop pending", 60);
       if ($test$plusargs("BLOCK_DUP")) begin
         dup_position = BLOCK_IDS;
+        slow_line    = (NBR_LONG + 4 * dup_position) >> 6;
         directed_sweep("duplicate at a BLOCK boundary", 160);
         if (block_boundary == 0) begin
           $error("no BLOCK hand-over at the duplicate");
