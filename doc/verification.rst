@@ -1210,8 +1210,7 @@ named.
   next start, and a slot that becomes active again starts its next query
   with the next epoch. A slot ends only after its window words have drained
   or been released by its kill, as the command unit's drain and flush steps
-  ensure, and starts its next query only when the order list holds no
-  removal for it (see below). Roots of a live query are appended in
+  ensure. Roots of a live query are appended in
   identifier order and not while the root run is stalled. A registration of
   a live query comes with a fresh split chunk and a donor in the list, a
   finish only for the head after its window words have drained, a window
@@ -1235,16 +1234,16 @@ counterexample. The copies were made by hand for that check and are not
 kept. The skid, waiter, page and intake proofs were not checked this way.
 
 The ordered commit proof found a fault in the order list once kills and
-restarts were added. A removal still pending when the next query starts in
-its slot is taken by the sequencer in the start cycle with the new epoch, so
-it is live and makes a split node left in the node table by the old query the
+restarts were added. A removal still pending when the next query started in
+its slot was taken by the sequencer in the start cycle with the new epoch, so
+it was live and made a split node left in the node table by the old query the
 new query's first head (at step 11, failing the commit order). An ordered
-query in that state would wait for a chunk that never finishes. No test has
-reached it, because a slot's end and reload take hundreds of cycles and a
-removal is taken within a few dozen, but nothing in the output unit enforces
-that. The harness therefore assumes that a slot starts only when the order
-list holds no removal for it, and that assumption goes once the RTL is
-mended.
+query in that state would have waited for a chunk that never finishes. No
+test had reached it, because a slot's end and reload take hundreds of cycles
+and a removal is taken within a few dozen. The sequencer now never picks a
+removal of a slot in its start cycle, and the start clears it. The proof runs
+without any assumption on removals at a start and passed at depth 13 in 135 s
+(``formal/prove.sh out_order:commit``); without the mend it fails at step 11.
 
 ``make formal FORMAL_JOBS=4`` passed all 17 proofs in 8 minutes on the
 shared machine, whose load average stood between 25 and 30 on its 8 cores.

@@ -306,21 +306,6 @@ module tg_out_order_formal
     end
   end
 
-  // A slot starts its next query only once the order list holds no removal
-  // for it. A removal still pending at the start is taken with the new epoch
-  // and moves the new query's head, which the end and reload of a slot take
-  // far too long to meet.
-  always_comb begin
-    if (started && rst_n) begin
-      for (int q = 0; q < QUERIES; q++) begin
-        if (slot_active[q] && !active[q]) begin
-          assume (!u_order.remove_pend[q]);
-          assume (!(remove_valid && (remove_query == QID_W'(q))));
-        end
-      end
-    end
-  end
-
   // Nothing arrives for a query in the cycle of its start
   always_comb begin
     if (started && rst_n) begin
