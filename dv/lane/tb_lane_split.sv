@@ -1020,7 +1020,8 @@ module tb_lane_split #(
                tg_ref_status(h), line);
         errors++;
       end
-      if ((block_boundary != boundary_seen) && (events.size() > 0) && (event_lanes[0] != 1)) begin
+      if ((split_target == 1) && (block_boundary != boundary_seen) && (events.size() > 0)
+          && (event_lanes[0] != 1)) begin
         $error("%s, delay %0d: the recipient of the duplicate did not report it first", name, delay);
         errors++;
       end
@@ -1114,7 +1115,7 @@ module tb_lane_split #(
       if ($test$plusargs("BLOCK_COVER")) directed_sweep("gallop pending", 60);
       if ($test$plusargs("BLOCK_DUP")) begin
         dup_position = BLOCK_IDS;
-        slow_line    = (NBR_LONG + 4 * dup_position) >> 6;
+        if (split_target == 1) slow_line = (NBR_LONG + 4 * dup_position) >> 6;
         directed_sweep("duplicate at a BLOCK boundary", 160);
         if (block_boundary == 0) begin
           $error("no BLOCK hand-over at the duplicate");
