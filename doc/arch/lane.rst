@@ -1363,10 +1363,11 @@ testbench (``lane_split`` in dv/lane/tests.list), which plays the dispatcher
 and the output unit.
 
 The two-lane testbench counts the BLOCK hand-overs of one candidate, with a
-gallop pending and with LABEL pending. With ``+BLOCK_COVER``
-(lane_split_block_cover) it fails when none of the first two kinds was seen,
-and it does fail, because its graphs reach no BLOCK split while a gallop of
-the resolving atom is pending.
+gallop pending and with LABEL pending. Its directed split cases
+(Top-Level Verification Plan, section 3.1) reach the first two kinds and fail
+without them. No lane test reaches a BLOCK hand-over with LABEL pending, since
+none of the two-lane testbench's queries has a label bitmap, or one whose
+recipient needs PRIOR, since that testbench serves no merge stream.
 
 The hand-over within the lane of section 12.3 is not built. The split unit
 has no COPY or CUT operation, the lane has no allocator that serves
