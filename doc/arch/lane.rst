@@ -248,8 +248,9 @@ is reported as neither matched nor resolved.
 5 Lane structure
 ================
 
-tg_lane holds its own copy of the plans (tg_plan_table), the context control
-unit tg_ctx, the step datapath tg_step, the merge stream engine tg_merge and
+tg_lane holds the boundary registers (tg_lane_port), its own copy of the
+plans (tg_plan_table) with a registered copy of the query records for tg_ctx
+and one for the split unit, the context control unit tg_ctx, the step datapath tg_step, the merge stream engine tg_merge and
 the checker bindings. tg_ctx keeps the context summaries, the response intake
 and the write-back apply, and holds two parts of its own: tg_ctx_sched (the
 round-robin pickers, the work intake with the local slot, and the line issue)
@@ -285,18 +286,22 @@ A context is advanced by operations. An operation that reads memory is issued
 as one line request, or two for a paired read, and it enters the step pipeline
 when its last line returns. A local operation reads no memory and enters the
 step pipeline from a one-entry local slot in a cycle without a line response.
-The stages are listed below.
+Every input from another unit is registered at the lane boundary (stage B)
+before any context, picker or counter sees it. The stages are listed below.
 
 ====== ======================== ===============================================
 Stage  Unit                     Work
 ====== ======================== ===============================================
-W0     tg_ctx                   Work item accepted into the intake register, with its slot, kill and epoch check and the pick of an idle context
-W1     tg_ctx                   The picked context takes the item. START enters the local slot in this cycle or, while the slot is busy, a later one
-I0     tg_ctx                   Round-robin pick of a context with a line to read
-I1     tg_ctx                   Line address: base plus offset of the picked half. The half leaves need and enters issued
-REQ    tg_ctx                   Line request register, held while ``req_ready`` is low
-L0     tg_ctx                   Round-robin pick of a context with a local operation, into the local slot
-P0     tg_ctx                   Response or local operation registered. Pair bookkeeping
+B      tg_lane_port             Slot active, epoch and kill vector, plan record, head and window credits, head chunk, ``reg_ack``, line response, hand-over beat and stream lines registered
+W0     tg_ctx                   Work item taken into the intake register
+W1     tg_ctx                   Slot, kill and epoch check of the item against the registered controls, and the pick of the lowest idle context, both into the allocation register
+W2     tg_ctx                   The picked context takes the item. START enters the local slot in this cycle or, while the slot is busy, a later one
+I0     tg_ctx                   Round-robin pick of a context with a line to read, into the I1 register
+I1     tg_ctx                   Line address of the picked half from the context's registered line addresses, into the request buffer. The half leaves need and enters issued
+REQ    tg_ctx                   Request buffer output, held while ``req_ready`` is low
+L0     tg_ctx                   Round-robin pick of a context with a local operation, into the local candidate register
+L1     tg_ctx                   The candidate is checked again and enters the local slot. A credit or queue entry that it needs is charged in the next cycle
+P0     tg_ctx                   Response (from B) or local operation registered. Pair bookkeeping
 PR     tg_step                  Step record registered, with a read enable and read address register for each RAM. Frame, scratch and pair buffer reads
 P1     tg_step                  Operand select from the frames of every depth
 P2     tg_step                  Operands registered. tg_seek, tg_isect and the list checkers start. Local stage 1
@@ -320,10 +325,55 @@ operation in flight, a read never meets a write of the same context. The
 summary is updated at P6, so the next operation of the context is picked at
 least one cycle after its frame write. Counts are added after P6 in two
 registered 32-bit halves. A context whose line read was picked in cycle 0 can
-be picked again in cycle 11 plus the cache latency, counted from the accepted
-request to its response. A context is held out of the line pick in the cycle
-after it was picked, so the two halves of a paired read are picked at least
-two cycles apart.
+be picked again in cycle 12 plus the cache latency, counted from the accepted
+request to its response at the port. A context is held out of the line pick
+in the cycle after it was picked, so the two halves of a paired read are
+picked at least two cycles apart. A local operation whose context turned
+ready at P6 in cycle 0 enters the local slot in cycle 2 at the earliest, and
+one context can take the slot only every second cycle.
+
+The lane's latencies at its ports are listed below. Each counts the cycle in
+which the input is first high at the port as cycle 0 and gives the first
+cycle in which the lane acts on it.
+
+=================================== ==========================================
+Input                               Cycle
+=================================== ==========================================
+``ctl.kill``                        1 for the work intake and the split unit,
+                                    2 for a context, its write-back and the
+                                    merge engine
+``ctl.active``, ``ctl.epoch``       1
+Plan record                         2 in the plan table, 3 in the query copies
+``credit_valid``                    2, when the count holds the credit
+``head_valid``, ``head_chunk``      2 for a context, 3 for the merge engine
+``reg_ack``                         1
+Line response                       2, at P0
+Work item                           1, at W1
+Hand-over beat, stream line         1, at the boundary buffer's output
+=================================== ==========================================
+
+6.1 Timing rules
+----------------
+
+The lane meets the clock by construction rather than path by path. Every
+module under tg_lane follows the rules below, and a change that breaks one
+is not taken to synthesis.
+
+=========== ==================================================================
+Rule        Statement
+=========== ==================================================================
+Inputs      An input from another unit loads a register of tg_lane_port, the intake register or the split unit's request register before it reaches anything else. A ready input loads only the output register that it answers and that port's own handshake state.
+Outputs     Every output is driven from a register: the request buffer, the result queue's output register, ``window_wait``, ``idle``, ``busy``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
+Kill        Every reaction to a kill reads the registered kill vector of tg_lane_port, never ``ctl.kill``. No pick, charge or allocation depends on a kill of its own cycle. An operation picked for a query whose kill the context has not yet seen runs to its write-back and is dropped there, as one in flight is.
+Picks       A 32-way pick (line pick, local pick, donor pick, idle context) loads only registers: its result, its round-robin pointer and a one-hot copy. The picked context is checked again against registered state in the cycle after, before it acts.
+Charges     No counter, credit or reservation is updated from a pick of its own cycle. The pick is registered and charged in the next cycle, and the pending charge counts as taken in every check until then.
+Arithmetic  No 40-bit add or compare is placed behind another add or compare in one cycle. No frame RAM read data feeds both a compare and a register load in one cycle on a path that leaves tg_step.
+Fan-out     A register with more than about 64 loads is replicated. The kill vector has one copy each for the contexts, the work intake and result queue, the split unit and the merge engine. The query records have a copy each for tg_ctx, tg_step and the split unit, and every pick result has a one-hot copy.
+=========== ==================================================================
+
+A boundary buffer with a ready (the hand-over beats, the stream lines and the
+line request) is a two-entry skid buffer, so it keeps one transfer per cycle
+while both its ready outputs and its data outputs come from registers.
 
 7 Operations
 ============
@@ -534,39 +584,65 @@ so a late response never meets a new owner.
 Every EMIT, FINISH and GROUP takes one credit of its query. An unordered
 query, and the head chunk of an ordered one, use the head credits. The lane
 starts each query with RESULT_CREDITS head credits, resets them while the
-slot is not active, and adds one for each ``credit_valid`` pulse with
-``credit_window`` clear. An operation that sends a result is picked only when
-its credit is there and the result queue (RES_QUEUE = 4 entries) has a free
-entry. Both are taken when the operation is picked, so write-back never
-waits. A context that lacks a head credit stays in RUN and is passed over by
-the local pick.
+registered slot active bit is low, and adds one for each ``credit_valid``
+pulse with ``credit_window`` clear, in the cycle after the pulse leaves the
+boundary register. An operation that sends a result needs its credit and a
+free entry of the result queue (RES_QUEUE = 4 entries). Both are taken in
+three steps, so that no count is loaded through a pick:
 
-RES_SPLIT takes no credit. Its queue entry is reserved when SPLIT is picked,
-and a refused split gives the entry back. A GROUP with a zero count for a key
-that is not shared sends nothing and returns its credit, of the kind it took,
-at once.
+1. L0 picks the context from a registered per-context credit flag, which can
+   be a cycle stale.
+2. L1 checks the candidate's query against the credit count and the queue
+   against its reservation count, each less the charge still pending from
+   the cycle before, and puts the operation into the local slot.
+3. The cycle after L1 charges the credit and the queue entry from the
+   registered pick (the pending charge).
+
+Write-back therefore never waits. A candidate that fails the check at L1 is
+not charged and is picked again later. A context that lacks a head credit
+stays in RUN and is passed over by the local pick. A credit that returns in
+the cycle of a charge is added in the same count update as the charge is
+subtracted, and the check of that cycle does not see it yet, which errs on the
+safe side.
+
+RES_SPLIT takes no credit. Its queue entry is reserved when SPLIT enters the
+local slot, charged a cycle later like a result pick, and given back by a
+refused split. A queue entry counts as free again in the cycle after the
+output register hands it to the output unit. A GROUP with a zero count for a
+key that is not shared sends nothing and returns its credit, of the kind it
+took, at once. An operation of a killed query gives its queue entry back at
+write-back and keeps its credit, because the slot's credits are reset when
+the killed query ends.
 
 10.2 Ordered mode
 -----------------
 
 A context of an ordered query (``qrec.ordered``) is the head when
 ``head_valid[q]`` is set and ``head_chunk[q]`` equals its chunk. tg_ctx_res
-compares every context with the head of its query and registers the result,
-so the lane acts on a new head one cycle after it arrives. A running context
-never loses the head, because the head moves on only when its finish is
-committed. The lag can therefore only send the first results of a new head
-against window credits, which the output unit accepts.
+compares every context with the head of its query, as the boundary registered
+it, and registers the result, so the lane acts on a new head two cycles after
+it arrives. A running context never loses the head, because the head moves on
+only when its finish is committed. The lag can therefore only send the first
+results of a new head against window credits, which the output unit accepts.
+The kind of credit is fixed at L1 from the context's registered head flag and
+kept with the pending charge and in the context's summary (``window``), so a
+head change between the pick and its charge alters neither the count that is
+charged nor the flag of the message. At most one result per context is
+between L1 and the result queue, so the lag adds at most one window entry of
+the new head per context beyond those already queued.
 
 A result of a context that is not the head takes a window credit of its query
 and leaves with ``window`` set. The window credits are counted per query as
-listed below. The output unit keeps the count at or below WINDOW_CREDITS = 2.
+listed below, each event in the cycle after it leaves its register (the
+boundary register for a grant, the pending charge for a pick). The output
+unit keeps the count at or below WINDOW_CREDITS = 2.
 
 ==================================================== ==========
 Event                                                Count
 ==================================================== ==========
 Reset, or the slot not active                        Set to 0
 ``credit_valid`` with ``credit_window`` set          Plus one
-EMIT, FINISH or GROUP picked for a non-head context  Minus one
+EMIT, FINISH or GROUP charged for a non-head context Minus one
 Merge block of a non-head chunk pushed               Minus one
 GROUP that sends nothing, after taking a window one  Plus one
 ==================================================== ==========
@@ -591,7 +667,7 @@ need window credits until its chunk becomes the head.
 The merge stream engine follows the same rule for its blocks. A block of a
 non-head chunk is pushed only against a window credit and leaves with
 ``window`` set. The flag of the engine's owner is registered once more, so a
-merge block acts on a new head two cycles after it arrives. Without one, the engine keeps the block in its own output
+merge block acts on a new head three cycles after it arrives. Without one, the engine keeps the block in its own output
 queue and stops comparing once that queue is full, and the lane raises
 ``window_wait`` for the query. The block never enters the shared result
 queue before it has its credit, and it holds back the local picks only while
@@ -648,22 +724,31 @@ and grouped form, one-variable groups, ordered  commit order across splits
 11 Kill, epochs and errors
 ==========================
 
-A work item is accepted whenever a context is idle, the intake register is
-empty and no hand-over beats are expected, and never while reset is asserted.
-It is checked as it is accepted, and dropped without taking a context when its
-slot is not active, its query is killed or its epoch is not current. An
-accepted item counts as a busy context in ``idle`` from the next cycle, and
-it takes its context one cycle after acceptance (stages W0 and W1 of section
-6). While ``ctl.kill[q]`` is high, a quiescent context of query q stops,
-whether it runs or waits, and a context with an operation in flight stops at
-its write-back with no message, no event and no count. A message of a killed
-query that is already queued is still sent.
+A work item is taken into the intake register (W0) in a cycle in which
+``item_ready`` is high. ``item_ready`` is a register, set for the next cycle
+when a context is idle that no item holds, the intake register is free, no
+hand-over beats are expected and reset is not asserted. The intake register
+stays full until the item's START enters the local slot or its split item
+takes a context, so the lane takes at most one item every third cycle. The
+item is checked at W1 against the registered slot controls and kill vector,
+and dropped without taking a context when its slot is not active, its query
+is killed or its epoch is not current. An accepted item counts as a busy
+context in ``idle`` from the cycle after the handshake, and its context takes
+it at W2.
 
-The kill is registered once for every context, so a context acts on it one
-cycle after ``ctl.kill[q]`` is first high. In that cycle a context can still
-be picked, and a write-back can still queue its message, raise its event or
-add its count, exactly as if the kill had risen one cycle later. The work
-intake reads ``ctl.kill`` directly.
+The kill vector is registered at the lane boundary and once more for every
+context, so a context acts on a kill two cycles after ``ctl.kill[q]`` is first
+high. While its registered kill is set, a quiescent context stops, whether it
+runs or waits, and a context with an operation in flight stops at its
+write-back with no message, no event and no count. No pick, charge or
+allocation reads the kill of its own cycle. An operation picked in the two
+cycles before the context saw the kill therefore runs to its write-back, is
+dropped there like any operation in flight, and gives back its queue entry.
+In those two cycles a write-back can still queue its message, raise its event
+or add its count, exactly as if the kill had risen two cycles later. A
+message of a killed query that is already queued is still sent. The work
+intake and the split unit read the boundary's kill vector, one cycle after
+``ctl.kill``, and the merge engine registers it once more (section 15.3).
 
 The lane raises the events below, each for the query of the context, which then
 stops. The address is that of the line that showed the fault.
@@ -691,7 +776,8 @@ tg_split_if. It advertises per query ``splittable`` and ``work_left`` from the
 context summaries in two registered stages (a per-context select of the
 shallowest depth with work, then a 32-way pick of the context with the largest
 log). A request is refused at once when the query has no splittable context,
-is killed or inactive, or its epoch is not current. Otherwise the unit waits
+is killed or inactive, or its epoch is not current, each as the lane boundary
+registered it a cycle before. Otherwise the unit waits
 for a splittable context of the query that is between operations, and takes
 as donor the one with the largest log among those that are, the lower
 context on a tie. The request is refused when the query has no splittable
@@ -786,8 +872,11 @@ every send in flight holds an entry of the four-entry beat queue. The head
 beat is the last, and its SEND also writes the cut into the donor's frame at
 the split depth, as listed below. The reply (accepted) and the release of the
 donor follow the last beat. When the query is killed or its epoch changes
-before ``reg_ack``, the reply is refused and no beat is sent. A held donor is
-not stopped by a kill until it is released.
+before the split unit sees ``reg_ack`` (a cycle after the port), the reply
+is refused and no beat is sent. A SPLIT that entered the slot before the unit
+saw a kill reaches its write-back after the donor saw it, so RES_SPLIT is
+dropped there, its queue entry is given back and the request is refused. A
+held donor is not stopped by a kill until it is released.
 
 ====== ======================================================================
 Form   Cut written into the donor's frame of the split depth
@@ -919,16 +1008,19 @@ Part                                             Cycles
 Wait for a donor between operations              8
 Registered donor pick                            1
 SPLIT from the local slot to P6                  8
-Registration, to ``reg_ack``                     13
+Registration, to ``reg_ack`` at the boundary     14
 Six COPYs and a CUT, to the CUT's write-back     15
 Reply to tg_disp, release stage, next request    4
-Period of one lane                               49
+Period of one lane                               50
 ================================================ ==========
 
-Eight lanes then complete one split every 6.1 cycles, at the fast end of
+Eight lanes then complete one split every 6.3 cycles, at the fast end of
 the one every 6 to 20 cycles that the tail needs and without margin. With
 five splittable contexts left in a lane the wait grows to about 36 cycles,
-the period to about 77 cycles and the rate to one split every 10 cycles.
+the period to about 78 cycles and the rate to one split every 10 cycles.
+The registration includes the cycle in which the lane boundary registers
+``reg_ack``. SPLIT, COPY and CUT enter the local slot from the split unit,
+not through the registered local pick, so they gain no cycle there.
 The request rules stay as they are: one open request per lane, and no
 request in the cycle after another (one every 2 cycles). A request refused because the
 summary hint was a cycle or two stale costs the dispatcher only the request.
@@ -1252,8 +1344,8 @@ A line is bad when it carries ``data_err`` (ST_MEM_ERROR) or when its valid
 keys do not rise strictly, or its first valid key is not above the last key
 of the line before it (ST_LIST_ORDER). The event carries the address of that
 line. Lines are read only inside ``[begin, end)`` of their list, and the end
-was checked against E when the list was opened. A kill of the query, seen a
-cycle after ``ctl.kill``, drops the pipe, the output queue and the count.
+was checked against E when the list was opened. A kill of the query, seen two
+cycles after ``ctl.kill``, drops the pipe, the output queue and the count.
 
 15.4 Results, counts and credits
 --------------------------------
