@@ -332,6 +332,11 @@ picked at least two cycles apart. A local operation whose context turned
 ready at P6 in cycle 0 enters the local slot in cycle 2 at the earliest, and
 one context can take the slot only every second cycle.
 
+The request buffer is a two-entry skid buffer whose ready toward I1 is a
+register. I1 is loaded, and the I0 pick taken, only in a cycle in which I1 is
+empty or the buffer is ready, so a picked half is always in I1, in the buffer
+or issued, and one request per cycle leaves while ``req_ready`` is high.
+
 The lane's latencies at its ports are listed below. Each counts the cycle in
 which the input is first high at the port as cycle 0 and gives the first
 cycle in which the lane acts on it.
@@ -352,6 +357,14 @@ Work item                           1, at W1
 Hand-over beat, stream line         1, at the boundary buffer's output
 =================================== ==========================================
 
+A query's plan records must reach the lane no later than the cycle of the
+handshake of its first work item, because the first context of the query
+reads the query copies three cycles after that handshake. The control unit
+writes every record before the slot turns active, and the dispatcher hands
+out the first item a cycle after it registers the active bit, which leaves a
+margin of two cycles. The lane checker asserts that no plan record of a
+query arrives while the lane holds work of it (a_plan_quiet).
+
 6.1 Timing rules
 ----------------
 
@@ -362,13 +375,13 @@ is not taken to synthesis.
 =========== ==================================================================
 Rule        Statement
 =========== ==================================================================
-Inputs      An input from another unit loads a register of tg_lane_port, the intake register or the split unit's request register before it reaches anything else. A ready input loads only the output register that it answers and that port's own handshake state.
+Inputs      An input from another unit loads a register of tg_lane_port, the intake register or the split unit's request register before it reaches anything else. A ready input loads only the output register that it answers and that port's own handshake state. The item handshake also counts into the ``idle`` and ``quiet`` output registers.
 Outputs     Every output is driven from a register: the request buffer, the result queue's output register, ``window_wait``, ``idle``, ``busy``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
 Kill        Every reaction to a kill reads the registered kill vector of tg_lane_port, never ``ctl.kill``. No pick, charge or allocation depends on a kill of its own cycle. An operation picked for a query whose kill the context has not yet seen runs to its write-back and is dropped there, as one in flight is.
 Picks       A 32-way pick (line pick, local pick, donor pick, idle context) loads only registers: its result, its round-robin pointer and a one-hot copy. The picked context is checked again against registered state in the cycle after, before it acts.
 Charges     No counter, credit or reservation is updated from a pick of its own cycle. The pick is registered and charged in the next cycle, and the pending charge counts as taken in every check until then.
 Arithmetic  No 40-bit add or compare is placed behind another add or compare in one cycle. No frame RAM read data feeds both a compare and a register load in one cycle on a path that leaves tg_step.
-Fan-out     A register with more than about 64 loads is replicated. The kill vector has one copy each for the contexts, the work intake and result queue, the split unit and the merge engine. The query records have a copy each for tg_ctx, tg_step and the split unit, and every pick result has a one-hot copy.
+Fan-out     A register with more than about 64 loads is replicated, and the copies carry the ``keep`` attribute so that synthesis does not join them. The kill vector has one copy for the contexts and the work intake, one for the split unit and one for the merge engine. The query records have a copy each for tg_ctx, tg_step and the split unit, and the line and local picks have a one-hot copy.
 =========== ==================================================================
 
 A boundary buffer with a ready (the hand-over beats, the stream lines and the
@@ -599,7 +612,11 @@ three steps, so that no count is loaded through a pick:
    registered pick (the pending charge).
 
 Write-back therefore never waits. A candidate that fails the check at L1 is
-not charged and is picked again later. A context that lacks a head credit
+not charged and is picked again later. In a cycle in which the merge engine
+holds a block that has its credit, L1 passes no result and SPLIT does not
+enter the slot, while the engine's own check counts the pending charge, so
+the engine and L1 never take the last credit or queue entry of a query in
+one cycle (section 15.4). A context that lacks a head credit
 stays in RUN and is passed over by the local pick. A credit that returns in
 the cycle of a charge is added in the same count update as the charge is
 subtracted, and the check of that cycle does not see it yet, which errs on the
@@ -734,7 +751,10 @@ item is checked at W1 against the registered slot controls and kill vector,
 and dropped without taking a context when its slot is not active, its query
 is killed or its epoch is not current. An accepted item counts as a busy
 context in ``idle`` from the cycle after the handshake, and its context takes
-it at W2.
+it at W2. ``quiet[q]`` is likewise low from the cycle after the handshake of
+an item of q until a context holds it or it is dropped. A hand-over beat in
+the boundary buffer belongs to a split item that has passed W1, and the lane
+counts it against ``quiet`` until the last beat leaves the buffer.
 
 The kill vector is registered at the lane boundary and once more for every
 context, so a context acts on a kill two cycles after ``ctl.kill[q]`` is first
@@ -777,7 +797,9 @@ context summaries in two registered stages (a per-context select of the
 shallowest depth with work, then a 32-way pick of the context with the largest
 log). A request is refused at once when the query has no splittable context,
 is killed or inactive, or its epoch is not current, each as the lane boundary
-registered it a cycle before. Otherwise the unit waits
+registered it a cycle before. SPLIT enters the local slot only in a cycle in
+which the unit's registered kill of the query is clear, and a request refused
+by a kill while the unit waits for a donor is answered like any refusal. Otherwise the unit waits
 for a splittable context of the query that is between operations, and takes
 as donor the one with the largest log among those that are, the lower
 context on a tie. The request is refused when the query has no splittable
@@ -1112,6 +1134,10 @@ a_split_last_key       Every handed position that the recipient compares again c
 a_fill_beats           A work beat is taken only after a split item
 a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
 a_found_kept           The operation after a FOUND reads its line from the pair buffer
+a_quiet_item           ``quiet[q]`` is low in the cycle after the lane took an item of q
+a_quiet_intake         ``quiet[q]`` is low in the cycle after an item of q waited in the intake register
+a_plan_quiet           No plan record of a query arrives while the lane holds work of it
+a_queue_range          The result queue is never reserved past RES_QUEUE entries
 ====================== ========================================================
 
 a_seek_cost counts the lines of every SEEK step of a search, a pair as two,

@@ -6,9 +6,9 @@ package tb_lane_order_pkg;
   import tg_pkg::*;
 
   // Entries that a lane may have picked before it saw the head move: its
-  // result queue, the charge register and the registered head flag, for two
-  // lanes.
-  localparam int HEAD_LAG = 2 * (4 + 2);
+  // result queue, the charge register, the boundary's head register and the
+  // registered head flag, for two lanes.
+  localparam int HEAD_LAG = 2 * (4 + 3);
 
   class order_model;
     int          lanes;

@@ -1,4 +1,6 @@
 tg_lane_pkg.sv
+tg_lane_pick.sv
+tg_lane_port.sv
 tg_seek.sv
 tg_isect.sv
 tg_err_lane.sv

@@ -82,9 +82,8 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  word;
   logic       [CTX_PER_LANE-1:0]                  stored;
   logic       [CTX_PER_LANE-1:0]                  merging;
-  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
-  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
-  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
+  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] line_a;
+  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] line_b;
   logic       [CTX_PER_LANE-1:0]                  held;
   logic       [CTX_PER_LANE-1:0]                  filling;
 
@@ -95,11 +94,12 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  quiescent;
   logic                                           loc_go;
   logic       [       CTX_W-1:0]                  loc_ctx;
+  logic       [CTX_PER_LANE-1:0]                  loc_hot;
   logic                                           i1_take;
   logic       [       CTX_W-1:0]                  i1_ctx;
   logic                                           i1_half;
-  logic                                           take_keep;
   logic                                           intake_valid;
+  logic                                           intake_wait;
   // The owner fields and the split flag of the item are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   work_t                                          intake_item;
@@ -143,9 +143,8 @@ module tg_ctx
       .got         (got),
       .pair        (pair),
       .merging     (merging),
-      .base        (base),
-      .off_a       (off_a),
-      .off_b       (off_b),
+      .line_a      (line_a),
+      .line_b      (line_b),
       .credit_ready(credit_ready),
       .res_space   (res_space),
       .merge_claim (merge_claim),
@@ -160,11 +159,12 @@ module tg_ctx
       .quiescent   (quiescent),
       .loc_go      (loc_go),
       .loc_ctx     (loc_ctx),
+      .loc_hot     (loc_hot),
       .i1_take     (i1_take),
       .i1_ctx      (i1_ctx),
       .i1_half     (i1_half),
-      .take_keep   (take_keep),
       .intake_valid(intake_valid),
+      .intake_wait (intake_wait),
       .intake_item (intake_item),
       .alloc_sel   (alloc_sel),
       .beat_keep   (beat_keep),
@@ -281,6 +281,14 @@ module tg_ctx
   end
 
   assign wb_kill = wb_r.valid && killed[wb_r.ctx];
+
+  // Line addresses of the next read, added once here so that the issue
+  // stage only selects.
+  logic [LINE_ADDR_W-1:0] line_next_a;
+  logic [LINE_ADDR_W-1:0] line_next_b;
+
+  assign line_next_a = wb_r.base + wb_r.off_a;
+  assign line_next_b = wb_r.base + wb_r.off_b;
   assign wb_out  = wb_r;
 
   // A split holds its donor out of both pickers until the hand-over ends.
@@ -346,7 +354,7 @@ module tg_ctx
           need[c][i1_half]   <= 1'b0;
           issued[c][i1_half] <= 1'b1;
         end
-        if (loc_go && (loc_ctx == CTX_W'(c))) begin
+        if (loc_go && loc_hot[c]) begin
           local_rdy[c] <= 1'b0;
           in_pipe[c]   <= 1'b1;
         end
@@ -390,9 +398,8 @@ module tg_ctx
           op[c]      <= wb_r.op;
           depth[c]   <= wb_r.depth;
           sub[c]     <= wb_r.sub;
-          base[c]    <= wb_r.base;
-          off_a[c]   <= wb_r.off_a;
-          off_b[c]   <= wb_r.off_b;
+          line_a[c]  <= line_next_a;
+          line_b[c]  <= line_next_b;
           pair[c]    <= wb_r.pair && !wb_r.local_op;
           word[c]    <= wb_r.word;
           stored[c]  <= wb_r.stored && wb_r.local_op;
@@ -540,7 +547,7 @@ module tg_ctx
     if (wb_r.valid && wb_r.err_valid) begin
       err.ev.query <= query[wb_r.ctx];
       err.ev.code  <= wb_r.err_code;
-      err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+      err.ev.addr  <= {wb_r.err_half ? line_b[wb_r.ctx] : line_a[wb_r.ctx], 6'b0};
     end else begin
       err.ev.query <= query[merge_ret.ctx];
       err.ev.code  <= merge_ret.code;
@@ -564,7 +571,8 @@ module tg_ctx
       // An item counts as a busy context from the cycle after it is taken,
       // while it waits in the intake register, as the dispatcher's reserve
       // accounting expects.
-      work.idle <= idle_count - CTX_CNT_W'(take_keep) - CTX_CNT_W'(|alloc_sel);
+      work.idle <= idle_count - CTX_CNT_W'(work.item_valid && work.item_ready)
+                 - CTX_CNT_W'(intake_wait) - CTX_CNT_W'(|alloc_sel);
       work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
       for (int q = 0; q < QUERIES; q++) begin
         logic holds;
@@ -572,7 +580,8 @@ module tg_ctx
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           holds |= (state[c] != CTX_IDLE) && (query[c] == QID_W'(q));
         end
-        quiet[q] <= !holds && !res_queued[q] && !(take_keep && (work.item.query == QID_W'(q)))
+        quiet[q] <= !holds && !res_queued[q]
+                 && !(work.item_valid && work.item_ready && (work.item.query == QID_W'(q)))
                  && !(intake_valid && (intake_item.query == QID_W'(q)))
                  && !split_busy[q] && !(fill_busy && (fill_query == QID_W'(q)));
       end

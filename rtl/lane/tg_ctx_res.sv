@@ -93,6 +93,9 @@ module tg_ctx_res
   logic [     QUERIES-1:0]               window_ok;
   logic [      RESV_W-1:0]               reserved;
   logic                                  charge_pending;
+  logic                                  split_pending;
+  logic                                  pop_pending;
+  logic [       QID_W-1:0]               pop_query;
   logic [       QID_W-1:0]               charge_query;
   logic                                  charge_window;
   logic [CTX_PER_LANE-1:0]               window_need;
@@ -114,10 +117,12 @@ module tg_ctx_res
     end
   end
 
-  // A picked result is charged to the credit and queue counts a cycle after
-  // its pick, to keep the pick out of the counters' input path. The charge
-  // still pending is taken off here.
-  assign res_space = ((reserved + RESV_W'(charge_pending)) < RESV_W'(RES_QUEUE));
+  // A picked result or split is charged to the credit and queue counts a
+  // cycle after its pick, to keep the pick out of the counters' input path.
+  // The charges still pending are taken off here. A popped entry is freed a
+  // cycle late, so the output unit's ready reaches only the queue.
+  assign res_space = ((reserved + RESV_W'(charge_pending) + RESV_W'(split_pending))
+                      < RESV_W'(RES_QUEUE));
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
@@ -269,9 +274,17 @@ module tg_ctx_res
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       charge_pending <= 1'b0;
+      split_pending  <= 1'b0;
+      pop_pending    <= 1'b0;
     end else begin
       charge_pending <= credit_take;
+      split_pending  <= split_take;
+      pop_pending    <= res_pop;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    pop_query <= result.result.query;
   end
 
   always_ff @(posedge clk) begin
@@ -288,8 +301,8 @@ module tg_ctx_res
         window[q] <= '0;
       end
     end else begin
-      reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_take)
-                + RESV_W'(merge_res_take) - RESV_W'(res_pop) - RESV_W'(res_drop);
+      reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_pending)
+                + RESV_W'(merge_res_take) - RESV_W'(pop_pending) - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
@@ -391,7 +404,7 @@ module tg_ctx_res
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
         queued[q] <= queued[q] + RESV_W'(res_push && (res_in.query == QID_W'(q)))
-                   - RESV_W'(res_pop && (result.result.query == QID_W'(q)));
+                   - RESV_W'(pop_pending && (pop_query == QID_W'(q)));
       end
     end
   end

@@ -25,19 +25,74 @@ module tg_lane
 );
 
   // ==========================================================================
+  // Boundary registers
+  // ==========================================================================
+  tg_ctl_if    ctl_in ();
+  tg_plan_if   plan_in ();
+  tg_work_if   work_in ();
+  tg_line_if   line_in ();
+  tg_stream_if stream_in ();
+  tg_result_if result_in ();
+
+  logic [QUERIES-1:0]              active;
+  logic [QUERIES-1:0][EPOCH_W-1:0] epoch;
+  logic [QUERIES-1:0]              kill_ctx;
+  logic [QUERIES-1:0]              kill_split;
+  logic [QUERIES-1:0]              kill_merge;
+
+  tg_lane_port u_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctl       (ctl),
+      .plan      (plan),
+      .work      (work),
+      .line      (line),
+      .stream    (stream),
+      .result    (result),
+      .active    (active),
+      .epoch     (epoch),
+      .kill_ctx  (kill_ctx),
+      .kill_split(kill_split),
+      .kill_merge(kill_merge),
+      .plan_in   (plan_in),
+      .work_in   (work_in),
+      .line_in   (line_in),
+      .stream_in (stream_in),
+      .result_in (result_in)
+  );
+
+  assign ctl_in.active   = active;
+  assign ctl_in.epoch    = epoch;
+  assign ctl_in.kill     = kill_ctx;
+  assign ctl_in.err_code = '{default: ST_OK};
+  assign ctl_in.err_addr = '0;
+
+  // ==========================================================================
   // Plan copy
   // ==========================================================================
   query_t [QUERIES-1:0]                qry;
   rel_t   [QUERIES-1:0][RELATIONS-1:0] rel;
   var_t   [QUERIES-1:0][   LEVELS-1:0] vars;
+  query_t [QUERIES-1:0]                qry_ctx;
+  query_t [QUERIES-1:0]                qry_split;
 
   tg_plan_table u_plan (
       .clk (clk),
-      .plan(plan),
+      .plan(plan_in),
       .qry (qry),
       .rel (rel),
       .vars(vars)
   );
+
+  // Copies of the query records for the contexts and the split unit, so no
+  // field drives the loads of every unit. Records are written before their
+  // slot turns active, so the added cycle is never seen. keep stops synthesis
+  // from joining the copies again.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    qry_ctx   <= qry;
+    qry_split <= qry;
+  end
 
   // ==========================================================================
   // Contexts and step datapath
@@ -107,11 +162,11 @@ module tg_lane
   tg_ctx u_ctx (
       .clk              (clk),
       .rst_n            (rst_n),
-      .qry              (qry),
-      .ctl              (ctl),
-      .work             (work),
-      .line             (line),
-      .result           (result),
+      .qry              (qry_ctx),
+      .ctl              (ctl_in),
+      .work             (work_in),
+      .line             (line_in),
+      .result           (result_in),
       .err              (err),
       .quiet            (quiet),
       .step_valid       (step_valid),
@@ -189,13 +244,13 @@ module tg_lane
   tg_lane_split u_split (
       .clk              (clk),
       .rst_n            (rst_n),
-      .qry              (qry),
+      .qry              (qry_split),
       .vars             (vars),
-      .active           (ctl.active),
-      .epoch            (ctl.epoch),
-      .kill             (ctl.kill),
+      .active           (active),
+      .epoch            (epoch),
+      .kill             (kill_split),
       .split            (split),
-      .reg_ack          (result.reg_ack),
+      .reg_ack          (result_in.reg_ack),
       .ctx_run          (ctx_run),
       .ctx_query        (ctx_query),
       .ctx_epoch        (ctx_epoch),
@@ -241,13 +296,13 @@ module tg_lane
   tg_merge u_merge (
       .clk        (clk),
       .rst_n      (rst_n),
-      .kill       (ctl.kill),
+      .kill       (kill_merge),
       .busy       (merge_busy),
       .offer_valid(merge_offer_valid),
       .offer      (merge_offer),
       .go_valid   (merge_go_valid),
       .go         (merge_go),
-      .stream     (stream),
+      .stream     (stream_in),
       .res_valid  (merge_res_valid),
       .res        (merge_res),
       .res_take   (merge_res_take),

@@ -108,6 +108,16 @@ module tg_lane_chk
     input logic                               hand_beat_valid,
     input hand_beat_t                         hand_beat,
 
+    // boundary, intake and queue
+    input logic [QUERIES-1:0]                   quiet,
+    input logic                                 item_take,
+    input logic [  QID_W-1:0]                   item_query,
+    input logic                                 intake_valid,
+    input logic [  QID_W-1:0]                   intake_query,
+    input logic                                 plan_valid,
+    input logic [  QID_W-1:0]                   plan_query,
+    input logic [$clog2(RES_QUEUE+1)-1:0]       reserved,
+
     // ports
     input logic      req_valid,
     input logic      req_ready,
@@ -379,6 +389,34 @@ module tg_lane_chk
       |-> (wr_key > prior[wr_ctx][p5_depth])
   )
   else $error("bound key did not rise within one entry of a depth");
+
+  // ==========================================================================
+  // Boundary, intake and result queue
+  // ==========================================================================
+  // quiet is a register, so an item counts against it from the cycle after
+  // its handshake until it leaves the intake register.
+  for (genvar q = 0; q < QUERIES; q++) begin : g_quiet
+    a_quiet_item :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        item_take && (item_query == QID_W'(q)) |=> !quiet[q])
+    else $error("query %0d quiet in the cycle after the lane took an item of it", q);
+
+    a_quiet_intake :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        intake_valid && (intake_query == QID_W'(q)) |=> !quiet[q])
+    else $error("query %0d quiet while its item waits in the intake register", q);
+
+    // The query copies lag the plan port by three cycles, which the first
+    // context of the query reads no earlier than three cycles after its item.
+    a_plan_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        plan_valid && (plan_query == QID_W'(q)) |-> quiet[q])
+    else $error("plan record of query %0d arrived while the lane held work of it", q);
+  end
+
+  a_queue_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(reserved) <= RES_QUEUE)
+  else $error("result queue reserved past its %0d entries", RES_QUEUE);
 
   // ==========================================================================
   // Kill per context

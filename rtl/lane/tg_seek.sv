@@ -61,11 +61,8 @@ module tg_seek
   block_t                      s1_keys_b;
   logic        [BLOCK_IDS-1:0] s1_ge_a;
   logic        [BLOCK_IDS-1:0] s1_ge_b;
-  logic        [BLOCK_IDS-1:0] s1_valid_a;
-  logic        [BLOCK_IDS-1:0] s1_valid_b;
-  logic                        s1_last_a;
-  logic                        s1_last_b;
   logic        [    BLK_W-1:0] s1_last_block;
+  logic        [   SLOT_W-1:0] s1_end_slot;
   logic        [   SLOT_W-1:0] s1_from_slot;
   logic        [   STEP_W-1:0] s1_next_step;
   logic        [    BLK_W-1:0] s1_next_origin;
@@ -90,9 +87,8 @@ module tg_seek
     s1_from_pos <= in.from_pos;
     s1_keys_a <= keys_a;
     s1_keys_b <= keys_b;
-    s1_last_a <= (in.state.probe_a == last_block);
-    s1_last_b <= (in.state.probe_b == last_block);
     s1_last_block <= last_block;
+    s1_end_slot <= end_slot;
     s1_from_slot <= from_slot;
     s1_next_step <= gallop_step;
     s1_next_origin <= gallop_origin;
@@ -109,20 +105,33 @@ module tg_seek
     for (int i = 0; i < BLOCK_IDS; i++) begin
       s1_ge_a[i] <= ({1'b0, keys_a[i]} >= in.target);
       s1_ge_b[i] <= ({1'b0, keys_b[i]} >= in.target);
-      s1_valid_a[i] <= ((in.state.probe_a != last_block) || (SLOT_W'(i) <= end_slot))
-                    && ((in.state.phase != SEEK_CHECK) || (SLOT_W'(i) >= from_slot));
-      s1_valid_b[i] <= (in.state.probe_b != last_block) || (SLOT_W'(i) <= end_slot);
     end
   end
 
   // ==========================================================================
   // Stage 2: masks, priority encode, spans and clipped probes
   // ==========================================================================
+  // The last block is compared here, a stage after its subtract, so no
+  // 40-bit compare sits behind the subtract.
   logic [BLOCK_IDS-1:0] ge_a;
   logic [BLOCK_IDS-1:0] ge_b;
+  logic [BLOCK_IDS-1:0] valid_a;
+  logic [BLOCK_IDS-1:0] valid_b;
+  logic                 last_a;
+  logic                 last_b;
 
-  assign ge_a = s1_ge_a & s1_valid_a;
-  assign ge_b = s1_ge_b & s1_valid_b;
+  always_comb begin
+    last_a = (s1_state.probe_a == s1_last_block);
+    last_b = (s1_state.probe_b == s1_last_block);
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      valid_a[i] = (!last_a || (SLOT_W'(i) <= s1_end_slot))
+                && ((s1_state.phase != SEEK_CHECK) || (SLOT_W'(i) >= s1_from_slot));
+      valid_b[i] = !last_b || (SLOT_W'(i) <= s1_end_slot);
+    end
+  end
+
+  assign ge_a = s1_ge_a & valid_a;
+  assign ge_b = s1_ge_b & valid_b;
 
   logic                        s2_valid;
   seek_state_t                 s2_state;
@@ -171,15 +180,15 @@ module tg_seek
     s2_keys_a      <= s1_keys_a;
     s2_keys_b      <= s1_keys_b;
     s2_ge_a        <= ge_a;
-    s2_valid_a     <= s1_valid_a;
+    s2_valid_a     <= valid_a;
     s2_any_a       <= |ge_a;
     s2_any_b       <= |ge_b;
     s2_first_a     <= ge_a[0];
     s2_first_b     <= ge_b[0];
     s2_slot_a      <= lowest_set(ge_a);
     s2_slot_b      <= lowest_set(ge_b);
-    s2_last_a      <= s1_last_a;
-    s2_last_b      <= s1_last_b;
+    s2_last_a      <= last_a;
+    s2_last_b      <= last_b;
     s2_from_slot   <= s1_from_slot;
     s2_next_step   <= s1_next_step;
     s2_next_origin <= s1_next_origin;
