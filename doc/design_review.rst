@@ -372,3 +372,91 @@ over from frame to frame.
      - The CUT, like the head beat, leaves the work bits of deeper depths in
        place.
      - Not yet. The CUT is not built.
+
+4 Lane timing rules
+===================
+
+The rows below come from a review of the lane's timing rules (the boundary
+registers, the registered picks and charges and the kill from the
+registered vector) against the requirements and the changed sections of the
+lane datasheet, before the RTL was read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - Query q is killed in cycle 0 and the lane takes an item of q in
+       cycle 1. The dispatcher is quiet for q in cycle 2, and a ``quiet``
+       register loaded only from the contexts and the intake register still
+       reads 1 in cycle 2, so the control unit can leave the drain while the
+       item waits in the intake register.
+     - Medium, early drain
+     - ``quiet[q]`` is loaded from the item handshake of its own cycle as
+       well as from the intake register, the allocation and the expected
+       beats, so it is low from the cycle after the handshake. The lane
+       datasheet states it in section 11.
+     - The assertions a_quiet_item and a_quiet_intake in both lane
+       testbenches and every top-level test.
+   * - 22
+     - An ordered query has one window credit and one free queue entry. A
+       non-head FINISH passes its check at L1 in the cycle in which the merge
+       engine pushes a block of another non-head chunk against the same
+       credit, and both are charged, so the count wraps and the queue holds
+       one entry more than reserved.
+     - High, credit overdrawn
+     - L1 passes no result, and SPLIT does not enter the slot, in a cycle in
+       which the engine holds a block that has its credit, and the engine's
+       check counts the pending charge. The datasheet states it in section
+       10.1.
+     - The assertions a_window_range, a_credit_range, a_window_positive and
+       a_queue_range in the lane testbenches, whose ordered plans run merge
+       leaves with window credits withheld, and in the top-level ordered and
+       merge tests.
+   * - 23
+     - Picks of two contexts enter I1 in consecutive cycles while
+       ``req_ready`` falls, with one request already buffered. The draft
+       left open whether the second line has a place to go or whether the
+       pick counts picks in flight, which would halve the request rate.
+     - Medium, lost request or rate
+     - The request buffer is a two-entry skid buffer with a registered
+       ready, and I1 is loaded, and the pick taken, only while I1 is empty
+       or the buffer is ready. The datasheet states it in section 6.
+     - a_request_hold and a_request_known at the port in every lane and
+       top-level test. The seek-bound rate is measured again by
+       top_default_seek_rate.
+   * - 24
+     - The last plan record of a query arrives in the cycle after the lane
+       takes the query's first item. Its query copies are loaded three
+       cycles after the record and the first context reads them three
+       cycles after the handshake, so it reads the earlier query's record.
+     - Medium, wrong record
+     - The lane needs the last record no later than the cycle of the first
+       item's handshake. The control unit writes every record before the
+       slot turns active, which leaves two cycles, and the datasheet states
+       the rule in section 6.
+     - The assertion a_plan_quiet in the lane testbenches and every
+       top-level test.
+   * - 25
+     - A kill reaches the split unit a cycle before the donor sees it. The
+       draft did not say whether the unit still puts SPLIT into the slot
+       once it has seen the kill.
+     - Low, unstated
+     - SPLIT enters the slot only while the unit's registered kill of the
+       query is clear, and a request refused this way is answered. A SPLIT
+       that entered before is dropped at its write-back. The datasheet
+       states both in section 12.
+     - top_ctx4_split_abort and the split_storm tests. No directed case
+       places the kill in the cycle of the donor pick.
+   * - 26
+     - The intake register stays full until the item's START enters the
+       local slot, so the lane takes at most one item every third cycle.
+     - Low, rate
+     - Accepted. Root chunks are large and splits take no local slot at
+       intake. The balance and seek-rate figures are to be measured again.
+     - top_default_seek_rate and top_default_balance.
