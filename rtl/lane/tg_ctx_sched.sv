@@ -224,6 +224,8 @@ module tg_ctx_sched
   logic                          beat_slot;
   logic                          slot_free;
   logic                          donor_ready;
+  logic                          fill_start;
+  logic                          fill_keep;
 
   // W0 takes the item into the intake register. W1 checks it against the
   // registered controls and picks its context into alloc_sel, and the
@@ -264,7 +266,7 @@ module tg_ctx_sched
       alloc_sel <= (intake_check && check_keep) ? idle_onehot : '0;
       // Ready for the next cycle: the intake register is free by then, and a
       // context is idle that no item holds.
-      work.item_ready <= running && !item_take && intake_free && !fill_busy
+      work.item_ready <= running && !item_take && intake_free && !fill_busy && !fill_start
                       && |(idle_vec & ~((intake_check && check_keep) ? idle_onehot : '0));
     end
   end
@@ -313,6 +315,8 @@ module tg_ctx_sched
     if (!rst_n) begin
       slot_valid <= 1'b0;
       loc_after  <= '0;
+      fill_start <= 1'b0;
+      fill_keep  <= 1'b0;
       fill_busy  <= 1'b0;
       fill_drop  <= 1'b0;
     end else begin
@@ -326,9 +330,13 @@ module tg_ctx_sched
       if (loc_go) begin
         for (int c = 0; c < CTX_PER_LANE; c++) loc_after[c] <= (CTX_W'(c) > loc_ctx);
       end
-      if (intake_check && intake_item.split) begin
+      // Beats are expected from the cycle in which the recipient has left
+      // idle, so that none is taken as one for a dead recipient.
+      fill_start <= intake_check && intake_item.split;
+      fill_keep  <= check_keep;
+      if (fill_start) begin
         fill_busy <= 1'b1;
-        fill_drop <= !check_keep;
+        fill_drop <= !fill_keep;
       end else if (beat_take && work.beat_last) begin
         fill_busy <= 1'b0;
       end
