@@ -556,7 +556,7 @@ state            IDLE, RUN, or WAIT for a window credit (section 10.2)
 op, depth, sub   Pending operation, its depth, and the open index of OPEN
 query, epoch     Query slot and epoch of the work
 chunk            Chunk identifier, copied into every message
-base, off_a/b    Line base and the line offsets of the pending read
+line_a, line_b   Line addresses of the two halves of the pending read, added from the base and offsets at write-back
 pair             The pending read is a paired read
 need, issued     Per half: still to be issued, and issued but not returned
 got              Per half: returned and kept in the pair buffer
@@ -1128,6 +1128,7 @@ a_split_block_disjoint A BLOCK cut hands over at least one candidate, and only o
 a_split_copy_after_ack No COPY or CUT before ``reg_ack``
 a_split_copy_idle      A split within the lane takes only an idle context, and only at ``reg_ack``, and one is idle at every such ``reg_ack``
 a_split_donor_between  SPLIT is picked only for a context with no half in I1, REQ, issued or returned and nothing in the pipeline
+a_split_donor_held     The split unit's donor candidate is held out of the line pick (``split_hold``)
 a_ctx_take_once        At most one context leaves idle in a cycle, and never one that is filling
 a_split_fill_kill      A recipient filled within the lane is not stopped before the write-back of its CUT
 a_split_last_key       Every handed position that the recipient compares again carries a last key, lies at its list's begin, or gets PRIOR before its first compare

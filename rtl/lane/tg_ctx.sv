@@ -97,6 +97,7 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  loc_hot;
   logic                                           i1_take;
   logic       [       CTX_W-1:0]                  i1_ctx;
+  logic       [CTX_PER_LANE-1:0]                  i1_hot;
   logic                                           i1_half;
   logic                                           intake_valid;
   logic                                           intake_wait;
@@ -162,6 +163,7 @@ module tg_ctx
       .loc_hot     (loc_hot),
       .i1_take     (i1_take),
       .i1_ctx      (i1_ctx),
+      .i1_hot      (i1_hot),
       .i1_half     (i1_half),
       .intake_valid(intake_valid),
       .intake_wait (intake_wait),
@@ -477,7 +479,7 @@ module tg_ctx
       // Between operations: nothing issued, returned or in the pipeline. A half
       // picked at I0 still shows in need while it is in I1, so that is excluded.
       ctx_between[c] = ctx_run[c] && !killed[c] && !in_pipe[c] && (issued[c] == 2'b00)
-                    && (got[c] == 2'b00) && !(i1_take && (i1_ctx == CTX_W'(c)))
+                    && (got[c] == 2'b00) && !(i1_take && i1_hot[c])
                     && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
     end
     ctx_query = query;

@@ -97,6 +97,7 @@ module tg_ctx_res
   logic                                  pop_pending;
   logic [       QID_W-1:0]               pop_query;
   logic [       QID_W-1:0]               charge_query;
+  logic [       CTX_W-1:0]               charge_ctx;
   logic                                  charge_window;
   logic [CTX_PER_LANE-1:0]               window_need;
   logic [CTX_PER_LANE-1:0]               window_taken;
@@ -290,7 +291,10 @@ module tg_ctx_res
   always_ff @(posedge clk) begin
     charge_query  <= query[loc_ctx];
     charge_window <= window_need[loc_ctx];
-    if (credit_take) window_taken[loc_ctx] <= window_need[loc_ctx];
+    charge_ctx    <= loc_ctx;
+    // Kept from the registered charge, because write-back reads it eight or
+    // more cycles after the pick.
+    if (charge_pending) window_taken[charge_ctx] <= charge_window;
   end
 
   always_ff @(posedge clk) begin

@@ -49,6 +49,7 @@ module tg_ctx_sched
     output logic [CTX_PER_LANE-1:0] loc_hot,
     output logic                    i1_take,
     output logic [       CTX_W-1:0] i1_ctx,
+    output logic [CTX_PER_LANE-1:0] i1_hot,
     output logic                    i1_half,
 
     // Work intake
@@ -88,7 +89,6 @@ module tg_ctx_sched
   logic [CTX_PER_LANE-1:0] loc_ready;
   logic [CTX_PER_LANE-1:0] loc_ok;
   logic [CTX_PER_LANE-1:0] fresh;
-  logic [CTX_PER_LANE-1:0] i1_hot;
   logic [CTX_PER_LANE-1:0] credit_flag;
   logic                    loc_valid;
 
@@ -104,9 +104,10 @@ module tg_ctx_sched
       // local operation, or the split would rarely find it between operations.
       fresh[c] = (issued[c] == 2'b00) && (got[c] == 2'b00)
               && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
+      // The split unit's donor candidate is always among the held contexts,
+      // so holding those that are fresh keeps it out of the line pick.
       mem_ready[c] = (state[c] == CTX_RUN) && (need[c] != 2'b00) && !killed[c] && !picked
-                  && !(split_hold[c] && fresh[c])
-                  && !(inj_valid && (inj_op == OP_SPLIT) && (inj_ctx == CTX_W'(c)) && fresh[c]);
+                  && !(split_hold[c] && fresh[c]);
       loc_ok[c] = (state[c] == CTX_RUN) && local_rdy[c] && !in_pipe[c] && !killed[c]
                && !split_hold[c];
       loc_ready[c] = loc_ok[c] && (!credit_op || credit_flag[c]) && !(loc_valid && loc_hot[c]);

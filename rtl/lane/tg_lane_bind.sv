@@ -75,6 +75,8 @@ bind tg_lane tg_lane_chk #(
     .work_beat_take  (u_ctx.u_sched.beat_take),
     .fill_busy       (u_ctx.fill_busy),
     .split_go        (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SPLIT)),
+    .split_want      (u_ctx.inj_valid && (u_ctx.inj_op == tg_lane_pkg::OP_SPLIT)),
+    .split_hold      (u_ctx.split_hold),
     .split_ctx       (u_ctx.inj_ctx),
     .got             (u_ctx.got),
     .i1_take         (u_ctx.i1_take),

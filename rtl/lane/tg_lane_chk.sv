@@ -98,6 +98,8 @@ module tg_lane_chk
     input logic                               work_beat_take,
     input logic                               fill_busy,
     input logic                               split_go,
+    input logic                               split_want,
+    input logic       [CTX_PER_LANE-1:0]      split_hold,
     input logic       [       CTX_W-1:0]      split_ctx,
     input logic       [CTX_PER_LANE-1:0][1:0] got,
     input logic                               i1_take,
@@ -516,6 +518,11 @@ module tg_lane_chk
                  && (got[split_ctx] == 2'b00) && !(i1_take && (i1_ctx == split_ctx))
   )
   else $error("split operation picked for context %0d with an operation in flight", split_ctx);
+
+  // The line pick leaves out a donor candidate only through split_hold.
+  a_split_donor_held :
+  assert property (@(posedge clk) disable iff (!rst_n) split_want |-> split_hold[split_ctx])
+  else $error("split candidate %0d is not held out of the line pick", split_ctx);
 
   // The key being sought is the lowest open candidate, and it stays with the donor.
   logic split_block;
