@@ -1153,145 +1153,50 @@ are seen in both forms and with the driver's gallop to its lower bound.
 14 Timing
 =========
 
-Each lane module was synthesized alone against the ASAP7 RVT slow-corner cells
-at a 1739 ps clock, with 150 ps of input and output delay. The results,
-judged by the synthesis tool's estimate of the layout, are listed below.
-
-============ ======= ===================== ====================================
-Module       Cells   Slack at 1739 ps      Longest path
-============ ======= ===================== ====================================
-tg_seek      11,239  1 ps                  Met, with about 800 ps more when built for speed
-tg_isect     15,209  18 ps                 Met, with about 1,080 ps more when built for speed
-tg_err_lane  2,187   370 ps                Met
-tg_ctx       41,350  0 ps                  Issue stage: context select and line address add
-tg_step      105,028 17 ps                 Write-back next-operation logic (before the P6 register)
-============ ======= ===================== ====================================
-
-The tg_step figure includes its write-back logic and its frame, scratch and
-pair buffer RAMs. With 32 contexts these map to 138 register file macros of
-64 words by 64 bits per lane: 21 for each of the six frame RAMs, 4 for the
-scratch RAM and 8 for the pair buffer. No layout was run.
-
-Every RAM of tg_step has its own read enable and read address register at PR
-and its own write enable and write address register at P6, so no flop drives
-the pins of more than one RAM (at most 21 macros). The whole lane
-(``make synth SYNTH_TOPS=tg_lane``, default build) gives the figures below,
-with the layout estimate and the timing of the written netlist as the
-synthesis flow defines them.
-
-============ ======= ======= =============== ===============
-Top          Cells   Macros  Estimate        Netlist
-============ ======= ======= =============== ===============
-tg_lane      169,195 138     8 ps            -207 ps
-============ ======= ======= =============== ===============
-
-The netlist figure still misses the clock by 207 ps. That path runs from the
-local pick pointer (``loc_last``) through the 32-way round-robin pick of a
-local operation and the credit select into the credit counters of tg_ctx.
-
-With the kept seek lines and the merge stream engine (before range splitting
-joined the lane), the same run gave the figures below.
-
-============ ======= ======= =============== ===============
-Top          Cells   Macros  Estimate        Netlist
-============ ======= ======= =============== ===============
-tg_lane      217,861 138     28 ps           -236 ps
-============ ======= ======= =============== ===============
-
-The engine adds about 48,700 cells, and none of its paths is among the 30
-worst endpoints. The worst path now runs from the P5 record through the
-next-operation choice of tg_step_wb into the line base field of the
-registered write-back record. Work item fields reach the count registers of
-tg_ctx with -160 ps from the port.
-
-A later run with the split unit in the lane gave +17 ps by the estimate and
--392 ps in the netlist report, on the path from the work item port into the
-context state. The port now ends at the intake register of stage W0 (the
-checks of the item, a one-hot select of the idle context, and the item), and
-the context takes the item from there in stage W1, so no context register
-is loaded from the port.
-
-The run after that change, with ordered mode in the lane, gives the figures
-below.
-
-============ ======= ======= =============== ========
-Top          Cells   Macros  Estimate        Netlist
-============ ======= ======= =============== ===============
-tg_lane      256,527 138     -84 ps          -631 ps
-============ ======= ======= =============== ===============
-
-No path from the work item fields remains among the 30 worst endpoints. The
-worst paths now start at ``ctl.kill``, which the split unit reads to decide
-whether to put SPLIT into the local slot. From there they run through the
-slot arbitration into the per-context summary, the local pick and the result
-queue. The worst register-to-register path (-349 ps) is the issue stage into
-the line request address, and ``work.beat_ready`` depended on the line
-response port (-122 ps). The stop of a killed context, the wait entry and
-the merge push no longer depend on the slot arbitration, which takes the
-result queue and the stop out of the kill path. The kill still reaches the
-summary through the split pick and the local pick, until the split unit
-reads it from a register. A hand-over beat now waits for an empty slot, so
-``work.beat_ready`` no longer depends on the line response port. With these
-changes the lane gives the figures below.
-
-============ ======= ======= =============== ===============
-Top          Cells   Macros  Estimate        Netlist
-============ ======= ======= =============== ===============
-tg_lane      266,084 138     2 ps            -310 ps
-============ ======= ======= =============== ===============
-
-The estimate now meets the clock, its latest path lying in the split scan.
-In the netlist report the worst paths still run from ``ctl.kill`` through
-the split unit's donor check and the split pick into the local pick and the
-summary (-310 ps at ``local_rdy``). The worst register-to-register path
-(-259 ps) runs from the frame read data into the split unit's span register,
-and the seek unit's next-probe register follows at -229 ps. No output port
-misses.
-=======
-The BLOCK form and the donor choice among contexts between operations were
-synthesized on a tree that held the split of tg_ctx into its scheduler and
-result path but not yet the ordered-mode changes above, and gave the figures
-below. The second row was taken after the
-split unit's summary span was split into two stages.
+The lane is built to the rules of section 6.1 and synthesized alone with
+``make synth SYNTH_TOPS=tg_lane`` from the default build list, with the split
+unit, the merge engine and ordered mode in it, against the ASAP7 RVT
+slow-corner cells at 1739 ps. The estimate is the synthesis tool's estimate
+of the layout, buffers included. The netlist figure times the written netlist
+before any buffering, so a net with many loads counts there at its full
+unbuffered delay. The run gives the figures below.
 
 ============ ======= ========= ======= =============== ===============
 Top          Cells   Registers Macros  Estimate        Netlist
 ============ ======= ========= ======= =============== ===============
-tg_lane      266,178 59,313    138     -58 ps          -296 ps
-tg_lane      267,207 59,406    138     -68 ps          -467 ps
+tg_lane      266,063 62,388    138     16 ps           -247 ps
 ============ ======= ========= ======= =============== ===============
 
-The worst paths of these runs are listed below. The split unit and step
-figures of the second run come from a static timing run of OpenSTA on the
-written netlist with the same SDC, which reports the netlist before any
-buffering.
+The frame, scratch and pair buffer RAMs map to 138 register file macros of 64
+words by 64 bits: 21 for each of the six frame RAMs, 4 for the scratch RAM
+and 8 for the pair buffer. Every RAM has its own read enable and read address
+register at PR and its own write enable and write address register at P6, so
+no register drives the pins of more than 21 macros.
 
-=============================================== ======== ======== =====================================
-Path                                            First    Second   Unit
-=============================================== ======== ======== =====================================
-Credit charge through the 32-way local pick     -259 ps  -467 ps  tg_ctx_sched and tg_ctx_res
-back into ``charge_pending``                    or less
-``ctl.kill`` port into the result queue         -296 ps  -345 ps  tg_ctx work intake and result queue
-Frame write data (``pw_data``) into the span    -259 ps  met      tg_lane_split summary stage
-of the split unit's summary stage
-``ctl.kill`` port through the work intake and   not      -76 ps   tg_ctx_sched slot choice into
-``inj_go`` into the split unit's beat count     listed            tg_lane_split
-and sequencer
-``line.rsp_valid`` port to ``work.beat_ready``  -12 ps   -13 ps   tg_ctx_sched local slot check
-Into the step datapath, the hand-over           met      +163 ps  tg_step and tg_step_frames
-write-back included
-=============================================== ======== ======== =====================================
+The estimate's latest path lies in the split scan, from its stop stage into
+the span register. The worst paths of the netlist report are listed below.
+None of them starts at a port or passes a pick, a charge or the kill.
 
-The span path belongs to the split unit. Its driver select and subtract now
-take a stage each, so the summary is updated three cycles after a frame
-write. The split unit still misses by 76 ps in the second run, on paths from
-the ``ctl.kill`` port, which the work intake reads directly, through the
-local slot's choice between a work item and the split unit's operation into
-``inj_go``. The estimate's worst path is the port-to-port path to
-``work.beat_ready``. The local pick path into ``charge_pending`` varies from
-run to run and was reported at -207 ps before splitting joined the lane.
+=============================================== ======== =====================================
+Path                                            Netlist  Unit
+=============================================== ======== =====================================
+P3 record into the binding result at P4         -247 ps  tg_step
+Context query into the split unit's best log    -207 ps  tg_lane_split, summary pick per query
+P5 next-operation logic into the registered     -169 ps  tg_step_wb into tg_ctx
+write-back record
+Query record of the plan table into the open    -153 ps  tg_step_frames
+depth and atom registers
+=============================================== ======== =====================================
 
-The lane that holds both sets of changes has not been synthesized as a unit.
+An earlier run of the same rules gave 4 ps by the estimate and -194 ps in the
+netlist. Its paths from the split unit's state through the inject choice
+into ``window_taken`` and into the line pick's pointer, and from the I1 pick
+into the donor pick, are gone, because the window flag is now kept from the
+registered charge, the donor candidate is kept out of the line pick by its
+hold alone and the between bit reads the one-hot copy of the I1 pick. The
+netlist figures of the step datapath move by some 50 ps from run to run. The
+worst input path (stream data into the boundary buffer) has 38 ps to spare,
+and the worst output path (the result queue to ``result.result``) 249 ps.
 
 15 Merge stream engine
 ======================
@@ -1471,7 +1376,7 @@ The cases without the lower bound also give one root key an empty second
 list, whose binding is rejected before any hand-off. The top-level test ``merge`` (lane1 and
 default builds) joins two lists of 1,000 to 4,000 IDs under every root key in
 count and tuple form against the reference model, and fails when no burst of
-more than one line was read. Section 13 gives the synthesis figures of the
+more than one line was read. Section 14 gives the synthesis figures of the
 lane with the engine.
 
 16 Limits of this release
