@@ -1194,7 +1194,7 @@ into ``window_taken`` and into the line pick's pointer, and from the I1 pick
 into the donor pick, are gone, because the window flag is now kept from the
 registered charge, the donor candidate is kept out of the line pick by its
 hold alone and the between bit reads the one-hot copy of the I1 pick. The
-netlist figures of the step datapath move by some 50 ps from run to run. The
+netlist figures of the step datapath move by 100 ps and more from run to run. The
 worst input path (stream data into the boundary buffer) has 38 ps to spare,
 and the worst output path (the result queue to ``result.result``) 249 ps.
 
