@@ -428,8 +428,9 @@ lane datasheet, before the RTL was read.
        ready, and I1 is loaded, and the pick taken, only while I1 is empty
        or the buffer is ready. The datasheet states it in section 6.
      - a_request_hold and a_request_known at the port in every lane and
-       top-level test. The seek-bound rate is measured again by
-       top_default_seek_rate.
+       top-level test. top_default_seek_rate measured 1.156 line reads per
+       cycle against 1.167 before the boundary registers, still short of 1.2
+       and listed as a known failure.
    * - 24
      - The last plan record of a query arrives in the cycle after the lane
        takes the query's first item. Its query copies are loaded three
@@ -451,12 +452,14 @@ lane datasheet, before the RTL was read.
        query is clear, and a request refused this way is answered. A SPLIT
        that entered before is dropped at its write-back. The datasheet
        states both in section 12.
-     - top_ctx4_split_abort and the split_storm tests. No directed case
-       places the kill in the cycle of the donor pick.
+     - top_ctx4_split_abort, top_lane1_split_storm_s6,
+       top_ctx4_split_storm_s6 and top_default_split_storm_s8, which pass.
+       No directed case places the kill in the cycle of the donor pick.
    * - 26
      - The intake register stays full until the item's START enters the
        local slot, so the lane takes at most one item every third cycle.
      - Low, rate
      - Accepted. Root chunks are large and splits take no local slot at
-       intake. The balance and seek-rate figures are to be measured again.
-     - top_default_seek_rate and top_default_balance.
+       intake.
+     - top_default_balance passed with 99.8% for the least busy lane, and
+       top_default_seek_rate measured 1.156 (row 23).
