@@ -248,8 +248,9 @@ is reported as neither matched nor resolved.
 5 Lane structure
 ================
 
-tg_lane holds its own copy of the plans (tg_plan_table), the context control
-unit tg_ctx, the step datapath tg_step, the merge stream engine tg_merge and
+tg_lane holds the boundary registers (tg_lane_port), its own copy of the
+plans (tg_plan_table) with a registered copy of the query records for tg_ctx
+and one for the split unit, the context control unit tg_ctx, the step datapath tg_step, the merge stream engine tg_merge and
 the checker bindings. tg_ctx keeps the context summaries, the response intake
 and the write-back apply, and holds two parts of its own: tg_ctx_sched (the
 round-robin pickers, the work intake with the local slot, and the line issue)
@@ -285,18 +286,22 @@ A context is advanced by operations. An operation that reads memory is issued
 as one line request, or two for a paired read, and it enters the step pipeline
 when its last line returns. A local operation reads no memory and enters the
 step pipeline from a one-entry local slot in a cycle without a line response.
-The stages are listed below.
+Every input from another unit is registered at the lane boundary (stage B)
+before any context, picker or counter sees it. The stages are listed below.
 
 ====== ======================== ===============================================
 Stage  Unit                     Work
 ====== ======================== ===============================================
-W0     tg_ctx                   Work item accepted into the intake register, with its slot, kill and epoch check and the pick of an idle context
-W1     tg_ctx                   The picked context takes the item. START enters the local slot in this cycle or, while the slot is busy, a later one
-I0     tg_ctx                   Round-robin pick of a context with a line to read
-I1     tg_ctx                   Line address: base plus offset of the picked half. The half leaves need and enters issued
-REQ    tg_ctx                   Line request register, held while ``req_ready`` is low
-L0     tg_ctx                   Round-robin pick of a context with a local operation, into the local slot
-P0     tg_ctx                   Response or local operation registered. Pair bookkeeping
+B      tg_lane_port             Slot active, epoch and kill vector, plan record, head and window credits, head chunk, ``reg_ack``, line response, hand-over beat and stream lines registered
+W0     tg_ctx                   Work item taken into the intake register
+W1     tg_ctx                   Slot, kill and epoch check of the item against the registered controls, and the pick of the lowest idle context, both into the allocation register
+W2     tg_ctx                   The picked context takes the item. START enters the local slot in this cycle or, while the slot is busy, a later one
+I0     tg_ctx                   Round-robin pick of a context with a line to read, into the I1 register
+I1     tg_ctx                   Line address of the picked half from the context's registered line addresses, into the request buffer. The half leaves need and enters issued
+REQ    tg_ctx                   Request buffer output, held while ``req_ready`` is low
+L0     tg_ctx                   Round-robin pick of a context with a local operation, into the local candidate register
+L1     tg_ctx                   The candidate is checked again and enters the local slot. A credit or queue entry that it needs is charged in the next cycle
+P0     tg_ctx                   Response (from B) or local operation registered. Pair bookkeeping
 PR     tg_step                  Step record registered, with a read enable and read address register for each RAM. Frame, scratch and pair buffer reads
 P1     tg_step                  Operand select from the frames of every depth
 P2     tg_step                  Operands registered. tg_seek, tg_isect and the list checkers start. Local stage 1
@@ -320,10 +325,68 @@ operation in flight, a read never meets a write of the same context. The
 summary is updated at P6, so the next operation of the context is picked at
 least one cycle after its frame write. Counts are added after P6 in two
 registered 32-bit halves. A context whose line read was picked in cycle 0 can
-be picked again in cycle 11 plus the cache latency, counted from the accepted
-request to its response. A context is held out of the line pick in the cycle
-after it was picked, so the two halves of a paired read are picked at least
-two cycles apart.
+be picked again in cycle 12 plus the cache latency, counted from the accepted
+request to its response at the port. A context is held out of the line pick
+in the cycle after it was picked, so the two halves of a paired read are
+picked at least two cycles apart. A local operation whose context turned
+ready at P6 in cycle 0 enters the local slot in cycle 2 at the earliest, and
+one context can take the slot only every second cycle.
+
+The request buffer is a two-entry skid buffer whose ready toward I1 is a
+register. I1 is loaded, and the I0 pick taken, only in a cycle in which I1 is
+empty or the buffer is ready, so a picked half is always in I1, in the buffer
+or issued, and one request per cycle leaves while ``req_ready`` is high.
+
+The lane's latencies at its ports are listed below. Each counts the cycle in
+which the input is first high at the port as cycle 0 and gives the first
+cycle in which the lane acts on it.
+
+=================================== ==========================================
+Input                               Cycle
+=================================== ==========================================
+``ctl.kill``                        1 for the work intake and the split unit,
+                                    2 for a context, its write-back and the
+                                    merge engine
+``ctl.active``, ``ctl.epoch``       1
+Plan record                         2 in the plan table, 3 in the query copies
+``credit_valid``                    2, when the count holds the credit
+``head_valid``, ``head_chunk``      2 for a context, 3 for the merge engine
+``reg_ack``                         1
+Line response                       2, at P0
+Work item                           1, at W1
+Hand-over beat, stream line         1, at the boundary buffer's output
+=================================== ==========================================
+
+A query's plan records must reach the lane no later than the cycle of the
+handshake of its first work item, because the first context of the query
+reads the query copies three cycles after that handshake. The control unit
+writes every record before the slot turns active, and the dispatcher hands
+out the first item a cycle after it registers the active bit, which leaves a
+margin of two cycles. The lane checker asserts that no plan record of a
+query arrives while the lane holds work of it (a_plan_quiet).
+
+6.1 Timing rules
+----------------
+
+The lane meets the clock by construction rather than path by path. Every
+module under tg_lane follows the rules below, and a change that breaks one
+is not taken to synthesis.
+
+=========== ==================================================================
+Rule        Statement
+=========== ==================================================================
+Inputs      An input from another unit loads a register of tg_lane_port, the intake register or the split unit's request register before it reaches anything else. A ready input loads only the output register that it answers and that port's own handshake state. The item handshake also counts into the ``idle`` and ``quiet`` output registers.
+Outputs     Every output is driven from a register: the request buffer, the result queue's output register, ``window_wait``, ``idle``, ``busy``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
+Kill        Every reaction to a kill reads the registered kill vector of tg_lane_port, never ``ctl.kill``. No pick, charge or allocation depends on a kill of its own cycle. An operation picked for a query whose kill the context has not yet seen runs to its write-back and is dropped there, as one in flight is.
+Picks       A 32-way pick (line pick, local pick, donor pick, idle context) loads only registers: its result, its round-robin pointer and a one-hot copy. The picked context is checked again against registered state in the cycle after, before it acts.
+Charges     No counter, credit or reservation is updated from a pick of its own cycle. The pick is registered and charged in the next cycle, and the pending charge counts as taken in every check until then.
+Arithmetic  No 40-bit add or compare is placed behind another add or compare in one cycle. No frame RAM read data feeds both a compare and a register load in one cycle on a path that leaves tg_step.
+Fan-out     A register with more than about 64 loads is replicated, and the copies carry the ``keep`` attribute so that synthesis does not join them. The kill vector has one copy for the contexts and the work intake, one for the split unit and one for the merge engine. The query records have a copy each for tg_ctx, tg_step and the split unit, and the line and local picks have a one-hot copy.
+=========== ==================================================================
+
+A boundary buffer with a ready (the hand-over beats, the stream lines and the
+line request) is a two-entry skid buffer, so it keeps one transfer per cycle
+while both its ready outputs and its data outputs come from registers.
 
 7 Operations
 ============
@@ -493,7 +556,7 @@ state            IDLE, RUN, or WAIT for a window credit (section 10.2)
 op, depth, sub   Pending operation, its depth, and the open index of OPEN
 query, epoch     Query slot and epoch of the work
 chunk            Chunk identifier, copied into every message
-base, off_a/b    Line base and the line offsets of the pending read
+line_a, line_b   Line addresses of the two halves of the pending read, added from the base and offsets at write-back
 pair             The pending read is a paired read
 need, issued     Per half: still to be issued, and issued but not returned
 got              Per half: returned and kept in the pair buffer
@@ -534,39 +597,69 @@ so a late response never meets a new owner.
 Every EMIT, FINISH and GROUP takes one credit of its query. An unordered
 query, and the head chunk of an ordered one, use the head credits. The lane
 starts each query with RESULT_CREDITS head credits, resets them while the
-slot is not active, and adds one for each ``credit_valid`` pulse with
-``credit_window`` clear. An operation that sends a result is picked only when
-its credit is there and the result queue (RES_QUEUE = 4 entries) has a free
-entry. Both are taken when the operation is picked, so write-back never
-waits. A context that lacks a head credit stays in RUN and is passed over by
-the local pick.
+registered slot active bit is low, and adds one for each ``credit_valid``
+pulse with ``credit_window`` clear, in the cycle after the pulse leaves the
+boundary register. An operation that sends a result needs its credit and a
+free entry of the result queue (RES_QUEUE = 4 entries). Both are taken in
+three steps, so that no count is loaded through a pick:
 
-RES_SPLIT takes no credit. Its queue entry is reserved when SPLIT is picked,
-and a refused split gives the entry back. A GROUP with a zero count for a key
-that is not shared sends nothing and returns its credit, of the kind it took,
-at once.
+1. L0 picks the context from a registered per-context credit flag, which can
+   be a cycle stale.
+2. L1 checks the candidate's query against the credit count and the queue
+   against its reservation count, each less the charge still pending from
+   the cycle before, and puts the operation into the local slot.
+3. The cycle after L1 charges the credit and the queue entry from the
+   registered pick (the pending charge).
+
+Write-back therefore never waits. A candidate that fails the check at L1 is
+not charged and is picked again later. In a cycle in which the merge engine
+holds a block that has its credit, L1 passes no result and SPLIT does not
+enter the slot, while the engine's own check counts the pending charge, so
+the engine and L1 never take the last credit or queue entry of a query in
+one cycle (section 15.4). A context that lacks a head credit
+stays in RUN and is passed over by the local pick. A credit that returns in
+the cycle of a charge is added in the same count update as the charge is
+subtracted, and the check of that cycle does not see it yet, which errs on the
+safe side.
+
+RES_SPLIT takes no credit. Its queue entry is reserved when SPLIT enters the
+local slot, charged a cycle later like a result pick, and given back by a
+refused split. A queue entry counts as free again in the cycle after the
+output register hands it to the output unit. A GROUP with a zero count for a
+key that is not shared sends nothing and returns its credit, of the kind it
+took, at once. An operation of a killed query gives its queue entry back at
+write-back and keeps its credit, because the slot's credits are reset when
+the killed query ends.
 
 10.2 Ordered mode
 -----------------
 
 A context of an ordered query (``qrec.ordered``) is the head when
 ``head_valid[q]`` is set and ``head_chunk[q]`` equals its chunk. tg_ctx_res
-compares every context with the head of its query and registers the result,
-so the lane acts on a new head one cycle after it arrives. A running context
-never loses the head, because the head moves on only when its finish is
-committed. The lag can therefore only send the first results of a new head
-against window credits, which the output unit accepts.
+compares every context with the head of its query, as the boundary registered
+it, and registers the result, so the lane acts on a new head two cycles after
+it arrives. A running context never loses the head, because the head moves on
+only when its finish is committed. The lag can therefore only send the first
+results of a new head against window credits, which the output unit accepts.
+The kind of credit is fixed at L1 from the context's registered head flag and
+kept with the pending charge and in the context's summary (``window``), so a
+head change between the pick and its charge alters neither the count that is
+charged nor the flag of the message. At most one result per context is
+between L1 and the result queue, so the lag adds at most one window entry of
+the new head per context beyond those already queued.
 
 A result of a context that is not the head takes a window credit of its query
 and leaves with ``window`` set. The window credits are counted per query as
-listed below. The output unit keeps the count at or below WINDOW_CREDITS = 2.
+listed below, each event in the cycle after it leaves its register (the
+boundary register for a grant, the pending charge for a pick). The output
+unit keeps the count at or below WINDOW_CREDITS = 2.
 
 ==================================================== ==========
 Event                                                Count
 ==================================================== ==========
 Reset, or the slot not active                        Set to 0
 ``credit_valid`` with ``credit_window`` set          Plus one
-EMIT, FINISH or GROUP picked for a non-head context  Minus one
+EMIT, FINISH or GROUP charged for a non-head context Minus one
 Merge block of a non-head chunk pushed               Minus one
 GROUP that sends nothing, after taking a window one  Plus one
 ==================================================== ==========
@@ -591,7 +684,7 @@ need window credits until its chunk becomes the head.
 The merge stream engine follows the same rule for its blocks. A block of a
 non-head chunk is pushed only against a window credit and leaves with
 ``window`` set. The flag of the engine's owner is registered once more, so a
-merge block acts on a new head two cycles after it arrives. Without one, the engine keeps the block in its own output
+merge block acts on a new head three cycles after it arrives. Without one, the engine keeps the block in its own output
 queue and stops comparing once that queue is full, and the lane raises
 ``window_wait`` for the query. The block never enters the shared result
 queue before it has its credit, and it holds back the local picks only while
@@ -648,22 +741,34 @@ and grouped form, one-variable groups, ordered  commit order across splits
 11 Kill, epochs and errors
 ==========================
 
-A work item is accepted whenever a context is idle, the intake register is
-empty and no hand-over beats are expected, and never while reset is asserted.
-It is checked as it is accepted, and dropped without taking a context when its
-slot is not active, its query is killed or its epoch is not current. An
-accepted item counts as a busy context in ``idle`` from the next cycle, and
-it takes its context one cycle after acceptance (stages W0 and W1 of section
-6). While ``ctl.kill[q]`` is high, a quiescent context of query q stops,
-whether it runs or waits, and a context with an operation in flight stops at
-its write-back with no message, no event and no count. A message of a killed
-query that is already queued is still sent.
+A work item is taken into the intake register (W0) in a cycle in which
+``item_ready`` is high. ``item_ready`` is a register, set for the next cycle
+when a context is idle that no item holds, the intake register is free, no
+hand-over beats are expected and reset is not asserted. The intake register
+stays full until the item's START enters the local slot or its split item
+takes a context, so the lane takes at most one item every third cycle. The
+item is checked at W1 against the registered slot controls and kill vector,
+and dropped without taking a context when its slot is not active, its query
+is killed or its epoch is not current. An accepted item counts as a busy
+context in ``idle`` from the cycle after the handshake, and its context takes
+it at W2. ``quiet[q]`` is likewise low from the cycle after the handshake of
+an item of q until a context holds it or it is dropped. A hand-over beat in
+the boundary buffer belongs to a split item that has passed W1, and the lane
+counts it against ``quiet`` until the last beat leaves the buffer.
 
-The kill is registered once for every context, so a context acts on it one
-cycle after ``ctl.kill[q]`` is first high. In that cycle a context can still
-be picked, and a write-back can still queue its message, raise its event or
-add its count, exactly as if the kill had risen one cycle later. The work
-intake reads ``ctl.kill`` directly.
+The kill vector is registered at the lane boundary and once more for every
+context, so a context acts on a kill two cycles after ``ctl.kill[q]`` is first
+high. While its registered kill is set, a quiescent context stops, whether it
+runs or waits, and a context with an operation in flight stops at its
+write-back with no message, no event and no count. No pick, charge or
+allocation reads the kill of its own cycle. An operation picked in the two
+cycles before the context saw the kill therefore runs to its write-back, is
+dropped there like any operation in flight, and gives back its queue entry.
+In those two cycles a write-back can still queue its message, raise its event
+or add its count, exactly as if the kill had risen two cycles later. A
+message of a killed query that is already queued is still sent. The work
+intake and the split unit read the boundary's kill vector, one cycle after
+``ctl.kill``, and the merge engine registers it once more (section 15.3).
 
 The lane raises the events below, each for the query of the context, which then
 stops. The address is that of the line that showed the fault.
@@ -691,7 +796,10 @@ tg_split_if. It advertises per query ``splittable`` and ``work_left`` from the
 context summaries in two registered stages (a per-context select of the
 shallowest depth with work, then a 32-way pick of the context with the largest
 log). A request is refused at once when the query has no splittable context,
-is killed or inactive, or its epoch is not current. Otherwise the unit waits
+is killed or inactive, or its epoch is not current, each as the lane boundary
+registered it a cycle before. SPLIT enters the local slot only in a cycle in
+which the unit's registered kill of the query is clear, and a request refused
+by a kill while the unit waits for a donor is answered like any refusal. Otherwise the unit waits
 for a splittable context of the query that is between operations, and takes
 as donor the one with the largest log among those that are, the lower
 context on a tie. The request is refused when the query has no splittable
@@ -786,8 +894,11 @@ every send in flight holds an entry of the four-entry beat queue. The head
 beat is the last, and its SEND also writes the cut into the donor's frame at
 the split depth, as listed below. The reply (accepted) and the release of the
 donor follow the last beat. When the query is killed or its epoch changes
-before ``reg_ack``, the reply is refused and no beat is sent. A held donor is
-not stopped by a kill until it is released.
+before the split unit sees ``reg_ack`` (a cycle after the port), the reply
+is refused and no beat is sent. A SPLIT that entered the slot before the unit
+saw a kill reaches its write-back after the donor saw it, so RES_SPLIT is
+dropped there, its queue entry is given back and the request is refused. A
+held donor is not stopped by a kill until it is released.
 
 ====== ======================================================================
 Form   Cut written into the donor's frame of the split depth
@@ -919,16 +1030,19 @@ Part                                             Cycles
 Wait for a donor between operations              8
 Registered donor pick                            1
 SPLIT from the local slot to P6                  8
-Registration, to ``reg_ack``                     13
+Registration, to ``reg_ack`` at the boundary     14
 Six COPYs and a CUT, to the CUT's write-back     15
 Reply to tg_disp, release stage, next request    4
-Period of one lane                               49
+Period of one lane                               50
 ================================================ ==========
 
-Eight lanes then complete one split every 6.1 cycles, at the fast end of
+Eight lanes then complete one split every 6.3 cycles, at the fast end of
 the one every 6 to 20 cycles that the tail needs and without margin. With
 five splittable contexts left in a lane the wait grows to about 36 cycles,
-the period to about 77 cycles and the rate to one split every 10 cycles.
+the period to about 78 cycles and the rate to one split every 10 cycles.
+The registration includes the cycle in which the lane boundary registers
+``reg_ack``. SPLIT, COPY and CUT enter the local slot from the split unit,
+not through the registered local pick, so they gain no cycle there.
 The request rules stay as they are: one open request per lane, and no
 request in the cycle after another (one every 2 cycles). A request refused because the
 summary hint was a cycle or two stale costs the dispatcher only the request.
@@ -1014,12 +1128,17 @@ a_split_block_disjoint A BLOCK cut hands over at least one candidate, and only o
 a_split_copy_after_ack No COPY or CUT before ``reg_ack``
 a_split_copy_idle      A split within the lane takes only an idle context, and only at ``reg_ack``, and one is idle at every such ``reg_ack``
 a_split_donor_between  SPLIT is picked only for a context with no half in I1, REQ, issued or returned and nothing in the pipeline
+a_split_donor_held     The split unit's donor candidate is held out of the line pick (``split_hold``)
 a_ctx_take_once        At most one context leaves idle in a cycle, and never one that is filling
 a_split_fill_kill      A recipient filled within the lane is not stopped before the write-back of its CUT
 a_split_last_key       Every handed position that the recipient compares again carries a last key, lies at its list's begin, or gets PRIOR before its first compare
 a_fill_beats           A work beat is taken only after a split item
 a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
 a_found_kept           The operation after a FOUND reads its line from the pair buffer
+a_quiet_item           ``quiet[q]`` is low in the cycle after the lane took an item of q
+a_quiet_intake         ``quiet[q]`` is low in the cycle after an item of q waited in the intake register
+a_plan_quiet           No plan record of a query arrives while the lane holds work of it
+a_queue_range          The result queue is never reserved past RES_QUEUE entries
 ====================== ========================================================
 
 a_seek_cost counts the lines of every SEEK step of a search, a pair as two,
@@ -1034,145 +1153,50 @@ are seen in both forms and with the driver's gallop to its lower bound.
 14 Timing
 =========
 
-Each lane module was synthesized alone against the ASAP7 RVT slow-corner cells
-at a 1739 ps clock, with 150 ps of input and output delay. The results,
-judged by the synthesis tool's estimate of the layout, are listed below.
-
-============ ======= ===================== ====================================
-Module       Cells   Slack at 1739 ps      Longest path
-============ ======= ===================== ====================================
-tg_seek      11,239  1 ps                  Met, with about 800 ps more when built for speed
-tg_isect     15,209  18 ps                 Met, with about 1,080 ps more when built for speed
-tg_err_lane  2,187   370 ps                Met
-tg_ctx       41,350  0 ps                  Issue stage: context select and line address add
-tg_step      105,028 17 ps                 Write-back next-operation logic (before the P6 register)
-============ ======= ===================== ====================================
-
-The tg_step figure includes its write-back logic and its frame, scratch and
-pair buffer RAMs. With 32 contexts these map to 138 register file macros of
-64 words by 64 bits per lane: 21 for each of the six frame RAMs, 4 for the
-scratch RAM and 8 for the pair buffer. No layout was run.
-
-Every RAM of tg_step has its own read enable and read address register at PR
-and its own write enable and write address register at P6, so no flop drives
-the pins of more than one RAM (at most 21 macros). The whole lane
-(``make synth SYNTH_TOPS=tg_lane``, default build) gives the figures below,
-with the layout estimate and the timing of the written netlist as the
-synthesis flow defines them.
-
-============ ======= ======= =============== ===============
-Top          Cells   Macros  Estimate        Netlist
-============ ======= ======= =============== ===============
-tg_lane      169,195 138     8 ps            -207 ps
-============ ======= ======= =============== ===============
-
-The netlist figure still misses the clock by 207 ps. That path runs from the
-local pick pointer (``loc_last``) through the 32-way round-robin pick of a
-local operation and the credit select into the credit counters of tg_ctx.
-
-With the kept seek lines and the merge stream engine (before range splitting
-joined the lane), the same run gave the figures below.
-
-============ ======= ======= =============== ===============
-Top          Cells   Macros  Estimate        Netlist
-============ ======= ======= =============== ===============
-tg_lane      217,861 138     28 ps           -236 ps
-============ ======= ======= =============== ===============
-
-The engine adds about 48,700 cells, and none of its paths is among the 30
-worst endpoints. The worst path now runs from the P5 record through the
-next-operation choice of tg_step_wb into the line base field of the
-registered write-back record. Work item fields reach the count registers of
-tg_ctx with -160 ps from the port.
-
-A later run with the split unit in the lane gave +17 ps by the estimate and
--392 ps in the netlist report, on the path from the work item port into the
-context state. The port now ends at the intake register of stage W0 (the
-checks of the item, a one-hot select of the idle context, and the item), and
-the context takes the item from there in stage W1, so no context register
-is loaded from the port.
-
-The run after that change, with ordered mode in the lane, gives the figures
-below.
-
-============ ======= ======= =============== ========
-Top          Cells   Macros  Estimate        Netlist
-============ ======= ======= =============== ===============
-tg_lane      256,527 138     -84 ps          -631 ps
-============ ======= ======= =============== ===============
-
-No path from the work item fields remains among the 30 worst endpoints. The
-worst paths now start at ``ctl.kill``, which the split unit reads to decide
-whether to put SPLIT into the local slot. From there they run through the
-slot arbitration into the per-context summary, the local pick and the result
-queue. The worst register-to-register path (-349 ps) is the issue stage into
-the line request address, and ``work.beat_ready`` depended on the line
-response port (-122 ps). The stop of a killed context, the wait entry and
-the merge push no longer depend on the slot arbitration, which takes the
-result queue and the stop out of the kill path. The kill still reaches the
-summary through the split pick and the local pick, until the split unit
-reads it from a register. A hand-over beat now waits for an empty slot, so
-``work.beat_ready`` no longer depends on the line response port. With these
-changes the lane gives the figures below.
-
-============ ======= ======= =============== ===============
-Top          Cells   Macros  Estimate        Netlist
-============ ======= ======= =============== ===============
-tg_lane      266,084 138     2 ps            -310 ps
-============ ======= ======= =============== ===============
-
-The estimate now meets the clock, its latest path lying in the split scan.
-In the netlist report the worst paths still run from ``ctl.kill`` through
-the split unit's donor check and the split pick into the local pick and the
-summary (-310 ps at ``local_rdy``). The worst register-to-register path
-(-259 ps) runs from the frame read data into the split unit's span register,
-and the seek unit's next-probe register follows at -229 ps. No output port
-misses.
-=======
-The BLOCK form and the donor choice among contexts between operations were
-synthesized on a tree that held the split of tg_ctx into its scheduler and
-result path but not yet the ordered-mode changes above, and gave the figures
-below. The second row was taken after the
-split unit's summary span was split into two stages.
+The lane is built to the rules of section 6.1 and synthesized alone with
+``make synth SYNTH_TOPS=tg_lane`` from the default build list, with the split
+unit, the merge engine and ordered mode in it, against the ASAP7 RVT
+slow-corner cells at 1739 ps. The estimate is the synthesis tool's estimate
+of the layout, buffers included. The netlist figure times the written netlist
+before any buffering, so a net with many loads counts there at its full
+unbuffered delay. The run gives the figures below.
 
 ============ ======= ========= ======= =============== ===============
 Top          Cells   Registers Macros  Estimate        Netlist
 ============ ======= ========= ======= =============== ===============
-tg_lane      266,178 59,313    138     -58 ps          -296 ps
-tg_lane      267,207 59,406    138     -68 ps          -467 ps
+tg_lane      266,063 62,388    138     16 ps           -247 ps
 ============ ======= ========= ======= =============== ===============
 
-The worst paths of these runs are listed below. The split unit and step
-figures of the second run come from a static timing run of OpenSTA on the
-written netlist with the same SDC, which reports the netlist before any
-buffering.
+The frame, scratch and pair buffer RAMs map to 138 register file macros of 64
+words by 64 bits: 21 for each of the six frame RAMs, 4 for the scratch RAM
+and 8 for the pair buffer. Every RAM has its own read enable and read address
+register at PR and its own write enable and write address register at P6, so
+no register drives the pins of more than 21 macros.
 
-=============================================== ======== ======== =====================================
-Path                                            First    Second   Unit
-=============================================== ======== ======== =====================================
-Credit charge through the 32-way local pick     -259 ps  -467 ps  tg_ctx_sched and tg_ctx_res
-back into ``charge_pending``                    or less
-``ctl.kill`` port into the result queue         -296 ps  -345 ps  tg_ctx work intake and result queue
-Frame write data (``pw_data``) into the span    -259 ps  met      tg_lane_split summary stage
-of the split unit's summary stage
-``ctl.kill`` port through the work intake and   not      -76 ps   tg_ctx_sched slot choice into
-``inj_go`` into the split unit's beat count     listed            tg_lane_split
-and sequencer
-``line.rsp_valid`` port to ``work.beat_ready``  -12 ps   -13 ps   tg_ctx_sched local slot check
-Into the step datapath, the hand-over           met      +163 ps  tg_step and tg_step_frames
-write-back included
-=============================================== ======== ======== =====================================
+The estimate's latest path lies in the split scan, from its stop stage into
+the span register. The worst paths of the netlist report are listed below.
+None of them starts at a port or passes a pick, a charge or the kill.
 
-The span path belongs to the split unit. Its driver select and subtract now
-take a stage each, so the summary is updated three cycles after a frame
-write. The split unit still misses by 76 ps in the second run, on paths from
-the ``ctl.kill`` port, which the work intake reads directly, through the
-local slot's choice between a work item and the split unit's operation into
-``inj_go``. The estimate's worst path is the port-to-port path to
-``work.beat_ready``. The local pick path into ``charge_pending`` varies from
-run to run and was reported at -207 ps before splitting joined the lane.
+=============================================== ======== =====================================
+Path                                            Netlist  Unit
+=============================================== ======== =====================================
+P3 record into the binding result at P4         -247 ps  tg_step
+Context query into the split unit's best log    -207 ps  tg_lane_split, summary pick per query
+P5 next-operation logic into the registered     -169 ps  tg_step_wb into tg_ctx
+write-back record
+Query record of the plan table into the open    -153 ps  tg_step_frames
+depth and atom registers
+=============================================== ======== =====================================
 
-The lane that holds both sets of changes has not been synthesized as a unit.
+An earlier run of the same rules gave 4 ps by the estimate and -194 ps in the
+netlist. Its paths from the split unit's state through the inject choice
+into ``window_taken`` and into the line pick's pointer, and from the I1 pick
+into the donor pick, are gone, because the window flag is now kept from the
+registered charge, the donor candidate is kept out of the line pick by its
+hold alone and the between bit reads the one-hot copy of the I1 pick. The
+netlist figures of the step datapath move by 100 ps and more from run to run. The
+worst input path (stream data into the boundary buffer) has 38 ps to spare,
+and the worst output path (the result queue to ``result.result``) 249 ps.
 
 15 Merge stream engine
 ======================
@@ -1252,8 +1276,8 @@ A line is bad when it carries ``data_err`` (ST_MEM_ERROR) or when its valid
 keys do not rise strictly, or its first valid key is not above the last key
 of the line before it (ST_LIST_ORDER). The event carries the address of that
 line. Lines are read only inside ``[begin, end)`` of their list, and the end
-was checked against E when the list was opened. A kill of the query, seen a
-cycle after ``ctl.kill``, drops the pipe, the output queue and the count.
+was checked against E when the list was opened. A kill of the query, seen two
+cycles after ``ctl.kill``, drops the pipe, the output queue and the count.
 
 15.4 Results, counts and credits
 --------------------------------
@@ -1352,7 +1376,7 @@ The cases without the lower bound also give one root key an empty second
 list, whose binding is rejected before any hand-off. The top-level test ``merge`` (lane1 and
 default builds) joins two lists of 1,000 to 4,000 IDs under every root key in
 count and tuple form against the reference model, and fails when no burst of
-more than one line was read. Section 13 gives the synthesis figures of the
+more than one line was read. Section 14 gives the synthesis figures of the
 lane with the engine.
 
 16 Limits of this release
