@@ -98,6 +98,8 @@ module tg_lane_chk
     input logic                               work_beat_take,
     input logic                               fill_busy,
     input logic                               split_go,
+    input logic                               split_want,
+    input logic       [CTX_PER_LANE-1:0]      split_hold,
     input logic       [       CTX_W-1:0]      split_ctx,
     input logic       [CTX_PER_LANE-1:0][1:0] got,
     input logic                               i1_take,
@@ -107,6 +109,16 @@ module tg_lane_chk
     input logic       [   BLOCK_IDS-1:0]      split_open,
     input logic                               hand_beat_valid,
     input hand_beat_t                         hand_beat,
+
+    // boundary, intake and queue
+    input logic [QUERIES-1:0]                   quiet,
+    input logic                                 item_take,
+    input logic [  QID_W-1:0]                   item_query,
+    input logic                                 intake_valid,
+    input logic [  QID_W-1:0]                   intake_query,
+    input logic                                 plan_valid,
+    input logic [  QID_W-1:0]                   plan_query,
+    input logic [$clog2(RES_QUEUE+1)-1:0]       reserved,
 
     // ports
     input logic      req_valid,
@@ -381,6 +393,34 @@ module tg_lane_chk
   else $error("bound key did not rise within one entry of a depth");
 
   // ==========================================================================
+  // Boundary, intake and result queue
+  // ==========================================================================
+  // quiet is a register, so an item counts against it from the cycle after
+  // its handshake until it leaves the intake register.
+  for (genvar q = 0; q < QUERIES; q++) begin : g_quiet
+    a_quiet_item :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        item_take && (item_query == QID_W'(q)) |=> !quiet[q])
+    else $error("query %0d quiet in the cycle after the lane took an item of it", q);
+
+    a_quiet_intake :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        intake_valid && (intake_query == QID_W'(q)) |=> !quiet[q])
+    else $error("query %0d quiet while its item waits in the intake register", q);
+
+    // The query copies lag the plan port by three cycles, which the first
+    // context of the query reads no earlier than three cycles after its item.
+    a_plan_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        plan_valid && (plan_query == QID_W'(q)) |-> quiet[q])
+    else $error("plan record of query %0d arrived while the lane held work of it", q);
+  end
+
+  a_queue_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(reserved) <= RES_QUEUE)
+  else $error("result queue reserved past its %0d entries", RES_QUEUE);
+
+  // ==========================================================================
   // Kill per context
   // ==========================================================================
   logic [QUERIES-1:0] kill_d;
@@ -478,6 +518,11 @@ module tg_lane_chk
                  && (got[split_ctx] == 2'b00) && !(i1_take && (i1_ctx == split_ctx))
   )
   else $error("split operation picked for context %0d with an operation in flight", split_ctx);
+
+  // The line pick leaves out a donor candidate only through split_hold.
+  a_split_donor_held :
+  assert property (@(posedge clk) disable iff (!rst_n) split_want |-> split_hold[split_ctx])
+  else $error("split candidate %0d is not held out of the line pick", split_ctx);
 
   // The key being sought is the lowest open candidate, and it stays with the donor.
   logic split_block;
