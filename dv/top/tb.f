@@ -21,6 +21,8 @@ tg_tb_split_step_probe.sv
 tg_tb_split_ctx_probe.sv
 tg_tb_split_disp_probe.sv
 tg_tb_split_mon.sv
+tg_tb_hand_pkg.sv
+tg_tb_hand_mon.sv
 tb.sv
 ../model/tg_image.c
 ../model/tg_ref.c

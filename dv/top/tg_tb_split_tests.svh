@@ -411,13 +411,19 @@ task automatic test_target_stream();
   if (used < 0.70) fail($sformatf("streaming uses %.3f of the read bandwidth, below 0.70", used));
 endtask
 
+`include "tg_tb_hand_tests.svh"
+`include "tg_tb_iface_tests.svh"
+
 // ==========================================================================
 // Dispatch
 // ==========================================================================
 function automatic bit split_test(string test);
   case (test)
     "split_storm", "split_abort", "split_last_key", "split_clique_line", "split_boundary_dup",
-        "split_register", "split_hub", "target_balance", "target_seek_cost", "target_stream":
+        "split_register", "split_hub", "target_balance", "target_seek_cost", "target_stream",
+        "hand_storm", "hand_mixed", "hand_kill", "stream_ports", "iface_fields", "iface_count_base",
+        "iface_regs", "iface_order", "iface_write_error", "iface_desc_read", "iface_fault_order",
+        "iface_limit_abort", "group_kill":
     return 1;
     default: return 0;
   endcase
@@ -435,6 +441,10 @@ task automatic run_split_test(string test);
     "target_balance":     test_target_balance();
     "target_seek_cost":   test_target_seek_cost();
     "target_stream":      test_target_stream();
+    "hand_storm", "hand_mixed", "hand_kill", "stream_ports": run_hand_test(test);
+    "iface_fields", "iface_count_base", "iface_regs", "iface_order", "iface_write_error",
+        "iface_desc_read", "iface_fault_order", "iface_limit_abort", "group_kill":
+    run_iface_test(test);
     default:              fail($sformatf("unknown split test %s", test));
   endcase
 endtask

@@ -1,0 +1,420 @@
+// ============================================================================
+// tg_tb_hand_tests.svh : split hand-overs within the lane, kills, bursts
+// ============================================================================
+
+// ==========================================================================
+// Helpers
+// ==========================================================================
+longint hand_within_total;
+longint hand_between_total;
+
+function automatic longint hand_sum(ref longint counts[4]);
+  longint total = 0;
+  foreach (counts[q]) total += counts[q];
+  return total;
+endfunction
+
+function automatic void hand_clear();
+  tg_tb_hand_pkg::hands.delete();
+  tg_tb_hand_pkg::clear_counts();
+endfunction
+
+// Prints the hand-overs since the last clear and returns those within the
+// lane. The wait runs from the donor lane's take to the reply.
+function automatic longint hand_report(string what);
+  longint same  = hand_sum(tg_tb_hand_pkg::same_lane);
+  longint other = hand_sum(tg_tb_hand_pkg::other_lane);
+  longint refused = hand_sum(tg_tb_hand_pkg::refused);
+  $display("hand-over: %s: %0d within the lane (%.0f cycles), %0d between lanes (%.0f cycles), %0d refused",
+           what, same,
+           same > 0 ? real'(hand_sum(tg_tb_hand_pkg::same_wait)) / real'(same) : 0.0,
+           other,
+           other > 0 ? real'(hand_sum(tg_tb_hand_pkg::other_wait)) / real'(other) : 0.0,
+           refused);
+  hand_within_total += same;
+  hand_between_total += other;
+  return same;
+endfunction
+
+// The lane takes a context for every split within the lane that it accepts
+// and for split items, and for nothing else.
+function automatic void hand_check_fills(string what);
+  longint same = hand_sum(tg_tb_hand_pkg::same_lane);
+  if (tg_tb_hand_pkg::fills < same || tg_tb_hand_pkg::fills > same + tg_tb_hand_pkg::items)
+    fail($sformatf("%s: %0d recipients filled for %0d splits within the lane and %0d split items",
+                   what, tg_tb_hand_pkg::fills, same, tg_tb_hand_pkg::items));
+endfunction
+
+// Runs one query beside the held slots and waits for it alone.
+task automatic hand_run(int index, longint budget);
+  int ids[$];
+  ids.push_back(index);
+  if (!queries[index].submitted) pending.push_back(index);
+  wait_done(ids, budget, $sformatf("query %0d", index));
+endtask
+
+// With no query running, no context may hold work, so LANE_BUSY stops.
+task automatic hand_check_quiet(string what);
+  longint busy_start [LANES];
+  longint busy;
+  repeat (200) @(posedge clk);
+  for (int q = 0; q < QUERIES; q++)
+    if (tg_tb_hand_pkg::contexts_running(q) != 0)
+      fail($sformatf("%s: %0d contexts still hold work of slot %0d", what,
+                     tg_tb_hand_pkg::contexts_running(q), q));
+  if (tg_tb_hand_pkg::contexts_filling() != 0)
+    fail($sformatf("%s: %0d contexts left filling", what, tg_tb_hand_pkg::contexts_filling()));
+  for (int l = 0; l < LANES; l++) reg_read64(REG_LANE_BUSY + 12'(8 * l), busy_start[l]);
+  repeat (1000) @(posedge clk);
+  for (int l = 0; l < LANES; l++) begin
+    reg_read64(REG_LANE_BUSY + 12'(8 * l), busy);
+    if (busy != busy_start[l])
+      fail($sformatf("%s: LANE_BUSY of lane %0d rose by %0d with no query running", what, l,
+                     busy - busy_start[l]));
+  end
+endtask
+
+// ==========================================================================
+// Slots held in their flush
+// ==========================================================================
+// The reserve rule leaves a query alone on a build of four contexts a single
+// context, so it never splits. Each other slot is therefore given a query
+// whose search has ended but whose last line waits for ring space: 17 pairs
+// are two full lines and 8 bytes, on a ring of two lines that the host leaves.
+// Such a slot holds no context and needs no reserve.
+int hand_held[$];
+
+task automatic hand_hold_slots(bit always_hold = 0);
+  tb_rel_t tiny;
+  int      q;
+  hand_held.delete();
+  if (CTX_TOTAL >= 2 * QUERIES && !always_hold) return;
+  for (int i = 1; i <= 17; i++) tg_rel_edge(0, 3 * i);
+  tiny = store_relation(1, 1'b1);
+  for (int s = 1; s < QUERIES; s++) begin
+    plan_clear();
+    plan_rel[0] = tiny;
+    plan_atom(1, 0, 0);
+    q = query_new(0, 2, 1, .ring_log2(1));
+    queries[q].consume = CONSUME_NONE;
+    hand_held.push_back(q);
+    pending.push_back(q);
+  end
+  foreach (hand_held[i]) wait_slot(hand_held[i]);
+  repeat (5000) @(posedge clk);
+  foreach (hand_held[i]) check_held(hand_held[i]);
+endtask
+
+task automatic hand_release_slots();
+  foreach (hand_held[i]) queries[hand_held[i]].consume = CONSUME_NORMAL;
+  host_until_done(budget_base);
+  foreach (hand_held[i])
+    if (queries[hand_held[i]].count != 17)
+      fail($sformatf("held query %0d wrote %0d pairs, not 17", hand_held[i],
+                     queries[hand_held[i]].count));
+  hand_held.delete();
+endtask
+
+// ==========================================================================
+// Splits within the lane
+// ==========================================================================
+// Every query runs alone. Root key 0 of the case is the densest, so idle
+// contexts of the lane split its work throughout. On a build of one lane
+// every split must stay within the lane, with no split item and no beats.
+// +ORDERED runs the listings in ordered mode and adds ordered groups.
+task automatic test_hand_storm();
+  tb_rel_t edges = load_graph(case_name);
+  bit      ordered = $test$plusargs("ORDERED");
+  int      q;
+  string   what;
+  setup_rings();
+  hand_hold_slots();
+  hand_within_total  = 0;
+  hand_between_total = 0;
+
+  for (int form = 0; form < 3; form++) begin
+    bit in_order = ordered && form != 1;
+    if (form == 2 && !ordered) continue;
+    for (int shape = 0; shape < 3; shape++) begin
+      longint root_hi = shape == 0 ? 1 : shape == 1 ? 4 : edges.n;
+      int     nvars = shape == 0 ? 4 : 3;
+      hand_clear();
+      q = split_query(edges, form, nvars, 0, root_hi, in_order, form == 2 ? 2 : 8);
+      if (form != 1 && shape == 0) queries[q].consume = CONSUME_SLOW;
+      hand_run(q, 8 * budget_base);
+      what = $sformatf("query %0d, form %0d%s, %0d variables, root keys 0 to %0d", q, form,
+                       in_order ? " ordered" : "", nvars, root_hi - 1);
+      if (hand_report(what) == 0 && shape < 2)
+        fail($sformatf("%s: no split within the lane", what));
+      if (LANES == 1 && hand_sum(tg_tb_hand_pkg::other_lane) != 0)
+        fail($sformatf("%s: %0d splits left the only lane as beats", what,
+                       hand_sum(tg_tb_hand_pkg::other_lane)));
+      hand_check_fills(what);
+      if (form == 1 && shape == 2) check_scipy(q, "triangles_sorted");
+    end
+  end
+
+  hand_release_slots();
+  hand_check_quiet("after the storms");
+  $display("hand-over: %0d within the lane and %0d between lanes in all", hand_within_total,
+           hand_between_total);
+endtask
+
+// Both kinds of hand-over in one query. The first splits of a root chunk
+// find idle contexts in the donor's own lane, and once that lane is full the
+// work goes to the other lanes, whose contexts then split within their own.
+task automatic test_hand_mixed();
+  tb_rel_t edges = load_graph(case_name);
+  bit      ordered = $test$plusargs("ORDERED");
+  int      q;
+  string   what;
+  setup_rings();
+
+  for (int form = 0; form < 3; form++) begin
+    bit in_order = ordered && form != 1;
+    if (form == 2 && !ordered) continue;
+    for (int shape = 0; shape < 2; shape++) begin
+      int nvars = shape == 0 ? 4 : 3;
+      hand_clear();
+      q = split_query(edges, form, nvars, 0, shape == 0 ? 1 : 4, in_order, form == 2 ? 2 : 8);
+      run_one(q, 8 * budget_base);
+      what = $sformatf("query %0d, form %0d%s, %0d variables", q, form, in_order ? " ordered" : "",
+                       nvars);
+      void'(hand_report(what));
+      if (hand_sum(tg_tb_hand_pkg::same_lane) == 0 || hand_sum(tg_tb_hand_pkg::other_lane) == 0)
+        fail($sformatf("%s: %0d hand-overs within the lane and %0d between lanes, both kinds needed",
+                       what, hand_sum(tg_tb_hand_pkg::same_lane),
+                       hand_sum(tg_tb_hand_pkg::other_lane)));
+    end
+  end
+
+  // the whole range, also against the sparse matrix count
+  hand_clear();
+  q = split_query(edges, 1, 3, 0, edges.n);
+  run_one(q, 8 * budget_base);
+  void'(hand_report("whole range count"));
+  check_scipy(q, "triangles_sorted");
+  hand_check_quiet("after the storms");
+endtask
+
+// ==========================================================================
+// Kills around a split within the lane
+// ==========================================================================
+// Each round starts a 4-clique storm over root keys 0 and 1, waits for two
+// splits within the lane, stops the host, and aborts the query a chosen time
+// after the next split request that a lane takes for its own contexts. The
+// monitor names the phase that the kill met in every open split: before
+// reg_ack, between reg_ack and the CUT's write-back, or after it. The aim of
+// each round follows the offsets of reg_ack and of the CUT measured in the
+// rounds before, and the run fails if a phase is never met.
+longint hand_ack_offsets [$];
+longint hand_cut_offsets [$];
+longint hand_latencies   [$];
+
+function automatic longint median(longint values[$], longint otherwise);
+  longint sorted[$] = values;
+  if (sorted.size() == 0) return otherwise;
+  sorted.sort();
+  return sorted[sorted.size()/2];
+endfunction
+
+// Checks the splits that the kill of the slot met and counts their phases.
+function automatic void hand_settle(int slot, ref int reached[tg_tb_hand_pkg::KILL_PHASES]);
+  foreach (tg_tb_hand_pkg::hands[key]) begin
+    tg_tb_hand_pkg::hand_t       hand = tg_tb_hand_pkg::hands[key];
+    tg_tb_hand_pkg::kill_phase_e phase;
+    bit                          own_lane;
+    if (hand.query != slot || hand.settled) continue;
+    tg_tb_hand_pkg::hands[key].settled = 1;
+    if (!hand.replied) fail($sformatf("split %0h of slot %0d never answered", key, slot));
+    own_lane = hand.target == hand.lane && !hand.item;
+    if (own_lane && hand.accepted && hand.t_ack >= 0 && hand.t_cut > hand.t_ack) begin
+      hand_ack_offsets.push_back(hand.t_ack - hand.t_take);
+      hand_cut_offsets.push_back(hand.t_cut - hand.t_take);
+    end
+    if (hand.t_kill < 0 || hand.target != hand.lane) continue;
+    phase = tg_tb_hand_pkg::phase_of(hand);
+    if (phase != tg_tb_hand_pkg::KILL_BEFORE_ACK && !own_lane) continue;
+    $display("hand-over kill: split %0h taken at %0d, reg_ack %0d, cut %0d, kill %0d, reply %0d (%s): %s",
+             key, hand.t_take, hand.t_ack, hand.t_cut, hand.t_kill, hand.t_reply,
+             hand.accepted ? "accepted" : "refused", tg_tb_hand_pkg::phase_name(phase));
+    reached[phase]++;
+    case (phase)
+      tg_tb_hand_pkg::KILL_BEFORE_ACK: begin
+        if (hand.accepted) fail($sformatf("split %0h killed before reg_ack was accepted", key));
+        if (hand.t_cut >= 0) fail($sformatf("split %0h killed before reg_ack filled a recipient", key));
+      end
+      tg_tb_hand_pkg::KILL_BEFORE_CUT: begin
+        if (!hand.accepted)
+          fail($sformatf("split %0h killed after reg_ack was refused, its copies cut short", key));
+        if (hand.t_cut < 0)
+          fail($sformatf("split %0h killed after reg_ack left its recipient filling", key));
+      end
+      tg_tb_hand_pkg::KILL_AFTER_CUT:
+        if (!hand.accepted) fail($sformatf("split %0h refused after its CUT", key));
+      default: ;
+    endcase
+  end
+endfunction
+
+task automatic test_hand_kill();
+  tb_rel_t edges = load_graph(case_name);
+  int      reached [tg_tb_hand_pkg::KILL_PHASES];
+  int      q, slot, after, round;
+  longint  start, taken, trigger, delay, aim, ack, cut;
+  string   missing;
+  setup_rings();
+  hand_hold_slots();
+  reached = '{default: 0};
+  hand_ack_offsets.delete();
+  hand_cut_offsets.delete();
+  hand_latencies.delete();
+
+  for (round = 0; round < 24; round++) begin
+    bit in_order = round % 4 == 3;
+    int form = round % 2;
+    if (reached[0] > 0 && reached[1] > 0 && reached[2] > 0 && round >= 6) break;
+
+    // aim at a phase not yet met, from the measured offsets and latency
+    ack = median(hand_ack_offsets, 20);
+    cut = median(hand_cut_offsets, 38);
+    case (reached[0] == 0 ? 0 : reached[1] == 0 ? 1 : reached[2] == 0 ? 2 : round % 3)
+      0:       aim = ack / 2;
+      1:       aim = (ack + cut) / 2;
+      default: aim = cut + 8;
+    endcase
+    delay = aim - median(hand_latencies, 8);
+    if (delay < 0) delay = 0;
+
+    hand_clear();
+    q = split_query(edges, form, 4, 0, 2, in_order);
+    queries[q].expect_status = ST_ABORTED;
+    queries[q].allow_ok      = 1;
+    pending.push_back(q);
+    wait_slot(q);
+    slot  = queries[q].slot;
+    start = cycle;
+    while (!queries[q].done && slot >= 0 && tg_tb_hand_pkg::same_lane[slot] < 2 &&
+           cycle - start < 200_000)
+      @(posedge clk);
+    if (queries[q].done || slot < 0 || tg_tb_hand_pkg::same_lane[slot] < 2) begin
+      fail($sformatf("round %0d: query %0d made %0d splits within the lane before it ended", round,
+                     q, slot < 0 ? 0 : tg_tb_hand_pkg::same_lane[slot]));
+      if (!queries[q].done) abort_query(q);
+      hand_run(q, budget_base);
+      continue;
+    end
+
+    host_pause();
+    taken = tg_tb_hand_pkg::takes_same[slot];
+    start = cycle;
+    while (tg_tb_hand_pkg::takes_same[slot] == taken && cycle - start < 50_000) @(posedge clk);
+    trigger = tg_tb_hand_pkg::last_take[slot];
+    repeat (delay) @(posedge clk);
+    start = cycle;
+    abort_query(q);
+    host_run = 1;
+    hand_run(q, budget_base);
+
+    // latency from the abort write to the kill
+    if (tg_tb_hand_pkg::kill_time[slot] - trigger > delay)
+      hand_latencies.push_back(tg_tb_hand_pkg::kill_time[slot] - trigger - delay);
+    $display("hand-over kill: round %0d, form %0d%s, kill aimed %0d cycles after a take, delay %0d",
+             round, form, in_order ? " ordered" : "", aim, delay);
+    hand_settle(slot, reached);
+    hand_check_fills($sformatf("round %0d", round));
+    if (tg_tb_hand_pkg::contexts_running(slot) != 0)
+      fail($sformatf("round %0d: %0d contexts hold work of slot %0d after its record", round,
+                     tg_tb_hand_pkg::contexts_running(slot), slot));
+  end
+
+  missing = "";
+  for (int p = 0; p < 3; p++) begin
+    $display("hand-over kill: %0d kills met a split %s", reached[p],
+             tg_tb_hand_pkg::phase_name(tg_tb_hand_pkg::kill_phase_e'(p)));
+    if (reached[p] == 0)
+      missing = {missing, missing == "" ? "" : ", ",
+                 tg_tb_hand_pkg::phase_name(tg_tb_hand_pkg::kill_phase_e'(p))};
+  end
+  if (missing != "") fail($sformatf("no kill met a split within the lane %s", missing));
+
+  // the freed slot and contexts serve a new listing
+  after = split_query(edges, 0, 3, 0, 4);
+  hand_run(after, 8 * budget_base);
+  hand_release_slots();
+  hand_check_quiet("after the kills");
+endtask
+
+// ==========================================================================
+// Stream bursts on every read port
+// ==========================================================================
+// A burst of two to seven lines can only come from a stream, sized by the
+// end of its list or of its 4 KiB page.
+longint port_short [READ_PORTS];
+longint port_long  [READ_PORTS];
+
+always @(posedge clk)
+  if (rst_n)
+    for (int p = 0; p < READ_PORTS; p++)
+      if (m_axi_arvalid[p] && m_axi_arready[p]) begin
+        if (m_axi_arlen[p] >= 1 && m_axi_arlen[p] <= 6) port_short[p]++;
+        if (m_axi_arlen[p] == 7) port_long[p]++;
+      end
+
+// Two-atom leaves of lists of 500 to 3,000 IDs at random line offsets, so
+// that streams end, and cross 4 KiB pages, at varied places. Lists much
+// shorter than that are not streamed. Rounds of merges run until port 0 has
+// taken a burst of two to seven lines.
+task automatic test_stream_ports();
+  int keys = 4 * LANES;
+  int ids [$];
+  if (keys > 16) keys = 16;
+  setup_rings();
+  foreach (port_short[p]) begin
+    port_short[p] = 0;
+    port_long[p]  = 0;
+  end
+
+  for (int round = 0; round < 8 && port_short[0] == 0; round++) begin
+    tb_rel_t left, right;
+    for (int k = 0; k < keys; k++) begin
+      int from = $urandom_range(0, 300);
+      int length = $urandom_range(500, 3000);
+      for (int i = 0; i < length; i++) tg_rel_edge(k, 2 * (from + i));
+    end
+    left = store_relation(keys, 1'b1);
+    for (int k = 0; k < keys; k++) begin
+      int from = $urandom_range(0, 300);
+      int length = $urandom_range(500, 3000);
+      for (int i = 0; i < length; i++) tg_rel_edge(k, 3 * (from + i));
+    end
+    right = store_relation(keys, 1'b1);
+
+    plan_clear();
+    plan_rel[0] = left;
+    plan_rel[1] = right;
+    plan_atom(1, 0, 0);
+    plan_atom(1, 1, 0);
+    ids.delete();
+    ids.push_back(query_new(1, 2, 2));
+    ids.push_back(query_new(0, 2, 2));
+    run_queries(ids);
+    $display("stream ports: round %0d, bursts of 2 to 7 lines %0d %0d %0d %0d, of 8 lines %0d %0d %0d %0d",
+             round, port_short[0], port_short[1], port_short[2], port_short[3], port_long[0],
+             port_long[1], port_long[2], port_long[3]);
+  end
+  if (port_short[0] == 0) fail("no burst of two to seven lines was placed on read port 0");
+endtask
+
+// ==========================================================================
+// Dispatch
+// ==========================================================================
+task automatic run_hand_test(string test);
+  case (test)
+    "hand_storm":   test_hand_storm();
+    "hand_mixed":   test_hand_mixed();
+    "hand_kill":    test_hand_kill();
+    "stream_ports": test_stream_ports();
+    default:        fail($sformatf("unknown hand-over test %s", test));
+  endcase
+endtask
