@@ -394,6 +394,62 @@ from_x             The triangle counts, with the block started from X in four st
                    edge, and ``tg_tb_known_chk`` asserts from the first cycle after reset
                    that every VALID, READY and irq output is known, and the AXI control
                    fields of every valid channel
+hand_storm         Sorted 4-cliques over root key 0 and triangles over keys 0 to 3 and over the
+                   whole range, each query alone, in tuple and count form (with ``+ORDERED``
+                   the listings ordered and ordered groups added). The first two shapes must
+                   be split within the lane, and on a build of one lane no split may reach
+                   the lane as beats. The lane must take a context for every split within
+                   the lane that it accepts and for every split item, and for nothing else,
+                   and LANE_BUSY must stop once the queries are done. On ctx4 the other three
+                   slots hold queries whose last line waits for ring space, which hold no
+                   context and need no reserve, so the query under test may take all four
+hand_mixed         Sorted triangles over root key 0 of rmat_hub in tuple and count form (with
+                   ``+ORDERED`` the listing ordered and ordered groups of keys 0 and 1
+                   added), each of which must be handed over both within the donor's lane
+                   and between lanes. The key's work fills the donor's lane, and only then
+                   goes to the other lanes
+hand_kill          Rounds of a 4-clique storm over root keys 0 and 1, each aborted a chosen
+                   time after a lane takes a split request for its own contexts. The kill
+                   met each open split before ``reg_ack`` (the reply must be refused and no
+                   context taken), between ``reg_ack`` and the CUT's write-back (the reply
+                   must be accepted and the recipient released at its CUT) or after the
+                   write-back. The aim follows the offsets that earlier rounds measured, the
+                   run fails if any phase is never met, and a listing then runs in the
+                   freed slot
+stream_ports       Rounds of two-atom merges over lists of 500 to 3,000 IDs at random line
+                   offsets, until read port 0 has taken a stream burst of two to seven lines
+                   (cover point cg_read x_port_len)
+iface_fields       The ordered flag in count form, and label_base and label_n of variables
+                   without a bitmap (unaligned, and label_n past the key space) in every
+                   form, each ending OK against the model
+iface_count_base   Count-form queries with an unaligned out_base and out_log2 of 0, 31 and
+                   25, which must run to the model's count
+iface_regs         READS of an empty root range (the six plan lines) and of a query run
+                   alone after INVALIDATE (the lines that crossed the ports, less the
+                   descriptor), CYCLES equal to the record's cycles, the slot registers after
+                   a plan fault (tag, status, OUT_PROD and COUNT of the query before, READS of
+                   the plan, OUT_CONS zero), and an OUT_CONS write to a free slot that reads
+                   back and is not seen by the next query on a two-line ring
+iface_order        A tuple, a grouped, an ordered tuple and an ordered grouped query at once
+                   on small rings, whose ring writes must interleave while the write monitor
+                   checks each query's line order
+iface_write_error  A write error on line 0, 3, 4 or 5 of tuple, 4-clique and grouped queries,
+                   three of them ordered. out_lines, the count and err_addr must be as the
+                   datasheet gives them, and ordered output before the error a prefix of the
+                   order
+iface_desc_read    Two descriptors whose read answers SLVERR and DECERR, collected by the test:
+                   tag 0, slot 0xFF, DESC_FAULT with fault READ, then the next descriptor runs
+iface_fault_order  Plan read errors beside plan faults and beside faults RING and LIMIT, an
+                   unaligned plan address beside a plan fault, and a plan read error beside a
+                   MASK fault, each against the code the datasheet gives
+iface_limit_abort  A limit of 20 pairs on a two-line ring that the host leaves, aborted while
+                   it waits for room (ABORTED, 16 pairs in two lines), aborted right after
+                   the AW of its last line (20 pairs in three lines, ABORTED in at least one
+                   of eight rounds) and aborted once Q_STATE reads 5 (LIMIT)
+group_kill         Three slots held, then four grouped triangle queries over root keys 0 and
+                   1, ordered and unordered, each aborted once its splits share group slots.
+                   The next grouped query is written before the kill, so it starts in the
+                   freed slot, and it must be split and equal the model
 target_*           The measured targets of section 6, failing when a figure is missed
 ================== ============================================================================
 
@@ -406,24 +462,56 @@ Build     Tests
 lane1     Every test above balance except grouped_hub and forms4, regs with
           ``+STRICT_RESET``, split_storm, target_seek_cost, ordered_credit,
           ordered_hold, limit_abort, grouped_single, split_block (also ordered),
-          split_block_error, slot_ends, merge on three seeds, and from_x
-lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset, clique4, labels,
-          grouped, split_storm (also ordered), split_last_key (also ordered),
-          split_clique_line, split_register
+          split_block_error, slot_ends, merge on three seeds, from_x, hand_storm
+          (also ordered), hand_kill, stream_ports, and every iface test and
+          group_kill
+lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
+          ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
+          split_last_key (also ordered), split_clique_line, split_register
 default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
           labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4,
           merge, split_storm (also ordered), split_last_key (also ordered),
           split_boundary_dup, split_hub, split_register, ordered_hold, limit_abort
           (also ordered), grouped_single (unordered), split_block (also ordered),
-          split_block_error, target_stream, from_x, and target_balance in the
-          targets list
+          split_block_error, target_stream, from_x, hand_mixed (also ordered),
+          iface_fields, iface_regs, iface_order, iface_write_error,
+          iface_limit_abort, group_kill, reset with ``+STRICT_RESET``, and
+          target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm (also ordered), split_abort,
           split_clique_line, split_register, split_last_key (ordered), ordered_credit,
-          ordered_hold, limit_abort (ordered), split_block, split_block_error
-block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry
+          ordered_hold, limit_abort (ordered), split_block, split_block_error,
+          hand_storm (also ordered), hand_kill, reset with ``+STRICT_RESET``
+block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry,
+          reset with ``+STRICT_RESET``
 pnr       from_x, the build of the layout run in RTL
 ========= ==================================================================================
+
+The lines of the hand-over, stream port and datasheet tests are given below
+with the list that holds them. The reset lines with ``+STRICT_RESET`` check
+that every VALID and READY output is low from the first cycle of reset, which
+the datasheet now promises on every build.
+
+================= ================= ============================================================
+Test              List              Lines
+================= ================= ============================================================
+hand_storm        dv/top/tests.list top_lane1_hand_storm_s6, top_lane1_hand_storm_ordered_s6,
+                                    top_ctx4_hand_storm_s6, top_ctx4_hand_storm_ordered_s6
+hand_mixed        dv/top/tests.list top_default_hand_mixed_hub, top_default_hand_mixed_ordered_hub
+hand_kill         dv/top/tests.list top_lane1_hand_kill_s8, top_ctx4_hand_kill_s8
+stream_ports      dv/top/tests.list top_lane1_stream_ports
+iface_fields      dv/top/tests.list top_lane1_iface_fields, top_default_iface_fields
+iface_count_base  dv/top/tests.list top_lane1_iface_count_base
+iface_regs        dv/top/tests.list top_lane1_iface_regs, top_default_iface_regs
+iface_order       dv/top/tests.list top_lane1_iface_order, top_default_iface_order
+iface_write_error dv/top/tests.list top_lane1_iface_write_error, top_default_iface_write_error
+iface_desc_read   dv/top/tests.list top_lane1_iface_desc_read
+iface_fault_order dv/top/tests.list top_lane1_iface_fault_order
+iface_limit_abort dv/top/tests.list top_lane1_iface_limit_abort, top_default_iface_limit_abort
+group_kill        dv/top/tests.list top_lane1_group_kill_s8, top_default_group_kill_s8
+reset             dv/top/tests.list top_lane2_reset_strict, top_default_reset_strict,
+                                    top_ctx4_reset_strict, top_block4_reset_strict
+================= ================= ============================================================
 
 4 Design review coverage
 ========================

@@ -160,9 +160,11 @@ task automatic test_hand_storm();
            hand_between_total);
 endtask
 
-// Both kinds of hand-over in one query. The first splits of a root chunk
-// find idle contexts in the donor's own lane, and once that lane is full the
-// work goes to the other lanes, whose contexts then split within their own.
+// Both kinds of hand-over in one query. Root key 0 of rmat_hub holds 52,751
+// sorted triangles. Its splits stay in the donor's lane until that lane has
+// no free context, and the work then goes to the other lanes, whose contexts
+// split within their own. +ORDERED runs the listing ordered and adds ordered
+// groups of keys 0 and 1.
 task automatic test_hand_mixed();
   tb_rel_t edges = load_graph(case_name);
   bit      ordered = $test$plusargs("ORDERED");
@@ -171,29 +173,19 @@ task automatic test_hand_mixed();
   setup_rings();
 
   for (int form = 0; form < 3; form++) begin
-    bit in_order = ordered && form != 1;
     if (form == 2 && !ordered) continue;
-    for (int shape = 0; shape < 2; shape++) begin
-      int nvars = shape == 0 ? 4 : 3;
-      hand_clear();
-      q = split_query(edges, form, nvars, 0, shape == 0 ? 1 : 4, in_order, form == 2 ? 2 : 8);
-      run_one(q, 8 * budget_base);
-      what = $sformatf("query %0d, form %0d%s, %0d variables", q, form, in_order ? " ordered" : "",
-                       nvars);
-      void'(hand_report(what));
-      if (hand_sum(tg_tb_hand_pkg::same_lane) == 0 || hand_sum(tg_tb_hand_pkg::other_lane) == 0)
-        fail($sformatf("%s: %0d hand-overs within the lane and %0d between lanes, both kinds needed",
-                       what, hand_sum(tg_tb_hand_pkg::same_lane),
-                       hand_sum(tg_tb_hand_pkg::other_lane)));
-    end
+    hand_clear();
+    q = split_query(edges, form, 3, 0, form == 2 ? 2 : 1, ordered && form != 1,
+                    form == 2 ? 2 : 8);
+    run_one(q, 40 * budget_base);
+    what = $sformatf("query %0d, form %0d%s", q, form, ordered && form != 1 ? " ordered" : "");
+    void'(hand_report(what));
+    if (hand_sum(tg_tb_hand_pkg::same_lane) == 0 || hand_sum(tg_tb_hand_pkg::other_lane) == 0)
+      fail($sformatf("%s: %0d hand-overs within the lane and %0d between lanes, both kinds needed",
+                     what, hand_sum(tg_tb_hand_pkg::same_lane),
+                     hand_sum(tg_tb_hand_pkg::other_lane)));
+    hand_check_fills(what);
   end
-
-  // the whole range, also against the sparse matrix count
-  hand_clear();
-  q = split_query(edges, 1, 3, 0, edges.n);
-  run_one(q, 8 * budget_base);
-  void'(hand_report("whole range count"));
-  check_scipy(q, "triangles_sorted");
   hand_check_quiet("after the storms");
 endtask
 

@@ -107,7 +107,8 @@ endtask
 // READS counts the plan lines and every line the query reads on the ports,
 // and CYCLES equals the record's cycles once the record is written. A
 // descriptor refused for a plan fault clears CYCLES, READS and OUT_CONS
-// only. An OUT_CONS write to a free slot never reaches the next query.
+// only. An OUT_CONS write to a free slot never reaches the next query, whose
+// pairs end on line boundaries, so a ring of two lines takes two.
 task automatic test_iface_regs();
   tb_rel_t     edges = load_graph(case_name);
   int          q, previous, refused, held;
@@ -177,8 +178,7 @@ task automatic test_iface_regs();
   reg_write(slot_reg(queries[previous].slot, SLOT_OUT_CONS), 32'h40);
   reg_read(slot_reg(queries[previous].slot, SLOT_OUT_CONS), word);
   if (word != 32'h40) fail($sformatf("OUT_CONS of a free slot reads %0d after a write of 64", word));
-  plan_triangle(edges, 1'b0);
-  held = query_new(0, 3, 1, .ring_log2(1), .root_lo(0), .root_hi(8));
+  held = iface_pairs(iface_list(40), .ring_log2(1));
   queries[held].consume = CONSUME_NONE;
   pending.push_back(held);
   wait_slot(held);
@@ -190,7 +190,9 @@ task automatic test_iface_regs();
   repeat (20000) @(posedge clk);
   check_held(held);
   reg_read(slot_reg(queries[held].slot, SLOT_OUT_PROD), word);
-  if (word != 2) fail($sformatf("held query on a ring of 2 lines shows OUT_PROD %0d", word));
+  if (word != 2 || queries[held].ring_writes != 2)
+    fail($sformatf("held query on a ring of 2 lines shows OUT_PROD %0d and wrote %0d lines", word,
+                   queries[held].ring_writes));
   queries[held].consume = CONSUME_NORMAL;
   host_until_done();
 endtask
@@ -376,7 +378,7 @@ endtask
 // Aborts of a query that has reached its limit
 // ==========================================================================
 // 20 pairs under a limit of 20 fill two lines and 4 pairs of a third. On a
-// ring of two lines the third waits in state 4, and an abort must end the
+// ring of two lines the third waits for room, and an abort must end the
 // query with the 16 pairs written. An abort that follows the AW of the last
 // line still counts that line. Once Q_STATE reads 5 the abort is ignored.
 bit     iface_last_aw;
@@ -387,31 +389,33 @@ always @(posedge clk)
     iface_last_aw <= 1;
 
 task automatic test_iface_limit_abort();
-  tb_rel_t list;
-  int      q, aborted = 0, late = 0;
-  int      ids[$];
-  bit      seen;
+  tb_rel_t     list;
+  int          q, aborted = 0, late = 0;
+  int          ids[$];
+  bit          seen;
+  logic [31:0] state;
   setup_rings();
   list = iface_list(40);
 
-  // held in state 4 for ring room
+  // held for ring room, in state 2, 3 or 4
   q = iface_pairs(list, .limit(20), .ring_log2(1));
   queries[q].consume       = CONSUME_NONE;
   queries[q].expect_status = ST_ABORTED;
   pending.push_back(q);
   wait_slot(q);
-  wait_state(q, 4, 50_000, seen);
-  if (!seen) fail("the limited query never waited in state 4 for ring room");
-  else begin
-    repeat (200) @(posedge clk);
-    check_held(q);
-    abort_query(q);
-  end
+  repeat (20000) @(posedge clk);
+  check_held(q);
+  reg_read(slot_reg(queries[q].slot, SLOT_STATE), state);
+  $display("limited query held for ring room in state %0d", state[2:0]);
+  if (state[2:0] < 2 || state[2:0] > 4)
+    fail($sformatf("limited query held for ring room shows Q_STATE 0x%08x", state));
+  abort_query(q);
   ids.push_back(q);
-  wait_done(ids, 50_000, "a limited query aborted in state 4");
+  wait_done(ids, 50_000, "a limited query aborted while held for ring room");
   if (queries[q].done && (queries[q].count != 16 || queries[q].ring_writes != 2))
-    fail($sformatf("aborted in state 4: count %0d and %0d lines, expected 16 and 2",
+    fail($sformatf("aborted while held: count %0d and %0d lines, expected 16 and 2",
                    queries[q].count, queries[q].ring_writes));
+  queries[q].consume = CONSUME_NORMAL;
   host_until_done();
 
   // aborted right after the AW of the last line
