@@ -403,9 +403,9 @@ hand_storm         Sorted 4-cliques over root key 0 and triangles over keys 0 to
                    and LANE_BUSY must stop once the queries are done. On ctx4 the other three
                    slots hold queries whose last line waits for ring space, which hold no
                    context and need no reserve, so the query under test may take all four
-hand_mixed         Sorted triangles over root key 0 of rmat_hub in tuple and count form (with
-                   ``+ORDERED`` the listing ordered and ordered groups of keys 0 and 1
-                   added), each of which must be handed over both within the donor's lane
+hand_mixed         Sorted triangles over root key 0 of rmat_hub as a count, a listing with a
+                   limit of 6,000 and a group (with ``+ORDERED`` the listing and the group
+                   ordered), each of which must be handed over both within the donor's lane
                    and between lanes. The key's work fills the donor's lane, and only then
                    goes to the other lanes
 hand_kill          Rounds of a 4-clique storm over root keys 0 and 1, each aborted a chosen

@@ -163,8 +163,9 @@ endtask
 // Both kinds of hand-over in one query. Root key 0 of rmat_hub holds 52,751
 // sorted triangles. Its splits stay in the donor's lane until that lane has
 // no free context, and the work then goes to the other lanes, whose contexts
-// split within their own. +ORDERED runs the listing ordered and adds ordered
-// groups of keys 0 and 1.
+// split within their own. The key is counted, listed up to a limit of 6,000
+// tuples, and grouped, which writes one record. +ORDERED runs the listing
+// and the group in ordered mode.
 task automatic test_hand_mixed();
   tb_rel_t edges = load_graph(case_name);
   bit      ordered = $test$plusargs("ORDERED");
@@ -173,12 +174,13 @@ task automatic test_hand_mixed();
   setup_rings();
 
   for (int form = 0; form < 3; form++) begin
-    if (form == 2 && !ordered) continue;
+    bit in_order = ordered && form != 1;
     hand_clear();
-    q = split_query(edges, form, 3, 0, form == 2 ? 2 : 1, ordered && form != 1,
-                    form == 2 ? 2 : 8);
+    plan_triangle(edges, 1'b1);
+    q = query_new(form, 3, 1, .limit(form == 0 ? 6000 : 0), .ordered(in_order), .ring_log2(8),
+                  .root_lo(0), .root_hi(1));
     run_one(q, 40 * budget_base);
-    what = $sformatf("query %0d, form %0d%s", q, form, ordered && form != 1 ? " ordered" : "");
+    what = $sformatf("query %0d, form %0d%s", q, form, in_order ? " ordered" : "");
     void'(hand_report(what));
     if (hand_sum(tg_tb_hand_pkg::same_lane) == 0 || hand_sum(tg_tb_hand_pkg::other_lane) == 0)
       fail($sformatf("%s: %0d hand-overs within the lane and %0d between lanes, both kinds needed",
