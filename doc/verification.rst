@@ -443,9 +443,10 @@ iface_fault_order  Plan read errors beside plan faults and beside faults RING an
                    unaligned plan address beside a plan fault, and a plan read error beside a
                    MASK fault, each against the code the datasheet gives
 iface_limit_abort  A limit of 20 pairs on a two-line ring that the host leaves, aborted while
-                   it waits for room (ABORTED, 16 pairs in two lines), aborted right after
-                   the AW of its last line (20 pairs in three lines, ABORTED in at least one
-                   of eight rounds) and aborted once Q_STATE reads 5 (LIMIT)
+                   it waits for room in state 2 or 3 (ABORTED, 16 pairs in two lines), a
+                   limit of 24 pairs, which ends on a line boundary, aborted right after the
+                   AW of its last line (24 pairs in three lines, ABORTED in at least one of
+                   eight rounds), and a limit of 20 aborted once Q_STATE reads 4 or 5 (LIMIT)
 group_kill         Three slots held, then four grouped triangle queries over root keys 0 and
                    1, ordered and unordered, each aborted once its splits share group slots.
                    The next grouped query is written before the kill, so it starts in the

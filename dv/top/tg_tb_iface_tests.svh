@@ -17,17 +17,6 @@ function automatic longint record_field(int index, int offset, int bytes = 8);
   return -1;
 endfunction
 
-// Poll Q_STATE of the query's slot until it shows the state, or the budget
-task automatic wait_state(int index, int state, longint budget, output bit seen);
-  logic [31:0] value;
-  longint      start = cycle;
-  seen = 0;
-  while (!seen && !queries[index].done && cycle - start < budget) begin
-    reg_read(slot_reg(queries[index].slot, SLOT_STATE), value);
-    seen = value[31:16] == queries[index].tag && value[2:0] == 3'(state);
-  end
-endtask
-
 // A relation whose root key 0 holds the given number of IDs
 function automatic tb_rel_t iface_list(int length);
   for (int i = 0; i < length; i++) tg_rel_edge(0, 5 * i + 1);
@@ -377,10 +366,11 @@ endtask
 // ==========================================================================
 // Aborts of a query that has reached its limit
 // ==========================================================================
-// 20 pairs under a limit of 20 fill two lines and 4 pairs of a third. On a
-// ring of two lines the third waits for room, and an abort must end the
-// query with the 16 pairs written. An abort that follows the AW of the last
-// line still counts that line. Once Q_STATE reads 5 the abort is ignored.
+// Pairs fill lines of 8. A limit of 20 on a ring of two lines that the host
+// leaves stops with 16 pairs written, and an abort there, in state 2 or 3,
+// must end the query with those 16. A limit of 24 ends on a line boundary,
+// and an abort just after the AW of that last full line still counts it.
+// From state 4 on the abort is ignored.
 bit     iface_last_aw;
 longint iface_last_addr = -1;
 
@@ -397,7 +387,7 @@ task automatic test_iface_limit_abort();
   setup_rings();
   list = iface_list(40);
 
-  // held for ring room, in state 2, 3 or 4
+  // held for ring room
   q = iface_pairs(list, .limit(20), .ring_log2(1));
   queries[q].consume       = CONSUME_NONE;
   queries[q].expect_status = ST_ABORTED;
@@ -406,8 +396,7 @@ task automatic test_iface_limit_abort();
   repeat (20000) @(posedge clk);
   check_held(q);
   reg_read(slot_reg(queries[q].slot, SLOT_STATE), state);
-  $display("limited query held for ring room in state %0d", state[2:0]);
-  if (state[2:0] < 2 || state[2:0] > 4)
+  if (state[2:0] != 2 && state[2:0] != 3)
     fail($sformatf("limited query held for ring room shows Q_STATE 0x%08x", state));
   abort_query(q);
   ids.push_back(q);
@@ -418,9 +407,9 @@ task automatic test_iface_limit_abort();
   queries[q].consume = CONSUME_NORMAL;
   host_until_done();
 
-  // aborted right after the AW of the last line
+  // aborted right after the AW of the last full line
   for (int round = 0; round < 8 && aborted == 0; round++) begin
-    q = iface_pairs(list, .limit(20), .ring_log2(4));
+    q = iface_pairs(list, .limit(24), .ring_log2(4));
     queries[q].consume       = CONSUME_NONE;
     queries[q].expect_status = ST_ABORTED;
     queries[q].allow_ok      = 1;
@@ -434,22 +423,26 @@ task automatic test_iface_limit_abort();
     if (!queries[q].done) abort_query(q);
     host_run = 1;
     host_until_done();
-    if (queries[q].count != 20 || queries[q].ring_writes != 3)
+    if (queries[q].count != 24 || queries[q].ring_writes != 3)
       fail($sformatf("aborted after its last AW: status %0d, count %0d, %0d lines",
                      queries[q].status, queries[q].count, queries[q].ring_writes));
     if (queries[q].status == ST_ABORTED) aborted++;
   end
   iface_last_addr = -1;
-  if (aborted == 0) fail("no abort after the last line's AW met the query before state 5");
+  if (aborted == 0) fail("no abort after the last line's AW met the query before state 4");
 
-  // ignored once the record is being written
+  // ignored from state 4 on
   for (int round = 0; round < 8 && late == 0; round++) begin
     q = iface_pairs(list, .limit(20), .ring_log2(4));
     queries[q].consume = CONSUME_NONE;
     pending.push_back(q);
     wait_slot(q);
     host_pause();
-    wait_state(q, 5, 50_000, seen);
+    seen = 0;
+    while (!seen && !queries[q].done) begin
+      reg_read(slot_reg(queries[q].slot, SLOT_STATE), state);
+      seen = state[31:16] == queries[q].tag && state[2:0] >= 4;
+    end
     if (seen) begin
       reg_write(slot_reg(queries[q].slot, SLOT_ABORT), 32'h1);
       late++;
@@ -457,10 +450,10 @@ task automatic test_iface_limit_abort();
     host_run = 1;
     host_until_done();
     if (queries[q].status != ST_LIMIT || queries[q].count != 20)
-      fail($sformatf("abort in state 5: status %0d, count %0d, expected LIMIT and 20",
+      fail($sformatf("abort from state 4 on: status %0d, count %0d, expected LIMIT and 20",
                      queries[q].status, queries[q].count));
   end
-  if (late == 0) fail("Q_STATE never read 5 while the limited query wrote its record");
+  if (late == 0) fail("Q_STATE never read 4 or 5 while the limited query ended");
 endtask
 
 // ==========================================================================
