@@ -436,7 +436,7 @@ iface_order        A tuple, a grouped, an ordered tuple and an ordered grouped q
 iface_write_error  A write error on line 0, 3, 4 or 5 of tuple, 4-clique and grouped queries,
                    three of them ordered. out_lines, the count and err_addr must be as the
                    datasheet gives them, and ordered output before the error a prefix of the
-                   order
+                   order. Ordered groups cut by a read error must be a prefix as well
 iface_desc_read    Two descriptors whose read answers SLVERR and DECERR, collected by the test:
                    tag 0, slot 0xFF, DESC_FAULT with fault READ, then the next descriptor runs
 iface_fault_order  Plan read errors beside plan faults and beside faults RING and LIMIT, an

@@ -227,12 +227,14 @@ endtask
 // ==========================================================================
 // A write error on line j keeps out_lines and OUT_PROD at j and the count at
 // the tuples or records that end before it, and err_addr names the line.
-// Ordered output cut this way is still a prefix of the order.
+// Ordered output cut this way, or by a read error, is still a prefix of the
+// order.
 task automatic test_iface_write_error();
   tb_rel_t edges = load_graph(case_name);
+  tb_rel_t copy;
   int      ids   [$];
   int      lines [$];
-  int      q, j;
+  int      q, j, cut;
   longint  want;
   setup_rings();
 
@@ -251,7 +253,19 @@ task automatic test_iface_write_error();
     lines.push_back(j);
   end
 
+  // ordered groups cut by a read error on the upper half of the neighbors
+  void'(tg_graph_load({cases_dir, "/", case_name, ".txt"}));
+  copy = store_relation(edges.n, 1'b1);
+  mem.add_error_range(copy.nbr_base + 4 * (copy.e / 2), copy.nbr_base + 4 * copy.e, RESP_SLVERR, 0);
+  plan_triangle(copy, 1'b0);
+  cut = query_new(2, 3, 1, .ordered(1), .ring_log2(4));
+  queries[cut].expect_status = ST_MEM_ERROR;
+
+  ids.push_back(cut);
   run_queries(ids, 8 * budget_base);
+  if (tg_sb_check_groups(queries[cut].handle, queries[cut].count, 1, 1) != 0)
+    fail($sformatf("query %0d: ordered groups before the read error are not a prefix", cut));
+  void'(ids.pop_back());
   foreach (ids[i]) begin
     q    = ids[i];
     j    = lines[i];
