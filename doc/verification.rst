@@ -493,9 +493,9 @@ with the list that holds them. The reset lines with ``+STRICT_RESET`` check
 that every VALID and READY output is low from the first cycle of reset, which
 the datasheet now promises on every build.
 
-================= ================= ============================================================
+================= ================= ==============================================================
 Test              List              Lines
-================= ================= ============================================================
+================= ================= ==============================================================
 hand_storm        dv/top/tests.list top_lane1_hand_storm_s6, top_lane1_hand_storm_ordered_s6,
                                     top_ctx4_hand_storm_s6, top_ctx4_hand_storm_ordered_s6
 hand_mixed        dv/top/tests.list top_default_hand_mixed_hub, top_default_hand_mixed_ordered_hub
@@ -512,7 +512,7 @@ iface_limit_abort dv/top/tests.list top_lane1_iface_limit_abort, top_default_ifa
 group_kill        dv/top/tests.list top_lane1_group_kill_s8, top_default_group_kill_s8
 reset             dv/top/tests.list top_lane2_reset_strict, top_default_reset_strict,
                                     top_ctx4_reset_strict, top_block4_reset_strict
-================= ================= ============================================================
+================= ================= ==============================================================
 
 4 Design review coverage
 ========================
