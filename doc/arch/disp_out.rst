@@ -87,9 +87,9 @@ split item there already holds a reservation. Only one item or request is
 handed out per cycle, so a root item written into the register in one cycle
 is seen there in the next. Otherwise the request names the lane that the
 tree picked. The donor lane therefore finds an idle context at ``reg_ack``,
-and the lane asserts that it does. The target in the donor's lane is not
-built in this release, so every split request names the lane that the tree
-picked.
+and the lane asserts that it does. A split request in the donor's lane needs
+no lane from the tree, so it can be handed out in a cycle in which no lane
+is eligible for a root chunk.
 
 A lane must count the context that takes an item as busy from the cycle after
 the handshake. The dispatcher keeps each lane's free contexts as a registered
@@ -156,7 +156,9 @@ Refused (``accepted`` = 0)      Reserved context, live chunk, chunk identifier
 Accepted, ``group_used`` = 0    Group slot, in grouped form
 Accepted, ``group_used`` = 1    Nothing. The slot returns on ``finish.group_free``
 Accepted, target is the donor   The reserved context as well, which the lane
-                                has taken for the recipient
+                                has taken for the recipient. It is returned
+                                one cycle after the reply is registered, not
+                                through the release stage
 Withdrawn at a kill             As a refusal
 =============================== ================================================
 

@@ -814,7 +814,8 @@ loses waits, with ``item_ready`` low for a work item.
 ======== ============================================ =========================
 Priority Source                                       Context taken
 ======== ============================================ =========================
-1        ``reg_ack`` of a split within the lane       Recipient, marked filling
+1        Take after ``reg_ack`` of a split within     Recipient, marked filling
+         the lane
 2        Split item                                   Recipient, marked filling
 3        Root work item, with the local slot free     Starts with START
 ======== ============================================ =========================
@@ -822,36 +823,55 @@ Priority Source                                       Context taken
 12.3 Hand-over within the lane
 ------------------------------
 
-A request whose target is the donor's own lane never leaves the lane. At
-``reg_ack`` the unit takes an idle context of the lane for the recipient
-through the allocator, ahead of any work item, and marks it filling. It then
-puts COPY operations into the local slot, one per depth of the query, the
-split depth last, followed by one CUT. An idle context is always there at
-``reg_ack``, because the dispatcher reserved it and counts a root item
+A request whose target is the donor's own lane (``req.target`` equal to the
+lane's LANE_ID) never leaves the lane. At ``reg_ack`` the unit raises a
+registered take, and in the next cycle the allocator takes the lowest idle
+context that no work item is taking, ahead of any work item, and marks it
+filling. No work item is accepted in those two cycles. An idle context is
+always there, because the dispatcher reserved it and counts a root item
 waiting in the lane's item register against the lane's free contexts
-(dispatcher datasheet, section 1.2). tg_lane_chk asserts it. COPY reads the donor's frame of its depth at PR and writes the
-recipient's frame of the same depth at P6, from the hand-over record at the
-split depth and unchanged at every other depth. Above the split depth only
-the bound key counts, and the frame is marked done. Below it only the begins
-and ends of the lists opened above the split count, because the recipient's
-own bindings write the others before it enters those depths. Every COPY
-writes a whole frame and none reads a frame that another COPY writes, so they
-can follow each other in consecutive cycles. The COPY of the split depth
-chooses the recipient's next operation as the FILL of a head beat does.
+(dispatcher datasheet, section 1.2). tg_lane_chk asserts it. The recipient
+takes the request's query, epoch and chunk, zero counts, and the group slot
+of the decision.
 
-CUT then writes the cut of the table in section 12.2 into the donor's frame,
-and the reply (accepted) and the release of the donor follow its write-back.
-The recipient may start before CUT, because the donor is held until then.
-When the query is killed or its epoch changes before ``reg_ack``, the reply is
+From the cycle after the take the unit puts COPY operations into the local
+slot, one per depth of the query in depth order with the split depth left
+out, then the COPY of the split depth, then one CUT. They can follow each
+other in consecutive cycles, because every COPY writes a whole frame and
+none reads a frame that another COPY writes. COPY reads the donor's frame of
+its depth at PR and writes the recipient's frame of the same depth at P6.
+The frames are written as listed below.
+
+============== ===============================================================
+Depth          Recipient's frame
+============== ===============================================================
+Above split    The bound key only, marked done
+Split depth    The donor's frame with the handed iterators of section 12.4,
+               and the fields of the head beat of section 12.6
+Below split    The donor's frame. Only the begins and ends of the lists opened
+               above the split depth count, because the recipient's own
+               bindings write the others before it enters those depths
+============== ===============================================================
+
+The COPY of the split depth chooses the recipient's next operation as the
+FILL of a head beat does. CUT then writes the cut of the table in section
+12.2 into the donor's frame. The reply (accepted) and the release of the
+donor are registered from the CUT's write-back and leave together in the
+next cycle.
+
+The recipient stays filling from its take to the release of the donor. In
+that time it is neither idle nor stopped by a kill, a write-back of it is
+never taken for a killed one, and it is held out of both pickers. A kill
+after ``reg_ack`` therefore lets the copies and the cut complete, and the
+recipient then stops at the kill like any other quiescent context. When the
+query is killed or its epoch changes before ``reg_ack``, the reply is
 refused and no context is taken.
 
-The recipient stays filling from ``reg_ack`` to the write-back of CUT. In
-that time it is neither idle nor stopped by a kill, so no work item can
-take it while copies to its frames are still on their way. A kill after
-``reg_ack`` therefore lets the copies and the cut complete, and the recipient
-then stops at the kill like any other quiescent context. The lane takes the
-recipient's context before it sends the reply, so the dispatcher, which
-releases its reservation at the reply, never counts it free.
+While it is filling, the recipient still counts as idle in ``idle``. The
+dispatcher keeps its reservation until the accepted reply, so the context is
+counted once, as reserved, until then. The lane drops it from ``idle`` in
+the second cycle after the reply, and the dispatcher applies the release one
+cycle after it registers the reply, so the context is never seen free.
 
 12.4 Handed iterators and last keys
 -----------------------------------
@@ -1012,10 +1032,10 @@ a_split_merge_returned No split is accepted at the current depth while MRET is p
 a_split_block_keeps    A BLOCK cut leaves the key being sought in the donor's mask
 a_split_block_disjoint A BLOCK cut hands over at least one candidate, and only open ones, which the donor's cut then clears
 a_split_copy_after_ack No COPY or CUT before ``reg_ack``
-a_split_copy_idle      A split within the lane takes only an idle context, and only at ``reg_ack``, and one is idle at every such ``reg_ack``
+a_split_copy_idle      A split within the lane takes a context only in the cycle after its take, only an idle one, and one is idle at every take
 a_split_donor_between  SPLIT is picked only for a context with no half in I1, REQ, issued or returned and nothing in the pipeline
 a_ctx_take_once        At most one context leaves idle in a cycle, and never one that is filling
-a_split_fill_kill      A recipient filled within the lane is not stopped before the write-back of its CUT
+a_split_fill_kill      A recipient filled within the lane is not stopped before its donor is released
 a_split_last_key       Every handed position that the recipient compares again carries a last key, lies at its list's begin, or gets PRIOR before its first compare
 a_fill_beats           A work beat is taken only after a split item
 a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines

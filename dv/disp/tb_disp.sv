@@ -50,11 +50,14 @@ module tb_disp;
   // A context runs one unit of work a cycle, unless its query is held, and
   // sends its finish when the work is done. A donor context gives half of
   // what it has left to a split. A lane counts a context busy from the cycle
-  // after the handshake.
+  // after the handshake. A split within the donor's lane takes an idle
+  // context at once and sends no beats, and the lane counts that context as
+  // idle until its reply.
   typedef enum int {
     CTX_IDLE,
     CTX_RUN,
-    CTX_BEATS
+    CTX_BEATS,
+    CTX_COPY
   } ctx_state_e;
 
   typedef enum int {
@@ -88,6 +91,7 @@ module tb_disp;
   int don_give[LANES];
   int don_beats[LANES];
   int don_sent[LANES];
+  int don_ctx[LANES];
   int tgt_ctx[LANES];
   int tgt_next[LANES];
   finish_t finish_queue[$];
@@ -298,6 +302,28 @@ module tb_disp;
     don_state[l] = DON_IDLE;
   endfunction
 
+  // The recipient of a split within the donor's lane
+  function automatic void take_copy(int l);
+    int c;
+    c = -1;
+    for (int k = CTX_PER_LANE - 1; k >= 0; k--) begin
+      if (ctx_state[l][k] == CTX_IDLE) c = k;
+    end
+    if (c < 0) begin
+      $error("lane %0d has no idle context for a split within the lane", l);
+      errors++;
+      return;
+    end
+    held[int'(don_req[l].query)]++;
+    ctx_item[l][c]       = '0;
+    ctx_item[l][c].query = don_req[l].query;
+    ctx_item[l][c].epoch = don_req[l].epoch;
+    ctx_item[l][c].chunk = don_req[l].chunk;
+    ctx_item[l][c].split = 1'b1;
+    ctx_state[l][c]      = CTX_COPY;
+    don_ctx[l]           = c;
+  endfunction
+
   function automatic void decide(int l);
     int q;
     int best;
@@ -324,6 +350,11 @@ module tb_disp;
       don_timer[l] = $urandom_range(6, 0);
       don_state[l] = DON_BEATS;
       splits_taken[q]++;
+      if (int'(don_req[l].target) == l) begin
+        take_copy(l);
+        don_timer[l] = $urandom_range(20, 4);
+        don_state[l] = DON_REPLY;
+      end
     end
   endfunction
 
@@ -331,6 +362,11 @@ module tb_disp;
     int q;
     bit used;
     q    = int'(don_req[l].query);
+    if (don_ctx[l] >= 0) begin
+      ctx_state[l][don_ctx[l]] = CTX_RUN;
+      ctx_left[l][don_ctx[l]]  = don_give[l];
+      don_ctx[l]               = -1;
+    end
     used = don_req[l].group_valid && ($urandom_range(1) == 1);
     rep_valid[l] <= 1'b1;
     rep[l]       <= '{query: don_req[l].query, accepted: 1'b1, group_used: used};
@@ -351,6 +387,7 @@ module tb_disp;
         idle_count[l] <= CTX_PER_LANE;
         don_state[l] = DON_IDLE;
         tgt_ctx[l]   = -1;
+        don_ctx[l]   = -1;
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           ctx_state[l][c] = CTX_IDLE;
         end
@@ -457,12 +494,15 @@ module tb_disp;
       // Lane outputs for the next cycle
       for (int l = 0; l < LANES; l++) begin
         int idle_now;
+        int free_now;
         idle_now = 0;
+        free_now = 0;
         for (int c = 0; c < CTX_PER_LANE; c++) begin
-          if (ctx_state[l][c] == CTX_IDLE) idle_now++;
+          if (ctx_state[l][c] == CTX_IDLE) free_now++;
+          if (ctx_state[l][c] == CTX_IDLE || ctx_state[l][c] == CTX_COPY) idle_now++;
         end
         idle_count[l]      <= idle_now;
-        lane_ready[l]      <= (idle_now > 0) && ($urandom_range(99) < ready_pct);
+        lane_ready[l]      <= (free_now > 0) && ($urandom_range(99) < ready_pct);
         lane_beat_ready[l] <= ($urandom_range(99) < beat_ready_pct);
         req_ready[l]       <= (don_state[l] == DON_IDLE) && ($urandom_range(99) < req_ready_pct);
         for (int q = 0; q < QUERIES; q++) begin

@@ -60,7 +60,7 @@ bind tg_ctx tg_tb_split_ctx_probe u_split_probe (
     .run      (state),
     .op       (op),
     .held     (held),
-    .filling  (filling),
+    .filling  (filling | copying),
     .query    (query),
     .chunk    (chunk),
     .req_valid(line.req_valid),

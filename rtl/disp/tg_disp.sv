@@ -354,6 +354,7 @@ module tg_disp
   // Split requests
   // ==========================================================================
   split_req_t                              next_req;
+  logic                                    own_target;
   logic       [     LANES-1:0]             rec_busy;
   logic       [     LANES-1:0]             rec_wait;
   logic       [   QUERIES-1:0]             donor_ok;
@@ -373,7 +374,7 @@ module tg_disp
     next_req.chunk       = '0;
     next_req.group_valid = grouped[query_pick];
     next_req.group       = '0;
-    next_req.target      = lane_pick;
+    next_req.target      = own_target ? donor_pick : lane_pick;
     for (int q = 0; q < QUERIES; q++) begin
       if (query_pick == QSEL_W'(q)) begin
         next_req.chunk = {1'b1, (CHUNK_W - 1)'(spare_id[q])};
@@ -533,19 +534,26 @@ module tg_disp
   // takes the split item, the item is withdrawn, or the refusal is released.
   // The register holds the reservations without the last cycle's request,
   // which is added after it, so the lane choice does not feed the count.
+  // A split within the donor's lane returns its context with the accepted
+  // reply, one cycle later than the reply arrives. The lane counts the
+  // recipient as idle until it sends the reply, and its idle count takes that
+  // long to get here, so the context is never seen free in between.
   logic [LANES-1:0][IDLE_W-1:0] resv;
   logic [LANES-1:0][IDLE_W-1:0] resv_held;
   logic [LANES-1:0]             resv_add;
   logic [LANES-1:0]             resv_add_r;
   logic [LANES-1:0]             resv_used;
   logic [LANES-1:0]             resv_used_r;
-  logic [LANES-1:0]             resv_back;
+  logic [LANES-1:0]             own_back;
+  logic [LANES-1:0]             own_back_r;
+  logic [LANES-1:0][       1:0] resv_back;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      resv_add[l]  = split_issue && (lane_pick == LANE_W'(l));
+      resv_add[l]  = split_issue && (next_req.target == LANE_W'(l));
       resv_used[l] = ((taken[l] || drop[l]) && item[l].split) || discard[l];
-      resv_back[l] = rel_valid && rel_all && (rel_target == LANE_W'(l));
+      own_back[l]  = rep_valid_r[l] && rep_r[l].accepted && (req[l].target == LANE_W'(l));
+      resv_back[l] = 2'(rel_valid && rel_all && (rel_target == LANE_W'(l))) + 2'(own_back_r[l]);
       resv[l]      = resv_held[l] + IDLE_W'(resv_add_r[l]);
     end
   end
@@ -555,12 +563,14 @@ module tg_disp
       resv_held   <= '0;
       resv_add_r  <= '0;
       resv_used_r <= '0;
+      own_back_r  <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
         resv_held[l] <= resv[l] - IDLE_W'(resv_used[l]) - IDLE_W'(resv_back[l]);
       end
       resv_add_r  <= resv_add;
       resv_used_r <= resv_used;
+      own_back_r  <= own_back;
     end
   end
 
@@ -727,14 +737,30 @@ module tg_disp
     lane_pick  = node_lane[0];
   end
 
+  // A split stays in the donor's lane when that lane has a free context
+  // beyond the one that a root item in its register will take. The lane must
+  // have had no take or reservation change in the last cycle, as in the tree.
+  logic [  LANES-1:0] own_ok;
+  logic [QUERIES-1:0] own_query;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      own_ok[l] = !taken_r[l] && !resv_add_r[l] && !resv_used_r[l] && !base[l][IDLE_W]
+               && (base[l] != '0)
+               && !(item_valid[l] && !item[l].split && (base[l] == (IDLE_W + 1)'(1)));
+    end
+    for (int q = 0; q < QUERIES; q++) own_query[q] = own_ok[best_donor[q]];
+  end
+
   // ==========================================================================
   // Hand-out
   // ==========================================================================
   work_t next_item;
   logic  split_pick;
 
-  assign issue       = query_found && lane_found;
   assign split_pick  = (cur_left[query_pick] == '0);
+  assign own_target  = split_pick && own_query[query_pick];
+  assign issue       = query_found && (lane_found || own_target);
   assign root_issue  = issue && !split_pick;
   assign split_issue = issue && split_pick;
   assign donor_pick  = best_donor[query_pick];

@@ -58,7 +58,10 @@ module tg_ctx
     input  split_req_t                                 split_req,
     input  logic                                       release_valid,
     input  logic       [       CTX_W-1:0]              donor,
-    input  logic       [     QUERIES-1:0]              split_busy
+    input  logic       [     QUERIES-1:0]              split_busy,
+    input  logic                                       copy_take,
+    input  logic                                       copy_group_valid,
+    input  logic       [     GROUP_W-1:0]              copy_group
 );
 
   // ==========================================================================
@@ -87,6 +90,7 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
   logic       [CTX_PER_LANE-1:0]                  held;
   logic       [CTX_PER_LANE-1:0]                  filling;
+  logic       [CTX_PER_LANE-1:0]                  copying;
 
   // ==========================================================================
   // Pickers, work intake and line issue
@@ -105,6 +109,8 @@ module tg_ctx
   work_t                                          intake_item;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [CTX_PER_LANE-1:0]                  alloc_sel;
+  logic       [CTX_PER_LANE-1:0]                  copy_sel;
+  logic       [CTX_PER_LANE-1:0]                  hold_out;
   logic                                           beat_keep;
   hand_beat_t                                     beat_in;
   logic                                           fill_busy;
@@ -112,6 +118,7 @@ module tg_ctx
   logic       [       QID_W-1:0]                  fill_query;
   logic                                           slot_valid;
   logic       [       CTX_W-1:0]                  slot_ctx;
+  logic       [       CTX_W-1:0]                  slot_dest;
   logic                                           slot_start;
   logic                                           slot_force;
   op_e                                            slot_op;
@@ -137,7 +144,7 @@ module tg_ctx
       .query       (query),
       .local_rdy   (local_rdy),
       .in_pipe     (in_pipe),
-      .split_hold  (split_hold),
+      .split_hold  (hold_out),
       .need        (need),
       .issued      (issued),
       .got         (got),
@@ -172,8 +179,11 @@ module tg_ctx
       .fill_busy   (fill_busy),
       .fill_ctx    (fill_ctx),
       .fill_query  (fill_query),
+      .copy_take   (copy_take),
+      .copy_sel    (copy_sel),
       .slot_valid  (slot_valid),
       .slot_ctx    (slot_ctx),
+      .slot_dest   (slot_dest),
       .slot_start  (slot_start),
       .slot_force  (slot_force),
       .slot_op     (slot_op),
@@ -190,6 +200,7 @@ module tg_ctx
   logic                     p0_valid;
   logic                     p0_local;
   logic       [  CTX_W-1:0] p0_ctx;
+  logic       [  CTX_W-1:0] p0_dest;
   logic                     p0_half;
   rsp_e                     p0_status;
   logic                     p0_start;
@@ -215,6 +226,7 @@ module tg_ctx
   always_ff @(posedge clk) begin
     p0_local  <= !line.rsp_valid;
     p0_ctx    <= line.rsp_valid ? line.rsp.tag[LANE_TAG_W-1:1] : slot_ctx;
+    p0_dest   <= slot_dest;
     p0_half   <= line.rsp_valid && line.rsp.tag[0];
     p0_status <= line.rsp_valid ? line.rsp.status : RSP_OK;
     p0_start  <= !line.rsp_valid && slot_start;
@@ -241,11 +253,12 @@ module tg_ctx
     step_valid = p0_valid && !p0_retry;
     step = '0;
     step.ctx = p0_ctx;
+    step.dest = p0_dest;
     step.half = p0_half;
     step.partial = !p0_complete;
     step.op = p0_force ? p0_op : op[p0_ctx];
-    step.depth       = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND))) ? p0_depth
-                                                                        : depth[p0_ctx];
+    step.depth = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND) || (p0_op == OP_COPY)
+                               || (p0_op == OP_CUT))) ? p0_depth : depth[p0_ctx];
     step.sub = p0_force ? p0_sub : sub[p0_ctx];
     step.pend = op[p0_ctx];
     step.beat = p0_beat;
@@ -280,7 +293,12 @@ module tg_ctx
     wb_r[$bits(wb_t)-2:0] <= wb[$bits(wb_t)-2:0];
   end
 
-  assign wb_kill = wb_r.valid && killed[wb_r.ctx];
+  // A recipient filled within the lane outlives a kill until the donor is released.
+  logic [CTX_PER_LANE-1:0] stoppable;
+
+  assign stoppable = killed & ~copying;
+  assign wb_kill   = wb_r.valid && stoppable[wb_r.ctx];
+  assign hold_out  = split_hold | copying;
   assign wb_out  = wb_r;
 
   // A split holds its donor out of both pickers until the hand-over ends.
@@ -330,6 +348,7 @@ module tg_ctx
         merging[c]   <= 1'b0;
         held[c]      <= 1'b0;
         filling[c]   <= 1'b0;
+        copying[c]   <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -422,7 +441,7 @@ module tg_ctx
         // No pick of this cycle can name it, because the local, fill and split
         // picks all pass over a killed context and a send names a held donor.
         // Leaving the picks out keeps the split unit's kill input off this path.
-        if ((state[c] != CTX_IDLE) && killed[c] && quiescent[c] && !held[c]) begin
+        if ((state[c] != CTX_IDLE) && stoppable[c] && quiescent[c] && !held[c]) begin
           state[c]     <= CTX_IDLE;
           local_rdy[c] <= 1'b0;
           need[c]      <= 2'b00;
@@ -446,6 +465,24 @@ module tg_ctx
           held[c]      <= 1'b0;
           filling[c]   <= intake_item.split;
         end
+
+        // recipient within the lane, written by COPY
+        if (release_valid) copying[c] <= 1'b0;
+        if (copy_sel[c]) begin
+          stored[c]    <= 1'b0;
+          merging[c]   <= 1'b0;
+          op[c]        <= OP_COPY;
+          depth[c]     <= '0;
+          state[c]     <= CTX_RUN;
+          in_pipe[c]   <= 1'b0;
+          local_rdy[c] <= 1'b0;
+          need[c]      <= 2'b00;
+          got[c]       <= 2'b00;
+          memerr[c]    <= 1'b0;
+          held[c]      <= 1'b0;
+          filling[c]   <= 1'b0;
+          copying[c]   <= 1'b1;
+        end
       end
     end
   end
@@ -456,6 +493,10 @@ module tg_ctx
         query[c] <= intake_item.query;
         epoch[c] <= intake_item.epoch;
         chunk[c] <= intake_item.chunk;
+      end else if (copy_sel[c]) begin
+        query[c] <= split_req.query;
+        epoch[c] <= split_req.epoch;
+        chunk[c] <= split_req.chunk;
       end
     end
   end
@@ -464,9 +505,9 @@ module tg_ctx
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       // A context in a merge, or with its return pending, is never a donor,
       // because its leaf frame lags the engine's positions.
-      ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !merging[c]
+      ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !copying[c] && !merging[c]
                   && (op[c] != OP_MRET) && (op[c] != OP_FINISH);
-      ctx_alloc[c] = alloc_sel[c];
+      ctx_alloc[c] = alloc_sel[c] || copy_sel[c];
       // Between operations: nothing issued, returned or in the pipeline. A half
       // picked at I0 still shows in need while it is in I1, so that is excluded.
       ctx_between[c] = ctx_run[c] && !killed[c] && !in_pipe[c] && (issued[c] == 2'b00)
@@ -499,6 +540,9 @@ module tg_ctx
       .inj_go           (inj_go),
       .inj_op           (inj_op),
       .alloc_sel        (alloc_sel),
+      .copy_sel         (copy_sel),
+      .copy_group_valid (copy_group_valid),
+      .copy_group       (copy_group),
       .beat_keep        (beat_keep),
       .fill_ctx         (fill_ctx),
       .beat_in          (beat_in),
@@ -563,8 +607,11 @@ module tg_ctx
     end else begin
       // An item counts as a busy context from the cycle after it is taken,
       // while it waits in the intake register, as the dispatcher's reserve
-      // accounting expects.
-      work.idle <= idle_count - CTX_CNT_W'(take_keep) - CTX_CNT_W'(|alloc_sel);
+      // accounting expects. A recipient filled within the lane counts as idle
+      // until its donor is released, because the dispatcher holds it reserved
+      // until the reply.
+      work.idle <= idle_count - CTX_CNT_W'(take_keep) - CTX_CNT_W'(|alloc_sel)
+                 + CTX_CNT_W'(|copying);
       work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
       for (int q = 0; q < QUERIES; q++) begin
         logic holds;

@@ -25,6 +25,9 @@ module tg_ctx_res
     input logic                          inj_go,
     input op_e                           inj_op,
     input logic       [CTX_PER_LANE-1:0] alloc_sel,
+    input logic       [CTX_PER_LANE-1:0] copy_sel,
+    input logic                          copy_group_valid,
+    input logic       [     GROUP_W-1:0] copy_group,
     input logic                          beat_keep,
     input logic       [       CTX_W-1:0] fill_ctx,
     // Only the kind and the head body of a beat are used here.
@@ -160,7 +163,7 @@ module tg_ctx_res
     c1_inc <= merge_cnt_take ? merge_cnt_inc : KEY_W'(wb_r.count_inc);
     c2_ctx <= c1_ctx;
     for (int c = 0; c < CTX_PER_LANE; c++) begin
-      if (alloc_sel[c]) begin
+      if (alloc_sel[c] || copy_sel[c]) begin
         count_lo[c] <= '0;
         count_hi[c] <= '0;
       end else if (wb_r.valid && (wb_r.ctx == CTX_W'(c)) && wb_r.res_valid
@@ -322,6 +325,10 @@ module tg_ctx_res
       for (int c = 0; c < CTX_PER_LANE; c++) begin
         if (alloc_sel[c]) begin
           grp_valid[c] <= 1'b0;
+        end else if (copy_sel[c]) begin
+          grp_valid[c] <= copy_group_valid;
+          grp_first[c] <= 1'b0;
+          grp[c]       <= copy_group;
         end else if (beat_keep && (fill_ctx == CTX_W'(c)) && (beat_in.kind == BEAT_HEAD)) begin
           grp_valid[c] <= beat_head.group_valid;
           grp_first[c] <= 1'b0;

@@ -62,9 +62,14 @@ module tg_ctx_sched
     output logic       [       CTX_W-1:0] fill_ctx,
     output logic       [       QID_W-1:0] fill_query,
 
+    // Recipient of a split within the lane
+    input  logic                          copy_take,
+    output logic       [CTX_PER_LANE-1:0] copy_sel,
+
     // Local slot
     output logic                          slot_valid,
     output logic       [       CTX_W-1:0] slot_ctx,
+    output logic       [       CTX_W-1:0] slot_dest,
     output logic                          slot_start,
     output logic                          slot_force,
     output op_e                           slot_op,
@@ -102,6 +107,8 @@ module tg_ctx_sched
   logic [CTX_PER_LANE-1:0] mem_ready;
   logic [CTX_PER_LANE-1:0] loc_ready;
   logic [CTX_PER_LANE-1:0] fresh;
+  logic                    copy_any;
+  logic [       CTX_W-1:0] copy_ctx;
 
   // A picked half is cleared from need one cycle after the pick, so the
   // context is held out of the memory pick and counts as busy until then.
@@ -166,7 +173,7 @@ module tg_ctx_sched
   // for the local slot, and no further item is taken meanwhile.
   assign idle_pick = pick(idle_vec, '1);
   assign work.item_ready = running && idle_pick[CTX_W] && !intake_valid && !start_wait
-                        && !fill_busy;
+                        && !fill_busy && !copy_take && !copy_any;
   assign item_take = work.item_valid && work.item_ready;
   assign take_keep       = item_take && ctl.active[work.item.query] && !ctl.kill[work.item.query]
                         && (ctl.epoch[work.item.query] == work.item.epoch);
@@ -222,6 +229,33 @@ module tg_ctx_sched
     end
   end
 
+  // Recipient take
+  // The take is registered like an item's, and no item is taken in its two
+  // cycles. The context that an item takes in the same cycle is passed over.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_sel <= '0;
+      copy_any <= 1'b0;
+    end else begin
+      logic [CTX_PER_LANE-1:0] free;
+      logic [CTX_PER_LANE-1:0] lower;
+      free  = idle_vec & ~alloc_sel;
+      lower = '0;
+      for (int c = 1; c < CTX_PER_LANE; c++) lower[c] = lower[c-1] || free[c-1];
+      copy_sel <= copy_take ? (free & ~lower) : '0;
+      copy_any <= copy_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_take) begin
+      copy_ctx <= '0;
+      for (int c = CTX_PER_LANE - 1; c >= 0; c--) begin
+        if (idle_vec[c] && !alloc_sel[c]) copy_ctx <= CTX_W'(c);
+      end
+    end
+  end
+
   // Kill per context
   // The kill is registered per context so that it reaches the pickers from a
   // flop. Every reaction to it comes one cycle late, as if it rose a cycle later.
@@ -233,7 +267,7 @@ module tg_ctx_sched
       killed <= '0;
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
-        killed[c] <= ctl.kill[query[c]] && !alloc_sel[c];
+        killed[c] <= ctl.kill[query[c]] && !alloc_sel[c] && !copy_sel[c];
       end
     end
   end
@@ -282,6 +316,7 @@ module tg_ctx_sched
       slot_data  <= work.beat_data;
     end else if (inj_go) begin
       slot_ctx   <= inj_ctx;
+      slot_dest  <= copy_ctx;
       slot_start <= 1'b0;
       slot_force <= 1'b1;
       slot_op    <= inj_op;

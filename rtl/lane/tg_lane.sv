@@ -6,10 +6,7 @@ module tg_lane
   import tg_pkg::*;
   import tg_lane_pkg::*;
 #(
-    // Kept for the top-level instance and for checker messages.
-    /* verilator lint_off UNUSEDPARAM */
     parameter int LANE_ID = 0
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -64,6 +61,7 @@ module tg_lane
   logic       [      OPEN_W-1:0]              inj_sub;
   beat_kind_e                                 inj_beat;
   logic                                       inj_go;
+  logic                                       copy_take;
   logic                                       split_push;
   logic                                       split_group_valid;
   logic       [     GROUP_W-1:0]              split_group;
@@ -140,6 +138,9 @@ module tg_lane
       .release_valid    (release_valid),
       .donor            (donor),
       .split_busy       (split_busy),
+      .copy_take        (copy_take),
+      .copy_group_valid (hand_group_valid),
+      .copy_group       (hand_group),
       .merge_res_valid (merge_res_valid),
       .merge_res       (merge_res),
       .merge_res_take  (merge_res_take),
@@ -186,7 +187,9 @@ module tg_lane
   // ==========================================================================
   // Split requests and hand-over
   // ==========================================================================
-  tg_lane_split u_split (
+  tg_lane_split #(
+      .LANE_ID(LANE_ID)
+  ) u_split (
       .clk              (clk),
       .rst_n            (rst_n),
       .qry              (qry),
@@ -215,8 +218,10 @@ module tg_lane
       .inj_sub          (inj_sub),
       .inj_beat         (inj_beat),
       .inj_go           (inj_go),
+      .copy_take        (copy_take),
       .wb_valid         (wb_out.valid),
       .wb_split_done    (wb_out.split_done),
+      .wb_cut           (wb_out.cut),
       .wb_beat_valid    (wb_out.beat_valid),
       .wb_beat          (wb_out.beat),
       .wb_hand          (wb_out.hand),

@@ -75,6 +75,13 @@ bind tg_lane tg_lane_chk #(
     .work_beat_take  (u_ctx.u_sched.beat_take),
     .fill_busy       (u_ctx.fill_busy),
     .split_go        (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SPLIT)),
+    .copy_go         (u_ctx.inj_go && ((u_ctx.inj_op == tg_lane_pkg::OP_COPY)
+                                       || (u_ctx.inj_op == tg_lane_pkg::OP_CUT))),
+    .copy_take       (u_ctx.copy_take),
+    .copy_sel        (u_ctx.copy_sel),
+    .copying         (u_ctx.copying),
+    .alloc_sel       (u_ctx.alloc_sel),
+    .ctx_state       (u_ctx.state),
     .split_ctx       (u_ctx.inj_ctx),
     .got             (u_ctx.got),
     .i1_take         (u_ctx.i1_take),

@@ -98,6 +98,12 @@ module tg_lane_chk
     input logic                               work_beat_take,
     input logic                               fill_busy,
     input logic                               split_go,
+    input logic                               copy_go,
+    input logic                               copy_take,
+    input logic       [CTX_PER_LANE-1:0]      copy_sel,
+    input logic       [CTX_PER_LANE-1:0]      copying,
+    input logic       [CTX_PER_LANE-1:0]      alloc_sel,
+    input ctx_state_e [CTX_PER_LANE-1:0]      ctx_state,
     input logic       [       CTX_W-1:0]      split_ctx,
     input logic       [CTX_PER_LANE-1:0][1:0] got,
     input logic                               i1_take,
@@ -497,5 +503,38 @@ module tg_lane_chk
     split_block |-> (split_cut != '0) && ((split_cut & ~split_open) == '0)
   )
   else $error("block cut hands over no open candidate, or one that is not open");
+
+  // ==========================================================================
+  // Splits within the lane
+  // ==========================================================================
+  logic [CTX_PER_LANE-1:0] ctx_idle;
+
+  always_comb begin
+    for (int c = 0; c < CTX_PER_LANE; c++) ctx_idle[c] = (ctx_state[c] == CTX_IDLE);
+  end
+
+  a_split_copy_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_go |-> (split_state == SP_SEND))
+  else $error("COPY or CUT picked before the registration was acknowledged");
+
+  a_split_copy_idle :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (copy_take |-> ((ctx_idle & ~alloc_sel) != '0))
+    and ((copy_sel != '0) |-> $past(copy_take) && ((copy_sel & ~ctx_idle) == '0))
+  )
+  else $error("split within the lane found no idle context at its take");
+
+  a_ctx_take_once :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $onehot0(alloc_sel | copy_sel) && ((alloc_sel & copy_sel) == '0)
+    && (((alloc_sel | copy_sel) & ~ctx_idle) == '0)
+  )
+  else $error("two contexts taken in one cycle, or a context taken that is not idle");
+
+  a_split_fill_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) (copying & ctx_idle) == '0)
+  else $error("recipient filled within the lane stopped before its donor was released");
 
 endmodule

@@ -136,7 +136,9 @@ package tg_lane_pkg;
     OP_PRIOR  = 5'd14,
     OP_GROUP  = 5'd15,
     OP_MERGE  = 5'd16,
-    OP_MRET   = 5'd17
+    OP_MRET   = 5'd17,
+    OP_COPY   = 5'd18,
+    OP_CUT    = 5'd19
   } op_e;
 
   typedef enum logic [1:0] {
@@ -313,8 +315,10 @@ package tg_lane_pkg;
   // ==========================================================================
   // Records between context control and the step datapath
   // ==========================================================================
+  // dest names the recipient of a COPY, whose frame is written at P6.
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
+    logic [CTX_W-1:0]   dest;
     logic               half;
     logic               partial;
     op_e                op;
@@ -357,6 +361,7 @@ package tg_lane_pkg;
     logic                    keep;
     logic                    split_done;
     logic                    split_ok;
+    logic                    cut;
     hand_t                   hand;
     logic                    beat_valid;
     logic [SPLIT_BEAT_W-1:0] beat;

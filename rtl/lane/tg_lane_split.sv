@@ -5,7 +5,9 @@
 module tg_lane_split
   import tg_pkg::*;
   import tg_lane_pkg::*;
-(
+#(
+    parameter int LANE_ID = 0
+) (
     input logic                                       clk,
     input logic                                       rst_n,
     input query_t          [QUERIES-1:0]              qry,
@@ -46,10 +48,12 @@ module tg_lane_split
     output logic       [ OPEN_W-1:0] inj_sub,
     output beat_kind_e               inj_beat,
     input  logic                     inj_go,
+    output logic                     copy_take,
 
     // write-back
     input logic                     wb_valid,
     input logic                     wb_split_done,
+    input logic                     wb_cut,
     input logic                     wb_beat_valid,
     input logic  [SPLIT_BEAT_W-1:0] wb_beat,
     input hand_t                    wb_hand,
@@ -300,6 +304,20 @@ module tg_lane_split
   var_t       [              DEPTHS-1:0] query_vars;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // copies within the lane
+  typedef enum logic [1:0] {
+    COPY_TAKE,
+    COPY_DEPTHS,
+    COPY_SPLIT,
+    COPY_CUT
+  } copy_step_e;
+
+  logic                                  own;
+  copy_step_e                            copy_step;
+  logic       [             LEVEL_W-1:0] copy_depth;
+  logic                                  copy_want;
+  logic                                  drained;
+
   logic                                  req_take;
   logic                                  rep_fire;
   logic                                  beat_valid;
@@ -333,6 +351,9 @@ module tg_lane_split
   assign beat_ready = split.beat_ready;
   assign room = (ROOM_W'(queued) + inflight) < ROOM_W'(BEAT_QUEUE);
   assign nvars = qry[req.query].nvars;
+  assign own = (req.target == LANE_W'(LANE_ID));
+  assign copy_want = (copy_step != COPY_DEPTHS) || (copy_depth != hand.depth);
+  assign drained = own ? (wb_valid && wb_cut) : ((inflight == '0) && (queued == '0));
   assign seq_var = query_vars[seq_depth];
   assign pick_live       = ctx_run[pick_ctx] && (ctx_query[pick_ctx] == req.query)
                         && (ctx_epoch[pick_ctx] == req.epoch) && !kill[req.query];
@@ -365,6 +386,10 @@ module tg_lane_split
     if ((state == SP_WAIT) && pick_any && pick_live) begin
       inj_valid = 1'b1;
       inj_op    = OP_SPLIT;
+    end else if ((state == SP_SEND) && own) begin
+      inj_valid = (copy_step != COPY_TAKE) && copy_want;
+      inj_op    = (copy_step == COPY_CUT) ? OP_CUT : OP_COPY;
+      inj_depth = (copy_step == COPY_DEPTHS) ? copy_depth : hand.depth;
     end else if ((state == SP_SEND) && seq_want && room) begin
       inj_valid = 1'b1;
     end
@@ -402,9 +427,45 @@ module tg_lane_split
             state <= (kill[req.query] || (epoch[req.query] != req.epoch)) ? SP_REFUSE : SP_SEND;
           end
         end
-        SP_SEND: if (seq_end && (!seq_want || inj_go) && (seq_kind == BEAT_HEAD)) state <= SP_DRAIN;
-        SP_DRAIN: if ((inflight == '0) && (queued == '0)) state <= SP_IDLE;
+        SP_SEND: begin
+          if (own ? ((copy_step == COPY_CUT) && inj_go)
+                  : (seq_end && (!seq_want || inj_go) && (seq_kind == BEAT_HEAD))) begin
+            state <= SP_DRAIN;
+          end
+        end
+        SP_DRAIN: if (drained) state <= SP_IDLE;
         default: state <= SP_IDLE;
+      endcase
+    end
+  end
+
+  // Copy steps: the take, every depth of the query but the split depth, the
+  // split depth, then the cut. The take is a registered pulse, and the
+  // recipient it names is known from the next cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_take <= 1'b0;
+    end else begin
+      copy_take <= (state == SP_REG) && reg_ack && own && !kill[req.query]
+                && (epoch[req.query] == req.epoch);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == SP_REG) begin
+      copy_step  <= COPY_TAKE;
+      copy_depth <= '0;
+    end else if (state == SP_SEND) begin
+      unique case (copy_step)
+        COPY_TAKE: copy_step <= COPY_DEPTHS;
+        COPY_DEPTHS: begin
+          if (!copy_want || inj_go) begin
+            if (copy_depth + LEVEL_W'(1) >= nvars) copy_step <= COPY_SPLIT;
+            else copy_depth <= copy_depth + LEVEL_W'(1);
+          end
+        end
+        COPY_SPLIT: if (inj_go) copy_step <= COPY_CUT;
+        default: ;
       endcase
     end
   end
@@ -466,12 +527,11 @@ module tg_lane_split
       rep_fire      <= 1'b0;
       release_valid <= 1'b0;
     end else begin
-      rep_fire        <= (state == SP_REFUSE)
-                      || ((state == SP_DRAIN) && (inflight == '0) && (queued == '0));
+      rep_fire        <= (state == SP_REFUSE) || ((state == SP_DRAIN) && drained);
       release_valid   <= ((state == SP_DECIDE) && wb_valid && wb_split_done && !split_push)
                       || ((state == SP_REG) && reg_ack
                           && (kill[req.query] || (epoch[req.query] != req.epoch)))
-                      || ((state == SP_DRAIN) && (inflight == '0) && (queued == '0));
+                      || ((state == SP_DRAIN) && drained);
     end
   end
 

@@ -644,15 +644,17 @@ module tg_step
       sum_valid <= 1'b0;
     end else begin
       // An opened list or a partial hand-over does not change the work of a depth.
-      sum_valid <= wr_frame && (p5.op != OP_OPEN) && ((p5.op != OP_FILL) || !wb.keep);
+      sum_valid <= wr_frame && (p5.op != OP_OPEN)
+                && (((p5.op != OP_FILL) && (p5.op != OP_COPY)) || !wb.keep);
     end
   end
 
   always_ff @(posedge clk) begin
     sum_ctx       <= wr_ctx;
     sum_depth     <= wr_depth;
-    sum_survivors <= (p5.op == OP_BIND) || (p5.op == OP_FILL) || (p5.op == OP_SEND);
-    sum_deeper    <= (p5.op == OP_SEND);
+    sum_survivors <= (p5.op == OP_BIND) || (p5.op == OP_FILL) || (p5.op == OP_SEND)
+                  || (p5.op == OP_COPY) || (p5.op == OP_CUT);
+    sum_deeper    <= (p5.op == OP_SEND) || (p5.op == OP_CUT);
   end
 
 endmodule

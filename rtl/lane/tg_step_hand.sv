@@ -48,16 +48,83 @@ module tg_step_hand
   assign d = p5.depth;
   assign beat_in = hand_beat_t'(p5.data[SPLIT_BEAT_W-1:0]);
   assign hand_op = (p5.op == OP_SPLIT) || (p5.op == OP_SEND) || (p5.op == OP_FILL)
-                || (p5.op == OP_PRIOR);
+                || (p5.op == OP_PRIOR) || (p5.op == OP_COPY) || (p5.op == OP_CUT);
 
+  // ==========================================================================
+  // Handed frame of the split depth and the donor's cut
+  // ==========================================================================
+  // SEND and COPY build the handed head alike, and SEND's head beat and CUT
+  // write the same cut into the donor's frame.
+  logic       range;
+  logic       block;
+  hand_head_t head_out;
+  frame_t     cut_fr;
+
+  assign range = (hand.form == HAND_HALF) || (hand.form == HAND_REST);
+  assign block = (hand.form == HAND_BLOCK);
+
+  always_comb begin
+    head_out             = '0;
+    head_out.form        = hand.form;
+    head_out.driver      = p5_fr.driver;
+    head_out.lb          = p5_fr.lb;
+    head_out.ub          = ((d == '0) && range) ? BOUND_W'(hand.stop) : p5_fr.ub;
+    head_out.key         = p5_fr.key;
+    head_out.prior       = hand_prior;
+    head_out.mask        = range ? '0 : hand.mask;
+    head_out.unres       = (block && !hand.label) ? hand.mask : '0;
+    head_out.lpend       = (block && hand.label) ? hand.mask : '0;
+    head_out.ratom       = hand.ratom;
+    head_out.label       = block && hand.label;
+    head_out.rprior      = block && hand.rprior;
+    head_out.drv_done    = !range;
+    head_out.block_pos   = range ? hand.start : p5_fr.block_pos;
+    head_out.group_valid = hand_group_valid;
+    head_out.group       = hand_group;
+
+    cut_fr = p5_fr;
+    if (hand.form == HAND_SURV) begin
+      cut_fr.mask = '0;
+    end else if (block) begin
+      cut_fr.mask  = p5_fr.mask & ~hand.mask;
+      cut_fr.unres = p5_fr.unres & ~hand.mask;
+      cut_fr.lpend = p5_fr.lpend & ~hand.mask;
+    end else begin
+      if (d == '0) cut_fr.ub = BOUND_W'(hand.start);
+      else cut_fr.iter[p5_fr.driver].end_pos = hand.start;
+      if ((hand.form == HAND_REST) && !hand.advance) cut_fr.drv_done = 1'b1;
+    end
+  end
+
+  // Handed iterator of one atom at the split depth
+  function automatic iter_t handed(input iter_t it, input logic [ATOM_W-1:0] atom,
+                                   input logic [ATOM_W-1:0] driver);
+    iter_t r;
+    r = it;
+    if ((d == hand.depth) && range && ((d == '0) || (atom == driver))) begin
+      r.pos        = hand.start;
+      r.end_pos    = hand.stop;
+      r.last_valid = 1'b0;
+      if (d == '0) r.first_pos = hand.start;
+    end
+    // Between a compare and its gallop the last key already belongs to
+    // the compared block, so the position moves past that block.
+    if ((d == hand.depth) && hand.moved && (atom == hand.ratom)) r.pos = hand.rpos;
+    return r;
+  endfunction
+
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
   always_comb begin
     wb_t        w;
     frame_t     nf;
     hand_cand_t cand;
+    // The group fields of a head are taken by the counts unit.
+    /* verilator lint_off UNUSEDSIGNAL */
     hand_head_t head;
-    iter_t      it;
-    logic       range;
-    logic       block;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic       start;
 
     w          = '0;
     w.ctx      = p5.ctx;
@@ -67,9 +134,7 @@ module tg_step_hand
     beat_out   = '0;
     cand       = '0;
     head       = '0;
-    it         = '0;
-    range      = 1'b0;
-    block      = 1'b0;
+    start      = 1'b0;
 
     unique case (p5.op)
       // ----------------------------------------------------------------------
@@ -137,20 +202,8 @@ module tg_step_hand
         unique case (p5.beat)
           BEAT_KEY: beat_out.body = BEAT_BODY_W'(p5_keys[d]);
           BEAT_ITER: begin
-            it = p5_fr.iter[ATOM_W'(p5.sub)];
-            if ((d == hand.depth) && ((hand.form == HAND_HALF) || (hand.form == HAND_REST))
-                && ((d == '0) || (ATOM_W'(p5.sub) == p5_fr.driver))) begin
-              it.pos        = hand.start;
-              it.end_pos    = hand.stop;
-              it.last_valid = 1'b0;
-              if (d == '0) it.first_pos = hand.start;
-            end
-            // Between a compare and its gallop the last key already belongs to
-            // the compared block, so the position moves past that block.
-            if ((d == hand.depth) && hand.moved && (ATOM_W'(p5.sub) == hand.ratom)) begin
-              it.pos = hand.rpos;
-            end
-            beat_out.body = BEAT_BODY_W'(it);
+            beat_out.body = BEAT_BODY_W'(handed(p5_fr.iter[ATOM_W'(p5.sub)], ATOM_W'(p5.sub),
+                                                p5_fr.driver));
           end
           BEAT_CAND: begin
             cand.base = (SLOT_W + 1)'(CAND_BEAT * int'(p5.sub));
@@ -162,39 +215,10 @@ module tg_step_hand
             beat_out.body = BEAT_BODY_W'(cand);
           end
           default: begin
-            range = (hand.form == HAND_HALF) || (hand.form == HAND_REST);
-            block = (hand.form == HAND_BLOCK);
-            head.form = hand.form;
-            head.driver = p5_fr.driver;
-            head.lb = p5_fr.lb;
-            head.ub = ((d == '0) && range) ? BOUND_W'(hand.stop) : p5_fr.ub;
-            head.key = p5_fr.key;
-            head.prior = hand_prior;
-            head.mask = range ? '0 : hand.mask;
-            head.unres = (block && !hand.label) ? hand.mask : '0;
-            head.lpend = (block && hand.label) ? hand.mask : '0;
-            head.ratom = hand.ratom;
-            head.label = block && hand.label;
-            head.rprior = block && hand.rprior;
-            head.drv_done = !range;
-            head.block_pos = range ? hand.start : p5_fr.block_pos;
-            head.group_valid = hand_group_valid;
-            head.group = hand_group;
-            beat_out.body = BEAT_BODY_W'(head);
-
+            beat_out.body = BEAT_BODY_W'(head_out);
             // The donor gives up what the beats carry.
-            hand_write = 1'b1;
-            if (hand.form == HAND_SURV) begin
-              nf.mask = '0;
-            end else if (block) begin
-              nf.mask  = p5_fr.mask & ~hand.mask;
-              nf.unres = p5_fr.unres & ~hand.mask;
-              nf.lpend = p5_fr.lpend & ~hand.mask;
-            end else begin
-              if (d == '0) nf.ub = BOUND_W'(hand.start);
-              else nf.iter[p5_fr.driver].end_pos = hand.start;
-              if ((hand.form == HAND_REST) && !hand.advance) nf.drv_done = 1'b1;
-            end
+            hand_write    = 1'b1;
+            nf            = cut_fr;
           end
         endcase
         w.beat = beat_out;
@@ -222,45 +246,40 @@ module tg_step_hand
             end
           end
           default: begin
-            head         = hand_head_t'(beat_in.body);
-            w.keep       = 1'b0;
-            nf.driver    = head.driver;
-            nf.lb        = head.lb;
-            nf.ub        = head.ub;
-            nf.key       = head.key;
-            nf.mask      = head.mask;
-            nf.unres     = head.unres;
-            nf.lpend     = head.lpend;
-            nf.ratom     = head.ratom;
-            nf.drv_done  = head.drv_done;
-            nf.block_pos = head.block_pos;
-            if (head.form == HAND_SURV) begin
-              w.op       = OP_BIND;
-              w.local_op = 1'b1;
-            end else if ((head.form == HAND_BLOCK) && head.label) begin
-              w.op    = OP_LABEL;
-              w.base  = line_of(plan_var[q][d].label_base);
-              w.off_a = LINE_ADDR_W'(p5_fr.cand[lowest_set(head.lpend)][KEY_W-1:9]);
-            end else if ((head.form == HAND_BLOCK) && !head.rprior) begin
-              w.op    = OP_ISECT;
-              w.base  = line_of(rel[q][plan_var[q][d].atoms[head.ratom].rel].nbr_base);
-              w.off_a = LINE_ADDR_W'(p5_fr.iter[head.ratom].pos >> 4);
-            end else if (head.form == HAND_BLOCK) begin
-              w.op    = OP_PRIOR;
-              w.sub   = OPEN_W'(head.ratom);
-              w.base  = line_of(rel[q][plan_var[q][d].atoms[head.ratom].rel].nbr_base);
-              w.off_a = LINE_ADDR_W'(head.prior >> 4);
-            end else if (d == '0) begin
-              w.op       = OP_ROOT;
-              w.local_op = 1'b1;
-            end else begin
-              w.op    = OP_PRIOR;
-              w.sub   = OPEN_W'(head.driver);
-              w.base  = line_of(rel[q][plan_var[q][d].atoms[head.driver].rel].nbr_base);
-              w.off_a = LINE_ADDR_W'(head.prior >> 4);
-            end
+            head  = hand_head_t'(beat_in.body);
+            start = 1'b1;
           end
         endcase
+      end
+
+      // ----------------------------------------------------------------------
+      // Recipient within the lane: one donor frame into the recipient's
+      // ----------------------------------------------------------------------
+      OP_COPY: begin
+        hand_write = 1'b1;
+        w.ctx      = p5.dest;
+        w.keep     = 1'b1;
+        if (d < hand.depth) begin
+          nf          = '0;
+          nf.key      = p5_fr.key;
+          nf.drv_done = 1'b1;
+        end else if (d == hand.depth) begin
+          for (int a = 0; a < ATOMS; a++) begin
+            nf.iter[a] = handed(p5_fr.iter[a], ATOM_W'(a), p5_fr.driver);
+          end
+          head  = head_out;
+          start = 1'b1;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Donor within the lane: the cut, after the copies
+      // ----------------------------------------------------------------------
+      OP_CUT: begin
+        hand_write = 1'b1;
+        w.keep     = 1'b1;
+        w.cut      = 1'b1;
+        nf         = cut_fr;
       end
 
       // ----------------------------------------------------------------------
@@ -279,6 +298,48 @@ module tg_step_hand
 
       default: ;
     endcase
+
+    // ------------------------------------------------------------------------
+    // Recipient start from the handed head
+    // ------------------------------------------------------------------------
+    if (start) begin
+      w.keep       = 1'b0;
+      nf.driver    = head.driver;
+      nf.lb        = head.lb;
+      nf.ub        = head.ub;
+      nf.key       = head.key;
+      nf.mask      = head.mask;
+      nf.unres     = head.unres;
+      nf.lpend     = head.lpend;
+      nf.ratom     = head.ratom;
+      nf.drv_done  = head.drv_done;
+      nf.block_pos = head.block_pos;
+      if (head.form == HAND_SURV) begin
+        w.op       = OP_BIND;
+        w.local_op = 1'b1;
+      end else if ((head.form == HAND_BLOCK) && head.label) begin
+        w.op    = OP_LABEL;
+        w.base  = line_of(plan_var[q][d].label_base);
+        w.off_a = LINE_ADDR_W'(nf.cand[lowest_set(head.lpend)][KEY_W-1:9]);
+      end else if ((head.form == HAND_BLOCK) && !head.rprior) begin
+        w.op    = OP_ISECT;
+        w.base  = line_of(rel[q][plan_var[q][d].atoms[head.ratom].rel].nbr_base);
+        w.off_a = LINE_ADDR_W'(nf.iter[head.ratom].pos >> 4);
+      end else if (head.form == HAND_BLOCK) begin
+        w.op    = OP_PRIOR;
+        w.sub   = OPEN_W'(head.ratom);
+        w.base  = line_of(rel[q][plan_var[q][d].atoms[head.ratom].rel].nbr_base);
+        w.off_a = LINE_ADDR_W'(head.prior >> 4);
+      end else if (d == '0) begin
+        w.op       = OP_ROOT;
+        w.local_op = 1'b1;
+      end else begin
+        w.op    = OP_PRIOR;
+        w.sub   = OPEN_W'(head.driver);
+        w.base  = line_of(rel[q][plan_var[q][d].atoms[head.driver].rel].nbr_base);
+        w.off_a = LINE_ADDR_W'(head.prior >> 4);
+      end
+    end
 
     hand_wb    = w;
     hand_frame = nf;

@@ -615,7 +615,7 @@ module tg_step_wb
 
     wr_data         = nf;
     wr_scratch_data = nsc;
-    wr_ctx          = p5.ctx;
+    wr_ctx          = (p5.op == OP_COPY) ? p5.dest : p5.ctx;
     wr_frame        = wr_frame && p5_valid;
     wr_scratch      = wr_scratch && p5_valid;
   end
