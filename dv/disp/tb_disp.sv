@@ -52,7 +52,7 @@ module tb_disp;
   // what it has left to a split. A lane counts a context busy from the cycle
   // after the handshake. A split within the donor's lane takes an idle
   // context at once and sends no beats, and the lane counts that context as
-  // idle until its reply.
+  // idle until the second cycle after its reply, as tg_lane does.
   typedef enum int {
     CTX_IDLE,
     CTX_RUN,
@@ -92,6 +92,7 @@ module tb_disp;
   int don_beats[LANES];
   int don_sent[LANES];
   int don_ctx[LANES];
+  int copy_idle[LANES];
   int tgt_ctx[LANES];
   int tgt_next[LANES];
   finish_t finish_queue[$];
@@ -366,6 +367,7 @@ module tb_disp;
       ctx_state[l][don_ctx[l]] = CTX_RUN;
       ctx_left[l][don_ctx[l]]  = don_give[l];
       don_ctx[l]               = -1;
+      copy_idle[l]             = 2;
     end
     used = don_req[l].group_valid && ($urandom_range(1) == 1);
     rep_valid[l] <= 1'b1;
@@ -388,6 +390,7 @@ module tb_disp;
         don_state[l] = DON_IDLE;
         tgt_ctx[l]   = -1;
         don_ctx[l]   = -1;
+        copy_idle[l] = 0;
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           ctx_state[l][c] = CTX_IDLE;
         end
@@ -500,6 +503,10 @@ module tb_disp;
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           if (ctx_state[l][c] == CTX_IDLE) free_now++;
           if (ctx_state[l][c] == CTX_IDLE || ctx_state[l][c] == CTX_COPY) idle_now++;
+        end
+        if (copy_idle[l] > 0) begin
+          idle_now++;
+          copy_idle[l]--;
         end
         idle_count[l]      <= idle_now;
         lane_ready[l]      <= (free_now > 0) && ($urandom_range(99) < ready_pct);

@@ -264,6 +264,7 @@ module tb_lane_split #(
   int splits_asked;
   int splits_taken;
   int splits_refused;
+  int within_taken;
   int split_forms[4];
   int wait_donors;
   // BLOCK hand-overs of one candidate, with a gallop pending, with LABEL pending
@@ -410,6 +411,10 @@ module tb_lane_split #(
   endtask
 
   // Splits run until the query is drained, from the busier lane to the other.
+  // With +WITHIN every other split stays in the donor's lane. No item goes to
+  // that lane from the request to the reply, and the request is made only
+  // when the lane has an idle context, as the dispatcher's reservation
+  // guarantees.
   task automatic split_loop();
     while (splitting) begin
       int donor;
@@ -420,6 +425,16 @@ module tb_lane_split #(
             : (split[0].splittable[0] && !split[1].splittable[0]) ? 0
             : $urandom_range(0, 1);
       if ($urandom_range(0, 99) >= split_pct) continue;
+      if ($test$plusargs("WITHIN") && ($urandom_range(0, 1) == 1)) begin
+        work_lock[donor].get(1);
+        repeat (3) @(posedge clk);
+        if (((donor == 0) ? work[0].idle : work[1].idle) != 0) begin
+          ask_split(donor, donor, accepted);
+          within_taken += int'(accepted);
+        end
+        work_lock[donor].put(1);
+        continue;
+      end
       if (donor == 0 && work[1].idle == 0) continue;
       if (donor == 1 && work[0].idle == 0) continue;
       ask_split(donor, 1 - donor, accepted);
@@ -891,6 +906,11 @@ module tb_lane_split #(
     // candidate and the BLOCK cut of an atom whose gallop is pending.
     $display("BLOCK hand-overs: %0d of one candidate, %0d with a gallop pending, %0d with LABEL pending",
              block_single, block_moved, block_label);
+    $display("%0d splits taken within a lane", within_taken);
+    if ($test$plusargs("WITHIN") && (within_taken == 0)) begin
+      $error("no split within a lane was taken");
+      errors++;
+    end
     if ($test$plusargs("BLOCK_COVER") && (block_single == 0 || block_moved == 0)) begin
       $error("no BLOCK hand-over of one candidate, or none with a gallop pending");
       errors++;

@@ -369,7 +369,8 @@ module tg_lane_chk
     if (!rst_n) begin
       seen <= '0;
     end else if (p5_valid && wr_frame) begin
-      if ((p5_op == OP_ENTER) || (p5_op == OP_START) || (p5_op == OP_FILL)) begin
+      if ((p5_op == OP_ENTER) || (p5_op == OP_START) || (p5_op == OP_FILL)
+          || (p5_op == OP_COPY)) begin
         seen[wr_ctx][p5_depth] <= 1'b0;
       end else if (p5_op == OP_BIND) begin
         seen[wr_ctx][p5_depth]  <= 1'b1;
