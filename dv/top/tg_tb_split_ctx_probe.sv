@@ -9,7 +9,7 @@ module tg_tb_split_ctx_probe
 (
     input logic                                   clk,
     input logic                                   rst_n,
-    input logic [CTX_PER_LANE-1:0]                run,
+    input ctx_state_e [CTX_PER_LANE-1:0]          state,
     input op_e  [CTX_PER_LANE-1:0]                op,
     input logic [CTX_PER_LANE-1:0]                held,
     input logic [CTX_PER_LANE-1:0]                filling,
@@ -21,8 +21,13 @@ module tg_tb_split_ctx_probe
 );
 
   logic [CTX_PER_LANE-1:0] was_filling = '0;
+  logic [CTX_PER_LANE-1:0] run;
   bit                      first_wait   [CTX_PER_LANE];
   longint                  now = 0;
+
+  always_comb begin
+    for (int c = 0; c < CTX_PER_LANE; c++) run[c] = (state[c] != CTX_IDLE);
+  end
 
   always @(posedge clk) begin
     now++;
@@ -57,7 +62,7 @@ endmodule
 bind tg_ctx tg_tb_split_ctx_probe u_split_probe (
     .clk      (clk),
     .rst_n    (rst_n),
-    .run      (state),
+    .state    (state),
     .op       (op),
     .held     (held),
     .filling  (filling | copying),
