@@ -74,6 +74,8 @@ module tg_tb_split_mon
       report(cycles % WINDOW);
       $display("measure: split run %0d reads in %0d cycles to the last read, %.3f per cycle",
                total_reads, last_read, per(total_reads, last_read));
+      $display("measure: split run %0d requests taken, %0d accepted, %0d of them within the donor's lane",
+               total_taken, total_accepted, total_within);
       $display("measure: split run %0d requests taken, %0d accepted, %0d refused (hint %0d, donor gone %0d, no work %0d of which %0d resolving a block, gallop %0d, merge %0d, kill %0d)",
                total_taken, total_accepted, refusals, total_refused[REFUSE_HINT],
                total_refused[REFUSE_GONE], total_refused[REFUSE_NO_WORK], total_open,

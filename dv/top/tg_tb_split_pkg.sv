@@ -49,6 +49,7 @@ package tg_tb_split_pkg;
   // whole run
   longint total_taken;
   longint total_accepted;
+  longint total_within;
   longint total_refused   [REFUSE_CAUSES];
   longint total_open;
   longint total_handovers;

@@ -14,14 +14,15 @@ module tg_tb_split_step_probe
     input frame_t                p5_fr,
     input scratch_t              p5_sc,
     input logic     [LEVELS-1:0] scan_work,
-    input logic     [LEVELS-1:0] scan_drive
+    input logic     [LEVELS-1:0] scan_drive,
+    input logic                  split_ok
 );
 
   // The refusal causes repeat the decision of the split write-back. A block
   // still being resolved with two or more open candidates is counted apart,
   // because a cut inside that block would give the recipient work.
   always @(posedge clk) begin
-    if (enabled && started && rst_n && p5_valid && (p5.op == OP_SPLIT)) begin
+    if (enabled && started && rst_n && p5_valid && (p5.op == OP_SPLIT) && !split_ok) begin
       int sd;
       sd = 0;
       for (int k = LEVELS - 1; k >= 0; k--) if (scan_work[k]) sd = k;
@@ -49,6 +50,7 @@ bind tg_step tg_tb_split_step_probe u_split_probe (
     .p5        (p5),
     .p5_fr     (p5_fr),
     .p5_sc     (p5_sc),
-    .scan_work (scan_work),
-    .scan_drive(scan_drive)
+    .scan_work (scan.work),
+    .scan_drive(scan.drive),
+    .split_ok  (hand_wb.split_ok)
 );

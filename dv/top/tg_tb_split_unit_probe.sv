@@ -16,7 +16,8 @@ module tg_tb_split_unit_probe
     input logic             inj_go,
     input logic             reg_ack,
     input logic             rep_valid,
-    input logic             rep_accepted
+    input logic             rep_accepted,
+    input logic [LANE_W-1:0] lane_id
 );
 
   // Unit states, in the order of the split unit's encoding
@@ -52,6 +53,7 @@ module tg_tb_split_unit_probe
       if (rep_valid && rep_accepted) begin
         accepted++;
         total_accepted++;
+        if (req.target == lane_id) total_within++;
         mark(key, PHASE_SEND, now);
       end
     end
@@ -71,5 +73,6 @@ bind tg_lane_split tg_tb_split_unit_probe u_split_probe (
     .inj_go      (inj_go),
     .reg_ack     (reg_ack),
     .rep_valid   (split.rep_valid),
-    .rep_accepted(split.rep.accepted)
+    .rep_accepted(split.rep.accepted),
+    .lane_id     (LANE_W'(LANE_ID))
 );
