@@ -355,6 +355,7 @@ module tg_disp
   // ==========================================================================
   split_req_t                              next_req;
   logic                                    own_target;
+  logic       [LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_rank;
   logic       [     LANES-1:0]             rec_busy;
   logic       [     LANES-1:0]             rec_wait;
   logic       [   QUERIES-1:0]             donor_ok;
@@ -396,7 +397,7 @@ module tg_disp
       .stop           (stop),
       .epoch          (epoch),
       .splittable     (splittable_r),
-      .work_left      (work_left_r),
+      .work_left      (work_rank),
       .donor_ok       (donor_ok),
       .best_donor     (best_donor),
       .issue          (split_issue),
@@ -750,6 +751,25 @@ module tg_disp
                && !(item_valid[l] && !item[l].split && (base[l] == (IDLE_W + 1)'(1)));
     end
     for (int q = 0; q < QUERIES; q++) own_query[q] = own_ok[best_donor[q]];
+  end
+
+  // A lane that can keep a split within itself hands over several times
+  // faster than through beats, so its work counts four times larger in the
+  // donor choice. The rank is registered, one cycle behind the hint.
+  localparam int OWN_BONUS = 2;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic [WORK_LOG_W:0] raised;
+        raised = {1'b0, work_left_r[l][q]} + (WORK_LOG_W + 1)'(OWN_BONUS);
+        if (own_ok[l] && (work_left_r[l][q] != '0)) begin
+          work_rank[l][q] <= raised[WORK_LOG_W] ? '1 : raised[WORK_LOG_W-1:0];
+        end else begin
+          work_rank[l][q] <= work_left_r[l][q];
+        end
+      end
+    end
   end
 
   // ==========================================================================
