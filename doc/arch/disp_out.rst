@@ -128,8 +128,11 @@ Every lane advertises per query a registered ``splittable`` bit and
 each query the dispatcher picks, in a registered stage, the lane with the
 largest ``work_left`` among those that advertise the query, hold no request
 of the dispatcher and show ``work_left`` of at least 1, and the lower lane
-wins a tie. A query is eligible for a split request when its cursor is used
-up, it has at least one live chunk, that donor is still free of requests,
+wins a tie. A lane that can take the split within itself (section 1.2) is
+ranked with its ``work_left`` raised by 2, saturated, because its hand-over
+needs no beats. The rank is a register stage of its own in front of the
+choice. A query is eligible for a split request when its cursor is used up,
+it has at least one live chunk, that donor is still free of requests,
 the query's spare chunk identifier is ready, a group slot is free in grouped
 form, and the rules for root chunks (active, not killed, not stalled, reserve
 rule) also hold. No split request is sent in the cycle after another, so the
