@@ -21,9 +21,12 @@ The dispatcher is built from the modules listed below.
 ================= ============================================================
 Module            Contents
 ================= ============================================================
-tg_disp           Root cursors, live counts, reserved contexts, query and lane
-                  choice, split request records and releases, item registers,
-                  drain and quiet
+tg_disp           Live counts, query choice, split requests and targets,
+                  item registers, drain and quiet
+tg_disp_cursor    Root cursor of one query slot
+tg_disp_free      Reserved and free contexts, reserve rule, lane choice and
+                  donor rank
+tg_disp_split     Split request records, releases and donor choice
 tg_disp_pool      Split chunk identifiers and group slots of one query
 tg_disp_handover  Split item and hand-over beats into one target lane
 ================= ============================================================

@@ -22,7 +22,6 @@ module tg_disp
   // ==========================================================================
   // Chunks are sized to about four per context of the whole block.
   localparam int CHUNK_SHIFT = $clog2(4 * CTX_TOTAL);
-  localparam int LOG_W = $clog2(BOUND_W + 1);
   localparam int LEFT_W = CHUNK_SHIFT + 2;
   localparam int LIVE_W = CTX_TOTAL_W + 2;
   localparam int IDLE_W = CTX_CNT_W;
@@ -30,17 +29,6 @@ module tg_disp
   localparam int QSEL_W = (QUERIES > 1) ? $clog2(QUERIES) : 1;
   localparam int SPLIT_IDS = CTX_TOTAL;
   localparam int SPLIT_ID_W = $clog2(SPLIT_IDS);
-  localparam int LANE_POW = 1 << LANE_W;
-
-  typedef enum logic [2:0] {
-    CUR_IDLE = 3'd0,
-    CUR_SIZE = 3'd1,
-    CUR_LOG  = 3'd2,
-    CUR_STEP = 3'd3,
-    CUR_CEIL = 3'd4,
-    CUR_RUN  = 3'd5,
-    CUR_DIFF = 3'd6
-  } cursor_state_e;
 
   // ==========================================================================
   // Plan copy
@@ -204,150 +192,39 @@ module tg_disp
   // ==========================================================================
   // Root cursors
   // ==========================================================================
-  cursor_state_e [QUERIES-1:0]                 cur_state;
-  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_lo;
-  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_next;
-  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_after;
-  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_size;
-  logic          [QUERIES-1:0]                 cur_borrow;
-  logic          [QUERIES-1:0][     LOG_W-1:0] cur_log2;
-  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_step;
-  logic          [QUERIES-1:0][   BOUND_W-1:0] cur_mask;
-  logic          [QUERIES-1:0]                 cur_round;
-  logic          [QUERIES-1:0][    LEFT_W-1:0] cur_left;
-  logic          [QUERIES-1:0][   CHUNK_W-1:0] cur_chunk;
-  logic          [QUERIES-1:0]                 cur_last;
-  logic          [QUERIES-1:0]                 root_handout;
+  // The cursor states are read by the testbench monitor only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [QUERIES-1:0][        2:0] cur_state;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [QUERIES-1:0]              cur_run;
+  logic [QUERIES-1:0][BOUND_W-1:0] cur_lo;
+  logic [QUERIES-1:0][BOUND_W-1:0] cur_next;
+  logic [QUERIES-1:0][ LEFT_W-1:0] cur_left;
+  logic [QUERIES-1:0][CHUNK_W-1:0] cur_chunk;
+  logic [QUERIES-1:0]              cur_last;
+  logic [QUERIES-1:0]              root_handout;
 
-  function automatic logic [LOG_W-1:0] leading_one(input logic [BOUND_W-1:0] value);
-    logic [LOG_W-1:0] index;
-    index = '0;
-    for (int b = 0; b < BOUND_W; b++) begin
-      if (value[b]) begin
-        index = LOG_W'(b);
-      end
-    end
-    return index;
-  endfunction
-
-  // A ripple over all 33 bits misses the clock, so the sums are split at
-  // bit 17. The step is a power of two: either the low bits add and the
-  // upper bits take the carry, or the low bits stay and the upper bits add,
-  // and both upper results are formed beside the low sum.
-  localparam int LOW_W = 17;
-  localparam int HIGH_W = BOUND_W - LOW_W;
-
-  function automatic logic [BOUND_W-1:0] step_add(input logic [BOUND_W-1:0] value,
-                                                  input logic [BOUND_W-1:0] step);
-    logic [LOW_W:0] low;
-    logic [HIGH_W-1:0] high_add;
-    logic [HIGH_W-1:0] high_inc;
-    low      = {1'b0, value[LOW_W-1:0]} + {1'b0, step[LOW_W-1:0]};
-    high_add = value[BOUND_W-1:LOW_W] + step[BOUND_W-1:LOW_W];
-    high_inc = value[BOUND_W-1:LOW_W] + HIGH_W'(1);
-    if (step[BOUND_W-1:LOW_W] != '0) begin
-      return {high_add, value[LOW_W-1:0]};
-    end
-    return {low[LOW_W] ? high_inc : value[BOUND_W-1:LOW_W], low[LOW_W-1:0]};
-  endfunction
-
-  // Both chunk-end updates take this one sum of flops, so the add has no
-  // select in front of it.
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      cur_last[q]  = (cur_left[q] == LEFT_W'(1));
-      cur_after[q] = step_add(cur_next[q], cur_step[q]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int q = 0; q < QUERIES; q++) begin
-        cur_state[q] <= CUR_IDLE;
-      end
-      cur_lo    <= '0;
-      cur_next  <= '0;
-      cur_size  <= '0;
-      cur_borrow <= '0;
-      cur_log2  <= '0;
-      cur_step  <= '0;
-      cur_mask  <= '0;
-      cur_round <= '0;
-      cur_left  <= '0;
-      cur_chunk <= '0;
-    end else begin
-      for (int q = 0; q < QUERIES; q++) begin
-        if (start[q]) begin
-          cur_state[q] <= CUR_DIFF;
-          cur_lo[q] <= qry[q].root_lo;
-          cur_chunk[q] <= '0;
-          cur_left[q] <= '0;
-          {cur_borrow[q], cur_size[q][LOW_W-1:0]} <=
-              {1'b0, qry[q].root_hi[LOW_W-1:0]} - {1'b0, qry[q].root_lo[LOW_W-1:0]};
-        end else if (!active[q]) begin
-          cur_state[q] <= CUR_IDLE;
-          cur_left[q]  <= '0;
-        end else begin
-          unique case (cur_state[q])
-            // Upper half of the range size, and zero for an empty range
-            CUR_DIFF: begin
-              logic [HIGH_W:0] high;
-              high = {1'b0, qry[q].root_hi[BOUND_W-1:LOW_W]} -
-                  {1'b0, qry[q].root_lo[BOUND_W-1:LOW_W]} - (HIGH_W + 1)'(cur_borrow[q]);
-              cur_state[q] <= CUR_SIZE;
-              if (high[HIGH_W]) begin
-                cur_size[q] <= '0;
-              end else begin
-                cur_size[q][BOUND_W-1:LOW_W] <= high[HIGH_W-1:0];
-              end
-            end
-
-            CUR_SIZE: begin
-              cur_state[q] <= CUR_LOG;
-              if (leading_one(cur_size[q]) > LOG_W'(CHUNK_SHIFT)) begin
-                cur_log2[q] <= leading_one(cur_size[q]) - LOG_W'(CHUNK_SHIFT);
-              end else begin
-                cur_log2[q] <= '0;
-              end
-            end
-
-            CUR_LOG: begin
-              cur_state[q] <= CUR_STEP;
-              cur_step[q]  <= BOUND_W'(1) << cur_log2[q];
-              cur_mask[q]  <= ~({BOUND_W{1'b1}} << cur_log2[q]);
-              cur_next[q]  <= cur_lo[q];
-            end
-
-            // Round the chunk count up, and place the end of the first chunk
-            CUR_STEP: begin
-              cur_state[q] <= CUR_CEIL;
-              cur_left[q]  <= LEFT_W'(cur_size[q] >> cur_log2[q]);
-              cur_round[q] <= |(cur_size[q] & cur_mask[q]);
-              cur_next[q]  <= cur_after[q];
-            end
-
-            // A part chunk at the end counts as one more
-            CUR_CEIL: begin
-              cur_state[q] <= CUR_RUN;
-              cur_left[q]  <= cur_left[q] + LEFT_W'(cur_round[q]);
-            end
-
-            CUR_RUN: begin
-              if (stop[q]) begin
-                cur_left[q] <= '0;
-              end else if (root_handout[q]) begin
-                cur_lo[q]    <= cur_next[q];
-                cur_next[q]  <= cur_after[q];
-                cur_left[q]  <= cur_left[q] - LEFT_W'(1);
-                cur_chunk[q] <= cur_chunk[q] + CHUNK_W'(1);
-              end
-            end
-
-            default: ;
-          endcase
-        end
-      end
-    end
+  for (genvar q = 0; q < QUERIES; q++) begin : g_cursor
+    tg_disp_cursor #(
+        .CHUNK_SHIFT(CHUNK_SHIFT),
+        .LEFT_W     (LEFT_W)
+    ) u_cursor (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .start  (start[q]),
+        .active (active[q]),
+        .stop   (stop[q]),
+        .root_lo(qry[q].root_lo),
+        .root_hi(qry[q].root_hi),
+        .handout(root_handout[q]),
+        .state  (cur_state[q]),
+        .run    (cur_run[q]),
+        .lo     (cur_lo[q]),
+        .next   (cur_next[q]),
+        .left   (cur_left[q]),
+        .chunk  (cur_chunk[q]),
+        .last   (cur_last[q])
+    );
   end
 
   // ==========================================================================
@@ -529,118 +406,68 @@ module tg_disp
   end
 
   // ==========================================================================
-  // Reserved contexts
+  // Reserved and free contexts
   // ==========================================================================
-  // A split's target context is reserved from the request until the lane
-  // takes the split item, the item is withdrawn, or the refusal is released.
-  // The register holds the reservations without the last cycle's request,
-  // which is added after it, so the lane choice does not feed the count.
-  // A split within the donor's lane returns its context with the accepted
-  // reply, one cycle later than the reply arrives. The lane counts the
-  // recipient as idle until it sends the reply, and its idle count takes that
-  // long to get here, so the context is never seen free in between.
-  logic [LANES-1:0][IDLE_W-1:0] resv;
-  logic [LANES-1:0][IDLE_W-1:0] resv_held;
-  logic [LANES-1:0]             resv_add;
-  logic [LANES-1:0]             resv_add_r;
-  logic [LANES-1:0]             resv_used;
-  logic [LANES-1:0]             resv_used_r;
-  logic [LANES-1:0]             own_back;
-  logic [LANES-1:0]             own_back_r;
-  logic [LANES-1:0][       1:0] resv_back;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      resv_add[l]  = split_issue && (next_req.target == LANE_W'(l));
-      resv_used[l] = ((taken[l] || drop[l]) && item[l].split) || discard[l];
-      own_back[l]  = rep_valid_r[l] && rep_r[l].accepted && (req[l].target == LANE_W'(l));
-      resv_back[l] = 2'(rel_valid && rel_all && (rel_target == LANE_W'(l))) + 2'(own_back_r[l]);
-      resv[l]      = resv_held[l] + IDLE_W'(resv_add_r[l]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      resv_held   <= '0;
-      resv_add_r  <= '0;
-      resv_used_r <= '0;
-      own_back_r  <= '0;
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        resv_held[l] <= resv[l] - IDLE_W'(resv_used[l]) - IDLE_W'(resv_back[l]);
-      end
-      resv_add_r  <= resv_add;
-      resv_used_r <= resv_used;
-      own_back_r  <= own_back;
-    end
-  end
-
-  // ==========================================================================
-  // Free contexts and the reserve
-  // ==========================================================================
-  // A lane's free contexts are its idle count less its reserved contexts and
-  // less the context that took an item in the last cycle, which the lane
-  // counts as busy only from the cycle after the handshake. The part known
-  // early (idle count, reservations, releases) is registered as a signed
-  // base, and the one-bit events of the last cycle (a split request, a take,
-  // a split item used) are applied after the register, so the hand-out
-  // decision never feeds a subtract in its own cycle.
-  logic [  LANES-1:0][  IDLE_W:0] base;
+  // The reserved and free counts are read by the checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [  LANES-1:0][IDLE_W-1:0] resv;
   logic [  LANES-1:0][  IDLE_W:0] avail;
-  logic [  LANES-1:0][IDLE_W-1:0] room;
-  logic [ FREE_W-1:0]             free_sum;
-  logic [ FREE_W-1:0]             free_r;
-  logic                           issue_r;
-  logic [ FREE_W-1:0]             free_now;
-  logic [QUERIES-1:0]             wants;
-  logic [ QSEL_W+1:0]             reserve;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [  LANES-1:0]             item_split;
+  logic [  LANES-1:0]             item_root;
+  logic [  LANES-1:0]             rel_back;
+  logic [  LANES-1:0]             own_back;
   logic [QUERIES-1:0]             reserve_ok;
+  logic                           lane_found;
+  logic [QUERIES-1:0]             own_query;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      base <= '0;
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        base[l] <= {1'b0, idle_in[l]} - {1'b0, resv[l]} + (IDLE_W + 1)'(resv_back[l]);
-      end
-    end
-  end
-
-  // Root items waiting in a register are not free either
   always_comb begin
-    free_sum = '0;
     for (int l = 0; l < LANES; l++) begin
-      avail[l] = base[l] - (IDLE_W + 1)'(resv_add_r[l]) + (IDLE_W + 1)'(resv_used_r[l]) -
-          (IDLE_W + 1)'(taken_r[l]);
-      room[l] = avail[l][IDLE_W] ? '0 : avail[l][IDLE_W-1:0];
-      free_sum = free_sum + FREE_W'(room[l]) - FREE_W'(item_valid[l] && !item[l].split);
+      item_split[l] = item[l].split;
+      item_root[l]  = item_valid[l] && !item[l].split;
+      rel_back[l]   = rel_valid && rel_all && (rel_target == LANE_W'(l));
+      own_back[l]   = rep_valid_r[l] && rep_r[l].accepted && (req[l].target == LANE_W'(l));
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_r  <= '0;
-      issue_r <= 1'b0;
-    end else begin
-      free_r  <= free_sum;
-      issue_r <= issue;
-    end
-  end
-
-  // Slots that are free or active without a context each keep one context
-  // back, so a query that holds every context cannot starve a later one.
-  always_comb begin
-    free_now = free_r - FREE_W'(issue_r);
-    reserve  = '0;
-    for (int q = 0; q < QUERIES; q++) begin
-      wants[q] = !active[q] ||
-          (!killed[q] && (live[q] == '0) && ((cur_state[q] != CUR_RUN) || (cur_left[q] != '0)));
-      reserve = reserve + (QSEL_W + 2)'(wants[q]);
-    end
-    for (int q = 0; q < QUERIES; q++) begin
-      reserve_ok[q] = !free_now[FREE_W-1] && (free_now > FREE_W'(reserve) - FREE_W'(wants[q]));
-    end
-  end
+  tg_disp_free #(
+      .IDLE_W(IDLE_W),
+      .FREE_W(FREE_W),
+      .QSEL_W(QSEL_W),
+      .LIVE_W(LIVE_W),
+      .LEFT_W(LEFT_W)
+  ) u_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .idle_in    (idle_in),
+      .issue      (issue),
+      .split_issue(split_issue),
+      .target     (next_req.target),
+      .taken      (taken),
+      .taken_r    (taken_r),
+      .drop       (drop),
+      .discard    (discard),
+      .item_split (item_split),
+      .item_root  (item_root),
+      .rel_back   (rel_back),
+      .own_back   (own_back),
+      .active     (active),
+      .killed     (killed),
+      .live       (live),
+      .cur_run    (cur_run),
+      .cur_left   (cur_left),
+      .resv       (resv),
+      .avail      (avail),
+      .reserve_ok (reserve_ok),
+      .item_valid (item_valid),
+      .lane_open  (lane_open),
+      .work_left_r(work_left_r),
+      .best_donor (best_donor),
+      .lane_found (lane_found),
+      .lane_pick  (lane_pick),
+      .own_query  (own_query),
+      .work_rank  (work_rank)
+  );
 
   // ==========================================================================
   // Query choice
@@ -656,9 +483,9 @@ module tg_disp
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      root_ok[q] = active[q] && (cur_state[q] == CUR_RUN) && !stop[q] &&
+      root_ok[q] = active[q] && cur_run[q] && !stop[q] &&
           (cur_left[q] != '0) && !stalled_r[q] && reserve_ok[q];
-      split_ok[q] = active[q] && (cur_state[q] == CUR_RUN) && !stop[q] &&
+      split_ok[q] = active[q] && cur_run[q] && !stop[q] &&
           (cur_left[q] == '0) && (live[q] != '0) && !stalled_r[q] && reserve_ok[q] &&
           donor_ok[q] && spare_valid[q] && (group_any[q] || !grouped[q]) && !split_issue_r;
       eligible[q] = root_ok[q] || split_ok[q];
@@ -694,80 +521,6 @@ module tg_disp
       end
       if (best) begin
         query_pick = QSEL_W'(q);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Lane choice
-  // ==========================================================================
-  // Most free contexts wins, and the lower lane wins a tie. A lane whose item
-  // register is full or that is taking a hand-over is skipped. The same lane
-  // is the target of a split. A lane with an event in the last cycle is
-  // skipped for one cycle, so the tree reads the registered base with no
-  // subtract in front of it.
-  logic                              lane_found;
-
-  logic [2*LANE_POW-2:0]             node_valid;
-  logic [2*LANE_POW-2:0][IDLE_W-1:0] node_idle;
-  logic [2*LANE_POW-2:0][LANE_W-1:0] node_lane;
-
-  always_comb begin
-    for (int n = 0; n < LANE_POW; n++) begin
-      node_valid[LANE_POW-1+n] = 1'b0;
-      node_idle[LANE_POW-1+n]  = '0;
-      node_lane[LANE_POW-1+n]  = LANE_W'(n);
-      if (n < LANES) begin
-        node_valid[LANE_POW-1+n] = !item_valid[n] && lane_open[n] && !taken_r[n] &&
-            !resv_add_r[n] && !resv_used_r[n] && !base[n][IDLE_W] && (base[n] != '0);
-        node_idle[LANE_POW-1+n] = base[n][IDLE_W-1:0];
-      end
-    end
-    for (int n = LANE_POW - 2; n >= 0; n--) begin
-      if (node_valid[2*n+1] && (!node_valid[2*n+2] || (node_idle[2*n+1] >= node_idle[2*n+2]))) begin
-        node_valid[n] = 1'b1;
-        node_idle[n]  = node_idle[2*n+1];
-        node_lane[n]  = node_lane[2*n+1];
-      end else begin
-        node_valid[n] = node_valid[2*n+2];
-        node_idle[n]  = node_idle[2*n+2];
-        node_lane[n]  = node_lane[2*n+2];
-      end
-    end
-    lane_found = node_valid[0];
-    lane_pick  = node_lane[0];
-  end
-
-  // A split stays in the donor's lane when that lane has a free context
-  // beyond the one that a root item in its register will take. The lane must
-  // have had no take or reservation change in the last cycle, as in the tree.
-  logic [  LANES-1:0] own_ok;
-  logic [QUERIES-1:0] own_query;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      own_ok[l] = !taken_r[l] && !resv_add_r[l] && !resv_used_r[l] && !base[l][IDLE_W]
-               && (base[l] != '0)
-               && !(item_valid[l] && !item[l].split && (base[l] == (IDLE_W + 1)'(1)));
-    end
-    for (int q = 0; q < QUERIES; q++) own_query[q] = own_ok[best_donor[q]];
-  end
-
-  // A lane that can keep a split within itself hands over several times
-  // faster than through beats, so its work counts four times larger in the
-  // donor choice. The rank is registered, one cycle behind the hint.
-  localparam int OWN_BONUS = 2;
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      for (int q = 0; q < QUERIES; q++) begin
-        logic [WORK_LOG_W:0] raised;
-        raised = {1'b0, work_left_r[l][q]} + (WORK_LOG_W + 1)'(OWN_BONUS);
-        if (own_ok[l] && (work_left_r[l][q] != '0)) begin
-          work_rank[l][q] <= raised[WORK_LOG_W] ? '1 : raised[WORK_LOG_W-1:0];
-        end else begin
-          work_rank[l][q] <= work_left_r[l][q];
-        end
       end
     end
   end
@@ -937,7 +690,7 @@ module tg_disp
       quiet   <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        drained[q] <= ctl.active[q] && active[q] && !start[q] && (cur_state[q] == CUR_RUN) &&
+        drained[q] <= ctl.active[q] && active[q] && !start[q] && cur_run[q] &&
             (cur_left[q] == '0) && (live[q] == '0) && !splitting[q];
         quiet[q] <= !splitting[q];
         for (int l = 0; l < LANES; l++) begin
