@@ -750,14 +750,18 @@ Form   Condition at the split depth                                  Handed over
 HALF   driver positions beyond the current block span 32 or more     upper half, from a line boundary
 REST   driver positions left, spanning less                          every driver position beyond the current block
 SURV   no driver positions left, survivors left, the depth above     the survivors, as candidate keys and mask
-       the current one or BIND pending
+       the current one, or BIND or GROUP pending
 BLOCK  no driver positions left, the current depth, ISECT, SEEK of   the open candidates above the cut, as
        another atom or LABEL pending, one open candidate or more     candidate keys, mask, unresolved and
        after the key being sought                                    label-pending masks, and the resolving atom
 ====== ============================================================ ================================================
 
 BLOCK is not chosen while the resolving atom's handed position lies at its
-list's end, because none of the open candidates can then match.
+list's end, because none of the open candidates can then match. GROUP writes
+no frame and leaves the mask to the BIND after it, so survivors count with
+GROUP pending as with BIND. A context of an ordered grouped query that waits
+for a window credit with GROUP pending therefore gives the survivors that its
+summary advertises, and is not refused for a stale hint.
 
 The split is refused when no depth has work, and when the split depth is the
 current one while its driver gallops (SEEK of the driver), because the gallop holds probes of the old range. It is also refused

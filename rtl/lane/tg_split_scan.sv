@@ -149,7 +149,10 @@ module tg_split_scan
       entered = (LEVEL_W'(d) < s4_cur)
             || ((LEVEL_W'(d) == s4_cur) && (s4_pend != OP_ENTER) && (s4_pend != OP_START));
       drive = !s4_done[d] && !s4_span[d][POS_W] && (s4_span[d] != '0);
-      survivors = (s4_mask[d] != '0) && ((LEVEL_W'(d) < s4_cur) || (s4_pend == OP_BIND));
+      // GROUP leaves the mask to the BIND after it, so a context that waits
+      // for a window credit with GROUP pending still gives its survivors.
+      survivors = (s4_mask[d] != '0)
+               && ((LEVEL_W'(d) < s4_cur) || (s4_pend == OP_BIND) || (s4_pend == OP_GROUP));
       r5_work[d]  <= s4_scan && entered && (drive || survivors);
       r5_drive[d] <= drive;
       r5_wide[d]  <= (s4_span[d][POS_W:5] != '0);
