@@ -902,19 +902,6 @@ the order across the boundary. A position at its list's begin needs no key.
 12.5 Refill rate
 ----------------
 
-The split monitor of the cache datasheet (section 8.3) measured the refill
-path at the end of the seek-bound query. There no context had work by the
-split forms HALF, REST and SURV, so no split got past the donor's decision,
-and the other limits did not come into play. With hits, in the split storm
-test, a hand-over between lanes took 159 cycles on average from the request
-to the recipient's first line read. The phases were 22 cycles of hold on the
-donor's operation, 13 of registration, 94 of beats on their way through the
-dispatcher, 28 of one-at-a-time fills and 11 to the first read. These add up
-to 168, not 159, because the monitor adds the cycles of a phase for every
-hand-over that ends the phase but divides by the 1,753 hand-overs that
-reached a first read, so hand-overs that never read a line add to the
-phases and not to the whole.
-
 The tail of the seek-bound query holds about 5,080 line reads at about 5.3
 reads per candidate, some 960 candidates for 256 contexts, and meeting the
 target leaves it about 4,950 cycles. Balancing it takes several hundred
@@ -956,6 +943,38 @@ the period to about 77 cycles and the rate to one split every 10 cycles.
 The request rules stay as they are: one open request per lane, and no
 request in the cycle after another (one every 2 cycles). A request refused because the
 summary hint was a cycle or two stale costs the dispatcher only the request.
+
+The split monitor (``+SPLIT_MONITOR``) measured the refill path in
+top_default_seek_rate (``make test``), with the results below. The phases
+run from the request to the recipient's first line read, each from the end
+of the one before. Copy covers the COPYs and the CUT, or the beats of a
+hand-over between lanes, up to the reply, and fill runs from the reply to the
+end of filling. The monitor adds the cycles of a phase for every hand-over
+that ends it and divides by the hand-overs that reached a first read, so the
+phases need not add up to the whole.
+
+============================================= ============================
+Measure                                       top_default_seek_rate
+============================================= ============================
+Line reads per cycle                          1.175 (target 1.2)
+Split requests taken, accepted                257, 240
+Accepted within the donor's lane              218
+Hand-over, request to first read              65 cycles on average, 226 at most
+Hold on the donor's operation                 22
+Registration                                  14
+Copy                                          21
+Fill                                          4
+First read                                    5
+Last window (2,229 cycles)                    0.336 reads per cycle
+Cycles of that window with no donor           2,094 of 2,146 in the split phase
+============================================= ============================
+
+Until the root range is used up at about cycle 30,000, all but about 3 of
+the 256 contexts are busy and the run reads about 1.28 lines per cycle. The
+rate is then held by the lack of donors and not by the refill path. In the
+last window about 51 contexts are still seeking, each on a single open
+candidate, which no split form can divide, so the tail is the time of their
+last gallops.
 
 The beat sequencer counts depths only up to the query's last variable, and
 the plan records that it reads are padded with empty records to the eight
