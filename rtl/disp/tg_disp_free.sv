@@ -11,36 +11,42 @@ module tg_disp_free
     parameter int LIVE_W = 10,
     parameter int LEFT_W = 12
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic [  LANES-1:0][IDLE_W-1:0]        idle_in,
-    input  logic                                  issue,
-    input  logic                                  split_issue,
-    input  logic [ LANE_W-1:0]                    target,
-    input  logic [  LANES-1:0]                    taken,
-    input  logic [  LANES-1:0]                    taken_r,
-    input  logic [  LANES-1:0]                    drop,
-    input  logic [  LANES-1:0]                    discard,
-    input  logic [  LANES-1:0]                    item_split,
-    input  logic [  LANES-1:0]                    item_root,
-    input  logic [  LANES-1:0]                    rel_back,
-    input  logic [  LANES-1:0]                    own_back,
-    input  logic [QUERIES-1:0]                    active,
-    input  logic [QUERIES-1:0]                    killed,
-    input  logic [QUERIES-1:0][LIVE_W-1:0]        live,
-    input  logic [QUERIES-1:0]                    cur_run,
-    input  logic [QUERIES-1:0][LEFT_W-1:0]        cur_left,
-    input  logic [  LANES-1:0]                    item_valid,
-    input  logic [  LANES-1:0]                    lane_open,
-    input  logic [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left_r,
-    input  logic [QUERIES-1:0][LANE_W-1:0]        best_donor,
-    output logic [  LANES-1:0][IDLE_W-1:0]        resv,
-    output logic [  LANES-1:0][  IDLE_W:0]        avail,
-    output logic [QUERIES-1:0]                    reserve_ok,
-    output logic                                  lane_found,
-    output logic [ LANE_W-1:0]                    lane_pick,
-    output logic [QUERIES-1:0]                    own_query,
-    output logic [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_rank
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+
+    // Lane counts and events
+    input  logic       [  LANES-1:0][    IDLE_W-1:0]             idle_in,
+    input  logic                                                 issue,
+    input  logic                                                 split_issue,
+    input  logic       [ LANE_W-1:0]                             target,
+    input  logic       [  LANES-1:0]                             taken,
+    input  logic       [  LANES-1:0]                             taken_r,
+    input  logic       [  LANES-1:0]                             drop,
+    input  logic       [  LANES-1:0]                             discard,
+    input  logic       [  LANES-1:0]                             item_valid,
+    input  logic       [  LANES-1:0]                             item_split,
+    input  logic       [  LANES-1:0]                             item_root,
+    input  logic       [  LANES-1:0]                             lane_open,
+    input  logic       [  LANES-1:0]                             rel_back,
+    input  logic       [  LANES-1:0]                             own_back,
+
+    // Query state
+    input  logic       [QUERIES-1:0]                             active,
+    input  logic       [QUERIES-1:0]                             killed,
+    input  logic       [QUERIES-1:0][    LIVE_W-1:0]             live,
+    input  logic       [QUERIES-1:0]                             cur_run,
+    input  logic       [QUERIES-1:0][    LEFT_W-1:0]             cur_left,
+    input  logic       [  LANES-1:0][   QUERIES-1:0][WORK_LOG_W-1:0] work_left_r,
+    input  logic       [QUERIES-1:0][    LANE_W-1:0]             best_donor,
+
+    // Results
+    output logic       [  LANES-1:0][    IDLE_W-1:0]             resv,
+    output logic       [  LANES-1:0][      IDLE_W:0]             avail,
+    output logic       [QUERIES-1:0]                             reserve_ok,
+    output logic                                                 lane_found,
+    output logic       [ LANE_W-1:0]                             lane_pick,
+    output logic       [QUERIES-1:0]                             own_query,
+    output logic       [  LANES-1:0][   QUERIES-1:0][WORK_LOG_W-1:0] work_rank
 );
 
   // ==========================================================================
