@@ -419,6 +419,9 @@ module tg_disp
   logic [  LANES-1:0]             own_back;
   logic [QUERIES-1:0]             reserve_ok;
   logic                           lane_found;
+  logic [  LANES-1:0]             lane_hot;
+  logic [  LANES-1:0]             target_hot;
+  logic [QUERIES-1:0][LANES-1:0]  donor_hot;
   logic [QUERIES-1:0]             own_query;
 
   always_comb begin
@@ -442,7 +445,7 @@ module tg_disp
       .idle_in    (idle_in),
       .issue      (issue),
       .split_issue(split_issue),
-      .target     (next_req.target),
+      .target_hot (target_hot),
       .taken      (taken),
       .taken_r    (taken_r),
       .drop       (drop),
@@ -465,6 +468,7 @@ module tg_disp
       .best_donor (best_donor),
       .lane_found (lane_found),
       .lane_pick  (lane_pick),
+      .lane_hot   (lane_hot),
       .own_query  (own_query),
       .work_rank  (work_rank)
   );
@@ -537,6 +541,14 @@ module tg_disp
   assign root_issue  = issue && !split_pick;
   assign split_issue = issue && split_pick;
   assign donor_pick  = best_donor[query_pick];
+
+  // Target lane one-hot for the reservation, decoded from registers
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      for (int l = 0; l < LANES; l++) donor_hot[q][l] = (best_donor[q] == LANE_W'(l));
+    end
+    target_hot = own_target ? donor_hot[query_pick] : lane_hot;
+  end
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin

@@ -18,7 +18,7 @@ module tg_disp_free
     input  logic       [  LANES-1:0][    IDLE_W-1:0]             idle_in,
     input  logic                                                 issue,
     input  logic                                                 split_issue,
-    input  logic       [ LANE_W-1:0]                             target,
+    input  logic       [  LANES-1:0]                             target_hot,
     input  logic       [  LANES-1:0]                             taken,
     input  logic       [  LANES-1:0]                             taken_r,
     input  logic       [  LANES-1:0]                             drop,
@@ -45,6 +45,7 @@ module tg_disp_free
     output logic       [QUERIES-1:0]                             reserve_ok,
     output logic                                                 lane_found,
     output logic       [ LANE_W-1:0]                             lane_pick,
+    output logic       [  LANES-1:0]                             lane_hot,
     output logic       [QUERIES-1:0]                             own_query,
     output logic       [  LANES-1:0][   QUERIES-1:0][WORK_LOG_W-1:0] work_rank
 );
@@ -70,7 +71,7 @@ module tg_disp_free
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      resv_add[l]  = split_issue && (target == LANE_W'(l));
+      resv_add[l]  = split_issue && target_hot[l];
       resv_used[l] = ((taken[l] || drop[l]) && item_split[l]) || discard[l];
       resv_back[l] = 2'(rel_back[l]) + 2'(own_back_r[l]);
       resv[l]      = resv_held[l] + IDLE_W'(resv_add_r[l]);
@@ -171,12 +172,16 @@ module tg_disp_free
   logic [2*LANE_POW-2:0]             node_valid;
   logic [2*LANE_POW-2:0][IDLE_W-1:0] node_idle;
   logic [2*LANE_POW-2:0][LANE_W-1:0] node_lane;
+  // The winner is carried one-hot beside its index, so the reservation
+  // needs no compare behind the tree.
+  logic [2*LANE_POW-2:0][ LANES-1:0] node_hot;
 
   always_comb begin
     for (int n = 0; n < LANE_POW; n++) begin
       node_valid[LANE_POW-1+n] = 1'b0;
       node_idle[LANE_POW-1+n]  = '0;
       node_lane[LANE_POW-1+n]  = LANE_W'(n);
+      node_hot[LANE_POW-1+n]   = LANES'(1) << n;
       if (n < LANES) begin
         node_valid[LANE_POW-1+n] = !item_valid[n] && lane_open[n] && !taken_r[n] &&
             !resv_add_r[n] && !resv_used_r[n] && !base[n][IDLE_W] && (base[n] != '0);
@@ -188,14 +193,17 @@ module tg_disp_free
         node_valid[n] = 1'b1;
         node_idle[n]  = node_idle[2*n+1];
         node_lane[n]  = node_lane[2*n+1];
+        node_hot[n]   = node_hot[2*n+1];
       end else begin
         node_valid[n] = node_valid[2*n+2];
         node_idle[n]  = node_idle[2*n+2];
         node_lane[n]  = node_lane[2*n+2];
+        node_hot[n]   = node_hot[2*n+2];
       end
     end
     lane_found = node_valid[0];
     lane_pick  = node_lane[0];
+    lane_hot   = node_hot[0];
   end
 
   // A split stays in the donor's lane when that lane has a free context
