@@ -666,14 +666,18 @@ report is taken before any buffering.
 ======= =================== ============= ====================================
 Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
-tg_disp 41,210 (8,067)      Met, 3 ps     Met, 31 ps (lane choice into the
-                                          item valid bits)
+tg_disp 41,911 (8,267)      Met, 4 ps     Met, 14.8 ps (item registers
+                                          through the query and donor choice
+                                          into the request records)
 tg_out  169,033 (38,440)    Met, 4 ps     -8 ps, the window credit pick into
                                           its registered requests
 ======= =================== ============= ====================================
 
 The tg_disp row was taken with ``make synth SYNTH_TOPS=tg_disp`` and the
-same unit budget. Its latest path in the
+same unit budget, with the target in the donor's lane and the donor rank
+built. A run before the reservation took its target one-hot missed by 4.5 ps
+in the netlist, from the item registers through the lane tree and the target
+compare into the registered reservation. Its latest path in the
 estimate runs from a hand-over's donor register to a donor lane's
 ``beat_ready``. Most of its registers are the eight hand-over skid buffers
 (two entries of 257 bits each) and the four identifier bitmaps of 256 bits.
