@@ -864,8 +864,8 @@ donor are registered from the CUT's write-back and leave together in the
 next cycle.
 
 The recipient stays filling from its take to the release of the donor. In
-that time it is neither idle nor stopped by a kill, a write-back of it is
-never taken for a killed one, and it is held out of both pickers. A kill
+that time it is neither idle nor stopped by a kill, its write-backs apply as
+if its query were not killed, and it is held out of both pickers. A kill
 after ``reg_ack`` therefore lets the copies and the cut complete, and the
 recipient then stops at the kill like any other quiescent context. When the
 query is killed or its epoch changes before ``reg_ack``, the reply is
