@@ -614,9 +614,11 @@ dv/disp        Chunks cover each range exactly once in order (including the
                every context it may, drain, kill with item withdrawal, slot
                reuse and reset under traffic. Lane models then advertise
                work and answer split requests (accept with one to four
-               beats, refuse, answer up to 300 cycles late, with random
-               request and beat back-pressure) in tuple, count and grouped
-               form. The testbench checks that every request comes after
+               beats, or with none and an idle context taken at once when
+               the target is the donor's lane, refuse, answer up to 300
+               cycles late, with random request and beat back-pressure) in
+               tuple, count and grouped form. The testbench checks that
+               every request comes after
                the root range, from a live query, with a split identifier
                unique among the live chunks and a free group slot, that
                every split item and beat reaches the reserved lane in order
