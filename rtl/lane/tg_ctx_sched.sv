@@ -63,9 +63,14 @@ module tg_ctx_sched
     output logic       [       CTX_W-1:0] fill_ctx,
     output logic       [       QID_W-1:0] fill_query,
 
+    // Recipient of a split within the lane
+    input  logic                          copy_take,
+    output logic       [CTX_PER_LANE-1:0] copy_sel,
+
     // Local slot
     output logic                          slot_valid,
     output logic       [       CTX_W-1:0] slot_ctx,
+    output logic       [       CTX_W-1:0] slot_dest,
     output logic                          slot_start,
     output logic                          slot_force,
     output op_e                           slot_op,
@@ -91,6 +96,8 @@ module tg_ctx_sched
   logic [CTX_PER_LANE-1:0] fresh;
   logic [CTX_PER_LANE-1:0] credit_flag;
   logic                    loc_valid;
+  logic                    copy_any;
+  logic [       CTX_W-1:0] copy_ctx;
 
   // A picked half is cleared from need one cycle after the pick, so the
   // context is held out of the memory pick and counts as busy until then.
@@ -184,7 +191,9 @@ module tg_ctx_sched
   logic [       CTX_W-1:0] idle_index;
 
   always_comb begin
-    for (int c = 0; c < CTX_PER_LANE; c++) idle_vec[c] = (state[c] == CTX_IDLE) && !alloc_sel[c];
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      idle_vec[c] = (state[c] == CTX_IDLE) && !alloc_sel[c] && !copy_sel[c];
+    end
   end
 
   tg_lane_pick #(
@@ -232,7 +241,9 @@ module tg_ctx_sched
   // registered controls and picks its context into alloc_sel, and the
   // context takes it in W2. The port feeds nothing but the intake register.
   assign item_take    = work.item_valid && work.item_ready;
-  assign intake_check = intake_valid && !intake_done && idle_any;
+  // A recipient take at reg_ack goes ahead of the W1 pick, and neither pick
+  // takes a context that the other holds pending.
+  assign intake_check = intake_valid && !intake_done && idle_any && !copy_take;
   assign check_keep   = ctl.active[intake_item.query] && !ctl.kill[intake_item.query]
                      && (ctl.epoch[intake_item.query] == intake_item.epoch);
   assign intake_wait  = intake_valid && !intake_done;
@@ -268,6 +279,7 @@ module tg_ctx_sched
       // Ready for the next cycle: the intake register is free by then, and a
       // context is idle that no item holds.
       work.item_ready <= running && !item_take && intake_free && !fill_busy && !fill_start
+                      && !copy_take && !copy_any
                       && |(idle_vec & ~((intake_check && check_keep) ? idle_onehot : '0));
     end
   end
@@ -296,6 +308,24 @@ module tg_ctx_sched
                && ((inj_op != OP_SPLIT) || donor_ready);
   assign loc_go = loc_check && slot_free && !start_go && !beat_keep && !inj_go;
 
+  // Recipient take
+  // The recipient takes the allocator's pick at reg_ack, ahead of the W1 pick,
+  // which waits in that cycle. Both picks pass over a context that the other
+  // holds until its take, and no item is taken in the take's two cycles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_sel <= '0;
+      copy_any <= 1'b0;
+    end else begin
+      copy_sel <= copy_take ? idle_onehot : '0;
+      copy_any <= copy_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_take) copy_ctx <= idle_index;
+  end
+
   // Kill per context
   // The kill is registered per context so that it reaches the pickers from a
   // flop. Every reaction to it comes one cycle after the lane's kill vector.
@@ -307,7 +337,7 @@ module tg_ctx_sched
       killed <= '0;
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
-        killed[c] <= ctl.kill[query[c]] && !alloc_sel[c];
+        killed[c] <= ctl.kill[query[c]] && !alloc_sel[c] && !copy_sel[c];
       end
     end
   end
@@ -364,6 +394,7 @@ module tg_ctx_sched
       slot_data  <= work.beat_data;
     end else if (inj_go) begin
       slot_ctx   <= inj_ctx;
+      slot_dest  <= copy_ctx;
       slot_start <= 1'b0;
       slot_force <= 1'b1;
       slot_op    <= inj_op;

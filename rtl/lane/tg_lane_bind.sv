@@ -77,6 +77,13 @@ bind tg_lane tg_lane_chk #(
     .split_go        (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SPLIT)),
     .split_want      (u_ctx.inj_valid && (u_ctx.inj_op == tg_lane_pkg::OP_SPLIT)),
     .split_hold      (u_ctx.split_hold),
+    .copy_go         (u_ctx.inj_go && ((u_ctx.inj_op == tg_lane_pkg::OP_COPY)
+                                       || (u_ctx.inj_op == tg_lane_pkg::OP_CUT))),
+    .copy_take       (u_ctx.copy_take),
+    .copy_sel        (u_ctx.copy_sel),
+    .copying         (u_ctx.copying),
+    .alloc_sel       (u_ctx.alloc_sel),
+    .ctx_state       (u_ctx.state),
     .split_ctx       (u_ctx.inj_ctx),
     .got             (u_ctx.got),
     .i1_take         (u_ctx.i1_take),
