@@ -21,9 +21,12 @@ The dispatcher is built from the modules listed below.
 ================= ============================================================
 Module            Contents
 ================= ============================================================
-tg_disp           Root cursors, live counts, reserved contexts, query and lane
-                  choice, split request records and releases, item registers,
-                  drain and quiet
+tg_disp           Live counts, query choice, split requests and targets,
+                  item registers, drain and quiet
+tg_disp_cursor    Root cursor of one query slot
+tg_disp_free      Reserved and free contexts, reserve rule, lane choice and
+                  donor rank
+tg_disp_split     Split request records, releases and donor choice
 tg_disp_pool      Split chunk identifiers and group slots of one query
 tg_disp_handover  Split item and hand-over beats into one target lane
 ================= ============================================================
@@ -87,9 +90,9 @@ split item there already holds a reservation. Only one item or request is
 handed out per cycle, so a root item written into the register in one cycle
 is seen there in the next. Otherwise the request names the lane that the
 tree picked. The donor lane therefore finds an idle context at ``reg_ack``,
-and the lane asserts that it does. The target in the donor's lane is not
-built in this release, so every split request names the lane that the tree
-picked.
+and the lane asserts that it does. A split request in the donor's lane needs
+no lane from the tree, so it can be handed out in a cycle in which no lane
+is eligible for a root chunk.
 
 A lane must count the context that takes an item as busy from the cycle after
 the handshake. The dispatcher keeps each lane's free contexts as a registered
@@ -128,8 +131,11 @@ Every lane advertises per query a registered ``splittable`` bit and
 each query the dispatcher picks, in a registered stage, the lane with the
 largest ``work_left`` among those that advertise the query, hold no request
 of the dispatcher and show ``work_left`` of at least 1, and the lower lane
-wins a tie. A query is eligible for a split request when its cursor is used
-up, it has at least one live chunk, that donor is still free of requests,
+wins a tie. A lane that can take the split within itself (section 1.2) is
+ranked with its ``work_left`` raised by 2, saturated, because its hand-over
+needs no beats. The rank is a register stage of its own in front of the
+choice. A query is eligible for a split request when its cursor is used up,
+it has at least one live chunk, that donor is still free of requests,
 the query's spare chunk identifier is ready, a group slot is free in grouped
 form, and the rules for root chunks (active, not killed, not stalled, reserve
 rule) also hold. No split request is sent in the cycle after another, so the
@@ -156,7 +162,9 @@ Refused (``accepted`` = 0)      Reserved context, live chunk, chunk identifier
 Accepted, ``group_used`` = 0    Group slot, in grouped form
 Accepted, ``group_used`` = 1    Nothing. The slot returns on ``finish.group_free``
 Accepted, target is the donor   The reserved context as well, which the lane
-                                has taken for the recipient
+                                has taken for the recipient. It is returned
+                                one cycle after the reply is registered, not
+                                through the release stage
 Withdrawn at a kill             As a refusal
 =============================== ================================================
 
@@ -624,9 +632,11 @@ dv/disp        Chunks cover each range exactly once in order (including the
                every context it may, drain, kill with item withdrawal, slot
                reuse and reset under traffic. Lane models then advertise
                work and answer split requests (accept with one to four
-               beats, refuse, answer up to 300 cycles late, with random
-               request and beat back-pressure) in tuple, count and grouped
-               form. The testbench checks that every request comes after
+               beats, or with none and an idle context taken at once when
+               the target is the donor's lane, refuse, answer up to 300
+               cycles late, with random request and beat back-pressure) in
+               tuple, count and grouped form. The testbench checks that
+               every request comes after
                the root range, from a live query, with a split identifier
                unique among the live chunks and a free group slot, that
                every split item and beat reaches the reserved lane in order
@@ -679,14 +689,18 @@ report is taken before any buffering.
 ======= =================== ============= ====================================
 Unit    Cells (registers)   Estimate      Worst path in the netlist report
 ======= =================== ============= ====================================
-tg_disp 41,210 (8,067)      Met, 3 ps     Met, 31 ps (lane choice into the
-                                          item valid bits)
+tg_disp 41,911 (8,267)      Met, 4 ps     Met, 14.8 ps (item registers
+                                          through the query and donor choice
+                                          into the request records)
 tg_out  169,835 (38,446)    Met, 0 ps     -46 ps, a packer step's next tuple
                                           from the block-started flag
 ======= =================== ============= ====================================
 
 The tg_disp row was taken with ``make synth SYNTH_TOPS=tg_disp`` and the
-same unit budget. Its latest path in the
+same unit budget, with the target in the donor's lane and the donor rank
+built. A run before the reservation took its target one-hot missed by 4.5 ps
+in the netlist, from the item registers through the lane tree and the target
+compare into the registered reservation. Its latest path in the
 estimate runs from a hand-over's donor register to a donor lane's
 ``beat_ready``. Most of its registers are the eight hand-over skid buffers
 (two entries of 257 bits each) and the four identifier bitmaps of 256 bits.

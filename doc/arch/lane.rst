@@ -858,14 +858,18 @@ Form   Condition at the split depth                                  Handed over
 HALF   driver positions beyond the current block span 32 or more     upper half, from a line boundary
 REST   driver positions left, spanning less                          every driver position beyond the current block
 SURV   no driver positions left, survivors left, the depth above     the survivors, as candidate keys and mask
-       the current one or BIND pending
+       the current one, or BIND or GROUP pending
 BLOCK  no driver positions left, the current depth, ISECT, SEEK of   the open candidates above the cut, as
        another atom or LABEL pending, one open candidate or more     candidate keys, mask, unresolved and
        after the key being sought                                    label-pending masks, and the resolving atom
 ====== ============================================================ ================================================
 
 BLOCK is not chosen while the resolving atom's handed position lies at its
-list's end, because none of the open candidates can then match.
+list's end, because none of the open candidates can then match. GROUP writes
+no frame and leaves the mask to the BIND after it, so survivors count with
+GROUP pending as with BIND. A context of an ordered grouped query that waits
+for a window credit with GROUP pending therefore gives the survivors that its
+summary advertises, and is not refused for a stale hint.
 
 The split is refused when no depth has work, and when the split depth is the
 current one while its driver gallops (SEEK of the driver), because the gallop holds probes of the old range. It is also refused
@@ -925,7 +929,8 @@ loses waits, with ``item_ready`` low for a work item.
 ======== ============================================ =========================
 Priority Source                                       Context taken
 ======== ============================================ =========================
-1        ``reg_ack`` of a split within the lane       Recipient, marked filling
+1        Take after ``reg_ack`` of a split within     Recipient, marked filling
+         the lane
 2        Split item                                   Recipient, marked filling
 3        Root work item, with the local slot free     Starts with START
 ======== ============================================ =========================
@@ -933,36 +938,55 @@ Priority Source                                       Context taken
 12.3 Hand-over within the lane
 ------------------------------
 
-A request whose target is the donor's own lane never leaves the lane. At
-``reg_ack`` the unit takes an idle context of the lane for the recipient
-through the allocator, ahead of any work item, and marks it filling. It then
-puts COPY operations into the local slot, one per depth of the query, the
-split depth last, followed by one CUT. An idle context is always there at
-``reg_ack``, because the dispatcher reserved it and counts a root item
+A request whose target is the donor's own lane (``req.target`` equal to the
+lane's LANE_ID) never leaves the lane. At ``reg_ack`` the unit raises a
+registered take, and in the next cycle the allocator takes the lowest idle
+context that no work item is taking, ahead of any work item, and marks it
+filling. No work item is accepted in those two cycles. An idle context is
+always there, because the dispatcher reserved it and counts a root item
 waiting in the lane's item register against the lane's free contexts
-(dispatcher datasheet, section 1.2). tg_lane_chk asserts it. COPY reads the donor's frame of its depth at PR and writes the
-recipient's frame of the same depth at P6, from the hand-over record at the
-split depth and unchanged at every other depth. Above the split depth only
-the bound key counts, and the frame is marked done. Below it only the begins
-and ends of the lists opened above the split count, because the recipient's
-own bindings write the others before it enters those depths. Every COPY
-writes a whole frame and none reads a frame that another COPY writes, so they
-can follow each other in consecutive cycles. The COPY of the split depth
-chooses the recipient's next operation as the FILL of a head beat does.
+(dispatcher datasheet, section 1.2). tg_lane_chk asserts it. The recipient
+takes the request's query, epoch and chunk, zero counts, and the group slot
+of the decision.
 
-CUT then writes the cut of the table in section 12.2 into the donor's frame,
-and the reply (accepted) and the release of the donor follow its write-back.
-The recipient may start before CUT, because the donor is held until then.
-When the query is killed or its epoch changes before ``reg_ack``, the reply is
+From the cycle after the take the unit puts COPY operations into the local
+slot, one per depth of the query in depth order with the split depth left
+out, then the COPY of the split depth, then one CUT. They can follow each
+other in consecutive cycles, because every COPY writes a whole frame and
+none reads a frame that another COPY writes. COPY reads the donor's frame of
+its depth at PR and writes the recipient's frame of the same depth at P6.
+The frames are written as listed below.
+
+============== ===============================================================
+Depth          Recipient's frame
+============== ===============================================================
+Above split    The bound key only, marked done
+Split depth    The donor's frame with the handed iterators of section 12.4,
+               and the fields of the head beat of section 12.6
+Below split    The donor's frame. Only the begins and ends of the lists opened
+               above the split depth count, because the recipient's own
+               bindings write the others before it enters those depths
+============== ===============================================================
+
+The COPY of the split depth chooses the recipient's next operation as the
+FILL of a head beat does. CUT then writes the cut of the table in section
+12.2 into the donor's frame. The reply (accepted) and the release of the
+donor are registered from the CUT's write-back and leave together in the
+next cycle.
+
+The recipient stays filling from its take to the release of the donor. In
+that time it is neither idle nor stopped by a kill, its write-backs apply as
+if its query were not killed, and it is held out of both pickers. A kill
+after ``reg_ack`` therefore lets the copies and the cut complete, and the
+recipient then stops at the kill like any other quiescent context. When the
+query is killed or its epoch changes before ``reg_ack``, the reply is
 refused and no context is taken.
 
-The recipient stays filling from ``reg_ack`` to the write-back of CUT. In
-that time it is neither idle nor stopped by a kill, so no work item can
-take it while copies to its frames are still on their way. A kill after
-``reg_ack`` therefore lets the copies and the cut complete, and the recipient
-then stops at the kill like any other quiescent context. The lane takes the
-recipient's context before it sends the reply, so the dispatcher, which
-releases its reservation at the reply, never counts it free.
+While it is filling, the recipient still counts as idle in ``idle``. The
+dispatcher keeps its reservation until the accepted reply, so the context is
+counted once, as reserved, until then. The lane drops it from ``idle`` in
+the second cycle after the reply, and the dispatcher applies the release one
+cycle after it registers the reply, so the context is never seen free.
 
 12.4 Handed iterators and last keys
 -----------------------------------
@@ -988,19 +1012,6 @@ the order across the boundary. A position at its list's begin needs no key.
 
 12.5 Refill rate
 ----------------
-
-The split monitor of the cache datasheet (section 8.3) measured the refill
-path at the end of the seek-bound query. There no context had work by the
-split forms HALF, REST and SURV, so no split got past the donor's decision,
-and the other limits did not come into play. With hits, in the split storm
-test, a hand-over between lanes took 159 cycles on average from the request
-to the recipient's first line read. The phases were 22 cycles of hold on the
-donor's operation, 13 of registration, 94 of beats on their way through the
-dispatcher, 28 of one-at-a-time fills and 11 to the first read. These add up
-to 168, not 159, because the monitor adds the cycles of a phase for every
-hand-over that ends the phase but divides by the 1,753 hand-overs that
-reached a first read, so hand-overs that never read a line add to the
-phases and not to the whole.
 
 The tail of the seek-bound query holds about 5,080 line reads at about 5.3
 reads per candidate, some 960 candidates for 256 contexts, and meeting the
@@ -1046,6 +1057,38 @@ not through the registered local pick, so they gain no cycle there.
 The request rules stay as they are: one open request per lane, and no
 request in the cycle after another (one every 2 cycles). A request refused because the
 summary hint was a cycle or two stale costs the dispatcher only the request.
+
+The split monitor (``+SPLIT_MONITOR``) measured the refill path in
+top_default_seek_rate (``make test``), with the results below. The phases
+run from the request to the recipient's first line read, each from the end
+of the one before. Copy covers the COPYs and the CUT, or the beats of a
+hand-over between lanes, up to the reply, and fill runs from the reply to the
+end of filling. The monitor adds the cycles of a phase for every hand-over
+that ends it and divides by the hand-overs that reached a first read, so the
+phases need not add up to the whole.
+
+============================================= ============================
+Measure                                       top_default_seek_rate
+============================================= ============================
+Line reads per cycle                          1.175 (target 1.2)
+Split requests taken, accepted                257, 240
+Accepted within the donor's lane              218
+Hand-over, request to first read              65 cycles on average, 226 at most
+Hold on the donor's operation                 22
+Registration                                  14
+Copy                                          21
+Fill                                          4
+First read                                    5
+Last window (2,229 cycles)                    0.336 reads per cycle
+Cycles of that window with no donor           2,094 of 2,146 in the split phase
+============================================= ============================
+
+Until the root range is used up at about cycle 30,000, all but about 3 of
+the 256 contexts are busy and the run reads about 1.28 lines per cycle. The
+rate is then held by the lack of donors and not by the refill path. In the
+last window about 51 contexts are still seeking, each on a single open
+candidate, which no split form can divide, so the tail is the time of their
+last gallops.
 
 The beat sequencer counts depths only up to the query's last variable, and
 the plan records that it reads are padded with empty records to the eight
@@ -1126,11 +1169,11 @@ a_split_merge_returned No split is accepted at the current depth while MRET is p
 a_split_block_keeps    A BLOCK cut leaves the key being sought in the donor's mask
 a_split_block_disjoint A BLOCK cut hands over at least one candidate, and only open ones, which the donor's cut then clears
 a_split_copy_after_ack No COPY or CUT before ``reg_ack``
-a_split_copy_idle      A split within the lane takes only an idle context, and only at ``reg_ack``, and one is idle at every such ``reg_ack``
+a_split_copy_idle      A split within the lane takes a context only in the cycle after its take, only an idle one, and one is idle at every take
 a_split_donor_between  SPLIT is picked only for a context with no half in I1, REQ, issued or returned and nothing in the pipeline
 a_split_donor_held     The split unit's donor candidate is held out of the line pick (``split_hold``)
 a_ctx_take_once        At most one context leaves idle in a cycle, and never one that is filling
-a_split_fill_kill      A recipient filled within the lane is not stopped before the write-back of its CUT
+a_split_fill_kill      A recipient filled within the lane is not stopped before its donor is released
 a_split_last_key       Every handed position that the recipient compares again carries a last key, lies at its list's begin, or gets PRIOR before its first compare
 a_fill_beats           A work beat is taken only after a split item
 a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines

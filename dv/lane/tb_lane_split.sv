@@ -299,6 +299,7 @@ module tb_lane_split #(
   int splits_asked;
   int splits_taken;
   int splits_refused;
+  int within_taken;
   int split_forms[4];
   int wait_donors;
   // BLOCK hand-overs of one candidate, with a gallop pending, with LABEL pending
@@ -445,6 +446,10 @@ module tb_lane_split #(
   endtask
 
   // Splits run until the query is drained, from the busier lane to the other.
+  // With +WITHIN every other split stays in the donor's lane. No item goes to
+  // that lane from the request to the reply, and the request is made only
+  // when the lane has an idle context, as the dispatcher's reservation
+  // guarantees.
   task automatic split_loop();
     while (splitting) begin
       int donor;
@@ -455,6 +460,16 @@ module tb_lane_split #(
             : (split[0].splittable[0] && !split[1].splittable[0]) ? 0
             : $urandom_range(0, 1);
       if ($urandom_range(0, 99) >= split_pct) continue;
+      if ($test$plusargs("WITHIN") && ($urandom_range(0, 1) == 1)) begin
+        work_lock[donor].get(1);
+        repeat (3) @(posedge clk);
+        if (((donor == 0) ? work[0].idle : work[1].idle) != 0) begin
+          ask_split(donor, donor, accepted);
+          within_taken += int'(accepted);
+        end
+        work_lock[donor].put(1);
+        continue;
+      end
       if (donor == 0 && work[1].idle == 0) continue;
       if (donor == 1 && work[0].idle == 0) continue;
       ask_split(donor, 1 - donor, accepted);
@@ -976,6 +991,7 @@ module tb_lane_split #(
     bit    accepted;
     int    asked;
     int    boundary_seen;
+    bit    sent;
     boundary_seen = block_boundary;
     load_plan(FORM_TUPLES, 2, vrec, rrec);
     ctl.active[0] = 1'b1;
@@ -987,10 +1003,18 @@ module tb_lane_split #(
     item.epoch = ctl.epoch[0];
     item.hi    = 1;
     asked      = 0;
+    sent       = 1'b0;
     fork
-      send_item(0, item);
+      begin
+        send_item(0, item);
+        sent = 1'b1;
+      end
       begin
         repeat (delay) @(posedge clk);
+
+        // A split within lane 0 is asked for only once its item is in, as the
+        // dispatcher sends no item to the donor's lane while one is open.
+        while ((split_target == 0) && !sent) @(posedge clk);
         while (asked < 8 && events.size() == 0 && finishes < 1 + splits_taken) begin
           ask_split(0, split_target, accepted);
           asked++;
@@ -1157,6 +1181,11 @@ module tb_lane_split #(
     // candidate and the BLOCK cut of an atom whose gallop is pending.
     $display("BLOCK hand-overs: %0d of one candidate, %0d with a gallop pending, %0d with LABEL pending",
              block_single, block_moved, block_label);
+    $display("%0d splits taken within a lane", within_taken);
+    if ($test$plusargs("WITHIN") && (within_taken == 0)) begin
+      $error("no split within a lane was taken");
+      errors++;
+    end
     if ($test$plusargs("BLOCK_COVER") && (block_single == 0 || block_moved == 0)) begin
       $error("no BLOCK hand-over of one candidate, or none with a gallop pending");
       errors++;

@@ -58,7 +58,10 @@ module tg_ctx
     input  split_req_t                                 split_req,
     input  logic                                       release_valid,
     input  logic       [       CTX_W-1:0]              donor,
-    input  logic       [     QUERIES-1:0]              split_busy
+    input  logic       [     QUERIES-1:0]              split_busy,
+    input  logic                                       copy_take,
+    input  logic                                       copy_group_valid,
+    input  logic       [     GROUP_W-1:0]              copy_group
 );
 
   // ==========================================================================
@@ -86,6 +89,7 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] line_b;
   logic       [CTX_PER_LANE-1:0]                  held;
   logic       [CTX_PER_LANE-1:0]                  filling;
+  logic       [CTX_PER_LANE-1:0]                  copying;
 
   // ==========================================================================
   // Pickers, work intake and line issue
@@ -106,6 +110,8 @@ module tg_ctx
   work_t                                          intake_item;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [CTX_PER_LANE-1:0]                  alloc_sel;
+  logic       [CTX_PER_LANE-1:0]                  copy_sel;
+  logic       [CTX_PER_LANE-1:0]                  hold_out;
   logic                                           beat_keep;
   hand_beat_t                                     beat_in;
   logic                                           fill_busy;
@@ -113,6 +119,7 @@ module tg_ctx
   logic       [       QID_W-1:0]                  fill_query;
   logic                                           slot_valid;
   logic       [       CTX_W-1:0]                  slot_ctx;
+  logic       [       CTX_W-1:0]                  slot_dest;
   logic                                           slot_start;
   logic                                           slot_force;
   op_e                                            slot_op;
@@ -138,7 +145,7 @@ module tg_ctx
       .query       (query),
       .local_rdy   (local_rdy),
       .in_pipe     (in_pipe),
-      .split_hold  (split_hold),
+      .split_hold  (hold_out),
       .need        (need),
       .issued      (issued),
       .got         (got),
@@ -174,8 +181,11 @@ module tg_ctx
       .fill_busy   (fill_busy),
       .fill_ctx    (fill_ctx),
       .fill_query  (fill_query),
+      .copy_take   (copy_take),
+      .copy_sel    (copy_sel),
       .slot_valid  (slot_valid),
       .slot_ctx    (slot_ctx),
+      .slot_dest   (slot_dest),
       .slot_start  (slot_start),
       .slot_force  (slot_force),
       .slot_op     (slot_op),
@@ -192,6 +202,7 @@ module tg_ctx
   logic                     p0_valid;
   logic                     p0_local;
   logic       [  CTX_W-1:0] p0_ctx;
+  logic       [  CTX_W-1:0] p0_dest;
   logic                     p0_half;
   rsp_e                     p0_status;
   logic                     p0_start;
@@ -217,6 +228,7 @@ module tg_ctx
   always_ff @(posedge clk) begin
     p0_local  <= !line.rsp_valid;
     p0_ctx    <= line.rsp_valid ? line.rsp.tag[LANE_TAG_W-1:1] : slot_ctx;
+    p0_dest   <= slot_dest;
     p0_half   <= line.rsp_valid && line.rsp.tag[0];
     p0_status <= line.rsp_valid ? line.rsp.status : RSP_OK;
     p0_start  <= !line.rsp_valid && slot_start;
@@ -243,11 +255,12 @@ module tg_ctx
     step_valid = p0_valid && !p0_retry;
     step = '0;
     step.ctx = p0_ctx;
+    step.dest = p0_dest;
     step.half = p0_half;
     step.partial = !p0_complete;
     step.op = p0_force ? p0_op : op[p0_ctx];
-    step.depth       = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND))) ? p0_depth
-                                                                        : depth[p0_ctx];
+    step.depth = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND) || (p0_op == OP_COPY)
+                               || (p0_op == OP_CUT))) ? p0_depth : depth[p0_ctx];
     step.sub = p0_force ? p0_sub : sub[p0_ctx];
     step.pend = op[p0_ctx];
     step.beat = p0_beat;
@@ -282,7 +295,12 @@ module tg_ctx
     wb_r[$bits(wb_t)-2:0] <= wb[$bits(wb_t)-2:0];
   end
 
-  assign wb_kill = wb_r.valid && killed[wb_r.ctx];
+  // A recipient filled within the lane outlives a kill until the donor is released.
+  logic [CTX_PER_LANE-1:0] stoppable;
+
+  assign stoppable = killed & ~copying;
+  assign wb_kill   = wb_r.valid && stoppable[wb_r.ctx];
+  assign hold_out  = split_hold | copying;
 
   // Line addresses of the next read, added once here so that the issue
   // stage only selects.
@@ -340,6 +358,7 @@ module tg_ctx
         merging[c]   <= 1'b0;
         held[c]      <= 1'b0;
         filling[c]   <= 1'b0;
+        copying[c]   <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -431,7 +450,7 @@ module tg_ctx
         // No pick of this cycle can name it, because the local, fill and split
         // picks all pass over a killed context and a send names a held donor.
         // Leaving the picks out keeps the split unit's kill input off this path.
-        if ((state[c] != CTX_IDLE) && killed[c] && quiescent[c] && !held[c]) begin
+        if ((state[c] != CTX_IDLE) && stoppable[c] && quiescent[c] && !held[c]) begin
           state[c]     <= CTX_IDLE;
           local_rdy[c] <= 1'b0;
           need[c]      <= 2'b00;
@@ -455,6 +474,24 @@ module tg_ctx
           held[c]      <= 1'b0;
           filling[c]   <= intake_item.split;
         end
+
+        // recipient within the lane, written by COPY
+        if (release_valid) copying[c] <= 1'b0;
+        if (copy_sel[c]) begin
+          stored[c]    <= 1'b0;
+          merging[c]   <= 1'b0;
+          op[c]        <= OP_COPY;
+          depth[c]     <= '0;
+          state[c]     <= CTX_RUN;
+          in_pipe[c]   <= 1'b0;
+          local_rdy[c] <= 1'b0;
+          need[c]      <= 2'b00;
+          got[c]       <= 2'b00;
+          memerr[c]    <= 1'b0;
+          held[c]      <= 1'b0;
+          filling[c]   <= 1'b0;
+          copying[c]   <= 1'b1;
+        end
       end
     end
   end
@@ -465,6 +502,10 @@ module tg_ctx
         query[c] <= intake_item.query;
         epoch[c] <= intake_item.epoch;
         chunk[c] <= intake_item.chunk;
+      end else if (copy_sel[c]) begin
+        query[c] <= split_req.query;
+        epoch[c] <= split_req.epoch;
+        chunk[c] <= split_req.chunk;
       end
     end
   end
@@ -473,9 +514,9 @@ module tg_ctx
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       // A context in a merge, or with its return pending, is never a donor,
       // because its leaf frame lags the engine's positions.
-      ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !merging[c]
+      ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !copying[c] && !merging[c]
                   && (op[c] != OP_MRET) && (op[c] != OP_FINISH);
-      ctx_alloc[c] = alloc_sel[c];
+      ctx_alloc[c] = alloc_sel[c] || copy_sel[c];
       // Between operations: nothing issued, returned or in the pipeline. A half
       // picked at I0 still shows in need while it is in I1, so that is excluded.
       ctx_between[c] = ctx_run[c] && !killed[c] && !in_pipe[c] && (issued[c] == 2'b00)
@@ -508,6 +549,9 @@ module tg_ctx
       .inj_go           (inj_go),
       .inj_op           (inj_op),
       .alloc_sel        (alloc_sel),
+      .copy_sel         (copy_sel),
+      .copy_group_valid (copy_group_valid),
+      .copy_group       (copy_group),
       .beat_keep        (beat_keep),
       .fill_ctx         (fill_ctx),
       .beat_in          (beat_in),
@@ -572,9 +616,11 @@ module tg_ctx
     end else begin
       // An item counts as a busy context from the cycle after it is taken,
       // while it waits in the intake register, as the dispatcher's reserve
-      // accounting expects.
+      // accounting expects. A recipient filled within the lane counts as idle
+      // until its donor is released, because the dispatcher holds it reserved
+      // until the reply.
       work.idle <= idle_count - CTX_CNT_W'(work.item_valid && work.item_ready)
-                 - CTX_CNT_W'(intake_wait) - CTX_CNT_W'(|alloc_sel);
+                 - CTX_CNT_W'(intake_wait) - CTX_CNT_W'(|alloc_sel) + CTX_CNT_W'(|copying);
       work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
       for (int q = 0; q < QUERIES; q++) begin
         logic holds;
