@@ -505,7 +505,11 @@ The three cases run on the default parameters. lane_split_block_cover and
 lane_split_block_dup also run with 4-ID blocks (one block of four
 candidates, 2,000 IDs apart, and ID 6 at positions 3 and 4), and
 lane_split_line_up with four contexts per lane (the ``_block4`` and
-``_ctx4`` lines of ``dv/lane/tests.list``).
+``_ctx4`` lines of ``dv/lane/tests.list``). The ``_within`` lines run all
+three with ``+WITHIN``, which keeps every split in lane 0. A split is then
+asked for only after the root item has been taken, and the duplicate case
+leaves out the late line and the check of the first event's lane, because
+the donor and the recipient share the lane.
 
 The testbench serves no merge stream, so no handed position comes from a
 merge return and the recipient runs no PRIOR in these cases. It compares its
