@@ -1017,6 +1017,7 @@ module tb_lane_split #(
         while ((split_target == 0) && !sent) @(posedge clk);
         while (asked < 8 && events.size() == 0 && finishes < 1 + splits_taken) begin
           ask_split(0, split_target, accepted);
+          if (split_target == 0) within_taken += int'(accepted);
           asked++;
           repeat ($urandom_range(0, 40)) @(posedge clk);
         end
