@@ -488,6 +488,37 @@ block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_c
 pnr       from_x, the build of the layout run in RTL
 ========= ==================================================================================
 
+Test                   Runs                    Checked against the model        Cover
+====================== ======================= ================================ ===============================================
+lane_split_block_cover 60, first request at    Tuples of every run              A BLOCK hand-over of one candidate, and one
+                       cycles 0 to 59                                           with the resolving atom's gallop pending
+lane_split_block_dup   160, first request at   Every event is LIST_ORDER on the  A BLOCK hand-over whose resolving atom starts
+                       cycles 0 to 159, with   line of position 16, and at      at position 16, the first position after the
+                       ID 30 at positions 15   least one is raised. After a     block that the donor compared
+                       and 16 of the long list hand-over there, the first comes
+                                               from the recipient's lane
+lane_split_line_up     60, first request at    Tuples of every run              An accepted split whose donor had a line read
+                       cycles 0 to 59                                           in stage I1 while the split unit sought a donor
+====================== ======================= ================================ ===============================================
+
+The three cases run on the default parameters. lane_split_block_cover and
+lane_split_block_dup also run with 4-ID blocks (one block of four
+candidates, 2,000 IDs apart, and ID 6 at positions 3 and 4), and
+lane_split_line_up with four contexts per lane (the ``_block4`` and
+``_ctx4`` lines of ``dv/lane/tests.list``). The ``_within`` lines run all
+three with ``+WITHIN``, which keeps every split in lane 0. A split is then
+asked for only after the root item has been taken, and the duplicate case
+leaves out the late line and the check of the first event's lane, because
+the donor and the recipient share the lane.
+
+The testbench serves no merge stream, so no handed position comes from a
+merge return and the recipient runs no PRIOR in these cases. It compares its
+first block with the last key handed over (Lane Datasheet, section 12.4).
+The donor's own gallop reads the line of the duplicate too. The testbench
+answers that line on lane 0 400 cycles late to avoid a race between the two
+checks, so the recipient reads it first, and a run with a hand-over at the
+duplicate fails unless the recipient's lane raises the first event.
+=======
 The lines of the hand-over, stream port and datasheet tests are given below
 with the list that holds them. The reset lines with ``+STRICT_RESET`` check
 that every VALID and READY output is low from the first cycle of reset, which
@@ -514,6 +545,21 @@ reset             dv/top/tests.list top_lane2_reset_strict, top_default_reset_st
                                     top_ctx4_reset_strict, top_block4_reset_strict
 ================= ================= ==============================================================
 
+3.1 Lane testbench
+------------------
+
+The two-lane testbench (``tb_lane_split``) plays the dispatcher and the output
+unit for two lanes. Besides its random splits of clique queries, it holds
+directed split cases over one root key whose variable 1 joins one block of 16
+candidates, 500 IDs apart, with a list of 4,000 even IDs. The only work of the
+context is then that block, and every candidate after the first is found by a
+gallop of the long list. Each case runs the query many times. The first split
+request from lane 0 comes one cycle later in every run than in the run before,
+and a further request follows every reply, up to eight. The tuples or the
+error events of every run are checked against the C reference model, and a
+case fails when its cover count stays at zero. The cases are listed below.
+
+====================== ======================= ================================ ========================================
 4 Design review coverage
 ========================
 
