@@ -82,9 +82,12 @@ became the target of a split request. Of the eligible lanes, the one with the
 most free contexts wins, by a tree of compares, and the lower lane wins a tie.
 A root chunk is written into that lane's item register. A split request names
 the donor's lane as its target when that lane has a free context beyond the
-one that a root item waiting in its item register will take, and in the last
-cycle it neither took an item nor became the target of a split request. A
-split within a lane uses neither the register nor the hand-over path, but
+one that a root item waiting in its item register will take, in the last
+cycle it neither took an item nor became the target of a split request, and
+no open lane has every context free (a registered flag, a cycle behind the
+counts). An empty lane therefore takes the work of a single hub key before
+splits start to stay within one lane, so one key is never held to one lane's
+step pipeline while other lanes idle. A split within a lane uses neither the register nor the hand-over path, but
 the root item in the register takes one of the lane's idle contexts, and a
 split item there already holds a reservation. Only one item or request is
 handed out per cycle, so a root item written into the register in one cycle

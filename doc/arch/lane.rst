@@ -1025,8 +1025,8 @@ therefore changes in three ways:
   block is a donor.
 * A split whose target is the donor's lane is copied within the lane (section
   12.3). The dispatcher targets the donor's lane whenever it has an idle
-  context that is not reserved, which is the usual case at the end of a
-  query.
+  context that is not reserved and no lane is empty, which is the usual case
+  at the end of a query.
 * The donor is the first splittable context between operations, not a fixed
   one (section 12).
 
@@ -1174,7 +1174,6 @@ a_split_donor_between  SPLIT is picked only for a context with no half in I1, RE
 a_split_donor_held     The split unit's donor candidate is held out of the line pick (``split_hold``)
 a_ctx_take_once        At most one context leaves idle in a cycle, and never one that is filling
 a_split_fill_kill      A recipient filled within the lane is not stopped before its donor is released
-a_split_last_key       Every handed position that the recipient compares again carries a last key, lies at its list's begin, or gets PRIOR before its first compare
 a_fill_beats           A work beat is taken only after a split item
 a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
 a_found_kept           The operation after a FOUND reads its line from the pair buffer
@@ -1436,13 +1435,17 @@ without them. No lane test reaches a BLOCK hand-over with LABEL pending, since
 none of the two-lane testbench's queries has a label bitmap, or one whose
 recipient needs PRIOR, since that testbench serves no merge stream.
 
-The hand-over within the lane of section 12.3 is not built. The split unit
-has no COPY or CUT operation, the lane has no allocator that serves
-``reg_ack`` and takes no recipient at ``reg_ack``, and the dispatcher never
-names the donor's lane as the target, so every split is handed over as beats
-through the dispatcher. The assertions a_split_copy_after_ack,
-a_split_copy_idle, a_ctx_take_once, a_split_fill_kill and a_split_last_key
-are not written.
+The hand-over within the lane of section 12.3 is checked by the assertions
+a_split_copy_after_ack, a_split_copy_idle, a_ctx_take_once and
+a_split_fill_kill in every lane and top-level run. No directed test places
+the recipient's take in the cycle of a work item's pending W1 pick (the
+split model's TAKE_PICKED case), so only a_ctx_take_once and the random split
+runs guard that meeting.
+
+No assertion checks that every handed position that the recipient compares
+again carries a last key, lies at its list's begin or gets PRIOR first. The
+directed duplicate case of the lane testbench checks it for BLOCK
+hand-overs between lanes only.
 
 The merge stream engine is built only where a block is a whole line
 (BLOCK_IDS = 16). In the four-key build it is instantiated but never offered a

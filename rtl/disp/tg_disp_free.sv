@@ -206,6 +206,24 @@ module tg_disp_free
     lane_hot   = node_hot[0];
   end
 
+  // A lane with every context free takes a split ahead of the donor's own
+  // lane, so that the work of one hub key spreads over the lanes before
+  // splits start to stay within one. The flag is a hint, a cycle behind.
+  logic any_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_empty <= 1'b0;
+    end else begin
+      any_empty <= 1'b0;
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_open[l] && (base[l] == (IDLE_W + 1)'(CTX_PER_LANE))) begin
+          any_empty <= 1'b1;
+        end
+      end
+    end
+  end
+
   // A split stays in the donor's lane when that lane has a free context
   // beyond the one that a root item in its register will take. The lane must
   // have had no take or reservation change in the last cycle, as in the tree.
@@ -214,7 +232,7 @@ module tg_disp_free
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       own_ok[l] = !taken_r[l] && !resv_add_r[l] && !resv_used_r[l] && !base[l][IDLE_W]
-               && (base[l] != '0)
+               && (base[l] != '0) && !any_empty
                && !(item_root[l] && (base[l] == (IDLE_W + 1)'(1)));
     end
     for (int q = 0; q < QUERIES; q++) own_query[q] = own_ok[best_donor[q]];
