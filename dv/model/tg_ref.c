@@ -87,23 +87,35 @@ static int validate(query_t *q, uint64_t desc, int read_error) {
   if (q->nrel < 1 || q->nrel > MAX_RELS) return 4;
   if (plan_lines != 4 + (q->nvars + 1) / 2) return 5;
 
-  for (int v = 0; v < vars; v++)
-    for (int i = 0; i < q->var[v].natoms && i < MAX_ATOMS; i++)
-      if (q->var[v].rel[i] >= q->nrel) return 6;
-  for (int v = 0; v < vars; v++)
-    for (int i = 0; i < q->var[v].natoms && i < MAX_ATOMS; i++)
-      if (q->var[v].src[i] >= v) return 7;
-  for (int v = 0; v < vars; v++) {
-    int natoms = q->var[v].natoms;
-    if (v == 0 ? natoms != 0 : (natoms < 1 || natoms > MAX_ATOMS)) return 8;
+  /* The plan is read only once checks 1 to 5 pass and plan_addr is aligned,
+   * and the checks that need it are made only when its read answered no
+   * error. read_error names an error on the plan read. */
+  int ring       = q->form != 1;
+  int plan_read  = !(plan & 63);
+  int plan_known = plan_read && !read_error;
+
+  if (plan_known) {
+    for (int v = 0; v < vars; v++)
+      for (int i = 0; i < q->var[v].natoms && i < MAX_ATOMS; i++)
+        if (q->var[v].rel[i] >= q->nrel) return 6;
+    for (int v = 0; v < vars; v++)
+      for (int i = 0; i < q->var[v].natoms && i < MAX_ATOMS; i++)
+        if (q->var[v].src[i] >= v) return 7;
+    for (int v = 0; v < vars; v++) {
+      int natoms = q->var[v].natoms;
+      if (v == 0 ? natoms != 0 : (natoms < 1 || natoms > MAX_ATOMS)) return 8;
+    }
   }
-  if (q->form != 1 && (out_log2 > 24 || out_log2 == 0)) return 9;
+  if (ring && (out_log2 > 24 || out_log2 == 0)) return 9;
   if (q->limit != 0 && q->form != 0) return 10;
 
-  int misaligned = (plan | out_base) & 63;
-  for (int r = 0; r < rels; r++) misaligned |= (q->rel[r].off_base | q->rel[r].nbr_base) & 63;
-  for (int v = 0; v < vars; v++)
-    if (q->var[v].has_label) misaligned |= q->var[v].label_base & 63;
+  uint64_t misaligned = plan & 63;
+  if (ring) misaligned |= out_base & 63;
+  if (plan_known) {
+    for (int r = 0; r < rels; r++) misaligned |= (q->rel[r].off_base | q->rel[r].nbr_base) & 63;
+    for (int v = 0; v < vars; v++)
+      if (q->var[v].has_label) misaligned |= q->var[v].label_base & 63;
+  }
   if (misaligned) return 11;
   if ((q->flags & 2) && !(root_lo <= root_hi && root_hi <= KEY_SPACE)) return 12;
   if (read_error) return 13;
