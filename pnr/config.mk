@@ -37,6 +37,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# The port delays count from the clock at one register from the floorplan
+# on, as the SDC describes.
+export POST_SYNTH_TCL     = $(dir $(DESIGN_CONFIG))synth_post.tcl
+
 # The reset reaches every control register through one unbuffered net until
 # placement buffers it, so the floorplan repairs time the data paths alone.
 export PRE_FLOORPLAN_TCL  = $(dir $(DESIGN_CONFIG))floorplan_pre.tcl

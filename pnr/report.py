@@ -2,11 +2,11 @@
 # ============================================================================
 # report.py : Layout figures per top and corner
 # ============================================================================
-"""Print the figures of each layout's reports folder, one line per corner.
+"""Print the figures of each layout's reports folder, one line per top.
 
 Exit 2 when a report, a line or a figure is missing or unreadable, exit 1
-when a layout has an unrouted net, a router DRC violation or a negative
-setup or hold slack, else 0.
+when a layout has an unrouted net, a router DRC violation, a negative setup
+or hold slack or no proof of equivalence, else 0.
 """
 
 import re
@@ -18,6 +18,7 @@ NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?(?:[eE][-+]?[0-9]+)?)"
 CORNER_RE = re.compile(
     rf"^corner (\w+) setup {NUMBER} hold {NUMBER} setup_tns {NUMBER} hold_tns {NUMBER}$"
 )
+VERDICTS = ("equal", "not equal", "no answer")
 
 
 class Missing(Exception):
@@ -37,14 +38,28 @@ def figure(text, name, path):
     return float(match.group(1))
 
 
+# The check of a top leaves its verdict in build/pnr/TOP/equiv, four folders
+# above the reports folder build/pnr/TOP/flow/reports/asap7/TOP/base.
+def equivalence(folder):
+    path = folder.parents[4] / "equiv" / "verdict.txt"
+    if not path.is_file():
+        return "not run"
+    verdict = path.read_text().strip()
+    if verdict not in VERDICTS:
+        raise Missing(f"cannot read '{verdict}' in {path}")
+    return verdict
+
+
 def layout(folder):
     top = folder.parent.name
     corners_path = folder / "6_corners.rpt"
     text = read(corners_path)
-    cells = int(figure(text, "cells", corners_path))
+    counts = {
+        name: int(figure(text, name, corners_path))
+        for name in ("cells", "registers", "macros", "unrouted")
+    }
     area = figure(text, "area", corners_path)
     utilization = figure(text, "utilization", corners_path)
-    unrouted = int(figure(text, "unrouted", corners_path))
 
     # The router lists each violation as one entry
     drc_path = folder / "5_route_drc.rpt"
@@ -61,39 +76,50 @@ def layout(folder):
         if corner not in rows:
             raise Missing(f"no corner {corner} in {corners_path}")
 
-    lines = []
-    failed = unrouted > 0 or drc > 0
+    slacks = []
+    tns = 0.0
     for corner in CORNERS:
         setup, hold, setup_tns, hold_tns = rows[corner]
-        met = setup >= 0 and hold >= 0 and unrouted == 0 and drc == 0
-        failed = failed or not met
-        lines.append(
-            f"{top:<10} {corner:<6} {cells:>9,d} {area:>11,.1f} {utilization:>6.1f} "
-            f"{setup:>8.1f} {hold:>8.1f} {setup_tns:>11.1f} {hold_tns:>9.1f} "
-            f"{unrouted:>8d} {drc:>5d}  {'met' if met else 'MISSED'}"
-        )
-    return lines, failed
+        slacks += [setup, hold]
+        tns += setup_tns + hold_tns
+    verdict = equivalence(folder)
+    met = (
+        min(slacks) >= 0
+        and tns == 0
+        and counts["unrouted"] == 0
+        and drc == 0
+        and verdict == "equal"
+    )
+    line = (
+        f"{top:<9} {counts['cells']:>9,d} {counts['registers']:>8,d} {counts['macros']:>6d} "
+        f"{area:>10,.0f} {utilization:>5.1f} "
+        + " ".join(f"{slack:>7.1f}" for slack in slacks)
+        + f" {tns:>8.1f} {counts['unrouted']:>8d} {drc:>5d} {verdict:<9}  "
+        + ("met" if met else "MISSED")
+    )
+    return line, not met
 
 
 def main(folders):
     if not folders:
         print("report.py: no reports folder given", file=sys.stderr)
         return 2
-    print("Layout figures, slacks in ps, area in um^2, utilization in % of the core.")
+    print("Layout figures. Slacks in ps, area in um^2 with the macros, utilization")
+    print("in % of the core, TNS the sum of setup and hold TNS at both corners.")
     print(
-        f"{'Top':<10} {'Corner':<6} {'Cells':>9} {'Area':>11} {'Util':>6} "
-        f"{'Setup':>8} {'Hold':>8} {'Setup TNS':>11} {'Hold TNS':>9} "
-        f"{'Unrouted':>8} {'DRC':>5}  Verdict"
+        f"{'Top':<9} {'Cells':>9} {'Regs':>8} {'Macros':>6} {'Area':>10} {'Util':>5} "
+        f"{'WC set':>7} {'WC hold':>7} {'BC set':>7} {'BC hold':>7} {'TNS':>8} "
+        f"{'Unrouted':>8} {'DRC':>5} {'Equiv':<9}  Verdict"
     )
     status = 0
     for folder in folders:
         try:
-            lines, failed = layout(Path(folder))
-        except (Missing, OSError, ValueError) as error:
-            print(f"{Path(folder).parent.name:<10} error: {error}")
+            line, failed = layout(Path(folder).resolve())
+        except (Missing, OSError, ValueError, IndexError) as error:
+            print(f"{Path(folder).parent.name:<9} error: {error}")
             status = 2
             continue
-        print("\n".join(lines))
+        print(line)
         if failed and status == 0:
             status = 1
     return status

@@ -8,6 +8,16 @@
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Port delays count from the clock edge at the clock port. Layout names a
+# register clock pin in port_reference, and they then count from the clock's
+# arrival there, because the register across the port hangs on a tree of the
+# same depth. Counted from the port, a deep tree would turn every input into
+# a hold repair of the whole insertion delay.
+set reference {}
+if {[info exists ::port_reference]} {
+  set reference [list -reference_pin $::port_reference]
+}
+
 # ----------------------------------------------------------------------------
 # Budgets in ps
 # ----------------------------------------------------------------------------
@@ -41,10 +51,10 @@ set unit_out_min  0
 # These cover every port of a unit that faces another unit. At the top level
 # every port is replaced below by a peer budget.
 set data_inputs [all_inputs -no_clocks]
-set_input_delay  -clock clk -max $unit_in_max  $data_inputs
-set_input_delay  -clock clk -min $unit_in_min  $data_inputs
-set_output_delay -clock clk -max $unit_out_max [all_outputs]
-set_output_delay -clock clk -min $unit_out_min [all_outputs]
+set_input_delay  -clock clk {*}$reference -max $unit_in_max  $data_inputs
+set_input_delay  -clock clk {*}$reference -min $unit_in_min  $data_inputs
+set_output_delay -clock clk {*}$reference -max $unit_out_max [all_outputs]
+set_output_delay -clock clk {*}$reference -min $unit_out_min [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Block ports
@@ -55,10 +65,10 @@ set peer_inputs  [get_ports -quiet -filter "direction == input" {rst_n s_axil_* 
 set peer_outputs [get_ports -quiet -filter "direction == output" {irq s_axil_* m_axi_*}]
 
 if {[llength $peer_inputs] > 0} {
-  set_input_delay  -clock clk -max $peer_in_max  $peer_inputs
-  set_input_delay  -clock clk -min $peer_in_min  $peer_inputs
+  set_input_delay  -clock clk {*}$reference -max $peer_in_max  $peer_inputs
+  set_input_delay  -clock clk {*}$reference -min $peer_in_min  $peer_inputs
 }
 if {[llength $peer_outputs] > 0} {
-  set_output_delay -clock clk -max $peer_out_max $peer_outputs
-  set_output_delay -clock clk -min $peer_out_min $peer_outputs
+  set_output_delay -clock clk {*}$reference -max $peer_out_max $peer_outputs
+  set_output_delay -clock clk {*}$reference -min $peer_out_min $peer_outputs
 }
