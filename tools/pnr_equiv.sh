@@ -90,9 +90,10 @@ JOB
 (cd "$dir" && eqcheck --config job.yaml >run.log 2>&1)
 rc=$?
 verdict=$(grep -m 1 'Verdict' "$dir/run.log" | sed 's/.*Verdict: //' | cut -c1-160)
+# pnr/report.py reads the verdict from verdict.txt
 case $rc in
-  0) echo "EQUIV $top: equivalent ($verdict)" ;;
-  1) echo "EQUIV $top: NOT EQUIVALENT, see $dir/run.log" ;;
-  *) echo "EQUIV $top: no answer (exit $rc), see $dir/run.log" ;;
+  0) echo "EQUIV $top: equivalent ($verdict)"; echo "equal" >"$dir/verdict.txt" ;;
+  1) echo "EQUIV $top: NOT EQUIVALENT, see $dir/run.log"; echo "not equal" >"$dir/verdict.txt" ;;
+  *) echo "EQUIV $top: no answer (exit $rc), see $dir/run.log"; echo "no answer" >"$dir/verdict.txt" ;;
 esac
 exit "$rc"
