@@ -49,7 +49,10 @@ export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))floorplan_post.tcl
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_post.tcl
+# Hold is repaired with 20 ps in hand, because the macros' 50 ps hold time
+# on write data lost half a picosecond between repair and extraction.
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))cts_post.tcl
 
 # ----------------------------------------------------------------------------
 # Reports
