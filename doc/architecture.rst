@@ -1292,26 +1292,36 @@ iterator.
 14.1 Layout of the pnr build
 ----------------------------
 
-The pnr build synthesizes to 1,273,556 cells with 457 macros, far more than
-the router takes in reasonable time, so each unit is laid out alone from the
-same flow configuration and constraint file. A unit gets a square die whose
-core holds its cells and macros at 40% utilization, inside a 2 um margin,
-and the cells are spread to a placement density of 0.60. The pins are placed
-by the flow on M4 and M5 around the edge. Every input has a minimum delay of 0 ps, while the clock
-tree reaches the registers some 80 ps after the port, so each input path
-gets hold buffers after the clock tree, and these raise the utilization of
-a small unit from 40% to between 48% and 62%. The reset is left out of the
-floorplan's timing repair, because it is buffered only during placement.
+The pnr build synthesizes to 1,344,201 cells with 470 macros (``make
+pnr-synth-tg_top``), far more than the router takes in reasonable time, so
+each unit is laid out alone from the same flow configuration and constraint
+file. A unit gets a square die whose core holds its cells and macros at 40%
+utilization, inside a 2 um margin, and the cells are spread to a placement
+density of 0.60. The pins are placed by the flow on M4 and M5 around the
+edge. The reset is left out of the floorplan's timing repair, because it is
+buffered only during placement.
+
+The port delays of a unit count from the clock's arrival at one of its
+registers, whose clock pin the layout picks when it reads the netlist,
+because the register across a port hangs on a clock tree of the same depth.
+The budgets are those of section 3 of Tanager-WCOJ Synthesis. Hold is repaired
+after the clock tree with 20 ps in hand and no limit on the number of
+buffers, because a macro's 50 ps hold time on its write data otherwise
+comes out a fraction of a picosecond short after extraction.
 
 The SRAM and register-file macros that the RAM wrappers instantiate (the
 platform's fakeram7 and fakeregfile macros, listed with their Liberty and
 LEF files in the flow configuration) are placed by the flow's macro placer
-before the standard cells, with a 2 um halo on every side that is kept free
-of cells. The power grid is the platform's own, with M1 and M2 rails along
-the rows and M5 and M6 straps at a 5.4 um pitch, and each macro is joined
-from its M4 pins to the M5 straps inside its halo. The units laid out so far
-(tg_err, tg_regs, tg_disp and tg_cmd) hold no macros, so no macro placement
-has been seen yet.
+after the floorplan and before the standard cells, with a 2 um halo on every
+side that is kept free of cells. The power grid is the platform's own, with
+M1 and M2 rails along the rows and M5 and M6 straps at a 5.4 um pitch, and
+each macro is joined from its M4 pins to the M5 straps inside its halo.
+
+In tg_out the placer put the 26 fakeregfile_64x64 macros (13 columns of the
+result intake RAM and 13 of the reorder window RAM) in the lower half of the
+272 um die. Most stand side by side in two rows, one on the lower edge of
+the core and one about 28 um above it, and five more sit above the second
+row. The standard cells fill the rest of the core.
 
 15 Unit design
 ==============
