@@ -1323,6 +1323,19 @@ result intake RAM and 13 of the reorder window RAM) in the lower half of the
 the core and one about 28 um above it, and five more sit above the second
 row. The standard cells fill the rest of the core.
 
+In tg_lane the placer put the 134 fakeregfile_64x64 macros (21 columns of
+the frame RAM of each of the six depths, and 8 of the paired probe lines)
+along two edges of the 408 um die: 65 in one row on the lower edge, 66 in
+two rows on the upper edge and three at the sides. The standard cells fill
+the middle, between the two bands of macros.
+
+In tg_mem the 144 fakeregfile_64x64 macros are the stream buffers, 9 columns
+for each of the four port partitions of each of the two streams of both
+lanes. The placer spread them over the 379 um die rather than to its edges:
+81 stand in the interior in short rows and clusters, 31 on the lower edge
+and 32 on the left and right edges, and the upper edge is left to the
+standard cells.
+
 15 Unit design
 ==============
 
