@@ -58,7 +58,10 @@ module tg_ctx
     input  split_req_t                                 split_req,
     input  logic                                       release_valid,
     input  logic       [       CTX_W-1:0]              donor,
-    input  logic       [     QUERIES-1:0]              split_busy
+    input  logic       [     QUERIES-1:0]              split_busy,
+    input  logic                                       copy_take,
+    input  logic                                       copy_group_valid,
+    input  logic       [     GROUP_W-1:0]              copy_group
 );
 
   // ==========================================================================
@@ -82,11 +85,11 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  word;
   logic       [CTX_PER_LANE-1:0]                  stored;
   logic       [CTX_PER_LANE-1:0]                  merging;
-  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] base;
-  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_a;
-  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] off_b;
+  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] line_a;
+  logic       [CTX_PER_LANE-1:0][LINE_ADDR_W-1:0] line_b;
   logic       [CTX_PER_LANE-1:0]                  held;
   logic       [CTX_PER_LANE-1:0]                  filling;
+  logic       [CTX_PER_LANE-1:0]                  copying;
 
   // ==========================================================================
   // Pickers, work intake and line issue
@@ -95,16 +98,20 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  quiescent;
   logic                                           loc_go;
   logic       [       CTX_W-1:0]                  loc_ctx;
+  logic       [CTX_PER_LANE-1:0]                  loc_hot;
   logic                                           i1_take;
   logic       [       CTX_W-1:0]                  i1_ctx;
+  logic       [CTX_PER_LANE-1:0]                  i1_hot;
   logic                                           i1_half;
-  logic                                           take_keep;
   logic                                           intake_valid;
+  logic                                           intake_wait;
   // The owner fields and the split flag of the item are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   work_t                                          intake_item;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [CTX_PER_LANE-1:0]                  alloc_sel;
+  logic       [CTX_PER_LANE-1:0]                  copy_sel;
+  logic       [CTX_PER_LANE-1:0]                  hold_out;
   logic                                           beat_keep;
   hand_beat_t                                     beat_in;
   logic                                           fill_busy;
@@ -112,6 +119,7 @@ module tg_ctx
   logic       [       QID_W-1:0]                  fill_query;
   logic                                           slot_valid;
   logic       [       CTX_W-1:0]                  slot_ctx;
+  logic       [       CTX_W-1:0]                  slot_dest;
   logic                                           slot_start;
   logic                                           slot_force;
   op_e                                            slot_op;
@@ -137,15 +145,14 @@ module tg_ctx
       .query       (query),
       .local_rdy   (local_rdy),
       .in_pipe     (in_pipe),
-      .split_hold  (split_hold),
+      .split_hold  (hold_out),
       .need        (need),
       .issued      (issued),
       .got         (got),
       .pair        (pair),
       .merging     (merging),
-      .base        (base),
-      .off_a       (off_a),
-      .off_b       (off_b),
+      .line_a      (line_a),
+      .line_b      (line_b),
       .credit_ready(credit_ready),
       .res_space   (res_space),
       .merge_claim (merge_claim),
@@ -160,11 +167,13 @@ module tg_ctx
       .quiescent   (quiescent),
       .loc_go      (loc_go),
       .loc_ctx     (loc_ctx),
+      .loc_hot     (loc_hot),
       .i1_take     (i1_take),
       .i1_ctx      (i1_ctx),
+      .i1_hot      (i1_hot),
       .i1_half     (i1_half),
-      .take_keep   (take_keep),
       .intake_valid(intake_valid),
+      .intake_wait (intake_wait),
       .intake_item (intake_item),
       .alloc_sel   (alloc_sel),
       .beat_keep   (beat_keep),
@@ -172,8 +181,11 @@ module tg_ctx
       .fill_busy   (fill_busy),
       .fill_ctx    (fill_ctx),
       .fill_query  (fill_query),
+      .copy_take   (copy_take),
+      .copy_sel    (copy_sel),
       .slot_valid  (slot_valid),
       .slot_ctx    (slot_ctx),
+      .slot_dest   (slot_dest),
       .slot_start  (slot_start),
       .slot_force  (slot_force),
       .slot_op     (slot_op),
@@ -190,6 +202,7 @@ module tg_ctx
   logic                     p0_valid;
   logic                     p0_local;
   logic       [  CTX_W-1:0] p0_ctx;
+  logic       [  CTX_W-1:0] p0_dest;
   logic                     p0_half;
   rsp_e                     p0_status;
   logic                     p0_start;
@@ -215,6 +228,7 @@ module tg_ctx
   always_ff @(posedge clk) begin
     p0_local  <= !line.rsp_valid;
     p0_ctx    <= line.rsp_valid ? line.rsp.tag[LANE_TAG_W-1:1] : slot_ctx;
+    p0_dest   <= slot_dest;
     p0_half   <= line.rsp_valid && line.rsp.tag[0];
     p0_status <= line.rsp_valid ? line.rsp.status : RSP_OK;
     p0_start  <= !line.rsp_valid && slot_start;
@@ -241,11 +255,12 @@ module tg_ctx
     step_valid = p0_valid && !p0_retry;
     step = '0;
     step.ctx = p0_ctx;
+    step.dest = p0_dest;
     step.half = p0_half;
     step.partial = !p0_complete;
     step.op = p0_force ? p0_op : op[p0_ctx];
-    step.depth       = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND))) ? p0_depth
-                                                                        : depth[p0_ctx];
+    step.depth = (p0_force && ((p0_op == OP_FILL) || (p0_op == OP_SEND) || (p0_op == OP_COPY)
+                               || (p0_op == OP_CUT))) ? p0_depth : depth[p0_ctx];
     step.sub = p0_force ? p0_sub : sub[p0_ctx];
     step.pend = op[p0_ctx];
     step.beat = p0_beat;
@@ -280,7 +295,20 @@ module tg_ctx
     wb_r[$bits(wb_t)-2:0] <= wb[$bits(wb_t)-2:0];
   end
 
-  assign wb_kill = wb_r.valid && killed[wb_r.ctx];
+  // A recipient filled within the lane outlives a kill until the donor is released.
+  logic [CTX_PER_LANE-1:0] stoppable;
+
+  assign stoppable = killed & ~copying;
+  assign wb_kill   = wb_r.valid && stoppable[wb_r.ctx];
+  assign hold_out  = split_hold | copying;
+
+  // Line addresses of the next read, added once here so that the issue
+  // stage only selects.
+  logic [LINE_ADDR_W-1:0] line_next_a;
+  logic [LINE_ADDR_W-1:0] line_next_b;
+
+  assign line_next_a = wb_r.base + wb_r.off_a;
+  assign line_next_b = wb_r.base + wb_r.off_b;
   assign wb_out  = wb_r;
 
   // A split holds its donor out of both pickers until the hand-over ends.
@@ -330,6 +358,7 @@ module tg_ctx
         merging[c]   <= 1'b0;
         held[c]      <= 1'b0;
         filling[c]   <= 1'b0;
+        copying[c]   <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
@@ -346,7 +375,7 @@ module tg_ctx
           need[c][i1_half]   <= 1'b0;
           issued[c][i1_half] <= 1'b1;
         end
-        if (loc_go && (loc_ctx == CTX_W'(c))) begin
+        if (loc_go && loc_hot[c]) begin
           local_rdy[c] <= 1'b0;
           in_pipe[c]   <= 1'b1;
         end
@@ -390,9 +419,8 @@ module tg_ctx
           op[c]      <= wb_r.op;
           depth[c]   <= wb_r.depth;
           sub[c]     <= wb_r.sub;
-          base[c]    <= wb_r.base;
-          off_a[c]   <= wb_r.off_a;
-          off_b[c]   <= wb_r.off_b;
+          line_a[c]  <= line_next_a;
+          line_b[c]  <= line_next_b;
           pair[c]    <= wb_r.pair && !wb_r.local_op;
           word[c]    <= wb_r.word;
           stored[c]  <= wb_r.stored && wb_r.local_op;
@@ -422,7 +450,7 @@ module tg_ctx
         // No pick of this cycle can name it, because the local, fill and split
         // picks all pass over a killed context and a send names a held donor.
         // Leaving the picks out keeps the split unit's kill input off this path.
-        if ((state[c] != CTX_IDLE) && killed[c] && quiescent[c] && !held[c]) begin
+        if ((state[c] != CTX_IDLE) && stoppable[c] && quiescent[c] && !held[c]) begin
           state[c]     <= CTX_IDLE;
           local_rdy[c] <= 1'b0;
           need[c]      <= 2'b00;
@@ -446,6 +474,24 @@ module tg_ctx
           held[c]      <= 1'b0;
           filling[c]   <= intake_item.split;
         end
+
+        // recipient within the lane, written by COPY
+        if (release_valid) copying[c] <= 1'b0;
+        if (copy_sel[c]) begin
+          stored[c]    <= 1'b0;
+          merging[c]   <= 1'b0;
+          op[c]        <= OP_COPY;
+          depth[c]     <= '0;
+          state[c]     <= CTX_RUN;
+          in_pipe[c]   <= 1'b0;
+          local_rdy[c] <= 1'b0;
+          need[c]      <= 2'b00;
+          got[c]       <= 2'b00;
+          memerr[c]    <= 1'b0;
+          held[c]      <= 1'b0;
+          filling[c]   <= 1'b0;
+          copying[c]   <= 1'b1;
+        end
       end
     end
   end
@@ -456,6 +502,10 @@ module tg_ctx
         query[c] <= intake_item.query;
         epoch[c] <= intake_item.epoch;
         chunk[c] <= intake_item.chunk;
+      end else if (copy_sel[c]) begin
+        query[c] <= split_req.query;
+        epoch[c] <= split_req.epoch;
+        chunk[c] <= split_req.chunk;
       end
     end
   end
@@ -464,13 +514,13 @@ module tg_ctx
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       // A context in a merge, or with its return pending, is never a donor,
       // because its leaf frame lags the engine's positions.
-      ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !merging[c]
+      ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !copying[c] && !merging[c]
                   && (op[c] != OP_MRET) && (op[c] != OP_FINISH);
-      ctx_alloc[c] = alloc_sel[c];
+      ctx_alloc[c] = alloc_sel[c] || copy_sel[c];
       // Between operations: nothing issued, returned or in the pipeline. A half
       // picked at I0 still shows in need while it is in I1, so that is excluded.
       ctx_between[c] = ctx_run[c] && !killed[c] && !in_pipe[c] && (issued[c] == 2'b00)
-                    && (got[c] == 2'b00) && !(i1_take && (i1_ctx == CTX_W'(c)))
+                    && (got[c] == 2'b00) && !(i1_take && i1_hot[c])
                     && (local_rdy[c] || (need[c] == (pair[c] ? 2'b11 : 2'b01)));
     end
     ctx_query = query;
@@ -499,6 +549,9 @@ module tg_ctx
       .inj_go           (inj_go),
       .inj_op           (inj_op),
       .alloc_sel        (alloc_sel),
+      .copy_sel         (copy_sel),
+      .copy_group_valid (copy_group_valid),
+      .copy_group       (copy_group),
       .beat_keep        (beat_keep),
       .fill_ctx         (fill_ctx),
       .beat_in          (beat_in),
@@ -540,7 +593,7 @@ module tg_ctx
     if (wb_r.valid && wb_r.err_valid) begin
       err.ev.query <= query[wb_r.ctx];
       err.ev.code  <= wb_r.err_code;
-      err.ev.addr  <= {base[wb_r.ctx] + (wb_r.err_half ? off_b[wb_r.ctx] : off_a[wb_r.ctx]), 6'b0};
+      err.ev.addr  <= {wb_r.err_half ? line_b[wb_r.ctx] : line_a[wb_r.ctx], 6'b0};
     end else begin
       err.ev.query <= query[merge_ret.ctx];
       err.ev.code  <= merge_ret.code;
@@ -563,8 +616,11 @@ module tg_ctx
     end else begin
       // An item counts as a busy context from the cycle after it is taken,
       // while it waits in the intake register, as the dispatcher's reserve
-      // accounting expects.
-      work.idle <= idle_count - CTX_CNT_W'(take_keep) - CTX_CNT_W'(|alloc_sel);
+      // accounting expects. A recipient filled within the lane counts as idle
+      // until its donor is released, because the dispatcher holds it reserved
+      // until the reply.
+      work.idle <= idle_count - CTX_CNT_W'(work.item_valid && work.item_ready)
+                 - CTX_CNT_W'(intake_wait) - CTX_CNT_W'(|alloc_sel) + CTX_CNT_W'(|copying);
       work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
       for (int q = 0; q < QUERIES; q++) begin
         logic holds;
@@ -572,7 +628,8 @@ module tg_ctx
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           holds |= (state[c] != CTX_IDLE) && (query[c] == QID_W'(q));
         end
-        quiet[q] <= !holds && !res_queued[q] && !(take_keep && (work.item.query == QID_W'(q)))
+        quiet[q] <= !holds && !res_queued[q]
+                 && !(work.item_valid && work.item_ready && (work.item.query == QID_W'(q)))
                  && !(intake_valid && (intake_item.query == QID_W'(q)))
                  && !split_busy[q] && !(fill_busy && (fill_query == QID_W'(q)));
       end

@@ -98,6 +98,14 @@ module tg_lane_chk
     input logic                               work_beat_take,
     input logic                               fill_busy,
     input logic                               split_go,
+    input logic                               split_want,
+    input logic       [CTX_PER_LANE-1:0]      split_hold,
+    input logic                               copy_go,
+    input logic                               copy_take,
+    input logic       [CTX_PER_LANE-1:0]      copy_sel,
+    input logic       [CTX_PER_LANE-1:0]      copying,
+    input logic       [CTX_PER_LANE-1:0]      alloc_sel,
+    input ctx_state_e [CTX_PER_LANE-1:0]      ctx_state,
     input logic       [       CTX_W-1:0]      split_ctx,
     input logic       [CTX_PER_LANE-1:0][1:0] got,
     input logic                               i1_take,
@@ -107,6 +115,16 @@ module tg_lane_chk
     input logic       [   BLOCK_IDS-1:0]      split_open,
     input logic                               hand_beat_valid,
     input hand_beat_t                         hand_beat,
+
+    // boundary, intake and queue
+    input logic [QUERIES-1:0]                   quiet,
+    input logic                                 item_take,
+    input logic [  QID_W-1:0]                   item_query,
+    input logic                                 intake_valid,
+    input logic [  QID_W-1:0]                   intake_query,
+    input logic                                 plan_valid,
+    input logic [  QID_W-1:0]                   plan_query,
+    input logic [$clog2(RES_QUEUE+1)-1:0]       reserved,
 
     // ports
     input logic      req_valid,
@@ -363,7 +381,8 @@ module tg_lane_chk
     if (!rst_n) begin
       seen <= '0;
     end else if (p5_valid && wr_frame) begin
-      if ((p5_op == OP_ENTER) || (p5_op == OP_START) || (p5_op == OP_FILL)) begin
+      if ((p5_op == OP_ENTER) || (p5_op == OP_START) || (p5_op == OP_FILL)
+          || (p5_op == OP_COPY)) begin
         seen[wr_ctx][p5_depth] <= 1'b0;
       end else if (p5_op == OP_BIND) begin
         seen[wr_ctx][p5_depth]  <= 1'b1;
@@ -379,6 +398,34 @@ module tg_lane_chk
       |-> (wr_key > prior[wr_ctx][p5_depth])
   )
   else $error("bound key did not rise within one entry of a depth");
+
+  // ==========================================================================
+  // Boundary, intake and result queue
+  // ==========================================================================
+  // quiet is a register, so an item counts against it from the cycle after
+  // its handshake until it leaves the intake register.
+  for (genvar q = 0; q < QUERIES; q++) begin : g_quiet
+    a_quiet_item :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        item_take && (item_query == QID_W'(q)) |=> !quiet[q])
+    else $error("query %0d quiet in the cycle after the lane took an item of it", q);
+
+    a_quiet_intake :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        intake_valid && (intake_query == QID_W'(q)) |=> !quiet[q])
+    else $error("query %0d quiet while its item waits in the intake register", q);
+
+    // The query copies lag the plan port by three cycles, which the first
+    // context of the query reads no earlier than three cycles after its item.
+    a_plan_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        plan_valid && (plan_query == QID_W'(q)) |-> quiet[q])
+    else $error("plan record of query %0d arrived while the lane held work of it", q);
+  end
+
+  a_queue_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(reserved) <= RES_QUEUE)
+  else $error("result queue reserved past its %0d entries", RES_QUEUE);
 
   // ==========================================================================
   // Kill per context
@@ -479,6 +526,11 @@ module tg_lane_chk
   )
   else $error("split operation picked for context %0d with an operation in flight", split_ctx);
 
+  // The line pick leaves out a donor candidate only through split_hold.
+  a_split_donor_held :
+  assert property (@(posedge clk) disable iff (!rst_n) split_want |-> split_hold[split_ctx])
+  else $error("split candidate %0d is not held out of the line pick", split_ctx);
+
   // The key being sought is the lowest open candidate, and it stays with the donor.
   logic split_block;
 
@@ -497,5 +549,38 @@ module tg_lane_chk
     split_block |-> (split_cut != '0) && ((split_cut & ~split_open) == '0)
   )
   else $error("block cut hands over no open candidate, or one that is not open");
+
+  // ==========================================================================
+  // Splits within the lane
+  // ==========================================================================
+  logic [CTX_PER_LANE-1:0] ctx_idle;
+
+  always_comb begin
+    for (int c = 0; c < CTX_PER_LANE; c++) ctx_idle[c] = (ctx_state[c] == CTX_IDLE);
+  end
+
+  a_split_copy_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_go |-> (split_state == SP_SEND))
+  else $error("COPY or CUT picked before the registration was acknowledged");
+
+  a_split_copy_idle :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (copy_take |-> ((ctx_idle & ~alloc_sel) != '0))
+    and ((copy_sel != '0) |-> $past(copy_take) && ((copy_sel & ~ctx_idle) == '0))
+  )
+  else $error("split within the lane found no idle context at its take");
+
+  a_ctx_take_once :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $onehot0(alloc_sel | copy_sel) && ((alloc_sel & copy_sel) == '0)
+    && (((alloc_sel | copy_sel) & ~ctx_idle) == '0)
+  )
+  else $error("two contexts taken in one cycle, or a context taken that is not idle");
+
+  a_split_fill_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) (copying & ctx_idle) == '0)
+  else $error("recipient filled within the lane stopped before its donor was released");
 
 endmodule
