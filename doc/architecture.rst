@@ -1405,6 +1405,14 @@ lanes. The placer spread them over the 379 um die rather than to its edges:
 and 32 on the left and right edges, and the upper edge is left to the
 standard cells.
 
+In tg_cache the 32 fakeram7_64x256 macros are the data RAMs of the 16 banks,
+two per bank for the two 256-bit halves of a line. The placer put the lower
+half of every bank in the lower left quarter of the 580 um die and the upper
+half along the upper edge, so the two macros of a bank stand 307 to 735 um
+apart (median 567 um, measured along the axes), and a line read from a bank
+is joined from both ends of the die. The layout still meets the clock with
+that spread (README, section 2.2).
+
 15 Unit design
 ==============
 
