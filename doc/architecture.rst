@@ -1392,11 +1392,12 @@ result intake RAM and 13 of the reorder window RAM) in the lower half of the
 the core and one about 28 um above it, and five more sit above the second
 row. The standard cells fill the rest of the core.
 
-In tg_lane the placer put the 134 fakeregfile_64x64 macros (21 columns of
-the frame RAM of each of the six depths, and 8 of the paired probe lines)
-along two edges of the 408 um die: 65 in one row on the lower edge, 66 in
-two rows on the upper edge and three at the sides. The standard cells fill
-the middle, between the two bands of macros.
+In tg_lane the 134 fakeregfile_64x64 macros are 21 columns of the frame RAM
+of each of the six depths and 8 of the paired probe lines. On the 416 um die
+the placer put most of them in the lower quarter and in a broad column right
+of the center that reaches the upper edge, and the standard cells fill the
+upper left and the gaps between the macros. The lane before its timing
+restructure had them in rows along the lower and upper edges instead.
 
 In tg_mem the 144 fakeregfile_64x64 macros are the stream buffers, 9 columns
 for each of the four port partitions of each of the two streams of both
