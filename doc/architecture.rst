@@ -1361,26 +1361,58 @@ iterator.
 14.1 Layout of the pnr build
 ----------------------------
 
-The pnr build synthesizes to 1,273,556 cells with 457 macros, far more than
-the router takes in reasonable time, so each unit is laid out alone from the
-same flow configuration and constraint file. A unit gets a square die whose
-core holds its cells and macros at 40% utilization, inside a 2 um margin,
-and the cells are spread to a placement density of 0.60. The pins are placed
-by the flow on M4 and M5 around the edge. Every input has a minimum delay of 0 ps, while the clock
-tree reaches the registers some 80 ps after the port, so each input path
-gets hold buffers after the clock tree, and these raise the utilization of
-a small unit from 40% to between 48% and 62%. The reset is left out of the
-floorplan's timing repair, because it is buffered only during placement.
+The pnr build synthesizes to 1,344,201 cells with 470 macros (``make
+pnr-synth-tg_top``), far more than the router takes in reasonable time, so
+each unit is laid out alone from the same flow configuration and constraint
+file. A unit gets a square die whose core holds its cells and macros at 40%
+utilization, inside a 2 um margin, and the cells are spread to a placement
+density of 0.60. The pins are placed by the flow on M4 and M5 around the
+edge. The reset is left out of the floorplan's timing repair, because it is
+buffered only during placement.
+
+The port delays of a unit count from the clock's arrival at one of its
+registers, whose clock pin the layout picks when it reads the netlist,
+because the register across a port hangs on a clock tree of the same depth.
+The budgets are those of section 3 of Tanager-WCOJ Synthesis. Hold is repaired
+after the clock tree with 20 ps in hand and no limit on the number of
+buffers, because a macro's 50 ps hold time on its write data otherwise
+comes out a fraction of a picosecond short after extraction.
 
 The SRAM and register-file macros that the RAM wrappers instantiate (the
 platform's fakeram7 and fakeregfile macros, listed with their Liberty and
 LEF files in the flow configuration) are placed by the flow's macro placer
-before the standard cells, with a 2 um halo on every side that is kept free
-of cells. The power grid is the platform's own, with M1 and M2 rails along
-the rows and M5 and M6 straps at a 5.4 um pitch, and each macro is joined
-from its M4 pins to the M5 straps inside its halo. The units laid out so far
-(tg_err, tg_regs, tg_disp and tg_cmd) hold no macros, so no macro placement
-has been seen yet.
+after the floorplan and before the standard cells, with a 2 um halo on every
+side that is kept free of cells. The power grid is the platform's own, with
+M1 and M2 rails along the rows and M5 and M6 straps at a 5.4 um pitch, and
+each macro is joined from its M4 pins to the M5 straps inside its halo.
+
+In tg_out the placer put the 26 fakeregfile_64x64 macros (13 columns of the
+result intake RAM and 13 of the reorder window RAM) in the lower half of the
+272 um die. Most stand side by side in two rows, one on the lower edge of
+the core and one about 28 um above it, and five more sit above the second
+row. The standard cells fill the rest of the core.
+
+In tg_lane the 134 fakeregfile_64x64 macros are 21 columns of the frame RAM
+of each of the six depths and 8 of the paired probe lines. On the 416 um die
+the placer put most of them in the lower quarter and in a broad column right
+of the center that reaches the upper edge, and the standard cells fill the
+upper left and the gaps between the macros. The lane before its timing
+restructure had them in rows along the lower and upper edges instead.
+
+In tg_mem the 144 fakeregfile_64x64 macros are the stream buffers, 9 columns
+for each of the four port partitions of each of the two streams of both
+lanes. The placer spread them over the 379 um die rather than to its edges:
+81 stand in the interior in short rows and clusters, 31 on the lower edge
+and 32 on the left and right edges, and the upper edge is left to the
+standard cells.
+
+In tg_cache the 32 fakeram7_64x256 macros are the data RAMs of the 16 banks,
+two per bank for the two 256-bit halves of a line. The placer put the lower
+half of every bank in the lower left quarter of the 580 um die and the upper
+half along the upper edge, so the two macros of a bank stand 307 to 735 um
+apart (median 567 um, measured along the axes), and a line read from a bank
+is joined from both ends of the die. The layout still meets the clock with
+that spread (README, section 2.2).
 
 15 Unit design
 ==============
