@@ -71,6 +71,9 @@ module tg_lane_chk
     input logic         [  POS_W-1:0] p5_pos,
     input seek_result_e               seek_result,
     input logic         [  POS_W-1:0] seek_pos,
+    input logic                       wb_valid,
+    input op_e                        wb_op,
+    input logic                       wb_keep,
     input logic                       wb_local,
     input logic                       wb_stored,
     input logic                       wb_free,
@@ -370,6 +373,17 @@ module tg_lane_chk
       |-> wb_local && wb_stored
   )
   else $error("block found by a seek is read again");
+
+  // Operations that read no line never go to the line pick
+  a_zero_line_local :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    wb_valid && !wb_free && !wb_keep
+        && ((wb_op == OP_ROOT) || (wb_op == OP_ENTER) || (wb_op == OP_BIND)
+         || (wb_op == OP_EMIT) || (wb_op == OP_FINISH) || (wb_op == OP_GROUP))
+      |-> wb_local
+  )
+  else $error("operation that reads no line is set up as a line read");
 
   // ==========================================================================
   // Bound keys rise within one entry of a depth
