@@ -488,37 +488,6 @@ block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_c
 pnr       from_x, the build of the layout run in RTL
 ========= ==================================================================================
 
-Test                   Runs                    Checked against the model        Cover
-====================== ======================= ================================ ===============================================
-lane_split_block_cover 60, first request at    Tuples of every run              A BLOCK hand-over of one candidate, and one
-                       cycles 0 to 59                                           with the resolving atom's gallop pending
-lane_split_block_dup   160, first request at   Every event is LIST_ORDER on the  A BLOCK hand-over whose resolving atom starts
-                       cycles 0 to 159, with   line of position 16, and at      at position 16, the first position after the
-                       ID 30 at positions 15   least one is raised. After a     block that the donor compared
-                       and 16 of the long list hand-over there, the first comes
-                                               from the recipient's lane
-lane_split_line_up     60, first request at    Tuples of every run              An accepted split whose donor had a line read
-                       cycles 0 to 59                                           in stage I1 while the split unit sought a donor
-====================== ======================= ================================ ===============================================
-
-The three cases run on the default parameters. lane_split_block_cover and
-lane_split_block_dup also run with 4-ID blocks (one block of four
-candidates, 2,000 IDs apart, and ID 6 at positions 3 and 4), and
-lane_split_line_up with four contexts per lane (the ``_block4`` and
-``_ctx4`` lines of ``dv/lane/tests.list``). The ``_within`` lines run all
-three with ``+WITHIN``, which keeps every split in lane 0. A split is then
-asked for only after the root item has been taken, and the duplicate case
-leaves out the late line and the check of the first event's lane, because
-the donor and the recipient share the lane.
-
-The testbench serves no merge stream, so no handed position comes from a
-merge return and the recipient runs no PRIOR in these cases. It compares its
-first block with the last key handed over (Lane Datasheet, section 12.4).
-The donor's own gallop reads the line of the duplicate too. The testbench
-answers that line on lane 0 400 cycles late to avoid a race between the two
-checks, so the recipient reads it first, and a run with a hand-over at the
-duplicate fails unless the recipient's lane raises the first event.
-=======
 The lines of the hand-over, stream port and datasheet tests are given below
 with the list that holds them. The reset lines with ``+STRICT_RESET`` check
 that every VALID and READY output is low from the first cycle of reset, which
@@ -559,7 +528,38 @@ and a further request follows every reply, up to eight. The tuples or the
 error events of every run are checked against the C reference model, and a
 case fails when its cover count stays at zero. The cases are listed below.
 
-====================== ======================= ================================ ========================================
+====================== ======================= ================================== ===============================================
+Test                   Runs                    Checked against the model          Cover
+====================== ======================= ================================== ===============================================
+lane_split_block_cover 60, first request at    Tuples of every run                A BLOCK hand-over of one candidate, and one
+                       cycles 0 to 59                                             with the resolving atom's gallop pending
+lane_split_block_dup   160, first request at   Every event is LIST_ORDER on the   A BLOCK hand-over whose resolving atom starts
+                       cycles 0 to 159, with   line of position 16, and at        at position 16, the first position after the
+                       ID 30 at positions 15   least one is raised. After a       block that the donor compared
+                       and 16 of the long list hand-over there, the first comes
+                                               from the recipient's lane
+lane_split_line_up     60, first request at    Tuples of every run                An accepted split whose donor had a line read
+                       cycles 0 to 59                                             in stage I1 while the split unit sought a donor
+====================== ======================= ================================== ===============================================
+
+The three cases run on the default parameters. lane_split_block_cover and
+lane_split_block_dup also run with 4-ID blocks (one block of four
+candidates, 2,000 IDs apart, and ID 6 at positions 3 and 4), and
+lane_split_line_up with four contexts per lane (the ``_block4`` and
+``_ctx4`` lines of ``dv/lane/tests.list``). The ``_within`` lines run all
+three with ``+WITHIN``, which keeps every split in lane 0. A split is then
+asked for only after the root item has been taken, and the duplicate case
+leaves out the late line and the check of the first event's lane, because
+the donor and the recipient share the lane.
+
+The testbench serves no merge stream, so no handed position comes from a
+merge return and the recipient runs no PRIOR in these cases. It compares its
+first block with the last key handed over (Lane Datasheet, section 12.4).
+The donor's own gallop reads the line of the duplicate too. The testbench
+answers that line on lane 0 400 cycles late to avoid a race between the two
+checks, so the recipient reads it first, and a run with a hand-over at the
+duplicate fails unless the recipient's lane raises the first event.
+
 4 Design review coverage
 ========================
 
@@ -1105,10 +1105,12 @@ target, and ``make mutants-ci`` is another name for it. Each run stops at its
 50th error. The checker bugs of section 2.2 use the same script.
 
 The table holds 15 rows in control logic and 15 in other logic. They were
-drawn by ``dv/mutants/draw.sh`` with seeds 1 to 5. The draw of seed 4 (2
+drawn by ``dv/mutants/draw.sh`` with seeds 1 to 6. The draw of seed 4 (2
 rows) added M37 and M38, and M38 left when the read port's stream placement
 was rebuilt and its line was gone, so the draw of seed 5 (1 row) added M39.
-A row leaves the table only when it does not build or its line is gone.
+M25 left when the lane's local pick moved into its own module and its line
+was gone, and the draw of seed 6 (1 row) added M40. A row leaves the table
+only when it does not build or its line is gone.
 
 Because other branches move lines, a row whose line number no longer holds
 its old text is searched for within 150 lines of that number
@@ -1117,45 +1119,49 @@ once in that window, and otherwise it is reported as a gone line, which fails
 the run. A row is never applied at another copy of its text elsewhere in the
 file.
 
-The rows and their state are listed below. The state is that of one run of
-every row on this release, except M39, whose proof was added after that run
-and was run with ``make mutants-equiv`` alone. The full ``make mutants`` has
-not been run since.
+The rows and their state are listed below, with each line as it stands in
+this release. The states are those of the last full ``make mutants`` of the
+previous release, except for the rows below, which were run again alone on
+this release's RTL: M19, M28, M32 and M40 (``make mutants MUTANTS=...``,
+killed) and M10, M37 and M39 (``make mutants-equiv``, proved equal). M40
+survives the lane testbench's split tests, whose memory model serves any
+address, and is caught at the top level, where the line that the recipient
+of a SURV hand-over then reads lies outside every laid-out region.
 
-=== ======= ================================ ====================== ==========================
-ID  Kind    Line                             Test                   State
-=== ======= ================================ ====================== ==========================
-M01 control rtl/cmd/tg_cmd.sv:404            cmd_1                  Killed
-M03 control rtl/regs/tg_regs.sv:129          regs_map_1             Killed
-M04 control rtl/mem/tg_mem.sv:145            mem_seed1              Waived
-M05 control rtl/regs/tg_regs.sv:338          regs_map_1             Killed
-M06 control rtl/out/tg_out.sv:480            out_seed1              Killed (a_flush_once)
-M07 control rtl/cmd/tg_cmd_plan.sv:302       cmd_1                  Killed
-M09 control rtl/mem/tg_mem.sv:130            mem_seed1              Killed
-M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1          Proved equal
-M11 control rtl/mem/tg_mem.sv:116            mem_seed1              Killed
-M12 control rtl/out/tg_out_write.sv:242      out_seed1              Killed
-M13 control rtl/lane/tg_step_wb.sv:570       top_lane1_mem_error    Killed
-M14 control rtl/mem/tg_mem.sv:134            mem_seed1              Killed
-M15 control rtl/out/tg_out.sv:604            out_seed1              Killed
-M17 data    rtl/common/tg_ram_1r1w.sv:122    common_ram_1r1w_128x64 Killed
-M18 data    rtl/regs/tg_regs.sv:165          regs_map_1             Killed
-M19 data    rtl/lane/tg_step_wb.sv:437       top_lane1_triangle_s6  Killed
-M21 data    rtl/lane/tg_step_wb.sv:215       top_lane1_triangle_s6  Killed
-M23 data    rtl/out/tg_out_write.sv:113      out_seed1              Killed
-M25 data    rtl/lane/tg_ctx.sv:112           top_lane1_triangle_s6  Killed
-M26 data    rtl/lane/tg_step_wb.sv:151       top_lane1_triangle_s6  Killed
-M27 data    rtl/mem/tg_mem_alloc.sv:123      mem_seed1              Killed
-M28 data    rtl/lane/tg_ctx.sv:699           top_lane1_triangle_s6  Killed
-M29 data    rtl/mem/tg_mem_alloc.sv:65       mem_seed1              Killed
-M30 data    rtl/regs/tg_regs.sv:281          regs_map_1             Killed
-M31 data    rtl/cache/tg_cache.sv:406        cache_lane8_1          Killed
-M32 control rtl/lane/tg_step_wb.sv:301       top_block4_line_carry  Killed
-M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64 Waived
-M35 data    rtl/cmd/tg_cmd.sv:345            cmd_1                  Killed
-M37 control rtl/cache/tg_cache_mshr.sv:348   cache_lane8_1          Proved equal
-M39 data    rtl/mem/tg_mem.sv:356            mem_seed1              Proved equal
-=== ======= ================================ ====================== ==========================
+=== ======= ================================ ======================== ==========================
+ID  Kind    Line                             Test                     State
+=== ======= ================================ ======================== ==========================
+M01 control rtl/cmd/tg_cmd.sv:390            cmd_1                    Killed
+M03 control rtl/regs/tg_regs.sv:129          regs_map_1               Killed
+M04 control rtl/mem/tg_mem.sv:172            mem_seed1                Waived
+M05 control rtl/regs/tg_regs.sv:338          regs_map_1               Killed
+M06 control rtl/out/tg_out_pack.sv:261       out_seed1                Killed (a_flush_once)
+M07 control rtl/cmd/tg_cmd_plan.sv:302       cmd_1                    Killed
+M09 control rtl/mem/tg_mem.sv:156            mem_seed1                Killed
+M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1            Proved equal
+M11 control rtl/mem/tg_mem.sv:140            mem_seed1                Killed
+M12 control rtl/out/tg_out_write.sv:242      out_seed1                Killed
+M13 control rtl/lane/tg_step_wb.sv:595       top_lane1_mem_error      Killed
+M14 control rtl/mem/tg_mem.sv:160            mem_seed1                Killed
+M15 control rtl/out/tg_out_status.sv:52      out_seed1                Killed
+M17 data    rtl/common/tg_ram_1r1w.sv:122    common_ram_1r1w_128x64   Killed
+M18 data    rtl/regs/tg_regs.sv:165          regs_map_1               Killed
+M19 data    rtl/lane/tg_step_wb.sv:462       top_lane1_triangle_s6    Killed
+M21 data    rtl/lane/tg_step_wb.sv:230       top_lane1_triangle_s6    Killed
+M23 data    rtl/out/tg_out_write.sv:113      out_seed1                Killed
+M26 data    rtl/lane/tg_step_wb.sv:152       top_lane1_triangle_s6    Killed
+M27 data    rtl/mem/tg_mem_alloc.sv:164      mem_seed1                Killed
+M28 data    rtl/lane/tg_ctx_res.sv:208       top_lane1_triangle_s6    Killed
+M29 data    rtl/mem/tg_mem_alloc.sv:74       mem_seed1                Killed
+M30 data    rtl/regs/tg_regs.sv:281          regs_map_1               Killed
+M31 data    rtl/cache/tg_cache.sv:478        cache_lane8_1            Killed
+M32 control rtl/lane/tg_step_wb.sv:316       top_block4_line_carry    Killed
+M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64   Waived
+M35 data    rtl/cmd/tg_cmd.sv:331            cmd_1                    Killed
+M37 control rtl/cache/tg_cache_mshr.sv:348   cache_lane8_1            Proved equal
+M39 data    rtl/mem/tg_mem.sv:366            mem_seed1                Proved equal
+M40 data    rtl/lane/tg_step_hand.sv:319     top_lane1_split_storm_s6 Killed (read region check)
+=== ======= ================================ ======================== ==========================
 
 M32 needs a list that an intersection reads across a line whose next line
 starts lower than the last key of the line before. Only the carried last key
