@@ -312,7 +312,9 @@ over from frame to frame.
        ``reg_ack``.
      - The split protocol model, whose split request rule and invariant
        "reserved contexts stay idle" count the root item in the register,
-       ran with no error. The target rule in the dispatcher is not built.
+       ran with no error and catches the planted order NO_ITEM_COUNT. The
+       assertion a_split_copy_idle checks an idle context at every
+       ``reg_ack`` within a lane in every lane and top-level run.
    * - 16
      - ``reg_ack`` of a split within lane 3, a split item from lane 5 and a
        root item meet in one cycle while contexts 17 and 20 are idle. If
@@ -323,8 +325,9 @@ over from frame to frame.
        serving ``reg_ack`` first, then a split item, then a root item. The
        losing source waits. An assertion checks that no context is taken
        twice.
-     - Not yet. The hand-over within the lane is not built, so only the
-       split item and the root item take contexts.
+     - The assertion a_ctx_take_once in every lane and top-level run, and
+       the split model's planted order TAKE_PICKED. No directed test places
+       the three sources in one cycle.
    * - 17
      - A query is killed between two COPYs of its split within a lane. The
        filling recipient has nothing in flight, so it stops and turns idle,
@@ -334,9 +337,11 @@ over from frame to frame.
      - The recipient stays filling from ``reg_ack`` to the write-back of the
        donor's CUT, and in that time it is neither idle nor stopped by the
        kill. It stops at the kill after that.
-     - Not yet. A lane testbench case that kills between two COPYs while
-       another item waits for the lane is planned with the hand-over within
-       the lane.
+     - The assertion a_split_fill_kill in every run, and
+       top_lane1_hand_kill_s8 and top_ctx4_hand_kill_s8, which kill a query
+       before ``reg_ack``, between it and the CUT's write-back, and after
+       it. Whether another item waits for the lane at that moment is not
+       controlled by either test.
    * - 18
      - The head beat of a BLOCK hand-over carries no label check flag, no
        block position and no driver-done flag, so the recipient takes them
@@ -371,7 +376,8 @@ over from frame to frame.
      - Low, missed splits
      - The CUT, like the head beat, leaves the work bits of deeper depths in
        place.
-     - Not yet. The CUT is not built.
+     - No test or assertion checks the work bits of deeper depths after a
+       CUT.
 
 4 Lane timing rules
 ===================
