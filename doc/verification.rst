@@ -1120,10 +1120,10 @@ the run. A row is never applied at another copy of its text elsewhere in the
 file.
 
 The rows and their state are listed below, with each line as it stands in
-this release. The states are those of the last full ``make mutants`` of the
-previous release, except for the rows below, which were run again alone on
-this release's RTL: M19, M28, M32 and M40 (``make mutants MUTANTS=...``,
-killed) and M10, M37 and M39 (``make mutants-equiv``, proved equal). M40
+this release. Every row but the two waived ones was run on this release's
+RTL, in groups with ``make mutants MUTANTS=...`` rather than in one run of
+the whole table, and M10, M37 and M39 were proved with ``make
+mutants-equiv``. The waived rows M04 and M34 were not run again. M40
 survives the lane testbench's split tests, whose memory model serves any
 address, and is caught at the top level, where the line that the recipient
 of a SURV hand-over then reads lies outside every laid-out region.
