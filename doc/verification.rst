@@ -927,6 +927,12 @@ the figures as missed rather than excluded. The missed points of every file
 are listed in ``build/coverage/summary.txt``, and the annotated sources mark
 each one.
 
+These figures are those of the previous release. ``make coverage`` was not
+run on this release, whose lane, read port, cache, dispatcher and output
+unit changed. top_lane1_stream_ports has since joined ``dv/coverage.list``.
+Its Verilator run (``make test-verilator``) hit the cover point cg_read
+x_port_len port[0] x short once, so ``dv/coverage.known`` lists no point.
+
 9.3 Exclusions
 --------------
 
