@@ -1257,34 +1257,33 @@ not meet the clock yet. The synthesis results per unit and the failing paths
 are given in ``syn/README.rst`` and in each unit's section, and the known
 issues of ``README.rst`` list the misses.
 
-``make synth`` on the whole default build, from a tree that held ordered mode
-and the timing changes of the read ports and the cache but not yet the split
-unit's BLOCK form and two-stage summary span, gave the figures below.
+``make synth`` on the whole default build of this release gave the figures
+below.
 
 =============================== ==============================================
 Item                            Figure
 =============================== ==============================================
-Cells, macros included          2,997,735
-Registers                       660,923
+Cells, macros included          3,053,566
+Registers                       695,369
 Macros                          1,706 fakeregfile_64x64, 16 fakeregfile_128x64,
                                 64 fakeram7_256x256, 16 fakeram7_64x256
-Worst setup slack, estimate     -304 ps
-Worst setup slack, netlist      -569 ps
-Worst input and output paths    +123 ps (``rst_n``), +392 ps (``m_axi_wdata``)
+Worst setup slack, estimate     -94 ps
+Worst setup slack, netlist      -510 ps
+Worst input and output paths    +98 ps (``rst_n``), +449 ps (``m_axi_wstrb``)
 =============================== ==============================================
 
-Every failing endpoint is register to register and lies in a lane. The worst
-are the split unit's summary span, loaded from the frame write data
-(-569 ps), which has since been split into two stages, and the window credit
-count of the lane's result path, loaded through the context's query
-(-476 ps). The estimate's latest path runs from the split unit's request
-register into a context's ``need``. The two figures differ because the
-estimate includes the buffers that placement inserts and sizes the adders
-for the layout, while the netlist report is taken before any buffering, so
-a wide fan-out (the local pick of a lane, the response grant of the cache's
-crossbar with some 460 loads) or an add built as a ripple chain passes the
-first and fails the second. The unit runs explain their own gaps the same
-way in their sections.
+The estimate's latest path runs in a lane's merge stream engine, from its
+state register into its first-line register, and met in the lane's own run
+(+26 ps). The netlist's worst endpoints are in a lane's seek, where the
+gallop's compare selects the operand of the 40-bit next-position add, which
+synthesis of the whole build left as a ripple chain behind a select of 31
+loads (-510 ps), and in the output unit's reorder window, from the intake's
+entry register into the window's taken flags (-349 ps). The two figures
+differ because the estimate includes the buffers that placement inserts and
+sizes the adders for the layout, while the netlist report is taken before
+any buffering, so a wide fan-out or an add built as a ripple chain passes
+the first and fails the second. The unit runs explain their own gaps the
+same way in their sections.
 
 14 On-chip storage
 ==================
