@@ -7,7 +7,7 @@
 #
 # SIM_TEST is the simulator command of one test, from tools/tools.mk. It is
 # evaluated with TOP, SEED and DUT set, and the file lists and the arguments of
-# the test line are appended. Without lists, every dv/*/tests.list is read.
+# the test line are appended. Without lists, every dv/*/tests.list is read, the top-level one first.
 #
 # tests.list format, one test a line, in columns separated by blanks:
 #   NAME   unique over every tests.list, also the folder build/test/NAME
@@ -95,8 +95,9 @@ run_one() {
 # Test lists
 # ============================================================================
 cd "$root" || exit 2
+# The top-level tests run longest, so they start first
 if (($# == 0)); then
-  set -- dv/*/tests.list
+  set -- dv/top/tests.list $(ls dv/*/tests.list | grep -vx dv/top/tests.list)
 fi
 
 declare -A skip_reason
