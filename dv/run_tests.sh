@@ -7,7 +7,8 @@
 #
 # SIM_TEST is the simulator command of one test, from tools/tools.mk. It is
 # evaluated with TOP, SEED and DUT set, and the file lists and the arguments of
-# the test line are appended. Without lists, every dv/*/tests.list is read, the top-level one first.
+# the test line are appended. Without lists, every dv/*/tests.list is read,
+# the top-level one first.
 #
 # tests.list format, one test a line, in columns separated by blanks:
 #   NAME   unique over every tests.list, also the folder build/test/NAME
