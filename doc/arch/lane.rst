@@ -584,6 +584,14 @@ deeper depths, except for the head beat and the CUT of a donor, which cut a
 shallower frame and leave the deeper work in place. The summary is a hint for the donor choice. The SPLIT operation decides
 from the frames themselves.
 
+A refused SPLIT clears every work bit of its donor, and the donor's next
+frame write sets the bits of that depth again. A hint can be stale: the CUT
+of a split at the donor's leaf depth leaves the results still to be emitted
+in the mask, which the summary counts as survivors and the scan does not
+count with EMIT pending. A donor that then waits for a window credit writes
+no frame, so without the clear it would keep the largest log of its lane and
+draw every split request of its query, each refused.
+
 A context is quiescent when nothing is in the pipeline and no half is
 outstanding at the cache. Only a quiescent context can be stopped or reused,
 so a late response never meets a new owner.

@@ -154,13 +154,19 @@ module tg_lane_split
 
   logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 more;
   logic [CTX_PER_LANE-1:0][LEVELS-1:0][WORK_LOG_W-1:0] wlog;
+  logic                                                decide_refused;
 
+  // A refused SPLIT clears its donor's bits. A context that waits for a
+  // window credit writes no frame, so a stale bit would otherwise draw every
+  // request of the query to it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       more <= '0;
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
         if (ctx_alloc[c]) begin
+          more[c] <= '0;
+        end else if (decide_refused && (donor == CTX_W'(c))) begin
           more[c] <= '0;
         end else if (a_valid && (a_ctx == CTX_W'(c))) begin
           logic drive;
@@ -344,6 +350,7 @@ module tg_lane_split
     end
   end
 
+  assign decide_refused = (state == SP_DECIDE) && wb_valid && wb_split_done && !split_push;
   assign split.req_ready = (state == SP_IDLE);
   assign req_take = split.req_valid && (state == SP_IDLE);
   assign split.rep_valid = rep_fire;
