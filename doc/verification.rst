@@ -805,7 +805,7 @@ top_lane1_from_x          Verilator holds two states only, so a start from X can
                           simulated
 top_default_from_x        The same
 top_pnr_from_x            The same
-top_default_limit_ordered It runs about 1,040,000 cycles, which the default model
+top_default_limit_ordered It runs about 1,090,000 cycles, which the default model
                           simulates at about 360 cycles per second of processor time,
                           past the limit of 3,600 s
 ========================= ==============================================================
@@ -1033,7 +1033,7 @@ top_block4_line_carry               block4  Pass    3 s
 
 The default model ran at about 140 cycles per second of wall time on the
 shared machine (360 per second of processor time). top_default_limit_ordered
-runs about 1,040,000 cycles in the simulator, most of them in one query of
+runs about 1,090,000 cycles in the simulator, most of them in one query of
 56,000 tuples, so it cannot finish within the target's limit of 3,600 s. It
 was stopped after 830 s and is listed in ``dv/verilator.skip``. balance, at
 about 264,000 cycles, would take about 31 minutes at the same rate, but it
