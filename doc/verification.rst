@@ -187,7 +187,8 @@ Checker           Bound to                Properties
 ================= ======================= ====================================================
 tg_handshake_chk  FIFO and skid outputs   Valid held and data stable until ready, quiet in reset
 tg_fifo_chk       tg_fifo, tg_skid        Occupancy steps, no overflow or underflow, drain,
-                                          words leave in order against a shadow ring
+                                          words leave in order against a shadow ring,
+                                          empty with room after a clear
 tg_ram_chk        tg_ram_1p, tg_ram_1r1w  Address known and in range while enabled
 tg_regs_chk       tg_regs                 AXI4-Lite responses, abort and invalidate pulses
 tg_cmd_chk        tg_cmd                  Read tags, plan broadcast, slot states, flush and
@@ -1273,8 +1274,9 @@ fifo:flops_d4,         tg_fifo on flops (4, 5 and 1 words of 8 bits):    PDR    
 fifo:flops_d5,         a tracked word leaves after exactly the words                           a_no_overflow,
 fifo:flops_d1          ahead of it, with its data, so none is lost,                            a_no_underflow,
                        repeated or passed; no overflow or underflow;                           a_count_steps, a_drains,
-                       count exact; output within 3 cycles; output held                        tg_handshake_chk
-                       until taken; quiet in reset                                             a_valid_held, a_data_stable
+                       count exact; output within 3 cycles; output held                        a_clear_empties,
+                       until taken; quiet in reset; empty with room                            tg_handshake_chk
+                       after a clear                                                           a_valid_held, a_data_stable
 fifo:ram_d64           The same on the RAM form (64 words of 65 bits on  k-induction   4       as above
                        two register file macro models)
 fifo:skid              The same on tg_skid (8 bits, two words)           PDR           \-      as above, bound to tg_skid

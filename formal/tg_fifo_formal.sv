@@ -12,7 +12,7 @@ module tg_fifo_formal #(
 ) (
     input logic             clk,
     input logic             rst_n,
-    input logic             clear_in,
+    input logic             clear,
     input logic             in_valid,
     input logic [WIDTH-1:0] in_data,
     input logic             out_ready,
@@ -22,13 +22,10 @@ module tg_fifo_formal #(
   // Longest wait from a stored word to out_valid, in the RAM form
   localparam int FILL_CYCLES = 3;
 
-  logic               clear;
   logic               in_ready;
   logic               out_valid;
   logic [  WIDTH-1:0] out_data;
   logic [COUNT_W-1:0] count;
-
-  assign clear = SKID ? 1'b0 : clear_in;
 
   if (SKID) begin : g_skid
     tg_skid #(
@@ -36,6 +33,7 @@ module tg_fifo_formal #(
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
+        .clear    (clear),
         .in_valid (in_valid),
         .in_ready (in_ready),
         .in_data  (in_data),
@@ -192,14 +190,17 @@ module tg_fifo_formal #(
     end
   end
 
-  // Output held until taken, and quiet in the second reset cycle
+  // Output held until taken, quiet in the second reset cycle, and empty
+  // with room after a clear
   logic             last_wait;
   logic             last_reset;
+  logic             last_clear;
   logic [WIDTH-1:0] last_data;
 
   always_ff @(posedge clk) begin
     last_wait  <= rst_n && !clear && out_valid && !out_ready;
     last_reset <= !rst_n;
+    last_clear <= rst_n && clear;
     last_data  <= out_data;
   end
 
@@ -211,6 +212,9 @@ module tg_fifo_formal #(
       end
       if (last_reset && !rst_n) begin
         a_quiet_reset : assert (!in_ready && !out_valid);
+      end
+      if (last_clear && rst_n) begin
+        a_clear_empties : assert (in_ready && !out_valid);
       end
     end
   end

@@ -385,8 +385,11 @@ Fan-out     A register with more than about 64 loads is replicated, and the copi
 =========== ==================================================================
 
 A boundary buffer with a ready (the hand-over beats, the stream lines and the
-line request) is a two-entry skid buffer, so it keeps one transfer per cycle
-while both its ready outputs and its data outputs come from registers.
+line request) is a two-entry skid buffer (tg_skid), so it keeps one transfer
+per cycle while both its ready outputs and its data outputs come from
+registers. The close of a stream clears its line buffer, and the buffer takes
+no line while its stream is closed or in the cycle of its close, so no line of
+an old stream reaches the next merge.
 
 7 Operations
 ============

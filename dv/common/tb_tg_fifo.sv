@@ -52,6 +52,7 @@ module tb_tg_fifo #(
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
+        .clear    (clear),
         .in_valid (in_valid),
         .in_ready (in_ready),
         .in_data  (in_data),
@@ -196,7 +197,7 @@ module tb_tg_fifo #(
       end
 
       // Clear, which drops every word held and one pushed with it
-      clear = !SKID && rst_n && ($urandom_range(299) == 0);
+      clear = rst_n && ($urandom_range(299) == 0);
       if (clear) begin
         clears++;
         phase_reset = 1'b1;
@@ -256,7 +257,7 @@ module tb_tg_fifo #(
       errors++;
       $error("%0d words in %0d cycles at full rate", full_rate_pops, full_rate_cycles);
     end
-    if (pops < CYCLES / 4 || resets < 3 || (!SKID && clears < 3)) begin
+    if (pops < CYCLES / 4 || resets < 3 || clears < 3) begin
       errors++;
       $error("only %0d words out, %0d resets and %0d clears", pops, resets, clears);
     end

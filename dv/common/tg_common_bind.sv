@@ -26,7 +26,7 @@ bind tg_skid tg_fifo_chk #(
 ) u_skid_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .clear    (1'b0),
+    .clear    (clear),
     .in_valid (in_valid),
     .in_ready (in_ready),
     .in_data  (in_data),

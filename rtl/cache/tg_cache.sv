@@ -503,6 +503,7 @@ module tg_cache
     ) u_miss_skid (
         .clk      (clk),
         .rst_n    (rst_n),
+        .clear    (1'b0),
         .in_valid (channel_load[c]),
         .in_ready (channel_ready[c]),
         .in_data  (channel_miss[c]),

@@ -96,6 +96,12 @@ module tg_fifo_chk #(
       expected_count != '0 |-> ##[0:FILL_CYCLES] out_valid)
   else $error("%m: stored words never reach the output");
 
+  // A clear leaves no word and room for the next. The reset term is explicit
+  // for the edge where a reset ends, as in the handshake rules.
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && clear |=> in_ready && !out_valid)
+  else $error("%m: words or no room left after a clear");
+
   a_in_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_ready))
   else $error("%m: in_ready is unknown");

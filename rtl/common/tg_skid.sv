@@ -7,6 +7,7 @@ module tg_skid #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
+    input  logic             clear,
     input  logic             in_valid,
     output logic             in_ready,
     input  logic [WIDTH-1:0] in_data,
@@ -37,12 +38,17 @@ module tg_skid #(
   end
 
   // Ready comes from a flop so that it is low in reset and the input side
-  // sees no path from out_ready.
+  // sees no path from out_ready. A clear empties both entries and drops a
+  // word pushed with it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid  <= 1'b0;
       skid_valid <= 1'b0;
       in_ready   <= 1'b0;
+    end else if (clear) begin
+      out_valid  <= 1'b0;
+      skid_valid <= 1'b0;
+      in_ready   <= 1'b1;
     end else begin
       if (main_load) begin
         out_valid <= skid_valid || push;

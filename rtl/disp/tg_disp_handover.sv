@@ -88,6 +88,7 @@ module tg_disp_handover
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (in_valid),
       .in_ready (in_ready),
       .in_data  ({in_last, donor_beat[donor].data}),

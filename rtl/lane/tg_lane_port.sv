@@ -119,6 +119,7 @@ module tg_lane_port
   ) u_req (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (line_in.req_valid),
       .in_ready (line_in.req_ready),
       .in_data  (line_in.req),
@@ -142,6 +143,7 @@ module tg_lane_port
   ) u_beat (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (work.beat_valid),
       .in_ready (work.beat_ready),
       .in_data  ({work.beat_last, work.beat_data}),
@@ -162,69 +164,41 @@ module tg_lane_port
   // while the stream is closed or in the cycle of its close, so no line of
   // an old stream reaches the next merge.
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
-    logic              opened;
-    logic              out_valid;
-    logic              take;
-    logic              main_load;
-    logic              skid_valid;
-    logic              skid_valid_next;
-    logic              in_ready;
-    logic [LINE_W:0]   skid_data;
-    logic [LINE_W:0]   out_data;
-
-    assign stream.data_ready[s] = in_ready && opened && !stream_in.close[s];
-    assign take      = stream.data_valid[s] && stream.data_ready[s];
-    assign main_load = stream_in.data_ready[s] || !out_valid;
-
-    always_comb begin
-      skid_valid_next = skid_valid;
-      if (main_load) begin
-        skid_valid_next = 1'b0;
-      end else if (take) begin
-        skid_valid_next = 1'b1;
-      end
-    end
+    logic            opened;
+    logic            in_valid;
+    logic            in_ready;
+    logic [LINE_W:0] out_data;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        opened     <= 1'b0;
-        out_valid  <= 1'b0;
-        skid_valid <= 1'b0;
-        in_ready   <= 1'b0;
-      end else begin
-        if (stream_in.close[s]) begin
-          opened <= 1'b0;
-        end else if (stream_in.open_valid && stream.open_ready
-                     && (stream_in.open.stream == STREAM_W'(s))) begin
-          opened <= 1'b1;
-        end
-        if (stream_in.close[s]) begin
-          out_valid  <= 1'b0;
-          skid_valid <= 1'b0;
-          in_ready   <= 1'b1;
-        end else begin
-          if (main_load) out_valid <= skid_valid || take;
-          skid_valid <= skid_valid_next;
-          in_ready   <= !skid_valid_next;
-        end
+        opened <= 1'b0;
+      end else if (stream_in.close[s]) begin
+        opened <= 1'b0;
+      end else if (stream_in.open_valid && stream.open_ready
+                   && (stream_in.open.stream == STREAM_W'(s))) begin
+        opened <= 1'b1;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (main_load) begin
-        if (skid_valid) begin
-          out_data <= skid_data;
-        end else if (take) begin
-          out_data <= {stream.data_err[s], stream.data[s]};
-        end
-      end else if (take) begin
-        skid_data <= {stream.data_err[s], stream.data[s]};
-      end
-    end
+    assign in_valid             = stream.data_valid[s] && opened && !stream_in.close[s];
+    assign stream.data_ready[s] = in_ready && opened && !stream_in.close[s];
 
-    assign stream_in.data_valid[s] = out_valid;
-    assign stream_in.data_err[s]   = out_data[LINE_W];
-    assign stream_in.data[s]       = out_data[LINE_W-1:0];
+    tg_skid #(
+        .WIDTH(LINE_W + 1)
+    ) u_buffer (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (stream_in.close[s]),
+        .in_valid (in_valid),
+        .in_ready (in_ready),
+        .in_data  ({stream.data_err[s], stream.data[s]}),
+        .out_valid(stream_in.data_valid[s]),
+        .out_ready(stream_in.data_ready[s]),
+        .out_data (out_data)
+    );
+
+    assign stream_in.data_err[s] = out_data[LINE_W];
+    assign stream_in.data[s]     = out_data[LINE_W-1:0];
   end
 
 endmodule

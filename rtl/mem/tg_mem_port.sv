@@ -162,6 +162,7 @@ module tg_mem_port
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (issue),
       .in_ready (ar_in_ready),
       .in_data  (ar_in),
@@ -272,6 +273,7 @@ module tg_mem_port
   ) u_fill_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (land_valid),
       .in_ready (land_ready),
       .in_data  (land_fill),
