@@ -13,39 +13,38 @@ module tg_lane_pick #(
     output logic [W-1:0] index
 );
 
+  localparam int INDEX_W = (N > 1) ? $clog2(N) : 1;
+
   // after marks the positions past the last pick, so the lowest ready one
   // among them wins, else the lowest ready one overall.
-  logic [N-1:0] upper;
-  logic [N-1:0] upper_below;
-  logic [N-1:0] all_below;
-  logic         upper_any;
+  logic [      N-1:0] upper;
+  logic               upper_found;
+  logic [      N-1:0] upper_onehot;
+  logic [INDEX_W-1:0] upper_index;
+  logic [      N-1:0] all_onehot;
+  logic [INDEX_W-1:0] all_index;
 
   assign upper = ready & after;
 
-  // Parallel prefix OR, so the lowest set bit is found in log2(N) levels.
-  always_comb begin
-    logic [N-1:0] upper_prefix;
-    logic [N-1:0] all_prefix;
-    upper_prefix = upper;
-    all_prefix   = ready;
-    for (int span = 1; span < N; span *= 2) begin
-      for (int i = N - 1; i >= span; i--) begin
-        upper_prefix[i] = upper_prefix[i] | upper_prefix[i-span];
-        all_prefix[i]   = all_prefix[i] | all_prefix[i-span];
-      end
-    end
-    upper_below = upper_prefix << 1;
-    all_below   = all_prefix << 1;
-    upper_any   = upper_prefix[N-1];
-    any         = all_prefix[N-1];
-  end
+  tg_first_set #(
+      .WIDTH(N)
+  ) u_upper (
+      .set  (upper),
+      .found(upper_found),
+      .hot  (upper_onehot),
+      .index(upper_index)
+  );
 
-  always_comb begin
-    onehot = upper_any ? (upper & ~upper_below) : (ready & ~all_below);
-    index  = '0;
-    for (int i = 0; i < N; i++) begin
-      if (onehot[i]) index |= W'(i);
-    end
-  end
+  tg_first_set #(
+      .WIDTH(N)
+  ) u_all (
+      .set  (ready),
+      .found(any),
+      .hot  (all_onehot),
+      .index(all_index)
+  );
+
+  assign onehot = upper_found ? upper_onehot : all_onehot;
+  assign index  = upper_found ? W'(upper_index) : W'(all_index);
 
 endmodule
