@@ -1167,7 +1167,7 @@ M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64   Waived
 M35 data    rtl/cmd/tg_cmd.sv:331            cmd_1                    Killed
 M37 control rtl/cache/tg_cache_mshr.sv:348   cache_lane8_1            Proved equal
 M39 data    rtl/mem/tg_mem.sv:366            mem_seed1                Proved equal
-M40 data    rtl/lane/tg_step_hand.sv:319     top_lane1_split_storm_s6 Killed (read region check)
+M40 data    rtl/lane/tg_step_hand.sv:345     top_lane1_split_storm_s6 Killed (read region check)
 === ======= ================================ ======================== ==========================
 
 M32 needs a list that an intersection reads across a line whose next line

@@ -51,8 +51,10 @@ module tg_disp_pool
   logic [   ROW_W-1:0] read_row;
   logic [ROW_BITS-1:0] read_free;
   logic                row_found;
+  logic [    ROWS-1:0] row_hot;
   logic [   ROW_W-1:0] row_pick;
   logic                bit_found;
+  logic [ROW_BITS-1:0] bit_hot;
   logic [   BIT_W-1:0] bit_pick;
   logic                fill;
   logic [    ID_W-1:0] fill_id;
@@ -70,22 +72,23 @@ module tg_disp_pool
     end
   end
 
-  always_comb begin
-    row_found = |row_free;
-    row_pick  = '0;
-    for (int r = ROWS - 1; r >= 0; r--) begin
-      if (row_free[r]) begin
-        row_pick = ROW_W'(r);
-      end
-    end
-    bit_found = |read_free;
-    bit_pick  = '0;
-    for (int b = ROW_BITS - 1; b >= 0; b--) begin
-      if (read_free[b]) begin
-        bit_pick = BIT_W'(b);
-      end
-    end
-  end
+  tg_first_set #(
+      .WIDTH(ROWS)
+  ) u_row_pick (
+      .set  (row_free),
+      .found(row_found),
+      .hot  (row_hot),
+      .index(row_pick)
+  );
+
+  tg_first_set #(
+      .WIDTH(ROW_BITS)
+  ) u_bit_pick (
+      .set  (read_free),
+      .found(bit_found),
+      .hot  (bit_hot),
+      .index(bit_pick)
+  );
 
   // ==========================================================================
   // Spare refill
@@ -168,17 +171,26 @@ module tg_disp_pool
   // ==========================================================================
   // Group slots
   // ==========================================================================
+  logic [GROUP_SLOTS-1:0] group_unused;
+  logic [GROUP_SLOTS-1:0] group_hot;
   logic [GROUP_SLOTS-1:0] group_set;
   logic [GROUP_SLOTS-1:0] group_clear;
+  logic                   unused_hot;
+
+  assign group_unused = ~group_used;
+
+  tg_first_set #(
+      .WIDTH(GROUP_SLOTS)
+  ) u_group_pick (
+      .set  (group_unused),
+      .found(group_any),
+      .hot  (group_hot),
+      .index(group_pick)
+  );
+
+  assign unused_hot = ^{row_hot, bit_hot, group_hot};
 
   always_comb begin
-    group_any  = !(&group_used);
-    group_pick = '0;
-    for (int g = GROUP_SLOTS - 1; g >= 0; g--) begin
-      if (!group_used[g]) begin
-        group_pick = GROUP_W'(g);
-      end
-    end
     group_set   = '0;
     group_clear = '0;
     if (take_group) begin

@@ -41,16 +41,6 @@ package tg_lane_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lowest set slot
-  function automatic logic [SLOT_W-1:0] lowest_set(input logic [BLOCK_IDS-1:0] mask);
-    logic [SLOT_W-1:0] slot;
-    slot = '0;
-    for (int i = BLOCK_IDS - 1; i >= 0; i--) begin
-      if (mask[i]) slot = SLOT_W'(i);
-    end
-    return slot;
-  endfunction
-
   // ==========================================================================
   // Galloping seek
   // ==========================================================================

@@ -133,6 +133,35 @@ module tg_seek
   assign ge_a = s1_ge_a & valid_a;
   assign ge_b = s1_ge_b & valid_b;
 
+  // First key at or above the target in each probed block
+  logic                 found_a;
+  logic                 found_b;
+  logic [BLOCK_IDS-1:0] hot_a;
+  logic [BLOCK_IDS-1:0] hot_b;
+  logic [   SLOT_W-1:0] slot_a;
+  logic [   SLOT_W-1:0] slot_b;
+  logic                 unused_hot;
+
+  tg_first_set #(
+      .WIDTH(BLOCK_IDS)
+  ) u_pick_a (
+      .set  (ge_a),
+      .found(found_a),
+      .hot  (hot_a),
+      .index(slot_a)
+  );
+
+  tg_first_set #(
+      .WIDTH(BLOCK_IDS)
+  ) u_pick_b (
+      .set  (ge_b),
+      .found(found_b),
+      .hot  (hot_b),
+      .index(slot_b)
+  );
+
+  assign unused_hot = ^{hot_a, hot_b};
+
   logic                        s2_valid;
   seek_state_t                 s2_state;
   logic        [    POS_W-1:0] s2_end_pos;
@@ -181,12 +210,12 @@ module tg_seek
     s2_keys_b      <= s1_keys_b;
     s2_ge_a        <= ge_a;
     s2_valid_a     <= valid_a;
-    s2_any_a       <= |ge_a;
-    s2_any_b       <= |ge_b;
+    s2_any_a       <= found_a;
+    s2_any_b       <= found_b;
     s2_first_a     <= ge_a[0];
     s2_first_b     <= ge_b[0];
-    s2_slot_a      <= lowest_set(ge_a);
-    s2_slot_b      <= lowest_set(ge_b);
+    s2_slot_a      <= slot_a;
+    s2_slot_b      <= slot_b;
     s2_last_a      <= last_a;
     s2_last_b      <= last_b;
     s2_from_slot   <= s1_from_slot;

@@ -153,9 +153,36 @@ module tg_step
     open_slot   = open_key[2:0];
     open_next   = open_slot + 3'd1;
     lpend_now   = p2_fr.lpend;
-    label_slot  = lowest_set(lpend_now);
     prior_slot  = p2_it.pos[3:0] - 4'd1;
   end
+
+  // Lowest pending label and lowest surviving candidate
+  logic                 label_found;
+  logic [BLOCK_IDS-1:0] label_hot;
+  logic                 bind_found;
+  logic [BLOCK_IDS-1:0] bind_hot;
+  logic [   SLOT_W-1:0] bind_slot;
+  logic                 unused_pick;
+
+  tg_first_set #(
+      .WIDTH(BLOCK_IDS)
+  ) u_label_pick (
+      .set  (lpend_now),
+      .found(label_found),
+      .hot  (label_hot),
+      .index(label_slot)
+  );
+
+  tg_first_set #(
+      .WIDTH(BLOCK_IDS)
+  ) u_bind_pick (
+      .set  (p2_fr.mask),
+      .found(bind_found),
+      .hot  (bind_hot),
+      .index(bind_slot)
+  );
+
+  assign unused_pick = ^{label_found, label_hot, bind_found, bind_hot};
 
   // stage 1 registers
   logic                                           p3_valid;
@@ -266,8 +293,8 @@ module tg_step
     end
 
     // binding
-    p3_bind_slot  <= lowest_set(p2_fr.mask);
-    p3_bind_key   <= p2_fr.cand[lowest_set(p2_fr.mask)];
+    p3_bind_slot  <= bind_slot;
+    p3_bind_key   <= p2_fr.cand[bind_slot];
 
     // offsets
     p3_off_lo     <= p2.data[64*int'(open_slot)+:64];

@@ -114,6 +114,32 @@ module tg_step_hand
   endfunction
 
   // ==========================================================================
+  // Lowest pending label of a recipient's head
+  // ==========================================================================
+  // A recipient starts from the head beat of a FILL or from the head of a
+  // COPY, so the pick takes the one of the two that the op names.
+  hand_head_t           beat_head;
+  logic [BLOCK_IDS-1:0] start_lpend;
+  logic                 label_found;
+  logic [BLOCK_IDS-1:0] label_hot;
+  logic [   SLOT_W-1:0] label_slot;
+  logic                 unused_pick;
+
+  assign beat_head   = hand_head_t'(beat_in.body);
+  assign start_lpend = (p5.op == OP_COPY) ? head_out.lpend : beat_head.lpend;
+
+  tg_first_set #(
+      .WIDTH(BLOCK_IDS)
+  ) u_label_pick (
+      .set  (start_lpend),
+      .found(label_found),
+      .hot  (label_hot),
+      .index(label_slot)
+  );
+
+  assign unused_pick = ^{label_found, label_hot};
+
+  // ==========================================================================
   // Write-back
   // ==========================================================================
   always_comb begin
@@ -246,7 +272,7 @@ module tg_step_hand
             end
           end
           default: begin
-            head  = hand_head_t'(beat_in.body);
+            head  = beat_head;
             start = 1'b1;
           end
         endcase
@@ -320,7 +346,7 @@ module tg_step_hand
       end else if ((head.form == HAND_BLOCK) && head.label) begin
         w.op    = OP_LABEL;
         w.base  = line_of(plan_var[q][d].label_base);
-        w.off_a = LINE_ADDR_W'(nf.cand[lowest_set(head.lpend)][KEY_W-1:9]);
+        w.off_a = LINE_ADDR_W'(nf.cand[label_slot][KEY_W-1:9]);
       end else if ((head.form == HAND_BLOCK) && !head.rprior) begin
         w.op    = OP_ISECT;
         w.base  = line_of(rel[q][plan_var[q][d].atoms[head.ratom].rel].nbr_base);
