@@ -1396,6 +1396,7 @@ module tb;
       "multi":      test_multi();
       "reset":      test_reset();
       "limit":      test_limit();
+      "split_hint": test_split_hint();
       "ordered":    test_ordered();
       "balance":    test_balance();
       "seek_rate":  test_seek_rate();

@@ -57,6 +57,10 @@ package tg_tb_split_pkg;
   longint total_phase     [PHASES];
   longint longest;
 
+  // Split hint check, on in every run
+  longint hint_refusals;
+  longint hint_repeats;
+
   // Times of each hand-over, by query and new chunk
   longint t_take          [int];
   longint t_phase         [int][PHASES];

@@ -1009,6 +1009,36 @@ task automatic test_limit();
            queries[held].status, queries[held].count);
 endtask
 
+// The ordered 4-cycle listing of test_limit alone. Its donors are cut at
+// their leaf depth and then wait for window credits, so split requests meet
+// donors whose work hint is stale, which the split hint check of the step
+// probe watches. The query runs about a million cycles, so it is aborted
+// after hint_cycles, and a prefix of the order is checked.
+task automatic test_split_hint();
+  tb_rel_t edges = load_graph(case_name);
+  longint  hint_cycles = 150_000;
+  longint  start;
+  int      q;
+  setup_rings();
+
+  plan_cycle4(edges);
+  q = query_new(0, 4, 1, .limit(64'h7FFF_FFFF_FFFF_FFFF), .ordered(1));
+  queries[q].expect_status = ST_ABORTED;
+  queries[q].allow_ok      = 1;
+  pending.push_back(q);
+  wait_slot(q);
+
+  start = cycle;
+  while (!queries[q].done && cycle - start < hint_cycles) @(posedge clk);
+  if (!queries[q].done && queries[q].slot >= 0)
+    reg_write(slot_reg(queries[q].slot, SLOT_ABORT), 32'h1);
+  host_until_done();
+  $display("note: split hint check saw %0d refusals for no work, %0d repeated without a frame write",
+           tg_tb_split_pkg::hint_refusals, tg_tb_split_pkg::hint_repeats);
+  $display("note: ordered 4-cycle listing ended with status %0d after %0d tuples",
+           queries[q].status, queries[q].count);
+endtask
+
 // ==========================================================================
 // Ordered mode
 // ==========================================================================
