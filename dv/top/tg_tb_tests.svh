@@ -1035,6 +1035,9 @@ task automatic test_split_hint();
   host_until_done();
   $display("note: split hint check saw %0d refusals for no work, %0d repeated without a frame write",
            tg_tb_split_pkg::hint_refusals, tg_tb_split_pkg::hint_repeats);
+  if (tg_tb_split_pkg::hint_refusals == 0) fail("no split was refused for no work, the check saw no case");
+  if (tg_tb_split_pkg::hint_repeats != 0)
+    fail($sformatf("%0d refusals for no work came from a stale hint", tg_tb_split_pkg::hint_repeats));
   $display("note: ordered 4-cycle listing ended with status %0d after %0d tuples",
            queries[q].status, queries[q].count);
 endtask
