@@ -161,6 +161,7 @@ Count equal to the complete tuples written               Scoreboard, from the wr
 No read outside the plans of the running queries         ``a_read_planned`` at every AR handshake
 No key decreases within a level                          ``a_key_rises`` of the lane checker
 Handshakes and FIFOs of every unit                       Unit checkers, section 2.1
+Donor refused for no work again only after a frame write Split hint check of the step probe
 ======================================================== =========================================
 
 The exactly-once check keeps every tuple word that the host takes from a
@@ -173,6 +174,19 @@ ring and the plan it names, and allows the descriptor ring, the plan lines,
 and the offset, neighbor and label arrays of the plan's relations. Every beat
 of a burst must fall in one of them for a query that has been submitted and
 whose record has not been read.
+
+A refused SPLIT clears its donor's work hint until the donor's next frame
+write (Lane Datasheet, section 9). The split hint check in the step probe of
+every lane (``tg_tb_split_step_probe``) follows the refusals for no work and
+the frame writes that the split unit's summary takes. It fails when one
+context is refused for no work twice with no such write between, because the
+split unit then chose the donor from a stale hint. A write in the cycle of
+the first refusal counts as between, because it reaches the summary after
+the clear. The check is on in every top-level test, with or without
+``+SPLIT_MONITOR``. It has no row among the deliberate checker bugs of
+section 2.2, whose script takes a catch only from a ``*_chk.sv`` file.
+It was run instead on a copy of the tree with the clear taken out, where
+top_default_ordered_split_hint failed with the check's error (section 10).
 
 2.1 Unit checkers
 -----------------
@@ -316,6 +330,11 @@ labels             Label bitmaps at the root, at depth 1 and at depth 2 of a tri
 limit              LIMIT at 1, at a tuple that straddles two lines (6), at exactly the total,
                    one above it and far above it, ordered and unordered, and LIMIT 100 on a
                    two-line ring with a slow host
+split_hint         The ordered 4-cycle listing of limit alone, aborted 150,000 cycles after it
+                   takes its slot, so that its donors are cut at their leaf depth and wait for
+                   window credits while split requests come in. It must end ABORTED with a
+                   prefix of the order (or OK against the model), and the split hint check
+                   (section 2) must stay silent
 ordered            Ordered sorted and unsorted triangles (one on a four-line ring with a slow
                    host), ordered 4-cliques and ordered grouped triangles on a two-line ring
                    with a slow host, all four at once
@@ -470,14 +489,13 @@ lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
           ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
           split_last_key (also ordered), split_clique_line, split_register
 default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
-          labels, corner, limit, ordered, ordered_ring_full, grouped, grouped_hub, forms4,
-          merge, split_storm (also ordered), split_last_key (also ordered),
-          split_boundary_dup, split_hub, split_register, ordered_hold, limit_abort
+          labels, corner, limit, split_hint, ordered, ordered_ring_full, grouped,
+          grouped_hub, forms4, merge, split_storm (also ordered), split_last_key (also
+          ordered), split_boundary_dup, split_hub, split_register, ordered_hold, limit_abort
           (also ordered), grouped_single (unordered), split_block (also ordered),
-          split_block_error, target_stream, from_x, hand_mixed (also ordered),
-          iface_fields, iface_regs, iface_order, iface_write_error,
-          iface_limit_abort, group_kill, reset with ``+STRICT_RESET``, and
-          target_balance in the targets list
+          split_block_error, target_stream, from_x, hand_mixed (also ordered), iface_fields,
+          iface_regs, iface_order, iface_write_error, iface_limit_abort, group_kill, reset
+          with ``+STRICT_RESET``, and target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm (also ordered), split_abort,
           split_clique_line, split_register, split_last_key (ordered), ordered_credit,
@@ -1089,6 +1107,18 @@ and the test named beside it passes.
        every fourth ID, whose upper half lies above the first list, so no
        join could read 8,192 lines. Both lists of a key now span one range.
      - top_default_target_stream
+   * - A donor cut at its leaf depth kept the results still to be emitted
+       in its mask, which the split unit's summary counted as work and the
+       SPLIT scan did not. While it waited for a window credit in ordered
+       mode it wrote no frame, so its stale hint drew the split requests of
+       its query, each refused for no work. A refused SPLIT now clears its
+       donor's hint. On a copy without that clear, the split hint check
+       found 37,200 of 37,223 such refusals repeated with no frame write in
+       the 150,000 cycles of top_default_ordered_split_hint, the first about
+       500 cycles after the query started. With the clear it saw 29 and
+       none repeated.
+     - top_default_ordered_split_hint, split hint check of
+       tg_tb_split_step_probe
 
 The ordered tests (ordered, ordered_ring_full, limit_ordered, grouped,
 grouped_hub, forms4, split_register, ordered_credit, ordered_hold, the
