@@ -1129,6 +1129,15 @@ order. The three from_x tests start the block from X in four states, and
 they found frame fields that were read before they were written in the step
 write-back and the split scan, which were mended.
 
+The split hint check and top_default_ordered_split_hint (section 2) were
+added after the runs above. The test passed in the simulator on this
+release's RTL and failed with the check's error on a copy with the clear of
+a refused donor's hint taken out. With the check on, every other top-level
+test whose name holds split or ordered (54 tests, the grouped unordered ones
+included) was run once in the simulator and passed, top_default_limit_ordered
+among them over its whole run of about 1,090,000 cycles. The new test has not
+been run in Verilator.
+
 11 Mutants
 ==========
 
