@@ -1360,7 +1360,7 @@ iterator.
 14.1 Layout of the pnr build
 ----------------------------
 
-The pnr build synthesizes to 1,344,201 cells with 470 macros (``make
+The pnr build synthesizes to 1,352,529 cells with 470 macros (``make
 pnr-synth-tg_top``), far more than the router takes in reasonable time, so
 each unit is laid out alone from the same flow configuration and constraint
 file. A unit gets a square die whose core holds its cells and macros at 40%
@@ -1386,10 +1386,13 @@ M1 and M2 rails along the rows and M5 and M6 straps at a 5.4 um pitch, and
 each macro is joined from its M4 pins to the M5 straps inside its halo.
 
 In tg_out the placer put the 26 fakeregfile_64x64 macros (13 columns of the
-result intake RAM and 13 of the reorder window RAM) in the lower half of the
-272 um die. Most stand side by side in two rows, one on the lower edge of
-the core and one about 28 um above it, and five more sit above the second
-row. The standard cells fill the rest of the core.
+result intake RAM and 13 of the reorder window RAM) in the lower left of the
+271 um die, with columns of the two RAMs side by side. Eighteen stand in
+short rows in the left third of the die, from about 58 to 232 um above its
+lower edge, four in a row about 30 um above the lower edge, and four in a
+row right of the center, 58 um above it. The standard cells fill the right
+and upper parts of the core. The output unit before its window picker had
+its macros in two rows along the lower edge instead.
 
 In tg_lane the 134 fakeregfile_64x64 macros are 21 columns of the frame RAM
 of each of the six depths and 8 of the paired probe lines. On the 416 um die
@@ -1407,11 +1410,15 @@ standard cells.
 
 In tg_cache the 32 fakeram7_64x256 macros are the data RAMs of the 16 banks,
 two per bank for the two 256-bit halves of a line. The placer put the lower
-half of every bank in the lower left quarter of the 580 um die and the upper
-half along the upper edge, so the two macros of a bank stand 307 to 735 um
-apart (median 567 um, measured along the axes), and a line read from a bank
-is joined from both ends of the die. The layout still meets the clock with
-that spread (README, section 2.2).
+half of every bank in the right half of the 580 um die, between about 180
+and 490 um above its lower edge, and the upper half in the lower part of the
+die, within 230 um of its lower edge and 140 to 475 um from its left edge.
+The two macros of a bank stand 230 to 638 um apart (median 466 um, measured
+along the axes), so a line read from a bank is joined from two places of the
+die. The layout still meets the clock with that spread (README, section
+2.2). The cache before its invalidate and reset were registered per bank
+had the lower halves in the lower left quarter and the upper halves along
+the upper edge, 307 to 735 um apart.
 
 15 Unit design
 ==============
