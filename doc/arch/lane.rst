@@ -385,8 +385,11 @@ Fan-out     A register with more than about 64 loads is replicated, and the copi
 =========== ==================================================================
 
 A boundary buffer with a ready (the hand-over beats, the stream lines and the
-line request) is a two-entry skid buffer, so it keeps one transfer per cycle
-while both its ready outputs and its data outputs come from registers.
+line request) is a two-entry skid buffer (tg_skid), so it keeps one transfer
+per cycle while both its ready outputs and its data outputs come from
+registers. The close of a stream clears its line buffer, and the buffer takes
+no line while its stream is closed or in the cycle of its close, so no line of
+an old stream reaches the next merge.
 
 7 Operations
 ============
@@ -583,6 +586,14 @@ with a log of 1. A write at depth d clears the bits of the
 deeper depths, except for the head beat and the CUT of a donor, which cut a
 shallower frame and leave the deeper work in place. The summary is a hint for the donor choice. The SPLIT operation decides
 from the frames themselves.
+
+A refused SPLIT clears every work bit of its donor, and the donor's next
+frame write sets the bits of that depth again. A hint can be stale: the CUT
+of a split at the donor's leaf depth leaves the results still to be emitted
+in the mask, which the summary counts as survivors and the scan does not
+count with EMIT pending. A donor that then waits for a window credit writes
+no frame, so without the clear it would keep the largest log of its lane and
+draw every split request of its query, each refused.
 
 A context is quiescent when nothing is in the pipeline and no half is
 outstanding at the cache. Only a quiescent context can be stopped or reused,
