@@ -1360,7 +1360,7 @@ iterator.
 14.1 Layout of the pnr build
 ----------------------------
 
-The pnr build synthesizes to 1,352,529 cells with 470 macros (``make
+The pnr build synthesizes to 1,346,592 cells with 470 macros (``make
 pnr-synth-tg_top``), far more than the router takes in reasonable time, so
 each unit is laid out alone from the same flow configuration and constraint
 file. A unit gets a square die whose core holds its cells and macros at 40%
@@ -1386,8 +1386,8 @@ M1 and M2 rails along the rows and M5 and M6 straps at a 5.4 um pitch, and
 each macro is joined from its M4 pins to the M5 straps inside its halo.
 
 In tg_out the placer put the 26 fakeregfile_64x64 macros (13 columns of the
-result intake RAM and 13 of the reorder window RAM) in the lower left of the
-271 um die, with columns of the two RAMs side by side. Eighteen stand in
+result intake RAM and 13 of the reorder window RAM) in the left and lower
+parts of the 271 um die, with columns of the two RAMs side by side. Eighteen stand in
 short rows in the left third of the die, from about 58 to 232 um above its
 lower edge, four in a row about 30 um above the lower edge, and four in a
 row right of the center, 58 um above it. The standard cells fill the right
@@ -1396,10 +1396,13 @@ its macros in two rows along the lower edge instead.
 
 In tg_lane the 134 fakeregfile_64x64 macros are 21 columns of the frame RAM
 of each of the six depths and 8 of the paired probe lines. On the 416 um die
-the placer put most of them in the lower quarter and in a broad column right
-of the center that reaches the upper edge, and the standard cells fill the
-upper left and the gaps between the macros. The lane before its timing
-restructure had them in rows along the lower and upper edges instead.
+the placer put 51 of them in the left quarter, from about 107 to 354 um
+above the lower edge, and most of the rest in a band across the die between
+about 100 and 160 um up and in the lower right below it, with a few along
+the right edge. The standard cells fill the upper middle and right, the top
+and the lower left corner. Earlier layouts of the lane had the macros in the
+lower quarter and in a column right of the center, or in rows along the
+lower and upper edges.
 
 In tg_mem the 144 fakeregfile_64x64 macros are the stream buffers, 9 columns
 for each of the four port partitions of each of the two streams of both
