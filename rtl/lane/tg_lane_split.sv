@@ -545,7 +545,7 @@ module tg_lane_split
   always_ff @(posedge clk) begin
     split.rep.query      <= req.query;
     split.rep.accepted   <= (state == SP_DRAIN);
-    split.rep.group_used <= used;
+    split.rep.group_used <= used && (state == SP_DRAIN);
   end
 
   always_comb begin
