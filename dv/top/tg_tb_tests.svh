@@ -699,14 +699,23 @@ endtask
 task automatic test_reset();
   tb_rel_t edges = load_graph(case_name);
   int      after;
+  int      first;
+  int      second;
+  int      wait_cycles;
   setup_rings();
 
+  // The reset comes after a random wait, or once either query is done, so
+  // that the other one is still running when it comes.
   for (int round = 0; round < 2; round++) begin
     plan_triangle(edges, 1'b0);
-    pending.push_back(query_new(1, 3, 1));
+    first = query_new(1, 3, 1);
+    pending.push_back(first);
     plan_triangle(edges, 1'b1);
-    pending.push_back(query_new(0, 3, 1, .ring_log2(3)));
-    repeat ($urandom_range(6000, 1500)) @(posedge clk);
+    second = query_new(0, 3, 1, .ring_log2(3));
+    pending.push_back(second);
+    wait_cycles = $urandom_range(6000, 1500);
+    for (int c = 0; c < wait_cycles && !queries[first].done && !queries[second].done; c++)
+      @(posedge clk);
     host_pause();
     if (active.size() == 0) fail("traffic ended before the reset");
     reset_with_access(round == 1);
