@@ -319,8 +319,9 @@ mem_error          SLVERR on neighbor lines, DECERR on offset lines, SLVERR on o
 ring_full          A tuple query whose ring is never consumed beside a count query, which must
                    complete, then the stalled query resumes, then a two-line ring consumed slowly
 multi              Two or four mixed queries at once with a two-record completion ring
-reset              Reset in mid-traffic twice, a read or a write in the first cycle after it,
-                   reset values, then a new query
+reset              Reset in mid-traffic twice (after a random 1,500 to 6,000 cycles, or
+                   once either of its two queries is done), a read or a write in the first
+                   cycle after it, reset values, then a new query
 clique4            4-clique count (a < b < c < d) against the model and SciPy, and with
                    ``+TUPLES`` the listing against both
 labels             Label bitmaps at the root, at depth 1 and at depth 2 of a triangle with

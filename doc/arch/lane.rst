@@ -910,7 +910,8 @@ beat is the last, and its SEND also writes the cut into the donor's frame at
 the split depth, as listed below. The reply (accepted) and the release of the
 donor follow the last beat. When the query is killed or its epoch changes
 before the split unit sees ``reg_ack`` (a cycle after the port), the reply
-is refused and no beat is sent. A SPLIT that entered the slot before the unit
+is refused and no beat is sent. A refused reply never reports the group
+slot as used, even when the SPLIT had taken the reserved one. A SPLIT that entered the slot before the unit
 saw a kill reaches its write-back after the donor saw it, so RES_SPLIT is
 dropped there, its queue entry is given back and the request is refused. A
 held donor is not stopped by a kill until it is released.
