@@ -1121,6 +1121,19 @@ and the test named beside it passes.
        none repeated.
      - top_default_ordered_split_hint, split hint check of
        tg_tb_split_step_probe
+   * - A split refused after its SPLIT had pushed RES_SPLIT, because the
+       query was killed before ``reg_ack``, replied with ``group_used`` set
+       when the SPLIT had taken the reserved group slot. The dispatcher
+       releases everything on a refusal, so nothing leaked, but the reply
+       broke the reply rule of the Lane Datasheet. The split hint clear
+       changed the timing of splits so that the write error test met it.
+     - top_default_iface_write_error, a_rep_group
+   * - The reset test reset the block after a random wait of 1,500 to 6,000
+       cycles, by which both of its queries could already be done on a small
+       build, so its check that traffic is running failed
+       (top_lane2_reset_strict). The reset now comes once either query is
+       done if that is sooner.
+     - top_*_reset, top_*_reset_strict
 
 The ordered tests (ordered, ordered_ring_full, limit_ordered, grouped,
 grouped_hub, forms4, split_register, ordered_credit, ordered_hold, the
