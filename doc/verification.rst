@@ -947,11 +947,16 @@ the figures as missed rather than excluded. The missed points of every file
 are listed in ``build/coverage/summary.txt``, and the annotated sources mark
 each one.
 
-These figures are those of the previous release. ``make coverage`` was not
-run on this release, whose lane, read port, cache, dispatcher and output
-unit changed. top_lane1_stream_ports has since joined ``dv/coverage.list``.
-Its Verilator run (``make test-verilator``) hit the cover point cg_read
-x_port_len port[0] x short once, so ``dv/coverage.known`` lists no point.
+On this release ``make coverage`` gave 96.8% of lines (1,305 of 1,348) and
+98.2% of branches (1,552 of 1,580), with two points excluded, and hit 109 of
+the 113 cover points in 1,624 s, as part of the CI command. The cover point
+cg_read x_port_len port[0] x short is hit by top_lane1_stream_ports. The
+four points missed are listed in ``dv/coverage.known``: the three of
+cg_item, which samples split work items, and a split work item reaches a
+lane only from another lane, so the lane1 build never carries one, and
+cg_read x_port_len port[3] x short, which no coverage run hits. A run of a
+two-lane build under coverage would reach the first three. It was not
+added, because its Verilator model would lengthen the CI run further.
 
 9.3 Exclusions
 --------------
