@@ -10,6 +10,7 @@
 ../top/tg_tb_axil_host.sv
 ../top/tg_tb_axi_chk.sv
 ../top/tg_tb_hand_pkg.sv
+../top/tg_tb_split_pkg.sv
 ../top/tb.sv
 ../model/tg_image.c
 ../model/tg_ref.c
