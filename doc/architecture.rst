@@ -1360,7 +1360,7 @@ iterator.
 14.1 Layout of the pnr build
 ----------------------------
 
-The pnr build synthesizes to 1,346,592 cells with 470 macros (``make
+The pnr build synthesizes to 1,343,775 cells with 470 macros (``make
 pnr-synth-tg_top``), far more than the router takes in reasonable time, so
 each unit is laid out alone from the same flow configuration and constraint
 file. A unit gets a square die whose core holds its cells and macros at 40%
