@@ -1257,8 +1257,9 @@ not meet the clock yet. The synthesis results per unit and the failing paths
 are given in ``syn/README.rst`` and in each unit's section, and the known
 issues of ``README.rst`` list the misses.
 
-``make synth`` on the whole default build of this release gave the figures
-below.
+``make synth`` on the whole default build of this release, before the
+common first-set picker and skid buffer, the split hint clear and the
+refused reply's group slot were added to the lane, gave the figures below.
 
 =============================== ==============================================
 Item                            Figure
