@@ -57,14 +57,36 @@ fi
 # ============================================================================
 # Mode replace leaves the registers free, because the reference names them
 # by their output nets and the netlist by their cells, so no name pairs them.
-# An x of the reference (a read past the end of an array, an undriven net or
-# a case without a match) stands for any value, as synthesis was free to pick
-# one, so such findings turn golden_x to dont_care.
+# An x of the reference (a read past the end of an array, an undriven net, a
+# case without a match) must be proved free. Such findings are printed and
+# kept in x_findings.txt. Only when every one of them is listed for this top
+# under the equivalence exceptions of the layout run record does the job take
+# golden_x dont_care.
+record="$root/tools/layout_runs.rst"
+[[ -f $record ]] || { echo "EQUIV $top: missing $record"; exit 2; }
+grep -E '^(x|undriven|full_case|parallel_case)\b' "$dir/findings.txt" >"$dir/x_findings.txt"
+
+# Exceptions are list-table rows of top, ``finding`` and reason
+awk '/^[0-9]+ Equivalence exceptions$/ { on = 1; next }
+  on && /^[0-9]+ / { on = 0 }
+  on && /^   \* - / { top = substr($0, 8); row = 1; next }
+  on && row == 1 && /^     - ``/ { gsub(/^     - ``|``$/, ""); print top "\t" $0; row = 0 }' \
+  "$record" >"$dir/exceptions.txt"
+
 golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$dir/findings.txt"; then
+unlisted=0
+while IFS= read -r finding; do
+  if grep -qxF "$top"$'\t'"$finding" "$dir/exceptions.txt"; then
+    echo "EQUIV $top: finding '$finding', listed as an exception"
+  else
+    echo "EQUIV $top: finding '$finding'"
+    unlisted=$((unlisted + 1))
+  fi
+done <"$dir/x_findings.txt"
+if [[ -s $dir/x_findings.txt && $unlisted == 0 ]]; then
   golden_x=dont_care
-  echo "EQUIV $top: golden_x dont_care for $(grep -cE '^(x|undriven|full_case|parallel_case)\b' "$dir/findings.txt") findings"
 fi
+echo "EQUIV $top: $(wc -l <"$dir/x_findings.txt") x findings, $unlisted not listed, golden_x $golden_x"
 
 cat >"$dir/job.yaml" <<JOB
 input_paths:

@@ -44,6 +44,10 @@ SYNTH_RUN = $(SYNTH) --top $(1) $(foreach l,$(6),--lib $(l)) --sdc $(3) \
             $(foreach p,$(7),--dont-use '$(p)') \
             --threads $(NPROC) --same-polarity --stages $(5) -o $(4) -F $(2)
 
+# $(call SYNTH_ESTIMATE,SYNTH_LOG) prints the cell count and the clock
+# estimate from the log of SYNTH_RUN, and fails where the log has neither.
+SYNTH_ESTIMATE = grep -h 'FLOW-040' $(1)
+
 # $(call SYNTH_REPORT,TOP,NETLIST,SDC,SYNTH_LOG,LIBERTY_FILES)
 # Times the written netlist against the SDC, counts its cells, registers and
 # macros, and takes the layout estimate from the log of SYNTH_RUN. It prints
