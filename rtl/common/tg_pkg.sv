@@ -40,8 +40,6 @@ package tg_pkg;
   localparam int STREAM_LINES  = `TG_STREAM_LINES;
   localparam int STREAMS       = 2;
   localparam int RESULT_CREDITS = 2;
-  localparam int WINDOW_WORDS  = 64;
-  localparam int WINDOW_CREDITS = 2;
   localparam int SEEK_RATIO    = 16;
   localparam int CMD_READS     = 8;
   localparam int MAX_OPENS     = 4;
@@ -50,6 +48,10 @@ package tg_pkg;
   localparam int WORK_LOG_W    = 6;
 
   localparam int CTX_TOTAL     = LANES * CTX_PER_LANE;
+
+  // Reorder window words and chunks admitted behind the head
+  localparam int WINDOW_WORDS   = (CTX_TOTAL >= 256) ? 512 : (CTX_TOTAL >= 32) ? 128 : 64;
+  localparam int HORIZON_CHUNKS = (CTX_TOTAL / 2 >= 4) ? CTX_TOTAL / 2 : 4;
   localparam int CACHE_LINES   = CACHE_KIB * 1024 / 64;
   localparam int CACHE_SETS    = CACHE_LINES / (CACHE_BANKS * CACHE_WAYS);
 
