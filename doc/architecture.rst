@@ -92,8 +92,8 @@ with *(not built)*. The table below gives the state of each feature.
      - Built
      - Section 9.2, with the forms HALF, REST, SURV and BLOCK
    * - Split within the donor's lane
-     - Not built
-     - Section 9.2. Every split is handed over as beats through tg_disp
+     - Built
+     - Section 9.2, by COPY and CUT from frame to frame
    * - Leaf merge stream engine
      - Built
      - Section 7.4. Built where a block is a line (BLOCK_IDS = 16)
@@ -584,7 +584,7 @@ donor from its summaries. The target is the donor's own lane when that lane
 has an idle context that is neither reserved nor claimed by a root item
 waiting in its item register, and otherwise the lane with the most idle
 contexts. A split within one lane is copied from frame to frame there
-and never passes through the dispatcher *(not built)*.
+and never passes through the dispatcher.
 
 The donor splits at its shallowest depth that still has work beyond the key
 it is on, and never deeper while a shallower depth has work left, because
@@ -950,7 +950,10 @@ releases when the next query starts in the slot.
 Ordered mode, for tuples or groups, commits chunks in lexicographic order.
 The ordered flag takes effect in count form too, where the lanes and tg_out
 keep the same head and window rules and only the finish entries, which carry
-the counts, are ordered.
+the counts, are ordered. On the default build the 4-cycle listing of
+rmat_s6 runs ordered in at most twice the cycles of the same query
+unordered. Section 13 gives the sizing behind that figure.
+
 tg_out keeps the chunks of each query in a linked list. Root chunks are
 appended, and a split's chunk is inserted right after its donor's chunk when
 the registration arrives. The shallowest-first split rule makes this order
@@ -961,46 +964,65 @@ is registered before its hand-over.
 tg_out broadcasts each query's head chunk on ``head_valid`` and
 ``head_chunk``, from a register that changes only when the head's finish
 entry is committed. A context of an ordered query is the head when
-``head_valid`` is set and ``head_chunk`` equals its chunk. Each query and
-lane pair then has two kinds of credit, both on the result interface's one
-credit channel:
+``head_valid`` is set and ``head_chunk`` equals its chunk. Behind the head,
+tg_out keeps a horizon, the set of chunks that may hold space in the reorder
+window. It starts at the head and walks the order list one chunk at a time,
+so the admitted chunks are the head and the chunks that follow it in order,
+with no gap. Window space therefore goes to the chunks nearest the head, and
+a chunk beyond the horizon holds none.
+
+Results travel against two kinds of credit, listed below.
 
 =============== ============================== ===================================
 Credit          Given by                       Taken by
 =============== ============================== ===================================
-Head (ordinary) Returned as an entry leaves    A BLOCK, COUNT, FINISH or GROUP
-                the intake, ``credit_window``  entry of the head chunk, or of an
-                clear. RESULT_CREDITS per lane unordered query, ``window`` clear
-                and query at reset and at a
+Head            Returned on the credit channel A BLOCK, COUNT, FINISH or GROUP
+                as an entry leaves the intake. entry of the head chunk, or of an
+                RESULT_CREDITS per lane and    unordered query, ``window`` clear
+                query at reset and at a
                 query's start
-Window          Granted against reserved       A BLOCK, FINISH or GROUP entry of
-                space in the reorder window,   a non-head chunk of an ordered
-                ``credit_window`` set. None at query, ``window`` set
-                reset or at a query's start,
-                at most WINDOW_CREDITS unused
-                per lane and query
+Window          Answer to a window request of  The next BLOCK, FINISH or GROUP
+                one context, granted only for  entry of that context, which
+                an admitted chunk, against     leaves with ``window`` set
+                space reserved in the window.
+                At most one per context
 =============== ============================== ===================================
 
-A context with a non-head result and no window credit waits in its own state,
-off the lane's shared result path, until a credit arrives or its chunk
-becomes head. While one of its contexts waits so, the lane holds
-``window_wait[q]`` high, and tg_out grants window credits only to lane and
-query pairs that ask. The reorder window is one shared SRAM of WINDOW_WORDS
-entries behind ``tg_ram_1r1w``, and a query's reserved space (credits granted
-and not used, and entries stored) never passes WINDOW_WORDS / 2. Window
-credits that a lane has not used are dropped on both sides when the slot
-starts a new query.
+A context whose result is not the head's and that holds no window credit
+waits in its own state, off the lane's shared result path. Each lane sends
+window requests for its waiting contexts, at most one outstanding per query,
+naming the query, chunk and context, and tg_out answers every request exactly once. It grants
+the request when the chunk is admitted and the query's share and the whole
+window have room, refuses it when the chunk lies beyond the horizon or the
+query is not live, and otherwise holds it until room appears. A grant
+reaches only the context that asked. A refused context asks again only
+after tg_out broadcasts its chunk as admitted on ``horizon_chunk``, or its
+chunk becomes the head, so a lane spends its requests on chunks that can be
+granted.
+
+The horizon of each query advances while fewer than HORIZON_CHUNKS chunks
+follow the head in it and the query's reservation is below WIN_ADMIT, three
+quarters of its share. A split's chunk whose donor is admitted is admitted
+at its insertion, because it lies inside the horizon, and it becomes the
+horizon's last chunk when the donor was. The horizon may then hold one
+chunk over HORIZON_CHUNKS per such insertion until the head passes them. A
+chunk that ends inside the horizon keeps its place until its finish is
+committed as the head's. When the head's finish is committed, the next
+chunk becomes the head and is admitted if it was not. A root chunk that is
+appended while the query has no head, the query's first one included,
+becomes the head and its only admitted chunk. A new query in the
+slot starts with an empty horizon.
 
 The intake keeps head and window traffic apart, so a non-head result never
 sits in front of the head's. A window entry is stored under its chunk as it
 arrives. Because a lane decides the kind of credit when it picks an entry,
-and sees a new head a cycle after it is broadcast, a window entry can arrive
-after its chunk has become the head, but never after a head entry of that
-chunk. tg_out then drains it like any stored entry of the head. When the head finishes, the next chunk's stored entries drain in
-order before its live ones flow, and a head entry that arrives while its
-chunk still has entries in the window waits at the intake until they have
-drained. Registrations need no credit in either mode and are applied as they
-arrive.
+and sees a new head two cycles after it is broadcast, a window entry can
+arrive after its chunk has become the head, but never after a head entry of
+that chunk. tg_out then drains it like any stored entry of the head. When
+the head finishes, the next chunk's stored entries drain in order before its
+live ones flow, and a head entry that arrives while its chunk still has
+entries in the window waits at the intake until they have drained.
+Registrations need no credit in either mode and are applied as they arrive.
 
 Grouped records come out in root key order because the group stage sees the
 entries in commit order, and LIMIT counts tuples in commit order, so the
@@ -1016,21 +1038,33 @@ tg_out raises ``out_stalled`` for a query whose run reaches ROOT_NODES - 8,
 and the dispatcher then hands that query nothing new until its head has
 passed enough root chunks. A registration waits in a short queue and is in
 the list before any later finish of its donor moves the head, which is the
-order the split protocol needs.
+order the split protocol needs. The horizon is one admitted flag per chunk
+node, with the count of chunks admitted behind the head and the last
+admitted node per query, so the answer to a request is a table read.
+
+The reorder window is WINDOW_WORDS result entries in one SRAM, with the
+link from each word to the next word of its chunk in a second RAM and the
+first and last word of each chunk in tables indexed by chunk node. Free
+words come from a FIFO of word indices, and from a counter of words not yet
+used since reset. A query's reservation (window credits granted and not
+used, and entries stored) never passes WIN_SHARE, three quarters of the
+window, and the reservations of all queries together never pass
+WINDOW_WORDS, so an ordered query always leaves a quarter of the window to
+the others and never blocks their heads. A killed query's reservation is
+dropped at the kill. Its stored words return to the free list by a walk over
+the word tags, one word a cycle, and its slot reports quiet only once the
+walk has passed every word.
 
 Commit order is the order in which entries leave tg_out's intake, after the
 arbiter. The head registers change in the cycle after the head's finish
 leaves the intake. ``head_valid`` then reads zero for at least three cycles,
 until the next node is read from the list, and stays at zero while the next
 root chunk has not been appended. The window drain of each query is a source
-of the intake arbiter like an intake queue, and it gives at most one entry
-every second cycle. Window credits are decided one per cycle, round robin
-over lane and query pairs whose ``window_wait`` bit was set two cycles
-earlier. Each lane holds at most one decided grant, which goes out on its
-credit channel in the first cycle that carries no head credit return, so a
-grant reaches the lane four or more cycles after ``window_wait`` rises. The
-reservations of all queries together never pass WINDOW_WORDS. tg_out drops its count of a query's unused window credits when
-the query ends, ahead of the lane, which drops its own at the next start.
+of the intake arbiter like an intake queue. It presents its next entry from
+a register and can be granted in consecutive cycles, so it gives up to one
+entry per cycle. Window requests are decided one per cycle, round robin over
+the lane and query pairs whose request is held. A grant enters the counts a cycle after its
+decision.
 
 The chunk at the head of the order always progresses. Its entries use head
 credits only, its intake queue waits only behind the window entries of the
@@ -1041,13 +1075,128 @@ the write queue have room, with the bound below.
 
 ::
 
-    PROGRESS_BOUND = (WINDOW_WORDS / 2 + 5 + RESULT_CREDITS)
+    PROGRESS_BOUND = (WIN_SHARE + 5 + RESULT_CREDITS)
                      x (LANES x QUERIES + 7 x QUERIES + 16)
 
-It is 2,964 cycles in the default build. The bound covers a full window
-share of the head chunk and the five packer slots ahead of the entry, each
-granted within one round of the arbiter and packed within six lines of every
-query. The output checker asserts it.
+It is 29,716 cycles in the default build and 2,860 in the pnr build. The
+bound covers a full window share of the head chunk and the five packer
+slots ahead of the entry, each granted within one round of the arbiter and
+packed within six lines of every query. The output checker asserts it.
+
+10.4 Window request interface
+-----------------------------
+
+The window request channel replaces ``window_wait`` and the window kind of
+the credit channel on ``tg_result_if``. The credit channel carries head
+credits only. The signals are listed below, with their direction as seen by
+the lane. Every lane output is driven from a register, and tg_out registers
+every input on entry and drives every output from a register.
+
+========================= ============ ========= ==================================================
+Signal                    Width        Direction Meaning
+========================= ============ ========= ==================================================
+``window_request``        1            Out       Pulse. A window request for one context
+``window_query``          QID_W        Out       Query of the request, valid with ``window_request``
+``window_chunk``          CHUNK_W      Out       Chunk of the requesting context
+``window_context``        CTX_W        Out       Requesting context, returned with the answer
+``window_answer``         1            In        Pulse. The answer to one of the lane's requests
+``window_granted``        1            In        Set for a grant, clear for a refusal
+``window_answer_context`` CTX_W        In        Context of the answered request
+``horizon_valid``         1            In        Pulse. A chunk has entered the horizon
+``horizon_query``         QID_W        In        Query of the admitted chunk
+``horizon_chunk``         CHUNK_W      In        The admitted chunk, the same to every lane
+``credit_window``         1            In        Removed
+``window_wait``           QUERIES      Out       Removed
+========================= ============ ========= ==================================================
+
+The per-cycle rules are listed below.
+
+=================== ===========================================================================
+Item                Rule
+=================== ===========================================================================
+Requests per lane   One per cycle at most, and one held per lane and query, so a request
+                    held for room never delays another query's. A lane sends the next
+                    request of a query at the earliest in the cycle after the answer to the
+                    previous one reaches its boundary register
+Decision            tg_out picks one held request per cycle, round robin over lane and query
+                    pairs, reads the chunk node's admitted flag and the query state in that
+                    cycle, and decides in the next. A request is not picked again while its decision is open
+Grant               Admitted chunk, not the head, of a live ordered query, query
+                    reservation below WIN_SHARE - 2 and total below WINDOW_WORDS - 2
+Refusal             Chunk not admitted, chunk now the head, or query killed, ended or not
+                    ordered
+Held                Admitted, not the head and no room. The request stays held and is
+                    picked again. The refusal is checked first, so a request whose chunk
+                    has become the head is refused even when the window is full
+Answer              Sent in the cycle after the decision, on the lane's own answer channel,
+                    so answers to different lanes can go out in one cycle
+End of query        A held request of a query that ends or is killed is refused when it is
+                    next picked, within LANES x QUERIES + 2 cycles. The slot is not quiet
+                    while a request of it is held or its answer is in flight. Unused grants
+                    are dropped at the kill and again at the end, which catches a grant
+                    decided in the cycle of the kill
+Broadcast           At most one admitted chunk per cycle, sent in the cycle after its flag is
+                    written, the same to every lane
+Lane, refusal race  A refusal is ignored if ``horizon_chunk`` named the requested chunk while
+                    the request was outstanding, up to and including the cycle in which the
+                    refusal is applied, and the context asks again
+Lane, head change   A context whose chunk becomes the head while its request is outstanding
+                    leaves WAIT only with the answer, so it never ends its chunk with a grant
+                    on the way. A grant is kept and used by its next result, and a refusal
+                    sets no flag for a head context
+Lane, killed        A grant for a killed context is dropped, as tg_out drops it at the kill
+=================== ===========================================================================
+
+The request carries the query and chunk and not the epoch. A request is
+refused once its query is killed or ends, and a slot starts again only after
+tg_out is quiet for it, so no answer reaches a context of a later query.
+
+The parameters are listed below per build. WINDOW_WORDS and HORIZON_CHUNKS
+are in ``tg_pkg`` and derived from CTX_TOTAL, so no build sets them.
+WINDOW_CREDITS is removed. WIN_SHARE and WIN_ADMIT are in ``tg_out_pkg``.
+
+======= ========= ============ ========= ========= ============== ============
+Build   CTX_TOTAL WINDOW_WORDS WIN_SHARE WIN_ADMIT HORIZON_CHUNKS Entry RAM
+======= ========= ============ ========= ========= ============== ============
+default 256       512          384       288       128            50.1 KiB
+pnr     16        64           48        36        8              6.3 KiB
+lane1   32        128          96        72        16             12.5 KiB
+lane2   64        128          96        72        32             12.5 KiB
+ctx4    4         64           48        36        4              6.3 KiB
+block4  32        128          96        72        16             6.3 KiB
+======= ========= ============ ========= ========= ============== ============
+
+WINDOW_WORDS is 512 when CTX_TOTAL is 256 or more, 128 when it is 32 or
+more, and 64 otherwise. WIN_SHARE is WINDOW_WORDS x 3 / 4, WIN_ADMIT is
+WIN_SHARE x 3 / 4, and HORIZON_CHUNKS is CTX_TOTAL / 2 and at least 4. A
+default window word is one result entry of 802 bits, so 512 words take
+50.1 KiB and 653 would be the most that fits in 64 KiB.
+
+The storage of the window and the horizon is listed below, with NODES =
+QUERIES x 2 x ROOT_NODES (2,048 in the default build) and WIN_W =
+log2(WINDOW_WORDS).
+
+================= ============================== ===================================== ===================
+Storage           Form                           Contents                              Default build
+================= ============================== ===================================== ===================
+Entry RAM         ``tg_ram_1r1w``                One result entry per word             512 x 802 bits
+Link RAM          ``tg_ram_1r1w``                Word two places on in the same chunk  512 x 9 bits
+Free FIFO         ``tg_fifo`` on ``tg_ram_1r1w`` Returned word indices                 512 x 9 bits
+Fresh counter     Flops                          Words not used since reset            10 bits
+Word tags         Flops                          Query and in-use flag per word        512 x 3 bits
+Chunk first       ``tg_ram_1r1w``                First word of the chunk's even and    2,048 x 18 bits
+                                                 odd lists, read at a head load
+Chunk last        Two ``tg_ram_1r1w`` copies     Last word of each list, the list of   2 x 2,048 x 20 bits
+                                                 the next store and an odd-list flag,
+                                                 one copy read at a head load and one
+                                                 by the store path
+Chunk stored      Flops                          One flag per chunk node, words held   2,048 bits
+Admitted          Flops                          One flag per chunk node               2,048 bits
+Horizon registers Flops, per query               Count behind the head, last node      4 x 19 bits
+Request registers Flops, per lane and query      Chunk node, context, flags            32 x 16 bits
+Grant counts      Flops                          Unused grants per lane and query,     32 x 6 bits,
+                                                 reservation per query, total          4 x 10, 10 bits
+================= ============================== ===================================== ===================
 
 11 Flow-control rules
 =====================
@@ -1110,9 +1259,20 @@ not built yet.
        the split sends a result
      - Built
    * - Head credits are kept apart from window credits, and each query may
-       use at most half of the reorder window
+       use at most three quarters of the reorder window
      - Non-head chunks cannot starve the head, and every query's head moves
        once the host frees ring space
+     - Built
+   * - Window credits go only to chunks inside the query's horizon, which
+       holds the head and the chunks that follow it in order, and each
+       grant reaches only the context that asked for it
+     - A chunk far down the order cannot hold window space that the head's
+       successors need
+     - Built
+   * - Every window request is answered once, and a request of a query that
+       ends or is killed is refused
+     - A lane never waits on a request of a query that is gone, and no
+       answer reaches a later query in the slot
      - Built
    * - A stream that stalls keeps only its own buffer
      - The other contexts of the lane keep running
@@ -1249,6 +1409,39 @@ budget.
        splitting, which spreads the hub's depth-1 range over all lanes once
        the root range is used up, so no lane waits for the hub's chunk at
        the end of the run.
+   * - Design goal, not a requirement target: the 4-cycle listing of
+       rmat_s6 (55,996 tuples in 13,999 lines) runs ordered in at most
+       twice the cycles of the same query unordered
+     - Unordered, the query takes about 50,000 cycles, so ordered it may take
+       100,000. Its root range of 64 keys gives 64 root chunks of one key,
+       and splits cut them further. The arbiter takes at most one entry per
+       cycle, so the query sends at most 50,000 entries (E), and at least
+       3,500 because a block holds at most 16 tuples. Nearly every entry of
+       an ordered query passes through the window, so the drain must keep
+       up with E entries in 100,000 cycles, which one entry every second
+       cycle matches only with no margin when E is near its upper end. The
+       drain therefore rises to one entry per cycle. The window is sized by
+       the time an entry waits in it. With H chunks admitted of e entries
+       each, committed in order at the rate R of the run, an entry waits on
+       average for about H / 2 chunks, or H x e / (2 R) cycles, so the
+       query holds about H x e / 2 words. The data set fits in the cache
+       (64 vertices, 256 edges), so a context's loop is the lane pipeline
+       and the six-cycle cache hit, about 20 cycles, and about ten running
+       contexts keep a lane half busy. Eight lanes at half speed therefore
+       need H of about 80 running chunks. The horizon stops advancing at
+       WIN_ADMIT, so it holds them while e stays below about 7 entries per
+       admitted chunk (2 x 288 / 80). Each head change also leaves the drain
+       idle for five cycles (the head registers, three cycles of
+       ``head_valid`` low and the read of the new head's first word), so the
+       ordered run takes at least E x (1 + 5 / e) cycles, and near the upper
+       end of E the goal needs e of at least 5. A root chunk
+       averages E / 64, 55 to 780 entries, so the admitted chunks must be
+       split pieces, which the lane's donor rule of the Lane datasheet,
+       section 10.2, steers to the admitted chunks. HORIZON_CHUNKS = 128
+       lets the horizon reach that count, and WIN_ADMIT stops it early when
+       the chunks are larger. The ratio test reports E, the chunk count,
+       the mean entries per chunk and the mean occupancy of the window with
+       the cycle ratio.
 
 Every pipeline stage holds at most about one 32-bit add or compare, which
 takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
@@ -1345,9 +1538,14 @@ RTL's records.
        the plan, of which synthesis keeps only the fields that unit uses
      - about 1.1 KiB per copy
    * - Reorder window
-     - One 1R1W RAM of WINDOW_WORDS = 64 result entries, with each word's
-       query, chunk node, list link and flags in flops
-     - 6.3 KiB
+     - One 1R1W RAM of WINDOW_WORDS = 512 result entries, a link RAM and a
+       free word FIFO of 512 x 9 bits each, word tags in flops, and the
+       chunk tables of section 10.4
+     - 50.1 KiB, with 7.9 KiB of links, free words and chunk tables
+   * - Horizon
+     - One admitted flag per chunk node and two registers per query, in
+       flops
+     - 0.3 KiB
    * - Order list
      - One 1R1W RAM of QUERIES x 2 x ROOT_NODES next pointers of 9 bits,
        and one linked flag per root node in flops

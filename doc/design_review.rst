@@ -469,3 +469,164 @@ lane datasheet, before the RTL was read.
        intake.
      - top_default_balance passed with 99.8% for the least busy lane, and
        top_default_seek_rate measured 1.156 (row 23).
+
+5 Ordered window credits
+========================
+
+The horizon, the window request channel and the 512-entry window were
+reviewed before design work by working concrete cases through the
+specification cycle by cycle, with the budgets recomputed. The rows below
+are the faults found. Where the fix column names a change, the
+specification carries it. PROGRESS_BOUND (29,716 and 2,860 cycles), the
+window and table sizes and the parameter table of the Microarchitecture,
+section 10.4, were recomputed and hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - A query starts, and its first root chunk is appended and becomes the
+       head. No horizon operation admits it or sets the last admitted node,
+       so the first advance reads the pointer of whatever node the register
+       held, possibly one of the slot's earlier query, and admits a node
+       outside the list. The same happens when the head finishes before
+       the next root chunk is appended, where the removal moves the last
+       node to a head that does not exist.
+     - High, credit outside the order
+     - An append row in the horizon table of the Dispatcher and Output
+       datasheet, section 2.7. A root chunk appended while the query has no head becomes the
+       head and is admitted, with the count at zero. A removal without a
+       successor leaves the query with no head and the count at zero. The
+       Microarchitecture, section 10.3, states the append.
+     - dv/out horizon, extended with the first root chunk and a list that
+       runs empty, and the new property a_horizon_head.
+   * - 28
+     - An ordered query holds WIN_SHARE - 2 words for chunks 2 to 9. The
+       request of a context of chunk 1 is held for room, and chunk 1
+       becomes the head. The chunk is admitted and there is no room, so the
+       Held rule matches as well as the refusal. If the request stays held,
+       the context stays in WAIT until its answer, chunk 1 never finishes
+       and the window never drains. With room, the Grant rule also matched
+       the head.
+     - High, deadlock
+     - Grant and Held apply only to a chunk that is not the head, and the
+       refusal is checked first. Both tables state it (Microarchitecture,
+       section 10.4, and the Dispatcher and Output datasheet, section 2.7).
+     - The new test dv/out head_request and the new property
+       a_head_refused.
+   * - 29
+     - Query 1 is killed while its drain presents word 40. The drain is a
+       source of the arbiter like an intake queue, so the drop rule for a
+       killed query pops it in cycle K + 1 and the word goes to the free
+       FIFO in K + 2. The walk reads word 40 in K + 1, still in use by a
+       releasing query, and sends it as well. Two later stores take word
+       40, and one entry overwrites the other's.
+     - High, wrong results
+     - The drain of a killed query stops at the registered kill, and its
+       current and next words return through the walk. The walk starts two
+       cycles after the kill, when a word popped before it is already
+       clear and a word stored in the kill cycle is already tagged. The
+       Dispatcher and Output datasheet, section 2.7, states it.
+     - dv/out window_kill, extended with a kill while the drain presents a
+       word, and a_free_unique.
+   * - 30
+     - A context of chunk 7 waits with its request picked in cycle p, and
+       SPLIT takes it out of WAIT in the same cycle. Chunk 7 becomes the
+       head in p + 1, after the grant was decided from the pick. The
+       context sends its FINISH as the head in p + 3, and the grant reaches
+       it in p + 4, is set and is cleared when the context takes its next
+       chunk. tg_out counts the grant as unused until the query ends, so
+       every such case takes one word from the share, and the count per
+       lane can pass CTX_PER_LANE.
+     - Medium, window words lost
+     - A waiting context with a request outstanding is not splittable,
+       which the Lane datasheet, section 10.2, now states. The rule that a
+       head context leaves WAIT only with its answer then holds for every
+       context with a request out.
+     - The new test lane_split request_out and the new property
+       a_grants_spent.
+   * - 31
+     - Query 0's drain pops every cycle, each pop reading the next word's
+       entry and link. Query 1's finish leaves the intake, and five cycles
+       later its new head's first word must be read on the same two read
+       ports. The outcome was not stated. If the pops win, query 1's head
+       waits for up to WIN_SHARE pops of query 0.
+     - Medium, unstated, head progress
+     - The head load is known a cycle ahead, and the arbiter grants no
+       window drain in the cycle of the load, so the load never waits and a
+       drain loses at most one cycle. The first read of a list started
+       again by a store follows the same rule. The Dispatcher and Output
+       datasheet, section 2.7, states it.
+     - dv/out drain_rate, extended with another query's head load in the
+       middle of the drain.
+   * - 32
+     - For back-to-back pops of one query, the link read in the pop cycle
+       is the read address of the next cycle. That cycle holds the link RAM
+       access, the compare with the store's link write for the bypass, the
+       arbiter's grant choosing among four drains, and the address setup of
+       both RAMs. The store path has the same shape from the chunk last
+       table to the link RAM write address. This is more than the one
+       compare per stage of the Microarchitecture, section 13, and the
+       intake avoids it by reading a cycle after the grant.
+     - Medium, timing at 1739 ps
+     - Left to the design. Either each query keeps a two-entry prefetch of
+       entries and links, filled from registered addresses and popped by
+       the arbiter from registers, or the link RAM holds the word two
+       places on so that each half of a chain is read every second cycle.
+       Whichever is chosen replaces the drain paragraph of the Dispatcher
+       and Output datasheet, section 2.7.
+     - Synthesis of tg_out_window in the default build with no violating
+       path, and dv/out drain_rate for the rate.
+   * - 33
+     - In the sizing of the 2x goal, each head change leaves the drain
+       idle for five cycles (the head registers, three cycles of
+       ``head_valid`` low and the first word's read). With E = 50,000 and
+       e = 4 entries per chunk, 12,500 head changes add 62,500 cycles to
+       50,000 pops, past the 100,000 allowed. The sizing also let e reach
+       about 9, while WIN_ADMIT stops the horizon at 2 x 288 / 80, about 7.
+     - Medium, design goal
+     - The sizing in the Microarchitecture, section 13, now gives the
+       ordered time as at least E x (1 + 5 / e) and the range of e from 5
+       to about 7 near the upper end of E. Loading the successor's first
+       word while the head drains, which the next node pointer allows, is
+       left to the design.
+     - top_default_ordered_dense, which reports both cycle counts and
+       their ratio, not the entries per chunk.
+   * - 34
+     - The pick of a request reads chunk 12's admitted flag in cycle p, in
+       which an advance writes it, and sees it clear. The refusal leaves
+       tg_out in p + 2 and the admission in p + 1. At the lane both pass the
+       boundary registers, and the registered compare with ``horizon_chunk``
+       is ready in p + 3, the cycle in which the refusal is applied. A lane
+       that records the compare a cycle later sets ``refused``, and no
+       further broadcast names chunk 12, so the context waits until chunk
+       12 becomes the head and is no split donor meanwhile.
+     - Medium, lost admission
+     - The compare of the cycle in which the refusal is applied counts. The
+       Lane datasheet, section 10.2, and the rule table of the
+       Microarchitecture, section 10.4, state it.
+     - lane_smoke refusal, extended with the admission one cycle ahead of
+       the refusal at the output unit's outputs.
+   * - 35
+     - Chunk 5 holds no words. The head's finish leaves the intake in cycle
+       t, and chunk 5's node is known and its tables read in t + 4. A
+       window entry of chunk 5, granted earlier, is stored in t + 3, so
+       its first and last word are written in t + 4, the cycle of the
+       load's read, which returns the old values. Depending on the stored
+       flag, the drain starts from a stale first word and pops a word of
+       another chunk, or finds the list empty while a word is stored, and
+       the query's intake queues then wait behind a list that never drains.
+     - High, wrong results or deadlock
+     - The head load compares its node with the table write of its own
+       cycle and takes the first word, last word and stored flag from it,
+       as a store in the next cycle does, and a store in the cycle of the
+       load or later sees the node as the head. The Dispatcher and Output
+       datasheet, section 2.7, states it.
+     - The new test dv/out head_load, and the ordered commit proof
+       out_order:commit with stores allowed in every cycle of a head load.

@@ -161,7 +161,9 @@ one bank in the same cycle are taken one per cycle in round-robin order.
 A lookup or a replay takes a response credit in S0, and gives it back when
 its response leaves the output slots. It issues only while the operations of
 that kind in S1, S2 and S3, the queue entries and the full output slots
-number fewer than RSP_DEPTH + 1. The queue and the two slots hold one
+number fewer than RSP_DEPTH + 1. The count register adds a take one cycle
+late, from a register of the take, and the check counts that register too, so
+the crossbar's grant reaches no adder. The queue and the two slots hold one
 response more than that, so the queue never fills, even when the crossbar
 holds a bank's responses back for another bank. A response goes from S3
 straight into a slot when the queue is empty and a slot is free, so with
@@ -229,7 +231,12 @@ pseudo-LRU tree and held in registers, so the 64-way set select and the tree
 walk stay apart from the update of every set in the write cycle. It is held
 once for each use: as a way number for S1, one-hot for the tag word select,
 and as the path and new values of its pseudo-LRU touch. No register of the
-victim therefore drives more than one of these wide selects. The fill sets the
+victim therefore drives more than one of these wide selects. The path and
+touch values are further held once per quarter of the sets, and a copy loads
+only for a fill of its own quarter, so synthesis keeps the four copies apart
+and none drives more than about 25 loads. The hit way of S2 is held the same
+way for the pseudo-LRU touch, once per group of four sets, beside the S2 way
+that addresses the data RAM. The fill sets the
 valid bit of the lowest invalid way of its set, v | (v + 1), from the set's
 own bits. That is the victim's bit whenever the set has an invalid way, and a
 full set keeps every bit, so the valid bit update reads no victim register.
@@ -277,10 +284,31 @@ takes the lowest FREE entry, or is answered RETRY if there is none. A FILLED
 or REPLAY entry never takes a waiter, so a lookup after a memory error fetches
 the line again.
 
-The replay engine takes FILLED entries in round-robin order. It copies the
-entry, issues its waiters one per S0 slot after any fill, and frees the entry
-when the last waiter issues. Replays of an error fill skip the tag RAM and are
+The replay engine takes FILLED entries in round-robin order. The pick is made
+from registered state while the engine is idle and is itself registered. In
+the next cycle the engine marks the entry REPLAY, copies it and moves the
+round-robin mask past it. The entry stays FILLED in the cycle between, and no
+other pick is made then, so an entry is never picked twice. The engine then
+issues the waiters one per S0 slot after any fill, and frees the entry when
+the last waiter issues. Replays of an error fill skip the tag RAM and are
 answered MEMERR in S3.
+
+The cycles of a replay are listed below, counted from the close of the fill
+in S2 at cycle 0.
+
+===== =================================================================
+Cycle Replay step
+===== =================================================================
+0     Fill closes its MSHR in S2
+1     Entry FILLED, pick among FILLED entries when no replay runs
+2     Charge of the pick: entry REPLAY, copy, mask
+3     ``replay_valid`` high, first waiter in S0 at the earliest
+===== =================================================================
+
+The first waiter therefore reaches S3 at cycle 6 at the earliest, one cycle
+later than a pick charged in its own cycle would give. The next entry is
+picked in the cycle after the last waiter of the one before issues, so its
+first waiter can issue three cycles after that last waiter.
 
 The sixteen line compares sit in S1 with nothing else on their path. A 38-bit
 equality is an XOR and a 38-input AND, about four gate levels, which is well
@@ -419,6 +447,11 @@ undefined except in the cycle after a read, which is stricter than the
 macro. With two lines in two ways no line is ever evicted, so replacement
 under a full set is covered only by the earlier runs below.
 
+The model picks and charges a replay in one cycle. The registered pick of
+section 4 was not modelled. It adds a cycle in which the picked entry stays
+FILLED and no pick is made, which the MSHR proofs of the verification plan
+cover at the table's full size.
+
 The constant EARLY_READ plants the rejected order of section 3.4, in which a
 fill takes the tag word when it arrives and writes it in one slot. With the
 retimed model it fails after 668 states: two fills of the set arrive in
@@ -506,7 +539,8 @@ Miss rate              Misses held back, then released at once: 128 spread over
                        every bank, and 32 from the four banks of one channel
                        group. The group sends at most one miss per cycle, and no
                        bank of it sends twice in a row while three or more of
-                       its banks wait
+                       its banks wait. Pairs that start in the first two cycles,
+                       while the held channel buffers drain, are not compared
 Fill rate              128 fills due together over every bank, while every lane
                        keeps reading lines that hit in the same banks
 Random                 Data, exactly one response, drain, with reset

@@ -253,8 +253,9 @@ Module         Contents
 tg_out         Plan copy, slot controls, packer slots, unit wiring
 tg_out_pack    Packer choice, packer steps and the move of their words
 tg_out_intake  Lane acceptance, intake RAM, credits, arbiter, rank, compaction
-tg_out_order   Chunk order list, head chunk of each query, root run bound
-tg_out_window  Reorder window, its chunk lists, window credits
+tg_out_order   Chunk order list, head chunk, horizon, root run bound
+tg_out_window  Reorder window words, chunk lists, drain, kill walk
+tg_out_grant   Window requests, answers and reservations
 tg_out_group   Split registration, group slots, LIMIT cut
 tg_out_room    Ring room and tuple phase per query
 tg_out_words   Word moves of a packer step and the partial lines
@@ -304,7 +305,8 @@ word read in the next cycle, so the entry leaves the RAM two cycles after
 its grant. A word is never read in the cycle in which it is written. A FIFO is not granted in
 the cycle in which it is popped, so one lane and query gives at most one
 entry every second cycle, while the arbiter as a whole still takes one entry
-per cycle. Heads of a killed or inactive query, heads with an old epoch,
+per cycle. A query's window drain is exempt, because it presents its entry
+from a register (section 2.7). Heads of a killed or inactive query, heads with an old epoch,
 count entries, blocks outside tuple form and group reports outside grouped
 form are dropped there. The drop flag of every queue head is registered,
 worked out from the head that the queue will show next and from the query
@@ -314,7 +316,8 @@ one-hot, and the granted drop flag is an AND-OR of the flags. The arbiter takes 
 query holds fewer than five packer slots, counting the entries still in the
 rank, compact and group stages. Every entry that leaves the intake returns
 one credit to its lane in the cycle after its pop, whether it is packed,
-counted or dropped. A query whose packer stalls therefore holds at most its
+counted or dropped. The credit channel carries head credits only.
+Window credits are answers to window requests (section 2.7). A query whose packer stalls therefore holds at most its
 own intake words, and the other queries keep moving.
 
 A RES_SPLIT entry is accepted like any other but takes no credit and no
@@ -354,10 +357,11 @@ A kill returns the query's group slots at once, because the sharers that
 have not reported will never do so. From the cycle after ``ctl.kill[q]`` the
 stage pulses ``finish.group_free`` for every busy slot of the query, one a
 cycle in the cycles that carry no ordinary return, and idles each slot as it
-goes. A report that reaches the stage after the kill is not counted, and a
-registration still in its register stage makes its slot busy, after which
-that slot is returned in the same way, so every slot the dispatcher gave out
-and the lanes registered is returned exactly once. A slot start still clears
+goes. A report that reaches the stage after the kill is not counted. A
+registration is counted a cycle after its ``reg_ack``, when the donor lane
+has read the kill it answers by, and not at all once its query is killed,
+because that donor refuses and the dispatcher returns the slot. So every slot
+the dispatcher gave out is returned exactly once. A slot start still clears
 every slot of the query.
 
 In tuple form with a non-zero limit, the stage holds the number of tuples
@@ -518,43 +522,173 @@ two orders give the same list. Registrations of live ordered queries wait in
 an eight-entry queue, and acceptance stops while four or more of them wait. An
 operation of a query whose epoch has changed is skipped.
 
-The window (tg_out_window) holds the entries in one ``tg_ram_1r1w`` of
-WINDOW_WORDS words. Each word's query, chunk node, first and last flags and
-link to the next word of its chunk stay in flops. A stored entry takes the
-lowest free word, found by the common two-level picker (tg_first_set, groups
-of eight) in the cycle before, both with and
-without that cycle's store, and is linked behind the last word of its chunk,
-found by compare. In the first cycle of a new head, the first word of the head
-chunk is found by compare, and from then on the drain follows the links, whose
-next word is read a cycle ahead of each pop. A popped word is released in the
-cycle after, so the next free word is always found from registered bits. A
-window entry that arrives for the head chunk while its list is empty starts
-the list again, and the intake queues of the query wait while the list holds a
-word. The drain is popped by the arbiter like an intake queue, one entry every
-second cycle, and it returns no lane credit. Every word of a killed or ended
-query is released at once.
+The horizon (tg_out_order) is one admitted flag per chunk node in flops,
+cleared for a query at its start, and per query the count of admitted
+chunks behind the head and the last admitted node. The sequencer takes a
+third operation, the advance, after removals and inserts. An advance of
+query q is taken while q is a live ordered query with a head, its count is
+below HORIZON_CHUNKS, its window reservation is below WIN_ADMIT, and the
+last admitted node may have a successor (a split node or a linked root
+node, whose pointer must be read, or a root node whose next root chunk is
+already appended). It takes three cycles (take, read the last admitted
+node's pointer, set the successor's flag), and moves the last admitted node
+and the count on by one. An advance whose pointer names a root chunk not yet
+appended ends without a change. Queries take turns at the advance, round
+robin. The other operations keep the horizon as listed below.
 
-Window credits are granted by the same module, as listed below.
+=============== ================================================================
+Operation       Horizon change
+=============== ================================================================
+Advance         Successor admitted, count plus one, last node moves to it
+Insert          When the donor is admitted or is the head, the new node is
+                admitted and the count rises by one. When the donor was the
+                last admitted node, the last node moves to the new one
+Append          A root chunk appended while the query has no head, its first
+                root chunk included, becomes the head and is admitted. The
+                count is zero and the last node is set to it
+Removal         The old head's flag is cleared. When the old head has a
+                successor, the successor becomes the head and is admitted,
+                and the count falls by one, or the last node moves to it when
+                the count was zero. Without a successor the query has no head
+                until the next append, and the count stays zero
+Start           Every flag of the query is cleared and the count is zero
+=============== ================================================================
+
+A root chunk that becomes the head at its append does so in the cycle after
+the registered append, one query a cycle, and never in a cycle in which the
+sequencer ends an operation, so at most one chunk is admitted per cycle.
+Each admission is sent on ``horizon_valid``, ``horizon_query`` and
+``horizon_chunk`` to every lane in the cycle after its flag is written. An
+insert and a removal never admit in one cycle, because the sequencer
+applies one operation at a time. An advance waits while a removal of its
+query is queued, so the count never counts the removed head.
+
+The window (tg_out_window) holds the entries in a ``tg_ram_1r1w`` of
+WINDOW_WORDS words. The words of one chunk form two lists, the even and the
+odd places of their arrival order, so that the drain reads each list every
+second cycle and the link read of one cycle is registered before it is used
+as a read address. The link RAM holds the next word of the same list, which
+is the word two places on in the chunk. Each chunk node has a first record
+and a tail record in tables indexed by node, listed below. The tail table
+is kept in two copies, written together, one read by the store path and one
+at a head load, so the two reads never meet on one port and no write needs
+a mask.
+
+============ ============================ ==========================================
+Table        Word                         Contents
+============ ============================ ==========================================
+First        2 x WIN_W bits               First word of the even list and of the
+                                          odd list
+Tail         2 x WIN_W + 2 bits, 2 copies Last word of each list, the list of the
+                                          next store, and a flag set once the odd
+                                          list holds a word
+Stored       One flop per node            The node holds words that the drain has
+                                          not loaded
+============ ============================ ==========================================
+
+A stored flag per node in flops tells whether the node holds words. Each
+word's query and in-use flag are in flops for the kill walk. A store takes a
+free word from the fresh counter while it has words left, and from the free
+FIFO otherwise, both prepared a cycle ahead. In the cycle of the store the
+entry is written, and the node's tail record and stored flag are read. In
+the next cycle the first record is written for the first and second word of
+the node, the link of the last word of the list is written for every later
+word, and the tail record is written. A store to the same node in the next
+cycle takes its tail record from that write instead of the table. A store to
+the head chunk does not use the tables. It appends to the drain's own lists
+of its query, described below.
+
+When a chunk becomes the head, its first and tail records are read in the
+cycle of ``head_load`` and loaded into the drain registers of its query in
+the next cycle, and its stored flag is cleared. A window entry of that chunk
+can be stored while the load is under way, and its table write can fall in
+the cycle of the read. The load therefore compares its node with the table
+write of its own cycle and takes the first record, tail record and stored
+flag from it. A store in the cycle of the load or later sees the node as the
+head, and a store whose second stage falls in the cycle in which the
+registers are loaded is applied on top of the loaded records.
+
+The drain keeps, per query and list, the next word to read and the last
+word, with the list state empty, ready or waiting for its link. One word is
+read per cycle from the entry and link RAMs, round robin over the queries
+whose next list is ready and whose prefetch buffer has room counting the
+word in flight. The entry goes into a two-entry prefetch buffer of its query
+and the link into the list's next word register, from which it is read two
+cycles later at the earliest. A list read at its last word is empty until a
+store to the head appends to it. Such a store names the new word directly
+when the list is empty after the read of its cycle, and otherwise writes the
+link of the list's last word, which the drain reads only after the write.
+The buffers of all queries hold eight entries in flops. The arbiter pops
+the buffer's first entry from a register, so a query's drain can be granted
+in every cycle, and the popped entry leaves the window
+from a register in the cycle after the pop. A popped word goes to the free
+FIFO in the next cycle. The intake queues of the query wait while the drain
+holds a word in a list, in the buffer or in flight, and from the cycle of
+``head_load``. The head load reads only the node tables, so it never takes
+the entry or link RAM from another query's drain. The drain returns no lane
+credit.
+
+The first stored entry of the next head leaves the intake nine cycles after
+the finish of the head before it: four cycles until the head registers
+change, two for the head load, and three for the first read, its grant and
+its pop. The successor's first word is not loaded while the head drains,
+so a head change leaves the drain idle for eight cycles, three more than the
+sizing of the ordered goal in the Microarchitecture, section 13, assumes.
+The unit testbench reports the least and mean gap over its head load case.
+
+At a kill the query's unused grants leave the counts, and window entries of
+the query that arrive later are dropped without taking a word. Its stored
+words return through the kill walk, a counter over the word indices that
+reads one word's tags per cycle and sends a word in use by a releasing query
+to the free FIFO, giving way to a pop, which may free a word in the same
+cycle. A query stays releasing, and its slot not quiet, until the walk has
+passed every word since its kill. A query that holds no word when its walk
+would start needs no walk and is quiet two cycles after its kill. The total
+reservation counts its words until they are back.
+
+The drain of a killed query stops at the kill. The arbiter grants it no
+pop from the cycle of the registered kill, and the words in its lists, its
+buffer and its read in flight return through the walk like the others. A pop
+clears its word's in-use flag in the cycle after the pop, so the walk starts
+for a query two cycles after its kill. A word popped before the kill is then
+already clear and is not sent to the free FIFO twice, and a word stored in
+the cycle of the kill is already tagged.
+
+Window requests are answered by tg_out_grant, as listed below.
 
 =============== ================================================================
 Item            Rule
 =============== ================================================================
-Grant           One decided a cycle, round robin over lane and query pairs,
-                from registered requests
-Asked           ``window_wait[q]`` of the lane two cycles before the decision
-Channel         One decided grant held per lane, sent with ``credit_window``
-                set in the first cycle in which the lane's credit channel
-                returns no head credit
-Margin          A grant enters the counts a cycle after its decision, so the
-                lanes granted in the two cycles before are left out, and a
-                query is granted only below WINDOW_WORDS / 2 - 2 and all
-                queries only below WINDOW_WORDS - 2
-Per lane        At most WINDOW_CREDITS = 2 unused per lane and query
-Per query       Unused credits and stored entries at most WINDOW_WORDS / 2 = 32
-All queries     At most WINDOW_WORDS = 64 reserved
-Dropped         Unused credits when the query ends or the slot starts, and the
-                reservation of a window entry that arrives after a kill
+Request         One held per lane and query, registered on entry, with its
+                chunk node and context
+Decision        One a cycle, round robin over the lane and query pairs whose
+                request is held and not being decided. The admitted flag,
+                the head compare, the query state and the room are read in
+                the pick cycle and the answer decided in the next
+Answer          Registered, on the lane's own answer channel, one cycle after
+                the decision, with the context of the request
+Grant           Admitted node other than the head of a live ordered query,
+                with the reservation below WIN_SHARE - 2 and the total below
+                WINDOW_WORDS - 2, because a grant enters the counts a cycle
+                after its decision
+Refusal         Node not admitted, node now the head, or query killed, ended
+                or not ordered, so every held request of a gone query or a
+                new head is refused when next picked
+Held            Admitted, not the head and without room. The request is
+                picked again later
+Per lane        Unused grants per lane and query counted, at most CTX_PER_LANE
+Per query       Unused grants and stored entries at most WIN_SHARE
+All queries     At most WINDOW_WORDS reserved, counting words of a kill walk
+Dropped         Unused grants while the query is killed and at its end
+Quiet           The slot is not quiet while a request of it is registered,
+                held or answered, while it holds a word, or while it releases
 =============== ================================================================
+
+The reservation of each query is the sum of its unused grants and its words
+in use, and it reads zero while the query is killed. The total is the sum
+over all queries of unused grants and words in use. tg_out_order advances a
+query's horizon only while its reservation is below WIN_ADMIT, from a flag
+registered by tg_out_grant.
 
 The node table of each build and the run of root chunks at which
 ``stalled`` rises are listed below.
@@ -570,10 +704,11 @@ ctx4    4         16         128 x 5 bits   8 roots
 block4  32        32         256 x 6 bits   24 roots
 ======= ========= ========== ============== ============
 
-Every build has a 64-word window of 802-bit entries. The progress bound of
-section 10.3 of the microarchitecture is asserted by the checker, counted
-per lane and query over the cycles in which the query's ring room for its
-next line and a free write queue slot are both present.
+The window sizes of each build are those of section 10.4 of the
+microarchitecture. The progress bound of section 10.3 of the
+microarchitecture is asserted by the checker, counted per lane and query
+over the cycles in which the query's ring room for its next line and a free
+write queue slot are both present.
 
 3 Checks and tests
 ==================
@@ -607,13 +742,14 @@ tg_out_chk     AW and W held and stable until ready, single aligned beats
                cycles after it is taken, a shared group report only to a
                busy slot, no more tuples packed than the limit and exactly
                the limit when it is reached, one line a cycle, no line into
-               a full ring. In ordered mode: window credits per lane and
-               query never above WINDOW_CREDITS and never used without one,
-               granted only where ``window_wait`` was set, every ordinary
+               a full ring. In ordered mode: no window entry without an
+               unused grant of its lane and query, a grant only for an
+               admitted node of a held request, one answer per request,
+               the admitted nodes of a query a run of the order list from
+               the head, every ordinary
                entry of a live ordered query of the head chunk, every entry
                leaving the intake of the head chunk, the head chunk stable
-               while valid, each query's window reservation at most half the
-               window and all together at most the window, no overflow of
+               while valid, each query's window reservation at most WIN_SHARE and all together at most the window, no overflow of
                the registration queue, and bounded progress of the head (an
                entry of a head chunk leaves its intake queue within
                PROGRESS_BOUND cycles with ring and write queue room)

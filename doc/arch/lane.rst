@@ -270,7 +270,7 @@ ctl      tg_ctl_if.unit     Slot active, epoch and kill per query
 work     tg_work_if.lane    Work items in, idle context count and busy out
 line     tg_line_if.lane    Line reads to the cache and their responses
 stream   tg_stream_if.lane  Stream opens, closes and lines of the merge engine
-result   tg_result_if.lane  Result messages, head and window credits, head chunk in, window wait out
+result   tg_result_if.lane  Result messages, head credits, head chunk, window answers and horizon in, window requests out
 err      tg_err_if.src      List order, bounds and memory error events
 quiet    QUERIES bits       No context holds work of the query and no message of it is queued
 ======== ================== ==================================================
@@ -376,7 +376,7 @@ is not taken to synthesis.
 Rule        Statement
 =========== ==================================================================
 Inputs      An input from another unit loads a register of tg_lane_port, the intake register or the split unit's request register before it reaches anything else. A ready input loads only the output register that it answers and that port's own handshake state. The item handshake also counts into the ``idle`` and ``quiet`` output registers.
-Outputs     Every output is driven from a register: the request buffer, the result queue's output register, ``window_wait``, ``idle``, ``busy``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
+Outputs     Every output is driven from a register: the request buffer, the result queue's output register, the window request, ``idle``, ``busy``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
 Kill        Every reaction to a kill reads the registered kill vector of tg_lane_port, never ``ctl.kill``. No pick, charge or allocation depends on a kill of its own cycle. An operation picked for a query whose kill the context has not yet seen runs to its write-back and is dropped there, as one in flight is.
 Picks       A 32-way pick (line pick, local pick, donor pick, idle context) loads only registers: its result, its round-robin pointer and a one-hot copy. The picked context is checked again against registered state in the cycle after, before it acts.
 Charges     No counter, credit or reservation is updated from a pick of its own cycle. The pick is registered and charged in the next cycle, and the pending charge counts as taken in every check until then.
@@ -588,7 +588,11 @@ shallower frame and leave the deeper work in place. The summary is a hint for th
 from the frames themselves.
 
 A refused SPLIT clears every work bit of its donor, and the donor's next
-frame write sets the bits of that depth again. A hint can be stale: the CUT
+frame write sets the bits of that depth again. When the summary update of a
+frame write of the donor falls in the cycle of the clear, the written depth
+takes its new bits and every other depth is cleared. A donor has no
+operation in flight from its pick to its decision, so the lane does not
+bring the two together today. A hint can be stale: the CUT
 of a split at the donor's leaf depth leaves the results still to be emitted
 in the mask, which the summary counts as survivors and the scan does not
 count with EMIT pending. A donor that then waits for a window credit writes
@@ -609,8 +613,7 @@ Every EMIT, FINISH and GROUP takes one credit of its query. An unordered
 query, and the head chunk of an ordered one, use the head credits. The lane
 starts each query with RESULT_CREDITS head credits, resets them while the
 registered slot active bit is low, and adds one for each ``credit_valid``
-pulse with ``credit_window`` clear, in the cycle after the pulse leaves the
-boundary register. An operation that sends a result needs its credit and a
+pulse, in the cycle after the pulse leaves the boundary register. An operation that sends a result needs its credit and a
 free entry of the result queue (RES_QUEUE = 4 entries). Both are taken in
 three steps, so that no count is loaded through a pick:
 
@@ -659,47 +662,103 @@ charged nor the flag of the message. At most one result per context is
 between L1 and the result queue, so the lag adds at most one window entry of
 the new head per context beyond those already queued.
 
-A result of a context that is not the head takes a window credit of its query
-and leaves with ``window`` set. The window credits are counted per query as
-listed below, each event in the cycle after it leaves its register (the
-boundary register for a grant, the pending charge for a pick). The output
-unit keeps the count at or below WINDOW_CREDITS = 2.
+A result of a context that is not the head takes a window credit of its
+own and leaves with ``window`` set. Each context holds at most one window
+credit. A context that holds a credit sends its next result against it,
+also when its chunk has become the head meanwhile, so a credit is never
+left unused by a live chunk. The kind of credit is fixed at L1 as before,
+and the credit is cleared by the registered charge a cycle later. The
+window flags of each context (tg_ctx_window) are listed below.
 
-==================================================== ==========
-Event                                                Count
-==================================================== ==========
-Reset, or the slot not active                        Set to 0
-``credit_valid`` with ``credit_window`` set          Plus one
-EMIT, FINISH or GROUP charged for a non-head context Minus one
-Merge block of a non-head chunk pushed               Minus one
-GROUP that sends nothing, after taking a window one  Plus one
-==================================================== ==========
+============= ================================================ ================================================
+Flag          Set by                                           Cleared by
+============= ================================================ ================================================
+``granted``   A grant for the context while it still holds     The charge of the result that spends it, a new
+              the chunk it asked for                           chunk, the context going idle or the slot not
+                                                               active
+``refused``   A refusal that no admission raced and that       An admission of its chunk, its chunk becoming
+              reaches a context whose chunk is not the head    the head, a new chunk, the context going idle or
+                                                               the slot not active
+``requested`` The request register loading a request of the    The answer to that request
+              context
+============= ================================================ ================================================
+
+A request stays out across a kill or a new chunk of its context, so its
+answer is matched to it and dropped, and the context's next request waits
+for that answer. A grant is taken only while the context still holds the
+request (``asked``), which a new chunk, idling and the answer clear.
 
 A RUN context whose pending operation sends a result, whose chunk is not the
-head and whose query has no window credit left moves to WAIT. A charge still
-pending from a pick in the cycle before counts as taken. In WAIT the context
-holds no queue entry and is not seen by the local pick, so it blocks neither
-the head's results nor those of another query. It returns to RUN in the cycle
-after a window credit arrives or its chunk becomes the head, and is then
-picked as usual. When several contexts of a query wait for one credit, they
-all return to RUN and those not picked go back to WAIT. ``window_wait[q]`` is
-a register, high in the cycle after any context of query q was in WAIT or the
-merge engine held a block of q without a window credit.
+head and which holds no window credit moves to WAIT. A charge still pending
+from a pick in the cycle before counts as taken. In WAIT the context holds
+no queue entry and is not seen by the local pick, so it blocks neither the
+head's results nor those of another query. It returns to RUN in the cycle
+after its credit arrives or its chunk becomes the head, and is then picked
+as usual. A context whose chunk becomes the head while its request is
+outstanding stays in WAIT until the answer, which tg_out gives within
+LANES x QUERIES + 4 cycles, with the boundary registers, because it refuses
+a request for the head. The context therefore never ends its chunk with a
+grant still on the way.
 
-A kill stops a waiting context as it stops any quiescent context. A waiting
-context can be a split donor. SPLIT takes it out of WAIT, its registration
-leaves ahead of the result it holds, and the result follows the hand-over.
-The recipient's chunk is inserted right after the donor's, so its results
-need window credits until its chunk becomes the head.
+The window request register keeps one request outstanding per query. A
+request is sent for a waiting context that holds no credit, is not refused,
+has no request out and belongs to a query with no request outstanding. The
+contexts and the merge engine are picked round robin (tg_lane_pick over
+CTX_PER_LANE + 1 bits) into a candidate register. In the next cycle the
+candidate is checked again against the flags and its query's outstanding
+bit, and it then loads the request register, which names the query, chunk
+and context (for the merge engine, its owner). No pick is made while a
+candidate is held, so a lane sends at most one request every second cycle.
+The outstanding bit is cleared in the cycle in which the answer leaves the
+boundary register, and the next request of that query is picked in the
+cycle after. ``quiet[q]`` stays low while a request of q is outstanding.
+The answer is applied as listed below.
+
+=============================================== ================================================
+Event                                           Action
+=============================================== ================================================
+Grant for a context that still holds the chunk  ``granted`` set for that context
+it asked for
+Grant for a killed context                      Dropped. tg_out drops the grant at the kill
+Refusal                                         ``refused`` set, unless ``horizon_chunk`` named
+                                                the chunk while the request was outstanding or
+                                                the chunk is now the head. The registered
+                                                compare of the cycle in which the refusal is
+                                                applied counts, because an admission can reach
+                                                it in that cycle
+``horizon_valid`` naming a context's chunk      ``refused`` cleared for that context
+The context's chunk becomes the head            ``refused`` cleared
+=============================================== ================================================
+
+Every context compares its chunk with ``horizon_chunk`` as it does with
+``head_chunk``, and the compare is registered. A waiting context whose
+``refused`` flag is set is not splittable, so a split takes work from the
+head and the admitted chunks rather than from chunks that cannot send.
+
+A kill stops a waiting context as it stops any quiescent context, and its
+credit and flags are cleared. A waiting context can be a split donor while
+no window request of it is outstanding. One with a request out, or held in
+the candidate register, is not splittable, because SPLIT would let it run
+on, send as the head and end its chunk before a grant arrives, and tg_out
+would count that grant as unused until the query ends. SPLIT takes the
+donor out of WAIT, its registration leaves ahead of the result it holds,
+and the result follows the hand-over. The recipient's chunk is inserted
+right after the donor's, and it is admitted when the donor's chunk is, so
+its first result can be granted at once.
 
 The merge stream engine follows the same rule for its blocks. A block of a
-non-head chunk is pushed only against a window credit and leaves with
-``window`` set. The flag of the engine's owner is registered once more, so a
-merge block acts on a new head three cycles after it arrives. Without one, the engine keeps the block in its own output
-queue and stops comparing once that queue is full, and the lane raises
-``window_wait`` for the query. The block never enters the shared result
-queue before it has its credit, and it holds back the local picks only while
-it has a credit of its kind, so the head and the other queries go on. The
+non-head chunk is pushed only against the window credit of the engine's
+owner and leaves with ``window`` set. The head, credit and request flags of
+the engine's owner are registered once more, so a merge block acts on a new
+head three cycles after it arrives and sees a grant a cycle late. The copy
+of the credit is cleared in the cycle in which a block spends it, and the
+copy of the request flag is set while the engine is the request candidate,
+so a block never takes a head credit while a request of its owner is out.
+Without a credit, the engine keeps the block in its own output queue, stops
+comparing once that queue is full, and takes part in the request pick for
+its owner. The block never enters the shared result queue
+before it has its credit, and it holds back the local picks only while it
+has a credit of its kind, so the head and the other queries go on. The
 engine still takes leaves of non-head chunks, because the head never depends
 on it: a leaf entered while the engine is busy runs as step operations.
 
@@ -724,13 +783,20 @@ one to the count, and GROUP reports it as a group of count 1.
 
 Both lane testbenches hold a model of the output unit in ordered mode. It
 keeps the chunk order (root chunks as they are handed out, split chunks as
-their registration arrives), broadcasts the head, and grants window credits
-only to a lane that raises ``window_wait``, up to WINDOW_CREDITS unused per
-lane and half the window per query. It checks the flag of every entry
-against the head it holds and commits the entries in order, checking that
-tuples rise and group keys never fall. A window entry of the head chunk is
-accepted only before the first head entry of that chunk and within the few
-entries that the lanes can have picked before they saw the head move. The
+their registration arrives) and broadcasts the head. Its horizon is one
+admitted flag per chunk, set for the head, for a split chunk behind an
+admitted donor and by an advance of one chunk at a time, and the model
+checks every cycle that the admitted chunks are the head and the chunks
+that follow it. Each admission is broadcast on ``horizon_chunk``. A window
+request is refused when the query is gone, its chunk is the head or its
+chunk is not admitted, and is otherwise granted or held for a random time.
+It is always held while the query's reservation has reached its share,
+which the model picks per query as 4 words or WIN_SHARE - 2. The model
+checks the flag of every entry against the head it holds, spends an unused
+grant of the same lane and chunk for every window entry, and commits the
+entries in order, checking that tuples rise and group keys never fall. A
+window entry of the head chunk is accepted only before the first head entry
+of that chunk. At the end of each query no grant may be left unused. The
 cases are listed below.
 
 =============================================== ================================
@@ -741,12 +807,27 @@ merge handed back to seek, random plans         every chunk committed
 (ordered at random)
 lane_smoke: one-variable groups, unordered and  One group of count 1 for each
 ordered                                         root key that passes its label
-lane_smoke: kill while waiting                  Window grants withheld until a
-                                                context waits, then a kill. No
-                                                message after it, lane quiet,
-                                                ``window_wait`` low
+lane_smoke: kill while waiting                  Window requests held unanswered,
+                                                then a kill, after which the
+                                                model grants them. No message
+                                                after it, lane quiet, every
+                                                request answered, no context
+                                                holding a credit
+lane_smoke: refusal, ordered triangles in       Tuple multiset and commit order.
+chunks of two. A chunk is admitted only as a    ``refused`` of the context clear
+request for it is refused, with the admission   from three cycles after the
+broadcast two, one or no cycles ahead of the    refusal left the model when the
+refusal at the model's outputs, or one cycle    admission led it, and five
+after it                                        cycles after in every case. A
+                                                refusal one cycle behind its
+                                                admission is seen, and the
+                                                context asks again
 lane_split: triangles and 4-cliques in tuple    Tuple multiset or group counts,
 and grouped form, one-variable groups, ordered  commit order across splits
+lane_split: request_out, ordered 4-clique       Tuple multiset and commit order.
+tuples with window requests held for up to 300  No donor with a request out, a
+cycles                                          donor pick while a request of
+                                                its lane is out, no unused grant
 =============================================== ================================
 
 11 Kill, epochs and errors
@@ -1141,8 +1222,8 @@ HALF and REST and of the resolving atom for BLOCK, and PRIOR reads its line. The
 13 Assertions
 =============
 
-tg_lane_chk and tg_seek_chk are bound from ``rtl/lane/lane_chk.f``. Their
-properties are listed below.
+tg_lane_chk, tg_lane_window_chk and tg_seek_chk are bound from
+``rtl/lane/lane_chk.f``. Their properties are listed below.
 
 ====================== ========================================================
 Property               Meaning
@@ -1151,12 +1232,20 @@ a_local_alone          A local operation is picked only for a context with nothi
 a_memory_alone         No line is issued for a context whose operation is in the pipeline
 a_credit_range         No query holds more than RESULT_CREDITS credits
 a_credit_positive      A message is started only with a head credit
-a_window_positive      A window entry is started only with a window credit
-a_window_range         No query holds more than WINDOW_CREDITS window credits
-a_window_wait          ``window_wait[q]`` is high only in the cycle after a context of q waited, or the merge engine held a block of q that needs a window credit
-a_window_nonhead       A window credit is taken only for a chunk of an ordered query that was not the head in the cycle before
+a_window_positive      A window entry is charged only to a context that holds a window credit
+a_window_one           A grant never reaches a context that already holds a window credit
+a_window_range         No context holds a window credit and a refusal at once
+a_window_request       One window request outstanding per lane and query, only for a context without a credit or refusal
+a_window_answer        Every answer names a context whose request is outstanding
+a_request_ordered      Window requests are sent only for ordered queries
+a_request_no_head      A context with a request outstanding takes no head credit
+a_donor_request        No context with a request outstanding is taken as a split donor
+a_quiet_answered       ``quiet[q]`` is low while a request of q is outstanding
+a_idle_no_credit       A context idle for two cycles holds no window credit
+a_window_nonhead       A window credit is taken only for a chunk of an ordered query
 a_head_credit_head     A head credit of an ordered query is taken only for the chunk that was its head in the cycle before
-a_merge_window_nonhead The same rule as a_window_nonhead for a merge block, against the head two cycles before
+a_merge_window_nonhead The same rule as a_window_nonhead for a merge block
+a_merge_window_held    A merge block leaves as a window entry only while the engine's owner holds a window credit
 a_merge_head_credit    The same rule as a_head_credit_head for a merge block, against the head two cycles before
 a_result_hold          A result is held stable until it is taken
 a_request_hold         A line request is held stable until it is taken
@@ -1186,6 +1275,7 @@ a_split_donor_between  SPLIT is picked only for a context with no half in I1, RE
 a_split_donor_held     The split unit's donor candidate is held out of the line pick (``split_hold``)
 a_ctx_take_once        At most one context leaves idle in a cycle, and never one that is filling
 a_split_fill_kill      A recipient filled within the lane is not stopped before its donor is released
+a_hand_last_key        At a recipient's start, every handed position that it compares again (section 12.4) lies at its list's begin, carries its last key, or is the atom of the PRIOR that the start issues
 a_fill_beats           A work beat is taken only after a split item
 a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
 a_found_kept           The operation after a FOUND reads its line from the pair buffer
@@ -1218,7 +1308,7 @@ unbuffered delay. The run gives the figures below.
 ============ ======= ========= ======= =============== ===============
 Top          Cells   Registers Macros  Estimate        Netlist
 ============ ======= ========= ======= =============== ===============
-tg_lane      266,063 62,388    138     16 ps           -247 ps
+tg_lane      265,549 62,585    138     24 ps           -331 ps
 ============ ======= ========= ======= =============== ===============
 
 The frame, scratch and pair buffer RAMs map to 138 register file macros of 64
@@ -1228,29 +1318,36 @@ register at PR and its own write enable and write address register at P6, so
 no register drives the pins of more than 21 macros.
 
 The estimate's latest path lies in the split scan, from its stop stage into
-the span register. The worst paths of the netlist report are listed below.
+the halving register. The worst paths of the netlist report are listed below.
 None of them starts at a port or passes a pick, a charge or the kill.
 
 =============================================== ======== =====================================
 Path                                            Netlist  Unit
 =============================================== ======== =====================================
-P3 record into the binding result at P4         -247 ps  tg_step
-Context query into the split unit's best log    -207 ps  tg_lane_split, summary pick per query
-P5 next-operation logic into the registered     -169 ps  tg_step_wb into tg_ctx
+P3 record into the offset check and binding     -331 ps  tg_step
+result at P4
+P5 next-operation logic into the registered     -181 ps  tg_step_wb into tg_ctx
 write-back record
-Query record of the plan table into the open    -153 ps  tg_step_frames
+Query record of the plan table into the open    -151 ps  tg_step_frames
 depth and atom registers
+Split request into the donor pick               -146 ps  tg_lane_split
 =============================================== ======== =====================================
 
-An earlier run of the same rules gave 4 ps by the estimate and -194 ps in the
-netlist. Its paths from the split unit's state through the inject choice
-into ``window_taken`` and into the line pick's pointer, and from the I1 pick
-into the donor pick, are gone, because the window flag is now kept from the
-registered charge, the donor candidate is kept out of the line pick by its
-hold alone and the between bit reads the one-hot copy of the I1 pick. The
-netlist figures of the step datapath move by 100 ps and more from run to run. The
-worst input path (stream data into the boundary buffer) has 38 ps to spare,
-and the worst output path (the result queue to ``result.result``) 249 ps.
+tg_seek forms the binary probe of both decide candidates in stage 2, the
+probe above block W as (W + X) / 2, and stage 3 only selects the registered
+one, so no add follows the compare there. No seek path is among the 30 worst
+endpoints of the netlist. An earlier run gave 16 ps by the estimate and -247
+ps in the netlist, and the netlist figures of the step datapath move by 100
+ps and more from run to run. The worst input path (stream data into the
+boundary buffer) has 134 ps to spare, and the worst output path (the result
+queue to ``result.result``) 248 ps.
+
+The equivalence reference that synthesis writes for tg_lane from the default
+and the pnr build lists holds no x. Every case and select has a defined value
+for every input, the fields of the split depth are selected in the loop that
+finds it, and a register whose hold follows a choice among exclusive states
+is written from a next value or from separate conditions, because synthesis
+otherwise leaves that hold undefined.
 
 15 Merge stream engine
 ======================
@@ -1442,22 +1539,28 @@ and the output unit.
 
 The two-lane testbench counts the BLOCK hand-overs of one candidate, with a
 gallop pending and with LABEL pending. Its directed split cases
-(Top-Level Verification Plan, section 3.1) reach the first two kinds and fail
-without them. No lane test reaches a BLOCK hand-over with LABEL pending, since
-none of the two-lane testbench's queries has a label bitmap, or one whose
-recipient needs PRIOR, since that testbench serves no merge stream.
+(Top-Level Verification Plan, section 3.1) reach all three kinds and fail
+without them. No lane test reaches a BLOCK hand-over whose recipient needs
+PRIOR, because that testbench serves no merge stream, so no handed position
+comes from a merge return.
 
 The hand-over within the lane of section 12.3 is checked by the assertions
 a_split_copy_after_ack, a_split_copy_idle, a_ctx_take_once and
-a_split_fill_kill in every lane and top-level run. No directed test places
-the recipient's take in the cycle of a work item's pending W1 pick (the
-split model's TAKE_PICKED case), so only a_ctx_take_once and the random split
-runs guard that meeting.
+a_split_fill_kill in every lane and top-level run. The directed case
+lane_split_take_pick places the recipient's take in a cycle in which a work
+item waits in the intake register for its W1 pick (the split model's
+TAKE_PICKED case), and lane_split_kill_pick places a kill at the port in the
+cycle of a donor pick.
 
-No assertion checks that every handed position that the recipient compares
-again carries a last key, lies at its list's begin or gets PRIOR first. The
-directed duplicate case of the lane testbench checks it for BLOCK
-hand-overs between lanes only.
+a_hand_last_key checks the handed positions that section 12.4 names. After a
+merge return, the atom other than the driver holds a position without a last
+key, and a HALF or REST hand-over at that depth passes it on as it is, so the
+recipient compares it without the order check across the boundary, as the
+donor would.
+
+The rule of section 9 that a frame write keeps its new bits against the
+clear of a refused donor is reached by no test, because the lane does not
+bring the two together. The two-lane testbench counts such meetings.
 
 The merge stream engine is built only where a block is a whole line
 (BLOCK_IDS = 16). In the four-key build it is instantiated but never offered a

@@ -103,6 +103,18 @@ then. A burst whose stream was closed in between only counts as in flight for
 its old generation. One stream therefore places at most one burst every four
 cycles.
 
+The round robin keeps a mask of the streams above the last winner instead of
+a pointer, so the choice is a one-hot grant built from prefix ORs, and the
+candidate is copied through an AND-OR select of that grant. The order is the
+same as that of a pointer to the stream after the winner.
+
+The line and the count that follow a placed burst are formed a cycle ahead,
+because the stream's state holds still from its request until the burst
+reaches it. Only the low LEN_W + 1 bits are added to the burst length. The
+high bits take the carry or borrow through a select between the high part as
+it stands and its increment (for the line) or decrement (for the count),
+both registered a cycle earlier still, so no path holds a 42-bit carry chain.
+
 3.2 Port choice
 ---------------
 
@@ -231,7 +243,10 @@ close of the named stream while its open waits cancels the open. An open with
 zero lines is accepted and leaves the stream idle. Asserting ``close[s]`` for
 one cycle abandons stream s. The close is registered before it reaches the
 stream and the port choice, so that no unit port drives the stream's counters
-or the tag tables. In the cycle after the close ``data_valid[s]`` is low, the
+or the tag tables. The registered close is held three times, once for the stream's
+control, once for the pointers and once for the counts and line flags that
+it clears. The open register loads each quarter of itself under its own
+inverted copy of its flag, so none of these flags drives the whole register. In the cycle after the close ``data_valid[s]`` is low, the
 generation advances and the lines in flight are received and dropped. A line
 offered in the cycle of the close itself must not be taken. A burst placed in
 the cycle after the close still belongs to the old generation, so its lines
