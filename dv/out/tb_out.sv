@@ -6,6 +6,7 @@ module tb_out;
   import tg_pkg::*;
 
   localparam int WATCHDOG = 400000;
+  localparam int WIN_SHARE = WINDOW_WORDS * 3 / 4;
   localparam logic [ADDR_W-1:0] RING_BASE[QUERIES] = '{
       48'h1000_0000,
       48'h2000_0000,
@@ -124,8 +125,10 @@ module tb_out;
   // Each chunk of an ordered query is a context of one lane with its list of
   // entries. A root chunk runs once the dispatcher model has appended it, a
   // split chunk once its donor's registration has been acknowledged. An
-  // entry goes on a result credit when its chunk is the broadcast head, else
-  // on a window credit, and a context without either raises window_wait.
+  // entry goes on a result credit when its chunk is the broadcast head, and
+  // on a window grant otherwise. A context without either asks for a grant,
+  // one request outstanding per lane and query, and after a refusal asks
+  // again only once its chunk is broadcast as admitted or becomes the head.
   localparam int OCTX = 8192;
 
   bit                      oc_run      [OCTX];
@@ -136,15 +139,38 @@ module tb_out;
   int                      oc_ack_need [OCTX];
   result_t                 oc_entries  [OCTX][$];
   int                      oc_children [OCTX][$];
+  bit                      oc_grant    [OCTX];
+  bit                      oc_refused  [OCTX];
+  bit                      oc_asking   [OCTX];
+  bit                      oc_hold     [OCTX];
+  bit                      oc_hold_finish[OCTX];
+  int                      root_ctx    [QUERIES][$];
+  int                      append_gap;
+  int                      append_next [QUERIES];
   int                      oc_count;
   int                      lane_ctx    [LANES][$];
   int                      root_pending[QUERIES][$];
-  int                      wcred       [LANES][QUERIES];
-  logic [QUERIES-1:0]      window_wait_bits[LANES];
   logic [QUERIES-1:0]      head_valid_seen [LANES];
   logic [QUERIES-1:0][CHUNK_W-1:0] head_chunk_seen[LANES];
   tuple_key_t              exp_order   [QUERIES][$];
   int                      window_sends;
+
+  // Window requests of each lane
+  int                      ask_ctx     [LANES][QUERIES];
+  bit                      ask_race    [LANES][QUERIES];
+  bit                      ask_cool    [LANES][QUERIES];
+  int                      slot_ctx    [LANES][CTX_PER_LANE];
+  logic [LANES-1:0]        req_valid;
+  logic [LANES-1:0][QID_W-1:0]   req_query;
+  logic [LANES-1:0][CHUNK_W-1:0] req_chunk;
+  logic [LANES-1:0][CTX_W-1:0]   req_context;
+
+  // Horizon model: the cycle at which each chunk was broadcast as admitted
+  int                      admit_cycle [QUERIES][logic [CHUNK_W-1:0]];
+  int                      requests;
+  int                      grants;
+  int                      refusals;
+  int                      broadcasts;
 
   function automatic bit ctx_ready(int c);
     return oc_run[c] && acks[oc_ack_lane[c]] >= oc_ack_need[c] && oc_entries[c].size() != 0;
@@ -156,18 +182,11 @@ module tb_out;
     return head_valid_seen[l][q] && head_chunk_seen[l][q] == oc_chunk[c];
   endfunction
 
-  function automatic logic [QUERIES-1:0] ordered_waits(int l);
-    logic [QUERIES-1:0] waits;
-    waits = '0;
+  function automatic bit ctx_live(int l, int c);
     for (int i = 0; i < lane_ctx[l].size(); i++) begin
-      int c;
-      c = lane_ctx[l][i];
-      if (ctx_ready(c) && oc_entries[c][0].kind != RES_SPLIT && !ctx_head(l, c) &&
-          wcred[l][oc_query[c]] == 0) begin
-        waits[oc_query[c]] = 1'b1;
-      end
+      if (lane_ctx[l][i] == c) return 1'b1;
     end
-    return waits;
+    return 1'b0;
   endfunction
 
   function automatic bit ordered_pick(int l, output result_t m);
@@ -183,8 +202,9 @@ module tb_out;
       i = (first + k) % n;
       c = lane_ctx[l][i];
       q = oc_query[c];
-      if (!ctx_ready(c)) continue;
+      if (!ctx_ready(c) || oc_asking[c] || oc_hold[c]) continue;
       m = oc_entries[c][0];
+      if (oc_hold_finish[c] && m.kind == RES_FINISH) continue;
       if (m.kind == RES_SPLIT) begin
         int child;
         child = oc_children[c].pop_front();
@@ -192,15 +212,16 @@ module tb_out;
         oc_run[child]      = 1'b1;
         oc_ack_lane[child] = l;
         oc_ack_need[child] = splits_sent[l];
+      end else if (oc_grant[c]) begin
+        oc_grant[c] = 1'b0;
+        m.window    = 1'b1;
+        window_sends++;
       end else if (ctx_head(l, c)) begin
         if (credits[l][q] == 0) continue;
         credits[l][q]--;
         m.window = 1'b0;
       end else begin
-        if (wcred[l][q] == 0) continue;
-        wcred[l][q]--;
-        m.window = 1'b1;
-        window_sends++;
+        continue;
       end
       void'(oc_entries[c].pop_front());
       if (oc_entries[c].size() == 0) begin
@@ -209,6 +230,20 @@ module tb_out;
       return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // A waiting context of lane l and query q that may ask for a grant
+  function automatic int ask_pick(int l, int q);
+    for (int i = 0; i < lane_ctx[l].size(); i++) begin
+      int c;
+      c = lane_ctx[l][i];
+      if (oc_query[c] == q && ctx_ready(c) && oc_entries[c][0].kind != RES_SPLIT &&
+          !ctx_head(l, c) && !oc_grant[c] && !oc_refused[c] && !oc_asking[c] && !oc_hold[c] &&
+          !(oc_hold_finish[c] && oc_entries[c][0].kind == RES_FINISH)) begin
+        return c;
+      end
+    end
+    return -1;
   endfunction
 
   // Dispatcher model: root chunks are appended in order, while the query's
@@ -224,15 +259,32 @@ module tb_out;
       for (int k = 0; k < QUERIES; k++) begin
         int q;
         q = (first + k) % QUERIES;
-        if (root_pending[q].size() != 0 && !stalled[q] && $urandom_range(3) != 0) begin
+        if (root_pending[q].size() != 0 && !stalled[q] && $urandom_range(3) != 0 &&
+            cycle >= append_next[q]) begin
           int c;
           c = root_pending[q].pop_front();
+          append_next[q] = cycle + append_gap;
           finish.append_valid <= 1'b1;
           finish.append.query <= QID_W'(q);
           finish.append.chunk <= oc_chunk[c];
           oc_run[c] = 1'b1;
           break;
         end
+      end
+    end
+  end
+
+  // Every head of an ordered query is admitted, as the broadcast shows
+  for (genvar q = 0; q < QUERIES; q++) begin : g_head_admitted
+    logic head_last;
+
+    always @(posedge clk) begin
+      head_last <= rst_n && result[0].head_valid[q] && u_out.active[q] && !u_out.start[q];
+      if (rst_n && head_last && result[0].head_valid[q] && u_out.active[q] &&
+          !admit_cycle[q].exists(result[0].head_chunk[q])) begin
+        $error("query %0d head chunk %0h never broadcast as admitted", q,
+               result[0].head_chunk[q]);
+        errors++;
       end
     end
   end
@@ -247,21 +299,32 @@ module tb_out;
   logic    [  LANES-1:0] lane_ready;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign result[l].valid       = lane_valid[l];
-    assign result[l].result      = lane_msg[l];
-    assign result[l].window_wait = window_wait_bits[l];
-    assign lane_ready[l]         = result[l].ready;
-    assign head_valid_seen[l]    = result[l].head_valid;
-    assign head_chunk_seen[l]    = result[l].head_chunk;
+    assign result[l].valid          = lane_valid[l];
+    assign result[l].result         = lane_msg[l];
+    assign result[l].window_request = req_valid[l];
+    assign result[l].window_query   = req_query[l];
+    assign result[l].window_chunk   = req_chunk[l];
+    assign result[l].window_context = req_context[l];
+    assign lane_ready[l]            = result[l].ready;
+    assign head_valid_seen[l]       = result[l].head_valid;
+    assign head_chunk_seen[l]       = result[l].head_chunk;
 
     always @(posedge clk) begin
       if (!rst_n) begin
-        lane_valid[l] <= 1'b0;
-        lane_msg[l]   <= '0;
-        window_wait_bits[l] <= '0;
+        lane_valid[l]  <= 1'b0;
+        lane_msg[l]    <= '0;
+        req_valid[l]   <= 1'b0;
+        req_query[l]   <= '0;
+        req_chunk[l]   <= '0;
+        req_context[l] <= '0;
         for (int q = 0; q < QUERIES; q++) begin
-          credits[l][q] = RESULT_CREDITS;
-          wcred[l][q]   = 0;
+          credits[l][q]  = RESULT_CREDITS;
+          ask_ctx[l][q]  = -1;
+          ask_race[l][q] = 1'b0;
+          ask_cool[l][q] = 1'b0;
+        end
+        for (int s = 0; s < CTX_PER_LANE; s++) begin
+          slot_ctx[l][s] = -1;
         end
       end else begin
         if (result[l].reg_ack) begin
@@ -272,14 +335,7 @@ module tb_out;
             errors++;
           end
         end
-        if (result[l].credit_valid && result[l].credit_window) begin
-          wcred[l][result[l].credit_query]++;
-          if (wcred[l][result[l].credit_query] > WINDOW_CREDITS) begin
-            $error("lane %0d query %0d window credits above %0d", l, result[l].credit_query,
-                   WINDOW_CREDITS);
-            errors++;
-          end
-        end else if (result[l].credit_valid) begin
+        if (result[l].credit_valid) begin
           credits[l][result[l].credit_query]++;
           if (credits[l][result[l].credit_query] > RESULT_CREDITS) begin
             $error("lane %0d query %0d credit above %0d", l, result[l].credit_query,
@@ -287,7 +343,104 @@ module tb_out;
             errors++;
           end
         end
-        window_wait_bits[l] <= ordered_waits(l);
+
+        // Admissions: refused contexts of the chunk may ask again
+        if (result[l].horizon_valid) begin
+          int hq;
+          hq = result[l].horizon_query;
+          for (int i = 0; i < lane_ctx[l].size(); i++) begin
+            int c;
+            c = lane_ctx[l][i];
+            if (oc_query[c] == hq && oc_chunk[c] == result[l].horizon_chunk) begin
+              oc_refused[c] = 1'b0;
+            end
+          end
+          if (ask_ctx[l][hq] >= 0 && oc_chunk[ask_ctx[l][hq]] == result[l].horizon_chunk) begin
+            ask_race[l][hq] = 1'b1;
+          end
+        end
+
+        // Answers
+        for (int q = 0; q < QUERIES; q++) begin
+          ask_cool[l][q] = 1'b0;
+        end
+        if (result[l].window_answer) begin
+          int c;
+          int q;
+          c = slot_ctx[l][result[l].window_answer_context];
+          if (c < 0) begin
+            $error("lane %0d answer to context %0d, which did not ask", l,
+                   result[l].window_answer_context);
+            errors++;
+          end else begin
+            q = oc_query[c];
+            slot_ctx[l][result[l].window_answer_context] = -1;
+            if (ask_ctx[l][q] != c) begin
+              $error("lane %0d query %0d answer for the wrong context", l, q);
+              errors++;
+            end
+            ask_ctx[l][q]  = -1;
+            ask_cool[l][q] = 1'b1;
+            oc_asking[c]   = 1'b0;
+            if (result[l].window_granted) begin
+              grants++;
+              if (!admit_cycle[q].exists(oc_chunk[c])) begin
+                $error("lane %0d query %0d grant to chunk %0h, never admitted", l, q,
+                       oc_chunk[c]);
+                errors++;
+              end
+              if (ctx_live(l, c)) begin
+                oc_grant[c] = 1'b1;
+              end
+            end else begin
+              refusals++;
+              if (ctl.active[q] && !u_out.killed[q] && !ctx_head(l, c) && !ask_race[l][q] &&
+                  admit_cycle[q].exists(oc_chunk[c]) &&
+                  (cycle - admit_cycle[q][oc_chunk[c]] > 6)) begin
+                $error("lane %0d query %0d refusal of chunk %0h, admitted at cycle %0d", l, q,
+                       oc_chunk[c], admit_cycle[q][oc_chunk[c]]);
+                errors++;
+              end
+              if (!ask_race[l][q] && !ctx_head(l, c)) begin
+                oc_refused[c] = 1'b1;
+              end
+            end
+            ask_race[l][q] = 1'b0;
+          end
+        end
+
+        // One request a cycle, for a query with none outstanding
+        req_valid[l] <= 1'b0;
+        begin
+          int first;
+          first = $urandom_range(QUERIES - 1);
+          for (int k = 0; k < QUERIES; k++) begin
+            int q;
+            int c;
+            q = (first + k) % QUERIES;
+            if (ask_ctx[l][q] >= 0 || ask_cool[l][q]) continue;
+            c = ask_pick(l, q);
+            if (c < 0) continue;
+            for (int s = 0; s < CTX_PER_LANE; s++) begin
+              int slot;
+              slot = (s + c) % CTX_PER_LANE;
+              if (slot_ctx[l][slot] < 0) begin
+                slot_ctx[l][slot] = c;
+                ask_ctx[l][q]     = c;
+                ask_race[l][q]    = 1'b0;
+                oc_asking[c]      = 1'b1;
+                req_valid[l]   <= 1'b1;
+                req_query[l]   <= QID_W'(q);
+                req_chunk[l]   <= oc_chunk[c];
+                req_context[l] <= CTX_W'(slot);
+                requests++;
+                break;
+              end
+            end
+            break;
+          end
+        end
+
         if (!lane_valid[l] || lane_ready[l]) begin
           int pick;
           int first;
@@ -321,6 +474,36 @@ module tb_out;
           end
         end
       end
+    end
+  end
+
+  // Cycles from a head's finish leaving the intake to the next entry of its
+  // query, when that entry comes from the window
+  int finish_at  [QUERIES];
+  int gap_least;
+  int gap_sum;
+  int gap_count;
+
+  always @(posedge clk) begin
+    if (rst_n && u_out.commit_valid) begin
+      int q;
+      q = u_out.commit_query;
+      if (finish_at[q] >= 0 && u_out.u_intake.take_window) begin
+        int gap;
+        gap = cycle - finish_at[q];
+        gap_sum += gap;
+        gap_count++;
+        if (gap < gap_least) gap_least = gap;
+      end
+      finish_at[q] = (u_out.commit_entry.kind == RES_FINISH && u_out.ordered[q]) ? cycle : -1;
+    end
+  end
+
+  // Admission broadcasts, the same to every lane
+  always @(posedge clk) begin
+    if (rst_n && result[0].horizon_valid) begin
+      broadcasts++;
+      admit_cycle[result[0].horizon_query][result[0].horizon_chunk] = cycle;
     end
   end
 
@@ -531,9 +714,7 @@ module tb_out;
     groups_freed[q]  = 0;
     cons[q]          = '0;
     host_ready[q]    = 1'b0;
-    for (int l = 0; l < LANES; l++) begin
-      wcred[l][q] = 0;
-    end
+    admit_cycle[q].delete();
     @(posedge clk);
     ctl.epoch[q]  <= ctl.epoch[q] + 1'b1;
     ctl.active[q] <= 1'b1;
@@ -790,6 +971,11 @@ module tb_out;
       $fatal(1, "out of ordered contexts");
     end
     oc_run[c]      = 1'b0;
+    oc_grant[c]    = 1'b0;
+    oc_refused[c]  = 1'b0;
+    oc_asking[c]   = 1'b0;
+    oc_hold[c]     = 1'b0;
+    oc_hold_finish[c] = 1'b0;
     oc_lane[c]     = $urandom_range(LANES - 1);
     oc_query[c]    = q;
     oc_chunk[c]    = chunk;
@@ -814,9 +1000,11 @@ module tb_out;
     logic [31:0] shared_key[int];
     logic [63:0] shared_sum[int];
     int          shared_left[int];
+    root_ctx[q].delete();
     for (int r = 0; r < roots; r++) begin
       int c;
       c = new_ctx(q, CHUNK_W'(r));
+      root_ctx[q].push_back(c);
       order.push_back(c);
       root_pending[q].push_back(c);
     end
@@ -1066,6 +1254,15 @@ module tb_out;
     end
   endtask
 
+  task automatic wait_quiet(int q, int limit);
+    int waited;
+    waited = 0;
+    while (!quiet[q] && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
   task automatic pulse_kill(int q);
     ctl.kill[q] <= 1'b1;
     @(posedge clk);
@@ -1113,6 +1310,10 @@ module tb_out;
     b_pct             = 70;
     send_pct          = 80;
     host_delay        = 2;
+    append_gap        = 0;
+    for (int q = 0; q < QUERIES; q++) begin
+      append_next[q] = 0;
+    end
     stall_seen        = 0;
     for (int q = 0; q < QUERIES; q++) begin
       host_run[q] = 1'b1;
@@ -1796,9 +1997,9 @@ module tb_out;
     host_run[0] = 1'b0;
     plan_ordered(0, 16, 8, 3, 100, 1'b0);
     repeat (3000) @(posedge clk);
-    if (!stalled[0] || u_out.window_stored[0] == 0) begin
+    if (!stalled[0] || u_out.window_held[0] == 0) begin
       $error("ordered full ring: stalled %0d with %0d window entries", stalled[0],
-             u_out.window_stored[0]);
+             u_out.window_held[0]);
       errors++;
     end
     host_run[0] = 1'b1;
@@ -1816,14 +2017,15 @@ module tb_out;
       host_run[1] = 1'b0;
       plan_ordered(1, 16, round ? GROUP_SLOTS - 1 : 8, 3, 100, round);
       repeat (3000) @(posedge clk);
-      if (u_out.window_stored[1] == 0) begin
+      if (u_out.window_held[1] == 0) begin
         $error("ordered abort: no window entries with the ring full");
         errors++;
       end
       pulse_kill(1);
       repeat (20) @(posedge clk);
       drop_ordered(1);
-      repeat (100) @(posedge clk);
+      // The kill walk passes every window word before the slot is quiet
+      wait_quiet(1, WINDOW_WORDS + 100);
       if (!quiet[1]) begin
         $error("aborted ordered query not quiet with its ring full");
         errors++;
@@ -1869,7 +2071,7 @@ module tb_out;
       for (int l = 0; l < LANES; l++) begin
         lane_queue[l][q].delete();
       end
-      repeat (100) @(posedge clk);
+      wait_quiet(q, WINDOW_WORDS + 100);
       if (!quiet[q]) begin
         $error("query aborted after its limit not quiet with its ring full");
         errors++;
@@ -1899,8 +2101,8 @@ module tb_out;
       start_ordered(1, FORM_TUPLES, 4, 1);
       host_run[0] = 1'b0;
       host_run[1] = 1'b0;
-      plan_ordered(0, 30, 10, 3, 100, 1'b0);
-      plan_ordered(1, 30, 10, 3, 100, 1'b0);
+      plan_ordered(0, 30, 10, -4, 100, 1'b0);
+      plan_ordered(1, 30, 10, -4, 100, 1'b0);
       most = '{0, 0};
       for (int t = 0; t < 4000; t++) begin
         @(posedge clk);
@@ -1908,9 +2110,11 @@ module tb_out;
           if (u_out.window_reserved[q] > most[q]) most[q] = u_out.window_reserved[q];
         end
       end
-      // The checker holds each share to half the window. Both queries must
-      // have had a fair part of it.
-      if (most[0] < WINDOW_WORDS / 4 || most[1] < WINDOW_WORDS / 4) begin
+      // The checker holds each share to three quarters of the window. Both
+      // queries must have had a fair part of it. Only chunks appended before
+      // the rings filled are admitted, which keeps each share between a
+      // tenth and a quarter of the default window.
+      if (most[0] < WINDOW_WORDS / 16 || most[1] < WINDOW_WORDS / 16) begin
         $error("window share: queries reserved at most %0d and %0d words", most[0], most[1]);
         errors++;
       end
@@ -1922,6 +2126,271 @@ module tb_out;
         check_ordered(q, rsp, exp_order[q].size());
         end_query(q);
       end
+    end
+
+    // ------------------------------------------------------------------------
+    // Horizon: grants only inside it, refusals outside, heads admitted
+    // ------------------------------------------------------------------------
+    // The lane models check every answer against the broadcasts. Query 0
+    // has many splits, query 1 gets its roots so slowly that its list runs
+    // empty between them, and query 2 streams unordered.
+    $display("phase: horizon");
+    begin
+      int asked;
+      int refused;
+      asked   = requests;
+      refused = refusals;
+      start_ordered(0, FORM_TUPLES, 2, 4);
+      start_ordered(1, FORM_TUPLES, 3, 4);
+      start_query(2, FORM_TUPLES, 2, 3);
+      plan_ordered(0, 12, CTX_TOTAL < 24 ? CTX_TOTAL : 24, 3, 60, 1'b0);
+      append_gap = 300;
+      plan_ordered(1, 5, 2, 2, 60, 1'b0);
+      for (int c = 0; c < 10; c++) begin
+        send_chunk(2, c % LANES, 2, 60);
+      end
+      for (int q = 0; q < 2; q++) begin
+        wait_ordered(q, 100000);
+        do_flush(q, rsp, 50000);
+        check_ordered(q, rsp, exp_order[q].size());
+        end_query(q);
+      end
+      append_gap = 0;
+      wait_finishes(2, 50000);
+      do_flush(2, rsp, 50000);
+      check_tuples(2, rsp, 1'b1);
+      end_query(2);
+      for (int l = 0; l < LANES; l++) begin
+        for (int q = 0; q < QUERIES; q++) begin
+          if (ask_ctx[l][q] >= 0) begin
+            $error("horizon: lane %0d query %0d request never answered", l, q);
+            errors++;
+          end
+        end
+      end
+      if (requests == asked || refusals == refused) begin
+        $error("horizon: %0d requests and %0d refusals", requests - asked, refusals - refused);
+        errors++;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Window kill: a query killed with its share full, and its slot reused
+    // ------------------------------------------------------------------------
+    // The ring of query 1 is full, so its head's entry waits in the drain
+    // register when the kill lands. Query 0 streams ordered meanwhile.
+    $display("phase: window kill");
+    begin
+      int killed_at;
+      int waited;
+      start_ordered(1, FORM_TUPLES, 4, 1);
+      plan_ordered(1, 16, 8, -3, 100, 1'b0);
+      start_ordered(0, FORM_TUPLES, 2, 4);
+      plan_ordered(0, 10, 6, 3, 70, 1'b0);
+
+      // Stop the host while a head with stored entries drains, and try
+      // again until the drain is caught holding an entry with the ring full
+      for (int tries = 0; tries < 50; tries++) begin
+        host_run[1] = 1'b1;
+        waited = 0;
+        while ((u_out.window_held[1] < 4 || !u_out.u_window.drain_ready[1]) && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        host_run[1] = 1'b0;
+        repeat (200) @(posedge clk);
+        if (u_out.u_window.drain_ready[1] && stalled[1]) break;
+      end
+      if (!u_out.u_window.drain_ready[1]) begin
+        $error("window kill: the drain of query 1 presents no entry at the kill");
+        errors++;
+      end
+      pulse_kill(1);
+      killed_at = cycle;
+      repeat (20) @(posedge clk);
+      drop_ordered(1);
+      wait_quiet(1, 2 * WINDOW_WORDS + 100);
+      if (!quiet[1] || cycle - killed_at < WINDOW_WORDS) begin
+        $error("window kill: slot quiet %0d after %0d cycles, walk of %0d words", quiet[1],
+               cycle - killed_at, WINDOW_WORDS);
+        errors++;
+      end
+      if (u_out.window_held[1] != 0) begin
+        $error("window kill: %0d words of the killed query held", u_out.window_held[1]);
+        errors++;
+      end
+      do_flush(1, rsp, 2000);
+      check_ordered(1, rsp, -1);
+      end_query(1);
+      host_run[1] = 1'b1;
+      start_ordered(1, FORM_TUPLES, 3, 3);
+      plan_ordered(1, 8, 4, 3, 70, 1'b0);
+      for (int q = 0; q < 2; q++) begin
+        wait_ordered(q, 100000);
+        do_flush(q, rsp, 50000);
+        check_ordered(q, rsp, exp_order[q].size());
+        end_query(q);
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Drain rate: the next head holds a full share of window entries
+    // ------------------------------------------------------------------------
+    // Root chunk 0 keeps its finish back until chunk 1, one tuple line a
+    // block, has filled the share. Query 2 changes heads meanwhile.
+    $display("phase: drain rate");
+    begin
+      int c0;
+      int c1;
+      int waited;
+      int pops;
+      int first_pop;
+      int last_pop;
+      int blocked;
+      int target;
+      aw_pct = 100;
+      w_pct  = 100;
+      b_pct  = 100;
+      target = WIN_SHARE - 4;
+      start_ordered(0, FORM_TUPLES, 1, 10);
+      plan_ordered(0, 2, 0, -(target - 1), 100, 1'b0);
+      c0 = root_ctx[0][0];
+      c1 = root_ctx[0][1];
+      oc_hold_finish[c0] = 1'b1;
+      start_ordered(2, FORM_TUPLES, 2, 6);
+      waited = 0;
+      while (u_out.window_held[0] < target && waited < 100000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (u_out.window_held[0] < target) begin
+        $error("drain rate: %0d of %0d entries stored", u_out.window_held[0], target);
+        errors++;
+      end
+      plan_ordered(2, 24, 4, 1, 50, 1'b0);
+      repeat (40) @(posedge clk);
+      oc_hold_finish[c0] = 1'b0;
+      pops      = 0;
+      first_pop = -1;
+      last_pop  = 0;
+      blocked   = 0;
+      waited    = 0;
+      while (pops < target && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+        if (u_out.drain_pop && u_out.drain_query == 0) begin
+          pops++;
+          if (first_pop < 0) first_pop = cycle;
+          last_pop = cycle;
+        end
+        // A cycle is lost when the arbiter takes nothing while the drain
+        // has packer room and presents no entry
+        if (first_pop >= 0 && pops < target && u_out.u_intake.slot_free[0] &&
+            !u_out.drain_ready[0] && !u_out.u_intake.grant_valid_any) begin
+          blocked++;
+        end
+      end
+      $display("measure: drain of %0d entries in %0d cycles, %0d lost with packer room",
+               pops, last_pop - first_pop + 1, blocked);
+      if (pops < target || blocked > 1) begin
+        $error("drain rate: %0d entries in %0d cycles, %0d blocked", pops,
+               last_pop - first_pop + 1, blocked);
+        errors++;
+      end
+      for (int q = 0; q < 3; q += 2) begin
+        wait_ordered(q, 100000);
+        do_flush(q, rsp, 50000);
+        check_ordered(q, rsp, exp_order[q].size());
+        end_query(q);
+      end
+      aw_pct = 70;
+      w_pct  = 70;
+      b_pct  = 70;
+    end
+
+    // ------------------------------------------------------------------------
+    // Head load: window entries of the next head around its head change
+    // ------------------------------------------------------------------------
+    // Chunks of one or two blocks on fast lanes, so that window entries of
+    // the next head arrive in the cycles around each head load, with its
+    // node empty and with words held.
+    $display("phase: head load");
+    send_pct  = 100;
+    gap_least = 1 << 30;
+    gap_sum   = 0;
+    gap_count = 0;
+    for (int q = 0; q < QUERIES; q++) begin
+      finish_at[q] = -1;
+    end
+    for (int round = 0; round < 2; round++) begin
+      start_ordered(3, FORM_TUPLES, 2, 5);
+      plan_ordered(3, 40, CTX_TOTAL < 24 ? CTX_TOTAL : 24, round + 1, 100, 1'b0);
+      wait_ordered(3, 100000);
+      do_flush(3, rsp, 50000);
+      check_ordered(3, rsp, exp_order[3].size());
+      end_query(3);
+    end
+    send_pct = 80;
+    if (gap_count != 0) begin
+      $display("measure: %0d head changes into stored entries, least gap %0d cycles, mean %0d",
+               gap_count, gap_least, gap_sum / gap_count);
+    end
+
+    // ------------------------------------------------------------------------
+    // Head request: a request held for room whose chunk becomes the head
+    // ------------------------------------------------------------------------
+    $display("phase: head request");
+    begin
+      int c0;
+      int c1;
+      int waited;
+      int head_at;
+      start_ordered(0, FORM_TUPLES, 1, 10);
+      plan_ordered(0, 12, 0, -48, 100, 1'b0);
+      c0 = root_ctx[0][0];
+      c1 = root_ctx[0][1];
+      oc_hold_finish[c0] = 1'b1;
+      oc_hold[c1]        = 1'b1;
+      waited = 0;
+      while (u_out.window_reserved[0] < WIN_SHARE - 2 && waited < 100000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (u_out.window_reserved[0] < WIN_SHARE - 2) begin
+        $error("head request: share of %0d words not full", u_out.window_reserved[0]);
+        errors++;
+      end
+      oc_hold[c1] = 1'b0;
+      waited = 0;
+      while (!u_out.u_grant.hold_valid[oc_lane[c1]*QUERIES] && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!u_out.u_grant.hold_valid[oc_lane[c1]*QUERIES]) begin
+        $error("head request: the request of chunk 1 is not held for room");
+        errors++;
+      end
+      repeat (50) @(posedge clk);
+      oc_hold_finish[c0] = 1'b0;
+      waited = 0;
+      while (!(u_out.head_valid[0] && u_out.head_chunk[0] == oc_chunk[c1]) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      head_at = cycle;
+      waited = 0;
+      while (oc_asking[c1] && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (oc_asking[c1] || cycle - head_at > LANES * QUERIES + 2 + 2) begin
+        $error("head request: answered %0d cycles after the head change", cycle - head_at);
+        errors++;
+      end
+      wait_ordered(0, 100000);
+      do_flush(0, rsp, 50000);
+      check_ordered(0, rsp, exp_order[0].size());
+      end_query(0);
     end
 
     // ------------------------------------------------------------------------

@@ -3,6 +3,7 @@ tg_out_intake.sv
 tg_out_group.sv
 tg_out_order.sv
 tg_out_window.sv
+tg_out_grant.sv
 tg_out_room.sv
 tg_out_count.sv
 tg_out_words.sv

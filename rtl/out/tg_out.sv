@@ -131,127 +131,140 @@ module tg_out
   end
 
   tg_slot_ctl u_slot_ctl (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .ctl   (ctl),
-    .active(active),
-    .epoch (epoch),
-    .start (start),
-    .killed(killed)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctl   (ctl),
+      .active(active),
+      .epoch (epoch),
+      .start (start),
+      .killed(killed)
   );
 
   // ==========================================================================
   // Intake
   // ==========================================================================
-  logic                              intake_valid;
-  logic    [  QID_W-1:0]             intake_query;
-  slot_t                             intake_entry;
-  logic                              entry_valid;
-  logic    [  QID_W-1:0]             entry_query;
-  slot_t                             entry;
-  logic    [  LANES-1:0]             split_valid;
-  result_t [  LANES-1:0]             split_entry;
-  logic    [  LANES-1:0]             reg_ack;
-  logic    [QUERIES-1:0][RESV_W-1:0] reserved;
-  logic    [QUERIES-1:0]             intake_empty;
-  logic    [QUERIES-1:0]             slot_pop;
+  logic                                                 intake_valid;
+  logic    [    QID_W-1:0]                              intake_query;
+  slot_t                                                intake_entry;
+  logic                                                 entry_valid;
+  logic    [    QID_W-1:0]                              entry_query;
+  slot_t                                                entry;
+  logic    [    LANES-1:0]                              split_valid;
+  result_t [    LANES-1:0]                              split_entry;
+  logic    [    LANES-1:0]                              reg_ack;
+  logic    [  QUERIES-1:0][    RESV_W-1:0]              reserved;
+  logic    [  QUERIES-1:0]                              intake_empty;
+  logic    [  QUERIES-1:0]                              slot_pop;
   // Intake transfers, watched by the checker
   // verilator lint_off UNUSEDSIGNAL
-  logic    [  LANES-1:0]             lane_valid;
-  logic    [  LANES-1:0]             lane_accept;
-  result_t [  LANES-1:0]             lane_entry;
-  logic    [  LANES-1:0]             lane_push;
-  logic    [  LANES-1:0][ QID_W-1:0] lane_query;
-  logic    [  LANES-1:0]             credit_valid;
-  logic    [  LANES-1:0][ QID_W-1:0] credit_query;
-  logic    [  LANES-1:0]             credit_window;
+  logic    [    LANES-1:0]                              lane_valid;
+  logic    [    LANES-1:0]                              lane_accept;
+  result_t [    LANES-1:0]                              lane_entry;
+  logic    [    LANES-1:0]                              lane_push;
+  logic    [    LANES-1:0][     QID_W-1:0]              lane_query;
+  logic    [    LANES-1:0]                              credit_valid;
+  logic    [    LANES-1:0][     QID_W-1:0]              credit_query;
   // verilator lint_on UNUSEDSIGNAL
 
   // Ordered mode between the intake, the order list and the window
-  logic                                   hold;
-  logic                                   store_valid;
-  logic    [ LANE_W-1:0]                  store_lane;
-  result_t                                store_entry;
-  logic                                   insert_valid;
+  logic                                                 hold;
+  logic                                                 store_valid;
+  logic    [   LANE_W-1:0]                              store_lane;
+  result_t                                              store_entry;
+  logic                                                 insert_valid;
   // verilator lint_off UNUSEDSIGNAL
-  result_t                                insert_entry;
-  result_t                                commit_entry;
+  result_t                                              insert_entry;
+  result_t                                              commit_entry;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                   insert_live;
-  logic    [QUERIES-1:0]                  head_valid;
-  logic    [QUERIES-1:0][CHUNK_W-1:0]     head_chunk;
-  logic    [QUERIES-1:0][ NODE_W-1:0]     head_node;
-  logic    [QUERIES-1:0]                  head_load;
-  logic    [QUERIES-1:0]                  head_stored;
-  logic    [QUERIES-1:0]                  drain_ready;
-  logic                                   drain_pop;
-  logic    [  QID_W-1:0]                  drain_query;
-  logic    [QUERIES-1:0]                  drain_hot;
-  result_t                                drain_entry;
-  logic    [  LANES-1:0][QUERIES-1:0]     window_wait;
-  logic    [  LANES-1:0]                  return_busy;
-  logic    [  LANES-1:0]                  grant_valid;
-  logic    [  LANES-1:0][  QID_W-1:0]     grant_query;
-  logic    [QUERIES-1:0]                  window_empty;
-  logic                                   commit_valid;
-  logic    [  QID_W-1:0]                  commit_query;
-  logic    [QUERIES-1:0]                  run_stall;
-  logic    [QUERIES-1:0]                  ring_stall;
+  logic                                                 insert_live;
+  logic    [  QUERIES-1:0]                              head_valid;
+  logic    [  QUERIES-1:0][   CHUNK_W-1:0]              head_chunk;
+  logic    [  QUERIES-1:0][    NODE_W-1:0]              head_node;
+  logic    [  QUERIES-1:0]                              head_load;
+  logic    [  QUERIES-1:0]                              head_stored;
+  logic    [  QUERIES-1:0]                              drain_ready;
+  logic                                                 drain_pop;
+  logic    [    QID_W-1:0]                              drain_query;
+  result_t                                              drain_entry;
+  logic    [  QUERIES-1:0]                              window_empty;
+  logic    [  QUERIES-1:0][NODE_COUNT-1:0]              admitted;
+  logic    [  QUERIES-1:0]                              admit_room;
+  logic                                                 horizon_valid;
+  logic    [    QID_W-1:0]                              horizon_query;
+  logic    [  CHUNK_W-1:0]                              horizon_chunk;
+  logic    [    LANES-1:0]                              request_valid;
+  logic    [    LANES-1:0][     QID_W-1:0]              request_query;
+  logic    [    LANES-1:0][   CHUNK_W-1:0]              request_chunk;
+  logic    [    LANES-1:0][     CTX_W-1:0]              request_context;
+  logic    [    LANES-1:0]                              answer_valid;
+  logic    [    LANES-1:0]                              answer_granted;
+  logic    [    LANES-1:0][     CTX_W-1:0]              answer_context;
+  logic    [  QUERIES-1:0][ WIN_CNT_W-1:0]              window_held;
+  logic    [  QUERIES-1:0]                              window_releasing;
+  logic    [  QUERIES-1:0]                              grant_busy;
+  logic                                                 commit_valid;
+  logic    [    QID_W-1:0]                              commit_query;
+  logic    [  QUERIES-1:0]                              run_stall;
+  logic    [  QUERIES-1:0]                              ring_stall;
   // verilator lint_off UNUSEDSIGNAL
-  logic                                   order_busy;
-  logic    [  LANES-1:0][QUERIES-1:0][  WCRED_W-1:0] window_unused;
-  logic    [QUERIES-1:0][WIN_CNT_W-1:0]   window_reserved;
-  logic    [QUERIES-1:0][WIN_CNT_W-1:0]   window_stored;
+  logic                                                 order_busy;
+  logic    [    LANES-1:0][   QUERIES-1:0][GRANT_W-1:0] window_unused;
+  logic    [  QUERIES-1:0][ WIN_CNT_W-1:0]              window_reserved;
+  logic    [WIN_CNT_W+1:0]                              window_total;
   // verilator lint_on UNUSEDSIGNAL
 
   tg_out_intake u_intake (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .result      (result),
-      .active      (active),
-      .epoch       (epoch),
-      .stop        (killed),
-      .tuple_form  (tuple_form),
-      .group_form  (group_form),
-      .nvars       (nvars),
-      .slot_pop    (slot_pop),
-      .head_valid  (head_valid),
-      .head_chunk  (head_chunk),
-      .hold        (hold),
-      .store_valid (store_valid),
-      .store_lane  (store_lane),
-      .store_entry (store_entry),
-      .insert_valid(insert_valid),
-      .insert_entry(insert_entry),
-      .head_stored (head_stored),
-      .drain_ready (drain_ready),
-      .drain_pop   (drain_pop),
-      .drain_query (drain_query),
-      .drain_hot   (drain_hot),
-      .drain_entry (drain_entry),
-      .window_wait (window_wait),
-      .return_busy (return_busy),
-      .grant_valid (grant_valid),
-      .grant_query (grant_query),
-      .commit_valid(commit_valid),
-      .commit_query(commit_query),
-      .commit_entry(commit_entry),
-      .entry_valid (intake_valid),
-      .entry_query (intake_query),
-      .entry       (intake_entry),
-      .reserved    (reserved),
-      .intake_empty(intake_empty),
-      .split_valid (split_valid),
-      .split       (split_entry),
-      .reg_ack     (reg_ack),
-      .lane_valid  (lane_valid),
-      .lane_accept (lane_accept),
-      .lane_entry  (lane_entry),
-      .lane_push   (lane_push),
-      .lane_query  (lane_query),
-      .credit_valid(credit_valid),
-      .credit_query(credit_query),
-      .credit_window(credit_window)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .result         (result),
+      .active         (active),
+      .epoch          (epoch),
+      .stop           (killed),
+      .tuple_form     (tuple_form),
+      .group_form     (group_form),
+      .nvars          (nvars),
+      .slot_pop       (slot_pop),
+      .head_valid     (head_valid),
+      .head_chunk     (head_chunk),
+      .hold           (hold),
+      .store_valid    (store_valid),
+      .store_lane     (store_lane),
+      .store_entry    (store_entry),
+      .insert_valid   (insert_valid),
+      .insert_entry   (insert_entry),
+      .head_stored    (head_stored),
+      .drain_ready    (drain_ready),
+      .drain_pop      (drain_pop),
+      .drain_query    (drain_query),
+      .drain_entry    (drain_entry),
+      .request_valid  (request_valid),
+      .request_query  (request_query),
+      .request_chunk  (request_chunk),
+      .request_context(request_context),
+      .answer_valid   (answer_valid),
+      .answer_granted (answer_granted),
+      .answer_context (answer_context),
+      .horizon_valid  (horizon_valid),
+      .horizon_query  (horizon_query),
+      .horizon_chunk  (horizon_chunk),
+      .commit_valid   (commit_valid),
+      .commit_query   (commit_query),
+      .commit_entry   (commit_entry),
+      .entry_valid    (intake_valid),
+      .entry_query    (intake_query),
+      .entry          (intake_entry),
+      .reserved       (reserved),
+      .intake_empty   (intake_empty),
+      .split_valid    (split_valid),
+      .split          (split_entry),
+      .reg_ack        (reg_ack),
+      .lane_valid     (lane_valid),
+      .lane_accept    (lane_accept),
+      .lane_entry     (lane_entry),
+      .lane_push      (lane_push),
+      .lane_query     (lane_query),
+      .credit_valid   (credit_valid),
+      .credit_query   (credit_query)
   );
 
   // ==========================================================================
@@ -262,66 +275,104 @@ module tg_out
       (insert_entry.epoch == epoch[insert_entry.query]);
 
   tg_out_order u_order (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (start),
-      .ordered     (ordered),
-      .epoch       (epoch),
-      .append_valid(finish.append_valid),
-      .append      (finish.append),
-      .insert_valid(insert_live),
-      .insert_query(insert_entry.query),
-      .insert_epoch(insert_entry.epoch),
-      .insert_donor(insert_entry.chunk),
-      .insert_chunk(insert_entry.new_chunk),
-      .insert_full (hold),
-      .remove_valid(commit_valid && (commit_entry.kind == RES_FINISH) && ordered[commit_query]),
-      .remove_query(commit_query),
-      .head_valid  (head_valid),
-      .head_chunk  (head_chunk),
-      .head_node   (head_node),
-      .head_load   (head_load),
-      .run_stall   (run_stall),
-      .busy        (order_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .active       (active),
+      .killed       (killed),
+      .ordered      (ordered),
+      .epoch        (epoch),
+      .admit_room   (admit_room),
+      .append_valid (finish.append_valid),
+      .append       (finish.append),
+      .insert_valid (insert_live),
+      .insert_query (insert_entry.query),
+      .insert_epoch (insert_entry.epoch),
+      .insert_donor (insert_entry.chunk),
+      .insert_chunk (insert_entry.new_chunk),
+      .insert_full  (hold),
+      .remove_valid (commit_valid && (commit_entry.kind == RES_FINISH) && ordered[commit_query]),
+      .remove_query (commit_query),
+      .head_valid   (head_valid),
+      .head_chunk   (head_chunk),
+      .head_node    (head_node),
+      .head_load    (head_load),
+      .run_stall    (run_stall),
+      .busy         (order_busy),
+      .admitted     (admitted),
+      .horizon_valid(horizon_valid),
+      .horizon_query(horizon_query),
+      .horizon_chunk(horizon_chunk)
   );
 
   tg_out_window u_window (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (start),
-      .active      (active),
-      .killed      (killed),
-      .ordered     (ordered),
-      .epoch       (epoch),
-      .store_valid (store_valid),
-      .store_lane  (store_lane),
-      .store_entry (store_entry),
-      .head_valid  (head_valid),
-      .head_node   (head_node),
-      .head_load   (head_load),
-      .drain_ready (drain_ready),
-      .head_stored (head_stored),
-      .drain_pop   (drain_pop),
-      .drain_query (drain_query),
-      .drain_hot   (drain_hot),
-      .drain_entry (drain_entry),
-      .window_wait (window_wait),
-      .return_busy (return_busy),
-      .grant_valid (grant_valid),
-      .grant_query (grant_query),
-      .window_empty(window_empty),
-      .unused      (window_unused),
-      .reserved    (window_reserved),
-      .stored      (window_stored)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .active     (active),
+      .killed     (killed),
+      .ordered    (ordered),
+      .epoch      (epoch),
+      .store_valid(store_valid),
+      .store_entry(store_entry),
+      .head_valid (head_valid),
+      .head_node  (head_node),
+      .head_load  (head_load),
+      .drain_ready(drain_ready),
+      .head_stored(head_stored),
+      .drain_pop  (drain_pop),
+      .drain_query(drain_query),
+      .drain_entry(drain_entry),
+      .held       (window_held),
+      .releasing  (window_releasing)
   );
+
+  tg_out_grant u_grant (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .active         (active),
+      .killed         (killed),
+      .ordered        (ordered),
+      .epoch          (epoch),
+      .request_valid  (request_valid),
+      .request_query  (request_query),
+      .request_chunk  (request_chunk),
+      .request_context(request_context),
+      .answer_valid   (answer_valid),
+      .answer_granted (answer_granted),
+      .answer_context (answer_context),
+      .admitted       (admitted),
+      .head_valid     (head_valid),
+      .head_node      (head_node),
+      .store_valid    (store_valid),
+      .store_lane     (store_lane),
+      .store_query    (store_entry.query),
+      .store_epoch    (store_entry.epoch),
+      .held           (window_held),
+      .unused         (window_unused),
+      .reserved       (window_reserved),
+      .total          (window_total),
+      .admit_room     (admit_room),
+      .busy           (grant_busy)
+  );
+
+  // A slot is quiet for the window once it holds no word, its kill walk
+  // has passed every word and no request of it is open
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      window_empty[q] = (window_held[q] == '0) && !window_releasing[q] && !grant_busy[q];
+    end
+  end
+
 
   // ==========================================================================
   // Registration, group slots and LIMIT
   // ==========================================================================
-  logic                                 write_err_valid;
-  err_event_t                           write_err_ev;
+  logic                                      write_err_valid;
+  err_event_t                                write_err_ev;
   // verilator lint_off UNUSEDSIGNAL
-  logic [QUERIES-1:0][GROUP_SLOTS-1:0]  group_busy;
+  logic       [QUERIES-1:0][GROUP_SLOTS-1:0] group_busy;
   // verilator lint_on UNUSEDSIGNAL
 
   tg_out_group u_group (
@@ -412,27 +463,27 @@ module tg_out
   // ==========================================================================
   // Packer
   // ==========================================================================
-  logic [QUERIES-1:0]              flush_want;
-  logic [QUERIES-1:0]              flush_line_done;
-  logic [QUERIES-1:0]              queues_empty;
-  logic                            line_room;
-  logic                            line_reserve;
+  logic [QUERIES-1:0] flush_want;
+  logic [QUERIES-1:0] flush_line_done;
+  logic [QUERIES-1:0] queues_empty;
+  logic               line_room;
+  logic               line_reserve;
   // Packer steps, watched by the checker
   // verilator lint_off UNUSEDSIGNAL
-  logic [QUERIES-1:0]              block_free;
-  logic                            op_flush;
+  logic [QUERIES-1:0] block_free;
+  logic               op_flush;
   // verilator lint_on UNUSEDSIGNAL
-  logic                            op_finish;
-  logic                            flush_emit;
-  logic [  QID_W-1:0]              merge_query;
-  logic [CHUNK_W-1:0]              finish_chunk;
-  logic [COUNT_W-1:0]              finish_count;
-  logic                            move_line;
-  logic                            move_flush;
-  logic [  QID_W-1:0]              move_query;
-  logic [       31:0]              move_index;
-  logic [        3:0]              move_fill;
-  logic [ LINE_W-1:0]              line_data;
+  logic               op_finish;
+  logic               flush_emit;
+  logic [  QID_W-1:0] merge_query;
+  logic [CHUNK_W-1:0] finish_chunk;
+  logic [COUNT_W-1:0] finish_count;
+  logic               move_line;
+  logic               move_flush;
+  logic [  QID_W-1:0] move_query;
+  logic [       31:0] move_index;
+  logic [        3:0] move_fill;
+  logic [ LINE_W-1:0] line_data;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin

@@ -6,77 +6,82 @@ module tg_out_chk
   import tg_pkg::*;
   import tg_out_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic       [     LANES-1:0]            lane_valid,
-    input logic       [     LANES-1:0]            lane_ready,
-    input result_t    [     LANES-1:0]            lane_entry,
-    input logic       [     LANES-1:0]            lane_push,
-    input logic       [     LANES-1:0][QID_W-1:0] lane_query,
-    input logic       [     LANES-1:0]            credit_valid,
-    input logic       [     LANES-1:0][QID_W-1:0] credit_query,
-    input logic       [   QUERIES-1:0]            sent,
-    input logic       [   QUERIES-1:0]            start,
-    input logic       [   QUERIES-1:0][     31:0] lines_made,
-    input logic       [   QUERIES-1:0][     31:0] out_cons,
-    input logic       [   QUERIES-1:0][      4:0] out_log2,
-    input logic       [   QUERIES-1:0]            stop,
-    input logic                                   m_axi_awvalid,
-    input logic                                   m_axi_awready,
-    input logic       [  AXI_ID_W-1:0]            m_axi_awid,
-    input logic       [    ADDR_W-1:0]            m_axi_awaddr,
-    input logic       [           7:0]            m_axi_awlen,
-    input logic                                   m_axi_wvalid,
-    input logic                                   m_axi_wready,
-    input logic       [    LINE_W-1:0]            m_axi_wdata,
-    input logic       [LINE_BYTES-1:0]            m_axi_wstrb,
-    input logic                                   m_axi_wlast,
-    input logic                                   m_axi_bvalid,
-    input logic                                   m_axi_bready,
-    input logic       [  AXI_ID_W-1:0]            m_axi_bid,
-    input logic                                   flush_valid,
-    input logic                                   flush_ready,
-    input logic       [     QID_W-1:0]            flush_query,
-    input logic                                   rec_valid,
-    input logic                                   rec_ready,
-    input record_wr_t                             rec,
-    input logic                                   finish_valid,
-    input logic                                   done_valid,
-    input logic       [     LANES-1:0]            split_valid,
-    input logic       [     LANES-1:0]            reg_ack,
-    input logic                                   intake_valid,
-    input logic       [     QID_W-1:0]            intake_query,
-    input slot_t                                  intake_entry,
-    input logic       [   QUERIES-1:0][GROUP_SLOTS-1:0] group_busy,
-    input logic                                   entry_valid,
-    input logic       [     QID_W-1:0]            entry_query,
-    input slot_t                                  entry,
-    input logic       [   QUERIES-1:0]            active,
-    input logic       [   QUERIES-1:0]            tuple_form,
-    input logic       [   QUERIES-1:0][COUNT_W-1:0] limit,
-    input logic       [   QUERIES-1:0]            limit_hit,
-    input logic                                   step_flush,
-    input logic       [     QID_W-1:0]            step_query,
-    input logic       [     LANES-1:0]            credit_window,
-    input logic       [     LANES-1:0][QUERIES-1:0] window_wait,
-    input logic       [   QUERIES-1:0]            ordered,
-    input logic       [   QUERIES-1:0]            killed,
-    input logic       [   QUERIES-1:0][EPOCH_W-1:0] epoch,
-    input logic       [   QUERIES-1:0]            head_valid,
-    input logic       [   QUERIES-1:0][CHUNK_W-1:0] head_chunk,
-    input logic       [   QUERIES-1:0]            block_free,
-    input logic                                   commit_valid,
-    input logic       [     QID_W-1:0]            commit_query,
-    input result_t                                commit_entry,
-    input logic       [   QUERIES-1:0][WIN_CNT_W-1:0] window_reserved,
-    input logic                                   insert_valid,
-    input logic                                   insert_ready,
-    input logic       [   QUERIES-1:0]            head_stored,
-    input logic                                   drain_pop,
-    input logic       [     QID_W-1:0]            drain_query,
-    input logic       [   QUERIES-1:0][CHUNK_W-1:0] order_appended,
-    input logic       [   QUERIES-1:0][CHUNK_W-1:0] order_root_next,
-    input logic       [LANES*QUERIES-1:0]         window_pick
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic       [     LANES-1:0]                               lane_valid,
+    input logic       [     LANES-1:0]                               lane_ready,
+    input result_t    [     LANES-1:0]                               lane_entry,
+    input logic       [     LANES-1:0]                               lane_push,
+    input logic       [     LANES-1:0][      QID_W-1:0]              lane_query,
+    input logic       [     LANES-1:0]                               credit_valid,
+    input logic       [     LANES-1:0][      QID_W-1:0]              credit_query,
+    input logic       [   QUERIES-1:0]                               sent,
+    input logic       [   QUERIES-1:0]                               start,
+    input logic       [   QUERIES-1:0][           31:0]              lines_made,
+    input logic       [   QUERIES-1:0][           31:0]              out_cons,
+    input logic       [   QUERIES-1:0][            4:0]              out_log2,
+    input logic       [   QUERIES-1:0]                               stop,
+    input logic                                                      m_axi_awvalid,
+    input logic                                                      m_axi_awready,
+    input logic       [  AXI_ID_W-1:0]                               m_axi_awid,
+    input logic       [    ADDR_W-1:0]                               m_axi_awaddr,
+    input logic       [           7:0]                               m_axi_awlen,
+    input logic                                                      m_axi_wvalid,
+    input logic                                                      m_axi_wready,
+    input logic       [    LINE_W-1:0]                               m_axi_wdata,
+    input logic       [LINE_BYTES-1:0]                               m_axi_wstrb,
+    input logic                                                      m_axi_wlast,
+    input logic                                                      m_axi_bvalid,
+    input logic                                                      m_axi_bready,
+    input logic       [  AXI_ID_W-1:0]                               m_axi_bid,
+    input logic                                                      flush_valid,
+    input logic                                                      flush_ready,
+    input logic       [     QID_W-1:0]                               flush_query,
+    input logic                                                      rec_valid,
+    input logic                                                      rec_ready,
+    input record_wr_t                                                rec,
+    input logic                                                      finish_valid,
+    input logic                                                      done_valid,
+    input logic       [     LANES-1:0]                               split_valid,
+    input logic       [     LANES-1:0]                               reg_ack,
+    input logic                                                      intake_valid,
+    input logic       [     QID_W-1:0]                               intake_query,
+    input slot_t                                                     intake_entry,
+    input logic       [   QUERIES-1:0][GROUP_SLOTS-1:0]              group_busy,
+    input logic                                                      entry_valid,
+    input logic       [     QID_W-1:0]                               entry_query,
+    input slot_t                                                     entry,
+    input logic       [   QUERIES-1:0]                               active,
+    input logic       [   QUERIES-1:0]                               tuple_form,
+    input logic       [   QUERIES-1:0][    COUNT_W-1:0]              limit,
+    input logic       [   QUERIES-1:0]                               limit_hit,
+    input logic                                                      step_flush,
+    input logic       [     QID_W-1:0]                               step_query,
+    input logic       [     LANES-1:0]                               request_valid,
+    input logic       [     LANES-1:0][      QID_W-1:0]              request_query,
+    input logic       [     LANES-1:0][      CTX_W-1:0]              request_context,
+    input logic       [     LANES-1:0]                               answer_valid,
+    input logic       [     LANES-1:0]                               answer_granted,
+    input logic       [     LANES-1:0][      CTX_W-1:0]              answer_context,
+    input logic       [   QUERIES-1:0]                               ordered,
+    input logic       [   QUERIES-1:0]                               killed,
+    input logic       [   QUERIES-1:0][    EPOCH_W-1:0]              epoch,
+    input logic       [   QUERIES-1:0]                               head_valid,
+    input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              head_chunk,
+    input logic       [   QUERIES-1:0]                               block_free,
+    input logic                                                      commit_valid,
+    input logic       [     QID_W-1:0]                               commit_query,
+    input result_t                                                   commit_entry,
+    input logic       [   QUERIES-1:0][  WIN_CNT_W-1:0]              window_reserved,
+    input logic       [ WIN_CNT_W+1:0]                               window_total,
+    input logic       [     LANES-1:0][    QUERIES-1:0][GRANT_W-1:0] window_unused,
+    input logic                                                      insert_valid,
+    input logic                                                      insert_ready,
+    input logic       [   QUERIES-1:0]                               head_stored,
+    input logic                                                      drain_pop,
+    input logic       [     QID_W-1:0]                               drain_query,
+    input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              order_appended,
+    input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              order_root_next
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -210,7 +215,7 @@ module tg_out_chk
 
       assign push = lane_push[l] && (lane_query[l] == QID_W'(q)) &&
           (lane_entry[l].kind != RES_SPLIT) && !lane_entry[l].window;
-      assign back = credit_valid[l] && !credit_window[l] && (credit_query[l] == QID_W'(q));
+      assign back = credit_valid[l] && (credit_query[l] == QID_W'(q));
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -240,67 +245,140 @@ module tg_out_chk
   localparam int PROGRESS_BOUND = (WIN_SHARE + SLOT_DEPTH + RESULT_CREDITS) *
       (LANES * QUERIES + QUERIES + 6 * QUERIES + 16);
   localparam int WAIT_W = $clog2(PROGRESS_BOUND + 2);
-  localparam int WHELD_W = $clog2(WINDOW_CREDITS + 2) + 1;
+  localparam int ANSWER_BOUND = LANES * QUERIES + 2;
+  localparam int ANSWER_W = $clog2(ANSWER_BOUND + 2);
 
   function automatic logic live(input logic [QID_W-1:0] q, input logic [EPOCH_W-1:0] ep);
     return active[q] && !killed[q] && (ep == epoch[q]);
   endfunction
 
+  // Query of each lane's outstanding request by context
+  logic [LANES-1:0][CTX_PER_LANE-1:0][QID_W-1:0] asked_query;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (request_valid[l]) begin
+        asked_query[l][request_context[l]] <= request_query[l];
+      end
+    end
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : g_window
     for (genvar q = 0; q < QUERIES; q++) begin : g_query
-      logic               grant;
-      logic               use_credit;
-      logic               head_push;
-      logic               head_back;
-      logic [WHELD_W-1:0] held;
-      logic [ HELD_W-1:0] pending;
-      logic [ WAIT_W-1:0] waited;
+      logic                asked;
+      logic                answered;
+      logic                grant;
+      logic                use_credit;
+      logic                head_push;
+      logic                head_back;
+      logic [   GRANT_W:0] held;
+      logic [  HELD_W-1:0] pending;
+      logic [  WAIT_W-1:0] waited;
+      logic                outstanding;
+      logic [ANSWER_W-1:0] gone_wait;
 
-      assign grant = credit_valid[l] && credit_window[l] && (credit_query[l] == QID_W'(q));
+      assign asked = request_valid[l] && (request_query[l] == QID_W'(q));
+      assign answered = answer_valid[l] && (asked_query[l][answer_context[l]] == QID_W'(q));
+      assign grant = answered && answer_granted[l];
       assign use_credit = lane_push[l] && (lane_query[l] == QID_W'(q)) &&
           (lane_entry[l].kind != RES_SPLIT) && lane_entry[l].window &&
           (lane_entry[l].epoch == epoch[q]);
 
-      // Window credits held by the lane, dropped on both sides at a start
+      // Every request is answered once, and one is outstanding at a time
       always_ff @(posedge clk) begin
-        if (!rst_n || start[q] || !active[q]) begin
+        if (!rst_n) begin
+          outstanding <= 1'b0;
+        end else if (asked) begin
+          outstanding <= 1'b1;
+        end else if (answered) begin
+          outstanding <= 1'b0;
+        end
+      end
+
+      a_request_single :
+      assert property (@(posedge clk) disable iff (!rst_n) asked |-> !outstanding)
+      else $error("%m: lane %0d query %0d request while one is outstanding", l, q);
+
+      a_request_answered :
+      assert property (@(posedge clk) disable iff (!rst_n) answered |-> outstanding)
+      else $error("%m: lane %0d query %0d answer without a request", l, q);
+
+      // A request of a killed or ended query is refused within the bound
+      always_ff @(posedge clk) begin
+        if (!rst_n || !outstanding || answered || (active[q] && !killed[q])) begin
+          gone_wait <= '0;
+        end else if (gone_wait != '1) begin
+          gone_wait <= gone_wait + 1'b1;
+        end
+      end
+
+      a_request_gone :
+      assert property (@(posedge clk) disable iff (!rst_n) gone_wait <= ANSWER_W'(ANSWER_BOUND))
+      else $error("%m: lane %0d query %0d request of a gone query not refused", l, q);
+
+      a_gone_refused :
+      assert property (@(posedge clk) disable iff (!rst_n) answered && $past(
+          killed[q] || !active[q], 3
+      ) && (killed[q] || !active[q]) |-> !answer_granted[l])
+      else $error("%m: lane %0d query %0d grant to a gone query", l, q);
+
+      // Grants held by the lane, dropped on both sides at the kill and end
+      always_ff @(posedge clk) begin
+        if (!rst_n || start[q] || !active[q] || killed[q]) begin
           held <= '0;
         end else begin
-          held <= held + WHELD_W'(grant) - WHELD_W'(use_credit);
+          held <= held + (GRANT_W + 1)'(grant) - (GRANT_W + 1)'(use_credit);
         end
       end
 
       a_window_credit_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) held <= WHELD_W'(WINDOW_CREDITS))
-      else $error("%m: lane %0d query %0d holds %0d window credits", l, q, held);
+      assert property (@(posedge clk) disable iff (!rst_n) held <= (GRANT_W + 1)'(CTX_PER_LANE))
+      else $error("%m: lane %0d query %0d holds %0d window grants", l, q, held);
 
       a_window_credit_used :
       assert property (@(posedge clk) disable iff (!rst_n)
-          use_credit && active[q] |-> (held != '0))
-      else $error("%m: lane %0d query %0d window entry without a window credit", l, q);
+          use_credit && active[q] && !killed[q] |-> (held != '0) || grant)
+      else $error("%m: lane %0d query %0d window entry without a grant", l, q);
 
-      // A grant is decided from the lane's window_wait of two cycles before
-      a_window_grant_asked :
+      a_unused_count :
       assert property (@(posedge clk) disable iff (!rst_n)
-          window_pick[l*QUERIES+q] |-> $past(window_wait[l][q], 2) && ordered[q])
-      else $error("%m: lane %0d query %0d window credit granted without window_wait", l, q);
+          window_unused[l][q] <= GRANT_W'(CTX_PER_LANE))
+      else $error("%m: lane %0d query %0d counts %0d unused grants", l, q, window_unused[l][q]);
+
+      // No unused grant is left at the normal end of a query
+      a_grants_spent :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          active[q]
+      ) && !$past(
+          killed[q]
+      ) |-> ($past(
+          window_unused[l][q]
+      ) == '0))
+      else $error("%m: lane %0d query %0d ends with unused grants", l, q);
 
       // An ordinary entry of a live ordered query belongs to the head chunk
       a_head_entry :
       assert property (@(posedge clk) disable iff (!rst_n)
           lane_push[l] && (lane_query[l] == QID_W'(q)) && ordered[q] &&
           (lane_entry[l].kind != RES_SPLIT) && !lane_entry[l].window &&
-          live(QID_W'(q), lane_entry[l].epoch) |->
-          head_valid[q] && (lane_entry[l].chunk == head_chunk[q]))
-      else $error("%m: lane %0d query %0d entry of chunk %0h on a head credit, head %0h", l, q,
-                  lane_entry[l].chunk, head_chunk[q]);
+          live(
+          QID_W'(q), lane_entry[l].epoch
+      ) |-> head_valid[q] && (lane_entry[l].chunk == head_chunk[q]))
+      else
+        $error(
+            "%m: lane %0d query %0d entry of chunk %0h on a head credit, head %0h",
+            l,
+            q,
+            lane_entry[l].chunk,
+            head_chunk[q]
+        );
 
       // Bounded progress of the head chunk: an entry waiting in the intake
       // queue of a live ordered query leaves it within PROGRESS_BOUND cycles
       // in which the query's ring and the write queue have room.
       assign head_push = lane_push[l] && (lane_query[l] == QID_W'(q)) &&
           (lane_entry[l].kind != RES_SPLIT) && !lane_entry[l].window;
-      assign head_back = credit_valid[l] && !credit_window[l] && (credit_query[l] == QID_W'(q));
+      assign head_back = credit_valid[l] && (credit_query[l] == QID_W'(q));
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -328,10 +406,16 @@ module tg_out_chk
     a_commit_head :
     assert property (@(posedge clk) disable iff (!rst_n)
         commit_valid && (commit_query == QID_W'(q)) && ordered[q] &&
-        live(QID_W'(q), commit_entry.epoch) |->
-        head_valid[q] && (commit_entry.chunk == head_chunk[q]))
-    else $error("%m: query %0d committed chunk %0h ahead of head %0h", q, commit_entry.chunk,
-                head_chunk[q]);
+        live(
+        QID_W'(q), commit_entry.epoch
+    ) |-> head_valid[q] && (commit_entry.chunk == head_chunk[q]))
+    else
+      $error(
+          "%m: query %0d committed chunk %0h ahead of head %0h",
+          q,
+          commit_entry.chunk,
+          head_chunk[q]
+      );
 
     // The window entries of a head chunk drain within the same bound
     logic [WAIT_W-1:0] drain_waited;
@@ -346,34 +430,39 @@ module tg_out_chk
     end
 
     a_window_progress :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        drain_waited <= WAIT_W'(PROGRESS_BOUND))
-    else $error("%m: query %0d head chunk window entries waited %0d cycles with room", q,
-                drain_waited);
+    assert property (@(posedge clk) disable iff (!rst_n) drain_waited <= WAIT_W'(PROGRESS_BOUND))
+    else
+      $error(
+          "%m: query %0d head chunk window entries waited %0d cycles with room", q, drain_waited
+      );
 
     // Root nodes in use never wrap onto one another
     a_root_run :
     assert property (@(posedge clk) disable iff (!rst_n)
         ordered[q] |-> ((order_appended[q] - order_root_next[q]) < CHUNK_W'(ROOT_NODES)))
-    else $error("%m: query %0d holds a run of %0d root chunks", q,
-                order_appended[q] - order_root_next[q]);
+    else
+      $error(
+          "%m: query %0d holds a run of %0d root chunks", q, order_appended[q] - order_root_next[q]
+      );
 
-    a_window_share :
+    a_share :
     assert property (@(posedge clk) disable iff (!rst_n)
         window_reserved[q] <= WIN_CNT_W'(WIN_SHARE))
     else $error("%m: query %0d reserves %0d window words", q, window_reserved[q]);
 
     a_head_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        head_valid[q] && $past(head_valid[q]) && !start[q] |-> $stable(head_chunk[q]))
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[q] && $past(
+        head_valid[q]
+    ) && !start[q] |-> $stable(
+        head_chunk[q]
+    ))
     else $error("%m: query %0d head chunk changed without a finish", q);
   end
 
-  a_window_total :
+  a_share_total :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ({2'b0, window_reserved[0]} + {2'b0, window_reserved[1]} + {2'b0, window_reserved[2]} +
-       {2'b0, window_reserved[3]}) <= (WIN_CNT_W + 2)'(WINDOW_WORDS))
-  else $error("%m: window reservations above %0d words", WINDOW_WORDS);
+      window_total <= (WIN_CNT_W + 2)'(WINDOW_WORDS))
+  else $error("%m: window reservations of %0d words above %0d", window_total, WINDOW_WORDS);
 
   a_insert_room :
   assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> insert_ready)
@@ -426,8 +515,9 @@ module tg_out_chk
     else $error("%m: query %0d packed %0d tuples over its limit %0d", q, packed_tuples, limit[q]);
 
     a_limit_exact :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $rose(limit_hit[q]) |-> ##5 (packed_tuples == limit[q]))
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        limit_hit[q]
+    ) |-> ##5 (packed_tuples == limit[q]))
     else $error("%m: query %0d limit reached at %0d tuples of %0d", q, packed_tuples, limit[q]);
   end
 

@@ -102,6 +102,27 @@ module tg_out_group
     end
   end
 
+  // The lane answers a registration by the kill it reads with reg_ack, a
+  // cycle after the acknowledge, and refuses at a kill, after which the
+  // dispatcher returns the slot. The count is therefore taken a cycle later
+  // still, and dropped at a kill, so no refused split makes its slot busy.
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][HITS_W-1:0] hits_late;
+  logic [QUERIES-1:0][GROUP_SLOTS-1:0][HITS_W-1:0] joins;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hits_late <= '0;
+    end else begin
+      hits_late <= hits;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      joins[q] = killed[q] ? '0 : hits_late[q];
+    end
+  end
+
   // ==========================================================================
   // Group slots
   // ==========================================================================
@@ -128,8 +149,8 @@ module tg_out_group
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       for (int g = 0; g < GROUP_SLOTS; g++) begin
-        joined[q][g] = sharers[q][g] + SHARER_W'(hits[q][g]) +
-            SHARER_W'(!group_busy[q][g] && (hits[q][g] != '0));
+        joined[q][g] = sharers[q][g] + SHARER_W'(joins[q][g]) +
+            SHARER_W'(!group_busy[q][g] && (joins[q][g] != '0));
         slot_last[q][g] = (joined[q][g] == SHARER_W'(1));
       end
     end
@@ -178,7 +199,7 @@ module tg_out_group
           end else if (take_now[q][g]) begin
             group_busy[q][g] <= 1'b1;
             sharers[q][g]    <= joined[q][g] - SHARER_W'(1);
-          end else if (hits[q][g] != '0) begin
+          end else if (joins[q][g] != '0) begin
             group_busy[q][g] <= 1'b1;
             sharers[q][g]    <= joined[q][g];
           end

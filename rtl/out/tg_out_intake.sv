@@ -8,7 +8,7 @@ module tg_out_intake
 (
     input  logic                                       clk,
     input  logic                                       rst_n,
-           tg_result_if.out                            result      [LANES],
+           tg_result_if.out                            result         [LANES],
     input  logic            [QUERIES-1:0]              active,
     input  logic            [QUERIES-1:0][EPOCH_W-1:0] epoch,
     input  logic            [QUERIES-1:0]              stop,
@@ -28,12 +28,17 @@ module tg_out_intake
     input  logic            [QUERIES-1:0]              drain_ready,
     output logic                                       drain_pop,
     output logic            [  QID_W-1:0]              drain_query,
-    output logic            [QUERIES-1:0]              drain_hot,
     input  result_t                                    drain_entry,
-    output logic            [  LANES-1:0][QUERIES-1:0] window_wait,
-    output logic            [  LANES-1:0]              return_busy,
-    input  logic            [  LANES-1:0]              grant_valid,
-    input  logic            [  LANES-1:0][  QID_W-1:0] grant_query,
+    output logic            [  LANES-1:0]              request_valid,
+    output logic            [  LANES-1:0][  QID_W-1:0] request_query,
+    output logic            [  LANES-1:0][CHUNK_W-1:0] request_chunk,
+    output logic            [  LANES-1:0][  CTX_W-1:0] request_context,
+    input  logic            [  LANES-1:0]              answer_valid,
+    input  logic            [  LANES-1:0]              answer_granted,
+    input  logic            [  LANES-1:0][  CTX_W-1:0] answer_context,
+    input  logic                                       horizon_valid,
+    input  logic            [  QID_W-1:0]              horizon_query,
+    input  logic            [CHUNK_W-1:0]              horizon_chunk,
     output logic                                       commit_valid,
     output logic            [  QID_W-1:0]              commit_query,
     output result_t                                    commit_entry,
@@ -51,8 +56,7 @@ module tg_out_intake
     output logic            [  LANES-1:0]              lane_push,
     output logic            [  LANES-1:0][  QID_W-1:0] lane_query,
     output logic            [  LANES-1:0]              credit_valid,
-    output logic            [  LANES-1:0][  QID_W-1:0] credit_query,
-    output logic            [  LANES-1:0]              credit_window
+    output logic            [  LANES-1:0][  QID_W-1:0] credit_query
 );
 
   localparam int SOURCES = LANES * QUERIES;
@@ -73,9 +77,9 @@ module tg_out_intake
   // is on while no other lane waits, so a lone lane sends every cycle.
   // Registrations take no credit and no word. Acceptance holds while the
   // order list's registration queue is half full.
-  logic [LANES-1:0] ready;
-  logic [LANES-1:0] accept;
-  logic [LANES-1:0] waiting;
+  logic [ LANES-1:0] ready;
+  logic [ LANES-1:0] accept;
+  logic [ LANES-1:0] waiting;
   logic [LANE_W-1:0] last_ready;
 
   always_comb begin
@@ -111,21 +115,29 @@ module tg_out_intake
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign result[l].ready        = ready[l];
-    assign lane_push[l]           = accept[l];
-    assign split_valid[l]         = accept[l] && (result[l].result.kind == RES_SPLIT);
-    assign split[l]               = result[l].result;
-    assign lane_valid[l]          = result[l].valid;
-    assign lane_accept[l]         = ready[l];
-    assign lane_entry[l]          = result[l].result;
-    assign lane_query[l]          = result[l].result.query;
-    assign result[l].credit_valid  = credit_valid[l];
-    assign result[l].credit_query  = credit_query[l];
-    assign result[l].credit_window = credit_window[l];
-    assign result[l].reg_ack       = reg_ack[l];
-    assign result[l].head_valid    = head_valid;
-    assign result[l].head_chunk    = head_chunk;
-    assign window_wait[l]          = result[l].window_wait;
+    assign result[l].ready                 = ready[l];
+    assign lane_push[l]                    = accept[l];
+    assign split_valid[l]                  = accept[l] && (result[l].result.kind == RES_SPLIT);
+    assign split[l]                        = result[l].result;
+    assign lane_valid[l]                   = result[l].valid;
+    assign lane_accept[l]                  = ready[l];
+    assign lane_entry[l]                   = result[l].result;
+    assign lane_query[l]                   = result[l].result.query;
+    assign result[l].credit_valid          = credit_valid[l];
+    assign result[l].credit_query          = credit_query[l];
+    assign result[l].reg_ack               = reg_ack[l];
+    assign result[l].head_valid            = head_valid;
+    assign result[l].head_chunk            = head_chunk;
+    assign result[l].window_answer         = answer_valid[l];
+    assign result[l].window_granted        = answer_granted[l];
+    assign result[l].window_answer_context = answer_context[l];
+    assign result[l].horizon_valid         = horizon_valid;
+    assign result[l].horizon_query         = horizon_query;
+    assign result[l].horizon_chunk         = horizon_chunk;
+    assign request_valid[l]                = result[l].window_request;
+    assign request_query[l]                = result[l].window_query;
+    assign request_chunk[l]                = result[l].window_chunk;
+    assign request_context[l]              = result[l].window_context;
   end
 
   // ==========================================================================
@@ -134,20 +146,20 @@ module tg_out_intake
   // Only the kind and epoch of each word stay in flops, for the arbiter's
   // drop decision. A word is written a cycle after the lane sends it, read a
   // cycle after its grant, and never read in the cycle it is written.
-  logic                                    write;
-  logic    [  LANE_W-1:0]                  write_lane;
-  result_t                                 write_entry;
-  logic    [WORD_ADDR_W-1:0]               write_addr;
-  logic    [WORD_ADDR_W-1:0]               read_addr;
-  result_t                                 read_entry;
+  logic                                                            write;
+  logic         [     LANE_W-1:0]                                  write_lane;
+  result_t                                                         write_entry;
+  logic         [WORD_ADDR_W-1:0]                                  write_addr;
+  logic         [WORD_ADDR_W-1:0]                                  read_addr;
+  result_t                                                         read_entry;
 
-  logic    [SOURCES-1:0]                   queue_valid;
-  logic    [SOURCES-1:0]                   head_pop;
-  logic    [SOURCES-1:0][INTAKE_CNT_W-1:0] queue_count;
-  logic    [SOURCES-1:0][     PLACE_W-1:0] write_place;
-  logic    [SOURCES-1:0][     PLACE_W-1:0] read_place;
-  result_kind_e [SOURCES-1:0][RESULT_CREDITS-1:0] word_kind;
-  logic    [SOURCES-1:0][RESULT_CREDITS-1:0][EPOCH_W-1:0] word_epoch;
+  logic         [    SOURCES-1:0]                                  queue_valid;
+  logic         [    SOURCES-1:0]                                  head_pop;
+  logic         [    SOURCES-1:0][  INTAKE_CNT_W-1:0]              queue_count;
+  logic         [    SOURCES-1:0][       PLACE_W-1:0]              write_place;
+  logic         [    SOURCES-1:0][       PLACE_W-1:0]              read_place;
+  result_kind_e [    SOURCES-1:0][RESULT_CREDITS-1:0]              word_kind;
+  logic         [    SOURCES-1:0][RESULT_CREDITS-1:0][EPOCH_W-1:0] word_epoch;
 
   // The accepted entry is registered before it is written, which keeps the
   // lane ports off the RAM's address and enable pins.
@@ -186,7 +198,7 @@ module tg_out_intake
     for (int l = 0; l < LANES; l++) begin
       if (ready[l]) begin
         write_lane <= LANE_W'(l);
-        selected   = selected | lane_entry[l];
+        selected = selected | lane_entry[l];
       end
     end
     write_entry <= selected;
@@ -248,12 +260,12 @@ module tg_out_intake
       drop <= '0;
     end else begin
       for (int s = 0; s < SOURCES; s++) begin
-        int                 q;
-        logic               push;
-        logic [PLACE_W-1:0] next_place;
-        result_kind_e       kind;
-        logic [EPOCH_W-1:0] word_ep;
-        q    = s % QUERIES;
+        int                         q;
+        logic                       push;
+        logic         [PLACE_W-1:0] next_place;
+        result_kind_e               kind;
+        logic         [EPOCH_W-1:0] word_ep;
+        q = s % QUERIES;
         push = write && (write_lane == LANE_W'(s / QUERIES)) &&
             (write_entry.query == QID_W'(s % QUERIES));
         next_place = read_place[s];
@@ -286,7 +298,6 @@ module tg_out_intake
   logic [ SOURCES-1:0] pop_source;
   logic                pop_window;
   logic [   QID_W-1:0] pop_query;
-  logic [ QUERIES-1:0] pop_drain;
   logic [ QUERIES-1:0] pop_query_hot;
   logic [   LANES-1:0] pop_lane_hot;
   logic                pop_drop;
@@ -301,8 +312,8 @@ module tg_out_intake
   // grant, to keep the grant out of the slot counts. At most one charge is
   // pending, so the arbiter grants only while one slot more than it needs is
   // free. The entry stays counted in its intake queue until it is charged.
-  logic [QUERIES-1:0] charge;
-  logic [QUERIES-1:0] slot_free;
+  logic [ QUERIES-1:0] charge;
+  logic [ QUERIES-1:0] slot_free;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
@@ -317,8 +328,7 @@ module tg_out_intake
           (drop[s] || (slot_free[s%QUERIES] && !head_stored[s%QUERIES]));
     end
     for (int q = 0; q < QUERIES; q++) begin
-      request[SOURCES+q] = drain_ready[q] && slot_free[q] &&
-          !pop_drain[q];
+      request[SOURCES+q] = drain_ready[q] && slot_free[q];
     end
   end
 
@@ -354,12 +364,10 @@ module tg_out_intake
       pop_valid     <= 1'b0;
       pop_source    <= '0;
       pop_window    <= 1'b0;
-      pop_drain     <= '0;
       pop_query_hot <= '0;
       pop_lane_hot  <= '0;
       credit_valid  <= '0;
       credit_query  <= '0;
-      credit_window <= '0;
       reserved      <= '0;
     end else begin
       if (grant_valid_any) begin
@@ -373,7 +381,6 @@ module tg_out_intake
       pop_valid  <= grant_valid_any;
       pop_source <= granted[SOURCES-1:0];
       pop_window <= (granted[ALL-1:SOURCES] != '0);
-      pop_drain  <= granted[ALL-1:SOURCES];
       for (int q = 0; q < QUERIES; q++) begin
         logic hit;
         hit = granted[SOURCES+q];
@@ -386,19 +393,12 @@ module tg_out_intake
         pop_lane_hot[l] <= (granted[l*QUERIES+:QUERIES] != '0);
       end
       for (int l = 0; l < LANES; l++) begin
-        credit_valid[l]  <= return_busy[l] || grant_valid[l];
-        credit_window[l] <= !return_busy[l];
-        credit_query[l]  <= return_busy[l] ? pop_query : grant_query[l];
+        credit_valid[l] <= pop_lane_hot[l];
+        credit_query[l] <= pop_query;
       end
       for (int q = 0; q < QUERIES; q++) begin
         reserved[q] <= reserved[q] + RESV_W'(charge[q]) - RESV_W'(slot_pop[q]);
       end
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      return_busy[l] = pop_lane_hot[l];
     end
   end
 
@@ -449,7 +449,6 @@ module tg_out_intake
 
   assign drain_pop   = pop_valid && pop_window;
   assign drain_query = pop_query;
-  assign drain_hot   = pop_drain;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -494,14 +493,14 @@ module tg_out_intake
   end
 
   always_comb begin
-    entry.kind   = rank_entry.kind;
-    entry.chunk  = rank_entry.chunk;
+    entry.kind = rank_entry.kind;
+    entry.chunk = rank_entry.chunk;
     entry.group_valid = rank_entry.group_valid;
-    entry.group  = rank_entry.group;
+    entry.group = rank_entry.group;
     entry.prefix = rank_entry.prefix;
     entry.tuples = rank_tuples;
-    entry.words  = WORD_W'(rank_tuples) * WORD_W'(rank_nvars);
-    entry.count  = rank_entry.count;
+    entry.words = WORD_W'(rank_tuples) * WORD_W'(rank_nvars);
+    entry.count = rank_entry.count;
     for (int t = 0; t < BLOCK_IDS; t++) begin
       entry.keys[t] = '0;
       for (int i = 0; i < BLOCK_IDS; i++) begin

@@ -16,13 +16,19 @@ package tg_out_pkg;
   localparam int ROOT_NODES = 1 << (($clog2(CTX_TOTAL) > 4) ? $clog2(CTX_TOTAL) : 4);
   localparam int NODE_IDX_W = $clog2(ROOT_NODES);
   localparam int NODE_W = NODE_IDX_W + 1;
+  localparam int NODE_COUNT = 1 << NODE_W;
+  localparam int NODE_ADDR_W = QID_W + NODE_W;
   localparam int RUN_MARGIN = 8;
+  localparam int HCOUNT_W = $clog2(NODE_COUNT + 1);
 
   // Reorder window
   localparam int WIN_W = $clog2(WINDOW_WORDS);
-  localparam int WIN_SHARE = WINDOW_WORDS / 2;
+  localparam int WIN_SHARE = WINDOW_WORDS * 3 / 4;
+  localparam int WIN_ADMIT = WIN_SHARE * 3 / 4;
   localparam int WIN_CNT_W = $clog2(WINDOW_WORDS + 1);
-  localparam int WCRED_W = $clog2(WINDOW_CREDITS + 1);
+  localparam int GRANT_W = $clog2(CTX_PER_LANE + 1);
+  localparam int PAIRS = LANES * QUERIES;
+  localparam int PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
 
   // A group record packs as a tuple of four words: key, zero, count low, count high
   localparam int RECORD_WORDS = 4;
