@@ -287,10 +287,51 @@ module tb_lane_smoke #(
     result.head_chunk[0] <= CHUNK_W'(model.head());
   end
 
+  // Window requests are taken between the edges and answered at the next one
+  always @(negedge clk) begin
+    if (rst_n && result.window_request) begin
+      model.request(0, int'(result.window_query), int'(result.window_chunk),
+                    int'(result.window_context));
+    end
+    model.step(rst_n && ctl.active[0] && !ctl.kill[0]);
+    check_races();
+  end
+
+  always @(posedge clk) begin
+    result.window_answer         <= model.answer_valid[0];
+    result.window_granted        <= model.answer_granted[0];
+    result.window_answer_context <= CTX_W'(model.answer_ctx[0]);
+    result.horizon_valid         <= model.horizon_valid;
+    result.horizon_query         <= '0;
+    result.horizon_chunk         <= CHUNK_W'(model.horizon_chunk);
+  end
+
+  // A refusal raced by its chunk's admission must leave the context free to
+  // ask again. The context sees the refusal three cycles after the model
+  // sends it, and an admission one cycle late clears the flag two cycles
+  // after that.
+  int race_checks;
+  int race_late;
+
+  function automatic void check_races();
+    foreach (model.races[i]) begin
+      int since;
+      since = model.now - model.races[i].at;
+      if (((model.races[i].lead >= 1) && (since >= 3) && (since <= 5))
+          || (since == 5)) begin
+        race_checks++;
+        if (dut.u_ctx.u_res.u_window.refused[model.races[i].ctx]) begin
+          $error("refusal: context %0d refused for chunk %0d, admitted %0d cycles ahead",
+                 model.races[i].ctx, model.races[i].chunk, model.races[i].lead);
+          race_late++;
+        end
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     result.ready         <= ($urandom_range(0, 99) < 70);
     result.credit_valid  <= 1'b0;
-    result.credit_window <= 1'b0;
     result.credit_query  <= 0;
     if (!rst_n) begin
       credit_delay.delete();
@@ -322,9 +363,6 @@ module tb_lane_smoke #(
     if (credit_delay.size() > 0 && credit_delay[0] <= 0) begin
       result.credit_valid <= 1'b1;
       void'(credit_delay.pop_front());
-    end else if (rst_n && model.grant(0, result.window_wait[0])) begin
-      result.credit_valid  <= 1'b1;
-      result.credit_window <= 1'b1;
     end
   end
 
@@ -938,6 +976,45 @@ module tb_lane_smoke #(
     ctl.epoch[0] = ctl.epoch[0] + 1'b1;
   endtask
 
+  // Ordered triangles in small chunks, where the model admits a requested
+  // chunk only as it refuses the request, from one cycle after the refusal to
+  // two cycles ahead of it at its outputs.
+  task automatic refusal_case();
+    var_t  vrec[LEVELS];
+    string want[$];
+    int    bad;
+    build_graph(9, 30);
+    foreach (vrec[v]) vrec[v] = (v < 3) ? clique_var(v) : '0;
+    load_plan(0, FORM_TUPLES, 3, vrec, '{graph_rel(NV)}, 1'b1);
+    ctl.active[0] = 1'b1;
+    model.race    = 1'b1;
+    race_checks   = 0;
+    race_late     = 0;
+    void'(ref_triangles(want, 0));
+    tuples.delete();
+    finishes = 0;
+    run_chunks(2, 0);
+    model.race = 1'b0;
+    bad = 0;
+    foreach (want[k]) if (!tuples.exists(want[k]) || (tuples[want[k]] != 1)) bad++;
+    if (tuples.size() != want.size()) bad++;
+    $display("refusal: %0d tuples expected %0d, %0d requests, %0d grants, %0d refusals",
+             tuples.size(), want.size(), model.requests, model.grants, model.refusals);
+    $display("refusal: %0d raced refusals (%0d, %0d, %0d, %0d with the admission 2, 1, 0, -1 cycles ahead), %0d asked again, %0d checks",
+             model.race_refusals, model.race_leads[2], model.race_leads[1], model.race_leads[0],
+             model.race_leads[-1], model.asked_again, race_checks);
+    if (bad != 0) begin
+      $error("refusal: tuples differ from the reference");
+      errors++;
+    end
+    if ((model.race_leads[1] == 0) || (model.asked_again == 0) || (race_late != 0)) begin
+      $error("refusal: no refusal one cycle behind its admission, or a context not asking again");
+      errors++;
+    end
+    model.check_drained("refusal");
+    end_query();
+  endtask
+
   // A grouped query of one variable: every root key that passes the label is
   // a group of count 1.
   task automatic group_one_case(string name, bit ordered);
@@ -1100,7 +1177,7 @@ module tb_lane_smoke #(
       end_query();
     end
 
-    // kill of an ordered query while its contexts wait for window credits
+    // kill of an ordered query while its window requests are held
     build_graph(5, 30);
     foreach (vrec[v]) vrec[v] = (v < 3) ? clique_var(v) : '0;
     load_plan(0, FORM_TUPLES, 3, vrec, '{graph_rel(NV)}, 1'b1);
@@ -1111,19 +1188,20 @@ module tb_lane_smoke #(
       begin
         int waited;
         waited = 0;
-        while (!result.window_wait[0] && (waited < 20000)) begin
+        while ((model.held.size() == 0) && (waited < 20000)) begin
           @(posedge clk);
           waited++;
         end
         repeat (50) @(posedge clk);
-        while (!result.window_wait[0] && (waited < 40000)) begin
+        while ((model.held.size() == 0) && (waited < 40000)) begin
           @(posedge clk);
           waited++;
         end
-        if (!result.window_wait[0]) begin
-          $error("kill while waiting: no context waited for a window credit");
+        if (model.held.size() == 0) begin
+          $error("kill while waiting: no window request was held");
           errors++;
         end
+        model.grant_gone = 1'b1;
         ctl.kill[0] = 1'b1;
       end
     join
@@ -1131,15 +1209,20 @@ module tb_lane_smoke #(
     messages = 0;
     wait_quiet("kill while waiting");
     repeat (50) @(posedge clk);
-    if ((messages != 0) || (result.window_wait != '0)) begin
-      $error("kill while waiting: %0d messages after the kill, window wait %b", messages,
-             result.window_wait);
+    if ((messages != 0) || !model.idle() || (dut.u_ctx.u_res.granted != '0)) begin
+      $error("kill while waiting: %0d messages after the kill, %0d requests held, %0d answers due, credits %b",
+             messages, model.held.size(), model.answers.size(), dut.u_ctx.u_res.granted);
       errors++;
     end else begin
-      $display("kill while waiting: lane quiet, %0d finishes before the kill", finishes);
+      $display("kill while waiting: lane quiet, %0d finishes before the kill, %0d requests",
+               finishes, model.requests);
     end
-    model.hold = 1'b0;
+    model.hold       = 1'b0;
+    model.grant_gone = 1'b0;
     end_query();
+
+    // refusals raced by the admission of their chunks
+    refusal_case();
 
     // kill in mid-run, then the slot is reused and a stale item is dropped
     build_graph(5, 30);

@@ -193,9 +193,41 @@ module tb_lane_split #(
   int              event_lanes   [$];
   order_model      model = new(NL);
 
+  // Window requests of every lane are taken between the edges, and the
+  // answers and admissions go out at the next edge.
+  logic [NL-1:0]              request_valid;
+  logic [NL-1:0][QID_W-1:0]   request_query;
+  logic [NL-1:0][CHUNK_W-1:0] request_chunk;
+  logic [NL-1:0][CTX_W-1:0]   request_context;
+  int                         request_donors;
+  int                         head_requests;
+
+  always @(negedge clk) begin
+    for (int l = 0; l < NL; l++) begin
+      if (rst_n && request_valid[l]) begin
+        model.request(l, int'(request_query[l]), int'(request_chunk[l]), int'(request_context[l]));
+      end
+    end
+    model.step(rst_n && ctl.active[0] && !ctl.kill[0]);
+  end
+
   for (genvar l = 0; l < NL; l++) begin : g_out
     int credit_delay[$];
     int ack_delay   [$];
+
+    assign request_valid[l]   = result[l].window_request;
+    assign request_query[l]   = result[l].window_query;
+    assign request_chunk[l]   = result[l].window_chunk;
+    assign request_context[l] = result[l].window_context;
+
+    always @(posedge clk) begin
+      result[l].window_answer         <= model.answer_valid[l];
+      result[l].window_granted        <= model.answer_granted[l];
+      result[l].window_answer_context <= CTX_W'(model.answer_ctx[l]);
+      result[l].horizon_valid         <= model.horizon_valid;
+      result[l].horizon_query         <= '0;
+      result[l].horizon_chunk         <= CHUNK_W'(model.horizon_chunk);
+    end
 
     // Root chunks enter the order as they are handed out, and split chunks
     // as their registration arrives.
@@ -215,7 +247,6 @@ module tb_lane_split #(
     always @(posedge clk) begin
       result[l].ready         <= ($urandom_range(0, 99) < 70);
       result[l].credit_valid  <= 1'b0;
-      result[l].credit_window <= 1'b0;
       result[l].credit_query  <= 0;
       result[l].reg_ack       <= 1'b0;
       if (!rst_n) begin
@@ -262,9 +293,6 @@ module tb_lane_split #(
       if (credit_delay.size() > 0 && credit_delay[0] <= 0) begin
         result[l].credit_valid <= 1'b1;
         void'(credit_delay.pop_front());
-      end else if (rst_n && model.grant(l, result[l].window_wait[0])) begin
-        result[l].credit_valid  <= 1'b1;
-        result[l].credit_window <= 1'b1;
       end
       foreach (ack_delay[k]) ack_delay[k]--;
       if (ack_delay.size() > 0 && ack_delay[0] <= 0) begin
@@ -613,8 +641,26 @@ module tb_lane_split #(
     got_count      = 0;
     foreach (split_forms[f]) split_forms[f] = 0;
     wait_donors = 0;
+    request_donors = 0;
+    head_requests  = 0;
     tuples.delete();
     groups.delete();
+  endtask
+
+  // Ordered 4-cliques with window requests held for up to 300 cycles, so
+  // that donors are picked and heads move while requests are out
+  task automatic request_out_case();
+    model.hold_max = 300;
+    clique_case("request_out, 4-clique tuples, ordered", 4, FORM_TUPLES, 3, 1'b1);
+    model.hold_max = 8;
+    $display("request_out: %0d donor picks with a request of the lane out, %0d requests, %0d delays",
+             request_donors, model.requests, model.delays);
+    $display("request_out: %0d cycles of a head context waiting on its request, %0d window entries of the head",
+             head_requests, model.head_window_entries);
+    if (request_donors == 0) begin
+      $error("request_out: no donor was picked while a window request was out");
+      errors++;
+    end
   endtask
 
   // One clique query in one form, split repeatedly, against the reference
@@ -682,9 +728,19 @@ module tb_lane_split #(
           if (g_lane[l].dut.u_split.hand.label) block_label++;
         end
       end
-      if (g_lane[l].dut.u_ctx.inj_go && (g_lane[l].dut.u_ctx.inj_op == OP_SPLIT)
-          && g_lane[l].dut.u_ctx.ctx_wait[g_lane[l].dut.u_ctx.inj_ctx])
-        wait_donors++;
+      if ((g_lane[l].dut.u_ctx.u_res.u_window.is_head & g_lane[l].dut.u_ctx.u_res.requested
+           & g_lane[l].dut.u_ctx.ctx_wait) != '0)
+        head_requests++;
+      if (g_lane[l].dut.u_ctx.inj_go && (g_lane[l].dut.u_ctx.inj_op == OP_SPLIT)) begin
+        if (g_lane[l].dut.u_ctx.ctx_wait[g_lane[l].dut.u_ctx.inj_ctx]) wait_donors++;
+        // Donor picks while a request of the lane is out
+        if (g_lane[l].dut.u_ctx.u_res.requested != '0) request_donors++;
+        if (g_lane[l].dut.u_ctx.u_res.requested[g_lane[l].dut.u_ctx.inj_ctx]) begin
+          $error("lane %0d: context %0d taken as a donor with a window request out", l,
+                 g_lane[l].dut.u_ctx.inj_ctx);
+          errors++;
+        end
+      end
     end
   end
 
@@ -884,6 +940,54 @@ module tb_lane_split #(
     end_query();
   endtask
 
+  // One split request per run, with the kill swept over its donor search
+  int kill_picks;
+
+  task automatic kill_pick_sweep(int runs);
+    var_t vrec[LEVELS];
+    foreach (vrec[v]) vrec[v] = (v < 4) ? clique_var(v) : '0;
+    for (int run = 0; run < runs; run++) begin
+      work_t item;
+      bit    accepted;
+      int    settled;
+      load_plan(FORM_COUNT, 4, vrec, '{graph_rel(NV)});
+      ctl.active[0] = 1'b1;
+      start_counts();
+      finishes   = 0;
+      registered = 0;
+      next_chunk = 1;
+      item       = '0;
+      item.epoch = ctl.epoch[0];
+      item.hi    = NV;
+      fork
+        send_item(0, item);
+        begin
+          repeat (400) @(posedge clk);
+          fork
+            ask_split(0, 1, accepted);
+            begin
+              repeat (run / 2) @(posedge clk);
+              ctl.kill[0] = 1'b1;
+            end
+          join
+        end
+      join
+      wait_quiet("kill at a donor pick");
+      settled = messages;
+      repeat (100) @(posedge clk);
+      if (messages != settled || splits_asked != splits_taken + splits_refused
+          || work[0].idle != CTX_PER_LANE || work[1].idle != CTX_PER_LANE) begin
+        $error("kill at a donor pick, run %0d: %0d messages after quiet, %0d of %0d requests answered, idle %0d %0d",
+               run, messages - settled, splits_taken + splits_refused, splits_asked, work[0].idle,
+               work[1].idle);
+        errors++;
+      end
+      end_query();
+    end
+    $display("kill at a donor pick: %0d runs with the kill at the port in the cycle of the donor pick",
+             kill_picks);
+  endtask
+
   // ==========================================================================
   // Reference model runs
   // ==========================================================================
@@ -951,9 +1055,13 @@ module tb_lane_split #(
   localparam longint NBR_LONG = 64'h5_0000;
   localparam int     LONG_LEN = 4000;
   localparam int     GAP      = 2 * LONG_LEN / BLOCK_IDS;
+  localparam longint LBL_LONG = 64'h6_0000;
 
   int     split_target;
   longint dup_position;
+  bit     label_block;
+  bit     take_pick;
+  int     take_meets;
   int     block_boundary;
   int     i1_lineups;
   int     recipient_events;
@@ -982,7 +1090,29 @@ module tb_lane_split #(
     rrec[1].off_base = OFF_LONG;
     rrec[1].nbr_base = NBR_LONG;
     rrec[1].e        = LONG_LEN;
+
+    // With label_block every fourth candidate fails its label, and the
+    // survivors' bits lie in lines of their own, so LABEL takes several steps.
+    // The word of a failing candidate is written too, because the line server
+    // answers a line that was never written with a filler pattern.
+    if (label_block) begin
+      vrec[1].has_label  = 1'b1;
+      vrec[1].label_base = LBL_LONG;
+      vrec[1].label_n    = 2 * LONG_LEN;
+      for (int i = 0; i < BLOCK_IDS; i++) begin
+        poke32(LBL_LONG + 4 * (nbr[i] / 32), (i % 4 == 3) ? 32'd0 : 32'd1 << (nbr[i] % 32));
+      end
+    end
   endtask
+
+  // A context of lane 0 waits with LABEL pending
+  function automatic bit label_pending();
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      if ((g_lane[0].dut.u_ctx.state[c] != CTX_IDLE) && (g_lane[0].dut.u_ctx.op[c] == OP_LABEL))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // One run of root key 0 on lane 0, whose context is asked for a split
   // delay cycles after its item and again after every reply.
@@ -992,6 +1122,7 @@ module tb_lane_split #(
     int    asked;
     int    boundary_seen;
     bit    sent;
+    int    items;
     boundary_seen = block_boundary;
     load_plan(FORM_TUPLES, 2, vrec, rrec);
     ctl.active[0] = 1'b1;
@@ -1004,18 +1135,38 @@ module tb_lane_split #(
     item.hi    = 1;
     asked      = 0;
     sent       = 1'b0;
+    items      = 1 + int'(take_pick);
     fork
       begin
         send_item(0, item);
         sent = 1'b1;
       end
+      // With take_pick a second root item, of one key that no relation
+      // holds, goes to lane 0 while the first split waits for its
+      // acknowledgement, so that its intake can meet the recipient's take.
       begin
+        if (take_pick) begin
+          work_t late;
+          while ((g_lane[0].dut.u_split.state != 3'd4) && (finishes < 1 + splits_taken))
+            @(posedge clk);
+          repeat (delay % 24) @(posedge clk);
+          late    = item;
+          late.lo = 1;
+          late.hi = 2;
+          send_item(0, late);
+        end
+      end
+      begin
+        // With label_block the delay counts from the first LABEL pending.
+        if (label_block) begin
+          while (!label_pending() && finishes < 1) @(posedge clk);
+        end
         repeat (delay) @(posedge clk);
 
         // A split within lane 0 is asked for only once its item is in, as the
         // dispatcher sends no item to the donor's lane while one is open.
         while ((split_target == 0) && !sent) @(posedge clk);
-        while (asked < 8 && events.size() == 0 && finishes < 1 + splits_taken) begin
+        while (asked < 8 && events.size() == 0 && finishes < items + splits_taken) begin
           ask_split(0, split_target, accepted);
           if (split_target == 0) within_taken += int'(accepted);
           asked++;
@@ -1027,7 +1178,7 @@ module tb_lane_split #(
     // Status from the model
     if (tg_ref_status(h) == ST_OK) begin
       int bad;
-      while (finishes < 1 + splits_taken && events.size() == 0) @(posedge clk);
+      while (finishes < items + splits_taken && events.size() == 0) @(posedge clk);
       wait_quiet(name);
       bad = tuples_wrong(h, 2);
       if (bad != 0 || events.size() != 0 || registered != splits_taken) begin
@@ -1099,8 +1250,30 @@ module tb_lane_split #(
     end
   end
 
+  // A kill at the port in the cycle of a donor pick, which the split unit
+  // sees in the next cycle with SPLIT already in the slot. A refusal that
+  // meets a summary update of its own donor is counted too.
+  int hint_meets;
+
+  for (genvar l = 0; l < NL; l++) begin : g_meets
+    logic pick_before;
+    logic kill_before;
+    always @(posedge clk) begin
+      pick_before <= g_lane[l].dut.u_ctx.inj_go && (g_lane[l].dut.u_ctx.inj_op == OP_SPLIT);
+      kill_before <= g_lane[l].dut.u_split.kill[0];
+      if (rst_n && pick_before && g_lane[l].dut.u_split.kill[0] && !kill_before) kill_picks++;
+      if (rst_n && (g_lane[l].dut.u_ctx.copy_sel != '0) && g_lane[l].dut.u_ctx.intake_valid)
+        take_meets++;
+      if (rst_n && g_lane[l].dut.u_split.decide_refused && g_lane[l].dut.u_split.a_valid
+          && (g_lane[l].dut.u_split.a_ctx == g_lane[l].dut.u_split.donor))
+        hint_meets++;
+    end
+  end
+
   initial begin
     rst_n               = 1'b0;
+    kill_picks          = 0;
+    hint_meets          = 0;
     cycle               = 0;
     errors              = 0;
     split_pct           = 100;
@@ -1111,6 +1284,9 @@ module tb_lane_split #(
     i1_lineups          = 0;
     recipient_events    = 0;
     dup_position        = -1;
+    label_block         = 1'b0;
+    take_pick           = 1'b0;
+    take_meets          = 0;
     split_target        = 1;
     plan.valid          = 1'b0;
     ctl.active          = '0;
@@ -1135,7 +1311,16 @@ module tb_lane_split #(
     rst_n = 1'b1;
 
     // Directed cases run alone, each against its own cover
-    if ($test$plusargs("BLOCK_COVER") || $test$plusargs("BLOCK_DUP") || $test$plusargs("LINE_UP")) begin
+    if ($test$plusargs("KILL_PICK")) begin
+      random_graph(7, 45);
+      kill_pick_sweep(60);
+      if (kill_picks == 0) begin
+        $error("no kill at the port in the cycle of a donor pick");
+        errors++;
+      end
+    end else if ($test$plusargs("BLOCK_COVER") || $test$plusargs("BLOCK_DUP")
+                 || $test$plusargs("LINE_UP") || $test$plusargs("BLOCK_LABEL")
+                 || $test$plusargs("TAKE_PICK")) begin
       if ($test$plusargs("WITHIN")) split_target = 0;
       if ($test$plusargs("BLOCK_COVER")) directed_sweep("gallop pending", 60);
       if ($test$plusargs("BLOCK_DUP")) begin
@@ -1144,6 +1329,24 @@ module tb_lane_split #(
         directed_sweep("duplicate at a BLOCK boundary", 160);
         if (block_boundary == 0) begin
           $error("no BLOCK hand-over at the duplicate");
+          errors++;
+        end
+      end
+      if ($test$plusargs("TAKE_PICK")) begin
+        take_pick = 1'b1;
+        directed_sweep("take against a pending item", 72);
+        $display("take against a pending item: %0d takes met an item waiting in the intake",
+                 take_meets);
+        if (take_meets == 0) begin
+          $error("no take of a split within the lane met an item waiting in the intake");
+          errors++;
+        end
+      end
+      if ($test$plusargs("BLOCK_LABEL")) begin
+        label_block = 1'b1;
+        directed_sweep("BLOCK hand-over with LABEL pending", 40);
+        if (block_label == 0) begin
+          $error("no BLOCK hand-over with LABEL pending");
           errors++;
         end
       end
@@ -1168,6 +1371,7 @@ module tb_lane_split #(
       clique_case("4-clique tuples, ordered", 4, FORM_TUPLES, 3, 1'b1);
       clique_case("4-clique groups", 4, FORM_GROUPED, 1);
       clique_case("4-clique groups, ordered", 4, FORM_GROUPED, 1, 1'b1);
+      request_out_case();
 
       last_key_case();
       boundary_case("long list", 1'b0, 1'b1);
@@ -1183,6 +1387,7 @@ module tb_lane_split #(
     $display("BLOCK hand-overs: %0d of one candidate, %0d with a gallop pending, %0d with LABEL pending",
              block_single, block_moved, block_label);
     $display("%0d splits taken within a lane", within_taken);
+    $display("%0d refusals met a summary update of their donor", hint_meets);
     if ($test$plusargs("WITHIN") && (within_taken == 0)) begin
       $error("no split within a lane was taken");
       errors++;

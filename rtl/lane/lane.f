@@ -11,6 +11,7 @@ tg_step_frames.sv
 tg_merge.sv
 tg_step.sv
 tg_ctx_sched.sv
+tg_ctx_window.sv
 tg_ctx_res.sv
 tg_ctx.sv
 tg_lane_split.sv

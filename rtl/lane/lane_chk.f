@@ -1,4 +1,5 @@
 tg_lane_chk.sv
 tg_seek_chk.sv
 tg_merge_chk.sv
+tg_lane_window_chk.sv
 tg_lane_bind.sv

@@ -130,6 +130,9 @@ module tg_ctx
   work_t                                          slot_work;
   logic       [CTX_PER_LANE-1:0]                  credit_ready;
   logic       [CTX_PER_LANE-1:0]                  window_short;
+  logic       [CTX_PER_LANE-1:0]                  window_refused;
+  logic       [CTX_PER_LANE-1:0]                  window_no_donor;
+  logic       [CTX_PER_LANE-1:0]                  ctx_idle;
   logic       [CTX_PER_LANE-1:0]                  ctx_wait;
   logic                                           res_space;
   logic                                           merge_claim;
@@ -337,6 +340,7 @@ module tg_ctx
       // spends one cycle in WAIT with its operation in flight, which is not
       // counted as waiting.
       ctx_wait[c]  = (state[c] == CTX_WAIT) && local_rdy[c];
+      ctx_idle[c]  = (state[c] == CTX_IDLE);
     end
   end
   assign merge_ret_take = merge_ret_valid && !(wb_r.valid && wb_r.err_valid);
@@ -366,7 +370,8 @@ module tg_ctx
         if ((state[c] == CTX_RUN) && result_op[c] && local_rdy[c] && !in_pipe[c]
             && window_short[c]) begin
           state[c] <= CTX_WAIT;
-        end else if ((state[c] == CTX_WAIT) && (!window_short[c] || !local_rdy[c])) begin
+        end
+        if ((state[c] == CTX_WAIT) && (!window_short[c] || !local_rdy[c])) begin
           state[c] <= CTX_RUN;
         end
 
@@ -513,9 +518,11 @@ module tg_ctx
   always_comb begin
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       // A context in a merge, or with its return pending, is never a donor,
-      // because its leaf frame lags the engine's positions.
+      // because its leaf frame lags the engine's positions. Neither is one
+      // with a window request out, or one that waits after a refusal.
       ctx_run[c]   = (state[c] != CTX_IDLE) && !held[c] && !filling[c] && !copying[c] && !merging[c]
-                  && (op[c] != OP_MRET) && (op[c] != OP_FINISH);
+                  && (op[c] != OP_MRET) && (op[c] != OP_FINISH) && !window_no_donor[c]
+                  && !((state[c] == CTX_WAIT) && window_refused[c]);
       ctx_alloc[c] = alloc_sel[c] || copy_sel[c];
       // Between operations: nothing issued, returned or in the pipeline. A half
       // picked at I0 still shows in need while it is in I1, so that is excluded.
@@ -532,6 +539,7 @@ module tg_ctx
   // Counts, credits and result queue
   // ==========================================================================
   logic [QUERIES-1:0] res_queued;
+  logic [QUERIES-1:0] window_busy;
 
   tg_ctx_res u_res (
       .clk              (clk),
@@ -539,7 +547,9 @@ module tg_ctx
       .qry              (qry),
       .active           (ctl.active),
       .result           (result),
+      .ctx_idle         (ctx_idle),
       .ctx_wait         (ctx_wait),
+      .killed           (killed),
       .op               (op),
       .query            (query),
       .epoch            (epoch),
@@ -572,9 +582,12 @@ module tg_ctx
       .split_group_used (split_group_used),
       .credit_ready     (credit_ready),
       .window_short     (window_short),
+      .window_refused   (window_refused),
+      .window_no_donor  (window_no_donor),
       .res_space        (res_space),
       .merge_claim      (merge_claim),
-      .res_queued       (res_queued)
+      .res_queued       (res_queued),
+      .window_busy      (window_busy)
   );
 
   // ==========================================================================
@@ -628,7 +641,7 @@ module tg_ctx
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           holds |= (state[c] != CTX_IDLE) && (query[c] == QID_W'(q));
         end
-        quiet[q] <= !holds && !res_queued[q]
+        quiet[q] <= !holds && !res_queued[q] && !window_busy[q]
                  && !(work.item_valid && work.item_ready && (work.item.query == QID_W'(q)))
                  && !(intake_valid && (intake_item.query == QID_W'(q)))
                  && !split_busy[q] && !(fill_busy && (fill_query == QID_W'(q)));

@@ -13,7 +13,9 @@ module tg_ctx_res
           tg_result_if.lane               result,
 
     // Context summaries
+    input logic [CTX_PER_LANE-1:0]              ctx_idle,
     input logic [CTX_PER_LANE-1:0]              ctx_wait,
+    input logic [CTX_PER_LANE-1:0]              killed,
     input op_e  [CTX_PER_LANE-1:0]              op,
     input logic [CTX_PER_LANE-1:0][  QID_W-1:0] query,
     input logic [CTX_PER_LANE-1:0][EPOCH_W-1:0] epoch,
@@ -65,9 +67,12 @@ module tg_ctx_res
     // Result space
     output logic [CTX_PER_LANE-1:0] credit_ready,
     output logic [CTX_PER_LANE-1:0] window_short,
+    output logic [CTX_PER_LANE-1:0] window_refused,
+    output logic [CTX_PER_LANE-1:0] window_no_donor,
     output logic                    res_space,
     output logic                    merge_claim,
-    output logic [     QUERIES-1:0] res_queued
+    output logic [     QUERIES-1:0] res_queued,
+    output logic [     QUERIES-1:0] window_busy
 );
 
   localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
@@ -86,14 +91,10 @@ module tg_ctx_res
   assign beat_head = hand_head_t'(beat_in.body);
 
   // ==========================================================================
-  // Head and window credit per context
+  // Head credit per query, window credit per context
   // ==========================================================================
-  localparam int WINDOW_W = $clog2(WINDOW_CREDITS + 1);
-
   logic [     QUERIES-1:0][CREDIT_W-1:0] credit;
-  logic [     QUERIES-1:0][WINDOW_W-1:0] window;
   logic [     QUERIES-1:0]               credit_ok;
-  logic [     QUERIES-1:0]               window_ok;
   logic [      RESV_W-1:0]               reserved;
   logic                                  charge_pending;
   logic                                  split_pending;
@@ -104,22 +105,46 @@ module tg_ctx_res
   logic                                  charge_window;
   logic [CTX_PER_LANE-1:0]               window_need;
   logic [CTX_PER_LANE-1:0]               window_taken;
+  logic [CTX_PER_LANE-1:0]               granted;
+  logic [CTX_PER_LANE-1:0]               requested;
   logic                                  merge_window;
+  logic                                  merge_granted;
+  logic                                  merge_requested;
+  logic                                  merge_kind;
+  logic                                  give_back;
 
-  // A context of an ordered query whose chunk is not the head sends against a
-  // window credit. The flag is registered and lags the head by a cycle. A
-  // running context never loses the head, so the lag can only send a new
-  // head's entry as a window entry, which the output unit accepts.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      window_need <= '0;
-    end else begin
-      for (int c = 0; c < CTX_PER_LANE; c++) begin
-        window_need[c] <= qry[query[c]].ordered
-                       && !(result.head_valid[query[c]] && (result.head_chunk[query[c]] == chunk[c]));
-      end
-    end
-  end
+  tg_ctx_window u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qry            (qry),
+      .active         (active),
+      .result         (result),
+      .ctx_idle       (ctx_idle),
+      .ctx_wait       (ctx_wait),
+      .killed         (killed),
+      .query          (query),
+      .chunk          (chunk),
+      .alloc_sel      (alloc_sel),
+      .copy_sel       (copy_sel),
+      .charge_pending (charge_pending),
+      .charge_window  (charge_window),
+      .charge_ctx     (charge_ctx),
+      .give_window    (give_back && window_taken[wb_r.ctx]),
+      .give_ctx       (wb_r.ctx),
+      .merge_res_valid(merge_res_valid),
+      .merge_res_take (merge_res_take),
+      .merge_owner    (merge_owner),
+      .merge_query    (merge_query),
+      .window_need    (window_need),
+      .granted        (granted),
+      .requested      (requested),
+      .refused        (window_refused),
+      .no_donor       (window_no_donor),
+      .merge_window   (merge_window),
+      .merge_granted  (merge_granted),
+      .merge_requested(merge_requested),
+      .window_busy    (window_busy)
+  );
 
   // A picked result or split is charged to the credit and queue counts a
   // cycle after its pick, to keep the pick out of the counters' input path.
@@ -128,16 +153,19 @@ module tg_ctx_res
   assign res_space = ((reserved + RESV_W'(charge_pending) + RESV_W'(split_pending))
                       < RESV_W'(RES_QUEUE));
 
+  // A held window credit is spent first, also by a chunk that has become the
+  // head. A context with a request out takes no head credit, so it never ends
+  // its chunk while a grant may still arrive.
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       credit_ok[q] = credit[q] > CREDIT_W'(charge_pending && !charge_window
                                            && (charge_query == QID_W'(q)));
-      window_ok[q] = window[q] > WINDOW_W'(charge_pending && charge_window
-                                           && (charge_query == QID_W'(q)));
     end
     for (int c = 0; c < CTX_PER_LANE; c++) begin
-      credit_ready[c] = window_need[c] ? window_ok[query[c]] : credit_ok[query[c]];
-      window_short[c] = window_need[c] && !window_ok[query[c]];
+      credit_ready[c] = granted[c]
+                      ? !(charge_pending && charge_window && (charge_ctx == CTX_W'(c)))
+                      : (!window_need[c] && !requested[c] && credit_ok[query[c]]);
+      window_short[c] = (window_need[c] || requested[c]) && !granted[c];
     end
   end
 
@@ -201,7 +229,6 @@ module tg_ctx_res
   logic    split_share;
   logic    split_bad;
   logic    group_empty;
-  logic    give_back;
   logic    split_take;
 
   assign credit_take = loc_go && ((op[loc_ctx] == OP_EMIT)
@@ -221,18 +248,12 @@ module tg_ctx_res
   // The engine's block takes its credit and queue entry as it is pushed. Local
   // EMIT, FINISH and GROUP picks and split picks wait while it holds a credit,
   // so no two of them take the last credit or queue entry in one cycle.
-  // The flag of the engine's owner is registered once more, to keep the
-  // owner select out of the local pick. The owner is fixed for a whole merge.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      merge_window <= 1'b0;
-    end else begin
-      merge_window <= window_need[merge_owner];
-    end
-  end
-
+  // The owner's flags are registered copies, and the owner is fixed for a
+  // whole merge.
+  assign merge_kind = merge_granted || merge_window;
   assign merge_claim    = merge_res_valid
-                       && (merge_window ? window_ok[merge_query] : credit_ok[merge_query]);
+                       && (merge_granted
+                           || (!merge_window && !merge_requested && credit_ok[merge_query]));
   assign merge_res_take = merge_claim && res_space && !res_push_wb;
   assign res_push = res_push_wb || merge_res_take;
   // A refused split gives back the queue entry that it held.
@@ -271,7 +292,7 @@ module tg_ctx_res
       res_in.query  = query[merge_owner];
       res_in.epoch  = epoch[merge_owner];
       res_in.chunk  = chunk[merge_owner];
-      res_in.window = merge_window;
+      res_in.window = merge_kind;
     end
   end
 
@@ -293,7 +314,7 @@ module tg_ctx_res
 
   always_ff @(posedge clk) begin
     charge_query  <= query[loc_ctx];
-    charge_window <= window_need[loc_ctx];
+    charge_window <= granted[loc_ctx];
     charge_ctx    <= loc_ctx;
     // Kept from the registered charge, because write-back reads it eight or
     // more cycles after the pick.
@@ -303,31 +324,19 @@ module tg_ctx_res
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved <= '0;
-      for (int q = 0; q < QUERIES; q++) begin
-        credit[q] <= CREDIT_W'(RESULT_CREDITS);
-        window[q] <= '0;
-      end
+      for (int q = 0; q < QUERIES; q++) credit[q] <= CREDIT_W'(RESULT_CREDITS);
     end else begin
       reserved <= reserved + RESV_W'(charge_pending) + RESV_W'(split_pending)
                 + RESV_W'(merge_res_take) - RESV_W'(pop_pending) - RESV_W'(res_drop);
       for (int q = 0; q < QUERIES; q++) begin
         if (!active[q]) begin
           credit[q] <= CREDIT_W'(RESULT_CREDITS);
-          window[q] <= '0;
         end else begin
           credit[q] <= credit[q]
                      - CREDIT_W'(charge_pending && !charge_window && (charge_query == QID_W'(q)))
-                     - CREDIT_W'(merge_res_take && !merge_window && (merge_query == QID_W'(q)))
-                     + CREDIT_W'(result.credit_valid && !result.credit_window
-                                 && (result.credit_query == QID_W'(q)))
+                     - CREDIT_W'(merge_res_take && !merge_kind && (merge_query == QID_W'(q)))
+                     + CREDIT_W'(result.credit_valid && (result.credit_query == QID_W'(q)))
                      + CREDIT_W'(give_back && !window_taken[wb_r.ctx]
-                                 && (query[wb_r.ctx] == QID_W'(q)));
-          window[q] <= window[q]
-                     - WINDOW_W'(charge_pending && charge_window && (charge_query == QID_W'(q)))
-                     - WINDOW_W'(merge_res_take && merge_window && (merge_query == QID_W'(q)))
-                     + WINDOW_W'(result.credit_valid && result.credit_window
-                                 && (result.credit_query == QID_W'(q)))
-                     + WINDOW_W'(give_back && window_taken[wb_r.ctx]
                                  && (query[wb_r.ctx] == QID_W'(q)));
         end
       end
@@ -350,12 +359,15 @@ module tg_ctx_res
           grp_valid[c] <= beat_head.group_valid;
           grp_first[c] <= 1'b0;
           grp[c]       <= beat_head.group;
-        end else if (split_push && (wb_r.ctx == CTX_W'(c)) && split_group_used) begin
-          grp_valid[c] <= 1'b1;
-          grp_first[c] <= 1'b1;
-          grp[c]       <= split_req.group;
-        end else if (res_push_wb && (wb_r.ctx == CTX_W'(c)) && (wb_r.res.kind == RES_GROUP)) begin
-          grp_valid[c] <= 1'b0;
+        end else begin
+          if (split_push && (wb_r.ctx == CTX_W'(c)) && split_group_used) begin
+            grp_valid[c] <= 1'b1;
+            grp_first[c] <= 1'b1;
+            grp[c]       <= split_req.group;
+          end
+          if (res_push_wb && (wb_r.ctx == CTX_W'(c)) && (wb_r.res.kind == RES_GROUP)) begin
+            grp_valid[c] <= 1'b0;
+          end
         end
       end
     end
@@ -378,29 +390,6 @@ module tg_ctx_res
       .out_data (result.result),
       .count    (res_count)
   );
-
-  // Window wait per query
-  // A context waits in its own state, and the engine holds its block, so
-  // neither takes a place on the shared result path while it waits.
-  logic [QUERIES-1:0] wait_now;
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      wait_now[q] = merge_res_valid && merge_window && !window_ok[merge_query]
-                 && (merge_query == QID_W'(q));
-      for (int c = 0; c < CTX_PER_LANE; c++) begin
-        wait_now[q] |= ctx_wait[c] && (query[c] == QID_W'(q));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      result.window_wait <= '0;
-    end else begin
-      result.window_wait <= wait_now;
-    end
-  end
 
   // Queued messages per query, for quiet
   logic [QUERIES-1:0][RESV_W-1:0] queued;

@@ -3,8 +3,7 @@
 // ============================================================================
 
 bind tg_lane tg_lane_chk #(
-    .CREDIT_W($clog2(tg_pkg::RESULT_CREDITS + 1)),
-    .WINDOW_W($clog2(tg_pkg::WINDOW_CREDITS + 1))
+    .CREDIT_W($clog2(tg_pkg::RESULT_CREDITS + 1))
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -26,16 +25,12 @@ bind tg_lane tg_lane_chk #(
     .qry            (qry),
     .head_valid     (result_in.head_valid),
     .head_chunk     (result_in.head_chunk),
-    .window         (u_ctx.u_res.window),
-    .take_window    (u_ctx.u_res.window_need[u_ctx.loc_ctx]),
+    .take_window    (u_ctx.u_res.granted[u_ctx.loc_ctx]),
     .take_chunk     (u_ctx.chunk[u_ctx.loc_ctx]),
     .merge_take     (u_ctx.merge_res_take),
-    .merge_valid    (u_ctx.merge_res_valid),
-    .merge_window   (u_ctx.u_res.merge_window),
+    .merge_window   (u_ctx.u_res.merge_kind),
     .merge_query    (u_ctx.merge_query),
     .merge_chunk    (u_ctx.chunk[u_ctx.merge_owner]),
-    .ctx_wait       (u_ctx.ctx_wait),
-    .window_wait    (result.window_wait),
     .kill           (kill_ctx),
     .killed         (u_ctx.killed),
     .ctx_query      (u_ctx.query),
@@ -97,6 +92,14 @@ bind tg_lane tg_lane_chk #(
                                                                      : u_step.p5_fr.unres)),
     .hand_beat_valid (wb_out.valid && wb_out.beat_valid),
     .hand_beat       (wb_out.beat),
+    .start_valid     (u_step.p5_valid && u_step.hand_op && !u_step.hand_wb.keep
+                      && ((u_step.p5.op == tg_lane_pkg::OP_FILL)
+                          || (u_step.p5.op == tg_lane_pkg::OP_COPY))),
+    .start_form      (u_step.u_hand.start_head.form),
+    .start_label     (u_step.u_hand.start_head.label),
+    .start_op        (u_step.hand_wb.op),
+    .start_sub       (u_step.hand_wb.sub),
+    .start_frame     (u_step.hand_frame),
     .quiet           (quiet),
     .item_take       (work.item_valid && work.item_ready),
     .item_query      (work.item.query),
@@ -111,6 +114,36 @@ bind tg_lane tg_lane_chk #(
     .res_valid       (result.valid),
     .res_ready       (result.ready),
     .res             (result.result)
+);
+
+bind tg_lane tg_lane_window_chk u_window_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .qry            (qry),
+    .request        (result.window_request),
+    .request_query  (result.window_query),
+    .request_context(result.window_context),
+    .answer         (result_in.window_answer),
+    .answer_granted (result_in.window_granted),
+    .answer_context (result_in.window_answer_context),
+    .granted        (u_ctx.u_res.granted),
+    .refused        (u_ctx.u_res.u_window.refused),
+    .requested      (u_ctx.u_res.requested),
+    .asked          (u_ctx.u_res.u_window.asked),
+    .killed         (u_ctx.killed),
+    .ctx_query      (u_ctx.query),
+    .ctx_state      (u_ctx.state),
+    .charge_pending (u_ctx.u_res.charge_pending),
+    .charge_window  (u_ctx.u_res.charge_window),
+    .charge_ctx     (u_ctx.u_res.charge_ctx),
+    .credit_take    (u_ctx.u_res.credit_take),
+    .take_ctx       (u_ctx.loc_ctx),
+    .merge_take     (u_ctx.merge_res_take),
+    .merge_granted  (u_ctx.u_res.merge_granted),
+    .merge_owner    (u_ctx.merge_owner),
+    .split_go       (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SPLIT)),
+    .split_ctx      (u_ctx.inj_ctx),
+    .quiet          (quiet)
 );
 
 bind tg_seek tg_seek_chk u_chk (

@@ -6,8 +6,7 @@ module tg_lane_chk
   import tg_pkg::*;
   import tg_lane_pkg::*;
 #(
-    parameter int CREDIT_W = 2,
-    parameter int WINDOW_W = 2
+    parameter int CREDIT_W = 2
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -38,16 +37,12 @@ module tg_lane_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [     QUERIES-1:0]                  head_valid,
     input logic [     QUERIES-1:0][  CHUNK_W-1:0]   head_chunk,
-    input logic [     QUERIES-1:0][ WINDOW_W-1:0]   window,
     input logic                                     take_window,
     input logic [     CHUNK_W-1:0]                  take_chunk,
     input logic                                     merge_take,
-    input logic                                     merge_valid,
     input logic                                     merge_window,
     input logic [       QID_W-1:0]                  merge_query,
     input logic [     CHUNK_W-1:0]                  merge_chunk,
-    input logic [CTX_PER_LANE-1:0]                  ctx_wait,
-    input logic [     QUERIES-1:0]                  window_wait,
 
     // kills
     input logic [     QUERIES-1:0]            kill,
@@ -118,6 +113,15 @@ module tg_lane_chk
     input logic       [   BLOCK_IDS-1:0]      split_open,
     input logic                               hand_beat_valid,
     input hand_beat_t                         hand_beat,
+    input logic                               start_valid,
+    input hand_form_e                         start_form,
+    input logic                               start_label,
+    input op_e                                start_op,
+    input logic       [      OPEN_W-1:0]      start_sub,
+    // Only the driver, the resolving atom and the iterators are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input frame_t                             start_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // boundary, intake and queue
     input logic [QUERIES-1:0]                   quiet,
@@ -173,12 +177,6 @@ module tg_lane_chk
                                       && (charge_query == take_query))))
   else $error("result message started without a credit");
 
-  a_window_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_take && take_window |->
-      (window[take_query] > WINDOW_W'(charge_pending && charge_window
-                                      && (charge_query == take_query))))
-  else $error("window entry started without a window credit");
-
   // ==========================================================================
   // Ordered mode
   // ==========================================================================
@@ -187,41 +185,20 @@ module tg_lane_chk
   logic [QUERIES-1:0][CHUNK_W-1:0] head_chunk_d;
   logic [QUERIES-1:0]              head_valid_dd;
   logic [QUERIES-1:0][CHUNK_W-1:0] head_chunk_dd;
-  logic [QUERIES-1:0]              waiting;
-  logic [QUERIES-1:0]              waiting_d;
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      waiting[q] = merge_valid && merge_window && (merge_query == QID_W'(q));
-      for (int c = 0; c < CTX_PER_LANE; c++) begin
-        waiting[q] |= ctx_wait[c] && (ctx_query[c] == QID_W'(q));
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     head_valid_d  <= head_valid;
     head_chunk_d  <= head_chunk;
     head_valid_dd <= head_valid_d;
     head_chunk_dd <= head_chunk_d;
-    waiting_d     <= waiting;
   end
 
-  for (genvar q = 0; q < QUERIES; q++) begin : g_window
-    a_window_range :
-    assert property (@(posedge clk) disable iff (!rst_n) window[q] <= WINDOW_W'(WINDOW_CREDITS))
-    else $error("query %0d holds more window credits than WINDOW_CREDITS", q);
-
-    a_window_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) window_wait[q] |-> waiting_d[q])
-    else $error("window wait of query %0d raised with no context or merge block waiting", q);
-  end
-
+  // A window credit granted before a head change is still spent, so only the
+  // head credit is tied to the head.
   a_window_nonhead :
   assert property (@(posedge clk) disable iff (!rst_n) credit_take && take_window |->
-      qry[take_query].ordered
-      && !(head_valid_d[take_query] && (head_chunk_d[take_query] == take_chunk)))
-  else $error("window entry from the head or from an unordered query");
+      qry[take_query].ordered)
+  else $error("window entry from an unordered query");
 
   a_head_credit_head :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -232,9 +209,8 @@ module tg_lane_chk
   // The flag of a merge block lags the head by one more cycle.
   a_merge_window_nonhead :
   assert property (@(posedge clk) disable iff (!rst_n) merge_take && merge_window |->
-      qry[merge_query].ordered
-      && !(head_valid_dd[merge_query] && (head_chunk_dd[merge_query] == merge_chunk)))
-  else $error("merge block sent as a window entry from the head or an unordered query");
+      qry[merge_query].ordered)
+  else $error("merge block sent as a window entry of an unordered query");
 
   a_merge_head_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -596,5 +572,36 @@ module tg_lane_chk
   a_split_fill_kill :
   assert property (@(posedge clk) disable iff (!rst_n) (copying & ctx_idle) == '0)
   else $error("recipient filled within the lane stopped before its donor was released");
+
+  // ==========================================================================
+  // Handed positions and their last keys
+  // ==========================================================================
+  // A recipient compares again the driver of a handed range below the root,
+  // and with BLOCK the resolving atom and the later atoms other than the
+  // driver. Each such position lies at its list's begin, carries its last key,
+  // or is the one that the recipient's PRIOR reads first.
+  logic [ATOMS-1:0] start_needs;
+
+  always_comb begin
+    logic range;
+    range = (start_form == HAND_HALF) || (start_form == HAND_REST);
+    for (int a = 0; a < ATOMS; a++) begin
+      logic compared;
+      compared = (3'(a) < vars[p5_query][p5_depth].natoms)
+              && ((range && (p5_depth != '0) && (ATOM_W'(a) == start_frame.driver))
+                  || ((start_form == HAND_BLOCK) && !start_label
+                      && (ATOM_W'(a) != start_frame.driver) && (ATOM_W'(a) >= start_frame.ratom)));
+      start_needs[a] = compared && !start_frame.iter[a].last_valid
+                    && (start_frame.iter[a].pos != start_frame.iter[a].first_pos);
+    end
+  end
+
+  a_hand_last_key :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    start_valid |-> (start_needs == '0)
+                    || ((start_op == OP_PRIOR) && (start_needs == (ATOMS'(1) << start_sub)))
+  )
+  else $error("handed position without its last key, at neither its begin nor a PRIOR");
 
 endmodule

@@ -71,32 +71,42 @@ module tg_lane_port
   end
 
   // ==========================================================================
-  // Credits, head and registration
+  // Credits, head, window answers and registration
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      result_in.credit_valid <= 1'b0;
-      result_in.reg_ack      <= 1'b0;
-      result_in.head_valid   <= '0;
+      result_in.credit_valid  <= 1'b0;
+      result_in.reg_ack       <= 1'b0;
+      result_in.head_valid    <= '0;
+      result_in.window_answer <= 1'b0;
+      result_in.horizon_valid <= 1'b0;
     end else begin
-      result_in.credit_valid <= result.credit_valid;
-      result_in.reg_ack      <= result.reg_ack;
-      result_in.head_valid   <= result.head_valid;
+      result_in.credit_valid  <= result.credit_valid;
+      result_in.reg_ack       <= result.reg_ack;
+      result_in.head_valid    <= result.head_valid;
+      result_in.window_answer <= result.window_answer;
+      result_in.horizon_valid <= result.horizon_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    result_in.credit_query  <= result.credit_query;
-    result_in.credit_window <= result.credit_window;
-    result_in.head_chunk    <= result.head_chunk;
+    result_in.credit_query          <= result.credit_query;
+    result_in.head_chunk            <= result.head_chunk;
+    result_in.window_granted        <= result.window_granted;
+    result_in.window_answer_context <= result.window_answer_context;
+    result_in.horizon_query         <= result.horizon_query;
+    result_in.horizon_chunk         <= result.horizon_chunk;
   end
 
-  // The result queue's output register drives the port, and the ready goes
-  // only to that queue.
-  assign result.valid       = result_in.valid;
-  assign result.result      = result_in.result;
-  assign result.window_wait = result_in.window_wait;
-  assign result_in.ready    = result.ready;
+  // The result queue's output register and the window request register
+  // drive the port, and the ready goes only to that queue.
+  assign result.valid          = result_in.valid;
+  assign result.result         = result_in.result;
+  assign result.window_request = result_in.window_request;
+  assign result.window_query   = result_in.window_query;
+  assign result.window_chunk   = result_in.window_chunk;
+  assign result.window_context = result_in.window_context;
+  assign result_in.ready       = result.ready;
 
   // ==========================================================================
   // Line requests and responses

@@ -154,27 +154,31 @@ module tg_lane_split
 
   logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 more;
   logic [CTX_PER_LANE-1:0][LEVELS-1:0][WORK_LOG_W-1:0] wlog;
+  logic                                                decide_done;
   logic                                                decide_refused;
 
   // A refused SPLIT clears its donor's bits. A context that waits for a
   // window credit writes no frame, so a stale bit would otherwise draw every
-  // request of the query to it.
+  // request of the query to it. A frame write that meets the clear keeps the
+  // bit of its own depth, because that hint is fresh.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       more <= '0;
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
+        logic refused;
+        refused = decide_refused && (donor == CTX_W'(c));
         if (ctx_alloc[c]) begin
-          more[c] <= '0;
-        end else if (decide_refused && (donor == CTX_W'(c))) begin
           more[c] <= '0;
         end else if (a_valid && (a_ctx == CTX_W'(c))) begin
           logic drive;
           drive = !a_done && !a_span[POS_W] && (a_span != '0);
           for (int d = 0; d < LEVELS; d++) begin
             if (LEVEL_W'(d) == a_depth) more[c][d] <= drive || a_survivors || a_block;
-            else if ((LEVEL_W'(d) > a_depth) && !a_deeper) more[c][d] <= 1'b0;
+            else if (refused || ((LEVEL_W'(d) > a_depth) && !a_deeper)) more[c][d] <= 1'b0;
           end
+        end else if (refused) begin
+          more[c] <= '0;
         end
       end
     end
@@ -298,6 +302,9 @@ module tg_lane_split
   beat_kind_e                            seq_kind;
   logic       [             LEVEL_W-1:0] seq_depth;
   logic       [              ATOM_W-1:0] seq_atom;
+  beat_kind_e                            seq_kind_next;
+  logic       [             LEVEL_W-1:0] seq_depth_next;
+  logic       [              ATOM_W-1:0] seq_atom_next;
   logic                                  seq_want;
   logic                                  seq_end;
   logic       [             LEVEL_W-1:0] nvars;
@@ -321,6 +328,8 @@ module tg_lane_split
   logic                                  own;
   copy_step_e                            copy_step;
   logic       [             LEVEL_W-1:0] copy_depth;
+  copy_step_e                            copy_step_next;
+  logic       [             LEVEL_W-1:0] copy_depth_next;
   logic                                  copy_want;
   logic                                  drained;
 
@@ -350,7 +359,8 @@ module tg_lane_split
     end
   end
 
-  assign decide_refused = (state == SP_DECIDE) && wb_valid && wb_split_done && !split_push;
+  assign decide_done = (state == SP_DECIDE) && wb_valid && wb_split_done;
+  assign decide_refused = decide_done && !split_push;
   assign split.req_ready = (state == SP_IDLE);
   assign req_take = split.req_valid && (state == SP_IDLE);
   assign split.rep_valid = rep_fire;
@@ -427,7 +437,8 @@ module tg_lane_split
           end
         end
         SP_DECIDE: begin
-          if (wb_valid && wb_split_done) state <= split_push ? SP_REG : SP_REFUSE;
+          if (decide_refused) state <= SP_REFUSE;
+          else if (decide_done) state <= SP_REG;
         end
         SP_REG: begin
           if (reg_ack) begin
@@ -458,68 +469,86 @@ module tg_lane_split
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The next step is formed apart from its register, because synthesis
+  // leaves the hold of a register undefined under a case of exclusive states.
+  always_comb begin
+    copy_step_next  = copy_step;
+    copy_depth_next = copy_depth;
     if (state == SP_REG) begin
-      copy_step  <= COPY_TAKE;
-      copy_depth <= '0;
+      copy_step_next  = COPY_TAKE;
+      copy_depth_next = '0;
     end else if (state == SP_SEND) begin
       unique case (copy_step)
-        COPY_TAKE: copy_step <= COPY_DEPTHS;
+        COPY_TAKE: copy_step_next = COPY_DEPTHS;
         COPY_DEPTHS: begin
           if (!copy_want || inj_go) begin
-            if (copy_depth + LEVEL_W'(1) >= nvars) copy_step <= COPY_SPLIT;
-            else copy_depth <= copy_depth + LEVEL_W'(1);
+            if (copy_depth + LEVEL_W'(1) >= nvars) copy_step_next = COPY_SPLIT;
+            else copy_depth_next = copy_depth + LEVEL_W'(1);
           end
         end
-        COPY_SPLIT: if (inj_go) copy_step <= COPY_CUT;
+        COPY_SPLIT: if (inj_go) copy_step_next = COPY_CUT;
         default: ;
       endcase
     end
   end
 
-  // sequencer steps
   always_ff @(posedge clk) begin
+    copy_step  <= copy_step_next;
+    copy_depth <= copy_depth_next;
+  end
+
+  // sequencer steps
+  always_comb begin
+    seq_kind_next  = seq_kind;
+    seq_depth_next = seq_depth;
+    seq_atom_next  = seq_atom;
     if (state == SP_REG) begin
-      seq_kind  <= (hand.depth == '0) ? BEAT_ITER : BEAT_KEY;
-      seq_depth <= '0;
-      seq_atom  <= '0;
+      seq_kind_next  = (hand.depth == '0) ? BEAT_ITER : BEAT_KEY;
+      seq_depth_next = '0;
+      seq_atom_next  = '0;
     end else if ((state == SP_SEND) && (!seq_want || inj_go)) begin
       if (!seq_end) begin
         if (seq_kind == BEAT_ITER) begin
-          seq_atom <= seq_atom + ATOM_W'(1);
-          if (seq_atom == '1) seq_depth <= seq_depth + LEVEL_W'(1);
+          seq_atom_next = seq_atom + ATOM_W'(1);
+          if (seq_atom == '1) seq_depth_next = seq_depth + LEVEL_W'(1);
         end else if (seq_kind == BEAT_KEY) begin
-          seq_depth <= seq_depth + LEVEL_W'(1);
+          seq_depth_next = seq_depth + LEVEL_W'(1);
         end else begin
-          seq_atom <= seq_atom + ATOM_W'(1);
+          seq_atom_next = seq_atom + ATOM_W'(1);
         end
       end else begin
         unique case (seq_kind)
           BEAT_KEY: begin
-            seq_kind  <= BEAT_ITER;
-            seq_depth <= hand.depth;
-            seq_atom  <= '0;
+            seq_kind_next  = BEAT_ITER;
+            seq_depth_next = hand.depth;
+            seq_atom_next  = '0;
           end
           BEAT_ITER: begin
-            seq_kind  <= ((hand.form == HAND_SURV) || (hand.form == HAND_BLOCK)) ? BEAT_CAND
-                                                                                : BEAT_HEAD;
-            seq_depth <= hand.depth;
-            seq_atom <= '0;
+            seq_kind_next  = ((hand.form == HAND_SURV) || (hand.form == HAND_BLOCK)) ? BEAT_CAND
+                                                                                     : BEAT_HEAD;
+            seq_depth_next = hand.depth;
+            seq_atom_next = '0;
           end
           default: begin
-            seq_kind  <= BEAT_HEAD;
-            seq_depth <= hand.depth;
+            seq_kind_next  = BEAT_HEAD;
+            seq_depth_next = hand.depth;
           end
         endcase
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    seq_kind  <= seq_kind_next;
+    seq_depth <= seq_depth_next;
+    seq_atom  <= seq_atom_next;
+  end
+
   // request, decision and reply
   always_ff @(posedge clk) begin
     if (req_take) req <= split.req;
     if ((state == SP_WAIT) && inj_go) donor <= pick_ctx;
-    if ((state == SP_DECIDE) && wb_valid && wb_split_done) begin
+    if (decide_done) begin
       hand             <= wb_hand;
       hand_group_valid <= split_group_valid;
       hand_group       <= split_group;
@@ -535,7 +564,7 @@ module tg_lane_split
       release_valid <= 1'b0;
     end else begin
       rep_fire        <= (state == SP_REFUSE) || ((state == SP_DRAIN) && drained);
-      release_valid   <= ((state == SP_DECIDE) && wb_valid && wb_split_done && !split_push)
+      release_valid   <= decide_refused
                       || ((state == SP_REG) && reg_ack
                           && (kill[req.query] || (epoch[req.query] != req.epoch)))
                       || ((state == SP_DRAIN) && drained);

@@ -180,14 +180,15 @@ module tg_merge
     );
 
     always_ff @(posedge clk) begin
+      if (take[s]) begin
+        popped[s]  <= popped[s] + LINES_W'(1);
+        in_pos[s]  <= {in_pos[s][POS_W-1:4] + LINES_W'(1), 4'd0};
+        in_line[s] <= in_line[s] + LINE_ADDR_W'(1);
+      end
       if (state == M_OPEN0) begin
         popped[s]  <= '0;
         in_pos[s]  <= st.pos[s];
         in_line[s] <= first_line[s];
-      end else if (take[s]) begin
-        popped[s]  <= popped[s] + LINES_W'(1);
-        in_pos[s]  <= {in_pos[s][POS_W-1:4] + LINES_W'(1), 4'd0};
-        in_line[s] <= in_line[s] + LINE_ADDR_W'(1);
       end
     end
   end
@@ -239,11 +240,8 @@ module tg_merge
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin
-      if (state == M_OPEN0) begin
-        left[s] <= total[s];
-      end else if (move[s]) begin
-        left[s] <= left[s] - LINES_W'(1);
-      end
+      if (move[s]) left[s] <= left[s] - LINES_W'(1);
+      if (state == M_OPEN0) left[s] <= total[s];
     end
   end
 
@@ -449,21 +447,15 @@ module tg_merge
         end
 
         M_RUN: begin
-          if (killed) begin
-            stop_kind <= MRET_KILLED;
-            state     <= M_DRAIN;
-          end else if (bad_line) begin
-            stop_kind <= MRET_ERROR;
-            state     <= M_DRAIN;
+          if (killed || bad_line) begin
+            state <= M_DRAIN;
           end else if (step && (finish || (diverge && adv[0]))) begin
-            stop_kind <= MRET_RESUME;
             stop_done <= finish;
             state     <= M_DRAIN;
           end
         end
 
         M_DRAIN: begin
-          if (killed) stop_kind <= MRET_KILLED;
           if (killed || (stop_kind == MRET_ERROR) || drained) begin
             stream.close <= '1;
             state        <= M_CLOSE;
@@ -484,9 +476,20 @@ module tg_merge
       endcase
       if ((state == M_OPEN0 || state == M_OPEN1) && killed) begin
         stream.open_valid <= 1'b0;
-        stop_kind         <= MRET_KILLED;
         stream.close      <= '1;
         state             <= M_CLOSE;
+      end
+    end
+  end
+
+  // Why the merge stops, a kill ahead of an error ahead of the end
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if ((state == M_RUN) && step && (finish || (diverge && adv[0]))) stop_kind <= MRET_RESUME;
+      if ((state == M_RUN) && bad_line) stop_kind <= MRET_ERROR;
+      if (killed && ((state == M_OPEN0) || (state == M_OPEN1) || (state == M_RUN)
+                     || (state == M_DRAIN))) begin
+        stop_kind <= MRET_KILLED;
       end
     end
   end

@@ -193,6 +193,8 @@ module tg_seek
   logic        [    BLK_W-1:0] s2_up_probe;
   logic        [    BLK_W-1:0] s2_mid_lo;
   logic        [    BLK_W-1:0] s2_mid_probe;
+  logic        [    BLK_W-1:0] s2_split_a;
+  logic        [    BLK_W-1:0] s2_split_b;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -233,6 +235,11 @@ module tg_seek
     s2_up_probe    <= s1_state.lo + (s1_half >> 1);
     s2_mid_lo      <= s1_state.probe_a + BLK_W'(1);
     s2_mid_probe   <= s1_state.probe_a + (s1_rest >> 1);
+    // Binary probes of both decide candidates, selected in stage 3. The
+    // probe above block W is formed as (W + X) / 2, which equals
+    // W + (X - W) / 2 because a decided block X never lies below W.
+    s2_split_a     <= BLK_W'(({1'b0, s1_low_a} + {1'b0, s1_state.probe_a}) >> 1);
+    s2_split_b     <= s1_state.probe_a + (s1_span_b >> 1);
   end
 
   // ==========================================================================
@@ -243,6 +250,7 @@ module tg_seek
   logic      [ BLK_W-1:0] decide_block;
   logic      [ BLK_W-1:0] decide_low;
   logic      [ BLK_W-1:0] decide_span;
+  logic      [ BLK_W-1:0] decide_probe;
   logic                   decide_first;
   logic      [SLOT_W-1:0] decide_slot;
   block_t                 decide_keys;
@@ -258,6 +266,7 @@ module tg_seek
     decide_block     = s2_state.probe_a;
     decide_low       = s2_low_a;
     decide_span      = s2_span_a;
+    decide_probe     = s2_split_a;
     decide_first     = s2_first_a;
     decide_slot      = s2_slot_a;
     decide_keys      = s2_keys_a;
@@ -291,6 +300,7 @@ module tg_seek
           decide_block = s2_state.probe_b;
           decide_low   = s2_state.probe_a;
           decide_span  = s2_span_b;
+          decide_probe = s2_split_b;
           decide_first = s2_first_b;
           decide_slot  = s2_slot_b;
           decide_keys  = s2_keys_b;
@@ -321,7 +331,7 @@ module tg_seek
             result.next.phase   = SEEK_BINARY;
             result.next.lo      = decide_low;
             result.next.span    = decide_span;
-            result.next.probe_a = decide_low + (decide_span >> 1);
+            result.next.probe_a = decide_probe;
           end
         end
       end

@@ -117,21 +117,21 @@ module tg_step_hand
   // Lowest pending label of a recipient's head
   // ==========================================================================
   // A recipient starts from the head beat of a FILL or from the head of a
-  // COPY, so the pick takes the one of the two that the op names.
-  hand_head_t           beat_head;
-  logic [BLOCK_IDS-1:0] start_lpend;
-  logic                 label_found;
-  logic [BLOCK_IDS-1:0] label_hot;
-  logic [   SLOT_W-1:0] label_slot;
-  logic                 unused_pick;
+  // COPY. The group fields of the head are taken by the counts unit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hand_head_t                 start_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       label_found;
+  logic       [BLOCK_IDS-1:0] label_hot;
+  logic       [   SLOT_W-1:0] label_slot;
+  logic                       unused_pick;
 
-  assign beat_head   = hand_head_t'(beat_in.body);
-  assign start_lpend = (p5.op == OP_COPY) ? head_out.lpend : beat_head.lpend;
+  assign start_head = (p5.op == OP_COPY) ? head_out : hand_head_t'(beat_in.body);
 
   tg_first_set #(
       .WIDTH(BLOCK_IDS)
   ) u_label_pick (
-      .set  (start_lpend),
+      .set  (start_head.lpend),
       .found(label_found),
       .hot  (label_hot),
       .index(label_slot)
@@ -146,10 +146,6 @@ module tg_step_hand
     wb_t        w;
     frame_t     nf;
     hand_cand_t cand;
-    // The group fields of a head are taken by the counts unit.
-    /* verilator lint_off UNUSEDSIGNAL */
-    hand_head_t head;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic       start;
 
     w          = '0;
@@ -159,7 +155,6 @@ module tg_step_hand
     hand_write = 1'b0;
     beat_out   = '0;
     cand       = '0;
-    head       = '0;
     start      = 1'b0;
 
     unique case (p5.op)
@@ -167,9 +162,16 @@ module tg_step_hand
       // Donor: pick the shallowest depth with work
       // ----------------------------------------------------------------------
       OP_SPLIT: begin
-        logic [LEVEL_W-1:0] sd;
-        logic               blocked;
-        logic [ LEVELS-1:0] work;
+        logic [  LEVEL_W-1:0] sd;
+        logic                 sd_work;
+        logic                 sd_drive;
+        logic                 sd_wide;
+        logic [    POS_W-1:0] sd_start;
+        logic [    POS_W-1:0] sd_half;
+        logic [    POS_W-1:0] sd_stop;
+        logic [BLOCK_IDS-1:0] sd_mask;
+        logic                 blocked;
+        logic [   LEVELS-1:0] work;
         // Open candidates of the current depth are work once its driver has
         // nothing beyond the block. A resolving list at its end can match
         // none of them.
@@ -177,12 +179,32 @@ module tg_step_hand
           work[k] = scan.work[k] || ((LEVEL_W'(k) == d) && !scan.drive[k] && scan.block
                                      && (scan.label || !scan.rend));
         end
-        sd = '0;
-        for (int k = LEVELS - 1; k >= 0; k--) if (work[k]) sd = LEVEL_W'(k);
+        // The fields of the split depth are selected in the same loop, so that
+        // no select by a depth can pass LEVELS.
+        sd       = '0;
+        sd_work  = scan.work[0];
+        sd_drive = scan.drive[0];
+        sd_wide  = scan.wide[0];
+        sd_start = scan.start[0];
+        sd_half  = scan.half[0];
+        sd_stop  = scan.stop[0];
+        sd_mask  = scan.mask[0];
+        for (int k = LEVELS - 1; k >= 0; k--) begin
+          if (work[k]) begin
+            sd       = LEVEL_W'(k);
+            sd_work  = scan.work[k];
+            sd_drive = scan.drive[k];
+            sd_wide  = scan.wide[k];
+            sd_start = scan.start[k];
+            sd_half  = scan.half[k];
+            sd_stop  = scan.stop[k];
+            sd_mask  = scan.mask[k];
+          end
+        end
         // A gallop of the driver in progress holds probes of the old range.
         // Until MRET writes back, the frame holds the positions from before
         // the merge, and the merge may already have passed the cut.
-        blocked = (sd == d) && ((scan.drive[sd] && (p5.pend == OP_SEEK) && p5_sc.driver)
+        blocked = (sd == d) && ((sd_drive && (p5.pend == OP_SEEK) && p5_sc.driver)
                              || (p5.pend == OP_MRET));
         w.keep = 1'b1;
         w.split_done = 1'b1;
@@ -190,26 +212,26 @@ module tg_step_hand
         w.hand.depth = sd;
         w.hand.advance = ((p5.pend == OP_LOAD) || (p5.pend == OP_ROOT) || (p5.pend == OP_PRIOR))
                       && (sd == d);
-        w.hand.stop = scan.stop[sd];
-        w.hand.mask = scan.mask[sd];
+        w.hand.stop = sd_stop;
+        w.hand.mask = sd_mask;
         w.hand.ratom = scan.ratom;
         w.hand.rpos = scan.rpos;
         w.hand.moved = scan.moved && (sd == d);
         w.hand.rprior = scan.rprior && !scan.label;
         w.hand.label = scan.label;
-        if (!scan.drive[sd] && !scan.work[sd]) begin
+        if (!sd_drive && !sd_work) begin
           w.hand.form  = HAND_BLOCK;
-          w.hand.start = scan.start[sd];
+          w.hand.start = sd_start;
           w.hand.mask  = scan.cut;
-        end else if (!scan.drive[sd]) begin
+        end else if (!sd_drive) begin
           w.hand.form  = HAND_SURV;
-          w.hand.start = scan.start[sd];
-        end else if (scan.wide[sd]) begin
+          w.hand.start = sd_start;
+        end else if (sd_wide) begin
           w.hand.form  = HAND_HALF;
-          w.hand.start = scan.half[sd];
+          w.hand.start = sd_half;
         end else begin
           w.hand.form  = HAND_REST;
-          w.hand.start = scan.start[sd];
+          w.hand.start = sd_start;
         end
         w.res_valid = w.split_ok;
         w.res.kind  = RES_SPLIT;
@@ -271,10 +293,7 @@ module tg_step_hand
               end
             end
           end
-          default: begin
-            head  = beat_head;
-            start = 1'b1;
-          end
+          default:   start = 1'b1;
         endcase
       end
 
@@ -293,7 +312,6 @@ module tg_step_hand
           for (int a = 0; a < ATOMS; a++) begin
             nf.iter[a] = handed(p5_fr.iter[a], ATOM_W'(a), p5_fr.driver);
           end
-          head  = head_out;
           start = 1'b1;
         end
       end
@@ -330,40 +348,40 @@ module tg_step_hand
     // ------------------------------------------------------------------------
     if (start) begin
       w.keep       = 1'b0;
-      nf.driver    = head.driver;
-      nf.lb        = head.lb;
-      nf.ub        = head.ub;
-      nf.key       = head.key;
-      nf.mask      = head.mask;
-      nf.unres     = head.unres;
-      nf.lpend     = head.lpend;
-      nf.ratom     = head.ratom;
-      nf.drv_done  = head.drv_done;
-      nf.block_pos = head.block_pos;
-      if (head.form == HAND_SURV) begin
+      nf.driver    = start_head.driver;
+      nf.lb        = start_head.lb;
+      nf.ub        = start_head.ub;
+      nf.key       = start_head.key;
+      nf.mask      = start_head.mask;
+      nf.unres     = start_head.unres;
+      nf.lpend     = start_head.lpend;
+      nf.ratom     = start_head.ratom;
+      nf.drv_done  = start_head.drv_done;
+      nf.block_pos = start_head.block_pos;
+      if (start_head.form == HAND_SURV) begin
         w.op       = OP_BIND;
         w.local_op = 1'b1;
-      end else if ((head.form == HAND_BLOCK) && head.label) begin
+      end else if ((start_head.form == HAND_BLOCK) && start_head.label) begin
         w.op    = OP_LABEL;
         w.base  = line_of(plan_var[q][d].label_base);
         w.off_a = LINE_ADDR_W'(nf.cand[label_slot][KEY_W-1:9]);
-      end else if ((head.form == HAND_BLOCK) && !head.rprior) begin
+      end else if ((start_head.form == HAND_BLOCK) && !start_head.rprior) begin
         w.op    = OP_ISECT;
-        w.base  = line_of(rel[q][plan_var[q][d].atoms[head.ratom].rel].nbr_base);
-        w.off_a = LINE_ADDR_W'(nf.iter[head.ratom].pos >> 4);
-      end else if (head.form == HAND_BLOCK) begin
+        w.base  = line_of(rel[q][plan_var[q][d].atoms[start_head.ratom].rel].nbr_base);
+        w.off_a = LINE_ADDR_W'(nf.iter[start_head.ratom].pos >> 4);
+      end else if (start_head.form == HAND_BLOCK) begin
         w.op    = OP_PRIOR;
-        w.sub   = OPEN_W'(head.ratom);
-        w.base  = line_of(rel[q][plan_var[q][d].atoms[head.ratom].rel].nbr_base);
-        w.off_a = LINE_ADDR_W'(head.prior >> 4);
+        w.sub   = OPEN_W'(start_head.ratom);
+        w.base  = line_of(rel[q][plan_var[q][d].atoms[start_head.ratom].rel].nbr_base);
+        w.off_a = LINE_ADDR_W'(start_head.prior >> 4);
       end else if (d == '0) begin
         w.op       = OP_ROOT;
         w.local_op = 1'b1;
       end else begin
         w.op    = OP_PRIOR;
-        w.sub   = OPEN_W'(head.driver);
-        w.base  = line_of(rel[q][plan_var[q][d].atoms[head.driver].rel].nbr_base);
-        w.off_a = LINE_ADDR_W'(head.prior >> 4);
+        w.sub   = OPEN_W'(start_head.driver);
+        w.base  = line_of(rel[q][plan_var[q][d].atoms[start_head.driver].rel].nbr_base);
+        w.off_a = LINE_ADDR_W'(start_head.prior >> 4);
       end
     end
 
