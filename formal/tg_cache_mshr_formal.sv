@@ -211,6 +211,10 @@ module tg_cache_mshr_formal
         assume (u_mutant.rp_busy == u_dut.rp_busy);
         assume (u_mutant.rp_index == u_dut.rp_index);
         assume (u_mutant.rp_mask == u_dut.rp_mask);
+        assume (u_mutant.rp_charge == u_dut.rp_charge);
+        assume (u_mutant.rp_charge_grant == u_dut.rp_charge_grant);
+        assume (u_mutant.rp_copy == u_dut.rp_copy);
+        assume (u_mutant.rp_copy_grant == u_dut.rp_copy_grant);
         assume (mutant_mem_valid == mem_valid);
         assume (u_mutant.line == u_dut.line);
         assume (u_mutant.query == u_dut.query);
@@ -247,6 +251,10 @@ module tg_cache_mshr_formal
           assert (u_mutant.rp_busy == u_dut.rp_busy);
           assert (u_mutant.rp_index == u_dut.rp_index);
           assert (u_mutant.rp_mask == u_dut.rp_mask);
+          assert (u_mutant.rp_charge == u_dut.rp_charge);
+          assert (u_mutant.rp_charge_grant == u_dut.rp_charge_grant);
+          assert (u_mutant.rp_copy == u_dut.rp_copy);
+          assert (u_mutant.rp_copy_grant == u_dut.rp_copy_grant);
           assert (mutant_mem_valid == mem_valid);
         end
       end
@@ -398,6 +406,7 @@ module tg_cache_mshr_formal
           (!requested[m] || !u_dut.unsent[m]) &&
           !(requested[m] && mem_valid && (mem_mshr == MSHR_W'(m))) &&
           ((u_dut.state[m] == M_REPLAY) == (u_dut.rp_busy && (u_dut.rp_id == MSHR_W'(m)))) &&
+          (!u_dut.rp_charge_grant[m] || ((u_dut.state[m] == M_FILLED) && !u_dut.rp_busy)) &&
           (!(s2_valid && s2_fill && (s2_mshr == MSHR_W'(m))) || !requested[m]) &&
           (!s2_valid || (u_dut.alloc_last_valid && (u_dut.alloc_last == MSHR_W'(m))) ||
            (s2_match[m] == (u_dut.line[m] == s2_line)));
@@ -408,6 +417,10 @@ module tg_cache_mshr_formal
         (!u_dut.alloc_last_valid || (u_dut.state[u_dut.alloc_last] == M_PENDING)) &&
         (!(s2_valid && u_dut.alloc_last_valid) ||
          (s2_same == (u_dut.line[u_dut.alloc_last] == s2_line))) &&
+        (u_dut.rp_charge == (u_dut.rp_charge_grant != '0)) &&
+        (u_dut.rp_copy == {2{u_dut.rp_charge}}) &&
+        (u_dut.rp_copy_grant == {2{u_dut.rp_charge_grant}}) &&
+        ((u_dut.rp_charge_grant & (u_dut.rp_charge_grant - 1'b1)) == '0) &&
         (!u_dut.rp_busy || ((u_dut.rp_count == u_dut.count[u_dut.rp_id]) &&
                             (WAITER_COUNT_W'(u_dut.rp_index) < u_dut.rp_count) &&
                             (u_dut.rp_line == u_dut.line[u_dut.rp_id])));

@@ -766,8 +766,10 @@ module tb_cache;
         if (rate > 1.0) fail($sformatf("miss rate: one group sent %.2f misses per cycle", rate));
         for (int b = 0; b < CACHE_BANKS; b++) sent[b] = 0;
         active = group_banks;
+        // The first two cycles drain the held channel buffers several misses
+        // at a time, in no set order, so neither side of a pair may lie there.
         foreach (miss_log[i]) begin
-          if (i > 0 && active >= group_banks - 1 && miss_log[i].cycle > miss_log[0].cycle + 1
+          if (i > 0 && active >= group_banks - 1 && miss_log[i-1].cycle > miss_log[0].cycle + 1
               && miss_log[i].bank == miss_log[i-1].bank) begin
             fail($sformatf(
                  "channel fairness: bank %0d sent twice in a row while %0d banks waited",

@@ -50,7 +50,7 @@ bind tg_cache_bank tg_cache_bank_chk #(
     .rsp_ready   (rsp_ready),
     .rsp_head    ({rsp_lane, rsp_tag}),
     .in_flight   (3'(s1_valid && !s1_fill) + 3'(s2_valid && !s2_fill) + 3'(s3_valid)),
-    .credits_used(credits_used),
+    .credits_used(credits_used + CREDIT_W'(credit_take_q)),
     .mshr_state  (u_mshr.state),
     .mshr_count  (u_mshr.count),
     .mshr_line   (u_mshr.line),

@@ -426,7 +426,12 @@ module tg_cache
   // gates the pick, so the choice never waits on the rotation. Each channel
   // leaves through a skid buffer, so miss_ready reaches only the buffer and
   // not the pick.
-  logic  [     PORT_W-1:0]               rotate;
+  // The rotation is kept once per group and once per channel, so that no
+  // copy drives the selects of every channel.
+  (* keep *)
+  logic  [ READ_PORTS-1:0][  PORT_W-1:0] rotate_group;
+  (* keep *)
+  logic  [ READ_PORTS-1:0][  PORT_W-1:0] rotate_channel;
   logic  [ READ_PORTS-1:0][MEMBER_W-1:0] group_ptr;
   logic  [ READ_PORTS-1:0]               group_load;
   logic  [ READ_PORTS-1:0][MEMBER_W-1:0] group_member;
@@ -442,7 +447,7 @@ module tg_cache
       logic [PORT_W-1:0] c;
       logic              free;
       logic              found;
-      c               = PORT_W'(g) - rotate;
+      c               = PORT_W'(g) - rotate_group[g];
       free            = running && channel_ready[c];
       found           = 1'b0;
       group_member[g] = '0;
@@ -461,7 +466,7 @@ module tg_cache
     end
     for (int c = 0; c < READ_PORTS; c++) begin
       logic [PORT_W-1:0] g;
-      g               = PORT_W'(c) + rotate;
+      g               = PORT_W'(c) + rotate_channel[c];
       channel_load[c] = group_load[g];
       channel_bank[c] = {group_member[g], g};
     end
@@ -469,10 +474,14 @@ module tg_cache
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rotate    <= '0;
-      group_ptr <= '0;
+      rotate_group   <= '0;
+      rotate_channel <= '0;
+      group_ptr      <= '0;
     end else begin
-      rotate <= rotate + 1'b1;
+      for (int k = 0; k < READ_PORTS; k++) begin
+        rotate_group[k]   <= rotate_group[k] + 1'b1;
+        rotate_channel[k] <= rotate_channel[k] + 1'b1;
+      end
       for (int g = 0; g < READ_PORTS; g++) begin
         if (group_load[g]) begin
           group_ptr[g] <= group_member[g] + 1'b1;

@@ -55,6 +55,10 @@ module tg_cache_bank
   localparam int DATA_SLICES = LINE_W / SLICE_W;
   localparam int CLEAR_SETS = 4;
   localparam int CLEAR_GROUPS = (SETS + CLEAR_SETS - 1) / CLEAR_SETS;
+  localparam int TOUCH_GROUPS = (SETS >= 4) ? 4 : SETS;
+  localparam int TOUCH_SETS = SETS / TOUCH_GROUPS;
+  localparam int TOUCH_W = $clog2(TOUCH_GROUPS);
+  localparam int WAY_COPIES = CLEAR_GROUPS;
   localparam int CREDIT_W = $clog2(RSP_DEPTH + 2);
   localparam int RSP_W = LANE_W + LANE_TAG_W + $bits(rsp_e) + LINE_W;
 
@@ -65,12 +69,19 @@ module tg_cache_bank
   // ==========================================================================
   // Tree pseudo-LRU
   // ==========================================================================
+  // Each node is read through an AND-OR select, because a computed index
+  // would reach past the tree in the last level.
   function automatic logic [WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
-    int node;
+    int   node;
+    logic bit_now;
     node = 0;
     for (int level = 0; level < WAY_W; level++) begin
-      plru_victim[WAY_W-1-level] = tree[node];
-      node = 2 * node + 1 + int'(tree[node]);
+      bit_now = 1'b0;
+      for (int n = 0; n < PLRU_W; n++) begin
+        bit_now |= (n == node) && tree[n];
+      end
+      plru_victim[WAY_W-1-level] = bit_now;
+      node = 2 * node + 1 + int'(bit_now);
     end
   endfunction
 
@@ -83,6 +94,11 @@ module tg_cache_bank
       plru_touch[node] = !way[WAY_W-1-level];
       node = 2 * node + 1 + int'(way[WAY_W-1-level]);
     end
+  endfunction
+
+  // Group of a set for the copies of the way registers
+  function automatic logic [TOUCH_W-1:0] touch_group(logic [SET_W-1:0] set);
+    touch_group = TOUCH_W'(set >> $clog2(TOUCH_SETS));
   endfunction
 
   // Nodes on the way's path
@@ -134,6 +150,9 @@ module tg_cache_bank
   logic                                           s2_err;
   logic [             MSHR_W-1:0]                 s2_mshr;
   logic [              WAY_W-1:0]                 s2_way;
+  // Hit way per group of CLEAR_SETS sets, loaded only for its own group
+  (* keep *)
+  logic [         WAY_COPIES-1:0][     WAY_W-1:0] s2_touch_way;
   logic                                           s2_hit;
   logic [        CACHE_MSHRS-1:0]                 s2_match;
   logic                                           s2_same;
@@ -186,29 +205,35 @@ module tg_cache_bank
   // Victim of the fill in FR, one register per use
   logic [              WAY_W-1:0]                 victim;
   logic [         CACHE_WAYS-1:0]                 victim_way;
-  logic [             PLRU_W-1:0]                 victim_path;
-  logic [             PLRU_W-1:0]                 victim_tree;
+  logic [           TOUCH_GROUPS-1:0][PLRU_W-1:0] victim_path;
+  logic [           TOUCH_GROUPS-1:0][PLRU_W-1:0] victim_tree;
 
   // A lookup or replay holds a response credit from S0 until its response
   // leaves the output register, or until it leaves S3 without a response, so
   // the queue never fills while the lane side is held. The queue and the
   // output register hold RSP_DEPTH + 1. The count is kept in a register, so
-  // the issue choice starts from flops.
+  // the issue choice starts from flops. A take is registered and added to the
+  // count a cycle later, to keep the lane crossbar's grant off the count's
+  // adder. Until then the check counts it from the take register.
   logic [           CREDIT_W-1:0]                 credits_used;
   logic                                           credit_take;
+  logic                                           credit_take_q;
   logic                                           credit_back;
   logic                                           credit_drop;
 
   assign credit_take = take_replay || take_lookup;
   assign credit_back = rsp_valid && rsp_ready;
   assign credit_drop = s3_valid && !s3_respond;
-  assign credit_ok   = credits_used < CREDIT_W'(RSP_DEPTH + 1);
+  assign credit_ok   = credit_take_q ? credits_used < CREDIT_W'(RSP_DEPTH) :
+      credits_used < CREDIT_W'(RSP_DEPTH + 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      credits_used <= '0;
+      credit_take_q <= 1'b0;
+      credits_used  <= '0;
     end else begin
-      credits_used <= credits_used + CREDIT_W'(credit_take) - CREDIT_W'(credit_back)
+      credit_take_q <= credit_take;
+      credits_used  <= credits_used + CREDIT_W'(credit_take_q) - CREDIT_W'(credit_back)
           - CREDIT_W'(credit_drop);
     end
   end
@@ -248,6 +273,9 @@ module tg_cache_bank
   // these wide selects. The valid bit update needs no victim at all.
   // The fill's set is also held once per valid bit and tree node that the
   // victim choice reads, so that each set select has a register of its own.
+  // The path and tree values are held once per group of TOUCH_SETS sets, and
+  // a copy loads only for a fill of its own group, so that synthesis cannot
+  // merge the copies back into one register of about a hundred loads.
   logic [WAY_W-1:0] victim_pick;
   (* keep *)
   logic [CACHE_WAYS-1:0][SET_W-1:0] fr_valid_set;
@@ -273,11 +301,18 @@ module tg_cache_bank
 
   always_ff @(posedge clk) begin
     if (fill_read) begin
-      victim      <= victim_pick;
-      victim_path <= plru_path(victim_pick);
-      victim_tree <= plru_touch('0, victim_pick);
+      victim <= victim_pick;
       for (int w = 0; w < CACHE_WAYS; w++) begin
         victim_way[w] <= (victim_pick == WAY_W'(w));
+      end
+    end
+  end
+
+  for (genvar g = 0; g < TOUCH_GROUPS; g++) begin : g_victim_copy
+    always_ff @(posedge clk) begin
+      if (fill_read && touch_group(fr_line[SET_W-1:0]) == TOUCH_W'(g)) begin
+        victim_path[g] <= plru_path(victim_pick);
+        victim_tree[g] <= plru_touch('0, victim_pick);
       end
     end
   end
@@ -341,11 +376,9 @@ module tg_cache_bank
     end else if (fill_valid) begin
       fr_valid <= 1'b1;
       fr_write <= fill_err;
-    end else if (fill_read) begin
-      fr_write <= 1'b1;
-    end else if (take_fill) begin
-      fr_valid <= 1'b0;
-      fr_write <= 1'b0;
+    end else begin
+      fr_valid <= fr_valid && !take_fill;
+      fr_write <= fill_read || (fr_write && !take_fill);
     end
   end
 
@@ -410,6 +443,11 @@ module tg_cache_bank
     s2_err   <= s1_err;
     s2_mshr  <= s1_mshr;
     s2_way   <= s1_fill ? s1_way : hit_way;
+    for (int g = 0; g < WAY_COPIES; g++) begin
+      if (32'(s1_line[SET_W-1:0] >> $clog2(CLEAR_SETS)) == g) begin
+        s2_touch_way[g] <= hit_way;
+      end
+    end
     s2_hit   <= |hit_ways;
     s2_match <= compare_match;
     s2_same  <= s2_valid && !s2_fill && s2_line == s1_line;
@@ -520,10 +558,10 @@ module tg_cache_bank
       end else begin
         tree = plru[s];
         if (s2_read && s2_line[SET_W-1:0] == SET_W'(s)) begin
-          tree = plru_touch(tree, s2_way);
+          tree = plru_touch(tree, s2_touch_way[s/CLEAR_SETS]);
         end
         if (install && fr_line[SET_W-1:0] == SET_W'(s)) begin
-          tree = (tree & ~victim_path) | victim_tree;
+          tree = (tree & ~victim_path[s/TOUCH_SETS]) | victim_tree[s/TOUCH_SETS];
           valid_bits[s] <= valid_bits[s] | (valid_bits[s] + 1'b1);
         end
         plru[s] <= tree;

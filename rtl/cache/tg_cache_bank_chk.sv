@@ -135,7 +135,8 @@ module tg_cache_bank_chk
   ))
   else $error("%m: response head changed before the crossbar took it");
 
-  // The credit register counts every lookup and replay from S1 to the output
+  // The credit register and the take register count every lookup and replay
+  // from S1 to the output
   a_credit_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(credits_used) == 32'(rsp_count) + 32'(rsp_valid) + 32'(rsp_spare) + 32'(in_flight))

@@ -167,11 +167,21 @@ module tg_cache_mshr
   logic    [   CACHE_MSHRS-1:0] rp_mask;
   logic    [   CACHE_MSHRS-1:0] rp_grant;
   logic                         rp_pick;
-  logic    [        MSHR_W-1:0] rp_pick_id;
+  logic                         rp_charge;
+  logic    [   CACHE_MSHRS-1:0] rp_charge_grant;
+  (* keep *)
+  logic    [               1:0] rp_copy;
+  (* keep *)
+  logic    [               1:0][CACHE_MSHRS-1:0] rp_copy_grant;
   logic                         rp_last;
 
   // Round robin over filled entries: the lowest filled entry above the last
   // pick, else the lowest, one-hot. The prefix ORs are built by doubling.
+  // The pick is registered and charged in the next cycle, so that the entry
+  // states, the copy and the mask load only from registers. The picked entry
+  // stays FILLED for that cycle, and no pick is made meanwhile. The copy of
+  // the entry takes its enable and select from two copies of the pick
+  // registers, one per half of the copied fields.
   always_comb begin
     logic [CACHE_MSHRS-1:0] filled;
     logic [CACHE_MSHRS-1:0] pool;
@@ -184,11 +194,21 @@ module tg_cache_mshr
     for (int step = 1; step < CACHE_MSHRS; step *= 2) begin
       below |= below << step;
     end
-    rp_grant   = rp_busy ? '0 : (pool & ~below);
-    rp_pick    = |rp_grant;
-    rp_pick_id = '0;
-    for (int m = 0; m < CACHE_MSHRS; m++) begin
-      rp_pick_id |= rp_grant[m] ? MSHR_W'(m) : '0;
+    rp_grant = (rp_busy || rp_charge) ? '0 : (pool & ~below);
+    rp_pick  = |rp_grant;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rp_charge       <= 1'b0;
+      rp_charge_grant <= '0;
+      rp_copy         <= '0;
+      rp_copy_grant   <= '0;
+    end else begin
+      rp_charge       <= rp_pick;
+      rp_charge_grant <= rp_grant;
+      rp_copy         <= {2{rp_pick}};
+      rp_copy_grant   <= {2{rp_grant}};
     end
   end
 
@@ -199,9 +219,9 @@ module tg_cache_mshr
       rp_busy  <= 1'b0;
       rp_index <= '0;
       rp_mask  <= '0;
-    end else if (rp_pick) begin
+    end else if (rp_charge) begin
       logic [CACHE_MSHRS-1:0] above;
-      above = rp_grant << 1;
+      above = rp_charge_grant << 1;
       for (int step = 1; step < CACHE_MSHRS; step *= 2) begin
         above |= above << step;
       end
@@ -217,31 +237,50 @@ module tg_cache_mshr
 
   // The entry is copied through a one-hot AND-OR select
   always_ff @(posedge clk) begin
-    if (rp_pick) begin
-      logic    [WAITER_COUNT_W-1:0] pick_count;
-      logic                         pick_err;
-      logic    [       LOCAL_W-1:0] pick_line;
-      logic    [         QID_W-1:0] pick_query;
-      waiter_t [  MSHR_WAITERS-1:0] pick_waiters;
-      pick_count   = '0;
-      pick_err     = 1'b0;
-      pick_line    = '0;
-      pick_query   = '0;
-      pick_waiters = '0;
+    if (rp_charge) begin
+      logic [MSHR_W-1:0] pick_id;
+      pick_id = '0;
       for (int m = 0; m < CACHE_MSHRS; m++) begin
-        if (rp_grant[m]) begin
+        pick_id |= rp_charge_grant[m] ? MSHR_W'(m) : '0;
+      end
+      rp_id <= pick_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rp_copy[0]) begin
+      logic [WAITER_COUNT_W-1:0] pick_count;
+      logic                      pick_err;
+      logic [       LOCAL_W-1:0] pick_line;
+      logic [         QID_W-1:0] pick_query;
+      pick_count = '0;
+      pick_err   = 1'b0;
+      pick_line  = '0;
+      pick_query = '0;
+      for (int m = 0; m < CACHE_MSHRS; m++) begin
+        if (rp_copy_grant[0][m]) begin
           pick_count |= count[m];
           pick_err |= err[m];
           pick_line |= line[m];
           pick_query |= query[m];
+        end
+      end
+      rp_count <= pick_count;
+      rp_err   <= pick_err;
+      rp_line  <= pick_line;
+      rp_query <= pick_query;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rp_copy[1]) begin
+      waiter_t [MSHR_WAITERS-1:0] pick_waiters;
+      pick_waiters = '0;
+      for (int m = 0; m < CACHE_MSHRS; m++) begin
+        if (rp_copy_grant[1][m]) begin
           pick_waiters |= waiters[m];
         end
       end
-      rp_id      <= rp_pick_id;
-      rp_count   <= pick_count;
-      rp_err     <= pick_err;
-      rp_line    <= pick_line;
-      rp_query   <= pick_query;
       rp_waiters <= pick_waiters;
     end
   end
@@ -283,9 +322,23 @@ module tg_cache_mshr
     end
   end
 
+  // The load comes late through the miss channel choice, so each part of
+  // the register gets a copy of it.
+  (* dont_touch *)
+  logic [2:0] mr_load_copy;
+
+  for (genvar k = 0; k < 3; k++) begin : g_mr_load
+    assign mr_load_copy[k] = mr_found && (!mem_valid || mem_ready);
+  end
+
   always_ff @(posedge clk) begin
-    if (mr_load) begin
-      mem_line  <= line[mr_id];
+    if (mr_load_copy[0]) begin
+      mem_line[LOCAL_W-1:LOCAL_W/2] <= line[mr_id][LOCAL_W-1:LOCAL_W/2];
+    end
+    if (mr_load_copy[1]) begin
+      mem_line[LOCAL_W/2-1:0] <= line[mr_id][LOCAL_W/2-1:0];
+    end
+    if (mr_load_copy[2]) begin
       mem_query <= query[mr_id];
       mem_mshr  <= mr_id;
     end
@@ -294,8 +347,17 @@ module tg_cache_mshr
   // ==========================================================================
   // Entry updates
   // ==========================================================================
-  // Allocation, close, replay pick and replay end touch different entries in
-  // one cycle, because each needs a different state.
+  // Allocation, close, replay charge and replay end touch different entries
+  // in one cycle, because each needs a different state.
+  logic [CACHE_MSHRS-1:0][WAITER_COUNT_W-1:0] count_next;
+
+  always_comb begin
+    for (int m = 0; m < CACHE_MSHRS; m++) begin
+      count_next[m] = (do_alloc && free_id == MSHR_W'(m)) ? WAITER_COUNT_W'(1) :
+          (do_join && match_id == MSHR_W'(m)) ? count[m] + 1'b1 : count[m];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int m = 0; m < CACHE_MSHRS; m++) begin
@@ -310,10 +372,8 @@ module tg_cache_mshr
           state[m]  <= M_PENDING;
           unsent[m] <= 1'b1;
           err[m]    <= 1'b0;
-          count[m]  <= WAITER_COUNT_W'(1);
-        end else if (do_join && match_id == MSHR_W'(m)) begin
-          count[m] <= count[m] + 1'b1;
         end
+        count[m] <= count_next[m];
         if (mr_load && mr_id == MSHR_W'(m)) begin
           unsent[m] <= 1'b0;
         end
@@ -321,7 +381,7 @@ module tg_cache_mshr
           state[m] <= M_FILLED;
           err[m]   <= close_err;
         end
-        if (rp_grant[m]) begin
+        if (rp_charge && rp_charge_grant[m]) begin
           state[m] <= M_REPLAY;
         end
         if (rp_last && rp_id == MSHR_W'(m)) begin
