@@ -53,6 +53,7 @@ module tg_mem_stream_formal
       .open      (open),
       .open_ok   (open_ok),
       .close     (close),
+      .clear     ({2{close}}),
       .pending   (pending),
       .req_valid (req_valid),
       .req       (req),

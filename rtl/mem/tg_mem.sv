@@ -46,8 +46,11 @@ module tg_mem
   logic        [STREAM_TOTAL-1:0]                sreq_live;
   logic        [STREAM_TOTAL-1:0]                close_all;
   logic        [STREAM_TOTAL-1:0]                close_q;
+  (* keep *)
+  logic        [STREAM_TOTAL-1:0][           1:0] clear_q;
   logic        [STREAM_TOTAL-1:0]                pending;
-  logic        [       SID_W-1:0]                sptr;
+  logic        [STREAM_TOTAL-1:0]                order_mask;
+  logic        [STREAM_TOTAL-1:0]                win_grant;
   logic        [       SID_W-1:0]                win;
   logic                                          win_valid;
   logic                                          cand_valid;
@@ -151,18 +154,30 @@ module tg_mem
   // generation, so its lines are dropped like any other line in flight. A
   // placed burst reaches its stream's counts a cycle later, and the stream
   // stays out of the choice until then.
+  //
+  // Round robin: the lowest live stream above the last winner, else the
+  // lowest, one-hot. The prefix ORs are built by doubling, and the candidate
+  // is copied through an AND-OR select of the one-hot grant.
   always_comb begin
+    logic [STREAM_TOTAL-1:0] pool;
+    logic [STREAM_TOTAL-1:0] below;
     sreq_live = sreq_valid & ~close_q;
+    pool      = ((sreq_live & order_mask) != '0) ? (sreq_live & order_mask) : sreq_live;
+    below     = pool << 1;
+    for (int step = 1; step < STREAM_TOTAL; step *= 2) begin
+      below |= below << step;
+    end
+    win_grant = pool & ~below;
     win_valid = 1'b0;
     win       = '0;
-    for (int i = STREAM_TOTAL - 1; i >= 0; i--) begin
-      if (sreq_live[SID_W'(sptr+SID_W'(i))]) begin
+    for (int s = 0; s < STREAM_TOTAL; s++) begin
+      if (win_grant[s]) begin
         win_valid = 1'b1;
-        win       = SID_W'(sptr + SID_W'(i));
+        win       = win | SID_W'(s);
       end
     end
     for (int s = 0; s < STREAM_TOTAL; s++) begin
-      pending[s] = (cand_valid && (cand_sid == SID_W'(s))) || (win_valid && (win == SID_W'(s))) ||
+      pending[s] = (cand_valid && (cand_sid == SID_W'(s))) || win_grant[s] ||
           (issue_valid && (cand_sid_q == SID_W'(s)));
     end
   end
@@ -170,11 +185,16 @@ module tg_mem
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cand_valid <= 1'b0;
-      sptr       <= '0;
+      order_mask <= '0;
     end else begin
       cand_valid <= win_valid;
       if (win_valid) begin
-        sptr <= win + 1'b1;
+        logic [STREAM_TOTAL-1:0] above;
+        above = win_grant << 1;
+        for (int step = 1; step < STREAM_TOTAL; step *= 2) begin
+          above |= above << step;
+        end
+        order_mask <= above;
       end
     end
   end
@@ -189,8 +209,13 @@ module tg_mem
 
   always_ff @(posedge clk) begin
     if (win_valid) begin
+      stream_req_t pick;
+      pick = '0;
+      for (int s = 0; s < STREAM_TOTAL; s++) begin
+        pick |= win_grant[s] ? sreq[s] : '0;
+      end
       cand_sid <= win;
-      cand     <= sreq[win];
+      cand     <= pick;
     end
   end
 
@@ -347,6 +372,8 @@ module tg_mem
     logic         [STREAMS-1:0] open_ok;
     logic         [STREAMS-1:0] data_valid;
     logic                       held_valid;
+    (* keep *)
+    logic         [        3:0] held_free;
     stream_open_t               held;
     logic                       held_cancel;
     logic                       open_fire;
@@ -374,9 +401,26 @@ module tg_mem
       end
     end
 
+    // The open register loads while it is empty. Its enable comes from four
+    // copies of the flag held inverted, one per quarter of the register, so
+    // that the flag itself drives only the control.
     always_ff @(posedge clk) begin
-      if (!held_valid) begin
-        held <= stream[lane].open;
+      for (int k = 0; k < 4; k++) begin
+        if (!rst_n) begin
+          held_free[k] <= 1'b1;
+        end else if (held_free[k]) begin
+          held_free[k] <= !(stream[lane].open_valid && stream[lane].open_ready);
+        end else begin
+          held_free[k] <= open_fire || held_cancel;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < $bits(held); i++) begin
+        if (held_free[i*4/$bits(held)]) begin
+          held[i] <= stream[lane].open[i];
+        end
       end
     end
 
@@ -416,12 +460,15 @@ module tg_mem
       assign close_all[SID] = stream[lane].close[s];
 
       // The close reaches the stream a cycle late, so that a unit port does
-      // not drive the reset of its counters.
+      // not drive the reset of its counters. Two copies of it clear the
+      // stream's state, so that each drives a part of it.
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           close_q[SID] <= 1'b0;
+          clear_q[SID] <= '0;
         end else begin
           close_q[SID] <= close_all[SID];
+          clear_q[SID] <= {2{close_all[SID]}};
         end
       end
 
@@ -432,6 +479,7 @@ module tg_mem
           .open      (held),
           .open_ok   (open_ok[s]),
           .close     (close_q[SID]),
+          .clear     (clear_q[SID]),
           .pending   (pending[SID]),
           .req_valid (sreq_valid[SID]),
           .req       (sreq[SID]),

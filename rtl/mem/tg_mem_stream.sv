@@ -17,6 +17,8 @@ module tg_mem_stream
     // verilator lint_on UNUSEDSIGNAL
     output logic         open_ok,
     input  logic         close,
+    // Two copies of close for the state it clears
+    input  logic [1:0]   clear,
 
     // Burst requests
     input  logic                     pending,
@@ -42,6 +44,7 @@ module tg_mem_stream
   localparam int BURST_CNT_W = $clog2(BURST_MAX + 1);
   localparam int USED_W = PART_W + 1;
   localparam int OUT_DEPTH = 3;
+  localparam int LOW_W = LEN_W + 1;
 
   typedef struct packed {
     logic [PORT_W-1:0] port;
@@ -90,6 +93,8 @@ module tg_mem_stream
   logic                                     out_room;
   logic   [LINE_ADDR_W-1:0]                 next_line_after;
   logic   [      POS_W-1:0]                 remaining_after;
+  logic   [LINE_ADDR_W-1:LOW_W]             line_high_up;
+  logic   [      POS_W-1:LOW_W]             remaining_high_down;
   logic   [ READ_PORTS-1:0]                 next_present;
 
   // Burst sizing
@@ -187,33 +192,57 @@ module tg_mem_stream
   assign issue_lines = BURST_CNT_W'(issue_len) + 1'b1;
   assign order_push  = issue_here && !close;
 
+  // An open fires only on an idle stream with no burst, line or read left,
+  // so nothing else moves in its cycle. It takes no branch of its own, which
+  // keeps the lane's open choice off the enables of the pointers. The state
+  // is cleared by two copies of the close, pointers and counts apart.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active     <= 1'b0;
-      gen        <= '0;
-      wr_ptr     <= '0;
-      rd_ptr     <= '0;
-      rd_addr    <= '0;
-      used       <= '0;
-      present    <= '0;
-      head_count <= '0;
-    end else if (close) begin
-      active     <= 1'b0;
-      gen        <= gen + 1'b1;
-      wr_ptr     <= '0;
-      rd_ptr     <= '0;
-      rd_addr    <= '0;
-      used       <= '0;
-      present    <= '0;
-      head_count <= '0;
-    end else if (open_fire) begin
-      active <= (open.lines != '0);
+      active  <= 1'b0;
+      gen     <= '0;
+      wr_ptr  <= '0;
+      rd_ptr  <= '0;
+      rd_addr <= '0;
+    end else if (clear[0]) begin
+      active  <= 1'b0;
+      gen     <= gen + 1'b1;
+      wr_ptr  <= '0;
+      rd_ptr  <= '0;
+      rd_addr <= '0;
     end else begin
+      // open
+      if (open_fire) begin
+        active <= (open.lines != '0);
+      end
+
       // issue
       if (issue_here) begin
         wr_ptr[issue_port] <= wr_ptr[issue_port] + PART_W'(issue_lines);
       end
 
+      // read
+      if (read_go) begin
+        rd_ptr[order_head.port]  <= rd_ptr[order_head.port] + 1'b1;
+        rd_addr[order_head.port] <= rd_addr[order_head.port] + 1'b1;
+      end
+
+      // delivery
+      if (out_pop && (undelivered == POS_W'(1))) begin
+        active <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used       <= '0;
+      present    <= '0;
+      head_count <= '0;
+    end else if (clear[1]) begin
+      used       <= '0;
+      present    <= '0;
+      head_count <= '0;
+    end else begin
       // partition occupancy
       for (int p = 0; p < READ_PORTS; p++) begin
         used[p] <= used[p] + ((issue_here && (issue_port == PORT_W'(p))) ? USED_W'(issue_lines) : '0) -
@@ -228,25 +257,33 @@ module tg_mem_stream
         present[read_port_q][read_slot_q] <= 1'b0;
       end
       if (read_go) begin
-        rd_ptr[order_head.port]  <= rd_ptr[order_head.port] + 1'b1;
-        rd_addr[order_head.port] <= rd_addr[order_head.port] + 1'b1;
         head_count <= order_pop ? '0 : head_count + 1'b1;
-      end
-
-      // delivery
-      if (out_pop && (undelivered == POS_W'(1))) begin
-        active <= 1'b0;
       end
     end
   end
 
   // The line and count after the offered burst are summed a cycle ahead from
   // the request register. The stream's state holds still from its request
-  // until the burst reaches it, so the sums are settled by then, and the wide
-  // adds take a stage of their own.
+  // until the burst reaches it, so the sums are settled by then. Only the low
+  // LOW_W bits are added with the burst, and the high part takes the carry or
+  // borrow through a select of its increment and decrement, which are made a
+  // cycle earlier still. A wide add with a carry chain would miss the clock.
   always_ff @(posedge clk) begin
-    next_line_after <= next_line + LINE_ADDR_W'(req.len) + 1'b1;
-    remaining_after <= remaining - POS_W'(req.len) - 1'b1;
+    line_high_up        <= next_line[LINE_ADDR_W-1:LOW_W] + 1'b1;
+    remaining_high_down <= remaining[POS_W-1:LOW_W] - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [LOW_W:0] line_low;
+    logic [LOW_W:0] remaining_low;
+    line_low      = {1'b0, next_line[LOW_W-1:0]} + (LOW_W + 1)'(req.len) + 1'b1;
+    remaining_low = {1'b0, remaining[LOW_W-1:0]} - (LOW_W + 1)'(req.len) - 1'b1;
+    next_line_after[LOW_W-1:0] <= line_low[LOW_W-1:0];
+    next_line_after[LINE_ADDR_W-1:LOW_W] <= line_low[LOW_W] ? line_high_up :
+        next_line[LINE_ADDR_W-1:LOW_W];
+    remaining_after[LOW_W-1:0] <= remaining_low[LOW_W-1:0];
+    remaining_after[POS_W-1:LOW_W] <= remaining_low[LOW_W] ? remaining_high_down :
+        remaining[POS_W-1:LOW_W];
   end
 
   // An idle stream copies the lane's waiting open in every cycle, so the open
