@@ -266,6 +266,130 @@ module tg_cmd
     end
   end
 
+  fetch_e                   fetch_next;
+  logic   [   SETTLE_W-1:0] fetch_settle_next;
+  logic   [      QID_W-1:0] load_slot_next;
+  logic                     load_taken_next;
+  fault_e                   load_fault_next;
+  logic   [LINE_ADDR_W-1:0] plan_line_next;
+  logic   [  CMD_TAG_W-1:0] issued_next;
+  logic   [  CMD_TAG_W-1:0] received_next;
+  logic                     plan_err_next;
+  logic   [           31:0] desc_cons_next;
+  logic                     desc_err_next;
+  logic   [           15:0] desc_flags_next;
+  logic                     fault_pending_next;
+  fault_e                   fault_code_next;
+  logic   [           15:0] fault_tag_next;
+  logic   [           31:0] fault_index_next;
+
+  always_comb begin
+    fetch_next         = fetch;
+    load_slot_next     = load_slot;
+    load_taken_next    = load_taken;
+    load_fault_next    = load_fault;
+    plan_line_next     = plan_line;
+    issued_next        = issued;
+    received_next      = received;
+    plan_err_next      = plan_err;
+    desc_cons_next     = desc_cons;
+    desc_err_next      = desc_err;
+    desc_flags_next    = desc_flags;
+    fault_pending_next = fault_pending;
+    fault_code_next    = fault_code;
+    fault_tag_next     = fault_tag;
+    fault_index_next   = fault_index;
+
+    unique case (fetch)
+      F_IDLE: begin
+        if (csr.enable && !csr.invalidate_busy && desc_waiting && |slot_free && !fatal) begin
+          fetch_next = F_DESC_REQ;
+        end
+      end
+      F_DESC_REQ: begin
+        if (rd.req_ready) begin
+          fetch_next = F_DESC_WAIT;
+        end
+      end
+      F_DESC_WAIT: begin
+        if (rsp_valid) begin
+          desc_err_next = rsp.err;
+          fetch_next    = F_DESC_CHECK;
+        end
+      end
+      F_DESC_CHECK: begin
+        desc_flags_next = check_flags;
+        fetch_next      = F_DESC_DECIDE;
+      end
+      F_DESC_DECIDE: begin
+        fault_tag_next   = desc_err ? '0 : d_tag;
+        fault_index_next = desc_cons;
+        desc_cons_next   = desc_cons + 32'd1;
+        if (plan_readable) begin
+          load_slot_next  = free_slot;
+          load_taken_next = desc_fault == FAULT_NONE;
+          load_fault_next = desc_fault;
+          plan_line_next  = d_plan_addr[ADDR_W-1:6];
+          issued_next     = '0;
+          received_next   = '0;
+          plan_err_next   = 1'b0;
+          fetch_next      = F_PLAN_REQ;
+        end else begin
+          fault_code_next    = desc_fault;
+          fault_pending_next = 1'b1;
+          fetch_next         = F_FAULT;
+        end
+      end
+      F_PLAN_REQ: begin
+        if (rd.req_ready) begin
+          issued_next                    = issued + 1'b1;
+          plan_line_next[PLAN_LOW_W-1:0] = plan_line[PLAN_LOW_W-1:0] + 1'b1;
+          if (&plan_line[PLAN_LOW_W-1:0]) begin
+            plan_line_next[LINE_ADDR_W-1:PLAN_LOW_W] = plan_high_next;
+          end
+          if (issued == CMD_TAG_W'(d_plan_lines - 8'd1)) begin
+            fetch_next = F_PLAN_WAIT;
+          end
+        end
+      end
+      F_PLAN_WAIT: begin
+        if (plan_start) begin
+          fetch_next = F_PLAN_RUN;
+        end
+      end
+      F_PLAN_RUN: begin
+        if (plan_done) begin
+          if (plan_fault == FAULT_NONE) begin
+            fetch_next = F_SETTLE;
+          end else begin
+            fault_code_next    = plan_fault;
+            fault_pending_next = 1'b1;
+            fetch_next         = F_FAULT;
+          end
+        end
+      end
+      F_FAULT: begin
+        if (fault_finished) begin
+          fault_pending_next = 1'b0;
+          fetch_next         = F_SETTLE;
+        end
+      end
+      F_SETTLE: begin
+        if (fetch_settle == SETTLE_W'(SETTLE)) begin
+          fetch_next = F_IDLE;
+        end
+      end
+      default: fetch_next = F_IDLE;
+    endcase
+
+    fetch_settle_next = (fetch == F_SETTLE) ? fetch_settle + 1'b1 : '0;
+
+    if ((fetch == F_PLAN_REQ || fetch == F_PLAN_WAIT) && rsp_valid) begin
+      received_next = received + 1'b1;
+      plan_err_next = plan_err || rsp.err;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch         <= F_IDLE;
@@ -285,94 +409,22 @@ module tg_cmd
       fault_tag     <= '0;
       fault_index   <= '0;
     end else begin
-      unique case (fetch)
-        F_IDLE: begin
-          if (csr.enable && !csr.invalidate_busy && desc_waiting && |slot_free && !fatal) begin
-            fetch <= F_DESC_REQ;
-          end
-        end
-        F_DESC_REQ: begin
-          if (rd.req_ready) begin
-            fetch <= F_DESC_WAIT;
-          end
-        end
-        F_DESC_WAIT: begin
-          if (rsp_valid) begin
-            desc_err <= rsp.err;
-            fetch    <= F_DESC_CHECK;
-          end
-        end
-        F_DESC_CHECK: begin
-          desc_flags <= check_flags;
-          fetch      <= F_DESC_DECIDE;
-        end
-        F_DESC_DECIDE: begin
-          fault_tag   <= desc_err ? '0 : d_tag;
-          fault_index <= desc_cons;
-          desc_cons   <= desc_cons + 32'd1;
-          if (plan_readable) begin
-            load_slot  <= free_slot;
-            load_taken <= desc_fault == FAULT_NONE;
-            load_fault <= desc_fault;
-            plan_line  <= d_plan_addr[ADDR_W-1:6];
-            issued     <= '0;
-            received   <= '0;
-            plan_err   <= 1'b0;
-            fetch      <= F_PLAN_REQ;
-          end else begin
-            fault_code    <= desc_fault;
-            fault_pending <= 1'b1;
-            fetch         <= F_FAULT;
-          end
-        end
-        F_PLAN_REQ: begin
-          if (rd.req_ready) begin
-            issued                    <= issued + 1'b1;
-            plan_line[PLAN_LOW_W-1:0] <= plan_line[PLAN_LOW_W-1:0] + 1'b1;
-            if (&plan_line[PLAN_LOW_W-1:0]) begin
-              plan_line[LINE_ADDR_W-1:PLAN_LOW_W] <= plan_high_next;
-            end
-            if (issued == CMD_TAG_W'(d_plan_lines - 8'd1)) begin
-              fetch <= F_PLAN_WAIT;
-            end
-          end
-        end
-        F_PLAN_WAIT: begin
-          if (plan_start) begin
-            fetch <= F_PLAN_RUN;
-          end
-        end
-        F_PLAN_RUN: begin
-          if (plan_done) begin
-            if (plan_fault == FAULT_NONE) begin
-              fetch <= F_SETTLE;
-            end else begin
-              fault_code    <= plan_fault;
-              fault_pending <= 1'b1;
-              fetch         <= F_FAULT;
-            end
-          end
-        end
-        F_FAULT: begin
-          if (fault_finished) begin
-            fault_pending <= 1'b0;
-            fetch         <= F_SETTLE;
-          end
-        end
-        F_SETTLE: begin
-          if (fetch_settle == SETTLE_W'(SETTLE)) begin
-            fetch <= F_IDLE;
-          end
-        end
-        default: fetch <= F_IDLE;
-      endcase
-
-      fetch_settle <= (fetch == F_SETTLE) ? fetch_settle + 1'b1 : '0;
-
-      if ((fetch == F_PLAN_REQ || fetch == F_PLAN_WAIT) && rsp_valid) begin
-        received <= received + 1'b1;
-        plan_err <= plan_err || rsp.err;
-      end
+      fetch         <= fetch_next;
+      fetch_settle  <= fetch_settle_next;
+      load_slot     <= load_slot_next;
+      load_taken    <= load_taken_next;
+      load_fault    <= load_fault_next;
+      plan_line     <= plan_line_next;
+      issued        <= issued_next;
+      received      <= received_next;
+      plan_err      <= plan_err_next;
+      desc_cons     <= desc_cons_next;
+      desc_err      <= desc_err_next;
+      desc_flags    <= desc_flags_next;
+      fault_pending <= fault_pending_next;
+      fault_code    <= fault_code_next;
+      fault_tag     <= fault_tag_next;
+      fault_index   <= fault_index_next;
     end
   end
 
@@ -526,6 +578,95 @@ module tg_cmd
       end
     end
 
+    qstate_e               slot_state_next;
+    logic                  active_next;
+    logic    [EPOCH_W-1:0] epoch_next;
+    logic    [       15:0] slot_tag_next;
+    status_e               slot_status_next;
+    logic    [       31:0] slot_index_next;
+    logic                  flush_issued_next;
+    logic                  record_done_next;
+    status_e               end_code_next;
+    logic    [ ADDR_W-1:0] end_addr_next;
+    logic    [COUNT_W-1:0] end_count_next;
+
+    always_comb begin
+      slot_state_next   = slot_state[q];
+      active_next       = active[q];
+      epoch_next        = epoch[q];
+      slot_tag_next     = slot_tag[q];
+      slot_status_next  = slot_status[q];
+      slot_index_next   = slot_index[q];
+      flush_issued_next = flush_issued[q];
+      record_done_next  = record_done[q];
+      end_code_next     = end_code[q];
+      end_addr_next     = end_addr[q];
+      end_count_next    = end_count[q];
+
+      unique case (slot_state[q])
+        QS_FREE: begin
+          if (take[q]) begin
+            slot_state_next = QS_LOAD;
+            epoch_next      = epoch[q] + 1'b1;
+            slot_index_next = desc_cons;
+          end
+        end
+        // Q_STATE takes the new tag when the query runs, together with the
+        // output unit's clear of OUT_PROD and COUNT
+        QS_LOAD: begin
+          if (activate[q]) begin
+            slot_state_next  = QS_RUN;
+            active_next      = 1'b1;
+            slot_tag_next    = d_tag;
+            slot_status_next = ST_OK;
+          end else if (release_slot[q]) begin
+            slot_state_next = QS_FREE;
+          end
+        end
+        QS_RUN: begin
+          if (drained[q]) begin
+            slot_state_next   = QS_FLUSH;
+            flush_issued_next = 1'b0;
+            end_code_next     = ctl.err_code[q];
+            end_addr_next     = ctl.err_addr[q];
+          end else if (ctl.kill[q]) begin
+            slot_state_next = QS_DRAIN;
+          end
+        end
+        QS_DRAIN: begin
+          if (quiet[q]) begin
+            slot_state_next   = QS_FLUSH;
+            flush_issued_next = 1'b0;
+            end_code_next     = ctl.err_code[q];
+            end_addr_next     = ctl.err_addr[q];
+          end
+        end
+        QS_FLUSH: begin
+          if (flush_valid && flush.flush_ready && flush_query == QID_W'(q)) begin
+            flush_issued_next = 1'b1;
+          end
+          if (done_hit) begin
+            slot_state_next  = QS_RECORD;
+            record_done_next = 1'b0;
+            end_code_next    = done_code;
+            end_addr_next    = done_addr;
+            end_count_next   = flush.done.count;
+            slot_status_next = done_code;
+          end
+        end
+        QS_RECORD: begin
+          if (record_finished[q]) begin
+            record_done_next = 1'b1;
+          end
+          if (record_done[q] && quiet[q]) begin
+            slot_state_next = QS_FREE;
+            active_next     = 1'b0;
+          end
+        end
+        default: slot_state_next = QS_FREE;
+      endcase
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         slot_state[q]   <= QS_FREE;
@@ -540,68 +681,17 @@ module tg_cmd
         end_addr[q]     <= '0;
         end_count[q]    <= '0;
       end else begin
-        unique case (slot_state[q])
-          QS_FREE: begin
-            if (take[q]) begin
-              slot_state[q] <= QS_LOAD;
-              epoch[q]      <= epoch[q] + 1'b1;
-              slot_index[q] <= desc_cons;
-            end
-          end
-          // Q_STATE takes the new tag when the query runs, together with the
-          // output unit's clear of OUT_PROD and COUNT
-          QS_LOAD: begin
-            if (activate[q]) begin
-              slot_state[q]  <= QS_RUN;
-              active[q]      <= 1'b1;
-              slot_tag[q]    <= d_tag;
-              slot_status[q] <= ST_OK;
-            end else if (release_slot[q]) begin
-              slot_state[q] <= QS_FREE;
-            end
-          end
-          QS_RUN: begin
-            if (drained[q]) begin
-              slot_state[q]   <= QS_FLUSH;
-              flush_issued[q] <= 1'b0;
-              end_code[q]     <= ctl.err_code[q];
-              end_addr[q]     <= ctl.err_addr[q];
-            end else if (ctl.kill[q]) begin
-              slot_state[q] <= QS_DRAIN;
-            end
-          end
-          QS_DRAIN: begin
-            if (quiet[q]) begin
-              slot_state[q]   <= QS_FLUSH;
-              flush_issued[q] <= 1'b0;
-              end_code[q]     <= ctl.err_code[q];
-              end_addr[q]     <= ctl.err_addr[q];
-            end
-          end
-          QS_FLUSH: begin
-            if (flush_valid && flush.flush_ready && flush_query == QID_W'(q)) begin
-              flush_issued[q] <= 1'b1;
-            end
-            if (done_hit) begin
-              slot_state[q]  <= QS_RECORD;
-              record_done[q] <= 1'b0;
-              end_code[q]    <= done_code;
-              end_addr[q]    <= done_addr;
-              end_count[q]   <= flush.done.count;
-              slot_status[q] <= done_code;
-            end
-          end
-          QS_RECORD: begin
-            if (record_finished[q]) begin
-              record_done[q] <= 1'b1;
-            end
-            if (record_done[q] && quiet[q]) begin
-              slot_state[q] <= QS_FREE;
-              active[q]     <= 1'b0;
-            end
-          end
-          default: slot_state[q] <= QS_FREE;
-        endcase
+        slot_state[q]   <= slot_state_next;
+        active[q]       <= active_next;
+        epoch[q]        <= epoch_next;
+        slot_tag[q]     <= slot_tag_next;
+        slot_status[q]  <= slot_status_next;
+        slot_index[q]   <= slot_index_next;
+        flush_issued[q] <= flush_issued_next;
+        record_done[q]  <= record_done_next;
+        end_code[q]     <= end_code_next;
+        end_addr[q]     <= end_addr_next;
+        end_count[q]    <= end_count_next;
       end
     end
   end

@@ -178,6 +178,71 @@ module tg_cmd_plan
     end
   end
 
+  phase_e               phase_next;
+  logic   [LEVEL_W-1:0] index_next;
+  logic   [        3:0] send_step_next;
+  logic                 done_next;
+  fault_e               fault_next;
+
+  always_comb begin
+    phase_next     = phase;
+    index_next     = index;
+    send_step_next = send_step;
+    fault_next     = fault;
+
+    done_next      = 1'b0;
+    unique case (phase)
+      P_IDLE: begin
+        if (start) begin
+          phase_next = plan_err ? P_DECIDE : P_VARS;
+          index_next = '0;
+        end
+      end
+      P_VARS: begin
+        if (index == qrec.nvars - 3'd1) begin
+          phase_next = P_RELS;
+          index_next = '0;
+        end else begin
+          index_next = index + 3'd1;
+        end
+      end
+      P_RELS: begin
+        if (4'(index) == qrec.nrel - 4'd1) begin
+          phase_next = P_FIX;
+        end else begin
+          index_next = index + 3'd1;
+        end
+      end
+      P_FIX: begin
+        phase_next = P_DECIDE;
+      end
+      P_DECIDE: begin
+        // Descriptor faults reaching here are codes 9 and up, so the
+        // lower code of the two is the one reported
+        if (desc_fault != FAULT_NONE && (plan_fault == FAULT_NONE || desc_fault < plan_fault)) begin
+          fault_next = desc_fault;
+        end else begin
+          fault_next = plan_fault;
+        end
+        if (desc_fault != FAULT_NONE || plan_fault != FAULT_NONE) begin
+          phase_next = P_IDLE;
+          done_next  = 1'b1;
+        end else begin
+          phase_next     = P_SEND;
+          send_step_next = '0;
+        end
+      end
+      P_SEND: begin
+        if (send_step == 4'd1 + qrec.nrel + 4'(qrec.nvars) - 4'd1) begin
+          phase_next = P_IDLE;
+          done_next  = 1'b1;
+        end
+        send_step_next = send_step + 4'd1;
+      end
+      default: phase_next = P_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase     <= P_IDLE;
@@ -186,63 +251,70 @@ module tg_cmd_plan
       done      <= 1'b0;
       fault     <= FAULT_NONE;
     end else begin
-      done <= 1'b0;
-      unique case (phase)
-        P_IDLE: begin
-          if (start) begin
-            phase <= plan_err ? P_DECIDE : P_VARS;
-            index <= '0;
-          end
-        end
-        P_VARS: begin
-          if (index == qrec.nvars - 3'd1) begin
-            phase <= P_RELS;
-            index <= '0;
-          end else begin
-            index <= index + 3'd1;
-          end
-        end
-        P_RELS: begin
-          if (4'(index) == qrec.nrel - 4'd1) begin
-            phase <= P_FIX;
-          end else begin
-            index <= index + 3'd1;
-          end
-        end
-        P_FIX: begin
-          phase <= P_DECIDE;
-        end
-        P_DECIDE: begin
-          // Descriptor faults reaching here are codes 9 and up, so the
-          // lower code of the two is the one reported
-          if (desc_fault != FAULT_NONE && (plan_fault == FAULT_NONE || desc_fault < plan_fault)) begin
-            fault <= desc_fault;
-          end else begin
-            fault <= plan_fault;
-          end
-          if (desc_fault != FAULT_NONE || plan_fault != FAULT_NONE) begin
-            phase <= P_IDLE;
-            done  <= 1'b1;
-          end else begin
-            phase     <= P_SEND;
-            send_step <= '0;
-          end
-        end
-        P_SEND: begin
-          if (send_step == 4'd1 + qrec.nrel + 4'(qrec.nvars) - 4'd1) begin
-            phase <= P_IDLE;
-            done  <= 1'b1;
-          end
-          send_step <= send_step + 4'd1;
-        end
-        default: phase <= P_IDLE;
-      endcase
+      phase     <= phase_next;
+      index     <= index_next;
+      send_step <= send_step_next;
+      done      <= done_next;
+      fault     <= fault_next;
     end
   end
 
   // ==========================================================================
   // Check accumulators
   // ==========================================================================
+  logic bad_rel_next;
+  logic bad_src_next;
+  logic bad_count_next;
+  logic bad_align_next;
+  logic bad_mask_next;
+  logic [7:0][4:0] opens_next;
+  logic [RELATIONS-1:0] root_rels_next;
+  logic [BOUND_W-1:0] root_lo_next;
+  logic [BOUND_W-1:0] root_hi_next;
+
+  always_comb begin
+    bad_rel_next   = bad_rel;
+    bad_src_next   = bad_src;
+    bad_count_next = bad_count;
+    bad_align_next = bad_align;
+    bad_mask_next  = bad_mask;
+    opens_next     = opens;
+    root_rels_next = root_rels;
+    root_lo_next   = root_lo;
+    root_hi_next   = root_hi;
+
+    if (phase == P_IDLE && start) begin
+      bad_rel_next   = 1'b0;
+      bad_src_next   = 1'b0;
+      bad_count_next = 1'b0;
+      bad_align_next = 1'b0;
+      bad_mask_next  = 1'b0;
+      opens_next     = '0;
+      root_rels_next = '0;
+      root_lo_next   = qrec.root_lo;
+      root_hi_next   = qrec.root_hi;
+    end else if (phase == P_VARS) begin
+      bad_count_next = bad_count || var_bad_count;
+      bad_rel_next   = bad_rel || var_bad_rel;
+      bad_src_next   = bad_src || var_bad_src;
+      bad_mask_next  = bad_mask || (var_masks & ~var_below) != '0;
+      bad_align_next = bad_align || (var_rec[64] && var_rec[128+:6] != '0);
+      root_rels_next = root_rels | var_root_rels;
+      for (int s = 0; s < 8; s++) begin
+        opens_next[s] = opens[s] + 5'(var_opens[s]);
+      end
+    end else if (phase == P_RELS) begin
+      bad_align_next = bad_align || rel_rec[5:0] != '0 || rel_rec[64+:6] != '0;
+      if (root_rels[index] && rel_n < root_hi) begin
+        root_hi_next = rel_n;
+      end
+    end else if (phase == P_FIX) begin
+      if (root_hi < root_lo) begin
+        root_hi_next = root_lo;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bad_rel   <= 1'b0;
@@ -254,35 +326,16 @@ module tg_cmd_plan
       root_rels <= '0;
       root_lo   <= '0;
       root_hi   <= '0;
-    end else if (phase == P_IDLE && start) begin
-      bad_rel   <= 1'b0;
-      bad_src   <= 1'b0;
-      bad_count <= 1'b0;
-      bad_align <= 1'b0;
-      bad_mask  <= 1'b0;
-      opens     <= '0;
-      root_rels <= '0;
-      root_lo   <= qrec.root_lo;
-      root_hi   <= qrec.root_hi;
-    end else if (phase == P_VARS) begin
-      bad_count <= bad_count || var_bad_count;
-      bad_rel   <= bad_rel || var_bad_rel;
-      bad_src   <= bad_src || var_bad_src;
-      bad_mask  <= bad_mask || (var_masks & ~var_below) != '0;
-      bad_align <= bad_align || (var_rec[64] && var_rec[128+:6] != '0);
-      root_rels <= root_rels | var_root_rels;
-      for (int s = 0; s < 8; s++) begin
-        opens[s] <= opens[s] + 5'(var_opens[s]);
-      end
-    end else if (phase == P_RELS) begin
-      bad_align <= bad_align || rel_rec[5:0] != '0 || rel_rec[64+:6] != '0;
-      if (root_rels[index] && rel_n < root_hi) begin
-        root_hi <= rel_n;
-      end
-    end else if (phase == P_FIX) begin
-      if (root_hi < root_lo) begin
-        root_hi <= root_lo;
-      end
+    end else begin
+      bad_rel   <= bad_rel_next;
+      bad_src   <= bad_src_next;
+      bad_count <= bad_count_next;
+      bad_align <= bad_align_next;
+      bad_mask  <= bad_mask_next;
+      opens     <= opens_next;
+      root_rels <= root_rels_next;
+      root_lo   <= root_lo_next;
+      root_hi   <= root_hi_next;
     end
   end
 

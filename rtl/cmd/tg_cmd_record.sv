@@ -88,6 +88,81 @@ module tg_cmd_record
     end
   end
 
+  record_e                record_next;
+  logic    [SETTLE_W-1:0] record_settle_next;
+  logic                   record_is_fault_next;
+  logic    [   QID_W-1:0] record_slot_next;
+  logic                   rec_valid_next;
+  logic    [        31:0] cmpl_prod_next;
+  logic                   cmpl_event_next;
+  logic                   fatal_next;
+
+  always_comb begin
+    record_next          = record;
+    record_is_fault_next = record_is_fault;
+    record_slot_next     = record_slot;
+    rec_valid_next       = rec_valid;
+    cmpl_prod_next       = cmpl_prod;
+    fatal_next           = fatal;
+
+    cmpl_event_next      = 1'b0;
+    unique case (record)
+      R_IDLE: begin
+        if (|record_want) begin
+          record_is_fault_next = 1'b0;
+          record_slot_next     = record_pick;
+          record_next          = R_HOLD;
+        end else if (fault_pending) begin
+          record_is_fault_next = 1'b1;
+          record_next          = R_HOLD;
+        end
+      end
+      // The register unit's counters reach the record a few cycles after
+      // the slot enters RECORD
+      R_HOLD: begin
+        if (record_settle == SETTLE_W'(SETTLE)) begin
+          record_next = R_BUILD;
+        end
+      end
+      R_BUILD: begin
+        record_next = R_ROOM;
+      end
+      R_ROOM: begin
+        if (!cmpl_full) begin
+          rec_valid_next = 1'b1;
+          record_next    = R_SEND;
+        end
+      end
+      R_SEND: begin
+        if (rec_ready) begin
+          rec_valid_next = 1'b0;
+          record_next    = R_DONE;
+        end
+      end
+      R_DONE: begin
+        if (rec_done_valid) begin
+          if (rec_done_err) begin
+            fatal_next  = 1'b1;
+            record_next = R_STOP;
+          end else begin
+            cmpl_prod_next  = cmpl_prod + 32'd1;
+            cmpl_event_next = 1'b1;
+            record_next     = R_SETTLE;
+          end
+        end
+      end
+      R_SETTLE: begin
+        if (record_settle == SETTLE_W'(SETTLE)) begin
+          record_next = R_IDLE;
+        end
+      end
+      R_STOP:  ;
+      default: record_next = R_IDLE;
+    endcase
+
+    record_settle_next = (record == R_SETTLE || record == R_HOLD) ? record_settle + 1'b1 : '0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record          <= R_IDLE;
@@ -99,62 +174,14 @@ module tg_cmd_record
       cmpl_event      <= 1'b0;
       fatal           <= 1'b0;
     end else begin
-      cmpl_event <= 1'b0;
-      unique case (record)
-        R_IDLE: begin
-          if (|record_want) begin
-            record_is_fault <= 1'b0;
-            record_slot     <= record_pick;
-            record          <= R_HOLD;
-          end else if (fault_pending) begin
-            record_is_fault <= 1'b1;
-            record          <= R_HOLD;
-          end
-        end
-        // The register unit's counters reach the record a few cycles after
-        // the slot enters RECORD
-        R_HOLD: begin
-          if (record_settle == SETTLE_W'(SETTLE)) begin
-            record <= R_BUILD;
-          end
-        end
-        R_BUILD: begin
-          record <= R_ROOM;
-        end
-        R_ROOM: begin
-          if (!cmpl_full) begin
-            rec_valid <= 1'b1;
-            record    <= R_SEND;
-          end
-        end
-        R_SEND: begin
-          if (rec_ready) begin
-            rec_valid <= 1'b0;
-            record    <= R_DONE;
-          end
-        end
-        R_DONE: begin
-          if (rec_done_valid) begin
-            if (rec_done_err) begin
-              fatal  <= 1'b1;
-              record <= R_STOP;
-            end else begin
-              cmpl_prod  <= cmpl_prod + 32'd1;
-              cmpl_event <= 1'b1;
-              record     <= R_SETTLE;
-            end
-          end
-        end
-        R_SETTLE: begin
-          if (record_settle == SETTLE_W'(SETTLE)) begin
-            record <= R_IDLE;
-          end
-        end
-        R_STOP:  ;
-        default: record <= R_IDLE;
-      endcase
-
-      record_settle <= (record == R_SETTLE || record == R_HOLD) ? record_settle + 1'b1 : '0;
+      record          <= record_next;
+      record_settle   <= record_settle_next;
+      record_is_fault <= record_is_fault_next;
+      record_slot     <= record_slot_next;
+      rec_valid       <= rec_valid_next;
+      cmpl_prod       <= cmpl_prod_next;
+      cmpl_event      <= cmpl_event_next;
+      fatal           <= fatal_next;
     end
   end
 

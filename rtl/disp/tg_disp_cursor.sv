@@ -85,6 +85,103 @@ module tg_disp_cursor
   assign state = cur_state;
   assign run   = (cur_state == CUR_RUN);
 
+  logic [HIGH_W:0] high_diff;
+
+  assign high_diff = {1'b0, root_hi[BOUND_W-1:LOW_W]} - {1'b0, root_lo[BOUND_W-1:LOW_W]}
+                   - (HIGH_W + 1)'(borrow);
+
+  cursor_state_e               cur_state_next;
+  logic          [BOUND_W-1:0] lo_next;
+  logic          [BOUND_W-1:0] next_value;
+  logic          [BOUND_W-1:0] size_next;
+  logic                        borrow_next;
+  logic          [  LOG_W-1:0] log2_next;
+  logic          [BOUND_W-1:0] step_next;
+  logic          [BOUND_W-1:0] mask_next;
+  logic                        round_next;
+  logic          [ LEFT_W-1:0] left_next;
+  logic          [CHUNK_W-1:0] chunk_next;
+
+  always_comb begin
+    cur_state_next = cur_state;
+    lo_next        = lo;
+    next_value     = next;
+    size_next      = size;
+    borrow_next    = borrow;
+    log2_next      = log2;
+    step_next      = step;
+    mask_next      = mask;
+    round_next     = round;
+    left_next      = left;
+    chunk_next     = chunk;
+
+    if (start) begin
+      cur_state_next = CUR_DIFF;
+      lo_next = root_lo;
+      chunk_next = '0;
+      left_next = '0;
+      {borrow_next, size_next[LOW_W-1:0]} = {1'b0, root_hi[LOW_W-1:0]} - {1'b0, root_lo[LOW_W-1:0]};
+    end else if (!active) begin
+      cur_state_next = CUR_IDLE;
+      left_next      = '0;
+    end else begin
+      unique case (cur_state)
+        // Upper half of the range size, and zero for an empty range
+        CUR_DIFF: begin
+          cur_state_next = CUR_SIZE;
+          if (high_diff[HIGH_W]) begin
+            size_next = '0;
+          end else begin
+            size_next[BOUND_W-1:LOW_W] = high_diff[HIGH_W-1:0];
+          end
+        end
+
+        CUR_SIZE: begin
+          cur_state_next = CUR_LOG;
+          if (leading_one(size) > LOG_W'(CHUNK_SHIFT)) begin
+            log2_next = leading_one(size) - LOG_W'(CHUNK_SHIFT);
+          end else begin
+            log2_next = '0;
+          end
+        end
+
+        CUR_LOG: begin
+          cur_state_next = CUR_STEP;
+          step_next      = BOUND_W'(1) << log2;
+          mask_next      = ~({BOUND_W{1'b1}} << log2);
+          next_value     = lo;
+        end
+
+        // Round the chunk count up, and place the end of the first chunk
+        CUR_STEP: begin
+          cur_state_next = CUR_CEIL;
+          left_next      = LEFT_W'(size >> log2);
+          round_next     = |(size & mask);
+          next_value     = after;
+        end
+
+        // A part chunk at the end counts as one more
+        CUR_CEIL: begin
+          cur_state_next = CUR_RUN;
+          left_next      = left + LEFT_W'(round);
+        end
+
+        CUR_RUN: begin
+          if (stop) begin
+            left_next = '0;
+          end else if (handout) begin
+            lo_next    = next;
+            next_value = after;
+            left_next  = left - LEFT_W'(1);
+            chunk_next = chunk + CHUNK_W'(1);
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur_state <= CUR_IDLE;
@@ -98,73 +195,18 @@ module tg_disp_cursor
       round     <= '0;
       left      <= '0;
       chunk     <= '0;
-    end else if (start) begin
-      cur_state <= CUR_DIFF;
-      lo        <= root_lo;
-      chunk     <= '0;
-      left      <= '0;
-      {borrow, size[LOW_W-1:0]} <= {1'b0, root_hi[LOW_W-1:0]} - {1'b0, root_lo[LOW_W-1:0]};
-    end else if (!active) begin
-      cur_state <= CUR_IDLE;
-      left      <= '0;
     end else begin
-      unique case (cur_state)
-        // Upper half of the range size, and zero for an empty range
-        CUR_DIFF: begin
-          logic [HIGH_W:0] high;
-          high = {1'b0, root_hi[BOUND_W-1:LOW_W]} - {1'b0, root_lo[BOUND_W-1:LOW_W]}
-               - (HIGH_W + 1)'(borrow);
-          cur_state <= CUR_SIZE;
-          if (high[HIGH_W]) begin
-            size <= '0;
-          end else begin
-            size[BOUND_W-1:LOW_W] <= high[HIGH_W-1:0];
-          end
-        end
-
-        CUR_SIZE: begin
-          cur_state <= CUR_LOG;
-          if (leading_one(size) > LOG_W'(CHUNK_SHIFT)) begin
-            log2 <= leading_one(size) - LOG_W'(CHUNK_SHIFT);
-          end else begin
-            log2 <= '0;
-          end
-        end
-
-        CUR_LOG: begin
-          cur_state <= CUR_STEP;
-          step      <= BOUND_W'(1) << log2;
-          mask      <= ~({BOUND_W{1'b1}} << log2);
-          next      <= lo;
-        end
-
-        // Round the chunk count up, and place the end of the first chunk
-        CUR_STEP: begin
-          cur_state <= CUR_CEIL;
-          left      <= LEFT_W'(size >> log2);
-          round     <= |(size & mask);
-          next      <= after;
-        end
-
-        // A part chunk at the end counts as one more
-        CUR_CEIL: begin
-          cur_state <= CUR_RUN;
-          left      <= left + LEFT_W'(round);
-        end
-
-        CUR_RUN: begin
-          if (stop) begin
-            left <= '0;
-          end else if (handout) begin
-            lo    <= next;
-            next  <= after;
-            left  <= left - LEFT_W'(1);
-            chunk <= chunk + CHUNK_W'(1);
-          end
-        end
-
-        default: ;
-      endcase
+      cur_state <= cur_state_next;
+      lo        <= lo_next;
+      next      <= next_value;
+      size      <= size_next;
+      borrow    <= borrow_next;
+      log2      <= log2_next;
+      step      <= step_next;
+      mask      <= mask_next;
+      round     <= round_next;
+      left      <= left_next;
+      chunk     <= chunk_next;
     end
   end
 

@@ -109,6 +109,68 @@ module tg_disp_handover
   assign discard    = (state == HO_CLAIM) && !item_busy && stop[busy_query];
   assign place_item = donor_item[donor];
 
+  handover_state_e state_next;
+  logic [LANE_W-1:0] donor_next;
+  logic [LANE_W-1:0] last_donor_next;
+  logic [QID_W-1:0] busy_query_next;
+
+  always_comb begin
+    state_next      = state;
+    donor_next      = donor;
+    last_donor_next = last_donor;
+    busy_query_next = busy_query;
+
+    unique case (state)
+      HO_IDLE: begin
+        if (donor_found) begin
+          state_next      = HO_CLAIM;
+          donor_next      = donor_pick;
+          last_donor_next = donor_pick;
+          busy_query_next = donor_item[donor_pick].query;
+        end
+      end
+
+      // A root item already in the register goes first. The item of a
+      // query killed by now is never placed, and its beats are dropped.
+      HO_CLAIM: begin
+        if (place) begin
+          state_next = HO_ITEM;
+        end else if (discard) begin
+          state_next = HO_SINK;
+        end
+      end
+
+      HO_ITEM: begin
+        if (item_taken) begin
+          state_next = HO_BEATS;
+        end else if (item_dropped) begin
+          state_next = HO_SINK;
+        end
+      end
+
+      HO_BEATS: begin
+        if (in_valid && in_ready && in_last) begin
+          state_next = HO_TAIL;
+        end
+      end
+
+      HO_TAIL: begin
+        if (beat_valid && beat_ready && beat_last) begin
+          state_next = HO_IDLE;
+        end
+      end
+
+      // Beats of a withdrawn or discarded item are taken and dropped
+      HO_SINK: begin
+        if (donor_valid[donor] && in_last) begin
+          state_next = HO_IDLE;
+        end
+      end
+
+      default: state_next = HO_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state      <= HO_IDLE;
@@ -116,55 +178,10 @@ module tg_disp_handover
       last_donor <= '0;
       busy_query <= '0;
     end else begin
-      unique case (state)
-        HO_IDLE: begin
-          if (donor_found) begin
-            state      <= HO_CLAIM;
-            donor      <= donor_pick;
-            last_donor <= donor_pick;
-            busy_query <= donor_item[donor_pick].query;
-          end
-        end
-
-        // A root item already in the register goes first. The item of a
-        // query killed by now is never placed, and its beats are dropped.
-        HO_CLAIM: begin
-          if (place) begin
-            state <= HO_ITEM;
-          end else if (discard) begin
-            state <= HO_SINK;
-          end
-        end
-
-        HO_ITEM: begin
-          if (item_taken) begin
-            state <= HO_BEATS;
-          end else if (item_dropped) begin
-            state <= HO_SINK;
-          end
-        end
-
-        HO_BEATS: begin
-          if (in_valid && in_ready && in_last) begin
-            state <= HO_TAIL;
-          end
-        end
-
-        HO_TAIL: begin
-          if (beat_valid && beat_ready && beat_last) begin
-            state <= HO_IDLE;
-          end
-        end
-
-        // Beats of a withdrawn or discarded item are taken and dropped
-        HO_SINK: begin
-          if (donor_valid[donor] && in_last) begin
-            state <= HO_IDLE;
-          end
-        end
-
-        default: state <= HO_IDLE;
-      endcase
+      state      <= state_next;
+      donor      <= donor_next;
+      last_donor <= last_donor_next;
+      busy_query <= busy_query_next;
     end
   end
 

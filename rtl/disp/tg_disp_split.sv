@@ -64,8 +64,57 @@ module tg_disp_split
     end
   end
 
+  request_state_e [LANES-1:0] rec_state_next;
+  logic           [LANES-1:0] rec_all_next;
+
   // A request still unsent when its query is killed is withdrawn and
   // released as a refusal, as a waiting work item is.
+  always_comb begin
+    rec_state_next = rec_state;
+    rec_all_next   = rec_all;
+
+    for (int l = 0; l < LANES; l++) begin
+      unique case (rec_state[l])
+        REC_IDLE: begin
+          if (rec_issue[l]) begin
+            rec_state_next[l] = REC_SEND;
+          end
+        end
+
+        REC_SEND: begin
+          if (req_ready[l]) begin
+            rec_state_next[l] = REC_WAIT;
+          end else if (stop[req[l].query]) begin
+            rec_state_next[l] = REC_RELEASE;
+            rec_all_next[l]   = 1'b1;
+          end
+        end
+
+        REC_WAIT: begin
+          if (rep_valid[l]) begin
+            if (!rep[l].accepted) begin
+              rec_state_next[l] = REC_RELEASE;
+              rec_all_next[l]   = 1'b1;
+            end else if (req[l].group_valid && !rep[l].group_used) begin
+              rec_state_next[l] = REC_RELEASE;
+              rec_all_next[l]   = 1'b0;
+            end else begin
+              rec_state_next[l] = REC_IDLE;
+            end
+          end
+        end
+
+        REC_RELEASE: begin
+          if (rel_grant[l]) begin
+            rec_state_next[l] = REC_IDLE;
+          end
+        end
+
+        default: rec_state_next[l] = REC_IDLE;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int l = 0; l < LANES; l++) begin
@@ -73,46 +122,8 @@ module tg_disp_split
       end
       rec_all <= '0;
     end else begin
-      for (int l = 0; l < LANES; l++) begin
-        unique case (rec_state[l])
-          REC_IDLE: begin
-            if (rec_issue[l]) begin
-              rec_state[l] <= REC_SEND;
-            end
-          end
-
-          REC_SEND: begin
-            if (req_ready[l]) begin
-              rec_state[l] <= REC_WAIT;
-            end else if (stop[req[l].query]) begin
-              rec_state[l] <= REC_RELEASE;
-              rec_all[l]   <= 1'b1;
-            end
-          end
-
-          REC_WAIT: begin
-            if (rep_valid[l]) begin
-              if (!rep[l].accepted) begin
-                rec_state[l] <= REC_RELEASE;
-                rec_all[l]   <= 1'b1;
-              end else if (req[l].group_valid && !rep[l].group_used) begin
-                rec_state[l] <= REC_RELEASE;
-                rec_all[l]   <= 1'b0;
-              end else begin
-                rec_state[l] <= REC_IDLE;
-              end
-            end
-          end
-
-          REC_RELEASE: begin
-            if (rel_grant[l]) begin
-              rec_state[l] <= REC_IDLE;
-            end
-          end
-
-          default: rec_state[l] <= REC_IDLE;
-        endcase
-      end
+      rec_state <= rec_state_next;
+      rec_all   <= rec_all_next;
     end
   end
 

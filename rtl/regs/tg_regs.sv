@@ -157,14 +157,14 @@ module tg_regs
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_held <= 1'b1;
-      end else if (wr_fire) begin
-        aw_held <= 1'b0;
+      end else begin
+        aw_held <= aw_held && !wr_fire;
       end
 
       if (s_axil_wvalid && s_axil_wready) begin
         w_held <= 1'b1;
-      end else if (wr_fire) begin
-        w_held <= 1'b0;
+      end else begin
+        w_held <= w_held && !wr_fire;
       end
 
       if (wr_fire) begin
@@ -443,8 +443,8 @@ module tg_regs
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
         ar_held <= 1'b1;
-      end else if (rd_fire) begin
-        ar_held <= 1'b0;
+      end else begin
+        ar_held <= ar_held && !rd_fire;
       end
 
       if (rd_fire) begin
