@@ -4,6 +4,7 @@
 +define+TG_BLOCK_IDS=16
 +define+TG_CACHE_KIB=64
 +define+TG_STREAM_LINES=64
++define+TG_TB_NETLIST
 +incdir+../top
 ../../rtl/common/tg_pkg.sv
 ../top/tg_tb_axi_mem.sv

@@ -1358,11 +1358,13 @@ module tb;
     fail("cannot find dv/tests/cases, give +CASES=DIR");
   endfunction
 
+  `include "tg_tb_port_tests.svh"
   `include "tg_tb_tests.svh"
   `include "tg_tb_split_tests.svh"
   `include "tg_tb_order_tests.svh"
   `include "tg_tb_chk_tests.svh"
   `include "tg_tb_cov_tests.svh"
+  `include "tg_tb_window_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1406,6 +1408,8 @@ module tb;
       default:
         if (split_test(test)) run_split_test(test);
         else if (order_test(test)) run_order_test(test);
+        else if (port_test(test)) run_port_test(test);
+        else if (window_test(test)) run_window_test(test);
         else run_sequence(test);
     endcase
 

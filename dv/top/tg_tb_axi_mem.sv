@@ -74,6 +74,8 @@ module tg_tb_axi_mem
   int unsigned       latency_max = 200;
   bit                backpressure = 1;
   int unsigned       ready_percent = 70;
+  bit [READ_PORTS-1:0] ar_hold = '0;
+  int unsigned       r_batch = 0;
 
   // error ranges [low, high) with their response
   longint            range_low          [MAX_RANGES];
@@ -100,6 +102,7 @@ module tg_tb_axi_mem
     if ($value$plusargs("LAT_MIN=%d", value)) latency_min = value;
     if ($value$plusargs("LAT_MAX=%d", value)) latency_max = value;
     if ($test$plusargs("NO_BACKPRESSURE")) backpressure = 0;
+    if ($value$plusargs("R_BATCH=%d", value)) r_batch = value;
     errors = 0;
     clear_stats();
   end
@@ -134,6 +137,11 @@ module tg_tb_axi_mem
 
   function automatic bit draw_ready();
     return !backpressure || ($urandom_range(99) < ready_percent);
+  endfunction
+
+  // With r_batch set, no new beat starts in every other run of r_batch cycles
+  function automatic bit r_open();
+    return r_batch == 0 || (cycle / r_batch) % 2 == 1;
   endfunction
 
   function automatic void protocol_error(string text);
@@ -200,7 +208,7 @@ module tg_tb_axi_mem
           if (arlen[p] != 0) burst_total++;
           if (first_ar_cycle < 0) first_ar_cycle = cycle;
         end
-        arready[p] <= draw_ready();
+        arready[p] <= draw_ready() && !ar_hold[p];
 
         // data handshake
         if (rvalid[p] && rready[p]) begin
@@ -217,7 +225,9 @@ module tg_tb_axi_mem
           automatic int eligible[$];
           for (int i = 0; i < bursts[p].size(); i++)
           if (bursts[p][i].due <= cycle) eligible.push_back(i);
-          if (eligible.size() > 0 && draw_ready()) begin
+          // The random draw comes first, so that a run without r_batch keeps
+          // its seed's sequence
+          if (eligible.size() > 0 && draw_ready() && r_open()) begin
             automatic int                  pick = eligible[$urandom_range(eligible.size()-1)];
             automatic longint              addr = bursts[p][pick].addr + 64 * bursts[p][pick].sent;
             automatic logic   [LINE_W-1:0] line;

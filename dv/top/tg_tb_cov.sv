@@ -103,8 +103,16 @@ module tg_tb_cov
     }
   endgroup
 
+  // Read data held back by a full landing buffer
+  covergroup cg_rheld with function sample (int port);
+    cp_port: coverpoint port {
+      bins port[] = {[0 : READ_PORTS - 1]};
+    }
+  endgroup
+
   cg_read  read_cov = new;
   cg_rdata rdata_cov = new;
+  cg_rheld rheld_cov = new;
 
   always @(posedge clk)
     if (rst_n)
@@ -112,6 +120,7 @@ module tg_tb_cov
         if (m_axi_arvalid[p] && m_axi_arready[p])
           read_cov.sample(p, m_axi_arlen[p], m_axi_araddr[p]);
         if (m_axi_rvalid[p] && m_axi_rready[p]) rdata_cov.sample(p, m_axi_rresp[p]);
+        if (m_axi_rvalid[p] && !m_axi_rready[p]) rheld_cov.sample(p);
       end
 
   // ==========================================================================

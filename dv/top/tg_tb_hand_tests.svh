@@ -357,19 +357,34 @@ always @(posedge clk)
 
 // Two-atom leaves of lists of 500 to 3,000 IDs at random line offsets, so
 // that streams end, and cross 4 KiB pages, at varied places. Lists much
-// shorter than that are not streamed. Rounds of merges run until port 0 has
-// taken a burst of two to seven lines.
+// shorter than that are not streamed. Rounds of merges run until the port of
+// +STREAM_PORT (0 unless given) has taken a burst of two to seven lines.
+// For another port, the memory holds ARREADY low on the other three for 2,000
+// of every 3,000 cycles, so that their skid buffers fill and the ports
+// cannot be chosen.
+bit stream_hold_on;
+
+task automatic hold_other_ports(int port);
+  for (longint t = 0; stream_hold_on; t++) begin
+    mem.ar_hold = (t % 3000 < 2000) ? ~(READ_PORTS'(1) << port) : '0;
+    @(posedge clk);
+  end
+  mem.ar_hold = '0;
+endtask
+
 task automatic test_stream_ports();
   int keys = 4 * LANES;
   int ids [$];
+  int port = 0;
   if (keys > 16) keys = 16;
+  void'($value$plusargs("STREAM_PORT=%d", port));
   setup_rings();
   foreach (port_short[p]) begin
     port_short[p] = 0;
     port_long[p]  = 0;
   end
 
-  for (int round = 0; round < 8 && port_short[0] == 0; round++) begin
+  for (int round = 0; round < 8 && port_short[port] == 0; round++) begin
     tb_rel_t left, right;
     for (int k = 0; k < keys; k++) begin
       int from = $urandom_range(0, 300);
@@ -392,12 +407,20 @@ task automatic test_stream_ports();
     ids.delete();
     ids.push_back(query_new(1, 2, 2));
     ids.push_back(query_new(0, 2, 2));
+    // A fork draws on the random sequence, so port 0 runs without one
+    stream_hold_on = port != 0;
+    if (stream_hold_on)
+      fork
+        hold_other_ports(port);
+      join_none
     run_queries(ids);
+    stream_hold_on = 1'b0;
     $display("stream ports: round %0d, bursts of 2 to 7 lines %0d %0d %0d %0d, of 8 lines %0d %0d %0d %0d",
              round, port_short[0], port_short[1], port_short[2], port_short[3], port_long[0],
              port_long[1], port_long[2], port_long[3]);
   end
-  if (port_short[0] == 0) fail("no burst of two to seven lines was placed on read port 0");
+  if (port_short[port] == 0)
+    fail($sformatf("no burst of two to seven lines was placed on read port %0d", port));
 endtask
 
 // ==========================================================================
