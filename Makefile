@@ -65,7 +65,7 @@ need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; 
 have = for f in $(1); do test -f $$f || { echo "error: missing $$f" >&2; exit 1; }; done
 
 .PHONY: lint test test-verilator coverage elab synth formal model mutants mutants-ci mutants-equiv checker-bugs
-.PHONY: clean lint-unit elab-unit
+.PHONY: clean lint-unit elab-unit test-bugs
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS))
 .PHONY: $(addprefix synth-,$(SYNTH_ALL))
 
@@ -229,27 +229,54 @@ synth: $(addprefix synth-,$(SYNTH_TOPS))
 # test in its own copy, MUTANT_JOBS rows at a time, and no further row starts
 # once a row is neither killed, waived nor proved equal. Each run stops at its
 # 50th error, because a mutant that makes a checker fail in every cycle would
-# otherwise run into the wall-clock limit.
+# otherwise run into the wall-clock limit. A wall-clock time-out is no kill
+# and fails the target.
+#
+# The planted window faults of dv/mutants/window_bugs.tsv (W rows) are not
+# drawn rows and run from their own table after the drawn ones. MUTANTS may
+# name them as well.
 MUTANT_JOBS ?= $(NPROC)
-MUTANT_IDS   = $(or $(MUTANTS),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
+MUTANT_IDS   = $(if $(MUTANTS),$(filter M%,$(MUTANTS)),$(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv))
+WINDOW_BUG_IDS = $(if $(MUTANTS),$(filter W%,$(MUTANTS)),$(shell awk -F'\t' '/^W/ {print $$1}' dv/mutants/window_bugs.tsv))
+
+# The deliberate test bugs of directed cases run after the mutant table, all
+# of them unless MUTANTS or TEST_BUGS names rows. They are not among the 30
+# rows and take no waiver, so every one of them must be killed.
+TEST_BUG_IDS = $(or $(TEST_BUGS),$(if $(MUTANTS),,$(shell awk -F'\t' '/^T/ {print $$1}' dv/mutants/test_bugs.tsv)))
 
 mutants:
 	@$(call need,$(SIM)); $(call need,$(VERILATOR))
-	@$(call have,dv/mutants/mutants.tsv)
+	@$(call have,dv/mutants/mutants.tsv dv/mutants/window_bugs.tsv)
 	@mkdir -p build
 	@printf '%s\n' $(MUTANT_IDS) | \
-	  xargs -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' \
+	  xargs -r -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' \
 	    bash -c 'dv/mutants/run.sh "$$0" || exit 255' | \
-	  tee build/mutants.log | grep '^MUTANT'
-	@! grep -qE 'SURVIVED|no kill|is gone|does not build|not in any' build/mutants.log
+	  tee build/mutants.log | { grep '^MUTANT' || true; }
+	@printf '%s\n' $(WINDOW_BUG_IDS) | \
+	  xargs -r -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' \
+	    MUTANT_TABLE=dv/mutants/window_bugs.tsv bash -c 'dv/mutants/run.sh "$$0" || exit 255' | \
+	  tee -a build/mutants.log | { grep '^MUTANT' || true; }
+	@! grep -qE 'SURVIVED|no kill|time-out|is gone|does not build|not in any' build/mutants.log
 	@# Each row runs in its own process, so the limit of two waivers is
 	@# counted over the whole log.
 	@test "$$(grep -c '^MUTANT .*: survived, waived' build/mutants.log)" -le 2
 	@grep -c '^MUTANT' build/mutants.log | xargs printf 'mutants: %s rows run\n'
+	@$(if $(TEST_BUG_IDS),$(MAKE) --no-print-directory test-bugs,true)
 	@# A row that survives as proved equal stands only while its proof passes
 	@$(if $(MUTANTS),true,$(MAKE) --no-print-directory mutants-equiv)
 
 mutants-ci: mutants
+
+test-bugs:
+	@$(call need,$(SIM)); $(call need,$(VERILATOR))
+	@$(call have,dv/mutants/test_bugs.tsv)
+	@mkdir -p build
+	@printf '%s\n' $(TEST_BUG_IDS) | \
+	  xargs -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' MUTANT_TABLE=dv/mutants/test_bugs.tsv \
+	    bash -c 'dv/mutants/run.sh "$$0" || exit 255' | \
+	  tee build/test_bugs.log | grep '^MUTANT'
+	@! grep -qE 'SURVIVED|: survived|no kill|time-out|is gone|does not build|not in any' build/test_bugs.log
+	@grep -c '^MUTANT' build/test_bugs.log | xargs printf 'test bugs: %s rows run\n'
 
 # Rows that no test can kill are proved equal to the design, and carry
 # "proved:" in their last column. make mutants runs these proofs after the
@@ -346,11 +373,14 @@ clean:
 # ============================================================================
 # Layout of the pnr build, outside CI
 # ============================================================================
-# make pnr synthesizes each top of PNR_TOPS from the pnr build list, lays it
-# out with the stock OpenROAD-flow-scripts flow at the WC and BC corners,
-# proves the routed netlist equal to the RTL and prints the figures of every
-# layout. It then runs the gate-level tests of the whole pnr netlist. Each
-# step is also a target of its own, per top where it has one.
+# make pnr synthesizes the whole pnr build and each top of PNR_TOPS from the
+# pnr build list, lays each top out with the stock OpenROAD-flow-scripts flow
+# at the WC and BC corners, proves the routed netlist equal to the RTL, prints
+# the figures of every layout and runs the gate-level tests of the whole pnr
+# netlist. Every step runs even after another fails, and make pnr fails when
+# any step does. Each step is also a target of its own, per top where it has
+# one, and make pnr-units runs the synthesis, layout and equivalence of
+# PNR_TOPS alone.
 PNR_LIST     := rtl/tg_pnr.f
 PNR_DIR      := build/pnr
 PNR_CONFIG   := pnr/config.mk
@@ -358,6 +388,18 @@ PNR_REPORT   := pnr/report.py
 PNR_UNITS    := tg_regs tg_cmd tg_err tg_disp tg_out tg_cache tg_mem tg_lane
 PNR_TOPS     ?= $(PNR_UNITS)
 PNR_CORES    ?= 4
+
+# Two layouts run at once, each followed by its own equivalence check. The
+# largest layout peaks are 7.8 GB (tg_cache), 5.3 GB (tg_lane) and 4.0 GB
+# (tg_mem), so two together stay near 13 GB of the machine's 24 GB, while a
+# third would leave too little for the other work on the machine. The
+# longest layouts start first, so that the small ones fill in beside them.
+# Synthesis runs before any layout and one top at a time, because that of the
+# whole default build was seen above 14 GB and that of the whole pnr build has
+# not been measured.
+PNR_JOBS     ?= 2
+PNR_LONGEST  := tg_lane tg_cache tg_mem tg_out
+PNR_ORDER     = $(filter $(PNR_TOPS),$(PNR_LONGEST)) $(filter-out $(PNR_LONGEST),$(PNR_TOPS))
 PNR_FLOW      = $(PNR_DIR)/$(1)/flow
 PNR_RESULTS   = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 GATE_DIR     := $(PNR_DIR)/gate
@@ -367,12 +409,30 @@ GATE_TOP_triangle := tb
 GATE_CELLS   := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: pnr pnr-synth pnr-layout pnr-equiv pnr-report pnr-gate pnr-gate-x pnr-gate-triangle
-.PHONY: $(foreach s,synth layout equiv,$(addprefix pnr-$(s)-,$(PNR_UNITS) tg_top))
+.PHONY: pnr pnr-units pnr-synth pnr-layout pnr-equiv pnr-report pnr-gate pnr-gate-x pnr-gate-triangle
+.PHONY: $(foreach s,synth layout equiv unit,$(addprefix pnr-$(s)-,$(PNR_UNITS) tg_top))
 
 pnr:
-	@$(MAKE) --no-print-directory pnr-synth pnr-layout
-	@$(MAKE) --no-print-directory -k pnr-equiv pnr-gate pnr-report
+	@status=0; \
+	$(MAKE) --no-print-directory -k pnr-synth-tg_top pnr-units || status=1; \
+	$(MAKE) --no-print-directory -k pnr-report pnr-gate || status=1; \
+	if [ $$status != 0 ]; then echo "error: make pnr failed, see the steps above" >&2; exit 1; fi
+	@echo "make pnr passed"
+
+# Output is grouped per top, so each top's lines appear when its run ends
+pnr-units:
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix pnr-synth-,$(PNR_ORDER)) || status=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) --output-sync=recurse \
+	  $(addprefix pnr-unit-,$(PNR_ORDER)) || status=1; \
+	exit $$status
+
+# The flow's own make runs one step at a time. Under -j it stopped with no
+# rule for 2_1_floorplan.sdc, a file that an earlier step leaves but that no
+# rule makes. make warns that -j1 resets the job server, which is expected.
+$(addprefix pnr-unit-,$(PNR_UNITS) tg_top): pnr-unit-%:
+	@$(MAKE) --no-print-directory -j1 pnr-layout-$*
+	@$(MAKE) --no-print-directory pnr-equiv-$*
 
 pnr-synth: $(addprefix pnr-synth-,$(sort $(PNR_TOPS) tg_top))
 pnr-layout: $(addprefix pnr-layout-,$(PNR_TOPS))
@@ -391,7 +451,7 @@ $(addprefix pnr-synth-,$(PNR_UNITS) tg_top): pnr-synth-%:
 	  >$(PNR_DIR)/$*/syn/synth.log 2>&1 || \
 	  { tail -n 20 $(PNR_DIR)/$*/syn/synth.log; echo "error: synthesis of $* failed" >&2; exit 1; }
 	@$(call have,$(PNR_DIR)/$*/syn/netlist.v)
-	@grep -h 'FLOW-040' $(PNR_DIR)/$*/syn/synth.log
+	@$(call SYNTH_ESTIMATE,$(PNR_DIR)/$*/syn/synth.log)
 	cp $(PNR_DIR)/$*/syn/netlist.v $(call PNR_RESULTS,$*)/1_2_yosys.v
 	cp $(SYNTH_SDC) $(call PNR_RESULTS,$*)/1_2_yosys.sdc
 
