@@ -60,6 +60,8 @@ bind tg_lane tg_lane_chk #(
     .wr_frame       (u_step.wr_frame),
     .wr_ctx         (u_step.wr_ctx),
     .wr_key         (u_step.wr_data.key),
+    .wr_depth       (u_step.wr_depth),
+    .wr_iter        (u_step.wr_data.iter),
     .held            (u_ctx.held),
     .split_ok        (u_step.hand_wb.split_ok),
     .split_depth     (u_step.hand_wb.hand.depth),
@@ -92,6 +94,10 @@ bind tg_lane tg_lane_chk #(
                                                                      : u_step.p5_fr.unres)),
     .hand_beat_valid (wb_out.valid && wb_out.beat_valid),
     .hand_beat       (wb_out.beat),
+    .hand_depth      (u_step.hand.depth),
+    .hand_form       (u_step.hand.form),
+    .p5_driver       (u_step.p5_fr.driver),
+    .send_beat       (u_step.hand_wb.beat),
     .start_valid     (u_step.p5_valid && u_step.hand_op && !u_step.hand_wb.keep
                       && ((u_step.p5.op == tg_lane_pkg::OP_FILL)
                           || (u_step.p5.op == tg_lane_pkg::OP_COPY))),

@@ -31,7 +31,7 @@ module tg_lane_chk
     input logic [       QID_W-1:0]               take_query,
 
     // ordered mode
-    // Only the ordered flag of a query record is checked.
+    // Only the ordered flag and the variable count of a query record are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input query_t [     QUERIES-1:0]                qry,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -81,6 +81,11 @@ module tg_lane_chk
     input logic                       wr_frame,
     input logic         [  CTX_W-1:0] wr_ctx,
     input logic         [  KEY_W-1:0] wr_key,
+    input logic         [LEVEL_W-1:0] wr_depth,
+    // Only the positions of the written iterators are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input iter_t        [  ATOMS-1:0] wr_iter,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // splits
     input logic       [CTX_PER_LANE-1:0]      held,
@@ -113,6 +118,10 @@ module tg_lane_chk
     input logic       [   BLOCK_IDS-1:0]      split_open,
     input logic                               hand_beat_valid,
     input hand_beat_t                         hand_beat,
+    input logic       [     LEVEL_W-1:0]      hand_depth,
+    input hand_form_e                         hand_form,
+    input logic       [      ATOM_W-1:0]      p5_driver,
+    input hand_beat_t                         send_beat,
     input logic                               start_valid,
     input hand_form_e                         start_form,
     input logic                               start_label,
@@ -576,32 +585,115 @@ module tg_lane_chk
   // ==========================================================================
   // Handed positions and their last keys
   // ==========================================================================
+  // A merge return leaves both leaf positions without their last keys. Each
+  // context keeps the positions of its last return, and a recipient of HALF
+  // or REST takes the handed ones, because it may pass them on again before
+  // it compares them.
+  logic [CTX_PER_LANE-1:0]                        returned;
+  logic [CTX_PER_LANE-1:0][LEVEL_W-1:0]           returned_depth;
+  logic [CTX_PER_LANE-1:0][  ATOMS-1:0][POS_W-1:0] returned_pos;
+
+  logic start_range;
+
+  assign start_range = (start_form == HAND_HALF) || (start_form == HAND_REST);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      returned <= '0;
+    end else if (p5_valid && wr_frame && (p5_op == OP_MRET)) begin
+      returned[wr_ctx]       <= 1'b1;
+      returned_depth[wr_ctx] <= wr_depth;
+      for (int a = 0; a < ATOMS; a++) returned_pos[wr_ctx][a] <= wr_iter[a].pos;
+    end else if (start_valid) begin
+      returned[wr_ctx]       <= start_range;
+      returned_depth[wr_ctx] <= p5_depth;
+      for (int a = 0; a < ATOMS; a++) returned_pos[wr_ctx][a] <= start_frame.iter[a].pos;
+    end else if (p5_valid && wr_frame && (p5_op == OP_START)) begin
+      returned[wr_ctx] <= 1'b0;
+    end
+  end
+
+  function automatic logic unkeyed(input iter_t it);
+    return !it.last_valid && (it.pos != it.first_pos);
+  endfunction
+
+  function automatic logic returned_at(input logic [CTX_W-1:0] ctx, input logic [ATOM_W-1:0] atom,
+                                       input logic [POS_W-1:0] pos);
+    return returned[ctx] && (returned_depth[ctx] == p5_depth) && (returned_pos[ctx][atom] == pos);
+  endfunction
+
   // A recipient compares again the driver of a handed range below the root,
   // and with BLOCK the resolving atom and the later atoms other than the
   // driver. Each such position lies at its list's begin, carries its last key,
-  // or is the one that the recipient's PRIOR reads first.
+  // or is the one that the recipient's PRIOR reads first. HALF and REST pass
+  // the other atoms on as they are, so one of them that lacks its key lies at
+  // the leaf of a two-atom variable, the only kind that is merged.
   logic [ATOMS-1:0] start_needs;
+  logic [ATOMS-1:0] start_passed;
+  logic             start_leaf;
+
+  assign start_leaf = (p5_depth == LEVEL_W'(qry[p5_query].nvars - 1'b1))
+                   && (vars[p5_query][p5_depth].natoms == 3'd2);
 
   always_comb begin
-    logic range;
-    range = (start_form == HAND_HALF) || (start_form == HAND_REST);
     for (int a = 0; a < ATOMS; a++) begin
       logic compared;
+      logic other;
+      other    = (3'(a) < vars[p5_query][p5_depth].natoms) && (ATOM_W'(a) != start_frame.driver);
       compared = (3'(a) < vars[p5_query][p5_depth].natoms)
-              && ((range && (p5_depth != '0) && (ATOM_W'(a) == start_frame.driver))
-                  || ((start_form == HAND_BLOCK) && !start_label
-                      && (ATOM_W'(a) != start_frame.driver) && (ATOM_W'(a) >= start_frame.ratom)));
-      start_needs[a] = compared && !start_frame.iter[a].last_valid
-                    && (start_frame.iter[a].pos != start_frame.iter[a].first_pos);
+              && ((start_range && (p5_depth != '0) && (ATOM_W'(a) == start_frame.driver))
+                  || ((start_form == HAND_BLOCK) && !start_label && other
+                      && (ATOM_W'(a) >= start_frame.ratom)));
+      start_needs[a]  = compared && unkeyed(start_frame.iter[a]);
+      start_passed[a] = start_range && other && unkeyed(start_frame.iter[a]);
+    end
+  end
+
+  // Within the lane the donor of a COPY is the context of the step, so its
+  // returned positions are checked here. Between lanes the donor's checker
+  // checks each iterator beat as it is sent.
+  logic copy_returned;
+
+  always_comb begin
+    copy_returned = 1'b1;
+    for (int a = 0; a < ATOMS; a++) begin
+      if (start_passed[a] && !returned_at(p5_ctx, ATOM_W'(a), start_frame.iter[a].pos)) begin
+        copy_returned = 1'b0;
+      end
     end
   end
 
   a_hand_last_key :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    start_valid |-> (start_needs == '0)
-                    || ((start_op == OP_PRIOR) && (start_needs == (ATOMS'(1) << start_sub)))
+    start_valid |-> ((start_needs == '0)
+                     || ((start_op == OP_PRIOR) && (start_needs == (ATOMS'(1) << start_sub))))
+                    && ((start_passed == '0)
+                        || (start_leaf && ((p5_op == OP_FILL) || copy_returned)))
   )
-  else $error("handed position without its last key, at neither its begin nor a PRIOR");
+  else
+    $error("handed position without its last key, at neither its begin, a PRIOR nor a return");
+
+  logic  send_passed;
+  iter_t send_iter;
+
+  assign send_iter = iter_t'(send_beat.body[$bits(iter_t)-1:0]);
+  assign send_passed = p5_valid && (p5_op == OP_SEND) && (send_beat.kind == BEAT_ITER)
+                    && (p5_depth == hand_depth)
+                    && ((hand_form == HAND_HALF) || (hand_form == HAND_REST))
+                    && (3'(send_beat.atom) < vars[p5_query][p5_depth].natoms)
+                    && (send_beat.atom != p5_driver) && unkeyed(send_iter);
+
+  a_hand_returned :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    send_passed |-> start_leaf && returned_at(p5_ctx, send_beat.atom, send_iter.pos)
+  )
+  else $error("iterator beat without its last key that is not a merge return");
+
+  c_hand_returned :
+  cover property (
+    @(posedge clk) disable iff (!rst_n) send_passed || (start_valid && (start_passed != '0))
+  );
 
 endmodule
