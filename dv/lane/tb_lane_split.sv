@@ -69,10 +69,56 @@ module tb_lane_split #(
         .quiet (quiet[l])
     );
 
-    assign stream[l].open_ready    = 1'b0;
-    assign stream[l].data_valid    = '0;
-    assign stream[l].data_err      = '0;
-    assign stream[l].data          = '0;
+  end
+
+  // ==========================================================================
+  // Stream server: lines in list order after a random delay
+  // ==========================================================================
+  int stream_opens;
+
+  for (genvar l = 0; l < NL; l++) begin : g_stream
+    bit     on  [STREAMS];
+    longint next[STREAMS];
+    longint left[STREAMS];
+    longint due [STREAMS];
+
+    assign stream[l].data_err = '0;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        foreach (on[k]) on[k] = 1'b0;
+        stream[l].open_ready <= 1'b0;
+        stream[l].data_valid <= '0;
+      end else begin
+        if (stream[l].open_valid && stream[l].open_ready) begin
+          int k;
+          k       = stream[l].open.stream;
+          on[k]   = 1'b1;
+          next[k] = stream[l].open.line;
+          left[k] = stream[l].open.lines;
+          due[k]  = cycle + $urandom_range(10, 60);
+          stream_opens++;
+        end
+        stream[l].open_ready <= ($urandom_range(0, 99) < 70);
+        for (int k = 0; k < STREAMS; k++) begin
+          if (stream[l].close[k]) begin
+            on[k] = 1'b0;
+            stream[l].data_valid[k] <= 1'b0;
+          end else begin
+            if (stream[l].data_valid[k] && stream[l].data_ready[k]) begin
+              next[k]++;
+              left[k]--;
+              stream[l].data_valid[k] <= 1'b0;
+            end
+            if ((!stream[l].data_valid[k] || stream[l].data_ready[k]) && on[k] && (left[k] > 0)
+                && (cycle >= due[k]) && ($urandom_range(0, 99) < 85)) begin
+              stream[l].data_valid[k] <= 1'b1;
+              stream[l].data[k]       <= mem.exists(next[k]) ? mem[next[k]] : {16{32'hDEAD_BEEF}};
+            end
+          end
+        end
+      end
+    end
   end
 
   // ==========================================================================
@@ -940,16 +986,47 @@ module tb_lane_split #(
     end_query();
   endtask
 
-  // One split request per run, with the kill swept over its donor search
-  int kill_picks;
+  // ==========================================================================
+  // Kill at a donor pick
+  // ==========================================================================
+  // One split request per run, with the kill raised from the split unit's own
+  // donor pick. In even runs it is at the port in the cycle in which SPLIT
+  // enters the local slot, in odd runs one cycle earlier, as the split unit
+  // registers its pick. The kill is driven after the falling edge, so the port
+  // holds it from the middle of the cycle that the probes saw.
+  localparam int KILL_PICK_RUNS = 24;
+  localparam int KILL_PICK_MIN  = 10;
 
-  task automatic kill_pick_sweep(int runs);
+  int kill_picks;
+  int kill_early;
+
+  function automatic bit donor_in_slot();
+    return g_lane[0].dut.u_ctx.inj_go && (g_lane[0].dut.u_ctx.inj_op == OP_SPLIT);
+  endfunction
+
+  // The split unit's pick of this cycle finds a candidate.
+  function automatic bit donor_picking();
+    bit found;
+    found = 1'b0;
+    if ((g_lane[0].dut.u_split.state == 3'd1) || (g_lane[0].dut.u_split.state == 3'd2)) begin
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        if (g_lane[0].dut.u_split.ctx_ok[c] && g_lane[0].dut.u_split.ctx_between[c]
+            && (g_lane[0].dut.u_split.ctx_query[c] == g_lane[0].dut.u_split.req.query))
+          found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  task automatic kill_pick_case();
     var_t vrec[LEVELS];
     foreach (vrec[v]) vrec[v] = (v < 4) ? clique_var(v) : '0;
-    for (int run = 0; run < runs; run++) begin
+    for (int run = 0; run < KILL_PICK_RUNS; run++) begin
       work_t item;
       bit    accepted;
+      bit    early;
       int    settled;
+      early = (run % 2 == 1);
       load_plan(FORM_COUNT, 4, vrec, '{graph_rel(NV)});
       ctl.active[0] = 1'b1;
       start_counts();
@@ -962,11 +1039,18 @@ module tb_lane_split #(
       fork
         send_item(0, item);
         begin
-          repeat (400) @(posedge clk);
+          repeat (300 + 17 * run) @(posedge clk);
           fork
             ask_split(0, 1, accepted);
             begin
-              repeat (run / 2) @(posedge clk);
+              int waited;
+              waited = 0;
+              @(negedge clk);
+              while (!(early ? donor_picking() : donor_in_slot()) && !split[0].rep_valid
+                     && waited < 5000) begin
+                @(negedge clk);
+                waited++;
+              end
               ctl.kill[0] = 1'b1;
             end
           join
@@ -975,17 +1059,157 @@ module tb_lane_split #(
       wait_quiet("kill at a donor pick");
       settled = messages;
       repeat (100) @(posedge clk);
-      if (messages != settled || splits_asked != splits_taken + splits_refused
+
+      // The split is refused and registers nothing, and both lanes end quiet.
+      if (accepted || registered != 0 || messages != settled
+          || splits_asked != splits_taken + splits_refused
           || work[0].idle != CTX_PER_LANE || work[1].idle != CTX_PER_LANE) begin
-        $error("kill at a donor pick, run %0d: %0d messages after quiet, %0d of %0d requests answered, idle %0d %0d",
-               run, messages - settled, splits_taken + splits_refused, splits_asked, work[0].idle,
-               work[1].idle);
+        $error("kill at a donor pick, run %0d: accepted %0d, %0d registrations, %0d messages after quiet, %0d of %0d requests answered, idle %0d %0d",
+               run, accepted, registered, messages - settled, splits_taken + splits_refused,
+               splits_asked, work[0].idle, work[1].idle);
         errors++;
       end
       end_query();
     end
-    $display("kill at a donor pick: %0d runs with the kill at the port in the cycle of the donor pick",
-             kill_picks);
+    $display("kill at a donor pick: %0d runs, the kill at the port as SPLIT entered the slot in %0d and a cycle earlier in %0d",
+             KILL_PICK_RUNS, kill_picks, kill_early);
+    if (kill_picks < KILL_PICK_MIN || kill_early < KILL_PICK_MIN) begin
+      $error("kill at a donor pick: fewer than %0d runs of each kind", KILL_PICK_MIN);
+      errors++;
+    end
+
+    // The killed splits must leave every queue entry and credit to the next query.
+    clique_case("4-clique count after the kills", 4, FORM_COUNT, 1);
+  endtask
+
+  // ==========================================================================
+  // Split after a merge return
+  // ==========================================================================
+  // Root key 0 joins a list of relation 0 with MERGE_DENSE keys below
+  // 5 * MERGE_DENSE and MERGE_SPARSE above, against a longer list of relation
+  // 1 with MERGE_NEAR keys in the dense range and the rest spread above it.
+  // The merge runs through the dense part while relation 1 moves a few lines,
+  // so the lists diverge and the merge returns both positions beyond their
+  // begins and without their last keys. The split is asked for as soon as
+  // lane 0 offers the returned context, so a HALF or REST hand-over at the
+  // leaf passes the returned position of relation 1 on.
+  localparam int MERGE_DENSE  = 400;
+  localparam int MERGE_SPARSE = 80;
+  localparam int MERGE_NEAR   = 48;
+  localparam int MERGE_LONG   = 2048;
+
+  int merge_handbacks;
+  int returned_sends;
+  int returned_starts;
+
+  always @(posedge clk) begin
+    if (rst_n && g_lane[0].dut.u_merge.ret_valid && g_lane[0].dut.u_merge.ret_take
+        && (g_lane[0].dut.u_merge.ret.kind == MRET_RESUME) && !g_lane[0].dut.u_merge.ret_done)
+      merge_handbacks++;
+  end
+
+  for (genvar l = 0; l < NL; l++) begin : g_returned
+    always @(posedge clk) begin
+      if (rst_n && g_lane[l].dut.u_chk.send_passed) returned_sends++;
+      if (rst_n && g_lane[l].dut.u_chk.start_valid && (g_lane[l].dut.u_chk.start_passed != '0))
+        returned_starts++;
+    end
+  end
+
+  task automatic merge_lists(output var_t vrec[LEVELS], output rel_t rrec[$]);
+    int unsigned long_ids[$];
+    clear_image();
+    for (int i = 0; i < MERGE_LONG; i++) begin
+      long_ids.push_back((i < MERGE_NEAR) ? 40 * i + 1
+                                          : 5 * MERGE_DENSE + 1 + 200 * (i - MERGE_NEAR));
+    end
+    for (int i = 0; i < MERGE_DENSE; i++) nbr.push_back(5 * i);
+    // Keys shared with relation 1 in the dense part
+    for (int i = 0; i < MERGE_DENSE; i += 40) nbr[i] = long_ids[i / 10];
+    for (int i = 0; i < MERGE_SPARSE; i++) begin
+      int unsigned id;
+      id = long_ids[MERGE_NEAR + i * ((MERGE_LONG - MERGE_NEAR) / MERGE_SPARSE)];
+      if (i % 2 == 0) id++;
+      nbr.push_back(id);
+    end
+    nbr.sort();
+    poke32(OFF_BASE, 0);
+    poke32(OFF_BASE + 8, nbr.size());
+    foreach (nbr[p]) poke32(NBR_BASE + 4 * p, nbr[p]);
+    poke32(OFF_LONG, 0);
+    poke32(OFF_LONG + 8, MERGE_LONG);
+    foreach (long_ids[p]) poke32(NBR_LONG + 4 * p, long_ids[p]);
+
+    foreach (vrec[v]) vrec[v] = '0;
+    vrec[1].natoms       = 2;
+    vrec[1].atoms[0].rel = 0;
+    vrec[1].atoms[1].rel = 1;
+    rrec.delete();
+    rrec.push_back(graph_rel(1));
+    rrec.push_back(graph_rel(1));
+    rrec[1].off_base = OFF_LONG;
+    rrec[1].nbr_base = NBR_LONG;
+    rrec[1].e        = MERGE_LONG;
+  endtask
+
+  task automatic merge_return_case(int runs);
+    var_t vrec[LEVELS];
+    rel_t rrec[$];
+    int   h;
+    merge_lists(vrec, rrec);
+    h = reference(FORM_TUPLES, 2, vrec, rrec, 0, 1);
+    for (int run = 0; run < runs; run++) begin
+      work_t item;
+      bit    accepted;
+      int    bad;
+      int    handbacks_at;
+      int    waited;
+      handbacks_at = merge_handbacks;
+      load_plan(FORM_TUPLES, 2, vrec, rrec);
+      ctl.active[0] = 1'b1;
+      start_counts();
+      finishes   = 0;
+      registered = 0;
+      next_chunk = 1;
+      item       = '0;
+      item.epoch = ctl.epoch[0];
+      item.hi    = 1;
+      send_item(0, item);
+
+      // The first offer of the context after its merge returned
+      waited = 0;
+      while (!(merge_handbacks > handbacks_at && split[0].splittable[0]) && finishes < 1
+             && waited < 100000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (run % 4) @(posedge clk);
+      if (finishes < 1) begin
+        ask_split(0, split_target, accepted);
+        if (split_target == 0) within_taken += int'(accepted);
+      end
+      while (finishes < 1 + splits_taken && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      wait_quiet("split after a merge return");
+      bad = tuples_wrong(h, 2);
+      if (bad != 0 || events.size() != 0 || registered != splits_taken
+          || merge_handbacks == handbacks_at) begin
+        $error("split after a merge return, run %0d: %0d tuples wrong of %0d, %0d events, %0d registrations for %0d splits, %0d hand-backs",
+               run, bad, tg_ref_count(h), events.size(), registered, splits_taken,
+               merge_handbacks - handbacks_at);
+        errors++;
+      end
+      model.check_drained("split after a merge return");
+      end_query();
+    end
+    $display("split after a merge return: model %0d tuples, %0d hand-backs, %0d returned positions sent, %0d recipients started with one",
+             tg_ref_count(h), merge_handbacks, returned_sends, returned_starts);
+    if (returned_starts == 0) begin
+      $error("split after a merge return: no recipient started with a returned position");
+      errors++;
+    end
   endtask
 
   // ==========================================================================
@@ -1250,9 +1474,11 @@ module tb_lane_split #(
     end
   end
 
-  // A kill at the port in the cycle of a donor pick, which the split unit
-  // sees in the next cycle with SPLIT already in the slot. A refusal that
-  // meets a summary update of its own donor is counted too.
+  // A kill at the port in the cycle in which SPLIT enters the slot, which the
+  // split unit sees in the next cycle, and a kill that the split unit sees
+  // with its registered pick. No SPLIT may enter the slot once the split unit
+  // sees the kill. A refusal that meets a summary update of its own donor is
+  // counted too.
   int hint_meets;
 
   for (genvar l = 0; l < NL; l++) begin : g_meets
@@ -1262,6 +1488,14 @@ module tb_lane_split #(
       pick_before <= g_lane[l].dut.u_ctx.inj_go && (g_lane[l].dut.u_ctx.inj_op == OP_SPLIT);
       kill_before <= g_lane[l].dut.u_split.kill[0];
       if (rst_n && pick_before && g_lane[l].dut.u_split.kill[0] && !kill_before) kill_picks++;
+      if (rst_n && (g_lane[l].dut.u_split.state == 3'd2) && g_lane[l].dut.u_split.pick_any
+          && g_lane[l].dut.u_split.kill[0] && !kill_before)
+        kill_early++;
+      if (rst_n && g_lane[l].dut.u_ctx.inj_go && (g_lane[l].dut.u_ctx.inj_op == OP_SPLIT)
+          && g_lane[l].dut.u_split.kill[0]) begin
+        $error("lane %0d: SPLIT entered the slot with the kill of its query registered", l);
+        errors++;
+      end
       if (rst_n && (g_lane[l].dut.u_ctx.copy_sel != '0) && g_lane[l].dut.u_ctx.intake_valid)
         take_meets++;
       if (rst_n && g_lane[l].dut.u_split.decide_refused && g_lane[l].dut.u_split.a_valid
@@ -1273,6 +1507,7 @@ module tb_lane_split #(
   initial begin
     rst_n               = 1'b0;
     kill_picks          = 0;
+    kill_early          = 0;
     hint_meets          = 0;
     cycle               = 0;
     errors              = 0;
@@ -1311,13 +1546,12 @@ module tb_lane_split #(
     rst_n = 1'b1;
 
     // Directed cases run alone, each against its own cover
-    if ($test$plusargs("KILL_PICK")) begin
+    if ($test$plusargs("MERGE_RETURN")) begin
+      if ($test$plusargs("WITHIN")) split_target = 0;
+      merge_return_case(8);
+    end else if ($test$plusargs("KILL_PICK")) begin
       random_graph(7, 45);
-      kill_pick_sweep(60);
-      if (kill_picks == 0) begin
-        $error("no kill at the port in the cycle of a donor pick");
-        errors++;
-      end
+      kill_pick_case();
     end else if ($test$plusargs("BLOCK_COVER") || $test$plusargs("BLOCK_DUP")
                  || $test$plusargs("LINE_UP") || $test$plusargs("BLOCK_LABEL")
                  || $test$plusargs("TAKE_PICK")) begin
