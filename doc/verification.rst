@@ -245,8 +245,8 @@ copies. Verilator was not probed this way.
 ---------------------------
 
 Each checker has one deliberate test bug in ``dv/mutants/checker_bugs.tsv``,
-which shows that the checker can fire at the top level, and tg_lane_chk has a
-second one for its check of handed last keys. A bug is applied to a
+which shows that the checker can fire at the top level, and tg_lane_chk has
+three more for its checks of handed last keys. A bug is applied to a
 copy of the tree like a mutant and never to the product. It counts as caught
 only when the first error of its test comes from a checker and the named
 checker is among those that fire, so a scoreboard or host model mismatch is
@@ -274,12 +274,19 @@ C14 tg_out_chk        Result credits returned in reset                         a
 C15 tg_tb_axi_chk     Write queue popped before its address is taken           a_aw_hold
 C16 tg_merge_chk      Merge stream ready after its last opened line            a_read_inside
 C17 tg_lane_chk       A recipient's PRIOR of a handed range names another atom a_hand_last_key
+C18 tg_lane_chk       HALF and REST clear the last key of every handed atom    a_hand_returned
+C19 tg_lane_chk       HALF and REST hand every atom the driver's range         a_hand_last_key
 === ================= ======================================================== ==================
 
 C15 also trips ``a_aw_held`` of the output unit checker in the same cycle,
 because both check the AW channel. The other bugs are first reported by the
-checker they are written for. C17 runs in the lane testbench (lane_split),
-which makes hand-overs of a driver range below the root.
+checker they are written for. C17 and C18 run in the lane testbench
+(lane_split), which makes hand-overs of a driver range below the root, and C19
+in lane_split_merge_return_within, whose hand-overs within lane 0 follow a
+merge return. C18 also trips a_hand_last_key at the recipient, and C19 trips
+a_hand_returned in lane_split. Under C18 lane_split otherwise passes, and it
+passed with the checker of the release before a_hand_returned, because a
+handed position without its key is still a valid lower bound.
 
 3 Tests
 =======
@@ -600,38 +607,53 @@ and a further request follows every reply, up to eight. The tuples or the
 error events of every run are checked against the C reference model, and a
 case fails when its cover count stays at zero. The cases are listed below.
 
-====================== ======================= ================================== ===============================================
-Test                   Runs                    Checked against the model          Cover
-====================== ======================= ================================== ===============================================
-lane_split_block_cover 60, first request at    Tuples of every run                A BLOCK hand-over of one candidate, and one
-                       cycles 0 to 59                                             with the resolving atom's gallop pending
-lane_split_block_dup   160, first request at   Every event is LIST_ORDER on the   A BLOCK hand-over whose resolving atom starts
-                       cycles 0 to 159, with   line of position 16, and at        at position 16, the first position after the
-                       ID 30 at positions 15   least one is raised. After a       block that the donor compared
-                       and 16 of the long list hand-over there, the first comes
-                                               from the recipient's lane
-lane_split_line_up     60, first request at    Tuples of every run                An accepted split whose donor had a line read
-                       cycles 0 to 59                                             in stage I1 while the split unit sought a donor
-lane_split_block_label 40, first request 0 to  Tuples of every run                A BLOCK hand-over with LABEL pending
-                       39 cycles after the
-                       first LABEL is pending
-lane_split_take_pick   72, within lane 0, a    Tuples of every run, and a finish  A take of a split within the lane in a cycle in
-                       second root item sent   for both items                     which a work item waits in the intake register
-                       0 to 23 cycles after
-                       the split reaches its
-                       registration
-lane_split_kill_pick   60, a kill 0 to 29      Every request answered, no message A kill at the port in the cycle of a donor pick
-                       cycles after a split    after the lanes are quiet, every
-                       request                 context idle
-====================== ======================= ================================== ===============================================
+======================= ======================= ================================== ===============================================
+Test                    Runs                    Checked against the model          Cover
+======================= ======================= ================================== ===============================================
+lane_split_block_cover  60, first request at    Tuples of every run                A BLOCK hand-over of one candidate, and one
+                        cycles 0 to 59                                             with the resolving atom's gallop pending
+lane_split_block_dup    160, first request at   Every event is LIST_ORDER on the   A BLOCK hand-over whose resolving atom starts
+                        cycles 0 to 159, with   line of position 16, and at        at position 16, the first position after the
+                        ID 30 at positions 15   least one is raised. After a       block that the donor compared
+                        and 16 of the long list hand-over there, the first comes
+                                                from the recipient's lane
+lane_split_line_up      60, first request at    Tuples of every run                An accepted split whose donor had a line read
+                        cycles 0 to 59                                             in stage I1 while the split unit sought a donor
+lane_split_block_label  40, first request 0 to  Tuples of every run                A BLOCK hand-over with LABEL pending
+                        39 cycles after the
+                        first LABEL is pending
+lane_split_take_pick    72, within lane 0, a    Tuples of every run, and a finish  A take of a split within the lane in a cycle in
+                        second root item sent   for both items                     which a work item waits in the intake register
+                        0 to 23 cycles after
+                        the split reaches its
+                        registration
+lane_split_kill_pick    24, the kill raised     Every split refused, no            At least 10 runs each with the kill at the port
+                        from the donor pick     registration, no message after the in the cycle in which SPLIT enters the local
+                                                lanes are quiet, every context     slot, and one cycle earlier, as the split unit
+                                                idle, then a 4-clique count with   registers its pick
+                                                splits
+lane_split_merge_return 8, the split asked for  Tuples of every run                A HALF or REST hand-over at the leaf that passes
+                        as lane 0 offers the                                       on a position left by a merge return without
+                        returned context                                           its last key
+======================= ======================= ================================== ===============================================
 
 In lane_split_block_label variable 1 has a label bitmap that passes three
 of every four candidates, with the bit of each survivor in a line of its
 own, so that LABEL takes several steps. lane_split_take_pick sends its second
 item, one root key that no relation holds, while the first split of the run
 waits for its acknowledgement. lane_split_kill_pick runs the 4-clique count of
-the random graph and asks one split from lane 0 to lane 1 in each run. The
-testbench also counts refused splits whose clear of the donor's hint meets a
+the random graph and asks one split from lane 0 to lane 1 in each run, 300
+to 691 cycles after the root item. The kill is placed by probes of lane 0,
+not by a delay. In even runs it is raised after the falling edge of the
+cycle in which SPLIT enters the local slot, and in odd runs of the cycle in
+which the split unit's pick finds a candidate between operations, which it
+registers at the next edge. Separate counters check at every edge that the
+split unit saw the kill rise with SPLIT in the slot the cycle before, or with
+its registered pick in hand, and that SPLIT never enters the slot while the
+split unit's registered kill is set. The closing 4-clique count with random
+splits shows that the killed splits left every queue entry and credit of the
+lane to the next query. On this release all 24 runs placed the kill where
+they aimed, 12 of each kind. The testbench also counts refused splits whose clear of the donor's hint meets a
 summary update of the same donor (Lane Datasheet, section 9).
 
 The first three cases run on the default parameters. lane_split_block_cover and
@@ -644,8 +666,19 @@ asked for only after the root item has been taken, and the duplicate case
 leaves out the late line and the check of the first event's lane, because
 the donor and the recipient share the lane.
 
-The testbench serves no merge stream, so no handed position comes from a
-merge return and no recipient of a BLOCK hand-over runs PRIOR in these cases.
+The testbench serves the merge streams of both lanes from its memory image,
+with a random delay after each open. lane_split_merge_return joins root key
+0 over a list of 480 IDs, 400 of them dense below 2,000, against one of 2,048
+IDs, 48 of them in that range. The merge runs through the dense part while
+the longer list moves a few lines, so the lists diverge and the merge hands
+the leaf back with both positions beyond their begins and without their
+last keys. The split is asked for once lane 0 shows the query splittable
+after that hand-back, 0 to 3 cycles later, so the hand-over at the leaf is a
+HALF or REST that passes the returned position of the second list on. Its
+``_within`` line keeps the split in lane 0. The case fails when no recipient
+starts with such a position, and in this release every run of both lines
+had one (8 sent as beats between the lanes, and 8 copied within lane 0). No
+recipient of a BLOCK hand-over runs PRIOR in these cases.
 It compares its first block with the last key handed over (Lane Datasheet,
 section 12.4).
 The donor's own gallop reads the line of the duplicate too. The testbench
@@ -1420,6 +1453,8 @@ T05 The merge stream engine does not check that the keys within a  top_lane1_mer
 T06 RREADY of every read port is held high, so a full landing      top_lane1_read_hold
     buffer loses fills
 T07 The stream burst placement never chooses read port 3           top_lane1_stream_port3
+T08 A killed SPLIT drops its RES_SPLIT but keeps its result queue  lane_split_kill_pick
+    entry
 === ============================================================== ======================
 
 T04 to T07 were each run alone with ``dv/mutants/run.sh`` on this release's
@@ -1431,6 +1466,14 @@ caught by ``a_miss_answered`` of the memory unit checker, because a fill beat
 pushed into a full landing buffer is lost and its miss is never answered.
 Under T07 the stream_ports test places no burst of two to seven lines on port
 3 in eight rounds (burst counts 4, 11, 4 and 0 on ports 0 to 3).
+
+T08 was run alone with ``make test-bugs TEST_BUGS=T08`` and was killed. Each
+killed SPLIT in the slot then keeps one of the four queue entries, so the
+lane stops sending results, the closing 4-clique count of
+lane_split_kill_pick ends at the watchdog and the placed kinds fall short
+of 10. The release's earlier form of the case, which swept the kill over 60
+delays, passed under T08, because it met the pick in one run and never
+checked the lane afterwards.
 
 The mutant table holds 15 rows in control logic and 15 in other logic. They
 were drawn by ``dv/mutants/draw.sh`` with seeds 1 to 7. The draw of seed 4 (2
