@@ -284,9 +284,9 @@ checker they are written for. C17 and C18 run in the lane testbench
 (lane_split), which makes hand-overs of a driver range below the root, and C19
 in lane_split_merge_return_within, whose hand-overs within lane 0 follow a
 merge return. C18 also trips a_hand_last_key at the recipient, and C19 trips
-a_hand_returned in lane_split. Under C18 lane_split otherwise passes, and it
-passed with the checker of the release before a_hand_returned, because a
-handed position without its key is still a valid lower bound.
+a_hand_returned in lane_split. With the earlier checker, which looked only at
+the driver under HALF and REST, lane_split passed under C18 with no error,
+because a handed position without its key is still a valid lower bound.
 
 3 Tests
 =======
