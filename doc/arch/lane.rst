@@ -1085,7 +1085,7 @@ cycle after it registers the reply, so the context is never seen free.
 -----------------------------------
 
 Every iterator of the split depth is handed on with its position and the key
-just below it. The donor's frame holds that key in every case but one. After
+just below it. The donor's frame holds that key in every case but two. After
 an ISECT or a SEEK of the resolving atom that leaves candidates open, and
 until the gallop that follows it finds them, the frame holds the last key of
 the compared list block while the position still lies at or before that
@@ -1102,6 +1102,14 @@ are merged, so with BLOCK only the resolving atom can need it. For each such
 atom, in atom order, the recipient runs PRIOR, which reads the ID just before the
 position and makes it the atom's last key, so that the first compare checks
 the order across the boundary. A position at its list's begin needs no key.
+
+The second case is the atom other than the driver after a merge return. The
+merge return writes both leaf positions without a last key, and a HALF or
+REST hand-over at that depth passes the other atom on as it is, with no
+PRIOR. Every key of that list before its returned position lies below every
+driver key from the driver's returned position on, and the handed driver
+range starts beyond the donor's current block, so the recipient compares it
+without the order check across the boundary, as the donor would.
 
 12.5 Refill rate
 ----------------
@@ -1275,7 +1283,8 @@ a_split_donor_between  SPLIT is picked only for a context with no half in I1, RE
 a_split_donor_held     The split unit's donor candidate is held out of the line pick (``split_hold``)
 a_ctx_take_once        At most one context leaves idle in a cycle, and never one that is filling
 a_split_fill_kill      A recipient filled within the lane is not stopped before its donor is released
-a_hand_last_key        At a recipient's start, every handed position that it compares again (section 12.4) lies at its list's begin, carries its last key, or is the atom of the PRIOR that the start issues
+a_hand_last_key        At a recipient's start, every handed position that it compares again (section 12.4) lies at its list's begin, carries its last key, or is the atom of the PRIOR that the start issues, and every other atom of a HALF or REST that has no last key sits at a two-atom leaf at the position of its donor's last merge return
+a_hand_returned        Every iterator beat of a HALF or REST sent to another lane without its last key is of the other atom of a two-atom leaf, at the position of the donor's last merge return
 a_fill_beats           A work beat is taken only after a split item
 a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
 a_found_kept           The operation after a FOUND reads its line from the pair buffer
@@ -1540,9 +1549,11 @@ and the output unit.
 The two-lane testbench counts the BLOCK hand-overs of one candidate, with a
 gallop pending and with LABEL pending. Its directed split cases
 (Top-Level Verification Plan, section 3.1) reach all three kinds and fail
-without them. No lane test reaches a BLOCK hand-over whose recipient needs
-PRIOR, because that testbench serves no merge stream, so no handed position
-comes from a merge return.
+without them. The testbench serves merge streams to both lanes, and
+lane_split_merge_return and lane_split_merge_return_within split a donor
+right after its merge return, between lanes and within the lane, so the
+handed positions of section 12.4's second case are reached in every run. No
+lane test reaches a BLOCK hand-over whose recipient needs PRIOR.
 
 The hand-over within the lane of section 12.3 is checked by the assertions
 a_split_copy_after_ack, a_split_copy_idle, a_ctx_take_once and
@@ -1552,11 +1563,8 @@ item waits in the intake register for its W1 pick (the split model's
 TAKE_PICKED case), and lane_split_kill_pick places a kill at the port in the
 cycle of a donor pick.
 
-a_hand_last_key checks the handed positions that section 12.4 names. After a
-merge return, the atom other than the driver holds a position without a last
-key, and a HALF or REST hand-over at that depth passes it on as it is, so the
-recipient compares it without the order check across the boundary, as the
-donor would.
+a_hand_last_key and a_hand_returned check the handed positions of both
+cases of section 12.4.
 
 The rule of section 9 that a frame write keeps its new bits against the
 clear of a refused donor is reached by no test, because the lane does not
