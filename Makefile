@@ -183,8 +183,9 @@ elab-unit:
 # ============================================================================
 # Every top in SYNTH_TOPS is built alone from the default build list and the
 # one SDC into build/syn/TOP/, and build/syn/report.txt sums them up. The
-# default is tg_top whole (about 13 minutes on 8 cores), then each unit alone
-# for its own figures. make synth SYNTH_TOPS=tg_out builds one unit.
+# default is tg_top whole (about 12 minutes on 8 cores, with a peak of 22.6
+# GB, so nothing else may run beside it), then each unit alone for its own
+# figures. make synth SYNTH_TOPS=tg_out builds one unit.
 $(addprefix synth-,$(SYNTH_ALL)): synth-%:
 	@$(call need,$(SYNTH))
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
