@@ -1004,14 +1004,19 @@ The horizon of each query advances while fewer than HORIZON_CHUNKS chunks
 follow the head in it and the query's reservation is below WIN_ADMIT, three
 quarters of its share. A split's chunk whose donor is admitted is admitted
 at its insertion, because it lies inside the horizon, and it becomes the
-horizon's last chunk when the donor was. The horizon may then hold one
-chunk over HORIZON_CHUNKS per such insertion until the head passes them. A
-chunk that ends inside the horizon keeps its place until its finish is
-committed as the head's. When the head's finish is committed, the next
-chunk becomes the head and is admitted if it was not. A root chunk that is
-appended while the query has no head, the query's first one included,
-becomes the head and its only admitted chunk. A new query in the
-slot starts with an empty horizon.
+horizon's last chunk when the donor was. Only these insertions take the
+count of chunks behind the head over HORIZON_CHUNKS. The query's excess,
+zero at its start, rises by one at each such insertion made while
+HORIZON_CHUNKS or more chunks follow the head, and it falls by one, while
+it is above zero, each time the head's finish is committed. The count
+behind the head never exceeds HORIZON_CHUNKS plus the excess. While splits
+arrive as fast as the head moves, the count can stay over HORIZON_CHUNKS
+for the whole query. A chunk that ends inside the horizon keeps its place
+until its finish is committed as the head's. When the head's finish is
+committed, the next chunk becomes the head and is admitted if it was not. A
+root chunk that is appended while the query has no head, the query's first
+one included, becomes the head and its only admitted chunk. A new query in
+the slot starts with an empty horizon.
 
 The intake keeps head and window traffic apart, so a non-head result never
 sits in front of the head's. A window entry is stored under its chunk as it

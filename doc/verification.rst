@@ -1905,9 +1905,9 @@ a_horizon_run          The admitted nodes of a query are the head and the nodes 
                        in the reference list, without a gap
 a_horizon_insert       A node inserted behind an admitted donor, or behind the head, is
                        admitted from the cycle after its insert
-a_horizon_bound        The count behind the head is at most HORIZON_CHUNKS plus the inserts
-                       admitted since the count last stood at HORIZON_CHUNKS or below, and it
-                       equals the admitted nodes other than the head
+a_horizon_bound        The count behind the head is at most HORIZON_CHUNKS plus the excess of
+                       Microarchitecture, section 10.3, and it equals the admitted nodes
+                       other than the head
 a_horizon_start        A query holds no admitted node in the cycle after its start
 a_horizon_head         The head of a query is admitted while ``head_valid`` is set, and a query
                        without a head has a count of zero

@@ -624,8 +624,9 @@ module tg_out_order_formal
   // ==========================================================================
   // Horizon bookkeeping of the tracked query
   // ==========================================================================
-  // Inserts admitted behind an admitted donor since the count last stood at
-  // HORIZON_CHUNKS or below, and the insert of the cycle before.
+  // Chunks allowed over HORIZON_CHUNKS, one per insert admitted at
+  // HORIZON_CHUNKS or more and one fewer per head move while any is left,
+  // and the insert of the cycle before.
   logic [NODE_CNT_W-1:0] over;
   logic                  insert_admit;
   logic                  insert_admit_last;
@@ -642,8 +643,11 @@ module tg_out_order_formal
       over              <= '0;
       insert_admit_last <= 1'b0;
     end else begin
-      over <= ((mark_count <= HCOUNT_W'(HORIZON_CHUNKS)) ? '0 : over) +
-          NODE_CNT_W'(insert_admit);
+      if (insert_admit && (mark_count >= HCOUNT_W'(HORIZON_CHUNKS))) begin
+        over <= over + 1'b1;
+      end else if (resolve_mark && (over != '0)) begin
+        over <= over - 1'b1;
+      end
       insert_admit_last <= insert_admit;
     end
     insert_node_last <= seq_chunk;

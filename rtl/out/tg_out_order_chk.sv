@@ -158,14 +158,19 @@ module tg_out_order_chk
     )])
     else $error("%m: query %0d insert behind an admitted donor left out", q);
 
-    // Inserts admitted since the count last stood at HORIZON_CHUNKS or below
+    // Chunks allowed over HORIZON_CHUNKS: one per admitted insert made at
+    // HORIZON_CHUNKS or more, one fewer per head move while any is left.
+    // Counting the inserts alone would let the allowance grow for as long as
+    // inserts keep pace with the head, and wrap.
     always_ff @(posedge clk) begin
       if (!rst_n || start[q]) begin
         over <= '0;
       end else if (link_donor && (seq_query == QID_W'(q)) && admitted[q][seq_donor]) begin
-        over <= ((horizon_count[q] < HCOUNT_W'(HORIZON_CHUNKS)) ? '0 : over) + 1'b1;
-      end else if (horizon_count[q] <= HCOUNT_W'(HORIZON_CHUNKS)) begin
-        over <= '0;
+        if (horizon_count[q] >= HCOUNT_W'(HORIZON_CHUNKS)) begin
+          over <= over + 1'b1;
+        end
+      end else if (resolve && (seq_query == QID_W'(q)) && (over != '0)) begin
+        over <= over - 1'b1;
       end
     end
 
