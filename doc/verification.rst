@@ -1784,6 +1784,11 @@ out_order:commit_cover 20      367 s   insert at step 8, grant at step
                                        it at step 16
 ====================== ======= ======= ==================================
 
+The bound of ``a_horizon_bound`` was then changed so that the excess over
+HORIZON_CHUNKS falls at each head move (Microarchitecture, section 10.3),
+and out_order:commit passed again at depth 16 in 617 s. The cover task was
+not run again.
+
 The following were not proved. The intake proof is bounded at 13 cycles with
 two lanes and no drops, because its induction needs invariants of the RAM
 places that were not written, and with two lanes each solver step past the
