@@ -1827,6 +1827,11 @@ out_order:commit_cover 20      367 s   insert at step 8, grant at step
                                        it at step 16
 ====================== ======= ======= ==================================
 
+The bound of ``a_horizon_bound`` was then changed so that the excess over
+HORIZON_CHUNKS falls at each head move (Microarchitecture, section 10.3),
+and out_order:commit passed again at depth 16 in 617 s. The cover task was
+not run again.
+
 The following were not proved. The intake proof is bounded at 13 cycles with
 two lanes and no drops, because its induction needs invariants of the RAM
 places that were not written, and with two lanes each solver step past the
@@ -1948,9 +1953,9 @@ a_horizon_run          The admitted nodes of a query are the head and the nodes 
                        in the reference list, without a gap
 a_horizon_insert       A node inserted behind an admitted donor, or behind the head, is
                        admitted from the cycle after its insert
-a_horizon_bound        The count behind the head is at most HORIZON_CHUNKS plus the inserts
-                       admitted since the count last stood at HORIZON_CHUNKS or below, and it
-                       equals the admitted nodes other than the head
+a_horizon_bound        The count behind the head is at most HORIZON_CHUNKS plus the excess of
+                       Microarchitecture, section 10.3, and it equals the admitted nodes
+                       other than the head
 a_horizon_start        A query holds no admitted node in the cycle after its start
 a_horizon_head         The head of a query is admitted while ``head_valid`` is set, and a query
                        without a head has a count of zero
