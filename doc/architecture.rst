@@ -1444,40 +1444,36 @@ budget.
        split pieces, which the lane's donor rule of the Lane datasheet,
        section 10.2, steers to the admitted chunks. HORIZON_CHUNKS = 128
        lets the horizon reach that count, and WIN_ADMIT stops it early when
-       the chunks are larger. The ratio test reports E, the chunk count,
-       the mean entries per chunk and the mean occupancy of the window with
-       the cycle ratio.
+       the chunks are larger. The ratio test reports, for each of its two
+       runs, the tuple count, the cycles from doorbell to completion record
+       and the CYCLES counter, and then their ratio. It reports neither E,
+       the chunk count, the entries per chunk nor the window occupancy.
 
 Every pipeline stage holds at most about one 32-bit add or compare, which
 takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
 each, and the crossbars are registered on both sides. The default build does
 not meet the clock yet. The synthesis results per unit and the failing paths
-are given in ``syn/README.rst`` and in each unit's section, and the known
-issues of ``README.rst`` list the misses.
+are given in Tanager-WCOJ Synthesis and in each unit's section, and the
+misses are listed among the known issues of the README, section 5.
 
-``make synth`` on the whole default build of this release, before the
-common first-set picker and skid buffer, the split hint clear and the
-refused reply's group slot were added to the lane, gave the figures below.
+``make synth SYNTH_TOPS=tg_top`` on the whole default build of this release
+gave the figures below.
 
 =============================== ==============================================
 Item                            Figure
 =============================== ==============================================
-Cells, macros included          3,053,566
-Registers                       695,369
-Macros                          1,706 fakeregfile_64x64, 16 fakeregfile_128x64,
-                                64 fakeram7_256x256, 16 fakeram7_64x256
-Worst setup slack, estimate     -94 ps
-Worst setup slack, netlist      -510 ps
-Worst input and output paths    +98 ps (``rst_n``), +449 ps (``m_axi_wstrb``)
+Cells, macros included          3,130,840
+Registers                       714,496
+Macros                          1,897
+Worst setup slack, estimate     -46.0 ps
+Worst setup slack, netlist      -2,306.8 ps
 =============================== ==============================================
 
-The estimate's latest path runs in a lane's merge stream engine, from its
-state register into its first-line register, and met in the lane's own run
-(+26 ps). The netlist's worst endpoints are in a lane's seek, where the
-gallop's compare selects the operand of the 40-bit next-position add, which
-synthesis of the whole build left as a ripple chain behind a select of 31
-loads (-510 ps), and in the output unit's reorder window, from the intake's
-entry register into the window's taken flags (-349 ps). The two figures
+The estimate's latest path runs in a lane's seek, from its stage 1 state
+into the split operand of stage 2. The netlist's worst path runs in the
+output unit's reorder window, from its load valid into the write address of
+the link RAMs, through a net of 58 loads that is not buffered, and every one
+of the 30 worst netlist endpoints lies in that window. The two figures
 differ because the estimate includes the buffers that placement inserts and
 sizes the adders for the layout, while the netlist report is taken before
 any buffering, so a wide fan-out or an add built as a ripple chain passes
@@ -1564,10 +1560,10 @@ iterator.
 14.1 Layout of the pnr build
 ----------------------------
 
-The pnr build synthesizes to 1,343,775 cells with 470 macros (``make
-pnr-synth-tg_top``), far more than the router takes in reasonable time, so
-each unit is laid out alone from the same flow configuration and constraint
-file. A unit gets a square die whose core holds its cells and macros at 40%
+The pnr build synthesizes to 1,392,140 cells, 354,449 of them registers,
+with 470 macros (``make pnr-synth-tg_top``), far more than the router takes
+in reasonable time, so each unit is laid out alone from the same flow
+configuration and constraint file. A unit gets a square die whose core holds its cells and macros at 40%
 utilization, inside a 2 um margin, and the cells are spread to a placement
 density of 0.60. The pins are placed by the flow on M4 and M5 around the
 edge. The reset is left out of the floorplan's timing repair, because it is

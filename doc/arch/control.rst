@@ -378,10 +378,16 @@ with address 0, so a new query in the slot starts clean.
 5 Synthesis
 ===========
 
-Each unit was synthesized alone from the default build at the ASAP7 slow
-corner with the block's SDC, which gives every unit port half of the 1.74 ns
-period. The results are listed below. The slack is the lower of the layout
-estimate and the netlist's own path report.
+On this release's RTL the three units were synthesized in the pnr build
+only (``make pnr-synth-UNIT``) at the ASAP7 slow corner with the block's SDC,
+which gives every unit port half of the 1.74 ns period. The layout estimate
+meets the clock by 36 ps in tg_regs, 23 ps in tg_cmd and 429 ps in tg_err,
+and their layouts meet it at both corners (README, section 2.2).
+
+Each unit was also synthesized alone from the default build with ``make
+synth SYNTH_TOPS=UNIT``, on RTL before this release. Those runs gave the
+results below. The slack is the lower of the layout estimate and the
+netlist's own path report.
 
 ======= ====== ========= ==========
 Unit    Cells  Registers Slack (ps)
@@ -392,8 +398,8 @@ tg_err  2,149  711       263
 ======= ====== ========= ==========
 
 Most of the registers of tg_cmd are the descriptor and plan line buffers
-(8 x 512 bits). The tightest paths are the CYCLES counter's low half in tg_regs
-and the root range clip in tg_cmd.
+(8 x 512 bits). The tightest paths of those runs are the CYCLES counter's
+low half in tg_regs and the root range clip in tg_cmd.
 
 6 Assumptions on other units
 ============================

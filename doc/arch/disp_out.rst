@@ -820,42 +820,39 @@ dv/out         Packer alignment for one to six variables with random masks
 4 Known limits
 ==============
 
-Synthesis of each unit alone on the ASAP7 slow-corner cells at 1739 ps, with
-300 ps of input and output delay, gives the results below. The layout
-estimate includes the buffering that placement adds, while the netlist path
-report is taken before any buffering.
+The output unit of the default build was synthesized alone on the ASAP7
+slow-corner cells at 1739 ps with ``make synth SYNTH_TOPS=tg_out``, against
+the block's SDC, which gives each unit port 870 ps, half the period. The
+dispatcher was synthesized in the pnr build only (``make pnr-synth-tg_disp``).
+The layout estimate includes the buffering that placement adds, while the
+netlist path report is taken before any buffering. The results are below, in
+ps.
 
-======= =================== ============= ====================================
-Unit    Cells (registers)   Estimate      Worst path in the netlist report
-======= =================== ============= ====================================
-tg_disp 41,911 (8,267)      Met, 4 ps     Met, 14.8 ps (item registers
-                                          through the query and donor choice
-                                          into the request records)
-tg_out  169,835 (38,446)    Met, 0 ps     -46 ps, a packer step's next tuple
-                                          from the block-started flag
-======= =================== ============= ====================================
+======= ======= ========= ======== ======== ======================================
+Unit    Cells   Registers Estimate Netlist  Worst path in the netlist report
+======= ======= ========= ======== ======== ======================================
+tg_out  234,592 50,497    +50.0    -2,157.6 The chunk tail table's row register
+                                            into the window's forward tail,
+                                            through unbuffered nets to about 50
+                                            macros
+tg_disp \-      \-        +16      \-       Pnr build, estimate only
+======= ======= ========= ======== ======== ======================================
 
-The tg_disp row was taken with ``make synth SYNTH_TOPS=tg_disp`` and the
-same unit budget, with the target in the donor's lane and the donor rank
-built. A run before the reservation took its target one-hot missed by 4.5 ps
-in the netlist, from the item registers through the lane tree and the target
-compare into the registered reservation. Its latest path in the
-estimate runs from a hand-over's donor register to a donor lane's
-``beat_ready``. Most of its registers are the eight hand-over skid buffers
-(two entries of 257 bits each) and the four identifier bitmaps of 256 bits.
+The tg_out row is of the output unit with the horizon's advance and its
+window on RAMs, before the lane index of its grant logic was widened for the
+one-lane builds (README, section 2.1). It holds 137 register file macros.
+Its netlist figure comes from the fan-out of RAM address and data nets to
+the macros of the 512-entry reorder window and its chunk tables, which
+placement buffers, so the estimate meets the clock. The entry RAM's read
+address into its 52 macros misses by about 1,670 ps in the same report.
 
-The tg_out row comes from ``make synth SYNTH_TOPS=tg_out`` with the SDC's
-present unit budget, which gives each unit port 870 ps, half the period. It
-uses 42 register file macros (26 fakeregfile_64x64 and 16
-fakeregfile_128x64) for the intake RAM, the reorder window and the order
-list. The paths that miss in the netlist report run from a query's
-block-started flag through the step's line-end compare, which drives 35
-loads before buffering, into the next tuple of the block (-46 ps), and from
-the arbiter's window drain flag into the intake read address (-18 ps). The
-window credit pick, which missed by 8 ps in the run before, meets since both
-window picks use the common two-level picker. The earlier miss of an intake
-head kind into ``pop_drop`` is gone, because the drop flags are
-registered.
+An earlier run of the dispatcher alone in the default build, on RTL before
+this release, gave 41,911 cells (8,267 registers) and met the clock by 4 ps
+by the estimate and by 14.8 ps in the netlist, whose worst path ran from the
+item registers through the query and donor choice into the request records.
+Most of its registers are the eight hand-over skid buffers (two entries of
+257 bits each) and the four identifier bitmaps of 256 bits. Its layout in
+the pnr build meets the clock at both corners (README, section 2.2).
 
 The netlist report is taken before buffering, and synthesis sizes its adders
 for the layout estimate. In the runs made while the unit was retimed, adds
