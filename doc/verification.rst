@@ -730,23 +730,23 @@ unordered (Microarchitecture, section 10.3). top_default_ordered_dense
 checks this on the densest result of the cases, the 4-cycle listing of
 rmat_s6. Its budget of 1,500,000 cycles per query lets the present ordered
 run finish, so that it fails on the ratio and not on the budget, and it is a
-listed known failure while the ratio is missed. The run on this tree gave
-the figures below, on the shared machine at a load average of 35 to 67 on 8
-cores.
+listed known failure while the ratio is missed. The run on this release
+gave the figures below.
 
 ============================== ==============================================
 Figure                         Measured
 ============================== ==============================================
-Unordered, doorbell to record  52,408 cycles (CYCLES 52,187)
-Ordered, doorbell to record    1,075,079 cycles (CYCLES 1,074,909)
-Ratio                          20.51, goal at most 2.0
-Wall time                      1,029 s for the whole test, build included
+Unordered, doorbell to record  52,068 cycles
+Ordered, doorbell to record    994,791 cycles
+Ratio                          19.03, goal at most 2.0
 ============================== ==============================================
 
-Both runs matched the model, with 55,996 tuples in 13,999 lines each and 47
-lines read (READS) from a cold cache. The other lines that this section
-added passed on the same tree, with the wall times below, at most three
-simulations at a time beside the other work of the machine.
+An earlier run, on RTL before this release, gave 52,408 cycles unordered
+and 1,075,079 ordered (20.51 times) in 1,029 s of wall time, build
+included. Both of its runs matched the model, with 55,996 tuples in 13,999
+lines each and 47 lines read (READS) from a cold cache. The other lines that
+this section added passed on that RTL, with the wall times below, at most
+three simulations at a time beside the other work of the machine.
 
 ================================ ====== ===================================
 Line                             Result Wall time
@@ -788,13 +788,13 @@ Finding Top-level test
         top_lane1_ordered_credit. On ctx4 the reserve of one idle context per free
         slot leaves an ordered query a single context, so no non-head chunk forms
         there, and the lane1 run, where a query alone holds 29 contexts of one lane,
-        carries the case. All are known failures until ordered mode is on main
-5       Partly. split_register on lane2, ctx4 and default (known failures until
-        ordered mode is on main) makes donors leave a shared key right after their
-        splits, top_default_grouped_hub shares the hub key's group between split work,
-        top_default_forms4 runs ordered and grouped queries beside others, and the
-        ordered split_storm and split_last_key runs split ordered tuples and groups.
-        None can force the order of a registration and a report at the ports
+        carries the case. All pass
+5       Partly. split_register on lane2, ctx4 and default makes donors leave a
+        shared key right after their splits, top_default_grouped_hub shares the hub
+        key's group between split work, top_default_forms4 runs ordered and grouped
+        queries beside others, and the ordered split_storm and split_last_key runs
+        split ordered tuples and groups. None can force the order of a registration
+        and a report at the ports
 6       ring_full on lane1, default and ctx4, and ordered_ring_full, ordered_hold
         and window_hold on lane1, default and ctx4 (section 3.2)
 7       corner: the path query with N_S < N_R and both kinds of empty relation
@@ -1099,9 +1099,14 @@ lane1 model in about 17.5 minutes.
 ============ ========================================================================
 Build        Tests
 ============ ========================================================================
-lane1        Every lane1 top-level test that passes in Verilator, 33 in all: every
-             line of ``dv/top/tests.list`` for lane1 but the ordered and grouped
-             known failures and from_x
+lane1        33 of the 61 lane1 top-level tests, those that passed in Verilator
+             when the list was drawn up. top_lane1_from_x is left out because
+             Verilator cannot start from X. The other 27 left out are every
+             ordered, ordered LIMIT and limit_abort test, the grouped tests but
+             grouped_unordered_s6, group_kill_s8, the eight interface tests,
+             and the split_block, hand and window tests. The ordered and
+             grouped ones were known failures when the list was drawn up, and
+             none of the 27 has been run in Verilator on this release's RTL
 lane2        top_lane2_split_register, whose grouped and tuple queries over one hub
              key are split from one lane to the other, so that split work items,
              with and without a group slot, reach a lane (cover group cg_item)
@@ -1241,8 +1246,9 @@ minutes on the eight-core machine, against the half hour aimed at.
 
 After that run, ``make formal`` passed all 17 proofs (section 12), and
 ``make mutants-equiv`` proved M10, M37 and M39 equal to the design in 5
-minutes (section 11). The full ``make mutants`` was not run again. The order list checker's new assertion ``a_gone_released`` ran in the
-simulator in out_seed1, out_seed2, out_lane1, out_block4, top_lane1_ordered,
+minutes (section 11). The full ``make mutants`` was run again on this
+release (section 11). The order list checker's new assertion
+``a_gone_released`` ran in the simulator in out_seed1, out_seed2, out_lane1, out_block4, top_lane1_ordered,
 top_lane1_limit_ordered, top_lane1_split_block_ordered and
 top_lane1_ordered_hold, which all passed.
 
@@ -1296,27 +1302,30 @@ about 264,000 cycles, would take about 31 minutes at the same rate, but it
 has not been tried. The other default and block4 tests have not been run in
 Verilator.
 
-The table below gives the measured targets of the CI run.
+The table below gives the measured targets of this release, the figures of
+the README, section 2, all in the simulator.
 
 ============================== ============== =============================================
 Target                         Requirement    Measured
 ============================== ============== =============================================
-Line reads per cycle, seek     at least 1.2   1.249 over the sustained phase, 82.7% of
-                                              the run, and 1.164 over the whole run
-                                              (seek_rate, default build, simulator)
-Lane busy fraction, triangles  at least 0.85  0.997 lowest in count form over 267,344
-                                              cycles (balance); 0.998 lowest in tuple
-                                              form on an earlier state (target_balance,
-                                              targets list)
+Line reads per cycle, seek     at least 1.2   1.238 over the sustained phase, 83.1% of
+                                              the run, and 1.173 over the whole run
+                                              (top_default_seek_rate)
+Lane busy fraction, triangles  at least 0.85  0.991 lowest in count form over 280,331
+                                              cycles (top_default_balance). The tuple
+                                              form (target_balance, targets list) was not
+                                              run on this release, and gave 0.998 lowest
+                                              on an earlier state
 Line reads of a seek across g  at most the    Met, 20 at g = 20,000 against 24
-IDs, top level                 bound          (target_seek_cost, lane1)
-Read bandwidth, streaming      at least 0.70  0.879, 8,192 lines in 2,330 cycles
-                                              (target_stream, default build)
+IDs, top level                 bound          (top_lane1_target_seek_cost)
+Read bandwidth, streaming      at least 0.70  0.882, 8,192 lines in 2,321 cycles
+                                              (top_default_target_stream)
 ============================== ============== =============================================
 
-The tuple-form balance run takes about 17 minutes in the simulator, so it
-stays in the targets list, outside CI. The seek rate row was measured after
-that run, once the target was taken over the sustained phase (section 6).
+The CI run above, on an earlier state, gave 0.997 for balance over 267,344
+cycles and 0.879 for the streaming target in 2,330 cycles. The tuple-form
+balance run takes about 17 minutes in the simulator, so it stays in the
+targets list, outside CI.
 
 The top-level tests found the faults below in this release. Each was fixed,
 and the test named beside it passes.
@@ -1395,8 +1404,9 @@ been run in Verilator.
 The seek rate is now measured over the sustained phase of section 6, and
 neither of its lines is a known failure. The tests of merge stream errors,
 held read data and stream bursts on port 3 were added after the runs above.
-Each was run once in the simulator, on the seed of its line, and the results
-are given below.
+Each was run once in the simulator, on the seed of its line, on RTL before
+this release, and the results are given below. The seek rates of this
+release are those of the targets table above.
 
 =============================== ====== ======================================================
 Test                            Result Measured
@@ -1491,10 +1501,11 @@ the run. A row is never applied at another copy of its text elsewhere in the
 file.
 
 The rows and their state are listed below, with each line as it stands in
-this release. Every row but the two waived ones was run on this release's
-RTL, in groups with ``make mutants MUTANTS=...`` rather than in one run of
-the whole table, and M10, M37 and M39 were proved with ``make
-mutants-equiv``. The waived rows M04 and M34 were not run again. M40
+this release. On this release ``make mutants`` ran the whole table and the
+two window faults, 32 rows in all. M04 and M34 were waived, M10, M37 and M39
+were proved equal by ``make mutants-equiv``, and every other row was killed.
+The test bugs T01 to T07 were killed in the same run, and T08, added after
+it, was killed alone. M40
 survives the lane testbench's split tests, whose memory model serves any
 address, and is caught at the top level, where the line that the recipient
 of a SURV hand-over then reads lies outside every laid-out region.
@@ -1646,7 +1657,10 @@ holds 30 rows, and no row was drawn for the window credits.
 
 ``make formal`` runs the SymbiYosys proofs of ``formal/``, several at a time,
 and each proof must end PASS. A proof that fails, ends undecided, errors or
-runs past its time-out (20 to 30 minutes) fails the target. Every proof
+runs past its time-out fails the target. The time-outs are set in the sby
+files: 1,200 s for the FIFO, skid and dispatcher proofs, 1,500 s for the
+MSHR proofs and the MSHR mutant harness, 1,800 s for the read port, page and
+output intake proofs, and 3,600 s for the ordered commit proof and its cover. Every proof
 starts from arbitrary register values, holds reset low in its first cycle and
 lets reset rise and fall freely after that. Each harness fixes what the unit's
 neighbours guarantee (the environment) with assumptions, and small build
@@ -1830,7 +1844,8 @@ out_order:commit_cover 20      367 s   insert at step 8, grant at step
 The bound of ``a_horizon_bound`` was then changed so that the excess over
 HORIZON_CHUNKS falls at each head move (Microarchitecture, section 10.3),
 and out_order:commit passed again at depth 16 in 617 s. The cover task was
-not run again.
+not run again then. On this release ``make formal`` passed all 17 proofs,
+with out_order:commit bounded at depth 16 in 571 to 617 s.
 
 The following were not proved. The intake proof is bounded at 13 cycles with
 two lanes and no drops, because its induction needs invariants of the RAM
@@ -1891,9 +1906,10 @@ Test                   Sequence and checks
 top_default\_      The 4-cycle listing of rmat_s6 alone, first unordered and then
 ordered_dense          ordered, on the default build, each on a cold cache. Tuples checked
                        exactly in the ordered run. It fails when the ordered run takes more
-                       than twice the cycles of the unordered one, and it reports both cycle
-                       counts and their ratio. The entries per chunk and the window
-                       occupancy are not reported
+                       than twice the cycles of the unordered one. For each run it reports
+                       the tuple count, the cycles from doorbell to completion record and
+                       the CYCLES counter, and then their ratio. E, the chunk count, the
+                       entries per chunk and the window occupancy are not reported
 dv/out horizon         Lane models that send window requests for random chunks of a random
                        order with splits inside and beyond the horizon. Every grant names an
                        admitted chunk of the model's list, every refusal a chunk outside it
