@@ -1324,8 +1324,8 @@ Read bandwidth, streaming      at least 0.70  0.882, 8,192 lines in 2,321 cycles
 
 The CI run above, on an earlier state, gave 0.997 for balance over 267,344
 cycles and 0.879 for the streaming target in 2,330 cycles. The tuple-form
-balance run takes about 17 minutes in the simulator, so it stays in the
-targets list, outside CI.
+balance run takes longer than the time that the regular suite gives a
+test, so it stays in the targets list, outside CI.
 
 The top-level tests found the faults below in this release. Each was fixed,
 and the test named beside it passes.
