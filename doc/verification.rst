@@ -1190,9 +1190,13 @@ top_lane2_split_register hits every bin of cg_item (34 split items, 15
 without and 19 with a group slot), top_lane1_stream_port3 and
 top_lane1_merge_error hit port[3] x short (2 and 4 bursts), and
 top_lane1_read_hold hits the four bins of cg_rheld (109, 140, 78 and 144
-cycles). ``dv/coverage.known`` therefore lists no point. The whole
-``make coverage`` has not been run with these runs, so the figures above do
-not include them.
+cycles). The whole ``make coverage`` of the CI run of this release
+included them. Its only misses were the three instances of the lane
+checker's c_hand_returned in the top-level runs and the one-lane testbench,
+which ``dv/coverage.known`` lists: no top-level test places a split right
+after a merge return, the one-lane testbench splits no work, and the
+two-lane testbench, whose merge return cases reach the point in every run,
+is not among the coverage runs.
 
 9.3 Exclusions
 --------------
