@@ -1227,7 +1227,15 @@ branch of a module's own logic is excluded.
 10 Status
 =========
 
-The CI command was run once in full on a clean clone of the design before the
+On release 1.0 the CI command ran in full on a clean clone and passed in 46
+min 41 s: lint of the six builds, 264 tests with the one known failure
+(top_default_ordered_dense), 17 of 17 proofs, elaboration of the default
+and pnr builds, coverage of 97.7% of lines and 98.9% of branches with 117
+of 120 cover points hit and the other three listed as known misses, and
+every mutant row killed, waived or proved equal, with the eight test bugs
+killed. The rest of this section records earlier runs.
+
+An earlier CI command was run once in full on a clean clone of the design before the
 fixes named below. It passed lint and elab. ``make test`` ran 198 tests, and every one passed but
 the two listed known failures (top_default_seek_rate and
 lane_split_block_cover) and top_lane1_split_block, whose abort came after its
