@@ -117,6 +117,11 @@ A key at or above N selects an empty list, and no memory is read for it. An
 empty relation has N = 0 or E = 0. Vertex 0xFFFFFFFF is an ordinary key. No
 value in memory is reserved as a sentinel.
 
+This layout is the plain format. A relation can instead be stored packed
+(section 4.9), which the format field of its relation record selects. One
+query can mix plain and packed relations, also among the atoms of one
+variable.
+
 4.2 Descriptor
 --------------
 
@@ -164,8 +169,16 @@ Offset Bytes Field     Description
 0x00   8     off_base  Offset array address, aligned
 0x08   8     nbr_base  Neighbor array address, aligned
 0x10   8     n         Number of source vertices N, at most 2^32
-0x18   8     e         Number of neighbor entries E, below 2^40
+0x18   5     e         Number of neighbor entries E (lines for a packed relation)
+0x1D   1     format    0 plain, 1 packed, any other value is a fault
+0x1E   2     reserved
 ====== ===== ========= =======================================================
+
+The format byte lies in the upper bits of the 8-byte E field of release 1.0,
+which had to be below 2^40, so a plan written for that release reads as
+plain. A packed relation must have E below 2^34 lines, because the lane
+numbers its IDs with 40-bit positions (section 4.9). A plan that breaks
+either rule is refused with fault FORMAT.
 
 The variable record is laid out as below.
 
@@ -311,6 +324,220 @@ complete records. Each root key is reported once, however the work was
 divided. The completion record's count field holds the number of group
 records written.
 
+4.9 Packed relations *(not built)*
+----------------------------------
+
+A packed relation keeps the offset array of section 4.1, but its neighbor
+array is a sequence of 64-byte lines, and E counts those lines. Entry k of
+the offset array holds a line index in the same 40-bit field, so the list of
+vertex k is the lines ``[off[k], off[k+1])`` and every list starts on a new
+line. Line i is stored at byte ``nbr_base + 64i``. A list with
+off[k] = off[k+1] is empty, and no line is read for it. Packed relations are
+specified ahead of their design. This release does not build them, and its
+command unit neither checks the format byte nor reads a packed list.
+
+Each line holds a header and one to four blocks. A block holds 1 to 16 IDs
+of the list as its first key in 32 bits, followed by a delta for each later
+key, stored as ``key[i] - key[i-1] - 1`` in w bits. The width w is chosen per
+block from 0 to 32, so any step between two 32-bit keys fits, and a run of
+consecutive IDs takes w = 0. Keys rise from block to block and from line to
+line, as in a plain list.
+
+The lane names each ID of a packed list by its position
+``line x 64 + block x 16 + slot``, where line is the index in the neighbor
+array, block the block of the line (0 to 3) and slot the ID in the block (0
+to 15). Positions are not consecutive. The list of vertex k holds positions
+from ``64 x off[k]`` up to ``64 x off[k+1]``, exclusive, and the limit of E
+below 2^34 keeps every position in 40 bits. Positions are seen only in the
+lane's own documents and in the seek cost of section 4.12.
+
+4.10 Packed line layout
+-----------------------
+
+The 512 bits of a line are numbered as in a plain line, so bit i is bit
+(i mod 8) of byte i/8. A field of n bits placed at bit b holds its least
+significant bit in bit b and its most significant bit in bit b + n - 1, also
+where it crosses a byte boundary. The header takes bits 42:0, as below. A
+block's count field holds its number of IDs n less one.
+
+====== ========= ==============================================
+Bits   Field     Value
+====== ========= ==============================================
+2:0    blocks    Number of blocks B, 1 to 4
+6:3    count[0]  IDs of block 0 less one, 0 to 15
+12:7   w[0]      Delta width of block 0, 0 to 32
+16:13  count[1]  IDs of block 1 less one
+22:17  w[1]      Delta width of block 1
+26:23  count[2]  IDs of block 2 less one
+32:27  w[2]      Delta width of block 2
+36:33  count[3]  IDs of block 3 less one
+42:37  w[3]      Delta width of block 3
+====== ========= ==============================================
+
+The count and width of blocks B to 3 are ignored, and an encoder writes them
+as zero. Block 0 starts at bit o(0) = 43, and each block starts right after
+the one before it, at ``o(j+1) = o(j) + 32 + (n(j) - 1) x w(j)``. The blocks
+fit the line when ``o(B) <= 512``. Bits o(B) to 511 are ignored, and an
+encoder writes them as zero. Block j is laid out as below, with o = o(j),
+w = w(j) and n = n(j).
+
+========================================== ========= ==============================================
+Bits                                       Field     Value
+========================================== ========= ==============================================
+o + 31 : o                                 first     key[0]
+o + 32 + i x w - 1 : o + 32 + (i - 1) x w  delta[i]  ``key[i] - key[i-1] - 1``, for i = 1 to n - 1
+========================================== ========= ==============================================
+
+The keys of a block are ``key[i] = key[i-1] + delta[i] + 1``, and its last key
+is ``key[0] + delta[1] + ... + delta[n-1] + n - 1``.
+
+An encoder fills every block with 16 IDs except the last block of a list and
+a block that the line has no room for. It builds each line from the list's
+next IDs, one block at a time. A block takes the next 16 IDs, or all that
+are left when fewer remain, with the smallest w that holds their deltas.
+When that block does not fit the line, the encoder shortens it to the most
+IDs that fit, each count with its own smallest w, and closes the line after
+it. It closes the line at once when not even one ID fits. A line also closes
+after its fourth block and at the end of the list. The decoder does not check
+this rule, and only the seek cost of section 4.12 depends on it.
+
+Three lines built by the encoder are given below. The first holds the list
+{5, 0xFFFFFFFF}, whose step of 0xFFFFFFFA needs w = 32.
+
+=========== ============= ============
+Bits        Field         Value
+=========== ============= ============
+2:0         blocks        1
+6:3         count[0]      1
+12:7        w[0]          32
+42:13       count, w 1-3  0
+74:43       first         5
+106:75      delta[1]      0xFFFFFFF9
+511:107     unused        0
+=========== ============= ============
+
+Block 0 ends at o(1) = 43 + 32 + 1 x 32 = 107, within 512 bits, and its keys
+are 5 and 5 + 0xFFFFFFF9 + 1 = 0xFFFFFFFF. Bytes 0 to 13 of the line are
+``09 10 00 00 00 28 00 00 00 C8 FF FF FF 07``, and bytes 14 to 63 are zero.
+
+The second holds the run of 40 consecutive IDs 1000 to 1039 as blocks of 16,
+16 and 8 IDs, each with w = 0, so the blocks hold their first keys only.
+
+=========== ============= ============
+Bits        Field         Value
+=========== ============= ============
+2:0         blocks        3
+6:3         count[0]      15
+12:7        w[0]          0
+16:13       count[1]      15
+22:17       w[1]          0
+26:23       count[2]      7
+32:27       w[2]          0
+42:33       count, w 3    0
+74:43       first, 0      1000
+106:75      first, 1      1016
+138:107     first, 2      1032
+511:139     unused        0
+=========== ============= ============
+
+The blocks start at 43, 75 and 107 and end at o(3) = 43 + 3 x 32 = 139,
+within 512 bits. The header's bits 42:0 read 0x381E07B.
+
+The third holds the 64 even IDs 0 to 126 as four blocks of 16 IDs. Every
+step is 2, so every delta is 1 and w = 1, and each block takes
+32 + 15 x 1 = 47 bits.
+
+================================ ============= ===================
+Bits                             Field         Value
+================================ ============= ===================
+2:0                              blocks        4
+6:3, 16:13, 26:23, 36:33         count[0-3]    15 each
+12:7, 22:17, 32:27, 42:37        w[0-3]        1 each
+74:43                            first, 0      0
+89:75                            deltas, 0     1 each
+121:90                           first, 1      32
+136:122                          deltas, 1     1 each
+168:137                          first, 2      64
+183:169                          deltas, 2     1 each
+215:184                          first, 3      96
+230:216                          deltas, 3     1 each
+511:231                          unused        0
+================================ ============= ===================
+
+The blocks start at 43, 90, 137 and 184, and o(4) = 43 + 4 x 47 = 231,
+within 512 bits. Their last keys are 30, 62, 94 and 126. Four blocks of 16
+IDs fit a line up to w = 5 (43 + 4 x (32 + 15 x 5) = 471 bits), and w = 6
+would take 531. One block of 16 IDs fits up to w = 29
+(43 + 32 + 15 x 29 = 510 bits).
+
+4.11 Packed list errors
+-----------------------
+
+The lane checks every packed line that it reads, galloping probes included,
+and the first fault ends the query with the status below. The error address
+is the address of the line.
+
+=============================================================== ==========
+Fault                                                           Status
+=============================================================== ==========
+A header whose block number is 0 or above 4, whose named        LIST_ORDER
+blocks have a width above 32, or whose blocks do not fit
+(``o(B) > 512``)
+A key above 0xFFFFFFFF, found as a block's last key             LIST_ORDER
+A block whose first key is not above the last key of the        LIST_ORDER
+block before it in the same line
+A line whose first key is not above the key just before the     LIST_ORDER
+line, where the lane has read that key for the same iterator
+Offsets decreasing, an offset above E (in lines), or upper      BOUNDS
+offset bits set
+=============================================================== ==========
+
+A header that cannot be decoded and a key above 0xFFFFFFFF end the query
+with LIST_ORDER, because such a line holds no increasing list of 32-bit keys,
+and so the status codes stay those of release 1.0. Keys inside one block
+rise by construction, so within a line only the block boundaries are
+checked. As for a plain list, a disorder that lies only in lines that a seek
+skips is not seen. The offsets of a list are checked before any of its lines
+is read, so no line outside ``[off[k], off[k+1])`` is ever read.
+
+4.12 Seek cost over packed lists
+--------------------------------
+
+A galloping seek over a packed list probes whole lines and tests each probed
+line's last key, as a seek over a plain list does. Its cost counts the line
+reads from the compare that left the target open up to the read that
+delivers the block holding the key found. Let the iterator's last key K lie
+in line L and the key found in line L + d, and let the gap g be the number
+of IDs after K up to and including the key found.
+
+For d = 0 the target lies at or below the last key of line L, which the lane
+keeps, and a single read of line L delivers the block. For d of 1 or more
+the seek gallops from line L. It reads lines L + 1 and L + 2 as a pair,
+then L + 4 and L + 8, then L + 16 and L + 32, and so on, until a probed
+line's last key reaches the target, and then searches between the last two
+probes one line at a time. It reads at most ``2*ceil(log2(d)) + 2`` lines.
+
+The plain bound for a gap of g IDs is ``2*max(0, ceil(log2(g/16))) + 2``
+line reads. When every line of the list except its last holds at least 16
+IDs, a packed seek costs no more than that bound:
+
+* For d = 0 the cost is one read, and the plain bound is at least 2.
+* For d of 1 or more, lines L + 1 to L + d - 1 are not the list's last, so
+  they hold at least 16 IDs each, and the key found adds one more. Then
+  ``g >= 16(d - 1) + 1``, so ``d <= ceil(g/16)``, and
+  ``ceil(log2(d)) <= ceil(log2(ceil(g/16))) = max(0, ceil(log2(g/16)))``.
+  The packed cost is therefore within the plain bound.
+
+The encoder of section 4.10 gives every line except a list's last at least
+16 IDs whenever none of the line's first 16 IDs follows the one before it by
+more than 2^29, since one block of 16 IDs then fits. Over a list with larger
+steps a line can hold as few as 14 IDs. The bound in lines still holds
+there, but the comparison with the plain bound does not.
+
+A seek that first reads the iterator's own line, which is the driver's
+gallop to its lower bound, costs one read more, as over a plain list. The
+bound covers seeks that find a key, and not those that reach the list's end.
+
 5 Registers
 ===========
 
@@ -437,7 +664,7 @@ Code  Name        Meaning
 2     ABORTED     The host aborted the query
 3     MEM_ERROR   A read for the query answered SLVERR or DECERR
 4     WRITE_ERROR An output line write answered SLVERR or DECERR
-5     LIST_ORDER  A list read was not strictly increasing
+5     LIST_ORDER  A list read was not strictly increasing, or a packed line was malformed (section 4.11)
 6     BOUNDS      Offsets decreasing, an offset above E, or upper offset bits set
 7     DESC_FAULT  The descriptor or its plan failed validation
 ===== =========== =============================================================
@@ -453,7 +680,7 @@ status DESC_FAULT, slot 0xFF and one of the fault codes below. When several
 checks fail, the lowest code of the checks made is reported.
 
 Some checks need the plan, which is read only when checks 1 to 5 pass and
-plan_addr is aligned. These are checks 6 to 8, 14 and 15 and the ALIGN check
+plan_addr is aligned. These are checks 6 to 8 and 14 to 16 and the ALIGN check
 of the plan's base addresses. A descriptor read that answers an error is
 reported as READ with no other check made. A plan read that answers an error
 leaves the checks that need the plan unmade, and READ is then reported
@@ -477,6 +704,7 @@ Code  Name         Check that failed
 13    READ         the descriptor or plan read answered an error
 14    MASK         no mask bit names the variable itself or a later one
 15    OPENS        no variable is the source of more than four atoms
+16    FORMAT       every relation's format is 0 or 1, and a packed relation has E below 2^34
 ===== ============ ============================================================
 
 7 Concurrent requests

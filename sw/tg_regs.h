@@ -135,6 +135,7 @@
 #define TG_FAULT_READ             13
 #define TG_FAULT_MASK             14
 #define TG_FAULT_OPENS            15
+#define TG_FAULT_FORMAT           16
 
 /* ============================================================================
  * Descriptor, 64 bytes, little-endian
@@ -172,7 +173,8 @@
 #define TG_REL_OFF_BASE           0x00 /* 8 bytes */
 #define TG_REL_NBR_BASE           0x08 /* 8 bytes */
 #define TG_REL_N                  0x10 /* 8 bytes */
-#define TG_REL_E                  0x18 /* 8 bytes */
+#define TG_REL_E                  0x18 /* 5 bytes */
+#define TG_REL_FORMAT             0x1D /* 1 byte */
 
 #define TG_VAR_NATOMS             0x00 /* 1 byte */
 #define TG_VAR_GT_MASK            0x01 /* 1 byte */
@@ -189,6 +191,21 @@
 #define TG_ATOM_SRC_SHIFT         4
 #define TG_ATOM(rel, src)         ((((src) & 7) << 4) | ((rel) & 7))
 #define TG_VAR_FLAG_LABEL         0x01
+
+#define TG_FORMAT_PLAIN           0
+#define TG_FORMAT_PACKED          1
+#define TG_PACKED_E_LIMIT         (1ull << 34)
+
+/* ============================================================================
+ * Packed line, 512 bits, bit i in bit (i mod 8) of byte i/8
+ * ============================================================================ */
+#define TG_PACK_HEADER_BITS       43
+#define TG_PACK_BLOCKS_MAX        4
+#define TG_PACK_BLOCK_IDS         16
+#define TG_PACK_WIDTH_MAX         32
+#define TG_PACK_BLOCKS_MASK       0x7u /* header bits 2:0 */
+#define TG_PACK_COUNT_LSB(j)      (3 + 10 * (j)) /* IDs less one, 4 bits */
+#define TG_PACK_WIDTH_LSB(j)      (7 + 10 * (j)) /* delta width, 6 bits */
 
 /* ============================================================================
  * Completion record, 64 bytes
