@@ -109,6 +109,11 @@ with *(not built)*. The table below gives the state of each feature.
    * - Label bitmap
      - Built
      - Section 7.2
+   * - Packed neighbor lists, decoded in the lane's seek path
+     - Planned
+     - Sections 7.5 and 9.4, and the Lane datasheet, section 17. Not built,
+       and a plan that names a packed relation is not refused in this
+       release
 
 2 Clock and reset
 =================
@@ -470,6 +475,110 @@ in a streamed line ends the query, and the engine closes both streams on
 every end. A stream is never split. The engine has its own compare array, so
 a merge held on output keeps nothing that the step operations need. Leaves
 with a label bitmap are not merged.
+
+7.5 Packed lists *(not built)*
+------------------------------
+
+A packed relation (Tanager-WCOJ Interface Datasheet, sections 4.9 to 4.12)
+is searched by the same contexts and operations as a plain one. Its lines
+pass the lane's decode pipeline on their way from the cache to the step
+datapath, and the rules below change for its atoms. The format is taken per
+atom from the plan table, because a query can mix plain and packed
+relations, also among the atoms of one variable. A query whose relations are
+all plain runs exactly as in release 1.0, with its plain lines bypassing the
+decode pipeline.
+
+An iterator over a packed list keeps its begin, end and position as packed
+positions (line x 64 + block x 16 + slot). OPEN sets the begin and end to 64
+times the two offsets, and the line address of a position is the neighbor
+base plus the position shifted down by six instead of four. Each iterator
+also keeps the last key of the line that holds its position, with a valid
+bit, so that a later target at or below it is known to lie in that line
+without a probe. Every write-back that decodes that line for the iterator
+sets it, and a move of the position into another line clears it.
+
+The last key of a packed iterator is the key just before its position, or
+at the first position of a line possibly an earlier key of the list. A
+compare that leaves candidates open therefore moves the position past the
+compared block at once, to the next block of the line or to the first
+position of the next line, and sets the last key to the block's last key. A
+plain iterator instead keeps its position at the compared block until its
+gallop ends (section 9.2).
+
+LOAD and ISECT step one block at a time, and the decode pipeline reports
+with each block whether it is the last of its line. With BLOCK_IDS = 4 a
+step first moves through the compare blocks of four slots inside the decoded
+block. After an ISECT that leaves candidates open, the next operation of a
+packed atom depends on the lowest open candidate, as listed below.
+
+=============================================== ================================================
+Lowest open candidate                           Next operation
+=============================================== ================================================
+At or below the kept last key of the line       SEEK in the check phase on that line, whose
+                                                block the decode pipeline picks by the target
+Above it, seek mode                             SEEK, gallop from the compared line
+Above it, merge mode                            ISECT of the first block of the next line
+=============================================== ================================================
+
+A seek over a packed list runs in lines. The block indices of the seek
+state are line indices, each probe reads one line, and a pair reads two. For
+every line that a seek reads, the decode pipeline hands on the first block
+at or after the iterator's position whose last key reaches the target, or
+the line's last block when none does. A probed line therefore reaches the
+target exactly when its last key does, which tg_seek sees as a valid key of
+the block at or above the target. The block of the landing line is the one
+that holds the key found, and it is kept in the pair buffer like a plain
+line, so the ISECT or LOAD after a FOUND reads no memory. The driver's LOAD
+is a check-phase step with the lower bound as its target, so it takes the
+block that holds the first key at or above the bound, and gallops from its
+line when the line's last key lies below the bound. The seek cost is given
+in the Interface Datasheet, section 4.12.
+
+The driver choice at ENTER and the merge or seek choice compare lengths in
+lines whenever one of the lists compared is packed. A packed list's length
+is its end line less its begin line, and its remainder runs from the line
+of its position (for the driver, of the first position of its current
+block) to its end line. A plain length or remainder of n IDs counts as
+ceil(n/16) lines. Lists that are all plain are compared in IDs as before,
+so the choices of a plain query do not change.
+
+The merge stream engine takes only leaves whose two lists are plain. A leaf
+with a packed atom runs as step operations, and the README lists this as a
+limit.
+
+The list checker checks every packed line that the lane reads, probes and
+PRIOR reads included, from what the decode pipeline forms. It checks the
+header, every block's last key against 0xFFFFFFFF, and each block's first
+key against the last key of the block before it in the line. When the whole
+line lies at or after the iterator's position (a line beyond the position's
+line, or the position's own line with the position at its first slot), it
+also checks the line's first key against the iterator's last key. A line
+read at a position inside it needs no such check, because the key before the
+position lies in that line and the block checks cover it. Each fault raises
+ST_LIST_ORDER with the line's address. The offsets of a packed list are
+checked at OPEN as plain ones are, against E in lines, and a fault raises
+ST_BOUNDS before any line of the list is read.
+
+A packed line spends nine cycles in the decode pipeline (Lane datasheet,
+section 17) and joins the step pipeline at P0. The hit loop of a packed
+operation is therefore 27 cycles, against 18 for a plain one (12 cycles and
+the six-cycle cache hit). 32 contexts cover it, since 27 contexts with a
+packed operation each keep the lane issuing one operation per cycle. A miss
+costs the memory latency plus at most 25 cycles instead of 16. The four
+contexts of the ctx4 build cover neither loop. They issue at most 4
+operations in 18 cycles over plain lines and 4 in 27 over packed ones, so a
+packed query there can take up to 1.5 times the cycles of the same query
+over plain lists, and the cycle limits of the ctx4 tests must allow it.
+
+A kill finds a context whose packed line is in the decode pipeline as it
+finds one whose line is at the cache. The half stays issued, so the context
+is neither quiescent nor idle and cannot be a split donor. The pipeline
+keeps no per-query state, delivers the line to P0 as usual, and the
+operation runs to its write-back, where it is dropped with no message, event
+or count. The context then stops. Its decode request cannot change
+meanwhile, because only its own write-back writes it, and the slot's quiet
+flag stays low until the line has left the pipeline, so no line of a killed
+query reaches a later query in the slot.
 
 8 Memory system
 ===============
@@ -859,6 +968,40 @@ group report between its split decision and ``reg_ack``, which the hold of
 the donor rules out, so it was dropped from the model. The split_register
 tests still run that shape at the top level, a grouped and an ordered query
 over one hub key.
+
+9.4 Splits on packed positions *(not built)*
+--------------------------------------------
+
+A packed driver range is split in whole lines. For a packed driver the
+first position beyond the current block is the first position of the line
+after the one that holds the driver's position, or of the line after that
+when a load of the next block is pending and the position starts a line.
+The blocks of the donor's current line after its position therefore always
+stay with the donor. HALF applies when the range from there to the driver's
+end spans two lines or more, and hands over the upper half from a line
+boundary, formed as for a plain range with 64 positions to a line in place
+of 16. REST hands over the one line that is left otherwise. SURV, BLOCK,
+COPY and CUT are unchanged. The cut ends the donor's driver at the handed
+start, so every position belongs to exactly one context. The donor's driver
+is marked done only when its position has reached the handed start and no
+load is pending, because the blocks of its current line after its position
+are still to be loaded. The summary counts a packed driver's work as 16
+positions for each line beyond its current one.
+
+The iterators handed over, by beats or by COPY, carry the line last key and
+its valid bit. The recipient of a HALF or REST range reads, with PRIOR, the
+line before the handed start and takes that line's last key as the driver's
+last key, so its first read is checked across the boundary as the donor's
+would be. The last key of a packed iterator is always the key before its
+position, so a BLOCK hand-over gives the resolving atom's position and last
+key as the frame holds them, without the step past the compared block that
+a plain atom needs (section 9.2).
+
+A split request that reaches a packed donor on the last line of its driver
+range finds no HALF or REST work there, even with blocks of that line still
+to load. It takes SURV or BLOCK work where either applies, and is otherwise
+refused, as for a donor on its last key. A donor on its last key at every
+depth refuses as before.
 
 10 Results and ordering
 =======================
@@ -1312,10 +1455,12 @@ and error address. The errors are listed below.
      - tg_out, reported to tg_cmd
      - Fatal status and interrupt
    * - A list line not strictly increasing, in itself or against the
-       iterator's last key
+       iterator's last key, or a packed line that is malformed (section
+       7.5, not built)
      - List checker
      - The query ends with LIST_ORDER
-   * - Offsets decreasing, an offset above E, or upper offset bits set
+   * - Offsets decreasing, an offset above E (in lines for a packed
+       relation), or upper offset bits set
      - List checker
      - The query ends with BOUNDS, and no read is issued outside the
        relation
@@ -1448,10 +1593,33 @@ budget.
        runs, the tuple count, the cycles from doorbell to completion record
        and the CYCLES counter, and then their ratio. It reports neither E,
        the chunk count, the entries per chunk nor the window occupancy.
+   * - Design goal of the packed lists (section 7.5, not built): on the
+       seek-bound query's graph and on the triangle listing of the R-MAT
+       graph with a hub, the packed run reads fewer lines than the plain
+       run and takes at most 1.25 times its cycles, on the default build
+     - Not measured, since nothing is built. A packed list starts on a line
+       of its own and a line holds up to 64 IDs, so a list of more than 16
+       IDs with steps of a few bits takes fewer lines than its plain form,
+       which also shares its first and last lines with other lists. A
+       packed seek never reads more lines than the plain bound for the same
+       gap when lines hold 16 IDs or more (Interface Datasheet, section
+       4.12). The cycles grow by the nine cycles of the decode pipeline on
+       every packed line, which adds about 5% to the 176-cycle miss loop of
+       the seek-bound budget above, and is hidden in the hit loop of 27
+       cycles by 32 contexts. A target in a later block of the current line
+       takes a check-phase SEEK where a plain list would often compare the
+       next line directly, which adds operations but no line reads. The
+       packed run also loses the merge stream engine on every leaf with a
+       packed atom, which the plain run of the triangle listing uses where
+       both lists are long enough, so that run is the one most at risk of
+       the 1.25 limit.
 
 Every pipeline stage holds at most about one 32-bit add or compare, which
 takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
-each, and the crossbars are registered on both sides. The default build does
+each, and the crossbars are registered on both sides. The decode pipeline of
+the packed lists (not built) keeps the rule for carry-propagate adds and
+compares, and places up to six levels of carry-save compressors in a stage
+without one (Lane datasheet, section 17.4). The default build does
 not meet the clock yet. The synthesis results per unit and the failing paths
 are given in Tanager-WCOJ Synthesis and in each unit's section, and the
 misses are listed among the known issues of the README, section 5.
@@ -1551,6 +1719,15 @@ RTL's records.
      - One 1R1W RAM of QUERIES x 2 x ROOT_NODES next pointers of 9 bits,
        and one linked flag per root node in flops
      - 2.4 KiB
+   * - Packed lists, planned (section 7.5, not built)
+     - Per iterator 33 more frame bits (the line last key and its valid
+       bit), so a frame word of 1,447 bits in 23 macro columns instead of
+       21. Per pair buffer word 128 more bits for the decoded block's
+       fields, 10 columns instead of 8. Per lane a decode request of 43
+       bits per context in flops, a join FIFO of nine responses in flops,
+       and the decode pipeline's registers, about 14,000 flops by count
+     - 271.3 KiB of frames instead of 246.6 KiB, 40 KiB of pair buffers
+       instead of 32 KiB, and 14 more macros per lane
 
 The frames are larger than an estimate from the
 block and the iterators' positions alone (about 26 KiB per lane), because each
