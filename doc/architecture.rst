@@ -1723,7 +1723,7 @@ RTL's records.
      - Per iterator 33 more frame bits (the line last key and its valid
        bit), so a frame word of 1,447 bits in 23 macro columns instead of
        21. Per pair buffer word 128 more bits for the decoded block's
-       fields, 10 columns instead of 8. Per lane a decode request of 43
+       fields, 10 columns instead of 8. Per lane a decode request of 40
        bits per context in flops, a join FIFO of nine responses in flops,
        and the decode pipeline's registers, about 14,000 flops by count
      - 271.3 KiB of frames instead of 246.6 KiB, 40 KiB of pair buffers

@@ -19,6 +19,8 @@ neighbor array. A block is an aligned group of BLOCK_IDS positions, so block
 ``P`` holds positions ``P*BLOCK_IDS`` to ``P*BLOCK_IDS + BLOCK_IDS - 1``. With
 BLOCK_IDS = 16 a block is a whole 64-byte line. With BLOCK_IDS = 4 block ``P``
 sits in line ``P / 4`` at slots ``4*(P mod 4)`` to ``4*(P mod 4) + 3``.
+A packed list (section 17, not built) numbers its IDs by the position
+``line x 64 + block x 16 + slot`` instead.
 
 2 Common rules for tg_seek and tg_isect
 =======================================
@@ -1579,3 +1581,309 @@ A driver search to its lower bound reads its own block with LOAD before it
 gallops, so it costs one line more than the bound of section 3.4 in the worst
 case. Every other search starts in the gallop phase from a block that the
 context has already compared.
+
+Packed lists are specified in section 17 and are not built in this release.
+
+17 Packed list decode *(not built)*
+===================================
+
+17.1 Placement
+--------------
+
+The decode pipeline (tg_unpack) turns one packed line per cycle into the
+form that tg_seek and tg_isect take today: one block of up to 16 IDs laid
+out as a line, with ID s in bits ``32*s+31 : 32*s``, its valid mask and the
+line's last key, with a few more fields that the step datapath needs. The
+line layout is that of the Interface Datasheet, section 4.10, and the rules
+that the lane follows for packed atoms are those of the Microarchitecture,
+sections 7.5 and 9.4.
+
+tg_unpack sits between the line response's boundary register (stage B) and
+P0, in modules of its own. A response passes it when the pending read of
+its context is of a packed list and the response is RSP_OK. Every packed
+line that the lane reads passes it, for LOAD, ISECT, PRIOR and every SEEK
+step, both lines of a paired probe included. RSP_RETRY and RSP_MEMERR
+responses carry no line and bypass it, and so does every response of a
+plain read, so plain lines reach P0 in the same cycle as before and the
+plain targets keep their figures. Lines are kept in the pair buffer in
+decoded form, so the ISECT or LOAD that reads a kept line after a FOUND
+decodes nothing.
+
+A decoded line and a bypassing response can reach P0 in the same cycle. The
+join (tg_unpack_join) then passes the decoded line, which entered the lane
+nine cycles earlier, and holds the bypassing response in a FIFO of nine
+entries. At most one response enters the lane per cycle, so no window of W
+cycles brings more than W + 9 responses to the join, and nine entries never
+overflow. A local operation enters P0 only in a cycle in which neither
+source has a response. In a query set without packed relations the FIFO
+stays empty, and in a mixed one a plain response waits at most nine cycles.
+
+A packed line therefore reaches P0 nine cycles later than a plain one, in
+cycle 11 after the response is first high at the port, and a context whose
+packed read was picked in cycle 0 can be picked again in cycle 21 plus the
+cache latency.
+
+17.2 Decode request
+-------------------
+
+Each context holds a decode request in flops, written at P6 with its next
+operation, and tg_unpack takes the request of the response's context with
+the line at its entry. A context has one operation in flight, and only its
+own write-back writes its request, so the request stays the same while a
+line of the context is in the pipeline or waits for the second half of a
+pair. The request fields (``unpack_req_t``) are listed below.
+
+============== ======== ======================================================
+Field          Width    Description
+============== ======== ======================================================
+packed         1        The pending read is of a packed list
+by_target      1        The block handed on is chosen by the target, else by
+                        the lower limit
+target         33       Target key
+lower_valid    1        The lower limit applies (the read is of the line that
+                        holds the iterator's position)
+lower_block    2        Block of the iterator's position
+lower_sub      2        Compare block of the position (slot bits 3:2), used
+                        where BLOCK_IDS = 4
+============== ======== ======================================================
+
+The request of each operation is listed below.
+
+============================ ========= ========================== ===================
+Operation                    Choice    Target                     Lower limit
+============================ ========= ========================== ===================
+LOAD                         target    Lower bound of the depth   Driver's position
+SEEK, check phase            target    Target of the search       Iterator's position
+SEEK, gallop or binary step  target    Target of the search       None
+ISECT                        position  None                       Iterator's position
+PRIOR                        position  None                       None
+============================ ========= ========================== ===================
+
+17.3 Stages
+-----------
+
+The pipeline has UNPACK_STAGES = 9 stages and takes one line per cycle. A
+line enters D1 from stage B, and its result leaves the D9 register nine
+cycles later towards the join. The stages are listed below, with n(j) the
+IDs and w(j) the delta width of block j.
+
+====== ===========================================================================
+Stage  Work
+====== ===========================================================================
+D1     Header fields B, n(j) - 1 and w(j). Header check (B of 0 or above 4, a named block
+       with w(j) above 32). Delta field lengths (n(j) - 1) x w(j), a 4-by-6-bit product
+D2     Block offsets o(1) to o(4), each 43 + 32j plus the lengths before it, as a carry-save
+       sum and one 10-bit add
+D3     Fit check o(B) <= 512. Each block's bits moved down to bit 0 by a 512-bit shift by o(j)
+D4     Field extraction: each block's first key and its 15 delta fields at
+       32 + (i - 1) x w(j), each by a select over the 33 widths, with the deltas beyond
+       n(j) - 1 and the blocks beyond B forced to zero
+D5     Per block, the first key, the 15 deltas and n(j) - 1 reduced to two words by a tree
+       of 3:2 compressors (17 operands, six levels). With BLOCK_IDS = 4, the same for the
+       keys of slots 3, 7 and 11
+D6     Last key of every block by one 37-bit add, the final add of the block's adder tree.
+       With BLOCK_IDS = 4, the keys of slots 3, 7 and 11 by three more adds per block
+D7     Checks: a last key above 0xFFFFFFFF, and a first key of block j not above the last
+       key of block j - 1. Block choice: by target, the first block at or after the lower
+       limit whose last key reaches the target, or block B - 1 when none does; by
+       position, the block of the lower limit. Line first key, line last key, and the last
+       key of the block before the chosen one
+D8     The chosen block's first key and deltas selected, and each of its 16 keys (first
+       key plus deltas 1 to i plus i) reduced to two words by a tree of 3:2 compressors
+D9     The 16 keys by one 37-bit add each, cut to 32 bits, the valid mask (slots below
+       n of the chosen block), and the output register
+====== ===========================================================================
+
+Blocks beyond B and deltas beyond a block's count are zero from D4 on, so
+every block's tree and the prefix sums of D8 need no count-dependent
+operand select. Only the last key of D6 is needed for the checks and the
+choice, and only the chosen block's keys are formed, so D8 and D9 hold one
+prefix sum network and not four.
+
+17.4 Timing
+-----------
+
+The clock period is 1739 ps at the ASAP7 slow corner, and a 32-bit
+carry-propagate add takes about 1.1 ns there with its register. No stage of
+tg_unpack holds more than one carry-propagate add or magnitude compare, and
+the widest is 37 bits (D6, D7 and D9, where the compares of D7 run side by
+side ahead of a four-way priority pick). The other stages hold logic that is
+shallower than such an add: the 4-by-6-bit product of D1, the 10-bit sums of
+D2, the nine mux levels of the shift of D3 and the five of the 33-way select
+of D4. A 3:2 compressor level costs about one full-adder delay, so the six
+levels of D5, and those of D8 behind a four-way select, take about half the
+time of a 32-bit add. These figures are estimates, and the synthesis of
+tg_lane alone at 1739 ps is the check.
+
+Joining D5 to D6, or D8 to D9, would put six compressor levels in series
+with a 37-bit add, which the 1.1 ns figure leaves no room for, and forming
+the block sums and the prefix sums by pairwise adds would take four stages
+each. Nine stages are therefore the fewest that keep one add per stage. The
+Microarchitecture, section 7.5, counts their nine cycles in the loop of a
+packed operation.
+
+A count of the logic before synthesis gives about 18,000 two-input mux
+equivalents for the shifts of D3, about 63,000 for the selects of D4, about
+6,600 full adders for the compressor trees, 20 adds of 37 bits and about
+14,000 flops. The selects of D4 dominate, and they are the first place to
+look if the lane grows past its budget.
+
+17.5 Block4 build
+-----------------
+
+With BLOCK_IDS = 4 the decoded block is cut into compare blocks as a plain
+line is. The image that tg_unpack hands on holds the chosen block's 16 keys,
+and ``sub`` names the compare block of four slots that tg_seek and tg_isect
+take from it, as the low bits of a block index select a compare block of a
+plain line. By position, ``sub`` is the compare block of the position (slot
+bits 3:2). By target, D6 also forms the keys of slots 3, 7 and 11 of every
+block, and D7 chooses the first compare block at or after the lower limit
+whose last valid key (slot 4c + 3, or the block's last key) reaches the
+target, so a probe still reaches the target exactly when its line's last
+key does. A packed position keeps its form (line x 64 + block x 16 + slot),
+and an iterator steps through the compare blocks of the decoded block before
+it moves to the next block. Seeks over packed lists gallop over lines in
+this build too.
+
+17.6 Ports
+----------
+
+The ports of tg_unpack are listed below.
+
+=========== ====== ================ ===============================================
+Port        Dir    Type             Description
+=========== ====== ================ ===============================================
+clk         in     logic            Clock
+rst_n       in     logic            Synchronous reset, active low
+in_valid    in     logic            A packed RSP_OK response from stage B
+in_ctx      in     CTX_W bits       Context of the response
+in_half     in     logic            Half of the response
+in_line     in     logic [511:0]    Line data
+in_req      in     unpack_req_t     Decode request of in_ctx
+out_valid   out    logic            Result present, nine cycles after ``in_valid``
+out_ctx     out    CTX_W bits       Context
+out_half    out    logic            Half
+out_line    out    logic [511:0]    Image of the block handed on, ID s in bits 32s+31:32s, zero beyond its count
+out_dec     out    unpack_t         Fields of the line and the block handed on
+=========== ====== ================ ===============================================
+
+The pipeline has no backpressure and keeps no state between lines, and
+``out_valid`` is low during reset and in the nine cycles after it. The
+fields of ``unpack_t`` are listed below. They travel with the step record
+from P0 to P2 and are kept with the line in the pair buffer, whose word
+grows from 512 to 640 bits.
+
+============= ====== ============================================================
+Field         Width  Description
+============= ====== ============================================================
+valid         16     Slots below the chosen block's count
+line_first    32     First key of the line (block 0, slot 0)
+line_last     32     Last key of the line (block B - 1)
+prev_last     32     Last key of the block before the chosen one, for a prior key
+block         2      Chosen block
+sub           2      Chosen compare block, zero where BLOCK_IDS = 16
+count         5      IDs of the chosen block, 1 to 16
+blocks        3      B, the blocks of the line
+last_block    1      The chosen block is block B - 1
+bad_header    1      Header check of D1 or fit check of D3 failed
+bad_key       1      A block's last key lies above 0xFFFFFFFF
+bad_order     1      A block's first key is not above the last key of the block before it
+============= ====== ============================================================
+
+When bad_header is set, the other fields are undefined and only the error
+is used.
+
+17.7 Packed lines in tg_seek, tg_isect and the list checker
+-----------------------------------------------------------
+
+tg_seek and tg_isect each get a ``packed`` input from the step record and
+the ``unpack_t`` of each line (``dec_a`` and ``dec_b`` for tg_seek, ``dec``
+for tg_isect). For a plain operation they work as in sections 3 and 4. For
+a packed one the rules below replace the position arithmetic, and the key
+compares, priority encoders and stage count stay as they are.
+
+============================= =====================================================================
+Item                          Packed operation
+============================= =====================================================================
+Block index of the state      Line index (position bits 39:6). The last line is L = (end_pos - 1) >> 6
+Keys of a probed line         Cut from the image by ``dec.sub``, not by the probe's low bits
+Valid positions               ``dec.valid``, less the slots below the slot of from_pos when the
+                              line, block and compare block are those of from_pos
+First key reaches the target  ge of slot 0 with ``dec.block`` and ``dec.sub`` zero, since the block
+                              handed on is block 0 exactly when the line's first key reaches the target
+FOUND position                line x 64 + ``dec.block`` x 16 + slot in the block
+Prior key                     The key before the found slot in the image, or ``dec.prev_last`` at
+                              slot 0 of a block other than 0, so prior_valid is clear only at the
+                              first position of a line
+list_end (tg_isect)           ``dec.last_block``, the line is L, and the compare block holds the
+                              block's last ID
+============================= =====================================================================
+
+The list checker (tg_err_lane) takes the same inputs and, for a packed
+line, flags it when bad_header, bad_key or bad_order is set, or when the
+line lies wholly at or after the iterator's position, the iterator's last
+key is valid, and ``dec.line_first`` is not above it. The in-block order
+compare is not used, because the keys of a block rise by construction and
+an overflow is caught as bad_key. The line lies wholly at or after the
+position when its index is above the position's line, or equal to it with
+the position at the line's first slot, which tg_step forms at P1 from the
+position and the line of the read.
+
+17.8 Frame, scratch and beats
+-----------------------------
+
+Each iterator of the frame (section 9) gains the last key of the line that
+holds its position (32 bits) and its valid bit, so an iterator is 186 bits
+and a frame 1447 bits with BLOCK_IDS = 16. The write-back of LOAD, ISECT,
+and SEEK of a packed atom sets them from ``dec.line_last`` when the
+new position lies in the decoded line, and clears the valid bit when it
+moves into another line. ENTER and OPEN clear it. The ITER beat of a
+hand-over (section 12.6) carries the two fields above the begin, at bits
+185:153, and COPY copies them with the frame. For a HALF or REST hand-over
+of a packed driver the prior position of the head beat is the first
+position of the line before the handed start, and PRIOR takes that line's
+``dec.line_last``. The seek scratch keeps its fields, with line indices in
+its block fields for a packed search.
+
+17.9 Modules and checks
+-----------------------
+
+The modules of the decode pipeline are listed below.
+
+================= ==============================================================
+Module            Contents
+================= ==============================================================
+tg_unpack         Pipeline wrapper, valid and tag registers, D1 to D9
+tg_unpack_head    D1 and D2: header fields and checks, lengths, block offsets
+tg_unpack_fields  D3 and D4: fit check, block shifts, field extraction
+tg_unpack_sum     D5 and D6: one compressor tree and final add per block
+tg_unpack_pick    D7: key checks, block choice, line keys
+tg_unpack_keys    D8 and D9: prefix sum of the chosen block, valid mask, output
+tg_unpack_join    Join of decoded and bypassing responses at P0, with its FIFO
+================= ==============================================================
+
+The lane checker gains the properties below.
+
+====================== =========================================================
+Property               Meaning
+====================== =========================================================
+a_unpack_join          The join FIFO never holds more than nine responses, and
+                       a decoded line is never held
+a_unpack_request       A context's decode request does not change while a line
+                       of the context is in the pipeline or kept for its pair
+a_packed_inside        Every packed line read lies in ``[begin, end)`` of its
+                       list, counted in lines
+a_packed_last_line     A valid line last key belongs to the line that holds the
+                       iterator's position
+a_seek_cost            Extended to packed searches: at most one line read when
+                       the target lies at or below the kept line last key, and
+                       otherwise at most ``2*ceil(log2(d)) + 2`` reads for a key
+                       found d lines past the line of the iterator's last key
+====================== =========================================================
+
+The tests that the change adds are a testbench of tg_unpack alone, with
+random lines of every block count and every width from 0 to 32, malformed
+headers and keys above 0xFFFFFFFF, against a decoder written in the
+testbench from the Interface Datasheet, and packed cases of the seek
+testbench at every gap from 1 to 2^20 IDs and every start position, against
+the packed bound of the Interface Datasheet, section 4.12.
