@@ -635,3 +635,74 @@ section 10.4, were recomputed and hold.
        datasheet, section 2.7, states it.
      - The new test dv/out head_load, and the ordered commit proof
        out_order:commit with stores allowed in every cycle of a head load.
+
+6 Packed neighbor lists
+=======================
+
+Packed lists and their decode in the lane's seek path were reviewed before
+design work by working concrete cases through the plan, with the seek bound
+recomputed. The rows below are the faults found, and the specification
+carries each fix (Interface Datasheet, sections 4.9 to 4.12,
+Microarchitecture, sections 7.5 and 9.4, and Lane datasheet, section 17).
+Nothing of the change is built yet, so every test named below is one that
+the change adds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - A packed line L holds 0, 2, ..., 126 in four blocks of 16. After a
+       match at 30 the next target is 32, a gap of one ID, for which the
+       plain bound allows two reads. With probes that see only first keys,
+       lines L + 1 and L + 2 show 128 and 256, and L must be read again to
+       pick block 1, three reads. Stored plain, the pair finds 32 in two.
+     - High, seek bound missed
+     - The decode pipeline forms the last key of every block of every
+       packed line read. A probe tests the line's last key as a plain probe
+       does, the landing line's block is chosen by the target in the same
+       pass, and each iterator keeps the last key of the line that holds
+       its position, so a target at or below it costs one read of that line
+       and no probe. The packed bound and its proof against the plain one
+       are in the Interface Datasheet, section 4.12.
+     - Packed cases of the seek testbench (seek_packed_block16,
+       seek_packed_block4) at every gap from 1 to 2^20 IDs and every start
+       position against the packed bound, a_seek_cost extended to packed
+       searches in every lane and top-level run, and
+       top_default_packed_seek_cost for the seek cost at the top level.
+   * - 37
+     - A packed line holds block 0 = {10, 20, 30} and block 1 = {30, 40}. A
+       seek to 30 that picks its block by first keys decodes block 1 only,
+       so the duplicate 30 is never compared with block 0 and the query
+       completes. Probed lines are not checked inside at all.
+     - High, a duplicated list completes
+     - Every packed line read, probes and PRIOR reads included, is checked
+       from the block last keys that the decode pipeline forms: each
+       block's first key above the last key of the block before it, every
+       last key at most 0xFFFFFFFF, and the line's first key above the
+       iterator's last key when the line lies wholly at or after the
+       position. Blocks are chosen by last keys, so the seek to 30 lands in
+       block 0, and the line's check ends the query with LIST_ORDER.
+     - top_lane1_packed_dup_seek and top_lane1_packed_dup_step, a duplicate
+       across two blocks of one line reached by a seek and by a step, each
+       ending its own query with LIST_ORDER while another query streams,
+       and the bad_order cases of the tg_unpack testbench.
+   * - 38
+     - The list {5, 0xFFFFFFFF} has a step whose delta, 0xFFFFFFF9, needs 32
+       bits. With widths up to 31, and short blocks allowed only at a list's
+       end or in a full line, it cannot be encoded.
+     - Medium, cannot be built as described
+     - Widths run from 0 to 32 in a six-bit field, so any step between two
+       32-bit keys fits. The Interface Datasheet, section 4.10, gives this
+       list as its first example, one block ending at bit 107.
+     - top_lane1_packed_corner, top_ctx4_packed_corner,
+       top_block4_packed_corner and top_default_packed_corner
+       (0xFFFFFFFF next to a small key with w = 32, runs of consecutive IDs
+       with w = 0, lines of four 16-ID blocks, an empty packed list and an
+       empty packed relation), and the width sweep from 0 to 32 of the
+       tg_unpack testbench.
