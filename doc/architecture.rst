@@ -517,7 +517,9 @@ Lowest open candidate                           Next operation
 At or below the kept last key of the line       SEEK in the check phase on that line, whose
                                                 block the decode pipeline picks by the target
 Above it, seek mode                             SEEK, gallop from the compared line
-Above it, merge mode                            ISECT of the first block of the next line
+Above it, merge mode                            ISECT of the first block of the next line,
+                                                with the position moved there and the line's
+                                                last key as the iterator's last key
 =============================================== ================================================
 
 A seek over a packed list runs in lines. The block indices of the seek
@@ -973,10 +975,10 @@ over one hub key.
 --------------------------------------------
 
 A packed driver range is split in whole lines. For a packed driver the
-first position beyond the current block is the first position of the line
-after the one that holds the driver's position, or of the line after that
-when a load of the next block is pending and the position starts a line.
-The blocks of the donor's current line after its position therefore always
+scan's first position beyond the current block is the driver's position
+rounded up to a line boundary, or the next line boundary above the position
+when a load of the next block is pending. The blocks of the donor's current
+line after its position, and the block still to be loaded, therefore always
 stay with the donor. HALF applies when the range from there to the driver's
 end spans two lines or more, and hands over the upper half from a line
 boundary, formed as for a plain range with 64 positions to a line in place
@@ -986,7 +988,7 @@ start, so every position belongs to exactly one context. The donor's driver
 is marked done only when its position has reached the handed start and no
 load is pending, because the blocks of its current line after its position
 are still to be loaded. The summary counts a packed driver's work as 16
-positions for each line beyond its current one.
+positions for each line from that first position to the driver's end.
 
 The iterators handed over, by beats or by COPY, carry the line last key and
 its valid bit. The recipient of a HALF or REST range reads, with PRIOR, the

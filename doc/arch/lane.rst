@@ -1604,8 +1604,11 @@ its context is of a packed list and the response is RSP_OK. Every packed
 line that the lane reads passes it, for LOAD, ISECT, PRIOR and every SEEK
 step, both lines of a paired probe included. RSP_RETRY and RSP_MEMERR
 responses carry no line and bypass it, and so does every response of a
-plain read, so plain lines reach P0 in the same cycle as before and the
-plain targets keep their figures. Lines are kept in the pair buffer in
+plain read. A query set without packed relations therefore reaches P0 in
+the same cycles as before, and the plain targets keep their figures. A half
+counts as issued until it reaches P0, so a context whose line is in the
+decode pipeline or in the join's FIFO is neither quiescent nor between
+operations. Lines are kept in the pair buffer in
 decoded form, so the ISECT or LOAD that reads a kept line after a FOUND
 decodes nothing.
 
@@ -1739,7 +1742,7 @@ plain line. By position, ``sub`` is the compare block of the position (slot
 bits 3:2). By target, D6 also forms the keys of slots 3, 7 and 11 of every
 block, and D7 chooses the first compare block at or after the lower limit
 whose last valid key (slot 4c + 3, or the block's last key) reaches the
-target, so a probe still reaches the target exactly when its line's last
+target, passing over compare blocks that hold no ID of the block, so a probe still reaches the target exactly when its line's last
 key does. A packed position keeps its form (line x 64 + block x 16 + slot),
 and an iterator steps through the compare blocks of the decoded block before
 it moves to the next block. Seeks over packed lists gallop over lines in
