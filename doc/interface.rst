@@ -349,7 +349,7 @@ array, block the block of the line (0 to 3) and slot the ID in the block (0
 to 15). Positions are not consecutive. The list of vertex k holds positions
 from ``64 x off[k]`` up to ``64 x off[k+1]``, exclusive, and the limit of E
 below 2^34 keeps every position in 40 bits. Positions are seen only in the
-lane's own documents and in the seek cost of section 4.12.
+lane's own documents.
 
 4.10 Packed line layout
 -----------------------
