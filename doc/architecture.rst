@@ -982,13 +982,25 @@ line after its position, and the block still to be loaded, therefore always
 stay with the donor. HALF applies when the range from there to the driver's
 end spans two lines or more, and hands over the upper half from a line
 boundary, formed as for a plain range with 64 positions to a line in place
-of 16. REST hands over the one line that is left otherwise. SURV, BLOCK,
+of 16. REST hands over the one line that is left otherwise. Every key
+handed over thus lies above every key that the donor keeps at that depth. SURV, BLOCK,
 COPY and CUT are unchanged. The cut ends the donor's driver at the handed
 start, so every position belongs to exactly one context. The donor's driver
 is marked done only when its position has reached the handed start and no
 load is pending, because the blocks of its current line after its position
 are still to be loaded. The summary counts a packed driver's work as 16
 positions for each line from that first position to the driver's end.
+
+The rest of the donor's current line is driver work at that depth that no
+form hands over. When the driver's range holds no line beyond that first
+position, but its position lies inside a line or a load is pending, the
+depth holds work and no form applies. That depth is then the split depth,
+and the split is refused. Neither SURV nor BLOCK at that depth nor any form
+at a deeper depth is taken, because the donor's later blocks at that depth
+would then follow the handed keys in the commit order. The summary
+advertises no work for a context whose shallowest depth with work is such a
+depth. A pending load counts as work of this kind even when its block is the
+line's last, because the frame does not tell.
 
 The iterators handed over, by beats or by COPY, carry the line last key and
 its valid bit. The recipient of a HALF or REST range reads, with PRIOR, the
@@ -1000,10 +1012,11 @@ key as the frame holds them, without the step past the compared block that
 a plain atom needs (section 9.2).
 
 A split request that reaches a packed donor on the last line of its driver
-range finds no HALF or REST work there, even with blocks of that line still
-to load. It takes SURV or BLOCK work where either applies, and is otherwise
-refused, as for a donor on its last key. A donor on its last key at every
-depth refuses as before.
+range, with blocks of that line still to load, is therefore refused, and one
+that reaches a donor on its last key at every depth is refused as before. A
+donor whose packed driver has loaded the line's last block, so that its
+position has reached the driver's end, has no driver work at that depth,
+and SURV and BLOCK apply to it as to a plain donor.
 
 10 Results and ordering
 =======================

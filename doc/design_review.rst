@@ -706,3 +706,81 @@ the change adds.
        with w = 0, lines of four 16-ID blocks, an empty packed list and an
        empty packed relation), and the width sweep from 0 to 32 of the
        tg_unpack testbench.
+
+The written specification was then reviewed by working concrete cases
+through it: the three cases above, a seek landing in a later block of the
+current line, splits on a packed driver at a block and at a line boundary, a
+split request reaching a context on its last key, a kill while a packed line
+is in the decode pipeline, and the cut of a decoded block in the block4
+build. The rows below are the faults found, each fixed in the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 39
+     - An ordered tuple query has a packed driver at depth d whose range
+       ends with line X of four blocks, {10..25}, {30..45}, {50..65} and
+       {70..85}. The donor has loaded block 1 and resolves 31 to 45 with 31
+       sought. The scan rounds its position up to the end of the range, so
+       HALF and REST find nothing, and BLOCK hands over 39 to 45. The donor
+       then loads blocks 2 and 3 and emits 50 to 85, which commit before the
+       recipient's 39 to 45. A packed driver on its last line at depth d - 1
+       likewise lets a split go to depth d.
+     - High, wrong order in ordered mode
+     - The blocks left in a packed driver's current line are work at that
+       depth that no form hands over. With no line beyond them, that depth
+       is the split depth and the split is refused, so neither SURV, BLOCK
+       nor a deeper depth is taken, and the summary advertises no work for
+       such a context (Microarchitecture, section 9.4).
+     - top_lane2_packed_split_last_line and
+       top_ctx4_packed_split_last_line, ordered tuple queries whose packed
+       driver is split on its last line with blocks 2 and 3 left to load,
+       with ISECT pending at that depth and with a HALF possible one depth
+       below, checked in exact order, and a two-lane testbench case that
+       counts the refusals.
+   * - 40
+     - The block offsets were summed in 10 bits, while o(B) reaches 2,091
+       with widths of up to 32. A header with B = 3, 16 IDs at w = 27, one
+       ID, and 16 IDs at w = 32 has o(3) = 1,024, which wraps to 0 and
+       passes the fit check. Block 2 is then read from bit 0, and the line
+       decodes into invented keys with no fault.
+     - High, a malformed line completes with wrong keys
+     - The offsets are formed in 12 bits (up to 3,951 before the width
+       check), the fit check compares the whole value, and the shifted
+       fields are used only for a line that passes (Lane datasheet, section
+       17.3).
+     - Overrunning headers with o(B) from 1,024 to 3,951 in the tg_unpack
+       testbench, this line among them, each expected to raise bad_header.
+   * - 41
+     - The fault table listed FORMAT (16) as a check of this release, and
+       the register header exports its code, while this release ignores the
+       format byte. A test written from the table expects DESC_FAULT for a
+       format byte of 2 and gets a running query, and a packed plan is read
+       as plain IDs with no status.
+     - Medium, the specification contradicts the block
+     - The FORMAT row is marked not built, the list of checks that need the
+       plan names it as one to come, the relation record states that this
+       release ignores the byte and must not be given a packed relation, and
+       the register header marks the code as not reported yet.
+     - None in this release, which has no such check. When tg_cmd makes it,
+       the descriptor fault test gains a format byte of 2 and a packed
+       relation with E of 2^34.
+   * - 42
+     - D7 compared each block's first key with the last key of the block
+       before it without a limit on the block. Blocks beyond B are zero, so
+       in the line {5, 0xFFFFFFFF} (B = 1) block 1's first key 0 is not above
+       0xFFFFFFFF, and every line with fewer than four blocks raised
+       bad_order.
+     - Low, unstated
+     - The checks and the block choice of D7 run over the blocks below B
+       only, and the bad_key and bad_order fields say so (Lane datasheet,
+       section 17.3 and 17.6).
+     - Lines with every block count from 1 to 4 in the tg_unpack testbench,
+       which must raise no fault when well formed.

@@ -1676,18 +1676,21 @@ Stage  Work
 D1     Header fields B, n(j) - 1 and w(j). Header check (B of 0 or above 4, a named block
        with w(j) above 32). Delta field lengths (n(j) - 1) x w(j), a 4-by-6-bit product
 D2     Block offsets o(1) to o(4), each 43 + 32j plus the lengths before it, as a carry-save
-       sum and one 10-bit add
-D3     Fit check o(B) <= 512. Each block's bits moved down to bit 0 by a 512-bit shift by o(j)
+       sum and one 12-bit add, since o(4) reaches 3951 with widths of up to 63
+D3     Fit check of the whole 12-bit o(B) against 512. Each block's bits moved down to bit 0
+       by a 512-bit shift by the low nine bits of o(j), whose result is used only when the
+       line passes the checks
 D4     Field extraction: each block's first key and its 15 delta fields at
-       32 + (i - 1) x w(j), each by a select over the 33 widths, with the deltas beyond
-       n(j) - 1 and the blocks beyond B forced to zero
+       32 + (i - 1) x w(j), each by a select over the 33 widths (six mux levels), with the
+       deltas beyond n(j) - 1 and the blocks beyond B forced to zero
 D5     Per block, the first key, the 15 deltas and n(j) - 1 reduced to two words by a tree
        of 3:2 compressors (17 operands, six levels). With BLOCK_IDS = 4, the same for the
        keys of slots 3, 7 and 11
 D6     Last key of every block by one 37-bit add, the final add of the block's adder tree.
        With BLOCK_IDS = 4, the keys of slots 3, 7 and 11 by three more adds per block
-D7     Checks: a last key above 0xFFFFFFFF, and a first key of block j not above the last
-       key of block j - 1. Block choice: by target, the first block at or after the lower
+D7     Checks over the blocks below B only: a last key above 0xFFFFFFFF, and a first key
+       of block j not above the last key of block j - 1, for j from 1 to B - 1. Block
+       choice among the blocks below B: by target, the first block at or after the lower
        limit whose last key reaches the target, or block B - 1 when none does; by
        position, the block of the lower limit. Line first key, line last key, and the last
        key of the block before the chosen one
@@ -1711,12 +1714,14 @@ carry-propagate add takes about 1.1 ns there with its register. No stage of
 tg_unpack holds more than one carry-propagate add or magnitude compare, and
 the widest is 37 bits (D6, D7 and D9, where the compares of D7 run side by
 side ahead of a four-way priority pick). The other stages hold logic that is
-shallower than such an add: the 4-by-6-bit product of D1, the 10-bit sums of
-D2, the nine mux levels of the shift of D3 and the five of the 33-way select
-of D4. A 3:2 compressor level costs about one full-adder delay, so the six
-levels of D5, and those of D8 behind a four-way select, take about half the
-time of a 32-bit add. These figures are estimates, and the synthesis of
-tg_lane alone at 1739 ps is the check.
+shallower than such an add: the 4-by-6-bit product of D1, the 12-bit sums of
+D2, the nine mux levels of the shift of D3 and the six of the 33-way select
+of D4. A 3:2 compressor level costs one full-adder delay, which the
+library's FAx1 sum output gives as about 120 to 130 ps at the slow corner,
+so the six levels of D5 take about 750 ps, and those of D8 behind a four-way
+select come to about one 32-bit add. Both fit the period. These figures are
+estimates from the cell tables, and the synthesis of tg_lane alone at 1739
+ps is the check.
 
 Joining D5 to D6, or D8 to D9, would put six compressor levels in series
 with a 37-bit add, which the 1.1 ns figure leaves no room for, and forming
@@ -1789,8 +1794,8 @@ count         5      IDs of the chosen block, 1 to 16
 blocks        3      B, the blocks of the line
 last_block    1      The chosen block is block B - 1
 bad_header    1      Header check of D1 or fit check of D3 failed
-bad_key       1      A block's last key lies above 0xFFFFFFFF
-bad_order     1      A block's first key is not above the last key of the block before it
+bad_key       1      The last key of a block below B lies above 0xFFFFFFFF
+bad_order     1      For a block j from 1 to B - 1, its first key is not above the last key of block j - 1
 ============= ====== ============================================================
 
 When bad_header is set, the other fields are undefined and only the error
