@@ -635,3 +635,152 @@ section 10.4, were recomputed and hold.
        datasheet, section 2.7, states it.
      - The new test dv/out head_load, and the ordered commit proof
        out_order:commit with stores allowed in every cycle of a head load.
+
+6 Packed neighbor lists
+=======================
+
+Packed lists and their decode in the lane's seek path were reviewed before
+design work by working concrete cases through the plan, with the seek bound
+recomputed. The rows below are the faults found, and the specification
+carries each fix (Interface Datasheet, sections 4.9 to 4.12,
+Microarchitecture, sections 7.5 and 9.4, and Lane datasheet, section 17).
+Nothing of the change is built yet, so every test named below is one that
+the change adds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - A packed line L holds 0, 2, ..., 126 in four blocks of 16. After a
+       match at 30 the next target is 32, a gap of one ID, for which the
+       plain bound allows two reads. With probes that see only first keys,
+       lines L + 1 and L + 2 show 128 and 256, and L must be read again to
+       pick block 1, three reads. Stored plain, the pair finds 32 in two.
+     - High, seek bound missed
+     - The decode pipeline forms the last key of every block of every
+       packed line read. A probe tests the line's last key as a plain probe
+       does, the landing line's block is chosen by the target in the same
+       pass, and each iterator keeps the last key of the line that holds
+       its position, so a target at or below it costs one read of that line
+       and no probe. The packed bound and its proof against the plain one
+       are in the Interface Datasheet, section 4.12.
+     - Packed cases of the seek testbench (seek_packed_block16,
+       seek_packed_block4) at every gap from 1 to 2^20 IDs and every start
+       position against the packed bound, a_seek_cost extended to packed
+       searches in every lane and top-level run, and
+       top_default_packed_seek_cost for the seek cost at the top level.
+   * - 37
+     - A packed line holds block 0 = {10, 20, 30} and block 1 = {30, 40}. A
+       seek to 30 that picks its block by first keys decodes block 1 only,
+       so the duplicate 30 is never compared with block 0 and the query
+       completes. Probed lines are not checked inside at all.
+     - High, a duplicated list completes
+     - Every packed line read, probes and PRIOR reads included, is checked
+       from the block last keys that the decode pipeline forms: each
+       block's first key above the last key of the block before it, every
+       last key at most 0xFFFFFFFF, and the line's first key above the
+       iterator's last key when the line lies wholly at or after the
+       position. Blocks are chosen by last keys, so the seek to 30 lands in
+       block 0, and the line's check ends the query with LIST_ORDER.
+     - top_lane1_packed_dup_seek and top_lane1_packed_dup_step, a duplicate
+       across two blocks of one line reached by a seek and by a step, each
+       ending its own query with LIST_ORDER while another query streams,
+       and the bad_order cases of the tg_unpack testbench.
+   * - 38
+     - The list {5, 0xFFFFFFFF} has a step whose delta, 0xFFFFFFF9, needs 32
+       bits. With widths up to 31, and short blocks allowed only at a list's
+       end or in a full line, it cannot be encoded.
+     - Medium, cannot be built as described
+     - Widths run from 0 to 32 in a six-bit field, so any step between two
+       32-bit keys fits. The Interface Datasheet, section 4.10, gives this
+       list as its first example, one block ending at bit 107.
+     - top_lane1_packed_corner, top_ctx4_packed_corner,
+       top_block4_packed_corner and top_default_packed_corner
+       (0xFFFFFFFF next to a small key with w = 32, runs of consecutive IDs
+       with w = 0, lines of four 16-ID blocks, an empty packed list and an
+       empty packed relation), and the width sweep from 0 to 32 of the
+       tg_unpack testbench.
+
+The written specification was then reviewed by working concrete cases
+through it: the three cases above, a seek landing in a later block of the
+current line, splits on a packed driver at a block and at a line boundary, a
+split request reaching a context on its last key, a kill while a packed line
+is in the decode pipeline, and the cut of a decoded block in the block4
+build. The rows below are the faults found, each fixed in the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 39
+     - An ordered tuple query has a packed driver at depth d whose range
+       ends with line X of four blocks, {10..25}, {30..45}, {50..65} and
+       {70..85}. The donor has loaded block 1 and resolves 31 to 45 with 31
+       sought. The scan rounds its position up to the end of the range, so
+       HALF and REST find nothing, and BLOCK hands over 39 to 45. The donor
+       then loads blocks 2 and 3 and emits 50 to 85, which commit before the
+       recipient's 39 to 45. A packed driver on its last line at depth d - 1
+       likewise lets a split go to depth d.
+     - High, wrong order in ordered mode
+     - The blocks left in a packed driver's current line are work at that
+       depth that no form hands over. With no line beyond them, that depth
+       is the split depth and the split is refused, so neither SURV, BLOCK
+       nor a deeper depth is taken, and the summary advertises no work for
+       such a context (Microarchitecture, section 9.4).
+     - top_lane2_packed_split_last_line and
+       top_ctx4_packed_split_last_line, ordered tuple queries whose packed
+       driver is split on its last line with blocks 2 and 3 left to load,
+       with ISECT pending at that depth and with a HALF possible one depth
+       below, checked in exact order, and a two-lane testbench case that
+       counts the refusals.
+   * - 40
+     - The block offsets were summed in 10 bits, while o(B) reaches 2,091
+       with widths of up to 32. A header with B = 3, 16 IDs at w = 27, one
+       ID, and 16 IDs at w = 32 has o(3) = 1,024, which wraps to 0 and
+       passes the fit check. Block 2 is then read from bit 0, and the line
+       decodes into invented keys with no fault.
+     - High, a malformed line completes with wrong keys
+     - The offsets are formed in 12 bits (up to 3,951 before the width
+       check), the fit check compares the whole value, and the shifted
+       fields are used only for a line that passes (Lane datasheet, section
+       17.3).
+     - Overrunning headers with o(B) from 1,024 to 3,951 in the tg_unpack
+       testbench, this line among them, each expected to raise bad_header.
+   * - 41
+     - The fault table listed FORMAT (16) as a check of this release, and
+       the register header exports its code, while this release ignores the
+       format byte. A test written from the table expects DESC_FAULT for a
+       format byte of 2 and gets a running query, and a packed plan is read
+       as plain IDs with no status.
+     - Medium, the specification contradicts the block
+     - The FORMAT row is marked not built, the list of checks that need the
+       plan names it as one to come, the relation record states that this
+       release ignores the byte and must not be given a packed relation, and
+       the register header marks the code as not reported yet.
+     - None in this release, which has no such check. When tg_cmd makes it,
+       the descriptor fault test gains a format byte of 2 and a packed
+       relation with E of 2^34.
+   * - 42
+     - D7 compared each block's first key with the last key of the block
+       before it without a limit on the block. Blocks beyond B are zero, so
+       in the line {5, 0xFFFFFFFF} (B = 1) block 1's first key 0 is not above
+       0xFFFFFFFF, and every line with fewer than four blocks raised
+       bad_order.
+     - Low, unstated
+     - The checks and the block choice of D7 run over the blocks below B
+       only, and the bad_key and bad_order fields say so (Lane datasheet,
+       section 17.3 and 17.6).
+     - Lines with every block count from 1 to 4 in the tg_unpack testbench,
+       which must raise no fault when well formed.
