@@ -239,16 +239,7 @@ module tg_out_order
           !remove_pend[q] && admit_room[q] && follow_there &&
           (horizon_count[q] < HCOUNT_W'(HORIZON_CHUNKS));
     end
-    advance_valid = 1'b0;
-    advance_pick  = '0;
-    for (int k = QUERIES; k >= 1; k--) begin
-      logic [QID_W-1:0] q;
-      q = advance_turn + QID_W'(k);
-      if (advance_ready[q]) begin
-        advance_valid = 1'b1;
-        advance_pick  = q;
-      end
-    end
+    {advance_valid, advance_pick} = rotate_pick(advance_ready, advance_turn);
     take_advance = !take_insert && !take_remove && advance_valid;
   end
 

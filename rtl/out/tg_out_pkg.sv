@@ -79,6 +79,27 @@ package tg_out_pkg;
     return sum[2:0];
   endfunction
 
+  // Round robin pick over the queries, starting from the one after turn
+  typedef struct packed {
+    logic             valid;
+    logic [QID_W-1:0] index;
+  } pick_t;
+
+  function automatic pick_t rotate_pick(input logic [QUERIES-1:0] ready,
+                                        input logic [QID_W-1:0] turn);
+    pick_t pick;
+    pick = '0;
+    for (int k = QUERIES; k >= 1; k--) begin
+      logic [QID_W-1:0] q;
+      q = turn + QID_W'(k);
+      if (ready[q]) begin
+        pick.valid = 1'b1;
+        pick.index = q;
+      end
+    end
+    return pick;
+  endfunction
+
   function automatic logic [NODE_W-1:0] node_of(input logic [CHUNK_W-1:0] chunk);
     return {chunk[CHUNK_W-1], chunk[NODE_IDX_W-1:0]};
   endfunction

@@ -420,16 +420,7 @@ module tg_out_window
       read_want[q] = (half_state[q][read_parity[q]] == HALF_READY) && !killed[q] &&
           !(load_valid && (load_query == QID_W'(q))) && (occupied < 3'd2);
     end
-    read_issue = 1'b0;
-    read_query = '0;
-    for (int k = QUERIES; k >= 1; k--) begin
-      logic [QID_W-1:0] q;
-      q = read_turn + QID_W'(k);
-      if (read_want[q]) begin
-        read_issue = 1'b1;
-        read_query = q;
-      end
-    end
+    {read_issue, read_query} = rotate_pick(read_want, read_turn);
     read_half = read_parity[read_query];
     read_word = half_next[read_query][read_half];
     read_ends = (half_next[read_query][read_half] == half_last[read_query][read_half]);
