@@ -261,6 +261,7 @@ tg_out_room    Ring room and tuple phase per query
 tg_out_words   Word moves of a packer step and the partial lines
 tg_out_status  Finish notices, counts, flush answers, quiet and status
 tg_out_count   Count-form totals in 16-bit limbs
+tg_out_tally   Line and tuple counters in 16-bit limbs
 tg_out_write   Line register, write queue, AXI write channels, responses
 tg_out_pkg     Packer entry type, node and window sizes, the word table
 ============== ==============================================================
@@ -443,7 +444,23 @@ is high outside reset. Responses of one ID return in order, so the
 n-th response of a query belongs to its n-th line. Each OKAY response before
 the query's first error advances OUT_PROD and adds the tuples that end in the
 line, found from the tuple size and the word phase carried from the last line.
-OUT_PROD shows the response four cycles after its handshake. An error
+OUT_PROD shows the response four cycles after its handshake.
+
+The line address is added in two registered halves. The low 24 bits of
+``out_base`` and of the ring offset are added into the line register, and
+the upper 24 bits take that carry as the entry is written into the write
+queue, so no stage holds more than a 25-bit add. The address of a write
+error event is added the same way over its first two stages.
+
+The lines packed, the response line, the lines written and the 64-bit tuples
+written of each query are counted in 16-bit limbs (tg_out_tally). The low
+limb adds the step, and every upper limb adds a carry formed from registered
+flags (the limb below is all ones, and for the low limb the bits above the
+step width are all ones) and the carry out of the step's own bits, so all
+limbs change in the same cycle. Each count therefore holds exactly the value
+that a single adder would give in every cycle, and the ring room, OUT_PROD,
+COUNT, the done answer and the completion record never see a count whose
+upper limbs lag its lower ones. An error
 response sets the query's write error flag and raises an error event with
 ST_WRITE_ERROR and the line's address, also four cycles after the handshake. The query does not count as idle until its
 event has left, so the done answer never comes ahead of the event. A record's response is returned
@@ -860,6 +877,6 @@ of 24 to 64 bits on paths that the estimate met were built as ripple-carry
 chains and missed in the netlist report by up to 300 ps, and which adds did
 so changed from run to run. The group slot sums and the count totals are
 therefore added in 16-bit limbs, and the LIMIT count in two 32-bit halves
-with a registered borrow. The 32-bit line and tuple counts of the write unit
-and the ring address adds are still single adds and can appear in a later
-run.
+with a registered borrow. The line and tuple counts of the packer and the
+write unit are kept in 16-bit limbs (section 2.5), and the ring address adds
+are split at bit 24.

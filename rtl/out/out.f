@@ -6,6 +6,7 @@ tg_out_window.sv
 tg_out_grant.sv
 tg_out_room.sv
 tg_out_count.sv
+tg_out_tally.sv
 tg_out_words.sv
 tg_out_status.sv
 tg_out_write.sv

@@ -221,7 +221,6 @@ module tg_out_pack
       block_left      <= '0;
       fill            <= '0;
       space           <= {QUERIES{5'd16}};
-      lines_made      <= '0;
       flush_line_done <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
@@ -229,7 +228,6 @@ module tg_out_pack
           block_started[q]   <= 1'b0;
           fill[q]            <= '0;
           space[q]           <= 5'd16;
-          lines_made[q]      <= '0;
           flush_line_done[q] <= 1'b0;
         end else if (merge_query == QID_W'(q)) begin
           if (op_drop || op_finish) begin
@@ -252,9 +250,6 @@ module tg_out_pack
             fill[q]            <= '0;
             space[q]           <= 5'd16;
           end
-          if (sent[q]) begin
-            lines_made[q] <= lines_made[q] + 32'd1;
-          end
         end
       end
       for (int q = 0; q < QUERIES; q++) begin
@@ -263,6 +258,20 @@ module tg_out_pack
         end
       end
     end
+  end
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_lines
+    tg_out_tally #(
+        .WIDTH (32),
+        .STEP_W(1)
+    ) u_lines (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(start[q]),
+        .add  (sent[q]),
+        .step (1'b1),
+        .value(lines_made[q])
+    );
   end
 
   // ==========================================================================

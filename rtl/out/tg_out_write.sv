@@ -266,9 +266,6 @@ module tg_out_write
   logic [QUERIES-1:0]                last_sent;
   logic [QUERIES-1:0][         31:0] last_index;
   logic [QUERIES-1:0][          4:0] last_words;
-  logic [QUERIES-1:0][         31:0] tuples_low;
-  logic [QUERIES-1:0][         31:0] tuples_high;
-  logic [QUERIES-1:0]                tuples_carry;
   logic [QUERIES-1:0]                resp_hit;
   logic [  QID_W-1:0]                resp_query;
   logic [QUERIES-1:0]                err_busy;
@@ -290,38 +287,26 @@ module tg_out_write
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending       <= '0;
-      resp_line     <= '0;
-      phase         <= '0;
-      last_sent     <= '0;
-      last_index    <= '0;
-      last_words    <= '0;
-      tuples_low    <= '0;
-      tuples_high   <= '0;
-      tuples_carry  <= '0;
-      ok_hit        <= '0;
-      ok_tuples     <= '0;
-      lines_written <= '0;
-      write_err     <= '0;
+      pending    <= '0;
+      phase      <= '0;
+      last_sent  <= '0;
+      last_index <= '0;
+      last_words <= '0;
+      ok_hit     <= '0;
+      ok_tuples  <= '0;
+      write_err  <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        logic [ 4:0] words;
-        logic [ 7:0] step;
-        logic [32:0] sum;
+        logic [4:0] words;
+        logic [7:0] step;
         words = (last_sent[q] && (resp_line[q] == last_index[q])) ? last_words[q] : 5'd16;
         step  = split_words(nvars[q], words + 5'(phase[q]));
-        sum   = {1'b0, tuples_low[q]} + 33'(ok_tuples[q]);
         if (start[q]) begin
-          pending[q]       <= '0;
-          resp_line[q]     <= '0;
-          phase[q]         <= '0;
-          last_sent[q]     <= 1'b0;
-          tuples_low[q]    <= '0;
-          tuples_high[q]   <= '0;
-          tuples_carry[q]  <= 1'b0;
-          ok_hit[q]        <= 1'b0;
-          lines_written[q] <= '0;
-          write_err[q]     <= 1'b0;
+          pending[q]   <= '0;
+          phase[q]     <= '0;
+          last_sent[q] <= 1'b0;
+          ok_hit[q]    <= 1'b0;
+          write_err[q] <= 1'b0;
         end else begin
           pending[q] <= pending[q] + PENDING_W'(line_reserve && (reserve_query == QID_W'(q)))
                         - PENDING_W'(resp_hit[q]);
@@ -330,34 +315,62 @@ module tg_out_write
             last_index[q] <= line_index;
             last_words[q] <= line_words;
           end
-          tuples_carry[q] <= 1'b0;
-          tuples_high[q]  <= tuples_high[q] + 32'(tuples_carry[q]);
-          ok_hit[q]       <= resp_hit[q] && !b_err && !write_err[q];
-          ok_tuples[q]    <= step[7:3];
+          ok_hit[q]    <= resp_hit[q] && !b_err && !write_err[q];
+          ok_tuples[q] <= step[7:3];
           if (resp_hit[q]) begin
-            resp_line[q] <= resp_line[q] + 32'd1;
             if (b_err) begin
               write_err[q] <= 1'b1;
             end else if (!write_err[q]) begin
               phase[q] <= step[2:0];
             end
           end
-
-          // Counts of a good response a cycle later
-          if (ok_hit[q]) begin
-            lines_written[q] <= lines_written[q] + 32'd1;
-            tuples_low[q]    <= sum[31:0];
-            tuples_carry[q]  <= sum[32];
-          end
         end
       end
     end
   end
 
+  // Response line, and the counts of a good response a cycle later
+  for (genvar q = 0; q < QUERIES; q++) begin : g_count
+    tg_out_tally #(
+        .WIDTH (32),
+        .STEP_W(1)
+    ) u_resp_line (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(start[q]),
+        .add  (resp_hit[q]),
+        .step (1'b1),
+        .value(resp_line[q])
+    );
+
+    tg_out_tally #(
+        .WIDTH (32),
+        .STEP_W(1)
+    ) u_lines (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(start[q]),
+        .add  (ok_hit[q]),
+        .step (1'b1),
+        .value(lines_written[q])
+    );
+
+    tg_out_tally #(
+        .WIDTH (COUNT_W),
+        .STEP_W(5)
+    ) u_tuples (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(start[q]),
+        .add  (ok_hit[q]),
+        .step (ok_tuples[q]),
+        .value(tuples_written[q])
+    );
+  end
+
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      idle[q]           = (pending[q] == '0) && !ok_hit[q] && !tuples_carry[q] && !err_busy[q];
-      tuples_written[q] = {tuples_high[q], tuples_low[q]};
+      idle[q] = (pending[q] == '0) && !ok_hit[q] && !err_busy[q];
     end
   end
 
@@ -393,7 +406,7 @@ module tg_out_write
 
   always_ff @(posedge clk) begin
     err_query_1 <= resp_query;
-    err_base_1  <= out_base[resp_query];
+    err_base_1 <= out_base[resp_query];
     err_offset_1    <= (OFFSET_W'(resp_line[resp_query]) &
                         ~({OFFSET_W{1'b1}} << out_log2[resp_query])) << 6;
     err_query_2 <= err_query_1;
