@@ -325,7 +325,7 @@ checker-bugs:
 FORMAL_PROOFS := fifo:flops_d4 fifo:flops_d5 fifo:flops_d1 fifo:ram_d64 fifo:skid \
                  mshr:table mshr:waiters mshr:waiters_cover mem:port mem:port_cover \
                  mem:page disp:pool disp:split out:intake out:intake_cover \
-                 out_order:commit out_order:commit_cover
+                 out_order:commit out_order:commit_cover tally:lines tally:tuples
 FORMAL_JOBS   ?= $(NPROC)
 
 formal:
