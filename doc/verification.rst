@@ -1769,6 +1769,11 @@ out_order:commit_cover A window credit is granted, an insert is admitted cover  
                        tracked query leaves the drain, the query is
                        killed after that, and it restarts and loads a
                        head after a removal
+tally:lines            Output line counter in 16-bit limbs (32 bits,     k-induction   1       a_value, a_low_top
+                       step of one): equal to a plain counter in every
+                       cycle, with clears and reset, and its carry
+                       flags true to the limbs
+tally:tuples           The same at 64 bits with steps of 0 to 31         k-induction   1       as above
 ====================== ================================================= ============= ======= ============================
 
 The environment of each harness is given below. Where it is a promise of a
@@ -1818,7 +1823,9 @@ that leaves its release state without a grant, a port tag allocated without
 clearing its free bit, and the MSHR same-line bypass replaced by the plain
 compare. The RAM-form run ended undecided, and the others with a
 counterexample. The copies were made by hand for that check and are not
-kept. The skid, waiter, page and intake proofs were not checked this way.
+kept. The skid, waiter, page and intake proofs were not checked this way. The tuples
+proof of the limb counter was run against a copy whose low limb carried out
+without its registered flag, and it ended with a counterexample.
 
 The ordered commit proof found a fault in the order list once kills and
 restarts were added. A removal still pending when the next query started in

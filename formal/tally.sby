@@ -8,6 +8,7 @@ tuples
 
 [options]
 mode prove
+depth 1
 timeout 600
 
 [engines]
