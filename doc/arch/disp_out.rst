@@ -848,20 +848,24 @@ ps.
 ======= ======= ========= ======== ======== ======================================
 Unit    Cells   Registers Estimate Netlist  Worst path in the netlist report
 ======= ======= ========= ======== ======== ======================================
-tg_out  234,592 50,497    +50.0    -2,157.6 The chunk tail table's row register
-                                            into the window's forward tail,
-                                            through unbuffered nets to about 50
-                                            macros
+tg_out  233,907 50,645    +38.0    -2,156.5 The intake's window pop into the
+                                            write address of the window's link
+                                            RAMs, through unbuffered nets to
+                                            their macros
 tg_disp \-      \-        +16      \-       Pnr build, estimate only
 ======= ======= ========= ======== ======== ======================================
 
-The tg_out row is of the output unit with the horizon's advance and its
-window on RAMs, before the lane index of its grant logic was widened for the
-one-lane builds (README, section 2.1). It holds 137 register file macros.
-Its netlist figure comes from the fan-out of RAM address and data nets to
-the macros of the 512-entry reorder window and its chunk tables, which
-placement buffers, so the estimate meets the clock. The entry RAM's read
-address into its 52 macros misses by about 1,670 ps in the same report.
+The tg_out row is of the output unit with its line and tuple
+counts in limbs (section 2.5). It holds 137 register file macros. The
+estimate's latest path runs from the order list's count of appended root
+chunks into its sequencer. The netlist figure comes from the fan-out of RAM
+address and data nets to the macros of the 512-entry reorder window and its
+chunk tables, which placement buffers, so the estimate meets the clock. The
+same target on the RTL before the counts were split gave 234,514 cells,
++32.0 ps by the estimate and -2,489.6 ps in the netlist. Its worst paths
+from an input port ran from ``rst_n`` through the tuple count's 33-bit add
+and missed by up to 87.8 ps. No path of the counts is among the worst
+endpoints of the run above.
 
 An earlier run of the dispatcher alone in the default build, on RTL before
 this release, gave 41,911 cells (8,267 registers) and met the clock by 4 ps
