@@ -28,9 +28,32 @@ module tg_seek
     return value;
   endfunction
 
+  // A gallop probe origin + 2^k lies below the last block exactly when the
+  // room above the origin exceeds 2^k. That test is a masked OR of the room
+  // rather than a 37-bit compare, and a probe at or past the last block (or
+  // one whose stride saturates) is clipped to it.
+  function automatic logic exceeds_pow2(input logic [BLK_W-1:0] value, input int unsigned exponent);
+    logic above;
+    logic at;
+    logic below;
+    above = 1'b0;
+    at    = 1'b0;
+    below = 1'b0;
+    for (int i = 0; i < BLK_W; i++) begin
+      if (i > exponent) above = above | value[i];
+      else if (i == exponent) at = value[i];
+      else below = below | value[i];
+    end
+    return above || (at && below);
+  endfunction
+
   // ==========================================================================
-  // Stage 1: key compares, last block, gallop offsets
+  // Stage 1: key compares, last block, every probe and span of the step
   // ==========================================================================
+  // Every add of the step is taken here from the input registers, so stage 2
+  // holds no carry chain. The binary probes of both decide candidates are
+  // formed as (W + X) / 2, which equals W + (X - W) / 2 because a decided
+  // block X never lies below W.
   block_t              keys_a;
   block_t              keys_b;
   logic   [ POS_W-1:0] last_pos;
@@ -39,7 +62,13 @@ module tg_seek
   logic   [SLOT_W-1:0] from_slot;
   logic   [ BLK_W-1:0] gallop_origin;
   logic   [STEP_W-1:0] gallop_step;
-  logic   [ BLK_W-1:0] half_span;
+  logic   [ BLK_W-1:0] gallop_far_a;
+  logic   [ BLK_W-1:0] gallop_far_b;
+  logic   [ BLK_W-1:0] low_offset;
+  logic   [ BLK_W-1:0] quarter_span;
+  logic   [ BLK_W-1:0] split_a;
+  logic   [ BLK_W-1:0] split_b;
+  logic                end_carry;
 
   always_comb begin
     keys_a        = line_block(line_a, in.state.probe_a[SUB_W-1:0]);
@@ -50,7 +79,18 @@ module tg_seek
     from_slot     = in.from_pos[SLOT_W-1:0];
     gallop_origin = (in.state.phase == SEEK_CHECK) ? in.state.probe_a : in.state.origin;
     gallop_step   = (in.state.phase == SEEK_CHECK) ? '0 : in.state.step + STEP_W'(1);
-    half_span     = in.state.span >> 1;
+    gallop_far_a  = (in.state.phase == SEEK_CHECK) ? pow2(0) : pow2(2 * int'(in.state.step) + 2);
+    gallop_far_b  = (in.state.phase == SEEK_CHECK) ? pow2(1) : pow2(2 * int'(in.state.step) + 3);
+    low_offset    = (in.state.step == '0) ? '0 : pow2(2 * int'(in.state.step) - 1);
+    quarter_span  = in.state.span >> 2;
+    end_carry     = (in.end_pos[SLOT_W-1:0] != '0);
+  end
+
+  // Binary probes of the decide candidates
+  always_comb begin
+    split_a = BLK_W'(({1'b0, in.state.origin} + {1'b0, in.state.probe_a} + {1'b0, low_offset})
+                     >> 1);
+    split_b = BLK_W'(({1'b0, in.state.probe_a} + {1'b0, in.state.probe_b}) >> 1);
   end
 
   logic                        s1_valid;
@@ -66,12 +106,20 @@ module tg_seek
   logic        [   SLOT_W-1:0] s1_from_slot;
   logic        [   STEP_W-1:0] s1_next_step;
   logic        [    BLK_W-1:0] s1_next_origin;
-  logic        [      BLK_W:0] s1_next_a;
-  logic        [      BLK_W:0] s1_next_b;
+  logic        [    BLK_W-1:0] s1_next_a;
+  logic        [    BLK_W-1:0] s1_next_b;
+  logic        [    BLK_W-1:0] s1_room;
   logic        [    BLK_W-1:0] s1_low_a;
+  logic        [    BLK_W-1:0] s1_span_a;
   logic        [    BLK_W-1:0] s1_span_b;
+  logic        [    BLK_W-1:0] s1_split_a;
+  logic        [    BLK_W-1:0] s1_split_b;
   logic        [    BLK_W-1:0] s1_half;
   logic        [    BLK_W-1:0] s1_rest;
+  logic        [    BLK_W-1:0] s1_up_lo;
+  logic        [    BLK_W-1:0] s1_up_probe;
+  logic        [    BLK_W-1:0] s1_mid_lo;
+  logic        [    BLK_W-1:0] s1_mid_probe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,26 +130,42 @@ module tg_seek
   end
 
   always_ff @(posedge clk) begin
-    s1_state <= in.state;
-    s1_end_pos <= in.end_pos;
-    s1_from_pos <= in.from_pos;
-    s1_keys_a <= keys_a;
-    s1_keys_b <= keys_b;
-    s1_last_block <= last_block;
-    s1_end_slot <= end_slot;
-    s1_from_slot <= from_slot;
-    s1_next_step <= gallop_step;
+    s1_state       <= in.state;
+    s1_end_pos     <= in.end_pos;
+    s1_from_pos    <= in.from_pos;
+    s1_keys_a      <= keys_a;
+    s1_keys_b      <= keys_b;
+    s1_last_block  <= last_block;
+    s1_end_slot    <= end_slot;
+    s1_from_slot   <= from_slot;
+    s1_next_step   <= gallop_step;
     s1_next_origin <= gallop_origin;
-    // Probes keep their carry, so one past the top of the position space
-    // still clips to the last block.
-    s1_next_a <= {1'b0, gallop_origin} + {1'b0, pow2(2 * int'(gallop_step))};
-    s1_next_b <= {1'b0, gallop_origin} + {1'b0, pow2(2 * int'(gallop_step) + 1)};
-    s1_low_a <= (in.state.step == '0) ? in.state.origin : in.state.origin + pow2(
-        2 * int'(in.state.step) - 1
-    );
-    s1_span_b <= in.state.probe_b - in.state.probe_a;
-    s1_half <= half_span;
-    s1_rest <= in.state.span - half_span;
+
+    // Next gallop probes before clipping, and the distance from their origin
+    // to the last block. The distance takes the last block's borrow as a
+    // carry in, so the subtract of end_pos is not in series with it.
+    s1_next_a      <= gallop_origin + gallop_far_a;
+    s1_next_b      <= gallop_origin + gallop_far_b;
+    s1_room        <= in.end_pos[POS_W-1:SLOT_W] + ~gallop_origin + BLK_W'(end_carry);
+
+    // Decide on probe_a above W = origin + low_offset, or on probe_b above
+    // W = probe_a
+    s1_low_a       <= in.state.origin + low_offset;
+    s1_span_a      <= in.state.probe_a - in.state.origin - low_offset;
+    s1_split_a     <= split_a;
+    s1_span_b      <= in.state.probe_b - in.state.probe_a;
+    s1_split_b     <= split_b;
+
+    // Binary narrowing. The upper probe lo + floor(floor(span/2)/2) is
+    // lo + floor(span/4), and the lower one probe_a + floor(ceil(span/2)/2)
+    // is probe_a + floor((span + 1)/4).
+    s1_half        <= in.state.span >> 1;
+    s1_rest        <= in.state.span - (in.state.span >> 1);
+    s1_up_lo       <= in.state.lo + BLK_W'(1);
+    s1_up_probe    <= in.state.lo + quarter_span;
+    s1_mid_lo      <= in.state.probe_a + BLK_W'(1);
+    s1_mid_probe   <= in.state.probe_a + quarter_span + BLK_W'(&in.state.span[1:0]);
+
     for (int i = 0; i < BLOCK_IDS; i++) begin
       s1_ge_a[i] <= ({1'b0, keys_a[i]} >= in.target);
       s1_ge_b[i] <= ({1'b0, keys_b[i]} >= in.target);
@@ -109,7 +173,7 @@ module tg_seek
   end
 
   // ==========================================================================
-  // Stage 2: masks, priority encode, spans and clipped probes
+  // Stage 2: masks, priority encode, clipped gallop probes
   // ==========================================================================
   // The last block is compared here, a stage after its subtract, so no
   // 40-bit compare sits behind the subtract.
@@ -161,6 +225,15 @@ module tg_seek
   );
 
   assign unused_hot = ^{hot_a, hot_b};
+
+  // Gallop probes below the last block
+  logic inside_a;
+  logic inside_b;
+
+  always_comb begin
+    inside_a = exceeds_pow2(s1_room, 2 * int'(s1_next_step));
+    inside_b = exceeds_pow2(s1_room, 2 * int'(s1_next_step) + 1);
+  end
 
   logic                        s2_valid;
   seek_state_t                 s2_state;
@@ -223,23 +296,20 @@ module tg_seek
     s2_from_slot   <= s1_from_slot;
     s2_next_step   <= s1_next_step;
     s2_next_origin <= s1_next_origin;
-    s2_next_a      <= (s1_next_a < {1'b0, s1_last_block}) ? s1_next_a[BLK_W-1:0] : s1_last_block;
-    s2_next_b      <= (s1_next_b < {1'b0, s1_last_block}) ? s1_next_b[BLK_W-1:0] : s1_last_block;
-    s2_next_pair   <= (s1_next_a < {1'b0, s1_last_block});
+    s2_next_a      <= inside_a ? s1_next_a : s1_last_block;
+    s2_next_b      <= inside_b ? s1_next_b : s1_last_block;
+    s2_next_pair   <= inside_a;
     s2_low_a       <= s1_low_a;
-    s2_span_a      <= s1_state.probe_a - s1_low_a;
+    s2_span_a      <= s1_span_a;
     s2_span_b      <= s1_span_b;
     s2_half        <= s1_half;
     s2_rest        <= s1_rest;
-    s2_up_lo       <= s1_state.lo + BLK_W'(1);
-    s2_up_probe    <= s1_state.lo + (s1_half >> 1);
-    s2_mid_lo      <= s1_state.probe_a + BLK_W'(1);
-    s2_mid_probe   <= s1_state.probe_a + (s1_rest >> 1);
-    // Binary probes of both decide candidates, selected in stage 3. The
-    // probe above block W is formed as (W + X) / 2, which equals
-    // W + (X - W) / 2 because a decided block X never lies below W.
-    s2_split_a     <= BLK_W'(({1'b0, s1_low_a} + {1'b0, s1_state.probe_a}) >> 1);
-    s2_split_b     <= s1_state.probe_a + (s1_span_b >> 1);
+    s2_up_lo       <= s1_up_lo;
+    s2_up_probe    <= s1_up_probe;
+    s2_mid_lo      <= s1_mid_lo;
+    s2_mid_probe   <= s1_mid_probe;
+    s2_split_a     <= s1_split_a;
+    s2_split_b     <= s1_split_b;
   end
 
   // ==========================================================================
