@@ -16,8 +16,8 @@ module tg_seek
     output seek_out_t              out
 );
 
-  // A stride beyond the block index width saturates, so the probe clips to
-  // the last block instead of wrapping.
+  // A stride beyond the block index width sets every bit. The room test
+  // clips every such probe to the last block.
   function automatic logic [BLK_W-1:0] pow2(input int unsigned exponent);
     logic [BLK_W-1:0] value;
     value = '1;
@@ -50,10 +50,10 @@ module tg_seek
   // ==========================================================================
   // Stage 1: key compares, last block, every probe and span of the step
   // ==========================================================================
-  // Every add of the step is taken here from the input registers, so stage 2
-  // holds no carry chain. The binary probes of both decide candidates are
-  // formed as (W + X) / 2, which equals W + (X - W) / 2 because a decided
-  // block X never lies below W.
+  // Every add on block indices and positions is taken here from the input
+  // registers, so stage 2 holds no wide carry chain. The binary probes of
+  // both decide candidates are formed as (W + X) / 2, which equals
+  // W + (X - W) / 2 because a decided block X never lies below W.
   block_t              keys_a;
   block_t              keys_b;
   logic   [ POS_W-1:0] last_pos;
