@@ -434,8 +434,10 @@ is a whole line, and with BLOCK_IDS = 4 a line holds four blocks. tg_seek
 compares a block against the target in parallel and priority-encodes the
 first position at or above it, in three stages, and tg_isect compares a
 candidate block with a list block all pairs at once, also in three stages.
-Neither keeps state between operations, so the context carries the search
-state from one step to the next.
+Every add on block indices and positions of a seek step, those that form
+the next step's probes included, is taken in its first stage, so the later
+two hold only compares, masks and selects. Neither keeps state between operations, so the context carries the
+search state from one step to the next.
 
 7.4 Pipeline
 ------------
@@ -1470,7 +1472,9 @@ Worst setup slack, netlist      -2,306.8 ps
 =============================== ==============================================
 
 The estimate's latest path runs in a lane's seek, from its stage 1 state
-into the split operand of stage 2. The netlist's worst path runs in the
+into the split operand of stage 2. The seek now forms that operand in its
+first stage (Lane datasheet, section 3.5), and the whole build has not been
+synthesized again since that change. The netlist's worst path runs in the
 output unit's reorder window, from its load valid into the write address of
 the link RAMs, through a net of 58 loads that is not buffered, and every one
 of the 30 worst netlist endpoints lies in that window. The two figures

@@ -186,6 +186,32 @@ of the last step, or in the binary phase the lowest block known to reach the
 target (block ``lo + span``), which an earlier step read. The lane keeps
 these lines (section 9), so it never reads the found block again.
 
+3.5 Stages
+----------
+
+The work of a step is spread over the three stages as listed below. Every
+add and subtract on block indices and positions sits in stage 1 and takes its
+operands straight from the input registers, so the later stages hold only
+compares, masks and selects.
+
+======= ==========================================================================
+Stage   Work
+======= ==========================================================================
+1       Blocks taken from the lines, key compares against the target, the last block, the next gallop probes and their room to the last block, the binary probes and spans of both decide candidates, and the probes of both binary outcomes
+2       Last-block compares, valid and at-or-above masks, the first such position of each block, and the next gallop probes clipped to the last block
+3       The row of section 3.4 that applies, with its position, prior key and next state
+======= ==========================================================================
+
+The probe above a decided block X from the known-low block W is formed as
+``(W + X) / 2``, which equals ``W + floor((X - W) / 2)`` because X lies above
+W. The two binary outcomes probe ``lo + floor(span/4)`` and
+``probe_a + floor((span + 1)/4)``, which are the probes of section 3.4 for
+``span' = floor(span/2)`` and ``span' = span - floor(span/2)``. A next gallop
+probe ``origin + 2^k`` is clipped to L unless the room ``L - origin``
+exceeds ``2^k``. Stage 1 forms the room with the borrow of ``end_pos - 1`` as
+its carry in, and stage 2 tests it with an OR of the room's bits masked by k
+instead of a compare.
+
 4 tg_isect
 ==========
 
@@ -1317,7 +1343,7 @@ unbuffered delay. The run gives the figures below.
 ============ ======= ========= ======= =============== ===============
 Top          Cells   Registers Macros  Estimate        Netlist
 ============ ======= ========= ======= =============== ===============
-tg_lane      265,549 62,585    138     24 ps           -331 ps
+tg_lane      270,310 63,273    138     -9 ps           -281 ps
 ============ ======= ========= ======= =============== ===============
 
 The frame, scratch and pair buffer RAMs map to 138 register file macros of 64
@@ -1327,29 +1353,34 @@ register at PR and its own write enable and write address register at P6, so
 no register drives the pins of more than 21 macros.
 
 The estimate's latest path lies in the split scan, from its stop stage into
-the halving register. The worst paths of the netlist report are listed below.
-None of them starts at a port or passes a pick, a charge or the kill.
+its span register, and misses by 9 ps. The two worst register paths of the
+netlist report are listed below with the worst paths of the seek and of the
+write-back. None of them passes a pick, a charge or the kill.
 
 =============================================== ======== =====================================
 Path                                            Netlist  Unit
 =============================================== ======== =====================================
-P3 record into the offset check and binding     -331 ps  tg_step
+P3 record into the offset check and binding     -281 ps  tg_step
 result at P4
-P5 next-operation logic into the registered     -181 ps  tg_step_wb into tg_ctx
-write-back record
-Query record of the plan table into the open    -151 ps  tg_step_frames
+Query record of the plan table into the open    -134 ps  tg_step_frames
 depth and atom registers
-Split request into the donor pick               -146 ps  tg_lane_split
+Stage 1 of tg_seek, into the lower probe of     -50 ps   tg_seek
+the binary phase
+P5 next-operation logic into the registered     -10 ps   tg_step_wb into tg_ctx
+write-back record
 =============================================== ======== =====================================
 
-tg_seek forms the binary probe of both decide candidates in stage 2, the
-probe above block W as (W + X) / 2, and stage 3 only selects the registered
-one, so no add follows the compare there. No seek path is among the 30 worst
-endpoints of the netlist. An earlier run gave 16 ps by the estimate and -247
-ps in the netlist, and the netlist figures of the step datapath move by 100
-ps and more from run to run. The worst input path (stream data into the
-boundary buffer) has 134 ps to spare, and the worst output path (the result
-queue to ``result.result``) 248 ps.
+tg_seek takes every add on block indices and positions in stage 1 from its
+input registers (section 3.5), so its stage 2 holds no wide carry chain. Its worst netlist path
+is a 36-bit sum that synthesis builds as a ripple of full adders, about
+1,600 ps long, and no seek path is among the 30 worst endpoints of the
+netlist. The P5 path into the write-back record is set by unbuffered
+nets of 20 to 36 loads rather than by its logic depth, and it gave -181 ps
+in the run before this one with the RTL of its units unchanged. The netlist figures of
+the step datapath move by 100 ps and more from run to run. The worst input
+path (the stream line valid into the boundary buffer) misses by 116 ps in
+the netlist, and the worst output path (the result queue to
+``result.result``) has 265 ps to spare.
 
 The equivalence reference that synthesis writes for tg_lane from the default
 and the pnr build lists holds no x. Every case and select has a defined value
