@@ -53,6 +53,8 @@ module tg_mem_port
   localparam int BEAT_W = $clog2(BURST_MAX);
 
   logic                                   take_q;
+  (* keep *)
+  logic                                   take_copy;
   logic                                   held_valid;
   port_req_t                              held;
   logic                                   pending;
@@ -93,24 +95,28 @@ module tg_mem_port
   // A request placed in one cycle arrives on req in the next, where it takes
   // its tag and enters the AR skid buffer. While the skid buffer is full it
   // waits in the held register, and the port takes no new request. free_tags
-  // already counts the tag of a waiting request as taken.
+  // already counts the tag of a waiting request as taken. A copy of take_q
+  // selects and loads the request, so that take_q drives only the control of
+  // the tag count and the port's ready, which the next assignment reads.
   assign pending = take_q || held_valid;
-  assign req_now = take_q ? req : held;
+  assign req_now = take_copy ? req : held;
   assign issue   = pending && ar_in_ready;
   assign ready   = !(pending && !ar_in_ready) && (free_tags != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       take_q     <= 1'b0;
+      take_copy  <= 1'b0;
       held_valid <= 1'b0;
     end else begin
       take_q     <= take;
+      take_copy  <= take;
       held_valid <= pending && !ar_in_ready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_q) begin
+    if (take_copy) begin
       held <= req;
     end
   end
