@@ -220,6 +220,7 @@ module tg_mem_port_formal
   always_comb begin
     if (checking) begin
       assert (u_dut.take_copy == u_dut.take_q);
+      assert (u_dut.tags_left == (free_tags != '0));
       assert (allocated == !u_dut.free_mask[mark]);
       assert (!allocated || (u_dut.u_tag_table.g_flops.mem[mark] == mark_dest));
       assert (in_skid == (allocated && !outstanding[mark] && (received == '0)));

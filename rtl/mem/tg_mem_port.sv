@@ -62,6 +62,7 @@ module tg_mem_port
   logic                                   issue;
   logic      [ TAG_CNT_W-1:0]             tags_kept;
   logic      [ TAG_CNT_W-1:0]             tags_taken;
+  logic                                   tags_left;
 
   logic      [ PORT_TAGS-1:0]             free_mask;
   logic      [  AXI_ID_W-1:0]             alloc_id;
@@ -101,7 +102,7 @@ module tg_mem_port
   assign pending = take_q || held_valid;
   assign req_now = take_copy ? req : held;
   assign issue   = pending && ar_in_ready;
-  assign ready   = !(pending && !ar_in_ready) && (free_tags != '0);
+  assign ready   = !(pending && !ar_in_ready) && tags_left;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,7 +134,9 @@ module tg_mem_port
     end
   end
 
-  // Both counts are summed from flops, so the take only chooses between them
+  // Both counts are summed from flops, so the take only chooses between them.
+  // Whether a tag is left is registered beside the count, so that the port's
+  // ready starts from a flop and not from a compare of the count.
   assign tags_kept  = free_tags + TAG_CNT_W'(s1_valid && s1_last);
   assign tags_taken = tags_kept - 1'b1;
 
@@ -141,6 +144,7 @@ module tg_mem_port
     if (!rst_n) begin
       free_mask <= '1;
       free_tags <= TAG_CNT_W'(PORT_TAGS);
+      tags_left <= 1'b1;
     end else begin
       if (issue) begin
         free_mask[alloc_id] <= 1'b0;
@@ -149,6 +153,7 @@ module tg_mem_port
         free_mask[s1_id] <= 1'b1;
       end
       free_tags <= take ? tags_taken : tags_kept;
+      tags_left <= take ? (tags_taken != '0) : (tags_kept != '0);
     end
   end
 
