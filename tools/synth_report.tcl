@@ -108,7 +108,54 @@ report_checks -path_count 3 -digits 1
 section "8 Cell usage"
 report_cell_usage
 
-section "9 Summary line"
+section "9 Registers of wide fan-out"
+# Loads are counted through the buffers and inverters that synthesis placed
+# behind a register, which the netlist times as separate cells. Registers
+# whose names differ only in their indexes form one row, followed by the
+# worst path that starts at any of them.
+set wide_limit 64
+
+proc tree_loads {net depth} {
+  set total [llength [get_ports -quiet -of_objects $net]]
+  foreach pin [get_pins -quiet -of_objects $net -filter "direction == input"] {
+    set cell [get_cells -of_objects $pin]
+    if {$depth < 8 && [regexp {^(BUF|INV)} [get_property $cell ref_name]]} {
+      foreach out [get_pins -of_objects $cell -filter "direction == output"] {
+        set next [get_nets -quiet -of_objects $out]
+        if {$next ne ""} { incr total [tree_loads $next [expr {$depth + 1}]] }
+      }
+    } else {
+      incr total
+    }
+  }
+  return $total
+}
+
+set wide_groups [dict create]
+foreach reg [all_registers -cells] {
+  if {[get_property $reg is_macro]} { continue }
+  set loads 0
+  foreach out [get_pins -of_objects $reg -filter "direction == output"] {
+    set net [get_nets -quiet -of_objects $out]
+    if {$net ne ""} { incr loads [tree_loads $net 0] }
+  }
+  if {$loads <= $wide_limit} { continue }
+  set name [get_full_name $reg]
+  regsub {\$_[A-Za-z0-9_]+$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  dict lappend wide_groups $name [list $loads $reg]
+}
+puts "Registers above $wide_limit loads: [dict size $wide_groups] groups"
+dict for {name members} $wide_groups {
+  set loads [lsort -integer [lmap member $members {lindex $member 0}]]
+  puts ""
+  puts [format "%s, %d registers, %d to %d loads" $name [llength $members] \
+    [lindex $loads 0] [lindex $loads end]]
+  report_checks -from [lmap member $members {lindex $member 1}] -path_count 1 \
+    -format end -digits 1
+}
+
+section "10 Summary line"
 puts [format "summary| %s %d %d %d %.1f %.1f %s" $top $cells $registers $macro_total \
   $estimate_slack $netlist_slack \
   [join [lmap {name count} $macros {string cat $name ":" $count}] ","]]
