@@ -57,7 +57,7 @@ SYNTH_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
                       SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_MACRO_LIBS := $(foreach m,$(MACRO_MODELS),$(ASAP7_LIB_DIR)/$(basename $(notdir $(m))).lib)
 SYNTH_LIBS       := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
-SYNTH_SECTIONS   := 1 2 3 4 5 6 7 8 9
+SYNTH_SECTIONS   := 1 2 3 4 5 6 7 8 9 10
 # The platform bars these cells in layout, so synthesis bars them too
 SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
