@@ -416,6 +416,11 @@ c18d762 248,225 59,928    0.0      -191.3    Open register through the open's
                                              counters
 cdcc321 284,911 70,166    5.0      -118.8    Stream's next line through a 42-bit
                                              add into the line after the burst
+ad4c812 281,379 71,409    4.0      -133.7    The allocator's source pointer
+                                             through the assignment into a
+                                             port's free tag count
+ff9ce78 281,645 71,417    6.0      -79.6     Stream's next line through the
+                                             increment of its high bits
 ======= ======= ========= ======== ========= ====================================
 
 The changes and the paths that each one removed are listed below.
@@ -490,3 +495,16 @@ they are after the two rounds of change above. In the netlist of commit
 cdcc321 the flag of each lane's open register drives 87 to 89 loads and one
 stream's close register 67, above the limit of about 64 that the cache holds
 to. The pnr build of the unit has not been synthesized.
+
+Two later changes to the read port shorten the assignment's heads. The
+request is selected and loaded by a copy of the port's take register, so the
+take register drives only the port's control, where on ``ad4c812`` it drove
+82 to 89 loads and its paths into the free tag counts missed by up to 129.9
+ps. Whether a free tag is left is a register beside the count, set from the
+two sums that the take chooses between, so the port's ready no longer starts
+with a compare of the count. On commit ``ff9ce78`` the unit meets the estimate
+by 6 ps and misses the netlist figure by 79.6 ps, on the increment of a
+stream's next line above its low bits, which synthesis builds as a ripple
+chain. The stream candidate's round robin from the close register follows at
+-67.0 ps, and the assignment from a take register into another port's free
+tag count is at -1.1 ps.
