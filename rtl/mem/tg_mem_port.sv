@@ -53,6 +53,8 @@ module tg_mem_port
   localparam int BEAT_W = $clog2(BURST_MAX);
 
   logic                                   take_q;
+  (* keep *)
+  logic                                   take_copy;
   logic                                   held_valid;
   port_req_t                              held;
   logic                                   pending;
@@ -60,6 +62,7 @@ module tg_mem_port
   logic                                   issue;
   logic      [ TAG_CNT_W-1:0]             tags_kept;
   logic      [ TAG_CNT_W-1:0]             tags_taken;
+  logic                                   tags_left;
 
   logic      [ PORT_TAGS-1:0]             free_mask;
   logic      [  AXI_ID_W-1:0]             alloc_id;
@@ -93,24 +96,28 @@ module tg_mem_port
   // A request placed in one cycle arrives on req in the next, where it takes
   // its tag and enters the AR skid buffer. While the skid buffer is full it
   // waits in the held register, and the port takes no new request. free_tags
-  // already counts the tag of a waiting request as taken.
+  // already counts the tag of a waiting request as taken. A copy of take_q
+  // selects and loads the request, so that take_q drives only the control of
+  // the tag count and the port's ready, which the next assignment reads.
   assign pending = take_q || held_valid;
-  assign req_now = take_q ? req : held;
+  assign req_now = take_copy ? req : held;
   assign issue   = pending && ar_in_ready;
-  assign ready   = !(pending && !ar_in_ready) && (free_tags != '0);
+  assign ready   = !(pending && !ar_in_ready) && tags_left;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       take_q     <= 1'b0;
+      take_copy  <= 1'b0;
       held_valid <= 1'b0;
     end else begin
       take_q     <= take;
+      take_copy  <= take;
       held_valid <= pending && !ar_in_ready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_q) begin
+    if (take_copy) begin
       held <= req;
     end
   end
@@ -127,7 +134,9 @@ module tg_mem_port
     end
   end
 
-  // Both counts are summed from flops, so the take only chooses between them
+  // Both counts are summed from flops, so the take only chooses between them.
+  // Whether a tag is left is registered beside the count, so that the port's
+  // ready starts from a flop and not from a compare of the count.
   assign tags_kept  = free_tags + TAG_CNT_W'(s1_valid && s1_last);
   assign tags_taken = tags_kept - 1'b1;
 
@@ -135,6 +144,7 @@ module tg_mem_port
     if (!rst_n) begin
       free_mask <= '1;
       free_tags <= TAG_CNT_W'(PORT_TAGS);
+      tags_left <= 1'b1;
     end else begin
       if (issue) begin
         free_mask[alloc_id] <= 1'b0;
@@ -143,6 +153,7 @@ module tg_mem_port
         free_mask[s1_id] <= 1'b1;
       end
       free_tags <= take ? tags_taken : tags_kept;
+      tags_left <= take ? (tags_taken != '0) : (tags_kept != '0);
     end
   end
 
