@@ -9,6 +9,11 @@ module tb_cmd;
   localparam int PLAN_MAX = 7;
   localparam logic [32:0] KEY_SPAN = 33'h1_0000_0000;
   localparam logic [7:0] SLOT_NONE = 8'hFF;
+  localparam int FAULT_CODES = 17;
+  localparam int FORMAT_OFFSET = 29;
+  localparam logic [63:0] PACKED_E_LIMIT = 64'h4_0000_0000;
+  // This release refuses format 1 as well as the reserved formats
+  localparam bit PACKED_ACCEPTED = 1'b0;
 
   // ==========================================================================
   // Clock, reset and the units
@@ -99,6 +104,9 @@ module tb_cmd;
     bit                         done;
   } desc_t;
 
+  // One flag per fault code
+  typedef bit [FAULT_CODES-1:0] checks_t;
+
   desc_t descs [int];
   int    errors;
   int    records;
@@ -139,8 +147,8 @@ module tb_cmd;
   // ==========================================================================
   // Descriptor checks, from the datasheet's fault table
   // ==========================================================================
-  function automatic bit [15:0] desc_checks(desc_t d);
-    bit [15:0] c;
+  function automatic checks_t desc_checks(desc_t d);
+    checks_t c;
     int form, nvars, nrel;
     logic [63:0] lo, hi;
     form = field(d, 1);
@@ -161,8 +169,8 @@ module tb_cmd;
     return c;
   endfunction
 
-  function automatic bit [15:0] plan_checks(desc_t d);
-    bit [15:0] c;
+  function automatic checks_t plan_checks(desc_t d);
+    checks_t c;
     int nvars, nrel;
     int opens[8];
     nvars = field(d, 3);
@@ -170,7 +178,11 @@ module tb_cmd;
     c     = '0;
     foreach (opens[s]) opens[s] = 0;
     for (int r = 0; r < nrel; r++) begin
+      logic [63:0] format, lines;
       if (plan_get(d, 32 * r, 8) % 64 != 0 || plan_get(d, 32 * r + 8, 8) % 64 != 0) c[11] = 1;
+      format = plan_get(d, 32 * r + FORMAT_OFFSET, 1);
+      lines  = plan_get(d, 32 * r + 24, 5);
+      if (format > 1 || (format == 1 && (!PACKED_ACCEPTED || lines >= PACKED_E_LIMIT))) c[16] = 1;
     end
     for (int v = 0; v < nvars; v++) begin
       int base, natoms, masks;
@@ -192,21 +204,21 @@ module tb_cmd;
     return c;
   endfunction
 
-  function automatic fault_e lowest(bit [15:0] c);
-    for (int code = 1; code < 16; code++) if (c[code]) return fault_e'(code);
+  function automatic fault_e lowest(checks_t c);
+    for (int code = 1; code < FAULT_CODES; code++) if (c[code]) return fault_e'(code);
     return FAULT_NONE;
   endfunction
 
   // The plan is read only when checks 1 to 5 pass and its address is
   // aligned, and its checks are made only when every line read is good.
   function automatic bit plan_read(desc_t d);
-    bit [15:0] c;
+    checks_t c;
     c = desc_checks(d);
     return !d.desc_err && c[5:1] == 0 && get_bytes(d.desc, 32, 8) % 64 == 0;
   endfunction
 
   function automatic fault_e expected_fault(desc_t d);
-    bit [15:0] c;
+    checks_t c;
     if (d.desc_err) return FAULT_READ;
     c = desc_checks(d);
     if (!plan_read(d)) return lowest(c);
@@ -265,14 +277,15 @@ module tb_cmd;
     w.qrec.tag      = 16'(get_bytes(d.desc, 6, 2));
     records.push_back(w);
     for (int r = 0; r < nrel; r++) begin
-      w               = '0;
-      w.kind          = PLAN_REL;
-      w.query         = QID_W'(slot);
-      w.index         = 3'(r);
-      w.rrec.off_base = plan_get(d, 32 * r, 8);
-      w.rrec.nbr_base = plan_get(d, 32 * r + 8, 8);
-      w.rrec.n        = bound(plan_get(d, 32 * r + 16, 8));
-      w.rrec.e        = plan_get(d, 32 * r + 24, 8);
+      w                = '0;
+      w.kind           = PLAN_REL;
+      w.query          = QID_W'(slot);
+      w.index          = 3'(r);
+      w.rrec.off_base  = plan_get(d, 32 * r, 8);
+      w.rrec.nbr_base  = plan_get(d, 32 * r + 8, 8);
+      w.rrec.n         = bound(plan_get(d, 32 * r + 16, 8));
+      w.rrec.e         = plan_get(d, 32 * r + 24, 5);
+      w.rrec.is_packed = plan_get(d, 32 * r + FORMAT_OFFSET, 1) == 1;
       records.push_back(w);
     end
     for (int v = 0; v < nvars; v++) begin
@@ -469,6 +482,20 @@ module tb_cmd;
         int v;
         v = $urandom_range(nvars - 1);
         plan_put(d, 256 + 32 * v + 1 + $urandom_range(2), 1, 64'(1 << $urandom_range(7, v)));
+      end
+      16: begin
+        int r;
+        r = $urandom_range(nrel - 1);
+        unique case ($urandom_range(
+            2
+        ))
+          0: plan_put(d, 32 * r + FORMAT_OFFSET, 1, 64'($urandom_range(255, 2)));
+          1: plan_put(d, 32 * r + FORMAT_OFFSET, 1, 64'd1);
+          default: begin
+            plan_put(d, 32 * r + FORMAT_OFFSET, 1, 64'd1);
+            plan_put(d, 32 * r + 24, 5, PACKED_E_LIMIT + 64'({$urandom} % 32'h3_0000));
+          end
+        endcase
       end
       15: begin
         plan_put(d, 256 + 32 * 1, 1, 4);
@@ -1053,7 +1080,7 @@ module tb_cmd;
     noise   = 1;
     host_config(3, 3);
     for (int round = 0; round < 3; round++) begin
-      for (int code = 1; code < 16; code++) begin
+      for (int code = 1; code < FAULT_CODES; code++) begin
         desc_t d;
         d = make_fault(code);
         submit(d, SC_NORMAL, 20);
@@ -1065,8 +1092,8 @@ module tb_cmd;
       end
     end
     // Pairs of faults, the higher code planted first
-    for (int low = 1; low < 15; low++) begin
-      for (int high = low + 1; high < 16; high++) begin
+    for (int low = 1; low < FAULT_CODES - 1; low++) begin
+      for (int high = low + 1; high < FAULT_CODES; high++) begin
         desc_t d;
         if (low == 3 || high == 15 && low < 6) continue;
         d = make_valid(3);
@@ -1077,12 +1104,48 @@ module tb_cmd;
     end
     for (int i = 0; i < 30; i++) begin
       desc_t d;
-      d = make_fault($urandom_range(15, 1));
-      d = merge_fault(d, make_fault($urandom_range(15, 1)));
+      d = make_fault($urandom_range(FAULT_CODES - 1, 1));
+      d = merge_fault(d, make_fault($urandom_range(FAULT_CODES - 1, 1)));
       submit(d, SC_NORMAL, 20);
     end
     wait_all_done(100000);
     noise = 0;
+  endtask
+
+  // Every format value, and E at the packed line limit
+  task automatic phase_formats();
+    records = 0;
+    host_config(3, 3);
+    for (int format = 0; format < 256; format++) begin
+      desc_t d;
+      d = make_valid(1);
+      plan_put(d, 32 * $urandom_range(field(d, 4) - 1) + FORMAT_OFFSET, 1, 64'(format));
+      submit(d, SC_NORMAL, 5);
+      if (format < 2 || format == 255) begin
+        if (descs[produced-1].fault != (format == 0 ? FAULT_NONE : FAULT_FORMAT)) begin
+          errors++;
+          $error("format %0d: checks give fault %0d", format, descs[produced-1].fault);
+        end
+      end
+    end
+    for (int format = 0; format < 2; format++) begin
+      for (int over = 0; over < 2; over++) begin
+        desc_t d;
+        int r;
+        d = make_valid(1);
+        r = $urandom_range(field(d, 4) - 1);
+        plan_put(d, 32 * r + FORMAT_OFFSET, 1, 64'(format));
+        plan_put(d, 32 * r + 24, 5, over == 1 ? PACKED_E_LIMIT : PACKED_E_LIMIT - 1);
+        submit(d, SC_NORMAL, 5);
+      end
+    end
+    begin
+      desc_t d;
+      d = make_valid(1);
+      plan_put(d, 24, 5, 64'hFF_FFFF_FFFF);
+      submit(d, SC_NORMAL, 5);
+    end
+    wait_all_done(200000);
   endtask
 
   // The second descriptor's faulty fields on the first
@@ -1102,7 +1165,9 @@ module tb_cmd;
     records = 0;
     host_config($urandom_range(4), $urandom_range(4, 1));
     for (int i = 0; i < count; i++) begin
-      if ($urandom_range(5) == 0) submit(make_fault($urandom_range(15, 1)), SC_NORMAL, hold);
+      if ($urandom_range(5) == 0) begin
+        submit(make_fault($urandom_range(FAULT_CODES - 1, 1)), SC_NORMAL, hold);
+      end
       else submit(make_valid(1), pick_scenario(), hold);
     end
     wait_all_done(200000);
@@ -1228,6 +1293,8 @@ module tb_cmd;
     @(posedge clk);
 
     phase_faults();
+    reset_all(3);
+    phase_formats();
     reset_all(3);
     phase_queries(40, 60);
     reset_all(3);

@@ -151,18 +151,18 @@ module tg_cmd
 
   always_comb begin
     check_flags = '0;
-    check_flags[FAULT_OPCODE] = d_opcode != OP_JOIN;
-    check_flags[FAULT_FORM] = d_form > 8'(FORM_GROUPED);
-    check_flags[FAULT_NVARS] = d_nvars == 8'd0 || d_nvars > 8'(LEVELS);
-    check_flags[FAULT_NREL] = d_nrel == 8'd0 || d_nrel > 8'(RELATIONS);
-    check_flags[FAULT_PLAN] = d_plan_lines != 8'd4 + ((d_nvars + 8'd1) >> 1);
+    check_flags[4'(FAULT_OPCODE)] = d_opcode != OP_JOIN;
+    check_flags[4'(FAULT_FORM)] = d_form > 8'(FORM_GROUPED);
+    check_flags[4'(FAULT_NVARS)] = d_nvars == 8'd0 || d_nvars > 8'(LEVELS);
+    check_flags[4'(FAULT_NREL)] = d_nrel == 8'd0 || d_nrel > 8'(RELATIONS);
+    check_flags[4'(FAULT_PLAN)] = d_plan_lines != 8'd4 + ((d_nvars + 8'd1) >> 1);
     // A ring of one line cannot hold a tuple cut across two lines, which the
     // output unit needs in order to drop output cleanly after a kill.
-    check_flags[FAULT_RING] = d_form != 8'(FORM_COUNT) && (d_out_log2 > 8'd24 || d_out_log2 == 8'd0);
-    check_flags[FAULT_LIMIT] = d_limit != '0 && d_form != 8'(FORM_TUPLES);
-    check_flags[FAULT_ALIGN]    = d_plan_addr[5:0] != '0
+    check_flags[4'(FAULT_RING)] = d_form != 8'(FORM_COUNT) && (d_out_log2 > 8'd24 || d_out_log2 == 8'd0);
+    check_flags[4'(FAULT_LIMIT)] = d_limit != '0 && d_form != 8'(FORM_TUPLES);
+    check_flags[4'(FAULT_ALIGN)]    = d_plan_addr[5:0] != '0
                                   || (d_form != 8'(FORM_COUNT) && d_out_base[5:0] != '0);
-    check_flags[FAULT_RANGE]    = d_flags[1] && (hi_over || lo_over || d_root_lo[32:0] > d_root_hi[32:0]);
+    check_flags[4'(FAULT_RANGE)]    = d_flags[1] && (hi_over || lo_over || d_root_lo[32:0] > d_root_hi[32:0]);
   end
 
   logic   [15:0] desc_flags;
@@ -182,7 +182,7 @@ module tg_cmd
     end
   end
 
-  assign plan_readable = !desc_err && desc_flags[FAULT_PLAN:FAULT_OPCODE] == '0 && d_plan_addr[5:0] == '0;
+  assign plan_readable = !desc_err && desc_flags[4'(FAULT_PLAN):4'(FAULT_OPCODE)] == '0 && d_plan_addr[5:0] == '0;
 
   // Query record for the plan broadcast
   query_t qrec;

@@ -24,6 +24,8 @@ module tg_cmd_plan
   localparam int VAR_LINE0 = 4;
   localparam int VAR_LINES = PLAN_LINES - VAR_LINE0;
   localparam logic [32:0] KEY_SPAN = 33'h1_0000_0000;
+  localparam int FORMAT_BYTE = 232;
+  localparam int PACKED_E_W = 34;
 
   typedef enum logic [2:0] {
     P_IDLE,
@@ -63,10 +65,11 @@ module tg_cmd_plan
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic rel_t rel_fields(input logic [REC_W-1:0] record);
     rel_t rel;
-    rel.off_base = record[ADDR_W-1:0];
-    rel.nbr_base = record[64+:ADDR_W];
-    rel.n        = clamp_bound(record[128+:64]);
-    rel.e        = record[192+:POS_W];
+    rel.off_base  = record[ADDR_W-1:0];
+    rel.nbr_base  = record[64+:ADDR_W];
+    rel.n         = clamp_bound(record[128+:64]);
+    rel.e         = record[192+:POS_W];
+    rel.is_packed = record[FORMAT_BYTE+:8] == 8'd1;
     return rel;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -98,6 +101,7 @@ module tg_cmd_plan
   logic                        bad_count;
   logic                        bad_align;
   logic                        bad_mask;
+  logic                        bad_format;
   logic   [          7:0][4:0] opens;
   logic   [RELATIONS-1:0]      root_rels;
   logic   [  BOUND_W-1:0]      root_lo;
@@ -147,9 +151,16 @@ module tg_cmd_plan
   logic [  REC_W-1:0] rel_rec;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BOUND_W-1:0] rel_n;
+  logic [        7:0] rel_format;
+  logic               rel_bad_format;
 
   assign rel_rec = rel_record(lines, index);
-  assign rel_n   = clamp_bound(rel_rec[128+:64]);
+  assign rel_n = clamp_bound(rel_rec[128+:64]);
+  assign rel_format = rel_rec[FORMAT_BYTE+:8];
+
+  // Format byte and the line count of a packed relation
+  assign rel_bad_format = rel_format > 8'd1
+                          || (rel_format == 8'd1 && (!PACKED_LISTS || rel_rec[192+PACKED_E_W+:POS_W-PACKED_E_W] != '0));
 
   // Lowest code of the plan checks
   always_comb begin
@@ -168,6 +179,8 @@ module tg_cmd_plan
       plan_fault = FAULT_MASK;
     end else if (opens_over) begin
       plan_fault = FAULT_OPENS;
+    end else if (bad_format) begin
+      plan_fault = FAULT_FORMAT;
     end
   end
 
@@ -267,32 +280,35 @@ module tg_cmd_plan
   logic bad_count_next;
   logic bad_align_next;
   logic bad_mask_next;
+  logic bad_format_next;
   logic [7:0][4:0] opens_next;
   logic [RELATIONS-1:0] root_rels_next;
   logic [BOUND_W-1:0] root_lo_next;
   logic [BOUND_W-1:0] root_hi_next;
 
   always_comb begin
-    bad_rel_next   = bad_rel;
-    bad_src_next   = bad_src;
-    bad_count_next = bad_count;
-    bad_align_next = bad_align;
-    bad_mask_next  = bad_mask;
-    opens_next     = opens;
-    root_rels_next = root_rels;
-    root_lo_next   = root_lo;
-    root_hi_next   = root_hi;
+    bad_rel_next    = bad_rel;
+    bad_src_next    = bad_src;
+    bad_count_next  = bad_count;
+    bad_align_next  = bad_align;
+    bad_mask_next   = bad_mask;
+    bad_format_next = bad_format;
+    opens_next      = opens;
+    root_rels_next  = root_rels;
+    root_lo_next    = root_lo;
+    root_hi_next    = root_hi;
 
     if (phase == P_IDLE && start) begin
-      bad_rel_next   = 1'b0;
-      bad_src_next   = 1'b0;
-      bad_count_next = 1'b0;
-      bad_align_next = 1'b0;
-      bad_mask_next  = 1'b0;
-      opens_next     = '0;
-      root_rels_next = '0;
-      root_lo_next   = qrec.root_lo;
-      root_hi_next   = qrec.root_hi;
+      bad_rel_next    = 1'b0;
+      bad_src_next    = 1'b0;
+      bad_count_next  = 1'b0;
+      bad_align_next  = 1'b0;
+      bad_mask_next   = 1'b0;
+      bad_format_next = 1'b0;
+      opens_next      = '0;
+      root_rels_next  = '0;
+      root_lo_next    = qrec.root_lo;
+      root_hi_next    = qrec.root_hi;
     end else if (phase == P_VARS) begin
       bad_count_next = bad_count || var_bad_count;
       bad_rel_next   = bad_rel || var_bad_rel;
@@ -304,7 +320,8 @@ module tg_cmd_plan
         opens_next[s] = opens[s] + 5'(var_opens[s]);
       end
     end else if (phase == P_RELS) begin
-      bad_align_next = bad_align || rel_rec[5:0] != '0 || rel_rec[64+:6] != '0;
+      bad_align_next  = bad_align || rel_rec[5:0] != '0 || rel_rec[64+:6] != '0;
+      bad_format_next = bad_format || rel_bad_format;
       if (root_rels[index] && rel_n < root_hi) begin
         root_hi_next = rel_n;
       end
@@ -317,25 +334,27 @@ module tg_cmd_plan
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bad_rel   <= 1'b0;
-      bad_src   <= 1'b0;
-      bad_count <= 1'b0;
-      bad_align <= 1'b0;
-      bad_mask  <= 1'b0;
-      opens     <= '0;
-      root_rels <= '0;
-      root_lo   <= '0;
-      root_hi   <= '0;
+      bad_rel    <= 1'b0;
+      bad_src    <= 1'b0;
+      bad_count  <= 1'b0;
+      bad_align  <= 1'b0;
+      bad_mask   <= 1'b0;
+      bad_format <= 1'b0;
+      opens      <= '0;
+      root_rels  <= '0;
+      root_lo    <= '0;
+      root_hi    <= '0;
     end else begin
-      bad_rel   <= bad_rel_next;
-      bad_src   <= bad_src_next;
-      bad_count <= bad_count_next;
-      bad_align <= bad_align_next;
-      bad_mask  <= bad_mask_next;
-      opens     <= opens_next;
-      root_rels <= root_rels_next;
-      root_lo   <= root_lo_next;
-      root_hi   <= root_hi_next;
+      bad_rel    <= bad_rel_next;
+      bad_src    <= bad_src_next;
+      bad_count  <= bad_count_next;
+      bad_align  <= bad_align_next;
+      bad_mask   <= bad_mask_next;
+      bad_format <= bad_format_next;
+      opens      <= opens_next;
+      root_rels  <= root_rels_next;
+      root_lo    <= root_lo_next;
+      root_hi    <= root_hi_next;
     end
   end
 

@@ -47,6 +47,9 @@ package tg_pkg;
   localparam int SPLIT_BEAT_W  = 256;
   localparam int WORK_LOG_W    = 6;
 
+  // The command unit refuses packed relations until the lane decodes them
+  localparam bit PACKED_LISTS  = 1'b0;
+
   localparam int CTX_TOTAL     = LANES * CTX_PER_LANE;
 
   // Reorder window words and chunks admitted behind the head
@@ -89,7 +92,7 @@ package tg_pkg;
   localparam int CMD_TAG_W     = $clog2(CMD_READS);
   localparam int GROUP_W       = $clog2(GROUP_SLOTS);
   localparam int STATUS_W      = 4;
-  localparam int FAULT_W       = 4;
+  localparam int FAULT_W       = 5;
   localparam int AXIL_ADDR_W   = 12;
 
   // ==========================================================================
@@ -120,22 +123,23 @@ package tg_pkg;
   } status_e;
 
   typedef enum logic [FAULT_W-1:0] {
-    FAULT_NONE      = 4'd0,
-    FAULT_OPCODE    = 4'd1,
-    FAULT_FORM      = 4'd2,
-    FAULT_NVARS     = 4'd3,
-    FAULT_NREL      = 4'd4,
-    FAULT_PLAN      = 4'd5,
-    FAULT_ATOM_REL  = 4'd6,
-    FAULT_ATOM_SRC  = 4'd7,
-    FAULT_ATOM_COUNT = 4'd8,
-    FAULT_RING      = 4'd9,
-    FAULT_LIMIT     = 4'd10,
-    FAULT_ALIGN     = 4'd11,
-    FAULT_RANGE     = 4'd12,
-    FAULT_READ      = 4'd13,
-    FAULT_MASK      = 4'd14,
-    FAULT_OPENS     = 4'd15
+    FAULT_NONE      = 5'd0,
+    FAULT_OPCODE    = 5'd1,
+    FAULT_FORM      = 5'd2,
+    FAULT_NVARS     = 5'd3,
+    FAULT_NREL      = 5'd4,
+    FAULT_PLAN      = 5'd5,
+    FAULT_ATOM_REL  = 5'd6,
+    FAULT_ATOM_SRC  = 5'd7,
+    FAULT_ATOM_COUNT = 5'd8,
+    FAULT_RING      = 5'd9,
+    FAULT_LIMIT     = 5'd10,
+    FAULT_ALIGN     = 5'd11,
+    FAULT_RANGE     = 5'd12,
+    FAULT_READ      = 5'd13,
+    FAULT_MASK      = 5'd14,
+    FAULT_OPENS     = 5'd15,
+    FAULT_FORMAT    = 5'd16
   } fault_e;
 
   // ==========================================================================
@@ -146,6 +150,7 @@ package tg_pkg;
     logic [ADDR_W-1:0]  nbr_base;
     logic [BOUND_W-1:0] n;
     logic [POS_W-1:0]   e;
+    logic               is_packed;
   } rel_t;
 
   typedef struct packed {
