@@ -1,4 +1,11 @@
 tg_lane_pkg.sv
+tg_unpack_csa.sv
+tg_unpack_head.sv
+tg_unpack_fields.sv
+tg_unpack_sum.sv
+tg_unpack_pick.sv
+tg_unpack_keys.sv
+tg_unpack.sv
 tg_lane_pick.sv
 tg_lane_port.sv
 tg_seek.sv

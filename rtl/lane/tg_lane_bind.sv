@@ -160,6 +160,19 @@ bind tg_seek tg_seek_chk u_chk (
     .out_from_pos(out_from_pos)
 );
 
+bind tg_unpack tg_unpack_chk u_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ctx   (in_ctx),
+    .in_half  (in_half),
+    .out_valid(out_valid),
+    .out_ctx  (out_ctx),
+    .out_half (out_half),
+    .out_line (out_line),
+    .out_dec  (out_dec)
+);
+
 bind tg_lane tg_merge_chk u_merge_chk (
     .clk        (clk),
     .rst_n      (rst_n),

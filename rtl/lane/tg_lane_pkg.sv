@@ -357,4 +357,46 @@ package tg_lane_pkg;
     logic [SPLIT_BEAT_W-1:0] beat;
   } wb_t;
 
+  // ==========================================================================
+  // Packed line decode
+  // ==========================================================================
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int UNPACK_STAGES = 9;
+  localparam int PACK_BLOCKS   = 4;
+  localparam int PACK_IDS      = 16;
+  localparam int PACK_COUNT_W  = 4;
+  localparam int PACK_WIDTH_W  = 6;
+  localparam int PACK_LENGTH_W = 10;
+  localparam int PACK_OFFSET_W = 12;
+  localparam int PACK_HEADER_W = 43;
+  localparam int PACK_SUM_W    = 37;
+  localparam int PACK_SUBS     = PACK_IDS / 4;
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef logic [PACK_IDS-1:1][KEY_W-1:0] pack_deltas_t;
+
+  typedef struct packed {
+    logic               is_packed;
+    logic               by_target;
+    logic [BOUND_W-1:0] target;
+    logic               lower_valid;
+    logic [1:0]         lower_block;
+    logic [1:0]         lower_sub;
+  } unpack_req_t;
+
+  typedef struct packed {
+    logic [PACK_IDS-1:0] valid;
+    logic [KEY_W-1:0]    line_first;
+    logic [KEY_W-1:0]    line_last;
+    logic [KEY_W-1:0]    prev_last;
+    logic [1:0]          block;
+    logic [1:0]          sub;
+    logic [4:0]          count;
+    logic [2:0]          blocks;
+    logic                last_block;
+    logic                bad_header;
+    logic                bad_key;
+    logic                bad_order;
+  } unpack_t;
+
 endpackage
