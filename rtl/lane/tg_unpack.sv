@@ -124,9 +124,10 @@ module tg_unpack
   // ==========================================================================
   // D7
   // ==========================================================================
-  logic         [PACK_BLOCKS-1:0][KEY_W-1:0] pick_first;
-  pack_deltas_t [PACK_BLOCKS-1:0]            pick_deltas;
-  unpack_t                                   pick_dec;
+  logic         [PACK_BLOCKS-1:0][      KEY_W-1:0] pick_first;
+  pack_deltas_t [PACK_BLOCKS-1:0]                  pick_deltas;
+  logic         [   PACK_IDS-1:0][PACK_BLOCKS-1:0] pick_select;
+  unpack_t                                         pick_dec;
 
   tg_unpack_pick u_pick (
       .clk       (clk),
@@ -140,6 +141,7 @@ module tg_unpack
       .req       (stage_req[REQ_STAGES-1]),
       .out_first (pick_first),
       .out_deltas(pick_deltas),
+      .out_select(pick_select),
       .out_dec   (pick_dec)
   );
 
@@ -150,6 +152,7 @@ module tg_unpack
       .clk     (clk),
       .first   (pick_first),
       .deltas  (pick_deltas),
+      .select  (pick_select),
       .dec     (pick_dec),
       .out_line(out_line),
       .out_dec (out_dec)

@@ -20,6 +20,7 @@ module tg_unpack_pick
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         [PACK_BLOCKS-1:0][       KEY_W-1:0]                 out_first,
     output pack_deltas_t [PACK_BLOCKS-1:0]                                   out_deltas,
+    output logic         [   PACK_IDS-1:0][ PACK_BLOCKS-1:0]                 out_select,
     output unpack_t                                                          out_dec
 );
 
@@ -142,7 +143,10 @@ module tg_unpack_pick
   always_ff @(posedge clk) begin
     out_first  <= first;
     out_deltas <= deltas;
-    out_dec    <= dec;
+    for (int k = 0; k < PACK_IDS; k++) begin
+      out_select[k] <= PACK_BLOCKS'(1) << block;
+    end
+    out_dec <= dec;
   end
 
 endmodule
