@@ -6,6 +6,7 @@ tg_unpack_sum.sv
 tg_unpack_pick.sv
 tg_unpack_keys.sv
 tg_unpack.sv
+tg_unpack_join.sv
 tg_lane_pick.sv
 tg_lane_port.sv
 tg_seek.sv

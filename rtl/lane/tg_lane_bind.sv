@@ -173,6 +173,16 @@ bind tg_unpack tg_unpack_chk u_chk (
     .out_dec  (out_dec)
 );
 
+bind tg_unpack_join tg_unpack_join_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .dec_valid   (dec_valid),
+    .bypass_valid(bypass_valid),
+    .out_valid   (out_valid),
+    .out_decoded (out_decoded),
+    .held        (held)
+);
+
 bind tg_lane tg_merge_chk u_merge_chk (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -371,6 +371,7 @@ package tg_lane_pkg;
   localparam int PACK_HEADER_W = 43;
   localparam int PACK_SUM_W    = 37;
   localparam int PACK_SUBS     = PACK_IDS / 4;
+  localparam int JOIN_CNT_W    = $clog2(UNPACK_STAGES + 1);
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [PACK_IDS-1:1][KEY_W-1:0] pack_deltas_t;
