@@ -261,6 +261,7 @@ tg_out_room    Ring room and tuple phase per query
 tg_out_words   Word moves of a packer step and the partial lines
 tg_out_status  Finish notices, counts, flush answers, quiet and status
 tg_out_count   Count-form totals in 16-bit limbs
+tg_out_tally   Line and tuple counters in 16-bit limbs
 tg_out_write   Line register, write queue, AXI write channels, responses
 tg_out_pkg     Packer entry type, node and window sizes, the word table
 ============== ==============================================================
@@ -443,7 +444,23 @@ is high outside reset. Responses of one ID return in order, so the
 n-th response of a query belongs to its n-th line. Each OKAY response before
 the query's first error advances OUT_PROD and adds the tuples that end in the
 line, found from the tuple size and the word phase carried from the last line.
-OUT_PROD shows the response four cycles after its handshake. An error
+OUT_PROD shows the response four cycles after its handshake.
+
+The line address is added in two registered halves. The low 24 bits of
+``out_base`` and of the ring offset are added into the line register, and
+the upper 24 bits take that carry as the entry is written into the write
+queue, so no stage holds more than a 25-bit add. The address of a write
+error event is added the same way over its first two stages.
+
+The lines packed, the response line, the lines written and the 64-bit tuples
+written of each query are counted in 16-bit limbs (tg_out_tally). The low
+limb adds the step, and every upper limb adds a carry formed from registered
+flags (the limb below is all ones, and for the low limb the bits above the
+step width are all ones) and the carry out of the step's own bits, so all
+limbs change in the same cycle. Each count therefore holds exactly the value
+that a single adder would give in every cycle, and the ring room, OUT_PROD,
+COUNT, the done answer and the completion record never see a count whose
+upper limbs lag its lower ones. An error
 response sets the query's write error flag and raises an error event with
 ST_WRITE_ERROR and the line's address, also four cycles after the handshake. The query does not count as idle until its
 event has left, so the done answer never comes ahead of the event. A record's response is returned
@@ -831,20 +848,24 @@ ps.
 ======= ======= ========= ======== ======== ======================================
 Unit    Cells   Registers Estimate Netlist  Worst path in the netlist report
 ======= ======= ========= ======== ======== ======================================
-tg_out  234,592 50,497    +50.0    -2,157.6 The chunk tail table's row register
-                                            into the window's forward tail,
-                                            through unbuffered nets to about 50
-                                            macros
+tg_out  233,907 50,645    +38.0    -2,156.5 The intake's window pop into the
+                                            write address of the window's link
+                                            RAMs, through unbuffered nets to
+                                            their macros
 tg_disp \-      \-        +16      \-       Pnr build, estimate only
 ======= ======= ========= ======== ======== ======================================
 
-The tg_out row is of the output unit with the horizon's advance and its
-window on RAMs, before the lane index of its grant logic was widened for the
-one-lane builds (README, section 2.1). It holds 137 register file macros.
-Its netlist figure comes from the fan-out of RAM address and data nets to
-the macros of the 512-entry reorder window and its chunk tables, which
-placement buffers, so the estimate meets the clock. The entry RAM's read
-address into its 52 macros misses by about 1,670 ps in the same report.
+The tg_out row is of the output unit with its line and tuple
+counts in limbs (section 2.5). It holds 137 register file macros. The
+estimate's latest path runs from the order list's count of appended root
+chunks into its sequencer. The netlist figure comes from the fan-out of RAM
+address and data nets to the macros of the 512-entry reorder window and its
+chunk tables, which placement buffers, so the estimate meets the clock. The
+same target on the RTL before the counts were split gave 234,514 cells,
++32.0 ps by the estimate and -2,489.6 ps in the netlist. Its worst paths
+from an input port ran from ``rst_n`` through the tuple count's 33-bit add
+and missed by up to 87.8 ps. No path of the counts is among the worst
+endpoints of the run above.
 
 An earlier run of the dispatcher alone in the default build, on RTL before
 this release, gave 41,911 cells (8,267 registers) and met the clock by 4 ps
@@ -860,6 +881,6 @@ of 24 to 64 bits on paths that the estimate met were built as ripple-carry
 chains and missed in the netlist report by up to 300 ps, and which adds did
 so changed from run to run. The group slot sums and the count totals are
 therefore added in 16-bit limbs, and the LIMIT count in two 32-bit halves
-with a registered borrow. The 32-bit line and tuple counts of the write unit
-and the ring address adds are still single adds and can appear in a later
-run.
+with a registered borrow. The line and tuple counts of the packer and the
+write unit are kept in 16-bit limbs (section 2.5), and the ring address adds
+are split at bit 24.
