@@ -45,7 +45,9 @@ module tg_unpack
     stage_req  <= {stage_req[REQ_STAGES-2:0], in_req};
   end
 
-  assign out_valid = stage_valid[UNPACK_STAGES-1];
+  // Held low in the first cycle of a reset as well, before the edge that
+  // clears the valid flops, so no line leaves while the lane is in reset
+  assign out_valid = rst_n && stage_valid[UNPACK_STAGES-1];
   assign out_ctx   = stage_ctx[UNPACK_STAGES-1];
   assign out_half  = stage_half[UNPACK_STAGES-1];
 
