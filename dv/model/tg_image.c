@@ -198,6 +198,118 @@ long long tg_rel_store(long long off_base, long long nbr_base, long long n, int 
 }
 
 /* ============================================================================
+ * Packed lists
+ * ============================================================================ */
+/* Write the low width bits of value at bit offset bit of the line at addr. */
+void tg_line_field(long long addr, int bit, int width, long long value) {
+  for (int i = 0; i < width; i++) {
+    uint64_t at   = (uint64_t)addr + (uint64_t)(bit + i) / 8;
+    uint8_t  mask = (uint8_t)(1u << ((bit + i) % 8));
+    uint8_t  byte = tg_image_byte(at);
+    if (((uint64_t)value >> i) & 1) byte |= mask;
+    else byte &= (uint8_t)~mask;
+    tg_image_put_byte(at, byte);
+  }
+}
+
+static int delta_width(const uint32_t *keys, uint64_t count) {
+  int width = 0;
+  for (uint64_t i = 1; i < count; i++) {
+    uint32_t delta = keys[i] - keys[i - 1] - 1;
+    while (width < 32 && (delta >> width)) width++;
+  }
+  return width;
+}
+
+/* Encode one strictly increasing list as packed lines from line first of the
+ * neighbor array at nbr_base, or only count them when write is clear.
+ * Returns the number of lines. */
+uint64_t tg_pack_list(const uint32_t *keys, uint64_t count, uint64_t nbr_base, uint64_t first, int write) {
+  uint64_t next  = 0;
+  uint64_t lines = 0;
+  while (next < count) {
+    uint64_t line   = nbr_base + 64 * (first + lines);
+    int      offset = 43;
+    int      blocks = 0;
+    int      closed = 0;
+    if (write) tg_mem_fill((long long)line, 64, 0);
+
+    while (blocks < 4 && next < count && !closed) {
+      uint64_t take  = count - next < 16 ? count - next : 16;
+      int      width = delta_width(keys + next, take);
+
+      /* shorten a block the line has no room for, then close the line */
+      if (offset + 32 + (int)(take - 1) * width > 512) {
+        closed = 1;
+        while (take > 0) {
+          width = delta_width(keys + next, take);
+          if (offset + 32 + (int)(take - 1) * width <= 512) break;
+          take--;
+        }
+        if (take == 0) break;
+      }
+
+      if (write) {
+        tg_line_field((long long)line, 3 + 10 * blocks, 4, (long long)(take - 1));
+        tg_line_field((long long)line, 7 + 10 * blocks, 6, width);
+        tg_line_field((long long)line, offset, 32, keys[next]);
+        for (uint64_t i = 1; i < take; i++)
+          tg_line_field((long long)line, offset + 32 + (int)(i - 1) * width, width,
+                        (uint32_t)(keys[next + i] - keys[next + i - 1] - 1));
+      }
+      offset += 32 + (int)(take - 1) * width;
+      next += take;
+      blocks++;
+    }
+    if (write) tg_line_field((long long)line, 0, 3, blocks);
+    lines++;
+  }
+  return lines;
+}
+
+/* Store the staged edges as a packed relation over sources [0, n), with the
+ * offsets in lines. Lists must be sorted, so with sorted clear every staged
+ * list must already rise. With write clear only the lines are counted.
+ * Returns E in lines, or -1. */
+static long long pack_relation(long long off_base, long long nbr_base, long long n, int sorted, int write) {
+  qsort(edges, edge_count, sizeof(edge_t), sorted ? by_source_key : by_source);
+
+  uint32_t *keys  = (uint32_t *)malloc((edge_count + 1) * sizeof(uint32_t));
+  uint64_t  lines = 0;
+  uint64_t  e     = 0;
+  uint64_t  first = edge_count ? edges[0].src : 0;
+  for (uint64_t v = first; v <= (uint64_t)n; v++) {
+    uint64_t count = 0;
+    if (write) tg_mem_write64(off_base + 8 * v, lines);
+    while (e < edge_count && edges[e].src == v) {
+      if (!sorted || count == 0 || keys[count - 1] != edges[e].dst) {
+        if (count && keys[count - 1] >= edges[e].dst) {
+          fprintf(stderr, "tg_image: list of source %llu does not rise, so it cannot be packed\n",
+                  (unsigned long long)v);
+          free(keys);
+          return -1;
+        }
+        keys[count++] = edges[e].dst;
+      }
+      e++;
+    }
+    lines += tg_pack_list(keys, count, (uint64_t)nbr_base, lines, write);
+  }
+  free(keys);
+  if (e != edge_count) {
+    fprintf(stderr, "tg_image: staged edge with source %u outside N = %lld\n", edges[e].src, n);
+    return -1;
+  }
+  return (long long)lines;
+}
+
+long long tg_rel_packed_lines(long long n, int sorted) { return pack_relation(0, 0, n, sorted, 0); }
+
+long long tg_rel_store_packed(long long off_base, long long nbr_base, long long n, int sorted) {
+  return pack_relation(off_base, nbr_base, n, sorted, 1);
+}
+
+/* ============================================================================
  * Graph case files
  * ============================================================================ */
 /* Stage an undirected edge list as a symmetric adjacency without self loops.

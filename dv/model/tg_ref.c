@@ -17,14 +17,27 @@ extern "C" {
 #define MAX_QUERIES 256
 #define KEY_SPACE   (1ull << 32)
 #define POS_MASK    ((1ull << 40) - 1)
+#define PACKED_E    (1ull << 34)
+#define LINE_BITS   512
 
 enum { ST_OK, ST_LIMIT, ST_ABORTED, ST_MEM_ERROR, ST_WRITE_ERROR, ST_LIST_ORDER, ST_BOUNDS, ST_DESC_FAULT };
 
 /* ============================================================================
  * Query records
  * ============================================================================ */
+/* Decoded packed lists are kept by their first line, so that a list opened
+ * again is not decoded again. */
 typedef struct {
-  uint64_t off_base, nbr_base, n, e;
+  uint32_t *keys;
+  uint64_t  count, end;
+} decoded_t;
+
+#define MEMO_LINES (1ull << 24)
+
+typedef struct {
+  uint64_t   off_base, nbr_base, n, e;
+  int        format;
+  decoded_t *memo;
 } relation_t;
 
 typedef struct {
@@ -36,8 +49,15 @@ typedef struct {
   uint64_t label_base, label_n;
 } variable_t;
 
+/* A packed list is decoded when its depth is entered, and its keys are then
+ * taken from keys[low, high). A plain list is read from the image. */
 typedef struct {
-  uint64_t begin, end;
+  uint64_t        begin, end;
+  int             packed;
+  uint64_t        low, high;
+  const uint32_t *view;
+  uint32_t       *keys;
+  uint64_t        cap;
 } list_t;
 
 typedef struct {
@@ -127,6 +147,10 @@ static int validate(query_t *q, uint64_t desc, int read_error) {
   for (int v = 0; v < vars; v++)
     for (int i = 0; i < q->var[v].natoms && i < MAX_ATOMS; i++)
       if (q->var[v].src[i] < MAX_VARS && ++opens[q->var[v].src[i]] > 4) return 15;
+  for (int r = 0; r < rels; r++) {
+    if (q->rel[r].format > 1) return 16;
+    if (q->rel[r].format == 1 && q->rel[r].e >= PACKED_E) return 16;
+  }
   return 0;
 }
 
@@ -142,6 +166,100 @@ static void fail(query_t *q, int status, uint64_t addr) {
 
 static uint32_t list_key(query_t *q, int r, uint64_t position) {
   return tg_image_u32(q->rel[r].nbr_base + 4 * position);
+}
+
+/* ============================================================================
+ * Packed lines
+ * ============================================================================ */
+static uint64_t line_bits(uint64_t line, int bit, int width) {
+  uint64_t value = 0;
+  for (int i = width - 1; i >= 0; i--)
+    value = value << 1 | ((b8(line + (uint64_t)(bit + i) / 8) >> ((bit + i) % 8)) & 1);
+  return value;
+}
+
+/* Decode the packed line at address line into keys. Keys are summed in 64
+ * bits, so that a key above 0xFFFFFFFF is seen. Returns the number of keys,
+ * or -1 for a line that the lane must refuse. */
+static int decode_line(uint64_t line, uint32_t keys[64], uint64_t *first, uint64_t *last) {
+  int      blocks = (int)line_bits(line, 0, 3);
+  int      count[4], width[4], start[4];
+  int      offset = 43;
+  int      total  = 0;
+  uint64_t before = 0;
+
+  if (blocks < 1 || blocks > 4) return -1;
+  for (int j = 0; j < blocks; j++) {
+    count[j] = (int)line_bits(line, 3 + 10 * j, 4) + 1;
+    width[j] = (int)line_bits(line, 7 + 10 * j, 6);
+    if (width[j] > 32) return -1;
+    start[j] = offset;
+    offset += 32 + (count[j] - 1) * width[j];
+  }
+  if (offset > LINE_BITS) return -1;
+
+  for (int j = 0; j < blocks; j++) {
+    uint64_t key = line_bits(line, start[j], 32);
+    if (j > 0 && key <= before) return -1;
+    if (j == 0) *first = key;
+    keys[total++] = (uint32_t)key;
+    for (int i = 1; i < count[j]; i++) {
+      key += line_bits(line, start[j] + 32 + (i - 1) * width[j], width[j]) + 1;
+      keys[total++] = (uint32_t)key;
+    }
+    if (key > 0xFFFFFFFFull) return -1;
+    before = key;
+  }
+  *last = before;
+  return total;
+}
+
+/* Decode the lines of a packed list, checking each line and each line's
+ * first key against the key before it. Returns 0, or faults the query. */
+static int decode_list(query_t *q, int r, list_t *list) {
+  relation_t *rel    = &q->rel[r];
+  uint64_t    base   = rel->nbr_base;
+  uint64_t    lines  = list->end - list->begin;
+  uint64_t    before = 0;
+  list->low  = 0;
+  list->high = 0;
+  list->view = list->keys;
+  if (rel->memo && rel->memo[list->begin].keys && rel->memo[list->begin].end == list->end) {
+    list->view = rel->memo[list->begin].keys;
+    list->high = rel->memo[list->begin].count;
+    return 0;
+  }
+  if (list->cap < 64 * lines) {
+    list->cap  = 64 * lines;
+    list->keys = (uint32_t *)realloc(list->keys, list->cap * sizeof(uint32_t));
+  }
+  for (uint64_t l = list->begin; l < list->end; l++) {
+    uint64_t addr = base + 64 * l;
+    uint64_t first = 0, last = 0;
+    int      count = decode_line(addr, list->keys + list->high, &first, &last);
+    if (count < 0 || (l > list->begin && first <= before)) {
+      fail(q, ST_LIST_ORDER, addr);
+      return -1;
+    }
+    list->high += (uint64_t)count;
+    before = last;
+  }
+  list->view = list->keys;
+  if (rel->e <= MEMO_LINES) {
+    if (!rel->memo) rel->memo = (decoded_t *)calloc(rel->e + 1, sizeof(decoded_t));
+    decoded_t *entry = &rel->memo[list->begin];
+    free(entry->keys);
+    entry->keys  = (uint32_t *)malloc((list->high + 1) * sizeof(uint32_t));
+    entry->count = list->high;
+    entry->end   = list->end;
+    memcpy(entry->keys, list->keys, list->high * sizeof(uint32_t));
+  }
+  return 0;
+}
+
+static uint32_t atom_key(query_t *q, int v, int i, uint64_t position) {
+  list_t *list = &q->open[v][i];
+  return list->packed ? list->view[position] : list_key(q, q->var[v].rel[i], position);
 }
 
 static void emit(query_t *q) {
@@ -181,8 +299,9 @@ static void bind(query_t *q, int v, uint32_t k) {
       relation_t *rel  = &q->rel[q->var[w].rel[i]];
       list_t     *list = &q->open[w][i];
       if ((uint64_t)k >= rel->n) {
-        list->begin = list->end = 0;
-        empty       = 1;
+        list->begin = list->end = list->low = list->high = 0;
+        list->packed = 0;
+        empty        = 1;
         continue;
       }
       uint64_t slot  = rel->off_base + 8 * (uint64_t)k;
@@ -190,8 +309,11 @@ static void bind(query_t *q, int v, uint32_t k) {
       if ((begin >> 40) || (end >> 40)) fail(q, ST_BOUNDS, (begin >> 40) ? slot : slot + 8);
       else if (end < begin || end > rel->e) fail(q, ST_BOUNDS, slot);
       if (q->status != ST_OK) return;
-      list->begin = begin;
-      list->end   = end;
+      list->begin  = begin;
+      list->end    = end;
+      list->packed = rel->format == 1;
+      list->low    = begin;
+      list->high   = end;
       empty |= begin == end;
     }
   if (empty) return;
@@ -199,13 +321,14 @@ static void bind(query_t *q, int v, uint32_t k) {
   else descend(q, v + 1);
 }
 
-static uint64_t seek(query_t *q, int r, uint64_t position, uint64_t end, uint32_t target) {
+static uint64_t seek(query_t *q, int v, int i, uint64_t position, uint32_t target) {
+  uint64_t end  = q->open[v][i].high;
   uint64_t step = 1;
-  while (position + step < end && list_key(q, r, position + step) < target) step *= 2;
+  while (position + step < end && atom_key(q, v, i, position + step) < target) step *= 2;
   uint64_t low = position, high = position + step < end ? position + step : end;
   while (low < high) {
     uint64_t mid = low + (high - low) / 2;
-    if (list_key(q, r, mid) < target) low = mid + 1;
+    if (atom_key(q, v, i, mid) < target) low = mid + 1;
     else high = mid;
   }
   return low;
@@ -214,9 +337,13 @@ static uint64_t seek(query_t *q, int r, uint64_t position, uint64_t end, uint32_
 static void descend(query_t *q, int v) {
   variable_t *var = &q->var[v];
 
-  /* order check over every list of this depth */
+  /* order check over every list of this depth, packed lists decoded */
   for (int i = 0; i < var->natoms; i++) {
     list_t *list = &q->open[v][i];
+    if (list->packed) {
+      if (decode_list(q, var->rel[i], list)) return;
+      continue;
+    }
     for (uint64_t p = list->begin + 1; p < list->end; p++)
       if (list_key(q, var->rel[i], p) <= list_key(q, var->rel[i], p - 1)) {
         fail(q, ST_LIST_ORDER, q->rel[var->rel[i]].nbr_base + 4 * p);
@@ -227,18 +354,18 @@ static void descend(query_t *q, int v) {
   /* driver is the shortest list */
   int driver = 0;
   for (int i = 1; i < var->natoms; i++)
-    if (q->open[v][i].end - q->open[v][i].begin < q->open[v][driver].end - q->open[v][driver].begin) driver = i;
+    if (q->open[v][i].high - q->open[v][i].low < q->open[v][driver].high - q->open[v][driver].low) driver = i;
 
   uint64_t position[MAX_ATOMS];
-  for (int i = 0; i < var->natoms; i++) position[i] = q->open[v][i].begin;
+  for (int i = 0; i < var->natoms; i++) position[i] = q->open[v][i].low;
 
-  for (; position[driver] < q->open[v][driver].end; position[driver]++) {
-    uint32_t k     = list_key(q, var->rel[driver], position[driver]);
+  for (; position[driver] < q->open[v][driver].high; position[driver]++) {
+    uint32_t k     = atom_key(q, v, driver, position[driver]);
     int      found = 1;
     for (int i = 0; i < var->natoms && found; i++) {
       if (i == driver) continue;
-      position[i] = seek(q, var->rel[i], position[i], q->open[v][i].end, k);
-      found       = position[i] < q->open[v][i].end && list_key(q, var->rel[i], position[i]) == k;
+      position[i] = seek(q, v, i, position[i], k);
+      found       = position[i] < q->open[v][i].high && atom_key(q, v, i, position[i]) == k;
     }
     if (found && passes(q, v, k)) bind(q, v, k);
     if (q->status != ST_OK) return;
@@ -293,6 +420,13 @@ int tg_ref_run(long long desc, int read_error) {
   free(q->stream);
   free(q->group_key);
   free(q->group_count);
+  for (int v = 0; v < MAX_VARS; v++)
+    for (int i = 0; i < MAX_ATOMS; i++) free(q->open[v][i].keys);
+  for (int r = 0; r < MAX_RELS; r++)
+    if (q->rel[r].memo) {
+      for (uint64_t l = 0; l <= q->rel[r].e; l++) free(q->rel[r].memo[l].keys);
+      free(q->rel[r].memo);
+    }
   memset(q, 0, sizeof(*q));
 
   q->form  = b8(desc + 0x01);
@@ -305,7 +439,8 @@ int tg_ref_run(long long desc, int read_error) {
     q->rel[r].off_base = u64(plan + 32 * r + 0x00);
     q->rel[r].nbr_base = u64(plan + 32 * r + 0x08);
     q->rel[r].n        = u64(plan + 32 * r + 0x10);
-    q->rel[r].e        = u64(plan + 32 * r + 0x18);
+    q->rel[r].e        = u64(plan + 32 * r + 0x18) & POS_MASK;
+    q->rel[r].format   = b8(plan + 32 * r + 0x1D);
   }
   for (int v = 0; v < MAX_VARS; v++) {
     uint64_t    record = plan + 256 + 32 * v;

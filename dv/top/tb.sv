@@ -42,6 +42,22 @@ module tb;
     input longint n,
     input int sorted
   );
+  import "DPI-C" function longint tg_rel_packed_lines(
+    input longint n,
+    input int sorted
+  );
+  import "DPI-C" function longint tg_rel_store_packed(
+    input longint off_base,
+    input longint nbr_base,
+    input longint n,
+    input int sorted
+  );
+  import "DPI-C" function void tg_line_field(
+    input longint addr,
+    input int bit_offset,
+    input int width,
+    input longint value
+  );
   import "DPI-C" function int tg_graph_load(input string path);
   import "DPI-C" function int tg_ref_run(
     input longint desc,
@@ -358,6 +374,7 @@ module tb;
   int     errors = 0;
   string  cases_dir = "dv/tests/cases";
   string  case_name = "rmat_s6";
+  string  pack_mode = "none";
   bit     irq_seen;
 
   always @(posedge clk) begin
@@ -376,11 +393,15 @@ module tb;
   // ==========================================================================
   // Query table
   // ==========================================================================
+  localparam int FORMAT_PLAIN = 0;
+  localparam int FORMAT_PACKED = 1;
+
   typedef struct {
     longint off_base;
     longint nbr_base;
     longint n;
     longint e;
+    int     format;
   } tb_rel_t;
 
   typedef struct {
@@ -430,6 +451,7 @@ module tb;
   int        query_count = 0;
   tb_rel_t   plan_rel                       [  RELATIONS];
   tb_var_t   plan_var                       [     LEVELS];
+  tb_rel_t   packed_twin                    [longint];
   longint    next_free = 64'h7A50_0000_0000;
   longint    desc_base;
   longint    cmpl_base;
@@ -498,9 +520,10 @@ module tb;
       longint off_base = tg_mem_read64(plan + 32 * r + 'h00);
       longint nbr_base = tg_mem_read64(plan + 32 * r + 'h08);
       longint n        = tg_mem_read64(plan + 32 * r + 'h10);
-      longint e        = tg_mem_read64(plan + 32 * r + 'h18);
+      longint e        = tg_mem_read64(plan + 32 * r + 'h18) & 64'hFF_FFFF_FFFF;
+      bit     packed   = (tg_mem_read32(plan + 32 * r + 'h1C) >> 8 & 8'hFF) == FORMAT_PACKED;
       note_range(index, off_base, 8 * (n + 1));
-      note_range(index, nbr_base, 4 * e);
+      note_range(index, nbr_base, packed ? 64 * e : 4 * e);
     end
     for (int v = 0; v < nvars && v < LEVELS; v++) begin
       longint record = plan + 256 + 32 * v;
@@ -540,18 +563,44 @@ module tb;
     next_free   = 64'h7A50_0000_0000;
     region_low.delete();
     region_high.delete();
+    packed_twin.delete();
     mem.clear_error_ranges();
   endfunction
 
-  // Store the staged edges as a relation with n sources.
-  function automatic tb_rel_t store_relation(longint n, bit sorted);
+  // Store the staged edges as a relation with n sources. With +PACKED=all
+  // the relation is packed, and with +PACKED=mixed it is stored in both
+  // forms, the packed copy kept for write_plan. A format given here wins.
+  function automatic tb_rel_t store_plain(longint n, bit sorted);
     tb_rel_t rel;
     longint  staged = tg_rel_staged();
     rel.n        = n;
     rel.off_base = alloc(8 * (n + 1));
     rel.nbr_base = alloc(4 * staged + 64);
     rel.e        = tg_rel_store(rel.off_base, rel.nbr_base, n, int'(sorted));
+    rel.format   = FORMAT_PLAIN;
     if (rel.e < 0) fail("relation staging failed");
+    return rel;
+  endfunction
+
+  function automatic tb_rel_t store_packed(longint n, bit sorted);
+    tb_rel_t rel;
+    longint  lines = tg_rel_packed_lines(n, int'(sorted));
+    rel.n        = n;
+    rel.off_base = alloc(8 * (n + 1));
+    rel.nbr_base = alloc(64 * (lines < 0 ? 0 : lines) + 64);
+    rel.e        = tg_rel_store_packed(rel.off_base, rel.nbr_base, n, int'(sorted));
+    rel.format   = FORMAT_PACKED;
+    if (lines < 0 || rel.e != lines) fail("packed relation staging failed");
+    return rel;
+  endfunction
+
+  function automatic tb_rel_t store_relation(longint n, bit sorted, int format = -1);
+    tb_rel_t rel;
+    if (format == FORMAT_PACKED || (format < 0 && pack_mode == "all")) rel = store_packed(n, sorted);
+    else begin
+      rel = store_plain(n, sorted);
+      if (format < 0 && pack_mode == "mixed") packed_twin[rel.off_base] = store_packed(n, sorted);
+    end
     tg_rel_clear();
     return rel;
   endfunction
@@ -624,7 +673,7 @@ module tb;
       tg_mem_write64(plan + 32 * r + 'h00, plan_rel[r].off_base);
       tg_mem_write64(plan + 32 * r + 'h08, plan_rel[r].nbr_base);
       tg_mem_write64(plan + 32 * r + 'h10, plan_rel[r].n);
-      tg_mem_write64(plan + 32 * r + 'h18, plan_rel[r].e);
+      tg_mem_write64(plan + 32 * r + 'h18, plan_rel[r].e | longint'(plan_rel[r].format) << 40);
     end
     for (int v = 0; v < nvars; v++) begin
       longint record = plan + 256 + 32 * v;
@@ -642,13 +691,37 @@ module tb;
     return plan;
   endfunction
 
+  // With +PACKED=mixed, atom i of variable v takes the packed copy of its
+  // relation when v + i is odd, so that the atoms of one variable mix both
+  // forms. The copies are added as relation records after the plan's own.
+  function automatic int mix_formats(int nvars, int nrel);
+    int used = nrel;
+    for (int v = 1; v < nvars; v++)
+      for (int i = 0; i < plan_var[v].natoms; i++) begin
+        longint key = plan_rel[plan_var[v].rel[i]].off_base;
+        int     twin = -1;
+        if ((v + i) % 2 == 0 || !packed_twin.exists(key)) continue;
+        for (int r = nrel; r < used; r++) if (plan_rel[r].off_base == packed_twin[key].off_base) twin = r;
+        if (twin < 0 && used < RELATIONS) begin
+          twin = used++;
+          plan_rel[twin] = packed_twin[key];
+        end
+        if (twin >= 0) plan_var[v].rel[i] = twin;
+      end
+    for (int v = 1; v < nvars; v++)
+      for (int i = 0; i < plan_var[v].natoms; i++) if (plan_var[v].rel[i] >= used) used = plan_var[v].rel[i] + 1;
+    return used;
+  endfunction
+
   // Build a query from the current plan. Returns its index in the table.
   function automatic int query_new(int form, int nvars, int nrel, longint limit = 0,
                                    bit ordered = 0, int ring_log2 = 6, longint root_lo = -1,
                                    longint root_hi = -1);
     int        index = query_count++;
     tb_query_t q = '{default: 0};
-    longint    plan = write_plan(nvars, nrel);
+    longint    plan;
+    if (pack_mode == "mixed") nrel = mix_formats(nvars, nrel);
+    plan = write_plan(nvars, nrel);
     q.desc          = alloc(64);
     q.tag           = 16'hA000 + 16'(index * 37);
     q.form          = form;
@@ -1378,6 +1451,10 @@ module tb;
     if ($value$plusargs("BUDGET=%d", value)) budget_base = value;
     if (!$value$plusargs("CASES=%s", cases_dir)) find_cases();
     void'($value$plusargs("CASE=%s", case_name));
+    void'($value$plusargs("PACKED=%s", pack_mode));
+    if (pack_mode != "none" && pack_mode != "all" && pack_mode != "mixed")
+      fail($sformatf("+PACKED=%s is none of none, all and mixed", pack_mode));
+    if (pack_mode != "none") $display("relations stored %s", pack_mode == "all" ? "packed" : "plain and packed");
     $display("test %s, case %s, LANES %0d, CTX_PER_LANE %0d, BLOCK_IDS %0d, CACHE_KIB %0d", test,
              case_name, LANES, CTX_PER_LANE, BLOCK_IDS, CACHE_KIB);
     reset_layout();
