@@ -9,7 +9,11 @@ module tb_model;
     string dir = "dv/tests/cases";
     int    errors;
     if (!$value$plusargs("CASES=%s", dir)) begin
-      string candidates[$] = '{"dv/tests/cases", "../../../dv/tests/cases", "../../../../dv/tests/cases"};
+      string candidates[$] = '{
+          "dv/tests/cases",
+          "../../../dv/tests/cases",
+          "../../../../dv/tests/cases"
+      };
       foreach (candidates[i]) begin
         int file = $fopen({candidates[i], "/ref_counts.txt"}, "r");
         if (file != 0) begin
