@@ -521,9 +521,9 @@ module tb;
       longint nbr_base = tg_mem_read64(plan + 32 * r + 'h08);
       longint n        = tg_mem_read64(plan + 32 * r + 'h10);
       longint e        = tg_mem_read64(plan + 32 * r + 'h18) & 64'hFF_FFFF_FFFF;
-      bit     packed   = (tg_mem_read32(plan + 32 * r + 'h1C) >> 8 & 8'hFF) == FORMAT_PACKED;
+      bit     is_packed = (tg_mem_read32(plan + 32 * r + 'h1C) >> 8 & 8'hFF) == FORMAT_PACKED;
       note_range(index, off_base, 8 * (n + 1));
-      note_range(index, nbr_base, packed ? 64 * e : 4 * e);
+      note_range(index, nbr_base, is_packed ? 64 * e : 4 * e);
     end
     for (int v = 0; v < nvars && v < LEVELS; v++) begin
       longint record = plan + 256 + 32 * v;
