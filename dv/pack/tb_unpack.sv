@@ -41,7 +41,7 @@ module tb_unpack;
       .out_dec  (out_dec)
   );
 
-  bind tg_unpack tg_unpack_chk u_chk (.*);
+  // the unit checker is bound by the lane checker list
 
   // ==========================================================================
   // Line builder
