@@ -296,7 +296,8 @@ module tb_unpack;
     p.e    = decode(line, req);
     p.ctx  = CTX_W'($urandom);
     p.half = 1'($urandom);
-    p.due  = cycle + STAGES;
+    // cycle still holds the count of the edge before the one that takes the line
+    p.due  = cycle + STAGES + 1;
     p.what = what;
     in_valid <= 1'b1;
     in_ctx   <= p.ctx;
