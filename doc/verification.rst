@@ -95,6 +95,17 @@ The model checks a whole list for order when the list is entered. The design
 may gallop past a bad entry and never read it, so a test that expects
 LIST_ORDER uses a list that must be read in full (a single-atom variable).
 
+The model takes the format byte of each relation record and checks it as
+FORMAT, the last check of the fault table. A packed list is decoded from the
+lines in the image when its depth is entered, by a decoder written from the
+Interface Datasheet, sections 4.9 to 4.11, that shares nothing with the
+encoder. Each line's header and fit, every block's last key against
+0xFFFFFFFF, each block's first key against the block before it and each
+line's first key against the line before it are checked there, and a fault
+gives LIST_ORDER at the line's address. The join then runs over the decoded
+keys as over a plain list. A decoded list is kept by its first line for the
+rest of the query, so a list opened again is not decoded again.
+
 1.4 Case files and sparse matrix counts
 ---------------------------------------
 
@@ -124,6 +135,18 @@ testbench compares the block's count and the reference model's count with
 that file. ``ref_counts.py --check`` recomputes the counts and fails when the
 committed file differs. The triangle test on the lane1 build runs that check
 through ``+RECHECK_COUNTS``, so every ``make test`` run repeats it.
+
+The testbench's image builder writes every case in either form from the
+same staged edges, so ``rmat.py`` and the case files stay as they are and
+the sparse matrix counts hold for both forms. The encoder follows the rule
+of the Interface Datasheet, section 4.10, with the offsets in line indices
+and E in lines. The plusarg ``+PACKED`` chooses the form of every relation
+that a test builds from staged edges: ``none`` (the default, which leaves
+every image byte-identical to that of the plain testbench), ``all``, or
+``mixed``, which stores each relation in both forms and has atom i of
+variable v take the packed copy when v + i is odd, so that the atoms of one
+variable mix both forms. The packed_ tests choose the form of each relation
+themselves.
 
 2 Checks
 ========
@@ -766,6 +789,97 @@ tuples) wrote one line of its two-line ring in 30,000 cycles on lane1 and
 ctx4. The second line of that ring ends inside the eleventh triangle. The
 datasheet bounds the lines written and does not promise a line as soon as it
 has room, so the test takes one line as full for that listing.
+
+3.3 Packed relations
+--------------------
+
+The tests of packed relations run at three levels: the reference model
+alone, the decode pipeline alone, and the top level. The model check and the
+decode testbench are listed below.
+
+=================== =================== ============================================================
+Test                List                Sequence
+=================== =================== ============================================================
+model_packed        dv/model/tests.list No RTL. Over every case file, the counts and tuples of the
+                                        triangle (both forms), 4-cycle and 4-clique queries over the
+                                        packed and the mixed image equal those over the plain image,
+                                        and the packed counts equal the sparse matrix counts. Tuples
+                                        are compared where the count times the variables is at most
+                                        4,000,000. Above 5,000,000 the query runs over root keys 1
+                                        and 2 only (the rmat_hub triangle, 4-cycle and 4-clique).
+                                        The three worked example lines of the line layout encode to
+                                        exactly the given bits, 200 rounds of random lists with
+                                        steps of up to 2^32 - 1 list the same in both forms, and
+                                        raw lines give the model's faults
+unpack_block16      dv/pack/tests.list  tg_unpack against a decoder of the testbench: the example
+                                        lines, every block count 1 to 4 at every width 0 to 32,
+                                        headers of 0 and 5 to 7 blocks, widths 33 to 63 inside and
+                                        beyond B, blocks ending at every bit from 505 to 1,100 and
+                                        on to 3,951 (1,024 and the review's line among them), keys
+                                        above 0xFFFFFFFF in every block, block order faults at
+                                        every boundary, a reset with lines in flight and 3,000
+                                        random lines, each by position and by target, with the
+                                        latency of nine cycles checked for every line
+unpack_block4       dv/pack/tests.list  The same with BLOCK_IDS = 4, checking the compare block
+=================== =================== ============================================================
+
+A second seed of unpack_block16 is listed too. The decode lines are known
+failures on a tree without tg_unpack, where the testbench does not build.
+
+The top-level tests are listed below. Every line is a known failure until
+the lane decodes packed lines, because the block then reads a packed
+relation as plain IDs or refuses its plan.
+
+================= ==============================================================================
+Test              Sequence
+================= ==============================================================================
+packed_corner     A packed relation holding an empty list, {5, 0xFFFFFFFF} at w = 32, 200
+                  consecutive IDs (w = 0, lines of four 16-ID blocks), the even IDs 0 to 126 in
+                  one line of four blocks and a list of several lines, listed alone and
+                  intersected with plain and packed probe lists whose keys land mid-line, in a
+                  later block of the current line and in later lines, unordered and ordered.
+                  A packed relation with E = 0 and one with N = 0, in count and tuple form
+packed_dup        The line {100, 110, 120} {120, 130}, a duplicate across two blocks, in line 2
+                  of a three-line list, reached by a seek from the one-ID plain list {120}, or
+                  with ``+STEP`` by steps of the list alone, in tuple and count form, each
+                  ending with LIST_ORDER beside a streaming triangle listing
+packed_errors     A header of zero blocks, a width of 33, blocks ending at bit 1,024, a key
+                  above 0xFFFFFFFF, a block order fault, a line whose first key repeats the last
+                  key of the line before, and an offset five lines above E, each in its own
+                  query beside a streaming triangle listing, with LIST_ORDER or BOUNDS
+packed_format     Format bytes 2 and 255 and a packed E of 2^34, each refused with FORMAT
+packed_seek_cost  As target_seek_cost with the searched list packed, at gaps from 1 to 2^20
+                  IDs, each cost held to the plain bound of its gap
+packed_goal       The seek-bound query's graph and the rmat_hub sorted triangles (count form,
+                  so that the ring does not pace the runs), each run plain and then packed.
+                  It prints both runs' line reads and cycles, and fails when the packed run
+                  reads as many lines as the plain one or takes more than 1.25 times its
+                  cycles
+================= ==============================================================================
+
+The lines below run existing tests with ``+PACKED`` and the tests above.
+
+========= ==================================================================================
+Build     Lines
+========= ==================================================================================
+lane1     triangle, cycle4, clique4 (tuples), labels, grouped, ordered, limit, abort (a kill
+          with packed lines in the decode pipeline) and split_storm packed, triangle,
+          cycle4 and clique4 mixed, ordered limit mixed, packed_corner, packed_dup (by
+          seek and by step), packed_errors, packed_format, packed_seek_cost
+ctx4      triangle, clique4, labels, grouped, ordered, limit, abort and split_storm
+          packed, triangle mixed, the ordered split_storm mixed, packed_corner
+block4    triangle, cycle4, clique4, labels, grouped packed, cycle4 mixed, packed_corner
+default   triangle, clique4, labels, grouped, ordered, limit and split_storm packed,
+          clique4 mixed, the ordered split_storm mixed, packed_corner, packed_dup (by seek),
+          packed_errors, packed_seek_cost, packed_goal
+========= ==================================================================================
+
+Not written yet are the directed splits of a packed driver at a block and at
+a line boundary and on its last line (top_lane2_packed_split_last_line and
+top_ctx4_packed_split_last_line), a directed kill timed to a line inside the
+decode pipeline, the packed cases of the seek testbench, and the cover points
+and mutants of the new RTL. The split storms and the abort lines over packed
+relations reach those cases only at random.
 
 4 Design review coverage
 ========================
