@@ -862,8 +862,8 @@ The lines below run existing tests with ``+PACKED`` and the tests above.
 ========= ==================================================================================
 Build     Lines
 ========= ==================================================================================
-lane1     triangle, cycle4, clique4 (tuples), labels, grouped, ordered, limit, abort (a kill
-          with packed lines in the decode pipeline) and split_storm packed, triangle,
+lane1     triangle, cycle4, clique4 (tuples), labels, grouped, ordered, limit, abort (a kill that
+          may find a packed line in the decode pipeline) and split_storm packed, triangle,
           cycle4 and clique4 mixed, ordered limit mixed, packed_corner, packed_dup (by
           seek and by step), packed_errors, packed_format, packed_seek_cost
 ctx4      triangle, clique4, labels, grouped, ordered, limit, abort and split_storm
