@@ -874,6 +874,12 @@ default   triangle, clique4, labels, grouped, ordered, limit and split_storm pac
           packed_errors, packed_seek_cost, packed_goal
 ========= ==================================================================================
 
+The packed_dup and packed_errors lines pass on the RTL without a decode
+pipeline, which reads the broken lines as plain IDs and finds them out of
+order as well, so they tell a decoded check from a plain one only once the
+lane decodes packed lines. Their expected status and address come from the
+model alone.
+
 Not written yet are the directed splits of a packed driver at a block and at
 a line boundary and on its last line (top_lane2_packed_split_last_line and
 top_ctx4_packed_split_last_line), a directed kill timed to a line inside the
