@@ -877,8 +877,10 @@ default   triangle, clique4, labels, grouped, ordered, limit and split_storm pac
 The packed_dup and packed_errors lines pass on the RTL without a decode
 pipeline, which reads the broken lines as plain IDs and finds them out of
 order as well, so they tell a decoded check from a plain one only once the
-lane decodes packed lines. Their expected status and address come from the
-model alone.
+lane decodes packed lines. Their expected status comes from the model, and
+the error address is only checked to be non-zero, as in the other error
+tests, so the line address of the Interface Datasheet, section 4.11, is not
+compared yet.
 
 Not written yet are the directed splits of a packed driver at a block and at
 a line boundary and on its last line (top_lane2_packed_split_last_line and
