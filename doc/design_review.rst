@@ -765,13 +765,12 @@ specification.
        format byte of 2 and gets a running query, and a packed plan is read
        as plain IDs with no status.
      - Medium, the specification contradicts the block
-     - The FORMAT row is marked not built, the list of checks that need the
-       plan names it as one to come, the relation record states that this
-       release ignores the byte and must not be given a packed relation, and
-       the register header marks the code as not reported yet.
-     - None in this release, which has no such check. When tg_cmd makes it,
-       the descriptor fault test gains a format byte of 2 and a packed
-       relation with E of 2^34.
+     - tg_cmd checks the format byte of every relation record and refuses
+       any value above 1 with FORMAT. Until the lanes decode packed lists it
+       refuses format 1 as well, so a packed plan never runs as plain IDs.
+     - cmd_* (every format value from 0 to 255, E of 2^34 - 1 and 2^34) and
+       top_lane1_packed_format (format bytes 2 and 255 and a packed E of
+       2^34).
    * - 42
      - D7 compared each block's first key with the last key of the block
        before it without a limit on the block. Blocks beyond B are zero, so

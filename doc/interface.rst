@@ -178,9 +178,9 @@ The format byte lies in the upper bits of the 8-byte E field of release 1.0,
 which had to be below 2^40, so a plan written for that release reads as
 plain. A packed relation must have E below 2^34 lines, because the lane
 numbers its IDs with 40-bit positions (section 4.9). A plan that breaks
-either rule is refused with fault FORMAT. This release ignores the format
-byte and makes neither check, so it runs a packed relation as a plain one,
-and a host must not give it one.
+either rule is refused with fault FORMAT. Until the lanes decode packed
+lists, this release also refuses format 1 with fault FORMAT, so a packed
+plan never runs as a plain one.
 
 The variable record is laid out as below.
 
@@ -335,8 +335,9 @@ the offset array holds a line index in the same 40-bit field, so the list of
 vertex k is the lines ``[off[k], off[k+1])`` and every list starts on a new
 line. Line i is stored at byte ``nbr_base + 64i``. A list with
 off[k] = off[k+1] is empty, and no line is read for it. Packed relations are
-specified ahead of their design. This release does not build them, and its
-command unit neither checks the format byte nor reads a packed list.
+specified ahead of their design. This release does not build them in the
+lanes, and its command unit refuses a plan with a packed relation (section
+4.2).
 
 Each line holds a header and one to four blocks. A block holds 1 to 16 IDs
 of the list as its first key in 32 bits, followed by a delta for each later
@@ -682,7 +683,7 @@ status DESC_FAULT, slot 0xFF and one of the fault codes below. When several
 checks fail, the lowest code of the checks made is reported.
 
 Some checks need the plan, which is read only when checks 1 to 5 pass and
-plan_addr is aligned. These are checks 6 to 8, 14 and 15 (and 16 once built) and the ALIGN check
+plan_addr is aligned. These are checks 6 to 8 and 14 to 16 and the ALIGN check
 of the plan's base addresses. A descriptor read that answers an error is
 reported as READ with no other check made. A plan read that answers an error
 leaves the checks that need the plan unmade, and READ is then reported
@@ -706,7 +707,7 @@ Code  Name         Check that failed
 13    READ         the descriptor or plan read answered an error
 14    MASK         no mask bit names the variable itself or a later one
 15    OPENS        no variable is the source of more than four atoms
-16    FORMAT       every relation's format is 0 or 1, and a packed relation has E below 2^34 *(not built)*
+16    FORMAT       every relation's format is 0, or 1 with E below 2^34 once packed lists are built
 ===== ============ ============================================================
 
 7 Concurrent requests

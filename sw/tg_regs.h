@@ -135,7 +135,7 @@
 #define TG_FAULT_READ             13
 #define TG_FAULT_MASK             14
 #define TG_FAULT_OPENS            15
-#define TG_FAULT_FORMAT           16 /* planned, not reported yet */
+#define TG_FAULT_FORMAT           16
 
 /* ============================================================================
  * Descriptor, 64 bytes, little-endian
