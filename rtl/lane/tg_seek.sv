@@ -47,13 +47,39 @@ module tg_seek
     return above || (at && below);
   endfunction
 
+  // Every sum on block indices is formed in two halves. Stage 1 adds the
+  // lower halves with their carry out and the upper halves without a carry
+  // in, and stage 2 adds that carry, so no 36-bit carry chain lies in
+  // either stage.
+  localparam int LOW_W = BLK_W / 2;
+  localparam int HIGH_W = BLK_W - LOW_W;
+
+  typedef struct packed {
+    logic [HIGH_W:0]  high;
+    logic [LOW_W+1:0] low;
+  } part_t;
+
+  function automatic part_t part_sum(input logic [BLK_W-1:0] first, input logic [BLK_W-1:0] second,
+                                     input logic [BLK_W-1:0] third, input logic [1:0] carry);
+    part_t part;
+    part.high = (HIGH_W + 1)'(first[BLK_W-1:LOW_W]) + (HIGH_W + 1)'(second[BLK_W-1:LOW_W])
+        + (HIGH_W + 1)'(third[BLK_W-1:LOW_W]);
+    part.low = (LOW_W + 2)'(first[LOW_W-1:0]) + (LOW_W + 2)'(second[LOW_W-1:0])
+        + (LOW_W + 2)'(third[LOW_W-1:0]) + (LOW_W + 2)'(carry);
+    return part;
+  endfunction
+
+  function automatic logic [BLK_W:0] whole_sum(input part_t part);
+    return {part.high + (HIGH_W + 1)'(part.low[LOW_W+1:LOW_W]), part.low[LOW_W-1:0]};
+  endfunction
+
   // ==========================================================================
   // Stage 1: key compares, last block, every probe and span of the step
   // ==========================================================================
-  // Every add on block indices and positions is taken here from the input
-  // registers, so stage 2 holds no wide carry chain. The binary probes of
-  // both decide candidates are formed as (W + X) / 2, which equals
-  // W + (X - W) / 2 because a decided block X never lies below W.
+  // Every add on block indices and positions starts here from the input
+  // registers. The binary probes of both decide candidates are formed as
+  // (W + X) / 2, which equals W + (X - W) / 2 because a decided block X
+  // never lies below W.
   block_t              keys_a;
   block_t              keys_b;
   logic   [ POS_W-1:0] last_pos;
@@ -66,8 +92,6 @@ module tg_seek
   logic   [ BLK_W-1:0] gallop_far_b;
   logic   [ BLK_W-1:0] low_offset;
   logic   [ BLK_W-1:0] quarter_span;
-  logic   [ BLK_W-1:0] split_a;
-  logic   [ BLK_W-1:0] split_b;
   logic                end_carry;
 
   always_comb begin
@@ -86,13 +110,6 @@ module tg_seek
     end_carry     = (in.end_pos[SLOT_W-1:0] != '0);
   end
 
-  // Binary probes of the decide candidates
-  always_comb begin
-    split_a = BLK_W'(({1'b0, in.state.origin} + {1'b0, in.state.probe_a} + {1'b0, low_offset})
-                     >> 1);
-    split_b = BLK_W'(({1'b0, in.state.probe_a} + {1'b0, in.state.probe_b}) >> 1);
-  end
-
   logic                        s1_valid;
   seek_state_t                 s1_state;
   logic        [    POS_W-1:0] s1_end_pos;
@@ -106,20 +123,20 @@ module tg_seek
   logic        [   SLOT_W-1:0] s1_from_slot;
   logic        [   STEP_W-1:0] s1_next_step;
   logic        [    BLK_W-1:0] s1_next_origin;
-  logic        [    BLK_W-1:0] s1_next_a;
-  logic        [    BLK_W-1:0] s1_next_b;
-  logic        [    BLK_W-1:0] s1_room;
-  logic        [    BLK_W-1:0] s1_low_a;
-  logic        [    BLK_W-1:0] s1_span_a;
-  logic        [    BLK_W-1:0] s1_span_b;
-  logic        [    BLK_W-1:0] s1_split_a;
-  logic        [    BLK_W-1:0] s1_split_b;
+  part_t                       s1_next_a;
+  part_t                       s1_next_b;
+  part_t                       s1_room;
+  part_t                       s1_low_a;
+  part_t                       s1_span_a;
+  part_t                       s1_span_b;
+  part_t                       s1_split_a;
+  part_t                       s1_split_b;
   logic        [    BLK_W-1:0] s1_half;
-  logic        [    BLK_W-1:0] s1_rest;
-  logic        [    BLK_W-1:0] s1_up_lo;
-  logic        [    BLK_W-1:0] s1_up_probe;
-  logic        [    BLK_W-1:0] s1_mid_lo;
-  logic        [    BLK_W-1:0] s1_mid_probe;
+  part_t                       s1_rest;
+  part_t                       s1_up_lo;
+  part_t                       s1_up_probe;
+  part_t                       s1_mid_lo;
+  part_t                       s1_mid_probe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,27 +161,27 @@ module tg_seek
     // Next gallop probes before clipping, and the distance from their origin
     // to the last block. The distance takes the last block's borrow as a
     // carry in, so the subtract of end_pos is not in series with it.
-    s1_next_a      <= gallop_origin + gallop_far_a;
-    s1_next_b      <= gallop_origin + gallop_far_b;
-    s1_room        <= in.end_pos[POS_W-1:SLOT_W] + ~gallop_origin + BLK_W'(end_carry);
+    s1_next_a      <= part_sum(gallop_origin, gallop_far_a, '0, 2'd0);
+    s1_next_b      <= part_sum(gallop_origin, gallop_far_b, '0, 2'd0);
+    s1_room        <= part_sum(in.end_pos[POS_W-1:SLOT_W], ~gallop_origin, '0, {1'b0, end_carry});
 
     // Decide on probe_a above W = origin + low_offset, or on probe_b above
     // W = probe_a
-    s1_low_a       <= in.state.origin + low_offset;
-    s1_span_a      <= in.state.probe_a - in.state.origin - low_offset;
-    s1_split_a     <= split_a;
-    s1_span_b      <= in.state.probe_b - in.state.probe_a;
-    s1_split_b     <= split_b;
+    s1_low_a       <= part_sum(in.state.origin, low_offset, '0, 2'd0);
+    s1_span_a      <= part_sum(in.state.probe_a, ~in.state.origin, ~low_offset, 2'd2);
+    s1_split_a     <= part_sum(in.state.origin, in.state.probe_a, low_offset, 2'd0);
+    s1_span_b      <= part_sum(in.state.probe_b, ~in.state.probe_a, '0, 2'd1);
+    s1_split_b     <= part_sum(in.state.probe_a, in.state.probe_b, '0, 2'd0);
 
     // Binary narrowing. The upper probe lo + floor(floor(span/2)/2) is
     // lo + floor(span/4), and the lower one probe_a + floor(ceil(span/2)/2)
     // is probe_a + floor((span + 1)/4).
     s1_half        <= in.state.span >> 1;
-    s1_rest        <= in.state.span - (in.state.span >> 1);
-    s1_up_lo       <= in.state.lo + BLK_W'(1);
-    s1_up_probe    <= in.state.lo + quarter_span;
-    s1_mid_lo      <= in.state.probe_a + BLK_W'(1);
-    s1_mid_probe   <= in.state.probe_a + quarter_span + BLK_W'(&in.state.span[1:0]);
+    s1_rest        <= part_sum(in.state.span >> 1, '0, '0, {1'b0, in.state.span[0]});
+    s1_up_lo       <= part_sum(in.state.lo, '0, '0, 2'd1);
+    s1_up_probe    <= part_sum(in.state.lo, quarter_span, '0, 2'd0);
+    s1_mid_lo      <= part_sum(in.state.probe_a, '0, '0, 2'd1);
+    s1_mid_probe   <= part_sum(in.state.probe_a, quarter_span, '0, {1'b0, &in.state.span[1:0]});
 
     for (int i = 0; i < BLOCK_IDS; i++) begin
       s1_ge_a[i] <= ({1'b0, keys_a[i]} >= in.target);
@@ -173,7 +190,7 @@ module tg_seek
   end
 
   // ==========================================================================
-  // Stage 2: masks, priority encode, clipped gallop probes
+  // Stage 2: masks, priority encode, upper halves, clipped gallop probes
   // ==========================================================================
   // The last block is compared here, a stage after its subtract, so no
   // 40-bit compare sits behind the subtract.
@@ -227,12 +244,22 @@ module tg_seek
   assign unused_hot = ^{hot_a, hot_b};
 
   // Gallop probes below the last block
-  logic inside_a;
-  logic inside_b;
+  logic [BLK_W-1:0] room;
+  logic [BLK_W-1:0] next_a;
+  logic [BLK_W-1:0] next_b;
+  logic [BLK_W-1:0] split_a;
+  logic [BLK_W-1:0] split_b;
+  logic             inside_a;
+  logic             inside_b;
 
   always_comb begin
-    inside_a = exceeds_pow2(s1_room, 2 * int'(s1_next_step));
-    inside_b = exceeds_pow2(s1_room, 2 * int'(s1_next_step) + 1);
+    room     = BLK_W'(whole_sum(s1_room));
+    next_a   = BLK_W'(whole_sum(s1_next_a));
+    next_b   = BLK_W'(whole_sum(s1_next_b));
+    split_a  = BLK_W'(whole_sum(s1_split_a) >> 1);
+    split_b  = BLK_W'(whole_sum(s1_split_b) >> 1);
+    inside_a = exceeds_pow2(room, 2 * int'(s1_next_step));
+    inside_b = exceeds_pow2(room, 2 * int'(s1_next_step) + 1);
   end
 
   logic                        s2_valid;
@@ -296,20 +323,20 @@ module tg_seek
     s2_from_slot   <= s1_from_slot;
     s2_next_step   <= s1_next_step;
     s2_next_origin <= s1_next_origin;
-    s2_next_a      <= inside_a ? s1_next_a : s1_last_block;
-    s2_next_b      <= inside_b ? s1_next_b : s1_last_block;
+    s2_next_a      <= inside_a ? next_a : s1_last_block;
+    s2_next_b      <= inside_b ? next_b : s1_last_block;
     s2_next_pair   <= inside_a;
-    s2_low_a       <= s1_low_a;
-    s2_span_a      <= s1_span_a;
-    s2_span_b      <= s1_span_b;
+    s2_low_a       <= BLK_W'(whole_sum(s1_low_a));
+    s2_span_a      <= BLK_W'(whole_sum(s1_span_a));
+    s2_span_b      <= BLK_W'(whole_sum(s1_span_b));
     s2_half        <= s1_half;
-    s2_rest        <= s1_rest;
-    s2_up_lo       <= s1_up_lo;
-    s2_up_probe    <= s1_up_probe;
-    s2_mid_lo      <= s1_mid_lo;
-    s2_mid_probe   <= s1_mid_probe;
-    s2_split_a     <= s1_split_a;
-    s2_split_b     <= s1_split_b;
+    s2_rest        <= BLK_W'(whole_sum(s1_rest));
+    s2_up_lo       <= BLK_W'(whole_sum(s1_up_lo));
+    s2_up_probe    <= BLK_W'(whole_sum(s1_up_probe));
+    s2_mid_lo      <= BLK_W'(whole_sum(s1_mid_lo));
+    s2_mid_probe   <= BLK_W'(whole_sum(s1_mid_probe));
+    s2_split_a     <= split_a;
+    s2_split_b     <= split_b;
   end
 
   // ==========================================================================

@@ -20,8 +20,11 @@ module tg_split_scan
     output scan_t                p5_scan
 );
 
-  // The driver range of every depth is scanned in four stages, so that the
-  // increment, the 40-bit subtract and the halving add each get a stage.
+  // The driver range of every depth is scanned in four stages. The span and
+  // the halving sum are each formed in 20-bit halves across P3 and P4, and
+  // P4 tests the span from the halves without a carry across them.
+  localparam int LOW_W = POS_W / 2;
+  localparam int HIGH_W = POS_W - LOW_W;
 
   // ==========================================================================
   // P1: driver range of every depth
@@ -90,12 +93,11 @@ module tg_split_scan
     s3_done <= s2_done;
     s3_mask <= s2_mask;
     for (int d = 0; d < LEVELS; d++) begin
-      logic [POS_W-1:0] step;
-      step = '0;
+      s3_start[d] <= s2_pos[d];
       if (s2_advance && (LEVEL_W'(d) == s2_cur)) begin
-        step = (d == 0) ? POS_W'(BLOCK_IDS) : POS_W'(BLOCK_IDS) - POS_W'(s2_pos[d][SLOT_W-1:0]);
+        s3_start[d][POS_W-1:SLOT_W] <= s2_pos[d][POS_W-1:SLOT_W] + BLK_W'(1);
+        if (d != 0) s3_start[d][SLOT_W-1:0] <= '0;
       end
-      s3_start[d] <= s2_pos[d] + step;
     end
   end
 
@@ -105,7 +107,10 @@ module tg_split_scan
   logic                              s4_scan;
   logic [LEVEL_W-1:0]                s4_cur;
   op_e                               s4_pend;
-  logic [ LEVELS-1:0][      POS_W:0] s4_span;
+  logic [ LEVELS-1:0][      LOW_W:0] s4_gap_low;
+  logic [ LEVELS-1:0][     HIGH_W:0] s4_gap_high;
+  logic [ LEVELS-1:0][      LOW_W:0] s4_sum_low;
+  logic [ LEVELS-1:0][     HIGH_W:0] s4_sum_high;
   logic [ LEVELS-1:0][    POS_W-1:0] s4_start;
   logic [ LEVELS-1:0][    POS_W-1:0] s4_stop;
   logic [ LEVELS-1:0]                s4_done;
@@ -126,7 +131,14 @@ module tg_split_scan
     s4_stop  <= s3_stop;
     s4_done  <= s3_done;
     s4_mask  <= s3_mask;
-    for (int d = 0; d < LEVELS; d++) s4_span[d] <= {1'b0, s3_stop[d]} - {1'b0, s3_start[d]};
+    // Halves of stop - start and stop + start, each without the carry of
+    // the lower half
+    for (int d = 0; d < LEVELS; d++) begin
+      s4_gap_low[d]  <= {1'b0, s3_stop[d][LOW_W-1:0]} - {1'b0, s3_start[d][LOW_W-1:0]};
+      s4_gap_high[d] <= {1'b0, s3_stop[d][POS_W-1:LOW_W]} - {1'b0, s3_start[d][POS_W-1:LOW_W]};
+      s4_sum_low[d]  <= {1'b0, s3_stop[d][LOW_W-1:0]} + {1'b0, s3_start[d][LOW_W-1:0]};
+      s4_sum_high[d] <= {1'b0, s3_stop[d][POS_W-1:LOW_W]} + {1'b0, s3_start[d][POS_W-1:LOW_W]};
+    end
   end
 
   // ==========================================================================
@@ -140,23 +152,35 @@ module tg_split_scan
   logic [LEVELS-1:0][    POS_W-1:0] r5_stop;
   logic [LEVELS-1:0][BLOCK_IDS-1:0] r5_mask;
 
+  // The span stop - start is the upper gap less the lower borrow, so its
+  // upper half is zero when the upper gap equals the borrow. The halving
+  // point start + span / 2 equals (start + stop) / 2 for either sign of the
+  // span, and only its upper half takes a carry here.
   always_ff @(posedge clk) begin
     for (int d = 0; d < LEVELS; d++) begin
+      logic borrow;
+      logic upper_zero;
+      logic negative;
+      logic [HIGH_W:0] sum_high;
       logic entered;
       logic drive;
       logic survivors;
+      borrow = s4_gap_low[d][LOW_W];
+      upper_zero = borrow ? (s4_gap_high[d] == (HIGH_W + 1)'(1)) : (s4_gap_high[d] == '0);
+      negative = s4_gap_high[d][HIGH_W] || (borrow && (s4_gap_high[d] == '0));
+      sum_high = s4_sum_high[d] + (HIGH_W + 1)'(s4_sum_low[d][LOW_W]);
       // An entry still to be made leaves its frame stale.
       entered = (LEVEL_W'(d) < s4_cur)
             || ((LEVEL_W'(d) == s4_cur) && (s4_pend != OP_ENTER) && (s4_pend != OP_START));
-      drive = !s4_done[d] && !s4_span[d][POS_W] && (s4_span[d] != '0);
+      drive = !s4_done[d] && !negative && !(upper_zero && (s4_gap_low[d][LOW_W-1:0] == '0));
       // GROUP leaves the mask to the BIND after it, so a context that waits
       // for a window credit with GROUP pending still gives its survivors.
       survivors = (s4_mask[d] != '0)
                && ((LEVEL_W'(d) < s4_cur) || (s4_pend == OP_BIND) || (s4_pend == OP_GROUP));
       r5_work[d]  <= s4_scan && entered && (drive || survivors);
       r5_drive[d] <= drive;
-      r5_wide[d]  <= (s4_span[d][POS_W:5] != '0);
-      r5_half[d]  <= (s4_start[d] + POS_W'(s4_span[d][POS_W:1])) & ~POS_W'(LINE_IDS - 1);
+      r5_wide[d]  <= !(upper_zero && (s4_gap_low[d][LOW_W-1:5] == '0));
+      r5_half[d]  <= {sum_high, s4_sum_low[d][LOW_W-1:1]} & ~POS_W'(LINE_IDS - 1);
     end
     r5_start <= s4_start;
     r5_stop  <= s4_stop;
