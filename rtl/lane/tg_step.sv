@@ -34,8 +34,9 @@ module tg_step
     output logic                          mret_used
 );
 
-  // A list length is subtracted in two halves, the high one both with and
-  // without the borrow, and put together in the next stage.
+  // A list length or the positions left of an iterator are subtracted in
+  // two halves, the high one both with and without the borrow, and put
+  // together in the next stage.
   localparam int LEN_LO_W = POS_W / 2;
 
   var_t [QUERIES-1:0][DEPTHS-1:0] plan_var;
@@ -201,8 +202,6 @@ module tg_step
   logic     [      BLK_W-1:0]                     p3_block1;
   logic     [        BLK_W:0]                     p3_block2;
   logic     [      BLK_W-1:0]                     p3_last_block;
-  logic     [      POS_W-1:0]                     p3_rem;
-  logic     [      POS_W-1:0]                     p3_rem_drv;
   logic     [  BLOCK_IDS-1:0][       BOUND_W-1:0] p3_root_cand;
   logic     [    BOUND_W-1:0]                     p3_root_next;
   logic     [      ATOMS-1:0]                     p3_len_ok;
@@ -223,6 +222,14 @@ module tg_step
   logic     [  BLOCK_IDS-1:0][              63:0] p3_label_word;
   logic     [    BOUND_W-1:0]                     p3_start_ub;
   logic     [      KEY_W-1:0]                     p3_prior_key;
+
+  // Positions left of the iterator and of the driver, in halves
+  logic [       LEN_LO_W:0] p3_rem_lo;
+  logic [POS_W-LEN_LO_W-1:0] p3_rem_hi;
+  logic [POS_W-LEN_LO_W-1:0] p3_rem_hi1;
+  logic [       LEN_LO_W:0] p3_rem_drv_lo;
+  logic [POS_W-LEN_LO_W-1:0] p3_rem_drv_hi;
+  logic [POS_W-LEN_LO_W-1:0] p3_rem_drv_hi1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -248,8 +255,12 @@ module tg_step
     p3_block1       <= p2_block + BLK_W'(1);
     p3_block2       <= {1'b0, p2_block} + (BLK_W + 1)'(2);
     p3_last_block   <= p2_last_pos[POS_W-1:SLOT_W];
-    p3_rem          <= p2_it.end_pos - p2_it.pos;
-    p3_rem_drv      <= p2_drv_end - p2_drv_pos;
+    p3_rem_lo       <= {1'b0, p2_it.end_pos[LEN_LO_W-1:0]} - {1'b0, p2_it.pos[LEN_LO_W-1:0]};
+    p3_rem_hi       <= p2_it.end_pos[POS_W-1:LEN_LO_W] - p2_it.pos[POS_W-1:LEN_LO_W];
+    p3_rem_hi1      <= p2_it.end_pos[POS_W-1:LEN_LO_W] + ~p2_it.pos[POS_W-1:LEN_LO_W];
+    p3_rem_drv_lo   <= {1'b0, p2_drv_end[LEN_LO_W-1:0]} - {1'b0, p2_drv_pos[LEN_LO_W-1:0]};
+    p3_rem_drv_hi   <= p2_drv_end[POS_W-1:LEN_LO_W] - p2_drv_pos[POS_W-1:LEN_LO_W];
+    p3_rem_drv_hi1  <= p2_drv_end[POS_W-1:LEN_LO_W] + ~p2_drv_pos[POS_W-1:LEN_LO_W];
     for (int i = 0; i < BLOCK_IDS; i++) begin
       p3_lt_ub[i] <= ({1'b0, drv_keys[i]} < p2_fr.ub);
       for (int s = 0; s < LEVELS; s++) begin
@@ -364,8 +375,16 @@ module tg_step
   assign p3_q = p3.query;
   assign p3_d = p3.depth;
 
-  // List lengths, high half chosen by the borrow of the low half
+  // List lengths and positions left, high half chosen by the borrow of the
+  // low half
+  logic [POS_W-1:0] p3_rem;
+  logic [POS_W-1:0] p3_rem_drv;
+
   always_comb begin
+    p3_rem     = {p3_rem_lo[LEN_LO_W] ? p3_rem_hi1 : p3_rem_hi, p3_rem_lo[LEN_LO_W-1:0]};
+    p3_rem_drv = {
+      p3_rem_drv_lo[LEN_LO_W] ? p3_rem_drv_hi1 : p3_rem_drv_hi, p3_rem_drv_lo[LEN_LO_W-1:0]
+    };
     for (int a = 0; a < ATOMS; a++) begin
       p3_len[a] = {
         p3_len_lo[a][LEN_LO_W] ? p3_len_hi1[a] : p3_len_hi[a], p3_len_lo[a][LEN_LO_W-1:0]
