@@ -192,15 +192,17 @@ these lines (section 9), so it never reads the found block again.
 ----------
 
 The work of a step is spread over the three stages as listed below. Every
-add and subtract on block indices and positions sits in stage 1 and takes its
-operands straight from the input registers, so the later stages hold only
+add and subtract on block indices starts in stage 1 with its operands straight
+from the input registers. Stage 1 adds the lower 18 bits with their carry out
+and the upper 18 bits without a carry in, and stage 2 adds that carry to the
+upper half, so no 36-bit carry chain lies in one stage. Stage 3 holds only
 compares, masks and selects.
 
 ======= ==========================================================================
 Stage   Work
 ======= ==========================================================================
-1       Blocks taken from the lines, key compares against the target, the last block, the next gallop probes and their room to the last block, the binary probes and spans of both decide candidates, and the probes of both binary outcomes
-2       Last-block compares, valid and at-or-above masks, the first such position of each block, and the next gallop probes clipped to the last block
+1       Blocks taken from the lines, key compares against the target, the last block, and the lower halves of the next gallop probes, their room to the last block, the binary probes and spans of both decide candidates and the probes of both binary outcomes
+2       Last-block compares, valid and at-or-above masks, the first such position of each block, the upper halves of the stage 1 sums, and the next gallop probes clipped to the last block
 3       The row of section 3.4 that applies, with its position, prior key and next state
 ======= ==========================================================================
 
@@ -211,8 +213,8 @@ W. The two binary outcomes probe ``lo + floor(span/4)`` and
 ``span' = floor(span/2)`` and ``span' = span - floor(span/2)``. A next gallop
 probe ``origin + 2^k`` is clipped to L unless the room ``L - origin``
 exceeds ``2^k``. Stage 1 forms the room with the borrow of ``end_pos - 1`` as
-its carry in, and stage 2 tests it with an OR of the room's bits masked by k
-instead of a compare.
+its carry in, and stage 2 completes its upper half and tests it with an OR of
+the room's bits masked by k instead of a compare.
 
 4 tg_isect
 ==========
@@ -960,8 +962,11 @@ cycles.
 
 SPLIT reads every frame at once. Its scan (tg_split_scan) finds per depth the
 first driver position beyond the current block and the span up to the end of
-the driver's range, one stage each for the increment, the 40-bit subtract and
-the halving add. At the root the positions are keys and the end is the upper
+the driver's range. The block increment takes one stage. The span and the sum
+of start and end are then formed in 20-bit halves over two stages, and the
+halving point is half that sum, which equals the start plus half the span. The
+span's tests (none left, 32 or more) are taken from the halves, so no 40-bit
+carry chain lies in one stage. At the root the positions are keys and the end is the upper
 bound. When the pending operation loads the next driver block (LOAD, ROOT or
 PRIOR of the driver), that block counts as the current one and stays with the
 donor. In the same stages the scan ranks the open candidates of the current
@@ -1345,7 +1350,7 @@ unbuffered delay. The run gives the figures below.
 ============ ======= ========= ======= =============== ===============
 Top          Cells   Registers Macros  Estimate        Netlist
 ============ ======= ========= ======= =============== ===============
-tg_lane      270,310 63,273    138     -9 ps           -281 ps
+tg_lane      271,700 63,490    138     54 ps           -178 ps
 ============ ======= ========= ======= =============== ===============
 
 The frame, scratch and pair buffer RAMs map to 138 register file macros of 64
@@ -1354,35 +1359,30 @@ and 8 for the pair buffer. Every RAM has its own read enable and read address
 register at PR and its own write enable and write address register at P6, so
 no register drives the pins of more than 21 macros.
 
-The estimate's latest path lies in the split scan, from its stop stage into
-its span register, and misses by 9 ps. The two worst register paths of the
-netlist report are listed below with the worst paths of the seek and of the
-write-back. None of them passes a pick, a charge or the kill.
+The estimate's latest path runs from the P3 record into the offset check at
+P4 in tg_step, with 54 ps to spare. The two worst register paths of the
+netlist report are listed below. Neither passes a pick, a charge or the kill.
 
 =============================================== ======== =====================================
 Path                                            Netlist  Unit
 =============================================== ======== =====================================
-P3 record into the offset check and binding     -281 ps  tg_step
+P3 record into the offset check and binding     -178 ps  tg_step
 result at P4
-Query record of the plan table into the open    -134 ps  tg_step_frames
+Query record of the plan table into the open    -170 ps  tg_step_frames
 depth and atom registers
-Stage 1 of tg_seek, into the lower probe of     -50 ps   tg_seek
-the binary phase
-P5 next-operation logic into the registered     -10 ps   tg_step_wb into tg_ctx
-write-back record
 =============================================== ======== =====================================
 
-tg_seek takes every add on block indices and positions in stage 1 from its
-input registers (section 3.5), so its stage 2 holds no wide carry chain. Its worst netlist path
-is a 36-bit sum that synthesis builds as a ripple of full adders, about
-1,600 ps long, and no seek path is among the 30 worst endpoints of the
-netlist. The P5 path into the write-back record is set by unbuffered
-nets of 20 to 36 loads rather than by its logic depth, and it gave -181 ps
-in the run before this one with the RTL of its units unchanged. The netlist figures of
-the step datapath move by 100 ps and more from run to run. The worst input
-path (the stream line valid into the boundary buffer) misses by 116 ps in
-the netlist, and the worst output path (the result queue to
-``result.result``) has 265 ps to spare.
+Synthesis builds a sum only as fast as its estimate needs, so a 36-bit or
+40-bit sum left whole in one stage becomes a ripple of full adders close to
+the period, which the longer wires of a larger block can push over it. The
+wide sums of tg_seek (section 3.5), of the split scan (section 12.1) and the
+positions left of the iterator and the driver in tg_step are therefore formed
+in registered halves of 18 or 20 bits. No path of tg_seek, of the split scan
+or of the write-back is among the 30 worst endpoints of the netlist, the last
+of which has -129 ps. The netlist figures of the step datapath move by 100 ps
+and more from run to run. In the netlist the worst input path (the stream
+line valid into the boundary buffer) has 116 ps to spare, and the worst
+output path (the result queue to ``result.result``) has 270 ps.
 
 The equivalence reference that synthesis writes for tg_lane from the default
 and the pnr build lists holds no x. Every case and select has a defined value
