@@ -1655,9 +1655,9 @@ Worst setup slack, netlist      -2,306.8 ps
 =============================== ==============================================
 
 The estimate's latest path runs in a lane's seek, from its stage 1 state
-into the split operand of stage 2. The seek now forms that operand in its
-first stage (Lane datasheet, section 3.5), and the whole build has not been
-synthesized again since that change. The netlist's worst path runs in the
+into the split operand of stage 2. The seek now forms that operand in
+registered halves over its first two stages (Lane datasheet, section 3.5),
+and the whole build has not been synthesized again since that change. The netlist's worst path runs in the
 output unit's reorder window, from its load valid into the write address of
 the link RAMs, through a net of 58 loads that is not buffered, and every one
 of the 30 worst netlist endpoints lies in that window. The two figures
