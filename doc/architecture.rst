@@ -173,6 +173,29 @@ bytes, or LINE_IDS = 16 vertex IDs, in every build. Keys are 32 bits, and a
 key bound that can exceed 0xFFFFFFFF (for example x+1) is carried with 33
 bits. List positions are 40 bits, and counts are 64 bits.
 
+ROOT_AHEAD bounds how far the root chunks of an ordered query run ahead of
+its first root chunk not yet committed (section 9.4). It is derived in
+``tg_pkg`` from the window share and the build's contexts as WIN_SHARE / 32,
+at least 1 and at most CTX_TOTAL / 2. The root chunks handed out ahead of
+the head store their results in the window until they become the head, and
+the division leaves each of them room for 32 entries of the share before
+the share fills. The upper limit keeps half the contexts for split pieces
+and keeps every root chunk inside the bound within HORIZON_CHUNKS of the
+head. A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
+derived value. No build file list sets it. The values per build are listed
+below.
+
+======= ========= ========= ==========
+Build   CTX_TOTAL WIN_SHARE ROOT_AHEAD
+======= ========= ========= ==========
+default 256       384       12
+pnr     16        48        1
+lane1   32        96        3
+lane2   64        96        3
+ctx4    4         48        1
+block4  32        96        3
+======= ========= ========= ==========
+
 4 Units
 =======
 
@@ -331,6 +354,7 @@ Signal      From       To      Meaning
 =========== ========== ======= ========================================================
 drained     tg_disp    tg_cmd  The query's cursor is used up and no chunk is live
 out_stalled tg_out     tg_disp The query's output is back-pressured
+root_base   tg_out     tg_disp Root chunks of the ordered query committed, CHUNK_W bits per query
 quiet       every unit tg_cmd  AND of the quiet flags of tg_disp, tg_out and every lane
 lane_busy   tg_lane    tg_regs Any context of the lane holds work
 =========== ========== ======= ========================================================
@@ -555,7 +579,8 @@ lower lane wins a tie. New work goes to the active query with the fewest live
 chunks, which is the number of contexts it holds, and never to a query whose
 output is back-pressured, so a stalled query cannot take over the contexts.
 Because the dispatcher's inputs are registered, a query whose out_stalled
-bit rises in cycle t gets no new item from cycle t+2 on.
+bit rises in cycle t gets no new item from cycle t+2 on. A root chunk of an
+ordered query is further held to the bound of section 9.4.
 
 The dispatcher keeps one idle context in the block for each query slot that
 is free, and for each active slot that holds no live chunk and still has
@@ -575,7 +600,8 @@ an arrival whose epoch is not current.
 9.2 Range splitting
 -------------------
 
-Once a query's root range is used up, an idle lane's request for work is
+Once a query's root range is used up, or while an ordered query is held
+back by the bound of section 9.4, an idle lane's request for work is
 answered with a split of a busy context. tg_disp reserves the target context,
 allocates the new chunk identifier and a group slot and counts the chunk live
 when it sends the split request, and releases them on a refusal. It asks the
@@ -806,7 +832,9 @@ three chunk identifiers, which hold back a split while three chunks are
 live, and a root chunk appended behind split chunks is not modelled.
 
 The model leaves out the other query slots beyond that item, and with them
-the fair share, the out_stalled rule and the per-slot reserve, the output
+the fair share, the out_stalled rule and the per-slot reserve, the
+ordered hand-out bound of section 9.4 and its pass flag (the range is one
+root chunk, which is always inside the bound), the output
 unit's bound on the run of root chunks and the window limit over all
 queries. It also leaves out unordered mode, count form and LIMIT (which ends
 a query through the same kill), the beats of a hand-over between lanes (one
@@ -859,6 +887,64 @@ group report between its split decision and ``reg_ack``, which the hold of
 the donor rules out, so it was dropped from the model. The split_register
 tests still run that shape at the top level, a grouped and an ordered query
 over one hub key.
+
+9.4 Ordered hand-out
+--------------------
+
+An ordered query keeps its root chunks near the head of its order. A root
+chunk of a query whose record has the ordered bit set is handed out only
+while its identifier is less than ROOT_BASE + ROOT_AHEAD, where ROOT_BASE is
+the identifier of the query's first root chunk whose finish tg_out has not
+committed. Root chunks take identifiers from zero in root-key order and pass
+the head in that order, so ROOT_BASE is also the number of root chunks
+committed. tg_out gives it per query on ``root_base``: the number of root
+chunks that have become the head, less one while the head is a root chunk.
+When nothing of the query is outstanding, every root chunk handed out has
+been appended and committed, so ``root_base`` equals the cursor's next
+chunk, and that chunk is inside the bound because ROOT_AHEAD is at least
+one. The hand-out therefore never waits for a head that will not come. The
+count is zero for an unordered query and is cleared at a slot's start.
+
+``root_base`` is registered at tg_out's output and again on entry to tg_disp,
+so the dispatcher sees each commit about three cycles late. A late value is
+lower than the true one and only holds the hand-out back longer. The cursor
+of a new query needs five cycles before its first chunk, by which time the
+dispatcher sees the cleared count.
+
+A query is held back while its record is ordered, its cursor still has root
+chunks and the bound stops the next one. A lane's idle context is then
+served with a split of that query instead of a root chunk, under the conditions of
+section 9.2 for a used-up range (a live chunk, a donor, a spare identifier,
+a group slot in grouped form, no back-pressure, the reserve rule and no
+split request in the cycle before). The split is taken from the head or an
+admitted chunk when a lane advertises one with work. Each lane tells per
+query whether its best donor context holds the head chunk or a chunk that
+it knows to be admitted, from the head broadcast, the horizon broadcast and
+the window grants, and it ranks its contexts by that class first and by
+remaining work second. The dispatcher ranks the lanes the same way. The new
+chunk is then inserted inside the horizon, and its results can take window
+credits at once. A lane cannot tell that a split recipient is admitted
+before the recipient's first grant, so such a context ranks with the chunks
+outside the horizon until then.
+
+A held-back query that no lane can serve is not eligible for a split, and
+the hand-out goes to the next query by the fewest-live-chunks rule of
+section 9.1. A refused split of an ordered query sets the query's pass
+flag. While the flag is set, the query takes no split while another query
+is eligible, and the flag clears when an item or a split request goes to
+another query. Every refusal therefore lets the other queries take work
+before the held-back query asks again, and an idle context of the block is
+never kept from another query by a query that only collects refusals.
+
+Unordered queries, and count queries with the ordered flag, are never held
+back. The head's path is unchanged: the head chunk takes head credits, its
+entries meet PROGRESS_BOUND of section 10.3, and the first root chunk not
+yet committed is always inside the bound. That chunk is either out, in
+which case it reaches the head and commits once every chunk before it has
+committed, or it is the cursor's next chunk and is handed out under the
+rules of section 9.1 alone. Each commit raises ``root_base`` by one, so the
+query completes. A kill empties the cursor, so a held-back query
+hands out nothing more and its split requests stop as in section 9.2.
 
 10 Results and ordering
 =======================
@@ -948,11 +1034,12 @@ releases when the next query starts in the slot.
 -----------------
 
 Ordered mode, for tuples or groups, commits chunks in lexicographic order.
-The ordered flag takes effect in count form too, where the lanes and tg_out
-keep the same head and window rules and only the finish entries, which carry
-the counts, are ordered. On the default build the 4-cycle listing of
-rmat_s6 runs ordered in at most twice the cycles of the same query
-unordered. Section 13 gives the sizing behind that figure.
+tg_cmd clears the ordered bit of the query record in count form, so a count
+query with the ordered flag runs unordered in every unit, the dispatcher
+included. On the default build the 4-cycle listing of rmat_s6 runs ordered
+in at most twice the cycles of the same query unordered. Section 13 gives
+the sizing behind that figure, and section 9.4 the hand-out rules that it
+rests on.
 
 tg_out keeps the chunks of each query in a linked list. Root chunks are
 appended, and a split's chunk is inserted right after its donor's chunk when
@@ -1041,7 +1128,9 @@ top. Root chunks are committed in identifier order, so the root nodes in use
 are a contiguous run from the head's root chunk to the last one appended.
 tg_out raises ``out_stalled`` for a query whose run reaches ROOT_NODES - 8,
 and the dispatcher then hands that query nothing new until its head has
-passed enough root chunks. A registration waits in a short queue and is in
+passed enough root chunks. Under the hand-out bound of section 9.4 the run
+stays at or below ROOT_AHEAD, which is at most ROOT_NODES / 2, so this rule
+no longer rises and is kept as a guard. A registration waits in a short queue and is in
 the list before any later finish of its donor moves the head, which is the
 order the split protocol needs. The horizon is one admitted flag per chunk
 node, with the count of chunks admitted behind the head and the last
@@ -1087,6 +1176,14 @@ It is 29,716 cycles in the default build and 2,860 in the pnr build. The
 bound covers a full window share of the head chunk and the five packer
 slots ahead of the entry, each granted within one round of the arbiter and
 packed within six lines of every query. The output checker asserts it.
+
+The hand-out bound of section 9.4 leaves the bound as it is. It changes
+which chunks follow the head and how many root chunks are out, never the
+head's credits, its intake queue or the window reservation of other chunks.
+Every root chunk of an ordered query that is out lies within ROOT_AHEAD of
+the first one not committed, and a split of a held-back query is inserted
+behind its donor, so the chunks ahead of any entry in the order are the
+same kind as before and the bound counts the same slots.
 
 10.4 Window request interface
 -----------------------------
@@ -1232,6 +1329,17 @@ not built yet.
        active query with the fewest contexts
      - A stalled query cannot take over the contexts
      - Built
+   * - A root chunk of an ordered query is handed out only within ROOT_AHEAD
+       of its first root chunk not yet committed, which is the cursor's next
+       chunk when nothing of the query is out
+     - Root chunks far down the order cannot take the contexts and fill the
+       window share, and the hand-out never waits for a head that will not
+       come
+     - Planned
+   * - A held-back query that no donor can serve, or whose split is refused,
+       leaves the hand-out to the other queries
+     - A held-back query never keeps an idle context from another query
+     - Planned
    * - One idle context is kept for each query slot that holds none
      - A query that holds every context cannot keep a later query from
        starting when its ring fills
@@ -1441,8 +1549,15 @@ budget.
        ordered run takes at least E x (1 + 5 / e) cycles, and near the upper
        end of E the goal needs e of at least 5. A root chunk
        averages E / 64, 55 to 780 entries, so the admitted chunks must be
-       split pieces, which the lane's donor rule of the Lane datasheet,
-       section 10.2, steers to the admitted chunks. HORIZON_CHUNKS = 128
+       split pieces. The hand-out bound of section 9.4 keeps at most
+       ROOT_AHEAD = 12 root chunks out, so about 240 contexts take split
+       pieces, and the donor rank of the Lane datasheet, section 10.2,
+       takes them from the head and the admitted chunks first, so they are
+       inserted inside the horizon. Without the bound all 64 root chunks
+       are handed out before the first split, their results fill the share
+       while they wait for the head, and the head's context then runs
+       almost alone, which gave 19.03 times the unordered cycles in
+       top_default_ordered_dense. HORIZON_CHUNKS = 128
        lets the horizon reach that count, and WIN_ADMIT stops it early when
        the chunks are larger. The ratio test reports, for each of its two
        runs, the tuple count, the cycles from doorbell to completion record

@@ -635,3 +635,51 @@ section 10.4, were recomputed and hold.
        datasheet, section 2.7, states it.
      - The new test dv/out head_load, and the ordered commit proof
        out_order:commit with stores allowed in every cycle of a head load.
+
+6 Ordered hand-out near the head
+================================
+
+The hand-out bound of the Microarchitecture, section 9.4, was reviewed
+before its RTL by working concrete cases through the specification. The
+rows below are the faults found, each fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - A count query with the ordered flag, which the Interface Datasheet
+       ignores, gets no head from tg_out, so a bound counted from the head
+       never moves and the query hangs. On LANES = 1, four contexts and
+       ROOT_AHEAD = 1, root chunk 0 and its splits commit, the order list
+       empties, the last head seen is chunk 0, and chunk 1 is never handed
+       out.
+     - High, hang
+     - Only a query whose record is ordered is held back, and tg_cmd clears
+       that bit in count form, so tg_out and tg_disp read the same bit. The
+       bound counts from ``root_base``, the root chunks committed, which
+       equals the cursor's next chunk when nothing of the query is out, and
+       ROOT_AHEAD is at least one.
+     - dv/disp bound tests with an ordered query whose commits the
+       testbench models, and the top-level count query with the ordered
+       flag on the default and ctx4 builds and the ordered tests on ctx4
+       (ROOT_AHEAD = 1), each under the cycle watchdog.
+   * - 37
+     - An ordered query is held back and every admitted chunk refuses a
+       split. It holds the fewest contexts, so it wins the query choice
+       every time, each refusal frees the target context again, and the
+       idle contexts that other queries could use stay idle.
+     - Medium, other queries slowed
+     - A held-back query that no donor can serve is not eligible, and a
+       refused split of an ordered query sets a pass flag that keeps the
+       query out of the split side of the choice while another query is
+       eligible, until an item or request goes to another query.
+     - dv/disp pass tests, and the top-level run of one ordered query held
+       back on a dense result beside three unordered queries, whose
+       unordered queries must finish within 1.25 times the cycles they take
+       beside a fourth unordered query.

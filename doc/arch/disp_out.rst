@@ -12,8 +12,8 @@ to give part of a context's work to an idle context of another lane, and the
 dispatcher routes the donor's hand-over beats to that lane. Each lane has one
 item register, and an item stays in it until the lane takes it with
 ``item_ready``. Inputs from other units (the slot controls, the lanes' idle
-counts and split advertisements, split replies, ``out_stalled``, finish
-notices and group slot returns) are registered on entry, so a slot start, end
+counts and split advertisements, split replies, ``out_stalled``,
+``root_base``, finish notices and group slot returns) are registered on entry, so a slot start, end
 or kill acts one cycle after it is raised.
 
 The dispatcher is built from the modules listed below.
@@ -68,9 +68,11 @@ block4  32        7
 
 In each cycle the dispatcher picks one query and one lane. A query is
 eligible for a root chunk when it is active, its cursor is set up and not used
-up, it has not been killed, its registered ``out_stalled`` bit is low, and the
-reserve rule of section 1.3 allows it. A query whose cursor is used up is
-eligible for a split request under the further conditions of section 1.4. Of
+up, it has not been killed, its registered ``out_stalled`` bit is low, the
+reserve rule of section 1.3 allows it, and, for an ordered query, its next
+chunk lies inside the hand-out bound of section 1.8. A query whose cursor is
+used up, or an ordered query held back by that bound, is eligible for a split
+request under the further conditions of section 1.4. Of
 the eligible queries, the one with the fewest live chunks wins, whichever kind
 of work it asks for, and the lower slot wins a tie. The live counts are
 compared pairwise in registers, so the order used in a cycle is one cycle old.
@@ -129,16 +131,21 @@ single query with one context, so such a query is never split.
 1.4 Split requests
 ------------------
 
-Every lane advertises per query a registered ``splittable`` bit and
-``work_left``, the log2 of the work its best donor context could give. For
-each query the dispatcher picks, in a registered stage, the lane with the
-largest ``work_left`` among those that advertise the query, hold no request
-of the dispatcher and show ``work_left`` of at least 1, and the lower lane
-wins a tie. A lane that can take the split within itself (section 1.2) is
-ranked with its ``work_left`` raised by 2, saturated, because its hand-over
-needs no beats. The rank is a register stage of its own in front of the
-choice. A query is eligible for a split request when its cursor is used up,
-it has at least one live chunk, that donor is still free of requests,
+Every lane advertises per query a registered ``splittable`` bit,
+``work_left``, the log2 of the work its best donor context could give, and
+``near``, set when that context holds the head chunk or a chunk that the
+lane knows to be admitted (Lane datasheet, section 10.2). For each query the
+dispatcher picks, in a registered stage, the lane with the largest pair of
+``near`` and ``work_left``, ``near`` first, among those that advertise the
+query, hold no request of the dispatcher and show ``work_left`` of at least
+1, and the lower lane wins a tie. A lane that can take the split within
+itself (section 1.2) is ranked with its ``work_left`` raised by 2,
+saturated, because its hand-over needs no beats. The rank is a register
+stage of its own in front of the choice. ``near`` is zero for an unordered
+query, so the choice among its lanes is as before. A query is eligible for
+a split request when its cursor is used up or it is held back (section
+1.8), it has at least one live chunk, it has no pass flag set while another
+query is eligible, that donor is still free of requests,
 the query's spare chunk identifier is ready, a group slot is free in grouped
 form, and the rules for root chunks (active, not killed, not stalled, reserve
 rule) also hold. No split request is sent in the cycle after another, so the
@@ -235,6 +242,74 @@ has already taken is completed, and the lane drops it. ``quiet[q]`` is high
 while no item register holds work of the query and no request record,
 release or hand-over of it is open. Each item and request carries the slot's
 epoch at hand-out.
+
+1.8 Ordered hand-out bound
+--------------------------
+
+The bound of the Microarchitecture, section 9.4, applies to a query whose
+plan record has ``ordered`` set. tg_cmd clears that bit in count form, so a
+count query with the ordered flag is never held back, as tg_out never runs
+it ordered. The inputs of the bound are listed below.
+
+============= ========================= =========================================
+Input         Width                     Meaning
+============= ========================= =========================================
+``root_base`` QUERIES x CHUNK_W, tg_out Root chunks of the query whose finish has
+                                        been committed, which is the identifier
+                                        of the first root chunk not committed
+``near``      QUERIES per lane, on      The lane's best donor context of the
+              ``tg_split_if``           query holds the head chunk or a chunk
+                                        known to be admitted
+============= ========================= =========================================
+
+``root_base`` is registered on entry. Per query the dispatcher then keeps the
+limit, ``root_base`` + ROOT_AHEAD while the cursor runs and ROOT_AHEAD before
+it does, in a register, and from the limit and the cursor's next chunk two
+registered flags, room for one more root chunk and room for two. In the
+cycle after a root chunk of the query is handed out the flag for two is
+used, and otherwise the flag for one, so the decision reads a register
+through one select and a hand-out never passes the bound by reading a limit
+that is a cycle old. The limit follows ``root_base`` by two cycles, and
+``root_base`` rises by at most one per commit, so a late limit only holds
+the query back longer. Before the cursor runs, the limit ignores
+``root_base``, so the count of a slot's previous query is never used.
+
+A query is held back while it is ordered, its cursor runs with root chunks
+left, and the flag in use shows no room. The query then takes split
+requests as a used-up query does (section 1.4), and the hand-out picks the
+split side for it. Its pass flag is set when the release stage returns a
+refused split request of the query, and is cleared when an item or a split
+request goes to another query and at the slot's start. A second register
+per query, set while the pass flag is set and another query without a pass
+flag was eligible in the cycle before, keeps the query out of the split
+side of the choice. Both are cycle-late registers, so the query choice gains
+one AND term and no new compare.
+
+The donor choice of section 1.4 compares the pair of ``near`` and the rank
+in its tree. The choice stays one registered stage, with the near bit of
+the winner kept beside it. The rules that verification needs are listed
+below.
+
+================================= ==============================================
+Case                              Rule
+================================= ==============================================
+Root hand-out of an ordered query Only while the chunk identifier is below the
+                                  registered ``root_base`` + ROOT_AHEAD
+Nothing of the query out          The cursor's next chunk is inside the bound
+                                  from the fifth cycle after the last commit
+                                  leaves tg_out's intake
+Held back, donor with ``near``    The split request goes to a lane with
+                                  ``near`` set for the query
+Held back, no donor               Not eligible, and the choice goes to the
+                                  other queries by the fewest-live-chunks rule
+Refused split of an ordered query No split of that query while another query
+                                  without a pass flag is eligible, until an
+                                  item or request goes to another query
+Kill while held back              The cursor is emptied, so no root chunk and
+                                  no split request follows, as for any kill
+Unordered or count form           Never held back, and every lane advertises
+                                  ``near`` clear for the query
+================================= ==============================================
 
 2 Output unit design
 ====================
@@ -554,6 +629,14 @@ Removal         The old head's flag is cleared. When the old head has a
 Start           Every flag of the query is cleared and the count is zero
 =============== ================================================================
 
+tg_out_order also drives ``root_base`` to the dispatcher from a register per
+query: the number of root chunks that have become the head, less one while
+the head register holds a root chunk. It falls to zero at the slot's start,
+never falls otherwise, and stays zero for a query that tg_out does not run
+ordered, because such a query appends nothing. It rises by one two cycles
+after a root head's finish leaves the intake, from the cleared head
+register, and the later head load does not change it.
+
 A root chunk that becomes the head at its append does so in the cycle after
 the registered append, one query a cycle, and never in a cycle in which the
 sequencer ends an operation, so at most one chunk is admitted per cycle.
@@ -731,8 +814,14 @@ tg_disp_chk    Work items and split requests held and stable until taken
                item and its last beat, a split item only into a lane with a
                reserved context, reserved contexts never above the lane's
                idle count, a split only with a live chunk and a free group
-               slot, a group slot returned only while in use, and no drained
-               or quiet query with a request or hand-over open
+               slot, a group slot returned only while in use, no drained
+               or quiet query with a request or hand-over open. For ordered
+               queries: no root chunk handed out at or beyond the registered
+               ``root_base`` + ROOT_AHEAD, ``root_base`` never above the root
+               chunks handed out, the donor choice never without ``near``
+               when a candidate lane of the query had it, and no split of a
+               query with its pass flag while another query without one
+               was eligible
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response

@@ -735,6 +735,20 @@ Every context compares its chunk with ``horizon_chunk`` as it does with
 ``refused`` flag is set is not splittable, so a split takes work from the
 head and the admitted chunks rather than from chunks that cannot send.
 
+Each context also keeps an ``inside`` flag, which tells that its chunk is
+known to be admitted. It is set by a registered compare with
+``horizon_chunk`` that names the context's chunk and by a grant applied to
+the context, and it is cleared with the credit flags when the context goes
+idle, takes new work or its query ends. A chunk never leaves the horizon
+before it has finished, so the flag is never stale while the context holds
+the chunk. A recipient whose chunk was admitted at its insertion, before
+the recipient took it, has missed the broadcast and learns it at its first
+grant. A context is near when it is the head (``is_head``) or ``inside`` is
+set. The split unit ranks donors by near first and remaining work second
+(section 12), so a split of an ordered query is taken from the head, then
+from an admitted chunk, and from another chunk only when neither has work.
+Near is always clear for an unordered query.
+
 A kill stops a waiting context as it stops any quiescent context, and its
 credit and flags are cleared. A waiting context can be a split donor while
 no window request of it is outstanding. One with a request out, or held in
@@ -884,17 +898,18 @@ again, and nothing else changes.
 ==================
 
 The split unit (tg_lane_split) takes one request at a time on the lane's
-tg_split_if. It advertises per query ``splittable`` and ``work_left`` from the
-context summaries in two registered stages (a per-context select of the
-shallowest depth with work, then a 32-way pick of the context with the largest
-log). A request is refused at once when the query has no splittable context,
+tg_split_if. It advertises per query ``splittable``, ``work_left`` and
+``near`` from the context summaries in two registered stages (a per-context
+select of the shallowest depth with work, then a 32-way pick of the context
+with the largest pair of near flag and log, near first). ``near`` is the
+near flag of that context (section 10.2). A request is refused at once when the query has no splittable context,
 is killed or inactive, or its epoch is not current, each as the lane boundary
 registered it a cycle before. SPLIT enters the local slot only in a cycle in
 which the unit's registered kill of the query is clear, and a request refused
 by a kill while the unit waits for a donor is answered like any refusal. Otherwise the unit waits
 for a splittable context of the query that is between operations, and takes
-as donor the one with the largest log among those that are, the lower
-context on a tie. The request is refused when the query has no splittable
+as donor the one with the largest pair of near flag and log among those that
+are, the lower context on a tie. The request is refused when the query has no splittable
 context left.
 
 tg_ctx exports one ``between`` bit per context. It is set when the context
@@ -1248,6 +1263,8 @@ a_window_answer        Every answer names a context whose request is outstanding
 a_request_ordered      Window requests are sent only for ordered queries
 a_request_no_head      A context with a request outstanding takes no head credit
 a_donor_request        No context with a request outstanding is taken as a split donor
+a_donor_near           The donor pick is near whenever a near candidate of the query was between operations
+a_near_ordered         ``near`` is advertised only for ordered queries
 a_quiet_answered       ``quiet[q]`` is low while a request of q is outstanding
 a_idle_no_credit       A context idle for two cycles holds no window credit
 a_window_nonhead       A window credit is taken only for a chunk of an ordered query
