@@ -179,9 +179,7 @@ its first root chunk not yet committed (section 9.4). It is derived in
 at least 1 and at most CTX_TOTAL / 2. The root chunks handed out ahead of
 the head store their results in the window until they become the head, and
 the division leaves each of them room for 32 entries of the share before
-the share fills. The upper limit keeps half the contexts for split pieces
-and keeps every root chunk inside the bound within HORIZON_CHUNKS of the
-head. A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
+the share fills. The upper limit keeps half the contexts for split pieces. A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
 derived value. No build file list sets it. The values per build are listed
 below.
 
@@ -824,17 +822,26 @@ within seven minutes, so a key has two positions, and a key is split at
 depth 1 at most once. The model therefore leaves out a key shared by three
 contexts and a cut inside a block after a position that the donor has
 searched (the donor is held from its decision, so every cut lies after the
-positions it has searched). Within one query a split is requested only once
+positions it has searched). In the model a split is requested only once
 the root range is used up, so a root item waits in an item register during
 a split only for another query. The model gives that query one root item,
 after the range is used up, and nothing else. It holds one root chunk and
 three chunk identifiers, which hold back a split while three chunks are
 live, and a root chunk appended behind split chunks is not modelled.
 
+The model leaves out the ordered hand-out bound of section 9.4, because its
+range is one root chunk, which is always inside the bound. It therefore
+does not hold a query back, and it leaves out with the bound: splits while
+the query's own root chunks remain, a root item of the same query waiting
+in an item register during its split, a root chunk appended behind split
+chunks or while a removal of the head is pending, ``root_base``, the
+lanes' donor classes and the pass flag. These shapes are covered by the
+dispatcher's unit tests of the bound and by the top-level ordered tests on
+the builds with ROOT_AHEAD = 1, under the output unit's checks of the order
+list.
+
 The model leaves out the other query slots beyond that item, and with them
-the fair share, the out_stalled rule and the per-slot reserve, the
-ordered hand-out bound of section 9.4 and its pass flag (the range is one
-root chunk, which is always inside the bound), the output
+the fair share, the out_stalled rule and the per-slot reserve, the output
 unit's bound on the run of root chunks and the window limit over all
 queries. It also leaves out unordered mode, count form and LIMIT (which ends
 a query through the same kill), the beats of a hand-over between lanes (one
@@ -916,16 +923,19 @@ chunks and the bound stops the next one. A lane's idle context is then
 served with a split of that query instead of a root chunk, under the conditions of
 section 9.2 for a used-up range (a live chunk, a donor, a spare identifier,
 a group slot in grouped form, no back-pressure, the reserve rule and no
-split request in the cycle before). The split is taken from the head or an
-admitted chunk when a lane advertises one with work. Each lane tells per
-query whether its best donor context holds the head chunk or a chunk that
-it knows to be admitted, from the head broadcast, the horizon broadcast and
-the window grants, and it ranks its contexts by that class first and by
-remaining work second. The dispatcher ranks the lanes the same way. The new
-chunk is then inserted inside the horizon, and its results can take window
-credits at once. A lane cannot tell that a split recipient is admitted
-before the recipient's first grant, so such a context ranks with the chunks
-outside the horizon until then.
+split request in the cycle before). The split is taken as near the head as
+the lanes can tell. Each context of an ordered query has a class: 2 when it
+holds the head chunk, 1 when it holds a chunk that the lane knows to be
+admitted (from the horizon broadcast or a window grant), and 0 otherwise.
+Each lane advertises per query the class and the remaining work of its best
+donor context, ranked by class first and work second, and the dispatcher
+ranks the lanes the same way. The donor lane then takes its donor only among
+the contexts of the class it advertised, so a context of a lower class that
+happens to be between operations never takes the split. A split of the head
+or of an admitted chunk is inserted inside the horizon, and its results can
+take window credits at once. A lane cannot tell that a split recipient is
+admitted before the recipient's first grant or the next broadcast naming it,
+so such a context has class 0 until then.
 
 A held-back query that no lane can serve is not eligible for a split, and
 the hand-out goes to the next query by the fewest-live-chunks rule of
@@ -1101,9 +1111,15 @@ arrive as fast as the head moves, the count can stay over HORIZON_CHUNKS
 for the whole query. A chunk that ends inside the horizon keeps its place
 until its finish is committed as the head's. When the head's finish is
 committed, the next chunk becomes the head and is admitted if it was not. A
-root chunk that is appended while the query has no head, the query's first
-one included, becomes the head and its only admitted chunk. A new query in
-the slot starts with an empty horizon.
+root chunk that is appended while the query waits for a root chunk, at its
+start or after a removal has found no successor, becomes the head and its
+only admitted chunk. A root chunk appended while a removal of the query is
+still pending does not become the head at its append. The removal finds it
+through the old head's pointer, which names it directly or through the
+split chunks inserted before it. Under the hand-out bound this is the usual
+timing, because the next root chunk can leave about five cycles after a
+commit, while a removal can wait behind queued inserts. A new query in the
+slot starts with an empty horizon.
 
 The intake keeps head and window traffic apart, so a non-head result never
 sits in front of the head's. A window entry is stored under its chunk as it

@@ -640,8 +640,13 @@ section 10.4, were recomputed and hold.
 ================================
 
 The hand-out bound of the Microarchitecture, section 9.4, was reviewed
-before its RTL by working concrete cases through the specification. The
-rows below are the faults found, each fixed in the specification.
+before its RTL by working concrete cases through the specification: the
+head's chunk finishing while roots are held back, a split inserted just
+behind the horizon, every admitted chunk refusing, four ordered queries at
+once, a kill while roots are held back and a count query with the ordered
+flag. PROGRESS_BOUND (29,716 and 2,860 cycles) and the ROOT_AHEAD values
+were recomputed and hold. Rows 36 and 37 were found in the plan, and rows
+38 to 47 in the specification. Each is fixed in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -683,3 +688,108 @@ rows below are the faults found, each fixed in the specification.
        back on a dense result beside three unordered queries, whose
        unordered queries must finish within 1.25 times the cycles they take
        beside a fourth unordered query.
+   * - 38
+     - pnr build, ROOT_AHEAD = 1, R4 the head with three registrations
+       queued. R4's finish leaves the intake in cycle f and its removal
+       waits behind the inserts until about f+13. ``root_base`` rises at
+       f+2, R5 is handed out at f+5 and appended at f+6. Read as written,
+       the Append rule made R5 the head at once, so the later removal
+       either loaded a split of R4 after R5 had started to commit or loaded
+       R5 a second time and let R6 pass the bound.
+     - High, wrong order or a chunk beyond the bound
+     - An append becomes the head only while the query waits for a root
+       chunk (at its start or after a removal found no successor). An
+       append during a pending removal changes nothing, and the removal
+       finds it through the old head's pointer. The Microarchitecture,
+       section 10.3, and the Dispatcher and Output datasheet, section 2.7,
+       state it.
+     - The top-level ordered tests on the pnr-sized and ctx4 builds
+       (ROOT_AHEAD = 1) under the output checker's commit order and
+       admitted-run assertions. The split model does not hold this shape
+       (Microarchitecture, section 9.3).
+   * - 39
+     - Default build, lane 2 holds the head R0 (near, in a 20-cycle loop)
+       and R7 beyond the horizon, waiting with no request out, so both are
+       splittable. The lane advertises near for R0, but R7 is between
+       operations first and becomes the donor, so the split lands outside
+       the horizon.
+     - Medium, design goal, and the planted fault would be legal
+     - The donor lane takes its donor only among the contexts of the class
+       it advertised, and holds only those out of the pickers. a_donor_near
+       checks the donor's class against the advertised one. Lane datasheet,
+       sections 10.2 and 12.
+     - a_donor_near in every lane test and top-level ordered test, and the
+       planted fault W5 of the window fault table.
+   * - 40
+     - The pass flag set at a refused release in cycle r, and the block
+       formed from the flag a cycle later, let the held-back query win a
+       split in r+1 while another query was eligible, against the rule and
+       the checker.
+     - Medium, the rule broken for a cycle
+     - The block is written at the same edge as the flag, from the flag's
+       next value. Dispatcher and Output datasheet, section 1.8.
+     - a_pass_split in tg_disp_chk, and the dv/disp pass phase.
+   * - 41
+     - A slot that committed 64 root chunks starts a new query. For one or
+       two cycles ``root_base`` still reads 64 against no chunk handed out,
+       and the checker rule "never above the root chunks handed out"
+       fires.
+     - Low, false assertion
+     - The rule is checked only while the cursor runs, from five cycles
+       after the start. Dispatcher and Output datasheet, section 3.
+     - a_base_handed in every dv/disp test, which reuses slots.
+   * - 42
+     - The split model was said to leave out only the bound and the pass
+       flag, while it also leaves out splits while the query's own root
+       chunks remain, a root item of the same query waiting during its
+       split and root chunks appended behind splits or during a removal.
+     - Medium, unverified protocol shape
+     - The Microarchitecture, section 9.3, lists what the model leaves out.
+       The model was not extended with the bound.
+     - None in the model. dv/disp bound phases and the top-level ordered
+       tests cover the shapes.
+   * - 43
+     - pnr, ROOT_AHEAD = 1, head R5 with splits S1 to S4 admitted. S4
+       points at R6, which is held back, so every free sequencer cycle
+       takes a three-cycle advance that changes nothing, and a removal
+       waits up to two cycles behind it.
+     - Low, head change delayed
+     - An advance that ends without a change sets an idle flag of the
+       query, cleared by an append, an insert or a removal of the query,
+       and no advance is taken while it is set. Dispatcher and Output
+       datasheet, section 2.7.
+     - dv/out ordered tests and the top-level ordered tests, under the
+       output checker's admitted-run assertion.
+   * - 44
+     - The ROOT_AHEAD rationale said every root chunk inside the bound lies
+       within HORIZON_CHUNKS of the head. With 20 splits behind R0 on
+       lane1, R1 is 21 chunks behind the head.
+     - Low, documentation
+     - The clause is removed from the Microarchitecture, section 3.
+     - None needed.
+   * - 45
+     - The head (log 3) and an admitted chunk (log 10) in one lane ranked
+       alike, so the admitted chunk became the donor although the text
+       says the head comes first.
+     - Low, missed rank
+     - ``near`` is a two-bit class (2 head, 1 admitted, 0 other) in the
+       lanes' rank and in the dispatcher's donor choice. Lane datasheet,
+       section 10.2, and Dispatcher and Output datasheet, section 1.4.
+     - a_donor_near in tg_disp_chk and tg_lane_window_chk.
+   * - 46
+     - On ctx4 with every slot active and holding work, free contexts
+       after the ordered query's donor are 4 - 1 - 3 = 0, so a split needs
+       another slot drained but still active. A test of four equal dense
+       queries can count zero splits.
+     - Low, test recipe
+     - The Dispatcher and Output datasheet, section 1.3, states when a
+       ctx4 split is possible.
+     - The ctx4 ordered split count test, written with short unordered
+       queries that drain while the ordered one is held back.
+   * - 47
+     - The output unit's test table listed an ordered count form, a record
+       that tg_cmd no longer produces.
+     - Low, documentation
+     - The table says that the case is kept as a unit case of a record
+       that tg_cmd no longer produces.
+     - dv/out, unchanged.

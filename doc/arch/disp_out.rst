@@ -126,17 +126,21 @@ the items taken in the last cycle.
 As a result a query alone in the block holds at most CTX_TOTAL - 3 contexts,
 and a query whose ring is full can never hold the last context, so a query
 started later always gets one and completes. In the ctx4 build this leaves a
-single query with one context, so such a query is never split.
+single query with one context, so such a query is never split. With every
+slot active and holding a live chunk or root work, a split target is free
+only while another slot is drained but still active (its flush or record
+under way), because such a slot is neither free nor reserved.
 
 1.4 Split requests
 ------------------
 
 Every lane advertises per query a registered ``splittable`` bit,
 ``work_left``, the log2 of the work its best donor context could give, and
-``near``, set when that context holds the head chunk or a chunk that the
-lane knows to be admitted (Lane datasheet, section 10.2). For each query the
-dispatcher picks, in a registered stage, the lane with the largest pair of
-``near`` and ``work_left``, ``near`` first, among those that advertise the
+``near``, that context's two-bit class: 2 when it holds the head chunk, 1
+when it holds a chunk that the lane knows to be admitted, 0 otherwise (Lane
+datasheet, section 10.2). For each query the dispatcher picks, in a
+registered stage, the lane with the largest pair of ``near`` and
+``work_left``, ``near`` first, among those that advertise the
 query, hold no request of the dispatcher and show ``work_left`` of at least
 1, and the lower lane wins a tie. A lane that can take the split within
 itself (section 1.2) is ranked with its ``work_left`` raised by 2,
@@ -257,9 +261,9 @@ Input         Width                     Meaning
 ``root_base`` QUERIES x CHUNK_W, tg_out Root chunks of the query whose finish has
                                         been committed, which is the identifier
                                         of the first root chunk not committed
-``near``      QUERIES per lane, on      The lane's best donor context of the
-              ``tg_split_if``           query holds the head chunk or a chunk
-                                        known to be admitted
+``near``      QUERIES x 2 per lane, on  Class of the lane's best donor context
+              ``tg_split_if``           of the query: 2 head chunk, 1 a chunk
+                                        known to be admitted, 0 other
 ============= ========================= =========================================
 
 ``root_base`` is registered on entry. Per query the dispatcher then keeps the
@@ -280,10 +284,11 @@ requests as a used-up query does (section 1.4), and the hand-out picks the
 split side for it. Its pass flag is set when the release stage returns a
 refused split request of the query, and is cleared when an item or a split
 request goes to another query and at the slot's start. A second register
-per query, set while the pass flag is set and another query without a pass
-flag was eligible in the cycle before, keeps the query out of the split
-side of the choice. Both are cycle-late registers, so the query choice gains
-one AND term and no new compare.
+per query, the block, is written at the same edge from the flag's next
+value and from whether another query without a pass flag is eligible in
+that cycle, and it keeps the query out of the split side of the choice. The
+block is therefore set in the first cycle in which the flag is, and the
+query choice gains one AND term and no new compare.
 
 The donor choice of section 1.4 compares the pair of ``near`` and the rank
 in its tree. The choice stays one registered stage, with the near bit of
@@ -298,13 +303,16 @@ Root hand-out of an ordered query Only while the chunk identifier is below the
 Nothing of the query out          The cursor's next chunk is inside the bound
                                   from the fifth cycle after the last commit
                                   leaves tg_out's intake
-Held back, donor with ``near``    The split request goes to a lane with
-                                  ``near`` set for the query
+Held back, donor lanes            The split request goes to a lane of the
+                                  highest ``near`` class among the lanes that
+                                  advertise the query with work
 Held back, no donor               Not eligible, and the choice goes to the
                                   other queries by the fewest-live-chunks rule
-Refused split of an ordered query No split of that query while another query
-                                  without a pass flag is eligible, until an
-                                  item or request goes to another query
+Refused split of an ordered query No split of that query from the cycle after
+                                  the release while another query without a
+                                  pass flag was eligible in the cycle before,
+                                  until an item or request goes to another
+                                  query
 Kill while held back              The cursor is emptied, so no root chunk and
                                   no split request follows, as for any kill
 Unordered or count form           Never held back, and every lane advertises
@@ -608,8 +616,12 @@ node, whose pointer must be read, or a root node whose next root chunk is
 already appended). It takes three cycles (take, read the last admitted
 node's pointer, set the successor's flag), and moves the last admitted node
 and the count on by one. An advance whose pointer names a root chunk not yet
-appended ends without a change. Queries take turns at the advance, round
-robin. The other operations keep the horizon as listed below.
+appended ends without a change and sets the query's idle flag, which keeps
+further advances of the query from being taken until an append, an insert
+or a removal of the query clears it. Under the hand-out bound the next root
+chunk is often not handed out yet, and the sequencer would otherwise spend
+itself on that read while a removal waits. Queries take turns at the
+advance, round robin. The other operations keep the horizon as listed below.
 
 =============== ================================================================
 Operation       Horizon change
@@ -618,9 +630,12 @@ Advance         Successor admitted, count plus one, last node moves to it
 Insert          When the donor is admitted or is the head, the new node is
                 admitted and the count rises by one. When the donor was the
                 last admitted node, the last node moves to the new one
-Append          A root chunk appended while the query has no head, its first
-                root chunk included, becomes the head and is admitted. The
-                count is zero and the last node is set to it
+Append          A root chunk appended while the query waits for a root chunk
+                (from its start, or after a removal found no successor)
+                becomes the head and is admitted. The count is zero and the
+                last node is set to it. An append while a removal of the
+                query is pending changes nothing, and the removal finds the
+                chunk through the old head's pointer
 Removal         The old head's flag is cleared. When the old head has a
                 successor, the successor becomes the head and is admitted,
                 and the count falls by one, or the last node moves to it when
@@ -818,10 +833,10 @@ tg_disp_chk    Work items and split requests held and stable until taken
                or quiet query with a request or hand-over open. For ordered
                queries: no root chunk handed out at or beyond the registered
                ``root_base`` + ROOT_AHEAD, ``root_base`` never above the root
-               chunks handed out, the donor choice never without ``near``
-               when a candidate lane of the query had it, and no split of a
-               query with its pass flag while another query without one
-               was eligible
+               chunks handed out and never falling while the cursor runs,
+               the donor choice of the highest ``near`` class among the
+               candidate lanes, ``near`` clear for a query that is not
+               ordered, and no split of a query while its pass block is set
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response
@@ -896,7 +911,8 @@ dv/out         Packer alignment for one to six variables with random masks
                registered after their donors, ordered tuples for one to six
                variables beside an unordered query, ordered groups with keys
                shared through group slots, all checked exactly and in order,
-               ordered count form,
+               a count record with the ordered bit (which tg_cmd no longer
+               produces, kept as a unit case),
                ordered LIMIT at 1, at a tuple across a line end, at exactly
                the total and above it, a run of root chunks that holds the
                dispatcher off, a full ring while the window holds entries,

@@ -735,7 +735,7 @@ Every context compares its chunk with ``horizon_chunk`` as it does with
 ``refused`` flag is set is not splittable, so a split takes work from the
 head and the admitted chunks rather than from chunks that cannot send.
 
-Each context also keeps an ``inside`` flag, which tells that its chunk is
+Each context also keeps an ``in_horizon`` flag, which tells that its chunk is
 known to be admitted. It is set by a registered compare with
 ``horizon_chunk`` that names the context's chunk and by a grant applied to
 the context, and it is cleared with the credit flags when the context goes
@@ -743,11 +743,12 @@ idle, takes new work or its query ends. A chunk never leaves the horizon
 before it has finished, so the flag is never stale while the context holds
 the chunk. A recipient whose chunk was admitted at its insertion, before
 the recipient took it, has missed the broadcast and learns it at its first
-grant. A context is near when it is the head (``is_head``) or ``inside`` is
-set. The split unit ranks donors by near first and remaining work second
-(section 12), so a split of an ordered query is taken from the head, then
-from an admitted chunk, and from another chunk only when neither has work.
-Near is always clear for an unordered query.
+grant. A context's class (``near``) is 2 when it is the head (``is_head``),
+1 when ``in_horizon`` is set, and 0 otherwise. The split unit ranks donors
+by class first and remaining work second (section 12), so a split of an
+ordered query is taken from the head, then from an admitted chunk, and from
+another chunk only when neither has work. The class is always 0 for an
+unordered query.
 
 A kill stops a waiting context as it stops any quiescent context, and its
 credit and flags are cleared. A waiting context can be a split donor while
@@ -901,15 +902,18 @@ The split unit (tg_lane_split) takes one request at a time on the lane's
 tg_split_if. It advertises per query ``splittable``, ``work_left`` and
 ``near`` from the context summaries in two registered stages (a per-context
 select of the shallowest depth with work, then a 32-way pick of the context
-with the largest pair of near flag and log, near first). ``near`` is the
-near flag of that context (section 10.2). A request is refused at once when the query has no splittable context,
+with the largest pair of class and log, class first). ``near`` is the class
+of that context (section 10.2). A request is refused at once when the query has no splittable context,
 is killed or inactive, or its epoch is not current, each as the lane boundary
 registered it a cycle before. SPLIT enters the local slot only in a cycle in
 which the unit's registered kill of the query is clear, and a request refused
 by a kill while the unit waits for a donor is answered like any refusal. Otherwise the unit waits
-for a splittable context of the query that is between operations, and takes
-as donor the one with the largest pair of near flag and log among those that
-are, the lower context on a tie. The request is refused when the query has no splittable
+for a splittable context of the query that is between operations and whose
+class is at least the class that the lane advertises for the query, and
+takes as donor the one with the largest pair of class and log among those
+that are, the lower context on a tie. A context of a lower class is never
+the donor while one of the advertised class is splittable, even when it is
+between operations first. The request is refused when the query has no splittable
 context left.
 
 tg_ctx exports one ``between`` bit per context. It is set when the context
@@ -923,10 +927,11 @@ SPLIT into the local slot. A context that either picker took in the cycle of
 the donor pick is passed over, and the unit picks again. From SPLIT on the
 donor is held out of both pickers with its pending operation kept aside.
 
-While the unit waits for a donor, every splittable context of the query that
-has nothing issued or returned is held out of the line pick (``split_hold``,
-registered from the summaries), and every splittable context of the query is
-held out of the local pick. Without it an idle line picker takes a context in
+While the unit waits for a donor, every splittable context of the query of
+the advertised class that has nothing issued or returned is held out of the
+line pick (``split_hold``,
+registered from the summaries), and the same contexts are held out of the
+local pick. Without it an idle line picker takes a context in
 the first cycle that its read is due, which is also the first cycle in which
 it is between operations, and the donor pick loses every time. A context whose
 work is local operations only (the root of a one-variable query) is likewise
@@ -1263,8 +1268,9 @@ a_window_answer        Every answer names a context whose request is outstanding
 a_request_ordered      Window requests are sent only for ordered queries
 a_request_no_head      A context with a request outstanding takes no head credit
 a_donor_request        No context with a request outstanding is taken as a split donor
-a_donor_near           The donor pick is near whenever a near candidate of the query was between operations
-a_near_ordered         ``near`` is advertised only for ordered queries
+a_donor_near           The donor's class is at least the class advertised for its query at the pick
+a_near_ordered         A context of a query that is not ordered has class 0
+a_advertise_ordered    A non-zero ``near`` is advertised only for ordered queries
 a_quiet_answered       ``quiet[q]`` is low while a request of q is outstanding
 a_idle_no_credit       A context idle for two cycles holds no window credit
 a_window_nonhead       A window credit is taken only for a chunk of an ordered query
