@@ -175,23 +175,28 @@ bits. List positions are 40 bits, and counts are 64 bits.
 
 ROOT_AHEAD bounds how far the root chunks of an ordered query run ahead of
 its first root chunk not yet committed (section 9.4). It is derived in
-``tg_pkg`` from the window share and the build's contexts as WIN_SHARE / 32,
+``tg_pkg`` from the window share and the build's contexts as WIN_SHARE / 96,
 at least 1 and at most CTX_TOTAL / 2. The root chunks handed out ahead of
 the head store their results in the window until they become the head, and
-the division leaves each of them room for 32 entries of the share before
-the share fills. The upper limit keeps half the contexts for split pieces. A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
+the division leaves each of them room for 96 entries of the share before
+the share fills. The upper limit keeps half the contexts for split pieces.
+The divisor was set by measurement on the default build. In
+top_default_ordered_dense (section 13) the ordered listing took 5.23 times
+the unordered cycles at ROOT_AHEAD = 1 and 6.11 at 4, while the first
+ordered query of top_default_ordered took twice as long at 1 as at 4, so 4
+was kept. A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
 derived value. No build file list sets it. The values per build are listed
 below.
 
 ======= ========= ========= ==========
 Build   CTX_TOTAL WIN_SHARE ROOT_AHEAD
 ======= ========= ========= ==========
-default 256       384       12
+default 256       384       4
 pnr     16        48        1
-lane1   32        96        3
-lane2   64        96        3
+lane1   32        96        1
+lane2   64        96        1
 ctx4    4         48        1
-block4  32        96        3
+block4  32        96        1
 ======= ========= ========= ==========
 
 4 Units
@@ -1566,14 +1571,19 @@ budget.
        end of E the goal needs e of at least 5. A root chunk
        averages E / 64, 55 to 780 entries, so the admitted chunks must be
        split pieces. The hand-out bound of section 9.4 keeps at most
-       ROOT_AHEAD = 12 root chunks out, so about 240 contexts take split
+       ROOT_AHEAD = 4 root chunks out, so the other contexts take split
        pieces, and the donor rank of the Lane datasheet, section 10.2,
        takes them from the head and the admitted chunks first, so they are
        inserted inside the horizon. Without the bound all 64 root chunks
        are handed out before the first split, their results fill the share
        while they wait for the head, and the head's context then runs
        almost alone, which gave 19.03 times the unordered cycles in
-       top_default_ordered_dense. HORIZON_CHUNKS = 128
+       top_default_ordered_dense. With the bound the run is limited the
+       other way: four root keys of rmat_s6 hold too little splittable
+       work to keep 256 contexts busy, and the split monitor of that test
+       showed 90 to 250 of the 256 contexts idle through most of the
+       ordered run at ROOT_AHEAD = 1. The goal is not met (README,
+       section 5). HORIZON_CHUNKS = 128
        lets the horizon reach that count, and WIN_ADMIT stops it early when
        the chunks are larger. The ratio test reports, for each of its two
        runs, the tuple count, the cycles from doorbell to completion record

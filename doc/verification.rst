@@ -2014,3 +2014,64 @@ W1  The grant decision ignores the admitted flag, so a window    a_grant_admitte
 W2  An insert behind an admitted donor leaves the new node       a_horizon_insert   dv/out horizon
     unadmitted, so the split's chunk is left out of its place
 === ============================================================ ================== =================
+
+14 Ordered hand-out near the head
+=================================
+
+The hand-out bound, the donor classes and the pass flag of the
+Microarchitecture, section 9.4, are covered by the dispatcher's unit tests,
+the lane and dispatcher checkers, the top-level ordered tests and the
+planted faults below. The test of the goal is top_default_ordered_dense
+(section 13.1).
+
+14.1 Tests
+----------
+
+The dispatcher testbench models the output unit's ``root_base`` itself: a
+root chunk of an ordered query commits once it and every lower root chunk
+have sent their finish notices, which is never later than the output unit
+commits it. Its lane models advertise a random class for the ordered
+query. The phases are listed below. They run in all seven dv/disp tests.
+
+======================== ======================================================================
+Phase                    Sequence and checks
+======================== ======================================================================
+ordered bound            An ordered query of 2 x CTX_TOTAL one-key chunks beside an unordered
+                         query, with splits, refusals and late replies. Every root item lies
+                         below the committed count plus ROOT_AHEAD, every split request of the
+                         ordered query before its range is used up finds the query at the bound
+                         a few cycles before, the range is covered once, and on builds of more
+                         than eight contexts the query splits while held back
+ordered without donors   An ordered query whose lanes advertise no work and run each chunk for
+                         one to six cycles. The bound must follow the commits alone, so the
+                         query drains within the cycle limit
+ordered pass             An ordered query held back whose every split is refused, beside an
+                         unordered query of short chunks. The unordered query must take at
+                         least CTX_TOTAL / 2 root items in 3,000 cycles
+======================== ======================================================================
+
+The checker assertions of the bound (``a_root_bound``, ``a_base_handed``,
+``a_base_rises``, ``a_donor_near``, ``a_near_ordered``, ``a_pass_split`` in
+tg_disp_chk, and ``a_donor_near``, ``a_near_ordered``,
+``a_advertise_ordered`` in tg_lane_window_chk) are active in every dv/disp,
+lane and top-level test.
+
+14.2 Planted faults
+-------------------
+
+Three faults are planted in copies of the tree, as in section 13.3, to show
+that the checks catch a hand-out beyond the bound and a split taken outside
+the horizon while a chunk inside has work. They are rows W3 to W5 of
+``dv/mutants/window_bugs.tsv`` and not rows of the drawn table.
+
+=== ============================================================ ================== =================
+ID  Fault                                                        Property           Test
+=== ============================================================ ================== =================
+W3  The hand-out ignores the bound, so root chunks of an ordered a_root_bound       disp_seed1
+    query run ahead of the commits
+W4  The dispatcher's donor choice drops the class, so the split  a_donor_near       disp_seed1
+    goes to a lane whose best donor is further from the head     (tg_disp_chk)
+W5  The lane's donor pick drops the class, so a context outside  a_donor_near       top_lane1_ordered
+    the horizon is the donor while the head or an admitted       (tg_lane_window
+    chunk has work                                               _chk)
+=== ============================================================ ================== =================

@@ -27,9 +27,10 @@ module tb_disp;
   tg_split_if split[LANES] ();
   tg_finish_if finish ();
 
-  logic [QUERIES-1:0] out_stalled;
-  logic [QUERIES-1:0] drained;
-  logic [QUERIES-1:0] quiet;
+  logic [QUERIES-1:0]              out_stalled;
+  logic [QUERIES-1:0][CHUNK_W-1:0] root_base;
+  logic [QUERIES-1:0]              drained;
+  logic [QUERIES-1:0]              quiet;
 
   tg_disp u_disp (
       .clk        (clk),
@@ -40,6 +41,7 @@ module tb_disp;
       .split      (split),
       .finish     (finish.disp),
       .out_stalled(out_stalled),
+      .root_base  (root_base),
       .drained    (drained),
       .quiet      (quiet)
   );
@@ -77,6 +79,9 @@ module tb_disp;
   int max_run;
   int advertise_pct;
   int refuse_pct;
+  int refuse_query_pct[QUERIES];
+  int near_pct;
+  bit ordered_q[QUERIES];
   int late_pct;
   int req_ready_pct;
   int beat_ready_pct;
@@ -115,6 +120,7 @@ module tb_disp;
   split_beat_t [LANES-1:0] donor_beat;
   logic [LANES-1:0][QUERIES-1:0] splittable;
   logic [LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left;
+  logic [LANES-1:0][QUERIES-1:0][1:0] near;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign work[l].item_ready  = lane_ready[l];
@@ -136,6 +142,7 @@ module tb_disp;
     assign split[l].beat       = donor_beat[l];
     assign split[l].splittable = splittable[l];
     assign split[l].work_left  = work_left[l];
+    assign split[l].near       = near[l];
   end
 
   // ==========================================================================
@@ -173,6 +180,16 @@ module tb_disp;
   logic                     rst_h1;
   logic                     rst_h2;
   logic                     rst_h3;
+
+  // Ordered queries: the committed root count as the testbench's output
+  // model gives it (a root chunk commits once it and every lower root chunk
+  // have finished), its recent values, and what the bound let through
+  bit                       root_done    [QUERIES] [int];
+  int                       base_model   [QUERIES];
+  int                       base_hist    [QUERIES] [8];
+  int                       held_splits  [QUERIES];
+  int                       most_ahead   [QUERIES];
+  int                       refusals     [QUERIES];
   logic   [    QUERIES-1:0] drained_h1;
 
   function automatic logic [BOUND_W-1:0] expected_chunk(logic [BOUND_W-1:0] size);
@@ -341,7 +358,8 @@ module tb_disp;
     end
     if (best < 0 || killed_model[q] || don_req[l].epoch != ctl.epoch[q] || $urandom_range(
             99
-        ) < refuse_pct) begin
+        ) < ((refuse_query_pct[q] >= 0) ? refuse_query_pct[q] : refuse_pct)) begin
+      refusals[q]++;
       refuse(l);
     end else begin
       don_give[l] = best_left / 2;
@@ -362,7 +380,7 @@ module tb_disp;
   function automatic void reply_accept(int l);
     int q;
     bit used;
-    q    = int'(don_req[l].query);
+    q = int'(don_req[l].query);
     if (don_ctx[l] >= 0) begin
       ctx_state[l][don_ctx[l]] = CTX_RUN;
       ctx_left[l][don_ctx[l]]  = don_give[l];
@@ -406,6 +424,7 @@ module tb_disp;
       donor_beat      <= '0;
       splittable      <= '0;
       work_left       <= '0;
+      near            <= '0;
     end else begin
       rep_valid <= '0;
 
@@ -522,7 +541,12 @@ module tb_disp;
             end
           end
           splittable[l][q] <= !hold[q] && (most >= 2) && ($urandom_range(99) < advertise_pct);
-          work_left[l][q]  <= WORK_LOG_W'(floor_log2((most > 0) ? most : 1));
+          work_left[l][q] <= WORK_LOG_W'(floor_log2((most > 0) ? most : 1));
+          near[l][q] <= (ordered_q[q] && ($urandom_range(
+              99
+          ) < near_pct)) ? 2'($urandom_range(
+              2, 1
+          )) : 2'd0;
         end
       end
     end
@@ -536,13 +560,23 @@ module tb_disp;
       finish_t notice;
       notice = finish_queue.pop_front();
       if (!killed_model[notice.query]) begin
+        int q;
+        q = int'(notice.query);
         finish.valid  <= 1'b1;
         finish.finish <= notice;
-        live_tb[notice.query]--;
+        live_tb[q]--;
         if (notice.chunk[CHUNK_W-1]) begin
-          split_live[notice.query].delete(int'(notice.chunk));
+          split_live[q].delete(int'(notice.chunk));
+        end else if (ordered_q[q]) begin
+          root_done[q][int'(notice.chunk)] = 1'b1;
+          while (root_done[q].exists(base_model[q])) base_model[q]++;
         end
       end
+    end
+    for (int q = 0; q < QUERIES; q++) begin
+      root_base[q] <= CHUNK_W'(base_model[q]);
+      for (int k = 7; k > 0; k--) base_hist[q][k] = base_hist[q][k-1];
+      base_hist[q][0] = base_model[q];
     end
     if (rst_n && group_queue.size() != 0 && group_queue[0].due <= cycle) begin
       group_note_t note;
@@ -602,6 +636,16 @@ module tb_disp;
              chunk_size[q]);
       errors++;
     end
+    if (ordered_q[q]) begin
+      if (next_chunk[q] >= base_model[q] + ROOT_AHEAD) begin
+        $error("query %0d root chunk %0d handed out with %0d committed, bound %0d", q,
+               next_chunk[q], base_model[q], ROOT_AHEAD);
+        errors++;
+      end
+      if (next_chunk[q] - base_model[q] + 1 > most_ahead[q]) begin
+        most_ahead[q] = next_chunk[q] - base_model[q] + 1;
+      end
+    end
     next_chunk[q]++;
     expect_lo[q] = it.hi;
   endfunction
@@ -621,9 +665,15 @@ module tb_disp;
       $error("lane %0d asked to split query %0d, which is killed, free or of an old epoch", l, q);
       errors++;
     end
+    // An ordered query held back by the bound splits too. The bound the unit
+    // used is a few cycles old, so the oldest value kept is the lenient one.
     if (expect_lo[q] < root_hi[q]) begin
-      $error("query %0d split before its root range is used up", q);
-      errors++;
+      if (!ordered_q[q] || next_chunk[q] < base_hist[q][7] + ROOT_AHEAD) begin
+        $error("query %0d split before its root range is used up, chunk %0d, %0d committed", q,
+               next_chunk[q], base_hist[q][7]);
+        errors++;
+      end
+      held_splits[q]++;
     end
     if (!r.chunk[CHUNK_W-1] || split_live[q].exists(int'(r.chunk))) begin
       $error("query %0d split chunk %0h is a root identifier or already live", q, r.chunk);
@@ -730,7 +780,8 @@ module tb_disp;
     wr              = '0;
     wr.kind         = PLAN_QUERY;
     wr.query        = QID_W'(q);
-    wr.qrec.form    = (q == 2) ? FORM_GROUPED : FORM_COUNT;
+    wr.qrec.form    = (q == 2) ? FORM_GROUPED : ordered_q[q] ? FORM_TUPLES : FORM_COUNT;
+    wr.qrec.ordered = ordered_q[q];
     wr.qrec.nvars   = 3'd2;
     wr.qrec.root_lo = lo;
     wr.qrec.root_hi = hi;
@@ -754,6 +805,12 @@ module tb_disp;
     killed_model[q] = 1'b0;
     group_busy[q]   = '0;
     split_live[q].delete();
+    root_done[q].delete();
+    base_model[q]  = 0;
+    held_splits[q] = 0;
+    most_ahead[q]  = 0;
+    refusals[q]    = 0;
+    for (int k = 0; k < 8; k++) base_hist[q][k] = 0;
     group_queue   = group_queue.find(note) with (int'(note.slot.query) != q);
     chunk_size[q] = expected_chunk((hi > lo) ? hi - lo : '0);
   endtask
@@ -903,14 +960,18 @@ module tb_disp;
     beat_ready_pct = 70;
     // Splits need a context beyond the reserve of the three other slots
     split_floor    = (CTX_TOTAL > 8) ? 1 : 0;
+    near_pct       = 0;
     for (int q = 0; q < QUERIES; q++) begin
-      hold[q]         = 1'b0;
-      kill_seen[q]    = 1'b0;
-      killed_model[q] = 1'b0;
-      live_tb[q]      = 0;
-      work_given[q]   = 0;
-      work_done[q]    = 0;
-      group_busy[q]   = '0;
+      hold[q]             = 1'b0;
+      ordered_q[q]        = 1'b0;
+      refuse_query_pct[q] = -1;
+      base_model[q]       = 0;
+      kill_seen[q]        = 1'b0;
+      killed_model[q]     = 1'b0;
+      live_tb[q]          = 0;
+      work_given[q]       = 0;
+      work_done[q]        = 0;
+      group_busy[q]       = '0;
     end
     for (int l = 0; l < LANES; l++) begin
       lane_items[l] = 0;
@@ -1207,6 +1268,90 @@ module tb_disp;
     check_covered(1);
     report_splits(1);
     end_query(1);
+    repeat (20) @(posedge clk);
+    check_released();
+
+    // ------------------------------------------------------------------------
+    // Ordered hand-out bound, with splits while held back
+    // ------------------------------------------------------------------------
+    $display("phase: ordered bound");
+    do_reset();
+    refuse_pct     = 10;
+    late_pct       = 5;
+    req_ready_pct  = 70;
+    beat_ready_pct = 70;
+    ready_pct      = 70;
+    advertise_pct  = 90;
+    near_pct       = 50;
+    min_run        = 50;
+    max_run        = 600;
+    ordered_q[0]   = 1'b1;
+    start_query(0, 33'd0, 33'(2 * CTX_TOTAL));
+    start_query(1, 33'd0, 33'd3000);
+    wait_drained(0, 1000000);
+    wait_drained(1, 1000000);
+    check_covered(0);
+    check_covered(1);
+    report_splits(0);
+    $display("query 0: bound %0d, at most %0d root chunks ahead, %0d splits while held back",
+             ROOT_AHEAD, most_ahead[0], held_splits[0]);
+    if (held_splits[0] < split_floor) begin
+      $error("ordered query 0 never split while held back");
+      errors++;
+    end
+    end_query(0);
+    end_query(1);
+    check_released();
+
+    // ------------------------------------------------------------------------
+    // Ordered query with no donor: the bound follows the commits alone
+    // ------------------------------------------------------------------------
+    $display("phase: ordered without donors");
+    advertise_pct = 0;
+    min_run       = 1;
+    max_run       = 6;
+    start_query(0, 33'd0, 33'(CTX_TOTAL + 37));
+    wait_drained(0, 200000);
+    check_covered(0);
+    $display("query 0: at most %0d root chunks ahead", most_ahead[0]);
+    end_query(0);
+
+    // ------------------------------------------------------------------------
+    // Pass rule: every split of the held-back query is refused
+    // ------------------------------------------------------------------------
+    $display("phase: ordered pass");
+    advertise_pct       = 90;
+    near_pct            = 50;
+    refuse_pct          = 0;
+    refuse_query_pct[0] = 100;
+    ready_pct           = 100;
+    min_run             = 2000;
+    max_run             = 4000;
+    start_query(0, 33'd0, 33'(4 * CTX_TOTAL));
+    repeat (100) @(posedge clk);
+    min_run = 20;
+    max_run = 80;
+    start_query(1, 33'd0, 33'd400000);
+    repeat (20) @(posedge clk);
+    total_before = root_items[1];
+    repeat (3000) @(posedge clk);
+    $display("query 1 took %0d root items beside %0d refused splits of held-back query 0",
+             root_items[1] - total_before, refusals[0]);
+    if (root_items[1] - total_before < CTX_TOTAL / 2) begin
+      $error("query 1 got only %0d root items beside the held-back query",
+             root_items[1] - total_before);
+      errors++;
+    end
+    kill_query(1);
+    wait_lanes_quiet(1, 20000);
+    refuse_query_pct[0] = -1;
+    min_run = 20;
+    max_run = 200;
+    wait_drained(0, 1000000);
+    check_covered(0);
+    end_query(0);
+    end_query(1);
+    ordered_q[0] = 1'b0;
     repeat (20) @(posedge clk);
     check_released();
 

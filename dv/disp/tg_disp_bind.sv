@@ -50,5 +50,16 @@ bind tg_disp tg_disp_chk #(
     .id_free           (id_free),
     .free_id           (SPLIT_ID_W'(finish_chunk_r)),
     .id_release        (id_release),
-    .release_id        (rel_chunk)
+    .release_id        (rel_chunk),
+    .ordered           (ordered),
+    .cur_run           (cur_run),
+    .cur_chunk         (cur_chunk),
+    .root_handout      (root_handout),
+    .root_base_r       (root_base_r),
+    .splittable_r      (splittable_r),
+    .near_r            (near_r),
+    .work_rank         (work_rank),
+    .rec_busy          (rec_busy),
+    .best_near         (best_near),
+    .pass_block        (pass_block)
 );

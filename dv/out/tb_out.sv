@@ -53,6 +53,10 @@ module tb_out;
   logic                  bready;
   logic [  AXI_ID_W-1:0] bid;
   logic [           1:0] bresp;
+  // The dispatcher's bound input is checked in the dispatcher's own tests
+  // verilator lint_off UNUSEDSIGNAL
+  logic [QUERIES-1:0][CHUNK_W-1:0] root_base;
+  // verilator lint_on UNUSEDSIGNAL
 
   tg_out u_out (
       .clk          (clk),
@@ -66,6 +70,7 @@ module tb_out;
       .err          (err.src),
       .stalled      (stalled),
       .quiet        (quiet),
+      .root_base    (root_base),
       .m_axi_awvalid(awvalid),
       .m_axi_awready(awready),
       .m_axi_awid   (awid),

@@ -52,6 +52,15 @@ package tg_pkg;
   // Reorder window words and chunks admitted behind the head
   localparam int WINDOW_WORDS   = (CTX_TOTAL >= 256) ? 512 : (CTX_TOTAL >= 32) ? 128 : 64;
   localparam int HORIZON_CHUNKS = (CTX_TOTAL / 2 >= 4) ? CTX_TOTAL / 2 : 4;
+
+  // Root chunks of an ordered query ahead of its first one not committed
+`ifdef TG_ROOT_AHEAD
+  localparam int ROOT_AHEAD_WANT = `TG_ROOT_AHEAD;
+`else
+  localparam int ROOT_AHEAD_WANT = WINDOW_WORDS * 3 / 4 / 96;
+`endif
+  localparam int ROOT_AHEAD = (ROOT_AHEAD_WANT < 1) ? 1 :
+      (ROOT_AHEAD_WANT > CTX_TOTAL / 2) ? CTX_TOTAL / 2 : ROOT_AHEAD_WANT;
   localparam int CACHE_LINES   = CACHE_KIB * 1024 / 64;
   localparam int CACHE_SETS    = CACHE_LINES / (CACHE_BANKS * CACHE_WAYS);
 

@@ -15,11 +15,12 @@ interface tg_split_if
   split_beat_t           beat;
   logic [QUERIES-1:0]                  splittable;
   logic [QUERIES-1:0][WORK_LOG_W-1:0]  work_left;
+  logic [QUERIES-1:0][1:0]             near;
 
   modport disp (output req_valid, req, beat_ready,
-                input  req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left);
+                input  req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, near);
   modport lane (input  req_valid, req, beat_ready,
-                output req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left);
+                output req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, near);
   modport mon  (input  req_valid, req, req_ready, rep_valid, rep, beat_valid, beat, beat_ready,
-                splittable, work_left);
+                splittable, work_left, near);
 endinterface

@@ -13,6 +13,7 @@ module tg_disp
            tg_split_if.disp                split      [LANES],
            tg_finish_if.disp               finish,
     input  logic             [QUERIES-1:0] out_stalled,
+    input  logic [QUERIES-1:0][CHUNK_W-1:0] root_base,
     output logic             [QUERIES-1:0] drained,
     output logic             [QUERIES-1:0] quiet
 );
@@ -70,6 +71,7 @@ module tg_disp
   split_beat_t [LANES-1:0]                                   donor_beat;
   logic        [LANES-1:0][     QUERIES-1:0]                 splittable_in;
   logic        [LANES-1:0][     QUERIES-1:0][WORK_LOG_W-1:0] work_left_in;
+  logic        [LANES-1:0][     QUERIES-1:0][           1:0] near_in;
 
   for (genvar l = 0; l < LANES; l++) begin : g_port
     assign item_ready[l]       = work[l].item_ready;
@@ -87,6 +89,7 @@ module tg_disp
     assign donor_beat[l]       = split[l].beat;
     assign splittable_in[l]    = split[l].splittable;
     assign work_left_in[l]     = split[l].work_left;
+    assign near_in[l]          = split[l].near;
     assign split[l].req_valid  = req_valid[l];
     assign split[l].req        = req[l];
     assign split[l].beat_ready = donor_ready[l];
@@ -106,6 +109,8 @@ module tg_disp
   split_rep_t  [  LANES-1:0]                              rep_r;
   logic        [  LANES-1:0][QUERIES-1:0]                 splittable_r;
   logic        [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left_r;
+  logic        [  LANES-1:0][QUERIES-1:0][           1:0] near_r;
+  logic        [QUERIES-1:0][CHUNK_W-1:0]                 root_base_r;
   logic        [  LANES-1:0]                              taken;
 
   assign taken = item_valid & item_ready;
@@ -123,6 +128,8 @@ module tg_disp
       rep_r              <= '0;
       splittable_r       <= '0;
       work_left_r        <= '0;
+      near_r             <= '0;
+      root_base_r        <= '0;
     end else begin
       taken_r            <= taken;
       stalled_r          <= out_stalled;
@@ -135,6 +142,8 @@ module tg_disp
       rep_r              <= rep;
       splittable_r       <= splittable_in;
       work_left_r        <= work_left_in;
+      near_r             <= near_in;
+      root_base_r        <= root_base;
     end
   end
 
@@ -149,11 +158,15 @@ module tg_disp
   logic [QUERIES-1:0]              killed;
   logic [QUERIES-1:0]              stop;
   logic [QUERIES-1:0]              grouped;
+  logic [QUERIES-1:0]              ordered;
 
+  // tg_cmd clears the ordered bit in count form, so this is the bit that
+  // tg_out runs the query by.
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       stop[q]    = killed[q];
       grouped[q] = (qry[q].form == FORM_GROUPED);
+      ordered[q] = qry[q].ordered;
     end
   end
 
@@ -228,6 +241,46 @@ module tg_disp
   end
 
   // ==========================================================================
+  // Ordered hand-out bound
+  // ==========================================================================
+  // The limit and both room flags are registers, so the decision reads one
+  // select. In the cycle after a root hand-out of the query the cursor has
+  // moved on and the flag for two more chunks applies. Before the cursor
+  // runs, the limit ignores root_base, which may still be the previous
+  // query's.
+  logic [QUERIES-1:0][CHUNK_W-1:0] root_limit;
+  logic [QUERIES-1:0]              room_one;
+  logic [QUERIES-1:0]              room_two;
+  logic [QUERIES-1:0]              root_handout_r;
+  logic [QUERIES-1:0]              bound_ok;
+  logic [QUERIES-1:0]              split_mode;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      root_limit     <= '0;
+      room_one       <= '0;
+      room_two       <= '0;
+      root_handout_r <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic [CHUNK_W:0] gap;
+        gap = {1'b0, root_limit[q]} - {1'b0, cur_chunk[q]};
+        root_limit[q] <= (cur_run[q] ? root_base_r[q] : '0) + CHUNK_W'(ROOT_AHEAD);
+        room_one[q]   <= !gap[CHUNK_W] && (gap != '0);
+        room_two[q]   <= !gap[CHUNK_W] && (gap > (CHUNK_W + 1)'(1));
+      end
+      root_handout_r <= root_handout;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      bound_ok[q]   = !ordered[q] || (root_handout_r[q] ? room_two[q] : room_one[q]);
+      split_mode[q] = (cur_left[q] == '0) || !bound_ok[q];
+    end
+  end
+
+  // ==========================================================================
   // Split requests
   // ==========================================================================
   split_req_t                              next_req;
@@ -237,6 +290,7 @@ module tg_disp
   logic       [     LANES-1:0]             rec_wait;
   logic       [   QUERIES-1:0]             donor_ok;
   logic       [   QUERIES-1:0][LANE_W-1:0] best_donor;
+  logic       [   QUERIES-1:0][     1:0] best_near;
   logic                                    rel_valid;
   logic                                    rel_all;
   logic       [     QID_W-1:0]             rel_query;
@@ -275,8 +329,10 @@ module tg_disp
       .epoch          (epoch),
       .splittable     (splittable_r),
       .work_left      (work_rank),
+      .near           (near_r),
       .donor_ok       (donor_ok),
       .best_donor     (best_donor),
+      .best_near      (best_near),
       .issue          (split_issue),
       .donor_pick     (donor_pick),
       .next_req       (next_req),
@@ -482,17 +538,50 @@ module tg_disp
   // keeps at least every second cycle.
   logic [QUERIES-1:0] root_ok;
   logic [QUERIES-1:0] split_ok;
+  logic [QUERIES-1:0] split_free;
   logic [QUERIES-1:0] eligible;
   logic               query_found;
+  logic [QUERIES-1:0] pass;
+  logic [QUERIES-1:0] pass_block;
 
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       root_ok[q] = active[q] && cur_run[q] && !stop[q] &&
-          (cur_left[q] != '0) && !stalled_r[q] && reserve_ok[q];
-      split_ok[q] = active[q] && cur_run[q] && !stop[q] &&
-          (cur_left[q] == '0) && (live[q] != '0) && !stalled_r[q] && reserve_ok[q] &&
+          (cur_left[q] != '0) && bound_ok[q] && !stalled_r[q] && reserve_ok[q];
+      split_free[q] = active[q] && cur_run[q] && !stop[q] &&
+          split_mode[q] && (live[q] != '0) && !stalled_r[q] && reserve_ok[q] &&
           donor_ok[q] && spare_valid[q] && (group_any[q] || !grouped[q]) && !split_issue_r;
+      split_ok[q] = split_free[q] && !pass_block[q];
       eligible[q] = root_ok[q] || split_ok[q];
+    end
+  end
+
+  // A refused split of an ordered query passes its turn to the other
+  // queries. The block is set with the flag, from the other queries'
+  // eligibility of the same cycle, so the choice gains one term only.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass       <= '0;
+      pass_block <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic others;
+        logic pass_next;
+        others = 1'b0;
+        for (int b = 0; b < QUERIES; b++) begin
+          if ((b != q) && !pass[b] && (root_ok[b] || split_free[b])) others = 1'b1;
+        end
+        pass_next = pass[q];
+        if (start[q]) begin
+          pass_next = 1'b0;
+        end else if (rel_current[q] && rel_all && ordered[q]) begin
+          pass_next = 1'b1;
+        end else if (issue && (query_pick != QSEL_W'(q))) begin
+          pass_next = 1'b0;
+        end
+        pass[q]       <= pass_next;
+        pass_block[q] <= pass_next && others;
+      end
     end
   end
 
@@ -535,7 +624,7 @@ module tg_disp
   work_t next_item;
   logic  split_pick;
 
-  assign split_pick  = (cur_left[query_pick] == '0);
+  assign split_pick  = split_mode[query_pick];
   assign own_target  = split_pick && own_query[query_pick];
   assign issue       = query_found && (lane_found || own_target);
   assign root_issue  = issue && !split_pick;

@@ -52,7 +52,20 @@ module tg_disp_chk
     input logic        [QUERIES-1:0]                   id_free,
     input logic        [   ID_W-1:0]                   free_id,
     input logic        [QUERIES-1:0]                   id_release,
-    input logic        [   ID_W-1:0]                   release_id
+    input logic        [   ID_W-1:0]                   release_id,
+
+    // Ordered hand-out bound
+    input logic [QUERIES-1:0]                              ordered,
+    input logic [QUERIES-1:0]                              cur_run,
+    input logic [QUERIES-1:0][CHUNK_W-1:0]                 cur_chunk,
+    input logic [QUERIES-1:0]                              root_handout,
+    input logic [QUERIES-1:0][CHUNK_W-1:0]                 root_base_r,
+    input logic [  LANES-1:0][QUERIES-1:0]                 splittable_r,
+    input logic [  LANES-1:0][QUERIES-1:0][           1:0] near_r,
+    input logic [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_rank,
+    input logic [  LANES-1:0]                              rec_busy,
+    input logic [QUERIES-1:0][        1:0]                 best_near,
+    input logic [QUERIES-1:0]                              pass_block
 );
 
   // ==========================================================================
@@ -315,5 +328,73 @@ module tg_disp_chk
   a_issue_idle :
   assert property (@(posedge clk) disable iff (!rst_n) split_issue |-> !issue_busy)
   else $error("%m: split request issued to a lane with one open");
+
+  // ==========================================================================
+  // Ordered hand-out bound
+  // ==========================================================================
+  for (genvar q = 0; q < QUERIES; q++) begin : g_bound
+    logic [CHUNK_W:0] limit;
+    logic [      1:0] near_best;
+
+    always_comb begin
+      limit = {1'b0, root_base_r[q]} + (CHUNK_W + 1)'(ROOT_AHEAD);
+      near_best = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (splittable_r[l][q] && !rec_busy[l] && (work_rank[l][q] != '0) &&
+            (near_r[l][q] > near_best)) begin
+          near_best = near_r[l][q];
+        end
+      end
+    end
+
+    a_root_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        root_handout[q] && ordered[q] |-> ({1'b0, cur_chunk[q]} < limit))
+    else
+      $error(
+          "%m: query %0d root chunk %0d handed out at or beyond the bound %0d",
+          q,
+          cur_chunk[q],
+          limit
+      );
+
+    a_base_handed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cur_run[q] && ordered[q] |-> (root_base_r[q] <= cur_chunk[q]))
+    else
+      $error(
+          "%m: query %0d commits %0d root chunks of %0d handed out", q, root_base_r[q], cur_chunk[q]
+      );
+
+    a_base_rises :
+    assert property (@(posedge clk) disable iff (!rst_n) cur_run[q] && $past(
+        cur_run[q]
+    ) && !start[q] && !$past(
+        start[q]
+    ) |-> (root_base_r[q] >= $past(
+        root_base_r[q]
+    )))
+    else $error("%m: query %0d committed root count fell", q);
+
+    // The donor choice is registered, so it answers the candidates of the
+    // cycle before.
+    a_donor_near :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (near_best != '0) |=> (best_near[q] == $past(
+        near_best
+    )))
+    else $error("%m: query %0d donor chosen further from the head than a lane with work", q);
+
+    for (genvar l = 0; l < LANES; l++) begin : g_lane_near
+      a_near_ordered :
+      assert property (@(posedge clk) disable iff (!rst_n || start[q] || !active[q])
+          !ordered[q] |-> (near_r[l][q] == '0))
+      else $error("%m: query %0d is not ordered and lane %0d advertises near", q, l);
+    end
+
+    a_pass_split :
+    assert property (@(posedge clk) disable iff (!rst_n) split_handout[q] |-> !pass_block[q])
+    else $error("%m: query %0d split while passed to another query", q);
+  end
 
 endmodule

@@ -16,8 +16,10 @@ module tg_disp_split
     input  logic       [QUERIES-1:0][EPOCH_W-1:0]                 epoch,
     input  logic       [  LANES-1:0][QUERIES-1:0]                 splittable,
     input  logic       [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left,
+    input  logic       [  LANES-1:0][QUERIES-1:0][           1:0] near,
     output logic       [QUERIES-1:0]                              donor_ok,
     output logic       [QUERIES-1:0][ LANE_W-1:0]                 best_donor,
+    output logic       [QUERIES-1:0][        1:0]                 best_near,
     input  logic                                                  issue,
     input  logic       [ LANE_W-1:0]                              donor_pick,
     input  split_req_t                                            next_req,
@@ -199,13 +201,15 @@ module tg_disp_split
   // ==========================================================================
   // Donor choice
   // ==========================================================================
-  // Per query, the lane advertising the most remaining work wins, and the
-  // lower lane wins a tie. The choice is registered, and a donor that took a
-  // request since is skipped at the hand-out.
+  // Per query, the lane whose best donor is nearest the head wins (the head
+  // chunk, then an admitted chunk), then the lane advertising the most
+  // remaining work, and the lower lane wins a tie. The class is the top of
+  // the rank. The choice is registered, and a
+  // donor that took a request since is skipped at the hand-out.
   localparam int LANE_POW = 1 << LANE_W;
 
   logic [QUERIES-1:0][2*LANE_POW-2:0]                 donor_node_valid;
-  logic [QUERIES-1:0][2*LANE_POW-2:0][WORK_LOG_W-1:0] donor_node_work;
+  logic [QUERIES-1:0][2*LANE_POW-2:0][WORK_LOG_W+1:0] donor_node_work;
   logic [QUERIES-1:0][2*LANE_POW-2:0][    LANE_W-1:0] donor_node_lane;
   logic [QUERIES-1:0]                                 best_valid;
 
@@ -218,7 +222,7 @@ module tg_disp_split
         if (n < LANES) begin
           donor_node_valid[q][LANE_POW-1+n] = splittable[n][q] && !rec_busy[n] &&
               (work_left[n][q] >= WORK_LOG_W'(MIN_LOG));
-          donor_node_work[q][LANE_POW-1+n] = work_left[n][q];
+          donor_node_work[q][LANE_POW-1+n] = {near[n][q], work_left[n][q]};
         end
       end
       for (int n = LANE_POW - 2; n >= 0; n--) begin
@@ -240,10 +244,12 @@ module tg_disp_split
     if (!rst_n) begin
       best_valid <= '0;
       best_donor <= '0;
+      best_near  <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
         best_valid[q] <= donor_node_valid[q][0];
         best_donor[q] <= donor_node_lane[q][0];
+        best_near[q]  <= donor_node_valid[q][0] ? donor_node_work[q][0][WORK_LOG_W+1:WORK_LOG_W] : 2'd0;
       end
     end
   end

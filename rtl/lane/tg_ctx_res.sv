@@ -65,14 +65,15 @@ module tg_ctx_res
     output logic                     split_group_used,
 
     // Result space
-    output logic [CTX_PER_LANE-1:0] credit_ready,
-    output logic [CTX_PER_LANE-1:0] window_short,
-    output logic [CTX_PER_LANE-1:0] window_refused,
-    output logic [CTX_PER_LANE-1:0] window_no_donor,
-    output logic                    res_space,
-    output logic                    merge_claim,
-    output logic [     QUERIES-1:0] res_queued,
-    output logic [     QUERIES-1:0] window_busy
+    output logic [CTX_PER_LANE-1:0]      credit_ready,
+    output logic [CTX_PER_LANE-1:0]      window_short,
+    output logic [CTX_PER_LANE-1:0]      window_refused,
+    output logic [CTX_PER_LANE-1:0]      window_no_donor,
+    output logic [CTX_PER_LANE-1:0][1:0] window_near,
+    output logic                         res_space,
+    output logic                         merge_claim,
+    output logic [     QUERIES-1:0]      res_queued,
+    output logic [     QUERIES-1:0]      window_busy
 );
 
   localparam int CREDIT_W = $clog2(RESULT_CREDITS + 1);
@@ -140,6 +141,7 @@ module tg_ctx_res
       .requested      (requested),
       .refused        (window_refused),
       .no_donor       (window_no_donor),
+      .near           (window_near),
       .merge_window   (merge_window),
       .merge_granted  (merge_granted),
       .merge_requested(merge_requested),

@@ -33,15 +33,16 @@ module tg_ctx_window
     input logic [QID_W-1:0] merge_query,
 
     // Flags
-    output logic [CTX_PER_LANE-1:0] window_need,
-    output logic [CTX_PER_LANE-1:0] granted,
-    output logic [CTX_PER_LANE-1:0] requested,
-    output logic [CTX_PER_LANE-1:0] refused,
-    output logic [CTX_PER_LANE-1:0] no_donor,
-    output logic                    merge_window,
-    output logic                    merge_granted,
-    output logic                    merge_requested,
-    output logic [     QUERIES-1:0] window_busy
+    output logic [CTX_PER_LANE-1:0]      window_need,
+    output logic [CTX_PER_LANE-1:0]      granted,
+    output logic [CTX_PER_LANE-1:0]      requested,
+    output logic [CTX_PER_LANE-1:0]      refused,
+    output logic [CTX_PER_LANE-1:0]      no_donor,
+    output logic [CTX_PER_LANE-1:0][1:0] near,
+    output logic                         merge_window,
+    output logic                         merge_granted,
+    output logic                         merge_requested,
+    output logic [     QUERIES-1:0]      window_busy
 );
 
   localparam int PICK_N = CTX_PER_LANE + 1;
@@ -52,6 +53,8 @@ module tg_ctx_window
   // ==========================================================================
   logic [CTX_PER_LANE-1:0] is_head;
   logic [CTX_PER_LANE-1:0] admitted;
+  logic [CTX_PER_LANE-1:0] in_horizon;
+  logic [CTX_PER_LANE-1:0] renewed;
 
   // Both compares are registered, so the lane sees a new head or an admitted
   // chunk two cycles after it reaches the boundary.
@@ -177,6 +180,8 @@ module tg_ctx_window
     if (!rst_n) begin
       granted     <= '0;
       refused     <= '0;
+      in_horizon  <= '0;
+      renewed     <= '0;
       requested   <= '0;
       asked       <= '0;
       seen        <= '0;
@@ -222,6 +227,16 @@ module tg_ctx_window
           granted[c] <= 1'b0;
         end
 
+        // Chunk known to be admitted. The admission compare of the cycle
+        // after a new chunk still names the old one, so it is skipped.
+        renewed[c] <= clear;
+        if (clear) begin
+          in_horizon[c] <= 1'b0;
+        end else if ((admitted[c] && !renewed[c]) ||
+                     (mine && result.window_granted && answer_live)) begin
+          in_horizon[c] <= 1'b1;
+        end
+
         // An admission named while the request was out, up to the compare of
         // the cycle in which the refusal is applied, makes the context ask
         // again rather than wait for its chunk to become the head.
@@ -254,7 +269,12 @@ module tg_ctx_window
   end
 
   always_comb begin
-    for (int c = 0; c < CTX_PER_LANE; c++) no_donor[c] = requested[c] || cand_hot[c];
+    for (int c = 0; c < CTX_PER_LANE; c++) begin
+      no_donor[c] = requested[c] || cand_hot[c];
+      // The head compare is a cycle behind a new chunk, so the class is
+      // gated by the ordered bit of the query that the context holds now.
+      near[c] = !qry[query[c]].ordered ? 2'd0 : is_head[c] ? 2'd2 : {1'b0, in_horizon[c]};
+    end
   end
 
   assign window_busy = outstanding;

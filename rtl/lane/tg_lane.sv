@@ -108,6 +108,7 @@ module tg_lane
   logic       [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth;
   logic       [CTX_PER_LANE-1:0]              ctx_alloc;
   logic       [CTX_PER_LANE-1:0]              ctx_between;
+  logic       [CTX_PER_LANE-1:0][        1:0] ctx_near;
   logic       [CTX_PER_LANE-1:0]              split_hold;
   logic                                       inj_valid;
   logic       [       CTX_W-1:0]              inj_ctx;
@@ -176,6 +177,7 @@ module tg_lane
       .ctx_depth        (ctx_depth),
       .ctx_alloc        (ctx_alloc),
       .ctx_between      (ctx_between),
+      .ctx_near         (ctx_near),
       .split_hold       (split_hold),
       .inj_valid        (inj_valid),
       .inj_ctx          (inj_ctx),
@@ -260,6 +262,7 @@ module tg_lane
       .ctx_depth        (ctx_depth),
       .ctx_alloc        (ctx_alloc),
       .ctx_between      (ctx_between),
+      .ctx_near         (ctx_near),
       .sum_valid        (sum_valid),
       .sum_ctx          (sum_ctx),
       .sum_depth        (sum_depth),

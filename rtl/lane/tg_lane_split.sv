@@ -28,6 +28,7 @@ module tg_lane_split
     input logic [CTX_PER_LANE-1:0][LEVEL_W-1:0] ctx_depth,
     input logic [CTX_PER_LANE-1:0]              ctx_alloc,
     input logic [CTX_PER_LANE-1:0]              ctx_between,
+    input logic [CTX_PER_LANE-1:0][        1:0] ctx_near,
 
     // frame writes
     input logic                 sum_valid,
@@ -200,6 +201,7 @@ module tg_lane_split
   // ==========================================================================
   logic [CTX_PER_LANE-1:0]                 ctx_ok;
   logic [CTX_PER_LANE-1:0][WORK_LOG_W-1:0] ctx_log;
+  logic [CTX_PER_LANE-1:0][           1:0] ctx_nr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,6 +213,7 @@ module tg_lane_split
         found = 1'b0;
         for (int d = 0; d < LEVELS; d++) avail[d] = more[c][d] && (LEVEL_W'(d) <= ctx_depth[c]);
         ctx_log[c] <= '0;
+        ctx_nr[c]  <= ctx_near[c];
         for (int d = LEVELS - 1; d >= 0; d--) begin
           if (avail[d]) ctx_log[c] <= wlog[c][d];
         end
@@ -223,22 +226,26 @@ module tg_lane_split
 
   logic [QUERIES-1:0]                 best_any;
   logic [QUERIES-1:0][WORK_LOG_W-1:0] best_log;
+  logic [QUERIES-1:0][           1:0] best_near;
 
   // The picks are trees of pairwise compares, five levels for 32 contexts, and
-  // the lower context wins a tie.
+  // the lower context wins a tie. In an ordered query the head's context ranks
+  // first and a context of an admitted chunk next, so the class is the top of
+  // the rank.
   localparam int PICK_N = 2 ** CTX_W;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      best_any <= '0;
+      best_any  <= '0;
+      best_near <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
         logic [PICK_N-1:0]                 any;
-        logic [PICK_N-1:0][WORK_LOG_W-1:0] top;
+        logic [PICK_N-1:0][WORK_LOG_W+1:0] top;
         for (int c = 0; c < PICK_N; c++) begin
           any[c] = (c < CTX_PER_LANE) && ctx_ok[c % CTX_PER_LANE]
                 && (ctx_query[c % CTX_PER_LANE] == QID_W'(q));
-          top[c] = ctx_log[c%CTX_PER_LANE];
+          top[c] = {ctx_nr[c%CTX_PER_LANE], ctx_log[c%CTX_PER_LANE]};
         end
         for (int span = 1; span < PICK_N; span *= 2) begin
           for (int c = 0; c < PICK_N; c += 2 * span) begin
@@ -246,21 +253,25 @@ module tg_lane_split
             any[c] = any[c] || any[c+span];
           end
         end
-        best_any[q] <= any[0];
-        best_log[q] <= top[0];
+        best_any[q]  <= any[0];
+        best_near[q] <= any[0] ? top[0][WORK_LOG_W+1:WORK_LOG_W] : 2'd0;
+        best_log[q]  <= top[0][WORK_LOG_W-1:0];
       end
     end
   end
 
   assign split.splittable = best_any;
   assign split.work_left  = best_log;
+  assign split.near       = best_near;
 
   // ==========================================================================
   // Donor among the contexts between operations
   // ==========================================================================
   // The pick is registered and tried in the next cycle. A context that a
   // picker took meanwhile is refused by the local slot, and the unit picks
-  // again. While the unit waits, the splittable contexts of the query are
+  // again. Only contexts of the best class that the lane advertises for the
+  // query are candidates, so a context further from the head that happens
+  // to be between operations never takes the split from the head. While the unit waits, the splittable contexts of the query are
   // held out of the line pick, because an idle line picker would otherwise
   // take each of them in the first cycle that it is between operations.
   logic             pick_any;
@@ -269,12 +280,13 @@ module tg_lane_split
   always_ff @(posedge clk) begin
     logic [PICK_N-1:0]                 any;
     logic [PICK_N-1:0][     CTX_W-1:0] pick;
-    logic [PICK_N-1:0][WORK_LOG_W-1:0] top;
+    logic [PICK_N-1:0][WORK_LOG_W+1:0] top;
     for (int c = 0; c < PICK_N; c++) begin
       any[c]  = (c < CTX_PER_LANE) && ctx_ok[c % CTX_PER_LANE] && ctx_between[c % CTX_PER_LANE]
-             && (ctx_query[c % CTX_PER_LANE] == req.query);
+             && (ctx_query[c % CTX_PER_LANE] == req.query)
+             && (ctx_nr[c % CTX_PER_LANE] >= best_near[req.query]);
       pick[c] = CTX_W'(c);
-      top[c] = ctx_log[c%CTX_PER_LANE];
+      top[c] = {ctx_nr[c%CTX_PER_LANE], ctx_log[c%CTX_PER_LANE]};
     end
     for (int span = 1; span < PICK_N; span *= 2) begin
       for (int c = 0; c < PICK_N; c += 2 * span) begin
@@ -354,7 +366,7 @@ module tg_lane_split
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
         hold[c] <= ((state == SP_PICK) || (state == SP_WAIT)) && ctx_ok[c]
-                && (ctx_query[c] == req.query);
+                && (ctx_query[c] == req.query) && (ctx_nr[c] >= best_near[req.query]);
       end
     end
   end

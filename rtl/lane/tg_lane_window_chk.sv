@@ -42,7 +42,15 @@ module tg_lane_window_chk
     input logic [  CTX_W-1:0] merge_owner,
     input logic               split_go,
     input logic [  CTX_W-1:0] split_ctx,
-    input logic [QUERIES-1:0] quiet
+    input logic [QUERIES-1:0] quiet,
+
+    // donor rank
+    input logic [CTX_PER_LANE-1:0][1:0] near,
+    input logic [CTX_PER_LANE-1:0][1:0] donor_near,
+    input logic [       QID_W-1:0]      donor_query,
+    input logic                         pick_any,
+    input logic [       CTX_W-1:0]      pick_ctx,
+    input logic [     QUERIES-1:0][1:0] advertised_near
 );
 
   // ==========================================================================
@@ -134,6 +142,46 @@ module tg_lane_window_chk
         ctx_state[c] == CTX_IDLE
     ) |-> !granted[c])
     else $error("idle context %0d of query %0d holds a window credit", c, ctx_query[c]);
+  end
+
+  // ==========================================================================
+  // Donor rank
+  // ==========================================================================
+  // The donor pick is registered, so it answers the classes and the
+  // advertised class of the cycle before.
+  logic [CTX_PER_LANE-1:0][1:0] donor_near_d;
+  logic [     QUERIES-1:0][1:0] advertised_d;
+  logic [       QID_W-1:0]      donor_query_d;
+
+  always_ff @(posedge clk) begin
+    donor_near_d  <= donor_near;
+    advertised_d  <= advertised_near;
+    donor_query_d <= donor_query;
+  end
+
+  a_donor_near :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_any |-> (donor_near_d[pick_ctx] >= advertised_d[donor_query_d]))
+  else
+    $error(
+        "split donor %0d of class %0d picked while the lane advertises class %0d",
+        pick_ctx,
+        donor_near_d[pick_ctx],
+        advertised_d[donor_query_d]
+    );
+
+  for (genvar c = 0; c < CTX_PER_LANE; c++) begin : g_near
+    a_near_ordered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (near[c] != '0) && (ctx_state[c] != CTX_IDLE) |-> qry[ctx_query[c]].ordered)
+    else $error("context %0d is near the head of a query that is not ordered", c);
+  end
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_advertised
+    a_advertise_ordered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (advertised_near[q] != '0) |-> qry[q].ordered)
+    else $error("near advertised for query %0d, which is not ordered", q);
   end
 
 endmodule

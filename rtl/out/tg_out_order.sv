@@ -41,6 +41,7 @@ module tg_out_order
     output logic [QUERIES-1:0][ NODE_W-1:0] head_node,
     output logic [QUERIES-1:0]              head_load,
     output logic [QUERIES-1:0]              run_stall,
+    output logic [QUERIES-1:0][CHUNK_W-1:0] root_base,
     output logic                            busy,
 
     // Horizon: admitted flags per chunk node and the admission broadcast
@@ -187,6 +188,7 @@ module tg_out_order
   logic    [QUERIES-1:0][    HCOUNT_W-1:0] horizon_count;
   logic    [QUERIES-1:0][      NODE_W-1:0] horizon_last;
   logic    [QUERIES-1:0]                   advance_ready;
+  logic    [QUERIES-1:0]                   advance_idle;
   logic                                    advance_valid;
   logic    [  QID_W-1:0]                   advance_pick;
   logic    [  QID_W-1:0]                   advance_turn;
@@ -236,7 +238,7 @@ module tg_out_order
           root_linked[q][horizon_last[q][NODE_IDX_W-1:0]] ||
           (CHUNK_W'(follow_offset) < (appended[q] - root_next[q]));
       advance_ready[q] = ordered[q] && active[q] && !killed[q] && !start[q] && head_reg[q] &&
-          !remove_pend[q] && admit_room[q] && follow_there &&
+          !remove_pend[q] && !advance_idle[q] && admit_room[q] && follow_there &&
           (horizon_count[q] < HCOUNT_W'(HORIZON_CHUNKS));
     end
     advance_valid = 1'b0;
@@ -531,6 +533,45 @@ module tg_out_order
   end
 
   assign head_valid = head_reg & ordered;
+
+  // An advance that found nothing to admit is not taken again until the
+  // list or the head changes. Under the dispatcher's hand-out bound the last
+  // admitted node often points at a root chunk not yet handed out, and the
+  // sequencer would otherwise spend itself on that read.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      advance_idle <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic here;
+        here = (seq_query == QID_W'(q));
+        if (start[q] || (append_reg && (append_entry.query == QID_W'(q))) ||
+            (link_donor && here) || (resolve && here)) begin
+          advance_idle[q] <= 1'b0;
+        end else if ((seq_state == SEQ_RESOLVE) && seq_live && seq_advance && here &&
+                     !(next_there && head_reg[q] && !admitted[q][seq_next])) begin
+          advance_idle[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Root chunks committed, for the dispatcher's hand-out bound. Root chunks
+  // become the head in identifier order, so the count is root_next, less
+  // the head while it is a root chunk.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      root_base <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        if (start[q]) begin
+          root_base[q] <= '0;
+        end else begin
+          root_base[q] <= root_next[q] - CHUNK_W'(head_reg[q] && !head_node[q][NODE_W-1]);
+        end
+      end
+    end
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   logic insert_in_ready_unused;

@@ -86,6 +86,7 @@ module tg_top
 
   logic [QUERIES-1:0]            drained;
   logic [QUERIES-1:0]            out_stalled;
+  logic [QUERIES-1:0][CHUNK_W-1:0] root_base;
   logic [QUERIES-1:0]            disp_quiet;
   logic [QUERIES-1:0]            out_quiet;
   logic [LANES-1:0][QUERIES-1:0] lane_quiet;
@@ -171,6 +172,7 @@ module tg_top
     .split       (split_bus),
     .finish      (finish_bus.disp),
     .out_stalled (out_stalled),
+    .root_base   (root_base),
     .drained     (drained),
     .quiet       (disp_quiet)
   );
@@ -247,6 +249,7 @@ module tg_top
     .err           (out_err.src),
     .stalled       (out_stalled),
     .quiet         (out_quiet),
+    .root_base     (root_base),
     .m_axi_awvalid (m_axi_awvalid),
     .m_axi_awready (m_axi_awready),
     .m_axi_awid    (m_axi_awid),
