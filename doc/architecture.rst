@@ -1356,11 +1356,11 @@ not built yet.
      - Root chunks far down the order cannot take the contexts and fill the
        window share, and the hand-out never waits for a head that will not
        come
-     - Planned
+     - Built
    * - A held-back query that no donor can serve, or whose split is refused,
        leaves the hand-out to the other queries
      - A held-back query never keeps an idle context from another query
-     - Planned
+     - Built
    * - One idle context is kept for each query slot that holds none
      - A query that holds every context cannot keep a later query from
        starting when its ring fills

@@ -772,7 +772,7 @@ were recomputed and hold. Rows 36 and 37 were found in the plan, and rows
        alike, so the admitted chunk became the donor although the text
        says the head comes first.
      - Low, missed rank
-     - ``near`` is a two-bit class (2 head, 1 admitted, 0 other) in the
+     - ``donor_class`` is a two-bit class (2 head, 1 admitted, 0 other) in the
        lanes' rank and in the dispatcher's donor choice. Lane datasheet,
        section 10.2, and Dispatcher and Output datasheet, section 1.4.
      - a_donor_near in tg_disp_chk and tg_lane_window_chk.

@@ -136,16 +136,16 @@ under way), because such a slot is neither free nor reserved.
 
 Every lane advertises per query a registered ``splittable`` bit,
 ``work_left``, the log2 of the work its best donor context could give, and
-``near``, that context's two-bit class: 2 when it holds the head chunk, 1
+``donor_class``, that context's two-bit class: 2 when it holds the head chunk, 1
 when it holds a chunk that the lane knows to be admitted, 0 otherwise (Lane
 datasheet, section 10.2). For each query the dispatcher picks, in a
-registered stage, the lane with the largest pair of ``near`` and
-``work_left``, ``near`` first, among those that advertise the
+registered stage, the lane with the largest pair of ``donor_class`` and
+``work_left``, ``donor_class`` first, among those that advertise the
 query, hold no request of the dispatcher and show ``work_left`` of at least
 1, and the lower lane wins a tie. A lane that can take the split within
 itself (section 1.2) is ranked with its ``work_left`` raised by 2,
 saturated, because its hand-over needs no beats. The rank is a register
-stage of its own in front of the choice. ``near`` is zero for an unordered
+stage of its own in front of the choice. ``donor_class`` is zero for an unordered
 query, so the choice among its lanes is as before. A query is eligible for
 a split request when its cursor is used up or it is held back (section
 1.8), it has at least one live chunk, it has no pass flag set while another
@@ -255,16 +255,16 @@ plan record has ``ordered`` set. tg_cmd clears that bit in count form, so a
 count query with the ordered flag is never held back, as tg_out never runs
 it ordered. The inputs of the bound are listed below.
 
-============= ========================= =========================================
-Input         Width                     Meaning
-============= ========================= =========================================
-``root_base`` QUERIES x CHUNK_W, tg_out Root chunks of the query whose finish has
-                                        been committed, which is the identifier
-                                        of the first root chunk not committed
-``near``      QUERIES x 2 per lane, on  Class of the lane's best donor context
-              ``tg_split_if``           of the query: 2 head chunk, 1 a chunk
-                                        known to be admitted, 0 other
-============= ========================= =========================================
+=============== ========================= =========================================
+Input           Width                     Meaning
+=============== ========================= =========================================
+``root_base``   QUERIES x CHUNK_W, tg_out Root chunks of the query whose finish has
+                                          been committed, which is the identifier
+                                          of the first root chunk not committed
+``donor_class`` QUERIES x 2 per lane, on  Class of the lane's best donor context
+                ``tg_split_if``           of the query: 2 head chunk, 1 a chunk
+                                          known to be admitted, 0 other
+=============== ========================= =========================================
 
 ``root_base`` is registered on entry. Per query the dispatcher then keeps the
 limit, ``root_base`` + ROOT_AHEAD while the cursor runs and ROOT_AHEAD before
@@ -290,7 +290,7 @@ that cycle, and it keeps the query out of the split side of the choice. The
 block is therefore set in the first cycle in which the flag is, and the
 query choice gains one AND term and no new compare.
 
-The donor choice of section 1.4 compares the pair of ``near`` and the rank
+The donor choice of section 1.4 compares the pair of ``donor_class`` and the rank
 in its tree. The choice stays one registered stage, with the near bit of
 the winner kept beside it. The rules that verification needs are listed
 below.
@@ -304,7 +304,7 @@ Nothing of the query out          The cursor's next chunk is inside the bound
                                   from the fifth cycle after the last commit
                                   leaves tg_out's intake
 Held back, donor lanes            The split request goes to a lane of the
-                                  highest ``near`` class among the lanes that
+                                  highest ``donor_class`` among the lanes that
                                   advertise the query with work
 Held back, no donor               Not eligible, and the choice goes to the
                                   other queries by the fewest-live-chunks rule
@@ -316,7 +316,7 @@ Refused split of an ordered query No split of that query from the cycle after
 Kill while held back              The cursor is emptied, so no root chunk and
                                   no split request follows, as for any kill
 Unordered or count form           Never held back, and every lane advertises
-                                  ``near`` clear for the query
+                                  ``donor_class`` clear for the query
 ================================= ==============================================
 
 2 Output unit design
@@ -834,8 +834,8 @@ tg_disp_chk    Work items and split requests held and stable until taken
                queries: no root chunk handed out at or beyond the registered
                ``root_base`` + ROOT_AHEAD, ``root_base`` never above the root
                chunks handed out and never falling while the cursor runs,
-               the donor choice of the highest ``near`` class among the
-               candidate lanes, ``near`` clear for a query that is not
+               the donor choice of the highest ``donor_class`` among the
+               candidate lanes, ``donor_class`` clear for a query that is not
                ordered, and no split of a query while its pass block is set
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle

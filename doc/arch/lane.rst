@@ -743,7 +743,7 @@ idle, takes new work or its query ends. A chunk never leaves the horizon
 before it has finished, so the flag is never stale while the context holds
 the chunk. A recipient whose chunk was admitted at its insertion, before
 the recipient took it, has missed the broadcast and learns it at its first
-grant. A context's class (``near``) is 2 when it is the head (``is_head``),
+grant. A context's class (``donor_class``) is 2 when it is the head (``is_head``),
 1 when ``in_horizon`` is set, and 0 otherwise. The split unit ranks donors
 by class first and remaining work second (section 12), so a split of an
 ordered query is taken from the head, then from an admitted chunk, and from
@@ -900,9 +900,9 @@ again, and nothing else changes.
 
 The split unit (tg_lane_split) takes one request at a time on the lane's
 tg_split_if. It advertises per query ``splittable``, ``work_left`` and
-``near`` from the context summaries in two registered stages (a per-context
+``donor_class`` from the context summaries in two registered stages (a per-context
 select of the shallowest depth with work, then a 32-way pick of the context
-with the largest pair of class and log, class first). ``near`` is the class
+with the largest pair of class and log, class first). ``donor_class`` is the class
 of that context (section 10.2). A request is refused at once when the query has no splittable context,
 is killed or inactive, or its epoch is not current, each as the lane boundary
 registered it a cycle before. SPLIT enters the local slot only in a cycle in
@@ -1270,7 +1270,7 @@ a_request_no_head      A context with a request outstanding takes no head credit
 a_donor_request        No context with a request outstanding is taken as a split donor
 a_donor_near           The donor's class is at least the class advertised for its query at the pick
 a_near_ordered         A context of a query that is not ordered has class 0
-a_advertise_ordered    A non-zero ``near`` is advertised only for ordered queries
+a_advertise_ordered    A non-zero ``donor_class`` is advertised only for ordered queries
 a_quiet_answered       ``quiet[q]`` is low while a request of q is outstanding
 a_idle_no_credit       A context idle for two cycles holds no window credit
 a_window_nonhead       A window credit is taken only for a chunk of an ordered query

@@ -120,29 +120,29 @@ module tb_disp;
   split_beat_t [LANES-1:0] donor_beat;
   logic [LANES-1:0][QUERIES-1:0] splittable;
   logic [LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left;
-  logic [LANES-1:0][QUERIES-1:0][1:0] near;
+  logic [LANES-1:0][QUERIES-1:0][1:0] donor_class;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign work[l].item_ready  = lane_ready[l];
-    assign work[l].idle        = CTX_CNT_W'(idle_count[l]);
-    assign work[l].busy        = (idle_count[l] != CTX_PER_LANE);
-    assign work[l].beat_ready  = lane_beat_ready[l];
-    assign lane_valid[l]       = work[l].item_valid;
-    assign lane_item[l]        = work[l].item;
-    assign lane_beat_valid[l]  = work[l].beat_valid;
-    assign lane_beat_last[l]   = work[l].beat_last;
-    assign lane_beat_data[l]   = work[l].beat_data;
-    assign req_valid[l]        = split[l].req_valid;
-    assign req[l]              = split[l].req;
-    assign donor_ready[l]      = split[l].beat_ready;
-    assign split[l].req_ready  = req_ready[l];
-    assign split[l].rep_valid  = rep_valid[l];
-    assign split[l].rep        = rep[l];
-    assign split[l].beat_valid = donor_valid[l];
-    assign split[l].beat       = donor_beat[l];
-    assign split[l].splittable = splittable[l];
-    assign split[l].work_left  = work_left[l];
-    assign split[l].near       = near[l];
+    assign work[l].item_ready   = lane_ready[l];
+    assign work[l].idle         = CTX_CNT_W'(idle_count[l]);
+    assign work[l].busy         = (idle_count[l] != CTX_PER_LANE);
+    assign work[l].beat_ready   = lane_beat_ready[l];
+    assign lane_valid[l]        = work[l].item_valid;
+    assign lane_item[l]         = work[l].item;
+    assign lane_beat_valid[l]   = work[l].beat_valid;
+    assign lane_beat_last[l]    = work[l].beat_last;
+    assign lane_beat_data[l]    = work[l].beat_data;
+    assign req_valid[l]         = split[l].req_valid;
+    assign req[l]               = split[l].req;
+    assign donor_ready[l]       = split[l].beat_ready;
+    assign split[l].req_ready   = req_ready[l];
+    assign split[l].rep_valid   = rep_valid[l];
+    assign split[l].rep         = rep[l];
+    assign split[l].beat_valid  = donor_valid[l];
+    assign split[l].beat        = donor_beat[l];
+    assign split[l].splittable  = splittable[l];
+    assign split[l].work_left   = work_left[l];
+    assign split[l].donor_class = donor_class[l];
   end
 
   // ==========================================================================
@@ -424,7 +424,7 @@ module tb_disp;
       donor_beat      <= '0;
       splittable      <= '0;
       work_left       <= '0;
-      near            <= '0;
+      donor_class     <= '0;
     end else begin
       rep_valid <= '0;
 
@@ -542,7 +542,7 @@ module tb_disp;
           end
           splittable[l][q] <= !hold[q] && (most >= 2) && ($urandom_range(99) < advertise_pct);
           work_left[l][q] <= WORK_LOG_W'(floor_log2((most > 0) ? most : 1));
-          near[l][q] <= (ordered_q[q] && ($urandom_range(
+          donor_class[l][q] <= (ordered_q[q] && ($urandom_range(
               99
           ) < near_pct)) ? 2'($urandom_range(
               2, 1

@@ -15,12 +15,12 @@ interface tg_split_if
   split_beat_t           beat;
   logic [QUERIES-1:0]                  splittable;
   logic [QUERIES-1:0][WORK_LOG_W-1:0]  work_left;
-  logic [QUERIES-1:0][1:0]             near;
+  logic [QUERIES-1:0][1:0]             donor_class;
 
   modport disp (output req_valid, req, beat_ready,
-                input  req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, near);
+                input  req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, donor_class);
   modport lane (input  req_valid, req, beat_ready,
-                output req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, near);
+                output req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, donor_class);
   modport mon  (input  req_valid, req, req_ready, rep_valid, rep, beat_valid, beat, beat_ready,
-                splittable, work_left, near);
+                splittable, work_left, donor_class);
 endinterface

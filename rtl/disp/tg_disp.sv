@@ -89,7 +89,7 @@ module tg_disp
     assign donor_beat[l]       = split[l].beat;
     assign splittable_in[l]    = split[l].splittable;
     assign work_left_in[l]     = split[l].work_left;
-    assign near_in[l]          = split[l].near;
+    assign near_in[l]          = split[l].donor_class;
     assign split[l].req_valid  = req_valid[l];
     assign split[l].req        = req[l];
     assign split[l].beat_ready = donor_ready[l];
@@ -290,7 +290,10 @@ module tg_disp
   logic       [     LANES-1:0]             rec_wait;
   logic       [   QUERIES-1:0]             donor_ok;
   logic       [   QUERIES-1:0][LANE_W-1:0] best_donor;
+  // The class of the chosen donor is read by the checker only
+  // verilator lint_off UNUSEDSIGNAL
   logic       [   QUERIES-1:0][     1:0] best_near;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                    rel_valid;
   logic                                    rel_all;
   logic       [     QID_W-1:0]             rel_query;
@@ -329,7 +332,7 @@ module tg_disp
       .epoch          (epoch),
       .splittable     (splittable_r),
       .work_left      (work_rank),
-      .near           (near_r),
+      .donor_class    (near_r),
       .donor_ok       (donor_ok),
       .best_donor     (best_donor),
       .best_near      (best_near),

@@ -389,7 +389,7 @@ module tg_disp_chk
       a_near_ordered :
       assert property (@(posedge clk) disable iff (!rst_n || start[q] || !active[q])
           !ordered[q] |-> (near_r[l][q] == '0))
-      else $error("%m: query %0d is not ordered and lane %0d advertises near", q, l);
+      else $error("%m: query %0d is not ordered and lane %0d advertises a donor class", q, l);
     end
 
     a_pass_split :

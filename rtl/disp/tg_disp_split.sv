@@ -16,7 +16,7 @@ module tg_disp_split
     input  logic       [QUERIES-1:0][EPOCH_W-1:0]                 epoch,
     input  logic       [  LANES-1:0][QUERIES-1:0]                 splittable,
     input  logic       [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left,
-    input  logic       [  LANES-1:0][QUERIES-1:0][           1:0] near,
+    input  logic       [  LANES-1:0][QUERIES-1:0][           1:0] donor_class,
     output logic       [QUERIES-1:0]                              donor_ok,
     output logic       [QUERIES-1:0][ LANE_W-1:0]                 best_donor,
     output logic       [QUERIES-1:0][        1:0]                 best_near,
@@ -222,7 +222,7 @@ module tg_disp_split
         if (n < LANES) begin
           donor_node_valid[q][LANE_POW-1+n] = splittable[n][q] && !rec_busy[n] &&
               (work_left[n][q] >= WORK_LOG_W'(MIN_LOG));
-          donor_node_work[q][LANE_POW-1+n] = {near[n][q], work_left[n][q]};
+          donor_node_work[q][LANE_POW-1+n] = {donor_class[n][q], work_left[n][q]};
         end
       end
       for (int n = LANE_POW - 2; n >= 0; n--) begin

@@ -141,7 +141,7 @@ module tg_ctx_res
       .requested      (requested),
       .refused        (window_refused),
       .no_donor       (window_no_donor),
-      .near           (window_near),
+      .donor_class    (window_near),
       .merge_window   (merge_window),
       .merge_granted  (merge_granted),
       .merge_requested(merge_requested),

@@ -38,7 +38,7 @@ module tg_ctx_window
     output logic [CTX_PER_LANE-1:0]      requested,
     output logic [CTX_PER_LANE-1:0]      refused,
     output logic [CTX_PER_LANE-1:0]      no_donor,
-    output logic [CTX_PER_LANE-1:0][1:0] near,
+    output logic [CTX_PER_LANE-1:0][1:0] donor_class,
     output logic                         merge_window,
     output logic                         merge_granted,
     output logic                         merge_requested,
@@ -273,7 +273,7 @@ module tg_ctx_window
       no_donor[c] = requested[c] || cand_hot[c];
       // The head compare is a cycle behind a new chunk, so the class is
       // gated by the ordered bit of the query that the context holds now.
-      near[c] = !qry[query[c]].ordered ? 2'd0 : is_head[c] ? 2'd2 : {1'b0, in_horizon[c]};
+      donor_class[c] = !qry[query[c]].ordered ? 2'd0 : is_head[c] ? 2'd2 : {1'b0, in_horizon[c]};
     end
   end
 

@@ -150,12 +150,12 @@ bind tg_lane tg_lane_window_chk u_window_chk (
     .split_go       (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SPLIT)),
     .split_ctx      (u_ctx.inj_ctx),
     .quiet          (quiet),
-    .near           (u_ctx.ctx_near),
+    .ctx_class      (u_ctx.ctx_near),
     .donor_near     (u_split.ctx_nr),
     .donor_query    (u_split.req.query),
     .pick_any       (u_split.pick_any),
     .pick_ctx       (u_split.pick_ctx),
-    .advertised_near(split.near)
+    .advertised_near(split.donor_class)
 );
 
 bind tg_seek tg_seek_chk u_chk (

@@ -262,7 +262,7 @@ module tg_lane_split
 
   assign split.splittable = best_any;
   assign split.work_left  = best_log;
-  assign split.near       = best_near;
+  assign split.donor_class       = best_near;
 
   // ==========================================================================
   // Donor among the contexts between operations

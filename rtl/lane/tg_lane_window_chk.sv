@@ -45,7 +45,7 @@ module tg_lane_window_chk
     input logic [QUERIES-1:0] quiet,
 
     // donor rank
-    input logic [CTX_PER_LANE-1:0][1:0] near,
+    input logic [CTX_PER_LANE-1:0][1:0] ctx_class,
     input logic [CTX_PER_LANE-1:0][1:0] donor_near,
     input logic [       QID_W-1:0]      donor_query,
     input logic                         pick_any,
@@ -173,7 +173,7 @@ module tg_lane_window_chk
   for (genvar c = 0; c < CTX_PER_LANE; c++) begin : g_near
     a_near_ordered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (near[c] != '0) && (ctx_state[c] != CTX_IDLE) |-> qry[ctx_query[c]].ordered)
+        (ctx_class[c] != '0) && (ctx_state[c] != CTX_IDLE) |-> qry[ctx_query[c]].ordered)
     else $error("context %0d is near the head of a query that is not ordered", c);
   end
 
@@ -181,7 +181,7 @@ module tg_lane_window_chk
     a_advertise_ordered :
     assert property (@(posedge clk) disable iff (!rst_n)
         (advertised_near[q] != '0) |-> qry[q].ordered)
-    else $error("near advertised for query %0d, which is not ordered", q);
+    else $error("donor class advertised for query %0d, which is not ordered", q);
   end
 
 endmodule
