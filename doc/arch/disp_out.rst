@@ -928,7 +928,9 @@ dv/out         Packer alignment for one to six variables with random masks
 The output unit of the default build was synthesized alone on the ASAP7
 slow-corner cells at 1739 ps with ``make synth SYNTH_TOPS=tg_out``, against
 the block's SDC, which gives each unit port 870 ps, half the period. The
-dispatcher was synthesized in the pnr build only (``make pnr-synth-tg_disp``).
+dispatcher with the ordered hand-out bound was synthesized alone in the
+default build in the same way (``make synth SYNTH_TOPS=tg_disp``), and
+earlier in the pnr build (``make pnr-synth-tg_disp``).
 The layout estimate includes the buffering that placement adds, while the
 netlist path report is taken before any buffering. The results are below, in
 ps.
@@ -940,6 +942,9 @@ tg_out  234,592 50,497    +50.0    -2,157.6 The chunk tail table's row register
                                             into the window's forward tail,
                                             through unbuffered nets to about 50
                                             macros
+tg_disp 43,212  8,484     +9.0     -25.9    A query cursor's chunk end, from its
+                                            ``next`` register through the split
+                                            33-bit step add back into ``next``
 tg_disp \-      \-        +16      \-       Pnr build, estimate only
 ======= ======= ========= ======== ======== ======================================
 
@@ -957,7 +962,12 @@ by the estimate and by 14.8 ps in the netlist, whose worst path ran from the
 item registers through the query and donor choice into the request records.
 Most of its registers are the eight hand-over skid buffers (two entries of
 257 bits each) and the four identifier bitmaps of 256 bits. Its layout in
-the pnr build meets the clock at both corners (README, section 2.2).
+the pnr build meets the clock at both corners (README, section 2.2). The
+run with the hand-out bound adds 1,301 cells and 217 registers. Its five
+worst netlist endpoints are the cursors' ``next`` registers (-25.9 to
+-10.5 ps), a path that the bound does not touch and that met the clock in
+the earlier run, so it is one of the adds whose netlist build changes from
+run to run (below). None of the bound's logic is among the worst paths.
 
 The netlist report is taken before buffering, and synthesis sizes its adders
 for the layout estimate. In the runs made while the unit was retimed, adds
