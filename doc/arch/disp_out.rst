@@ -967,7 +967,9 @@ run with the hand-out bound adds 1,301 cells and 217 registers. Its five
 worst netlist endpoints are the cursors' ``next`` registers (-25.9 to
 -10.5 ps), a path that the bound does not touch and that met the clock in
 the earlier run, so it is one of the adds whose netlist build changes from
-run to run (below). None of the bound's logic is among the worst paths.
+run to run (below). The cursors' ``size`` registers miss by up to 4.6 ps
+from ``rst_n`` in the same report. None of the bound's logic is among the
+30 worst endpoints, which all lie in the cursors.
 
 The netlist report is taken before buffering, and synthesis sizes its adders
 for the layout estimate. In the runs made while the unit was retimed, adds
