@@ -1578,11 +1578,19 @@ budget.
        are handed out before the first split, their results fill the share
        while they wait for the head, and the head's context then runs
        almost alone, which gave 19.03 times the unordered cycles in
-       top_default_ordered_dense. With the bound the run is limited the
-       other way: four root keys of rmat_s6 hold too little splittable
-       work to keep 256 contexts busy, and the split monitor of that test
-       showed 90 to 250 of the 256 contexts idle through most of the
-       ordered run at ROOT_AHEAD = 1. The goal is not met (README,
+       top_default_ordered_dense. With the bound the run is limited by
+       the rate of splits instead. In the ordered run at ROOT_AHEAD = 1
+       with ``+SPLIT_MONITOR``, 90 to 250 of the 256 contexts were idle
+       through most of the run, and 14,677 splits were accepted in about
+       273,000 cycles, 0.054 per cycle, with hand-overs of 61 cycles on
+       average and a third of the requests refused for lack of work. The
+       sizing above needs about 80 running pieces of a few entries each,
+       which at a few hundred cycles per piece takes several times that
+       split rate. A lane holds one split request of the dispatcher at a
+       time, so the rate is bounded by LANES per hand-over time, and the
+       bound cannot raise it. The window share of 384 entries, about 430
+       tuples of this listing, also lets the run compute only about half
+       a root key ahead of the head. The goal is not met (README,
        section 5). HORIZON_CHUNKS = 128
        lets the horizon reach that count, and WIN_ADMIT stops it early when
        the chunks are larger. The ratio test reports, for each of its two
