@@ -2075,3 +2075,9 @@ W5  The lane's donor pick drops the class, so a context outside  a_donor_near   
     the horizon is the donor while the head or an admitted       (tg_lane_window
     chunk has work                                               _chk)
 === ============================================================ ================== =================
+
+The three rows were run with ``make mutants MUTANTS="W3 W4 W5"`` and each
+was killed in simulation. W3 failed ``a_root_bound`` and the testbench's own
+bound check, W4 failed ``a_donor_near`` of tg_disp_chk, and W5 failed first
+the lane checker's rule that every split candidate is held out of the line
+pick and then ``a_donor_near`` of tg_lane_window_chk.
