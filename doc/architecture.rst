@@ -843,7 +843,12 @@ chunks or while a removal of the head is pending, ``root_base``, the
 lanes' donor classes and the pass flag. These shapes are covered by the
 dispatcher's unit tests of the bound and by the top-level ordered tests on
 the builds with ROOT_AHEAD = 1, under the output unit's checks of the order
-list.
+list. A model with the bound (three keys in root chunks of two and one
+keys, ROOT_AHEAD = 1 and a count of committed root chunks) ran past five
+minutes, at about 2.9 million states, with the other query's root item.
+Without that item it passed in 50 s with every cover hit, but the planted
+orders NO_ITEM_COUNT and RELEASE_AT_ACK were no longer caught, so the model
+is kept at the size above.
 
 The model leaves out the other query slots beyond that item, and with them
 the fair share, the out_stalled rule and the per-slot reserve, the output

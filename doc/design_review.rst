@@ -744,8 +744,10 @@ were recomputed and hold. Rows 36 and 37 were found in the plan, and rows
        chunks remain, a root item of the same query waiting during its
        split and root chunks appended behind splits or during a removal.
      - Medium, unverified protocol shape
-     - The Microarchitecture, section 9.3, lists what the model leaves out.
-       The model was not extended with the bound.
+     - The Microarchitecture, section 9.3, lists what the model leaves out
+       and why the model was not extended with the bound: with it the run
+       passed five minutes, and cut down to fit it no longer caught two of
+       its planted orders.
      - None in the model. dv/disp bound phases and the top-level ordered
        tests cover the shapes.
    * - 43
