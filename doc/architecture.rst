@@ -111,9 +111,10 @@ with *(not built)*. The table below gives the state of each feature.
      - Section 7.2
    * - Packed neighbor lists, decoded in the lane's seek path
      - Planned
-     - Sections 7.5 and 9.4, and the Lane datasheet, section 17. Not built,
-       and a plan that names a packed relation is not refused in this
-       release
+     - Sections 7.5 and 9.5, and the Lane datasheet, section 17. The
+       decode pipeline is built and tested alone, and the lanes do not use
+       it yet, so the command unit refuses a plan that names a packed
+       relation with fault FORMAT
 
 2 Clock and reset
 =================
@@ -177,6 +178,32 @@ which is 64 sets in the default build and 8 in a 64 KiB build. A line is 64
 bytes, or LINE_IDS = 16 vertex IDs, in every build. Keys are 32 bits, and a
 key bound that can exceed 0xFFFFFFFF (for example x+1) is carried with 33
 bits. List positions are 40 bits, and counts are 64 bits.
+
+ROOT_AHEAD bounds how far the root chunks of an ordered query run ahead of
+its first root chunk not yet committed (section 9.4). It is derived in
+``tg_pkg`` from the window share and the build's contexts as WIN_SHARE / 96,
+at least 1 and at most CTX_TOTAL / 2. The root chunks handed out ahead of
+the head store their results in the window until they become the head, and
+the division leaves each of them room for 96 entries of the share before
+the share fills. The upper limit keeps half the contexts for split pieces.
+The divisor was set by measurement on the default build. In
+top_default_ordered_dense (section 13) the ordered listing took 5.23 times
+the unordered cycles at ROOT_AHEAD = 1 and 6.11 at 4, while the first
+ordered query of top_default_ordered took twice as long at 1 as at 4, so 4
+was kept. A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
+derived value. No build file list sets it. The values per build are listed
+below.
+
+======= ========= ========= ==========
+Build   CTX_TOTAL WIN_SHARE ROOT_AHEAD
+======= ========= ========= ==========
+default 256       384       4
+pnr     16        48        1
+lane1   32        96        1
+lane2   64        96        1
+ctx4    4         48        1
+block4  32        96        1
+======= ========= ========= ==========
 
 4 Units
 =======
@@ -336,6 +363,7 @@ Signal      From       To      Meaning
 =========== ========== ======= ========================================================
 drained     tg_disp    tg_cmd  The query's cursor is used up and no chunk is live
 out_stalled tg_out     tg_disp The query's output is back-pressured
+root_base   tg_out     tg_disp Root chunks of the ordered query committed, CHUNK_W bits per query
 quiet       every unit tg_cmd  AND of the quiet flags of tg_disp, tg_out and every lane
 lane_busy   tg_lane    tg_regs Any context of the lane holds work
 =========== ========== ======= ========================================================
@@ -668,7 +696,8 @@ lower lane wins a tie. New work goes to the active query with the fewest live
 chunks, which is the number of contexts it holds, and never to a query whose
 output is back-pressured, so a stalled query cannot take over the contexts.
 Because the dispatcher's inputs are registered, a query whose out_stalled
-bit rises in cycle t gets no new item from cycle t+2 on.
+bit rises in cycle t gets no new item from cycle t+2 on. A root chunk of an
+ordered query is further held to the bound of section 9.4.
 
 The dispatcher keeps one idle context in the block for each query slot that
 is free, and for each active slot that holds no live chunk and still has
@@ -688,7 +717,8 @@ an arrival whose epoch is not current.
 9.2 Range splitting
 -------------------
 
-Once a query's root range is used up, an idle lane's request for work is
+Once a query's root range is used up, or while an ordered query is held
+back by the bound of section 9.4, an idle lane's request for work is
 answered with a split of a busy context. tg_disp reserves the target context,
 allocates the new chunk identifier and a group slot and counts the chunk live
 when it sends the split request, and releases them on a refusal. It asks the
@@ -911,12 +941,28 @@ within seven minutes, so a key has two positions, and a key is split at
 depth 1 at most once. The model therefore leaves out a key shared by three
 contexts and a cut inside a block after a position that the donor has
 searched (the donor is held from its decision, so every cut lies after the
-positions it has searched). Within one query a split is requested only once
+positions it has searched). In the model a split is requested only once
 the root range is used up, so a root item waits in an item register during
 a split only for another query. The model gives that query one root item,
 after the range is used up, and nothing else. It holds one root chunk and
 three chunk identifiers, which hold back a split while three chunks are
 live, and a root chunk appended behind split chunks is not modelled.
+
+The model leaves out the ordered hand-out bound of section 9.4, because its
+range is one root chunk, which is always inside the bound. It therefore
+does not hold a query back, and it leaves out with the bound: splits while
+the query's own root chunks remain, a root item of the same query waiting
+in an item register during its split, a root chunk appended behind split
+chunks or while a removal of the head is pending, ``root_base``, the
+lanes' donor classes and the pass flag. These shapes are covered by the
+dispatcher's unit tests of the bound and by the top-level ordered tests on
+the builds with ROOT_AHEAD = 1, under the output unit's checks of the order
+list. A model with the bound (three keys in root chunks of two and one
+keys, ROOT_AHEAD = 1 and a count of committed root chunks) ran past five
+minutes, at about 2.9 million states, with the other query's root item.
+Without that item it passed in 50 s with every cover hit, but the planted
+orders NO_ITEM_COUNT and RELEASE_AT_ACK were no longer caught, so the model
+is kept at the size above.
 
 The model leaves out the other query slots beyond that item, and with them
 the fair share, the out_stalled rule and the per-slot reserve, the output
@@ -973,7 +1019,68 @@ the donor rules out, so it was dropped from the model. The split_register
 tests still run that shape at the top level, a grouped and an ordered query
 over one hub key.
 
-9.4 Splits on packed positions *(not built)*
+9.4 Ordered hand-out
+--------------------
+
+An ordered query keeps its root chunks near the head of its order. A root
+chunk of a query whose record has the ordered bit set is handed out only
+while its identifier is less than ROOT_BASE + ROOT_AHEAD, where ROOT_BASE is
+the identifier of the query's first root chunk whose finish tg_out has not
+committed. Root chunks take identifiers from zero in root-key order and pass
+the head in that order, so ROOT_BASE is also the number of root chunks
+committed. tg_out gives it per query on ``root_base``: the number of root
+chunks that have become the head, less one while the head is a root chunk.
+When nothing of the query is outstanding, every root chunk handed out has
+been appended and committed, so ``root_base`` equals the cursor's next
+chunk, and that chunk is inside the bound because ROOT_AHEAD is at least
+one. The hand-out therefore never waits for a head that will not come. The
+count is zero for an unordered query and is cleared at a slot's start.
+
+``root_base`` is registered at tg_out's output and again on entry to tg_disp,
+so the dispatcher sees each commit about three cycles late. A late value is
+lower than the true one and only holds the hand-out back longer. The cursor
+of a new query needs five cycles before its first chunk, by which time the
+dispatcher sees the cleared count.
+
+A query is held back while its record is ordered, its cursor still has root
+chunks and the bound stops the next one. A lane's idle context is then
+served with a split of that query instead of a root chunk, under the conditions of
+section 9.2 for a used-up range (a live chunk, a donor, a spare identifier,
+a group slot in grouped form, no back-pressure, the reserve rule and no
+split request in the cycle before). The split is taken as near the head as
+the lanes can tell. Each context of an ordered query has a class: 2 when it
+holds the head chunk, 1 when it holds a chunk that the lane knows to be
+admitted (from the horizon broadcast or a window grant), and 0 otherwise.
+Each lane advertises per query the class and the remaining work of its best
+donor context, ranked by class first and work second, and the dispatcher
+ranks the lanes the same way. The donor lane then takes its donor only among
+the contexts of the class it advertised, so a context of a lower class that
+happens to be between operations never takes the split. A split of the head
+or of an admitted chunk is inserted inside the horizon, and its results can
+take window credits at once. A lane cannot tell that a split recipient is
+admitted before the recipient's first grant or the next broadcast naming it,
+so such a context has class 0 until then.
+
+A held-back query that no lane can serve is not eligible for a split, and
+the hand-out goes to the next query by the fewest-live-chunks rule of
+section 9.1. A refused split of an ordered query sets the query's pass
+flag. While the flag is set, the query takes no split while another query
+is eligible, and the flag clears when an item or a split request goes to
+another query. Every refusal therefore lets the other queries take work
+before the held-back query asks again, and an idle context of the block is
+never kept from another query by a query that only collects refusals.
+
+Unordered queries, and count queries with the ordered flag, are never held
+back. The head's path is unchanged: the head chunk takes head credits, its
+entries meet PROGRESS_BOUND of section 10.3, and the first root chunk not
+yet committed is always inside the bound. That chunk is either out, in
+which case it reaches the head and commits once every chunk before it has
+committed, or it is the cursor's next chunk and is handed out under the
+rules of section 9.1 alone. Each commit raises ``root_base`` by one, so the
+query completes. A kill empties the cursor, so a held-back query
+hands out nothing more and its split requests stop as in section 9.2.
+
+9.5 Splits on packed positions *(not built)*
 --------------------------------------------
 
 A packed driver range is split in whole lines. For a packed driver the
@@ -1108,11 +1215,12 @@ releases when the next query starts in the slot.
 -----------------
 
 Ordered mode, for tuples or groups, commits chunks in lexicographic order.
-The ordered flag takes effect in count form too, where the lanes and tg_out
-keep the same head and window rules and only the finish entries, which carry
-the counts, are ordered. On the default build the 4-cycle listing of
-rmat_s6 runs ordered in at most twice the cycles of the same query
-unordered. Section 13 gives the sizing behind that figure.
+tg_cmd clears the ordered bit of the query record in count form, so a count
+query with the ordered flag runs unordered in every unit, the dispatcher
+included. On the default build the 4-cycle listing of rmat_s6 runs ordered
+in at most twice the cycles of the same query unordered. Section 13 gives
+the sizing behind that figure, and section 9.4 the hand-out rules that it
+rests on.
 
 tg_out keeps the chunks of each query in a linked list. Root chunks are
 appended, and a split's chunk is inserted right after its donor's chunk when
@@ -1174,9 +1282,15 @@ arrive as fast as the head moves, the count can stay over HORIZON_CHUNKS
 for the whole query. A chunk that ends inside the horizon keeps its place
 until its finish is committed as the head's. When the head's finish is
 committed, the next chunk becomes the head and is admitted if it was not. A
-root chunk that is appended while the query has no head, the query's first
-one included, becomes the head and its only admitted chunk. A new query in
-the slot starts with an empty horizon.
+root chunk that is appended while the query waits for a root chunk, at its
+start or after a removal has found no successor, becomes the head and its
+only admitted chunk. A root chunk appended while a removal of the query is
+still pending does not become the head at its append. The removal finds it
+through the old head's pointer, which names it directly or through the
+split chunks inserted before it. Under the hand-out bound this is the usual
+timing, because the next root chunk can leave about five cycles after a
+commit, while a removal can wait behind queued inserts. A new query in the
+slot starts with an empty horizon.
 
 The intake keeps head and window traffic apart, so a non-head result never
 sits in front of the head's. A window entry is stored under its chunk as it
@@ -1201,7 +1315,9 @@ top. Root chunks are committed in identifier order, so the root nodes in use
 are a contiguous run from the head's root chunk to the last one appended.
 tg_out raises ``out_stalled`` for a query whose run reaches ROOT_NODES - 8,
 and the dispatcher then hands that query nothing new until its head has
-passed enough root chunks. A registration waits in a short queue and is in
+passed enough root chunks. Under the hand-out bound of section 9.4 the run
+stays at or below ROOT_AHEAD, which is at most ROOT_NODES / 2, so this rule
+no longer rises and is kept as a guard. A registration waits in a short queue and is in
 the list before any later finish of its donor moves the head, which is the
 order the split protocol needs. The horizon is one admitted flag per chunk
 node, with the count of chunks admitted behind the head and the last
@@ -1247,6 +1363,14 @@ It is 29,716 cycles in the default build and 2,860 in the pnr build. The
 bound covers a full window share of the head chunk and the five packer
 slots ahead of the entry, each granted within one round of the arbiter and
 packed within six lines of every query. The output checker asserts it.
+
+The hand-out bound of section 9.4 leaves the bound as it is. It changes
+which chunks follow the head and how many root chunks are out, never the
+head's credits, its intake queue or the window reservation of other chunks.
+Every root chunk of an ordered query that is out lies within ROOT_AHEAD of
+the first one not committed, and a split of a held-back query is inserted
+behind its donor, so the chunks ahead of any entry in the order are the
+same kind as before and the bound counts the same slots.
 
 10.4 Window request interface
 -----------------------------
@@ -1391,6 +1515,17 @@ not built yet.
    * - No new chunk goes to a back-pressured query, and new work goes to the
        active query with the fewest contexts
      - A stalled query cannot take over the contexts
+     - Built
+   * - A root chunk of an ordered query is handed out only within ROOT_AHEAD
+       of its first root chunk not yet committed, which is the cursor's next
+       chunk when nothing of the query is out
+     - Root chunks far down the order cannot take the contexts and fill the
+       window share, and the hand-out never waits for a head that will not
+       come
+     - Built
+   * - A held-back query that no donor can serve, or whose split is refused,
+       leaves the hand-out to the other queries
+     - A held-back query never keeps an idle context from another query
      - Built
    * - One idle context is kept for each query slot that holds none
      - A query that holds every context cannot keep a later query from
@@ -1603,8 +1738,28 @@ budget.
        ordered run takes at least E x (1 + 5 / e) cycles, and near the upper
        end of E the goal needs e of at least 5. A root chunk
        averages E / 64, 55 to 780 entries, so the admitted chunks must be
-       split pieces, which the lane's donor rule of the Lane datasheet,
-       section 10.2, steers to the admitted chunks. HORIZON_CHUNKS = 128
+       split pieces. The hand-out bound of section 9.4 keeps at most
+       ROOT_AHEAD = 4 root chunks out, so the other contexts take split
+       pieces, and the donor rank of the Lane datasheet, section 10.2,
+       takes them from the head and the admitted chunks first, so they are
+       inserted inside the horizon. Without the bound all 64 root chunks
+       are handed out before the first split, their results fill the share
+       while they wait for the head, and the head's context then runs
+       almost alone, which gave 19.03 times the unordered cycles in
+       top_default_ordered_dense. With the bound the run is limited by
+       the rate of splits instead. In the ordered run at ROOT_AHEAD = 1
+       with ``+SPLIT_MONITOR``, 90 to 250 of the 256 contexts were idle
+       through most of the run, and 14,677 splits were accepted in about
+       273,000 cycles, 0.054 per cycle, with hand-overs of 61 cycles on
+       average and a third of the requests refused for lack of work. The
+       sizing above needs about 80 running pieces of a few entries each,
+       which at a few hundred cycles per piece takes several times that
+       split rate. A lane holds one split request of the dispatcher at a
+       time, so the rate is bounded by LANES per hand-over time, and the
+       bound cannot raise it. The window share of 384 entries, about 430
+       tuples of this listing, also lets the run compute only about half
+       a root key ahead of the head. The goal is not met (README,
+       section 5). HORIZON_CHUNKS = 128
        lets the horizon reach that count, and WIN_ADMIT stops it early when
        the chunks are larger. The ratio test reports, for each of its two
        runs, the tuple count, the cycles from doorbell to completion record

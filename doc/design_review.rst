@@ -636,16 +636,17 @@ section 10.4, were recomputed and hold.
      - The new test dv/out head_load, and the ordered commit proof
        out_order:commit with stores allowed in every cycle of a head load.
 
-6 Packed neighbor lists
-=======================
+6 Ordered hand-out near the head
+================================
 
-Packed lists and their decode in the lane's seek path were reviewed before
-design work by working concrete cases through the plan, with the seek bound
-recomputed. The rows below are the faults found, and the specification
-carries each fix (Interface Datasheet, sections 4.9 to 4.12,
-Microarchitecture, sections 7.5 and 9.4, and Lane datasheet, section 17).
-Nothing of the change is built yet, so every test named below is one that
-the change adds.
+The hand-out bound of the Microarchitecture, section 9.4, was reviewed
+before its RTL by working concrete cases through the specification: the
+head's chunk finishing while roots are held back, a split inserted just
+behind the horizon, every admitted chunk refusing, four ordered queries at
+once, a kill while roots are held back and a count query with the ordered
+flag. PROGRESS_BOUND (29,716 and 2,860 cycles) and the ROOT_AHEAD values
+were recomputed and hold. Rows 36 and 37 were found in the plan, and rows
+38 to 47 in the specification. Each is fixed in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -657,6 +658,166 @@ the change adds.
      - Fix
      - Covered by
    * - 36
+     - A count query with the ordered flag, which the Interface Datasheet
+       ignores, gets no head from tg_out, so a bound counted from the head
+       never moves and the query hangs. On LANES = 1, four contexts and
+       ROOT_AHEAD = 1, root chunk 0 and its splits commit, the order list
+       empties, the last head seen is chunk 0, and chunk 1 is never handed
+       out.
+     - High, hang
+     - Only a query whose record is ordered is held back, and tg_cmd clears
+       that bit in count form, so tg_out and tg_disp read the same bit. The
+       bound counts from ``root_base``, the root chunks committed, which
+       equals the cursor's next chunk when nothing of the query is out, and
+       ROOT_AHEAD is at least one.
+     - dv/disp bound tests with an ordered query whose commits the
+       testbench models, and the top-level count query with the ordered
+       flag on the default and ctx4 builds and the ordered tests on ctx4
+       (ROOT_AHEAD = 1), each under the cycle watchdog.
+   * - 37
+     - An ordered query is held back and every admitted chunk refuses a
+       split. It holds the fewest contexts, so it wins the query choice
+       every time, each refusal frees the target context again, and the
+       idle contexts that other queries could use stay idle.
+     - Medium, other queries slowed
+     - A held-back query that no donor can serve is not eligible, and a
+       refused split of an ordered query sets a pass flag that keeps the
+       query out of the split side of the choice while another query is
+       eligible, until an item or request goes to another query.
+     - dv/disp pass tests, and the top-level run of one ordered query held
+       back on a dense result beside three unordered queries, whose
+       unordered queries must finish within 1.25 times the cycles they take
+       beside a fourth unordered query.
+   * - 38
+     - pnr build, ROOT_AHEAD = 1, R4 the head with three registrations
+       queued. R4's finish leaves the intake in cycle f and its removal
+       waits behind the inserts until about f+13. ``root_base`` rises at
+       f+2, R5 is handed out at f+5 and appended at f+6. Read as written,
+       the Append rule made R5 the head at once, so the later removal
+       either loaded a split of R4 after R5 had started to commit or loaded
+       R5 a second time and let R6 pass the bound.
+     - High, wrong order or a chunk beyond the bound
+     - An append becomes the head only while the query waits for a root
+       chunk (at its start or after a removal found no successor). An
+       append during a pending removal changes nothing, and the removal
+       finds it through the old head's pointer. The Microarchitecture,
+       section 10.3, and the Dispatcher and Output datasheet, section 2.7,
+       state it.
+     - The top-level ordered tests on the pnr-sized and ctx4 builds
+       (ROOT_AHEAD = 1) under the output checker's commit order and
+       admitted-run assertions. The split model does not hold this shape
+       (Microarchitecture, section 9.3).
+   * - 39
+     - Default build, lane 2 holds the head R0 (near, in a 20-cycle loop)
+       and R7 beyond the horizon, waiting with no request out, so both are
+       splittable. The lane advertises near for R0, but R7 is between
+       operations first and becomes the donor, so the split lands outside
+       the horizon.
+     - Medium, design goal, and the planted fault would be legal
+     - The donor lane takes its donor only among the contexts of the class
+       it advertised, and holds only those out of the pickers. a_donor_near
+       checks the donor's class against the advertised one. Lane datasheet,
+       sections 10.2 and 12.
+     - a_donor_near in every lane test and top-level ordered test, and the
+       planted fault W5 of the window fault table.
+   * - 40
+     - The pass flag set at a refused release in cycle r, and the block
+       formed from the flag a cycle later, let the held-back query win a
+       split in r+1 while another query was eligible, against the rule and
+       the checker.
+     - Medium, the rule broken for a cycle
+     - The block is written at the same edge as the flag, from the flag's
+       next value. Dispatcher and Output datasheet, section 1.8.
+     - a_pass_split in tg_disp_chk, and the dv/disp pass phase.
+   * - 41
+     - A slot that committed 64 root chunks starts a new query. For one or
+       two cycles ``root_base`` still reads 64 against no chunk handed out,
+       and the checker rule "never above the root chunks handed out"
+       fires.
+     - Low, false assertion
+     - The rule is checked only while the cursor runs, from five cycles
+       after the start. Dispatcher and Output datasheet, section 3.
+     - a_base_handed in every dv/disp test, which reuses slots.
+   * - 42
+     - The split model was said to leave out only the bound and the pass
+       flag, while it also leaves out splits while the query's own root
+       chunks remain, a root item of the same query waiting during its
+       split and root chunks appended behind splits or during a removal.
+     - Medium, unverified protocol shape
+     - The Microarchitecture, section 9.3, lists what the model leaves out
+       and why the model was not extended with the bound: with it the run
+       passed five minutes, and cut down to fit it no longer caught two of
+       its planted orders.
+     - None in the model. dv/disp bound phases and the top-level ordered
+       tests cover the shapes.
+   * - 43
+     - pnr, ROOT_AHEAD = 1, head R5 with splits S1 to S4 admitted. S4
+       points at R6, which is held back, so every free sequencer cycle
+       takes a three-cycle advance that changes nothing, and a removal
+       waits up to two cycles behind it.
+     - Low, head change delayed
+     - An advance that ends without a change sets an idle flag of the
+       query, cleared by an append, an insert or a removal of the query,
+       and no advance is taken while it is set. Dispatcher and Output
+       datasheet, section 2.7.
+     - dv/out ordered tests and the top-level ordered tests, under the
+       output checker's admitted-run assertion.
+   * - 44
+     - The ROOT_AHEAD rationale said every root chunk inside the bound lies
+       within HORIZON_CHUNKS of the head. With 20 splits behind R0 on
+       lane1, R1 is 21 chunks behind the head.
+     - Low, documentation
+     - The clause is removed from the Microarchitecture, section 3.
+     - None needed.
+   * - 45
+     - The head (log 3) and an admitted chunk (log 10) in one lane ranked
+       alike, so the admitted chunk became the donor although the text
+       says the head comes first.
+     - Low, missed rank
+     - ``donor_class`` is a two-bit class (2 head, 1 admitted, 0 other) in the
+       lanes' rank and in the dispatcher's donor choice. Lane datasheet,
+       section 10.2, and Dispatcher and Output datasheet, section 1.4.
+     - a_donor_near in tg_disp_chk and tg_lane_window_chk.
+   * - 46
+     - On ctx4 with every slot active and holding work, free contexts
+       after the ordered query's donor are 4 - 1 - 3 = 0, so a split needs
+       another slot drained but still active. A test of four equal dense
+       queries can count zero splits.
+     - Low, test recipe
+     - The Dispatcher and Output datasheet, section 1.3, states when a
+       ctx4 split is possible.
+     - The ctx4 ordered split count test, written with short unordered
+       queries that drain while the ordered one is held back.
+   * - 47
+     - The output unit's test table listed an ordered count form, a record
+       that tg_cmd no longer produces.
+     - Low, documentation
+     - The table says that the case is kept as a unit case of a record
+       that tg_cmd no longer produces.
+     - dv/out, unchanged.
+
+7 Packed neighbor lists
+=======================
+
+Packed lists and their decode in the lane's seek path were reviewed before
+design work by working concrete cases through the plan, with the seek bound
+recomputed. The rows below are the faults found, and the specification
+carries each fix (Interface Datasheet, sections 4.9 to 4.12,
+Microarchitecture, sections 7.5 and 9.5, and Lane datasheet, section 17).
+Of the change, the command unit's format check and the decode pipeline
+with its testbench are built, and the lane does not yet use the pipeline,
+so most tests named below are known failures or still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 48
      - A packed line L holds 0, 2, ..., 126 in four blocks of 16. After a
        match at 30 the next target is 32, a gap of one ID, for which the
        plain bound allows two reads. With probes that see only first keys,
@@ -675,7 +836,7 @@ the change adds.
        position against the packed bound, a_seek_cost extended to packed
        searches in every lane and top-level run, and
        top_default_packed_seek_cost for the seek cost at the top level.
-   * - 37
+   * - 49
      - A packed line holds block 0 = {10, 20, 30} and block 1 = {30, 40}. A
        seek to 30 that picks its block by first keys decodes block 1 only,
        so the duplicate 30 is never compared with block 0 and the query
@@ -692,7 +853,7 @@ the change adds.
        across two blocks of one line reached by a seek and by a step, each
        ending its own query with LIST_ORDER while another query streams,
        and the bad_order cases of the tg_unpack testbench.
-   * - 38
+   * - 50
      - The list {5, 0xFFFFFFFF} has a step whose delta, 0xFFFFFFF9, needs 32
        bits. With widths up to 31, and short blocks allowed only at a list's
        end or in a full line, it cannot be encoded.
@@ -724,7 +885,7 @@ specification.
      - Severity
      - Fix
      - Covered by
-   * - 39
+   * - 51
      - An ordered tuple query has a packed driver at depth d whose range
        ends with line X of four blocks, {10..25}, {30..45}, {50..65} and
        {70..85}. The donor has loaded block 1 and resolves 31 to 45 with 31
@@ -738,14 +899,14 @@ specification.
        depth that no form hands over. With no line beyond them, that depth
        is the split depth and the split is refused, so neither SURV, BLOCK
        nor a deeper depth is taken, and the summary advertises no work for
-       such a context (Microarchitecture, section 9.4).
+       such a context (Microarchitecture, section 9.5).
      - top_lane2_packed_split_last_line and
        top_ctx4_packed_split_last_line, ordered tuple queries whose packed
        driver is split on its last line with blocks 2 and 3 left to load,
        with ISECT pending at that depth and with a HALF possible one depth
        below, checked in exact order, and a two-lane testbench case that
        counts the refusals.
-   * - 40
+   * - 52
      - The block offsets were summed in 10 bits, while o(B) reaches 2,091
        with widths of up to 32. A header with B = 3, 16 IDs at w = 27, one
        ID, and 16 IDs at w = 32 has o(3) = 1,024, which wraps to 0 and
@@ -758,7 +919,7 @@ specification.
        17.3).
      - Overrunning headers with o(B) from 1,024 to 3,951 in the tg_unpack
        testbench, this line among them, each expected to raise bad_header.
-   * - 41
+   * - 53
      - The fault table listed FORMAT (16) as a check of this release, and
        the register header exports its code, while this release ignores the
        format byte. A test written from the table expects DESC_FAULT for a
@@ -771,7 +932,7 @@ specification.
      - cmd_* (every format value from 0 to 255, E of 2^34 - 1 and 2^34) and
        top_lane1_packed_format (format bytes 2 and 255 and a packed E of
        2^34).
-   * - 42
+   * - 54
      - D7 compared each block's first key with the last key of the block
        before it without a limit on the block. Blocks beyond B are zero, so
        in the line {5, 0xFFFFFFFF} (B = 1) block 1's first key 0 is not above

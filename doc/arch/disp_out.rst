@@ -12,8 +12,8 @@ to give part of a context's work to an idle context of another lane, and the
 dispatcher routes the donor's hand-over beats to that lane. Each lane has one
 item register, and an item stays in it until the lane takes it with
 ``item_ready``. Inputs from other units (the slot controls, the lanes' idle
-counts and split advertisements, split replies, ``out_stalled``, finish
-notices and group slot returns) are registered on entry, so a slot start, end
+counts and split advertisements, split replies, ``out_stalled``,
+``root_base``, finish notices and group slot returns) are registered on entry, so a slot start, end
 or kill acts one cycle after it is raised.
 
 The dispatcher is built from the modules listed below.
@@ -68,9 +68,11 @@ block4  32        7
 
 In each cycle the dispatcher picks one query and one lane. A query is
 eligible for a root chunk when it is active, its cursor is set up and not used
-up, it has not been killed, its registered ``out_stalled`` bit is low, and the
-reserve rule of section 1.3 allows it. A query whose cursor is used up is
-eligible for a split request under the further conditions of section 1.4. Of
+up, it has not been killed, its registered ``out_stalled`` bit is low, the
+reserve rule of section 1.3 allows it, and, for an ordered query, its next
+chunk lies inside the hand-out bound of section 1.8. A query whose cursor is
+used up, or an ordered query held back by that bound, is eligible for a split
+request under the further conditions of section 1.4. Of
 the eligible queries, the one with the fewest live chunks wins, whichever kind
 of work it asks for, and the lower slot wins a tie. The live counts are
 compared pairwise in registers, so the order used in a cycle is one cycle old.
@@ -124,21 +126,30 @@ the items taken in the last cycle.
 As a result a query alone in the block holds at most CTX_TOTAL - 3 contexts,
 and a query whose ring is full can never hold the last context, so a query
 started later always gets one and completes. In the ctx4 build this leaves a
-single query with one context, so such a query is never split.
+single query with one context, so such a query is never split. With every
+slot active and holding a live chunk or root work, a split target is free
+only while another slot is drained but still active (its flush or record
+under way), because such a slot is neither free nor reserved.
 
 1.4 Split requests
 ------------------
 
-Every lane advertises per query a registered ``splittable`` bit and
-``work_left``, the log2 of the work its best donor context could give. For
-each query the dispatcher picks, in a registered stage, the lane with the
-largest ``work_left`` among those that advertise the query, hold no request
-of the dispatcher and show ``work_left`` of at least 1, and the lower lane
-wins a tie. A lane that can take the split within itself (section 1.2) is
-ranked with its ``work_left`` raised by 2, saturated, because its hand-over
-needs no beats. The rank is a register stage of its own in front of the
-choice. A query is eligible for a split request when its cursor is used up,
-it has at least one live chunk, that donor is still free of requests,
+Every lane advertises per query a registered ``splittable`` bit,
+``work_left``, the log2 of the work its best donor context could give, and
+``donor_class``, that context's two-bit class: 2 when it holds the head chunk, 1
+when it holds a chunk that the lane knows to be admitted, 0 otherwise (Lane
+datasheet, section 10.2). For each query the dispatcher picks, in a
+registered stage, the lane with the largest pair of ``donor_class`` and
+``work_left``, ``donor_class`` first, among those that advertise the
+query, hold no request of the dispatcher and show ``work_left`` of at least
+1, and the lower lane wins a tie. A lane that can take the split within
+itself (section 1.2) is ranked with its ``work_left`` raised by 2,
+saturated, because its hand-over needs no beats. The rank is a register
+stage of its own in front of the choice. ``donor_class`` is zero for an unordered
+query, so the choice among its lanes is as before. A query is eligible for
+a split request when its cursor is used up or it is held back (section
+1.8), it has at least one live chunk, it has no pass flag set while another
+query is eligible, that donor is still free of requests,
 the query's spare chunk identifier is ready, a group slot is free in grouped
 form, and the rules for root chunks (active, not killed, not stalled, reserve
 rule) also hold. No split request is sent in the cycle after another, so the
@@ -235,6 +246,78 @@ has already taken is completed, and the lane drops it. ``quiet[q]`` is high
 while no item register holds work of the query and no request record,
 release or hand-over of it is open. Each item and request carries the slot's
 epoch at hand-out.
+
+1.8 Ordered hand-out bound
+--------------------------
+
+The bound of the Microarchitecture, section 9.4, applies to a query whose
+plan record has ``ordered`` set. tg_cmd clears that bit in count form, so a
+count query with the ordered flag is never held back, as tg_out never runs
+it ordered. The inputs of the bound are listed below.
+
+=============== ========================= =========================================
+Input           Width                     Meaning
+=============== ========================= =========================================
+``root_base``   QUERIES x CHUNK_W, tg_out Root chunks of the query whose finish has
+                                          been committed, which is the identifier
+                                          of the first root chunk not committed
+``donor_class`` QUERIES x 2 per lane, on  Class of the lane's best donor context
+                ``tg_split_if``           of the query: 2 head chunk, 1 a chunk
+                                          known to be admitted, 0 other
+=============== ========================= =========================================
+
+``root_base`` is registered on entry. Per query the dispatcher then keeps the
+limit, ``root_base`` + ROOT_AHEAD while the cursor runs and ROOT_AHEAD before
+it does, in a register, and from the limit and the cursor's next chunk two
+registered flags, room for one more root chunk and room for two. In the
+cycle after a root chunk of the query is handed out the flag for two is
+used, and otherwise the flag for one, so the decision reads a register
+through one select and a hand-out never passes the bound by reading a limit
+that is a cycle old. The limit follows ``root_base`` by two cycles, and
+``root_base`` rises by at most one per commit, so a late limit only holds
+the query back longer. Before the cursor runs, the limit ignores
+``root_base``, so the count of a slot's previous query is never used.
+
+A query is held back while it is ordered, its cursor runs with root chunks
+left, and the flag in use shows no room. The query then takes split
+requests as a used-up query does (section 1.4), and the hand-out picks the
+split side for it. Its pass flag is set when the release stage returns a
+refused split request of the query, and is cleared when an item or a split
+request goes to another query and at the slot's start. A second register
+per query, the block, is written at the same edge from the flag's next
+value and from whether another query without a pass flag is eligible in
+that cycle, and it keeps the query out of the split side of the choice. The
+block is therefore set in the first cycle in which the flag is, and the
+query choice gains one AND term and no new compare.
+
+The donor choice of section 1.4 compares the pair of ``donor_class`` and the rank
+in its tree. The choice stays one registered stage, with the near bit of
+the winner kept beside it. The rules that verification needs are listed
+below.
+
+================================= ==============================================
+Case                              Rule
+================================= ==============================================
+Root hand-out of an ordered query Only while the chunk identifier is below the
+                                  registered ``root_base`` + ROOT_AHEAD
+Nothing of the query out          The cursor's next chunk is inside the bound
+                                  from the fifth cycle after the last commit
+                                  leaves tg_out's intake
+Held back, donor lanes            The split request goes to a lane of the
+                                  highest ``donor_class`` among the lanes that
+                                  advertise the query with work
+Held back, no donor               Not eligible, and the choice goes to the
+                                  other queries by the fewest-live-chunks rule
+Refused split of an ordered query No split of that query from the cycle after
+                                  the release while another query without a
+                                  pass flag was eligible in the cycle before,
+                                  until an item or request goes to another
+                                  query
+Kill while held back              The cursor is emptied, so no root chunk and
+                                  no split request follows, as for any kill
+Unordered or count form           Never held back, and every lane advertises
+                                  ``donor_class`` clear for the query
+================================= ==============================================
 
 2 Output unit design
 ====================
@@ -550,8 +633,12 @@ node, whose pointer must be read, or a root node whose next root chunk is
 already appended). It takes three cycles (take, read the last admitted
 node's pointer, set the successor's flag), and moves the last admitted node
 and the count on by one. An advance whose pointer names a root chunk not yet
-appended ends without a change. Queries take turns at the advance, round
-robin. The other operations keep the horizon as listed below.
+appended ends without a change and sets the query's idle flag, which keeps
+further advances of the query from being taken until an append, an insert
+or a removal of the query clears it. Under the hand-out bound the next root
+chunk is often not handed out yet, and the sequencer would otherwise spend
+itself on that read while a removal waits. Queries take turns at the
+advance, round robin. The other operations keep the horizon as listed below.
 
 =============== ================================================================
 Operation       Horizon change
@@ -560,9 +647,12 @@ Advance         Successor admitted, count plus one, last node moves to it
 Insert          When the donor is admitted or is the head, the new node is
                 admitted and the count rises by one. When the donor was the
                 last admitted node, the last node moves to the new one
-Append          A root chunk appended while the query has no head, its first
-                root chunk included, becomes the head and is admitted. The
-                count is zero and the last node is set to it
+Append          A root chunk appended while the query waits for a root chunk
+                (from its start, or after a removal found no successor)
+                becomes the head and is admitted. The count is zero and the
+                last node is set to it. An append while a removal of the
+                query is pending changes nothing, and the removal finds the
+                chunk through the old head's pointer
 Removal         The old head's flag is cleared. When the old head has a
                 successor, the successor becomes the head and is admitted,
                 and the count falls by one, or the last node moves to it when
@@ -570,6 +660,14 @@ Removal         The old head's flag is cleared. When the old head has a
                 until the next append, and the count stays zero
 Start           Every flag of the query is cleared and the count is zero
 =============== ================================================================
+
+tg_out_order also drives ``root_base`` to the dispatcher from a register per
+query: the number of root chunks that have become the head, less one while
+the head register holds a root chunk. It falls to zero at the slot's start,
+never falls otherwise, and stays zero for a query that tg_out does not run
+ordered, because such a query appends nothing. It rises by one two cycles
+after a root head's finish leaves the intake, from the cleared head
+register, and the later head load does not change it.
 
 A root chunk that becomes the head at its append does so in the cycle after
 the registered append, one query a cycle, and never in a cycle in which the
@@ -748,8 +846,14 @@ tg_disp_chk    Work items and split requests held and stable until taken
                item and its last beat, a split item only into a lane with a
                reserved context, reserved contexts never above the lane's
                idle count, a split only with a live chunk and a free group
-               slot, a group slot returned only while in use, and no drained
-               or quiet query with a request or hand-over open
+               slot, a group slot returned only while in use, no drained
+               or quiet query with a request or hand-over open. For ordered
+               queries: no root chunk handed out at or beyond the registered
+               ``root_base`` + ROOT_AHEAD, ``root_base`` never above the root
+               chunks handed out and never falling while the cursor runs,
+               the donor choice of the highest ``donor_class`` among the
+               candidate lanes, ``donor_class`` clear for a query that is not
+               ordered, and no split of a query while its pass block is set
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response
@@ -824,7 +928,8 @@ dv/out         Packer alignment for one to six variables with random masks
                registered after their donors, ordered tuples for one to six
                variables beside an unordered query, ordered groups with keys
                shared through group slots, all checked exactly and in order,
-               ordered count form,
+               a count record with the ordered bit (which tg_cmd no longer
+               produces, kept as a unit case),
                ordered LIMIT at 1, at a tuple across a line end, at exactly
                the total and above it, a run of root chunks that holds the
                dispatcher off, a full ring while the window holds entries,
@@ -840,7 +945,9 @@ dv/out         Packer alignment for one to six variables with random masks
 The output unit of the default build was synthesized alone on the ASAP7
 slow-corner cells at 1739 ps with ``make synth SYNTH_TOPS=tg_out``, against
 the block's SDC, which gives each unit port 870 ps, half the period. The
-dispatcher was synthesized in the pnr build only (``make pnr-synth-tg_disp``).
+dispatcher with the ordered hand-out bound was synthesized alone in the
+default build in the same way (``make synth SYNTH_TOPS=tg_disp``), and
+earlier in the pnr build (``make pnr-synth-tg_disp``).
 The layout estimate includes the buffering that placement adds, while the
 netlist path report is taken before any buffering. The results are below, in
 ps.
@@ -852,6 +959,9 @@ tg_out  233,907 50,645    +38.0    -2,156.5 The intake's window pop into the
                                             write address of the window's link
                                             RAMs, through unbuffered nets to
                                             their macros
+tg_disp 43,212  8,484     +9.0     -25.9    A query cursor's chunk end, from its
+                                            ``next`` register through the split
+                                            33-bit step add back into ``next``
 tg_disp \-      \-        +16      \-       Pnr build, estimate only
 ======= ======= ========= ======== ======== ======================================
 
@@ -873,7 +983,14 @@ by the estimate and by 14.8 ps in the netlist, whose worst path ran from the
 item registers through the query and donor choice into the request records.
 Most of its registers are the eight hand-over skid buffers (two entries of
 257 bits each) and the four identifier bitmaps of 256 bits. Its layout in
-the pnr build meets the clock at both corners (README, section 2.2).
+the pnr build meets the clock at both corners (README, section 2.2). The
+run with the hand-out bound adds 1,301 cells and 217 registers. Its five
+worst netlist endpoints are the cursors' ``next`` registers (-25.9 to
+-10.5 ps), a path that the bound does not touch and that met the clock in
+the earlier run, so it is one of the adds whose netlist build changes from
+run to run (below). The cursors' ``size`` registers miss by up to 4.6 ps
+from ``rst_n`` in the same report. None of the bound's logic is among the
+30 worst endpoints, which all lie in the cursors.
 
 The netlist report is taken before buffering, and synthesis sizes its adders
 for the layout estimate. In the runs made while the unit was retimed, adds
