@@ -1365,6 +1365,7 @@ module tb;
   `include "tg_tb_chk_tests.svh"
   `include "tg_tb_cov_tests.svh"
   `include "tg_tb_window_tests.svh"
+  `include "tg_tb_ahead_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1410,6 +1411,7 @@ module tb;
         else if (order_test(test)) run_order_test(test);
         else if (port_test(test)) run_port_test(test);
         else if (window_test(test)) run_window_test(test);
+        else if (ahead_test(test)) run_ahead_test(test);
         else run_sequence(test);
     endcase
 
