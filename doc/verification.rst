@@ -519,6 +519,28 @@ window_kill        The ordered 4-cycle listing aborted while Q_STATE reads 2 and
                    lines), and a limit of 20 aborted once Q_STATE reads 4 or 5 (LIMIT, 20
                    tuples). Each must leave a prefix of the order with its count, and an
                    ordered listing then runs in the freed slot
+ordered_splits     The ordered 4-cycle listing and the ordered unsorted triangle listing of
+                   rmat_s6 over the whole root range, each alone with the other slots held
+                   in their flush, checked exactly in order. Each fails when the query is
+                   never split, and, where it has more root chunks than ROOT_AHEAD, when
+                   no split is accepted before its last root chunk is handed out
+ordered_count      The closed 4-walk, sorted triangle and 4-clique counts, each with and
+                   without the ordered flag, alone and then with three slots held, a
+                   4-clique count with the flag over one root key, and counts with the
+                   flag beside an ordered listing and an ordered group, each against the
+                   model, the whole-range ones also against SciPy, under the watchdog
+ordered_fair       The dense 4-cycle listing, unordered in a first run and ordered in a
+                   second, each on a cold cache, joined after 2,000 cycles by three
+                   unordered queries (closed 4-walk count, sorted triangle listing,
+                   4-clique listing). It fails when one of the three takes more than 1.25
+                   times its cycles of the first run, doorbell to record. The ordered
+                   listing is aborted when it runs past three times the unordered one
+ordered_held_kill  The ordered 4-cycle listing aborted while the dispatcher still holds
+                   some of its root chunks, in three rounds: once it has a split and 100
+                   lines, within 20 cycles of a root chunk's hand-out, and while one of its
+                   split requests is open. A round fails when that moment does not come
+                   before its last root chunk is handed out. Each leaves a prefix of the
+                   order with its count, and an ordered listing then runs in the freed slot
 target_*           The measured targets of section 6, failing when a figure is missed
 ================== ============================================================================
 
@@ -534,7 +556,10 @@ lane1     Every test above balance except grouped_hub and forms4, regs with
           split_block (also ordered), split_block_error, slot_ends, merge on three
           seeds, from_x, hand_storm (also ordered), hand_kill, stream_ports (also
           on port 3), merge_error, read_hold, every iface test, group_kill,
-          window_hold and window_kill
+          window_hold, window_kill, split_last_key (ordered), split_register,
+          ordered_splits, ordered_count, ordered_fair, ordered_held_kill, and
+          ordered_splits, ordered_count, ordered and window_kill with ROOT_AHEAD
+          set to 1
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
           ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
           split_last_key (also ordered), split_clique_line, split_register
@@ -547,13 +572,16 @@ default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, c
           read_hold, iface_fields,
           iface_regs, iface_order, iface_write_error, iface_limit_abort, group_kill, reset
           with ``+STRICT_RESET``, window_hold, window_kill, ordered_dense (a known
-          failure), and target_balance in the targets list
+          failure), ordered_credit, grouped_single (also ordered), ordered_splits,
+          ordered_count, ordered_fair, ordered_held_kill, and target_balance in the
+          targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm (also ordered), split_abort,
           split_clique_line, split_register, split_last_key (ordered), ordered_credit,
           ordered_hold, limit_abort (ordered), split_block, split_block_error,
           hand_storm (also ordered), hand_kill, reset with ``+STRICT_RESET``,
-          window_hold and window_kill
+          window_hold, window_kill, split_block (ordered), grouped_single,
+          ordered_splits, ordered_count and ordered_held_kill
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry,
           reset with ``+STRICT_RESET``
 pnr       from_x, the build of the layout run in RTL
@@ -590,7 +618,14 @@ ordered_dense     dv/top/tests.list top_default_ordered_dense, a known failure
 window_hold       dv/top/tests.list top_lane1_window_hold, top_ctx4_window_hold,
                                     top_default_window_hold
 window_kill       dv/top/tests.list top_lane1_window_kill, top_ctx4_window_kill,
-                                    top_default_window_kill
+                                    top_default_window_kill, top_lane1_ahead1_window_kill
+ordered_splits    dv/top/tests.list top_lane1_ordered_splits, top_ctx4_ordered_splits,
+                                    top_default_ordered_splits, top_lane1_ahead1_ordered_splits
+ordered_count     dv/top/tests.list top_lane1_ordered_count, top_ctx4_ordered_count,
+                                    top_default_ordered_count, top_lane1_ahead1_ordered_count
+ordered_fair      dv/top/tests.list top_lane1_ordered_fair, top_default_ordered_fair
+ordered_held_kill dv/top/tests.list top_lane1_ordered_held_kill, top_ctx4_ordered_held_kill,
+                                    top_default_ordered_held_kill
 ================= ================= ==============================================================
 
 3.1 Lane testbench
@@ -707,8 +742,9 @@ LIMIT                        top_lane1_limit_ordered, top_ctx4_limit_ordered,
                              top_default_limit_ordered
 Kill in each phase           top_lane1_window_kill, top_ctx4_window_kill and
                              top_default_window_kill (before the first line, in mid-run and
-                             while the head drains), and top_default_ordered_split_hint (in
-                             mid-run)
+                             while the head drains), top_default_ordered_split_hint (in
+                             mid-run), and top_*_ordered_held_kill on lane1, ctx4 and default
+                             (while root chunks are held back)
 Kill after LIMIT             top_*_limit_abort_ordered on lane1, ctx4 and default (limit
                              reached with the ring full), and top_*_window_kill (limit held
                              behind a full ring, and an abort from state 4 on)
@@ -716,6 +752,10 @@ Split storms                 top_lane1_split_storm_ordered_s6, top_ctx4_split_st
                              top_default_split_storm_ordered_s8,
                              top_lane2_split_storm_ordered_s8, and hand_storm ordered on lane1
                              and ctx4
+Splits of an ordered query   top_*_ordered_splits on lane1, ctx4 and default
+Grouped ordered              top_*_grouped_s6 and top_*_grouped_single on lane1, ctx4 and
+                             default
+Count with the ordered flag  top_*_ordered_count on lane1, ctx4 and default
 ============================ ===================================================================
 
 On ctx4 a query alone gets a single context, because one idle context is kept
@@ -812,6 +852,11 @@ D       abort and ordered_ring_full, ordered_hold, window_hold and window_kill o
         chunks in the window, and kills in each phase of an ordered query), and
         limit_abort unordered on lane1 and default and ordered on lane1, ctx4 and
         default (a limit reached with the ring full)
+36      ordered_count on lane1, ctx4 and default, and ordered_splits, ordered_count,
+        ordered and window_kill on lane1 with ROOT_AHEAD set to 1. The ctx4 build
+        derives ROOT_AHEAD = 1, so its ordered lines run the case of the finding.
+        Every line runs under the cycle watchdog
+37      ordered_fair on lane1 and default (section 14)
 ======= ================================================================================
 
 5 Cover points

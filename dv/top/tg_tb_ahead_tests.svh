@@ -45,6 +45,65 @@ always @(posedge clk) begin
     end
 end
 
+// ==========================================================================
+// Hand-out bound
+// ==========================================================================
+// A root chunk of an ordered tuple or grouped query goes out only while its
+// identifier is below the query's committed root chunks plus ROOT_AHEAD
+// (Microarchitecture, section 9.4). The testbench counts a root chunk as
+// committed at tg_out's finish notice for it, which the dispatcher sees some
+// cycles later, so the count here is never below the dispatcher's. The bound
+// is the derived value of the Microarchitecture, section 3, or the test
+// line's TG_ROOT_AHEAD, with the same clamp. Tests arm the check with
+// ahead_bound_on.
+localparam int AHEAD_SHARE = WINDOW_WORDS * 3 / 4;
+`ifdef TG_ROOT_AHEAD
+localparam int AHEAD_ASKED = `TG_ROOT_AHEAD;
+`else
+localparam int AHEAD_ASKED = AHEAD_SHARE / 32;
+`endif
+localparam int AHEAD_BOUND = AHEAD_ASKED < 1 ? 1 :
+    AHEAD_ASKED > CTX_TOTAL / 2 ? CTX_TOTAL / 2 : AHEAD_ASKED;
+
+bit                   ahead_bound_on = 0;
+longint               ahead_bound_checked = 0;
+longint               ahead_committed[QUERIES];
+logic                 ahead_finish_valid;
+logic [  QID_W-1:0]   ahead_finish_query;
+logic [CHUNK_W-1:0]   ahead_finish_chunk;
+
+assign ahead_finish_valid = dut.finish_bus.valid;
+assign ahead_finish_query = dut.finish_bus.finish.query;
+assign ahead_finish_chunk = dut.finish_bus.finish.chunk;
+
+// The running query of a slot is held back when it is ordered and not in
+// count form.
+function automatic bit ahead_slot_ordered(int slot);
+  for (int i = 0; i < query_count; i++)
+    if (queries[i].slot == slot && queries[i].submitted && !queries[i].done)
+      return queries[i].ordered && queries[i].form != 1;
+  return 0;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (ahead_finish_valid && !ahead_finish_chunk[CHUNK_W-1])
+      ahead_committed[int'(ahead_finish_query)]++;
+    for (int l = 0; l < LANES; l++)
+      if (ahead_item_take[l] && !ahead_item[l].split) begin
+        int q;
+        q = int'(ahead_item[l].query);
+        if (ahead_item[l].chunk == 0) ahead_committed[q] = 0;
+        if (ahead_bound_on && ahead_slot_ordered(q)) begin
+          ahead_bound_checked++;
+          if (longint'(ahead_item[l].chunk) >= ahead_committed[q] + AHEAD_BOUND)
+            fail($sformatf("slot %0d: root chunk %0d handed out with %0d committed, ROOT_AHEAD %0d",
+                           q, ahead_item[l].chunk, ahead_committed[q], AHEAD_BOUND));
+        end
+      end
+  end
+end
+
 function automatic void ahead_clear();
   for (int s = 0; s < QUERIES; s++) begin
     ahead_root_time[s].delete();
@@ -99,15 +158,15 @@ endfunction
 // The dense 4-cycle listing and the unsorted triangle listing of the case,
 // ordered over the whole root range, each alone with the other slots held as
 // in hand_storm. Both must be split, and where the query has more root items
-// than the largest ROOT_AHEAD (half the contexts), splits must also come
-// while root items are still held back. The tuples are checked exactly in
-// order.
+// than ROOT_AHEAD, splits must also come while root items are still held
+// back. The tuples are checked exactly in order.
 task automatic test_ordered_splits();
   tb_rel_t edges = load_graph(case_name);
   int      q, splits, held;
   string   what;
   setup_rings();
   hand_hold_slots();
+  ahead_bound_on = 1;
 
   for (int shape = 0; shape < 2; shape++) begin
     ahead_clear();
@@ -121,12 +180,14 @@ task automatic test_ordered_splits();
     splits = ahead_report(q, edges.n, what, held);
     if (!queries[q].done) continue;
     if (splits == 0) fail($sformatf("%s: the ordered query was never split", what));
-    if (ahead_root_time[queries[q].slot].size() > CTX_TOTAL / 2 && held == 0)
+    if (ahead_root_time[queries[q].slot].size() > AHEAD_BOUND && held == 0)
       fail($sformatf("%s: no split while %0d root items were held back", what,
                      ahead_root_time[queries[q].slot].size()));
   end
 
   hand_release_slots();
+  $display("ordered splits: %0d root chunk hand-outs checked against ROOT_AHEAD %0d",
+           ahead_bound_checked, AHEAD_BOUND);
 endtask
 
 // ==========================================================================
@@ -205,6 +266,7 @@ task automatic test_ordered_fair();
   longint  dense_span;
   real     ratio;
   setup_rings();
+  ahead_bound_on = 1;
 
   for (int run = 0; run < 2; run++) begin
     invalidate_cache();
@@ -282,6 +344,7 @@ task automatic test_ordered_held_kill();
   string   rounds[3] = '{"after a split", "after a root item", "with a split request open"};
   setup_rings();
   hand_hold_slots();
+  ahead_bound_on = 1;
 
   foreach (rounds[r]) begin
     ahead_clear();
