@@ -54,8 +54,8 @@ end
 // committed at tg_out's finish notice for it, which the dispatcher sees some
 // cycles later, so the count here is never below the dispatcher's. The bound
 // is the derived value of the Microarchitecture, section 3, or the test
-// line's TG_ROOT_AHEAD, with the same clamp. Tests arm the check with
-// ahead_bound_on.
+// line's TG_ROOT_AHEAD, with the same clamp. The tests of this file arm the
+// check, and +ROOT_BOUND arms it in any other test.
 localparam int AHEAD_SHARE = WINDOW_WORDS * 3 / 4;
 `ifdef TG_ROOT_AHEAD
 localparam int AHEAD_ASKED = `TG_ROOT_AHEAD;
@@ -65,12 +65,14 @@ localparam int AHEAD_ASKED = AHEAD_SHARE / 32;
 localparam int AHEAD_BOUND = AHEAD_ASKED < 1 ? 1 :
     AHEAD_ASKED > CTX_TOTAL / 2 ? CTX_TOTAL / 2 : AHEAD_ASKED;
 
-bit                   ahead_bound_on = 0;
+bit                   ahead_bound_on;
 longint               ahead_bound_checked = 0;
 longint               ahead_committed[QUERIES];
 logic                 ahead_finish_valid;
 logic [  QID_W-1:0]   ahead_finish_query;
 logic [CHUNK_W-1:0]   ahead_finish_chunk;
+
+initial ahead_bound_on = $test$plusargs("ROOT_BOUND");
 
 assign ahead_finish_valid = dut.finish_bus.valid;
 assign ahead_finish_query = dut.finish_bus.finish.query;
