@@ -2059,3 +2059,94 @@ W1  The grant decision ignores the admitted flag, so a window    a_grant_admitte
 W2  An insert behind an admitted donor leaves the new node       a_horizon_insert   dv/out horizon
     unadmitted, so the split's chunk is left out of its place
 === ============================================================ ================== =================
+
+14 Ordered hand-out near the head
+=================================
+
+The hand-out bound of Microarchitecture, section 9.4, keeps the root chunks
+of an ordered tuple or grouped query within ROOT_AHEAD of its first root
+chunk not yet committed, answers the requests of a held-back query with
+splits of it, and passes a request that the query cannot serve to the next
+query. A count query with the ordered flag is never held back. The tests
+below cover it at the top level. Expected tuples and counts come from the
+reference model, and every ordered listing is checked exactly in order.
+
+14.1 Checks
+-----------
+
+The testbench takes the root items and the split replies of each slot at
+the dispatcher's work and split interfaces. A root item carries its key
+range, so a query's last root item is the one whose range ends at the root
+bound. A split counts when its reply is accepted. The bound check counts a
+root chunk of an ordered query as committed at tg_out's finish notice for
+it, which the dispatcher sees some cycles later, so the count of the
+testbench is never below that of the dispatcher. Every root item of an
+ordered tuple or grouped query must then carry an identifier below that
+count plus ROOT_AHEAD. The testbench derives ROOT_AHEAD as the
+Microarchitecture, section 3, gives it (3 on lane1, 1 on ctx4, 12 on
+default), or takes the test line's ``TG_ROOT_AHEAD`` with the same clamp.
+The ordered_* tests of section 3 arm the check, and ``+ROOT_BOUND`` arms it
+in any other test.
+
+14.2 Lines
+----------
+
+The lines of the change are listed below. The ctx4 build derives
+ROOT_AHEAD = 1, so its ordered lines are the runs at the smallest bound. The
+``_ahead1`` lines of lane1 set ``TG_ROOT_AHEAD`` to 1 with 32 contexts.
+
+================= ====================================================================
+Test              Lines
+================= ====================================================================
+ordered_splits    top_lane1_ordered_splits, top_ctx4_ordered_splits,
+                  top_default_ordered_splits, top_lane1_ahead1_ordered_splits
+ordered_count     top_lane1_ordered_count, top_ctx4_ordered_count,
+                  top_default_ordered_count, top_lane1_ahead1_ordered_count
+ordered_fair      top_lane1_ordered_fair, top_default_ordered_fair
+ordered_held_kill top_lane1_ordered_held_kill, top_ctx4_ordered_held_kill,
+                  top_default_ordered_held_kill
+Existing tests    top_lane1_ahead1_ordered, top_lane1_ahead1_window_kill,
+                  top_default_ordered_credit, top_lane1_split_last_key_ordered,
+                  top_ctx4_split_block_ordered, top_lane1_split_register,
+                  top_ctx4_grouped_single, top_default_grouped_single
+================= ====================================================================
+
+14.3 Results on release 1.0
+---------------------------
+
+The lines were run with ``make test`` on the RTL of release 1.0, which has
+no hand-out bound, to show that the tests compile and that the new checks
+catch its behaviour. The results are listed below with their wall times, at
+most two simulations at a time. top_default_ordered_dense was not run again
+on that RTL.
+
+================================ ====== ====== =============================================
+Line                             Result Time   Seen
+================================ ====== ====== =============================================
+top_lane1_ordered_splits         Fail   93 s   64 root chunks, 221 splits of the 4-cycle
+                                               listing, none before its last root chunk
+top_ctx4_ordered_splits          Fail   96 s   16 root chunks, 27 splits, none before the
+                                               last root chunk
+top_default_ordered_splits       Pass   559 s  Run before the bound check was added, 1,042
+                                               splits, none before the last root chunk
+top_lane1_ahead1_ordered_splits  Fail   117 s  The bound check and no split while held
+top_lane1_ordered_count          Pass   97 s
+top_ctx4_ordered_count           Pass   153 s
+top_default_ordered_count        Pass   181 s
+top_lane1_ahead1_ordered_count   Pass   77 s
+top_lane1_ordered_fair           Pass   72 s   Ratios 1.19, 0.97 and 1.19
+top_default_ordered_fair         Fail   152 s  Ratios 5.35, 6.60 and 5.63
+top_lane1_ordered_held_kill      Fail   124 s  Two of three rounds find no moment with a
+                                               split while root chunks remain
+top_ctx4_ordered_held_kill       Fail   112 s  The same
+top_default_ordered_held_kill    Fail   26 s   Every root chunk is out within 540 cycles,
+                                               and the bound check fires
+top_lane1_ahead1_ordered         Pass   31 s
+top_lane1_ahead1_window_kill     Pass   18 s
+top_default_ordered_credit       Pass   178 s
+top_lane1_split_last_key_ordered Pass   11 s
+top_ctx4_split_block_ordered     Pass   44 s
+top_lane1_split_register         Pass   18 s
+top_ctx4_grouped_single          Pass   15 s
+top_default_grouped_single       Pass   24 s
+================================ ====== ====== =============================================
