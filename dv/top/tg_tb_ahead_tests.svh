@@ -68,6 +68,7 @@ localparam int AHEAD_BOUND = AHEAD_ASKED < 1 ? 1 :
 bit                   ahead_bound_on;
 longint               ahead_bound_checked = 0;
 longint               ahead_committed[QUERIES];
+bit                   ahead_bound_failed[QUERIES];
 logic                 ahead_finish_valid;
 logic [  QID_W-1:0]   ahead_finish_query;
 logic [CHUNK_W-1:0]   ahead_finish_chunk;
@@ -95,12 +96,19 @@ always @(posedge clk) begin
       if (ahead_item_take[l] && !ahead_item[l].split) begin
         int q;
         q = int'(ahead_item[l].query);
-        if (ahead_item[l].chunk == 0) ahead_committed[q] = 0;
+        if (ahead_item[l].chunk == 0) begin
+          ahead_committed[q]    = 0;
+          ahead_bound_failed[q] = 0;
+        end
         if (ahead_bound_on && ahead_slot_ordered(q)) begin
           ahead_bound_checked++;
-          if (longint'(ahead_item[l].chunk) >= ahead_committed[q] + AHEAD_BOUND)
+          // one error per query, the first hand-out past the bound
+          if (longint'(ahead_item[l].chunk) >= ahead_committed[q] + AHEAD_BOUND &&
+              !ahead_bound_failed[q]) begin
+            ahead_bound_failed[q] = 1;
             fail($sformatf("slot %0d: root chunk %0d handed out with %0d committed, ROOT_AHEAD %0d",
                            q, ahead_item[l].chunk, ahead_committed[q], AHEAD_BOUND));
+          end
         end
       end
   end
