@@ -2150,3 +2150,12 @@ top_lane1_split_register         Pass   18 s
 top_ctx4_grouped_single          Pass   15 s
 top_default_grouped_single       Pass   24 s
 ================================ ====== ====== =============================================
+
+The lines that fail on that RTL carry the ``known`` prefix in the tests
+list, with top_lane1_ordered_splits, top_ctx4_ordered_splits,
+top_default_ordered_splits, top_lane1_ahead1_ordered_splits,
+top_default_ordered_fair and the three ordered_held_kill lines among them.
+The ctx4 build derives ROOT_AHEAD = 1, so no build file list of its own is
+needed for the runs at the smallest bound. top_lane1_ordered_count also
+passed in Verilator (``make test-verilator``), in 509 s with the build of
+the model.
