@@ -80,12 +80,20 @@ assign ahead_finish_query = dut.finish_bus.finish.query;
 assign ahead_finish_chunk = dut.finish_bus.finish.chunk;
 
 // The running query of a slot is held back when it is ordered and not in
-// count form.
+// count form. The host finds a new query's slot some cycles after its first
+// root chunks, so until then the only running query without a slot stands in.
 function automatic bit ahead_slot_ordered(int slot);
-  for (int i = 0; i < query_count; i++)
-    if (queries[i].slot == slot && queries[i].submitted && !queries[i].done)
-      return queries[i].ordered && queries[i].form != 1;
-  return 0;
+  int unplaced = -1;
+  int unplaced_count = 0;
+  for (int i = 0; i < query_count; i++) begin
+    if (!queries[i].submitted || queries[i].done) continue;
+    if (queries[i].slot == slot) return queries[i].ordered && queries[i].form != 1;
+    if (queries[i].slot < 0) begin
+      unplaced = i;
+      unplaced_count++;
+    end
+  end
+  return unplaced_count == 1 && queries[unplaced].ordered && queries[unplaced].form != 1;
 endfunction
 
 always @(posedge clk) begin
