@@ -2127,7 +2127,7 @@ top_lane1_ordered_splits         Fail   93 s   64 root chunks, 221 splits of the
                                                listing, none before its last root chunk
 top_ctx4_ordered_splits          Fail   96 s   16 root chunks, 27 splits, none before the
                                                last root chunk
-top_default_ordered_splits       Pass   559 s  Run before the bound check was added, 1,042
+top_default_ordered_splits       Fail   192 s  Root chunk 12 out with none committed, 922
                                                splits, none before the last root chunk
 top_lane1_ahead1_ordered_splits  Fail   117 s  The bound check and no split while held
 top_lane1_ordered_count          Pass   97 s
