@@ -46,16 +46,17 @@ always @(posedge clk) begin
 end
 
 // ==========================================================================
-// Hand-out bound
+// Root chunks out ahead of their finish notices
 // ==========================================================================
-// A root chunk of an ordered tuple or grouped query goes out only while its
-// identifier is below the query's committed root chunks plus ROOT_AHEAD
-// (Microarchitecture, section 9.4). The testbench counts a root chunk as
-// committed at tg_out's finish notice for it, which the dispatcher sees some
-// cycles later, so the count here is never below the dispatcher's. The bound
-// is the derived value of the Microarchitecture, section 3, or the test
-// line's TG_ROOT_AHEAD, with the same clamp. The tests of this file arm the
-// check, and +ROOT_BOUND arms it in any other test.
+// The bound of Microarchitecture, section 9.4, counts from the root chunks
+// committed, and tg_out raises that count when a root head's finish leaves
+// the window intake, some cycles before its finish notice reaches the
+// dispatcher (and without limit while the ring is full). The testbench
+// therefore cannot check the bound exactly from the notices, and the
+// dispatcher's checker asserts it against the count itself. The testbench
+// prints how far the root items of an ordered query ran ahead of the
+// notices, beside ROOT_AHEAD as the Microarchitecture, section 3, derives it
+// or the test line's TG_ROOT_AHEAD sets it, with the same clamp.
 localparam int AHEAD_SHARE = WINDOW_WORDS * 3 / 4;
 `ifdef TG_ROOT_AHEAD
 localparam int AHEAD_ASKED = `TG_ROOT_AHEAD;
@@ -65,59 +66,30 @@ localparam int AHEAD_ASKED = AHEAD_SHARE / 32;
 localparam int AHEAD_BOUND = AHEAD_ASKED < 1 ? 1 :
     AHEAD_ASKED > CTX_TOTAL / 2 ? CTX_TOTAL / 2 : AHEAD_ASKED;
 
-bit                   ahead_bound_on;
-longint               ahead_bound_checked = 0;
-longint               ahead_committed[QUERIES];
-bit                   ahead_bound_failed[QUERIES];
-logic                 ahead_finish_valid;
-logic [  QID_W-1:0]   ahead_finish_query;
-logic [CHUNK_W-1:0]   ahead_finish_chunk;
-
-initial ahead_bound_on = $test$plusargs("ROOT_BOUND");
+longint             ahead_noticed [QUERIES];
+longint             ahead_lead    [QUERIES];
+logic               ahead_finish_valid;
+logic [  QID_W-1:0] ahead_finish_query;
+logic [CHUNK_W-1:0] ahead_finish_chunk;
 
 assign ahead_finish_valid = dut.finish_bus.valid;
 assign ahead_finish_query = dut.finish_bus.finish.query;
 assign ahead_finish_chunk = dut.finish_bus.finish.chunk;
 
-// The running query of a slot is held back when it is ordered and not in
-// count form. The host finds a new query's slot some cycles after its first
-// root chunks, so until then the only running query without a slot stands in.
-function automatic bit ahead_slot_ordered(int slot);
-  int unplaced = -1;
-  int unplaced_count = 0;
-  for (int i = 0; i < query_count; i++) begin
-    if (!queries[i].submitted || queries[i].done) continue;
-    if (queries[i].slot == slot) return queries[i].ordered && queries[i].form != 1;
-    if (queries[i].slot < 0) begin
-      unplaced = i;
-      unplaced_count++;
-    end
-  end
-  return unplaced_count == 1 && queries[unplaced].ordered && queries[unplaced].form != 1;
-endfunction
-
 always @(posedge clk) begin
   if (rst_n) begin
     if (ahead_finish_valid && !ahead_finish_chunk[CHUNK_W-1])
-      ahead_committed[int'(ahead_finish_query)]++;
+      ahead_noticed[int'(ahead_finish_query)]++;
     for (int l = 0; l < LANES; l++)
       if (ahead_item_take[l] && !ahead_item[l].split) begin
         int q;
         q = int'(ahead_item[l].query);
         if (ahead_item[l].chunk == 0) begin
-          ahead_committed[q]    = 0;
-          ahead_bound_failed[q] = 0;
+          ahead_noticed[q] = 0;
+          ahead_lead[q]    = 0;
         end
-        if (ahead_bound_on && ahead_slot_ordered(q)) begin
-          ahead_bound_checked++;
-          // one error per query, the first hand-out past the bound
-          if (longint'(ahead_item[l].chunk) >= ahead_committed[q] + AHEAD_BOUND &&
-              !ahead_bound_failed[q]) begin
-            ahead_bound_failed[q] = 1;
-            fail($sformatf("slot %0d: root chunk %0d handed out with %0d committed, ROOT_AHEAD %0d",
-                           q, ahead_item[l].chunk, ahead_committed[q], AHEAD_BOUND));
-          end
-        end
+        if (longint'(ahead_item[l].chunk) + 1 - ahead_noticed[q] > ahead_lead[q])
+          ahead_lead[q] = longint'(ahead_item[l].chunk) + 1 - ahead_noticed[q];
       end
   end
 end
@@ -167,6 +139,8 @@ function automatic int ahead_report(int index, longint root_end, string what, ou
            what, ahead_root_time[slot].size(), last, queries[index].doorbell_cycle,
            queries[index].record_cycle, ahead_split_time[slot].size(), held,
            ahead_refused[slot]);
+  $display("ordered splits: %s: at most %0d root items out past the finish notices, ROOT_AHEAD %0d",
+           what, ahead_lead[slot], AHEAD_BOUND);
   return ahead_split_time[slot].size();
 endfunction
 
@@ -184,7 +158,6 @@ task automatic test_ordered_splits();
   string   what;
   setup_rings();
   hand_hold_slots();
-  ahead_bound_on = 1;
 
   for (int shape = 0; shape < 2; shape++) begin
     ahead_clear();
@@ -204,8 +177,6 @@ task automatic test_ordered_splits();
   end
 
   hand_release_slots();
-  $display("ordered splits: %0d root chunk hand-outs checked against ROOT_AHEAD %0d",
-           ahead_bound_checked, AHEAD_BOUND);
 endtask
 
 // ==========================================================================
@@ -284,7 +255,6 @@ task automatic test_ordered_fair();
   longint  dense_span;
   real     ratio;
   setup_rings();
-  ahead_bound_on = 1;
 
   for (int run = 0; run < 2; run++) begin
     invalidate_cache();
@@ -362,7 +332,6 @@ task automatic test_ordered_held_kill();
   string   rounds[3] = '{"after a split", "after a root item", "with a split request open"};
   setup_rings();
   hand_hold_slots();
-  ahead_bound_on = 1;
 
   foreach (rounds[r]) begin
     ahead_clear();
