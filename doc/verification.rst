@@ -537,8 +537,8 @@ ordered_fair       The dense 4-cycle listing, unordered in a first run and order
                    listing is aborted when it runs past three times the unordered one
 ordered_held_kill  The ordered 4-cycle listing aborted while the dispatcher still holds
                    some of its root chunks, in three rounds: once it has a split and 100
-                   lines, within 20 cycles of a root chunk's hand-out, and while one of its
-                   split requests is open. A round fails when that moment does not come
+                   lines, within 20 cycles of a root chunk handed out after its first
+                   split, and while one of its split requests is open. A round fails when that moment does not come
                    before its last root chunk is handed out. Each leaves a prefix of the
                    order with its count, and an ordered listing then runs in the freed slot
 target_*           The measured targets of section 6, failing when a figure is missed

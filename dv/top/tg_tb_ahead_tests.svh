@@ -318,8 +318,10 @@ endtask
 // ==========================================================================
 // The dense ordered listing is aborted in three rounds, each while the
 // dispatcher still holds root items of it: after its first split once 100
-// lines are written, within 20 cycles of a root item's hand-out, and while a
-// split request of the query is open. Each must complete with ABORTED and a
+// lines are written, within 20 cycles of a root item handed out after its
+// first split, and while a split request of the query is open. A split
+// request or an accepted split of the query while root items remain shows
+// that its hand-out is held back. Each must complete with ABORTED and a
 // prefix of the order with its count, and an ordered listing then runs in the
 // freed slot. A round that never finds its moment while root items remain
 // fails. The other slots are held as in window_kill.
@@ -329,7 +331,7 @@ task automatic test_ordered_held_kill();
   int      waited[$];
   longint  start, roots;
   bit      found;
-  string   rounds[3] = '{"after a split", "after a root item", "with a split request open"};
+  string   rounds[3] = '{"after a split", "after a later root item", "with a split request open"};
   setup_rings();
   hand_hold_slots();
 
@@ -348,7 +350,8 @@ task automatic test_ordered_held_kill();
         if (ahead_last_root(slot, edges.n) >= 0) break;
         case (r)
           0: found = ahead_split_time[slot].size() > 0 && queries[q].ring_writes >= 100;
-          1: found = ahead_root_time[slot].size() > 1 &&
+          1: found = ahead_split_time[slot].size() > 0 &&
+              ahead_root_time[slot][$] > ahead_split_time[slot][0] &&
               cycle - ahead_root_time[slot][$] <= longint'($urandom_range(20));
           default: found = ahead_open_requests(slot) > 0;
         endcase
