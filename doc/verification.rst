@@ -2087,15 +2087,15 @@ exact. The dispatcher's checker asserts the bound against that count in
 every run (Dispatcher and Output Datasheet, section 3). The testbench
 prints, for each query of the ordered_splits test, how many root chunks ran
 ahead of the finish notices, beside ROOT_AHEAD as the Microarchitecture,
-section 3, derives it (3 on lane1, 1 on ctx4, 12 on default) or as the test
-line's ``TG_ROOT_AHEAD`` sets it.
+section 3, derives it or as the test line's ``TG_ROOT_AHEAD`` sets it.
 
 14.2 Lines
 ----------
 
 The lines of the change are listed below. The ctx4 build derives
 ROOT_AHEAD = 1, so its ordered lines are the runs at the smallest bound. The
-``_ahead1`` lines of lane1 set ``TG_ROOT_AHEAD`` to 1 with 32 contexts.
+``_ahead1`` lines of lane1 set ``TG_ROOT_AHEAD`` to 1 with 32 contexts,
+whatever the derivation gives.
 
 ================= ====================================================================
 Test              Lines
@@ -2161,3 +2161,38 @@ The ctx4 build derives ROOT_AHEAD = 1, so no build file list of its own is
 needed for the runs at the smallest bound. top_lane1_ordered_count also
 passed in Verilator (``make test-verilator``), in 509 s with the build of
 the model.
+
+14.4 Results with the hand-out bound
+------------------------------------
+
+The same lines, the ordered lines of ctx4 and lane1 and the dense ratio test
+were run with ``make test`` on the RTL of the hand-out bound. The results of
+the new tests are listed below. The split counts are those of the 4-cycle
+listing, and of all its splits those accepted before its last root chunk was
+handed out.
+
+================================ ====== ====== =============================================
+Line                             Result Time   Seen
+================================ ====== ====== =============================================
+top_lane1_ordered_splits         Pass   112 s  4,838 splits, 4,823 before the last root chunk
+top_ctx4_ordered_splits          Pass   140 s  209 splits, 194 before the last root chunk
+top_default_ordered_splits       Pass   152 s  8,098 splits, 8,067 before the last root chunk
+top_lane1_ahead1_ordered_splits  Pass   155 s  4,428 splits, 4,413 before the last root chunk
+top_lane1_ahead1_ordered_count   Pass   82 s
+top_ctx4_ordered_count           Pass   347 s
+top_default_ordered_count        Pass   221 s
+top_lane1_ordered_fair           Pass   175 s  Ratios 0.60, 0.55 and 0.65
+top_default_ordered_fair         Pass   245 s  Ratios 1.17, 1.17 and 1.04
+top_default_ordered_dense        Fail   385 s  51,353 cycles unordered, 448,843 ordered,
+                                               8.74 times, goal at most 2.0
+================================ ====== ====== =============================================
+
+The three ordered_held_kill lines passed (lane1 24 s, ctx4 25 s, default 30
+s). In the round after a split the default run had 5 root chunks out and 286
+splits accepted at the kill, lane1 2 and 63, ctx4 2 and 4. The ordered lines
+of lane1 and ctx4 that were run all passed: on lane1 ordered, ordered_ring_full,
+ordered_hold, window_hold, window_kill, limit_ordered, limit_abort_ordered,
+split_storm_ordered_s6 and the ``_ahead1`` lines, and on ctx4 ordered,
+ordered_ring_full, ordered_hold, ordered_credit, window_hold, window_kill,
+limit_ordered, limit_abort_ordered, split_storm_ordered_s6 and grouped_s6, as
+did top_default_window_kill.

@@ -61,7 +61,7 @@ localparam int AHEAD_SHARE = WINDOW_WORDS * 3 / 4;
 `ifdef TG_ROOT_AHEAD
 localparam int AHEAD_ASKED = `TG_ROOT_AHEAD;
 `else
-localparam int AHEAD_ASKED = AHEAD_SHARE / 32;
+localparam int AHEAD_ASKED = AHEAD_SHARE / 96;
 `endif
 localparam int AHEAD_BOUND = AHEAD_ASKED < 1 ? 1 :
     AHEAD_ASKED > CTX_TOTAL / 2 ? CTX_TOTAL / 2 : AHEAD_ASKED;
