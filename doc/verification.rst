@@ -2194,5 +2194,9 @@ of lane1 and ctx4 that were run all passed: on lane1 ordered, ordered_ring_full,
 ordered_hold, window_hold, window_kill, limit_ordered, limit_abort_ordered,
 split_storm_ordered_s6 and the ``_ahead1`` lines, and on ctx4 ordered,
 ordered_ring_full, ordered_hold, ordered_credit, window_hold, window_kill,
-limit_ordered, limit_abort_ordered, split_storm_ordered_s6 and grouped_s6, as
-did top_default_window_kill.
+limit_ordered, limit_abort_ordered, split_storm_ordered_s6 and grouped_s6.
+So did ordered_credit, grouped_s6, hand_storm_ordered_s6,
+split_last_key_ordered and split_register on lane1, hand_storm_ordered_s6,
+split_last_key_ordered, split_block_ordered and grouped_single on ctx4, and
+ordered, ordered_ring_full, ordered_credit, window_kill, limit_ordered,
+limit_abort_ordered and grouped_s6 on default.
