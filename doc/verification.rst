@@ -2176,16 +2176,21 @@ Line                             Result Time   Seen
 ================================ ====== ====== =============================================
 top_lane1_ordered_splits         Pass   112 s  4,838 splits, 4,823 before the last root chunk
 top_ctx4_ordered_splits          Pass   140 s  209 splits, 194 before the last root chunk
-top_default_ordered_splits       Pass   152 s  8,098 splits, 8,067 before the last root chunk
+top_default_ordered_splits       Pass   88 s   8,098 splits, 8,067 before the last root chunk
 top_lane1_ahead1_ordered_splits  Pass   155 s  4,428 splits, 4,413 before the last root chunk
 top_lane1_ahead1_ordered_count   Pass   82 s
 top_ctx4_ordered_count           Pass   347 s
 top_default_ordered_count        Pass   221 s
-top_lane1_ordered_fair           Pass   175 s  Ratios 0.60, 0.55 and 0.65
-top_default_ordered_fair         Pass   245 s  Ratios 1.17, 1.17 and 1.04
+top_lane1_ordered_fair           Pass   28 s   Ratios 0.60, 0.55 and 0.65
+top_default_ordered_fair         Pass   66 s   Ratios 0.95, 1.23 and 1.19, and 1.17, 1.17
+                                               and 1.04 before the last testbench change
 top_default_ordered_dense        Fail   385 s  51,353 cycles unordered, 448,843 ordered,
                                                8.74 times, goal at most 2.0
 ================================ ====== ====== =============================================
+
+A change of the testbench moves the random streams of the host and the
+memory, so the ratios of ordered_fair move with it. The sorted triangle
+listing of the default run came within 0.02 of the goal.
 
 The three ordered_held_kill lines passed (lane1 24 s, ctx4 25 s, default 30
 s). In the round after a split the default run had 5 root chunks out and 286
