@@ -2138,11 +2138,12 @@ top_default_ordered_count        Pass   181 s
 top_lane1_ahead1_ordered_count   Pass   77 s
 top_lane1_ordered_fair           Pass   72 s   Ratios 1.19, 0.97 and 1.19
 top_default_ordered_fair         Fail   152 s  Ratios 5.35, 6.60 and 5.63
-top_lane1_ordered_held_kill      Fail   124 s  Two of three rounds find no moment with a
-                                               split while root chunks remain
-top_ctx4_ordered_held_kill       Fail   112 s  The same
-top_default_ordered_held_kill    Fail   26 s   Every root chunk is out at once, so two
-                                               rounds find no moment
+top_lane1_ordered_held_kill      Fail   37 s   No round finds a split or a split request
+                                               while root chunks remain
+top_ctx4_ordered_held_kill       Fail   112 s  Two of three rounds, before the root item
+                                               round waited for a split
+top_default_ordered_held_kill    Fail   26 s   Every root chunk out at once, two rounds
+                                               fail, run as the ctx4 line
 top_lane1_ahead1_ordered         Pass   31 s
 top_lane1_ahead1_window_kill     Pass   18 s
 top_default_ordered_credit       Pass   178 s
@@ -2159,8 +2160,8 @@ top_default_ordered_splits, top_lane1_ahead1_ordered_splits,
 top_default_ordered_fair and the three ordered_held_kill lines among them.
 The ctx4 build derives ROOT_AHEAD = 1, so no build file list of its own is
 needed for the runs at the smallest bound. top_lane1_ordered_count also
-passed in Verilator (``make test-verilator``), in 509 s with the build of
-the model.
+passed in Verilator (``make test-verilator``), in 521 s with the build of
+the model, on the final testbench.
 
 14.4 Results with the hand-out bound
 ------------------------------------
