@@ -552,6 +552,28 @@ window_kill        The ordered 4-cycle listing aborted while Q_STATE reads 2 and
                    lines), and a limit of 20 aborted once Q_STATE reads 4 or 5 (LIMIT, 20
                    tuples). Each must leave a prefix of the order with its count, and an
                    ordered listing then runs in the freed slot
+ordered_splits     The ordered 4-cycle listing and the ordered unsorted triangle listing of
+                   rmat_s6 over the whole root range, each alone with the other slots held
+                   in their flush, checked exactly in order. Each fails when the query is
+                   never split, and, where it has more root chunks than ROOT_AHEAD, when
+                   no split is accepted before its last root chunk is handed out
+ordered_count      The closed 4-walk, sorted triangle and 4-clique counts, each with and
+                   without the ordered flag, alone and then with three slots held, a
+                   4-clique count with the flag over one root key, and counts with the
+                   flag beside an ordered listing and an ordered group, each against the
+                   model, the whole-range ones also against SciPy, under the watchdog
+ordered_fair       The dense 4-cycle listing, unordered in a first run and ordered in a
+                   second, each on a cold cache, joined after 2,000 cycles by three
+                   unordered queries (closed 4-walk count, sorted triangle listing,
+                   4-clique listing). It fails when one of the three takes more than 1.25
+                   times its cycles of the first run, doorbell to record. The ordered
+                   listing is aborted when it runs past three times the unordered one
+ordered_held_kill  The ordered 4-cycle listing aborted while the dispatcher still holds
+                   some of its root chunks, in three rounds: once it has a split and 100
+                   lines, within 20 cycles of a root chunk handed out after its first
+                   split, and while one of its split requests is open. A round fails when that moment does not come
+                   before its last root chunk is handed out. Each leaves a prefix of the
+                   order with its count, and an ordered listing then runs in the freed slot
 target_*           The measured targets of section 6, failing when a figure is missed
 ================== ============================================================================
 
@@ -567,7 +589,10 @@ lane1     Every test above balance except grouped_hub and forms4, regs with
           split_block (also ordered), split_block_error, slot_ends, merge on three
           seeds, from_x, hand_storm (also ordered), hand_kill, stream_ports (also
           on port 3), merge_error, read_hold, every iface test, group_kill,
-          window_hold and window_kill
+          window_hold, window_kill, split_last_key (ordered), split_register,
+          ordered_splits, ordered_count, ordered_fair, ordered_held_kill, and
+          ordered_splits, ordered_count, ordered and window_kill with ROOT_AHEAD
+          set to 1
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
           ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
           split_last_key (also ordered), split_clique_line, split_register
@@ -580,13 +605,16 @@ default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, c
           read_hold, iface_fields,
           iface_regs, iface_order, iface_write_error, iface_limit_abort, group_kill, reset
           with ``+STRICT_RESET``, window_hold, window_kill, ordered_dense (a known
-          failure), and target_balance in the targets list
+          failure), ordered_credit, grouped_single (also ordered), ordered_splits,
+          ordered_count, ordered_fair, ordered_held_kill, and target_balance in the
+          targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm (also ordered), split_abort,
           split_clique_line, split_register, split_last_key (ordered), ordered_credit,
           ordered_hold, limit_abort (ordered), split_block, split_block_error,
           hand_storm (also ordered), hand_kill, reset with ``+STRICT_RESET``,
-          window_hold and window_kill
+          window_hold, window_kill, split_block (ordered), grouped_single,
+          ordered_splits, ordered_count and ordered_held_kill
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry,
           reset with ``+STRICT_RESET``
 pnr       from_x, the build of the layout run in RTL
@@ -623,7 +651,14 @@ ordered_dense     dv/top/tests.list top_default_ordered_dense, a known failure
 window_hold       dv/top/tests.list top_lane1_window_hold, top_ctx4_window_hold,
                                     top_default_window_hold
 window_kill       dv/top/tests.list top_lane1_window_kill, top_ctx4_window_kill,
-                                    top_default_window_kill
+                                    top_default_window_kill, top_lane1_ahead1_window_kill
+ordered_splits    dv/top/tests.list top_lane1_ordered_splits, top_ctx4_ordered_splits,
+                                    top_default_ordered_splits, top_lane1_ahead1_ordered_splits
+ordered_count     dv/top/tests.list top_lane1_ordered_count, top_ctx4_ordered_count,
+                                    top_default_ordered_count, top_lane1_ahead1_ordered_count
+ordered_fair      dv/top/tests.list top_lane1_ordered_fair, top_default_ordered_fair
+ordered_held_kill dv/top/tests.list top_lane1_ordered_held_kill, top_ctx4_ordered_held_kill,
+                                    top_default_ordered_held_kill
 ================= ================= ==============================================================
 
 3.1 Lane testbench
@@ -740,8 +775,9 @@ LIMIT                        top_lane1_limit_ordered, top_ctx4_limit_ordered,
                              top_default_limit_ordered
 Kill in each phase           top_lane1_window_kill, top_ctx4_window_kill and
                              top_default_window_kill (before the first line, in mid-run and
-                             while the head drains), and top_default_ordered_split_hint (in
-                             mid-run)
+                             while the head drains), top_default_ordered_split_hint (in
+                             mid-run), and top_*_ordered_held_kill on lane1, ctx4 and default
+                             (while root chunks are held back)
 Kill after LIMIT             top_*_limit_abort_ordered on lane1, ctx4 and default (limit
                              reached with the ring full), and top_*_window_kill (limit held
                              behind a full ring, and an abort from state 4 on)
@@ -749,6 +785,10 @@ Split storms                 top_lane1_split_storm_ordered_s6, top_ctx4_split_st
                              top_default_split_storm_ordered_s8,
                              top_lane2_split_storm_ordered_s8, and hand_storm ordered on lane1
                              and ctx4
+Splits of an ordered query   top_*_ordered_splits on lane1, ctx4 and default
+Grouped ordered              top_*_grouped_s6 and top_*_grouped_single on lane1, ctx4 and
+                             default
+Count with the ordered flag  top_*_ordered_count on lane1, ctx4 and default
 ============================ ===================================================================
 
 On ctx4 a query alone gets a single context, because one idle context is kept
@@ -944,6 +984,11 @@ D       abort and ordered_ring_full, ordered_hold, window_hold and window_kill o
         chunks in the window, and kills in each phase of an ordered query), and
         limit_abort unordered on lane1 and default and ordered on lane1, ctx4 and
         default (a limit reached with the ring full)
+36      ordered_count on lane1, ctx4 and default, and ordered_splits, ordered_count,
+        ordered and window_kill on lane1 with ROOT_AHEAD set to 1. The ctx4 build
+        derives ROOT_AHEAD = 1, so its ordered lines run the case of the finding.
+        Every line runs under the cycle watchdog
+37      ordered_fair on lane1 and default (section 14)
 ======= ================================================================================
 
 5 Cover points
@@ -2157,14 +2202,64 @@ W2  An insert behind an admitted donor leaves the new node       a_horizon_inser
 14 Ordered hand-out near the head
 =================================
 
+The hand-out bound of Microarchitecture, section 9.4, keeps the root chunks
+of an ordered tuple or grouped query within ROOT_AHEAD of its first root
+chunk not yet committed, answers the requests of a held-back query with
+splits of it, and passes a request that the query cannot serve to the next
+query. A count query with the ordered flag is never held back. The tests
+below cover it at the top level. Expected tuples and counts come from the
+reference model, and every ordered listing is checked exactly in order.
+
 The hand-out bound, the donor classes and the pass flag of the
 Microarchitecture, section 9.4, are covered by the dispatcher's unit tests,
 the lane and dispatcher checkers, the top-level ordered tests and the
 planted faults below. The test of the goal is top_default_ordered_dense
 (section 13.1).
 
-14.1 Tests
+14.1 Checks
+-----------
+
+The testbench takes the root items and the split replies of each slot at
+the dispatcher's work and split interfaces. A root item carries its key
+range, so a query's last root item is the one whose range ends at the root
+bound. A split counts when its reply is accepted.
+
+The bound itself is not checked by the testbench. tg_out raises the count of
+committed root chunks when a root head's finish leaves the window intake,
+and its finish notice reaches the dispatcher some cycles later, or much later
+behind a full ring, so no count taken at the ports or the finish channel is
+exact. The dispatcher's checker asserts the bound against that count in
+every run (Dispatcher and Output Datasheet, section 3). The testbench
+prints, for each query of the ordered_splits test, how many root chunks ran
+ahead of the finish notices, beside ROOT_AHEAD as the Microarchitecture,
+section 3, derives it or as the test line's ``TG_ROOT_AHEAD`` sets it.
+
+14.2 Lines
 ----------
+
+The lines of the change are listed below. The ctx4 build derives
+ROOT_AHEAD = 1, so its ordered lines are the runs at the smallest bound. The
+``_ahead1`` lines of lane1 set ``TG_ROOT_AHEAD`` to 1 with 32 contexts,
+whatever the derivation gives.
+
+================= ====================================================================
+Test              Lines
+================= ====================================================================
+ordered_splits    top_lane1_ordered_splits, top_ctx4_ordered_splits,
+                  top_default_ordered_splits, top_lane1_ahead1_ordered_splits
+ordered_count     top_lane1_ordered_count, top_ctx4_ordered_count,
+                  top_default_ordered_count, top_lane1_ahead1_ordered_count
+ordered_fair      top_lane1_ordered_fair, top_default_ordered_fair
+ordered_held_kill top_lane1_ordered_held_kill, top_ctx4_ordered_held_kill,
+                  top_default_ordered_held_kill
+Existing tests    top_lane1_ahead1_ordered, top_lane1_ahead1_window_kill,
+                  top_default_ordered_credit, top_lane1_split_last_key_ordered,
+                  top_ctx4_split_block_ordered, top_lane1_split_register,
+                  top_ctx4_grouped_single, top_default_grouped_single
+================= ====================================================================
+
+14.3 Unit tests and checkers
+----------------------------
 
 The dispatcher testbench models the output unit's ``root_base`` itself: a
 root chunk of an ordered query commits once it and every lower root chunk
@@ -2195,7 +2290,7 @@ tg_disp_chk, and ``a_donor_near``, ``a_near_ordered``,
 ``a_advertise_ordered`` in tg_lane_window_chk) are active in every dv/disp,
 lane and top-level test.
 
-14.2 Planted faults
+14.4 Planted faults
 -------------------
 
 Three faults are planted in copies of the tree, as in section 13.3, to show
@@ -2220,3 +2315,96 @@ was killed in simulation. W3 failed ``a_root_bound`` and the testbench's own
 bound check, W4 failed ``a_donor_near`` of tg_disp_chk, and W5 failed first
 the lane checker's rule that every split candidate is held out of the line
 pick and then ``a_donor_near`` of tg_lane_window_chk.
+14.5 Results on release 1.0
+---------------------------
+
+The lines were run with ``make test`` on the RTL of release 1.0, which has
+no hand-out bound, to show that the tests compile and that the new checks
+catch its behaviour. The results are listed below with their wall times, at
+most two simulations at a time. top_default_ordered_dense was not run again
+on that RTL.
+
+================================ ====== ====== =============================================
+Line                             Result Time   Seen
+================================ ====== ====== =============================================
+top_lane1_ordered_splits         Fail   93 s   64 root chunks, 221 splits of the 4-cycle
+                                               listing, none before its last root chunk
+top_ctx4_ordered_splits          Fail   96 s   16 root chunks, 27 splits, none before the
+                                               last root chunk
+top_default_ordered_splits       Fail   192 s  64 root chunks, 922 splits, none before the
+                                               last root chunk
+top_lane1_ahead1_ordered_splits  Fail   117 s  No split while root chunks were held
+top_lane1_ordered_count          Pass   97 s
+top_ctx4_ordered_count           Pass   153 s
+top_default_ordered_count        Pass   181 s
+top_lane1_ahead1_ordered_count   Pass   77 s
+top_lane1_ordered_fair           Pass   72 s   Ratios 1.19, 0.97 and 1.19
+top_default_ordered_fair         Fail   152 s  Ratios 5.35, 6.60 and 5.63
+top_lane1_ordered_held_kill      Fail   37 s   No round finds a split or a split request
+                                               while root chunks remain
+top_ctx4_ordered_held_kill       Fail   112 s  Two of three rounds, before the root item
+                                               round waited for a split
+top_default_ordered_held_kill    Fail   26 s   Every root chunk out at once, two rounds
+                                               fail, run as the ctx4 line
+top_lane1_ahead1_ordered         Pass   31 s
+top_lane1_ahead1_window_kill     Pass   18 s
+top_default_ordered_credit       Pass   178 s
+top_lane1_split_last_key_ordered Pass   11 s
+top_ctx4_split_block_ordered     Pass   44 s
+top_lane1_split_register         Pass   18 s
+top_ctx4_grouped_single          Pass   15 s
+top_default_grouped_single       Pass   24 s
+================================ ====== ====== =============================================
+
+The lines that fail on that RTL carry the ``known`` prefix in the tests
+list, with top_lane1_ordered_splits, top_ctx4_ordered_splits,
+top_default_ordered_splits, top_lane1_ahead1_ordered_splits,
+top_default_ordered_fair and the three ordered_held_kill lines among them.
+The ctx4 build derives ROOT_AHEAD = 1, so no build file list of its own is
+needed for the runs at the smallest bound. top_lane1_ordered_count also
+passed in Verilator (``make test-verilator``), in 521 s with the build of
+the model, on the final testbench.
+
+14.6 Results with the hand-out bound
+------------------------------------
+
+The same lines, the ordered lines of ctx4 and lane1 and the dense ratio test
+were run with ``make test`` on the RTL of the hand-out bound. The results of
+the new tests are listed below. The split counts are those of the 4-cycle
+listing, and of all its splits those accepted before its last root chunk was
+handed out.
+
+================================ ====== ====== =============================================
+Line                             Result Time   Seen
+================================ ====== ====== =============================================
+top_lane1_ordered_splits         Pass   112 s  4,838 splits, 4,823 before the last root chunk
+top_ctx4_ordered_splits          Pass   140 s  209 splits, 194 before the last root chunk
+top_default_ordered_splits       Pass   88 s   8,098 splits, 8,067 before the last root chunk
+top_lane1_ahead1_ordered_splits  Pass   155 s  4,428 splits, 4,413 before the last root chunk
+top_lane1_ahead1_ordered_count   Pass   82 s
+top_ctx4_ordered_count           Pass   347 s
+top_default_ordered_count        Pass   221 s
+top_lane1_ordered_fair           Pass   28 s   Ratios 0.60, 0.55 and 0.65
+top_default_ordered_fair         Pass   66 s   Ratios 0.95, 1.23 and 1.19, and 1.17, 1.17
+                                               and 1.04 before the last testbench change
+top_default_ordered_dense        Fail   385 s  51,353 cycles unordered, 448,843 ordered,
+                                               8.74 times, goal at most 2.0
+================================ ====== ====== =============================================
+
+A change of the testbench moves the random streams of the host and the
+memory, so the ratios of ordered_fair move with it. The sorted triangle
+listing of the default run came within 0.02 of the goal.
+
+The three ordered_held_kill lines passed (lane1 24 s, ctx4 25 s, default 30
+s). In the round after a split the default run had 5 root chunks out and 286
+splits accepted at the kill, lane1 2 and 63, ctx4 2 and 4. The ordered lines
+of lane1 and ctx4 that were run all passed: on lane1 ordered, ordered_ring_full,
+ordered_hold, window_hold, window_kill, limit_ordered, limit_abort_ordered,
+split_storm_ordered_s6 and the ``_ahead1`` lines, and on ctx4 ordered,
+ordered_ring_full, ordered_hold, ordered_credit, window_hold, window_kill,
+limit_ordered, limit_abort_ordered, split_storm_ordered_s6 and grouped_s6.
+So did ordered_credit, grouped_s6, hand_storm_ordered_s6,
+split_last_key_ordered and split_register on lane1, hand_storm_ordered_s6,
+split_last_key_ordered, split_block_ordered and grouped_single on ctx4, and
+ordered, ordered_ring_full, ordered_credit, window_kill, limit_ordered,
+limit_abort_ordered and grouped_s6 on default.

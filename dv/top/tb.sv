@@ -1439,6 +1439,7 @@ module tb;
   `include "tg_tb_cov_tests.svh"
   `include "tg_tb_window_tests.svh"
   `include "tg_tb_packed_tests.svh"
+  `include "tg_tb_ahead_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1489,6 +1490,7 @@ module tb;
         else if (port_test(test)) run_port_test(test);
         else if (window_test(test)) run_window_test(test);
         else if (packed_test(test)) run_packed_test(test);
+        else if (ahead_test(test)) run_ahead_test(test);
         else run_sequence(test);
     endcase
 
