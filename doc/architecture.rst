@@ -186,11 +186,13 @@ at least 1 and at most CTX_TOTAL / 2. The root chunks handed out ahead of
 the head store their results in the window until they become the head, and
 the division leaves each of them room for 96 entries of the share before
 the share fills. The upper limit keeps half the contexts for split pieces.
-The divisor was set by measurement on the default build. In
-top_default_ordered_dense (section 13) the ordered listing took 5.23 times
-the unordered cycles at ROOT_AHEAD = 1 and 6.11 at 4, while the first
-ordered query of top_default_ordered took twice as long at 1 as at 4, so 4
-was kept. A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
+The divisor was set by measurement on the default build. In runs of
+top_default_ordered_dense (section 13) on the testbench before its ordered
+hand-out tests were added, the ordered listing took 5.23 times the unordered
+cycles at ROOT_AHEAD = 1 and 6.11 at 4, while the first ordered query of
+top_default_ordered took twice as long at 1 as at 4, so 4 was kept. The
+present testbench draws other random streams for the host and the memory,
+and gives 8.46 times at 4 (README, section 2). A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
 derived value. No build file list sets it. The values per build are listed
 below.
 

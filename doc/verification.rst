@@ -2388,7 +2388,9 @@ top_lane1_ordered_fair           Pass   28 s   Ratios 0.60, 0.55 and 0.65
 top_default_ordered_fair         Pass   66 s   Ratios 0.95, 1.23 and 1.19, and 1.17, 1.17
                                                and 1.04 before the last testbench change
 top_default_ordered_dense        Fail   385 s  51,353 cycles unordered, 448,843 ordered,
-                                               8.74 times, goal at most 2.0
+                                               8.74 times, goal at most 2.0. On the
+                                               merged tree 52,163 and 441,068, 8.46
+                                               times
 ================================ ====== ====== =============================================
 
 A change of the testbench moves the random streams of the host and the
