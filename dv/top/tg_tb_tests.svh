@@ -656,6 +656,53 @@ task automatic test_ring_full();
 endtask
 
 // ==========================================================================
+// Ring line addresses across carries of the address add
+// ==========================================================================
+// Each ring is moved so that its line address carries from bit 0 into bit 38
+// (line 2^38 and line 3 * 2^38, byte addresses 0x1000_0000_0000 and
+// 0x3000_0000_0000) or into bit 41 (byte address 0x8000_0000_0000). The rings
+// must not overlap, because the write monitor maps a write to a query by its
+// address. The small ring crosses again at every wrap.
+function automatic void place_ring(int index, longint base_line);
+  queries[index].ring_base = base_line << 6;
+  tg_mem_write64(queries[index].desc + 'h28, queries[index].ring_base);
+endfunction
+
+task automatic test_ring_carry();
+  tb_rel_t edges = load_graph(case_name);
+  int      ids   [$];
+  int      below [$];
+  int      q;
+  setup_rings();
+
+  plan_triangle(edges, 1'b0);
+  q = query_new(0, 3, 1, .ring_log2(3));
+  place_ring(q, (longint'(1) << 38) - 3);
+  below.push_back(3);
+
+  plan_triangle(edges, 1'b1);
+  q = query_new(0, 3, 1, .ordered(1), .ring_log2(7));
+  below.push_back($urandom_range(80, 1));
+  place_ring(q, (longint'(3) << 38) - below[q]);
+
+  plan_triangle(edges, 1'b1);
+  q = query_new(2, 3, 1, .ring_log2(4));
+  place_ring(q, (longint'(1) << 41) - 2);
+  below.push_back(2);
+
+  void'(ids_of(0, query_count - 1, ids));
+  run_queries(ids, 4 * budget_base);
+
+  foreach (ids[i]) begin
+    $display("query %0d: ring base 0x%012x, %0d lines written, %0d below the boundary", i,
+             queries[i].ring_base, queries[i].ring_writes, below[i]);
+    if (queries[i].ring_writes <= below[i])
+      fail($sformatf("query %0d: %0d lines written, the ring never crossed its boundary", i,
+                     queries[i].ring_writes));
+  end
+endtask
+
+// ==========================================================================
 // Concurrent queries
 // ==========================================================================
 task automatic test_multi();
@@ -1158,6 +1205,7 @@ task automatic run_sequence(string test);
     "grouped_hub":       test_grouped_hub();
     "ordered_ring_full": test_ordered_ring_full();
     "forms4":            test_forms4();
+    "ring_carry":        test_ring_carry();
     default:             fail($sformatf("unknown test %s", test));
   endcase
 endtask
