@@ -226,16 +226,64 @@ task automatic test_read_hold();
 endtask
 
 // ==========================================================================
+// Split right after a merge return
+// ==========================================================================
+// Root key 0 joins 480 IDs, 400 of them dense below 2,000, with 2,048 IDs of
+// which 48 fall in that range. The merge runs through the dense part while
+// the long list moves a few lines, so it hands the leaf back with both
+// positions beyond their begins and no last key. The idle contexts ask for
+// splits all the time, and the first split after the hand-back passes such a
+// position on. The lane checker's start record shows it.
+int returned_starts = 0;
+
+`ifndef TG_TB_NETLIST
+for (genvar l = 0; l < LANES; l++) begin : g_returned
+  always @(posedge clk)
+    if (rst_n && dut.g_lane[l].u_lane.u_chk.start_valid &&
+        dut.g_lane[l].u_lane.u_chk.start_passed != '0)
+      returned_starts++;
+end
+`endif
+
+task automatic test_merge_return();
+  int      long_ids[$];
+  int      dense   [$];
+  tb_rel_t lists   [2];
+  int      ids     [$];
+  for (int i = 0; i < 2048; i++) long_ids.push_back(i < 48 ? 40 * i + 1 : 2001 + 200 * (i - 48));
+  for (int i = 0; i < 400; i++) dense.push_back(i % 40 == 0 ? long_ids[i / 10] : 5 * i);
+  for (int i = 0; i < 80; i++) dense.push_back(long_ids[48 + 25 * i] + (i % 2 == 0));
+  dense.sort();
+  stage_list(0, dense);
+  lists[0] = store_relation(1, 1'b0);
+  stage_list(0, long_ids);
+  lists[1] = store_relation(1, 1'b0);
+  setup_rings();
+
+  for (int run = 0; run < 8; run++) begin
+    plan_pair(lists[0], lists[1]);
+    void'(query_new(0, 2, 2, .ring_log2(5)));
+  end
+  void'(ids_of(0, query_count - 1, ids));
+  foreach (ids[i]) run_one(ids[i]);
+  $display("merge return: %0d recipients started with a position left by a merge return",
+           returned_starts);
+  if (returned_starts == 0)
+    fail("no recipient started with a position left by a merge return");
+endtask
+
+// ==========================================================================
 // Dispatch
 // ==========================================================================
 function automatic bit port_test(string test);
-  return test inside {"merge_error", "read_hold"};
+  return test inside {"merge_error", "read_hold", "merge_return"};
 endfunction
 
 task automatic run_port_test(string test);
   case (test)
     "merge_error": test_merge_error();
     "read_hold":   test_read_hold();
+    "merge_return": test_merge_return();
     default:       fail($sformatf("unknown port test %s", test));
   endcase
 endtask
