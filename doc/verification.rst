@@ -328,6 +328,14 @@ mem_error          SLVERR on neighbor lines, DECERR on offset lines, SLVERR on o
                    line, beside a healthy query
 ring_full          A tuple query whose ring is never consumed beside a count query, which must
                    complete, then the stalled query resumes, then a two-line ring consumed slowly
+ring_carry         Three queries at once whose output rings are placed so that the line
+                   address carries from bit 0 into bit 38 (lines 2^38 and 3 * 2^38) or into
+                   bit 41 (byte address 0x8000_0000_0000): a triangle listing on an
+                   eight-line ring three lines below the boundary, which crosses it again
+                   at every wrap, an ordered sorted triangle listing on a 128-line ring 1 to
+                   80 lines below it, and grouped sorted triangles two lines below bit 41.
+                   The write monitor checks every line address, and the test fails unless
+                   each ring was written past its boundary
 multi              Two or four mixed queries at once with a two-record completion ring
 reset              Reset in mid-traffic twice (after a random 1,500 to 6,000 cycles, or
                    once either of its two queries is done), a read or a write in the first
@@ -469,6 +477,13 @@ read_hold          The seek_rate lists (8 keys against 1,024 under each root key
                    back on all four ports. Fills that meet on one cache bank hold off a fill
                    channel until the landing buffer is full. The test fails unless some port
                    holds RVALID high with RREADY low, and both queries must equal the model
+merge_return       Root key 0 joins 480 IDs, 400 of them dense below 2,000, with 2,048 IDs
+                   of which 48 fall in that range, in eight tuple queries one after another.
+                   The merge hands the leaf back with both positions beyond their begins and
+                   without their last keys, and the idle contexts split it at once. The test
+                   fails unless some recipient starts with a position left by a merge
+                   return (the lane checker's c_hand_returned), and every query must equal
+                   the model
 iface_fields       The ordered flag in count form, and label_base and label_n of variables
                    without a bitmap (unaligned, and label_n past the key space) in every
                    form, each ending OK against the model
@@ -534,10 +549,11 @@ lane1     Every test above balance except grouped_hub and forms4, regs with
           split_block (also ordered), split_block_error, slot_ends, merge on three
           seeds, from_x, hand_storm (also ordered), hand_kill, stream_ports (also
           on port 3), merge_error, read_hold, every iface test, group_kill,
-          window_hold and window_kill
+          window_hold, window_kill, ring_carry and merge_return
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
           ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
-          split_last_key (also ordered), split_clique_line, split_register
+          split_last_key (also ordered), split_clique_line, split_register,
+          merge_return
 default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
           labels, corner, limit, split_hint, ordered, ordered_ring_full, grouped,
           grouped_hub, forms4, merge, split_storm (also ordered), split_last_key (also
@@ -546,8 +562,8 @@ default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, c
           split_block_error, target_stream, from_x, hand_mixed (also ordered), merge_error,
           read_hold, iface_fields,
           iface_regs, iface_order, iface_write_error, iface_limit_abort, group_kill, reset
-          with ``+STRICT_RESET``, window_hold, window_kill, ordered_dense (a known
-          failure), and target_balance in the targets list
+          with ``+STRICT_RESET``, window_hold, window_kill, ring_carry, ordered_dense
+          (a known failure), and target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm (also ordered), split_abort,
           split_clique_line, split_register, split_last_key (ordered), ordered_credit,
@@ -559,8 +575,8 @@ block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_c
 pnr       from_x, the build of the layout run in RTL
 ========= ==================================================================================
 
-The lines of the hand-over, stream port, read port, datasheet and reorder
-window tests are given below with the list that holds them. The reset lines
+The lines of the hand-over, stream port, read port, datasheet, reorder
+window, ring carry and merge return tests are given below with the list that holds them. The reset lines
 with ``+STRICT_RESET`` check
 that every VALID and READY output is low from the first cycle of reset, which
 the datasheet now promises on every build.
@@ -591,6 +607,8 @@ window_hold       dv/top/tests.list top_lane1_window_hold, top_ctx4_window_hold,
                                     top_default_window_hold
 window_kill       dv/top/tests.list top_lane1_window_kill, top_ctx4_window_kill,
                                     top_default_window_kill
+ring_carry        dv/top/tests.list top_lane1_ring_carry, top_default_ring_carry
+merge_return      dv/top/tests.list top_lane1_merge_return, top_lane2_merge_return
 ================= ================= ==============================================================
 
 3.1 Lane testbench
