@@ -328,9 +328,12 @@ mem_error          SLVERR on neighbor lines, DECERR on offset lines, SLVERR on o
                    line, beside a healthy query
 ring_full          A tuple query whose ring is never consumed beside a count query, which must
                    complete, then the stalled query resumes, then a two-line ring consumed slowly
-ring_carry         Three queries at once whose output rings are placed so that the line
-                   address carries from bit 0 into bit 38 (lines 2^38 and 3 * 2^38) or into
-                   bit 41 (byte address 0x8000_0000_0000): a triangle listing on an
+ring_carry         Three queries at once whose rings are placed so that the line address
+                   carries from bit 0 into bit 38 or into bit 41. The descriptor ring of
+                   four entries lies one line below line 5 * 2^38 and the completion ring
+                   of four records two lines below line 7 * 2^38, so both cross it. The
+                   output rings cross lines 2^38, 3 * 2^38 and 2^41 (byte address
+                   0x8000_0000_0000): a triangle listing on an
                    eight-line ring three lines below the boundary, which crosses it again
                    at every wrap, an ordered sorted triangle listing on a 128-line ring 1 to
                    80 lines below it, and grouped sorted triangles two lines below bit 41.

@@ -781,11 +781,19 @@ module tb;
     rst_n <= 1'b1;
   endtask
 
-  task automatic setup_rings(int desc_size_log2 = 4, int cmpl_size_log2 = 4, bit irq_on = 1);
+  // A ring given an address of its own lies outside the allocator's space
+  function automatic longint place(longint base, longint bytes);
+    region_low.push_back(base);
+    region_high.push_back(base + bytes);
+    return base;
+  endfunction
+
+  task automatic setup_rings(int desc_size_log2 = 4, int cmpl_size_log2 = 4, bit irq_on = 1,
+                             longint desc_at = -1, longint cmpl_at = -1);
     desc_log2 = desc_size_log2;
     cmpl_log2 = cmpl_size_log2;
-    desc_base = alloc(64 << desc_log2);
-    cmpl_base = alloc(64 << cmpl_log2);
+    desc_base = desc_at < 0 ? alloc(64 << desc_log2) : place(desc_at, 64 << desc_log2);
+    cmpl_base = cmpl_at < 0 ? alloc(64 << cmpl_log2) : place(cmpl_at, 64 << cmpl_log2);
     desc_prod = 0;
     cmpl_cons = 0;
     tg_mem_fill(cmpl_base, 64 << cmpl_log2, 8'hEE);

@@ -659,10 +659,11 @@ endtask
 // Ring line addresses across carries of the address add
 // ==========================================================================
 // Each ring is moved so that its line address carries from bit 0 into bit 38
-// (line 2^38 and line 3 * 2^38, byte addresses 0x1000_0000_0000 and
-// 0x3000_0000_0000) or into bit 41 (byte address 0x8000_0000_0000). The rings
-// must not overlap, because the write monitor maps a write to a query by its
-// address. The small ring crosses again at every wrap.
+// (output rings at lines 2^38 and 3 * 2^38, the descriptor ring at 5 * 2^38
+// and the completion ring at 7 * 2^38) or into bit 41 (an output ring at byte
+// address 0x8000_0000_0000). The rings must not overlap, because the write
+// monitor maps a write to a query by its address. The small output ring
+// crosses again at every wrap.
 function automatic void place_ring(int index, longint base_line);
   queries[index].ring_base = base_line << 6;
   tg_mem_write64(queries[index].desc + 'h28, queries[index].ring_base);
@@ -673,7 +674,8 @@ task automatic test_ring_carry();
   int      ids   [$];
   int      below [$];
   int      q;
-  setup_rings();
+  setup_rings(.desc_size_log2(2), .cmpl_size_log2(2), .desc_at(((longint'(5) << 38) - 1) << 6),
+              .cmpl_at(((longint'(7) << 38) - 2) << 6));
 
   plan_triangle(edges, 1'b0);
   q = query_new(0, 3, 1, .ring_log2(3));
