@@ -331,14 +331,13 @@ ring_full          A tuple query whose ring is never consumed beside a count que
 ring_carry         Three queries at once whose rings are placed so that the line address
                    carries from bit 0 into bit 38 or into bit 41. The descriptor ring of
                    four entries lies one line below line 5 * 2^38 and the completion ring
-                   of four records two lines below line 7 * 2^38, so both cross it. The
-                   output rings cross lines 2^38, 3 * 2^38 and 2^41 (byte address
-                   0x8000_0000_0000): a triangle listing on an
-                   eight-line ring three lines below the boundary, which crosses it again
-                   at every wrap, an ordered sorted triangle listing on a 128-line ring 1 to
-                   80 lines below it, and grouped sorted triangles two lines below bit 41.
-                   The write monitor checks every line address, and the test fails unless
-                   each ring was written past its boundary
+                   of four records two lines below line 7 * 2^38, so both cross it. A
+                   triangle listing on an eight-line output ring lies three lines below
+                   line 2^38 and crosses it again at every wrap, an ordered sorted triangle
+                   listing on a 128-line ring lies 1 to 80 lines below line 3 * 2^38, and
+                   grouped sorted triangles lie two lines below line 2^41 (byte address
+                   0x8000_0000_0000). The write monitor checks every line address, and the
+                   test fails unless each output ring was written past its boundary
 multi              Two or four mixed queries at once with a two-record completion ring
 reset              Reset in mid-traffic twice (after a random 1,500 to 6,000 cycles, or
                    once either of its two queries is done), a read or a write in the first
