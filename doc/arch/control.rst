@@ -447,5 +447,7 @@ dv/cmd/tb_cmd.sv             tg_cmd and tg_err with a memory agent answering out
 ============================ ====================================================================
 
 The carry of the 64-bit counters is exercised only by tb_regs_counter, because
-the register testbench cannot run 2^32 cycles. The 42-bit ring address carry
-into bit 38 is not reached by the random ring bases.
+the register testbench cannot run 2^32 cycles. The random ring bases of these
+testbenches do not reach the carry of the 42-bit ring line address into bit
+38. The top-level test ring_carry places the descriptor, completion and output
+rings across it (Top-Level Verification Plan, section 3).
