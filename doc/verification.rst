@@ -1119,17 +1119,17 @@ lane1 model in about 17.5 minutes.
 ============ ========================================================================
 Build        Tests
 ============ ========================================================================
-lane1        33 of the 61 lane1 top-level tests, those that passed in Verilator
-             when the list was drawn up. top_lane1_from_x is left out because
-             Verilator cannot start from X. The other 27 left out are every
-             ordered, ordered LIMIT and limit_abort test, the grouped tests but
-             grouped_unordered_s6, group_kill_s8, the eight interface tests,
-             and the split_block, hand and window tests. The ordered and
-             grouped ones were known failures when the list was drawn up, and
-             none of the 27 has been run in Verilator on this release's RTL
+lane1        Every lane1 top-level test but top_lane1_from_x, which Verilator
+             cannot start from X, 62 in all. The 29 added last passed in
+             Verilator on this release's RTL before they were added (section
+             10), the longest, top_lane1_limit_ordered, in 1,167 s against the
+             coverage run's limit of 1,800 s. top_lane1_merge_return reaches
+             the lane checker's c_hand_returned
 lane2        top_lane2_split_register, whose grouped and tuple queries over one hub
              key are split from one lane to the other, so that split work items,
-             with and without a group slot, reach a lane (cover group cg_item)
+             with and without a group slot, reach a lane (cover group cg_item), and
+             top_lane2_merge_return, which hands a position left by a merge return
+             from one lane to the other (c_hand_returned)
 Unit         cache_lane8_1, out_seed1, mem_seed1, disp_seed1, regs_map_1, cmd_1,
 testbenches  lane_smoke and seek_block16_seed1, which run their units at the
              parameters of the default build (8 lanes, 32 contexts, 16-ID blocks,
@@ -1284,8 +1284,61 @@ release (section 11). The order list checker's new assertion
 top_lane1_limit_ordered, top_lane1_split_block_ordered and
 top_lane1_ordered_hold, which all passed.
 
-In Verilator (``make test-verilator``) every lane1 and lane2 top-level test
-passed on an earlier state of this release, before ordered mode was merged.
+``make test-verilator`` was run on this release's RTL list by list, the unit
+lists first, with ``TEST_JOBS`` of 1 or 2 and at most three simulations or
+model builds of the run at once, on the shared machine at a load average of
+25 to 45 on 8 cores. The top-level models were built ahead of their tests
+with ``VERILATOR_BUILD_ONLY=1`` and two compile jobs each (one for lane2), side
+by side and without the synthesis lock. The results are given below. A test
+named under "not run" was left out for the time the run had, not for a fault.
+
+========================== ====== ====== ====== ======= ==================================
+List                       Run    Passed Failed Skipped Not run
+========================== ====== ====== ====== ======= ==================================
+dv/common/tests.list       22     22     0      0
+dv/regs/tests.list         5      5      0      0
+dv/cmd/tests.list          4      4      0      0
+dv/seek/tests.list         8      8      0      0
+dv/mem/tests.list          6      6      0      0
+dv/out/tests.list          8      8      0      0
+dv/disp/tests.list         7      7      0      0
+dv/cache/tests.list        1      1      0      0       cache_lane8_64k_2, cache_lane1_3,
+                                                        cache_lane2_4, cache_pnr_5
+dv/lane/tests.list         0      0      0      0       all 28
+dv/top/tests.list, lane1   29     29     0      1       none, see below for the other 33
+dv/top/tests.list, lane2   1      1      0      0       17 of the other 18
+dv/top/tests.list, default 1      0      1      3       the other 49
+dv/top/tests.list, ctx4,   0      0      0      1       the other 40
+block4 and pnr
+========================== ====== ====== ====== ======= ==================================
+
+The 29 lane1 tests are the 27 that ``dv/coverage.list`` left out before and
+the two new ones, ring_carry and merge_return. The longest was
+top_lane1_limit_ordered at 1,167 s, then ordered_credit at 347 s and
+ordered_hold at 240 s, and the other 26 took 3 to 173 s each. The other 33
+lane1 tests and top_lane2_split_register are run by ``make coverage``
+through the same script, models and seeds (section 9). The skipped tests are
+the three from_x tests, top_default_limit_ordered and
+top_default_ordered_dense, as ``dv/verilator.skip`` gives. top_lane2_merge_return passed in 9 s.
+
+The model builds took 24 min 40 s for lane1 (539 s of processor time),
+38 min for lane2 (554 s) and 48 min for the default build (993 s), with at
+most 3.2 GB in one process each.
+
+top_default_ring_carry failed in Verilator on its seed 851, before cycle 20
+and inside the reset pulse, on the lane checker's a_split_copy_idle in lane
+5 ("split within the lane found no idle context at its take"). The model
+starts every flop and checker variable from random values, and the checker
+reads that state before the first edge of reset has cleared it. The same
+model binary, run by hand, passed the test with seed 7 and with seed 851 from
+all-zero values (``+verilator+rand+reset+0``), and the simulator passes it on
+seed 851. The checker is a fault to mend in its reset gating, not a limit of
+Verilator, so the test stays in the list and is not skipped. Any test of a
+multi-lane build may meet it on some seed in Verilator.
+
+Before this run, every lane1 and lane2 top-level test had passed in
+Verilator on an earlier state of this release, before ordered mode was
+merged.
 Of the ctx4 top-level tests the nine without ordered queries that ran passed,
 and split_storm, split_abort, split_clique_line and split_register were not
 run. Of the unit lists, every test of common, regs, cmd, seek, mem and out
