@@ -1153,40 +1153,47 @@ below.
 ============================== ============== ==========================================
 Figure                         Required       Measured
 ============================== ============== ==========================================
-Lines of the shipped RTL       at least 90%   96.6% (1,082 of 1,120)
-Branches of the shipped RTL    at least 90%   98.2% (1,288 of 1,312)
-Cover points of section 5      every one hit  113 of 113 (104 bins, 9 properties)
-Default-build points in a run  every one      2,427 of 2,429, the other two excluded
-Wall time                      about 10 min   706 s with the models built, 2,161 s
-                                              with every model compiled, see below
+Lines of the shipped RTL       at least 90%   97.9% (1,398 of 1,428)
+Branches of the shipped RTL    at least 90%   99.0% (1,731 of 1,748)
+Cover points                   every one hit  119 of 120, the one-lane testbench's
+                                              c_hand_returned listed as a known miss
+Default-build points in a run  every one      3,171 of 3,173, the other two excluded
+Wall time                      about 10 min   1,394 s, see below
 ============================== ============== ==========================================
 
-Both runs were made on the shared machine, whose load average stood
-between 35 and 72 on 8 cores throughout. The first compiled every model, with
-``COVERAGE_JOBS=2`` and two compile threads per model, and took 2,161 s (36
-minutes). Most of it was compiling: the lane1 model took about 13 minutes and
-the eight-lane cache testbench about 11. It gave the figures above but failed
-on the two default-build points of section 9.3, which no run can count, and
-which were then excluded. The second run, with ``COVERAGE_JOBS=1`` and every
-model already built, passed in 706 s, of which the 37 runs took 696 s one
-after another. The run that CI makes, compiling every model eight at a time
-on an otherwise idle machine, has not been timed, so the aim of about ten
-minutes is not shown.
+The run took the 72 tests of ``dv/coverage.list`` with ``COVERAGE_JOBS=3``
+on the shared machine at a load average of 25 to 45 on 8 cores, where each
+run got about a quarter of a core. Every model but lane_smoke's had been
+built by ``make test-verilator`` before, so only that model and the default
+build's conversion were made within it. top_lane1_limit_ordered took
+1,075 s, top_lane1_cycle4_s8 715 s and lane_smoke 644 s with its build, and
+the other 69 runs 0 to 306 s each. The two top-level instances of the lane
+checker's c_hand_returned, listed as known misses before, were hit by
+top_lane1_merge_return (16 times) and top_lane2_merge_return (31 times).
+The run that CI makes, compiling every model on an otherwise idle machine,
+has not been timed, so the aim of about ten minutes is not shown.
+
+An earlier run, before the runs of section 9.1 were complete, gave 96.6% of
+lines (1,082 of 1,120) and 98.2% of branches (1,288 of 1,312) with 113 of
+113 cover points. It compiled every model with ``COVERAGE_JOBS=2`` in 2,161 s
+and failed on the two default-build points of section 9.3, which no run can
+count and which were then excluded. A second run with every model built
+passed in 706 s.
 
 The figures of each unit are given below.
 
 ========= ================ ================ =========================================
 Unit      Lines            Branches         Missed points
 ========= ================ ================ =========================================
-cache     121 of 121       137 of 138       1 branch
-cmd       94 of 98         158 of 158       4 lines
-common    33 of 58         46 of 50         Constant functions of the RAM wrappers
-disp      139 of 143       127 of 134       Hand-over and split corner cases
+cache     149 of 149       181 of 182       1 branch
+cmd       102 of 103       160 of 160       1 line
+common    51 of 76         62 of 66         Constant functions of the RAM wrappers
+disp      151 of 152       137 of 140       Hand-over and split corner cases
 err       7 of 7           8 of 8
-lane      358 of 362       442 of 452       Merge engine and split hand-over corners
-mem       81 of 81         130 of 130
-out       166 of 166       185 of 186       1 branch
-regs      81 of 82         55 of 56         1 line, 1 branch
+lane      467 of 469       580 of 586       Merge engine and split hand-over corners
+mem       105 of 105       154 of 154
+out       286 of 286       394 of 396       2 branches
+regs      78 of 79         55 of 56         1 line, 1 branch
 top       2 of 2           none
 ========= ================ ================ =========================================
 
@@ -1213,10 +1220,9 @@ top_lane1_read_hold hits the four bins of cg_rheld (109, 140, 78 and 144
 cycles). The whole ``make coverage`` of the CI run of this release
 included them. Its only misses were the three instances of the lane
 checker's c_hand_returned in the top-level runs and the one-lane testbench,
-which ``dv/coverage.known`` lists: no top-level test places a split right
-after a merge return, the one-lane testbench splits no work, and the
-two-lane testbench, whose merge return cases reach the point in every run,
-is not among the coverage runs.
+which ``dv/coverage.known`` then listed. The merge_return tests now reach
+both top-level instances, and the one-lane testbench's instance is the only
+known miss left, because that testbench splits no work.
 
 9.3 Exclusions
 --------------
