@@ -1054,7 +1054,8 @@ Verilator checks the concurrent assertions of the checkers, the testbench
 and the protocol checker. It stops a test at its first ``$error``, where the
 simulator goes on to the end, so a failing test shows one message there. The
 tests in ``dv/verilator.skip`` are left out and printed with their reasons.
-They are listed below.
+They are listed below, and the results of the last run of each list are
+given in section 10.
 
 ========================= ==============================================================
 Test                      Reason
