@@ -371,7 +371,7 @@ module tb_lane_smoke #(
 
   // A lane event kills its query, as the error unit does.
   always @(posedge clk) begin
-    if (err.valid) begin
+    if (rst_n && err.valid) begin
       $display("lane event code %0d address %h", err.ev.code, err.ev.addr);
       events.push_back(err.ev);
       ctl.kill[err.ev.query] <= 1'b1;

@@ -349,7 +349,7 @@ module tb_lane_split #(
 
     // A lane event kills its query, as the error unit does.
     always @(posedge clk) begin
-      if (err[l].valid) begin
+      if (rst_n && err[l].valid) begin
         $display("lane %0d event code %0d address %h", l, err[l].ev.code, err[l].ev.addr);
         events.push_back(err[l].ev);
         event_lanes.push_back(l);
@@ -1470,7 +1470,7 @@ module tb_lane_split #(
             && (longint'(g_lane[l].dut.u_split.hand.rpos) == dup_position))
           block_boundary++;
       end
-      if (err[l].valid && (l == 1)) recipient_events++;
+      if (rst_n && err[l].valid && (l == 1)) recipient_events++;
     end
   end
 
