@@ -1292,9 +1292,9 @@ top_lane1_limit_ordered, top_lane1_split_block_ordered and
 top_lane1_ordered_hold, which all passed.
 
 ``make test-verilator`` was run on this release's RTL list by list, the unit
-lists first, with ``TEST_JOBS`` of 1 or 2 and at most three simulations or
-model builds of the run at once, on the shared machine at a load average of
-25 to 45 on 8 cores. The top-level models were built ahead of their tests
+lists first, with ``TEST_JOBS`` of 1 or 2, at most three simulations at once
+and up to two model builds beside them, on the shared machine at a load
+average of 25 to 45 on 8 cores. The top-level models were built ahead of their tests
 with ``VERILATOR_BUILD_ONLY=1`` and two compile jobs each (one for lane2), side
 by side and without the synthesis lock. The results are given below. A test
 named under "not run" was left out for the time the run had, not for a fault.
@@ -1311,9 +1311,10 @@ dv/out/tests.list          8      8      0      0
 dv/disp/tests.list         7      7      0      0
 dv/cache/tests.list        1      1      0      0       cache_lane8_64k_2, cache_lane1_3,
                                                         cache_lane2_4, cache_pnr_5
-dv/lane/tests.list         0      0      0      0       all 28
+dv/lane/tests.list         8      7      1      0       the 20 lane_split tests
 dv/top/tests.list, lane1   29     29     0      1       none, see below for the other 33
-dv/top/tests.list, lane2   1      1      0      0       17 of the other 18
+dv/top/tests.list, lane2   18     18     0      0       none, top_lane2_split_register
+                                                        runs in ``make coverage``
 dv/top/tests.list, default 1      0      1      3       the other 49
 dv/top/tests.list, ctx4,   0      0      0      1       the other 40
 block4 and pnr
@@ -1326,7 +1327,18 @@ ordered_hold at 240 s, and the other 26 took 3 to 173 s each. The other 33
 lane1 tests and top_lane2_split_register are run by ``make coverage``
 through the same script, models and seeds (section 9). The skipped tests are
 the three from_x tests, top_default_limit_ordered and
-top_default_ordered_dense, as ``dv/verilator.skip`` gives. top_lane2_merge_return passed in 9 s.
+top_default_ordered_dense, as ``dv/verilator.skip`` gives. The 18 lane2 tests
+took 1 to 94 s each, the longest top_lane2_split_storm_ordered_s8.
+
+Five of the eight lane_smoke tests first failed in Verilator on a lane event
+seen before reset. The testbench took the lane's error channel without
+looking at rst_n, so a random start showed an event with a random address,
+which killed the query and ended in a hang to the watchdog or an unexpected
+LIST_ORDER event. Both lane testbenches now take lane events only out of
+reset.
+lane_smoke_seed2, _block4, _ctx4 and _seed7 then passed, and lane_smoke_seed2
+and lane_split_merge_return still pass in the simulator. lane_smoke,
+lane_smoke_large and lane_smoke_seed6 had passed before the change.
 
 The model builds took 24 min 40 s for lane1 (539 s of processor time),
 38 min for lane2 (554 s) and 48 min for the default build (993 s), with at
@@ -1335,13 +1347,14 @@ most 3.2 GB in one process each.
 top_default_ring_carry failed in Verilator on its seed 851, before cycle 20
 and inside the reset pulse, on the lane checker's a_split_copy_idle in lane
 5 ("split within the lane found no idle context at its take"). The model
-starts every flop and checker variable from random values, and the checker
-reads that state before the first edge of reset has cleared it. The same
+starts every flop and checker variable from random values, and the
+assertion fires on that state while reset is still low. The same
 model binary, run by hand, passed the test with seed 7 and with seed 851 from
 all-zero values (``+verilator+rand+reset+0``), and the simulator passes it on
-seed 851. The checker is a fault to mend in its reset gating, not a limit of
-Verilator, so the test stays in the list and is not skipped. Any test of a
-multi-lane build may meet it on some seed in Verilator.
+seed 851. lane_smoke_seed8 (one lane of four contexts) stops on the same
+assertion at the same time. The checker is a fault to mend in its reset
+gating, not a limit of Verilator, so both tests stay in their lists and are
+not skipped. Any test may meet it on some seed in Verilator.
 
 Before this run, every lane1 and lane2 top-level test had passed in
 Verilator on an earlier state of this release, before ordered mode was
