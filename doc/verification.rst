@@ -1311,7 +1311,7 @@ dv/out/tests.list          8      8      0      0
 dv/disp/tests.list         7      7      0      0
 dv/cache/tests.list        1      1      0      0       cache_lane8_64k_2, cache_lane1_3,
                                                         cache_lane2_4, cache_pnr_5
-dv/lane/tests.list         8      7      1      0       the 20 lane_split tests
+dv/lane/tests.list         11     10     1      0       17 of the 20 lane_split tests
 dv/top/tests.list, lane1   29     29     0      1       none, see below for the other 33
 dv/top/tests.list, lane2   18     18     0      0       none, top_lane2_split_register
                                                         runs in ``make coverage``
@@ -1338,7 +1338,9 @@ LIST_ORDER event. Both lane testbenches now take lane events only out of
 reset.
 lane_smoke_seed2, _block4, _ctx4 and _seed7 then passed, and lane_smoke_seed2
 and lane_split_merge_return still pass in the simulator. lane_smoke,
-lane_smoke_large and lane_smoke_seed6 had passed before the change.
+lane_smoke_large and lane_smoke_seed6 had passed before the change. After it,
+lane_split, lane_split_merge_return and lane_split_merge_return_within passed
+in Verilator.
 
 The model builds took 24 min 40 s for lane1 (539 s of processor time),
 38 min for lane2 (554 s) and 48 min for the default build (993 s), with at
