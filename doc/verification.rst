@@ -361,6 +361,16 @@ mem_error          SLVERR on neighbor lines, DECERR on offset lines, SLVERR on o
                    line, beside a healthy query
 ring_full          A tuple query whose ring is never consumed beside a count query, which must
                    complete, then the stalled query resumes, then a two-line ring consumed slowly
+ring_carry         Three queries at once whose rings are placed so that the line address
+                   carries from bit 0 into bit 38 or into bit 41. The descriptor ring of
+                   four entries lies one line below line 5 * 2^38 and the completion ring
+                   of four records two lines below line 7 * 2^38, so both cross it. A
+                   triangle listing on an eight-line output ring lies three lines below
+                   line 2^38 and crosses it again at every wrap, an ordered sorted triangle
+                   listing on a 128-line ring lies 1 to 80 lines below line 3 * 2^38, and
+                   grouped sorted triangles lie two lines below line 2^41 (byte address
+                   0x8000_0000_0000). The write monitor checks every line address, and the
+                   test fails unless each output ring was written past its boundary
 multi              Two or four mixed queries at once with a two-record completion ring
 reset              Reset in mid-traffic twice (after a random 1,500 to 6,000 cycles, or
                    once either of its two queries is done), a read or a write in the first
@@ -502,6 +512,13 @@ read_hold          The seek_rate lists (8 keys against 1,024 under each root key
                    back on all four ports. Fills that meet on one cache bank hold off a fill
                    channel until the landing buffer is full. The test fails unless some port
                    holds RVALID high with RREADY low, and both queries must equal the model
+merge_return       Root key 0 joins 480 IDs, 400 of them dense below 2,000, with 2,048 IDs
+                   of which 48 fall in that range, in eight tuple queries one after another.
+                   The merge hands the leaf back with both positions beyond their begins and
+                   without their last keys, and the idle contexts split it at once. The test
+                   fails unless some recipient starts with a position left by a merge
+                   return (the lane checker's c_hand_returned), and every query must equal
+                   the model
 iface_fields       The ordered flag in count form, and label_base and label_n of variables
                    without a bitmap (unaligned, and label_n past the key space) in every
                    form, each ending OK against the model
@@ -590,12 +607,13 @@ lane1     Every test above balance except grouped_hub and forms4, regs with
           seeds, from_x, hand_storm (also ordered), hand_kill, stream_ports (also
           on port 3), merge_error, read_hold, every iface test, group_kill,
           window_hold, window_kill, split_last_key (ordered), split_register,
-          ordered_splits, ordered_count, ordered_fair, ordered_held_kill, and
+          ordered_splits, ordered_count, ordered_fair, ordered_held_kill,
           ordered_splits, ordered_count, ordered and window_kill with ROOT_AHEAD
-          set to 1
+          set to 1, ring_carry and merge_return
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
           ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
-          split_last_key (also ordered), split_clique_line, split_register
+          split_last_key (also ordered), split_clique_line, split_register,
+          merge_return
 default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, clique4,
           labels, corner, limit, split_hint, ordered, ordered_ring_full, grouped,
           grouped_hub, forms4, merge, split_storm (also ordered), split_last_key (also
@@ -604,10 +622,10 @@ default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, c
           split_block_error, target_stream, from_x, hand_mixed (also ordered), merge_error,
           read_hold, iface_fields,
           iface_regs, iface_order, iface_write_error, iface_limit_abort, group_kill, reset
-          with ``+STRICT_RESET``, window_hold, window_kill, ordered_dense (a known
-          failure), ordered_credit, grouped_single (also ordered), ordered_splits,
-          ordered_count, ordered_fair, ordered_held_kill, and target_balance in the
-          targets list
+          with ``+STRICT_RESET``, window_hold, window_kill, ring_carry, ordered_dense
+          (a known failure), ordered_credit, grouped_single (also ordered),
+          ordered_splits, ordered_count, ordered_fair, ordered_held_kill, and
+          target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm (also ordered), split_abort,
           split_clique_line, split_register, split_last_key (ordered), ordered_credit,
@@ -620,8 +638,8 @@ block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_c
 pnr       from_x, the build of the layout run in RTL
 ========= ==================================================================================
 
-The lines of the hand-over, stream port, read port, datasheet and reorder
-window tests are given below with the list that holds them. The reset lines
+The lines of the hand-over, stream port, read port, datasheet, reorder
+window, ring carry and merge return tests are given below with the list that holds them. The reset lines
 with ``+STRICT_RESET`` check
 that every VALID and READY output is low from the first cycle of reset, which
 the datasheet now promises on every build.
@@ -659,6 +677,8 @@ ordered_count     dv/top/tests.list top_lane1_ordered_count, top_ctx4_ordered_co
 ordered_fair      dv/top/tests.list top_lane1_ordered_fair, top_default_ordered_fair
 ordered_held_kill dv/top/tests.list top_lane1_ordered_held_kill, top_ctx4_ordered_held_kill,
                                     top_default_ordered_held_kill
+ring_carry        dv/top/tests.list top_lane1_ring_carry, top_default_ring_carry
+merge_return      dv/top/tests.list top_lane1_merge_return, top_lane2_merge_return
 ================= ================= ==============================================================
 
 3.1 Lane testbench
@@ -1211,7 +1231,8 @@ Verilator checks the concurrent assertions of the checkers, the testbench
 and the protocol checker. It stops a test at its first ``$error``, where the
 simulator goes on to the end, so a failing test shows one message there. The
 tests in ``dv/verilator.skip`` are left out and printed with their reasons.
-They are listed below.
+They are listed below, and the results of the last run of each list are
+given in section 10.
 
 ========================= ==============================================================
 Test                      Reason
@@ -1276,17 +1297,17 @@ lane1 model in about 17.5 minutes.
 ============ ========================================================================
 Build        Tests
 ============ ========================================================================
-lane1        33 of the 61 lane1 top-level tests, those that passed in Verilator
-             when the list was drawn up. top_lane1_from_x is left out because
-             Verilator cannot start from X. The other 27 left out are every
-             ordered, ordered LIMIT and limit_abort test, the grouped tests but
-             grouped_unordered_s6, group_kill_s8, the eight interface tests,
-             and the split_block, hand and window tests. The ordered and
-             grouped ones were known failures when the list was drawn up, and
-             none of the 27 has been run in Verilator on this release's RTL
+lane1        Every lane1 top-level test but top_lane1_from_x, which Verilator
+             cannot start from X, 62 in all. The 29 added last passed in
+             Verilator on this release's RTL before they were added (section
+             10), the longest, top_lane1_limit_ordered, in 1,167 s against the
+             coverage run's limit of 1,800 s. top_lane1_merge_return reaches
+             the lane checker's c_hand_returned
 lane2        top_lane2_split_register, whose grouped and tuple queries over one hub
              key are split from one lane to the other, so that split work items,
-             with and without a group slot, reach a lane (cover group cg_item)
+             with and without a group slot, reach a lane (cover group cg_item), and
+             top_lane2_merge_return, which hands a position left by a merge return
+             from one lane to the other (c_hand_returned)
 Unit         cache_lane8_1, out_seed1, mem_seed1, disp_seed1, regs_map_1, cmd_1,
 testbenches  lane_smoke and seek_block16_seed1, which run their units at the
              parameters of the default build (8 lanes, 32 contexts, 16-ID blocks,
@@ -1310,40 +1331,47 @@ below.
 ============================== ============== ==========================================
 Figure                         Required       Measured
 ============================== ============== ==========================================
-Lines of the shipped RTL       at least 90%   96.6% (1,082 of 1,120)
-Branches of the shipped RTL    at least 90%   98.2% (1,288 of 1,312)
-Cover points of section 5      every one hit  113 of 113 (104 bins, 9 properties)
-Default-build points in a run  every one      2,427 of 2,429, the other two excluded
-Wall time                      about 10 min   706 s with the models built, 2,161 s
-                                              with every model compiled, see below
+Lines of the shipped RTL       at least 90%   97.9% (1,398 of 1,428)
+Branches of the shipped RTL    at least 90%   99.0% (1,731 of 1,748)
+Cover points                   every one hit  119 of 120, the one-lane testbench's
+                                              c_hand_returned listed as a known miss
+Default-build points in a run  every one      3,171 of 3,173, the other two excluded
+Wall time                      about 10 min   1,394 s, see below
 ============================== ============== ==========================================
 
-Both runs were made on the shared machine, whose load average stood
-between 35 and 72 on 8 cores throughout. The first compiled every model, with
-``COVERAGE_JOBS=2`` and two compile threads per model, and took 2,161 s (36
-minutes). Most of it was compiling: the lane1 model took about 13 minutes and
-the eight-lane cache testbench about 11. It gave the figures above but failed
-on the two default-build points of section 9.3, which no run can count, and
-which were then excluded. The second run, with ``COVERAGE_JOBS=1`` and every
-model already built, passed in 706 s, of which the 37 runs took 696 s one
-after another. The run that CI makes, compiling every model eight at a time
-on an otherwise idle machine, has not been timed, so the aim of about ten
-minutes is not shown.
+The run took the 72 tests of ``dv/coverage.list`` with ``COVERAGE_JOBS=3``
+on the shared machine at a load average of 25 to 45 on 8 cores, where each
+run got about a quarter of a core. Every model but lane_smoke's had been
+built by ``make test-verilator`` before, so only that model and the default
+build's conversion were made within it. top_lane1_limit_ordered took
+1,075 s, top_lane1_cycle4_s8 715 s and lane_smoke 644 s with its build, and
+the other 69 runs 0 to 306 s each. The two top-level instances of the lane
+checker's c_hand_returned, listed as known misses before, were hit by
+top_lane1_merge_return (16 times) and top_lane2_merge_return (31 times).
+The run that CI makes, compiling every model on an otherwise idle machine,
+has not been timed, so the aim of about ten minutes is not shown.
+
+An earlier run, before the runs of section 9.1 were complete, gave 96.6% of
+lines (1,082 of 1,120) and 98.2% of branches (1,288 of 1,312) with 113 of
+113 cover points. It compiled every model with ``COVERAGE_JOBS=2`` in 2,161 s
+and failed on the two default-build points of section 9.3, which no run can
+count and which were then excluded. A second run with every model built
+passed in 706 s.
 
 The figures of each unit are given below.
 
 ========= ================ ================ =========================================
 Unit      Lines            Branches         Missed points
 ========= ================ ================ =========================================
-cache     121 of 121       137 of 138       1 branch
-cmd       94 of 98         158 of 158       4 lines
-common    33 of 58         46 of 50         Constant functions of the RAM wrappers
-disp      139 of 143       127 of 134       Hand-over and split corner cases
+cache     149 of 149       181 of 182       1 branch
+cmd       102 of 103       160 of 160       1 line
+common    51 of 76         62 of 66         Constant functions of the RAM wrappers
+disp      151 of 152       137 of 140       Hand-over and split corner cases
 err       7 of 7           8 of 8
-lane      358 of 362       442 of 452       Merge engine and split hand-over corners
-mem       81 of 81         130 of 130
-out       166 of 166       185 of 186       1 branch
-regs      81 of 82         55 of 56         1 line, 1 branch
+lane      467 of 469       580 of 586       Merge engine and split hand-over corners
+mem       105 of 105       154 of 154
+out       286 of 286       394 of 396       2 branches
+regs      78 of 79         55 of 56         1 line, 1 branch
 top       2 of 2           none
 ========= ================ ================ =========================================
 
@@ -1370,10 +1398,9 @@ top_lane1_read_hold hits the four bins of cg_rheld (109, 140, 78 and 144
 cycles). The whole ``make coverage`` of the CI run of this release
 included them. Its only misses were the three instances of the lane
 checker's c_hand_returned in the top-level runs and the one-lane testbench,
-which ``dv/coverage.known`` lists: no top-level test places a split right
-after a merge return, the one-lane testbench splits no work, and the
-two-lane testbench, whose merge return cases reach the point in every run,
-is not among the coverage runs.
+which ``dv/coverage.known`` then listed. The merge_return tests now reach
+both top-level instances, and the one-lane testbench's instance is the only
+known miss left, because that testbench splits no work.
 
 9.3 Exclusions
 --------------
@@ -1441,8 +1468,76 @@ release (section 11). The order list checker's new assertion
 top_lane1_limit_ordered, top_lane1_split_block_ordered and
 top_lane1_ordered_hold, which all passed.
 
-In Verilator (``make test-verilator``) every lane1 and lane2 top-level test
-passed on an earlier state of this release, before ordered mode was merged.
+``make test-verilator`` was run on this release's RTL list by list, the unit
+lists first, with ``TEST_JOBS`` of 1 or 2, at most three simulations at once
+and up to two model builds beside them, on the shared machine at a load
+average of 25 to 45 on 8 cores. The top-level models were built ahead of their tests
+with ``VERILATOR_BUILD_ONLY=1`` and two compile jobs each (one for lane2), side
+by side and without the synthesis lock. The results are given below. A test
+named under "not run" was left out for the time the run had, not for a fault.
+
+========================== ====== ====== ====== ======= ==================================
+List                       Run    Passed Failed Skipped Not run
+========================== ====== ====== ====== ======= ==================================
+dv/common/tests.list       22     22     0      0
+dv/regs/tests.list         5      5      0      0
+dv/cmd/tests.list          4      4      0      0
+dv/seek/tests.list         8      8      0      0
+dv/mem/tests.list          6      6      0      0
+dv/out/tests.list          8      8      0      0
+dv/disp/tests.list         7      7      0      0
+dv/cache/tests.list        1      1      0      0       cache_lane8_64k_2, cache_lane1_3,
+                                                        cache_lane2_4, cache_pnr_5
+dv/lane/tests.list         11     10     1      0       17 of the 20 lane_split tests
+dv/top/tests.list, lane1   29     29     0      1       none, see below for the other 33
+dv/top/tests.list, lane2   18     18     0      0       none, top_lane2_split_register
+                                                        runs in ``make coverage``
+dv/top/tests.list, default 1      0      1      3       the other 49
+dv/top/tests.list, ctx4,   0      0      0      1       the other 40
+block4 and pnr
+========================== ====== ====== ====== ======= ==================================
+
+The 29 lane1 tests are the 27 that ``dv/coverage.list`` left out before and
+the two new ones, ring_carry and merge_return. The longest was
+top_lane1_limit_ordered at 1,167 s, then ordered_credit at 347 s and
+ordered_hold at 240 s, and the other 26 took 3 to 173 s each. The other 33
+lane1 tests and top_lane2_split_register are run by ``make coverage``
+through the same script, models and seeds (section 9). The skipped tests are
+the three from_x tests, top_default_limit_ordered and
+top_default_ordered_dense, as ``dv/verilator.skip`` gives. The 18 lane2 tests
+took 1 to 94 s each, the longest top_lane2_split_storm_ordered_s8.
+
+Five of the eight lane_smoke tests first failed in Verilator on a lane event
+seen before reset. The testbench took the lane's error channel without
+looking at rst_n, so a random start showed an event with a random address,
+which killed the query and ended in a hang to the watchdog or an unexpected
+LIST_ORDER event. Both lane testbenches now take lane events only out of
+reset.
+lane_smoke_seed2, _block4, _ctx4 and _seed7 then passed, and lane_smoke_seed2
+and lane_split_merge_return still pass in the simulator. lane_smoke,
+lane_smoke_large and lane_smoke_seed6 had passed before the change. After it,
+lane_split, lane_split_merge_return and lane_split_merge_return_within passed
+in Verilator.
+
+The model builds took 24 min 40 s for lane1 (539 s of processor time),
+38 min for lane2 (554 s) and 48 min for the default build (993 s), with at
+most 3.2 GB in one process each.
+
+top_default_ring_carry failed in Verilator on its seed 851, before cycle 20
+and inside the reset pulse, on the lane checker's a_split_copy_idle in lane
+5 ("split within the lane found no idle context at its take"). The model
+starts every flop and checker variable from random values, and the
+assertion fires on that state while reset is still low. The same
+model binary, run by hand, passed the test with seed 7 and with seed 851 from
+all-zero values (``+verilator+rand+reset+0``), and the simulator passes it on
+seed 851. lane_smoke_seed8 (one lane of four contexts) stops on the same
+assertion at the same time. The checker is a fault to mend in its reset
+gating, not a limit of Verilator, so both tests stay in their lists and are
+not skipped. Any test may meet it on some seed in Verilator.
+
+Before this run, every lane1 and lane2 top-level test had passed in
+Verilator on an earlier state of this release, before ordered mode was
+merged.
 Of the ctx4 top-level tests the nine without ordered queries that ran passed,
 and split_storm, split_abort, split_clique_line and split_register were not
 run. Of the unit lists, every test of common, regs, cmd, seek, mem and out
