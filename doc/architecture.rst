@@ -1793,31 +1793,32 @@ takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
 each, and the crossbars are registered on both sides. The decode pipeline of
 the packed lists (not built) keeps the rule for carry-propagate adds and
 compares, and places up to six levels of carry-save compressors in a stage
-without one (Lane datasheet, section 17.4). The default build does
-not meet the clock yet. The synthesis results per unit and the failing paths
-are given in Tanager-WCOJ Synthesis and in each unit's section, and the
-misses are listed among the known issues of the README, section 5.
+without one (Lane datasheet, section 17.4). The default build meets the
+clock by the layout estimate and misses it in the unbuffered netlist. The
+synthesis results per unit and the failing paths are given in Tanager-WCOJ
+Synthesis and in each unit's section, and the misses are listed among the
+known issues of the README, section 5.
 
-``make synth SYNTH_TOPS=tg_top`` on the whole default build of this release
-gave the figures below.
+``make synth SYNTH_TOPS=tg_top`` on the whole default build of commit
+``df91d5e`` gave the figures below.
 
 =============================== ==============================================
 Item                            Figure
 =============================== ==============================================
-Cells, macros included          3,130,840
-Registers                       714,496
+Cells, macros included          3,175,671
+Registers                       720,012
 Macros                          1,897
-Worst setup slack, estimate     -46.0 ps
-Worst setup slack, netlist      -2,306.8 ps
+Worst setup slack, estimate     +31.0 ps
+Worst setup slack, netlist      -2,320.4 ps
 =============================== ==============================================
 
-The estimate's latest path runs in a lane's seek, from its stage 1 state
-into the split operand of stage 2. The seek now forms that operand in
-registered halves over its first two stages (Lane datasheet, section 3.5),
-and the whole build has not been synthesized again since that change. The netlist's worst path runs in the
-output unit's reorder window, from its load valid into the write address of
-the link RAMs, through a net of 58 loads that is not buffered, and every one
-of the 30 worst netlist endpoints lies in that window. The two figures
+The estimate's latest path runs in a lane's merge stream engine, from its
+state into its first line register. The seek, the split scan and the step
+form their sums of 36 bits or more in registered halves (Lane datasheet,
+sections 3.5 and 14), and none of them is the latest path. The netlist's
+worst path runs in the output unit's reorder window, from its load query
+register into the write address of the link RAMs, through nets that are not
+buffered, and the worst netlist endpoints lie in that window. The two figures
 differ because the estimate includes the buffers that placement inserts and
 sizes the adders for the layout, while the netlist report is taken before
 any buffering, so a wide fan-out or an add built as a ripple chain passes
