@@ -21,6 +21,9 @@ split_req_t [LANES-1:0] ahead_req;
 logic       [LANES-1:0] ahead_rep_valid;
 split_rep_t [LANES-1:0] ahead_rep;
 
+// The gate-level netlist has no unit interfaces, so there the probes read
+// zero and the tests of this file are not run.
+`ifndef TG_TB_NETLIST
 for (genvar l = 0; l < LANES; l++) begin : g_ahead_bus
   assign ahead_item_take[l] = dut.work[l].item_valid && dut.work[l].item_ready;
   assign ahead_item[l]      = dut.work[l].item;
@@ -29,6 +32,14 @@ for (genvar l = 0; l < LANES; l++) begin : g_ahead_bus
   assign ahead_rep_valid[l] = dut.split_bus[l].rep_valid;
   assign ahead_rep[l]       = dut.split_bus[l].rep;
 end
+`else
+assign ahead_item_take = '0;
+assign ahead_item      = '0;
+assign ahead_req_take  = '0;
+assign ahead_req       = '0;
+assign ahead_rep_valid = '0;
+assign ahead_rep       = '0;
+`endif
 
 always @(posedge clk) begin
   if (rst_n)
@@ -72,9 +83,15 @@ logic               ahead_finish_valid;
 logic [  QID_W-1:0] ahead_finish_query;
 logic [CHUNK_W-1:0] ahead_finish_chunk;
 
+`ifndef TG_TB_NETLIST
 assign ahead_finish_valid = dut.finish_bus.valid;
 assign ahead_finish_query = dut.finish_bus.finish.query;
 assign ahead_finish_chunk = dut.finish_bus.finish.chunk;
+`else
+assign ahead_finish_valid = 1'b0;
+assign ahead_finish_query = '0;
+assign ahead_finish_chunk = '0;
+`endif
 
 always @(posedge clk) begin
   if (rst_n) begin
