@@ -1531,9 +1531,12 @@ assertion fires on that state while reset is still low. The same
 model binary, run by hand, passed the test with seed 7 and with seed 851 from
 all-zero values (``+verilator+rand+reset+0``), and the simulator passes it on
 seed 851. lane_smoke_seed8 (one lane of four contexts) stops on the same
-assertion at the same time. The checker is a fault to mend in its reset
-gating, not a limit of Verilator, so both tests stay in their lists and are
-not skipped. Any test may meet it on some seed in Verilator.
+assertion at the same time. The assertion joined two implications with
+``and`` under one ``disable iff``. It is now two assertions, a_split_copy_idle
+and a_split_copy_next, each with reset in its antecedent, and
+lane_smoke_seed8 then passed in Verilator and in the simulator.
+top_default_ring_carry has not been run in Verilator since, because the
+default model takes about 48 minutes to build.
 
 Before this run, every lane1 and lane2 top-level test had passed in
 Verilator on an earlier state of this release, before ordered mode was

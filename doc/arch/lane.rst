@@ -1334,7 +1334,8 @@ a_split_merge_returned No split is accepted at the current depth while MRET is p
 a_split_block_keeps    A BLOCK cut leaves the key being sought in the donor's mask
 a_split_block_disjoint A BLOCK cut hands over at least one candidate, and only open ones, which the donor's cut then clears
 a_split_copy_after_ack No COPY or CUT before ``reg_ack``
-a_split_copy_idle      A split within the lane takes a context only in the cycle after its take, only an idle one, and one is idle at every take
+a_split_copy_idle      One context other than the root item's is idle at every take of a split within the lane
+a_split_copy_next      A split within the lane takes a context only in the cycle after its take, and only an idle one
 a_split_donor_between  SPLIT is picked only for a context with no half in I1, REQ, issued or returned and nothing in the pipeline
 a_split_donor_held     The split unit's donor candidate is held out of the line pick (``split_hold``)
 a_ctx_take_once        At most one context leaves idle in a cycle, and never one that is filling
@@ -1612,8 +1613,8 @@ handed positions of section 12.4's second case are reached in every run. No
 lane test reaches a BLOCK hand-over whose recipient needs PRIOR.
 
 The hand-over within the lane of section 12.3 is checked by the assertions
-a_split_copy_after_ack, a_split_copy_idle, a_ctx_take_once and
-a_split_fill_kill in every lane and top-level run. The directed case
+a_split_copy_after_ack, a_split_copy_idle, a_split_copy_next,
+a_ctx_take_once and a_split_fill_kill in every lane and top-level run. The directed case
 lane_split_take_pick places the recipient's take in a cycle in which a work
 item waits in the intake register for its W1 pick (the split model's
 TAKE_PICKED case), and lane_split_kill_pick places a kill at the port in the

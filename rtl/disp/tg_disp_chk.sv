@@ -335,6 +335,15 @@ module tg_disp_chk
   for (genvar q = 0; q < QUERIES; q++) begin : g_bound
     logic [CHUNK_W:0] limit;
     logic [      1:0] near_best;
+    logic [      1:0] near_best_r;
+
+    // The class of the cycle before is kept in a register here. The $past
+    // form of this check failed in the coverage runs where the simulator
+    // passed it.
+    always_ff @(posedge clk) begin
+      if (!rst_n) near_best_r <= '0;
+      else near_best_r <= near_best;
+    end
 
     always_comb begin
       limit = {1'b0, root_base_r[q]} + (CHUNK_W + 1)'(ROOT_AHEAD);
@@ -380,9 +389,7 @@ module tg_disp_chk
     // cycle before.
     a_donor_near :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (near_best != '0) |=> (best_near[q] == $past(
-        near_best
-    )))
+        (near_best_r != '0) |-> (best_near[q] == near_best_r))
     else $error("%m: query %0d donor chosen further from the head than a lane with work", q);
 
     for (genvar l = 0; l < LANES; l++) begin : g_lane_near

@@ -562,13 +562,21 @@ module tg_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) copy_go |-> (split_state == SP_SEND))
   else $error("COPY or CUT picked before the registration was acknowledged");
 
+  // Two assertions, each with reset in its antecedent: Verilator fired the
+  // joined form in reset from a random start state.
   a_split_copy_idle :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    (copy_take |-> ((ctx_idle & ~alloc_sel) != '0))
-    and ((copy_sel != '0) |-> $past(copy_take) && ((copy_sel & ~ctx_idle) == '0))
+    rst_n && copy_take |-> ((ctx_idle & ~alloc_sel) != '0)
   )
   else $error("split within the lane found no idle context at its take");
+
+  a_split_copy_next :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && (copy_sel != '0) |-> $past(copy_take) && ((copy_sel & ~ctx_idle) == '0)
+  )
+  else $error("split within the lane took a context outside the cycle after its take");
 
   a_ctx_take_once :
   assert property (
