@@ -20,6 +20,10 @@ SIM_TEST  = $(SIM) sim --top "$$TOP" --seed "$$SEED" \
 # whose broken block would otherwise report on every cycle up to the watchdog.
 SIM_TEST_SHORT = $(SIM_TEST) --stop-after-errors 50
 
+# Parse and elaborate only, for the build check of a mutant copy. The file
+# lists are appended.
+SIM_LINT  = $(SIM) sim --lint-only --top tg_top
+
 # ----------------------------------------------------------------------------
 # Synthesis tool, lint of the design and synthesis
 # ----------------------------------------------------------------------------
