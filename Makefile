@@ -246,15 +246,15 @@ WINDOW_BUG_IDS = $(if $(MUTANTS),$(filter W%,$(MUTANTS)),$(shell awk -F'\t' '/^W
 TEST_BUG_IDS = $(or $(TEST_BUGS),$(if $(MUTANTS),,$(shell awk -F'\t' '/^T/ {print $$1}' dv/mutants/test_bugs.tsv)))
 
 mutants:
-	@$(call need,$(SIM)); $(call need,$(VERILATOR))
+	@$(call need,$(SIM))
 	@$(call have,dv/mutants/mutants.tsv dv/mutants/window_bugs.tsv)
 	@mkdir -p build
 	@printf '%s\n' $(MUTANT_IDS) | \
-	  xargs -r -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' \
+	  xargs -r -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' SIM_LINT='$(SIM_LINT)' \
 	    bash -c 'dv/mutants/run.sh "$$0" || exit 255' | \
 	  tee build/mutants.log | { grep '^MUTANT' || true; }
 	@printf '%s\n' $(WINDOW_BUG_IDS) | \
-	  xargs -r -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' \
+	  xargs -r -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' SIM_LINT='$(SIM_LINT)' \
 	    MUTANT_TABLE=dv/mutants/window_bugs.tsv bash -c 'dv/mutants/run.sh "$$0" || exit 255' | \
 	  tee -a build/mutants.log | { grep '^MUTANT' || true; }
 	@! grep -qE 'SURVIVED|no kill|time-out|is gone|does not build|not in any' build/mutants.log
@@ -269,11 +269,11 @@ mutants:
 mutants-ci: mutants
 
 test-bugs:
-	@$(call need,$(SIM)); $(call need,$(VERILATOR))
+	@$(call need,$(SIM))
 	@$(call have,dv/mutants/test_bugs.tsv)
 	@mkdir -p build
 	@printf '%s\n' $(TEST_BUG_IDS) | \
-	  xargs -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' MUTANT_TABLE=dv/mutants/test_bugs.tsv \
+	  xargs -P $(MUTANT_JOBS) -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' SIM_LINT='$(SIM_LINT)' MUTANT_TABLE=dv/mutants/test_bugs.tsv \
 	    bash -c 'dv/mutants/run.sh "$$0" || exit 255' | \
 	  tee build/test_bugs.log | grep '^MUTANT'
 	@! grep -qE 'SURVIVED|: survived|no kill|time-out|is gone|does not build|not in any' build/test_bugs.log
@@ -307,11 +307,11 @@ mutants-equiv:
 CHECKER_BUG_IDS = $(or $(CHECKER_BUGS),$(shell awk -F'\t' '/^C/ {print $$1}' dv/mutants/checker_bugs.tsv))
 
 checker-bugs:
-	@$(call need,$(SIM)); $(call need,$(VERILATOR))
+	@$(call need,$(SIM))
 	@$(call have,dv/mutants/checker_bugs.tsv)
 	@mkdir -p build
 	@printf '%s\n' $(CHECKER_BUG_IDS) | \
-	  xargs -P 2 -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' MUTANT_TABLE=dv/mutants/checker_bugs.tsv \
+	  xargs -P 2 -n 1 env SIM_TEST='$(SIM_TEST_SHORT)' SIM_LINT='$(SIM_LINT)' MUTANT_TABLE=dv/mutants/checker_bugs.tsv \
 	    dv/mutants/run.sh | tee build/checker_bugs.log | grep '^MUTANT'
 	@! grep -qE 'SURVIVED|no kill|silent|time-out|is gone|does not build|not in any' \
 	  build/checker_bugs.log

@@ -3,11 +3,11 @@
 # run.sh : Apply each mutant to a copy and run its test
 # ============================================================================
 #
-# Usage: SIM_TEST='COMMAND' [MUTANT_TABLE=FILE] dv/mutants/run.sh [ID ...]
+# Usage: SIM_TEST='COMMAND' SIM_LINT='COMMAND' [MUTANT_TABLE=FILE] dv/mutants/run.sh [ID ...]
 #
 # Each row of the table (mutants.tsv unless MUTANT_TABLE is set) is applied to
-# its own copy of the tree under build/mutants/ID. The copy must still pass
-# Verilator's lint without warnings turned into errors, or the row is
+# its own copy of the tree under build/mutants/ID. The copy's lane1 build must
+# still parse and elaborate in the simulator (SIM_LINT), or the row is
 # reported as not building. A surviving row whose last column begins with
 # "proved:" is one that make mutants-equiv proves equal to the design, and any
 # other text there is a waiver. A row whose text is not found exactly once near
@@ -26,6 +26,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 window=${MUTANT_WINDOW:-150}
 [[ -n ${SIM_TEST:-} ]] || { echo "run.sh: SIM_TEST is not set" >&2; exit 2; }
+[[ -n ${SIM_LINT:-} ]] || { echo "run.sh: SIM_LINT is not set" >&2; exit 2; }
 [[ -f $table ]] || { echo "run.sh: missing $table" >&2; exit 2; }
 
 killed=0 survived=0 broken=0 waived=0 proved=0
@@ -59,8 +60,7 @@ while IFS=$'\t' read -r id kind file line old new test extra; do
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
     'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
 
-  if ! (cd "$copy" && verilator --lint-only -Wno-fatal --top-module tg_top \
-        -F rtl/tg_lane1.f -F rtl/macros/macros.f >lint.log 2>&1); then
+  if ! (cd "$copy" && eval "$SIM_LINT -F rtl/tg_lane1.f -F rtl/macros/macros.f" >lint.log 2>&1); then
     echo "MUTANT $id $file:$line: does not build"
     broken=$((broken + 1))
     continue
