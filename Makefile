@@ -321,11 +321,13 @@ checker-bugs:
 # ============================================================================
 # Each entry is FILE:TASK of formal/FILE.sby, or FILE for a file without
 # tasks. A proof that fails, ends undecided or runs past its time-out fails
-# the target, and so does a cover task whose event is not reached.
-FORMAL_PROOFS := fifo:flops_d4 fifo:flops_d5 fifo:flops_d1 fifo:ram_d64 fifo:skid \
-                 mshr:table mshr:waiters mshr:waiters_cover mem:port mem:port_cover \
-                 mem:page disp:pool disp:split out:intake out:intake_cover \
-                 out_order:commit out_order:commit_cover tally:lines tally:tuples
+# the target, and so does a cover task whose event is not reached. The
+# entries start in this order, the longest first, so that the short ones fill
+# in beside them.
+FORMAL_PROOFS := out_order:commit out_order:commit_cover out:intake mem:port mshr:table \
+                 mshr:waiters_cover mshr:waiters fifo:flops_d5 mem:port_cover \
+                 out:intake_cover fifo:flops_d4 fifo:ram_d64 disp:pool fifo:flops_d1 \
+                 fifo:skid mem:page disp:split tally:lines tally:tuples
 FORMAL_JOBS   ?= $(NPROC)
 
 formal:
