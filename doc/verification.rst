@@ -311,15 +311,16 @@ a_hand_returned in lane_split. With the earlier checker, which looked only at
 the driver under HALF and REST, lane_split passed under C18 with no error,
 because a handed position without its key is still a valid lower bound.
 
-``make checker-bugs`` ran as a whole on a clone of commit ``ff9ce78``, two
-rows at a time while simulations and synthesis of other work shared the
-machine, and ended with exit status 0 after 7 min 11 s. All 19 rows ran and
-every one was caught by its named checker, with the property of the table
-as the first error of its log, except C15, whose first error is
-``a_aw_held`` in the same cycle as ``a_aw_hold``. The same command on
-``ad4c812``, whose read port holds neither the copy of its take register nor
-the flag of a free tag, caught the same 19 rows with the same first errors
-in 4 min 14 s.
+``make checker-bugs`` ran as a whole on a clone of commit ``7b6bc62``, the
+RTL of this tree with the ordered hand-out bound, two rows at a time while
+other simulations shared the machine, and ended with exit status 0 after
+3 min 45 s. All 19 rows ran and every one was caught by its named checker,
+with the property of the table as the first error of its log, except C15,
+whose first error is ``a_aw_held`` in the same cycle as ``a_aw_hold``. The
+lines of C08 and C13 had moved (to lines 375 and 652) and were found by
+their text. No checker missed its bug, so no checker was changed. Earlier
+runs of the same command on ``ff9ce78`` and on ``ad4c812`` caught the same
+19 rows with the same first errors.
 
 3 Tests
 =======
