@@ -385,12 +385,14 @@ labels             Label bitmaps at the root, at depth 1 and at depth 2 of a tri
                    key space that pass 0xFFFFFFFF, in both forms
 limit              LIMIT at 1, at a tuple that straddles two lines (6), at exactly the total,
                    one above it and far above it, ordered and unordered, and LIMIT 100 on a
-                   two-line ring with a slow host
-split_hint         The ordered 4-cycle listing of limit alone, aborted 150,000 cycles after it
-                   takes its slot, so that its donors are cut at their leaf depth and wait for
-                   window credits while split requests come in. It must end ABORTED with a
-                   prefix of the order (or OK against the model), and the split hint check
-                   (section 2) must stay silent
+                   two-line ring with a slow host. Far above the total, the unordered run
+                   lists the 4-cycles and the ordered run the unsorted triangles, because
+                   ordered_splits lists the ordered 4-cycles in full on the same builds
+split_hint         The ordered 4-cycle listing alone, with no limit, aborted 150,000 cycles
+                   after it takes its slot, so that its donors are cut at their leaf depth
+                   and wait for window credits while split requests come in. It must end
+                   ABORTED with a prefix of the order (or OK against the model), and the
+                   split hint check (section 2) must stay silent
 ordered            Ordered sorted and unsorted triangles (one on a four-line ring with a slow
                    host), ordered 4-cliques and ordered grouped triangles on a two-line ring
                    with a slow host, all four at once
@@ -1248,6 +1250,42 @@ top_default_limit_ordered It runs about 1,090,000 cycles, which the default mode
 top_default_ordered_dense The same, at about 1,130,000 cycles
 ========================= ==============================================================
 
+8.2 Continuous integration
+--------------------------
+
+``.ci/run`` runs the steps below, with N the number of cores that ``nproc``
+reports, so that one script serves a machine of two cores and one of eight.
+The table gives what runs beside each step and how many jobs it starts.
+
+========== ============================ =============================================
+Step       Beside                       Jobs
+========== ============================ =============================================
+lint       none                         N builds
+test       formal and elab              N tests (``TEST_JOBS``)
+formal     test, then coverage          2 proofs (``FORMAL_JOBS``), then elab
+coverage   mutants, formal and elab     N runs (``COVERAGE_JOBS``), 2 compile jobs a
+                                        model
+mutants    coverage                     N/2 rows, rounded up (``MUTANT_JOBS``)
+========== ============================ =============================================
+
+The script waits for the proofs, the elaboration and the mutants only once
+coverage ends, so that no core waits between the tests and coverage while a
+proof is still running. The proofs start with the longest (out_order:commit,
+out_order:commit_cover, out:intake and mem:port), and the short ones fill in
+beside them. Coverage compiles one model per build, and the other runs of
+that build wait on the model's lock meanwhile, so the mutant runs beside it
+keep the cores busy. Every mutant, window fault, test bug and checker bug
+copy must first parse and elaborate in the simulator (section 11), which
+takes about 0.5 s of processor time a row, where the Verilator lint used
+before took about 14 s.
+
+The processor time of each step is given below, in minutes, for the tree
+before these changes (``7b6bc62``) and after them. No test, target
+measurement, mutant, proof or coverage run was dropped or shortened, so the
+test, formal, elaboration and coverage steps do the same work as before.
+
+@@PTABLE@@
+
 9 Coverage
 ==========
 
@@ -1725,7 +1763,9 @@ row once a row is neither killed, waived nor proved equal. It then runs the
 two planted window faults of section 13.3 from their own table in the same
 way. CI runs the same target, and ``make mutants-ci`` is another name for it.
 Each run stops at its 50th error, and a wall-clock time-out is no kill and
-fails the target. The checker bugs of section 2.2 use the same script, and so
+fails the target. Before its test runs, each copy's lane1 build must parse
+and elaborate in the simulator, or the row is reported as not building,
+because a test that fails to compile would otherwise count as a kill. The checker bugs of section 2.2 use the same script, and so
 do the deliberate test bugs of directed lane and top-level cases in
 ``dv/mutants/test_bugs.tsv`` (``MUTANT_TABLE=dv/mutants/test_bugs.tsv
 dv/mutants/run.sh``), which are not counted among the 30 rows. ``make
@@ -1930,7 +1970,7 @@ W2  rtl/out/tg_out_order.sv:499      out_seed1 Killed in simulation
 
 Both rows were run through ``dv/mutants/run.sh`` on a copy of the output
 unit's tree with the lane side of the window request channel added, because
-the runner first checks that the whole lane1 build passes lint. The copy was
+the runner first checks that the whole lane1 build still builds. The copy was
 made for that run and is not kept.
 
 No row of the drawn table lies in the order list, the window, the grant

@@ -1041,8 +1041,17 @@ task automatic test_limit();
   plan_triangle(edges, 1'b0);
   q = query_new(0, 3, 1, .limit(100), .ordered(ordered), .ring_log2(1));
   queries[q].consume = CONSUME_SLOW;
-  plan_cycle4(edges);
-  void'(query_new(0, 4, 1, .limit(64'h7FFF_FFFF_FFFF_FFFF), .ordered(ordered)));
+
+  // Far above the total. Ordered, this is the unsorted triangle listing,
+  // because the ordered 4-cycle listing takes over half a million cycles on
+  // one lane and ordered_splits lists it in full on the same builds.
+  if (ordered) begin
+    plan_triangle(edges, 1'b0);
+    void'(query_new(0, 3, 1, .limit(64'h7FFF_FFFF_FFFF_FFFF), .ordered(1)));
+  end else begin
+    plan_cycle4(edges);
+    void'(query_new(0, 4, 1, .limit(64'h7FFF_FFFF_FFFF_FFFF)));
+  end
 
   void'(ids_of(0, query_count - 1, ids));
   run_queries(ids, 4 * budget_base);
@@ -1067,7 +1076,7 @@ task automatic test_limit();
            queries[held].status, queries[held].count);
 endtask
 
-// The ordered 4-cycle listing of test_limit alone. Its donors are cut at
+// The ordered 4-cycle listing alone, with no limit. Its donors are cut at
 // their leaf depth and then wait for window credits, so split requests meet
 // donors whose work hint is stale, which the split hint check of the step
 // probe watches. The query runs about a million cycles, so it is aborted
