@@ -119,7 +119,9 @@ test-verilator:
 # counts are merged into build/coverage/merged.dat with an annotated copy of
 # the sources in build/coverage/annotated. Meanwhile the default build is
 # converted to C++ alone, so that every point it holds can be looked up among
-# the runs. The figures are written to build/coverage/summary.txt.
+# the runs. The figures are written to build/coverage/summary.txt. Like the
+# runs' models, the conversion leaves out the gate pass, which took most of
+# its time.
 COVERAGE_SELECT  := dv/coverage.list
 COVERAGE_EXCLUDE := dv/coverage.exclude
 COVERAGE_DIR     := build/coverage
@@ -127,7 +129,7 @@ COVERAGE_RUN     := coverage
 COVERAGE_JOBS    ?= $(NPROC)
 COVERAGE_FLOOR   := 90
 COVERAGE_DEFAULT := $(VERILATOR) --cc --exe --main --timing --assert --coverage-line \
-                    --coverage-user -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+                    --coverage-user -fno-gate -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
                     --top-module tb -F rtl/tg_default.f -F dv/top/tb.f -F $(MACRO_LIST)
 
 coverage:

@@ -43,8 +43,11 @@ done
 # ============================================================================
 # The model is rebuilt when any file it was converted from changes, as listed
 # in its dependency file, or any C source of the reference model.
+# The gate pass is left out (-fno-gate). It took 95% of the lane1 conversion
+# and inlined under 800 signals, and the conversion declares the same line
+# and branch points without it.
 options=(--cc --exe --main --timing --assert --x-assign unique --x-initial unique
-  --coverage-line --coverage-user
+  --coverage-line --coverage-user -fno-gate
   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --output-split 20000
   --output-split-cfuncs 2000 --top-module "$top")
 
