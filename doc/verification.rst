@@ -1285,10 +1285,46 @@ before took about 14 s.
 
 The processor time of each step is given below, in minutes, for the tree
 before these changes (``7b6bc62``) and after them. No test, target
-measurement, mutant, proof or coverage run was dropped or shortened, so the
-test, formal, elaboration and coverage steps do the same work as before.
+measurement, mutant, proof or coverage run was dropped. One query of the
+ordered LIMIT runs was shortened (section 3), and every other test, proof
+and coverage run does the same work as before.
 
-@@PTABLE@@
+========== ====== ====== ==========================================================
+Step       Before After  Basis
+========== ====== ====== ==========================================================
+lint       2      2      52 s on two cores in the CI run of ``7b6bc62``
+test       118    114    69 min on two cores in that run, less the proofs beside
+                         them. The ordered LIMIT runs list 3,030 tuples instead of
+                         55,996 where the limit is far above the total (section 3),
+                         which saves about 515,000 cycles on lane1, 1,050,000 on
+                         ctx4 and 340,000 on the default build
+formal     20     20     The proofs and the elaboration, 26.6 min of two jobs
+                         beside two tests in that run
+coverage   64     43     Measured here: the lane1 model took 13.5 min, 5.9 without
+                         the gate pass (section 8.1), and the default-build
+                         conversion 5.3 and 2.0. The lane2 model shares the lane1
+                         testbench and is taken as equal. The unit models and their
+                         runs took 15 min on two cores in release 1.0, and the
+                         gate pass made no difference to the cache model (2.6 and
+                         2.5 min). The runs take about 17 min (section 9.2), less
+                         about 3 for top_lane1_limit_ordered
+mutants    19     10     ``make mutants`` of this tree took 9.6 min here, and the
+                         Verilator lint took 13.7 s on each of its 43 rows
+total      223    189
+========== ====== ====== ==========================================================
+
+On two cores the CI command takes about half its processor time, plus the
+tail in which one step runs alone, which the steps beside each other keep
+to a few minutes. That gives about 115 minutes before these changes and
+about 97 after them. The CI command on ``7b6bc62`` took 69 minutes on two
+cores to the end of its tests. The coverage runs of the lane1 tests that
+are not yet among them (the ordered splits, counts, fairness and held
+kills, and the ROOT_AHEAD=1 runs, whose define needs a model of its own)
+would add about 17 minutes of processor time for the runs and 6 for that
+model, so about 12 minutes on two cores, which brings the CI command near
+109 minutes against the two hours of CI. These figures are estimates from
+the processor times above. The two-core time of this tree has not been
+measured.
 
 9 Coverage
 ==========
