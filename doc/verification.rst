@@ -1371,7 +1371,10 @@ most of the time CI gives coverage before a test ran. The figures are
 collected on the builds below instead. The lane2 model was built with two
 compile jobs beside the lane1 model, at a load average of 30 to 50 on 8
 cores, in 1,143 s (about 19 minutes, conversion about 12 of them), and the
-lane1 model in about 17.5 minutes.
+lane1 model in about 17.5 minutes. Nearly all of that conversion was the
+gate pass. Without it (section 8.1) the lane1 model took 356 s of
+processor time against 810 s, both at a load average of 20 to 35 on 8
+cores, and the default build's conversion 118 s against 315 s.
 
 ============ ========================================================================
 Build        Tests
