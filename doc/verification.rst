@@ -1300,16 +1300,18 @@ test       118    114    69 min on two cores in that run, less the proofs beside
                          ctx4 and 340,000 on the default build
 formal     20     20     The proofs and the elaboration, 26.6 min of two jobs
                          beside two tests in that run
-coverage   64     43     Measured here: the lane1 model took 13.5 min, 5.9 without
-                         the gate pass (section 8.1), and the default-build
-                         conversion 5.3 and 2.0. The lane2 model shares the lane1
-                         testbench and is taken as equal. The unit models and their
-                         runs took 15 min on two cores in release 1.0, and the
-                         gate pass made no difference to the cache model (2.6 and
-                         2.5 min). The runs take about 17 min (section 9.2), less
-                         about 3 for top_lane1_limit_ordered
-mutants    19     10     ``make mutants`` of this tree took 9.6 min here, and the
-                         Verilator lint took 13.7 s on each of its 43 rows
+coverage   64     43     On the shared eight-core machine, the lane1 model took
+                         13.5 min of processor time and 5.9 without the gate pass
+                         (section 8.1), and the default-build conversion 5.3 and
+                         2.0. The lane2 model shares the lane1 testbench and is
+                         taken as equal. The unit models and their runs took 15
+                         min on two cores in release 1.0, and the gate pass made
+                         no difference to the cache model (2.6 and 2.5 min). The
+                         runs take about 17 min (section 9.2), less about 3 for
+                         top_lane1_limit_ordered
+mutants    19     10     ``make mutants`` of this tree took 9.6 min on the same
+                         machine, and the Verilator lint took 13.7 s on each of its
+                         43 rows
 total      223    189
 ========== ====== ====== ==========================================================
 
