@@ -1205,7 +1205,8 @@ with ``--timing``, ``--assert``, ``--coverage-line`` and ``--coverage-user``,
 and without the gate pass (``-fno-gate``). That pass took 1,393 of the
 1,472 s of the lane1 conversion, inlined 788 signals, and left the 3,221
 line and branch points that the conversion declares for the shipped RTL
-unchanged.
+unchanged. The default build's conversion declares the same 3,230 points
+with the pass and without it.
 ``dv/scripts/verilator_test.sh`` stands in for the simulator command. It
 passes every file list, ``+define+``, ``+incdir+`` and ``-G`` argument to the
 build and every other plusarg to the run, so one test line serves both
@@ -1300,11 +1301,14 @@ test       118    114    69 min on two cores in that run, less the proofs beside
                          ctx4 and 340,000 on the default build
 formal     20     20     The proofs and the elaboration, 26.6 min of two jobs
                          beside two tests in that run
-coverage   64     43     On the shared eight-core machine, the lane1 model took
+coverage   73     43     On the shared eight-core machine, the lane1 model took
                          13.5 min of processor time and 5.9 without the gate pass
-                         (section 8.1), and the default-build conversion 5.3 and
-                         2.0. The lane2 model shares the lane1 testbench and is
-                         taken as equal. The unit models and their runs took 15
+                         (section 8.1), and the default-build conversion 2.0
+                         without it. With it, that conversion ran about 25 min on
+                         two cores in the CI run of ``7b6bc62``, for about 14 min
+                         of processor time, and declared the same 3,230 points. The
+                         lane2 model shares the lane1 testbench and is taken as
+                         equal. The unit models and their runs took 15
                          min on two cores in release 1.0, and the gate pass made
                          no difference to the cache model (2.6 and 2.5 min). The
                          runs take about 17 min (section 9.2), less about 3 for
@@ -1312,12 +1316,12 @@ coverage   64     43     On the shared eight-core machine, the lane1 model took
 mutants    19     10     ``make mutants`` of this tree took 9.6 min on the same
                          machine, and the Verilator lint took 13.7 s on each of its
                          43 rows
-total      223    189
+total      232    189
 ========== ====== ====== ==========================================================
 
 On two cores the CI command takes about half its processor time, plus the
 tail in which one step runs alone, which the steps beside each other keep
-to a few minutes. That gives about 115 minutes before these changes and
+to a few minutes. That gives about 119 minutes before these changes and
 about 97 after them. The CI command on ``7b6bc62`` took 69 minutes on two
 cores to the end of its tests. The coverage runs of the lane1 tests that
 are not yet among them (the ordered splits, counts, fairness and held
