@@ -1206,7 +1206,10 @@ and without the gate pass (``-fno-gate``). That pass took 1,393 of the
 1,472 s of the lane1 conversion, inlined 788 signals, and left the 3,221
 line and branch points that the conversion declares for the shipped RTL
 unchanged. The default build's conversion declares the same 3,230 points
-with the pass and without it.
+with the pass and without it. top_lane1_triangle_s6 and top_lane1_ordered
+passed on both lane1 models, with the same count at every point of their
+coverage data outside the test file, and ran within 6% of each other's
+processor time.
 ``dv/scripts/verilator_test.sh`` stands in for the simulator command. It
 passes every file list, ``+define+``, ``+incdir+`` and ``-G`` argument to the
 build and every other plusarg to the run, so one test line serves both
