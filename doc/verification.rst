@@ -1208,8 +1208,8 @@ line and branch points that the conversion declares for the shipped RTL
 unchanged. The default build's conversion declares the same 3,230 points
 with the pass and without it. top_lane1_triangle_s6 and top_lane1_ordered
 passed on both lane1 models, with the same count at every point of their
-coverage data outside the test file, and ran within 6% of each other's
-processor time.
+coverage data outside ``dv/top/tg_tb_tests.svh``, whose lines had moved
+between the two builds, and ran within 6% of each other's processor time.
 ``dv/scripts/verilator_test.sh`` stands in for the simulator command. It
 passes every file list, ``+define+``, ``+incdir+`` and ``-G`` argument to the
 build and every other plusarg to the run, so one test line serves both
