@@ -15,7 +15,9 @@ module tb_model;
           "../../../../dv/tests/cases"
       };
       foreach (candidates[i]) begin
-        int file = $fopen({candidates[i], "/ref_counts.txt"}, "r");
+        // Assigned apart from its declaration, which a static block runs once only
+        int file;
+        file = $fopen({candidates[i], "/ref_counts.txt"}, "r");
         if (file != 0) begin
           $fclose(file);
           dir = candidates[i];
