@@ -201,10 +201,7 @@ module tb_unpack;
     else if (out_valid) begin
       if (pending.size() == 0)
         fail($sformatf("cycle %0d: out_valid with no line in flight", cycle));
-      else begin
-        pending_t p = pending.pop_front();
-        compare(p);
-      end
+      else compare(pending.pop_front());
     end
     if (rst_n && pending.size() > 0 && cycle > pending[0].due)
       fail($sformatf(
@@ -293,6 +290,7 @@ module tb_unpack;
   // ==========================================================================
   task automatic send(logic [LINE_W-1:0] line, unpack_req_t req, string what);
     pending_t p;
+    int       gap;
     p.e    = decode(line, req);
     p.ctx  = CTX_W'($urandom);
     p.half = 1'($urandom);
@@ -308,10 +306,20 @@ module tb_unpack;
     cg.sample(p.e.blocks, int'(field(line, 7 + 10 * (p.e.block < 4 ? p.e.block : 0), 6)),
               req.by_target, p.e.block, p.e.bad_header | p.e.bad_key | p.e.bad_order);
     @(posedge clk);
+
+    // Idle values are driven only before a gap. In Verilator a line was lost
+    // when they and the next line's values were assigned in one time step.
+    gap = $urandom_range(3) == 0 ? $urandom_range(3) : 0;
+    if (gap > 0) begin
+      idle();
+      repeat (gap) @(posedge clk);
+    end
+  endtask
+
+  task automatic idle();
     in_valid <= 1'b0;
     in_line  <= {16{32'hDEAD_BEEF}};
     in_req   <= unpack_req_t'($bits(unpack_req_t)'({$urandom, $urandom}));
-    if ($urandom_range(3) == 0) repeat ($urandom_range(3)) @(posedge clk);
   endtask
 
   // Requests over one line: by position at every block, and by target at
@@ -635,6 +643,7 @@ module tb_unpack;
     reset_in_flight();
     random_lines(lines);
 
+    idle();
     repeat (STAGES + 4) @(posedge clk);
     if (pending.size() != 0) fail($sformatf("%0d lines never came out", pending.size()));
     $display("%0d lines checked", checked);
