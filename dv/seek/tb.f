@@ -4,4 +4,5 @@
 ../../rtl/lane/tg_seek.sv
 ../../rtl/lane/tg_isect.sv
 ../../rtl/lane/tg_seek_chk.sv
+tb_seek_packed_pkg.sv
 tb_seek.sv
