@@ -117,6 +117,8 @@ module tb_seek;
       .in       (seek_in),
       .line_a   (seek_line_a),
       .line_b   (seek_line_b),
+      .dec_a    ('0),
+      .dec_b    ('0),
       .out_valid(seek_out_valid),
       .out      (seek_out)
   );
@@ -127,6 +129,7 @@ module tb_seek;
       .in_valid (isect_in_valid),
       .in       (isect_in),
       .line     (isect_line),
+      .dec      ('0),
       .out_valid(isect_out_valid),
       .out      (isect_out)
   );
@@ -585,8 +588,9 @@ module tb_seek;
 
   function automatic seek_in_t first_op(list_t list, longint target);
     seek_in_t op;
-    op          = random_bits() [$bits(seek_in_t)-1:0];
-    op.target   = BOUND_W'(target);
+    op           = random_bits() [$bits(seek_in_t)-1:0];
+    op.is_packed = 1'b0;
+    op.target    = BOUND_W'(target);
     op.from_pos = POS_W'(list.from_pos);
     op.end_pos  = POS_W'(list.end_pos);
     return op;
@@ -1029,6 +1033,7 @@ module tb_seek;
     if (start + longint'(last_slot) + 1 > POS_SPACE - 1) last_slot = int'(POS_SPACE - 2 - start);
     if (first_slot > last_slot) first_slot = last_slot;
     op          = '0;
+    op.is_packed = 1'b0;
     op.block    = BLK_W'(block);
     op.from_pos = POS_W'(start + first_slot);
     op.end_pos  = POS_W'(start + longint'(last_slot) + 1);

@@ -11,6 +11,7 @@ module tg_isect
     input  logic                    in_valid,
     input  isect_in_t               in,
     input  logic       [LINE_W-1:0] line,
+    input  unpack_t                 dec,
     output logic                    out_valid,
     output isect_out_t              out
 );
@@ -25,15 +26,27 @@ module tg_isect
   logic   [ BLK_W-1:0] from_block;
   logic   [SLOT_W-1:0] from_slot;
   logic                at_end;
+  logic                here;
+  logic                holds_last;
+  logic   [SLOT_W-1:0] last_slot;
+  logic   [       4:0] count_last;
 
+  // A packed block is cut from the decoded image, and its list ends at the
+  // last ID of the last block of the list's last line.
   always_comb begin
-    keys       = line_block(line, in.block[SUB_W-1:0]);
+    keys       = line_block(line, in.is_packed ? dec.sub[SUB_W-1:0] : in.block[SUB_W-1:0]);
     last_pos   = in.end_pos - POS_W'(1);
-    last_block = last_pos[POS_W-1:SLOT_W];
+    last_block = in.is_packed ? BLK_W'(last_pos[POS_W-1:6]) : last_pos[POS_W-1:SLOT_W];
     end_slot   = last_pos[SLOT_W-1:0];
-    from_block = in.from_pos[POS_W-1:SLOT_W];
+    from_block = in.is_packed ? BLK_W'(in.from_pos[POS_W-1:6]) : in.from_pos[POS_W-1:SLOT_W];
     from_slot  = in.from_pos[SLOT_W-1:0];
-    at_end     = (in.block == last_block);
+    count_last = dec.count - 5'd1;
+    holds_last = (BLOCK_IDS == PACK_IDS) || (2'(count_last >> 2) == dec.sub);
+    here       = (in.block == from_block) && (!in.is_packed || ((dec.block == in.from_pos[5:4])
+              && ((BLOCK_IDS == PACK_IDS) || (dec.sub == in.from_pos[3:2]))));
+    at_end     = (in.block == last_block) && (!in.is_packed || (dec.last_block && holds_last));
+    last_slot  = at_end ? end_slot : SLOT_W'(BLOCK_IDS - 1);
+    if (in.is_packed) last_slot = holds_last ? count_last[SLOT_W-1:0] : SLOT_W'(BLOCK_IDS - 1);
   end
 
   logic                                  s1_valid;
@@ -58,10 +71,11 @@ module tg_isect
     s1_cand      <= in.cand;
     s1_unres     <= in.unres;
     s1_end       <= at_end;
-    s1_last_slot <= at_end ? end_slot : SLOT_W'(BLOCK_IDS - 1);
+    s1_last_slot <= last_slot;
     for (int j = 0; j < BLOCK_IDS; j++) begin
-      s1_list_valid[j] <= (!at_end || (SLOT_W'(j) <= end_slot))
-                       && ((in.block != from_block) || (SLOT_W'(j) >= from_slot));
+      s1_list_valid[j] <= (in.is_packed ? dec.valid[(BLOCK_IDS*int'(dec.sub)+j)&(PACK_IDS-1)]
+                                        : (!at_end || (SLOT_W'(j) <= end_slot)))
+                       && (!here || (SLOT_W'(j) >= from_slot));
     end
     for (int i = 0; i < BLOCK_IDS; i++) begin
       for (int j = 0; j < BLOCK_IDS; j++) begin
@@ -69,6 +83,12 @@ module tg_isect
       end
     end
   end
+
+  // The line keys and checks of a decoded line are used elsewhere.
+  logic unused_dec;
+
+  assign unused_dec = ^{dec.line_first, dec.line_last, dec.prev_last, dec.blocks, dec.bad_header,
+                        dec.bad_key, dec.bad_order};
 
   // ==========================================================================
   // Stage 2: match reduction, last key

@@ -42,6 +42,52 @@ package tg_lane_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
+  // Packed line decode
+  // ==========================================================================
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int UNPACK_STAGES = 9;
+  localparam int PACK_BLOCKS   = 4;
+  localparam int PACK_IDS      = 16;
+  localparam int PACK_COUNT_W  = 4;
+  localparam int PACK_WIDTH_W  = 6;
+  localparam int PACK_LENGTH_W = 10;
+  localparam int PACK_OFFSET_W = 12;
+  localparam int PACK_HEADER_W = 43;
+  localparam int PACK_SUM_W    = 37;
+  localparam int PACK_SUBS     = PACK_IDS / 4;
+  localparam int JOIN_CNT_W    = $clog2(UNPACK_STAGES + 1);
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef logic [PACK_IDS-1:1][KEY_W-1:0] pack_deltas_t;
+
+  typedef struct packed {
+    logic               is_packed;
+    logic               by_target;
+    logic [BOUND_W-1:0] target;
+    logic               lower_valid;
+    logic [1:0]         lower_block;
+    logic [1:0]         lower_sub;
+  } unpack_req_t;
+
+  typedef struct packed {
+    logic [PACK_IDS-1:0] valid;
+    logic [KEY_W-1:0]    line_first;
+    logic [KEY_W-1:0]    line_last;
+    logic [KEY_W-1:0]    prev_last;
+    logic [1:0]          block;
+    logic [1:0]          sub;
+    logic [4:0]          count;
+    logic [2:0]          blocks;
+    logic                last_block;
+    logic                bad_header;
+    logic                bad_key;
+    logic                bad_order;
+  } unpack_t;
+
+  // A pair buffer word keeps a line with the decode fields of its block
+  localparam int PAIR_W = LINE_W + $bits(unpack_t);
+
+  // ==========================================================================
   // Galloping seek
   // ==========================================================================
   typedef enum logic [1:0] {
@@ -69,6 +115,7 @@ package tg_lane_pkg;
 
   typedef struct packed {
     seek_state_t        state;
+    logic               is_packed;
     logic [BOUND_W-1:0] target;
     logic [POS_W-1:0]   from_pos;
     logic [POS_W-1:0]   end_pos;
@@ -91,6 +138,7 @@ package tg_lane_pkg;
   typedef struct packed {
     logic [BLOCK_IDS-1:0][KEY_W-1:0] cand;
     logic [BLOCK_IDS-1:0]            unres;
+    logic                            is_packed;
     logic [BLK_W-1:0]                block;
     logic [POS_W-1:0]                from_pos;
     logic [POS_W-1:0]                end_pos;
@@ -233,7 +281,11 @@ package tg_lane_pkg;
   // ==========================================================================
   // Frame, one per depth per context
   // ==========================================================================
+  // The line last key sits above the begin, so a hand-over beat carries it in
+  // bits 185:153.
   typedef struct packed {
+    logic             line_last_valid;
+    logic [KEY_W-1:0] line_last;
     logic [POS_W-1:0] first_pos;
     logic [POS_W-1:0] end_pos;
     logic [POS_W-1:0] pos;
@@ -324,6 +376,8 @@ package tg_lane_pkg;
     logic [BOUND_W-1:0] hi;
     op_e                pend;
     beat_kind_e         beat;
+    logic               is_packed;
+    unpack_t            dec;
     logic [LINE_W-1:0]  data;
   } step_t;
 
@@ -356,48 +410,5 @@ package tg_lane_pkg;
     logic                    beat_valid;
     logic [SPLIT_BEAT_W-1:0] beat;
   } wb_t;
-
-  // ==========================================================================
-  // Packed line decode
-  // ==========================================================================
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int UNPACK_STAGES = 9;
-  localparam int PACK_BLOCKS   = 4;
-  localparam int PACK_IDS      = 16;
-  localparam int PACK_COUNT_W  = 4;
-  localparam int PACK_WIDTH_W  = 6;
-  localparam int PACK_LENGTH_W = 10;
-  localparam int PACK_OFFSET_W = 12;
-  localparam int PACK_HEADER_W = 43;
-  localparam int PACK_SUM_W    = 37;
-  localparam int PACK_SUBS     = PACK_IDS / 4;
-  localparam int JOIN_CNT_W    = $clog2(UNPACK_STAGES + 1);
-  /* verilator lint_on UNUSEDPARAM */
-
-  typedef logic [PACK_IDS-1:1][KEY_W-1:0] pack_deltas_t;
-
-  typedef struct packed {
-    logic               is_packed;
-    logic               by_target;
-    logic [BOUND_W-1:0] target;
-    logic               lower_valid;
-    logic [1:0]         lower_block;
-    logic [1:0]         lower_sub;
-  } unpack_req_t;
-
-  typedef struct packed {
-    logic [PACK_IDS-1:0] valid;
-    logic [KEY_W-1:0]    line_first;
-    logic [KEY_W-1:0]    line_last;
-    logic [KEY_W-1:0]    prev_last;
-    logic [1:0]          block;
-    logic [1:0]          sub;
-    logic [4:0]          count;
-    logic [2:0]          blocks;
-    logic                last_block;
-    logic                bad_header;
-    logic                bad_key;
-    logic                bad_order;
-  } unpack_t;
 
 endpackage

@@ -12,6 +12,8 @@ module tg_seek
     input  seek_in_t               in,
     input  logic      [LINE_W-1:0] line_a,
     input  logic      [LINE_W-1:0] line_b,
+    input  unpack_t                dec_a,
+    input  unpack_t                dec_b,
     output logic                   out_valid,
     output seek_out_t              out
 );
@@ -35,16 +37,16 @@ module tg_seek
   function automatic logic exceeds_pow2(input logic [BLK_W-1:0] value, input int unsigned exponent);
     logic above;
     logic at;
-    logic below;
+    logic under;
     above = 1'b0;
     at    = 1'b0;
-    below = 1'b0;
+    under = 1'b0;
     for (int i = 0; i < BLK_W; i++) begin
       if (i > exponent) above = above | value[i];
       else if (i == exponent) at = value[i];
-      else below = below | value[i];
+      else under = under | value[i];
     end
-    return above || (at && below);
+    return above || (at && under);
   endfunction
 
   // Every sum on block indices is formed in two halves. Stage 1 adds the
@@ -73,6 +75,57 @@ module tg_seek
     return {part.high + (HIGH_W + 1)'(part.low[LOW_W+1:LOW_W]), part.low[LOW_W-1:0]};
   endfunction
 
+  // Position of a slot in a block (plain) or in a decoded block of a line
+  // (packed, line x 64 + block x 16 + slot)
+  function automatic logic [POS_W-1:0] slot_pos(input logic is_packed, input logic [BLK_W-1:0] index,
+                                                input logic [1:0] block, input logic [1:0] sub,
+                                                input logic [SLOT_W-1:0] slot);
+    logic [POS_W-1:0] pos;
+    pos = {index, slot};
+    if (is_packed) begin
+      pos      = {index[POS_W-7:0], 6'd0};
+      pos[5:4] = block;
+      if (BLOCK_IDS < PACK_IDS) pos[3:2] = sub;
+      pos[SLOT_W-1:0] = slot;
+    end
+    return pos;
+  endfunction
+
+  // Valid slots of the compare block that a decoded line hands on
+  function automatic logic [BLOCK_IDS-1:0] packed_valid(input logic [PACK_IDS-1:0] valid,
+                                                        input logic [1:0] sub);
+    return BLOCK_IDS'(valid >> (BLOCK_IDS * int'(sub) & (PACK_IDS - 1)));
+  endfunction
+
+  // Key before the first slot of the compare block: the slot before it in the
+  // image where BLOCK_IDS = 4, else the last key of the block before
+  function automatic logic [KEY_W-1:0] packed_before(input logic [LINE_W-1:0] line,
+                                                     input logic [KEY_W-1:0] prev_last,
+                                                     input logic [1:0] sub);
+    logic [KEY_W-1:0] key;
+    key = prev_last;
+    if ((BLOCK_IDS < PACK_IDS) && (sub != '0)) begin
+      key = line[KEY_W*((BLOCK_IDS*int'(sub)-1)&(PACK_IDS-1))+:KEY_W];
+    end
+    return key;
+  endfunction
+
+  // The slots of a decoded compare block below from_pos are not valid when it
+  // is the compare block of from_pos
+  function automatic logic [BLOCK_IDS-1:0] packed_here(input logic [BLK_W-1:0] index,
+                                                       input logic [1:0] block,
+                                                       input logic [1:0] sub,
+                                                       input logic [POS_W-1:0] from_pos);
+    logic                 here;
+    logic [BLOCK_IDS-1:0] keep;
+    here = (index == BLK_W'(from_pos[POS_W-1:6])) && (block == from_pos[5:4])
+        && ((BLOCK_IDS == PACK_IDS) || (sub == from_pos[3:2]));
+    for (int s = 0; s < BLOCK_IDS; s++) begin
+      keep[s] = !here || (SLOT_W'(s) >= from_pos[SLOT_W-1:0]);
+    end
+    return keep;
+  endfunction
+
   // ==========================================================================
   // Stage 1: key compares, last block, every probe and span of the step
   // ==========================================================================
@@ -84,6 +137,7 @@ module tg_seek
   block_t              keys_b;
   logic   [ POS_W-1:0] last_pos;
   logic   [ BLK_W-1:0] last_block;
+  logic   [ BLK_W-1:0] end_index;
   logic   [SLOT_W-1:0] end_slot;
   logic   [SLOT_W-1:0] from_slot;
   logic   [ BLK_W-1:0] gallop_origin;
@@ -95,10 +149,13 @@ module tg_seek
   logic                end_carry;
 
   always_comb begin
-    keys_a        = line_block(line_a, in.state.probe_a[SUB_W-1:0]);
-    keys_b        = line_block(line_b, in.state.probe_b[SUB_W-1:0]);
+    keys_a        = line_block(line_a, in.is_packed ? dec_a.sub[SUB_W-1:0]
+                                                    : in.state.probe_a[SUB_W-1:0]);
+    keys_b        = line_block(line_b, in.is_packed ? dec_b.sub[SUB_W-1:0]
+                                                    : in.state.probe_b[SUB_W-1:0]);
     last_pos      = in.end_pos - POS_W'(1);
-    last_block    = last_pos[POS_W-1:SLOT_W];
+    last_block    = in.is_packed ? BLK_W'(last_pos[POS_W-1:6]) : last_pos[POS_W-1:SLOT_W];
+    end_index     = in.is_packed ? BLK_W'(in.end_pos[POS_W-1:6]) : in.end_pos[POS_W-1:SLOT_W];
     end_slot      = last_pos[SLOT_W-1:0];
     from_slot     = in.from_pos[SLOT_W-1:0];
     gallop_origin = (in.state.phase == SEEK_CHECK) ? in.state.probe_a : in.state.origin;
@@ -107,13 +164,24 @@ module tg_seek
     gallop_far_b  = (in.state.phase == SEEK_CHECK) ? pow2(1) : pow2(2 * int'(in.state.step) + 3);
     low_offset    = (in.state.step == '0) ? '0 : pow2(2 * int'(in.state.step) - 1);
     quarter_span  = in.state.span >> 2;
-    end_carry     = (in.end_pos[SLOT_W-1:0] != '0);
+    end_carry     = in.is_packed ? (in.end_pos[5:0] != '0) : (in.end_pos[SLOT_W-1:0] != '0);
   end
 
   logic                        s1_valid;
   seek_state_t                 s1_state;
   logic        [    POS_W-1:0] s1_end_pos;
   logic        [    POS_W-1:0] s1_from_pos;
+  logic                        s1_packed;
+  logic        [BLOCK_IDS-1:0] s1_pvalid_a;
+  logic        [BLOCK_IDS-1:0] s1_pvalid_b;
+  logic        [          1:0] s1_block_a;
+  logic        [          1:0] s1_block_b;
+  logic        [          1:0] s1_sub_a;
+  logic        [          1:0] s1_sub_b;
+  logic                        s1_head_a;
+  logic                        s1_head_b;
+  logic        [    KEY_W-1:0] s1_before_a;
+  logic        [    KEY_W-1:0] s1_before_b;
   block_t                      s1_keys_a;
   block_t                      s1_keys_b;
   logic        [BLOCK_IDS-1:0] s1_ge_a;
@@ -150,6 +218,19 @@ module tg_seek
     s1_state       <= in.state;
     s1_end_pos     <= in.end_pos;
     s1_from_pos    <= in.from_pos;
+    s1_packed      <= in.is_packed;
+    s1_pvalid_a    <= packed_valid(dec_a.valid, dec_a.sub)
+                    & packed_here(in.state.probe_a, dec_a.block, dec_a.sub, in.from_pos);
+    s1_pvalid_b    <= packed_valid(dec_b.valid, dec_b.sub)
+                    & packed_here(in.state.probe_b, dec_b.block, dec_b.sub, in.from_pos);
+    s1_block_a     <= dec_a.block;
+    s1_block_b     <= dec_b.block;
+    s1_sub_a       <= dec_a.sub;
+    s1_sub_b       <= dec_b.sub;
+    s1_head_a      <= (dec_a.block == '0) && (dec_a.sub == '0);
+    s1_head_b      <= (dec_b.block == '0) && (dec_b.sub == '0);
+    s1_before_a    <= packed_before(line_a, dec_a.prev_last, dec_a.sub);
+    s1_before_b    <= packed_before(line_b, dec_b.prev_last, dec_b.sub);
     s1_keys_a      <= keys_a;
     s1_keys_b      <= keys_b;
     s1_last_block  <= last_block;
@@ -163,7 +244,7 @@ module tg_seek
     // carry in, so the subtract of end_pos is not in series with it.
     s1_next_a      <= part_sum(gallop_origin, gallop_far_a, '0, 2'd0);
     s1_next_b      <= part_sum(gallop_origin, gallop_far_b, '0, 2'd0);
-    s1_room        <= part_sum(in.end_pos[POS_W-1:SLOT_W], ~gallop_origin, '0, {1'b0, end_carry});
+    s1_room        <= part_sum(end_index, ~gallop_origin, '0, {1'b0, end_carry});
 
     // Decide on probe_a above W = origin + low_offset, or on probe_b above
     // W = probe_a
@@ -209,6 +290,10 @@ module tg_seek
                 && ((s1_state.phase != SEEK_CHECK) || (SLOT_W'(i) >= s1_from_slot));
       valid_b[i] = !last_b || (SLOT_W'(i) <= s1_end_slot);
     end
+    if (s1_packed) begin
+      valid_a = s1_pvalid_a;
+      valid_b = s1_pvalid_b;
+    end
   end
 
   assign ge_a = s1_ge_a & valid_a;
@@ -243,6 +328,15 @@ module tg_seek
 
   assign unused_hot = ^{hot_a, hot_b};
 
+  // The line keys, counts and checks of a decoded line are used by the step
+  // datapath and the list checker, not here.
+  logic unused_dec;
+
+  assign unused_dec = ^{dec_a.line_first, dec_a.line_last, dec_a.count, dec_a.blocks,
+                        dec_a.last_block, dec_a.bad_header, dec_a.bad_key, dec_a.bad_order,
+                        dec_b.line_first, dec_b.line_last, dec_b.count, dec_b.blocks,
+                        dec_b.last_block, dec_b.bad_header, dec_b.bad_key, dec_b.bad_order};
+
   // Gallop probes below the last block
   logic [BLK_W-1:0] room;
   logic [BLK_W-1:0] next_a;
@@ -266,6 +360,14 @@ module tg_seek
   seek_state_t                 s2_state;
   logic        [    POS_W-1:0] s2_end_pos;
   logic        [    POS_W-1:0] s2_from_pos;
+  logic                        s2_packed;
+  logic        [          1:0] s2_block_a;
+  logic        [          1:0] s2_block_b;
+  logic        [          1:0] s2_sub_a;
+  logic        [          1:0] s2_sub_b;
+  logic                        s2_head_a;
+  logic        [    KEY_W-1:0] s2_before_a;
+  logic        [    KEY_W-1:0] s2_before_b;
   block_t                      s2_keys_a;
   block_t                      s2_keys_b;
   logic        [BLOCK_IDS-1:0] s2_ge_a;
@@ -308,14 +410,22 @@ module tg_seek
     s2_state       <= s1_state;
     s2_end_pos     <= s1_end_pos;
     s2_from_pos    <= s1_from_pos;
+    s2_packed      <= s1_packed;
+    s2_block_a     <= s1_block_a;
+    s2_block_b     <= s1_block_b;
+    s2_sub_a       <= s1_sub_a;
+    s2_sub_b       <= s1_sub_b;
+    s2_head_a      <= s1_head_a;
+    s2_before_a    <= s1_before_a;
+    s2_before_b    <= s1_before_b;
     s2_keys_a      <= s1_keys_a;
     s2_keys_b      <= s1_keys_b;
     s2_ge_a        <= ge_a;
     s2_valid_a     <= valid_a;
     s2_any_a       <= found_a;
     s2_any_b       <= found_b;
-    s2_first_a     <= ge_a[0];
-    s2_first_b     <= ge_b[0];
+    s2_first_a     <= ge_a[0] && (!s1_packed || s1_head_a);
+    s2_first_b     <= ge_b[0] && (!s1_packed || s1_head_b);
     s2_slot_a      <= slot_a;
     s2_slot_b      <= slot_b;
     s2_last_a      <= last_a;
@@ -351,6 +461,11 @@ module tg_seek
   logic                   decide_first;
   logic      [SLOT_W-1:0] decide_slot;
   block_t                 decide_keys;
+  logic      [       1:0] decide_dec_block;
+  logic      [       1:0] decide_dec_sub;
+  logic      [ KEY_W-1:0] decide_before;
+  logic      [ KEY_W-1:0] prior_a;
+  logic      [ KEY_W-1:0] prior_decide;
 
   always_comb begin
     result           = '0;
@@ -367,14 +482,21 @@ module tg_seek
     decide_first     = s2_first_a;
     decide_slot      = s2_slot_a;
     decide_keys      = s2_keys_a;
+    decide_dec_block = s2_block_a;
+    decide_dec_sub   = s2_sub_a;
+    decide_before    = s2_before_a;
+    prior_decide     = '0;
+    prior_a          = (s2_packed && (s2_slot_a == '0)) ? s2_before_a
+                                                        : s2_keys_a[s2_slot_a-SLOT_W'(1)];
 
     unique case (s2_state.phase)
       SEEK_CHECK: begin
         if (s2_any_a) begin
           result.result      = SEEK_FOUND;
-          result.pos         = {s2_state.probe_a, s2_slot_a};
-          result.prior_valid = (s2_slot_a > s2_from_slot);
-          result.prior_key   = s2_keys_a[s2_slot_a-SLOT_W'(1)];
+          result.pos         = slot_pos(s2_packed, s2_state.probe_a, s2_block_a, s2_sub_a, s2_slot_a);
+          result.prior_valid = s2_packed ? ((s2_slot_a != '0) || !s2_head_a)
+                                         : (s2_slot_a > s2_from_slot);
+          result.prior_key   = prior_a;
         end else if (s2_last_a) begin
           result.result = SEEK_END;
           result.pos    = s2_end_pos;
@@ -401,6 +523,9 @@ module tg_seek
           decide_first = s2_first_b;
           decide_slot  = s2_slot_b;
           decide_keys  = s2_keys_b;
+          decide_dec_block = s2_block_b;
+          decide_dec_sub   = s2_sub_b;
+          decide_before    = s2_before_b;
         end else if (s2_state.pair ? s2_last_b : s2_last_a) begin
           result.result = SEEK_END;
           result.pos    = s2_end_pos;
@@ -414,15 +539,20 @@ module tg_seek
           result.next.pair    = s2_next_pair;
         end
 
+        // A packed block other than block 0 may be found at its slot 0, with
+        // the last key of the block before as the prior key.
+        prior_decide = (s2_packed && (decide_slot == '0)) ? decide_before
+                                                          : decide_keys[decide_slot-SLOT_W'(1)];
         if (decide) begin
           if (!decide_first) begin
             result.result      = SEEK_FOUND;
-            result.pos         = {decide_block, decide_slot};
+            result.pos         = slot_pos(s2_packed, decide_block, decide_dec_block, decide_dec_sub,
+                                          decide_slot);
             result.prior_valid = 1'b1;
-            result.prior_key   = decide_keys[decide_slot-SLOT_W'(1)];
+            result.prior_key   = prior_decide;
           end else if (decide_span == BLK_W'(1)) begin
             result.result = SEEK_FOUND;
-            result.pos    = {decide_block, SLOT_W'(0)};
+            result.pos    = slot_pos(s2_packed, decide_block, '0, '0, '0);
           end else begin
             result.result       = SEEK_NEXT;
             result.next.phase   = SEEK_BINARY;
@@ -437,7 +567,7 @@ module tg_seek
         if (!s2_any_a) begin
           if (s2_rest == BLK_W'(1)) begin
             result.result = SEEK_FOUND;
-            result.pos    = {s2_mid_lo, SLOT_W'(0)};
+            result.pos    = slot_pos(s2_packed, s2_mid_lo, '0, '0, '0);
           end else begin
             result.result       = SEEK_NEXT;
             result.next.lo      = s2_state.probe_a;
@@ -447,7 +577,7 @@ module tg_seek
         end else if (s2_first_a) begin
           if (s2_half == BLK_W'(1)) begin
             result.result = SEEK_FOUND;
-            result.pos    = {s2_up_lo, SLOT_W'(0)};
+            result.pos    = slot_pos(s2_packed, s2_up_lo, '0, '0, '0);
           end else begin
             result.result       = SEEK_NEXT;
             result.next.lo      = s2_state.lo;
@@ -456,9 +586,9 @@ module tg_seek
           end
         end else begin
           result.result      = SEEK_FOUND;
-          result.pos         = {s2_state.probe_a, s2_slot_a};
+          result.pos         = slot_pos(s2_packed, s2_state.probe_a, s2_block_a, s2_sub_a, s2_slot_a);
           result.prior_valid = 1'b1;
-          result.prior_key   = s2_keys_a[s2_slot_a-SLOT_W'(1)];
+          result.prior_key   = prior_a;
         end
       end
 

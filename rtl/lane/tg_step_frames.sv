@@ -117,6 +117,7 @@ module tg_step_frames
   frame_t   [DEPTHS-1:0]            frame_rd;
   scratch_t                         scratch_rd;
   logic     [LINE_W-1:0]            partner_rd;
+  unpack_t                          partner_dec;
 
 
   (* keep *)logic     [  LEVELS:0]            pw_we;
@@ -157,17 +158,18 @@ module tg_step_frames
 
   // Every line of a seek step is kept as well, in the word that the step
   // record names, so that the block a seek finds is used without a re-read.
+  // A packed line is kept decoded, with the fields of its block.
   tg_ram_1r1w #(
       .WORDS(2 * CTX_PER_LANE),
-      .WIDTH(LINE_W)
+      .WIDTH(PAIR_W)
   ) u_pair (
       .clk  (clk),
       .we   (pr_valid && (pr.partial || (pr.op == OP_SEEK))),
       .waddr({pr.ctx, pr.half ^ pr.word}),
-      .wdata(pr.data),
+      .wdata({pr.dec, pr.data}),
       .re   (pr_re[COPY_PAIR]),
       .raddr({pr_addr[COPY_PAIR], pr_partner}),
-      .rdata(partner_rd)
+      .rdata({partner_dec, partner_rd})
   );
 
   logic  p1_valid;
@@ -197,10 +199,13 @@ module tg_step_frames
   iter_t                   p1_it;
   logic      [ LINE_W-1:0] p1_line_a;
   logic      [ LINE_W-1:0] p1_line_b;
+  unpack_t                 p1_dec_a;
+  unpack_t                 p1_dec_b;
   seek_in_t                p1_seek;
   isect_in_t               p1_isect;
   seek_in_t                p2_seek;
   isect_in_t               p2_isect;
+  unpack_t                 p2_dec_b;
 
   always_comb begin
     p1_target_depth = open_depth[p1.query][p1.depth][p1.sub];
@@ -220,8 +225,11 @@ module tg_step_frames
 
     p1_line_a        = ((p1.pair && p1.half) || p1.stored) ? partner_rd : p1.data;
     p1_line_b        = (p1.pair && !p1.half) ? partner_rd : p1.data;
+    p1_dec_a         = ((p1.pair && p1.half) || p1.stored) ? partner_dec : p1.dec;
+    p1_dec_b         = (p1.pair && !p1.half) ? partner_dec : p1.dec;
 
     p1_seek          = '0;
+    p1_seek.is_packed = p1.is_packed;
     p1_seek.from_pos = p1_it.pos;
     p1_seek.end_pos  = p1_it.end_pos;
     if (p1.op == OP_LOAD) begin
@@ -235,6 +243,7 @@ module tg_step_frames
 
     p1_isect.cand     = p1_frd.cand;
     p1_isect.unres    = p1_frd.unres;
+    p1_isect.is_packed = p1.is_packed;
     p1_isect.block    = p1_it.pos[POS_W-1:SLOT_W];
     p1_isect.from_pos = p1_it.pos;
     p1_isect.end_pos  = p1_it.end_pos;
@@ -252,7 +261,9 @@ module tg_step_frames
   always_ff @(posedge clk) begin
     p2              <= p1;
     p2.data         <= p1_line_a;
+    p2.dec          <= p1_dec_a;
     p2_line_b       <= p1_line_b;
+    p2_dec_b        <= p1_dec_b;
     p2_fr           <= p1_fr;
     p2_keys         <= p1_keys;
     p2_sc           <= scratch_rd;
@@ -289,6 +300,8 @@ module tg_step_frames
       .in       (p2_seek),
       .line_a   (p2.data),
       .line_b   (p2_line_b),
+      .dec_a    (p2.dec),
+      .dec_b    (p2_dec_b),
       .out_valid(seek_valid),
       .out      (seek_out)
   );
@@ -299,6 +312,7 @@ module tg_step_frames
       .in_valid (p2_valid && (p2.op == OP_ISECT)),
       .in       (p2_isect),
       .line     (p2.data),
+      .dec      (p2.dec),
       .out_valid(isect_valid),
       .out      (isect_out)
   );
