@@ -863,9 +863,9 @@ has room, so the test takes one line as full for that listing.
 3.3 Packed relations
 --------------------
 
-The tests of packed relations run at three levels: the reference model
-alone, the decode pipeline alone, and the top level. The model check and the
-decode testbench are listed below.
+The tests of packed relations run at four levels: the reference model
+alone, the decode pipeline alone, the seek unit alone, and the top level.
+The model check and the decode testbench are listed below.
 
 =================== =================== ============================================================
 Test                List                Sequence
@@ -895,6 +895,97 @@ unpack_block4       dv/pack/tests.list  The same with BLOCK_IDS = 4, checking th
 
 A second seed of unpack_block16 is listed too. The decode lines are known
 failures on a tree without tg_unpack, where the testbench does not build.
+
+The seek testbench runs packed lists with ``+PACKED``. It encodes five
+lists of 1,179,648 IDs by the rule of the Interface Datasheet, section 4.10,
+one for each key step profile below. Before any search it checks that the
+three worked example lines of that section encode to exactly their bits and
+that every line of the five lists decodes back to its keys.
+
+======= ============================================ ==========================================
+Profile Key steps                                    Lines
+======= ============================================ ==========================================
+DENSE   1 or 2                                       Four blocks of 16 IDs, w of 0 or 1
+NARROW  Up to 2^7 in runs of 16 to 2,048 IDs         Four blocks, or short blocks from w = 6 on
+WIDE    Up to 2^12, and short runs of larger steps   One to four blocks, about 20 to 64 IDs
+HUGE    As NARROW, with three steps above 2^29       Fewer than 16 IDs near a large step
+TOP     As NARROW, ending in 0xFFFFFFFF              As NARROW
+======= ============================================ ==========================================
+
+A packed search takes whole lines of one of these lists as its list, so that
+its end position is a line boundary, and places them at a random line of the
+neighbor array, or just below line 2^34 for TOP_PCT percent of the searches.
+For every line that a step reads, a decoder of the testbench forms what the
+decode pipeline hands on for the step's decode request (Lane Datasheet,
+sections 17.2, 17.3 and 17.6). The request chooses by the target, with the
+iterator's position as the lower limit only for the check phase's read of
+the iterator's own line. The decoder gives the image of the chosen block,
+zero beyond its count, and the fields of ``unpack_t``. The reference model
+applies the rules of the Lane Datasheet, section 17.7, to the image and the
+fields, and every step's result is compared with the unit's as for a plain
+step. A packed search and a plain one can be in the pipeline together, and a
+plain step gets random ``dec_a`` and ``dec_b``.
+
+The gap g of a search counts the IDs after the iterator's last key up to and
+including the key found, and its target lies above the key before the key
+found and at or below that key. The packed sweep covers every gap from 1 to
+1,024 IDs, 2^k - 1, 2^k and 2^k + 1 for k up to 20, and OCTAVE random gaps
+in each octave above 1,024. At each gap one search starts at each of the 64
+positions of a line of four 16-ID blocks, and 16 more at random positions of
+random lines. Each of them starts in the check phase and, where the key
+found lies beyond the iterator's line, also in the gallop phase from that
+line. For a random line this is known only once the line is drawn, and a
+gallop start without it runs in the check phase. The gap lines run one
+search at every gap of their range from a random start instead. Random
+searches of random length, target and starting phase (a later gallop step
+and the binary phase included) make up PACKED_PCT percent of the random
+searches.
+
+Every packed search is checked as listed below.
+
+========================== =====================================================================
+Check                      Rule
+========================== =====================================================================
+Result                     FOUND or END, as a search of the list from the iterator gives it
+Position                   line x 64 + block x 16 + slot of the first key at or above the target
+Line reads, packed bound   1 when the key found lies in the iterator's line, else
+                           ``2*ceil(log2(d)) + 2`` for a key found d lines past that line, and
+                           one read more for a search that starts in the check phase
+Line reads, plain bound    Where every line between the iterator's line and the line found holds
+                           at least 16 IDs, ``2*max(0, ceil(log2(g/16))) + 2`` for the gap, and
+                           one read more for a check start
+Step rules                 Every row of the Lane Datasheet, section 3.4, taken at least once by a
+                           packed step
+========================== =====================================================================
+
+A paired step counts two reads. The testbench counts d from the line of the
+iterator's position. The iterator's last key lies in that line or in the
+line before it, so the bound is never looser than that of the Interface
+Datasheet, section 4.12. The reads are counted along the reference
+model's steps, and every one of those steps is compared with the unit, so a
+read above a bound points to the rules or to the block choice, and a unit
+that leaves them fails at the step. Searches that end at the list's end are
+not held to a bound, as the Interface Datasheet, section 4.12, gives none.
+The report lists the worst reads and the least slack against both bounds
+for each octave of d. The packed lines are listed below.
+
+========================== ============================================================================
+Test                       Sequence
+========================== ============================================================================
+seek_packed_block16        The packed sweep at BLOCK_IDS = 16, beside the plain sweep and 3,000 random
+                           searches, half of them packed
+seek_packed_block16_seed12 The same on another seed, with 24 random gaps per octave and a random start
+                           state of tg_isect
+seek_packed_block4         The packed sweep at BLOCK_IDS = 4, where the decoder also chooses the
+                           compare block and the unit takes it from the image
+seek_packed_block4_seed14  The same on another seed, with 24 random gaps per octave
+seek_packed_top_block16    The packed sweep with 10% of the lists just below line 2^34, at both block
+seek_packed_top_block4     sizes
+seek_packed_gaps_block16_a One packed search at every gap from 1 to 524,288 IDs and from 524,289 to
+seek_packed_gaps_block16_b 1,048,577 IDs, at BLOCK_IDS = 16. Each line takes about 70 to 130 s
+seek_packed_gaps_block4_a  The same at BLOCK_IDS = 4
+seek_packed_gaps_block4_b
+========================== ============================================================================
 
 The top-level tests are listed below. Every line is a known failure until
 the lane decodes packed lines, because the block then reads a packed
@@ -955,9 +1046,9 @@ compared yet.
 Not written yet are the directed splits of a packed driver at a block and at
 a line boundary and on its last line (top_lane2_packed_split_last_line and
 top_ctx4_packed_split_last_line), a directed kill timed to a line inside the
-decode pipeline, the packed cases of the seek testbench, and the cover points
-and mutants of the new RTL. The split storms and the abort lines over packed
-relations reach those cases only at random.
+decode pipeline, and the cover points and mutants of the new RTL. The split
+storms and the abort lines over packed relations reach those cases only at
+random.
 
 4 Design review coverage
 ========================
@@ -1164,7 +1255,7 @@ during the window.
 
 The Interface Datasheet decides every point on which the testbench once had to
 take a reading of its own. One point remains open, because the ports cannot
-show it.
+show it. A second, in the Lane Datasheet, concerns the seek testbench alone.
 
 * Whether a split happens inside a block, or at all, cannot be seen at the
   ports, and the datasheet promises none. split_block on the default build
@@ -1175,6 +1266,11 @@ show it.
   counts a context that only briefly held work (split_storm's check of root
   key 0 is of that weaker kind). The lane1 and ctx4 runs have one lane and
   check only results.
+* With BLOCK_IDS = 4, the Lane Datasheet, section 17.5, does not say which
+  compare block the decode pipeline hands on when no compare block of a
+  line reaches the target. The seek testbench hands on the one that holds
+  the last ID of block B - 1, so that keys_a shows the line's last key. A
+  unit that cuts its keys by ``dec.sub`` passes with any choice.
 
 8 Running
 =========

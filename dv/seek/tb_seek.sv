@@ -5,6 +5,7 @@
 module tb_seek;
   import tg_pkg::*;
   import tg_lane_pkg::*;
+  import tb_seek_packed_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -16,7 +17,7 @@ module tb_seek;
   localparam int MAX_ERRORS = 20;
   localparam int DECADES = 7;
   localparam int BUBBLE_PCT = 4;
-  localparam longint WATCHDOG = 3_000_000;
+  localparam longint WATCHDOG = 30_000_000;
   localparam longint POS_SPACE = 64'sd1 << POS_W;
   localparam longint KEY_SPACE = 64'sd1 << KEY_W;
   localparam longint KEY_MAX = KEY_SPACE - 1;
@@ -24,6 +25,11 @@ module tb_seek;
   localparam longint BIG_LIST = 64'sd1 << 21;
   localparam longint SWEEP_GAP_MAX = 64'sd1 << 20;
   localparam longint LAST_BLOCK = (POS_SPACE - 2) >> SLOT_W;
+  localparam int POOL_IDS = (1 << 20) + (1 << 17);
+  localparam int LINE_POSITIONS = 64;
+  localparam int RANDOM_LINE_STARTS = 16;
+  localparam int DISTANCES = 20;
+  localparam longint LINE_SPACE = 64'sd1 << (POS_W - 6);
 
   typedef enum int {
     START_CHECK,
@@ -52,9 +58,22 @@ module tb_seek;
     logic [31:0]     lure;
   } list_t;
 
+  // A packed list is the whole lines [line_low, line_high) of one pool list,
+  // placed at line line_base of the neighbor array.
+  typedef struct {
+    int     pool;
+    int     line_low;
+    int     line_high;
+    longint line_base;
+  } view_t;
+
   typedef struct {
     search_state_e state;
     int            id;
+    bit            is_packed;
+    view_t         view;
+    int            from_index;
+    int            expect_index;
     list_t         list;
     longint        target;
     start_e        start;
@@ -69,6 +88,8 @@ module tb_seek;
     longint gap;
     int     slot;
     start_e start;
+    bit     is_packed;
+    bit     full_line;
   } sweep_t;
 
   typedef struct {
@@ -94,12 +115,15 @@ module tb_seek;
   seek_in_t                seek_in;
   logic       [LINE_W-1:0] seek_line_a;
   logic       [LINE_W-1:0] seek_line_b;
+  unpack_t                 seek_dec_a;
+  unpack_t                 seek_dec_b;
   logic                    seek_out_valid;
   seek_out_t               seek_out;
 
   logic                    isect_in_valid;
   isect_in_t               isect_in;
   logic       [LINE_W-1:0] isect_line;
+  unpack_t                 isect_dec;
   logic                    isect_out_valid;
   isect_out_t              isect_out;
 
@@ -117,8 +141,8 @@ module tb_seek;
       .in       (seek_in),
       .line_a   (seek_line_a),
       .line_b   (seek_line_b),
-      .dec_a    ('0),
-      .dec_b    ('0),
+      .dec_a    (seek_dec_a),
+      .dec_b    (seek_dec_b),
       .out_valid(seek_out_valid),
       .out      (seek_out)
   );
@@ -129,7 +153,7 @@ module tb_seek;
       .in_valid (isect_in_valid),
       .in       (isect_in),
       .line     (isect_line),
-      .dec      ('0),
+      .dec      (isect_dec),
       .out_valid(isect_out_valid),
       .out      (isect_out)
   );
@@ -156,22 +180,22 @@ module tb_seek;
   // ==========================================================================
   int            errors;
   longint        cycle;
-  search_t       search             [   POOL];
-  sweep_t        sweep_queue        [      $];
+  search_t       search                 [     POOL];
+  sweep_t        sweep_queue            [        $];
   int            random_left;
   int            searches_started;
   int            searches_done;
   int            found_count;
   int            end_count;
-  int            start_count        [      4];
-  int            phase_count        [      3];
+  int            start_count            [        4];
+  int            phase_count            [        3];
   longint        seek_ops;
   longint        isect_ops;
   longint        isect_matches;
   longint        isect_list_ends;
   longint        cancelled_ops;
   int            resets_done;
-  longint        reset_cycle        [      2];
+  longint        reset_cycle            [        2];
   int            reset_left;
   int            max_steps_seen;
   bit            stop_issue;
@@ -181,18 +205,38 @@ module tb_seek;
   int            keys_a_other;
   int            sweep_per_octave;
 
-  seek_record_t  seek_ring          [   RING];
-  isect_record_t isect_ring         [   RING];
-  bit            reset_ring         [   RING];
+  seek_record_t  seek_ring              [     RING];
+  isect_record_t isect_ring             [     RING];
+  bit            reset_ring             [     RING];
   seek_record_t  seek_pending;
   isect_record_t isect_pending;
 
-  int            decade_searches    [DECADES];
-  int            decade_worst_gallop[DECADES];
-  longint        decade_gap_gallop  [DECADES];
-  int            decade_worst_check [DECADES];
-  longint        decade_gap_check   [DECADES];
-  int            decade_least_slack [DECADES];
+  int            decade_searches        [  DECADES];
+  int            decade_worst_gallop    [  DECADES];
+  longint        decade_gap_gallop      [  DECADES];
+  int            decade_worst_check     [  DECADES];
+  longint        decade_gap_check       [  DECADES];
+  int            decade_least_slack     [  DECADES];
+
+  // Packed lists and their searches
+  bit            packed_run;
+  int            packed_pct;
+  int            packed_gaps;
+  longint        gap_from;
+  longint        gap_to;
+  packed_list    pool                   [ PROFILES];
+  int            full_lines             [ PROFILES] [$];
+  int            short_before           [ PROFILES] [$];
+  int            packed_started;
+  int            packed_found;
+  int            packed_ended;
+  int            packed_gallop_fallback;
+  int            packed_short_lines;
+  int            distance_searches      [DISTANCES];
+  int            distance_worst         [DISTANCES] [2];
+  longint        distance_gap           [DISTANCES] [2];
+  int            distance_slack         [DISTANCES];
+  int            distance_id_slack      [DISTANCES];
 
   // ==========================================================================
   // Errors
@@ -549,6 +593,167 @@ module tb_seek;
   endfunction
 
   // ==========================================================================
+  // Packed seek reference model
+  // ==========================================================================
+  int packed_rule_count[RULES];
+
+  // The compare block of a decoded line: the image cut by dec.sub, with the
+  // slots below from_pos masked where the line, block and compare block are
+  // those of from_pos
+  function automatic void packed_block(
+      input logic [LINE_W-1:0] image, input unpack_t dec, input seek_in_t op, input longint line,
+      output logic [BLOCK_IDS-1:0][KEY_W-1:0] keys, output logic [BLOCK_IDS-1:0] valid,
+      output logic [BLOCK_IDS-1:0] ge);
+    int base, from_slot;
+    bit own;
+    base = BLOCK_IDS == 4 ? BLOCK_IDS * int'(dec.sub) : 0;
+    from_slot = int'(op.from_pos[3:0]);
+    own = line == longint'(op.from_pos >> 6) && dec.block == op.from_pos[5:4] &&
+        (BLOCK_IDS == 16 || dec.sub == op.from_pos[3:2]);
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      keys[i]  = image[32*(base+i)+:32];
+      valid[i] = dec.valid[base+i] && !(own && base + i < from_slot);
+      ge[i]    = valid[i] && longint'(keys[i]) >= longint'(op.target);
+    end
+  endfunction
+
+  // The block handed on is block 0 exactly when the line's first key
+  // reaches the target
+  function automatic bit first_reaches(unpack_t dec, logic [BLOCK_IDS-1:0] ge);
+    return ge[0] && dec.block == 2'd0 && (BLOCK_IDS == 16 || dec.sub == 2'd0);
+  endfunction
+
+  function automatic void set_packed_found(ref seek_out_t out, input longint line,
+                                           input logic [LINE_W-1:0] image, input unpack_t dec,
+                                           input int slot);
+    int image_slot;
+    image_slot = (BLOCK_IDS == 4 ? BLOCK_IDS * int'(dec.sub) : 0) + slot;
+    out.result = SEEK_FOUND;
+    out.pos = POS_W'(line * 64 + longint'(dec.block) * 16 + longint'(image_slot));
+    out.prior_valid = image_slot > 0 || dec.block != 2'd0;
+    out.prior_key   = image_slot > 0 ? image[32*(image_slot-1)+:32] :
+        dec.block != 2'd0 ? dec.prev_last : '0;
+  endfunction
+
+  function automatic int packed_decide(
+      ref seek_out_t out, input longint x, input longint w, input logic [LINE_W-1:0] image,
+      input unpack_t dec, input logic [BLOCK_IDS-1:0] valid, input logic [BLOCK_IDS-1:0] ge);
+    if (!first_reaches(dec, ge)) begin
+      set_packed_found(out, x, image, dec, lowest(ge));
+      return 0;
+    end else if (x - w == 1) begin
+      set_packed_found(out, x, image, dec, lowest(valid));
+      return 1;
+    end
+    set_binary(out, w, x - w);
+    return 2;
+  endfunction
+
+  function automatic int packed_narrow(ref seek_out_t out, input longint low, input longint span);
+    if (span == 1) begin
+      out.result      = SEEK_FOUND;
+      out.pos         = POS_W'((low + 1) * 64);
+      out.prior_valid = 1'b0;
+      return 0;
+    end
+    set_binary(out, low, span);
+    return 1;
+  endfunction
+
+  // Block indices of the state are line indices
+  function automatic seek_out_t model_packed_seek(seek_in_t op, logic [LINE_W-1:0] image_a,
+                                                  unpack_t dec_a, logic [LINE_W-1:0] image_b,
+                                                  unpack_t dec_b);
+    seek_out_t                            out;
+    logic      [BLOCK_IDS-1:0][KEY_W-1:0] keys_b;
+    logic      [BLOCK_IDS-1:0]            valid_b;
+    logic      [BLOCK_IDS-1:0]            ge_b;
+    longint last, probe_a, probe_b, origin, span, low;
+    int step, rule;
+
+    out     = '0;
+    last    = (longint'(op.end_pos) - 1) >> 6;
+    probe_a = longint'(op.state.probe_a);
+    probe_b = longint'(op.state.probe_b);
+    origin  = longint'(op.state.origin);
+    step    = int'(op.state.step);
+    packed_block(image_a, dec_a, op, probe_a, out.keys_a, out.valid_a, out.ge_a);
+    packed_block(image_b, dec_b, op, probe_b, keys_b, valid_b, ge_b);
+
+    case (op.state.phase)
+      SEEK_CHECK: begin
+        if (|out.ge_a) begin
+          set_packed_found(out, probe_a, image_a, dec_a, lowest(out.ge_a));
+          rule = RULE_CHECK_FOUND;
+        end else if (probe_a == last) begin
+          out.result = SEEK_END;
+          out.pos    = op.end_pos;
+          rule       = RULE_CHECK_END;
+        end else begin
+          set_gallop(out, probe_a, 0, last);
+          rule = RULE_CHECK_NEXT;
+        end
+      end
+
+      SEEK_GALLOP: begin
+        if (|out.ge_a) begin
+          rule = RULE_GALLOP_A + packed_decide(
+              out,
+              probe_a,
+              step == 0 ? origin : origin + power4(
+                  step
+              ) / 2,
+              image_a,
+              dec_a,
+              out.valid_a,
+              out.ge_a
+          );
+        end else if (op.state.pair && |ge_b) begin
+          rule = RULE_GALLOP_B +
+              packed_decide(out, probe_b, probe_a, image_b, dec_b, valid_b, ge_b);
+        end else if ((op.state.pair ? probe_b : probe_a) == last) begin
+          out.result = SEEK_END;
+          out.pos    = op.end_pos;
+          rule       = op.state.pair ? RULE_GALLOP_END_PAIR : RULE_GALLOP_END;
+        end else begin
+          set_gallop(out, origin, step + 1, last);
+          rule = RULE_GALLOP_NEXT;
+        end
+      end
+
+      default: begin
+        span = longint'(op.state.span);
+        low  = longint'(op.state.lo);
+        if (!(|out.ge_a)) begin
+          rule = RULE_BINARY_UP + packed_narrow(out, probe_a, span - span / 2);
+        end else if (first_reaches(dec_a, out.ge_a)) begin
+          rule = RULE_BINARY_DOWN + packed_narrow(out, low, span / 2);
+        end else begin
+          set_packed_found(out, probe_a, image_a, dec_a, lowest(out.ge_a));
+          rule = RULE_BINARY_FOUND;
+        end
+      end
+    endcase
+    packed_rule_count[rule]++;
+    return out;
+  endfunction
+
+  // Decode request of a seek step's line. Only the check phase's read of
+  // the iterator's own line has a lower limit.
+  function automatic unpack_req_t seek_request(seek_in_t op, longint line, bit probe_a);
+    unpack_req_t request;
+    request = '0;
+    request.is_packed = 1'b1;
+    request.by_target = 1'b1;
+    request.target = op.target;
+    request.lower_valid = probe_a && op.state.phase == SEEK_CHECK &&
+        line == longint'(op.from_pos >> 6);
+    request.lower_block = op.from_pos[5:4];
+    request.lower_sub = op.from_pos[3:2];
+    return request;
+  endfunction
+
+  // ==========================================================================
   // Seek searches
   // ==========================================================================
   function automatic string state_text(seek_in_t op);
@@ -566,6 +771,20 @@ module tb_seek;
   endfunction
 
   function automatic string search_text(int slot);
+    if (search[slot].is_packed) begin
+      return $sformatf(
+          "packed search %0d (start %s, pool %0d lines %0d to %0d at line %0h, from %0h end %0h, target %0h)",
+          search[slot].id,
+          search[slot].start.name(),
+          search[slot].view.pool,
+          search[slot].view.line_low,
+          search[slot].view.line_high,
+          search[slot].view.line_base,
+          search[slot].list.from_pos,
+          search[slot].list.end_pos,
+          search[slot].target
+      );
+    end
     return $sformatf(
         "search %0d (start %s, list from %0d end %0d first %0d stride %0d, target %0h)",
         search[slot].id,
@@ -591,18 +810,24 @@ module tb_seek;
     op           = random_bits() [$bits(seek_in_t)-1:0];
     op.is_packed = 1'b0;
     op.target    = BOUND_W'(target);
-    op.from_pos = POS_W'(list.from_pos);
-    op.end_pos  = POS_W'(list.end_pos);
+    op.from_pos  = POS_W'(list.from_pos);
+    op.end_pos   = POS_W'(list.end_pos);
     return op;
   endfunction
 
+  // A packed search counts its blocks in lines, and its caller sets the
+  // expected position.
   function automatic void start_search(int slot, list_t list, longint target, bit sweep,
-                                       start_e start, int step, longint low, longint span);
+                                       start_e start, int step, longint low, longint span,
+                                       bit is_packed = 1'b0);
     seek_in_t op;
     longint origin, last;
-    origin = list.from_pos >> SLOT_W;
-    last   = (list.end_pos - 1) >> SLOT_W;
-    op     = first_op(list, target);
+    int shift;
+    shift        = is_packed ? 6 : SLOT_W;
+    origin       = list.from_pos >> shift;
+    last         = (list.end_pos - 1) >> shift;
+    op           = first_op(list, target);
+    op.is_packed = is_packed;
     case (start)
       START_CHECK: begin
         op.state.phase   = SEEK_CHECK;
@@ -631,7 +856,8 @@ module tb_seek;
     search[slot].target     = target;
     search[slot].start      = start;
     search[slot].sweep      = sweep;
-    search[slot].expect_pos = first_at_or_above(list, target);
+    search[slot].expect_pos = is_packed ? 0 : first_at_or_above(list, target);
+    search[slot].is_packed  = is_packed;
     search[slot].op         = op;
     search[slot].steps      = 0;
     search[slot].reads      = 0;
@@ -759,16 +985,221 @@ module tb_seek;
                  ) : 0, low, span);
   endfunction
 
+  // ==========================================================================
+  // Packed searches
+  // ==========================================================================
+  function automatic longint view_pos(view_t view, int index);
+    return (view.line_base - longint'(view.line_low)) * 64 + pool[view.pool].place(index);
+  endfunction
+
+  function automatic int view_first(view_t view);
+    return pool[view.pool].line_start[view.line_low];
+  endfunction
+
+  function automatic int view_end(view_t view);
+    return pool[view.pool].line_start[view.line_high];
+  endfunction
+
+  function automatic logic [LINE_W-1:0] view_line(view_t view, longint line);
+    packed_list list;
+    int index;
+    list  = pool[view.pool];
+    index = int'(line - view.line_base) + view.line_low;
+    return list.lines[index];
+  endfunction
+
+  function automatic longint view_key(view_t view, int index);
+    return pool[view.pool].key(index);
+  endfunction
+
+  // Line base of a list of the given lines, near the top of the position
+  // space for TOP_PCT of them
+  function automatic longint random_line_base(int lines);
+    if (chance(top_pct)) return LINE_SPACE - 1 - longint'(lines) - pick(0, 8);
+    case ($urandom_range(
+        3, 0
+    ))
+      0:       return pick(0, 40);
+      1:       return pick(0, 64'sd1 << 20);
+      default: return pick(0, LINE_SPACE - 1 - longint'(lines));
+    endcase
+  endfunction
+
+  // A target in (key(i-1), key(i)], so that ID i is the first at or above it
+  function automatic longint packed_target(view_t view, int index, bit between);
+    longint key, prior;
+    key = view_key(view, index);
+    if (!between || index <= view_first(view)) return key;
+    prior = view_key(view, index - 1);
+    return pick(prior + 1, key);
+  endfunction
+
+  function automatic void start_packed(int slot, view_t view, int from_index, longint target,
+                                       bit sweep, start_e start, int step, longint low,
+                                       longint span);
+    list_t list;
+    int found;
+    list          = '{default: 0};
+    list.first    = view.line_base * 64;
+    list.from_pos = view_pos(view, from_index);
+    list.end_pos  = (view.line_base + longint'(view.line_high - view.line_low)) * 64;
+    start_search(slot, list, target, sweep, start, step, low, span, 1'b1);
+    found = pool[view.pool].first_at_or_above(from_index, view_end(view), target);
+    search[slot].view = view;
+    search[slot].from_index = from_index;
+    search[slot].expect_index = found;
+    search[slot].expect_pos = found == view_end(view) ? list.end_pos : view_pos(view, found);
+    packed_started++;
+  endfunction
+
+  // Number of entries of a sorted queue at or below a value
+  function automatic int count_upto(ref int values[$], input int top);
+    int low, high, middle;
+    low  = 0;
+    high = values.size();
+    while (low < high) begin
+      middle = (low + high) / 2;
+      if (values[middle] <= top) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // The iterator starts at a given position of a line of four 16-ID blocks,
+  // or at a random position of any line, and the key found lies gap - 1 IDs
+  // after it. A gallop start needs the key found beyond the iterator's line.
+  function automatic void new_packed_sweep_search(int slot, sweep_t spec);
+    view_t view;
+    int profile, line, top_line, from_index, found, count;
+    start_e start;
+
+    profile = $urandom_range(PROFILES - 1, 0);
+    top_line = pool[profile].line_of(pool[profile].size() - int'(spec.gap) - 2 * LINE_POSITIONS);
+    count = count_upto(full_lines[profile], top_line);
+    if (spec.full_line && count > 0) begin
+      line = full_lines[profile][$urandom_range(count-1, 0)];
+      from_index = pool[profile].line_start[line] + spec.slot;
+    end else begin
+      line = $urandom_range(top_line, 0);
+      from_index = pool[profile].line_start[line] +
+          $urandom_range(pool[profile].line_ids(line) - 1, 0);
+    end
+    found = from_index + int'(spec.gap) - 1;
+    start = spec.start;
+    if (start == START_GALLOP && pool[profile].line_of(found) == line) begin
+      start = START_CHECK;
+      packed_gallop_fallback++;
+    end
+
+    view.pool      = profile;
+    view.line_low  = chance(50) ? line : line - $urandom_range(3, 1);
+    view.line_high = pool[profile].line_of(found) + 1 + (chance(30) ? 0 : $urandom_range(3, 1));
+    if (view.line_low < 0) view.line_low = 0;
+    if (view.line_high > pool[profile].line_count()) view.line_high = pool[profile].line_count();
+    view.line_base = random_line_base(view.line_high - view.line_low);
+    start_packed(slot, view, from_index, packed_target(view, found, chance(50)), 1'b1, start, 0, 0,
+                 0);
+  endfunction
+
+  function automatic void new_packed_random_search(int slot);
+    view_t view;
+    int profile, lines, from_index, first_index, end_index, found, step_max, choice, line;
+    longint target, origin, last, place, low, span, span_low, found_pos;
+    start_e start;
+
+    profile = $urandom_range(PROFILES - 1, 0);
+    case ($urandom_range(
+        9, 0
+    ))
+      0, 1, 2: lines = int'(pick(1, 2));
+      3, 4, 5: lines = int'(pick(1, 12));
+      6, 7:    lines = int'(pick(1, 300));
+      8:       lines = int'(pick(1, 5000));
+      default: lines = int'(pick(1, pool[profile].line_count()));
+    endcase
+    view.pool      = profile;
+    view.line_low  = int'(pick(0, pool[profile].line_count() - lines));
+    view.line_high = view.line_low + lines;
+    view.line_base = random_line_base(lines);
+    first_index    = view_first(view);
+    end_index      = view_end(view);
+    from_index     = chance(30) ? first_index : int'(pick(first_index, end_index - 1));
+
+    // The first ID of one of the next three lines, found when a probe sees
+    // only that line's first key reach the target
+    line           = pool[profile].line_of(from_index) + int'(pick(1, 3));
+    if (line >= view.line_high) line = view.line_high - 1;
+
+    case ($urandom_range(
+        11, 0
+    ))
+      0: target = view_key(view, from_index) == 0 ? 0 : pick(0, view_key(view, from_index) - 1);
+      1, 2: target = view_key(view, int'(pick(from_index, end_index - 1)));
+      3, 4: target = packed_target(view, int'(pick(from_index, end_index - 1)), 1'b1);
+      5: target = pick(view_key(view, end_index - 1) + 1, view_key(view, end_index - 1) + 3);
+      6: target = chance(50) ? KEY_SPACE : pick(KEY_SPACE, TARGET_MAX);
+      7: target = 0;
+      8, 9: target = packed_target(view, pool[profile].line_start[line], 1'b1);
+      default:
+      target = packed_target(
+          view,
+          int'(pick(
+              from_index, min64(end_index - 1, from_index + 3 * LINE_POSITIONS)
+          )),
+          chance(
+              50)
+      );
+    endcase
+
+    // Starts that the rules of each phase allow, in lines
+    found = pool[profile].first_at_or_above(from_index, end_index, target);
+    origin = view_pos(view, from_index) >> 6;
+    last = view.line_base + longint'(lines) - 1;
+    found_pos = found == end_index ? 0 : view_pos(view, found);
+    place = found == end_index ? last + 1 : found_pos >> 6;
+    step_max = 0;
+    while (step_max < 12 && origin + power4(
+        step_max + 1
+    ) / 2 < last && origin + power4(
+        step_max + 1
+    ) / 2 < place) begin
+      step_max++;
+    end
+
+    low    = 0;
+    span   = 0;
+    start  = START_CHECK;
+    choice = $urandom_range(3, 0);
+    if (choice == 1 && origin < last && place > origin) start = START_GALLOP;
+    if (choice == 2 && step_max > 0) start = START_JUMP;
+    if (choice == 3 && found < end_index && place > origin) begin
+      low = pick(origin, place - 1);
+      span_low = (found_pos + 63) / 64 - low;
+      if (span_low < 2) span_low = 2;
+      if (span_low <= last - low) begin
+        span  = pick(span_low, last - low);
+        start = START_BINARY;
+      end
+    end
+    start_packed(slot, view, from_index, target, 1'b0, start, start == START_JUMP ? $urandom_range(
+                 step_max, 1) : 0, low, span);
+  endfunction
+
   function automatic void refill(int slot);
     int index;
+    sweep_t spec;
     search[slot].state = SEARCH_IDLE;
     if (sweep_queue.size() > 0 && (random_left == 0 || chance(60))) begin
       index = $urandom_range(sweep_queue.size() - 1, 0);
-      new_sweep_search(slot, sweep_queue[index]);
-      sweep_queue.delete(index);
+      spec = sweep_queue[index];
+      sweep_queue[index] = sweep_queue[$];
+      void'(sweep_queue.pop_back());
+      if (spec.is_packed) new_packed_sweep_search(slot, spec);
+      else new_sweep_search(slot, spec);
     end else if (random_left > 0) begin
       random_left--;
-      new_random_search(slot);
+      if (packed_run && chance(packed_pct)) new_packed_random_search(slot);
+      else new_random_search(slot);
     end
   endfunction
 
@@ -791,6 +1222,73 @@ module tb_seek;
     return d;
   endfunction
 
+  function automatic int ceil_log2(longint value);
+    int k;
+    k = 0;
+    while ((64'sd1 << k) < value) k++;
+    return k;
+  endfunction
+
+  // Line reads of a packed search against the packed bound in lines, and,
+  // where every line between the iterator's line and the line found holds
+  // at least 16 IDs, against the plain bound for the gap in IDs. A check
+  // start reads the iterator's own line first, which costs one read more.
+  function automatic void close_packed(int slot, longint pos);
+    longint from_line, distance, gap;
+    int bound, id_bound, band, kind, first_between, end_between, short_lines, reads;
+    bit check;
+    view_t view;
+
+    check = search[slot].start == START_CHECK;
+    if (!check && search[slot].start != START_GALLOP) return;
+    view        = search[slot].view;
+    reads       = search[slot].reads;
+    from_line   = longint'(search[slot].list.from_pos) >> 6;
+    distance    = (pos >> 6) - from_line;
+    bound       = (check ? 1 : 0) + (distance == 0 ? 0 : 2 * ceil_log2(distance) + 2);
+    gap         = longint'(search[slot].expect_index - search[slot].from_index) + 1;
+    id_bound    = read_bound(gap) + (check ? 1 : 0);
+    short_lines = 0;
+    if (distance >= 2) begin
+      first_between = int'(from_line - view.line_base) + view.line_low + 1;
+      end_between   = int'((pos >> 6) - view.line_base) + view.line_low;
+      short_lines   = short_before[view.pool][end_between] - short_before[view.pool][first_between];
+    end
+    if (short_lines > 0) packed_short_lines++;
+
+    band = distance == 0 ? 0 : 1 + ceil_log2(distance);
+    if (band > DISTANCES - 1) band = DISTANCES - 1;
+    kind = check ? 1 : 0;
+    distance_searches[band]++;
+    if (reads > distance_worst[band][kind]) begin
+      distance_worst[band][kind] = reads;
+      distance_gap[band][kind]   = gap;
+    end
+    if (bound - reads < distance_slack[band]) distance_slack[band] = bound - reads;
+    if (short_lines == 0 && id_bound - reads < distance_id_slack[band]) begin
+      distance_id_slack[band] = id_bound - reads;
+    end
+
+    if (reads > bound) begin
+      fail($sformatf(
+           "%s found %0d lines on, gap %0d, took %0d line reads, packed bound %0d",
+           search_text(
+               slot
+           ),
+           distance,
+           gap,
+           reads,
+           bound
+           ));
+    end
+    if (short_lines == 0 && reads > id_bound) begin
+      fail(
+          $sformatf(
+          "%s gap %0d took %0d line reads, plain bound %0d", search_text(slot), gap, reads, id_bound
+          ));
+    end
+  endfunction
+
   // Whole search done: final position, iterator order and line reads
   function automatic void close_search(int slot, seek_out_t result);
     longint gap, pos;
@@ -802,6 +1300,7 @@ module tb_seek;
     pos = longint'(result.pos);
     if (result.result == SEEK_END) begin
       end_count++;
+      if (search[slot].is_packed) packed_ended++;
       if (search[slot].expect_pos != search[slot].list.end_pos) begin
         fail($sformatf(
              "%s ended, first position at or above the target is %0d",
@@ -827,6 +1326,11 @@ module tb_seek;
     end
     if (pos < search[slot].list.from_pos) begin
       fail($sformatf("%s found %0d, below its iterator", search_text(slot), pos));
+    end
+    if (search[slot].is_packed) begin
+      packed_found++;
+      close_packed(slot, pos);
+      return;
     end
 
     counted = search[slot].start == START_CHECK || search[slot].start == START_GALLOP;
@@ -1032,11 +1536,11 @@ module tb_seek;
     // end_pos has POS_W bits, so the last valid position is at most 2^40 - 2
     if (start + longint'(last_slot) + 1 > POS_SPACE - 1) last_slot = int'(POS_SPACE - 2 - start);
     if (first_slot > last_slot) first_slot = last_slot;
-    op          = '0;
+    op           = '0;
     op.is_packed = 1'b0;
-    op.block    = BLK_W'(block);
-    op.from_pos = POS_W'(start + first_slot);
-    op.end_pos  = POS_W'(start + longint'(last_slot) + 1);
+    op.block     = BLK_W'(block);
+    op.from_pos  = POS_W'(start + first_slot);
+    op.end_pos   = POS_W'(start + longint'(last_slot) + 1);
     if (first_slot == 0 && chance(50)) begin
       value = start - pick(1, 100);
       op.from_pos = POS_W'(value < 0 ? 0 : value);
@@ -1150,6 +1654,10 @@ module tb_seek;
     isect_record_t              isect_done;
     seek_in_t                   op;
     logic          [LINE_W-1:0] line;
+    logic          [LINE_W-1:0] image_a;
+    logic          [LINE_W-1:0] image_b;
+    unpack_t                    dec_a;
+    unpack_t                    dec_b;
 
     // What the units sample at this edge
     index             = int'(cycle % longint'(RING));
@@ -1214,12 +1722,32 @@ module tb_seek;
       seek_pending.valid = 1'b1;
       seek_pending.slot  = slot;
       seek_pending.op    = op;
-      seek_line_a <= list_line(search[slot].list, longint'(op.state.probe_a));
-      line = op.state.pair ? list_line(search[slot].list, longint'(op.state.probe_b)) :
-          random_line();
-      seek_line_b <= line;
-      seek_pending.expected =
-          model_seek(op, list_line(search[slot].list, longint'(op.state.probe_a)), line);
+      if (search[slot].is_packed) begin
+        // Lines as the decode pipeline hands them on
+        decode(view_line(search[slot].view, longint'(op.state.probe_a)), seek_request(
+               op, longint'(op.state.probe_a), 1'b1), image_a, dec_a);
+        if (op.state.pair) begin
+          decode(view_line(search[slot].view, longint'(op.state.probe_b)), seek_request(
+                 op, longint'(op.state.probe_b), 1'b0), image_b, dec_b);
+        end else begin
+          image_b = random_line();
+          dec_b   = random_bits() [$bits(unpack_t)-1:0];
+        end
+        seek_line_a <= image_a;
+        seek_line_b <= image_b;
+        seek_dec_a  <= dec_a;
+        seek_dec_b  <= dec_b;
+        seek_pending.expected = model_packed_seek(op, image_a, dec_a, image_b, dec_b);
+      end else begin
+        seek_line_a <= list_line(search[slot].list, longint'(op.state.probe_a));
+        line = op.state.pair ? list_line(search[slot].list, longint'(op.state.probe_b)) :
+            random_line();
+        seek_line_b <= line;
+        seek_dec_a  <= random_bits() [$bits(unpack_t)-1:0];
+        seek_dec_b  <= random_bits() [$bits(unpack_t)-1:0];
+        seek_pending.expected =
+            model_seek(op, list_line(search[slot].list, longint'(op.state.probe_a)), line);
+      end
       search[slot].state = SEARCH_BUSY;
       seek_ops++;
       if (first_after_reset) seek_after_reset++;
@@ -1230,6 +1758,8 @@ module tb_seek;
       seek_in       <= first_op(search[0].list, random64());
       seek_line_a   <= random_line();
       seek_line_b   <= random_line();
+      seek_dec_a    <= random_bits() [$bits(unpack_t)-1:0];
+      seek_dec_b    <= random_bits() [$bits(unpack_t)-1:0];
     end
 
     // Next block compare
@@ -1245,10 +1775,12 @@ module tb_seek;
       isect_in_valid <= 1'b1;
       isect_in       <= isect_pending.op;
       isect_line     <= line;
+      isect_dec      <= random_bits() [$bits(unpack_t)-1:0];
     end else begin
       isect_in_valid <= 1'b0;
       isect_in       <= random_bits() [$bits(isect_in_t)-1:0];
       isect_line     <= random_line();
+      isect_dec      <= random_bits() [$bits(unpack_t)-1:0];
     end
   endtask
 
@@ -1260,14 +1792,64 @@ module tb_seek;
     int block_left;
     for (int slot = 0; slot < LINE_IDS; slot++) begin
       block_left = BLOCK_IDS - slot % BLOCK_IDS;
-      sweep_queue.push_back('{gap: gap, slot: slot, start: START_CHECK});
+      sweep_queue.push_back('{gap: gap, slot: slot, start: START_CHECK, default: 0});
       if (gap >= longint'(block_left)) begin
-        sweep_queue.push_back('{gap: gap, slot: slot, start: START_GALLOP});
+        sweep_queue.push_back('{gap: gap, slot: slot, start: START_GALLOP, default: 0});
       end
     end
   endfunction
 
+  // Every start position of a line of four 16-ID blocks, and random
+  // positions of random lines. A gallop start needs the key found beyond
+  // the iterator's line.
+  function automatic void add_packed_gap(longint gap);
+    for (int slot = 0; slot < LINE_POSITIONS; slot++) begin
+      sweep_queue.push_back('{gap: gap, slot: slot, start: START_CHECK, is_packed: 1'b1,
+                            full_line: 1'b1});
+      if (gap > longint'(LINE_POSITIONS - slot)) begin
+        sweep_queue.push_back('{gap: gap, slot: slot, start: START_GALLOP, is_packed: 1'b1,
+                              full_line: 1'b1});
+      end
+    end
+    for (int i = 0; i < RANDOM_LINE_STARTS; i++) begin
+      sweep_queue.push_back('{gap: gap, slot: 0, start: START_CHECK, is_packed: 1'b1,
+                            full_line: 1'b0});
+      sweep_queue.push_back('{gap: gap, slot: 0, start: START_GALLOP, is_packed: 1'b1,
+                            full_line: 1'b0});
+    end
+  endfunction
+
+  // Every gap up to packed_gaps, then powers of two with their neighbours
+  // and random gaps in each octave, up to 2^20 + 1
+  function automatic void build_packed_sweep();
+    bit added[longint];
+    longint gap;
+    for (gap = 1; gap <= longint'(packed_gaps); gap++) added[gap] = 1'b1;
+    for (int k = 0; k <= 20; k++) begin
+      for (gap = (64'sd1 << k) - 1; gap <= (64'sd1 << k) + 1; gap++) begin
+        if (gap >= 1) added[gap] = 1'b1;
+      end
+      if (k < 20 && (64'sd1 << (k + 1)) > longint'(packed_gaps)) begin
+        for (int i = 0; i < sweep_per_octave; i++) begin
+          added[pick((64'sd1<<k)+2, (64'sd1<<(k+1))-2)] = 1'b1;
+        end
+      end
+    end
+    foreach (added[value]) add_packed_gap(value);
+  endfunction
+
+  // One search at every gap of a range, from a random start position
+  function automatic void build_every_gap();
+    for (longint gap = gap_from; gap <= gap_to; gap++) begin
+      sweep_queue.push_back('{gap: gap, slot: $urandom_range(LINE_POSITIONS - 1, 0),
+                            start: chance(50) ? START_CHECK : START_GALLOP, is_packed: 1'b1,
+                            full_line: chance(50)});
+    end
+  endfunction
+
   function automatic void build_sweep();
+    if (packed_run && gap_to > 0) build_every_gap();
+    else if (packed_run) build_packed_sweep();
     for (longint gap = 1; gap <= 300; gap++) add_gap(gap);
     for (int k = 9; k <= 20; k++) begin
       add_gap((64'sd1 << k) - 1);
@@ -1286,8 +1868,71 @@ module tb_seek;
   endfunction
 
   // ==========================================================================
+  // Packed pool lists
+  // ==========================================================================
+  // One list of each profile, encoded once. Its lines of four 16-ID blocks
+  // and a count of the lines with fewer than 16 IDs are listed, and the
+  // encoder and decoder are checked against each other and against the
+  // worked examples of the line layout before any search.
+  function automatic string profile_name(int profile);
+    profile_e value;
+    value = profile_e'(profile);
+    return value.name();
+  endfunction
+
+  function automatic void build_pools();
+    int faults, short_count;
+    faults = check_examples();
+    if (faults != 0) fail($sformatf("%0d example lines encode to other bits", faults));
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      pool[profile] = new();
+      pool[profile].build(profile_e'(profile), POOL_IDS);
+      faults = pool[profile].check_lines();
+      if (faults != 0) begin
+        fail($sformatf("pool list %0d: %0d lines decode to other keys", profile, faults));
+      end
+      short_count = 0;
+      for (int line = 0; line < pool[profile].line_count(); line++) begin
+        short_before[profile].push_back(short_count);
+        if (pool[profile].line_ids(line) < 16) short_count++;
+        if (pool[profile].line_ids(line) == LINE_POSITIONS) full_lines[profile].push_back(line);
+      end
+      short_before[profile].push_back(short_count);
+      $display(
+          "Pool list %0d (%s): %0d IDs in %0d lines, %0d of four 16-ID blocks, %0d under 16 IDs",
+          profile, profile_name(profile), pool[profile].size(), pool[profile].line_count(),
+          full_lines[profile].size(), short_count);
+    end
+  endfunction
+
+  // ==========================================================================
   // Report
   // ==========================================================================
+  function automatic void packed_report();
+    $display("Packed seek line reads by lines from the iterator's line to the line found");
+    $display(
+        "  lines            searches  gallop start (gap)     check start (gap)      least slack  against plain");
+    for (int band = 0; band < DISTANCES; band++) begin
+      if (distance_searches[band] == 0) continue;
+      $display("  %7d - %7d  %8d  %4d (%8d)        %4d (%8d)        %4d         %4d",
+               band == 0 ? 0 : (band == 1 ? 1 : (64'sd1 << (band - 2)) + 1),
+               band == 0 ? 0 : 64'sd1 << (band - 1), distance_searches[band],
+               distance_worst[band][0], distance_gap[band][0], distance_worst[band][1],
+               distance_gap[band][1], distance_slack[band], distance_id_slack[band]);
+    end
+    $display("Packed seek: %0d searches (%0d found, %0d ended), %0d gallop sweeps run as check",
+             packed_started, packed_found, packed_ended, packed_gallop_fallback);
+    $display(
+        "Packed seek: %0d searches past a line of fewer than 16 IDs, held to the line bound only",
+        packed_short_lines);
+    for (int r = 0; r < RULES; r++) begin
+      $display("  %8d  %s", packed_rule_count[r], RULE_NAME[r]);
+      if (packed_rule_count[r] == 0) begin
+        fail($sformatf("packed step rule '%s' never exercised", RULE_NAME[r]));
+      end
+    end
+  endfunction
+
   function automatic void report();
     longint low, high;
     $display("Seek line reads per gap decade, BLOCK_IDS = %0d%s", BLOCK_IDS,
@@ -1315,6 +1960,7 @@ module tb_seek;
       $display("  %8d  %s", rule_count[r], RULE_NAME[r]);
       if (rule_count[r] == 0) fail($sformatf("step rule '%s' never exercised", RULE_NAME[r]));
     end
+    if (packed_run) packed_report();
     $display("Block compare: %0d operations, %0d with a match, %0d at list end", isect_ops,
              isect_matches, isect_list_ends);
     $display("%0d cycles, seek issue rate %0d%%, %0d resets, %0d operations cancelled by reset",
@@ -1336,10 +1982,20 @@ module tb_seek;
     if (!$value$plusargs("SEARCHES=%d", random_searches)) random_searches = 3000;
     if (!$value$plusargs("TOP_PCT=%d", top_pct)) top_pct = 0;
     if (!$value$plusargs("OCTAVE=%d", sweep_per_octave)) sweep_per_octave = 6;
+    if (!$value$plusargs("PACKED_PCT=%d", packed_pct)) packed_pct = 50;
+    if (!$value$plusargs("PACKED_GAPS=%d", packed_gaps)) packed_gaps = 1024;
+    if (!$value$plusargs("GAP_FROM=%d", gap_from)) gap_from = 1;
+    if (!$value$plusargs("GAP_TO=%d", gap_to)) gap_to = 0;
+    packed_run = $test$plusargs("PACKED");
     errors = 0;
+    if (packed_run) build_pools();
     cycle = 0;
     random_left = random_searches;
     for (int d = 0; d < DECADES; d++) decade_least_slack[d] = 1000;
+    for (int band = 0; band < DISTANCES; band++) begin
+      distance_slack[band]    = 1000;
+      distance_id_slack[band] = 1000;
+    end
     build_sweep();
     reset_cycle[0] = pick(2000, 4000);
     reset_cycle[1] = pick(15000, 20000);
