@@ -1405,9 +1405,11 @@ lane2        top_lane2_split_register, whose grouped and tuple queries over one 
              top_lane2_merge_return, which hands a position left by a merge return
              from one lane to the other (c_hand_returned)
 Unit         cache_lane8_1, out_seed1, mem_seed1, disp_seed1, regs_map_1, cmd_1,
-testbenches  lane_smoke and seek_block16_seed1, which run their units at the
-             parameters of the default build (8 lanes, 32 contexts, 16-ID blocks,
-             a 512 KiB cache)
+testbenches  lane_smoke, seek_block16_seed1 and seek_packed_block16, which run
+             their units at the parameters of the default build (8 lanes, 32
+             contexts, 16-ID blocks, a 512 KiB cache). seek_packed_block16
+             reaches the packed rules of tg_seek, which no top-level test takes
+             while the lanes do not decode packed lines
 ============ ========================================================================
 
 To show that every module and generate branch of the default build is
