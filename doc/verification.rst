@@ -935,11 +935,13 @@ positions of a line of four 16-ID blocks, and 16 more at random positions of
 random lines. Each of them starts in the check phase and, where the key
 found lies beyond the iterator's line, also in the gallop phase from that
 line. For a random line this is known only once the line is drawn, and a
-gallop start without it runs in the check phase. The gap lines run one
-search at every gap of their range from a random start instead. Random
-searches of random length, target and starting phase (a later gallop step
-and the binary phase included) make up PACKED_PCT percent of the random
-searches.
+gallop start without it runs in the check phase. Half of the gallop starts
+at a line's first ID take the line before as their origin, as the lane does
+after it compares the last block of that line, and the key found can then
+lie in the iterator's own line. The gap lines run one search at every gap of
+their range from a random start instead. Random searches of random length,
+target and starting phase (a later gallop step and the binary phase
+included) make up PACKED_PCT percent of the random searches.
 
 Every packed search is checked as listed below.
 
@@ -949,8 +951,8 @@ Check                      Rule
 Result                     FOUND or END, as a search of the list from the iterator gives it
 Position                   line x 64 + block x 16 + slot of the first key at or above the target
 Line reads, packed bound   1 when the key found lies in the iterator's line, else
-                           ``2*ceil(log2(d)) + 2`` for a key found d lines past that line, and
-                           one read more for a search that starts in the check phase
+                           ``2*ceil(log2(d)) + 2`` for a key found d lines past the gallop's
+                           origin, and one read more for a search that starts in the check phase
 Line reads, plain bound    Where every line between the iterator's line and the line found holds
                            at least 16 IDs, ``2*max(0, ceil(log2(g/16))) + 2`` for the gap, and
                            one read more for a check start
@@ -958,10 +960,11 @@ Step rules                 Every row of the Lane Datasheet, section 3.4, taken a
                            packed step
 ========================== =====================================================================
 
-A paired step counts two reads. The testbench counts d from the line of the
-iterator's position. The iterator's last key lies in that line or in the
-line before it, so the bound is never looser than that of the Interface
-Datasheet, section 4.12. The reads are counted along the reference
+A paired step counts two reads. For a check start the testbench counts d
+from the line of the iterator's position, and the gallop's origin is that
+line. The iterator's last key lies in that line or in the line before it,
+so the bound is never looser than that of the Interface Datasheet, section
+4.12. The reads are counted along the reference
 model's steps, and every one of those steps is compared with the unit, so a
 read above a bound points to the rules or to the block choice, and a unit
 that leaves them fails at the step. Searches that end at the list's end are

@@ -74,6 +74,7 @@ module tb_seek;
     view_t         view;
     int            from_index;
     int            expect_index;
+    longint        origin;
     list_t         list;
     longint        target;
     start_e        start;
@@ -231,6 +232,7 @@ module tb_seek;
   int            packed_found;
   int            packed_ended;
   int            packed_gallop_fallback;
+  int            packed_line_before;
   int            packed_short_lines;
   int            distance_searches      [DISTANCES];
   int            distance_worst         [DISTANCES] [2];
@@ -819,12 +821,12 @@ module tb_seek;
   // expected position.
   function automatic void start_search(int slot, list_t list, longint target, bit sweep,
                                        start_e start, int step, longint low, longint span,
-                                       bit is_packed = 1'b0);
+                                       bit is_packed = 1'b0, bit line_before = 1'b0);
     seek_in_t op;
     longint origin, last;
     int shift;
     shift        = is_packed ? 6 : SLOT_W;
-    origin       = list.from_pos >> shift;
+    origin       = (list.from_pos >> shift) - (line_before ? 1 : 0);
     last         = (list.end_pos - 1) >> shift;
     op           = first_op(list, target);
     op.is_packed = is_packed;
@@ -858,6 +860,7 @@ module tb_seek;
     search[slot].sweep      = sweep;
     search[slot].expect_pos = is_packed ? 0 : first_at_or_above(list, target);
     search[slot].is_packed  = is_packed;
+    search[slot].origin     = origin;
     search[slot].op         = op;
     search[slot].steps      = 0;
     search[slot].reads      = 0;
@@ -1036,14 +1039,14 @@ module tb_seek;
 
   function automatic void start_packed(int slot, view_t view, int from_index, longint target,
                                        bit sweep, start_e start, int step, longint low,
-                                       longint span);
+                                       longint span, bit line_before = 1'b0);
     list_t list;
     int found;
     list          = '{default: 0};
     list.first    = view.line_base * 64;
     list.from_pos = view_pos(view, from_index);
     list.end_pos  = (view.line_base + longint'(view.line_high - view.line_low)) * 64;
-    start_search(slot, list, target, sweep, start, step, low, span, 1'b1);
+    start_search(slot, list, target, sweep, start, step, low, span, 1'b1, line_before);
     found = pool[view.pool].first_at_or_above(from_index, view_end(view), target);
     search[slot].view = view;
     search[slot].from_index = from_index;
@@ -1071,6 +1074,7 @@ module tb_seek;
   function automatic void new_packed_sweep_search(int slot, sweep_t spec);
     view_t view;
     int profile, line, top_line, from_index, found, count;
+    bit line_before;
     start_e start;
 
     profile = $urandom_range(PROFILES - 1, 0);
@@ -1085,20 +1089,28 @@ module tb_seek;
           $urandom_range(pool[profile].line_ids(line) - 1, 0);
     end
     found = from_index + int'(spec.gap) - 1;
+
+    // An iterator at a line's first ID, after a compare of the line before
+    // it, gallops from that line
     start = spec.start;
-    if (start == START_GALLOP && pool[profile].line_of(found) == line) begin
+    line_before = start == START_GALLOP && from_index == pool[profile].line_start[line] &&
+        line > 0 && chance(50);
+
+    view.pool = profile;
+    view.line_low = chance(50) ? line : line - $urandom_range(3, 1);
+    if (line_before && view.line_low == line) view.line_low = line - 1;
+    if (view.line_low < 0) view.line_low = 0;
+    view.line_high = pool[profile].line_of(found) + 1 + (chance(30) ? 0 : $urandom_range(3, 1));
+    if (view.line_high > pool[profile].line_count()) view.line_high = pool[profile].line_count();
+    view.line_base = random_line_base(view.line_high - view.line_low);
+
+    if (line_before) packed_line_before++;
+    if (start == START_GALLOP && !line_before && pool[profile].line_of(found) == line) begin
       start = START_CHECK;
       packed_gallop_fallback++;
     end
-
-    view.pool      = profile;
-    view.line_low  = chance(50) ? line : line - $urandom_range(3, 1);
-    view.line_high = pool[profile].line_of(found) + 1 + (chance(30) ? 0 : $urandom_range(3, 1));
-    if (view.line_low < 0) view.line_low = 0;
-    if (view.line_high > pool[profile].line_count()) view.line_high = pool[profile].line_count();
-    view.line_base = random_line_base(view.line_high - view.line_low);
     start_packed(slot, view, from_index, packed_target(view, found, chance(50)), 1'b1, start, 0, 0,
-                 0);
+                 0, line_before);
   endfunction
 
   function automatic void new_packed_random_search(int slot);
@@ -1243,7 +1255,7 @@ module tb_seek;
     if (!check && search[slot].start != START_GALLOP) return;
     view        = search[slot].view;
     reads       = search[slot].reads;
-    from_line   = longint'(search[slot].list.from_pos) >> 6;
+    from_line   = search[slot].origin;
     distance    = (pos >> 6) - from_line;
     bound       = (check ? 1 : 0) + (distance == 0 ? 0 : 2 * ceil_log2(distance) + 2);
     gap         = longint'(search[slot].expect_index - search[slot].from_index) + 1;
@@ -1806,7 +1818,7 @@ module tb_seek;
     for (int slot = 0; slot < LINE_POSITIONS; slot++) begin
       sweep_queue.push_back('{gap: gap, slot: slot, start: START_CHECK, is_packed: 1'b1,
                             full_line: 1'b1});
-      if (gap > longint'(LINE_POSITIONS - slot)) begin
+      if (slot == 0 || gap > longint'(LINE_POSITIONS - slot)) begin
         sweep_queue.push_back('{gap: gap, slot: slot, start: START_GALLOP, is_packed: 1'b1,
                               full_line: 1'b1});
       end
@@ -1922,6 +1934,10 @@ module tb_seek;
     end
     $display("Packed seek: %0d searches (%0d found, %0d ended), %0d gallop sweeps run as check",
              packed_started, packed_found, packed_ended, packed_gallop_fallback);
+    $display("Packed seek: %0d gallops from the line before the iterator's line",
+             packed_line_before);
+    if (packed_line_before == 0 && gap_to == 0)
+      fail("no gallop from the line before the iterator's");
     $display(
         "Packed seek: %0d searches past a line of fewer than 16 IDs, held to the line bound only",
         packed_short_lines);
