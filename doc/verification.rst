@@ -970,13 +970,22 @@ read above a bound points to the rules or to the block choice, and a unit
 that leaves them fails at the step. Searches that end at the list's end are
 not held to a bound, as the Interface Datasheet, section 4.12, gives none.
 The report lists the worst reads and the least slack against both bounds
-for each octave of d. The packed lines are listed below.
+for each octave of d.
+
+PACKED_PCT percent of the block compares of a packed line are packed too.
+Each compares the block that holds a random position of a list of one to
+four lines, chosen by the position as the lane's compare chooses it, against
+candidates near its keys. The expected outputs follow the rules of the Lane
+Datasheet, section 17.7. The list ends in the compare block when the decoder
+marks the line's last block, the line is the list's last, and the compare
+block holds that block's last ID. The test fails when no packed compare
+matches or none reaches the list end. The packed lines are listed below.
 
 ========================== ============================================================================
 Test                       Sequence
 ========================== ============================================================================
-seek_packed_block16        The packed sweep at BLOCK_IDS = 16, beside the plain sweep and 3,000 random
-                           searches, half of them packed
+seek_packed_block16        The packed sweep at BLOCK_IDS = 16, beside the plain sweep, 3,000 random
+                           searches and the block compares, half of each packed
 seek_packed_block16_seed12 The same on another seed, with 24 random gaps per octave and a random start
                            state of tg_isect
 seek_packed_block4         The packed sweep at BLOCK_IDS = 4, where the decoder also chooses the
@@ -985,7 +994,7 @@ seek_packed_block4_seed14  The same on another seed, with 24 random gaps per oct
 seek_packed_top_block16    The packed sweep with 10% of the lists just below line 2^34, at both block
 seek_packed_top_block4     sizes
 seek_packed_gaps_block16_a One packed search at every gap from 1 to 524,288 IDs and from 524,289 to
-seek_packed_gaps_block16_b 1,048,577 IDs, at BLOCK_IDS = 16. Each line takes about 70 to 130 s
+seek_packed_gaps_block16_b 1,048,577 IDs, at BLOCK_IDS = 16. Each line takes about 100 to 160 s
 seek_packed_gaps_block4_a  The same at BLOCK_IDS = 4
 seek_packed_gaps_block4_b
 ========================== ============================================================================

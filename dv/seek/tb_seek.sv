@@ -233,6 +233,9 @@ module tb_seek;
   int            packed_ended;
   int            packed_gallop_fallback;
   int            packed_line_before;
+  longint        packed_isect_ops;
+  longint        packed_isect_ends;
+  longint        packed_isect_matches;
   int            packed_short_lines;
   int            distance_searches      [DISTANCES];
   int            distance_worst         [DISTANCES] [2];
@@ -1611,6 +1614,110 @@ module tb_seek;
     end
   endfunction
 
+  // ==========================================================================
+  // Packed block compare
+  // ==========================================================================
+  // The lane compares the block of the iterator's position, so the request
+  // chooses by position.
+  function automatic void make_packed_isect(output isect_in_t op, output logic [LINE_W-1:0] image,
+                                            output unpack_t dec);
+    view_t       view;
+    unpack_req_t request;
+    longint from_pos, keys[$], value;
+    int profile, lines, from_index, base, k;
+    logic [31:0] cand[$];
+
+    profile             = $urandom_range(PROFILES - 1, 0);
+    lines               = chance(50) ? 1 : int'(pick(2, 4));
+    view.pool           = profile;
+    view.line_low       = int'(pick(0, pool[profile].line_count() - lines));
+    view.line_high      = view.line_low + lines;
+    view.line_base      = random_line_base(lines);
+    from_index          = int'(pick(view_first(view), view_end(view) - 1));
+    from_pos            = view_pos(view, from_index);
+
+    request             = '0;
+    request.is_packed   = 1'b1;
+    request.lower_valid = 1'b1;
+    request.lower_block = from_pos[5:4];
+    request.lower_sub   = from_pos[3:2];
+    decode(view_line(view, from_pos >> 6), request, image, dec);
+
+    op           = '0;
+    op.is_packed = 1'b1;
+    op.block     = BLK_W'(from_pos >> 6);
+    op.from_pos  = POS_W'(from_pos);
+    op.end_pos   = POS_W'((view.line_base + longint'(lines)) * 64);
+
+    // Candidates near the keys from the position to the end of the compare
+    // block, at the edges, or anywhere
+    base         = BLOCK_IDS == 4 ? BLOCK_IDS * int'(dec.sub) : 0;
+    for (int i = int'(from_pos[3:0]); i < base + BLOCK_IDS && i < int'(dec.count); i++) begin
+      keys.push_back(longint'(image[32*i+:32]));
+    end
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      k = $urandom_range(keys.size() - 1, 0);
+      case ($urandom_range(
+          9, 0
+      ))
+        0, 1, 2, 3: value = keys[k];
+        4: value = keys[k] == KEY_MAX ? keys[k] - 1 : keys[k] + 1;
+        5: value = keys[k] == 0 ? 0 : keys[k] - 1;
+        6: value = chance(50) ? 0 : KEY_MAX;
+        7, 8:
+        value = pick(keys[0] < 8 ? 0 : keys[0] - 8, keys[$] > KEY_MAX - 8 ? KEY_MAX : keys[$] + 8);
+        default: value = longint'($urandom());
+      endcase
+      cand.push_back(KEY_W'(value));
+    end
+    if (!chance(10)) cand.sort();
+    for (int i = 0; i < BLOCK_IDS; i++) op.cand[i] = cand[i];
+    case ($urandom_range(
+        9, 0
+    ))
+      0, 1:    op.unres = '1;
+      2:       op.unres = '0;
+      default: op.unres = BLOCK_IDS'($urandom());
+    endcase
+  endfunction
+
+  // The compare block of the image named by dec.sub. The list ends in it
+  // when it is the last line's last block and holds that block's last ID.
+  function automatic isect_out_t model_packed_isect(isect_in_t op, logic [LINE_W-1:0] image,
+                                                    unpack_t dec);
+    isect_out_t                            out;
+    logic       [BLOCK_IDS-1:0][KEY_W-1:0] keys;
+    logic       [BLOCK_IDS-1:0]            valid;
+    int base, from_slot, last_slot;
+    bit own;
+
+    out = '0;
+    base = BLOCK_IDS == 4 ? BLOCK_IDS * int'(dec.sub) : 0;
+    from_slot = int'(op.from_pos[3:0]);
+    own = longint'(op.block) == longint'(op.from_pos >> 6) && dec.block == op.from_pos[5:4] &&
+        (BLOCK_IDS == 16 || dec.sub == op.from_pos[3:2]);
+    last_slot = -1;
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      keys[i]  = image[32*(base+i)+:32];
+      valid[i] = dec.valid[base+i] && !(own && base + i < from_slot);
+      if (valid[i]) last_slot = i;
+    end
+    out.list_end = dec.last_block && longint'(op.block) == (longint'(op.end_pos) - 1) >> 6 &&
+        int'(dec.count) <= base + BLOCK_IDS;
+    out.last_key = keys[last_slot];
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      for (int j = 0; j < BLOCK_IDS; j++) begin
+        if (op.unres[i] && valid[j] && keys[j] == op.cand[i]) out.match[i] = 1'b1;
+      end
+      out.resolved[i] = op.unres[i] && (out.list_end || op.cand[i] <= out.last_key);
+      if (op.unres[i] && !out.resolved[i] && !out.next_valid) begin
+        out.next_valid = 1'b1;
+        out.next_key   = op.cand[i];
+      end
+    end
+    return out;
+  endfunction
+
   function automatic void check_isect(isect_record_t record);
     isect_out_t expected, seen;
     string where;
@@ -1777,9 +1884,18 @@ module tb_seek;
     // Next block compare
     isect_pending = '{valid: 1'b0, default: '0};
     if (!next_reset && !stop_issue && !chance(BUBBLE_PCT)) begin
-      make_isect(isect_pending.op, line);
+      if (packed_run && chance(packed_pct)) begin
+        make_packed_isect(isect_pending.op, line, dec_a);
+        isect_pending.expected = model_packed_isect(isect_pending.op, line, dec_a);
+        packed_isect_ops++;
+        if (isect_pending.expected.list_end) packed_isect_ends++;
+        if (|isect_pending.expected.match) packed_isect_matches++;
+      end else begin
+        make_isect(isect_pending.op, line);
+        isect_pending.expected = model_isect(isect_pending.op, line);
+        dec_a = random_bits() [$bits(unpack_t)-1:0];
+      end
       isect_pending.valid = 1'b1;
-      isect_pending.expected = model_isect(isect_pending.op, line);
       isect_ops++;
       if (first_after_reset) isect_after_reset++;
       if (isect_pending.expected.list_end) isect_list_ends++;
@@ -1787,7 +1903,7 @@ module tb_seek;
       isect_in_valid <= 1'b1;
       isect_in       <= isect_pending.op;
       isect_line     <= line;
-      isect_dec      <= random_bits() [$bits(unpack_t)-1:0];
+      isect_dec      <= dec_a;
     end else begin
       isect_in_valid <= 1'b0;
       isect_in       <= random_bits() [$bits(isect_in_t)-1:0];
@@ -1936,8 +2052,14 @@ module tb_seek;
              packed_started, packed_found, packed_ended, packed_gallop_fallback);
     $display("Packed seek: %0d gallops from the line before the iterator's line",
              packed_line_before);
-    if (packed_line_before == 0 && gap_to == 0)
+    if (packed_line_before == 0 && gap_to == 0) begin
       fail("no gallop from the line before the iterator's");
+    end
+    $display("Packed block compare: %0d operations, %0d with a match, %0d at list end",
+             packed_isect_ops, packed_isect_matches, packed_isect_ends);
+    if (packed_isect_matches == 0 || packed_isect_ends == 0) begin
+      fail("no packed block compare with a match, or none at the list end");
+    end
     $display(
         "Packed seek: %0d searches past a line of fewer than 16 IDs, held to the line bound only",
         packed_short_lines);
