@@ -1018,8 +1018,7 @@ module tb_seek;
     return pool[view.pool].key(index);
   endfunction
 
-  // Line base of a list of the given lines, near the top of the position
-  // space for TOP_PCT of them
+  // Line base of a list, near the top for TOP_PCT of them
   function automatic longint random_line_base(int lines);
     if (chance(top_pct)) return LINE_SPACE - 1 - longint'(lines) - pick(0, 8);
     case ($urandom_range(
@@ -1058,7 +1057,7 @@ module tb_seek;
     packed_started++;
   endfunction
 
-  // Number of entries of a sorted queue at or below a value
+  // Entries of a sorted queue up to a value
   function automatic int count_upto(ref int values[$], input int top);
     int low, high, middle;
     low  = 0;
@@ -1927,9 +1926,7 @@ module tb_seek;
     end
   endfunction
 
-  // Every start position of a line of four 16-ID blocks, and random
-  // positions of random lines. A gallop start needs the key found beyond
-  // the iterator's line.
+  // Every start of a four-block line, and random starts
   function automatic void add_packed_gap(longint gap);
     for (int slot = 0; slot < LINE_POSITIONS; slot++) begin
       sweep_queue.push_back('{gap: gap, slot: slot, start: START_CHECK, is_packed: 1'b1,
@@ -1998,10 +1995,8 @@ module tb_seek;
   // ==========================================================================
   // Packed pool lists
   // ==========================================================================
-  // One list of each profile, encoded once. Its lines of four 16-ID blocks
-  // and a count of the lines with fewer than 16 IDs are listed, and the
-  // encoder and decoder are checked against each other and against the
-  // worked examples of the line layout before any search.
+  // One list of each profile, encoded once and decoded back before any
+  // search
   function automatic string profile_name(int profile);
     profile_e value;
     value = profile_e'(profile);
