@@ -21,6 +21,7 @@ tg_step.sv
 tg_ctx_sched.sv
 tg_ctx_window.sv
 tg_ctx_res.sv
+tg_ctx_decode.sv
 tg_ctx.sv
 tg_lane_split.sv
 tg_lane.sv

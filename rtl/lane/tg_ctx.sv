@@ -137,6 +137,11 @@ module tg_ctx
   logic       [CTX_PER_LANE-1:0]                  ctx_wait;
   logic                                           res_space;
   logic                                           merge_claim;
+  logic                                           rsp_valid;
+  line_rsp_t                                      rsp;
+  unpack_t                                        rsp_dec;
+  logic                                           rsp_busy;
+  logic       [CTX_PER_LANE-1:0]                  packed_read;
 
   tg_ctx_sched u_sched (
       .clk         (clk),
@@ -144,6 +149,7 @@ module tg_ctx
       .ctl         (ctl),
       .work        (work),
       .line        (line),
+      .rsp_busy    (rsp_busy),
       .state       (state),
       .op          (op),
       .query       (query),
@@ -201,6 +207,28 @@ module tg_ctx
   );
 
   // ==========================================================================
+  // Packed line decode
+  // ==========================================================================
+  // Each context's decode request is written with its next operation, from
+  // the registered write-back below.
+  wb_t  wb_r;
+
+  tg_ctx_decode u_decode (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rsp_valid  (line.rsp_valid),
+      .rsp        (line.rsp),
+      .req_write  (wb_r.valid && !wb_r.keep),
+      .req_ctx    (wb_r.ctx),
+      .req_data   (wb_r.unpack),
+      .packed_read(packed_read),
+      .out_valid  (rsp_valid),
+      .out_rsp    (rsp),
+      .out_dec    (rsp_dec),
+      .busy       (rsp_busy)
+  );
+
+  // ==========================================================================
   // Response intake
   // ==========================================================================
   logic                     p0_valid;
@@ -220,29 +248,31 @@ module tg_ctx
   work_t                    p0_work;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [ LINE_W-1:0] p0_data;
+  unpack_t                  p0_dec;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p0_valid <= 1'b0;
     end else begin
-      p0_valid <= line.rsp_valid || slot_valid;
+      p0_valid <= rsp_valid || slot_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    p0_local  <= !line.rsp_valid;
-    p0_ctx    <= line.rsp_valid ? line.rsp.tag[LANE_TAG_W-1:1] : slot_ctx;
+    p0_local  <= !rsp_valid;
+    p0_ctx    <= rsp_valid ? rsp.tag[LANE_TAG_W-1:1] : slot_ctx;
     p0_dest   <= slot_dest;
-    p0_half   <= line.rsp_valid && line.rsp.tag[0];
-    p0_status <= line.rsp_valid ? line.rsp.status : RSP_OK;
-    p0_start  <= !line.rsp_valid && slot_start;
-    p0_force  <= !line.rsp_valid && slot_force;
+    p0_half   <= rsp_valid && rsp.tag[0];
+    p0_status <= rsp_valid ? rsp.status : RSP_OK;
+    p0_start  <= !rsp_valid && slot_start;
+    p0_force  <= !rsp_valid && slot_force;
     p0_op     <= slot_op;
     p0_depth  <= slot_depth;
     p0_sub    <= slot_sub;
     p0_beat   <= slot_beat;
     p0_work   <= slot_work;
-    p0_data   <= line.rsp_valid ? line.rsp.data : LINE_W'(slot_data);
+    p0_data   <= rsp_valid ? rsp.data : LINE_W'(slot_data);
+    p0_dec    <= rsp_dec;
   end
 
   logic [1:0] p0_got;
@@ -276,6 +306,8 @@ module tg_ctx
     step.memerr_half = p0_err ? p0_half : memerr_half[p0_ctx];
     step.lo = p0_work.lo;
     step.hi = p0_work.hi;
+    step.is_packed = packed_read[p0_ctx];
+    step.dec = p0_dec;
     step.data = p0_data;
   end
 
@@ -284,7 +316,6 @@ module tg_ctx
   // ==========================================================================
   // The write-back record is registered here, so the next-operation logic of
   // the step datapath ends at a flop inside its own unit.
-  wb_t  wb_r;
   logic wb_kill;
 
   always_ff @(posedge clk) begin

@@ -11,6 +11,7 @@ module tg_ctx_sched
           tg_ctl_if.unit  ctl,
           tg_work_if.lane work,
           tg_line_if.lane line,
+    input logic           rsp_busy,
 
     // Context summaries
     input ctx_state_e [CTX_PER_LANE-1:0]                  state,
@@ -248,7 +249,7 @@ module tg_ctx_sched
                      && (ctl.epoch[intake_item.query] == intake_item.epoch);
   assign intake_wait  = intake_valid && !intake_done;
   assign start_go     = start_wait && slot_free;
-  assign slot_drain   = slot_valid && !line.rsp_valid;
+  assign slot_drain   = slot_valid && !rsp_busy;
   assign slot_free    = !slot_valid || slot_drain;
   // The intake register is free after a dropped or split item's check, or
   // once a root item's START has entered the slot.

@@ -409,6 +409,7 @@ package tg_lane_pkg;
     hand_t                   hand;
     logic                    beat_valid;
     logic [SPLIT_BEAT_W-1:0] beat;
+    unpack_req_t             unpack;
   } wb_t;
 
 endpackage

@@ -25,7 +25,7 @@ module tg_unpack_csa #(
     return count;
   endfunction
 
-  function automatic int depth();
+  function automatic int level_count();
     int count;
     int levels;
     count  = OPERANDS;
@@ -37,7 +37,7 @@ module tg_unpack_csa #(
     return levels;
   endfunction
 
-  localparam int DEPTH = depth();
+  localparam int DEPTH = level_count();
 
   // Entries past each level's operand count are tied to zero and unread
   /* verilator lint_off UNUSEDSIGNAL */
