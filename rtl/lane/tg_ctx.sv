@@ -254,7 +254,7 @@ module tg_ctx
     if (!rst_n) begin
       p0_valid <= 1'b0;
     end else begin
-      p0_valid <= rsp_valid || slot_valid;
+      p0_valid <= rsp_valid || (slot_valid && !rsp_busy);
     end
   end
 

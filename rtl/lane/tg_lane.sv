@@ -136,6 +136,7 @@ module tg_lane
   logic                                       sum_survivors;
   logic                                       sum_deeper;
   frame_t                                     sum_frame;
+  logic                                       sum_packed;
 
   logic                         merge_busy;
   logic                         merge_offer_valid;
@@ -233,6 +234,7 @@ module tg_lane
       .sum_survivors   (sum_survivors),
       .sum_deeper      (sum_deeper),
       .sum_frame       (sum_frame),
+      .sum_packed      (sum_packed),
       .merge_busy       (merge_busy),
       .merge_offer_valid(merge_offer_valid),
       .merge_offer      (merge_offer),
@@ -269,6 +271,7 @@ module tg_lane
       .sum_survivors    (sum_survivors),
       .sum_deeper       (sum_deeper),
       .sum_frame        (sum_frame),
+      .sum_packed       (sum_packed),
       .inj_valid        (inj_valid),
       .inj_ctx          (inj_ctx),
       .inj_op           (inj_op),

@@ -52,6 +52,7 @@ module tg_lane_chk
     // step datapath at P2
     input logic        p2_valid,
     input op_e         p2_op,
+    input logic        p2_packed,
     // Only positions and probes of these records are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input iter_t       p2_it,
@@ -64,6 +65,7 @@ module tg_lane_chk
     input logic         [  CTX_W-1:0] p5_ctx,
     input seek_state_t                p5_seek,
     input logic         [  POS_W-1:0] p5_pos,
+    input logic                       p5_packed,
     input seek_result_e               seek_result,
     input logic         [  POS_W-1:0] seek_pos,
     input logic                       wb_valid,
@@ -273,10 +275,23 @@ module tg_lane_chk
   )
   else $error("list block read outside its list");
 
+  // A packed seek probes lines, and its check phase reads the line of the
+  // position again.
+  a_probe_inside_packed :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    p2_valid && (p2_op == OP_SEEK) && p2_packed
+      |-> ({p2_seek.probe_a, 6'd0} < {{(BLK_W + 6 - POS_W) {1'b0}}, p2_it.end_pos})
+          && (p2_seek.probe_a >= BLK_W'(p2_it.pos[POS_W-1:6]))
+          && (!p2_seek.pair || (({p2_seek.probe_b, 6'd0} < {{(BLK_W + 6 - POS_W) {1'b0}}, p2_it.end_pos})
+                                && (p2_seek.probe_b > p2_seek.probe_a)))
+  )
+  else $error("packed seek probe outside the list or behind the iterator's line");
+
   a_probe_inside :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    p2_valid && (p2_op == OP_SEEK)
+    p2_valid && (p2_op == OP_SEEK) && !p2_packed
       |-> ({p2_seek.probe_a, SLOT_W'(0)} < p2_it.end_pos)
           && ({p2_seek.probe_a, SLOT_W'(0)} > p2_it.pos)
           && (!p2_seek.pair || (({p2_seek.probe_b, SLOT_W'(0)} < p2_it.end_pos)
@@ -335,7 +350,7 @@ module tg_lane_chk
     a_seek_cost :
     assert property (
       @(posedge clk) disable iff (!rst_n)
-      p5_valid && (p5_op == OP_SEEK) && (seek_result == SEEK_FOUND)
+      p5_valid && (p5_op == OP_SEEK) && (seek_result == SEEK_FOUND) && !p5_packed
         |-> (int'(total_reads) <= seek_bound(
         seek_pos - start_pos
     )))

@@ -221,6 +221,8 @@ package tg_lane_pkg;
     logic                 moved;
     logic                 rprior;
     logic                 label;
+    logic                 midline;
+    logic                 is_packed;
   } hand_t;
 
   // Split scan of every depth, and the open candidates of the current one
@@ -240,6 +242,10 @@ package tg_lane_pkg;
     logic                             rprior;
     logic                             rend;
     logic                             label;
+    logic [LEVELS-1:0]                stuck;
+    logic [LEVELS-1:0]                midline;
+    logic [LEVELS-1:0]                packed_driver;
+    logic                             rpacked;
   } scan_t;
 
   typedef struct packed {

@@ -39,6 +39,7 @@ module tg_lane_split
     // Only the driver iterator, bounds, masks and done flag are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input frame_t               sum_frame,
+    input logic                 sum_packed,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // operations into the local slot
@@ -102,6 +103,8 @@ module tg_lane_split
   logic               b_done;
   logic               b_survivors;
   logic               b_block;
+  logic               b_packed;
+  logic               b_midline;
 
   logic               a_valid;
   logic [  CTX_W-1:0] a_ctx;
@@ -111,6 +114,8 @@ module tg_lane_split
   logic               a_done;
   logic               a_survivors;
   logic               a_block;
+  logic               a_packed;
+  logic               a_midline;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,6 +135,13 @@ module tg_lane_split
     end else begin
       b_pos  <= sum_frame.iter[sum_frame.driver].pos;
       b_stop <= sum_frame.iter[sum_frame.driver].end_pos;
+    end
+    // A packed driver inside a line keeps the rest of it, so its work
+    // starts at the next line boundary.
+    b_packed  <= sum_packed;
+    b_midline <= sum_packed && (sum_frame.iter[sum_frame.driver].pos[5:0] != '0);
+    if (sum_packed && (sum_frame.iter[sum_frame.driver].pos[5:0] != '0)) begin
+      b_pos <= {sum_frame.iter[sum_frame.driver].pos[POS_W-1:6] + (POS_W - 6)'(1), 6'd0};
     end
     b_ctx    <= sum_ctx;
     b_depth  <= sum_depth;
@@ -151,9 +163,12 @@ module tg_lane_split
     a_done      <= b_done;
     a_survivors <= b_survivors;
     a_block     <= b_block;
+    a_packed    <= b_packed;
+    a_midline   <= b_midline;
   end
 
   logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 more;
+  logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 stuck;
   logic [CTX_PER_LANE-1:0][LEVELS-1:0][WORK_LOG_W-1:0] wlog;
   logic                                                decide_done;
   logic                                                decide_refused;
@@ -164,22 +179,30 @@ module tg_lane_split
   // bit of its own depth, because that hint is fresh.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      more <= '0;
+      more  <= '0;
+      stuck <= '0;
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
         logic refused;
         refused = decide_refused && (donor == CTX_W'(c));
         if (ctx_alloc[c]) begin
-          more[c] <= '0;
+          more[c]  <= '0;
+          stuck[c] <= '0;
         end else if (a_valid && (a_ctx == CTX_W'(c))) begin
           logic drive;
           drive = !a_done && !a_span[POS_W] && (a_span != '0);
           for (int d = 0; d < LEVELS; d++) begin
-            if (LEVEL_W'(d) == a_depth) more[c][d] <= drive || a_survivors || a_block;
-            else if (refused || ((LEVEL_W'(d) > a_depth) && !a_deeper)) more[c][d] <= 1'b0;
+            if (LEVEL_W'(d) == a_depth) begin
+              more[c][d]  <= drive || a_survivors || a_block;
+              stuck[c][d] <= a_midline && !a_done && !drive;
+            end else if (refused || ((LEVEL_W'(d) > a_depth) && !a_deeper)) begin
+              more[c][d]  <= 1'b0;
+              stuck[c][d] <= 1'b0;
+            end
           end
         end else if (refused) begin
-          more[c] <= '0;
+          more[c]  <= '0;
+          stuck[c] <= '0;
         end
       end
     end
@@ -188,7 +211,10 @@ module tg_lane_split
   always_ff @(posedge clk) begin
     logic [SPAN_LOG_W-1:0] bits;
     bits = '0;
-    for (int i = 0; i < POS_W; i++) if (a_span[i]) bits = SPAN_LOG_W'(i + 1);
+    // A packed span counts 16 positions to a line of 64
+    for (int i = 0; i < POS_W; i++) begin
+      if (a_packed ? ((i >= 2) && a_span[i]) : a_span[i]) bits = SPAN_LOG_W'(a_packed ? i - 1 : i + 1);
+    end
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       if (a_valid && (a_ctx == CTX_W'(c))) begin
         wlog[c][a_depth] <= (!a_done && !a_span[POS_W]) ? WORK_LOG_W'(bits) : WORK_LOG_W'(1);
@@ -211,13 +237,18 @@ module tg_lane_split
         logic [LEVELS-1:0] avail;
         logic              found;
         found = 1'b0;
-        for (int d = 0; d < LEVELS; d++) avail[d] = more[c][d] && (LEVEL_W'(d) <= ctx_depth[c]);
+        for (int d = 0; d < LEVELS; d++) begin
+          avail[d] = (more[c][d] || stuck[c][d]) && (LEVEL_W'(d) <= ctx_depth[c]);
+        end
         ctx_log[c] <= '0;
         ctx_nr[c]  <= ctx_near[c];
+        // A context whose shallowest depth with work is stuck has none to give
         for (int d = LEVELS - 1; d >= 0; d--) begin
-          if (avail[d]) ctx_log[c] <= wlog[c][d];
+          if (avail[d]) begin
+            ctx_log[c] <= wlog[c][d];
+            found = !stuck[c][d];
+          end
         end
-        found = (avail != '0);
         ctx_ok[c] <= found && ctx_run[c] && (ctx_epoch[c] == epoch[ctx_query[c]])
                   && !kill[ctx_query[c]];
       end
@@ -567,7 +598,13 @@ module tg_lane_split
       used             <= split_push && split_group_used;
     end
     if (state == SP_IDLE) used <= 1'b0;
-    hand_prior <= ((hand.form == HAND_BLOCK) ? hand.rpos : hand.start) - POS_W'(1);
+    // The prior position of a packed list is the first of the line before.
+    if (hand.is_packed) begin
+      hand_prior <= {(((hand.form == HAND_BLOCK) ? hand.rpos[POS_W-1:6] : hand.start[POS_W-1:6])
+                      - (POS_W - 6)'(1)), 6'd0};
+    end else begin
+      hand_prior <= ((hand.form == HAND_BLOCK) ? hand.rpos : hand.start) - POS_W'(1);
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -13,6 +13,8 @@ module tg_split_scan
     input  op_e                  p1_pend,
     input  logic   [LEVEL_W-1:0] p1_depth,
     input  logic                 p1_seek_other,
+    input  logic   [ LEVELS-1:0] p1_drv_packed,
+    input  logic                 p1_ratom_packed,
     // Only the driver iterators, bounds, masks and done flags are scanned.
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_t [ DEPTHS-1:0] frame_rd,
@@ -36,6 +38,7 @@ module tg_split_scan
   logic [ LEVELS-1:0][    POS_W-1:0] s2_stop;
   logic [ LEVELS-1:0]                s2_done;
   logic [ LEVELS-1:0][BLOCK_IDS-1:0] s2_mask;
+  logic [ LEVELS-1:0]                s2_packed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -46,8 +49,9 @@ module tg_split_scan
   end
 
   always_ff @(posedge clk) begin
-    s2_cur  <= p1_depth;
-    s2_pend <= p1_pend;
+    s2_cur    <= p1_depth;
+    s2_pend   <= p1_pend;
+    s2_packed <= p1_drv_packed;
     for (int d = 0; d < LEVELS; d++) begin
       if (d == 0) begin
         s2_pos[d]  <= frame_rd[d].iter[0].pos;
@@ -74,6 +78,8 @@ module tg_split_scan
   logic [ LEVELS-1:0][    POS_W-1:0] s3_stop;
   logic [ LEVELS-1:0]                s3_done;
   logic [ LEVELS-1:0][BLOCK_IDS-1:0] s3_mask;
+  logic [ LEVELS-1:0]                s3_packed;
+  logic [ LEVELS-1:0]                s3_midline;
   logic                              s2_advance;
 
   assign s2_advance = (s2_pend == OP_LOAD) || (s2_pend == OP_ROOT) || (s2_pend == OP_PRIOR);
@@ -92,9 +98,19 @@ module tg_split_scan
     s3_stop <= s2_stop;
     s3_done <= s2_done;
     s3_mask <= s2_mask;
+    s3_packed <= s2_packed;
+    // A packed driver keeps the rest of its current line, so its first
+    // position beyond the current block is a line boundary.
     for (int d = 0; d < LEVELS; d++) begin
-      s3_start[d] <= s2_pos[d];
-      if (s2_advance && (LEVEL_W'(d) == s2_cur)) begin
+      logic advance;
+      logic midline;
+      advance = s2_advance && (LEVEL_W'(d) == s2_cur);
+      midline  = s2_packed[d] && (advance || (s2_pos[d][5:0] != '0));
+      s3_start[d]  <= s2_pos[d];
+      s3_midline[d] <= midline;
+      if (midline) begin
+        s3_start[d] <= {s2_pos[d][POS_W-1:6] + (POS_W - 6)'(1), 6'd0};
+      end else if (advance) begin
         s3_start[d][POS_W-1:SLOT_W] <= s2_pos[d][POS_W-1:SLOT_W] + BLK_W'(1);
         if (d != 0) s3_start[d][SLOT_W-1:0] <= '0;
       end
@@ -115,6 +131,8 @@ module tg_split_scan
   logic [ LEVELS-1:0][    POS_W-1:0] s4_stop;
   logic [ LEVELS-1:0]                s4_done;
   logic [ LEVELS-1:0][BLOCK_IDS-1:0] s4_mask;
+  logic [ LEVELS-1:0]                s4_packed;
+  logic [ LEVELS-1:0]                s4_midline;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,6 +149,8 @@ module tg_split_scan
     s4_stop  <= s3_stop;
     s4_done  <= s3_done;
     s4_mask  <= s3_mask;
+    s4_packed <= s3_packed;
+    s4_midline <= s3_midline;
     // Halves of stop - start and stop + start, each without the carry of
     // the lower half
     for (int d = 0; d < LEVELS; d++) begin
@@ -151,6 +171,9 @@ module tg_split_scan
   logic [LEVELS-1:0][    POS_W-1:0] r5_half;
   logic [LEVELS-1:0][    POS_W-1:0] r5_stop;
   logic [LEVELS-1:0][BLOCK_IDS-1:0] r5_mask;
+  logic [LEVELS-1:0]                r5_stuck;
+  logic [LEVELS-1:0]                r5_midline;
+  logic [LEVELS-1:0]                r5_packed;
 
   // The span stop - start is the upper gap less the lower borrow, so its
   // upper half is zero when the upper gap equals the borrow. The halving
@@ -177,11 +200,22 @@ module tg_split_scan
       // for a window credit with GROUP pending still gives its survivors.
       survivors = (s4_mask[d] != '0)
                && ((LEVEL_W'(d) < s4_cur) || (s4_pend == OP_BIND) || (s4_pend == OP_GROUP));
-      r5_work[d]  <= s4_scan && entered && (drive || survivors);
+      // A packed driver with blocks of its line left and no line beyond
+      // holds work that no form hands over.
+      r5_stuck[d] <= s4_midline[d] && !s4_done[d] && !drive;
+      r5_work[d]  <= s4_scan && entered && (drive || survivors
+                                           || (s4_midline[d] && !s4_done[d]));
       r5_drive[d] <= drive;
-      r5_wide[d]  <= !(upper_zero && (s4_gap_low[d][LOW_W-1:5] == '0));
-      r5_half[d]  <= {sum_high, s4_sum_low[d][LOW_W-1:1]} & ~POS_W'(LINE_IDS - 1);
+      if (s4_packed[d]) begin
+        r5_wide[d] <= !(upper_zero && (s4_gap_low[d][LOW_W-1:7] == '0));
+        r5_half[d] <= {sum_high, s4_sum_low[d][LOW_W-1:1]} & ~POS_W'(4 * LINE_IDS - 1);
+      end else begin
+        r5_wide[d] <= !(upper_zero && (s4_gap_low[d][LOW_W-1:5] == '0));
+        r5_half[d] <= {sum_high, s4_sum_low[d][LOW_W-1:1]} & ~POS_W'(LINE_IDS - 1);
+      end
     end
+    r5_midline <= s4_midline;
+    r5_packed <= s4_packed;
     r5_start <= s4_start;
     r5_stop  <= s4_stop;
     r5_mask  <= s4_mask;
@@ -201,6 +235,7 @@ module tg_split_scan
   logic                   b2_resolving;
   logic                   b2_moved;
   logic                   b2_label;
+  logic                   b2_rpacked;
   logic   [BLOCK_IDS-1:0] b2_open;
   logic   [   ATOM_W-1:0] b2_ratom;
   iter_t                  b2_it;
@@ -217,6 +252,7 @@ module tg_split_scan
     b2_resolving <= (p1_pend == OP_ISECT) || (p1_pend == OP_LABEL) || p1_seek_other;
     b2_moved     <= p1_seek_other;
     b2_label     <= (p1_pend == OP_LABEL);
+    b2_rpacked   <= p1_ratom_packed;
     b2_open      <= '0;
     b2_ratom     <= '0;
     b2_it        <= '0;
@@ -230,6 +266,7 @@ module tg_split_scan
   logic                              b3_resolving;
   logic                              b3_moved;
   logic                              b3_label;
+  logic                              b3_rpacked;
   logic  [BLOCK_IDS-1:0]             b3_open;
   logic  [BLOCK_IDS-1:0][RANK_W-1:0] b3_rank;
   logic  [   RANK_W-1:0]             b3_total;
@@ -248,6 +285,7 @@ module tg_split_scan
     b3_resolving <= b2_resolving;
     b3_moved     <= b2_moved;
     b3_label     <= b2_label;
+    b3_rpacked   <= b2_rpacked;
     b3_open      <= b2_open;
     b3_ratom     <= b2_ratom;
     b3_it        <= b2_it;
@@ -264,6 +302,7 @@ module tg_split_scan
   logic  [    POS_W-1:0] b4_rpos;
   logic                  b4_moved;
   logic                  b4_label;
+  logic                  b4_rpacked;
 
   // A pending gallop of the resolving atom starts after the compared block,
   // whose last key the frame already holds.
@@ -276,7 +315,9 @@ module tg_split_scan
     b4_it    <= b3_it;
     b4_moved <= b3_moved;
     b4_label <= b3_label;
-    if (!b3_moved) b4_rpos <= b3_it.pos;
+    b4_rpacked <= b3_rpacked;
+    // A packed iterator has already moved past the compared block.
+    if (!b3_moved || b3_rpacked) b4_rpos <= b3_it.pos;
     else if (b3_next < b3_it.end_pos) b4_rpos <= b3_next;
     else b4_rpos <= b3_it.end_pos;
   end
@@ -289,8 +330,10 @@ module tg_split_scan
   logic                 r5_rprior;
   logic                 r5_rend;
   logic                 r5_label;
+  logic                 r5_rpacked;
 
   always_ff @(posedge clk) begin
+    r5_rpacked <= b4_rpacked;
     r5_block  <= b4_block;
     r5_cut    <= b4_cut;
     r5_ratom  <= b4_ratom;
@@ -317,6 +360,10 @@ module tg_split_scan
     p5_scan.rprior = r5_rprior;
     p5_scan.rend   = r5_rend;
     p5_scan.label  = r5_label;
+    p5_scan.stuck  = r5_stuck;
+    p5_scan.midline = r5_midline;
+    p5_scan.packed_driver = r5_packed;
+    p5_scan.rpacked = r5_rpacked;
   end
 
 endmodule

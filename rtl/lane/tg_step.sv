@@ -24,6 +24,7 @@ module tg_step
     output logic                                sum_survivors,
     output logic                                sum_deeper,
     output frame_t                              sum_frame,
+    output logic                                sum_packed,
 
     // Merge stream engine hand-off and return
     input  logic                          merge_busy,
@@ -38,6 +39,28 @@ module tg_step
   // two halves, the high one both with and without the borrow, and put
   // together in the next stage.
   localparam int LEN_LO_W = POS_W / 2;
+  localparam int LEN_HI_W = POS_W - LEN_LO_W;
+
+  // A plain list counts ceil(n / 16) lines. The low half of n + 15 is formed
+  // offset by 2^LEN_LO_W, so its top two bits less one are the carry (-1 to
+  // +1) into the high half, which is formed for each of the three carries.
+  function automatic logic [LEN_LO_W+1:0] ceil_low(input logic [LEN_LO_W-1:0] stop,
+                                                   input logic [LEN_LO_W-1:0] start);
+    return (LEN_LO_W + 2)'(stop) + (LEN_LO_W + 2)'(~start) + (LEN_LO_W + 2)'(LINE_IDS);
+  endfunction
+
+  function automatic logic [POS_W-1:0] ceil_lines(input logic [LEN_LO_W+1:0] low,
+                                                  input logic [LEN_HI_W-1:0] high_less,
+                                                  input logic [LEN_HI_W-1:0] high,
+                                                  input logic [LEN_HI_W-1:0] high_more);
+    logic [LEN_HI_W-1:0] upper;
+    unique case (low[LEN_LO_W+1:LEN_LO_W])
+      2'd0:    upper = high_less;
+      2'd1:    upper = high;
+      default: upper = high_more;
+    endcase
+    return {upper, low[LEN_LO_W-1:0]} >> 4;
+  endfunction
 
   var_t [QUERIES-1:0][DEPTHS-1:0] plan_var;
 
@@ -89,6 +112,7 @@ module tg_step
       .clk            (clk),
       .rst_n          (rst_n),
       .qry            (qry),
+      .rel            (rel),
       .plan_var       (plan_var),
       .open_n         (open_n),
       .open_depth     (open_depth),
@@ -133,6 +157,14 @@ module tg_step
   logic   [   LEVELS-1:0] below;
   logic   [    BLK_W-1:0] p2_block;
   logic   [    POS_W-1:0] p2_last_pos;
+  logic   [    BLK_W-1:0] p2_last_index;
+  logic   [    ATOMS-1:0] p2_atom_packed;
+  logic                   p2_drv_packed;
+  logic   [    POS_W-1:0] p2_rem_from;
+  logic   [    POS_W-1:0] p2_drv_from;
+  logic   [          3:0] pk_count_last;
+  logic                   pk_holds_last;
+  logic   [    POS_W-1:0] pk_next_in_line;
   block_t                 drv_keys;
   logic   [  BOUND_W-1:0] root_cur;
   logic   [    KEY_W-1:0] open_key;
@@ -146,9 +178,29 @@ module tg_step
     p2_d   = p2.depth;
     p2_var = plan_var[p2.query][p2_d];
     for (int s = 0; s < LEVELS; s++) below[s] = (LEVEL_W'(s) < p2_d);
-    p2_block    = p2_it.pos[POS_W-1:SLOT_W];
-    p2_last_pos = p2_it.end_pos - POS_W'(1);
-    drv_keys    = line_block(p2.data, p2_block[SUB_W-1:0]);
+    // A packed list is indexed by lines, and its compare block is the one
+    // that the decoder handed on.
+    for (int a = 0; a < ATOMS; a++) begin
+      p2_atom_packed[a] = rel[p2.query][p2_var.atoms[a].rel].is_packed;
+    end
+    p2_drv_packed = p2_atom_packed[p2_fr.driver];
+    p2_block      = p2.is_packed ? BLK_W'(p2_it.pos[POS_W-1:6]) : p2_it.pos[POS_W-1:SLOT_W];
+    p2_last_pos   = p2_it.end_pos - POS_W'(1);
+    p2_last_index = p2.is_packed ? BLK_W'(p2_last_pos[POS_W-1:6]) : p2_last_pos[POS_W-1:SLOT_W];
+    drv_keys      = line_block(p2.data, p2.is_packed ? p2.dec.sub[SUB_W-1:0] : p2_block[SUB_W-1:0]);
+    p2_rem_from   = p2.is_packed ? {p2_it.pos[POS_W-1:6], 6'd0} : p2_it.pos;
+    p2_drv_from   = p2_drv_packed ? {p2_drv_pos[POS_W-1:6], 6'd0} : p2_drv_pos;
+
+    // Position after the compared block inside its line
+    pk_count_last   = 4'(p2.dec.count - 5'd1);
+    pk_holds_last   = (BLOCK_IDS == PACK_IDS) || (pk_count_last[3:2] == p2.dec.sub);
+    pk_next_in_line = {p2_it.pos[POS_W-1:6], 6'd0};
+    if (pk_holds_last) begin
+      pk_next_in_line[5:4] = p2.dec.block + 2'd1;
+    end else begin
+      pk_next_in_line[5:4] = p2.dec.block;
+      pk_next_in_line[3:2] = p2.dec.sub + 2'd1;
+    end
     root_cur    = p2_fr.iter[0].pos[BOUND_W-1:0];
     open_key    = p2_keys[p2_d];
     open_slot   = open_key[2:0];
@@ -209,6 +261,14 @@ module tg_step
   logic     [      ATOMS-1:0][POS_W-LEN_LO_W-1:0] p3_len_hi;
   logic     [      ATOMS-1:0][POS_W-LEN_LO_W-1:0] p3_len_hi1;
   logic     [      ATOMS-1:0][         POS_W-1:0] p3_len;
+  logic     [      ATOMS-1:0][      LEN_LO_W+1:0] p3_len_ceil_lo;
+  logic     [      ATOMS-1:0][POS_W-LEN_LO_W-1:0] p3_len_hi2;
+  logic     [      ATOMS-1:0]                     p3_atom_packed;
+  logic                                           p3_drv_packed;
+  logic                                           p3_pk_line_end;
+  logic     [     SLOT_W-1:0]                     p3_pk_slot;
+  logic     [      POS_W-1:0]                     p3_pk_next;
+  logic     [  BLOCK_IDS-1:0]                     p3_in_line;
   logic     [            2:0][         KEY_W-1:0] p3_gt;
   logic     [            2:0][       BOUND_W-1:0] p3_lt;
   logic                                           p3_has_gt;
@@ -230,6 +290,10 @@ module tg_step
   logic [       LEN_LO_W:0] p3_rem_drv_lo;
   logic [POS_W-LEN_LO_W-1:0] p3_rem_drv_hi;
   logic [POS_W-LEN_LO_W-1:0] p3_rem_drv_hi1;
+  logic [       LEN_LO_W+1:0] p3_rem_ceil_lo;
+  logic [POS_W-LEN_LO_W-1:0] p3_rem_hi2;
+  logic [       LEN_LO_W+1:0] p3_rem_drv_ceil_lo;
+  logic [POS_W-LEN_LO_W-1:0] p3_rem_drv_hi2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -250,17 +314,31 @@ module tg_step
 
     // driver block and list geometry
     p3_drv_keys     <= drv_keys;
-    p3_is_last      <= (p2_block == p2_last_pos[POS_W-1:SLOT_W]);
+    p3_is_last      <= (p2_block == p2_last_index);
     p3_end_slot     <= p2_last_pos[SLOT_W-1:0];
     p3_block1       <= p2_block + BLK_W'(1);
     p3_block2       <= {1'b0, p2_block} + (BLK_W + 1)'(2);
-    p3_last_block   <= p2_last_pos[POS_W-1:SLOT_W];
-    p3_rem_lo       <= {1'b0, p2_it.end_pos[LEN_LO_W-1:0]} - {1'b0, p2_it.pos[LEN_LO_W-1:0]};
-    p3_rem_hi       <= p2_it.end_pos[POS_W-1:LEN_LO_W] - p2_it.pos[POS_W-1:LEN_LO_W];
-    p3_rem_hi1      <= p2_it.end_pos[POS_W-1:LEN_LO_W] + ~p2_it.pos[POS_W-1:LEN_LO_W];
-    p3_rem_drv_lo   <= {1'b0, p2_drv_end[LEN_LO_W-1:0]} - {1'b0, p2_drv_pos[LEN_LO_W-1:0]};
-    p3_rem_drv_hi   <= p2_drv_end[POS_W-1:LEN_LO_W] - p2_drv_pos[POS_W-1:LEN_LO_W];
-    p3_rem_drv_hi1  <= p2_drv_end[POS_W-1:LEN_LO_W] + ~p2_drv_pos[POS_W-1:LEN_LO_W];
+    p3_last_block   <= p2_last_index;
+    p3_rem_lo       <= {1'b0, p2_it.end_pos[LEN_LO_W-1:0]} - {1'b0, p2_rem_from[LEN_LO_W-1:0]};
+    p3_rem_hi       <= p2_it.end_pos[POS_W-1:LEN_LO_W] - p2_rem_from[POS_W-1:LEN_LO_W];
+    p3_rem_hi1      <= p2_it.end_pos[POS_W-1:LEN_LO_W] + ~p2_rem_from[POS_W-1:LEN_LO_W];
+    p3_rem_hi2      <= p2_it.end_pos[POS_W-1:LEN_LO_W] - p2_rem_from[POS_W-1:LEN_LO_W]
+                     + LEN_HI_W'(1);
+    p3_rem_ceil_lo  <= ceil_low(p2_it.end_pos[LEN_LO_W-1:0], p2_rem_from[LEN_LO_W-1:0]);
+    p3_rem_drv_lo   <= {1'b0, p2_drv_end[LEN_LO_W-1:0]} - {1'b0, p2_drv_from[LEN_LO_W-1:0]};
+    p3_rem_drv_hi   <= p2_drv_end[POS_W-1:LEN_LO_W] - p2_drv_from[POS_W-1:LEN_LO_W];
+    p3_rem_drv_hi1  <= p2_drv_end[POS_W-1:LEN_LO_W] + ~p2_drv_from[POS_W-1:LEN_LO_W];
+    p3_rem_drv_hi2  <= p2_drv_end[POS_W-1:LEN_LO_W] - p2_drv_from[POS_W-1:LEN_LO_W]
+                     + LEN_HI_W'(1);
+    p3_rem_drv_ceil_lo <= ceil_low(p2_drv_end[LEN_LO_W-1:0], p2_drv_from[LEN_LO_W-1:0]);
+    p3_atom_packed  <= p2_atom_packed;
+    p3_drv_packed   <= p2_drv_packed;
+    p3_pk_line_end  <= p2.dec.last_block && pk_holds_last;
+    p3_pk_slot      <= pk_holds_last ? pk_count_last[SLOT_W-1:0] : SLOT_W'(BLOCK_IDS - 1);
+    p3_pk_next      <= pk_next_in_line;
+    for (int i = 0; i < BLOCK_IDS; i++) begin
+      p3_in_line[i] <= (p2_fr.cand[i] <= p2.dec.line_last);
+    end
     for (int i = 0; i < BLOCK_IDS; i++) begin
       p3_lt_ub[i] <= ({1'b0, drv_keys[i]} < p2_fr.ub);
       for (int s = 0; s < LEVELS; s++) begin
@@ -285,6 +363,10 @@ module tg_step
                      - p2_fr.iter[a].first_pos[POS_W-1:LEN_LO_W];
       p3_len_hi1[a] <= p2_fr.iter[a].end_pos[POS_W-1:LEN_LO_W]
                      + ~p2_fr.iter[a].first_pos[POS_W-1:LEN_LO_W];
+      p3_len_hi2[a] <= p2_fr.iter[a].end_pos[POS_W-1:LEN_LO_W]
+                     - p2_fr.iter[a].first_pos[POS_W-1:LEN_LO_W] + LEN_HI_W'(1);
+      p3_len_ceil_lo[a] <= ceil_low(p2_fr.iter[a].end_pos[LEN_LO_W-1:0],
+                                    p2_fr.iter[a].first_pos[LEN_LO_W-1:0]);
     end
     begin
       logic [LEVELS-2:0][  KEY_W-1:0] gt_in;
@@ -348,7 +430,12 @@ module tg_step
   logic     [    BOUND_W-1:0]              p4_root_next;
   logic                                    p4_root_done;
   logic     [            1:0][  POS_W-1:0] p4_len;
+  logic     [            1:0][  POS_W-1:0] p4_lines;
+  logic     [            1:0]              p4_len_packed;
   logic     [            1:0][ ATOM_W-1:0] p4_len_atom;
+  logic                                    p4_pk_line_end;
+  logic     [      POS_W-1:0]              p4_pk_next;
+  logic     [  BLOCK_IDS-1:0]              p4_in_line;
   logic     [            1:0][  KEY_W-1:0] p4_gt;
   logic     [            1:0][BOUND_W-1:0] p4_lt;
   logic                                    p4_has_gt;
@@ -379,17 +466,33 @@ module tg_step
   // low half
   logic [POS_W-1:0] p3_rem;
   logic [POS_W-1:0] p3_rem_drv;
+  logic [POS_W-1:0] p3_rem_lines;
+  logic [POS_W-1:0] p3_rem_drv_lines;
+  logic [ATOMS-1:0][POS_W-1:0] p3_lines;
+  logic             p3_seek_lines;
 
+  // Lengths and remainders in lines: a packed span over whole lines, a
+  // plain one of n IDs as ceil(n / 16)
   always_comb begin
     p3_rem     = {p3_rem_lo[LEN_LO_W] ? p3_rem_hi1 : p3_rem_hi, p3_rem_lo[LEN_LO_W-1:0]};
     p3_rem_drv = {
       p3_rem_drv_lo[LEN_LO_W] ? p3_rem_drv_hi1 : p3_rem_drv_hi, p3_rem_drv_lo[LEN_LO_W-1:0]
     };
+    p3_rem_lines = p3.is_packed ? (p3_rem >> 6)
+        : ceil_lines(p3_rem_ceil_lo, p3_rem_hi1, p3_rem_hi, p3_rem_hi2);
+    p3_rem_drv_lines = p3_drv_packed ? (p3_rem_drv >> 6)
+        : ceil_lines(p3_rem_drv_ceil_lo, p3_rem_drv_hi1, p3_rem_drv_hi, p3_rem_drv_hi2);
+    p3_seek_lines = p3.is_packed || p3_drv_packed;
     for (int a = 0; a < ATOMS; a++) begin
       p3_len[a] = {
         p3_len_lo[a][LEN_LO_W] ? p3_len_hi1[a] : p3_len_hi[a], p3_len_lo[a][LEN_LO_W-1:0]
       };
-      if (!p3_len_ok[a]) p3_len[a] = '1;
+      p3_lines[a] = p3_atom_packed[a] ? (p3_len[a] >> 6)
+          : ceil_lines(p3_len_ceil_lo[a], p3_len_hi1[a], p3_len_hi[a], p3_len_hi2[a]);
+      if (!p3_len_ok[a]) begin
+        p3_len[a]   = '1;
+        p3_lines[a] = '1;
+      end
     end
   end
 
@@ -420,16 +523,22 @@ module tg_step
       for (int s = 0; s < LEVELS; s++) hit |= p3_ne_hit[s][i];
       p4_ne_ok[i] <= !hit;
     end
-    p4_drv_last   <= p3_drv_keys[p3_is_last ? p3_end_slot : SLOT_W'(BLOCK_IDS - 1)];
-    // two lists of at least 8 lines, neither SEEK_RATIO times the other
-    p4_merge_ok   <= MERGE_BUILT && (p3_len_ok == 4'b0011)
+    p4_drv_last   <= p3_drv_keys[p3.is_packed ? p3_pk_slot
+                               : p3_is_last ? p3_end_slot : SLOT_W'(BLOCK_IDS - 1)];
+    p4_pk_line_end <= p3_pk_line_end;
+    p4_pk_next    <= p3_pk_line_end ? {p3_block1[POS_W-7:0], 6'd0} : p3_pk_next;
+    p4_in_line    <= p3_in_line;
+    // two plain lists of at least 8 lines, neither SEEK_RATIO times the other
+    p4_merge_ok   <= MERGE_BUILT && (p3_len_ok == 4'b0011) && (p3_atom_packed[1:0] == 2'b00)
                   && (p3_len[0] >= POS_W'(MERGE_MIN_IDS)) && (p3_len[1] >= POS_W'(MERGE_MIN_IDS))
                   && (p3_len[0] <= (p3_len[1] << $clog2(SEEK_RATIO)))
                   && (p3_len[1] <= (p3_len[0] << $clog2(SEEK_RATIO)));
     p4_probe_a    <= (p3_block1 < p3_last_block) ? p3_block1 : p3_last_block;
     p4_probe_b    <= (p3_block2 < {1'b0, p3_last_block}) ? p3_block2[BLK_W-1:0] : p3_last_block;
     p4_probe_pair <= (p3_block1 < p3_last_block);
-    p4_seek_mode  <= (p3_rem > (p3_rem_drv << $clog2(SEEK_RATIO)));
+    p4_seek_mode  <= p3_seek_lines
+                   ? (p3_rem_lines > (p3_rem_drv_lines << $clog2(SEEK_RATIO)))
+                   : (p3_rem > (p3_rem_drv << $clog2(SEEK_RATIO)));
 
     for (int i = 0; i < BLOCK_IDS; i++) begin
       p4_root_cand[i] <= p3_root_cand[i][KEY_W-1:0];
@@ -438,19 +547,22 @@ module tg_step
     p4_root_next <= p3_root_next;
     p4_root_done <= (p3_root_next >= p3_fr.ub);
 
-    if (p3_len[1] < p3_len[0]) begin
-      p4_len[0]      <= p3_len[1];
-      p4_len_atom[0] <= ATOM_W'(1);
-    end else begin
-      p4_len[0]      <= p3_len[0];
-      p4_len_atom[0] <= ATOM_W'(0);
-    end
-    if (p3_len[3] < p3_len[2]) begin
-      p4_len[1]      <= p3_len[3];
-      p4_len_atom[1] <= ATOM_W'(3);
-    end else begin
-      p4_len[1]      <= p3_len[2];
-      p4_len_atom[1] <= ATOM_W'(2);
+    // Two lists compare in lines when either is packed
+    for (int k = 0; k < 2; k++) begin
+      logic shorter;
+      shorter = (p3_atom_packed[2*k] || p3_atom_packed[2*k+1])
+              ? (p3_lines[2*k+1] < p3_lines[2*k]) : (p3_len[2*k+1] < p3_len[2*k]);
+      if (shorter) begin
+        p4_len[k]        <= p3_len[2*k+1];
+        p4_lines[k]      <= p3_lines[2*k+1];
+        p4_len_packed[k] <= p3_atom_packed[2*k+1];
+        p4_len_atom[k]   <= ATOM_W'(2 * k + 1);
+      end else begin
+        p4_len[k]        <= p3_len[2*k];
+        p4_lines[k]      <= p3_lines[2*k];
+        p4_len_packed[k] <= p3_atom_packed[2*k];
+        p4_len_atom[k]   <= ATOM_W'(2 * k);
+      end
     end
     p4_gt[0] <= (p3_gt[0] > p3_gt[1]) ? p3_gt[0] : p3_gt[1];
     p4_gt[1] <= p3_gt[2];
@@ -530,6 +642,9 @@ module tg_step
   logic     [    BOUND_W-1:0]            p5_start_ub;
   logic                                  p5_merge_ok;
   logic     [      KEY_W-1:0]            p5_prior_key;
+  logic                                  p5_pk_line_end;
+  logic     [      POS_W-1:0]            p5_pk_next;
+  logic     [  BLOCK_IDS-1:0]            p5_in_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -560,7 +675,11 @@ module tg_step
     p5_root_lt      <= p4_root_lt;
     p5_root_next    <= p4_root_next;
     p5_root_done    <= p4_root_done;
-    p5_driver       <= (p4_len[1] < p4_len[0]) ? p4_len_atom[1] : p4_len_atom[0];
+    p5_driver       <= ((p4_len_packed != 2'b00) ? (p4_lines[1] < p4_lines[0]) : (p4_len[1] < p4_len[0]))
+                     ? p4_len_atom[1] : p4_len_atom[0];
+    p5_pk_line_end  <= p4_pk_line_end;
+    p5_pk_next      <= p4_pk_next;
+    p5_in_line      <= p4_in_line;
     p5_gt           <= (p4_gt[0] > p4_gt[1]) ? p4_gt[0] : p4_gt[1];
     p5_lt           <= (p4_lt[0] < p4_lt[1]) ? p4_lt[0] : p4_lt[1];
     p5_has_gt       <= p4_has_gt;
@@ -585,6 +704,7 @@ module tg_step
   // ==========================================================================
   // P5: write-back
   // ==========================================================================
+  logic   wr_drv_packed;
   logic   hand_op;
   wb_t    hand_wb;
   frame_t hand_frame;
@@ -657,6 +777,9 @@ module tg_step
       .p5_label_bit     (p5_label_bit),
       .p5_start_ub      (p5_start_ub),
       .p5_merge_ok      (p5_merge_ok),
+      .p5_pk_line_end   (p5_pk_line_end),
+      .p5_pk_next       (p5_pk_next),
+      .p5_in_line       (p5_in_line),
       .merge_busy       (merge_busy),
       .merge_ret_pos    (merge_ret_pos),
       .merge_ret_done   (merge_ret_done),
@@ -679,7 +802,8 @@ module tg_step
       .wr_data          (wr_data),
       .wr_scratch       (wr_scratch),
       .wr_scratch_data  (wr_scratch_data),
-      .wr_ctx           (wr_ctx)
+      .wr_ctx           (wr_ctx),
+      .wr_drv_packed    (wr_drv_packed)
   );
 
   // ==========================================================================
@@ -701,6 +825,7 @@ module tg_step
     sum_survivors <= (p5.op == OP_BIND) || (p5.op == OP_FILL) || (p5.op == OP_SEND)
                   || (p5.op == OP_COPY) || (p5.op == OP_CUT);
     sum_deeper    <= (p5.op == OP_SEND) || (p5.op == OP_CUT);
+    sum_packed    <= wr_drv_packed;
   end
 
 endmodule

@@ -9,6 +9,7 @@ module tg_step_frames
     input  logic                                                          clk,
     input  logic                                                          rst_n,
     input  query_t [QUERIES-1:0]                                          qry,
+    input  rel_t   [QUERIES-1:0][RELATIONS-1:0]                           rel,
     input  var_t   [QUERIES-1:0][DEPTHS-1:0]                              plan_var,
     output logic   [QUERIES-1:0][DEPTHS-1:0][OPEN_CNT_W-1:0]              open_n,
     output logic   [QUERIES-1:0][DEPTHS-1:0][ MAX_OPENS-1:0][LEVEL_W-1:0] open_depth,
@@ -74,6 +75,19 @@ module tg_step_frames
           end
         end
         open_n[q][s] <= OPEN_CNT_W'(found);
+      end
+    end
+  end
+
+  // Packed atoms of every variable, for the split scan
+  logic [QUERIES-1:0][DEPTHS-1:0][ATOMS-1:0] atom_packed;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUERIES; q++) begin
+      for (int s = 0; s < DEPTHS; s++) begin
+        for (int a = 0; a < ATOMS; a++) begin
+          atom_packed[q][s][a] <= rel[q][plan_var[q][s].atoms[a].rel].is_packed;
+        end
       end
     end
   end
@@ -234,7 +248,8 @@ module tg_step_frames
     p1_seek.end_pos  = p1_it.end_pos;
     if (p1.op == OP_LOAD) begin
       p1_seek.state.phase   = SEEK_CHECK;
-      p1_seek.state.probe_a = p1_it.pos[POS_W-1:SLOT_W];
+      p1_seek.state.probe_a = p1.is_packed ? BLK_W'(p1_it.pos[POS_W-1:6])
+                                           : p1_it.pos[POS_W-1:SLOT_W];
       p1_seek.target        = p1_frd.lb;
     end else begin
       p1_seek.state  = scratch_rd.state;
@@ -244,7 +259,7 @@ module tg_step_frames
     p1_isect.cand     = p1_frd.cand;
     p1_isect.unres    = p1_frd.unres;
     p1_isect.is_packed = p1.is_packed;
-    p1_isect.block    = p1_it.pos[POS_W-1:SLOT_W];
+    p1_isect.block    = p1.is_packed ? BLK_W'(p1_it.pos[POS_W-1:6]) : p1_it.pos[POS_W-1:SLOT_W];
     p1_isect.from_pos = p1_it.pos;
     p1_isect.end_pos  = p1_it.end_pos;
   end
@@ -290,7 +305,9 @@ module tg_step_frames
   logic             list_op;
   logic [BLK_W-1:0] check_block_a;
 
-  assign list_op       = (p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT);
+  // Packed lines are checked from their decoded fields.
+  assign list_op       = ((p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT))
+                      && !p2.is_packed;
   assign check_block_a = (p2.op == OP_SEEK) ? p2_sc.state.probe_a : p2_it.pos[POS_W-1:SLOT_W];
 
   tg_seek u_seek (
@@ -334,7 +351,7 @@ module tg_step_frames
   tg_err_lane u_check_b (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (p2_valid && (p2.op == OP_SEEK) && p2_sc.state.pair),
+      .in_valid  (p2_valid && (p2.op == OP_SEEK) && p2_sc.state.pair && !p2.is_packed),
       .line      (p2_line_b),
       .block     (p2_sc.state.probe_b),
       .from_pos  (p2_it.pos),
@@ -348,6 +365,14 @@ module tg_step_frames
   // ==========================================================================
   // Split scan, P1 to P5
   // ==========================================================================
+  // The root range of depth 0 is never packed.
+  logic [LEVELS-1:0] scan_drv_packed;
+
+  always_comb begin
+    for (int d = 0; d < LEVELS; d++) begin
+      scan_drv_packed[d] = (d != 0) && atom_packed[p1.query][d][frame_rd[d].driver];
+    end
+  end
 
   tg_split_scan u_scan (
       .clk     (clk),
@@ -357,6 +382,8 @@ module tg_step_frames
       .p1_pend (p1.pend),
       .p1_depth(p1.depth),
       .p1_seek_other((p1.pend == OP_SEEK) && !scratch_rd.driver),
+      .p1_drv_packed(scan_drv_packed),
+      .p1_ratom_packed(atom_packed[p1.query][p1.depth][frame_rd[p1.depth].ratom]),
       .frame_rd(frame_rd),
       .p5_scan (scan)
   );

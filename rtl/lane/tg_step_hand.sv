@@ -21,7 +21,10 @@ module tg_step_hand
 
     input scan_t scan,
 
+    // The packed flag of the hand-over is used by the split unit.
+    /* verilator lint_off UNUSEDSIGNAL */
     input hand_t               hand,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic  [  POS_W-1:0] hand_prior,
     input logic                hand_group_valid,
     input logic  [GROUP_W-1:0] hand_group,
@@ -34,6 +37,26 @@ module tg_step_hand
 
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
     return LINE_ADDR_W'(addr >> 6);
+  endfunction
+
+  function automatic logic [LINE_ADDR_W-1:0] pos_line(input logic is_packed,
+                                                      input logic [POS_W-1:0] pos);
+    logic [POS_W-1:0] line;
+    line = is_packed ? (pos >> 6) : (pos >> 4);
+    return LINE_ADDR_W'(line);
+  endfunction
+
+  function automatic unpack_req_t request(input logic is_packed, input logic by_target,
+                                          input logic [BOUND_W-1:0] target,
+                                          input logic lower_valid, input logic [5:2] lower);
+    unpack_req_t req;
+    req.is_packed   = is_packed;
+    req.by_target   = by_target;
+    req.target      = target;
+    req.lower_valid = lower_valid;
+    req.lower_block = lower[5:4];
+    req.lower_sub   = (BLOCK_IDS < PACK_IDS) ? lower[3:2] : 2'd0;
+    return req;
   endfunction
 
   logic       [  QID_W-1:0] q;
@@ -92,7 +115,8 @@ module tg_step_hand
     end else begin
       if (d == '0) cut_fr.ub = BOUND_W'(hand.start);
       else cut_fr.iter[p5_fr.driver].end_pos = hand.start;
-      if ((hand.form == HAND_REST) && !hand.advance) cut_fr.drv_done = 1'b1;
+      // A packed driver inside a line still loads the rest of that line.
+      if ((hand.form == HAND_REST) && !hand.advance && !hand.midline) cut_fr.drv_done = 1'b1;
     end
   end
 
@@ -102,9 +126,10 @@ module tg_step_hand
     iter_t r;
     r = it;
     if ((d == hand.depth) && range && ((d == '0) || (atom == driver))) begin
-      r.pos        = hand.start;
-      r.end_pos    = hand.stop;
-      r.last_valid = 1'b0;
+      r.pos             = hand.start;
+      r.end_pos         = hand.stop;
+      r.last_valid      = 1'b0;
+      r.line_last_valid = 1'b0;
       if (d == '0) r.first_pos = hand.start;
     end
     // Between a compare and its gallop the last key already belongs to
@@ -139,6 +164,12 @@ module tg_step_hand
 
   assign unused_pick = ^{label_found, label_hot};
 
+  logic ratom_packed;
+  logic driver_packed;
+
+  assign ratom_packed  = rel[q][plan_var[q][d].atoms[start_head.ratom].rel].is_packed;
+  assign driver_packed = rel[q][plan_var[q][d].atoms[start_head.driver].rel].is_packed;
+
   // ==========================================================================
   // Write-back
   // ==========================================================================
@@ -170,6 +201,9 @@ module tg_step_hand
         logic [    POS_W-1:0] sd_half;
         logic [    POS_W-1:0] sd_stop;
         logic [BLOCK_IDS-1:0] sd_mask;
+        logic                 sd_stuck;
+        logic                 sd_midline;
+        logic                 sd_packed;
         logic                 blocked;
         logic [   LEVELS-1:0] work;
         // Open candidates of the current depth are work once its driver has
@@ -189,6 +223,9 @@ module tg_step_hand
         sd_half  = scan.half[0];
         sd_stop  = scan.stop[0];
         sd_mask  = scan.mask[0];
+        sd_stuck  = scan.stuck[0];
+        sd_midline = scan.midline[0];
+        sd_packed = scan.packed_driver[0];
         for (int k = LEVELS - 1; k >= 0; k--) begin
           if (work[k]) begin
             sd       = LEVEL_W'(k);
@@ -199,6 +236,9 @@ module tg_step_hand
             sd_half  = scan.half[k];
             sd_stop  = scan.stop[k];
             sd_mask  = scan.mask[k];
+            sd_stuck  = scan.stuck[k];
+            sd_midline = scan.midline[k];
+            sd_packed = scan.packed_driver[k];
           end
         end
         // A gallop of the driver in progress holds probes of the old range.
@@ -208,7 +248,9 @@ module tg_step_hand
                              || (p5.pend == OP_MRET));
         w.keep = 1'b1;
         w.split_done = 1'b1;
-        w.split_ok = (work != '0) && !blocked;
+        // A split depth whose packed driver has only the rest of its line
+        // left refuses, because its later blocks would follow handed keys.
+        w.split_ok = (work != '0) && !blocked && !sd_stuck;
         w.hand.depth = sd;
         w.hand.advance = ((p5.pend == OP_LOAD) || (p5.pend == OP_ROOT) || (p5.pend == OP_PRIOR))
                       && (sd == d);
@@ -219,10 +261,13 @@ module tg_step_hand
         w.hand.moved = scan.moved && (sd == d);
         w.hand.rprior = scan.rprior && !scan.label;
         w.hand.label = scan.label;
+        w.hand.midline = sd_midline;
+        w.hand.is_packed = sd_packed;
         if (!sd_drive && !sd_work) begin
           w.hand.form  = HAND_BLOCK;
           w.hand.start = sd_start;
           w.hand.mask  = scan.cut;
+          w.hand.is_packed = scan.rpacked;
         end else if (!sd_drive) begin
           w.hand.form  = HAND_SURV;
           w.hand.start = sd_start;
@@ -334,10 +379,13 @@ module tg_step_hand
         atom                     = ATOM_W'(p5.sub);
         hand_write               = 1'b1;
         nf.iter[atom].last_valid = 1'b1;
-        nf.iter[atom].last_key   = p5_prior_key;
+        // A packed PRIOR reads the whole line before the handed position.
+        nf.iter[atom].last_key   = p5.is_packed ? p5.dec.line_last : p5_prior_key;
         w.op                     = (atom == p5_fr.driver) ? OP_LOAD : OP_ISECT;
         w.base                   = line_of(rel[q][plan_var[q][d].atoms[atom].rel].nbr_base);
-        w.off_a                  = LINE_ADDR_W'(p5_it.pos >> 4);
+        w.off_a                  = pos_line(p5.is_packed, p5_it.pos);
+        w.unpack                 = request(p5.is_packed, atom == p5_fr.driver, p5_fr.lb, 1'b1,
+                                           p5_it.pos[5:2]);
       end
 
       default: ;
@@ -366,22 +414,25 @@ module tg_step_hand
         w.base  = line_of(plan_var[q][d].label_base);
         w.off_a = LINE_ADDR_W'(nf.cand[label_slot][KEY_W-1:9]);
       end else if ((start_head.form == HAND_BLOCK) && !start_head.rprior) begin
-        w.op    = OP_ISECT;
-        w.base  = line_of(rel[q][plan_var[q][d].atoms[start_head.ratom].rel].nbr_base);
-        w.off_a = LINE_ADDR_W'(nf.iter[start_head.ratom].pos >> 4);
+        w.op     = OP_ISECT;
+        w.base   = line_of(rel[q][plan_var[q][d].atoms[start_head.ratom].rel].nbr_base);
+        w.off_a  = pos_line(ratom_packed, nf.iter[start_head.ratom].pos);
+        w.unpack = request(ratom_packed, 1'b0, '0, 1'b1, nf.iter[start_head.ratom].pos[5:2]);
       end else if (start_head.form == HAND_BLOCK) begin
-        w.op    = OP_PRIOR;
-        w.sub   = OPEN_W'(start_head.ratom);
-        w.base  = line_of(rel[q][plan_var[q][d].atoms[start_head.ratom].rel].nbr_base);
-        w.off_a = LINE_ADDR_W'(start_head.prior >> 4);
+        w.op     = OP_PRIOR;
+        w.sub    = OPEN_W'(start_head.ratom);
+        w.base   = line_of(rel[q][plan_var[q][d].atoms[start_head.ratom].rel].nbr_base);
+        w.off_a  = pos_line(ratom_packed, start_head.prior);
+        w.unpack = request(ratom_packed, 1'b0, '0, 1'b0, '0);
       end else if (d == '0) begin
         w.op       = OP_ROOT;
         w.local_op = 1'b1;
       end else begin
-        w.op    = OP_PRIOR;
-        w.sub   = OPEN_W'(start_head.driver);
-        w.base  = line_of(rel[q][plan_var[q][d].atoms[start_head.driver].rel].nbr_base);
-        w.off_a = LINE_ADDR_W'(start_head.prior >> 4);
+        w.op     = OP_PRIOR;
+        w.sub    = OPEN_W'(start_head.driver);
+        w.base   = line_of(rel[q][plan_var[q][d].atoms[start_head.driver].rel].nbr_base);
+        w.off_a  = pos_line(driver_packed, start_head.prior);
+        w.unpack = request(driver_packed, 1'b0, '0, 1'b0, '0);
       end
     end
 

@@ -60,6 +60,9 @@ module tg_step_wb
     input logic     [  BLOCK_IDS-1:0]            p5_label_bit,
     input logic     [    BOUND_W-1:0]            p5_start_ub,
     input logic                                  p5_merge_ok,
+    input logic                                  p5_pk_line_end,
+    input logic     [      POS_W-1:0]            p5_pk_next,
+    input logic     [  BLOCK_IDS-1:0]            p5_in_line,
 
     // Merge stream engine
     input  logic                     merge_busy,
@@ -91,7 +94,8 @@ module tg_step_wb
     output frame_t                 wr_data,
     output logic                   wr_scratch,
     output scratch_t               wr_scratch_data,
-    output logic     [  CTX_W-1:0] wr_ctx
+    output logic     [  CTX_W-1:0] wr_ctx,
+    output logic                   wr_drv_packed
 );
 
   function automatic logic [SLOT_W-1:0] first_survivor(input logic [BLOCK_IDS-1:0] mask);
@@ -112,6 +116,29 @@ module tg_step_wb
 
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
     return LINE_ADDR_W'(addr >> 6);
+  endfunction
+
+  // Line of a position, 16 IDs to a plain line and 64 positions to a packed one
+  function automatic logic [LINE_ADDR_W-1:0] pos_line(input logic is_packed,
+                                                      input logic [POS_W-1:0] pos);
+    logic [POS_W-1:0] line;
+    line = is_packed ? (pos >> 6) : (pos >> 4);
+    return LINE_ADDR_W'(line);
+  endfunction
+
+  // Decode request of a read of a packed list
+  function automatic unpack_req_t request(input logic is_packed, input logic by_target,
+                                          input logic [BOUND_W-1:0] target,
+                                          input logic lower_valid,
+                                          input logic [5:2] lower);
+    unpack_req_t req;
+    req.is_packed   = is_packed;
+    req.by_target   = by_target;
+    req.target      = target;
+    req.lower_valid = lower_valid;
+    req.lower_block = lower[5:4];
+    req.lower_sub   = (BLOCK_IDS < PACK_IDS) ? lower[3:2] : 2'd0;
+    return req;
   endfunction
 
   typedef enum logic [2:0] {
@@ -141,6 +168,11 @@ module tg_step_wb
   logic                     found_word;
   logic                     seek_found;
   logic                     merge_enter;
+  logic     [    ATOMS-1:0] atom_packed;
+  logic                     open_packed;
+  logic                     pk_list_end;
+  logic                     pk_in_line;
+  logic                     pk_gallop;
 
   // ==========================================================================
   // Frame update and next operation
@@ -162,6 +194,15 @@ module tg_step_wb
       found_word = p5_sc.state.pair && !(|seek_out.ge_a);
     end
     seek_found = (p5.op == OP_SEEK) && (seek_out.result == SEEK_FOUND);
+
+    // Packed atoms, and the next step of a packed compare that leaves
+    // candidates open: the same line again while the lowest lies at or
+    // below its last key, else a gallop or the next line.
+    for (int a = 0; a < ATOMS; a++) atom_packed[a] = rel[wb_q][wb_var.atoms[a].rel].is_packed;
+    open_packed = rel[wb_q][plan_var[wb_q][p5_target_depth].atoms[p5_target_atom].rel].is_packed;
+    pk_list_end = p5_is_last && p5_pk_line_end;
+    pk_in_line  = !p5_pk_line_end && |(p5_fr.unres & ~isect_out.resolved & p5_in_line);
+    pk_gallop   = p5_seek_mode || p5_is_last;
 
     // A leaf of two atoms in merge mode and without a label goes to the engine
     merge_enter = (p5.op == OP_ENTER) && p5_merge_ok && wb_leaf && !wb_var.has_label
@@ -208,9 +249,11 @@ module tg_step_wb
         // the split scan and the hand-over beats read whole frames.
         for (int a = 0; a < ATOMS; a++) begin
           if (3'(a) < wb_var.natoms) begin
-            nf.iter[a].pos        = p5_fr.iter[a].first_pos;
-            nf.iter[a].last_valid = 1'b0;
-            nf.iter[a].last_key   = '0;
+            nf.iter[a].pos             = p5_fr.iter[a].first_pos;
+            nf.iter[a].last_valid      = 1'b0;
+            nf.iter[a].last_key        = '0;
+            nf.iter[a].line_last_valid = 1'b0;
+            nf.iter[a].line_last       = '0;
           end else begin
             nf.iter[a] = '0;
           end
@@ -240,6 +283,8 @@ module tg_step_wb
         nf.iter[p5_fr.driver].last_valid  = 1'b0;
         nf.iter[p5_fr.driver ^ ATOM_W'(1)].pos        = merge_ret_pos[1];
         nf.iter[p5_fr.driver ^ ATOM_W'(1)].last_valid = 1'b0;
+        nf.iter[p5_fr.driver].line_last_valid = 1'b0;
+        nf.iter[p5_fr.driver ^ ATOM_W'(1)].line_last_valid = 1'b0;
         nf.drv_done                       = merge_ret_done;
         m                                 = '0;
         wr_frame                          = 1'b1;
@@ -250,6 +295,10 @@ module tg_step_wb
         wr_frame = 1'b1;
         nf.iter[p5_fr.driver].last_valid = 1'b1;
         nf.iter[p5_fr.driver].last_key = p5_drv_last;
+        if (p5.is_packed) begin
+          nf.iter[p5_fr.driver].line_last_valid = 1'b1;
+          nf.iter[p5_fr.driver].line_last       = p5.dec.line_last;
+        end
         unique case (seek_out.result)
           SEEK_FOUND: begin
             m                         = seek_out.ge_a & p5_lt_ub & p5_ne_ok;
@@ -257,6 +306,14 @@ module tg_step_wb
             nf.block_pos              = {p5_it.pos[POS_W-1:SLOT_W], SLOT_W'(0)};
             nf.iter[p5_fr.driver].pos = {p5_block1, SLOT_W'(0)};
             nf.drv_done               = p5_is_last || |(seek_out.valid_a & ~p5_lt_ub);
+            // The decoder may hand on a later block of the line than the
+            // position's, the first that reaches the lower bound.
+            if (p5.is_packed) begin
+              nf.block_pos = {seek_out.pos[POS_W-1:SLOT_W], SLOT_W'(0)};
+              nf.iter[p5_fr.driver].pos = p5_pk_next;
+              nf.iter[p5_fr.driver].line_last_valid = !p5_pk_line_end;
+              nf.drv_done = pk_list_end || |(seek_out.valid_a & ~p5_lt_ub);
+            end
             act                       = ACT_NEXT_ATOM;
           end
           SEEK_NEXT: begin
@@ -279,6 +336,8 @@ module tg_step_wb
         unique case (seek_out.result)
           SEEK_FOUND: begin
             nf.iter[p5_sc.atom].pos = seek_out.pos;
+            // The compare of the found block sets the line's last key again.
+            nf.iter[p5_sc.atom].line_last_valid = 1'b0;
             if (seek_out.prior_valid) begin
               nf.iter[p5_sc.atom].last_valid = 1'b1;
               nf.iter[p5_sc.atom].last_key   = seek_out.prior_key;
@@ -315,12 +374,42 @@ module tg_step_wb
         still                           = p5_fr.unres & ~isect_out.resolved & m;
         nf.iter[p5_fr.ratom].last_valid = 1'b1;
         nf.iter[p5_fr.ratom].last_key   = isect_out.last_key;
+        if (p5.is_packed) begin
+          nf.iter[p5_fr.ratom].line_last_valid = 1'b1;
+          nf.iter[p5_fr.ratom].line_last       = p5.dec.line_last;
+        end
         if (still == '0) begin
           nf.iter[p5_fr.ratom].last_valid = p5_it.last_valid;
           nf.iter[p5_fr.ratom].last_key   = p5_it.last_key;
           atom_first                      = 1'b0;
           atom_from                       = p5_fr.ratom;
           act                             = ACT_NEXT_ATOM;
+        end else if (p5.is_packed) begin
+          // The position moves past the compared block at once, so the last
+          // key is always the key before the position.
+          nf.unres                             = still;
+          nf.iter[p5_fr.ratom].pos             = p5_pk_next;
+          nf.iter[p5_fr.ratom].line_last_valid = !p5_pk_line_end;
+          nsc                                  = '0;
+          nsc.target                           = {1'b0, isect_out.next_key};
+          nsc.atom                             = p5_fr.ratom;
+          nsc.driver                           = 1'b0;
+          if (pk_in_line) begin
+            nsc.state.phase   = SEEK_CHECK;
+            nsc.state.probe_a = BLK_W'(p5_it.pos[POS_W-1:6]);
+            wr_scratch        = 1'b1;
+          end else if (pk_gallop) begin
+            nsc.state.phase   = SEEK_GALLOP;
+            nsc.state.origin  = BLK_W'(p5_it.pos[POS_W-1:6]);
+            nsc.state.probe_a = p5_probe_a;
+            nsc.state.probe_b = p5_probe_b;
+            nsc.state.pair    = p5_probe_pair;
+            wr_scratch        = 1'b1;
+          end else begin
+            nf.iter[p5_fr.ratom].pos             = {p5_block1[POS_W-7:0], 6'd0};
+            nf.iter[p5_fr.ratom].last_key        = p5.dec.line_last;
+            nf.iter[p5_fr.ratom].line_last_valid = 1'b0;
+          end
         end else if (p5_seek_mode) begin
           nf.unres          = still;
           nsc               = '0;
@@ -361,11 +450,13 @@ module tg_step_wb
       // The whole iterator is written, because a hand-over sends the lists
       // that lower depths opened above the split depth before it is entered.
       OP_OPEN: begin
-        nf.iter[p5_target_atom].first_pos  = p5_off_lo;
-        nf.iter[p5_target_atom].end_pos    = p5_off_hi;
-        nf.iter[p5_target_atom].pos        = p5_off_lo;
+        nf.iter[p5_target_atom].first_pos  = open_packed ? (p5_off_lo << 6) : p5_off_lo;
+        nf.iter[p5_target_atom].end_pos    = open_packed ? (p5_off_hi << 6) : p5_off_hi;
+        nf.iter[p5_target_atom].pos        = open_packed ? (p5_off_lo << 6) : p5_off_lo;
         nf.iter[p5_target_atom].last_valid = 1'b0;
         nf.iter[p5_target_atom].last_key   = '0;
+        nf.iter[p5_target_atom].line_last_valid = 1'b0;
+        nf.iter[p5_target_atom].line_last       = '0;
         wr_frame                           = !p5_off_bad && !p5_off_empty;
         wr_depth                           = p5_target_depth;
       end
@@ -381,12 +472,13 @@ module tg_step_wb
       OP_LOAD, OP_SEEK: begin
         if (act == ACT_NONE) begin
           if (seek_out.result == SEEK_NEXT) begin
-            w.op    = OP_SEEK;
-            w.base  = line_of(rel[wb_q][wb_var.atoms[nsc.atom].rel].nbr_base);
-            w.off_a = LINE_ADDR_W'(nsc.state.probe_a >> LINE_SHIFT);
-            w.off_b = LINE_ADDR_W'(nsc.state.probe_b >> LINE_SHIFT);
-            w.pair  = nsc.state.pair;
-            w.word  = (nsc.state.phase == SEEK_BINARY) && !found_word;
+            w.op     = OP_SEEK;
+            w.base   = line_of(rel[wb_q][wb_var.atoms[nsc.atom].rel].nbr_base);
+            w.off_a  = LINE_ADDR_W'(nsc.state.probe_a >> (p5.is_packed ? 0 : LINE_SHIFT));
+            w.off_b  = LINE_ADDR_W'(nsc.state.probe_b >> (p5.is_packed ? 0 : LINE_SHIFT));
+            w.pair   = nsc.state.pair;
+            w.word   = (nsc.state.phase == SEEK_BINARY) && !found_word;
+            w.unpack = request(p5.is_packed, 1'b1, nsc.target, 1'b0, '0);
           end else begin
             // The found line is still in the pair buffer, so the compare
             // runs as a local operation with no read.
@@ -395,13 +487,31 @@ module tg_step_wb
             w.stored   = 1'b1;
             w.word     = found_word;
             w.base     = line_of(rel[wb_q][wb_var.atoms[p5_sc.atom].rel].nbr_base);
-            w.off_a    = LINE_ADDR_W'(seek_out.pos >> 4);
+            w.off_a    = pos_line(p5.is_packed, seek_out.pos);
+            w.unpack   = request(p5.is_packed, 1'b0, '0, 1'b1, seek_out.pos[5:2]);
           end
         end
       end
 
       OP_ISECT: begin
-        if (act == ACT_NONE) begin
+        if ((act == ACT_NONE) && p5.is_packed) begin
+          w.base = line_of(rel[wb_q][wb_var.atoms[p5_fr.ratom].rel].nbr_base);
+          if (pk_in_line) begin
+            w.op     = OP_SEEK;
+            w.off_a  = LINE_ADDR_W'(p5_it.pos >> 6);
+            w.unpack = request(1'b1, 1'b1, nsc.target, 1'b1, p5_pk_next[5:2]);
+          end else if (pk_gallop) begin
+            w.op     = OP_SEEK;
+            w.off_a  = LINE_ADDR_W'(p5_probe_a);
+            w.off_b  = LINE_ADDR_W'(p5_probe_b);
+            w.pair   = p5_probe_pair;
+            w.unpack = request(1'b1, 1'b1, nsc.target, 1'b0, '0);
+          end else begin
+            w.op     = OP_ISECT;
+            w.off_a  = LINE_ADDR_W'(p5_block1);
+            w.unpack = request(1'b1, 1'b0, '0, 1'b1, '0);
+          end
+        end else if (act == ACT_NONE) begin
           if (p5_seek_mode) begin
             w.op    = OP_SEEK;
             w.base  = line_of(rel[wb_q][wb_var.atoms[p5_fr.ratom].rel].nbr_base);
@@ -517,7 +627,8 @@ module tg_step_wb
         nf.unres = m;
         w.op     = OP_ISECT;
         w.base   = line_of(rel[wb_q][wb_var.atoms[next_atom].rel].nbr_base);
-        w.off_a  = LINE_ADDR_W'(nf.iter[next_atom].pos >> 4);
+        w.off_a  = pos_line(atom_packed[next_atom], nf.iter[next_atom].pos);
+        w.unpack = request(atom_packed[next_atom], 1'b0, '0, 1'b1, nf.iter[next_atom].pos[5:2]);
       end else begin
         act = ACT_POST;
       end
@@ -559,7 +670,8 @@ module tg_step_wb
         end else begin
           w.op       = OP_LOAD;
           w.base     = line_of(rel[wb_q][wb_var.atoms[nf.driver].rel].nbr_base);
-          w.off_a    = LINE_ADDR_W'(nf.iter[nf.driver].pos >> 4);
+          w.off_a    = pos_line(atom_packed[nf.driver], nf.iter[nf.driver].pos);
+          w.unpack   = request(atom_packed[nf.driver], 1'b1, nf.lb, 1'b1, nf.iter[nf.driver].pos[5:2]);
           w.local_op = seek_found;
           w.stored   = seek_found;
           w.word     = found_word;
@@ -616,6 +728,7 @@ module tg_step_wb
     wr_data         = nf;
     wr_scratch_data = nsc;
     wr_ctx          = (p5.op == OP_COPY) ? p5.dest : p5.ctx;
+    wr_drv_packed   = (wr_depth != '0) && atom_packed[nf.driver];
     wr_frame        = wr_frame && p5_valid;
     wr_scratch      = wr_scratch && p5_valid;
   end
