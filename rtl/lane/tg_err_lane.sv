@@ -6,17 +6,23 @@ module tg_err_lane
   import tg_pkg::*;
   import tg_lane_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              in_valid,
-    input  logic [LINE_W-1:0] line,
-    input  logic [ BLK_W-1:0] block,
-    input  logic [ POS_W-1:0] from_pos,
-    input  logic [ POS_W-1:0] end_pos,
-    input  logic              last_valid,
-    input  logic [ KEY_W-1:0] last_key,
-    output logic              out_valid,
-    output logic              bad
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 in_valid,
+    input  logic    [LINE_W-1:0] line,
+    input  logic    [ BLK_W-1:0] block,
+    input  logic    [ POS_W-1:0] from_pos,
+    input  logic    [ POS_W-1:0] end_pos,
+    input  logic                 last_valid,
+    input  logic    [ KEY_W-1:0] last_key,
+    input  logic                 is_packed,
+    // Only the fault flags and the line's first key are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  unpack_t              dec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 line_after,
+    output logic                 out_valid,
+    output logic                 bad
 );
 
   typedef logic [BLOCK_IDS-1:0][KEY_W-1:0] block_t;
@@ -45,6 +51,9 @@ module tg_err_lane
   logic   [   SLOT_W-1:0] s1_first;
   logic                   s1_last_valid;
   logic   [    KEY_W-1:0] s1_last_key;
+  logic                   s1_packed;
+  logic                   s1_packed_fault;
+  logic                   s1_packed_behind;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -68,12 +77,21 @@ module tg_err_lane
     end
   end
 
+  // A packed block rises by construction and an overflow shows as bad_key,
+  // so a packed line is judged by its decode faults and its first key alone.
+  always_ff @(posedge clk) begin
+    s1_packed        <= is_packed;
+    s1_packed_fault  <= dec.bad_header || dec.bad_key || dec.bad_order;
+    s1_packed_behind <= line_after && last_valid && (dec.line_first <= last_key);
+  end
+
   // ==========================================================================
   // Stage 2: order inside the block and against the last key
   // ==========================================================================
   logic s2_valid;
   logic s2_inside_ok;
   logic s2_after_ok;
+  logic s2_packed_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,8 +102,9 @@ module tg_err_lane
   end
 
   always_ff @(posedge clk) begin
-    s2_inside_ok <= &(~(s1_live[BLOCK_IDS-2:0] & s1_live[BLOCK_IDS-1:1]) | s1_rising);
-    s2_after_ok  <= !s1_last_valid || (s1_keys[s1_first] > s1_last_key);
+    s2_inside_ok <= s1_packed || &(~(s1_live[BLOCK_IDS-2:0] & s1_live[BLOCK_IDS-1:1]) | s1_rising);
+    s2_after_ok  <= s1_packed || !s1_last_valid || (s1_keys[s1_first] > s1_last_key);
+    s2_packed_ok <= !s1_packed || !(s1_packed_fault || s1_packed_behind);
   end
 
   // ==========================================================================
@@ -97,7 +116,7 @@ module tg_err_lane
       bad       <= 1'b0;
     end else begin
       out_valid <= s2_valid;
-      bad       <= s2_valid && !(s2_inside_ok && s2_after_ok);
+      bad       <= s2_valid && !(s2_inside_ok && s2_after_ok && s2_packed_ok);
     end
   end
 

@@ -313,6 +313,9 @@ module tg_step_frames
       .end_pos   (p2_it.end_pos),
       .last_valid(p2_it.last_valid),
       .last_key  (p2_it.last_key),
+      .is_packed (1'b0),
+      .dec       ('0),
+      .line_after(1'b0),
       .out_valid (check_a_valid),
       .bad       (check_a_bad)
   );
@@ -327,6 +330,9 @@ module tg_step_frames
       .end_pos   (p2_it.end_pos),
       .last_valid(p2_it.last_valid),
       .last_key  (p2_it.last_key),
+      .is_packed (1'b0),
+      .dec       ('0),
+      .line_after(1'b0),
       .out_valid (check_b_valid),
       .bad       (check_b_bad)
   );
