@@ -1918,7 +1918,7 @@ MUTANTS=W1`` runs one of them alone. Their state is listed below.
 === ================================ ========= ===================================
 ID  Line                             Test      State
 === ================================ ========= ===================================
-W1  rtl/out/tg_out_grant.sv:215      out_seed1 Killed in simulation
+W1  rtl/out/tg_out_grant.sv:188      out_seed1 Killed in simulation
                                                (``a_grant_admitted``) and by
                                                out_order:commit at step 7
 W2  rtl/out/tg_out_order.sv:499      out_seed1 Killed in simulation

@@ -123,46 +123,24 @@ module tg_out_grant
   // that are not being decided. The admitted flag and the query state are
   // read here and the answer is decided in the next cycle. Pairs are numbered
   // lane by lane, so the low bits of a pair's index are its query.
-  logic [  PAIRS-1:0] open;
-  logic [  PAIRS-1:0] after_last;
-  logic [  PAIRS-1:0] open_hot;
-  logic [  PAIRS-1:0] masked_hot;
-  logic               open_found;
-  logic               masked_found;
-  logic [ PAIR_W-1:0] open_index;
-  logic [ PAIR_W-1:0] masked_index;
-  logic [ PAIR_W-1:0] pick_pair;
-  logic [  PAIRS-1:0] pick_hot;
-  logic [  QID_W-1:0] pick_query;
-  logic [ NODE_W-1:0] pick_node;
+  logic  [  PAIRS-1:0] open;
+  logic  [  PAIRS-1:0] after_last;
+  pick_t               pick;
+  logic  [ PAIR_W-1:0] pick_pair;
+  logic  [  PAIRS-1:0] pick_hot;
+  logic  [  QID_W-1:0] pick_query;
+  logic  [ NODE_W-1:0] pick_node;
 
   // Room per query and in total, from the registered counts
-  logic [QUERIES-1:0] room;
-  logic [TOTAL_W-1:0] total_sum;
+  logic  [QUERIES-1:0] room;
+  logic  [TOTAL_W-1:0] total_sum;
 
   assign open = hold_valid & ~(decide_valid ? decide_hot : '0);
 
-  tg_first_set #(
-      .WIDTH(PAIRS)
-  ) u_open (
-      .set  (open),
-      .found(open_found),
-      .hot  (open_hot),
-      .index(open_index)
-  );
-
-  tg_first_set #(
-      .WIDTH(PAIRS)
-  ) u_masked (
-      .set  (open & after_last),
-      .found(masked_found),
-      .hot  (masked_hot),
-      .index(masked_index)
-  );
-
   always_comb begin
-    pick_pair  = masked_found ? masked_index : open_index;
-    pick_hot   = masked_found ? masked_hot : open_hot;
+    pick       = rotate_pick(open, after_last);
+    pick_pair  = pick.index;
+    pick_hot   = pick.hot;
     pick_query = pick_pair[QID_W-1:0];
     pick_node  = '0;
     for (int p = 0; p < PAIRS; p++) begin
@@ -183,14 +161,9 @@ module tg_out_grant
       decide_live     <= 1'b0;
       decide_room     <= 1'b0;
     end else begin
-      decide_valid <= open_found;
-      if (open_found) begin
-        logic seen;
-        seen = 1'b0;
-        for (int p = 0; p < PAIRS; p++) begin
-          after_last[p] <= seen;
-          seen = seen || pick_hot[p];
-        end
+      decide_valid <= pick.valid;
+      if (pick.valid) begin
+        after_last <= pick.after;
       end
       decide_pair <= pick_pair;
       decide_hot <= pick_hot;

@@ -191,7 +191,11 @@ module tg_out_order
   logic    [QUERIES-1:0]                   advance_idle;
   logic                                    advance_valid;
   logic    [  QID_W-1:0]                   advance_pick;
-  logic    [  QID_W-1:0]                   advance_turn;
+  logic    [QUERIES-1:0]                   advance_after;
+  // Only the valid bit, the index and the entries above the pick are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  pick_t                                   advance;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                    head_reg_any;
 
   // A removal still pending when its slot starts again belongs to the ended
@@ -241,8 +245,10 @@ module tg_out_order
           !remove_pend[q] && !advance_idle[q] && admit_room[q] && follow_there &&
           (horizon_count[q] < HCOUNT_W'(HORIZON_CHUNKS));
     end
-    {advance_valid, advance_pick} = rotate_pick(advance_ready, advance_turn);
-    take_advance = !take_insert && !take_remove && advance_valid;
+    advance       = rotate_pick(PAIRS'(advance_ready), PAIRS'(advance_after));
+    advance_valid = advance.valid;
+    advance_pick  = QID_W'(advance.index);
+    take_advance  = !take_insert && !take_remove && advance_valid;
   end
 
   // Inserts queued ahead of each pending removal
@@ -294,7 +300,8 @@ module tg_out_order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seq_state    <= SEQ_IDLE;
-      advance_turn <= '0;
+      // As after a pick of query 0
+      advance_after <= ~QUERIES'(1);
     end else begin
       unique case (seq_state)
         SEQ_IDLE: begin
@@ -309,7 +316,7 @@ module tg_out_order
         default:      seq_state <= SEQ_IDLE;
       endcase
       if ((seq_state == SEQ_IDLE) && take_advance) begin
-        advance_turn <= advance_pick;
+        advance_after <= QUERIES'(advance.after);
       end
     end
   end

@@ -79,24 +79,51 @@ package tg_out_pkg;
     return sum[2:0];
   endfunction
 
-  // Round robin pick over the queries, starting from the one after turn
+  // Round robin pick over up to PAIRS entries: the lowest ready entry above
+  // the last pick, else the lowest ready entry. A caller with fewer entries
+  // passes the others clear. Both candidates are found side by side and the
+  // choice comes last, so the pick is one priority encode deep. The after
+  // field holds the entries above the pick, for the caller's next call.
   typedef struct packed {
-    logic             valid;
-    logic [QID_W-1:0] index;
+    logic              valid;
+    logic [PAIR_W-1:0] index;
+    logic [PAIRS-1:0]  hot;
+    logic [PAIRS-1:0]  after;
   } pick_t;
 
-  function automatic pick_t rotate_pick(input logic [QUERIES-1:0] ready,
-                                        input logic [QID_W-1:0] turn);
-    pick_t pick;
-    pick = '0;
-    for (int k = QUERIES; k >= 1; k--) begin
-      logic [QID_W-1:0] q;
-      q = turn + QID_W'(k);
-      if (ready[q]) begin
-        pick.valid = 1'b1;
-        pick.index = q;
-      end
+  function automatic pick_t rotate_pick(input logic [PAIRS-1:0] ready,
+                                        input logic [PAIRS-1:0] after);
+    logic  [ PAIRS-1:0] masked;
+    logic  [ PAIRS-1:0] masked_hot;
+    logic  [ PAIRS-1:0] ready_hot;
+    logic  [PAIR_W-1:0] masked_index;
+    logic  [PAIR_W-1:0] ready_index;
+    logic  [ PAIRS-1:0] masked_after;
+    logic  [ PAIRS-1:0] ready_after;
+    logic               wrap;
+    pick_t              pick;
+    masked       = ready & after;
+    masked_index = '0;
+    ready_index  = '0;
+    masked_after = '0;
+    ready_after  = '0;
+    for (int i = 0; i < PAIRS; i++) begin
+      logic [PAIRS-1:0] below;
+      logic [PAIRS-1:0] above;
+      below         = (PAIRS'(1) << i) - PAIRS'(1);
+      above         = ~(below | (PAIRS'(1) << i));
+      masked_hot[i] = masked[i] && ((masked & below) == '0);
+      ready_hot[i]  = ready[i] && ((ready & below) == '0);
+      masked_index  = masked_index | ({PAIR_W{masked_hot[i]}} & PAIR_W'(i));
+      ready_index   = ready_index | ({PAIR_W{ready_hot[i]}} & PAIR_W'(i));
+      masked_after  = masked_after | ({PAIRS{masked_hot[i]}} & above);
+      ready_after   = ready_after | ({PAIRS{ready_hot[i]}} & above);
     end
+    wrap       = (masked == '0);
+    pick.valid = (ready != '0);
+    pick.index = wrap ? ready_index : masked_index;
+    pick.hot   = wrap ? ready_hot : masked_hot;
+    pick.after = wrap ? ready_after : masked_after;
     return pick;
   endfunction
 

@@ -357,7 +357,11 @@ module tg_out_window
   logic                                  read_half;
   logic                                  read_ends;
   logic    [QUERIES-1:0]                 read_want;
-  logic    [  QID_W-1:0]                 read_turn;
+  logic    [QUERIES-1:0]                 read_after;
+  // Only the valid bit, the index and the entries above the pick are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  pick_t                                 read_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  read_valid;
   logic    [  QID_W-1:0]                 read_valid_query;
   logic    [  WIN_W-1:0]                 read_valid_word;
@@ -420,10 +424,12 @@ module tg_out_window
       read_want[q] = (half_state[q][read_parity[q]] == HALF_READY) && !killed[q] &&
           !(load_valid && (load_query == QID_W'(q))) && (occupied < 3'd2);
     end
-    {read_issue, read_query} = rotate_pick(read_want, read_turn);
-    read_half = read_parity[read_query];
-    read_word = half_next[read_query][read_half];
-    read_ends = (half_next[read_query][read_half] == half_last[read_query][read_half]);
+    read_pick  = rotate_pick(PAIRS'(read_want), PAIRS'(read_after));
+    read_issue = read_pick.valid;
+    read_query = QID_W'(read_pick.index);
+    read_half  = read_parity[read_query];
+    read_word  = half_next[read_query][read_half];
+    read_ends  = (half_next[read_query][read_half] == half_last[read_query][read_half]);
   end
 
   // A store to the head links behind the last word of its half unless that
@@ -466,11 +472,12 @@ module tg_out_window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
-      read_turn  <= '0;
+      // As after a pick of query 0
+      read_after <= ~QUERIES'(1);
     end else begin
       read_valid <= read_issue;
       if (read_issue) begin
-        read_turn <= read_query;
+        read_after <= QUERIES'(read_pick.after);
       end
     end
   end
