@@ -37,6 +37,7 @@ module tg_tb_cov
 );
 
   localparam int RECORD_ID = 4;
+  localparam int DECODE_STAGES = tg_lane_pkg::UNPACK_STAGES;
 
   // ==========================================================================
   // Completion records
@@ -240,6 +241,79 @@ module tg_tb_cov
         if (line_rsp[l]) line_cov.sample(line_status[l]);
         if (result_take[l]) result_cov.sample(result_kind[l]);
       end
+
+  // ==========================================================================
+  // Packed lines
+  // ==========================================================================
+  // Header of every line that enters a lane's decoder, and the block choice of
+  // every line that leaves it, with the request's choice carried alongside.
+  logic [      3:0][LANES-1:0] packed_blocks;
+  logic [LANES-1:0]            packed_width_zero;
+  logic [LANES-1:0]            packed_width_full;
+  logic [LANES-1:0]            packed_by_position;
+  logic [LANES-1:0]            packed_by_target;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_packed
+    logic                                     entry;
+    logic                 [       LINE_W-1:0] header;
+    logic                                     leave;
+    tg_lane_pkg::unpack_t                     leave_dec;
+    logic                 [DECODE_STAGES-1:0] by_target;
+
+    assign entry     = tb.dut.g_lane[l].u_lane.u_ctx.u_decode.u_unpack.in_valid;
+    assign header    = tb.dut.g_lane[l].u_lane.u_ctx.u_decode.u_unpack.in_line;
+    assign leave     = tb.dut.g_lane[l].u_lane.u_ctx.u_decode.u_unpack.out_valid;
+    assign leave_dec = tb.dut.g_lane[l].u_lane.u_ctx.u_decode.u_unpack.out_dec;
+
+    always_ff @(posedge clk) begin
+      by_target <= {
+        by_target[DECODE_STAGES-2:0],
+        tb.dut.g_lane[l].u_lane.u_ctx.u_decode.u_unpack.in_req.by_target
+      };
+    end
+
+    always_comb begin
+      for (int n = 1; n <= 4; n++) begin
+        packed_blocks[n-1][l] = entry && (header[2:0] == 3'(n));
+      end
+      packed_width_zero[l] = 1'b0;
+      packed_width_full[l] = 1'b0;
+      for (int j = 0; j < 4; j++) begin
+        if (entry && (3'(j) < header[2:0])) begin
+          packed_width_zero[l] |= (header[7+10*j+:6] == 6'd0);
+          packed_width_full[l] |= (header[7+10*j+:6] == 6'd32);
+        end
+      end
+      packed_by_position[l] = leave && !leave_dec.bad_header && (leave_dec.block != 2'd0)
+          && !by_target[DECODE_STAGES-1];
+      packed_by_target[l] = leave && !leave_dec.bad_header && (leave_dec.block != 2'd0)
+          && by_target[DECODE_STAGES-1];
+    end
+  end
+
+  c_packed_blocks_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) |packed_blocks[0]);
+
+  c_packed_blocks_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) |packed_blocks[1]);
+
+  c_packed_blocks_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) |packed_blocks[2]);
+
+  c_packed_blocks_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) |packed_blocks[3]);
+
+  c_packed_width_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) |packed_width_zero);
+
+  c_packed_width_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) |packed_width_full);
+
+  c_packed_by_position :
+  cover property (@(posedge clk) disable iff (!rst_n) |packed_by_position);
+
+  c_packed_by_target :
+  cover property (@(posedge clk) disable iff (!rst_n) |packed_by_target);
 
   // ==========================================================================
   // Cover properties

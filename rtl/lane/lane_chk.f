@@ -4,4 +4,5 @@ tg_unpack_chk.sv
 tg_unpack_join_chk.sv
 tg_merge_chk.sv
 tg_lane_window_chk.sv
+tg_lane_packed_chk.sv
 tg_lane_bind.sv
