@@ -255,5 +255,21 @@ bind tg_lane tg_lane_packed_chk u_packed_chk (
     .p2_it           (u_step.p2_it),
     .p2_driver       (u_step.p2_fr.driver),
     .p2_ratom        (u_step.p2_fr.ratom),
-    .p2_seek_atom    (u_step.p2_sc.atom)
+    .p2_seek_atom    (u_step.p2_sc.atom),
+    .p2_line_last    (u_step.p2.dec.line_last),
+    .p5_valid        (u_step.p5_valid),
+    .p5_op           (u_step.p5.op),
+    .p5_ctx          (u_step.p5.ctx),
+    .p5_packed       (u_step.p5.is_packed),
+    .p5_pair         (u_step.p5_sc.state.pair),
+    .p5_stored       (u_step.p5.stored),
+    .p5_it           (u_step.p5_it),
+    .p5_old_iter     (u_step.p5_fr.iter),
+    .wr_iter         (u_step.wr_data.iter),
+    .p5_target       (u_step.p5_sc.target),
+    .seek_result     (u_step.seek_out.result),
+    .seek_line       (u_step.seek_out.pos[tg_pkg::POS_W-1:6]),
+    .wb_free         (u_step.wb.free),
+    .wr_frame        (u_step.wr_frame),
+    .wr_ctx          (u_step.wr_ctx)
 );

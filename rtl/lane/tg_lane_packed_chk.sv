@@ -54,7 +54,28 @@ module tg_lane_packed_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic  [ ATOM_W-1:0] p2_driver,
     input logic  [ ATOM_W-1:0] p2_ratom,
-    input logic  [ ATOM_W-1:0] p2_seek_atom
+    input logic  [ ATOM_W-1:0] p2_seek_atom,
+    input logic  [  KEY_W-1:0] p2_line_last,
+
+    // step datapath at write-back
+    input logic                       p5_valid,
+    input op_e                        p5_op,
+    input logic         [  CTX_W-1:0] p5_ctx,
+    input logic                       p5_packed,
+    input logic                       p5_pair,
+    input logic                       p5_stored,
+    // Only the position and the line last key of these iterators are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input iter_t                      p5_it,
+    input iter_t        [  ATOMS-1:0] p5_old_iter,
+    input iter_t        [  ATOMS-1:0] wr_iter,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [BOUND_W-1:0] p5_target,
+    input seek_result_e               seek_result,
+    input logic         [  POS_W-1:6] seek_line,
+    input logic                       wb_free,
+    input logic                       wr_frame,
+    input logic         [  CTX_W-1:0] wr_ctx
 );
 
   localparam int LINE_POS_W = POS_W - 6;
@@ -174,6 +195,135 @@ module tg_lane_packed_chk
         ),
         $sampled(
             line_end
+        )
+    );
+
+  // ==========================================================================
+  // Line last keys
+  // ==========================================================================
+  // A context has one operation in flight, so the line that a LOAD or ISECT
+  // decodes is kept per context from P2 to its write-back. A line kept in the
+  // pair buffer is the line of the position, which the seek that found it set.
+  logic [CTX_PER_LANE-1:0]                 decoded;
+  logic [CTX_PER_LANE-1:0][    ATOM_W-1:0] decoded_atom;
+  logic [CTX_PER_LANE-1:0][LINE_POS_W-1:0] decoded_line;
+  logic [CTX_PER_LANE-1:0][     KEY_W-1:0] decoded_last;
+  logic [  LINE_POS_W-1:0]                 read_offset;
+
+  assign read_offset = LINE_POS_W'(read_line[p2_ctx][p2_half] - list_base);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decoded <= '0;
+    end else if (p2_valid) begin
+      decoded[p2_ctx] <= list_read && (p2_op != OP_SEEK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid) begin
+      decoded_atom[p2_ctx] <= read_atom;
+      decoded_line[p2_ctx] <= p2_stored ? p2_it.pos[POS_W-1:6] : read_offset;
+      decoded_last[p2_ctx] <= p2_line_last;
+    end
+  end
+
+  // Every iterator whose line last key is valid and changed at this write
+  // must hold its position in the line just decoded for it, with that line's
+  // last key. Hand-overs copy the key from the donor and are left out.
+  logic             last_check;
+  logic [ATOMS-1:0] last_wrong;
+
+  always_comb begin
+    last_check = p5_valid && wr_frame && (wr_ctx == p5_ctx)
+              && ((p5_op == OP_LOAD) || (p5_op == OP_ISECT) || (p5_op == OP_SEEK)
+               || (p5_op == OP_ENTER) || (p5_op == OP_OPEN));
+    for (int a = 0; a < ATOMS; a++) begin
+      logic changed;
+      logic agrees;
+      changed = (wr_iter[a].line_last_valid != p5_old_iter[a].line_last_valid)
+             || (wr_iter[a].pos[POS_W-1:6] != p5_old_iter[a].pos[POS_W-1:6])
+             || (wr_iter[a].line_last != p5_old_iter[a].line_last);
+      agrees  = decoded[p5_ctx] && (decoded_atom[p5_ctx] == ATOM_W'(a))
+             && (wr_iter[a].pos[POS_W-1:6] == decoded_line[p5_ctx])
+             && (wr_iter[a].line_last == decoded_last[p5_ctx]);
+      last_wrong[a] = wr_iter[a].line_last_valid && changed && !agrees;
+    end
+  end
+
+  a_packed_last_line :
+  assert property (@(posedge clk) disable iff (!rst_n) last_check |-> (last_wrong == '0))
+  else $error("context %0d writes a line last key of another line", $sampled(p5_ctx));
+
+  // ==========================================================================
+  // Seek cost over packed lists
+  // ==========================================================================
+  // A search starts at its first SEEK step. The iterator's last key lies in
+  // the line of its position, or in the line before when the position sits
+  // at the first slot of a line whose last key is not kept.
+  function automatic int packed_bound(input logic [LINE_POS_W:0] lines);
+    int bits;
+    bits = 0;
+    while (((LINE_POS_W + 1)'(1) << bits) < lines) bits++;
+    return 2 * bits + 2;
+  endfunction
+
+  logic [CTX_PER_LANE-1:0]                 searching;
+  logic [CTX_PER_LANE-1:0][           7:0] search_reads;
+  logic [CTX_PER_LANE-1:0][LINE_POS_W-1:0] search_line;
+  logic [CTX_PER_LANE-1:0]                 search_kept;
+  logic                                    packed_seek;
+  logic [             7:0]                 reads_now;
+  logic [  LINE_POS_W-1:0]                 line_now;
+  logic                                    kept_now;
+  logic [    LINE_POS_W:0]                 lines_found;
+
+  always_comb begin
+    packed_seek = p5_valid && (p5_op == OP_SEEK) && p5_packed;
+    reads_now   = (searching[p5_ctx] ? search_reads[p5_ctx] : 8'd0)
+                + (p5_stored ? 8'd0 : (p5_pair ? 8'd2 : 8'd1));
+    if (searching[p5_ctx]) begin
+      line_now = search_line[p5_ctx];
+      kept_now = search_kept[p5_ctx];
+    end else begin
+      line_now = p5_it.pos[POS_W-1:6];
+      if (!p5_it.line_last_valid && (p5_it.pos[5:0] == 6'd0)) line_now = line_now - 1'b1;
+      kept_now = p5_it.line_last_valid && (p5_target <= BOUND_W'(p5_it.line_last));
+    end
+    lines_found = {1'b0, seek_line} - {1'b0, line_now};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      searching <= '0;
+    end else if (packed_seek) begin
+      searching[p5_ctx] <= (seek_result == SEEK_NEXT) && !wb_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (packed_seek) begin
+      search_reads[p5_ctx] <= reads_now;
+      search_line[p5_ctx]  <= line_now;
+      search_kept[p5_ctx]  <= kept_now;
+    end
+  end
+
+  a_seek_cost_packed :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    packed_seek && (seek_result == SEEK_FOUND)
+      |-> (int'(reads_now) <= (kept_now ? 1 : packed_bound(
+      lines_found
+  ))))
+  else
+    $error(
+        "packed seek %0d lines past its last key read %0d lines",
+        $sampled(
+            lines_found
+        ),
+        $sampled(
+            reads_now
         )
     );
 
