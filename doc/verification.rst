@@ -955,9 +955,11 @@ compared yet.
 Not written yet are the directed splits of a packed driver at a block and at
 a line boundary and on its last line (top_lane2_packed_split_last_line and
 top_ctx4_packed_split_last_line), a directed kill timed to a line inside the
-decode pipeline, the packed cases of the seek testbench, and the cover points
-and mutants of the new RTL. The split storms and the abort lines over packed
-relations reach those cases only at random.
+decode pipeline, the packed cases of the seek testbench, and the mutants of
+the new RTL. The split storms and the abort lines over packed relations reach
+those cases only at random. The cover points of packed lines (section 5) are
+listed as known misses in ``dv/coverage.known`` while no test of the coverage
+list reads a packed relation.
 
 4 Design review coverage
 ========================
@@ -1070,6 +1072,14 @@ c_stream_open        A merge stream opened on some lane
 c_irq_rise           irq rises
 c_reset_in_traffic   Reset asserted while read beats are still owed to the block
 c_access_after_reset An AXI4-Lite request in the first cycle after reset
+c_packed_blocks_1    A packed line of one block enters a lane's decoder (likewise
+                     c_packed_blocks_2, c_packed_blocks_3 and c_packed_blocks_4)
+c_packed_width_0     A packed line with a delta width of 0 in one of its blocks
+c_packed_width_32    A packed line with a delta width of 32 in one of its blocks
+c_packed_by_position A decoded line hands on a block other than block 0, chosen by
+                     the position
+c_packed_by_target   A decoded line hands on a block other than block 0, chosen by
+                     the target
 ==================== ===================================================================
 
 6 Measured targets

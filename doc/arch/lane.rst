@@ -1944,6 +1944,16 @@ a_seek_cost            Extended to packed searches: at most one line read when
                        found d lines past the line of the iterator's last key
 ====================== =========================================================
 
+These properties are in tg_lane_packed_chk, bound to tg_lane from
+``rtl/lane/lane_chk.f``. The packed seek cost is named a_seek_cost_packed
+there, and a_unpack_join_p0 also checks that a decoded line reaches P0 in
+the cycle after it leaves the decoder, with its context and half.
+a_packed_inside compares the line address of each read, kept from its
+request, with the list's neighbor base and its begin and end lines, so it
+does not rely on the probe that formed the address. a_packed_last_line is
+checked at every write-back of LOAD, ISECT, SEEK, ENTER and OPEN that changes
+an iterator's position line or line last key. Hand-overs are left out.
+
 The tests that the change adds are a testbench of tg_unpack alone, with
 random lines of every block count and every width from 0 to 32, malformed
 headers and keys above 0xFFFFFFFF, against a decoder written in the

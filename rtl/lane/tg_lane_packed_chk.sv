@@ -216,7 +216,7 @@ module tg_lane_packed_chk
     if (!rst_n) begin
       decoded <= '0;
     end else if (p2_valid) begin
-      decoded[p2_ctx] <= list_read && (p2_op != OP_SEEK);
+      decoded[p2_ctx] <= p2_packed && ((p2_op == OP_LOAD) || (p2_op == OP_ISECT));
     end
   end
 
