@@ -220,6 +220,12 @@ module tg_step_frames
   seek_in_t                p2_seek;
   isect_in_t               p2_isect;
   unpack_t                 p2_dec_b;
+  logic      [ BLK_W-1:0]  p1_line_pos;
+  logic      [ BLK_W-1:0]  p1_line_read;
+  logic                    p1_after_a;
+  logic                    p1_after_b;
+  logic                    p2_after_a;
+  logic                    p2_after_b;
 
   always_comb begin
     p1_target_depth = open_depth[p1.query][p1.depth][p1.sub];
@@ -256,6 +262,16 @@ module tg_step_frames
       p1_seek.target = scratch_rd.target;
     end
 
+    // A packed line lies wholly at or after the position when it is a later
+    // line, or the position's own line with the position at its first slot.
+    // A PRIOR reads the line before the position.
+    p1_line_pos  = BLK_W'(p1_it.pos[POS_W-1:6]);
+    p1_line_read = (p1.op == OP_SEEK) ? scratch_rd.state.probe_a : p1_line_pos;
+    p1_after_a   = (p1.op != OP_PRIOR) && ((p1_line_read > p1_line_pos)
+                || ((p1_line_read == p1_line_pos) && (p1_it.pos[5:0] == '0)));
+    p1_after_b   = (scratch_rd.state.probe_b > p1_line_pos)
+                || ((scratch_rd.state.probe_b == p1_line_pos) && (p1_it.pos[5:0] == '0));
+
     p1_isect.cand     = p1_frd.cand;
     p1_isect.unres    = p1_frd.unres;
     p1_isect.is_packed = p1.is_packed;
@@ -291,6 +307,8 @@ module tg_step_frames
     p2_target_atom  <= p1_target_atom;
     p2_seek         <= p1_seek;
     p2_isect        <= p1_isect;
+    p2_after_a      <= p1_after_a;
+    p2_after_b      <= p1_after_b;
   end
 
   // ==========================================================================
@@ -305,9 +323,9 @@ module tg_step_frames
   logic             list_op;
   logic [BLK_W-1:0] check_block_a;
 
-  // Packed lines are checked from their decoded fields.
-  assign list_op       = ((p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT))
-                      && !p2.is_packed;
+  // Every packed line read is checked, a PRIOR's included.
+  assign list_op       = (p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT)
+                      || ((p2.op == OP_PRIOR) && p2.is_packed);
   assign check_block_a = (p2.op == OP_SEEK) ? p2_sc.state.probe_a : p2_it.pos[POS_W-1:SLOT_W];
 
   tg_seek u_seek (
@@ -344,9 +362,9 @@ module tg_step_frames
       .end_pos   (p2_it.end_pos),
       .last_valid(p2_it.last_valid),
       .last_key  (p2_it.last_key),
-      .is_packed (1'b0),
-      .dec       ('0),
-      .line_after(1'b0),
+      .is_packed (p2.is_packed),
+      .dec       (p2.dec),
+      .line_after(p2_after_a),
       .out_valid (check_a_valid),
       .bad       (check_a_bad)
   );
@@ -354,16 +372,16 @@ module tg_step_frames
   tg_err_lane u_check_b (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (p2_valid && (p2.op == OP_SEEK) && p2_sc.state.pair && !p2.is_packed),
+      .in_valid  (p2_valid && (p2.op == OP_SEEK) && p2_sc.state.pair),
       .line      (p2_line_b),
       .block     (p2_sc.state.probe_b),
       .from_pos  (p2_it.pos),
       .end_pos   (p2_it.end_pos),
       .last_valid(p2_it.last_valid),
       .last_key  (p2_it.last_key),
-      .is_packed (1'b0),
-      .dec       ('0),
-      .line_after(1'b0),
+      .is_packed (p2.is_packed),
+      .dec       (p2_dec_b),
+      .line_after(p2_after_b),
       .out_valid (check_b_valid),
       .bad       (check_b_bad)
   );
