@@ -110,11 +110,10 @@ with *(not built)*. The table below gives the state of each feature.
      - Built
      - Section 7.2
    * - Packed neighbor lists, decoded in the lane's seek path
-     - Planned
-     - Sections 7.5 and 9.5, and the Lane datasheet, section 17. The
-       decode pipeline is built and tested alone, and the lanes do not use
-       it yet, so the command unit refuses a plan that names a packed
-       relation with fault FORMAT
+     - Built
+     - Sections 7.5 and 9.5, and the Lane datasheet, section 17. A leaf
+       with a packed atom runs as step operations, not on the merge stream
+       engine
 
 2 Clock and reset
 =================
@@ -508,8 +507,8 @@ every end. A stream is never split. The engine has its own compare array, so
 a merge held on output keeps nothing that the step operations need. Leaves
 with a label bitmap are not merged.
 
-7.5 Packed lists *(not built)*
-------------------------------
+7.5 Packed lists
+----------------
 
 A packed relation (Tanager-WCOJ Interface Datasheet, sections 4.9 to 4.12)
 is searched by the same contexts and operations as a plain one. Its lines
@@ -553,6 +552,11 @@ Above it, merge mode                            ISECT of the first block of the 
                                                 with the position moved there and the line's
                                                 last key as the iterator's last key
 =============================================== ================================================
+
+The compared line may be the list's last. A lowest open candidate above its
+last key then lies beyond the list, and the atom takes the gallop of the
+second row in merge mode too, which reads that line once more and ends the
+list.
 
 A seek over a packed list runs in lines. The block indices of the seek
 state are line indices, each probe reads one line, and a pair reads two. For
@@ -1082,8 +1086,8 @@ rules of section 9.1 alone. Each commit raises ``root_base`` by one, so the
 query completes. A kill empties the cursor, so a held-back query
 hands out nothing more and its split requests stop as in section 9.2.
 
-9.5 Splits on packed positions *(not built)*
---------------------------------------------
+9.5 Splits on packed positions
+------------------------------
 
 A packed driver range is split in whole lines. For a packed driver the
 scan's first position beyond the current block is the driver's position
@@ -1100,7 +1104,8 @@ start, so every position belongs to exactly one context. The donor's driver
 is marked done only when its position has reached the handed start and no
 load is pending, because the blocks of its current line after its position
 are still to be loaded. The summary counts a packed driver's work as 16
-positions for each line from that first position to the driver's end.
+positions for each line from its position rounded up to a line boundary to
+the driver's end, because it does not see a pending load.
 
 The rest of the donor's current line is driver work at that depth that no
 form hands over. When the driver's range holds no line beyond that first
@@ -1110,7 +1115,8 @@ and the split is refused. Neither SURV nor BLOCK at that depth nor any form
 at a deeper depth is taken, because the donor's later blocks at that depth
 would then follow the handed keys in the commit order. The summary
 advertises no work for a context whose shallowest depth with work is such a
-depth. A pending load counts as work of this kind even when its block is the
+depth by its position. A depth that only a pending load makes one is found
+by the scan, which refuses the split. A pending load counts as work of this kind even when its block is the
 line's last, because the frame does not tell.
 
 The iterators handed over, by beats or by COPY, carry the line last key and
@@ -1610,7 +1616,7 @@ and error address. The errors are listed below.
      - Fatal status and interrupt
    * - A list line not strictly increasing, in itself or against the
        iterator's last key, or a packed line that is malformed (section
-       7.5, not built)
+       7.5)
      - List checker
      - The query ends with LIST_ORDER
    * - Offsets decreasing, an offset above E (in lines for a packed
@@ -1767,11 +1773,11 @@ budget.
        runs, the tuple count, the cycles from doorbell to completion record
        and the CYCLES counter, and then their ratio. It reports neither E,
        the chunk count, the entries per chunk nor the window occupancy.
-   * - Design goal of the packed lists (section 7.5, not built): on the
+   * - Design goal of the packed lists (section 7.5): on the
        seek-bound query's graph and on the triangle listing of the R-MAT
        graph with a hub, the packed run reads fewer lines than the plain
        run and takes at most 1.25 times its cycles, on the default build
-     - Not measured, since nothing is built. A packed list starts on a line
+     - Not measured yet. A packed list starts on a line
        of its own and a line holds up to 64 IDs, so a list of more than 16
        IDs with steps of a few bits takes fewer lines than its plain form,
        which also shares its first and last lines with other lists. A
@@ -1791,7 +1797,7 @@ budget.
 Every pipeline stage holds at most about one 32-bit add or compare, which
 takes about 1.1 ns at the slow corner. tg_seek and tg_isect have three stages
 each, and the crossbars are registered on both sides. The decode pipeline of
-the packed lists (not built) keeps the rule for carry-propagate adds and
+the packed lists keeps the rule for carry-propagate adds and
 compares, and places up to six levels of carry-save compressors in a stage
 without one (Lane datasheet, section 17.4). The default build meets the
 clock by the layout estimate and misses it in the unbuffered netlist. The
@@ -1896,7 +1902,7 @@ RTL's records.
      - One 1R1W RAM of QUERIES x 2 x ROOT_NODES next pointers of 9 bits,
        and one linked flag per root node in flops
      - 2.4 KiB
-   * - Packed lists, planned (section 7.5, not built)
+   * - Packed lists (section 7.5)
      - Per iterator 33 more frame bits (the line last key and its valid
        bit), so a frame word of 1,447 bits in 23 macro columns instead of
        21. Per pair buffer word 128 more bits for the decoded block's

@@ -178,9 +178,7 @@ The format byte lies in the upper bits of the 8-byte E field of release 1.0,
 which had to be below 2^40, so a plan written for that release reads as
 plain. A packed relation must have E below 2^34 lines, because the lane
 numbers its IDs with 40-bit positions (section 4.9). A plan that breaks
-either rule is refused with fault FORMAT. Until the lanes decode packed
-lists, this release also refuses format 1 with fault FORMAT, so a packed
-plan never runs as a plain one.
+either rule is refused with fault FORMAT.
 
 The variable record is laid out as below.
 
@@ -326,18 +324,15 @@ complete records. Each root key is reported once, however the work was
 divided. The completion record's count field holds the number of group
 records written.
 
-4.9 Packed relations *(not built)*
-----------------------------------
+4.9 Packed relations
+--------------------
 
 A packed relation keeps the offset array of section 4.1, but its neighbor
 array is a sequence of 64-byte lines, and E counts those lines. Entry k of
 the offset array holds a line index in the same 40-bit field, so the list of
 vertex k is the lines ``[off[k], off[k+1])`` and every list starts on a new
 line. Line i is stored at byte ``nbr_base + 64i``. A list with
-off[k] = off[k+1] is empty, and no line is read for it. Packed relations are
-specified ahead of their design. This release does not build them in the
-lanes, and its command unit refuses a plan with a packed relation (section
-4.2).
+off[k] = off[k+1] is empty, and no line is read for it.
 
 Each line holds a header and one to four blocks. A block holds 1 to 16 IDs
 of the list as its first key in 32 bits, followed by a delta for each later
@@ -707,7 +702,7 @@ Code  Name         Check that failed
 13    READ         the descriptor or plan read answered an error
 14    MASK         no mask bit names the variable itself or a later one
 15    OPENS        no variable is the source of more than four atoms
-16    FORMAT       every relation's format is 0, or 1 with E below 2^34 once packed lists are built
+16    FORMAT       every relation's format is 0, or 1 with E below 2^34
 ===== ============ ============================================================
 
 7 Concurrent requests

@@ -1637,10 +1637,11 @@ gallops, so it costs one line more than the bound of section 3.4 in the worst
 case. Every other search starts in the gallop phase from a block that the
 context has already compared.
 
-Packed lists are specified in section 17 and are not built in this release.
+The merge stream engine takes only leaves whose two lists are plain, and a
+leaf with a packed atom runs as step operations.
 
-17 Packed list decode *(not built)*
-===================================
+17 Packed list decode
+=====================
 
 17.1 Placement
 --------------
@@ -1672,8 +1673,9 @@ join (tg_unpack_join) then passes the decoded line, which entered the lane
 nine cycles earlier, and holds the bypassing response in a FIFO of nine
 entries. At most one response enters the lane per cycle, so no window of W
 cycles brings more than W + 9 responses to the join, and nine entries never
-overflow. A local operation enters P0 only in a cycle in which neither
-source has a response. In a query set without packed relations the FIFO
+overflow. A local operation enters P0 only in a cycle in which no response
+is at stage B, none leaves the decoder and none is held in the FIFO, so it
+also waits in a cycle in which a packed line enters the decoder. In a query set without packed relations the FIFO
 stays empty, and in a mixed one a plain response waits at most nine cycles.
 
 A packed line therefore reaches P0 nine cycles later than a plain one, in
@@ -1897,10 +1899,13 @@ position and the line of the read.
 
 Each iterator of the frame (section 9) gains the last key of the line that
 holds its position (32 bits) and its valid bit, so an iterator is 186 bits
-and a frame 1447 bits with BLOCK_IDS = 16. The write-back of LOAD, ISECT,
-and SEEK of a packed atom sets them from ``dec.line_last`` when the
-new position lies in the decoded line, and clears the valid bit when it
-moves into another line. ENTER and OPEN clear it. The ITER beat of a
+and a frame 1447 bits with BLOCK_IDS = 16. The write-back of LOAD and ISECT
+of a packed atom sets them from ``dec.line_last`` when the new position lies
+in the decoded line, and clears the valid bit when it moves into another
+line. A SEEK that finds a key clears the valid bit, because the found line
+may be one read in an earlier step, and the compare of the found block,
+which reads that line with its fields from the pair buffer, sets it again.
+ENTER and OPEN clear it. The ITER beat of a
 hand-over (section 12.6) carries the two fields above the begin, at bits
 185:153, and COPY copies them with the frame. For a HALF or REST hand-over
 of a packed driver the prior position of the head beat is the first

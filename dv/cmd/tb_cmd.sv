@@ -12,8 +12,8 @@ module tb_cmd;
   localparam int FAULT_CODES = 17;
   localparam int FORMAT_OFFSET = 29;
   localparam logic [63:0] PACKED_E_LIMIT = 64'h4_0000_0000;
-  // This release refuses format 1 as well as the reserved formats
-  localparam bit PACKED_ACCEPTED = 1'b0;
+  // Format 1 is accepted with E below the packed line limit
+  localparam bit PACKED_ACCEPTED = 1'b1;
 
   // ==========================================================================
   // Clock, reset and the units
@@ -1118,11 +1118,17 @@ module tb_cmd;
     host_config(3, 3);
     for (int format = 0; format < 256; format++) begin
       desc_t d;
+      int    r;
+      bit    fits;
       d = make_valid(1);
-      plan_put(d, 32 * $urandom_range(field(d, 4) - 1) + FORMAT_OFFSET, 1, 64'(format));
+      r = $urandom_range(field(d, 4) - 1);
+      plan_put(d, 32 * r + FORMAT_OFFSET, 1, 64'(format));
+      fits = plan_get(d, 32 * r + 24, 5) < PACKED_E_LIMIT;
       submit(d, SC_NORMAL, 5);
       if (format < 2 || format == 255) begin
-        if (descs[produced-1].fault != (format == 0 ? FAULT_NONE : FAULT_FORMAT)) begin
+        if (descs[produced-1].fault
+            != ((format == 0 || (format == 1 && PACKED_ACCEPTED && fits)) ? FAULT_NONE
+                                                                          : FAULT_FORMAT)) begin
           errors++;
           $error("format %0d: checks give fault %0d", format, descs[produced-1].fault);
         end

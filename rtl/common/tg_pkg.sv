@@ -47,8 +47,8 @@ package tg_pkg;
   localparam int SPLIT_BEAT_W  = 256;
   localparam int WORK_LOG_W    = 6;
 
-  // The command unit refuses packed relations until the lane decodes them
-  localparam bit PACKED_LISTS  = 1'b0;
+  // The lanes decode packed lists, so the command unit accepts them
+  localparam bit PACKED_LISTS  = 1'b1;
 
   localparam int CTX_TOTAL     = LANES * CTX_PER_LANE;
 
