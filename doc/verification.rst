@@ -958,8 +958,9 @@ top_ctx4_packed_split_last_line), a directed kill timed to a line inside the
 decode pipeline, the packed cases of the seek testbench, and the mutants of
 the new RTL. The split storms and the abort lines over packed relations reach
 those cases only at random. The cover points of packed lines (section 5) are
-listed as known misses in ``dv/coverage.known`` while no test of the coverage
-list reads a packed relation.
+reached by top_lane1_packed_corner and top_lane1_packed_triangle_s6, the two
+packed tests of ``dv/coverage.list``, which passed in Verilator and together
+hit all eight.
 
 4 Design review coverage
 ========================
