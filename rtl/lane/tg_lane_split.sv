@@ -78,6 +78,7 @@ module tg_lane_split
   localparam int BEAT_QUEUE = 4;
   localparam int ROOM_W = $clog2(BEAT_QUEUE + 1);
   localparam int SPAN_LOG_W = $clog2(POS_W + 1);
+  localparam int SPAN_LO_W = POS_W / 2;
 
   typedef enum logic [2:0] {
     SP_IDLE,
@@ -111,6 +112,9 @@ module tg_lane_split
   logic [LEVEL_W-1:0] a_depth;
   logic               a_deeper;
   logic [    POS_W:0] a_span;
+  logic [ SPAN_LO_W:0] a_span_lo;
+  logic [POS_W-SPAN_LO_W:0] a_span_hi;
+  logic [POS_W-SPAN_LO_W:0] a_span_hi1;
   logic               a_done;
   logic               a_survivors;
   logic               a_block;
@@ -159,13 +163,19 @@ module tg_lane_split
     a_ctx       <= b_ctx;
     a_depth     <= b_depth;
     a_deeper    <= b_deeper;
-    a_span      <= {1'b0, b_stop} - {1'b0, b_pos};
+    a_span_lo   <= {1'b0, b_stop[SPAN_LO_W-1:0]} - {1'b0, b_pos[SPAN_LO_W-1:0]};
+    a_span_hi   <= {1'b0, b_stop[POS_W-1:SPAN_LO_W]} - {1'b0, b_pos[POS_W-1:SPAN_LO_W]};
+    a_span_hi1  <= {1'b0, b_stop[POS_W-1:SPAN_LO_W]} + {1'b1, ~b_pos[POS_W-1:SPAN_LO_W]};
     a_done      <= b_done;
     a_survivors <= b_survivors;
     a_block     <= b_block;
     a_packed    <= b_packed;
     a_midline   <= b_midline;
   end
+
+  // The span is subtracted in halves, the upper one both with and without
+  // the borrow of the lower.
+  assign a_span = {a_span_lo[SPAN_LO_W] ? a_span_hi1 : a_span_hi, a_span_lo[SPAN_LO_W-1:0]};
 
   logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 more;
   logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 stuck;

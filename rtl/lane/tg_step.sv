@@ -46,7 +46,9 @@ module tg_step
   // +1) into the high half, which is formed for each of the three carries.
   function automatic logic [LEN_LO_W+1:0] ceil_low(input logic [LEN_LO_W-1:0] stop,
                                                    input logic [LEN_LO_W-1:0] start);
-    return (LEN_LO_W + 2)'(stop) + (LEN_LO_W + 2)'(~start) + (LEN_LO_W + 2)'(LINE_IDS);
+    logic [LEN_LO_W-1:0] start_inv;
+    start_inv = ~start;
+    return (LEN_LO_W + 2)'(stop) + (LEN_LO_W + 2)'(start_inv) + (LEN_LO_W + 2)'(LINE_IDS);
   endfunction
 
   function automatic logic [POS_W-1:0] ceil_lines(input logic [LEN_LO_W+1:0] low,
@@ -83,6 +85,7 @@ module tg_step
   keys_t                                                                p2_keys;
   scratch_t                                                             p2_sc;
   iter_t                                                                p2_it;
+  logic       [  BLK_W-1:0]                                             p2_block;
   logic       [  POS_W-1:0]                                             p2_drv_pos;
   logic       [  POS_W-1:0]                                             p2_drv_end;
   logic       [LEVEL_W-1:0]                                             p2_target_depth;
@@ -125,6 +128,7 @@ module tg_step
       .p2_keys        (p2_keys),
       .p2_sc          (p2_sc),
       .p2_it          (p2_it),
+      .p2_index       (p2_block),
       .p2_drv_pos     (p2_drv_pos),
       .p2_drv_end     (p2_drv_end),
       .p2_target_depth(p2_target_depth),
@@ -155,7 +159,6 @@ module tg_step
   /* verilator lint_on UNUSEDSIGNAL */
   logic   [  LEVEL_W-1:0] p2_d;
   logic   [   LEVELS-1:0] below;
-  logic   [    BLK_W-1:0] p2_block;
   logic   [    POS_W-1:0] p2_last_pos;
   logic   [    BLK_W-1:0] p2_last_index;
   logic   [    ATOMS-1:0] p2_atom_packed;
@@ -184,7 +187,6 @@ module tg_step
       p2_atom_packed[a] = rel[p2.query][p2_var.atoms[a].rel].is_packed;
     end
     p2_drv_packed = p2_atom_packed[p2_fr.driver];
-    p2_block      = p2.is_packed ? BLK_W'(p2_it.pos[POS_W-1:6]) : p2_it.pos[POS_W-1:SLOT_W];
     p2_last_pos   = p2_it.end_pos - POS_W'(1);
     p2_last_index = p2.is_packed ? BLK_W'(p2_last_pos[POS_W-1:6]) : p2_last_pos[POS_W-1:SLOT_W];
     drv_keys      = line_block(p2.data, p2.is_packed ? p2.dec.sub[SUB_W-1:0] : p2_block[SUB_W-1:0]);

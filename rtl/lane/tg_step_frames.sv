@@ -24,6 +24,7 @@ module tg_step_frames
     output keys_t                  p2_keys,
     output scratch_t               p2_sc,
     output iter_t                  p2_it,
+    output logic     [  BLK_W-1:0] p2_index,
     output logic     [  POS_W-1:0] p2_drv_pos,
     output logic     [  POS_W-1:0] p2_drv_end,
     output logic     [LEVEL_W-1:0] p2_target_depth,
@@ -299,6 +300,8 @@ module tg_step_frames
     p2_keys         <= p1_keys;
     p2_sc           <= scratch_rd;
     p2_it           <= p1_it;
+    // Block index of the position, a line index for a packed list
+    p2_index        <= p1.is_packed ? BLK_W'(p1_it.pos[POS_W-1:6]) : p1_it.pos[POS_W-1:SLOT_W];
     // The driver's position has already moved past the block being resolved,
     // so its remainder is counted from the block's first position.
     p2_drv_pos      <= p1_frd.block_pos;

@@ -34,7 +34,9 @@ module tg_unpack_join
   localparam int DEPTH = UNPACK_STAGES;
   localparam int PTR_W = $clog2(DEPTH);
 
-  line_rsp_t             ring    [DEPTH];
+  // Nine responses in flops, kept as a vector so that synthesis does not
+  // take the ring for a RAM
+  line_rsp_t [DEPTH-1:0] ring;
   logic      [PTR_W-1:0] head;
   logic      [PTR_W-1:0] tail;
   logic                  push;
