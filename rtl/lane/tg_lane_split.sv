@@ -39,6 +39,7 @@ module tg_lane_split
     // Only the driver iterator, bounds, masks and done flag are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input frame_t               sum_frame,
+    input logic                 sum_packed,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // operations into the local slot
@@ -77,6 +78,7 @@ module tg_lane_split
   localparam int BEAT_QUEUE = 4;
   localparam int ROOM_W = $clog2(BEAT_QUEUE + 1);
   localparam int SPAN_LOG_W = $clog2(POS_W + 1);
+  localparam int SPAN_LO_W = POS_W / 2;
 
   typedef enum logic [2:0] {
     SP_IDLE,
@@ -102,15 +104,22 @@ module tg_lane_split
   logic               b_done;
   logic               b_survivors;
   logic               b_block;
+  logic               b_packed;
+  logic               b_midline;
 
   logic               a_valid;
   logic [  CTX_W-1:0] a_ctx;
   logic [LEVEL_W-1:0] a_depth;
   logic               a_deeper;
   logic [    POS_W:0] a_span;
+  logic [ SPAN_LO_W:0] a_span_lo;
+  logic [POS_W-SPAN_LO_W:0] a_span_hi;
+  logic [POS_W-SPAN_LO_W:0] a_span_hi1;
   logic               a_done;
   logic               a_survivors;
   logic               a_block;
+  logic               a_packed;
+  logic               a_midline;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,6 +140,13 @@ module tg_lane_split
       b_pos  <= sum_frame.iter[sum_frame.driver].pos;
       b_stop <= sum_frame.iter[sum_frame.driver].end_pos;
     end
+    // A packed driver inside a line keeps the rest of it, so its work
+    // starts at the next line boundary.
+    b_packed  <= sum_packed;
+    b_midline <= sum_packed && (sum_frame.iter[sum_frame.driver].pos[5:0] != '0);
+    if (sum_packed && (sum_frame.iter[sum_frame.driver].pos[5:0] != '0)) begin
+      b_pos <= {sum_frame.iter[sum_frame.driver].pos[POS_W-1:6] + (POS_W - 6)'(1), 6'd0};
+    end
     b_ctx    <= sum_ctx;
     b_depth  <= sum_depth;
     b_deeper <= sum_deeper;
@@ -147,13 +163,22 @@ module tg_lane_split
     a_ctx       <= b_ctx;
     a_depth     <= b_depth;
     a_deeper    <= b_deeper;
-    a_span      <= {1'b0, b_stop} - {1'b0, b_pos};
+    a_span_lo   <= {1'b0, b_stop[SPAN_LO_W-1:0]} - {1'b0, b_pos[SPAN_LO_W-1:0]};
+    a_span_hi   <= {1'b0, b_stop[POS_W-1:SPAN_LO_W]} - {1'b0, b_pos[POS_W-1:SPAN_LO_W]};
+    a_span_hi1  <= {1'b0, b_stop[POS_W-1:SPAN_LO_W]} + {1'b1, ~b_pos[POS_W-1:SPAN_LO_W]};
     a_done      <= b_done;
     a_survivors <= b_survivors;
     a_block     <= b_block;
+    a_packed    <= b_packed;
+    a_midline   <= b_midline;
   end
 
+  // The span is subtracted in halves, the upper one both with and without
+  // the borrow of the lower.
+  assign a_span = {a_span_lo[SPAN_LO_W] ? a_span_hi1 : a_span_hi, a_span_lo[SPAN_LO_W-1:0]};
+
   logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 more;
+  logic [CTX_PER_LANE-1:0][LEVELS-1:0]                 stuck;
   logic [CTX_PER_LANE-1:0][LEVELS-1:0][WORK_LOG_W-1:0] wlog;
   logic                                                decide_done;
   logic                                                decide_refused;
@@ -164,22 +189,30 @@ module tg_lane_split
   // bit of its own depth, because that hint is fresh.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      more <= '0;
+      more  <= '0;
+      stuck <= '0;
     end else begin
       for (int c = 0; c < CTX_PER_LANE; c++) begin
         logic refused;
         refused = decide_refused && (donor == CTX_W'(c));
         if (ctx_alloc[c]) begin
-          more[c] <= '0;
+          more[c]  <= '0;
+          stuck[c] <= '0;
         end else if (a_valid && (a_ctx == CTX_W'(c))) begin
           logic drive;
           drive = !a_done && !a_span[POS_W] && (a_span != '0);
           for (int d = 0; d < LEVELS; d++) begin
-            if (LEVEL_W'(d) == a_depth) more[c][d] <= drive || a_survivors || a_block;
-            else if (refused || ((LEVEL_W'(d) > a_depth) && !a_deeper)) more[c][d] <= 1'b0;
+            if (LEVEL_W'(d) == a_depth) begin
+              more[c][d]  <= drive || a_survivors || a_block;
+              stuck[c][d] <= a_midline && !a_done && !drive;
+            end else if (refused || ((LEVEL_W'(d) > a_depth) && !a_deeper)) begin
+              more[c][d]  <= 1'b0;
+              stuck[c][d] <= 1'b0;
+            end
           end
         end else if (refused) begin
-          more[c] <= '0;
+          more[c]  <= '0;
+          stuck[c] <= '0;
         end
       end
     end
@@ -188,7 +221,10 @@ module tg_lane_split
   always_ff @(posedge clk) begin
     logic [SPAN_LOG_W-1:0] bits;
     bits = '0;
-    for (int i = 0; i < POS_W; i++) if (a_span[i]) bits = SPAN_LOG_W'(i + 1);
+    // A packed span counts 16 positions to a line of 64
+    for (int i = 0; i < POS_W; i++) begin
+      if (a_packed ? ((i >= 2) && a_span[i]) : a_span[i]) bits = SPAN_LOG_W'(a_packed ? i - 1 : i + 1);
+    end
     for (int c = 0; c < CTX_PER_LANE; c++) begin
       if (a_valid && (a_ctx == CTX_W'(c))) begin
         wlog[c][a_depth] <= (!a_done && !a_span[POS_W]) ? WORK_LOG_W'(bits) : WORK_LOG_W'(1);
@@ -211,13 +247,18 @@ module tg_lane_split
         logic [LEVELS-1:0] avail;
         logic              found;
         found = 1'b0;
-        for (int d = 0; d < LEVELS; d++) avail[d] = more[c][d] && (LEVEL_W'(d) <= ctx_depth[c]);
+        for (int d = 0; d < LEVELS; d++) begin
+          avail[d] = (more[c][d] || stuck[c][d]) && (LEVEL_W'(d) <= ctx_depth[c]);
+        end
         ctx_log[c] <= '0;
         ctx_nr[c]  <= ctx_near[c];
+        // A context whose shallowest depth with work is stuck has none to give
         for (int d = LEVELS - 1; d >= 0; d--) begin
-          if (avail[d]) ctx_log[c] <= wlog[c][d];
+          if (avail[d]) begin
+            ctx_log[c] <= wlog[c][d];
+            found = !stuck[c][d];
+          end
         end
-        found = (avail != '0);
         ctx_ok[c] <= found && ctx_run[c] && (ctx_epoch[c] == epoch[ctx_query[c]])
                   && !kill[ctx_query[c]];
       end
@@ -567,7 +608,13 @@ module tg_lane_split
       used             <= split_push && split_group_used;
     end
     if (state == SP_IDLE) used <= 1'b0;
-    hand_prior <= ((hand.form == HAND_BLOCK) ? hand.rpos : hand.start) - POS_W'(1);
+    // The prior position of a packed list is the first of the line before.
+    if (hand.is_packed) begin
+      hand_prior <= {(((hand.form == HAND_BLOCK) ? hand.rpos[POS_W-1:6] : hand.start[POS_W-1:6])
+                      - (POS_W - 6)'(1)), 6'd0};
+    end else begin
+      hand_prior <= ((hand.form == HAND_BLOCK) ? hand.rpos : hand.start) - POS_W'(1);
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -9,6 +9,7 @@ module tg_step_frames
     input  logic                                                          clk,
     input  logic                                                          rst_n,
     input  query_t [QUERIES-1:0]                                          qry,
+    input  rel_t   [QUERIES-1:0][RELATIONS-1:0]                           rel,
     input  var_t   [QUERIES-1:0][DEPTHS-1:0]                              plan_var,
     output logic   [QUERIES-1:0][DEPTHS-1:0][OPEN_CNT_W-1:0]              open_n,
     output logic   [QUERIES-1:0][DEPTHS-1:0][ MAX_OPENS-1:0][LEVEL_W-1:0] open_depth,
@@ -23,6 +24,7 @@ module tg_step_frames
     output keys_t                  p2_keys,
     output scratch_t               p2_sc,
     output iter_t                  p2_it,
+    output logic     [  BLK_W-1:0] p2_index,
     output logic     [  POS_W-1:0] p2_drv_pos,
     output logic     [  POS_W-1:0] p2_drv_end,
     output logic     [LEVEL_W-1:0] p2_target_depth,
@@ -74,6 +76,19 @@ module tg_step_frames
           end
         end
         open_n[q][s] <= OPEN_CNT_W'(found);
+      end
+    end
+  end
+
+  // Packed atoms of every variable, for the split scan
+  logic [QUERIES-1:0][DEPTHS-1:0][ATOMS-1:0] atom_packed;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUERIES; q++) begin
+      for (int s = 0; s < DEPTHS; s++) begin
+        for (int a = 0; a < ATOMS; a++) begin
+          atom_packed[q][s][a] <= rel[q][plan_var[q][s].atoms[a].rel].is_packed;
+        end
       end
     end
   end
@@ -206,6 +221,12 @@ module tg_step_frames
   seek_in_t                p2_seek;
   isect_in_t               p2_isect;
   unpack_t                 p2_dec_b;
+  logic      [ BLK_W-1:0]  p1_line_pos;
+  logic      [ BLK_W-1:0]  p1_line_read;
+  logic                    p1_after_a;
+  logic                    p1_after_b;
+  logic                    p2_after_a;
+  logic                    p2_after_b;
 
   always_comb begin
     p1_target_depth = open_depth[p1.query][p1.depth][p1.sub];
@@ -234,17 +255,28 @@ module tg_step_frames
     p1_seek.end_pos  = p1_it.end_pos;
     if (p1.op == OP_LOAD) begin
       p1_seek.state.phase   = SEEK_CHECK;
-      p1_seek.state.probe_a = p1_it.pos[POS_W-1:SLOT_W];
+      p1_seek.state.probe_a = p1.is_packed ? BLK_W'(p1_it.pos[POS_W-1:6])
+                                           : p1_it.pos[POS_W-1:SLOT_W];
       p1_seek.target        = p1_frd.lb;
     end else begin
       p1_seek.state  = scratch_rd.state;
       p1_seek.target = scratch_rd.target;
     end
 
+    // A packed line lies wholly at or after the position when it is a later
+    // line, or the position's own line with the position at its first slot.
+    // A PRIOR reads the line before the position.
+    p1_line_pos  = BLK_W'(p1_it.pos[POS_W-1:6]);
+    p1_line_read = (p1.op == OP_SEEK) ? scratch_rd.state.probe_a : p1_line_pos;
+    p1_after_a   = (p1.op != OP_PRIOR) && ((p1_line_read > p1_line_pos)
+                || ((p1_line_read == p1_line_pos) && (p1_it.pos[5:0] == '0)));
+    p1_after_b   = (scratch_rd.state.probe_b > p1_line_pos)
+                || ((scratch_rd.state.probe_b == p1_line_pos) && (p1_it.pos[5:0] == '0));
+
     p1_isect.cand     = p1_frd.cand;
     p1_isect.unres    = p1_frd.unres;
     p1_isect.is_packed = p1.is_packed;
-    p1_isect.block    = p1_it.pos[POS_W-1:SLOT_W];
+    p1_isect.block    = p1.is_packed ? BLK_W'(p1_it.pos[POS_W-1:6]) : p1_it.pos[POS_W-1:SLOT_W];
     p1_isect.from_pos = p1_it.pos;
     p1_isect.end_pos  = p1_it.end_pos;
   end
@@ -268,6 +300,8 @@ module tg_step_frames
     p2_keys         <= p1_keys;
     p2_sc           <= scratch_rd;
     p2_it           <= p1_it;
+    // Block index of the position, a line index for a packed list
+    p2_index        <= p1.is_packed ? BLK_W'(p1_it.pos[POS_W-1:6]) : p1_it.pos[POS_W-1:SLOT_W];
     // The driver's position has already moved past the block being resolved,
     // so its remainder is counted from the block's first position.
     p2_drv_pos      <= p1_frd.block_pos;
@@ -276,6 +310,8 @@ module tg_step_frames
     p2_target_atom  <= p1_target_atom;
     p2_seek         <= p1_seek;
     p2_isect        <= p1_isect;
+    p2_after_a      <= p1_after_a;
+    p2_after_b      <= p1_after_b;
   end
 
   // ==========================================================================
@@ -290,7 +326,9 @@ module tg_step_frames
   logic             list_op;
   logic [BLK_W-1:0] check_block_a;
 
-  assign list_op       = (p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT);
+  // Every packed line read is checked, a PRIOR's included.
+  assign list_op       = (p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT)
+                      || ((p2.op == OP_PRIOR) && p2.is_packed);
   assign check_block_a = (p2.op == OP_SEEK) ? p2_sc.state.probe_a : p2_it.pos[POS_W-1:SLOT_W];
 
   tg_seek u_seek (
@@ -327,6 +365,9 @@ module tg_step_frames
       .end_pos   (p2_it.end_pos),
       .last_valid(p2_it.last_valid),
       .last_key  (p2_it.last_key),
+      .is_packed (p2.is_packed),
+      .dec       (p2.dec),
+      .line_after(p2_after_a),
       .out_valid (check_a_valid),
       .bad       (check_a_bad)
   );
@@ -341,6 +382,9 @@ module tg_step_frames
       .end_pos   (p2_it.end_pos),
       .last_valid(p2_it.last_valid),
       .last_key  (p2_it.last_key),
+      .is_packed (p2.is_packed),
+      .dec       (p2_dec_b),
+      .line_after(p2_after_b),
       .out_valid (check_b_valid),
       .bad       (check_b_bad)
   );
@@ -348,6 +392,14 @@ module tg_step_frames
   // ==========================================================================
   // Split scan, P1 to P5
   // ==========================================================================
+  // The root range of depth 0 is never packed.
+  logic [LEVELS-1:0] scan_drv_packed;
+
+  always_comb begin
+    for (int d = 0; d < LEVELS; d++) begin
+      scan_drv_packed[d] = (d != 0) && atom_packed[p1.query][d][frame_rd[d].driver];
+    end
+  end
 
   tg_split_scan u_scan (
       .clk     (clk),
@@ -357,6 +409,8 @@ module tg_step_frames
       .p1_pend (p1.pend),
       .p1_depth(p1.depth),
       .p1_seek_other((p1.pend == OP_SEEK) && !scratch_rd.driver),
+      .p1_drv_packed(scan_drv_packed),
+      .p1_ratom_packed(atom_packed[p1.query][p1.depth][frame_rd[p1.depth].ratom]),
       .frame_rd(frame_rd),
       .p5_scan (scan)
   );
