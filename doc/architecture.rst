@@ -526,7 +526,10 @@ base plus the position shifted down by six instead of four. Each iterator
 also keeps the last key of the line that holds its position, with a valid
 bit, so that a later target at or below it is known to lie in that line
 without a probe. Every write-back that decodes that line for the iterator
-sets it, and a move of the position into another line clears it.
+sets it, and a move of the position into another line clears it. A SEEK
+that finds a key clears it too, and the compare of the found block, which
+reads that line from the pair buffer, sets it again (Lane datasheet,
+section 17.8).
 
 The last key of a packed iterator is the key just before its position, or
 at the first position of a line possibly an earlier key of the list. A
@@ -1110,14 +1113,19 @@ the driver's end, because it does not see a pending load.
 The rest of the donor's current line is driver work at that depth that no
 form hands over. When the driver's range holds no line beyond that first
 position, but its position lies inside a line or a load is pending, the
-depth holds work and no form applies. That depth is then the split depth,
-and the split is refused. Neither SURV nor BLOCK at that depth nor any form
-at a deeper depth is taken, because the donor's later blocks at that depth
-would then follow the handed keys in the commit order. The summary
-advertises no work for a context whose shallowest depth with work is such a
-depth by its position. A depth that only a pending load makes one is found
-by the scan, which refuses the split. A pending load counts as work of this kind even when its block is the
-line's last, because the frame does not tell.
+depth holds work and no form applies. In an ordered query that depth is
+then the split depth, and the split is refused. Neither SURV nor BLOCK at
+that depth nor any form at a deeper depth is taken, because the donor's
+later blocks at that depth would then follow the handed keys in the commit
+order. The summary advertises no work for a context of an ordered query
+whose shallowest depth with work is such a depth by its position. A depth
+that only a pending load makes one is found by the scan, which refuses the
+split. A pending load counts as work of this kind even when its block is
+the line's last, because the frame does not tell. In a query that is not
+ordered the depth is passed over like a plain depth whose driver has no
+range left, and SURV, BLOCK and the deeper depths split as usual, because
+the donor's later blocks hold keys above every handed one and only their
+order of commit would differ.
 
 The iterators handed over, by beats or by COPY, carry the line last key and
 its valid bit. The recipient of a HALF or REST range reads, with PRIOR, the
@@ -1128,8 +1136,9 @@ position, so a BLOCK hand-over gives the resolving atom's position and last
 key as the frame holds them, without the step past the compared block that
 a plain atom needs (section 9.2).
 
-A split request that reaches a packed donor on the last line of its driver
-range, with blocks of that line still to load, is therefore refused, and one
+A split request that reaches a packed donor of an ordered query on the last
+line of its driver range, with blocks of that line still to load, is
+therefore refused, and one
 that reaches a donor on its last key at every depth is refused as before. A
 donor whose packed driver has loaded the line's last block, so that its
 position has reached the driver's end, has no driver work at that depth,

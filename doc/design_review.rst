@@ -804,9 +804,8 @@ design work by working concrete cases through the plan, with the seek bound
 recomputed. The rows below are the faults found, and the specification
 carries each fix (Interface Datasheet, sections 4.9 to 4.12,
 Microarchitecture, sections 7.5 and 9.5, and Lane datasheet, section 17).
-Of the change, the command unit's format check and the decode pipeline
-with its testbench are built, and the lane does not yet use the pipeline,
-so most tests named below are known failures or still to be written.
+The change is built, and the tests named below that the tests lists do
+not hold yet are still to be written.
 
 .. list-table::
    :header-rows: 1
@@ -927,8 +926,9 @@ specification.
        as plain IDs with no status.
      - Medium, the specification contradicts the block
      - tg_cmd checks the format byte of every relation record and refuses
-       any value above 1 with FORMAT. Until the lanes decode packed lists it
-       refuses format 1 as well, so a packed plan never runs as plain IDs.
+       any value above 1 with FORMAT. Until the lanes decoded packed lists it
+       refused format 1 as well, so a packed plan never ran as plain IDs.
+       Format 1 is now accepted with E below 2^34.
      - cmd_* (every format value from 0 to 255, E of 2^34 - 1 and 2^34) and
        top_lane1_packed_format (format bytes 2 and 255 and a packed E of
        2^34).

@@ -1673,9 +1673,8 @@ join (tg_unpack_join) then passes the decoded line, which entered the lane
 nine cycles earlier, and holds the bypassing response in a FIFO of nine
 entries. At most one response enters the lane per cycle, so no window of W
 cycles brings more than W + 9 responses to the join, and nine entries never
-overflow. A local operation enters P0 only in a cycle in which no response
-is at stage B, none leaves the decoder and none is held in the FIFO, so it
-also waits in a cycle in which a packed line enters the decoder. In a query set without packed relations the FIFO
+overflow. A local operation enters P0 only in a cycle in which neither
+source has a response. In a query set without packed relations the FIFO
 stays empty, and in a mixed one a plain response waits at most nine cycles.
 
 A packed line therefore reaches P0 nine cycles later than a plain one, in

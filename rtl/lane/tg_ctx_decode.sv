@@ -99,8 +99,8 @@ module tg_ctx_decode
       .held        (held)
   );
 
-  // A local operation takes P0 only when no response could: none at stage B,
-  // none leaving the decoder and none held.
-  assign busy = rsp_valid || dec_valid || (held != '0);
+  // A local operation takes P0 only in a cycle in which the join passes no
+  // response.
+  assign busy = (rsp_valid && !to_decode) || dec_valid || (held != '0);
 
 endmodule

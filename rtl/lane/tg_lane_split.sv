@@ -143,7 +143,8 @@ module tg_lane_split
     // A packed driver inside a line keeps the rest of it, so its work
     // starts at the next line boundary.
     b_packed  <= sum_packed;
-    b_midline <= sum_packed && (sum_frame.iter[sum_frame.driver].pos[5:0] != '0);
+    b_midline <= sum_packed && (sum_frame.iter[sum_frame.driver].pos[5:0] != '0)
+              && qry[ctx_query[sum_ctx]].ordered;
     if (sum_packed && (sum_frame.iter[sum_frame.driver].pos[5:0] != '0)) begin
       b_pos <= {sum_frame.iter[sum_frame.driver].pos[POS_W-1:6] + (POS_W - 6)'(1), 6'd0};
     end

@@ -15,6 +15,7 @@ module tg_split_scan
     input  logic                 p1_seek_other,
     input  logic   [ LEVELS-1:0] p1_drv_packed,
     input  logic                 p1_ratom_packed,
+    input  logic                 p1_ordered,
     // Only the driver iterators, bounds, masks and done flags are scanned.
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_t [ DEPTHS-1:0] frame_rd,
@@ -39,6 +40,7 @@ module tg_split_scan
   logic [ LEVELS-1:0]                s2_done;
   logic [ LEVELS-1:0][BLOCK_IDS-1:0] s2_mask;
   logic [ LEVELS-1:0]                s2_packed;
+  logic                              s2_ordered;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -52,6 +54,7 @@ module tg_split_scan
     s2_cur    <= p1_depth;
     s2_pend   <= p1_pend;
     s2_packed <= p1_drv_packed;
+    s2_ordered <= p1_ordered;
     for (int d = 0; d < LEVELS; d++) begin
       if (d == 0) begin
         s2_pos[d]  <= frame_rd[d].iter[0].pos;
@@ -80,6 +83,7 @@ module tg_split_scan
   logic [ LEVELS-1:0][BLOCK_IDS-1:0] s3_mask;
   logic [ LEVELS-1:0]                s3_packed;
   logic [ LEVELS-1:0]                s3_midline;
+  logic                              s3_ordered;
   logic                              s2_advance;
 
   assign s2_advance = (s2_pend == OP_LOAD) || (s2_pend == OP_ROOT) || (s2_pend == OP_PRIOR);
@@ -99,6 +103,7 @@ module tg_split_scan
     s3_done <= s2_done;
     s3_mask <= s2_mask;
     s3_packed <= s2_packed;
+    s3_ordered <= s2_ordered;
     // A packed driver keeps the rest of its current line, so its first
     // position beyond the current block is a line boundary.
     for (int d = 0; d < LEVELS; d++) begin
@@ -133,6 +138,7 @@ module tg_split_scan
   logic [ LEVELS-1:0][BLOCK_IDS-1:0] s4_mask;
   logic [ LEVELS-1:0]                s4_packed;
   logic [ LEVELS-1:0]                s4_midline;
+  logic                              s4_ordered;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,6 +157,7 @@ module tg_split_scan
     s4_mask  <= s3_mask;
     s4_packed <= s3_packed;
     s4_midline <= s3_midline;
+    s4_ordered <= s3_ordered;
     // Halves of stop - start and stop + start, each without the carry of
     // the lower half
     for (int d = 0; d < LEVELS; d++) begin
@@ -200,11 +207,13 @@ module tg_split_scan
       // for a window credit with GROUP pending still gives its survivors.
       survivors = (s4_mask[d] != '0)
                && ((LEVEL_W'(d) < s4_cur) || (s4_pend == OP_BIND) || (s4_pend == OP_GROUP));
-      // A packed driver with blocks of its line left and no line beyond
-      // holds work that no form hands over.
-      r5_stuck[d] <= s4_midline[d] && !s4_done[d] && !drive;
+      // In an ordered query a packed driver with blocks of its line left
+      // and no line beyond holds work that no form hands over. Elsewhere
+      // the depth is passed over, because only the commit order depends on
+      // those blocks.
+      r5_stuck[d] <= s4_ordered && s4_midline[d] && !s4_done[d] && !drive;
       r5_work[d]  <= s4_scan && entered && (drive || survivors
-                                           || (s4_midline[d] && !s4_done[d]));
+                                           || (s4_ordered && s4_midline[d] && !s4_done[d]));
       r5_drive[d] <= drive;
       if (s4_packed[d]) begin
         r5_wide[d] <= !(upper_zero && (s4_gap_low[d][LOW_W-1:7] == '0));

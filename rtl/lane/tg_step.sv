@@ -86,6 +86,7 @@ module tg_step
   scratch_t                                                             p2_sc;
   iter_t                                                                p2_it;
   logic       [  BLK_W-1:0]                                             p2_block;
+  logic                                                                 p2_drv_packed;
   logic       [  POS_W-1:0]                                             p2_drv_pos;
   logic       [  POS_W-1:0]                                             p2_drv_end;
   logic       [LEVEL_W-1:0]                                             p2_target_depth;
@@ -129,6 +130,7 @@ module tg_step
       .p2_sc          (p2_sc),
       .p2_it          (p2_it),
       .p2_index       (p2_block),
+      .p2_drv_packed  (p2_drv_packed),
       .p2_drv_pos     (p2_drv_pos),
       .p2_drv_end     (p2_drv_end),
       .p2_target_depth(p2_target_depth),
@@ -162,7 +164,6 @@ module tg_step
   logic   [    POS_W-1:0] p2_last_pos;
   logic   [    BLK_W-1:0] p2_last_index;
   logic   [    ATOMS-1:0] p2_atom_packed;
-  logic                   p2_drv_packed;
   logic   [    POS_W-1:0] p2_rem_from;
   logic   [    POS_W-1:0] p2_drv_from;
   logic   [          3:0] pk_count_last;
@@ -186,7 +187,6 @@ module tg_step
     for (int a = 0; a < ATOMS; a++) begin
       p2_atom_packed[a] = rel[p2.query][p2_var.atoms[a].rel].is_packed;
     end
-    p2_drv_packed = p2_atom_packed[p2_fr.driver];
     p2_last_pos   = p2_it.end_pos - POS_W'(1);
     p2_last_index = p2.is_packed ? BLK_W'(p2_last_pos[POS_W-1:6]) : p2_last_pos[POS_W-1:SLOT_W];
     drv_keys      = line_block(p2.data, p2.is_packed ? p2.dec.sub[SUB_W-1:0] : p2_block[SUB_W-1:0]);

@@ -25,6 +25,7 @@ module tg_step_frames
     output scratch_t               p2_sc,
     output iter_t                  p2_it,
     output logic     [  BLK_W-1:0] p2_index,
+    output logic                   p2_drv_packed,
     output logic     [  POS_W-1:0] p2_drv_pos,
     output logic     [  POS_W-1:0] p2_drv_end,
     output logic     [LEVEL_W-1:0] p2_target_depth,
@@ -302,6 +303,7 @@ module tg_step_frames
     p2_it           <= p1_it;
     // Block index of the position, a line index for a packed list
     p2_index        <= p1.is_packed ? BLK_W'(p1_it.pos[POS_W-1:6]) : p1_it.pos[POS_W-1:SLOT_W];
+    p2_drv_packed   <= atom_packed[p1.query][p1.depth][p1_frd.driver];
     // The driver's position has already moved past the block being resolved,
     // so its remainder is counted from the block's first position.
     p2_drv_pos      <= p1_frd.block_pos;
@@ -411,6 +413,7 @@ module tg_step_frames
       .p1_seek_other((p1.pend == OP_SEEK) && !scratch_rd.driver),
       .p1_drv_packed(scan_drv_packed),
       .p1_ratom_packed(atom_packed[p1.query][p1.depth][frame_rd[p1.depth].ratom]),
+      .p1_ordered(qry[p1.query].ordered),
       .frame_rd(frame_rd),
       .p5_scan (scan)
   );
