@@ -459,13 +459,13 @@ endtask
 // and aborts the query d cycles after the first R beat of those lines, with
 // the host held so that the abort write starts at once. A line takes some
 // cycles from its beat through the cache into the lane and nine in the
-// decode pipeline, so the delays from 0 to 63 place the kill before, in and
+// decode pipeline, so the delays from 0 to 31 place the kill before, in and
 // after the decode of the first lines. Each round then lists fresh packed
 // lists in tuple form, which must match the model, so no line of the killed
-// query may reach it. Whether a line was in the pipeline at the kill is not
-// seen at the ports.
+// query may reach it. The 32 rounds of two queries fill the query table.
+// Whether a line was in the pipeline at the kill is not seen at the ports.
 task automatic test_packed_kill();
-  int timed = 0, rounds = 64;
+  int timed = 0, rounds = MAX_QUERIES / 2;
   setup_rings();
 
   for (int d = 0; d < rounds; d++) begin
