@@ -145,7 +145,7 @@ that a test builds from staged edges: ``none`` (the default, which leaves
 every image byte-identical to that of the plain testbench), ``all``, or
 ``mixed``, which stores each relation in both forms and has atom i of
 variable v take the packed copy when v + i is odd, so that the atoms of one
-variable mix both forms. The packed_ tests choose the form of each relation
+variable mix both forms. The ``packed_`` tests choose the form of each relation
 themselves.
 
 2 Checks
@@ -913,19 +913,35 @@ packed_dup        The line {100, 110, 120} {120, 130}, a duplicate across two bl
                   of a three-line list, reached by a seek from the one-ID plain list {120}, or
                   with ``+STEP`` by steps of the list alone, in tuple and count form, each
                   ending with LIST_ORDER beside a streaming triangle listing
-packed_errors     A header of zero blocks, a width of 33, blocks ending at bit 1,024, a key
-                  above 0xFFFFFFFF, a block order fault, a line whose first key repeats the last
-                  key of the line before, and an offset five lines above E, each in its own
-                  query beside a streaming triangle listing, with LIST_ORDER or BOUNDS
+packed_errors     A header of zero blocks, of five blocks and with a width of 33, blocks ending
+                  at bit 1,024, a key above 0xFFFFFFFF, a block order fault, a line whose first
+                  key repeats the last key of the line before, and offsets five lines above E,
+                  decreasing, or with bit 40 set, each in its own query beside a streaming
+                  triangle listing, with LIST_ORDER or BOUNDS. With ``+PACKED=all`` the
+                  streaming listing is packed too
 packed_format     Format bytes 2 and 255 and a packed E of 2^34, each refused with FORMAT
 packed_seek_cost  As target_seek_cost with the searched list packed, at gaps from 1 to 2^20
                   IDs, each cost held to the plain bound of its gap
-packed_goal       The seek-bound query's graph and the rmat_hub sorted triangles (count form,
-                  so that the ring does not pace the runs), each run plain and then packed.
-                  It prints both runs' line reads and cycles, and fails when the packed run
-                  reads as many lines as the plain one or takes more than 1.25 times its
-                  cycles
+packed_split      Vertex 0 joined to 1 to 384 (six lines of four 16-ID blocks) and every v to
+                  v + 1 to v + 16, over root key 0 alone: sorted triangles counted, listed,
+                  listed ordered, 4-cliques counted, and ordered groups of root keys 0 and 1.
+                  The idle contexts split the depth-1 driver wherever its position lies.
+                  The relation follows ``+PACKED`` and is packed without it. On more than one
+                  lane the test fails when root key 0 keeps only one lane busy
+packed_kill       32 rounds. Round d lists eight fresh packed lists of four lines and aborts
+                  the query d cycles after the first R beat of their lines, with the host held
+                  so that the abort write starts at once, then lists eight fresh packed lists in
+                  tuple form against the model, normally in the slot of the killed query. It
+                  fails when fewer than half of the aborts could be timed from such a beat
 ================= ==============================================================================
+
+A LIST_ORDER record of packed_dup and packed_errors must carry the address
+of the faulting line, which the model gives (Interface Datasheet, section
+4.11). The BOUNDS records are only checked for a non-zero address, as in the
+other error tests. packed_dup and packed_errors also passed on release 1.0,
+which read the broken lines as plain IDs and found them out of order, so
+they tell a decoded check from a plain one only once the lane decodes packed
+lines.
 
 The lines below run existing tests with ``+PACKED`` and the tests above.
 
@@ -935,29 +951,51 @@ Build     Lines
 lane1     triangle, cycle4, clique4 (tuples), labels, grouped, ordered, limit, abort (a kill that
           may find a packed line in the decode pipeline) and split_storm packed, triangle,
           cycle4 and clique4 mixed, ordered limit mixed, packed_corner, packed_dup (by
-          seek and by step), packed_errors, packed_format, packed_seek_cost
+          seek and by step), packed_errors, packed_format, packed_seek_cost,
+          packed_split, packed_kill
+lane2     packed_split, split_last_key packed
 ctx4      triangle, clique4, labels, grouped, ordered, limit, abort and split_storm
-          packed, triangle mixed, the ordered split_storm mixed, packed_corner
+          packed, triangle mixed, the ordered split_storm mixed, packed_corner,
+          packed_split, packed_kill
 block4    triangle, cycle4, clique4, labels, grouped packed, cycle4 mixed, packed_corner
-default   triangle, clique4, labels, grouped, ordered, limit and split_storm packed,
-          clique4 mixed, the ordered split_storm mixed, packed_corner, packed_dup (by seek),
-          packed_errors, packed_seek_cost, packed_goal
+default   triangle, cycle4, clique4, labels, grouped, ordered, limit, ordered limit,
+          split_storm and split_last_key packed, triangle, cycle4, clique4, labels, grouped,
+          ordered, limit and ordered limit mixed, the ordered split_storm mixed,
+          packed_corner, packed_dup (by seek and by step), packed_errors (also with the
+          streaming listing packed), packed_seek_cost, packed_split (packed and mixed),
+          packed_kill
 ========= ==================================================================================
 
-The packed_dup and packed_errors lines pass on the RTL without a decode
-pipeline, which reads the broken lines as plain IDs and finds them out of
-order as well, so they tell a decoded check from a plain one only once the
-lane decodes packed lines. Their expected status comes from the model, and
-the error address is only checked to be non-zero, as in the other error
-tests, so the line address of the Interface Datasheet, section 4.11, is not
-compared yet.
+The goal of packed lists is measured by packed_goal in the targets list,
+on the default build, as below. Its two lines are known failures until the
+lane decodes packed lines.
 
-Not written yet are the directed splits of a packed driver at a block and at
-a line boundary and on its last line (top_lane2_packed_split_last_line and
-top_ctx4_packed_split_last_line), a directed kill timed to a line inside the
-decode pipeline, the packed cases of the seek testbench, and the cover points
-and mutants of the new RTL. The split storms and the abort lines over packed
-relations reach those cases only at random.
+========================== ===================================================================
+Line                       Measurement
+========================== ===================================================================
+packed_goal ``+GOAL=seek`` The graph of seek_rate (up to 1,024 root keys, each joining 8 IDs
+                           with 1,024), staged once and stored plain and packed
+packed_goal ``+GOAL=hub``  Sorted triangles of rmat_hub in count form, so that the ring does
+                           not pace the runs, staged once and stored plain and packed
+========================== ===================================================================
+
+Each line runs its query plain and then packed, with the cache invalidated
+before each run. The line reads are the R beats at the four read ports
+(descriptor, plan and offset lines included) and the cycles run from the
+doorbell write to the completion record's write, both seen at the ports.
+The test prints both runs and their ratios, and fails when the packed run
+reads as many lines as the plain one or takes more than 1.25 times its
+cycles. It runs as ``TEST_TIMEOUT=14400 make test
+TEST_LISTS=dv/top/targets.list``.
+
+The tests cannot see where a split or a kill lands. packed_split reaches a
+split of a packed driver inside a line, at a line boundary and on its last
+line only at random, and no test is directed at one of these cases. Which
+forms were taken can be seen only with ``+SPLIT_MONITOR``, which counts
+requests and refusals but not the position of the donor. packed_kill times
+its aborts from the port events, and whether a line was in the decode
+pipeline at the kill is not observed. The seek testbench has no packed
+cases on this tree, and the new RTL has no cover points or mutant rows.
 
 4 Design review coverage
 ========================
