@@ -922,7 +922,7 @@ packed_errors     A header of zero blocks, of five blocks and with a width of 33
 packed_format     Format bytes 2 and 255 and a packed E of 2^34, each refused with FORMAT
 packed_seek_cost  As target_seek_cost with the searched list packed, at gaps from 1 to 2^20
                   IDs, each cost held to the plain bound of its gap
-packed_split      Vertex 0 joined to 1 to 384 (six lines of four 16-ID blocks) and every v to
+packed_split      Vertex 0 joined to 1 to 768 (12 lines of four 16-ID blocks) and every v to
                   v + 1 to v + 16, over root key 0 alone: sorted triangles counted, listed,
                   listed ordered, 4-cliques counted, and ordered groups of root keys 0 and 1.
                   The idle contexts split the depth-1 driver wherever its position lies.

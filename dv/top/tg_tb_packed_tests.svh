@@ -413,7 +413,7 @@ endtask
 // ==========================================================================
 // Splits of a packed driver
 // ==========================================================================
-// Vertex 0 reaches 1 to 384, six lines of four 16-ID blocks, and every v
+// Vertex 0 reaches 1 to 768, twelve lines of four 16-ID blocks, and every v
 // reaches v + 1 to v + 16. Over root key 0 alone, the contexts left idle
 // split the depth-1 driver wherever its position lies, in a block inside a
 // line or at a line boundary, and at the last line, where they must be
@@ -424,10 +424,10 @@ task automatic test_packed_split();
   int      first, lanes_used = 0;
   longint  busy_start[LANES];
   longint  busy;
-  for (int v = 1; v <= 384; v++) stage_undirected(0, v);
-  for (int v = 1; v <= 384; v++)
-    for (int j = 1; j <= 16 && v + j <= 384; j++) stage_undirected(v, v + j);
-  edges = store_relation(385, 1'b1, pack_mode == "none" ? FORMAT_PACKED : -1);
+  for (int v = 1; v <= 768; v++) stage_undirected(0, v);
+  for (int v = 1; v <= 768; v++)
+    for (int j = 1; j <= 16 && v + j <= 768; j++) stage_undirected(v, v + j);
+  edges = store_relation(769, 1'b1, pack_mode == "none" ? FORMAT_PACKED : -1);
   setup_rings();
 
   for (int l = 0; l < LANES; l++) reg_read64(REG_LANE_BUSY + 12'(8 * l), busy_start[l]);
@@ -440,12 +440,12 @@ task automatic test_packed_split();
   $display("packed split: root key 0 kept %0d of %0d lanes busy", lanes_used, LANES);
   if (LANES > 1 && lanes_used < 2)
     fail($sformatf("root key 0 ran on %0d lane, so no split reached another lane", lanes_used));
-  if (tg_ref_count(queries[first].handle) != 384 * 16 - 136)
-    fail($sformatf("packed split: the model counts %0d triangles, not 6,008",
+  if (tg_ref_count(queries[first].handle) != 768 * 16 - 136)
+    fail($sformatf("packed split: the model counts %0d triangles, not 12,152",
                    tg_ref_count(queries[first].handle)));
 
-  void'(split_query(edges, 0, 3, 0, 1, .ring_log2(11)));
-  void'(split_query(edges, 0, 3, 0, 1, .ordered(1), .ring_log2(11)));
+  void'(split_query(edges, 0, 3, 0, 1, .ring_log2(12)));
+  void'(split_query(edges, 0, 3, 0, 1, .ordered(1), .ring_log2(12)));
   void'(split_query(edges, 1, 4, 0, 1));
   void'(split_query(edges, 2, 3, 0, 2, .ordered(1), .ring_log2(2)));
   void'(ids_of(first + 1, query_count - 1, ids));
