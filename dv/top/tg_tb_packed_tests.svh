@@ -134,8 +134,8 @@ function automatic void check_line_address(int index);
   seen   = record_field(index, 'h20);
   wanted = tg_ref_err_addr(queries[index].handle);
   if (seen != wanted)
-    fail($sformatf("query %0d: LIST_ORDER at 0x%012x, the faulting line is 0x%012x", index, seen,
-                   wanted));
+    fail($sformatf(
+         "query %0d: LIST_ORDER at 0x%012x, the faulting line is 0x%012x", index, seen, wanted));
 endfunction
 
 // A duplicate across two blocks of one line, {100, 110, 120} and {120, 130},
@@ -364,13 +364,15 @@ task automatic packed_goal_pair(string what, int nvars, int nrel, tb_rel_t plain
   end
   $display("measure: %s plain %0d line reads in %0d cycles", what, lines[0], cycles[0]);
   $display("measure: %s packed %0d line reads in %0d cycles", what, lines[1], cycles[1]);
-  $display("measure: %s packed over plain, lines %.3f, cycles %.3f, target fewer lines and cycles at most 1.25",
-           what, real'(lines[1]) / real'(lines[0]), real'(cycles[1]) / real'(cycles[0]));
+  $display(
+      "measure: %s packed over plain, lines %.3f, cycles %.3f, target fewer lines and cycles at most 1.25",
+      what, real'(lines[1]) / real'(lines[0]), real'(cycles[1]) / real'(cycles[0]));
   if (lines[1] >= lines[0])
     fail($sformatf("%s: packed reads %0d lines, plain %0d", what, lines[1], lines[0]));
   if (real'(cycles[1]) > 1.25 * real'(cycles[0]))
-    fail($sformatf("%s: packed takes %0d cycles, above 1.25 times the plain %0d", what, cycles[1],
-                   cycles[0]));
+    fail($sformatf(
+         "%s: packed takes %0d cycles, above 1.25 times the plain %0d", what, cycles[1], cycles[0]
+         ));
 endtask
 
 // +GOAL=seek runs the seek-bound query's graph, +GOAL=hub the sorted
@@ -378,18 +380,19 @@ endtask
 // runs, and without +GOAL both run.
 task automatic test_packed_goal();
   tb_rel_t plain[2], dense[2];
-  string   goal = "both";
-  int      vertices;
-  int      keys = 8 * LANES * CTX_PER_LANE;
+  string goal = "both";
+  int    vertices;
+  int    keys = 8 * LANES * CTX_PER_LANE;
   if (keys > 1024) keys = 1024;
   void'($value$plusargs("GOAL=%s", goal));
-  if (goal != "both" && goal != "seek" && goal != "hub") fail($sformatf("+GOAL=%s is none of seek and hub", goal));
+  if (goal != "both" && goal != "seek" && goal != "hub")
+    fail($sformatf("+GOAL=%s is none of seek and hub", goal));
   setup_rings();
 
   // the graph of seek_rate
   if (goal != "hub") begin
     for (int k = 0; k < keys; k++)
-      for (int i = 0; i < 8; i++) tg_rel_edge(k, 3 * (i * 128 + $urandom_range(127)));
+    for (int i = 0; i < 8; i++) tg_rel_edge(k, 3 * (i * 128 + $urandom_range(127)));
     plain[0] = store_plain(keys, 1'b1);
     dense[0] = store_packed(keys, 1'b1);
     tg_rel_clear();
@@ -420,10 +423,10 @@ endtask
 // refused. The relation follows +PACKED, and is packed under none.
 task automatic test_packed_split();
   tb_rel_t edges;
-  int      ids  [$];
-  int      first, lanes_used = 0;
-  longint  busy_start[LANES];
-  longint  busy;
+  int      ids   [$];
+  int first, lanes_used = 0;
+  longint busy_start[LANES];
+  longint busy;
   for (int v = 1; v <= 768; v++) stage_undirected(0, v);
   for (int v = 1; v <= 768; v++)
     for (int j = 1; j <= 16 && v + j <= 768; j++) stage_undirected(v, v + j);
@@ -441,8 +444,12 @@ task automatic test_packed_split();
   if (LANES > 1 && lanes_used < 2)
     fail($sformatf("root key 0 ran on %0d lane, so no split reached another lane", lanes_used));
   if (tg_ref_count(queries[first].handle) != 768 * 16 - 136)
-    fail($sformatf("packed split: the model counts %0d triangles, not 12,152",
-                   tg_ref_count(queries[first].handle)));
+    fail($sformatf(
+         "packed split: the model counts %0d triangles, not 12,152",
+         tg_ref_count(
+             queries[first].handle
+         )
+         ));
 
   void'(split_query(edges, 0, 3, 0, 1, .ring_log2(12)));
   void'(split_query(edges, 0, 3, 0, 1, .ordered(1), .ring_log2(12)));
@@ -470,8 +477,8 @@ task automatic test_packed_kill();
 
   for (int d = 0; d < rounds; d++) begin
     tb_rel_t killed, after;
-    int      q, next;
-    longint  start;
+    int q, next;
+    longint start;
     for (int k = 0; k < 8; k++) for (int i = 0; i < 256; i++) tg_rel_edge(k, 100 * d + 3 * i + k);
     killed = store_relation(8, 1'b1, FORMAT_PACKED);
     for (int k = 0; k < 8; k++) for (int i = 0; i < 40; i++) tg_rel_edge(k, 7 * i + d);
@@ -480,7 +487,7 @@ task automatic test_packed_kill();
     plan_clear();
     plan_rel[0] = killed;
     plan_atom(1, 0, 0);
-    q = query_new(d % 2, 2, 1, .ring_log2(8));
+    q                        = query_new(d % 2, 2, 1, .ring_log2(8));
     queries[q].expect_status = ST_ABORTED;
     queries[q].allow_ok      = 1;
     watch_clear();
@@ -503,8 +510,12 @@ task automatic test_packed_kill();
     next = query_new(0, 2, 1, .ring_log2(6));
     run_one(next);
     if (queries[q].slot != queries[next].slot)
-      $display("note: round %0d, the query after the kill took slot %0d, the killed one %0d", d,
-               queries[next].slot, queries[q].slot);
+      $display(
+          "note: round %0d, the query after the kill took slot %0d, the killed one %0d",
+          d,
+          queries[next].slot,
+          queries[q].slot
+      );
   end
   $display("packed kill: %0d of %0d aborts timed from the first beat of a list line", timed,
            rounds);
