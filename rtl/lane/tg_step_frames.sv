@@ -9,6 +9,7 @@ module tg_step_frames
     input  logic                                                          clk,
     input  logic                                                          rst_n,
     input  query_t [QUERIES-1:0]                                          qry,
+    input  rel_t   [QUERIES-1:0][RELATIONS-1:0]                           rel,
     input  var_t   [QUERIES-1:0][DEPTHS-1:0]                              plan_var,
     output logic   [QUERIES-1:0][DEPTHS-1:0][OPEN_CNT_W-1:0]              open_n,
     output logic   [QUERIES-1:0][DEPTHS-1:0][ MAX_OPENS-1:0][LEVEL_W-1:0] open_depth,
@@ -78,6 +79,19 @@ module tg_step_frames
     end
   end
 
+  // Packed atoms of every variable, for the split scan
+  logic [QUERIES-1:0][DEPTHS-1:0][ATOMS-1:0] atom_packed;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUERIES; q++) begin
+      for (int s = 0; s < DEPTHS; s++) begin
+        for (int a = 0; a < ATOMS; a++) begin
+          atom_packed[q][s][a] <= rel[q][plan_var[q][s].atoms[a].rel].is_packed;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // PR: step record registered, frame and pair buffer reads
   // ==========================================================================
@@ -117,6 +131,7 @@ module tg_step_frames
   frame_t   [DEPTHS-1:0]            frame_rd;
   scratch_t                         scratch_rd;
   logic     [LINE_W-1:0]            partner_rd;
+  unpack_t                          partner_dec;
 
 
   (* keep *)logic     [  LEVELS:0]            pw_we;
@@ -157,17 +172,18 @@ module tg_step_frames
 
   // Every line of a seek step is kept as well, in the word that the step
   // record names, so that the block a seek finds is used without a re-read.
+  // A packed line is kept decoded, with the fields of its block.
   tg_ram_1r1w #(
       .WORDS(2 * CTX_PER_LANE),
-      .WIDTH(LINE_W)
+      .WIDTH(PAIR_W)
   ) u_pair (
       .clk  (clk),
       .we   (pr_valid && (pr.partial || (pr.op == OP_SEEK))),
       .waddr({pr.ctx, pr.half ^ pr.word}),
-      .wdata(pr.data),
+      .wdata({pr.dec, pr.data}),
       .re   (pr_re[COPY_PAIR]),
       .raddr({pr_addr[COPY_PAIR], pr_partner}),
-      .rdata(partner_rd)
+      .rdata({partner_dec, partner_rd})
   );
 
   logic  p1_valid;
@@ -197,10 +213,19 @@ module tg_step_frames
   iter_t                   p1_it;
   logic      [ LINE_W-1:0] p1_line_a;
   logic      [ LINE_W-1:0] p1_line_b;
+  unpack_t                 p1_dec_a;
+  unpack_t                 p1_dec_b;
   seek_in_t                p1_seek;
   isect_in_t               p1_isect;
   seek_in_t                p2_seek;
   isect_in_t               p2_isect;
+  unpack_t                 p2_dec_b;
+  logic      [ BLK_W-1:0]  p1_line_pos;
+  logic      [ BLK_W-1:0]  p1_line_read;
+  logic                    p1_after_a;
+  logic                    p1_after_b;
+  logic                    p2_after_a;
+  logic                    p2_after_b;
 
   always_comb begin
     p1_target_depth = open_depth[p1.query][p1.depth][p1.sub];
@@ -220,22 +245,37 @@ module tg_step_frames
 
     p1_line_a        = ((p1.pair && p1.half) || p1.stored) ? partner_rd : p1.data;
     p1_line_b        = (p1.pair && !p1.half) ? partner_rd : p1.data;
+    p1_dec_a         = ((p1.pair && p1.half) || p1.stored) ? partner_dec : p1.dec;
+    p1_dec_b         = (p1.pair && !p1.half) ? partner_dec : p1.dec;
 
     p1_seek          = '0;
+    p1_seek.is_packed = p1.is_packed;
     p1_seek.from_pos = p1_it.pos;
     p1_seek.end_pos  = p1_it.end_pos;
     if (p1.op == OP_LOAD) begin
       p1_seek.state.phase   = SEEK_CHECK;
-      p1_seek.state.probe_a = p1_it.pos[POS_W-1:SLOT_W];
+      p1_seek.state.probe_a = p1.is_packed ? BLK_W'(p1_it.pos[POS_W-1:6])
+                                           : p1_it.pos[POS_W-1:SLOT_W];
       p1_seek.target        = p1_frd.lb;
     end else begin
       p1_seek.state  = scratch_rd.state;
       p1_seek.target = scratch_rd.target;
     end
 
+    // A packed line lies wholly at or after the position when it is a later
+    // line, or the position's own line with the position at its first slot.
+    // A PRIOR reads the line before the position.
+    p1_line_pos  = BLK_W'(p1_it.pos[POS_W-1:6]);
+    p1_line_read = (p1.op == OP_SEEK) ? scratch_rd.state.probe_a : p1_line_pos;
+    p1_after_a   = (p1.op != OP_PRIOR) && ((p1_line_read > p1_line_pos)
+                || ((p1_line_read == p1_line_pos) && (p1_it.pos[5:0] == '0)));
+    p1_after_b   = (scratch_rd.state.probe_b > p1_line_pos)
+                || ((scratch_rd.state.probe_b == p1_line_pos) && (p1_it.pos[5:0] == '0));
+
     p1_isect.cand     = p1_frd.cand;
     p1_isect.unres    = p1_frd.unres;
-    p1_isect.block    = p1_it.pos[POS_W-1:SLOT_W];
+    p1_isect.is_packed = p1.is_packed;
+    p1_isect.block    = p1.is_packed ? BLK_W'(p1_it.pos[POS_W-1:6]) : p1_it.pos[POS_W-1:SLOT_W];
     p1_isect.from_pos = p1_it.pos;
     p1_isect.end_pos  = p1_it.end_pos;
   end
@@ -252,7 +292,9 @@ module tg_step_frames
   always_ff @(posedge clk) begin
     p2              <= p1;
     p2.data         <= p1_line_a;
+    p2.dec          <= p1_dec_a;
     p2_line_b       <= p1_line_b;
+    p2_dec_b        <= p1_dec_b;
     p2_fr           <= p1_fr;
     p2_keys         <= p1_keys;
     p2_sc           <= scratch_rd;
@@ -265,6 +307,8 @@ module tg_step_frames
     p2_target_atom  <= p1_target_atom;
     p2_seek         <= p1_seek;
     p2_isect        <= p1_isect;
+    p2_after_a      <= p1_after_a;
+    p2_after_b      <= p1_after_b;
   end
 
   // ==========================================================================
@@ -279,7 +323,9 @@ module tg_step_frames
   logic             list_op;
   logic [BLK_W-1:0] check_block_a;
 
-  assign list_op       = (p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT);
+  // Every packed line read is checked, a PRIOR's included.
+  assign list_op       = (p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT)
+                      || ((p2.op == OP_PRIOR) && p2.is_packed);
   assign check_block_a = (p2.op == OP_SEEK) ? p2_sc.state.probe_a : p2_it.pos[POS_W-1:SLOT_W];
 
   tg_seek u_seek (
@@ -289,6 +335,8 @@ module tg_step_frames
       .in       (p2_seek),
       .line_a   (p2.data),
       .line_b   (p2_line_b),
+      .dec_a    (p2.dec),
+      .dec_b    (p2_dec_b),
       .out_valid(seek_valid),
       .out      (seek_out)
   );
@@ -299,6 +347,7 @@ module tg_step_frames
       .in_valid (p2_valid && (p2.op == OP_ISECT)),
       .in       (p2_isect),
       .line     (p2.data),
+      .dec      (p2.dec),
       .out_valid(isect_valid),
       .out      (isect_out)
   );
@@ -313,6 +362,9 @@ module tg_step_frames
       .end_pos   (p2_it.end_pos),
       .last_valid(p2_it.last_valid),
       .last_key  (p2_it.last_key),
+      .is_packed (p2.is_packed),
+      .dec       (p2.dec),
+      .line_after(p2_after_a),
       .out_valid (check_a_valid),
       .bad       (check_a_bad)
   );
@@ -327,6 +379,9 @@ module tg_step_frames
       .end_pos   (p2_it.end_pos),
       .last_valid(p2_it.last_valid),
       .last_key  (p2_it.last_key),
+      .is_packed (p2.is_packed),
+      .dec       (p2_dec_b),
+      .line_after(p2_after_b),
       .out_valid (check_b_valid),
       .bad       (check_b_bad)
   );
@@ -334,6 +389,14 @@ module tg_step_frames
   // ==========================================================================
   // Split scan, P1 to P5
   // ==========================================================================
+  // The root range of depth 0 is never packed.
+  logic [LEVELS-1:0] scan_drv_packed;
+
+  always_comb begin
+    for (int d = 0; d < LEVELS; d++) begin
+      scan_drv_packed[d] = (d != 0) && atom_packed[p1.query][d][frame_rd[d].driver];
+    end
+  end
 
   tg_split_scan u_scan (
       .clk     (clk),
@@ -343,6 +406,8 @@ module tg_step_frames
       .p1_pend (p1.pend),
       .p1_depth(p1.depth),
       .p1_seek_other((p1.pend == OP_SEEK) && !scratch_rd.driver),
+      .p1_drv_packed(scan_drv_packed),
+      .p1_ratom_packed(atom_packed[p1.query][p1.depth][frame_rd[p1.depth].ratom]),
       .frame_rd(frame_rd),
       .p5_scan (scan)
   );
