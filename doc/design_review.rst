@@ -944,3 +944,289 @@ specification.
        section 17.3 and 17.6).
      - Lines with every block count from 1 to 4 in the tg_unpack testbench,
        which must raise no fault when well formed.
+
+8 Packed lists in the lane
+==========================
+
+The first RTL of the packed lists in the lane changed the specification in
+six places: the wait of a local operation at P0 (Lane datasheet, section
+17.1), the line last key at a SEEK that finds a key (section 17.8), the
+merge engine limit (section 16), the gallop at a list's last line
+(Microarchitecture, section 7.5), the work that the summary counts for a
+packed driver (section 9.5) and the lifted FORMAT refusal (Interface
+Datasheet, sections 4.2 and 6.2). These changes and the RTL that builds them
+were reviewed together by working the cases of section 7 again through both,
+with the cases that the RTL adds. The RTL was read, and the rows that give
+counts come from top-level runs with an operation counter bound to the
+testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
+66 to 76 are cases found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 55
+     - A mixed query compares a plain remainder of 32 IDs (positions 8 to
+       40) with a packed driver. The length in lines should be 2, but
+       ``(LEN_LO_W + 2)'(~start)`` in tg_step widens start before it inverts
+       it, so the low sum reads 0x00002F with carry bits 00 and the length
+       about 2^36 lines. A plain atom is then never the driver beside a
+       packed one, always gallops after a packed driver, and a packed atom
+       never gallops after a plain driver.
+     - Medium, the choices of Microarchitecture section 7.5 are wrong
+       while results stay right
+     - Invert start in its own width and widen it after.
+     - None sees the choice. Needed: a lane checker property that a plain
+       length in lines equals ceil(n/16). The fault also keeps the plain
+       probes of top_block4_packed_corner from driving, so its seeks into
+       packed lists do not run (no gallop found a key there), and it hides
+       row 57.
+   * - 56
+     - top_lane1_packed_seek_cost searches a packed list of g + 65 IDs
+       with the plain list {1, 1 + g}. Because of row 55 the packed list
+       drives, so no packed seek runs (0 found, 811 HALF and 164 REST
+       hand-overs of the packed driver instead), and the printed cost, the
+       memory reads with the seek less those without, is 0 up to g = 20,000.
+       The test passes.
+     - Medium, the packed seek bound is unchecked at the top level
+     - The test must fail when the packed atom is not the one searched, and
+       count the lane's line reads of the packed list rather than memory
+       beats, which cache hits hide.
+     - With row 55 fixed the same test ran 4 gallops that found a key, all
+       mid-line, and 4 finds in the check phase, within the bound (0 to 16
+       reads against 2 to 34). The packed cases of the seek testbench are
+       still needed for every gap and start position.
+   * - 57
+     - A packed atom in seek mode compares block 1 of line L = {32..39},
+       {40..47} and leaves 200 open. The gallop from mid-line keeps the
+       position in L with the last key 39 and reads L + 1, which starts at
+       47 again. The list checker compares 47 with 39 and passes, so the
+       duplicate across the line boundary, whose first key the lane has
+       read for this iterator, is never reported (Interface Datasheet,
+       section 4.11).
+     - High, a duplicated list completes
+     - In the gallop branch with blocks left in the line, move the position
+       to the first position of line L + 1 and take the line's last key as
+       the last key, as the merge-mode branch does. The blocks skipped hold
+       only keys below every open candidate.
+     - None in the suite. A packed_dup case of this shape, run on lane1 and
+       block4 with row 55 fixed, ended the query OK with tuples (0, 35) and
+       (0, 200) where the reference model gives LIST_ORDER. It needs a line
+       of its own in the top-level list.
+   * - 58
+     - The Interface Datasheet, section 4.11, also promises LIST_ORDER for a
+       line whose first key repeats the last key of the line before when a
+       seek reads both as probes. With lines 1 = {16..31} and 2 = {31..46},
+       a gallop from line 0 to the target 35 reads both as its first pair,
+       the list checker compares line 2 only with the iterator's last key
+       15, and the query ends OK. The reference model checks every line
+       boundary of a list that it enters and gives LIST_ORDER. Plain lists
+       have the same gap between two probed lines.
+     - Medium, the specification promises a check that no unit makes
+     - Narrow section 4.11 to the iterator's last key (the key before its
+       position, which with the fix of row 57 includes the last key of the
+       line that it leaves) and state that two lines read by one seek are
+       not compared with each other. Error tests must then place their
+       faults where the lane compares, because the model is stricter.
+     - A case of this shape, run on lane1 with row 55 fixed, failed
+       against the model. No line of the suite holds it.
+   * - 59
+     - Every list of rmat_s6 has at most 40 IDs, so every packed list is
+       one line. The lengths in lines tie, and the driver is atom 0 at
+       every ENTER of every query of top_block4_packed_grouped_s6 (6,569 of
+       6,569 in its cycle4 query, against 5,283 atom 0 and 3,857 atom 1 over
+       plain lists). Seek mode never applies between lists of one line.
+     - Medium, design goal at risk, since most lists of the goal's R-MAT
+       graph are one line
+     - Open. The offset array holds no ID count. Microarchitecture section
+       7.5 and the goal row of section 13 must at least state it.
+     - top_block4_packed_grouped_s6 (listed known) reaches it. The goal
+       test top_default_packed_goal measures its cost.
+   * - 60
+     - The refusal of row 51 applies in every mode. A packed driver on its
+       last line with blocks left blocks SURV and BLOCK at its depth and
+       every deeper split, so a context whose lists are all one line splits
+       only at the root. In top_block4_packed_grouped_s6 the ordered cycle4
+       query ran 685 SPLIT operations, 307 CUTs and no PRIOR and finished 34
+       of 64 root chunks in 1.5 million cycles. Over plain lists it ran 3,174
+       SPLITs, 2,707 CUTs and 1,495 PRIORs and ended in 247,875 cycles. Its
+       unordered clique4 query took 117,372 cycles against 44,034.
+     - Medium, balance and design goal
+     - Refuse only for an ordered query, because an unordered one keeps
+       exactly once with BLOCK, SURV and deeper splits as a plain donor
+       does. For ordered queries, Microarchitecture section 9.5 must say
+       that lists of one line split only at the root.
+     - top_block4_packed_grouped_s6 (listed known), which ends on the
+       watchdog. Needed: a balance figure over packed relations.
+   * - 61
+     - A packed line blocks the local slot when it enters the decoder, a
+       cycle in which P0 is free, and again when it leaves. With SEEK reads
+       and their local compares one to one, the lane issues at most two
+       operations in three cycles, while Microarchitecture section 7.5
+       counts 27 contexts as enough for one operation per cycle.
+     - Low, throughput
+     - Drain the slot unless the response at stage B bypasses the decoder
+       (one bit of packed_read selected by the tag), or restate the figure
+       in section 7.5.
+     - None checks it. In top_lane1_packed_triangle_s6 a local operation
+       waited in 7,600 cycles of 39,109, in 2,456 of them with P0 free.
+       Correctness holds, since the FIFO bound does not depend on it.
+   * - 62
+     - After a compare that leaves candidates open at or below the line's
+       last key, a packed atom reads the line again with a check-phase SEEK
+       and then compares the found block as a local operation. In the cycle4
+       query of row 60 this gave 17,609 SEEKs over packed lists against 370
+       over plain ones.
+     - Low, cost not counted
+     - An ISECT of the line whose decode request picks the block by the
+       lowest open candidate, with the next block as lower limit, compares
+       the same block in one operation, because every key skipped lies
+       below every open candidate.
+     - None.
+   * - 63
+     - The frame's line last key and its valid bit are written at LOAD,
+       ISECT, SEEK, OPEN and ENTER and carried in the ITER beat, but no
+       logic reads them. The row 1 choice of the table in Microarchitecture
+       section 7.5 uses the last key of the line just decoded. The 33 bits
+       per iterator cost two macro columns of every frame RAM (section 14).
+     - Low, area
+     - Use the kept key where it saves a read (the first compare of an
+       atom for a new driver block with every candidate above it), or
+       remove the fields from the frame, the beat and the specification.
+     - None.
+   * - 64
+     - Lane datasheet section 17.9 lists a_seek_cost extended to packed
+       searches and a_packed_last_line. a_seek_cost excludes packed
+       searches and a_packed_last_line does not exist. Rows 48 and 51 name
+       tests that do not exist (seek_packed_block16, seek_packed_block4,
+       top_lane2_packed_split_last_line, top_ctx4_packed_split_last_line).
+     - Medium, the specified checks do not run
+     - Write the two properties, or change section 17.9 and rows 48 and 51
+       to the checks that run.
+     - None.
+   * - 65
+     - Section 7 above still says that the lane does not use the decode
+       pipeline. Microarchitecture section 7.5 says that every write-back
+       that decodes the line sets the line last key, against the SEEK of
+       Lane datasheet section 17.8. Section 7.5 says that the README lists
+       the merge engine limit, and the README still says that packed lists
+       are not built.
+     - Low, documentation
+     - Update the three texts.
+     - None needed.
+   * - 66
+     - A seek landing mid-line and in a later block of the current line.
+       The decode request of a check-phase SEEK has the next block as lower
+       limit, the decoder picks the first block at or after it that reaches
+       the target, tg_seek masks the slots below the position only in the
+       position's own block, and the prior key at slot 0 of a later block is
+       the last key of the block before.
+     - Sound
+     - None needed.
+     - top_lane1_packed_abort (82 check-phase finds in a later block of the
+       line), top_block4_packed_triangle_s6 (148) and the ordered run of row
+       67 (2,050). A gallop that finds a key, mid-line, runs in the merge
+       test over packed relations of row 71 (6 found, 2 mid-line) and in
+       top_lane1_packed_seek_cost with row 55 fixed.
+   * - 67
+     - Splits on a packed driver at a block and at a line boundary. The scan
+       rounds the position up to a line boundary inside a line or with a
+       load pending, HALF needs two lines and cuts at a line boundary, REST
+       marks the donor done only outside a line with no load pending, the
+       recipient's PRIOR takes the last key of the line before the start,
+       and COPY and CUT carry the same fields as the beats. Every position
+       has one owner.
+     - Sound
+     - None needed.
+     - top_block4_packed_corner (16 HALF and 15 REST at a block, 1 REST at a
+       line boundary) and top_lane1_packed_seek_cost (811 HALF and 164 REST,
+       only through row 55). The merge test over packed relations of row 71
+       (27 HALF, 13 REST, unordered). top_lane1_packed_abort (1 REST at a
+       block) and a run of top_lane2_split_storm_ordered_s8 with packed
+       relations (12 REST at a block, 548 BLOCK, exact order, passed). No
+       test splits a packed driver by HALF in ordered mode. Needed: an
+       ordered tuple test on lane2 and ctx4 with packed drivers of four
+       lines or more, split at a block and at a line boundary.
+   * - 68
+     - A split request reaching a context on its last key, and one reaching
+       a packed driver on its last line with blocks left or a load pending.
+       The first is refused as for plain lists, the second by the scan's
+       stuck depth, and the summary advertises neither by the position.
+     - Sound for order (see row 60 for the cost)
+     - None needed.
+     - Refusals at a stuck depth: 74 in top_lane1_packed_abort, 24 in
+       top_lane1_packed_split_storm_s6, 1,347 in the run of row 67.
+   * - 69
+     - A kill while a packed line is in the decoder. The half stays issued
+       until P0, so the context is neither quiescent nor a donor, the
+       operation runs to its write-back and is dropped there, and the slot's
+       quiet flag waits for the context.
+     - Sound
+     - None needed.
+     - top_lane1_packed_abort (56 cycles with a killed context's line in
+       the decoder) and top_lane1_packed_split_storm_s6 (17), with
+       a_unpack_request and a_unpack_join_p0.
+   * - 70
+     - The block4 build. The decoder picks the compare block of the
+       position, or by target the first compare block at or after the lower
+       limit that reaches the target, the step moves through the compare
+       blocks of the decoded block, and tg_seek and tg_isect cut the block by
+       ``dec.sub``.
+     - Sound (see rows 59 and 60 for the cost)
+     - None needed.
+     - top_block4_packed_triangle_s6 and top_block4_packed_corner passed
+       at the reviewed RTL (listed known). The case of row 57 fails on block4
+       too.
+   * - 71
+     - A leaf with a packed atom offered to the merge stream engine.
+     - Sound
+     - The offer needs both atoms plain.
+     - A run of top_lane1_merge with packed relations: no leaf was offered,
+       the tuples and counts matched the model, and the test's own check
+       that a stream burst was read failed as it must. A merge test over
+       packed relations needs that check turned into its opposite.
+   * - 72
+     - The decode request changing while a line of its context is in the
+       decoder or waits for its pair. Only the context's own write-back
+       writes it. SPLIT, SEND, CUT and the partial beats keep it, and the
+       last FILL or COPY writes it only for the recipient, which has no line
+       out.
+     - Sound
+     - None needed.
+     - a_unpack_request in every lane and top-level run.
+   * - 73
+     - Microarchitecture section 7.5, a compared line that is the list's
+       last. The gallop reads the line again and ends the list.
+     - Sound, one read more at a list's end
+     - None needed.
+     - top_block4_packed_triangle_s6 (164 such gallops) and the merge run of
+       row 71 (8).
+   * - 74
+     - Lane datasheet section 17.8, a SEEK that finds a key clears the line
+       last key, and the compare of the found block sets it from the pair
+       buffer's fields.
+     - Sound
+     - None needed.
+     - No reader exists (row 63).
+   * - 75
+     - Microarchitecture section 9.5, the summary counts a packed driver
+       from its position rounded up to a line, so a context whose only work
+       at that depth is a pending load is advertised and then refused by the
+       scan. The refusal clears its hint until the depth's next frame write,
+       so requests do not loop.
+     - Sound
+     - None needed.
+     - The refusals at a stuck depth of row 68. No count separates those
+       of a pending load.
+   * - 76
+     - Interface Datasheet, sections 4.2 and 6.2, format 1 accepted with E
+       below 2^34.
+     - Sound
+     - None needed.
+     - cmd_1, cmd_2, cmd_err_3 and cmd_lane1_4 (every format value, passed
+       at the reviewed RTL) and top_lane1_packed_format.
