@@ -1066,7 +1066,7 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
    * - 61
      - A packed line blocks the local slot when it enters the decoder, a
        cycle in which P0 is free, and again when it leaves. With SEEK reads
-       and their local compares one to one, the lane issues at most two
+       and their local compares one to one, the lane can fall to two
        operations in three cycles, while Microarchitecture section 7.5
        counts 27 contexts as enough for one operation per cycle.
      - Low, throughput
