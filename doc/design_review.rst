@@ -1057,9 +1057,9 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
        SPLITs, 2,707 CUTs and 1,495 PRIORs and ended in 247,875 cycles. Its
        unordered clique4 query took 117,372 cycles against 44,034.
      - Medium, balance and design goal
-     - Refuse only for an ordered query, because an unordered one keeps
-       exactly once with BLOCK, SURV and deeper splits as a plain donor
-       does. For ordered queries, Microarchitecture section 9.5 must say
+     - For an unordered query leave the rest of the line out of the depth
+       choice and the refusal, so that the donor picks BLOCK, SURV or a
+       deeper depth as a plain donor does, which keeps exactly once. For ordered queries, Microarchitecture section 9.5 must say
        that lists of one line split only at the root.
      - top_block4_packed_grouped_s6 (listed known), which ends on the
        watchdog. Needed: a balance figure over packed relations.
