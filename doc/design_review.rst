@@ -1148,10 +1148,13 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
        only through row 55). The merge test over packed relations of row 71
        (27 HALF, 13 REST, unordered). top_lane1_packed_abort (1 REST at a
        block) and a run of top_lane2_split_storm_ordered_s8 with packed
-       relations (12 REST at a block, 548 BLOCK, exact order, passed). No
-       test splits a packed driver by HALF in ordered mode. Needed: an
-       ordered tuple test on lane2 and ctx4 with packed drivers of four
-       lines or more, split at a block and at a line boundary.
+       relations (12 REST at a block, 548 BLOCK, exact order, passed). The
+       same storm on lane2 over rmat_s10 with packed relations and row 55
+       fixed split packed drivers by HALF 35 times (one at a line boundary)
+       and by REST 96 times (15 at a line boundary), read 131 packed PRIORs
+       and passed in exact order in 4.2 million cycles. No line of the suite
+       does so. Needed: that run, or a shorter ordered tuple test on lane2
+       and ctx4 with packed drivers of four lines or more, as a line.
    * - 68
      - A split request reaching a context on its last key, and one reaching
        a packed driver on its last line with blocks left or a load pending.
