@@ -1041,8 +1041,8 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
        every ENTER of every query of top_block4_packed_grouped_s6 (6,569 of
        6,569 in its cycle4 query, against 5,283 atom 0 and 3,857 atom 1 over
        plain lists). Seek mode never applies between lists of one line.
-     - Medium, design goal at risk, since most lists of the goal's R-MAT
-       graph are one line
+     - Medium, design goal at risk, since the lists of the goal's R-MAT
+       graph average 32 IDs and mostly fit one line
      - Open. The offset array holds no ID count. Microarchitecture section
        7.5 and the goal row of section 13 must at least state it.
      - top_block4_packed_grouped_s6 (listed known) reaches it. The goal
