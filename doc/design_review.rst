@@ -958,8 +958,8 @@ Datasheet, sections 4.2 and 6.2). These changes and the RTL that builds them
 were reviewed together by working the cases of section 7 again through both,
 with the cases that the RTL adds. The RTL was read, and the rows that give
 counts come from top-level runs with an operation counter bound to the
-testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
-66 to 76 are cases found sound.
+testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
+67 to 77 are cases found sound.
 
 .. list-table::
    :header-rows: 1
@@ -1120,6 +1120,20 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
      - Update the three texts.
      - None needed.
    * - 66
+     - Synthesis of tg_lane alone (make synth SYNTH_TOPS=tg_lane) stops
+       because the join's FIFO, nine responses of 520 bits, is inferred as
+       a memory of 4,680 bits, over the flow's limit of 4,096. The join was
+       synthesized alone before and never inside the lane.
+     - High, the lane cannot be built
+     - Put the FIFO behind the RAM wrapper, or write it as registers that
+       the flow does not take for a memory. Written as one register per
+       entry on a copy, tg_lane synthesized with 378,673 cells, 85,912
+       registers and 152 macros (271,739, 63,624 and 134 before the
+       change), an estimated slack of +5.0 ps on the final add of D9, and a
+       netlist slack of -239.5 ps on the existing path from P5 to the
+       write-back register.
+     - make synth SYNTH_TOPS=tg_lane, which fails today.
+   * - 67
      - A seek landing mid-line and in a later block of the current line.
        The decode request of a check-phase SEEK has the next block as lower
        limit, the decoder picks the first block at or after it that reaches
@@ -1130,10 +1144,10 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
      - None needed.
      - top_lane1_packed_abort (82 check-phase finds in a later block of the
        line), top_block4_packed_triangle_s6 (148) and the ordered run of row
-       67 (2,050). A gallop that finds a key, mid-line, runs in the merge
-       test over packed relations of row 71 (6 found, 2 mid-line) and in
+       68 (2,050). A gallop that finds a key, mid-line, runs in the merge
+       test over packed relations of row 72 (6 found, 2 mid-line) and in
        top_lane1_packed_seek_cost with row 55 fixed.
-   * - 67
+   * - 68
      - Splits on a packed driver at a block and at a line boundary. The scan
        rounds the position up to a line boundary inside a line or with a
        load pending, HALF needs two lines and cuts at a line boundary, REST
@@ -1145,7 +1159,7 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
      - None needed.
      - top_block4_packed_corner (16 HALF and 15 REST at a block, 1 REST at a
        line boundary) and top_lane1_packed_seek_cost (811 HALF and 164 REST,
-       only through row 55). The merge test over packed relations of row 71
+       only through row 55). The merge test over packed relations of row 72
        (27 HALF, 13 REST, unordered). top_lane1_packed_abort (1 REST at a
        block) and a run of top_lane2_split_storm_ordered_s8 with packed
        relations (12 REST at a block, 548 BLOCK, exact order, passed). The
@@ -1155,7 +1169,7 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
        and passed in exact order in 4.2 million cycles. No line of the suite
        does so. Needed: that run, or a shorter ordered tuple test on lane2
        and ctx4 with packed drivers of four lines or more, as a line.
-   * - 68
+   * - 69
      - A split request reaching a context on its last key, and one reaching
        a packed driver on its last line with blocks left or a load pending.
        The first is refused as for plain lists, the second by the scan's
@@ -1163,8 +1177,8 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
      - Sound for order (see row 60 for the cost)
      - None needed.
      - Refusals at a stuck depth: 74 in top_lane1_packed_abort, 24 in
-       top_lane1_packed_split_storm_s6, 1,347 in the run of row 67.
-   * - 69
+       top_lane1_packed_split_storm_s6, 1,347 in the run of row 68.
+   * - 70
      - A kill while a packed line is in the decoder. The half stays issued
        until P0, so the context is neither quiescent nor a donor, the
        operation runs to its write-back and is dropped there, and the slot's
@@ -1174,7 +1188,7 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
      - top_lane1_packed_abort (56 cycles with a killed context's line in
        the decoder) and top_lane1_packed_split_storm_s6 (17), with
        a_unpack_request and a_unpack_join_p0.
-   * - 70
+   * - 71
      - The block4 build. The decoder picks the compare block of the
        position, or by target the first compare block at or after the lower
        limit that reaches the target, the step moves through the compare
@@ -1185,7 +1199,7 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
      - top_block4_packed_triangle_s6 and top_block4_packed_corner passed
        at the reviewed RTL (listed known). The case of row 57 fails on block4
        too.
-   * - 71
+   * - 72
      - A leaf with a packed atom offered to the merge stream engine.
      - Sound
      - The offer needs both atoms plain.
@@ -1193,7 +1207,7 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
        the tuples and counts matched the model, and the test's own check
        that a stream burst was read failed as it must. A merge test over
        packed relations needs that check turned into its opposite.
-   * - 72
+   * - 73
      - The decode request changing while a line of its context is in the
        decoder or waits for its pair. Only the context's own write-back
        writes it. SPLIT, SEND, CUT and the partial beats keep it, and the
@@ -1202,21 +1216,21 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
      - Sound
      - None needed.
      - a_unpack_request in every lane and top-level run.
-   * - 73
+   * - 74
      - Microarchitecture section 7.5, a compared line that is the list's
        last. The gallop reads the line again and ends the list.
      - Sound, one read more at a list's end
      - None needed.
      - top_block4_packed_triangle_s6 (164 such gallops) and the merge run of
-       row 71 (8).
-   * - 74
+       row 72 (8).
+   * - 75
      - Lane datasheet section 17.8, a SEEK that finds a key clears the line
        last key, and the compare of the found block sets it from the pair
        buffer's fields.
      - Sound
      - None needed.
      - No reader exists (row 63).
-   * - 75
+   * - 76
      - Microarchitecture section 9.5, the summary counts a packed driver
        from its position rounded up to a line, so a context whose only work
        at that depth is a pending load is advertised and then refused by the
@@ -1224,9 +1238,9 @@ testbench, which is not part of the suite. Rows 55 to 65 are faults and rows
        so requests do not loop.
      - Sound
      - None needed.
-     - The refusals at a stuck depth of row 68. No count separates those
+     - The refusals at a stuck depth of row 69. No count separates those
        of a pending load.
-   * - 76
+   * - 77
      - Interface Datasheet, sections 4.2 and 6.2, format 1 accepted with E
        below 2^34.
      - Sound
