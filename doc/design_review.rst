@@ -1115,9 +1115,13 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
        that decodes the line sets the line last key, against the SEEK of
        Lane datasheet section 17.8. Section 7.5 says that the README lists
        the merge engine limit, and the README still says that packed lists
-       are not built.
-     - Low, documentation
-     - Update the three texts.
+       are not built. The coverage list says that it holds every lane1
+       top-level test, and dv/coverage.known waives the packed cover points
+       because the packed lines are known failures, while the lane1 packed
+       lines now pass and are not in the list.
+     - Low, documentation and coverage
+     - Update the three texts, add the lane1 packed lines to the coverage
+       list and drop the eight waivers that they reach.
      - None needed.
    * - 66
      - Synthesis of tg_lane alone (make synth SYNTH_TOPS=tg_lane) stops
