@@ -1013,7 +1013,9 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
      - In the gallop branch with blocks left in the line, move the position
        to the first position of line L + 1 and take the line's last key as
        the last key, as the merge-mode branch does. The blocks skipped hold
-       only keys below every open candidate.
+       only keys below every open candidate. Checking the line after the
+       position's line against the kept line last key would do the same and
+       give the fields of row 63 a reader.
      - None in the suite. A packed_dup case of this shape, run on lane1 and
        block4 with row 55 fixed, ended the query OK with tuples (0, 35) and
        (0, 200) where the reference model gives LIST_ORDER. It needs a line
