@@ -985,7 +985,9 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
        length in lines equals ceil(n/16). The fault also keeps the plain
        probes of top_block4_packed_corner from driving, so its seeks into
        packed lists do not run (no gallop found a key there), and it hides
-       row 57.
+       row 57. With the fix on a copy, top_lane1_mixed_clique4_s6,
+       top_lane1_mixed_cycle4_s6, top_lane1_mixed_limit_ordered and
+       top_ctx4_packed_split_storm_ordered_s6 passed.
    * - 56
      - top_lane1_packed_seek_cost searches a packed list of g + 65 IDs
        with the plain list {1, 1 + g}. Because of row 55 the packed list
