@@ -1004,7 +1004,7 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
        reads against 2 to 34). The packed cases of the seek testbench are
        still needed for every gap and start position.
    * - 57
-     - A packed atom in seek mode compares block 1 of line L = {32..39},
+     - A packed atom in seek mode compares block 0 of line L = {32..39},
        {40..47} and leaves 200 open. The gallop from mid-line keeps the
        position in L with the last key 39 and reads L + 1, which starts at
        47 again. The list checker compares 47 with 39 and passes, so the
@@ -1049,8 +1049,8 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
        graph average 32 IDs and mostly fit one line
      - Open. The offset array holds no ID count. Microarchitecture section
        7.5 and the goal row of section 13 must at least state it.
-     - top_block4_packed_grouped_s6 (listed known) reaches it. The goal
-       test top_default_packed_goal measures its cost.
+     - top_block4_packed_grouped_s6 (listed known) reaches it.
+       top_default_packed_goal, not run here, gives the figure at risk.
    * - 60
      - The refusal of row 51 applies in every mode. A packed driver on its
        last line with blocks left blocks SURV and BLOCK at its depth and
@@ -1063,8 +1063,9 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
      - Medium, balance and design goal
      - For an unordered query leave the rest of the line out of the depth
        choice and the refusal, so that the donor picks BLOCK, SURV or a
-       deeper depth as a plain donor does, which keeps exactly once. For ordered queries, Microarchitecture section 9.5 must say
-       that lists of one line split only at the root.
+       deeper depth as a plain donor does, which keeps exactly once. For
+       ordered queries, Microarchitecture section 9.5 must say that lists of
+       one line split only at the root.
      - top_block4_packed_grouped_s6 (listed known), which ends on the
        watchdog. Needed: a balance figure over packed relations.
    * - 61
@@ -1130,8 +1131,8 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
    * - 66
      - Synthesis of tg_lane alone (make synth SYNTH_TOPS=tg_lane) stops
        because the join's FIFO, nine responses of 520 bits, is inferred as
-       a memory of 4,680 bits, over the flow's limit of 4,096. The join was
-       synthesized alone before and never inside the lane.
+       a memory of 4,680 bits, over the flow's limit of 4,096. The join had
+       not been inside tg_lane before this change.
      - High, the lane cannot be built
      - Put the FIFO behind the RAM wrapper, or write it as registers that
        the flow does not take for a memory. Written as one register per
