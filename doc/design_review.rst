@@ -1135,13 +1135,17 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
        not been inside tg_lane before this change.
      - High, the lane cannot be built
      - Put the FIFO behind the RAM wrapper, or write it as registers that
-       the flow does not take for a memory. Written as one register per
+       the flow does not take for a memory, with 16 entries or a read that
+       cannot leave the range. Written as one register per
        entry on a copy, tg_lane synthesized with 378,673 cells, 85,912
        registers and 152 macros (271,739, 63,624 and 134 before the
        change), an estimated slack of +5.0 ps on the final add of D9, and a
        netlist slack of -239.5 ps on the existing path from P5 to the
        write-back register.
-     - make synth SYNTH_TOPS=tg_lane, which fails today.
+     - make synth SYNTH_TOPS=tg_lane, which fails today. make elab fails on
+       the same FIFO too: its read ``ring[head]`` can pass the ninth entry
+       for the tool, which the elaboration check refuses. make lint passes
+       on the six builds.
    * - 67
      - A seek landing mid-line and in a later block of the current line.
        The decode request of a check-phase SEEK has the next block as lower
