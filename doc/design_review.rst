@@ -1050,7 +1050,7 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
      - Open. The offset array holds no ID count. Microarchitecture section
        7.5 and the goal row of section 13 must at least state it.
      - top_block4_packed_grouped_s6 (listed known) reaches it.
-       top_default_packed_goal, not run here, gives the figure at risk.
+       top_default_packed_goal, which was not run, gives the figure at risk.
    * - 60
      - The refusal of row 51 applies in every mode. A packed driver on its
        last line with blocks left blocks SURV and BLOCK at its depth and
@@ -1189,8 +1189,8 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
        stuck depth, and the summary advertises neither by the position.
      - Sound for order (see row 60 for the cost)
      - None needed.
-     - Refusals at a stuck depth: 74 in top_lane1_packed_abort, 24 in
-       top_lane1_packed_split_storm_s6, 1,347 in the run of row 68.
+     - Refusals at a stuck depth numbered 74 in top_lane1_packed_abort, 24
+       in top_lane1_packed_split_storm_s6 and 1,347 in the run of row 68.
    * - 70
      - A kill while a packed line is in the decoder. The half stays issued
        until P0, so the context is neither quiescent nor a donor, the
@@ -1216,9 +1216,9 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
      - A leaf with a packed atom offered to the merge stream engine.
      - Sound
      - The offer needs both atoms plain.
-     - A run of top_lane1_merge with packed relations: no leaf was offered,
-       the tuples and counts matched the model, and the test's own check
-       that a stream burst was read failed as it must. A merge test over
+     - In a run of top_lane1_merge with packed relations no leaf was
+       offered, the tuples and counts matched the model, and the test's own
+       check that a stream burst was read failed as it must. A merge test over
        packed relations needs that check turned into its opposite.
    * - 73
      - The decode request changing while a line of its context is in the
