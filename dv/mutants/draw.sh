@@ -3,7 +3,7 @@
 # draw.sh : Draw the mutant lines once and write mutants.tsv
 # ============================================================================
 #
-# Usage: dv/mutants/draw.sh COUNT SEED >> dv/mutants/mutants.tsv
+# Usage: [MUTANT_FILES=REGEX] [MUTANT_BASE=COMMIT] dv/mutants/draw.sh COUNT SEED >> dv/mutants/mutants.tsv
 #
 # Candidate lines are RTL statements of the units (checkers, packages and
 # interfaces excluded) that hold one of the operators below. Half of the draw
@@ -11,6 +11,10 @@
 # rest. shuf draws the lines from a seeded byte stream, so a draw can be
 # repeated, and each line takes the first operator of the fixed list that
 # applies to it. Later draws only append rows.
+#
+# MUTANT_FILES keeps the files whose path matches it, and MUTANT_BASE keeps
+# the lines added or changed since that commit, so that a draw can be aimed
+# at new logic. Without them every unit line is a candidate.
 
 set -euo pipefail
 count=${1:?count}
@@ -41,8 +45,17 @@ control_re='valid|ready|state|credit|kill|active|busy|quiet|idle|done|full|empty
 candidates() {
   git ls-files 'rtl/*/*.sv' |
     grep -vE '_chk\.sv$|_pkg\.sv$|_if\.sv$|_bind\.sv$|^rtl/(macros|top)/' |
+    grep -E "${MUTANT_FILES:-.}" |
     while read -r file; do
-      awk -v f="$file" '
+      lines=""
+      if [[ -n ${MUTANT_BASE:-} ]]; then
+        lines=$(git diff -U0 "$MUTANT_BASE" -- "$file" |
+          awk '/^@@/ { split(substr($3, 2), r, ","); n = (r[2] == "") ? 1 : r[2]
+                       for (i = 0; i < n; i++) printf "%d ", r[1] + i }')
+        [[ -n $lines ]] || continue
+      fi
+      awk -v f="$file" -v keep=" $lines" '
+        keep != " " && index(keep, " " FNR " ") == 0 { next }
         /^[[:space:]]*\/\// { next }
         /^[[:space:]]*(module|import|input|output|parameter|localparam|typedef|assert|assume|cover|logic|wire)[[:space:]]/ { next }
         { print f "\t" FNR "\t" $0 }' "$file"
