@@ -243,8 +243,8 @@ MUTANT_IDS   = $(if $(MUTANTS),$(filter M%,$(MUTANTS)),$(shell awk -F'\t' '/^M/ 
 WINDOW_BUG_IDS = $(if $(MUTANTS),$(filter W%,$(MUTANTS)),$(shell awk -F'\t' '/^W/ {print $$1}' dv/mutants/window_bugs.tsv))
 
 # The deliberate test bugs of directed cases run after the mutant table, all
-# of them unless MUTANTS or TEST_BUGS names rows. They are not among the 30
-# rows and take no waiver, so every one of them must be killed.
+# of them unless MUTANTS or TEST_BUGS names rows. They are not drawn rows
+# and take no waiver, so every one of them must be killed.
 TEST_BUG_IDS = $(or $(TEST_BUGS),$(if $(MUTANTS),,$(shell awk -F'\t' '/^T/ {print $$1}' dv/mutants/test_bugs.tsv)))
 
 mutants:

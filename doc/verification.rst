@@ -1968,7 +1968,7 @@ top_lane1_stream_port3          Pass   One burst of two to seven lines on port 3
 The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs, one RTL line
 each, and none of them is ever applied to the product. ``dv/mutants/run.sh``
 applies a row to its own copy of the tree and runs the row's one test there.
-``make mutants`` runs all 30 rows, several at a time, and starts no further
+``make mutants`` runs every row, several at a time, and starts no further
 row once a row is neither killed, waived nor proved equal. It then runs the
 two planted window faults of section 13.3 from their own table in the same
 way. CI runs the same target, and ``make mutants-ci`` is another name for it.
@@ -1978,8 +1978,8 @@ and elaborate in the simulator, or the row is reported as not building,
 because a test that fails to compile would otherwise count as a kill. The checker bugs of section 2.2 use the same script, and so
 do the deliberate test bugs of directed lane and top-level cases in
 ``dv/mutants/test_bugs.tsv`` (``MUTANT_TABLE=dv/mutants/test_bugs.tsv
-dv/mutants/run.sh``), which are not counted among the 30 rows. ``make
-mutants`` runs every test bug after the 30 rows through ``make test-bugs``,
+dv/mutants/run.sh``), which are not counted among the drawn rows. ``make
+mutants`` runs every test bug after the drawn rows through ``make test-bugs``,
 and a test bug that is not killed fails the target, because none of them can
 be waived. When ``MUTANTS`` names rows, only the test bugs named by
 ``TEST_BUGS`` run. The test bugs are listed below with the case that must
@@ -2023,13 +2023,22 @@ of 10. The release's earlier form of the case, which swept the kill over 60
 delays, passed under T08, because it met the pick in one run and never
 checked the lane afterwards.
 
-The mutant table holds 15 rows in control logic and 15 in other logic. They
-were drawn by ``dv/mutants/draw.sh`` with seeds 1 to 7. The draw of seed 4 (2
+The mutant table holds 21 rows in control logic and 21 in other logic. They
+were drawn by ``dv/mutants/draw.sh`` with seeds 1 to 8. The draw of seed 4 (2
 rows) added M37 and M38, and M38 left when the read port's stream placement
 was rebuilt and its line was gone, so the draw of seed 5 (1 row) added M39.
 M25 left when the lane's local pick moved into its own module and its line was
 gone, and the draw of seed 6 (1 row) added M40. A row leaves the table only
 when it does not build or its line is gone.
+
+The draw of seed 8 (12 rows) added M42 to M53, 6 in control logic and 6 in
+other logic, on the lines of packed lists. ``MUTANT_FILES`` kept the decode
+pipeline (``tg_unpack*.sv``), the join, the decode requests per context, the
+lane error unit, ``tg_seek`` and ``tg_isect``, and ``MUTANT_BASE=a8d410a`` kept
+the lines added or changed since the tree before packed lists. The step
+files, ``tg_ctx``, ``tg_lane_split`` and ``tg_split_scan`` were left out of the
+draw because their lines were still being changed. The command line is given
+in the table's header.
 
 Because other branches move lines, a row whose line number no longer holds
 its old text is searched for within 150 lines of that number
@@ -2040,48 +2049,63 @@ file.
 
 The rows and their state are listed below, with each line as it stands in
 this release. On this release ``make mutants`` ran the whole table and the
-two window faults, 32 rows in all. M04 and M34 were waived, M10, M37 and M39
-were proved equal by ``make mutants-equiv``, and every other row was killed.
+two window faults, 32 rows in all, before M42 to M53 were drawn. M04 and M34
+were waived, M10, M37 and M39 were proved equal by ``make mutants-equiv``, and
+every other row was killed. M42 to M53 were then run alone through
+``dv/mutants/run.sh``, two at a time, and the full ``make mutants`` has not run
+with them.
 The test bugs T01 to T07 were killed in the same run, and T08, added after
 it, was killed alone. M40
 survives the lane testbench's split tests, whose memory model serves any
 address, and is caught at the top level, where the line that the recipient
 of a SURV hand-over then reads lies outside every laid-out region.
 
-=== ======= ================================ ======================== ==========================
-ID  Kind    Line                             Test                     State
-=== ======= ================================ ======================== ==========================
-M01 control rtl/cmd/tg_cmd.sv:442            cmd_1                    Killed
-M03 control rtl/regs/tg_regs.sv:129          regs_map_1               Killed
-M04 control rtl/mem/tg_mem.sv:187            mem_seed1                Waived
-M05 control rtl/regs/tg_regs.sv:338          regs_map_1               Killed
-M06 control rtl/out/tg_out_pack.sv:261       out_seed1                Killed (a_flush_once)
-M07 control rtl/cmd/tg_cmd_plan.sv:355       cmd_1                    Killed
-M09 control rtl/mem/tg_mem.sv:171            mem_seed1                Killed
-M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1            Proved equal
-M11 control rtl/mem/tg_mem.sv:143            mem_seed1                Killed
-M12 control rtl/out/tg_out_write.sv:242      out_seed1                Killed
-M13 control rtl/lane/tg_step_wb.sv:595       top_lane1_mem_error      Killed
-M14 control rtl/mem/tg_mem.sv:175            mem_seed1                Killed
-M15 control rtl/out/tg_out_status.sv:52      out_seed1                Killed
-M17 data    rtl/common/tg_ram_1r1w.sv:122    common_ram_1r1w_128x64   Killed
-M18 data    rtl/regs/tg_regs.sv:165          regs_map_1               Killed
-M19 data    rtl/lane/tg_step_wb.sv:462       top_lane1_triangle_s6    Killed
-M21 data    rtl/lane/tg_step_wb.sv:230       top_lane1_triangle_s6    Killed
-M23 data    rtl/out/tg_out_write.sv:113      out_seed1                Killed
-M26 data    rtl/lane/tg_step_wb.sv:152       top_lane1_triangle_s6    Killed
-M27 data    rtl/mem/tg_mem_alloc.sv:164      mem_seed1                Killed
-M28 data    rtl/lane/tg_ctx_res.sv:235       top_lane1_triangle_s6    Killed
-M29 data    rtl/mem/tg_mem_alloc.sv:74       mem_seed1                Killed
-M30 data    rtl/regs/tg_regs.sv:281          regs_map_1               Killed
-M31 data    rtl/cache/tg_cache.sv:487        cache_lane8_1            Killed
-M32 control rtl/lane/tg_step_wb.sv:316       top_block4_line_carry    Killed
-M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64   Waived
-M37 control rtl/cache/tg_cache_mshr.sv:408   cache_lane8_1            Proved equal
-M39 data    rtl/mem/tg_mem.sv:393            mem_seed1                Proved equal
-M40 data    rtl/lane/tg_step_hand.sv:363     top_lane1_split_storm_s6 Killed (read region check)
-M41 data    rtl/lane/tg_step_hand.sv:213     lane_split               Killed
-=== ======= ================================ ======================== ==========================
+=== ======= ================================ ============================ ==========================
+ID  Kind    Line                             Test                         State
+=== ======= ================================ ============================ ==========================
+M01 control rtl/cmd/tg_cmd.sv:442            cmd_1                        Killed
+M03 control rtl/regs/tg_regs.sv:129          regs_map_1                   Killed
+M04 control rtl/mem/tg_mem.sv:187            mem_seed1                    Waived
+M05 control rtl/regs/tg_regs.sv:338          regs_map_1                   Killed
+M06 control rtl/out/tg_out_pack.sv:261       out_seed1                    Killed (a_flush_once)
+M07 control rtl/cmd/tg_cmd_plan.sv:355       cmd_1                        Killed
+M09 control rtl/mem/tg_mem.sv:171            mem_seed1                    Killed
+M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1                Proved equal
+M11 control rtl/mem/tg_mem.sv:143            mem_seed1                    Killed
+M12 control rtl/out/tg_out_write.sv:242      out_seed1                    Killed
+M13 control rtl/lane/tg_step_wb.sv:595       top_lane1_mem_error          Killed
+M14 control rtl/mem/tg_mem.sv:175            mem_seed1                    Killed
+M15 control rtl/out/tg_out_status.sv:52      out_seed1                    Killed
+M17 data    rtl/common/tg_ram_1r1w.sv:122    common_ram_1r1w_128x64       Killed
+M18 data    rtl/regs/tg_regs.sv:165          regs_map_1                   Killed
+M19 data    rtl/lane/tg_step_wb.sv:462       top_lane1_triangle_s6        Killed
+M21 data    rtl/lane/tg_step_wb.sv:230       top_lane1_triangle_s6        Killed
+M23 data    rtl/out/tg_out_write.sv:113      out_seed1                    Killed
+M26 data    rtl/lane/tg_step_wb.sv:152       top_lane1_triangle_s6        Killed
+M27 data    rtl/mem/tg_mem_alloc.sv:164      mem_seed1                    Killed
+M28 data    rtl/lane/tg_ctx_res.sv:235       top_lane1_triangle_s6        Killed
+M29 data    rtl/mem/tg_mem_alloc.sv:74       mem_seed1                    Killed
+M30 data    rtl/regs/tg_regs.sv:281          regs_map_1                   Killed
+M31 data    rtl/cache/tg_cache.sv:487        cache_lane8_1                Killed
+M32 control rtl/lane/tg_step_wb.sv:316       top_block4_line_carry        Killed
+M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64       Waived
+M37 control rtl/cache/tg_cache_mshr.sv:408   cache_lane8_1                Proved equal
+M39 data    rtl/mem/tg_mem.sv:393            mem_seed1                    Proved equal
+M40 data    rtl/lane/tg_step_hand.sv:363     top_lane1_split_storm_s6     Killed (read region check)
+M41 data    rtl/lane/tg_step_hand.sv:213     lane_split                   Killed
+M42 control rtl/lane/tg_unpack_pick.sv:129   unpack_block16               Killed
+M43 control rtl/lane/tg_seek.sv:223          seek_packed_block16          Killed
+M44 control rtl/lane/tg_seek.sv:97           seek_packed_block4           Killed
+M45 control rtl/lane/tg_ctx_decode.sv:93     top_lane1_packed_corner      Killed (bound key check)
+M46 control rtl/lane/tg_err_lane.sv:85       top_lane1_packed_triangle_s6 Killed
+M47 control rtl/lane/tg_unpack_join.sv:46    top_lane1_packed_corner      Killed (cycle watchdog)
+M48 data    rtl/lane/tg_unpack_head.sv:55    unpack_block16               Survived
+M49 data    rtl/lane/tg_seek.sv:67           seek_packed_top_block16      Killed
+M50 data    rtl/lane/tg_err_lane.sv:84       top_lane1_packed_errors      Killed
+M51 data    rtl/lane/tg_err_lane.sv:107      top_lane1_mixed_triangle_s6  Killed
+M52 data    rtl/lane/tg_unpack_sum.sv:113    unpack_block16               Killed
+M53 data    rtl/lane/tg_unpack_keys.sv:57    unpack_block16               Killed
+=== ======= ================================ ============================ ==========================
 
 M35 left when the command unit's plan fetch was rewritten as next-state
 logic and its line was gone, and the draw of seed 7 (1 row) added M41.
@@ -2102,6 +2126,27 @@ is empty by then, so no result differs, and its record only comes later. The
 output unit checker now allows one flush step per flush request
 (``a_flush_once``), and the output unit testbench flushes all four queries at
 once under slow write responses. out_seed1 kills the row.
+
+Of the packed rows, the decode pipeline testbench kills M42, M52 and M53 on
+its fixed example lines, before its random lines. M45 is first caught by the
+lane checker's bound key assertion. Under M47 the queries of the corner test
+are still running at its cycle watchdog of 800,000 cycles. M46 and M51 end
+the triangle queries of their tests with status LIST_ORDER, and under M50 the
+query of packed_errors that must end with LIST_ORDER ends with OK and 34
+tuples.
+
+M49 lies in the three-operand adder of the seek step's first stage, which
+plain and packed searches share. It drops the top bit of the first operand's
+upper half, which only positions in the upper half of the 40-bit position
+space set. seek_packed_block16 passes under it, and the plain searches at the
+top of the position space in seek_packed_top_block16 kill it
+(seek_top_block16 kills it too).
+
+M48 runs the loop of the header stage's block lengths one pass past the last
+block. That pass writes an index past the end of the length register, which
+the language ignores, so the registers hold what they hold in the design and
+no test can kill the row. unpack_block16 passes under it. No proof of the row
+has concluded yet, so it stands as a surviving row.
 
 The two waivers are M04 and M34, the most that the sign-off allows. M04
 sets the stream candidate flag in reset.
@@ -2163,7 +2208,7 @@ table, so CI repeats them.
 The planted window faults W1 and W2 are kept in
 ``dv/mutants/window_bugs.tsv``, apart from the drawn table, because they were
 chosen by hand to show that a credit outside the horizon is caught. They do
-not count among the 30 rows and carry no waiver. ``make mutants
+not count among the drawn rows and carry no waiver. ``make mutants
 MUTANTS=W1`` runs one of them alone. Their state is listed below.
 
 === ================================ ========= ===================================
@@ -2187,8 +2232,8 @@ No row of the drawn table lies in the order list, the window, the grant
 logic or the intake of the output unit. M28 is the only row in the lane's
 context files (``rtl/lane/tg_ctx_res.sv``). Its line moved to line 235 with
 the lane's window requests and kept its text, and on the same copy it was
-found there and killed by top_lane1_triangle_s6. The table therefore still
-holds 30 rows, and no row was drawn for the window credits.
+found there and killed by top_lane1_triangle_s6. No row was drawn for the
+window credits.
 
 12 Formal proofs
 =================
