@@ -290,7 +290,7 @@ test-bugs:
 # side, because only the harness gives the unit its environment, or
 # formal/PROOF.ys matches the two by name and proves them equal by induction.
 EQUIV_MUTANTS  :=
-FORMAL_MUTANTS := M10:mshr_mutant M37:mshr_mutant M39:mem_mutant
+FORMAL_MUTANTS := M10:mshr_mutant M37:mshr_mutant M39:mem_mutant M48:unpack_head_mutant
 
 mutants-equiv:
 	@$(call need,sby)

@@ -2051,11 +2051,11 @@ The rows and their state are listed below, with each line as it stands in
 this release. On this release ``make mutants`` ran the whole table and the
 two window faults, 32 rows in all, before M42 to M53 were drawn. M04 and M34
 were waived, M10, M37 and M39 were proved equal by ``make mutants-equiv``, and
-every other row was killed. M42 to M53 were then run alone through
-``dv/mutants/run.sh``, two at a time, and the full ``make mutants`` has not run
-with them.
-The test bugs T01 to T07 were killed in the same run, and T08, added after
-it, was killed alone. M40
+every other row was killed. The test bugs T01 to T07 were killed in the same
+run, and T08, added after it, was killed alone. M42 to M53 were then run on
+their own with ``make mutants MUTANTS=...`` two at a time. M48 survived its
+test and was proved equal, and the other eleven were killed. The full ``make
+mutants`` and the CI command have not run with them. M40
 survives the lane testbench's split tests, whose memory model serves any
 address, and is caught at the top level, where the line that the recipient
 of a SURV hand-over then reads lies outside every laid-out region.
@@ -2099,7 +2099,7 @@ M44 control rtl/lane/tg_seek.sv:97           seek_packed_block4           Killed
 M45 control rtl/lane/tg_ctx_decode.sv:93     top_lane1_packed_corner      Killed (bound key check)
 M46 control rtl/lane/tg_err_lane.sv:85       top_lane1_packed_triangle_s6 Killed
 M47 control rtl/lane/tg_unpack_join.sv:46    top_lane1_packed_corner      Killed (cycle watchdog)
-M48 data    rtl/lane/tg_unpack_head.sv:55    unpack_block16               Survived
+M48 data    rtl/lane/tg_unpack_head.sv:55    unpack_block16               Proved equal
 M49 data    rtl/lane/tg_seek.sv:67           seek_packed_top_block16      Killed
 M50 data    rtl/lane/tg_err_lane.sv:84       top_lane1_packed_errors      Killed
 M51 data    rtl/lane/tg_err_lane.sv:107      top_lane1_mixed_triangle_s6  Killed
@@ -2142,12 +2142,6 @@ space set. seek_packed_block16 passes under it, and the plain searches at the
 top of the position space in seek_packed_top_block16 kill it
 (seek_top_block16 kills it too).
 
-M48 runs the loop of the header stage's block lengths one pass past the last
-block. That pass writes an index past the end of the length register, which
-the language ignores, so the registers hold what they hold in the design and
-no test can kill the row. unpack_block16 passes under it. No proof of the row
-has concluded yet, so it stands as a surviving row.
-
 The two waivers are M04 and M34, the most that the sign-off allows. M04
 sets the stream candidate flag in reset.
 The flag is rewritten in the first cycle after reset, while every read port
@@ -2158,7 +2152,7 @@ cycle, and the interface datasheet fixes no port or tag for a read, so no test
 can tell. M34 adds a generate column past the word, whose bits no output
 reads. It was argued equivalent and not proved.
 
-Three rows are proved equal to the design by ``make mutants-equiv`` and carry
+Four rows are proved equal to the design by ``make mutants-equiv`` and carry
 ``proved:`` in their last column, so that ``make mutants`` reports them as
 proved and not as waived. ``make mutants`` runs these proofs after the full
 table, so CI repeats them.
@@ -2204,6 +2198,17 @@ table, so CI repeats them.
   M37. The same script run against M11, a row of the same file that its
   test kills, left exactly the three names of the mutated ready signal
   unproven and failed.
+* M48 runs the loop of the decode pipeline's header stage one pass past the
+  last block. That pass writes an index past the end of the block length
+  register, which the language ignores, so unpack_block16 passes under it.
+  The equivalence checker gave no answer on the stage alone, because the
+  stage has no reset input and the checker's mutant script compares from a
+  reset cycle. ``formal/unpack_head_mutant.ys`` therefore reads the stage and
+  the renamed mutant copy with the default build's defines, matches every
+  register and output by name and proves all 1,292 matched bits equal, in
+  under a second. On a copy whose two block loops stop one block early, tried
+  once as a check of the method, the same script left 55 signals of the block
+  ends unproven and failed.
 
 The planted window faults W1 and W2 are kept in
 ``dv/mutants/window_bugs.tsv``, apart from the drawn table, because they were
