@@ -2096,7 +2096,7 @@ M41 data    rtl/lane/tg_step_hand.sv:213     lane_split                   Killed
 M42 control rtl/lane/tg_unpack_pick.sv:129   unpack_block16               Killed
 M43 control rtl/lane/tg_seek.sv:223          seek_packed_block16          Killed
 M44 control rtl/lane/tg_seek.sv:97           seek_packed_block4           Killed
-M45 control rtl/lane/tg_ctx_decode.sv:93     top_lane1_packed_corner      Killed (bound key check)
+M45 control rtl/lane/tg_ctx_decode.sv:93     top_lane1_packed_corner      Killed (a_key_rises)
 M46 control rtl/lane/tg_err_lane.sv:85       top_lane1_packed_triangle_s6 Killed
 M47 control rtl/lane/tg_unpack_join.sv:46    top_lane1_packed_corner      Killed (cycle watchdog)
 M48 data    rtl/lane/tg_unpack_head.sv:55    unpack_block16               Proved equal
@@ -2129,11 +2129,11 @@ once under slow write responses. out_seed1 kills the row.
 
 Of the packed rows, the decode pipeline testbench kills M42, M52 and M53 on
 its fixed example lines, before its random lines. M45 is first caught by the
-lane checker's bound key assertion. Under M47 the queries of the corner test
-are still running at its cycle watchdog of 800,000 cycles. M46 and M51 end
-the triangle queries of their tests with status LIST_ORDER, and under M50 the
-query of packed_errors that must end with LIST_ORDER ends with OK and 34
-tuples.
+lane checker's assertion that a bound key rises (``a_key_rises``). Under M47
+the queries of the corner test are still running at its cycle watchdog of
+800,000 cycles. M46 and M51 end the triangle queries of their tests with
+status LIST_ORDER, and under M50 the query of packed_errors that must end with
+LIST_ORDER ends with OK and 34 tuples.
 
 M49 lies in the three-operand adder of the seek step's first stage, which
 plain and packed searches share. It drops the top bit of the first operand's
