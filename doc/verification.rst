@@ -1227,6 +1227,16 @@ the next test builds it again. On the shared machine the default build's
 model is built under the synthesis lock before its tests run, with
 ``VERILATOR_BUILD_ONLY=1`` and four compile jobs (``VERILATOR_JOBS=4``).
 
+Two forms that the simulator runs as written went wrong in Verilator, so
+the testbenches avoid them. A variable declared with an initial value in an
+``initial`` or ``always`` block is static there, and Verilator gives it that
+value once at time zero, not each time the block passes the declaration.
+Such a variable is declared bare and assigned as a statement, or the block
+is an automatic task or function. In the decode testbench a line was lost
+where the driver assigned its idle values and the next line's values to the
+same inputs in one time step, so the driver assigns idle values only before
+a gap.
+
 Verilator checks the concurrent assertions of the checkers, the testbench
 and the protocol checker. It stops a test at its first ``$error``, where the
 simulator goes on to the end, so a failing test shows one message there. The
@@ -1325,27 +1335,60 @@ their own, and their logic is counted in the modules they hold.
 9.2 Figures
 -----------
 
-The figures of the last run of ``make coverage``, which passed, are given
-below.
+The figures of the last run of ``make coverage``, on the current tree with
+the 79 tests of ``dv/coverage.list``, are given below. It passed.
 
 ============================== ============== ==========================================
 Figure                         Required       Measured
 ============================== ============== ==========================================
-Lines of the shipped RTL       at least 90%   97.9% (1,398 of 1,428)
-Branches of the shipped RTL    at least 90%   99.0% (1,731 of 1,748)
+Lines of the shipped RTL       at least 90%   97.9% (1,427 of 1,457)
+Branches of the shipped RTL    at least 90%   99.0% (1,758 of 1,776)
 Cover points                   every one hit  119 of 120, the one-lane testbench's
                                               c_hand_returned listed as a known miss
-Default-build points in a run  every one      3,171 of 3,173, the other two excluded
-Wall time                      about 10 min   1,394 s, see below
+Default-build points in a run  every one      3,228 of 3,230, the other two excluded
+Wall time                      about 10 min   1,843 s, see below
 ============================== ============== ==========================================
 
-The run took the 72 tests of ``dv/coverage.list`` with ``COVERAGE_JOBS=3``
-on the shared machine at a load average of 25 to 45 on 8 cores, where each
-run got about a quarter of a core. Every model but lane_smoke's had been
-built by ``make test-verilator`` before, so only that model and the default
-build's conversion were made within it. top_lane1_limit_ordered took
-1,075 s, top_lane1_cycle4_s8 715 s and lane_smoke 644 s with its build, and
-the other 69 runs 0 to 306 s each. The two top-level instances of the lane
+The run used ``COVERAGE_JOBS=2``, pinned to six of the eight cores of the
+shared machine at a load average of 9 to 30, where a run got a quarter to
+a half of a core. Every model had been built before by ``make
+test-verilator``, so only the default build's conversion was made within
+it. The 79 runs took 1,915 s of processor time in all. The longest were
+top_lane1_ordered_fair (764 s, 189 s of processor time),
+top_lane1_ordered_splits (586 s, 168 s), top_lane1_cycle4_s8 (535 s),
+top_lane1_ordered_count (260 s, 128 s) and top_lane1_limit_ordered (222 s).
+The lane1 ordered and grouped runs that had stopped on the dispatcher
+checker's a_donor_near in an earlier run all passed.
+
+Seven runs were added to ``dv/coverage.list`` for this run, each after it
+had passed in ``make test-verilator`` (section 10). Their processor times
+in the run are given below, 506 s in all, about a quarter of the whole.
+
+================================= ================
+Run                               Processor time
+================================= ================
+top_lane1_ordered_fair            189 s
+top_lane1_ordered_splits          168 s
+top_lane1_ordered_count           128 s
+top_lane1_ordered_held_kill       12 s
+top_lane1_split_register          7 s
+top_lane1_split_last_key_ordered  1 s
+top_lane1_packed_format           0.5 s
+================================= ================
+
+The four ahead1 lines are not among the runs, because their ROOT_AHEAD of 1
+is a build option, and they would add a lane1 model of their own, whose
+build took 3,042 s on the shared machine. The packed and mixed lines fail
+at the FORMAT fault until the lanes decode packed lists, so they are left
+out too. No coverage run holds the decode pipeline (tg_unpack and its
+stages), which no lane instantiates yet, so its files have no points in
+the figures.
+
+The run before, on an earlier state of this tree with 72 runs, gave 97.9%
+of lines (1,398 of 1,428) and 99.0% of branches (1,731 of 1,748) with 119
+of 120 cover points in 1,394 s with ``COVERAGE_JOBS=3``. Of its runs
+top_lane1_limit_ordered took 1,075 s, top_lane1_cycle4_s8 715 s and
+lane_smoke 644 s with its build. The two top-level instances of the lane
 checker's c_hand_returned, listed as known misses before, were hit by
 top_lane1_merge_return (16 times) and top_lane2_merge_return (31 times).
 The run that CI makes, compiling every model on an otherwise idle machine,
@@ -1358,19 +1401,19 @@ and failed on the two default-build points of section 9.3, which no run can
 count and which were then excluded. A second run with every model built
 passed in 706 s.
 
-The figures of each unit are given below.
+The figures of each unit in the last run are given below.
 
 ========= ================ ================ =========================================
 Unit      Lines            Branches         Missed points
 ========= ================ ================ =========================================
 cache     149 of 149       181 of 182       1 branch
-cmd       102 of 103       160 of 160       1 line
+cmd       103 of 104       160 of 160       1 line
 common    51 of 76         62 of 66         Constant functions of the RAM wrappers
-disp      151 of 152       137 of 140       Hand-over and split corner cases
+disp      160 of 161       147 of 150       Hand-over and split corner cases
 err       7 of 7           8 of 8
-lane      467 of 469       580 of 586       Merge engine and split hand-over corners
-mem       105 of 105       154 of 154
-out       286 of 286       394 of 396       2 branches
+lane      476 of 478       593 of 600       Merge engine and split hand-over corners
+mem       105 of 105       156 of 156
+out       296 of 296       396 of 398       2 branches
 regs      78 of 79         55 of 56         1 line, 1 branch
 top       2 of 2           none
 ========= ================ ================ =========================================
@@ -1468,7 +1511,160 @@ release (section 11). The order list checker's new assertion
 top_lane1_limit_ordered, top_lane1_split_block_ordered and
 top_lane1_ordered_hold, which all passed.
 
-``make test-verilator`` was run on this release's RTL list by list, the unit
+The tests that had not run in Verilator were then run on the current tree,
+release 1.0 with the ordered hand-out bound, the sign-off changes and the
+decode pipeline, with ``make test-verilator`` and a ``TEST_SELECT`` file of
+their names. At most two simulations ran at a time, pinned to six of the
+eight cores of the shared machine at a load average of 20 to 32, where a
+run got about a quarter of a core. Each model was built by its first test,
+or ahead of its tests with ``VERILATOR_BUILD_ONLY=1``, the default build's
+under the synthesis lock with three compile jobs. The results are given
+below, with the wall time of each run. A time marked with an asterisk
+includes the build of the model.
+
+================================== ============= ============ =========
+Test                               Build         Result       Time
+================================== ============= ============ =========
+cache_lane8_64k_2                  cache         Pass         142 s *
+cache_lane1_3                      cache         Pass         96 s *
+cache_lane2_4                      cache         Pass         165 s *
+cache_pnr_5                        cache         Pass         156 s *
+lane_split_block4                  lane          Pass         656 s *
+lane_split_ctx4                    lane          Pass         344 s *
+lane_split_block_cover             lane          Pass         363 s *
+lane_split_block_dup               lane          Pass         77 s
+lane_split_line_up                 lane          Pass         40 s
+lane_split_block_cover_block4      lane          Pass         21 s
+lane_split_block_dup_block4        lane          Pass         32 s
+lane_split_line_up_ctx4            lane          Pass         15 s
+lane_split_within                  lane          Pass         247 s
+lane_split_within_ctx4             lane          Pass         137 s
+lane_split_block_cover_within      lane          Pass         40 s
+lane_split_block_dup_within        lane          Pass         21 s
+lane_split_line_up_within          lane          Pass         46 s
+lane_split_block_label             lane          Pass         50 s
+lane_split_block_label_within      lane          Pass         49 s
+lane_split_kill_pick               lane          Pass         25 s
+lane_split_take_pick               lane          Pass         44 s
+unpack_block16                     pack          Pass         252 s *
+unpack_block16_seed2               pack          Pass         251 s
+unpack_block4                      pack          Pass         288 s *
+model_packed                       model         Pass         319 s *
+top_lane1_split_register           lane1         Pass         40 s
+top_lane1_split_last_key_ordered   lane1         Pass         8 s
+top_lane1_ordered_held_kill        lane1         Pass         67 s
+top_lane1_ordered_fair             lane1         Pass         756 s
+top_lane1_packed_format            lane1         Pass         4 s
+top_lane1_ordered_count            lane1         Pass         524 s
+top_lane1_ordered_splits           lane1         Pass         566 s
+top_lane1_packed_triangle_s6       lane1         Fail, known  1 s
+top_lane1_mixed_triangle_s6        lane1         Fail, known  0 s
+top_ctx4_packed_corner             ctx4          Fail, known  1 s
+top_lane1_ahead1_window_kill       lane1 ahead1  Pass         33 s
+top_lane1_ahead1_ordered           lane1 ahead1  Pass         36 s
+top_default_ring_carry             default       Pass         25 s
+top_default_regs                   default       Pass         3 s
+top_default_grouped_single         default       Pass         24 s
+top_default_corner                 default       Pass         14 s
+top_default_ordered_held_kill      default       Pass         44 s
+top_default_split_register         default       Pass         19 s
+top_default_split_last_key_ordered default       Pass         9 s
+top_default_labels                 default       Pass         13 s
+top_default_lane_reuse             default       Pass         21 s
+================================== ============= ============ =========
+
+The three decode testbench runs first failed in Verilator and passed in the
+simulator. The scoreboard took the line it compared from a variable declared
+with an initial value in an ``always`` block, which Verilator set once at
+time zero (section 8.1), and after that was mended the first line was seen
+late, because the driver lost every line whose values it assigned in the
+time step of the idle values before. model_packed failed on its case folder
+for the same kind of declaration in its search loop. After the changes of
+section 8.1 all four passed in Verilator, as the table gives, and in the
+simulator (``make test``, 2 to 3 s each for the decode runs, 237 s for
+model_packed).
+
+The models were built in the times below, on the machine as above.
+
+========= ======== =================================================
+Build     Time     Note
+========= ======== =================================================
+default   4,051 s  Three compile jobs, under the synthesis lock
+lane2     3,356 s  Two compile jobs
+ctx4      3,137 s  Two compile jobs
+lane1     2,546 s  Two compile jobs
+ahead1    3,042 s  lane1 with ROOT_AHEAD of 1, two compile jobs
+block4    3,017 s  Two compile jobs
+========= ======== =================================================
+
+The top-level tests below, listed by build, have not run in Verilator on the
+current tree, for the time the run had and not for a fault. A build marked
+known holds the packed and mixed lines listed as known failures.
+
+============= ============================================================
+Build         Tests not run
+============= ============================================================
+lane2         regs, triangle_s6, cycle4_s6, lane_reuse, corner, multi4,
+              reset, clique4_s6, labels, grouped_s6, grouped_unordered_s6,
+              split_storm_s8, split_last_key, split_clique_line,
+              split_storm_ordered_s8, split_last_key_ordered, reset_strict
+              (17)
+default       triangle_s6, multi4, list_order, ring_full, seek_rate,
+              balance, clique4_s6, limit, ordered_split_hint, ordered,
+              ordered_ring_full, grouped_s6, grouped_unordered_s6,
+              grouped_hub, grouped_unordered_hub, forms4, merge,
+              split_storm_s8, split_last_key, split_boundary_dup,
+              split_hub, target_stream, ordered_hold, limit_abort,
+              limit_abort_ordered, grouped_single_unordered,
+              split_storm_ordered_s8, split_block, split_block_ordered,
+              split_block_error, hand_mixed_hub, hand_mixed_ordered_hub,
+              merge_error, read_hold, iface_fields, iface_regs,
+              iface_order, iface_write_error, iface_limit_abort,
+              group_kill_s8, reset_strict, window_hold, window_kill,
+              ordered_splits, ordered_count, ordered_fair, ordered_credit
+              (47)
+ctx4          triangle_s6, abort, multi2, ring_full, clique4_s6, labels,
+              corner, limit, ordered, ordered_ring_full, grouped_s6,
+              grouped_unordered_s6, limit_ordered, split_storm_s6,
+              split_abort, split_clique_line, split_register,
+              ordered_credit, ordered_hold, limit_abort_ordered,
+              split_storm_ordered_s6, split_last_key_ordered, split_block,
+              split_block_error, hand_storm_s6, hand_storm_ordered_s6,
+              hand_kill_s8, reset_strict, window_hold, window_kill,
+              ordered_splits, ordered_count, ordered_held_kill,
+              split_block_ordered, grouped_single (35)
+block4        triangle_s6, cycle4_s6, lane_reuse, corner, clique4_s6,
+              labels, grouped_s6, grouped_unordered_s6, line_carry,
+              reset_strict (10)
+lane1         ahead1_ordered_splits, ahead1_ordered_count (2)
+lane1 known   packed_cycle4_s6, packed_clique4_s6, packed_labels,
+              packed_grouped_s6, packed_ordered, packed_limit,
+              packed_abort, mixed_cycle4_s6, mixed_clique4_s6,
+              mixed_limit_ordered, packed_split_storm_s6, packed_corner,
+              packed_dup_seek, packed_dup_step, packed_errors,
+              packed_seek_cost (16)
+ctx4 known    packed_triangle_s6, packed_clique4_s6, packed_labels,
+              packed_grouped_s6, packed_ordered, packed_limit,
+              packed_abort, mixed_triangle_s6, packed_split_storm_s6,
+              packed_split_storm_ordered_s6 (10)
+block4 known  packed_triangle_s6, packed_cycle4_s6, packed_clique4_s6,
+              packed_labels, packed_grouped_s6, mixed_cycle4_s6,
+              packed_corner (7)
+default known packed_triangle_s6, packed_clique4_s6, packed_labels,
+              packed_grouped_s6, packed_ordered, packed_limit,
+              mixed_clique4_s6, packed_split_storm_s8,
+              mixed_split_storm_ordered_s8, packed_corner,
+              packed_dup_seek, packed_errors, packed_seek_cost,
+              packed_goal (14)
+============= ============================================================
+
+The unit lists of common, regs, cmd, seek, mem, out and disp, the lane_smoke
+tests, cache_lane8_1, lane_split, lane_split_merge_return,
+lane_split_merge_return_within and the lane2 tests ran on the earlier state
+given below and were not run again on the current tree, except for the unit
+and lane2 runs of ``make coverage`` (section 9.2).
+
+Before that, ``make test-verilator`` was run on this release's RTL list by list, the unit
 lists first, with ``TEST_JOBS`` of 1 or 2, at most three simulations at once
 and up to two model builds beside them, on the shared machine at a load
 average of 25 to 45 on 8 cores. The top-level models were built ahead of their tests
@@ -1535,8 +1731,8 @@ assertion at the same time. The assertion joined two implications with
 ``and`` under one ``disable iff``. It is now two assertions, a_split_copy_idle
 and a_split_copy_next, each with reset in its antecedent, and
 lane_smoke_seed8 then passed in Verilator and in the simulator.
-top_default_ring_carry has not been run in Verilator since, because the
-default model takes about 48 minutes to build.
+top_default_ring_carry did not run in Verilator again on that state, and
+passed there on the current tree (above).
 
 Before this run, every lane1 and lane2 top-level test had passed in
 Verilator on an earlier state of this release, before ordered mode was
