@@ -1307,12 +1307,14 @@ lane1 model in about 17.5 minutes.
 ============ ========================================================================
 Build        Tests
 ============ ========================================================================
-lane1        Every lane1 top-level test but top_lane1_from_x, which Verilator
-             cannot start from X, 62 in all. The 29 added last passed in
-             Verilator on this release's RTL before they were added (section
-             10), the longest, top_lane1_limit_ordered, in 1,167 s against the
-             coverage run's limit of 1,800 s. top_lane1_merge_return reaches
-             the lane checker's c_hand_returned
+lane1        Every lane1 top-level test, 73 in all, but top_lane1_from_x, which
+             Verilator cannot start from X, and the packed and mixed lines
+             listed as known failures. The four ahead1 lines build lane1 with a
+             ROOT_AHEAD of 1, a model of their own. The 40 added since release
+             1.0 passed in Verilator before they were added (section 10), the
+             longest, top_lane1_limit_ordered, in 1,167 s against the coverage
+             run's limit of 1,800 s.
+             top_lane1_merge_return reaches the lane checker's c_hand_returned
 lane2        top_lane2_split_register, whose grouped and tuple queries over one hub
              key are split from one lane to the other, so that split work items,
              with and without a group slot, reach a lane (cover group cg_item), and
@@ -1376,11 +1378,17 @@ top_lane1_split_last_key_ordered  1 s
 top_lane1_packed_format           0.5 s
 ================================= ================
 
-The four ahead1 lines are not among the runs, because their ROOT_AHEAD of 1
-is a build option, and they would add a lane1 model of their own, whose
-build took 3,042 s on the shared machine. The packed and mixed lines fail
-at the FORMAT fault until the lanes decode packed lists, so they are left
-out too. No coverage run holds the decode pipeline (tg_unpack and its
+The four ahead1 lines were added after that run, once they had passed in
+``make test-verilator``, so ``make coverage`` has not run with them and
+the figures above do not hold them. Their ROOT_AHEAD of 1 is a build option,
+so they add a lane1 model of their own, which took 3,042 s to build on the
+shared machine (the lane1 model took 539 s of processor time in an earlier
+build). Their runs took 357 s of processor time in ``make test-verilator``:
+top_lane1_ahead1_ordered_splits 167 s, top_lane1_ahead1_ordered_count 131
+s, top_lane1_ahead1_window_kill 31 s and top_lane1_ahead1_ordered 28 s. With
+the seven runs above, the added runs and model grow the coverage step by
+about 23 minutes of processor time. The packed and mixed lines fail at the
+FORMAT fault until the lanes decode packed lists, so they are left out. No coverage run holds the decode pipeline (tg_unpack and its
 stages), which no lane instantiates yet, so its files have no points in
 the figures.
 
@@ -1562,6 +1570,37 @@ top_lane1_mixed_triangle_s6        lane1         Fail, known  0 s
 top_ctx4_packed_corner             ctx4          Fail, known  1 s
 top_lane1_ahead1_window_kill       lane1 ahead1  Pass         33 s
 top_lane1_ahead1_ordered           lane1 ahead1  Pass         36 s
+top_lane1_ahead1_ordered_count     lane1 ahead1  Pass         156 s
+top_lane1_ahead1_ordered_splits    lane1 ahead1  Pass         167 s
+top_ctx4_triangle_s6               ctx4          Pass         57 s
+top_ctx4_abort                     ctx4          Pass         55 s
+top_ctx4_multi2                    ctx4          Pass         20 s
+top_ctx4_ring_full                 ctx4          Pass         73 s
+top_ctx4_clique4_s6                ctx4          Pass         85 s
+top_ctx4_labels                    ctx4          Pass         19 s
+top_ctx4_corner                    ctx4          Pass         3 s
+top_ctx4_limit                     ctx4          Pass         171 s
+top_ctx4_grouped_single            ctx4          Pass         3 s
+top_ctx4_split_last_key_ordered    ctx4          Pass         2 s
+top_ctx4_split_block_ordered       ctx4          Pass         75 s
+top_ctx4_split_register            ctx4          Pass         20 s
+top_ctx4_ordered_held_kill         ctx4          Pass         26 s
+top_ctx4_reset_strict              ctx4          Pass         14 s
+top_ctx4_split_block               ctx4          Pass         67 s
+top_ctx4_split_block_error         ctx4          Pass         23 s
+top_ctx4_split_abort               ctx4          Pass         15 s
+top_ctx4_split_clique_line         ctx4          Pass         2 s
+top_ctx4_window_kill               ctx4          Pass         39 s
+top_ctx4_window_hold               ctx4          Pass         46 s
+top_ctx4_hand_kill_s8              ctx4          Pass         21 s
+top_ctx4_ordered                   ctx4          Pass         33 s
+top_ctx4_ordered_ring_full         ctx4          Pass         66 s
+top_ctx4_grouped_s6                ctx4          Pass         260 s
+top_ctx4_grouped_unordered_s6      ctx4          Pass         220 s
+top_ctx4_split_storm_s6            ctx4          Pass         24 s
+top_ctx4_hand_storm_s6             ctx4          Pass         16 s
+top_ctx4_limit_abort_ordered       ctx4          Pass         21 s
+top_ctx4_ordered_hold              ctx4          Pass         67 s
 top_default_ring_carry             default       Pass         25 s
 top_default_regs                   default       Pass         3 s
 top_default_grouped_single         default       Pass         24 s
@@ -1571,6 +1610,34 @@ top_default_split_register         default       Pass         19 s
 top_default_split_last_key_ordered default       Pass         9 s
 top_default_labels                 default       Pass         13 s
 top_default_lane_reuse             default       Pass         21 s
+top_default_ordered_fair           default       Fail         206 s
+top_default_ordered_splits         default       Pass         533 s
+top_default_ordered_count          default       Pass         212 s
+top_default_reset_strict           default       Pass         14 s
+top_default_multi4                 default       Pass         24 s
+top_default_triangle_s6            default       Pass         9 s
+top_default_iface_fields           default       Pass         13 s
+top_default_iface_regs             default       Pass         35 s
+top_default_iface_order            default       Pass         94 s
+top_default_iface_write_error      default       Pass         10 s
+top_default_iface_limit_abort      default       Pass         20 s
+top_default_list_order             default       Pass         13 s
+top_default_ring_full              default       Pass         26 s
+top_default_limit                  default       Pass         62 s
+top_default_clique4_s6             default       Pass         14 s
+top_default_split_last_key         default       Pass         5 s
+top_default_split_block            default       Pass         28 s
+top_default_split_block_error      default       Pass         107 s
+top_default_split_block_ordered    default       Pass         29 s
+top_default_group_kill_s8          default       Pass         32 s
+top_default_merge_error            default       Pass         42 s
+top_default_read_hold              default       Pass         92 s
+top_default_window_kill            default       Pass         75 s
+top_default_window_hold            default       Pass         88 s
+top_default_ordered                default       Pass         77 s
+top_default_ordered_ring_full      default       Pass         87 s
+top_default_limit_abort            default       Pass         65 s
+top_default_limit_abort_ordered    default       Pass         97 s
 ================================== ============= ============ =========
 
 The three decode testbench runs first failed in Verilator and passed in the
@@ -1583,6 +1650,18 @@ for the same kind of declaration in its search loop. After the changes of
 section 8.1 all four passed in Verilator, as the table gives, and in the
 simulator (``make test``, 2 to 3 s each for the decode runs, 237 s for
 model_packed).
+
+top_default_ordered_fair failed in Verilator. Its 4-clique listing took
+1.44 times its cycles beside the ordered dense listing, against the goal of
+at most 1.25, where the 4-walk count gave 1.10 and the sorted triangle
+listing 1.01. The simulator passes the line with 0.95, 1.23 and 1.19
+(section 14.6). The ratio follows the random streams of the host and memory
+models, which differ between the two simulators, so the default build does
+not hold the goal with margin. The testbench was not changed for it, and it
+was not run on other seeds. The three packed and mixed lines that were run
+fail in both simulators at the same place, on their first query with status
+7 and fault code 16 (FORMAT), the refusal of a plan that names a packed
+relation (section 3.3).
 
 The models were built in the times below, on the machine as above.
 
@@ -1609,34 +1688,17 @@ lane2         regs, triangle_s6, cycle4_s6, lane_reuse, corner, multi4,
               split_storm_s8, split_last_key, split_clique_line,
               split_storm_ordered_s8, split_last_key_ordered, reset_strict
               (17)
-default       triangle_s6, multi4, list_order, ring_full, seek_rate,
-              balance, clique4_s6, limit, ordered_split_hint, ordered,
-              ordered_ring_full, grouped_s6, grouped_unordered_s6,
-              grouped_hub, grouped_unordered_hub, forms4, merge,
-              split_storm_s8, split_last_key, split_boundary_dup,
-              split_hub, target_stream, ordered_hold, limit_abort,
-              limit_abort_ordered, grouped_single_unordered,
-              split_storm_ordered_s8, split_block, split_block_ordered,
-              split_block_error, hand_mixed_hub, hand_mixed_ordered_hub,
-              merge_error, read_hold, iface_fields, iface_regs,
-              iface_order, iface_write_error, iface_limit_abort,
-              group_kill_s8, reset_strict, window_hold, window_kill,
-              ordered_splits, ordered_count, ordered_fair, ordered_credit
-              (47)
-ctx4          triangle_s6, abort, multi2, ring_full, clique4_s6, labels,
-              corner, limit, ordered, ordered_ring_full, grouped_s6,
-              grouped_unordered_s6, limit_ordered, split_storm_s6,
-              split_abort, split_clique_line, split_register,
-              ordered_credit, ordered_hold, limit_abort_ordered,
-              split_storm_ordered_s6, split_last_key_ordered, split_block,
-              split_block_error, hand_storm_s6, hand_storm_ordered_s6,
-              hand_kill_s8, reset_strict, window_hold, window_kill,
-              ordered_splits, ordered_count, ordered_held_kill,
-              split_block_ordered, grouped_single (35)
+default       seek_rate, balance, ordered_split_hint, grouped_s6,
+              grouped_unordered_s6, grouped_hub, grouped_unordered_hub,
+              forms4, merge, split_storm_s8, split_boundary_dup,
+              split_hub, target_stream, ordered_hold,
+              grouped_single_unordered, split_storm_ordered_s8,
+              hand_mixed_hub, hand_mixed_ordered_hub, ordered_credit (19)
+ctx4          limit_ordered, ordered_credit, split_storm_ordered_s6,
+              hand_storm_ordered_s6, ordered_splits, ordered_count (6)
 block4        triangle_s6, cycle4_s6, lane_reuse, corner, clique4_s6,
               labels, grouped_s6, grouped_unordered_s6, line_carry,
               reset_strict (10)
-lane1         ahead1_ordered_splits, ahead1_ordered_count (2)
 lane1 known   packed_cycle4_s6, packed_clique4_s6, packed_labels,
               packed_grouped_s6, packed_ordered, packed_limit,
               packed_abort, mixed_cycle4_s6, mixed_clique4_s6,
