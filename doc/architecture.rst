@@ -548,13 +548,17 @@ packed atom depends on the lowest open candidate, as listed below.
 =============================================== ================================================
 Lowest open candidate                           Next operation
 =============================================== ================================================
-At or below the kept last key of the line       SEEK in the check phase on that line, whose
-                                                block the decode pipeline picks by the target
+At or below the kept last key of the line       ISECT of that line, whose block the decode
+                                                pipeline picks by the lowest open candidate
 Above it, seek mode                             SEEK, gallop from the compared line
 Above it, merge mode                            ISECT of the first block of the next line,
                                                 with the position moved there and the line's
                                                 last key as the iterator's last key
 =============================================== ================================================
+
+The ISECT of the first row passes over the blocks whose last key lies below
+the lowest open candidate, and those hold no key that an open candidate can
+match.
 
 The compared line may be the list's last. A lowest open candidate above its
 last key then lies beyond the list, and the atom takes the gallop of the
@@ -1796,8 +1800,8 @@ budget.
        every packed line, which adds about 5% to the 176-cycle miss loop of
        the seek-bound budget above, and is hidden in the hit loop of 27
        cycles by 32 contexts. A target in a later block of the current line
-       takes a check-phase SEEK where a plain list would often compare the
-       next line directly, which adds operations but no line reads. The
+       takes another read of that line, where a plain list would often
+       compare the next line directly. The
        packed run also loses the merge stream engine on every leaf with a
        packed atom, which the plain run of the triangle listing uses where
        both lists are long enough, so that run is the one most at risk of

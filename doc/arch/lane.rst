@@ -1714,7 +1714,8 @@ Operation                    Choice    Target                     Lower limit
 LOAD                         target    Lower bound of the depth   Driver's position
 SEEK, check phase            target    Target of the search       Iterator's position
 SEEK, gallop or binary step  target    Target of the search       None
-ISECT                        position  None                       Iterator's position
+ISECT of the same line       target    Lowest open candidate      Iterator's position
+ISECT, any other             position  None                       Iterator's position
 PRIOR                        position  None                       None
 ============================ ========= ========================== ===================
 

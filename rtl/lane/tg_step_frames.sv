@@ -222,12 +222,7 @@ module tg_step_frames
   seek_in_t                p2_seek;
   isect_in_t               p2_isect;
   unpack_t                 p2_dec_b;
-  logic      [ BLK_W-1:0]  p1_line_pos;
-  logic      [ BLK_W-1:0]  p1_line_read;
-  logic                    p1_after_a;
-  logic                    p1_after_b;
-  logic                    p2_after_a;
-  logic                    p2_after_b;
+
 
   always_comb begin
     p1_target_depth = open_depth[p1.query][p1.depth][p1.sub];
@@ -263,16 +258,6 @@ module tg_step_frames
       p1_seek.state  = scratch_rd.state;
       p1_seek.target = scratch_rd.target;
     end
-
-    // A packed line lies wholly at or after the position when it is a later
-    // line, or the position's own line with the position at its first slot.
-    // A PRIOR reads the line before the position.
-    p1_line_pos  = BLK_W'(p1_it.pos[POS_W-1:6]);
-    p1_line_read = (p1.op == OP_SEEK) ? scratch_rd.state.probe_a : p1_line_pos;
-    p1_after_a   = (p1.op != OP_PRIOR) && ((p1_line_read > p1_line_pos)
-                || ((p1_line_read == p1_line_pos) && (p1_it.pos[5:0] == '0)));
-    p1_after_b   = (scratch_rd.state.probe_b > p1_line_pos)
-                || ((scratch_rd.state.probe_b == p1_line_pos) && (p1_it.pos[5:0] == '0));
 
     p1_isect.cand     = p1_frd.cand;
     p1_isect.unres    = p1_frd.unres;
@@ -312,8 +297,6 @@ module tg_step_frames
     p2_target_atom  <= p1_target_atom;
     p2_seek         <= p1_seek;
     p2_isect        <= p1_isect;
-    p2_after_a      <= p1_after_a;
-    p2_after_b      <= p1_after_b;
   end
 
   // ==========================================================================
@@ -327,6 +310,22 @@ module tg_step_frames
   /* verilator lint_on UNUSEDSIGNAL */
   logic             list_op;
   logic [BLK_W-1:0] check_block_a;
+  logic [BLK_W-1:0] line_pos;
+  logic [BLK_W-1:0] line_read;
+  logic             after_a;
+  logic             after_b;
+
+  // A packed line lies wholly at or after the position when it is a later
+  // line, or the position's own line with the position at its first slot.
+  // A PRIOR reads the line before the position.
+  always_comb begin
+    line_pos  = BLK_W'(p2_it.pos[POS_W-1:6]);
+    line_read = (p2.op == OP_SEEK) ? p2_sc.state.probe_a : line_pos;
+    after_a   = (p2.op != OP_PRIOR) && ((line_read > line_pos)
+             || ((line_read == line_pos) && (p2_it.pos[5:0] == '0)));
+    after_b   = (p2_sc.state.probe_b > line_pos)
+             || ((p2_sc.state.probe_b == line_pos) && (p2_it.pos[5:0] == '0));
+  end
 
   // Every packed line read is checked, a PRIOR's included.
   assign list_op       = (p2.op == OP_LOAD) || (p2.op == OP_SEEK) || (p2.op == OP_ISECT)
@@ -369,7 +368,7 @@ module tg_step_frames
       .last_key  (p2_it.last_key),
       .is_packed (p2.is_packed),
       .dec       (p2.dec),
-      .line_after(p2_after_a),
+      .line_after(after_a),
       .out_valid (check_a_valid),
       .bad       (check_a_bad)
   );
@@ -386,7 +385,7 @@ module tg_step_frames
       .last_key  (p2_it.last_key),
       .is_packed (p2.is_packed),
       .dec       (p2_dec_b),
-      .line_after(p2_after_b),
+      .line_after(after_b),
       .out_valid (check_b_valid),
       .bad       (check_b_bad)
   );

@@ -395,9 +395,9 @@ module tg_step_wb
           nsc.atom                             = p5_fr.ratom;
           nsc.driver                           = 1'b0;
           if (pk_in_line) begin
-            nsc.state.phase   = SEEK_CHECK;
-            nsc.state.probe_a = BLK_W'(p5_it.pos[POS_W-1:6]);
-            wr_scratch        = 1'b1;
+            // The same line again, its block chosen by the lowest open
+            // candidate. The blocks passed over hold no key that an open
+            // candidate can match.
           end else if (pk_gallop) begin
             nsc.state.phase   = SEEK_GALLOP;
             nsc.state.origin  = BLK_W'(p5_it.pos[POS_W-1:6]);
@@ -497,7 +497,7 @@ module tg_step_wb
         if ((act == ACT_NONE) && p5.is_packed) begin
           w.base = line_of(rel[wb_q][wb_var.atoms[p5_fr.ratom].rel].nbr_base);
           if (pk_in_line) begin
-            w.op     = OP_SEEK;
+            w.op     = OP_ISECT;
             w.off_a  = LINE_ADDR_W'(p5_it.pos >> 6);
             w.unpack = request(1'b1, 1'b1, nsc.target, 1'b1, p5_pk_next[5:2]);
           end else if (pk_gallop) begin
