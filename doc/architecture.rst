@@ -550,7 +550,10 @@ Lowest open candidate                           Next operation
 =============================================== ================================================
 At or below the kept last key of the line       ISECT of that line, whose block the decode
                                                 pipeline picks by the lowest open candidate
-Above it, seek mode                             SEEK, gallop from the compared line
+Above it, seek mode                             SEEK, gallop from the compared line, with the
+                                                position moved to the first position of the
+                                                next line and the line's last key as the
+                                                iterator's last key
 Above it, merge mode                            ISECT of the first block of the next line,
                                                 with the position moved there and the line's
                                                 last key as the iterator's last key
@@ -561,9 +564,10 @@ the lowest open candidate, and those hold no key that an open candidate can
 match.
 
 The compared line may be the list's last. A lowest open candidate above its
-last key then lies beyond the list, and the atom takes the gallop of the
-second row in merge mode too, which reads that line once more and ends the
-list.
+last key then lies beyond the list, so the open candidates are dropped and
+the entry of the depth ends, as when a seek reaches the end of the list.
+Because the position moves to the next line in the last two rows, that
+line's first key is checked against the compared line's last key.
 
 A seek over a packed list runs in lines. The block indices of the seek
 state are line indices, each probe reads one line, and a pair reads two. For

@@ -202,7 +202,7 @@ module tg_step_wb
     open_packed = rel[wb_q][plan_var[wb_q][p5_target_depth].atoms[p5_target_atom].rel].is_packed;
     pk_list_end = p5_is_last && p5_pk_line_end;
     pk_in_line  = !p5_pk_line_end && |(p5_fr.unres & ~isect_out.resolved & p5_in_line);
-    pk_gallop   = p5_seek_mode || p5_is_last;
+    pk_gallop   = p5_seek_mode && !p5_is_last;
 
     // A leaf of two atoms in merge mode and without a label goes to the engine
     merge_enter = (p5.op == OP_ENTER) && p5_merge_ok && wb_leaf && !wb_var.has_label
@@ -398,17 +398,29 @@ module tg_step_wb
             // The same line again, its block chosen by the lowest open
             // candidate. The blocks passed over hold no key that an open
             // candidate can match.
-          end else if (pk_gallop) begin
-            nsc.state.phase   = SEEK_GALLOP;
-            nsc.state.origin  = BLK_W'(p5_it.pos[POS_W-1:6]);
-            nsc.state.probe_a = p5_probe_a;
-            nsc.state.probe_b = p5_probe_b;
-            nsc.state.pair    = p5_probe_pair;
-            wr_scratch        = 1'b1;
+          end else if (p5_is_last) begin
+            // Every open candidate lies above the list's last key, which
+            // ends this entry of the depth as the end of a seek does.
+            m           = m & ~still;
+            nf.drv_done = 1'b1;
+            atom_first  = 1'b0;
+            atom_from   = p5_fr.ratom;
+            act         = ACT_NEXT_ATOM;
           end else begin
+            // The rest of the line holds no key that an open candidate can
+            // match, so the position moves to the next line, whose first key
+            // is then checked against this line's last key.
             nf.iter[p5_fr.ratom].pos             = {p5_block1[POS_W-7:0], 6'd0};
             nf.iter[p5_fr.ratom].last_key        = p5.dec.line_last;
             nf.iter[p5_fr.ratom].line_last_valid = 1'b0;
+            if (pk_gallop) begin
+              nsc.state.phase   = SEEK_GALLOP;
+              nsc.state.origin  = BLK_W'(p5_it.pos[POS_W-1:6]);
+              nsc.state.probe_a = p5_probe_a;
+              nsc.state.probe_b = p5_probe_b;
+              nsc.state.pair    = p5_probe_pair;
+              wr_scratch        = 1'b1;
+            end
           end
         end else if (p5_seek_mode) begin
           nf.unres          = still;

@@ -63,9 +63,20 @@ module tg_unpack_join
     end
   end
 
+  // Entries are selected by compare with constant indices, so no index of
+  // the four-bit pointers can reach past the nine entries.
+  line_rsp_t held_rsp;
+
   always_ff @(posedge clk) begin
-    if (push) begin
-      ring[tail] <= bypass_rsp;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push && (tail == PTR_W'(i))) ring[i] <= bypass_rsp;
+    end
+  end
+
+  always_comb begin
+    held_rsp = ring[0];
+    for (int i = 1; i < DEPTH; i++) begin
+      if (head == PTR_W'(i)) held_rsp = ring[i];
     end
   end
 
@@ -81,7 +92,7 @@ module tg_unpack_join
       out_rsp.status = RSP_OK;
       out_rsp.data   = dec_line;
     end else if (pop) begin
-      out_rsp = ring[head];
+      out_rsp = held_rsp;
     end else begin
       out_rsp = bypass_rsp;
     end
