@@ -896,9 +896,7 @@ unpack_block4       dv/pack/tests.list  The same with BLOCK_IDS = 4, checking th
 A second seed of unpack_block16 is listed too. The decode lines are known
 failures on a tree without tg_unpack, where the testbench does not build.
 
-The top-level tests are listed below. Every line is a known failure until
-the lane decodes packed lines, because the block then reads a packed
-relation as plain IDs or refuses its plan.
+The top-level tests are listed below.
 
 ================= ==============================================================================
 Test              Sequence
@@ -938,10 +936,7 @@ packed_kill       32 rounds. Round d lists eight fresh packed lists of four line
 A LIST_ORDER record of packed_dup and packed_errors must carry the address
 of the faulting line, which the model gives (Interface Datasheet, section
 4.11). The BOUNDS records are only checked for a non-zero address, as in the
-other error tests. packed_dup and packed_errors also passed on release 1.0,
-which read the broken lines as plain IDs and found them out of order, so
-they tell a decoded check from a plain one only once the lane decodes packed
-lines.
+other error tests.
 
 The lines below run existing tests with ``+PACKED`` and the tests above.
 
@@ -966,9 +961,15 @@ default   triangle, cycle4, clique4, labels, grouped, ordered, limit, ordered li
           packed_kill
 ========= ==================================================================================
 
+Every line above passes on this tree but top_block4_packed_grouped_s6, a
+known failure. Its ordered grouped 4-cycle query stops after writing eight
+group lines and is still running when its budget of 1,600,000 cycles ends,
+where the same query over plain relations (top_block4_grouped_s6) completes
+in 247,875 cycles. In top_ctx4_packed_split the 4-clique count over root key 0
+takes about 3,350,000 cycles, so that line raises its budget.
+
 The goal of packed lists is measured by packed_goal in the targets list,
-on the default build, as below. Its two lines are known failures until the
-lane decodes packed lines.
+on the default build, as below.
 
 ========================== ===================================================================
 Line                       Measurement
@@ -986,7 +987,19 @@ doorbell write to the completion record's write, both seen at the ports.
 The test prints both runs and their ratios, and fails when the packed run
 reads as many lines as the plain one or takes more than 1.25 times its
 cycles. It runs as ``TEST_TIMEOUT=14400 make test
-TEST_LISTS=dv/top/targets.list``.
+TEST_LISTS=dv/top/targets.list``, which gave the figures below.
+
+==================================== ========= ========= ========= ========= ===== ======
+Line                                 Plain     Plain     Packed    Packed    Cycle Goal
+                                     lines     cycles    lines     cycles    ratio
+==================================== ========= ========= ========= ========= ===== ======
+top_default_packed_goal_seek         43,711    37,118    17,160    20,937    0.564 Met
+top_default_packed_goal_hub          259,956   266,315   5,792     366,927   1.378 Missed
+==================================== ========= ========= ========= ========= ===== ======
+
+The rmat_hub line is a known failure. Its plain run sends the two-atom
+leaves to the merge stream engines, which read lists as bursts, while the
+packed leaves run as step operations (Microarchitecture, section 7.5).
 
 The tests cannot see where a split or a kill lands. packed_split reaches a
 split of a packed driver inside a line, at a line boundary and on its last
