@@ -993,13 +993,17 @@ TEST_LISTS=dv/top/targets.list``, which gave the figures below.
 Line                                 Plain     Plain     Packed    Packed    Cycle Goal
                                      lines     cycles    lines     cycles    ratio
 ==================================== ========= ========= ========= ========= ===== ======
-top_default_packed_goal_seek         43,711    37,118    17,160    20,937    0.564 Met
-top_default_packed_goal_hub          259,956   266,315   5,792     366,927   1.378 Missed
+top_default_packed_goal_seek         43,711    37,118    17,160    20,979    0.565 Met
+top_default_packed_goal_hub          259,956   266,315   5,792     244,127   0.917 Failed
 ==================================== ========= ========= ========= ========= ===== ======
 
-The rmat_hub line is a known failure. Its plain run sends the two-atom
-leaves to the merge stream engines, which read lists as bursts, while the
-packed leaves run as step operations (Microarchitecture, section 7.5).
+The rmat_hub line is a known failure, because its packed run counts 871,881
+triangles where the model and the sparse matrix product give 900,720, so its
+figures do not stand. On an earlier state of the lane the same packed run
+counted correctly in 366,927 cycles, 1.378 times the plain run, and missed
+the cycle goal. The plain run sends the two-atom leaves to the merge stream
+engines, which read lists as bursts, while packed leaves run as step
+operations (Microarchitecture, section 7.5).
 
 The tests cannot see where a split or a kill lands. packed_split reaches a
 split of a packed driver inside a line, at a line boundary and on its last
