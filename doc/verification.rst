@@ -948,7 +948,7 @@ lane1     triangle, cycle4, clique4 (tuples), labels, grouped, ordered, limit, a
           cycle4 and clique4 mixed, ordered limit mixed, packed_corner, packed_dup (by
           seek and by step), packed_errors, packed_format, packed_seek_cost,
           packed_split, packed_kill
-lane2     packed_split, split_last_key packed
+lane2     packed_split, split_last_key packed, triangle packed on rmat_s10
 ctx4      triangle, clique4, labels, grouped, ordered, limit, abort and split_storm
           packed, triangle mixed, the ordered split_storm mixed, packed_corner,
           packed_split, packed_kill
@@ -958,14 +958,17 @@ default   triangle, cycle4, clique4, labels, grouped, ordered, limit, ordered li
           ordered, limit and ordered limit mixed, the ordered split_storm mixed,
           packed_corner, packed_dup (by seek and by step), packed_errors (also with the
           streaming listing packed), packed_seek_cost, packed_split (packed and mixed),
-          packed_kill
+          packed_kill, triangle packed on rmat_s10 (tuples)
 ========= ==================================================================================
 
-Every line above passes on this tree but top_block4_packed_grouped_s6, a
-known failure. Its ordered grouped 4-cycle query stops after writing eight
-group lines and is still running when its budget of 1,600,000 cycles ends,
-where the same query over plain relations (top_block4_grouped_s6) completes
-in 247,875 cycles. In top_ctx4_packed_split the 4-clique count over root key 0
+Two of the lines above are known failures on this tree.
+top_default_packed_triangle_s10 counts and lists fewer triangles than the
+model (426 of the 10,179 sorted tuples were missing in one run, and the
+counts differ from run to run), while the same case passes on lane1 and
+lane2. In top_block4_packed_grouped_s6 the ordered grouped 4-cycle query
+stops after writing eight group lines and is still running when its budget
+of 1,600,000 cycles ends, where the same query over plain relations
+(top_block4_grouped_s6) completes in 247,875 cycles. In top_ctx4_packed_split the 4-clique count over root key 0
 takes about 3,350,000 cycles, so that line raises its budget.
 
 The goal of packed lists is measured by packed_goal in the targets list,
