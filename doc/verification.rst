@@ -997,10 +997,10 @@ Line                                 Plain     Plain     Packed    Packed    Cyc
                                      lines     cycles    lines     cycles    ratio
 ==================================== ========= ========= ========= ========= ===== ======
 top_default_packed_goal_seek         43,711    37,118    17,160    20,979    0.565 Met
-top_default_packed_goal_hub          259,956   266,315   5,792     244,127   0.917 Failed
+top_default_packed_goal_hub          259,956   266,315   5,792     215,750   0.810 Failed
 ==================================== ========= ========= ========= ========= ===== ======
 
-The rmat_hub line is a known failure, because its packed run counts 871,881
+The rmat_hub line is a known failure, because its packed run counts 879,249
 triangles where the model and the sparse matrix product give 900,720, so its
 figures do not stand. On an earlier state of the lane the same packed run
 counted correctly in 366,927 cycles, 1.378 times the plain run, and missed
