@@ -968,7 +968,9 @@ counts differ from run to run), while the same case passes on lane1 and
 lane2. In top_block4_packed_grouped_s6 the ordered grouped 4-cycle query
 stops after writing eight group lines and is still running when its budget
 of 1,600,000 cycles ends, where the same query over plain relations
-(top_block4_grouped_s6) completes in 247,875 cycles. In top_ctx4_packed_split the 4-clique count over root key 0
+(top_block4_grouped_s6) completes in 247,875 cycles. The other lines passed
+on the lane before its latest change to packed gallops and compares, and
+have not been run since. In top_ctx4_packed_split the 4-clique count over root key 0
 takes about 3,350,000 cycles, so that line raises its budget.
 
 The goal of packed lists is measured by packed_goal in the targets list,
