@@ -1131,9 +1131,15 @@ that only a pending load makes one is found by the scan, which refuses the
 split. A pending load counts as work of this kind even when its block is
 the line's last, because the frame does not tell. In a query that is not
 ordered the depth is passed over like a plain depth whose driver has no
-range left, and SURV, BLOCK and the deeper depths split as usual, because
-the donor's later blocks hold keys above every handed one and only their
-order of commit would differ.
+range left, and SURV and BLOCK split as usual there and at the deeper
+depths, because the donor's later blocks hold keys above every handed one
+and only their order of commit would differ. No deeper depth hands over a
+HALF or REST range, however. Its cut ends a driver range of the donor's
+frame, and an entry to a depth restarts a list opened further up at its
+begin but keeps its end, so the cut would drop the keys beyond it from the
+donor's later bindings at the passed-over depth. The driver positions of a
+deeper depth therefore stay with the donor, and its split falls to SURV,
+to BLOCK or to a refusal.
 
 The iterators handed over, by beats or by COPY, carry the line last key and
 its valid bit. The recipient of a HALF or REST range reads, with PRIOR, the

@@ -187,6 +187,8 @@ module tg_split_scan
   // point start + span / 2 equals (start + stop) / 2 for either sign of the
   // span, and only its upper half takes a carry here.
   always_ff @(posedge clk) begin
+    logic passed;
+    passed = 1'b0;
     for (int d = 0; d < LEVELS; d++) begin
       logic borrow;
       logic upper_zero;
@@ -195,6 +197,7 @@ module tg_split_scan
       logic entered;
       logic drive;
       logic survivors;
+      logic held;
       borrow = s4_gap_low[d][LOW_W];
       upper_zero = borrow ? (s4_gap_high[d] == (HIGH_W + 1)'(1)) : (s4_gap_high[d] == '0);
       negative = s4_gap_high[d][HIGH_W] || (borrow && (s4_gap_high[d] == '0));
@@ -211,10 +214,15 @@ module tg_split_scan
       // and no line beyond holds work that no form hands over. Elsewhere
       // the depth is passed over, because only the commit order depends on
       // those blocks.
-      r5_stuck[d] <= s4_ordered && s4_midline[d] && !s4_done[d] && !drive;
-      r5_work[d]  <= s4_scan && entered && (drive || survivors
+      held = s4_midline[d] && !s4_done[d] && !drive;
+      r5_stuck[d] <= s4_ordered && held;
+      r5_work[d]  <= s4_scan && entered && ((drive && !passed) || survivors
                                            || (s4_ordered && s4_midline[d] && !s4_done[d]));
-      r5_drive[d] <= drive;
+      r5_drive[d] <= drive && !passed;
+      // No HALF or REST below a passed-over depth. Its cut of the driver's
+      // end would outlast the donor's next binding at that depth, because an
+      // entry restarts a list opened further up at its begin but keeps its end.
+      passed = passed || (entered && held);
       if (s4_packed[d]) begin
         r5_wide[d] <= !(upper_zero && (s4_gap_low[d][LOW_W-1:7] == '0));
         r5_half[d] <= {sum_high, s4_sum_low[d][LOW_W-1:1]} & ~POS_W'(4 * LINE_IDS - 1);
