@@ -1283,8 +1283,8 @@ HALF and REST and of the resolving atom for BLOCK, and PRIOR reads its line. The
 13 Assertions
 =============
 
-tg_lane_chk, tg_lane_window_chk and tg_seek_chk are bound from
-``rtl/lane/lane_chk.f``. Their properties are listed below.
+tg_lane_chk, tg_lane_window_chk, tg_split_cut_chk and tg_seek_chk are bound
+from ``rtl/lane/lane_chk.f``. Their properties are listed below.
 
 ====================== ========================================================
 Property               Meaning
@@ -1333,6 +1333,7 @@ a_split_beat_hold      A hand-over beat is held until it is taken
 a_split_merge_returned No split is accepted at the current depth while MRET is pending
 a_split_block_keeps    A BLOCK cut leaves the key being sought in the donor's mask
 a_split_block_disjoint A BLOCK cut hands over at least one candidate, and only open ones, which the donor's cut then clears
+a_split_cut_entry      A context never enters a depth again after a HALF or REST cut its range there, until it starts afresh
 a_split_copy_after_ack No COPY or CUT before ``reg_ack``
 a_split_copy_idle      One context other than the root item's is idle at every take of a split within the lane
 a_split_copy_next      A split within the lane takes a context only in the cycle after its take, and only an idle one

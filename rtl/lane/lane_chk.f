@@ -5,4 +5,5 @@ tg_unpack_join_chk.sv
 tg_merge_chk.sv
 tg_lane_window_chk.sv
 tg_lane_packed_chk.sv
+tg_split_cut_chk.sv
 tg_lane_bind.sv

@@ -273,3 +273,20 @@ bind tg_lane tg_lane_packed_chk u_packed_chk (
     .wr_frame        (u_step.wr_frame),
     .wr_ctx          (u_step.wr_ctx)
 );
+
+bind tg_lane tg_split_cut_chk u_split_cut_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .p5_valid  (u_step.p5_valid),
+    .p5_op     (u_step.p5.op),
+    .p5_ctx    (u_step.p5.ctx),
+    .p5_dest   (u_step.p5.dest),
+    .p5_depth  (u_step.p5.depth),
+    .p5_beat   (u_step.p5.beat),
+    .hand_form (u_step.hand.form),
+    .hand_depth(u_step.hand.depth),
+    .wr_frame  (u_step.wr_frame),
+    .wb_valid  (u_step.wb.valid),
+    .wb_free   (u_step.wb.free),
+    .wb_ctx    (u_step.wb.ctx)
+);
