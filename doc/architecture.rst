@@ -548,18 +548,26 @@ packed atom depends on the lowest open candidate, as listed below.
 =============================================== ================================================
 Lowest open candidate                           Next operation
 =============================================== ================================================
-At or below the kept last key of the line       SEEK in the check phase on that line, whose
-                                                block the decode pipeline picks by the target
-Above it, seek mode                             SEEK, gallop from the compared line
+At or below the kept last key of the line       ISECT of that line, whose block the decode
+                                                pipeline picks by the lowest open candidate
+Above it, seek mode                             SEEK, gallop from the compared line, with the
+                                                position moved to the first position of the
+                                                next line and the line's last key as the
+                                                iterator's last key
 Above it, merge mode                            ISECT of the first block of the next line,
                                                 with the position moved there and the line's
                                                 last key as the iterator's last key
 =============================================== ================================================
 
+The ISECT of the first row passes over the blocks whose last key lies below
+the lowest open candidate, and those hold no key that an open candidate can
+match.
+
 The compared line may be the list's last. A lowest open candidate above its
-last key then lies beyond the list, and the atom takes the gallop of the
-second row in merge mode too, which reads that line once more and ends the
-list.
+last key then lies beyond the list, so the open candidates are dropped and
+the entry of the depth ends, as when a seek reaches the end of the list.
+Because the position moves to the next line in the last two rows, that
+line's first key is checked against the compared line's last key.
 
 A seek over a packed list runs in lines. The block indices of the seek
 state are line indices, each probe reads one line, and a pair reads two. For
@@ -1123,9 +1131,15 @@ that only a pending load makes one is found by the scan, which refuses the
 split. A pending load counts as work of this kind even when its block is
 the line's last, because the frame does not tell. In a query that is not
 ordered the depth is passed over like a plain depth whose driver has no
-range left, and SURV, BLOCK and the deeper depths split as usual, because
-the donor's later blocks hold keys above every handed one and only their
-order of commit would differ.
+range left, and SURV and BLOCK split as usual there and at the deeper
+depths, because the donor's later blocks hold keys above every handed one
+and only their order of commit would differ. No deeper depth hands over a
+HALF or REST range, however. Its cut ends a driver range of the donor's
+frame, and an entry to a depth restarts a list opened further up at its
+begin but keeps its end, so the cut would drop the keys beyond it from the
+donor's later bindings at the passed-over depth. The driver positions of a
+deeper depth therefore stay with the donor, and its split falls to SURV,
+to BLOCK or to a refusal.
 
 The iterators handed over, by beats or by COPY, carry the line last key and
 its valid bit. The recipient of a HALF or REST range reads, with PRIOR, the
@@ -1796,8 +1810,8 @@ budget.
        every packed line, which adds about 5% to the 176-cycle miss loop of
        the seek-bound budget above, and is hidden in the hit loop of 27
        cycles by 32 contexts. A target in a later block of the current line
-       takes a check-phase SEEK where a plain list would often compare the
-       next line directly, which adds operations but no line reads. The
+       takes another read of that line, where a plain list would often
+       compare the next line directly. The
        packed run also loses the merge stream engine on every leaf with a
        packed atom, which the plain run of the triangle listing uses where
        both lists are long enough, so that run is the one most at risk of

@@ -1002,9 +1002,7 @@ seek_packed_gaps_block4_a  The same at BLOCK_IDS = 4
 seek_packed_gaps_block4_b
 ========================== ============================================================================
 
-The top-level tests are listed below. Every line is a known failure until
-the lane decodes packed lines, because the block then reads a packed
-relation as plain IDs or refuses its plan.
+The top-level tests are listed below.
 
 ================= ==============================================================================
 Test              Sequence
@@ -1044,10 +1042,7 @@ packed_kill       32 rounds. Round d lists eight fresh packed lists of four line
 A LIST_ORDER record of packed_dup and packed_errors must carry the address
 of the faulting line, which the model gives (Interface Datasheet, section
 4.11). The BOUNDS records are only checked for a non-zero address, as in the
-other error tests. packed_dup and packed_errors also passed on release 1.0,
-which read the broken lines as plain IDs and found them out of order, so
-they tell a decoded check from a plain one only once the lane decodes packed
-lines.
+other error tests.
 
 The lines below run existing tests with ``+PACKED`` and the tests above.
 
@@ -1059,7 +1054,7 @@ lane1     triangle, cycle4, clique4 (tuples), labels, grouped, ordered, limit, a
           cycle4 and clique4 mixed, ordered limit mixed, packed_corner, packed_dup (by
           seek and by step), packed_errors, packed_format, packed_seek_cost,
           packed_split, packed_kill
-lane2     packed_split, split_last_key packed
+lane2     packed_split, split_last_key packed, triangle packed on rmat_s10
 ctx4      triangle, clique4, labels, grouped, ordered, limit, abort and split_storm
           packed, triangle mixed, the ordered split_storm mixed, packed_corner,
           packed_split, packed_kill
@@ -1069,12 +1064,23 @@ default   triangle, cycle4, clique4, labels, grouped, ordered, limit, ordered li
           ordered, limit and ordered limit mixed, the ordered split_storm mixed,
           packed_corner, packed_dup (by seek and by step), packed_errors (also with the
           streaming listing packed), packed_seek_cost, packed_split (packed and mixed),
-          packed_kill
+          packed_kill, triangle packed on rmat_s10 (tuples)
 ========= ==================================================================================
 
+Two of the lines above are known failures on this tree.
+top_default_packed_triangle_s10 counts and lists fewer triangles than the
+model (426 of the 10,179 sorted tuples were missing in one run, and the
+counts differ from run to run), while the same case passes on lane1 and
+lane2. In top_block4_packed_grouped_s6 the ordered grouped 4-cycle query
+stops after writing eight group lines and is still running when its budget
+of 1,600,000 cycles ends, where the same query over plain relations
+(top_block4_grouped_s6) completes in 247,875 cycles. The other lines passed
+on the lane before its latest change to packed gallops and compares, and
+have not been run since. In top_ctx4_packed_split the 4-clique count over root key 0
+takes about 3,350,000 cycles, so that line raises its budget.
+
 The goal of packed lists is measured by packed_goal in the targets list,
-on the default build, as below. Its two lines are known failures until the
-lane decodes packed lines.
+on the default build, as below.
 
 ========================== ===================================================================
 Line                       Measurement
@@ -1092,7 +1098,23 @@ doorbell write to the completion record's write, both seen at the ports.
 The test prints both runs and their ratios, and fails when the packed run
 reads as many lines as the plain one or takes more than 1.25 times its
 cycles. It runs as ``TEST_TIMEOUT=14400 make test
-TEST_LISTS=dv/top/targets.list``.
+TEST_LISTS=dv/top/targets.list``, which gave the figures below.
+
+==================================== ========= ========= ========= ========= ===== ======
+Line                                 Plain     Plain     Packed    Packed    Cycle Goal
+                                     lines     cycles    lines     cycles    ratio
+==================================== ========= ========= ========= ========= ===== ======
+top_default_packed_goal_seek         43,711    37,118    17,160    20,979    0.565 Met
+top_default_packed_goal_hub          259,956   266,315   5,792     215,750   0.810 Failed
+==================================== ========= ========= ========= ========= ===== ======
+
+The rmat_hub line is a known failure, because its packed run counts 879,249
+triangles where the model and the sparse matrix product give 900,720, so its
+figures do not stand. On an earlier state of the lane the same packed run
+counted correctly in 366,927 cycles, 1.378 times the plain run, and missed
+the cycle goal. The plain run sends the two-atom leaves to the merge stream
+engines, which read lists as bursts, while packed leaves run as step
+operations (Microarchitecture, section 7.5).
 
 The tests cannot see where a split or a kill lands. packed_split reaches a
 split of a packed driver inside a line, at a line boundary and on its last
