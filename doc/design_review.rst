@@ -1260,3 +1260,156 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
      - None needed.
      - cmd_1, cmd_2, cmd_err_3 and cmd_lane1_4 (every format value, passed
        at the reviewed RTL) and top_lane1_packed_format.
+
+9 Packed lists in the lane, second revision
+===========================================
+
+After the review of section 8 the specification and the RTL changed in six
+places: the stuck-depth refusal of Microarchitecture section 9.5 applies to
+ordered queries only, a target inside the current line takes one ISECT of
+that line with its block chosen by the lowest open candidate (section 7.5
+and Lane datasheet, section 17.2), a gallop from inside a line starts from
+the next line's first position with the compared line's last key, and open
+candidates above a list's last line end the entry (section 7.5), a SEEK
+that finds a key clears the kept line last key (section 17.8), the summary
+of section 9.5 rounds the driver position up to a line and does not see a
+pending load, and a local operation takes P0 whenever the join passes
+nothing (section 17.1). One concrete case per change was worked through the
+specification and the RTL. The counts come from top-level runs with an
+operation counter bound to the testbench, which is not part of the suite,
+and a test named below reached its case in such a run. Row 78 is a fault
+and rows 79 to 86 are cases found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 78
+     - Unordered triangle (a, b, c). At depth 1 the packed driver N(a) sits
+       inside its last line with blocks left, so section 9.5 passes the
+       depth over and the scan splits depth 2 with HALF or REST. Its driver
+       is N(a), which OPEN wrote into the depth 2 frame at the binding of a,
+       and the cut sets that iterator's end to the handed start. The donor
+       then loads the rest of its depth 1 line, and ENTER at depth 2 for
+       each later b resets the position but keeps the cut end, so every c
+       of N(a) at or above the handed start is lost for every later b of
+       that a. Results are short with status OK and no checker firing,
+       which is the loss on the default build. A plain split never goes
+       below a depth with work (section 9.2), which is what made a lasting
+       cut safe.
+     - High, results lost
+     - Below a depth that is passed over, take no HALF or REST, in the scan
+       and in the summary. SURV and BLOCK there and at the passed-over depth
+       only clear mask bits and stay allowed. Section 9.5 must say so, since
+       its sentence that the deeper depths split as usual is the fault.
+     - The default packed triangle line over rmat_s10 (seed 987) took 18
+       HALF or REST hand-overs below a mid-line packed depth. Its counts
+       were right in the run without tuples and are known to vary from run
+       to run. No line of the tests list catches it.
+   * - 79
+     - Unordered SURV and BLOCK below and at a passed-over packed depth.
+       The donor's cut clears only the handed mask bits, so it keeps
+       loading the rest of its line and no position is handed twice or
+       kept from later bindings.
+     - Sound
+     - None needed.
+     - top_lane1_packed_split_storm_s6, 108 such hand-overs, passed.
+   * - 80
+     - A target in a later block of the current line, 16-ID blocks. Line
+       {10..25}, {30..45}, {50..65}, {70..85}, candidates {12, 55, 72}. The
+       ISECT of block 0 matches 12 and leaves 55 and 72 at or below 85, so
+       the position moves to block 1 and the next operation reads the same
+       line with the decoder choosing by target 55 with block 1 as the
+       lower limit. Block 1 ends at 45, so block 2 is compared, and the
+       position moves from the decoded block, not the requested one. The
+       skipped block holds only keys below every open candidate, and the
+       decoder's order checks cover every block of the line whatever it
+       picks. Then 72 takes block 3 the same way.
+     - Sound, one line read per block that holds a target
+     - None needed. The row 1 condition in section 7.5 names the kept line
+       last key while the RTL compares the last key of the line just
+       decoded. They agree because that line is the position's line, and
+       the kept key still has no reader (row 63).
+     - top_lane1_packed_seek_cost (2 of 4 such ISECTs in a later block)
+       and the default packed triangle line over rmat_s10 (3,213 of
+       24,749), both passed.
+   * - 81
+     - The same case in the block4 build. Block 0 = {10..25} in compare
+       blocks of four, candidates {11, 20, 55}. After compare block 0 the
+       lower limit is block 0, compare block 1. Target 20 passes compare
+       block 1 (slot 3 key 17) and takes compare block 2, and target 55
+       takes block 2, compare block 1, because the compare block lower
+       limit applies only inside the lower block.
+     - Sound
+     - None needed.
+     - top_block4_packed_corner, 23 such ISECTs in a later block and 23 in
+       a later compare block of the same block, passed.
+   * - 82
+     - A gallop from inside a line, with a disorder at the next boundary.
+       Line 2 = {32..39}, {40..47}, line 3 starts at 47, and a context
+       holds candidates from {32..39} with 200. After block 0 the position
+       moves to line 3's first position with last key 47, so the gallop's
+       first probe reads line 3 as a line after the position and the
+       checker raises LIST_ORDER. This closes row 57.
+     - Sound
+     - None needed. The shape of row 57 with the driver {35, 200} no
+       longer reaches the case on lane1, because a split hands 200 to a
+       context that gallops from line 0 and never reads line 3. The model
+       still expects LIST_ORDER there (row 58). A test line must keep a
+       key of line 2 beside 200 in every context, as the driver {32..39,
+       200} does.
+     - The driver {32..39, 200} on lane1 in a review copy of the testbench
+       ended with LIST_ORDER as the model does, after one gallop from
+       inside the line. top_lane1_packed_seek_cost took 4 gallops from
+       inside a line and passed.
+   * - 83
+     - Open candidates above the last key of a list whose last line is
+       compared in a block before its last. The open candidates are dropped
+       and the entry ends, as at the end of a seek, which is exact because
+       every later driver key is above them. The line is not read again,
+       which closes the extra read of row 74.
+     - Sound
+     - None needed.
+     - The default packed triangle line over rmat_s10, 295 such compares,
+       passed.
+   * - 84
+     - A SEEK that finds a key in line M, then its stored compare, then a
+       split that hands the iterator. The SEEK clears the kept line last
+       key and the stored ISECT sets it from the pair buffer's fields. A
+       BLOCK hand-over between the two sends the found position with the
+       key invalid, and the recipient's ISECT reads line M by position,
+       picks the block that holds it and sets the key again. An invalid
+       key is always safe, since it only means that the line is not known.
+     - Sound
+     - None needed. Section 7.5 now states the SEEK exception of section
+       17.8, which closes that part of row 65.
+     - Not reached. No run with the counter took a split while a stored
+       compare was pending.
+   * - 85
+     - A HALF split whose line rounding meets a pending load. The driver
+       range is lines L to L + 3 and the LOAD of line L is pending at its
+       first position. The scan counts from line L + 1, halves at line L +
+       2 and hands lines L + 2 and L + 3, while the summary counts four
+       lines from line L, one too many. With one line left, an ordered
+       query's request is refused by the scan as row 76 says, and an
+       unordered one passes the depth over (row 78).
+     - Sound, apart from row 78
+     - None needed.
+     - top_block4_packed_corner, 3 HALF hand-overs with a load pending,
+       passed.
+   * - 86
+     - A local operation waiting while a decoded line leaves the decoder,
+       and one waiting while a packed line enters it. The wait signal
+       equals the join's output valid (a decoded line, a held response or
+       a response passed through), so the local operation waits in the
+       first cycle and takes P0 in the second. This closes row 61.
+     - Sound
+     - None needed. The wait now depends on the response status and the
+       packed flag of its context, which the timing of row 66 must cover.
+     - top_block4_packed_corner (124 and 179 cycles),
+       top_lane1_packed_split_storm_s6 (4,411 and 2,544), both passed.
