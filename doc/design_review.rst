@@ -1307,10 +1307,11 @@ and rows 79 to 86 are cases found sound.
        and in the summary. SURV and BLOCK there and at the passed-over depth
        only clear mask bits and stay allowed. Section 9.5 must say so, since
        its sentence that the deeper depths split as usual is the fault.
-     - The default packed triangle line over rmat_s10 (seed 987) took 18
-       HALF or REST hand-overs below a mid-line packed depth. Its counts
-       were right in the run without tuples and are known to vary from run
-       to run. No line of the tests list catches it.
+     - The default packed triangle line over rmat_s10 (seed 987), which the
+       tests list does not hold yet. Without tuples it took 18 HALF or REST
+       hand-overs below a mid-line packed depth and its counts were right.
+       With tuples it took 110, and the unordered listing wrote 60,308 of
+       61,074 tuples, none twice.
    * - 79
      - Unordered SURV and BLOCK below and at a passed-over packed depth.
        The donor's cut clears only the handed mask bits, so it keeps
@@ -1388,8 +1389,10 @@ and rows 79 to 86 are cases found sound.
      - Sound
      - None needed. Section 7.5 now states the SEEK exception of section
        17.8, which closes that part of row 65.
-     - Not reached. No run with the counter took a split while a stored
-       compare was pending.
+     - One split while a stored compare was pending, in the default
+       packed triangle line with tuples, which fails for row 78. It was not
+       a BLOCK of the searched atom, so the recipient side of this case was
+       not reached.
    * - 85
      - A HALF split whose line rounding meets a pending load. The driver
        range is lines L to L + 3 and the LOAD of line L is pending at its
