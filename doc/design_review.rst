@@ -1265,20 +1265,20 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
 ===========================================
 
 After the review of section 8 the specification and the RTL changed in six
-places: the stuck-depth refusal of Microarchitecture section 9.5 applies to
-ordered queries only, a target inside the current line takes one ISECT of
-that line with its block chosen by the lowest open candidate (section 7.5
-and Lane datasheet, section 17.2), a gallop from inside a line starts from
-the next line's first position with the compared line's last key, and open
-candidates above a list's last line end the entry (section 7.5), a SEEK
-that finds a key clears the kept line last key (section 17.8), the summary
-of section 9.5 rounds the driver position up to a line and does not see a
-pending load, and a local operation takes P0 whenever the join passes
-nothing (section 17.1). One concrete case per change was worked through the
-specification and the RTL. The counts come from top-level runs with an
-operation counter bound to the testbench, which is not part of the suite,
-and a test named below reached its case in such a run. Row 78 is a fault
-and rows 79 to 86 are cases found sound.
+places. The stuck-depth refusal of Microarchitecture section 9.5 now applies
+to ordered queries only. A target inside the current line takes one ISECT
+of that line, with its block chosen by the lowest open candidate (section
+7.5 and Lane datasheet, section 17.2). A gallop from inside a line starts
+from the next line's first position, and open candidates above a list's
+last line end the entry (section 7.5). A SEEK that finds a key clears the
+kept line last key (section 17.8). The summary of section 9.5 rounds the
+driver position up to a line and does not see a pending load. A local
+operation takes P0 whenever the join passes nothing (section 17.1). One
+concrete case per change was worked through the specification and the RTL.
+The counts come from top-level runs with an operation counter bound to the
+testbench, which is not part of the suite, and a test named below reached
+its case in such a run. Rows 78 and 87 are faults and rows 79 to 86 are
+cases found sound.
 
 .. list-table::
    :header-rows: 1
@@ -1416,3 +1416,11 @@ and rows 79 to 86 are cases found sound.
        packed flag of its context, which the timing of row 66 must cover.
      - top_block4_packed_corner (124 and 179 cycles),
        top_lane1_packed_split_storm_s6 (4,411 and 2,544), both passed.
+   * - 87
+     - Lane datasheet, section 17.7, says that tg_step forms the flag of a
+       line lying wholly at or after the position at P1. Since the change of
+       row 80 it is formed at P2 in tg_step_frames, from the registered
+       position and the seek scratch.
+     - Low, stale text
+     - Say P2 in section 17.7.
+     - Read only.
