@@ -1330,7 +1330,7 @@ cases found sound.
        position moves from the decoded block, not the requested one. The
        skipped block holds only keys below every open candidate, and the
        decoder's order checks cover every block of the line whatever it
-       picks. Then 72 takes block 3 the same way.
+       picks. Then 72 takes block 3 the same way. This closes row 62.
      - Sound, one line read per block that holds a target
      - None needed. The row 1 condition in section 7.5 names the kept line
        last key while the RTL compares the last key of the line just
