@@ -1308,10 +1308,13 @@ cases found sound.
        only clear mask bits and stay allowed. Section 9.5 must say so, since
        its sentence that the deeper depths split as usual is the fault.
      - The default packed triangle line over rmat_s10 (seed 987), which the
-       tests list does not hold yet. Without tuples it took 18 HALF or REST
-       hand-overs below a mid-line packed depth and its counts were right.
-       With tuples it took 110, and the unordered listing wrote 60,308 of
-       61,074 tuples, none twice.
+       tests list does not hold yet. Its counts were right in the run
+       without tuples. With tuples the unordered listing wrote 60,308 of
+       61,074 tuples, none twice. With the fix applied to the scan, the same
+       line with tuples wrote all 61,074. The counter took HALF or REST
+       below a mid-line packed depth 18, 110 and 115 times in these runs,
+       but its condition also takes depths whose driver is done, which are
+       harmless, so it overstates the case.
    * - 79
      - Unordered SURV and BLOCK below and at a passed-over packed depth.
        The donor's cut clears only the handed mask bits, so it keeps
@@ -1319,7 +1322,8 @@ cases found sound.
        kept from later bindings.
      - Sound
      - None needed.
-     - top_lane1_packed_split_storm_s6, 108 such hand-overs, passed.
+     - top_lane1_packed_split_storm_s6, 108 SURV or BLOCK hand-overs below
+       a mid-line packed depth (the counter of row 78), passed.
    * - 80
      - A target in a later block of the current line, 16-ID blocks. Line
        {10..25}, {30..45}, {50..65}, {70..85}, candidates {12, 55, 72}. The
