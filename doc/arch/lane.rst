@@ -1025,6 +1025,15 @@ be cut. A split below the root in grouped form shares the donor's root key,
 with the donor's group slot if it has one, else the reserved one
 (``group_used``). With neither, the split is refused.
 
+A depth whose packed driver still holds blocks of its line, with no line
+beyond it, follows the Microarchitecture, section 9.5. In an ordered query
+the split is refused there. In any other query that depth and every deeper
+one are searched for SURV and BLOCK only, and their driver positions stay
+with the donor, because a HALF or REST cut below it would end a list that
+the donor's next binding at that depth enters again. The split summary of
+section 12.5 marks such a depth stuck unless it has survivors or an open
+block.
+
 The hand-over record (``hand``) keeps from the decision the form, the depth,
 the handed range or mask and, for BLOCK, the handed mask (open candidates
 above the cut), the resolving atom and whether LABEL is pending. Every later
@@ -1892,7 +1901,7 @@ key is valid, and ``dec.line_first`` is not above it. The in-block order
 compare is not used, because the keys of a block rise by construction and
 an overflow is caught as bad_key. The line lies wholly at or after the
 position when its index is above the position's line, or equal to it with
-the position at the line's first slot, which tg_step forms at P1 from the
+the position at the line's first slot, which tg_step_frames forms at P2 from the
 position and the line of the read.
 
 17.8 Frame, scratch and beats
