@@ -322,6 +322,15 @@ their text. No checker missed its bug, so no checker was changed. Earlier
 runs of the same command on ``ff9ce78`` and on ``ad4c812`` caught the same
 19 rows with the same first errors.
 
+On ``69b484b``, with packed lists built, the lines of C08 and C17 had been
+rewritten (the seek's FOUND position now goes through its packed position
+form, and the hand-over's PRIOR through the packed line address). Their
+rows now name the new lines, with the same faults on plain positions, and
+``make checker-bugs`` caught all 19 rows on that tree, 17 in one run and
+C08 and C17 in a second run after the rows were moved. The checkers added
+with packed lists, tg_lane_packed_chk and tg_split_cut_chk, have no rows of
+their own.
+
 3 Tests
 =======
 
