@@ -1076,17 +1076,20 @@ default   triangle, cycle4, clique4, labels, grouped, ordered, limit, ordered li
           packed_kill, triangle packed on rmat_s10 (tuples)
 ========= ==================================================================================
 
-Two of the lines above are known failures on this tree.
-top_default_packed_triangle_s10 counts and lists fewer triangles than the
-model (426 of the 10,179 sorted tuples were missing in one run, and the
-counts differ from run to run), while the same case passes on lane1 and
-lane2. In top_block4_packed_grouped_s6 the ordered grouped 4-cycle query
-stops after writing eight group lines and is still running when its budget
-of 1,600,000 cycles ends, where the same query over plain relations
-(top_block4_grouped_s6) completes in 247,875 cycles. The other lines passed
-on the lane before its latest change to packed gallops and compares, and
-have not been run since. In top_ctx4_packed_split the 4-clique count over root key 0
-takes about 3,350,000 cycles, so that line raises its budget.
+One of the lines above is a known failure on this tree. In
+top_block4_packed_grouped_s6 the ordered grouped 4-cycle query takes about
+1,980,000 cycles, past its budget of 1,600,000, where the same query over
+plain relations (top_block4_grouped_s6) completes in about 250,000. A packed
+driver whose line still holds blocks refuses splits in an ordered query
+(Microarchitecture, section 9.5), and every list of rmat_s6 fits in one
+line, so this query splits almost only at the root. It passes with
+``+BUDGET=2000000``. top_default_packed_triangle_s10 lost results on eight
+lanes while deep HALF and REST splits could cut a list below a packed
+driver held inside its line. It passes since the split scan takes no HALF
+or REST below such a depth, and the lane checker's a_split_cut_entry, which
+fired 38 times in that test on a copy of the earlier scan, watches for the
+cut in every run. In top_ctx4_packed_split the 4-clique count over root key
+0 takes about 3,350,000 cycles, so that line raises its budget.
 
 The goal of packed lists is measured by packed_goal in the targets list,
 on the default build, as below.
@@ -1113,17 +1116,19 @@ TEST_LISTS=dv/top/targets.list``, which gave the figures below.
 Line                                 Plain     Plain     Packed    Packed    Cycle Goal
                                      lines     cycles    lines     cycles    ratio
 ==================================== ========= ========= ========= ========= ===== ======
-top_default_packed_goal_seek         43,711    37,118    17,160    20,979    0.565 Met
-top_default_packed_goal_hub          259,956   266,315   5,792     215,750   0.810 Failed
+top_default_packed_goal_seek         43,711    37,118    17,160    20,698    0.558 Met
+top_default_packed_goal_hub          259,956   266,315   5,792     221,465   0.832 Met
 ==================================== ========= ========= ========= ========= ===== ======
 
-The rmat_hub line is a known failure, because its packed run counts 879,249
-triangles where the model and the sparse matrix product give 900,720, so its
-figures do not stand. On an earlier state of the lane the same packed run
-counted correctly in 366,927 cycles, 1.378 times the plain run, and missed
-the cycle goal. The plain run sends the two-atom leaves to the merge stream
-engines, which read lists as bursts, while packed leaves run as step
-operations (Microarchitecture, section 7.5).
+The figures are of ``69b484b``. Both packed runs give the model's results
+(8,192 and 900,720). On earlier states of the lane the packed rmat_hub run
+took 1.378 times the plain cycles, before a compare inside the current line
+became one ISECT of that line, and miscounted while deep splits could cut
+a list below a packed driver held inside its line (section 3.3 above). The
+plain run sends the two-atom leaves to the merge stream engines, which read
+lists as bursts, while packed leaves run as step operations
+(Microarchitecture, section 7.5), so the packed run reads far fewer lines
+but is not faster by as much.
 
 The tests cannot see where a split or a kill lands. packed_split reaches a
 split of a packed driver inside a line, at a line boundary and on its last
