@@ -1124,7 +1124,7 @@ The figures are of ``69b484b``. Both packed runs give the model's results
 (8,192 and 900,720). On earlier states of the lane the packed rmat_hub run
 took 1.378 times the plain cycles, before a compare inside the current line
 became one ISECT of that line, and miscounted while deep splits could cut
-a list below a packed driver held inside its line (section 3.3 above). The
+a list below a packed driver held inside its line, as given above. The
 plain run sends the two-atom leaves to the merge stream engines, which read
 lists as bursts, while packed leaves run as step operations
 (Microarchitecture, section 7.5), so the packed run reads far fewer lines
