@@ -1800,7 +1800,10 @@ budget.
        seek-bound query's graph and on the triangle listing of the R-MAT
        graph with a hub, the packed run reads fewer lines than the plain
        run and takes at most 1.25 times its cycles, on the default build
-     - Not measured yet. A packed list starts on a line
+     - Met on the default build (top_default_packed_goal_seek and
+       top_default_packed_goal_hub of the targets list): 0.39 and 0.02 of
+       the plain run's line reads, in 0.56 and 0.83 times its cycles. A
+       packed list starts on a line
        of its own and a line holds up to 64 IDs, so a list of more than 16
        IDs with steps of a few bits takes fewer lines than its plain form,
        which also shares its first and last lines with other lists. A
@@ -1810,8 +1813,8 @@ budget.
        every packed line, which adds about 5% to the 176-cycle miss loop of
        the seek-bound budget above, and is hidden in the hit loop of 27
        cycles by 32 contexts. A target in a later block of the current line
-       takes another read of that line, where a plain list would often
-       compare the next line directly. The
+       takes one more compare of that line, with its block chosen by the
+       target. The
        packed run also loses the merge stream engine on every leaf with a
        packed atom, which the plain run of the triangle listing uses where
        both lists are long enough, so that run is the one most at risk of
