@@ -961,11 +961,8 @@ default   triangle, cycle4, clique4, labels, grouped, ordered, limit, ordered li
           packed_kill, triangle packed on rmat_s10 (tuples)
 ========= ==================================================================================
 
-Two of the lines above are known failures on this tree.
-top_default_packed_triangle_s10 counts and lists fewer triangles than the
-model (426 of the 10,179 sorted tuples were missing in one run, and the
-counts differ from run to run), while the same case passes on lane1 and
-lane2. In top_block4_packed_grouped_s6 the ordered grouped 4-cycle query
+One of the lines above is a known failure on this tree. In
+top_block4_packed_grouped_s6 the ordered grouped 4-cycle query
 stops after writing eight group lines and is still running when its budget
 of 1,600,000 cycles ends, where the same query over plain relations
 (top_block4_grouped_s6) completes in 247,875 cycles. The other lines passed
@@ -998,16 +995,13 @@ TEST_LISTS=dv/top/targets.list``, which gave the figures below.
 Line                                 Plain     Plain     Packed    Packed    Cycle Goal
                                      lines     cycles    lines     cycles    ratio
 ==================================== ========= ========= ========= ========= ===== ======
-top_default_packed_goal_seek         43,711    37,118    17,160    20,979    0.565 Met
-top_default_packed_goal_hub          259,956   266,315   5,792     215,750   0.810 Failed
+top_default_packed_goal_seek         43,711    37,118    17,160    20,698    0.558 Met
+top_default_packed_goal_hub          259,956   266,315   5,792     221,465   0.832 Met
 ==================================== ========= ========= ========= ========= ===== ======
 
-The rmat_hub line is a known failure, because its packed run counts 879,249
-triangles where the model and the sparse matrix product give 900,720, so its
-figures do not stand. On an earlier state of the lane the same packed run
-counted correctly in 366,927 cycles, 1.378 times the plain run, and missed
-the cycle goal. The plain run sends the two-atom leaves to the merge stream
-engines, which read lists as bursts, while packed leaves run as step
+Both rmat_hub runs count 900,720 triangles, as the model and the sparse
+matrix product do. The plain run sends the two-atom leaves to the merge
+stream engines, which read lists as bursts, while packed leaves run as step
 operations (Microarchitecture, section 7.5).
 
 The tests cannot see where a split or a kill lands. packed_split reaches a
