@@ -948,7 +948,7 @@ lane1     triangle, cycle4, clique4 (tuples), labels, grouped, ordered, limit, a
           cycle4 and clique4 mixed, ordered limit mixed, packed_corner, packed_dup (by
           seek and by step), packed_errors, packed_format, packed_seek_cost,
           packed_split, packed_kill
-lane2     packed_split, split_last_key packed, triangle packed on rmat_s10
+lane2     packed_split, split_last_key packed, triangle packed on rmat_s10 (counts, and tuples)
 ctx4      triangle, clique4, labels, grouped, ordered, limit, abort and split_storm
           packed, triangle mixed, the ordered split_storm mixed, packed_corner,
           packed_split, packed_kill
