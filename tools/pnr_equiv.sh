@@ -88,6 +88,10 @@ if [[ -s $dir/x_findings.txt && $unlisted == 0 ]]; then
 fi
 echo "EQUIV $top: $(wc -l <"$dir/x_findings.txt") x findings, $unlisted not listed, golden_x $golden_x"
 
+# Every unit resets synchronously and is used only after a reset, so the
+# routed netlist is compared from a reset held for one tick. Without it the
+# check of the lane with its decode pipeline found no relation between the
+# registers and gave no answer.
 cat >"$dir/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -99,6 +103,8 @@ liberty_files: [$(
   echo "${job_libs[*]}"
 )]
 mode: replace
+reset: {rst_n: 0}
+reset_cycles: 1
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
