@@ -247,7 +247,10 @@ module tg_lane_packed_chk
       agrees  = decoded[p5_ctx] && (decoded_atom[p5_ctx] == ATOM_W'(a))
              && (wr_iter[a].pos[POS_W-1:6] == decoded_line[p5_ctx])
              && (wr_iter[a].line_last == decoded_last[p5_ctx]);
-      last_wrong[a] = wr_iter[a].line_last_valid && changed && !agrees;
+      // Frame RAMs start unknown in the runs from X, so an iterator that no
+      // write has set yet is left out by the case compares.
+      last_wrong[a] = (wr_iter[a].line_last_valid === 1'b1) && (changed === 1'b1)
+                   && (agrees !== 1'b1);
     end
   end
 
