@@ -1663,6 +1663,82 @@ fail in both simulators at the same place, on their first query with status
 7 and fault code 16 (FORMAT), the refusal of a plan that names a packed
 relation (section 3.3).
 
+The other top-level tests of the lane2, block4, ctx4 and default builds were
+then run in Verilator on the same tree and models, one simulation at a time,
+pinned to six of the eight cores at a load average of 10 to 35. Each run was
+given a ``TEST_SELECT`` file of its one name, and no model was built again.
+All 52 passed, in the wall times below.
+
+==================================== ======= ====== ========
+Test                                 Build   Result Time
+==================================== ======= ====== ========
+top_lane2_regs                       lane2   Pass   1 s
+top_lane2_corner                     lane2   Pass   2 s
+top_lane2_split_last_key             lane2   Pass   3 s
+top_lane2_split_last_key_ordered     lane2   Pass   2 s
+top_lane2_split_clique_line          lane2   Pass   2 s
+top_lane2_labels                     lane2   Pass   4 s
+top_lane2_multi4                     lane2   Pass   14 s
+top_lane2_triangle_s6                lane2   Pass   7 s
+top_lane2_lane_reuse                 lane2   Pass   10 s
+top_lane2_reset                      lane2   Pass   7 s
+top_lane2_reset_strict               lane2   Pass   5 s
+top_lane2_cycle4_s6                  lane2   Pass   41 s
+top_lane2_clique4_s6                 lane2   Pass   7 s
+top_lane2_split_storm_s8             lane2   Pass   19 s
+top_lane2_split_storm_ordered_s8     lane2   Pass   76 s
+top_lane2_grouped_s6                 lane2   Pass   52 s
+top_lane2_grouped_unordered_s6       lane2   Pass   16 s
+top_block4_corner                    block4  Pass   2 s
+top_block4_line_carry                block4  Pass   2 s
+top_block4_labels                    block4  Pass   6 s
+top_block4_reset_strict              block4  Pass   4 s
+top_block4_lane_reuse                block4  Pass   15 s
+top_block4_triangle_s6               block4  Pass   9 s
+top_block4_cycle4_s6                 block4  Pass   92 s
+top_block4_clique4_s6                block4  Pass   9 s
+top_block4_grouped_unordered_s6      block4  Pass   38 s
+top_block4_grouped_s6                block4  Pass   61 s
+top_ctx4_split_storm_ordered_s6      ctx4    Pass   35 s
+top_ctx4_hand_storm_ordered_s6       ctx4    Pass   21 s
+top_ctx4_ordered_credit              ctx4    Pass   448 s
+top_ctx4_ordered_count               ctx4    Pass   814 s
+top_ctx4_ordered_splits              ctx4    Pass   239 s
+top_ctx4_limit_ordered               ctx4    Pass   297 s
+top_default_grouped_single_unordered default Pass   5 s
+top_default_split_boundary_dup       default Pass   12 s
+top_default_merge                    default Pass   8 s
+top_default_target_stream            default Pass   4 s
+top_default_split_storm_s8           default Pass   33 s
+top_default_grouped_s6               default Pass   79 s
+top_default_grouped_unordered_s6     default Pass   35 s
+top_default_ordered_hold             default Pass   110 s
+top_default_split_storm_ordered_s8   default Pass   106 s
+top_default_seek_rate                default Pass   53 s
+top_default_forms4                   default Pass   222 s
+top_default_hand_mixed_hub           default Pass   75 s
+top_default_hand_mixed_ordered_hub   default Pass   198 s
+top_default_split_hub                default Pass   66 s
+top_default_grouped_hub              default Pass   118 s
+top_default_grouped_unordered_hub    default Pass   56 s
+top_default_ordered_split_hint       default Pass   159 s
+top_default_ordered_credit           default Pass   303 s
+top_default_balance                  default Pass   290 s
+==================================== ======= ====== ========
+
+top_default_target_stream read 8,192 lines in 2,338 cycles, 0.876 of the four
+ports against the target of at least 0.70. top_default_seek_rate gave 1.164
+line reads per cycle over its whole run, as the simulator did on an earlier
+state (below). top_default_balance gave a lowest lane busy fraction of 0.990
+over 281,612 cycles, against the target of at least 0.85. The split hint
+check of top_default_ordered_split_hint saw 638 refusals for no work, none of
+them repeated without a frame write. The default model simulated 700 to
+1,200 cycles per second of processor time in these runs, about three times
+the 360 per second given in ``dv/verilator.skip`` for
+top_default_limit_ordered and top_default_ordered_dense. At that speed their
+runs of about 1,100,000 cycles could end within the limit of 3,600 s, but
+neither was run again, so both stay in the skip list.
+
 The models were built in the times below, on the machine as above.
 
 ========= ======== =================================================
@@ -1676,43 +1752,29 @@ ahead1    3,042 s  lane1 with ROOT_AHEAD of 1, two compile jobs
 block4    3,017 s  Two compile jobs
 ========= ======== =================================================
 
-The top-level tests below, listed by build, have not run in Verilator on the
-current tree, for the time the run had and not for a fault. A build marked
-known holds the packed and mixed lines listed as known failures.
+The top-level lines below, listed by build, have not run in Verilator on the
+current tree. Every one is a packed or mixed line listed as a known failure,
+and they were not run for lack of time on this tree. The three packed and
+mixed lines that were run failed at their first query on the FORMAT refusal
+(above).
 
 ============= ============================================================
 Build         Tests not run
 ============= ============================================================
-lane2         regs, triangle_s6, cycle4_s6, lane_reuse, corner, multi4,
-              reset, clique4_s6, labels, grouped_s6, grouped_unordered_s6,
-              split_storm_s8, split_last_key, split_clique_line,
-              split_storm_ordered_s8, split_last_key_ordered, reset_strict
-              (17)
-default       seek_rate, balance, ordered_split_hint, grouped_s6,
-              grouped_unordered_s6, grouped_hub, grouped_unordered_hub,
-              forms4, merge, split_storm_s8, split_boundary_dup,
-              split_hub, target_stream, ordered_hold,
-              grouped_single_unordered, split_storm_ordered_s8,
-              hand_mixed_hub, hand_mixed_ordered_hub, ordered_credit (19)
-ctx4          limit_ordered, ordered_credit, split_storm_ordered_s6,
-              hand_storm_ordered_s6, ordered_splits, ordered_count (6)
-block4        triangle_s6, cycle4_s6, lane_reuse, corner, clique4_s6,
-              labels, grouped_s6, grouped_unordered_s6, line_carry,
-              reset_strict (10)
-lane1 known   packed_cycle4_s6, packed_clique4_s6, packed_labels,
+lane1         packed_cycle4_s6, packed_clique4_s6, packed_labels,
               packed_grouped_s6, packed_ordered, packed_limit,
               packed_abort, mixed_cycle4_s6, mixed_clique4_s6,
               mixed_limit_ordered, packed_split_storm_s6, packed_corner,
               packed_dup_seek, packed_dup_step, packed_errors,
               packed_seek_cost (16)
-ctx4 known    packed_triangle_s6, packed_clique4_s6, packed_labels,
+ctx4          packed_triangle_s6, packed_clique4_s6, packed_labels,
               packed_grouped_s6, packed_ordered, packed_limit,
               packed_abort, mixed_triangle_s6, packed_split_storm_s6,
               packed_split_storm_ordered_s6 (10)
-block4 known  packed_triangle_s6, packed_cycle4_s6, packed_clique4_s6,
+block4        packed_triangle_s6, packed_cycle4_s6, packed_clique4_s6,
               packed_labels, packed_grouped_s6, mixed_cycle4_s6,
               packed_corner (7)
-default known packed_triangle_s6, packed_clique4_s6, packed_labels,
+default       packed_triangle_s6, packed_clique4_s6, packed_labels,
               packed_grouped_s6, packed_ordered, packed_limit,
               mixed_clique4_s6, packed_split_storm_s8,
               mixed_split_storm_ordered_s8, packed_corner,
@@ -1843,9 +1905,9 @@ shared machine (360 per second of processor time). top_default_limit_ordered
 runs about 1,090,000 cycles in the simulator, most of them in one query of
 56,000 tuples, so it cannot finish within the target's limit of 3,600 s. It
 was stopped after 830 s and is listed in ``dv/verilator.skip``. balance, at
-about 264,000 cycles, would take about 31 minutes at the same rate, but it
-has not been tried. The other default and block4 tests have not been run in
-Verilator.
+about 264,000 cycles, would have taken about 31 minutes at the same rate, and
+it was not tried on that state. The other default and block4 tests were not
+run there, and their runs on the current tree are given above.
 
 The table below gives the measured targets of this release, the figures of
 the README, section 2, all in the simulator.
@@ -1943,8 +2005,8 @@ release's RTL and failed with the check's error on a copy with the clear of
 a refused donor's hint taken out. With the check on, every other top-level
 test whose name holds split or ordered (54 tests, the grouped unordered ones
 included) was run once in the simulator and passed, top_default_limit_ordered
-among them over its whole run of about 1,090,000 cycles. The new test has not
-been run in Verilator.
+among them over its whole run of about 1,090,000 cycles. The new test passed
+in Verilator on the current tree, with the check on (above).
 
 The seek rate is now measured over the sustained phase of section 6, and
 neither of its lines is a known failure. The tests of merge stream errors,
