@@ -145,7 +145,7 @@ that a test builds from staged edges: ``none`` (the default, which leaves
 every image byte-identical to that of the plain testbench), ``all``, or
 ``mixed``, which stores each relation in both forms and has atom i of
 variable v take the packed copy when v + i is odd, so that the atoms of one
-variable mix both forms. The packed_ tests choose the form of each relation
+variable mix both forms. The ``packed_`` tests choose the form of each relation
 themselves.
 
 2 Checks
