@@ -2429,7 +2429,7 @@ M09 control rtl/mem/tg_mem.sv:171            mem_seed1                    Killed
 M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1                Proved equal
 M11 control rtl/mem/tg_mem.sv:143            mem_seed1                    Killed
 M12 control rtl/out/tg_out_write.sv:242      out_seed1                    Killed
-M13 control rtl/lane/tg_step_wb.sv:719       top_lane1_mem_error          Killed
+M13 control rtl/lane/tg_step_wb.sv:692       top_lane1_mem_error          Killed
 M14 control rtl/mem/tg_mem.sv:175            mem_seed1                    Killed
 M15 control rtl/out/tg_out_status.sv:52      out_seed1                    Killed
 M17 data    rtl/common/tg_ram_1r1w.sv:122    common_ram_1r1w_128x64       Killed
@@ -2447,7 +2447,7 @@ M32 control rtl/lane/tg_step_wb.sv:316       top_block4_line_carry        Killed
 M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64       Waived
 M37 control rtl/cache/tg_cache_mshr.sv:408   cache_lane8_1                Proved equal
 M39 data    rtl/mem/tg_mem.sv:393            mem_seed1                    Proved equal
-M40 data    rtl/lane/tg_step_hand.sv:411     top_lane1_split_storm_s6     Killed (read region check)
+M40 data    rtl/lane/tg_step_hand.sv:387     top_lane1_split_storm_s6     Killed (read region check)
 M41 data    rtl/lane/tg_step_hand.sv:213     lane_split                   Killed
 M42 control rtl/lane/tg_unpack_pick.sv:129   unpack_block16               Killed
 M43 control rtl/lane/tg_seek.sv:223          seek_packed_block16          Killed

@@ -87,6 +87,34 @@ package tg_lane_pkg;
   // A pair buffer word keeps a line with the decode fields of its block
   localparam int PAIR_W = LINE_W + $bits(unpack_t);
 
+  // Line address of a byte address
+  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
+    return LINE_ADDR_W'(addr >> 6);
+  endfunction
+
+  // Line of a position, 16 IDs to a plain line and 64 positions to a packed one
+  function automatic logic [LINE_ADDR_W-1:0] pos_line(input logic is_packed,
+                                                      input logic [POS_W-1:0] pos);
+    logic [POS_W-1:0] line;
+    line = is_packed ? (pos >> 6) : (pos >> 4);
+    return LINE_ADDR_W'(line);
+  endfunction
+
+  // Decode request of a read, with the lower limit given by position bits 5:2
+  function automatic unpack_req_t decode_request(input logic is_packed, input logic by_target,
+                                                 input logic [BOUND_W-1:0] target,
+                                                 input logic lower_valid,
+                                                 input logic [5:2] lower);
+    unpack_req_t req;
+    req.is_packed   = is_packed;
+    req.by_target   = by_target;
+    req.target      = target;
+    req.lower_valid = lower_valid;
+    req.lower_block = lower[5:4];
+    req.lower_sub   = (BLOCK_IDS < PACK_IDS) ? lower[3:2] : 2'd0;
+    return req;
+  endfunction
+
   // ==========================================================================
   // Galloping seek
   // ==========================================================================

@@ -35,30 +35,6 @@ module tg_step_hand
     output logic   hand_write
 );
 
-  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
-    return LINE_ADDR_W'(addr >> 6);
-  endfunction
-
-  function automatic logic [LINE_ADDR_W-1:0] pos_line(input logic is_packed,
-                                                      input logic [POS_W-1:0] pos);
-    logic [POS_W-1:0] line;
-    line = is_packed ? (pos >> 6) : (pos >> 4);
-    return LINE_ADDR_W'(line);
-  endfunction
-
-  function automatic unpack_req_t request(input logic is_packed, input logic by_target,
-                                          input logic [BOUND_W-1:0] target,
-                                          input logic lower_valid, input logic [5:2] lower);
-    unpack_req_t req;
-    req.is_packed   = is_packed;
-    req.by_target   = by_target;
-    req.target      = target;
-    req.lower_valid = lower_valid;
-    req.lower_block = lower[5:4];
-    req.lower_sub   = (BLOCK_IDS < PACK_IDS) ? lower[3:2] : 2'd0;
-    return req;
-  endfunction
-
   logic       [  QID_W-1:0] q;
   logic       [LEVEL_W-1:0] d;
   // The depth of a filled beat reaches this stage in the step record.
@@ -384,7 +360,7 @@ module tg_step_hand
         w.op                     = (atom == p5_fr.driver) ? OP_LOAD : OP_ISECT;
         w.base                   = line_of(rel[q][plan_var[q][d].atoms[atom].rel].nbr_base);
         w.off_a                  = pos_line(p5.is_packed, p5_it.pos);
-        w.unpack                 = request(p5.is_packed, atom == p5_fr.driver, p5_fr.lb, 1'b1,
+        w.unpack                 = decode_request(p5.is_packed, atom == p5_fr.driver, p5_fr.lb, 1'b1,
                                            p5_it.pos[5:2]);
       end
 
@@ -417,13 +393,13 @@ module tg_step_hand
         w.op     = OP_ISECT;
         w.base   = line_of(rel[q][plan_var[q][d].atoms[start_head.ratom].rel].nbr_base);
         w.off_a  = pos_line(ratom_packed, nf.iter[start_head.ratom].pos);
-        w.unpack = request(ratom_packed, 1'b0, '0, 1'b1, nf.iter[start_head.ratom].pos[5:2]);
+        w.unpack = decode_request(ratom_packed, 1'b0, '0, 1'b1, nf.iter[start_head.ratom].pos[5:2]);
       end else if (start_head.form == HAND_BLOCK) begin
         w.op     = OP_PRIOR;
         w.sub    = OPEN_W'(start_head.ratom);
         w.base   = line_of(rel[q][plan_var[q][d].atoms[start_head.ratom].rel].nbr_base);
         w.off_a  = pos_line(ratom_packed, start_head.prior);
-        w.unpack = request(ratom_packed, 1'b0, '0, 1'b0, '0);
+        w.unpack = decode_request(ratom_packed, 1'b0, '0, 1'b0, '0);
       end else if (d == '0) begin
         w.op       = OP_ROOT;
         w.local_op = 1'b1;
@@ -432,7 +408,7 @@ module tg_step_hand
         w.sub    = OPEN_W'(start_head.driver);
         w.base   = line_of(rel[q][plan_var[q][d].atoms[start_head.driver].rel].nbr_base);
         w.off_a  = pos_line(driver_packed, start_head.prior);
-        w.unpack = request(driver_packed, 1'b0, '0, 1'b0, '0);
+        w.unpack = decode_request(driver_packed, 1'b0, '0, 1'b0, '0);
       end
     end
 

@@ -114,33 +114,6 @@ module tg_step_wb
     return total;
   endfunction
 
-  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
-    return LINE_ADDR_W'(addr >> 6);
-  endfunction
-
-  // Line of a position, 16 IDs to a plain line and 64 positions to a packed one
-  function automatic logic [LINE_ADDR_W-1:0] pos_line(input logic is_packed,
-                                                      input logic [POS_W-1:0] pos);
-    logic [POS_W-1:0] line;
-    line = is_packed ? (pos >> 6) : (pos >> 4);
-    return LINE_ADDR_W'(line);
-  endfunction
-
-  // Decode request of a read of a packed list
-  function automatic unpack_req_t request(input logic is_packed, input logic by_target,
-                                          input logic [BOUND_W-1:0] target,
-                                          input logic lower_valid,
-                                          input logic [5:2] lower);
-    unpack_req_t req;
-    req.is_packed   = is_packed;
-    req.by_target   = by_target;
-    req.target      = target;
-    req.lower_valid = lower_valid;
-    req.lower_block = lower[5:4];
-    req.lower_sub   = (BLOCK_IDS < PACK_IDS) ? lower[3:2] : 2'd0;
-    return req;
-  endfunction
-
   typedef enum logic [2:0] {
     ACT_NONE,
     ACT_NEXT_ATOM,
@@ -490,7 +463,7 @@ module tg_step_wb
             w.off_b  = LINE_ADDR_W'(nsc.state.probe_b >> (p5.is_packed ? 0 : LINE_SHIFT));
             w.pair   = nsc.state.pair;
             w.word   = (nsc.state.phase == SEEK_BINARY) && !found_word;
-            w.unpack = request(p5.is_packed, 1'b1, nsc.target, 1'b0, '0);
+            w.unpack = decode_request(p5.is_packed, 1'b1, nsc.target, 1'b0, '0);
           end else begin
             // The found line is still in the pair buffer, so the compare
             // runs as a local operation with no read.
@@ -500,7 +473,7 @@ module tg_step_wb
             w.word     = found_word;
             w.base     = line_of(rel[wb_q][wb_var.atoms[p5_sc.atom].rel].nbr_base);
             w.off_a    = pos_line(p5.is_packed, seek_out.pos);
-            w.unpack   = request(p5.is_packed, 1'b0, '0, 1'b1, seek_out.pos[5:2]);
+            w.unpack   = decode_request(p5.is_packed, 1'b0, '0, 1'b1, seek_out.pos[5:2]);
           end
         end
       end
@@ -511,17 +484,17 @@ module tg_step_wb
           if (pk_in_line) begin
             w.op     = OP_ISECT;
             w.off_a  = LINE_ADDR_W'(p5_it.pos >> 6);
-            w.unpack = request(1'b1, 1'b1, nsc.target, 1'b1, p5_pk_next[5:2]);
+            w.unpack = decode_request(1'b1, 1'b1, nsc.target, 1'b1, p5_pk_next[5:2]);
           end else if (pk_gallop) begin
             w.op     = OP_SEEK;
             w.off_a  = LINE_ADDR_W'(p5_probe_a);
             w.off_b  = LINE_ADDR_W'(p5_probe_b);
             w.pair   = p5_probe_pair;
-            w.unpack = request(1'b1, 1'b1, nsc.target, 1'b0, '0);
+            w.unpack = decode_request(1'b1, 1'b1, nsc.target, 1'b0, '0);
           end else begin
             w.op     = OP_ISECT;
             w.off_a  = LINE_ADDR_W'(p5_block1);
-            w.unpack = request(1'b1, 1'b0, '0, 1'b1, '0);
+            w.unpack = decode_request(1'b1, 1'b0, '0, 1'b1, '0);
           end
         end else if (act == ACT_NONE) begin
           if (p5_seek_mode) begin
@@ -640,7 +613,7 @@ module tg_step_wb
         w.op     = OP_ISECT;
         w.base   = line_of(rel[wb_q][wb_var.atoms[next_atom].rel].nbr_base);
         w.off_a  = pos_line(atom_packed[next_atom], nf.iter[next_atom].pos);
-        w.unpack = request(atom_packed[next_atom], 1'b0, '0, 1'b1, nf.iter[next_atom].pos[5:2]);
+        w.unpack = decode_request(atom_packed[next_atom], 1'b0, '0, 1'b1, nf.iter[next_atom].pos[5:2]);
       end else begin
         act = ACT_POST;
       end
@@ -683,7 +656,7 @@ module tg_step_wb
           w.op       = OP_LOAD;
           w.base     = line_of(rel[wb_q][wb_var.atoms[nf.driver].rel].nbr_base);
           w.off_a    = pos_line(atom_packed[nf.driver], nf.iter[nf.driver].pos);
-          w.unpack   = request(atom_packed[nf.driver], 1'b1, nf.lb, 1'b1, nf.iter[nf.driver].pos[5:2]);
+          w.unpack   = decode_request(atom_packed[nf.driver], 1'b1, nf.lb, 1'b1, nf.iter[nf.driver].pos[5:2]);
           w.local_op = seek_found;
           w.stored   = seek_found;
           w.word     = found_word;
