@@ -84,6 +84,13 @@ module tg_tb_axi_mem
   bit                range_write        [MAX_RANGES];
   int                range_count = 0;
 
+  // slow ranges [low, high), whose bursts are answered no earlier than
+  // their extra cycles after the AR
+  longint            slow_low           [MAX_RANGES];
+  longint            slow_high          [MAX_RANGES];
+  int unsigned       slow_cycles        [MAX_RANGES];
+  int                slow_count = 0;
+
   // statistics
   longint            cycle;
   longint            beats_total;
@@ -118,6 +125,21 @@ module tg_tb_axi_mem
 
   function automatic void clear_error_ranges();
     range_count = 0;
+    slow_count  = 0;
+  endfunction
+
+  function automatic void add_slow_range(longint low, longint high, int unsigned cycles);
+    slow_low[slow_count]    = low;
+    slow_high[slow_count]   = high;
+    slow_cycles[slow_count] = cycles;
+    slow_count++;
+  endfunction
+
+  function automatic longint due_for(longint addr, int beats, longint due);
+    for (int i = 0; i < slow_count; i++)
+    if (addr + 64 * beats > slow_low[i] && addr < slow_high[i] && cycle + slow_cycles[i] > due)
+      due = cycle + slow_cycles[i];
+    return due;
   endfunction
 
   function automatic void clear_stats();
@@ -202,7 +224,7 @@ module tg_tb_axi_mem
           burst.addr  = addr;
           burst.beats = arlen[p] + 1;
           burst.sent  = 0;
-          burst.due   = cycle + $urandom_range(latency_max, latency_min);
+          burst.due   = due_for(addr, burst.beats, cycle + $urandom_range(latency_max, latency_min));
           bursts[p].push_back(burst);
           ar_total++;
           if (arlen[p] != 0) burst_total++;
