@@ -1448,6 +1448,7 @@ module tb;
   `include "tg_tb_window_tests.svh"
   `include "tg_tb_packed_tests.svh"
   `include "tg_tb_ahead_tests.svh"
+  `include "tg_tb_status_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1499,6 +1500,7 @@ module tb;
         else if (window_test(test)) run_window_test(test);
         else if (packed_test(test)) run_packed_test(test);
         else if (ahead_test(test)) run_ahead_test(test);
+        else if (status_test(test)) run_status_test(test);
         else run_sequence(test);
     endcase
 
