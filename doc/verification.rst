@@ -39,7 +39,9 @@ different IDs interleave and bursts complete out of order. ARREADY, RVALID,
 AWREADY, WREADY and BVALID are each withheld at random (30% of cycles) unless
 ``+NO_BACKPRESSURE`` is given. Write responses follow 2 to 30 cycles after the
 data. Address ranges can be set to answer SLVERR or DECERR on reads or on
-writes. A write that answers an error leaves the image unchanged.
+writes. A write that answers an error leaves the image unchanged. Address
+ranges can also be set to answer late: a read burst that touches one is due
+no earlier than the range's set number of cycles after its address handshake.
 
 The model checks at each address handshake that ARLEN is at most 7, ARSIZE is
 6, ARBURST is INCR, the address is line aligned, the burst stays within its
@@ -603,6 +605,30 @@ ordered_held_kill  The ordered 4-cycle listing aborted while the dispatcher stil
                    split, and while one of its split requests is open. A round fails when that moment does not come
                    before its last root chunk is handed out. Each leaves a prefix of the
                    order with its count, and an ordered listing then runs in the freed slot
+ring_starve        The sorted triangle listing of a random 50-vertex graph of 280 edges in
+                   grouped form, unordered, on a ring of 4 lines that the host never drains.
+                   After its third line the same listing is rung ordered in tuple form
+                   (ring_starve_grouped: grouped form) on a drained ring of 256 lines, and
+                   must equal the model within CTX_TOTAL times its run alone, doorbell to
+                   record. The grouped query is then aborted and must end ABORTED, and the
+                   next descriptor must take its slot
+write_error_flush  The sorted triangle listing of a random 30-vertex graph in tuple form, of
+                   five to eight lines ending on a partial one, with SLVERR on the last line,
+                   written at the flush, and on line 2. Each must end WRITE_ERROR with
+                   err_addr on the failing line j, out_lines j and a count of 64j/12 tuples
+write_error_limit  The same on a denser 30-vertex graph with limits of 12 to 60, below the
+                   result, and SLVERR on one of the lines that hold the limit's tuples, the
+                   last of them among others. Each must end as write_error_flush gives, not
+                   with LIMIT
+record_late_reads  Two plain relations of two keys, each list 1,500 random IDs below 4,000,
+                   in a count query whose variable 1 has both as atoms. The memory answers
+                   SLVERR on the line of the first relation's key 0 list that holds position
+                   200, and every line of the second's key 0 list from position 100 on comes
+                   600 cycles after its AR. The query must end MEM_ERROR with the AW of its
+                   record after the last R beat of every read burst on its plan and
+                   relations. A tuple query of the same shape on two other relations runs
+                   beside it and another takes its slot after the record, both against the
+                   model. The test fails unless some burst touched the late lines
 target_*           The measured targets of section 6, failing when a figure is missed
 ================== ============================================================================
 
@@ -621,7 +647,8 @@ lane1     Every test above balance except grouped_hub and forms4, regs with
           window_hold, window_kill, split_last_key (ordered), split_register,
           ordered_splits, ordered_count, ordered_fair, ordered_held_kill,
           ordered_splits, ordered_count, ordered and window_kill with ROOT_AHEAD
-          set to 1, ring_carry and merge_return
+          set to 1, ring_carry, merge_return, ring_starve (also grouped),
+          write_error_flush, write_error_limit and record_late_reads
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
           ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
           split_last_key (also ordered), split_clique_line, split_register,
@@ -636,7 +663,8 @@ default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, c
           iface_regs, iface_order, iface_write_error, iface_limit_abort, group_kill, reset
           with ``+STRICT_RESET``, window_hold, window_kill, ring_carry, ordered_dense
           (a known failure), ordered_credit, grouped_single (also ordered),
-          ordered_splits, ordered_count, ordered_fair, ordered_held_kill, and
+          ordered_splits, ordered_count, ordered_fair, ordered_held_kill,
+          write_error_flush, write_error_limit, record_late_reads, and
           target_balance in the targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm (also ordered), split_abort,
@@ -647,11 +675,12 @@ ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_splits, ordered_count and ordered_held_kill
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry,
           reset with ``+STRICT_RESET``
-pnr       from_x, the build of the layout run in RTL
+pnr       from_x, ring_starve (also grouped), write_error_flush, write_error_limit and
+          record_late_reads, the build of the layout run in RTL
 ========= ==================================================================================
 
 The lines of the hand-over, stream port, read port, datasheet, reorder
-window, ring carry and merge return tests are given below with the list that holds them. The reset lines
+window, ring carry, merge return and completion status tests are given below with the list that holds them. The reset lines
 with ``+STRICT_RESET`` check
 that every VALID and READY output is low from the first cycle of reset, which
 the datasheet now promises on every build.
@@ -691,6 +720,14 @@ ordered_held_kill dv/top/tests.list top_lane1_ordered_held_kill, top_ctx4_ordere
                                     top_default_ordered_held_kill
 ring_carry        dv/top/tests.list top_lane1_ring_carry, top_default_ring_carry
 merge_return      dv/top/tests.list top_lane1_merge_return, top_lane2_merge_return
+ring_starve       dv/top/tests.list top_pnr_ring_starve, top_pnr_ring_starve_grouped,
+                                    top_lane1_ring_starve, top_lane1_ring_starve_grouped
+write_error_flush dv/top/tests.list top_pnr_write_error_flush, top_lane1_write_error_flush,
+                                    top_default_write_error_flush
+write_error_limit dv/top/tests.list top_pnr_write_error_limit, top_lane1_write_error_limit,
+                                    top_default_write_error_limit
+record_late_reads dv/top/tests.list top_pnr_record_late_reads, top_lane1_record_late_reads,
+                                    top_default_record_late_reads
 ================= ================= ==============================================================
 
 3.1 Lane testbench
