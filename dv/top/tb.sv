@@ -1448,6 +1448,8 @@ module tb;
   `include "tg_tb_window_tests.svh"
   `include "tg_tb_packed_tests.svh"
   `include "tg_tb_ahead_tests.svh"
+  `include "tg_tb_pair_tests.svh"
+  `include "tg_tb_reset_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1499,6 +1501,8 @@ module tb;
         else if (window_test(test)) run_window_test(test);
         else if (packed_test(test)) run_packed_test(test);
         else if (ahead_test(test)) run_ahead_test(test);
+        else if (pair_test(test)) run_pair_test(test);
+        else if (reset_test(test)) run_reset_test(test);
         else run_sequence(test);
     endcase
 
