@@ -11,6 +11,7 @@
 task automatic reset_one_edge(bit access);
   host.abandon();
   @(posedge clk);
+  $display("[%0d] rst_n low for one rising edge", cycle);
   rst_n <= 1'b0;
   host.release_pending <= access;
   @(negedge clk);
