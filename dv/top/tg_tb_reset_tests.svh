@@ -64,7 +64,7 @@ endtask
 // ==========================================================================
 // One query completed, then the reset
 // ==========================================================================
-task automatic test_short_reset_idle();
+task automatic test_reset_one_idle();
   tb_rel_t     edges = load_graph(case_name);
   logic [31:0] produced;
   int          q;
@@ -83,7 +83,7 @@ endtask
 // ==========================================================================
 // Four triangle queries in flight, then the reset
 // ==========================================================================
-task automatic test_short_reset_busy();
+task automatic test_reset_one_busy();
   tb_rel_t edges = load_graph(case_name);
   int      ids[$];
   setup_rings();
@@ -104,7 +104,7 @@ endtask
 // An ordered triangle listing is left on its full two-line ring, so that its
 // later chunks hold grants in the window, beside an ordered grouped query
 // that the host drains slowly.
-task automatic test_short_reset_ordered();
+task automatic test_reset_one_ordered();
   tb_rel_t edges = load_graph(case_name);
   int      ids[$];
   setup_rings();
@@ -126,15 +126,15 @@ endtask
 // Test selection
 // ==========================================================================
 function automatic bit reset_test(string test);
-  return test == "short_reset_idle" || test == "short_reset_busy" ||
-      test == "short_reset_ordered";
+  return test == "reset_one_idle" || test == "reset_one_busy" ||
+      test == "reset_one_ordered";
 endfunction
 
 task automatic run_reset_test(string test);
   case (test)
-    "short_reset_idle":    test_short_reset_idle();
-    "short_reset_busy":    test_short_reset_busy();
-    "short_reset_ordered": test_short_reset_ordered();
+    "reset_one_idle":    test_reset_one_idle();
+    "reset_one_busy":    test_reset_one_busy();
+    "reset_one_ordered": test_reset_one_ordered();
     default:               fail($sformatf("unknown reset test %s", test));
   endcase
 endtask
