@@ -363,6 +363,17 @@ abort              Abort of a running count query, abort of a query stalled on i
 list_order         An unsorted list, a duplicate within a line and across a line boundary,
                    decreasing offsets, an offset above E and upper offset bits, each ending
                    its own query while a slowly consumed tuple query keeps streaming
+pair_dup           A plain list of 128 IDs whose line 2 begins with the last key of line
+                   1, searched in seek mode from a driver list of two keys, in tuple, count
+                   and grouped form on lists of their own, beside a slowly consumed
+                   triangle listing. The driver {0, 37} makes the seek gallop over lines 1
+                   and 2 as one pair. On 4-ID blocks the driver {24, 34} reads them in the
+                   pair of blocks 4 and 8, and then pairs blocks 7 and 8 across the line
+                   boundary. Each query must end with LIST_ORDER and err_addr at line 2,
+                   and the test fails unless both lines were requested on the read ports
+                   within 8 cycles of each other
+pair_dup_packed    The same over a packed list of 64 lines of 64 IDs whose line 2 begins
+                   with the last key of line 1, with the driver {0, 150}
 line_carry         A list intersected line by line whose second line starts below the
                    end of its first, reached because a driver key lies above the first
                    line, in count and tuple form and at two line offsets, then the same
@@ -385,6 +396,14 @@ multi              Two or four mixed queries at once with a two-record completio
 reset              Reset in mid-traffic twice (after a random 1,500 to 6,000 cycles, or
                    once either of its two queries is done), a read or a write in the first
                    cycle after it, reset values, then a new query
+reset_one_idle     One count query completed, then rst_n low for exactly one rising edge,
+                   the reset value of every register, and a triangle listing against the
+                   model. Every bound checker must stay silent across the reset
+reset_one_busy     Four triangle queries (two counts, two listings) running, the same reset
+                   with a register read in the first cycle after it, then as reset_one_idle
+reset_one_ordered  An ordered triangle listing held on its full two-line ring for 20,000
+                   cycles beside a slowly drained ordered grouped 4-cycle query, then as
+                   reset_one_busy, with an ordered listing after the reset
 clique4            4-clique count (a < b < c < d) against the model and SciPy, and with
                    ``+TUPLES`` the listing against both
 labels             Label bitmaps at the root, at depth 1 and at depth 2 of a triangle with
@@ -621,7 +640,8 @@ lane1     Every test above balance except grouped_hub and forms4, regs with
           window_hold, window_kill, split_last_key (ordered), split_register,
           ordered_splits, ordered_count, ordered_fair, ordered_held_kill,
           ordered_splits, ordered_count, ordered and window_kill with ROOT_AHEAD
-          set to 1, ring_carry and merge_return
+          set to 1, ring_carry, merge_return, pair_dup (also packed) and the
+          reset_one tests
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
           ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
           split_last_key (also ordered), split_clique_line, split_register,
@@ -637,7 +657,8 @@ default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, c
           with ``+STRICT_RESET``, window_hold, window_kill, ring_carry, ordered_dense
           (a known failure), ordered_credit, grouped_single (also ordered),
           ordered_splits, ordered_count, ordered_fair, ordered_held_kill, and
-          target_balance in the targets list
+          target_balance in the targets list, pair_dup (also packed) and the
+          reset_one tests
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_ring_full, grouped, limit, split_storm (also ordered), split_abort,
           split_clique_line, split_register, split_last_key (ordered), ordered_credit,
@@ -646,13 +667,15 @@ ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           window_hold, window_kill, split_block (ordered), grouped_single,
           ordered_splits, ordered_count and ordered_held_kill
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry,
-          reset with ``+STRICT_RESET``
-pnr       from_x, the build of the layout run in RTL
+          reset with ``+STRICT_RESET``, pair_dup (also packed) and the reset_one tests
+pnr       from_x, pair_dup (also packed) and the reset_one tests, the build of the
+          layout run in RTL
 ========= ==================================================================================
 
 The lines of the hand-over, stream port, read port, datasheet, reorder
-window, ring carry and merge return tests are given below with the list that holds them. The reset lines
-with ``+STRICT_RESET`` check
+window, ring carry, merge return, gallop pair and one-edge reset tests are
+given below with the list that holds them. The reset lines with
+``+STRICT_RESET`` check
 that every VALID and READY output is low from the first cycle of reset, which
 the datasheet now promises on every build.
 
@@ -691,6 +714,16 @@ ordered_held_kill dv/top/tests.list top_lane1_ordered_held_kill, top_ctx4_ordere
                                     top_default_ordered_held_kill
 ring_carry        dv/top/tests.list top_lane1_ring_carry, top_default_ring_carry
 merge_return      dv/top/tests.list top_lane1_merge_return, top_lane2_merge_return
+pair_dup          dv/top/tests.list top_lane1_pair_dup, top_block4_pair_dup,
+                                    top_default_pair_dup, top_pnr_pair_dup
+pair_dup_packed   dv/top/tests.list top_lane1_pair_dup_packed, top_block4_pair_dup_packed,
+                                    top_default_pair_dup_packed, top_pnr_pair_dup_packed
+reset_one_idle    dv/top/tests.list top_lane1_reset_one_idle, top_block4_reset_one_idle,
+                                    top_default_reset_one_idle, top_pnr_reset_one_idle
+reset_one_busy    dv/top/tests.list top_lane1_reset_one_busy, top_block4_reset_one_busy,
+                                    top_default_reset_one_busy, top_pnr_reset_one_busy
+reset_one_ordered dv/top/tests.list top_lane1_reset_one_ordered, top_block4_reset_one_ordered,
+                                    top_default_reset_one_ordered, top_pnr_reset_one_ordered
 ================= ================= ==============================================================
 
 3.1 Lane testbench

@@ -59,8 +59,10 @@ module tg_tb_axi_chk
   // ==========================================================================
   // Payload held while VALID waits for READY
   // ==========================================================================
+  // The sampled rst_n in the antecedent drops an attempt made at the edge of
+  // a reset of one cycle, whose release the disable condition already sees.
   property hold_p(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    @(posedge clk) disable iff (!rst_n) rst_n && valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
