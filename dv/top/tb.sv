@@ -1449,6 +1449,8 @@ module tb;
   `include "tg_tb_packed_tests.svh"
   `include "tg_tb_ahead_tests.svh"
   `include "tg_tb_status_tests.svh"
+  `include "tg_tb_pair_tests.svh"
+  `include "tg_tb_reset_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1501,6 +1503,8 @@ module tb;
         else if (packed_test(test)) run_packed_test(test);
         else if (ahead_test(test)) run_ahead_test(test);
         else if (status_test(test)) run_status_test(test);
+        else if (pair_test(test)) run_pair_test(test);
+        else if (reset_test(test)) run_reset_test(test);
         else run_sequence(test);
     endcase
 
