@@ -221,9 +221,11 @@ nvars 32-bit keys in variable order, so a tuple takes 4*nvars bytes and may
 straddle two lines. Line j of the stream is written at
 ``out_base + 64*(j mod 2^out_log2)``. OUT_PROD counts the lines written.
 The block writes line j only while ``j - OUT_CONS < 2^out_log2``, so a full
-ring stalls the query until the host advances OUT_CONS. The last line of a
-query is written with byte strobes covering only complete tuples. The order of
-tuples is free in unordered mode.
+ring stalls the query until the host advances OUT_CONS. A line that ends
+inside a tuple is written only while line j+1 also meets this bound, so such
+a ring can stall with one line free. The last line of a query is written with
+byte strobes covering only complete tuples. The order of tuples is free in
+unordered mode.
 
 The lines of one query are issued in stream order, and line j is the query's
 (j+1)-th write with AWID q. Lines of different queries may interleave.
