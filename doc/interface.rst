@@ -638,11 +638,17 @@ shows the new query's tag applies to that query.
 5.4 Interrupt and fatal status
 ------------------------------
 
-IRQ_STATUS.COMPLETION is set one cycle after CMPL_PROD advances, which
-happens when a completion record's write response returns OKAY.
-IRQ_STATUS.FATAL is set one cycle after STATUS.FATAL rises. A bit that is set in the same cycle as a write of
-one to it stays set. ``irq`` is registered and follows the OR of the enabled
-IRQ_STATUS bits one cycle later.
+CMPL_PROD advances when the write response of a completion record answers
+OKAY, and IRQ_STATUS.COMPLETION is set with it. Counting from the rising edge
+of ``clk`` that transfers that response as edge 0, a register read whose
+address is accepted at edge 2 or later returns the new CMPL_PROD and
+COMPLETION set, and an earlier read returns the old values. ``irq`` is
+registered, and with COMPLETION enabled it is high from edge 4. STATUS.FATAL
+and IRQ_STATUS.FATAL are set together in the same way from the response of
+a failing record write. A bit that is set in the same cycle as a write of one
+to it stays set. After a write to IRQ_STATUS or IRQ_ENABLE, ``irq`` follows
+the OR of the enabled IRQ_STATUS bits from the edge after the one at which
+the write's BVALID rises.
 
 STATUS.FATAL is set when a completion record write answers SLVERR or DECERR.
 That record is not counted in CMPL_PROD, no later descriptor is fetched, and
