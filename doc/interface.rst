@@ -207,11 +207,12 @@ checked.
 ----------------
 
 The result of a query is the set of tuples ``(k0, ..., k(nvars-1))`` such that
-for every variable v with atoms, ``kv`` is in the list selected by each of its
-atoms, passes its masks and its label bitmap, and ``k0`` lies in the root range
-and, for every relation selected by a key of variable 0, below that relation's
-N. A binding of any variable s whose key selects an empty list for some later
-atom yields no tuple.
+every key ``kv``, ``k0`` included, passes its variable's label bitmap, for
+every variable v with atoms, ``kv`` is in the list selected by each of its
+atoms and passes its masks, and ``k0`` lies in the root range and, for every
+relation selected by a key of variable 0, below that relation's N. A binding
+of any variable s whose key selects an empty list for some later atom yields
+no tuple.
 
 4.5 Output ring
 ---------------
@@ -250,9 +251,9 @@ Offset Bytes Field       Description
 0x04   1     fault       Fault code for status DESC_FAULT, else 0 (section 6.2)
 0x05   3     reserved    Zero
 0x08   8     count       Count form: the count. Tuple form: tuples written
-0x10   8     cycles      CYCLES of the slot (section 5.3)
-0x18   8     reads       READS of the slot (section 5.3)
-0x20   8     err_addr    Address of the first error, else 0
+0x10   8     cycles      CYCLES of the slot (section 5.3), 0 for a descriptor fault
+0x18   8     reads       READS of the slot (section 5.3), 0 for a descriptor fault
+0x20   8     err_addr    Address of the first error, 0 for none and for a descriptor fault
 0x28   4     desc_index  DESC_CONS value of this descriptor
 0x2C   4     out_lines   Output lines written, equal to OUT_PROD
 0x30   16    reserved    Zero
@@ -263,7 +264,8 @@ write answered OKAY. After a write error they cover only the lines before the
 failing one, and the count is the number of tuples or group records that end
 in those lines. Lines issued after the failing one may still reach memory but
 are not counted. With status WRITE_ERROR, err_addr is the address of the
-first failing line.
+first failing line. With status LIST_ORDER, it is the address of the list
+line that showed the fault.
 
 4.7 Result order and LIMIT
 --------------------------
@@ -574,6 +576,8 @@ Offset Name         Type Reset      Description
 0x050  CMPL_CONS    RW   0          Host consumer index
 ====== ============ ==== ========== =============================================
 
+STATUS bit 4+q is set while slot q is in any state but 0 (section 5.3).
+
 Ring indices are free-running 32-bit counts. Descriptor i sits at
 ``desc_base + 64*(i mod 2^DESC_SIZE)``. The block fetches descriptor DESC_CONS
 while ENABLE is set, DESC_PROD differs from DESC_CONS and a query slot is free.
@@ -589,7 +593,7 @@ cleared, and no descriptor is fetched meanwhile.
 
 Lane l has a 64-bit busy counter at 0x100 + 8l (low word) and 0x104 + 8l (high
 word). It counts the cycles in which any context of the lane holds work, and it
-is cleared only by reset.
+is cleared only by reset. The words of a lane at or above LANES are unmapped.
 
 5.3 Query slot registers
 ------------------------
@@ -725,6 +729,7 @@ Two writes of DESC_PROD                 The last value counts; descriptors are t
 Abort while the query runs or drains    Status ABORTED, unless an error came first
 Abort after the search has ended        Ignored; the query completes with its own status
 Abort of a free slot                    Ignored
+Abort while Q_STATE reads 1             Held and taken when the query runs, so the query ends ABORTED. A descriptor refused for a plan fault ends DESC_FAULT
 Error and abort in one cycle            The error decides the status
 Two queries reading one cache line      Each gets the line; the order is free
 Output ring full                        Only that query stalls; others run on
