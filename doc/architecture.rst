@@ -1696,24 +1696,23 @@ budget.
        default build. The top-level test of the target is not written yet.
    * - A seek-bound query on a cold cache, latency uniform from 120 to 200
        cycles with the memory model's default backpressure, sustains at
-       least 1.2 line reads per cycle, counting only reads whose data was
-       used
+       least 1.2 line reads per cycle at the read ports
      - The loop is the mean latency of 160 cycles plus at most 16, or 176
        cycles. With one miss per context, 256 contexts spread binomially over
-       16 banks of 16 MSHRs leave an expected 24.6 contexts on RETRY, so
-       about 231 misses are outstanding, or 1.31 reads per cycle. Paired
-       exponential probes raise the demand above 256, so the banks stay
-       nearly full, and about 250 outstanding misses give 1.42 reads per
-       cycle. The one wasted probe per seek is not counted. The read ports
-       are not the limit: with a miss on every channel in every cycle at
-       120 to 200 cycles, the read port testbench reports 1.53 fills per
-       cycle, which is 256 tags in flight over the mean round trip. Measured
-       at the top level (top_default_seek_rate with ``+CACHE_MONITOR``), the
-       cache sustains 1.24 misses per cycle with about 209 misses
-       outstanding over a 169-cycle round trip while every context has
-       work, but the whole run gives 1.049, because its last quarter, when
-       root keys run out, runs at about 0.54. The cache datasheet gives the
-       breakdown.
+       16 banks of 16 MSHRs leave an expected 24.6 contexts on RETRY, so about
+       231 misses are outstanding, or 1.31 reads per cycle. Paired exponential
+       probes raise the demand above 256, so the banks stay nearly full, and
+       about 250 outstanding misses give 1.42 reads per cycle. Every line read
+       at the ports counts, the one wasted probe per seek included, because
+       the ports cannot tell which data was used. The read ports are not the
+       limit: with a miss on every channel in every cycle at 120 to 200
+       cycles, the read port testbench reports 1.53 fills per cycle, which is
+       256 tags in flight over the mean round trip. Measured at the top level
+       (top_default_seek_rate with ``+CACHE_MONITOR``), the cache sustains
+       1.24 misses per cycle with about 209 misses outstanding over a
+       169-cycle round trip while every context has work, but the whole run
+       gives 1.049, because its last quarter, when root keys run out, runs at
+       about 0.54. The cache datasheet gives the breakdown.
    * - A seek across a gap of g IDs costs at most
        2*max(0, ceil(log2(g/16)))+2 line reads
      - The bound is read with max(0, ...) because the plain formula
