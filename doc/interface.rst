@@ -207,11 +207,12 @@ checked.
 ----------------
 
 The result of a query is the set of tuples ``(k0, ..., k(nvars-1))`` such that
-for every variable v with atoms, ``kv`` is in the list selected by each of its
-atoms, passes its masks and its label bitmap, and ``k0`` lies in the root range
-and, for every relation selected by a key of variable 0, below that relation's
-N. A binding of any variable s whose key selects an empty list for some later
-atom yields no tuple.
+every key ``kv``, ``k0`` included, passes its variable's label bitmap, for
+every variable v with atoms, ``kv`` is in the list selected by each of its
+atoms and passes its masks, and ``k0`` lies in the root range and, for every
+relation selected by a key of variable 0, below that relation's N. A binding
+of any variable s whose key selects an empty list for some later atom yields
+no tuple.
 
 4.5 Output ring
 ---------------
@@ -221,9 +222,11 @@ nvars 32-bit keys in variable order, so a tuple takes 4*nvars bytes and may
 straddle two lines. Line j of the stream is written at
 ``out_base + 64*(j mod 2^out_log2)``. OUT_PROD counts the lines written.
 The block writes line j only while ``j - OUT_CONS < 2^out_log2``, so a full
-ring stalls the query until the host advances OUT_CONS. The last line of a
-query is written with byte strobes covering only complete tuples. The order of
-tuples is free in unordered mode.
+ring stalls the query until the host advances OUT_CONS. A line that ends
+inside a tuple is written only while line j+1 also meets this bound, so such
+a ring can stall with one line free. The last line of a query is written with
+byte strobes covering only complete tuples. The order of tuples is free in
+unordered mode.
 
 The lines of one query are issued in stream order, and line j is the query's
 (j+1)-th write with AWID q. Lines of different queries may interleave.
@@ -248,9 +251,9 @@ Offset Bytes Field       Description
 0x04   1     fault       Fault code for status DESC_FAULT, else 0 (section 6.2)
 0x05   3     reserved    Zero
 0x08   8     count       Count form: the count. Tuple form: tuples written
-0x10   8     cycles      CYCLES of the slot (section 5.3)
-0x18   8     reads       READS of the slot (section 5.3)
-0x20   8     err_addr    Address of the first error, else 0
+0x10   8     cycles      CYCLES of the slot (section 5.3), 0 for a descriptor fault
+0x18   8     reads       READS of the slot (section 5.3), 0 for a descriptor fault
+0x20   8     err_addr    Address of the first error, 0 for none and for a descriptor fault
 0x28   4     desc_index  DESC_CONS value of this descriptor
 0x2C   4     out_lines   Output lines written, equal to OUT_PROD
 0x30   16    reserved    Zero
@@ -261,7 +264,8 @@ write answered OKAY. After a write error they cover only the lines before the
 failing one, and the count is the number of tuples or group records that end
 in those lines. Lines issued after the failing one may still reach memory but
 are not counted. With status WRITE_ERROR, err_addr is the address of the
-first failing line.
+first failing line. With status LIST_ORDER, it is the address of the list
+line that showed the fault.
 
 4.7 Result order and LIMIT
 --------------------------
@@ -572,6 +576,8 @@ Offset Name         Type Reset      Description
 0x050  CMPL_CONS    RW   0          Host consumer index
 ====== ============ ==== ========== =============================================
 
+STATUS bit 4+q is set while slot q is in any state but 0 (section 5.3).
+
 Ring indices are free-running 32-bit counts. Descriptor i sits at
 ``desc_base + 64*(i mod 2^DESC_SIZE)``. The block fetches descriptor DESC_CONS
 while ENABLE is set, DESC_PROD differs from DESC_CONS and a query slot is free.
@@ -587,7 +593,7 @@ cleared, and no descriptor is fetched meanwhile.
 
 Lane l has a 64-bit busy counter at 0x100 + 8l (low word) and 0x104 + 8l (high
 word). It counts the cycles in which any context of the lane holds work, and it
-is cleared only by reset.
+is cleared only by reset. The words of a lane at or above LANES are unmapped.
 
 5.3 Query slot registers
 ------------------------
@@ -636,11 +642,17 @@ shows the new query's tag applies to that query.
 5.4 Interrupt and fatal status
 ------------------------------
 
-IRQ_STATUS.COMPLETION is set one cycle after CMPL_PROD advances, which
-happens when a completion record's write response returns OKAY.
-IRQ_STATUS.FATAL is set one cycle after STATUS.FATAL rises. A bit that is set in the same cycle as a write of
-one to it stays set. ``irq`` is registered and follows the OR of the enabled
-IRQ_STATUS bits one cycle later.
+CMPL_PROD advances when the write response of a completion record answers
+OKAY, and IRQ_STATUS.COMPLETION is set with it. Counting from the rising edge
+of ``clk`` that transfers that response as edge 0, a register read whose
+address is accepted at edge 2 or later returns the new CMPL_PROD and
+COMPLETION set, and an earlier read returns the old values. ``irq`` is
+registered, and with COMPLETION enabled it is high from edge 4. STATUS.FATAL
+and IRQ_STATUS.FATAL are set together in the same way from the response of
+a failing record write. A bit that is set in the same cycle as a write of one
+to it stays set. After a write to IRQ_STATUS or IRQ_ENABLE, ``irq`` follows
+the OR of the enabled IRQ_STATUS bits from the edge after the one at which
+the write's BVALID rises.
 
 STATUS.FATAL is set when a completion record write answers SLVERR or DECERR.
 That record is not counted in CMPL_PROD, no later descriptor is fetched, and
@@ -717,6 +729,7 @@ Two writes of DESC_PROD                 The last value counts; descriptors are t
 Abort while the query runs or drains    Status ABORTED, unless an error came first
 Abort after the search has ended        Ignored; the query completes with its own status
 Abort of a free slot                    Ignored
+Abort while Q_STATE reads 1             Held and taken when the query runs, so the query ends ABORTED. A descriptor refused for a plan fault ends DESC_FAULT
 Error and abort in one cycle            The error decides the status
 Two queries reading one cache line      Each gets the line; the order is free
 Output ring full                        Only that query stalls; others run on
