@@ -265,7 +265,9 @@ failing one, and the count is the number of tuples or group records that end
 in those lines. Lines issued after the failing one may still reach memory but
 are not counted. With status WRITE_ERROR, err_addr is the address of the
 first failing line. With status LIST_ORDER, it is the address of the list
-line that showed the fault.
+line that showed the fault. With status BOUNDS, it is the address of the
+offset line that holds off[k] of the failing pair, also when off[k+1] lies in
+the next line and only that entry is at fault.
 
 4.7 Result order and LIMIT
 --------------------------
