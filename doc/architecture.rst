@@ -255,8 +255,9 @@ The units are listed below.
      - All-pairs compare of a candidate block and a list line, in three stages
    * - tg_err_lane
      - two per lane
-     - List checker: strict order of every list line and against the
-       iterator's last key, and offset bounds
+     - List checker: strict order of every list line, against the
+       iterator's last key and between the two lines of a paired probe, and
+       offset bounds
    * - tg_cache
      - 1
      - 16-bank, 8-way, non-blocking, read-only cache with a lane crossbar and
@@ -603,7 +604,9 @@ line lies at or after the iterator's position (a line beyond the position's
 line, or the position's own line with the position at its first slot), it
 also checks the line's first key against the iterator's last key. A line
 read at a position inside it needs no such check, because the key before the
-position lies in that line and the block checks cover it. Each fault raises
+position lies in that line and the block checks cover it. The second line of
+a paired probe is also checked against the first, its first key against the
+first line's last key, as over a plain list. Each fault raises
 ST_LIST_ORDER with the line's address. The offsets of a packed list are
 checked at OPEN as plain ones are, against E in lines, and a fault raises
 ST_BOUNDS before any line of the list is read.
@@ -1637,9 +1640,9 @@ and error address. The errors are listed below.
    * - BRESP error on a completion record
      - tg_out, reported to tg_cmd
      - Fatal status and interrupt
-   * - A list line not strictly increasing, in itself or against the
-       iterator's last key, or a packed line that is malformed (section
-       7.5)
+   * - A list line not strictly increasing, in itself, against the
+       iterator's last key or against the other line of its paired probe,
+       or a packed line that is malformed (section 7.5)
      - List checker
      - The query ends with LIST_ORDER
    * - Offsets decreasing, an offset above E (in lines for a packed

@@ -1032,13 +1032,16 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
        boundary of a list that it enters and gives LIST_ORDER. Plain lists
        have the same gap between two probed lines.
      - Medium, the specification promises a check that no unit makes
-     - Narrow section 4.11 to the iterator's last key (the key before its
-       position, which with the fix of row 57 includes the last key of the
-       line that it leaves) and state that two lines read by one seek are
-       not compared with each other. Error tests must then place their
-       faults where the lane compares, because the model is stricter.
-     - A case of this shape, run on lane1 with row 55 fixed, failed
-       against the model. No line of the suite holds it.
+     - The checker of the second line of a pair also compares its first
+       key with the last key of the first line, over plain and packed
+       lists, and reports the fault at the second line (lane datasheet,
+       sections 11 and 17.7, and section 4.11 here). The keys are
+       registered before the compare, which runs beside the compare with
+       the iterator's last key.
+     - The lane checker's a_pair_order in every lane and top-level run,
+       and the pair case of lane_smoke over a plain list on the 16-ID and
+       4-ID builds. No lane test reads a packed pair with a fault, and a
+       top-level case at the ports is needed for both formats.
    * - 59
      - Every list of rmat_s6 has at most 40 IDs, so every packed list is
        one line. The lengths in lines tie, and the driver is atom 0 at

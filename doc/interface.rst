@@ -486,6 +486,8 @@ A block whose first key is not above the last key of the        LIST_ORDER
 block before it in the same line
 A line whose first key is not above the key just before the     LIST_ORDER
 line, where the lane has read that key for the same iterator
+The later of two lines that one seek reads as a pair, whose     LIST_ORDER
+first key is not above the last key of the earlier line
 Offsets decreasing, an offset above E (in lines), or upper      BOUNDS
 offset bits set
 =============================================================== ==========
@@ -495,8 +497,10 @@ with LIST_ORDER, because such a line holds no increasing list of 32-bit keys,
 and so the status codes stay those of release 1.0. Keys inside one block
 rise by construction, so within a line only the block boundaries are
 checked. As for a plain list, a disorder that lies only in lines that a seek
-skips is not seen. The offsets of a list are checked before any of its lines
-is read, so no line outside ``[off[k], off[k+1])`` is ever read.
+skips is not seen. The two lines of a pair are compared with each other over
+a plain list as well, whether or not they are adjacent, and the error address
+is then that of the later line. The offsets of a list are checked before any
+of its lines is read, so no line outside ``[off[k], off[k+1])`` is ever read.
 
 4.12 Seek cost over packed lists
 --------------------------------

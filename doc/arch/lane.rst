@@ -914,7 +914,7 @@ stops. The address is that of the line that showed the fault.
 Code          Cause
 ============= =====================================================================
 ST_MEM_ERROR  A line response with RSP_MEMERR. The other half of a pair is waited for first
-ST_LIST_ORDER A list block whose valid keys do not rise strictly, or whose first valid key is not above the iterator's last key
+ST_LIST_ORDER A list block whose valid keys do not rise strictly, or whose first valid key is not above the iterator's last key, or the second line of a paired probe whose first key is not above the last key of the first
 ST_BOUNDS     An offset with upper bits set, a decreasing pair of offsets, or an end offset above E
 ============= =====================================================================
 
@@ -924,6 +924,25 @@ position, as far as the lane has read it, so a gallop that skips lines checks
 each probed line against the last key below the origin. A key at or above a
 relation's N is not an error. A RSP_RETRY response sets the half to be issued
 again, and nothing else changes.
+
+The two lines of a paired probe are also checked against each other. Both
+reach P2 together in their fixed places (half 0, the lower probe, as line A)
+whichever half returned last, and the checker of line B compares the first
+key of line B with the last key of line A. The probes lie above the origin,
+probe_a below L and probe_b at most at L, so the last position of line A and
+the first of line B are positions of the list ahead of the iterator. The
+check therefore holds whatever the target selects, also when no key of line
+A is used. A fault raises ST_LIST_ORDER with the address of line B, unless
+line A fails its own check, whose address is then given. With BLOCK_IDS = 4
+both probes can lie in one line, and the first key of block probe_b is then
+compared with the key just before it in that line.
+
+The checker has three stages, as tg_seek does. Stage 1 selects the block's
+keys and compares neighbors, stage 2 compares the first valid key with the
+iterator's last key, and stage 3 registers the verdict. The pair check takes
+its keys from the line registers at P2 into stage 1 registers without a
+compare and compares them in stage 2, beside the compare with the last key,
+so it adds no stage and no 32-bit compare in series with another.
 
 12 Range splitting
 ==================
@@ -1330,6 +1349,7 @@ a_offsets_inside       Offsets are read only for a key below N
 a_key_rises            Bound keys rise within one entry of a depth
 a_never_backward       A seek never returns a position below the iterator
 a_next_pair            A paired probe is ordered
+a_pair_order           A paired probe whose second line's first key is not above the last key of the first (section 11) ends its step with ST_LIST_ORDER, or ST_MEM_ERROR for a half that failed
 a_binary_span          A binary search step has a span of two or more
 a_split_one            At most one donor context of the lane is held
 a_split_answer         A split reply follows a request
@@ -1902,7 +1922,10 @@ compare is not used, because the keys of a block rise by construction and
 an overflow is caught as bad_key. The line lies wholly at or after the
 position when its index is above the position's line, or equal to it with
 the position at the line's first slot, which tg_step_frames forms at P2 from the
-position and the line of the read.
+position and the line of the read. The second line of a paired probe is
+also flagged when its ``dec.line_first`` is not above the ``dec.line_last``
+of the first line (section 11). The probes of a packed search are lines, so
+the two lines of a pair are always distinct.
 
 17.8 Frame, scratch and beats
 -----------------------------
