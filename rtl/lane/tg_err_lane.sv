@@ -21,6 +21,14 @@ module tg_err_lane
     input  unpack_t              dec,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 line_after,
+    // first line of a pair
+    input  logic                 pair,
+    // Only its last key and, with BLOCK_IDS = 4, its line index are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [LINE_W-1:0] pair_line,
+    input  logic    [ BLK_W-1:0] pair_block,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [ KEY_W-1:0] pair_line_last,
     output logic                 out_valid,
     output logic                 bad
 );
@@ -77,6 +85,34 @@ module tg_err_lane
     end
   end
 
+  // Pair keys, registered before their compare. The second probe of a pair
+  // lies beyond the position's block, so slot 0 of its line and of its block
+  // are positions of the list. Packed probes are distinct lines.
+  logic             same_line;
+  logic [KEY_W-1:0] before_block;
+  logic             s1_pair;
+  logic             s1_same_line;
+  logic [KEY_W-1:0] s1_line_first;
+  logic [KEY_W-1:0] s1_line_before;
+  logic [KEY_W-1:0] s1_block_before;
+
+  always_comb begin
+    same_line    = 1'b0;
+    before_block = '0;
+    if (BLOCKS_LINE > 1) begin
+      same_line    = !is_packed && (block[BLK_W-1:SUB_W] == pair_block[BLK_W-1:SUB_W]);
+      before_block = line[KEY_W*((int'(block[SUB_W-1:0])*BLOCK_IDS+LINE_IDS-1)&(LINE_IDS-1))+:KEY_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_pair         <= pair;
+    s1_same_line    <= same_line;
+    s1_line_first   <= is_packed ? dec.line_first : line[KEY_W-1:0];
+    s1_line_before  <= is_packed ? pair_line_last : pair_line[LINE_W-1-:KEY_W];
+    s1_block_before <= before_block;
+  end
+
   // A packed block rises by construction and an overflow shows as bad_key,
   // so a packed line is judged by its decode faults and its first key alone.
   always_ff @(posedge clk) begin
@@ -92,6 +128,7 @@ module tg_err_lane
   logic s2_inside_ok;
   logic s2_after_ok;
   logic s2_packed_ok;
+  logic s2_pair_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,6 +142,8 @@ module tg_err_lane
     s2_inside_ok <= s1_packed || &(~(s1_live[BLOCK_IDS-2:0] & s1_live[BLOCK_IDS-1:1]) | s1_rising);
     s2_after_ok  <= s1_packed || !s1_last_valid || (s1_keys[s1_first] > s1_last_key);
     s2_packed_ok <= !s1_packed || !(s1_packed_fault || s1_packed_behind);
+    s2_pair_ok   <= !s1_pair || (s1_same_line ? (s1_keys[0] > s1_block_before)
+                                              : (s1_line_first > s1_line_before));
   end
 
   // ==========================================================================
@@ -116,7 +155,7 @@ module tg_err_lane
       bad       <= 1'b0;
     end else begin
       out_valid <= s2_valid;
-      bad       <= s2_valid && !(s2_inside_ok && s2_after_ok && s2_packed_ok);
+      bad       <= s2_valid && !(s2_inside_ok && s2_after_ok && s2_packed_ok && s2_pair_ok);
     end
   end
 

@@ -58,6 +58,13 @@ module tg_lane_chk
     input iter_t       p2_it,
     input seek_state_t p2_seek,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Only the keys at the boundary of a pair's lines are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [LINE_W-1:0] p2_line_a,
+    input logic [LINE_W-1:0] p2_line_b,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ KEY_W-1:0] p2_last_a,
+    input logic [ KEY_W-1:0] p2_first_b,
 
     // step datapath at write-back
     input logic                       p5_valid,
@@ -74,6 +81,8 @@ module tg_lane_chk
     input logic                       wb_local,
     input logic                       wb_stored,
     input logic                       wb_free,
+    input logic                       wb_err_valid,
+    input status_e                    wb_err_code,
     input logic         [  QID_W-1:0] p5_query,
     input logic         [LEVEL_W-1:0] p5_depth,
     input op_e                        p5_pend,
@@ -306,6 +315,40 @@ module tg_lane_chk
       |-> ({1'b0, p5_key} < rel[p5_query][vars[p5_query][p5_target_depth].atoms[p5_target_atom].rel].n)
   )
   else $error("offset read for a key at or above the relation size");
+
+  // ==========================================================================
+  // Paired probe order
+  // ==========================================================================
+  // The keys compared are the last of line A and the first of line B, or,
+  // with both probes in one plain line, the first of block probe_b and the
+  // key before it. Packed lines give their decoded keys.
+  function automatic logic [KEY_W-1:0] line_key(input logic [LINE_W-1:0] data, input int slot);
+    return data[KEY_W*slot+:KEY_W];
+  endfunction
+
+  logic pair_disorder;
+
+  always_comb begin
+    int first_slot;
+    first_slot = int'(p2_seek.probe_b & BLK_W'(BLOCKS_LINE - 1)) * BLOCK_IDS;
+    if (p2_packed) begin
+      pair_disorder = (p2_first_b <= p2_last_a);
+    end else if ((p2_seek.probe_a >> $clog2(BLOCKS_LINE)) != (p2_seek.probe_b >> $clog2(BLOCKS_LINE))) begin
+      pair_disorder = (line_key(p2_line_b, 0) <= line_key(p2_line_a, LINE_IDS - 1));
+    end else begin
+      pair_disorder = (first_slot != 0)
+                   && (line_key(p2_line_b, first_slot) <= line_key(p2_line_b, first_slot - 1));
+    end
+  end
+
+  a_pair_order :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    p2_valid && (p2_op == OP_SEEK) && p2_seek.pair && pair_disorder
+      |-> ##3 wb_valid && wb_free && wb_err_valid
+              && ((wb_err_code == ST_LIST_ORDER) || (wb_err_code == ST_MEM_ERROR))
+  )
+  else $error("a paired probe out of order did not end its step with a list order error");
 
   // ==========================================================================
   // Seek cost

@@ -369,6 +369,10 @@ module tg_step_frames
       .is_packed (p2.is_packed),
       .dec       (p2.dec),
       .line_after(after_a),
+      .pair      (1'b0),
+      .pair_line ('0),
+      .pair_block('0),
+      .pair_line_last('0),
       .out_valid (check_a_valid),
       .bad       (check_a_bad)
   );
@@ -386,6 +390,10 @@ module tg_step_frames
       .is_packed (p2.is_packed),
       .dec       (p2_dec_b),
       .line_after(after_b),
+      .pair      (1'b1),
+      .pair_line (p2.data),
+      .pair_block(p2_sc.state.probe_a),
+      .pair_line_last(p2.dec.line_last),
       .out_valid (check_b_valid),
       .bad       (check_b_bad)
   );
