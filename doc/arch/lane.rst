@@ -944,6 +944,27 @@ its keys from the line registers at P2 into stage 1 registers without a
 compare and compares them in stage 2, beside the compare with the last key,
 so it adds no stage and no 32-bit compare in series with another.
 
+The lane testbench checks the pair with the cases below, in lane_smoke and
+lane_smoke_block4. Under one root key, the driver's list is {0, target} and
+the other list holds key r at list position r, except one duplicate
+position that repeats the key before it. Each case expects ST_LIST_ORDER at
+the line that holds the duplicate. The first case runs at least four times
+and until both orders of arrival of the two halves have ended in the error.
+
+=============================================== ======== ========= ======
+Case                                            IDs      Duplicate Target
+=============================================== ======== ========= ======
+pair duplicate, lines 1 and 2                   128      32        37
+pair duplicate, target in the first line        128      32        20
+pair duplicate at the list's end                44       32        37
+pair duplicate, list starting inside a line     128      24        37
+pair duplicate inside one line                  128      8         10
+=============================================== ======== ========= ======
+
+The list of the fourth case begins at position 8 of its relation. In the
+last case both probes of the 4-ID build lie in line 0, and in the 16-ID build
+the compare of line 0 finds the duplicate first.
+
 12 Range splitting
 ==================
 

@@ -894,6 +894,85 @@ module tb_lane_smoke #(
   endtask
 
   // ==========================================================================
+  // Faults between the two lines of a paired probe
+  // ==========================================================================
+  // Atom 0 is {0, target} and drives. Atom 1 begins at position start of its
+  // relation, holds key r at list position r except key dup_at - 1 at dup_at,
+  // and is searched in seek mode. The event must name the line that holds
+  // list position fault_at.
+  int pair_orders[2];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_step.p5_valid && (dut.u_step.p5.op == tg_lane_pkg::OP_SEEK)
+        && dut.u_step.p5_sc.state.pair && dut.u_step.wb.err_valid) begin
+      pair_orders[dut.u_step.p5.half]++;
+    end
+  end
+
+  task automatic pair_fault(string name, int start, int len, int dup_at, int target,
+                            int fault_at);
+    var_t   vrec[LEVELS];
+    longint nb[2];
+    longint line_addr;
+    int     waited;
+    mem.delete();
+    for (int r = 0; r < 2; r++) begin
+      longint ob;
+      ob    = SEEK_BASE + r * 64'h100_0000;
+      nb[r] = ob + 64'h10_0000;
+      poke32(ob + 8 * SEEK_ROOT, (r == 0) ? 0 : start);
+      poke32(ob + 8 * SEEK_ROOT + 4, 0);
+      poke32(ob + 8 * (SEEK_ROOT + 1), (r == 0) ? 2 : start + len);
+      poke32(ob + 8 * (SEEK_ROOT + 1) + 4, 0);
+    end
+    poke32(nb[0], 0);
+    poke32(nb[0] + 4, target);
+    for (int p = 0; p < start; p++) poke32(nb[1] + 4 * p, p);
+    for (int i = 0; i < len; i++) poke32(nb[1] + 4 * (start + i), (i == dup_at) ? i - 1 : i);
+    line_addr = (nb[1] + 4 * (start + fault_at)) & ~64'h3F;
+
+    foreach (vrec[v]) vrec[v] = '0;
+    vrec[1].natoms       = 2;
+    vrec[1].atoms[0].rel = 0;
+    vrec[1].atoms[1].rel = 1;
+    load_plan(0, FORM_TUPLES, 2, vrec, '{pair_rel(nb[0], 2), pair_rel(nb[1], start + len)});
+    ctl.active[0] = 1'b1;
+    finishes = 0;
+    begin
+      work_t item;
+      item       = '0;
+      item.epoch = ctl.epoch[0];
+      item.lo    = SEEK_ROOT;
+      item.hi    = SEEK_ROOT + 1;
+      @(negedge clk);
+      work.item_valid = 1'b1;
+      work.item       = item;
+      while (!work.item_ready) @(negedge clk);
+      @(negedge clk);
+      work.item_valid = 1'b0;
+    end
+    waited = 0;
+    while (!ctl.kill[0] && (finishes == 0) && (waited < 100000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_quiet(name);
+    expect_event(name, ST_LIST_ORDER, line_addr, line_addr + 1);
+    $display("%s: lane quiet", name);
+    end_query();
+  endtask
+
+  function automatic rel_t pair_rel(longint nbr_base, int total);
+    rel_t rec;
+    rec          = '0;
+    rec.off_base = nbr_base - 64'h10_0000;
+    rec.nbr_base = nbr_base;
+    rec.n        = SEEK_ROOT + 1;
+    rec.e        = total;
+    return rec;
+  endfunction
+
+  // ==========================================================================
   // Work
   // ==========================================================================
   task automatic run_chunks(int chunk_size, int expect_finish);
@@ -1353,6 +1432,21 @@ module tb_lane_smoke #(
     merge_fault("merge cut by a kill", 0);
     merge_fault("merge cut by a memory error", 1);
     merge_fault("merge cut by a list order error", 2);
+
+    // duplicates between the lines of a paired probe, in both orders of arrival
+    pair_orders = '{0, 0};
+    for (int t = 0; (t < 16) && ((t < 4) || (pair_orders[0] == 0) || (pair_orders[1] == 0)); t++) begin
+      pair_fault($sformatf("pair duplicate %0d", t), 0, 128, 32, 37, 32);
+    end
+    $display("pair duplicates: %0d in order, %0d reversed", pair_orders[1], pair_orders[0]);
+    if ((pair_orders[0] == 0) || (pair_orders[1] == 0)) begin
+      $error("pair duplicates: not seen in both orders of arrival");
+      errors++;
+    end
+    pair_fault("pair duplicate, target in the first line", 0, 128, 32, 20, 32);
+    pair_fault("pair duplicate at the list's end", 0, 44, 32, 37, 32);
+    pair_fault("pair duplicate, list starting inside a line", 8, 128, 24, 37, 24);
+    pair_fault("pair duplicate inside one line", 0, 128, 8, 10, 8);
 
     // random plans
     // The reference join is exhaustive, so random plans run on small graphs only.
