@@ -1436,7 +1436,7 @@ module tb_lane_smoke #(
     // duplicates between the lines of a paired probe, in both orders of arrival
     pair_orders = '{0, 0};
     for (int t = 0; (t < 16) && ((t < 4) || (pair_orders[0] == 0) || (pair_orders[1] == 0)); t++) begin
-      pair_fault($sformatf("pair duplicate %0d", t), 0, 128, 32, 37, 32);
+      pair_fault($sformatf("pair duplicate, lines 1 and 2, run %0d", t), 0, 128, 32, 37, 32);
     end
     $display("pair duplicates: %0d in order, %0d reversed", pair_orders[1], pair_orders[0]);
     if ((pair_orders[0] == 0) || (pair_orders[1] == 0)) begin
