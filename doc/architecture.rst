@@ -1219,7 +1219,10 @@ kill and drain as an abort. After that kill the packer still writes the
 query's entries up to the cut, waiting for ring space if it must, and only
 finish entries are dropped. A host abort of the query in that state stops
 its output as any kill does, so it completes without ring space, and the
-flush answer tells tg_cmd to report ABORTED instead of LIMIT. The flush answer carries ``limit_hit``, and the
+flush answer tells tg_cmd to report ABORTED instead of LIMIT. A write error
+of one of the query's lines stops its output in the same way, and the query
+ends with WRITE_ERROR and the address of the first failing line unless the
+abort came first. The flush answer carries ``limit_hit``, and the
 completion count is the number of tuples written.
 
 10.2 Grouped counts

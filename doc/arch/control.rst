@@ -294,11 +294,20 @@ any order and are matched by done_query. The final status is decided as below.
 =================================================== ============= ====================================
 Condition, first that holds                         Status        err_addr
 =================================================== ============= ====================================
-Latched err_code is not OK                          Latched code  Latched address
-done.write_err                                      WRITE_ERROR   ctl.err_addr if ctl.err_code is WRITE_ERROR, else 0
-done.limit_hit                                      LIMIT         0
+Latched err_code is LIMIT and done.aborted          ABORTED       0
+Latched err_code is neither OK nor LIMIT            Latched code  Latched address
+done.write_err                                      WRITE_ERROR   done.err_addr
+Latched err_code is LIMIT, or done.limit_hit        LIMIT         0
 Otherwise                                           OK            0
 =================================================== ============= ====================================
+
+A latched LIMIT is not an error, so a write error of one of the lines that
+hold the L tuples still ends the query with WRITE_ERROR, whether its
+response came before or after the limit was reached. Only a host abort seen
+by tg_out before that response (done.aborted) decides ABORTED instead. The
+address of a write error always comes from the flush answer, which tg_out
+sends only after the address of the query's first failing line is held, so
+it never depends on when the error event reached tg_err.
 
 The status is written to Q_STATE when the slot enters RECORD.
 

@@ -457,7 +457,8 @@ the query's ``limit_hit`` flag is set and a LIMIT event is queued. Later
 blocks go on as count entries. The event leaves on the error port in a cycle
 without a write error event. After the kill that follows, the packer still
 writes every block up to the cut, so the packer treats the query as stopped
-only for its finish entries. The flush answer carries ``limit_hit``.
+only for its finish entries, until a host abort or a write error of the query
+stops it as any kill does. The flush answer carries ``limit_hit``.
 
 2.3 Packer
 ----------
@@ -543,11 +544,15 @@ step width are all ones) and the carry out of the step's own bits, so all
 limbs change in the same cycle. Each count therefore holds exactly the value
 that a single adder would give in every cycle, and the ring room, OUT_PROD,
 COUNT, the done answer and the completion record never see a count whose
-upper limbs lag its lower ones. An error
-response sets the query's write error flag and raises an error event with
-ST_WRITE_ERROR and the line's address, also four cycles after the handshake. The query does not count as idle until its
-event has left, so the done answer never comes ahead of the event. A record's response is returned
-on ``rec_done_valid`` with ``rec_done_err`` set for SLVERR or DECERR.
+upper limbs lag its lower ones.
+
+The first error response of a query sets its write error flag and raises an
+error event with ST_WRITE_ERROR and the line's address, four cycles after the
+handshake. Later error responses of the query raise no event. The address is
+also kept per query from the cycle after the event, and the query does not
+count as idle while its event is in the three stages or on the port, so the
+done answer always carries that address. A record's response is returned on
+``rec_done_valid`` with ``rec_done_err`` set for SLVERR or DECERR.
 
 2.6 Flush, kill and status
 --------------------------
@@ -557,7 +562,8 @@ query is left in the intake, the packer slots or the compaction and group
 stages. It writes the partial line, if any, with the strobes of section 2.5,
 and the done answer follows once every write of the query has its response. The
 answer carries the tuples written (tuple form), the records written (grouped
-form) or the total (count form), the write error flag and ``limit_hit``.
+form) or the total (count form), the write error flag with the address of the
+first failing line, ``limit_hit`` and ``aborted``.
 
 After ``ctl.kill[q]`` the arbiter drops the query's intake entries, with
 their credits, and the packer drops its slot entries, except those of a query
@@ -585,7 +591,12 @@ when the slot starts a query.
 
 A host abort of a query that has reached its limit stops its output as any
 kill does, from the cycle after the abort. Its flush answer then carries
-``aborted``, and tg_cmd reports ABORTED instead of LIMIT. The register unit
+``aborted``, and tg_cmd reports ABORTED instead of LIMIT. A write error of
+such a query stops its output in the same way, and the answer then carries
+the write error flag, so tg_cmd reports WRITE_ERROR. When both occur,
+``aborted`` is set only if the abort reached tg_out in an earlier cycle than
+the error response set the write error flag, and an abort and an error seen
+in the same cycle leave it clear. The register unit
 passes an abort only while the slot runs or drains, so an abort from FLUSH on
 has no effect. A query that leaves DRAIN has every line but its partial last
 one answered, and that line had ring room when its first words went in
