@@ -560,20 +560,21 @@ module tg_cmd
     assign done_hit = flush.done_valid && flush.done_query == QID_W'(q)
                       && slot_state[q] == QS_FLUSH && flush_issued[q];
 
-    // A code caught when the search ended wins over the flush outcome, but an
-    // abort that the output unit saw after the limit turns LIMIT into ABORTED.
+    // An error caught when the search ended wins over the flush outcome. A
+    // caught LIMIT is no error, so a later write error still wins over it,
+    // unless the output unit saw the host abort first.
     always_comb begin
       done_code = ST_OK;
       done_addr = '0;
       if ((end_code[q] == ST_LIMIT) && flush.done.aborted) begin
         done_code = ST_ABORTED;
-      end else if (end_code[q] != ST_OK) begin
+      end else if ((end_code[q] != ST_OK) && (end_code[q] != ST_LIMIT)) begin
         done_code = end_code[q];
         done_addr = end_addr[q];
       end else if (flush.done.write_err) begin
         done_code = ST_WRITE_ERROR;
-        done_addr = (ctl.err_code[q] == ST_WRITE_ERROR) ? ctl.err_addr[q] : '0;
-      end else if (flush.done.limit_hit) begin
+        done_addr = flush.done.err_addr;
+      end else if ((end_code[q] == ST_LIMIT) || flush.done.limit_hit) begin
         done_code = ST_LIMIT;
       end
     end

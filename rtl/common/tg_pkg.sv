@@ -377,6 +377,7 @@ package tg_pkg;
     logic                   limit_hit;
     logic                   aborted;
     logic                   write_err;
+    logic [ADDR_W-1:0]      err_addr;
   } flush_rsp_t;
 
   // ==========================================================================

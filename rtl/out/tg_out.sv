@@ -82,15 +82,16 @@ module tg_out
   logic [QUERIES-1:0][        2:0] nvars;
   logic [QUERIES-1:0][COUNT_W-1:0] limit;
   logic [QUERIES-1:0]              limit_hit;
+  logic [QUERIES-1:0]              write_err;
   logic [QUERIES-1:0][ ADDR_W-1:0] out_base;
   logic [QUERIES-1:0][        4:0] out_log2;
 
   // A query that met its limit keeps every tuple up to the limit after its
   // kill, and the packer writes them out before the flush, unless the host
-  // aborts it as well.
+  // aborts it or one of its lines fails as well.
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
-      stop[q]     = killed[q] && (!limit_hit[q] || aborted[q]);
+      stop[q]     = killed[q] && (!limit_hit[q] || aborted[q] || write_err[q]);
       out_base[q] = qry[q].out_base;
       out_log2[q] = qry[q].out_log2;
     end
@@ -535,7 +536,7 @@ module tg_out
   logic [QUERIES-1:0]              write_idle;
   logic [QUERIES-1:0][       31:0] lines_written;
   logic [QUERIES-1:0][COUNT_W-1:0] tuples_written;
-  logic [QUERIES-1:0]              write_err;
+  logic [QUERIES-1:0][ ADDR_W-1:0] write_err_addr;
 
   tg_out_status u_status (
       .clk            (clk),
@@ -557,6 +558,7 @@ module tg_out
       .lines_written  (lines_written),
       .tuples_written (tuples_written),
       .write_err      (write_err),
+      .write_err_addr (write_err_addr),
       .finish         (finish),
       .flush          (flush),
       .csr            (csr),
@@ -592,6 +594,7 @@ module tg_out
       .lines_written (lines_written),
       .tuples_written(tuples_written),
       .write_err     (write_err),
+      .write_err_addr(write_err_addr),
       .err_valid     (write_err_valid),
       .err_ev        (write_err_ev),
       .m_axi_awvalid (m_axi_awvalid),
@@ -624,6 +627,8 @@ module tg_out
   record_wr_t                     tap_rec;
   logic                           tap_finish_valid;
   logic                           tap_done_valid;
+  logic       [  QID_W-1:0]       tap_done_query;
+  flush_rsp_t                     tap_done;
   logic       [QUERIES-1:0][31:0] tap_out_cons;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -635,6 +640,8 @@ module tg_out
   assign tap_rec          = flush.rec;
   assign tap_finish_valid = finish.valid;
   assign tap_done_valid   = flush.done_valid;
+  assign tap_done_query   = flush.done_query;
+  assign tap_done         = flush.done;
   assign tap_out_cons     = csr.out_cons;
 
 endmodule

@@ -30,6 +30,7 @@ module tg_out_status
     input logic [QUERIES-1:0][                31:0] lines_written,
     input logic [QUERIES-1:0][         COUNT_W-1:0] tuples_written,
     input logic [QUERIES-1:0]                       write_err,
+    input logic [QUERIES-1:0][          ADDR_W-1:0] write_err_addr,
 
            tg_finish_if.out               finish,
            tg_flush_if.out                flush,
@@ -81,6 +82,26 @@ module tg_out_status
   logic [QUERIES-1:0] count_busy;
   logic [QUERIES-1:0] done_ready;
   logic               flush_accept;
+  logic [QUERIES-1:0] abort_early;
+  logic [QUERIES-1:0] abort_first;
+
+  // An abort counts after a limit only if it came before the write error, and
+  // an abort and an error of the same cycle leave the error first.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_early <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        if (start[q]) begin
+          abort_early[q] <= 1'b0;
+        end else if (aborted[q] && !write_err[q]) begin
+          abort_early[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign abort_first  = aborted & (abort_early | ~write_err);
 
   assign flush_accept = flush.flush_valid && flush.flush_ready;
 
@@ -108,8 +129,9 @@ module tg_out_status
           flush.done_query     <= QID_W'(q);
           flush.done.count     <= count_form[q] ? total[q] : tuples_written[q];
           flush.done.write_err <= write_err[q];
+          flush.done.err_addr  <= write_err_addr[q];
           flush.done.limit_hit <= limit_hit[q];
-          flush.done.aborted   <= limit_hit[q] && aborted[q];
+          flush.done.aborted   <= limit_hit[q] && abort_first[q];
         end
       end
       for (int q = 0; q < QUERIES; q++) begin

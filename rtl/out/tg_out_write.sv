@@ -40,6 +40,7 @@ module tg_out_write
     output logic       [QUERIES-1:0][       31:0] lines_written,
     output logic       [QUERIES-1:0][COUNT_W-1:0] tuples_written,
     output logic       [QUERIES-1:0]              write_err,
+    output logic       [QUERIES-1:0][ ADDR_W-1:0] write_err_addr,
     output logic                                  err_valid,
     output err_event_t                            err_ev,
 
@@ -377,8 +378,9 @@ module tg_out_write
   // ==========================================================================
   // Write errors
   // ==========================================================================
-  // The event address is added in two registered halves, and the query stays
-  // busy until its event has left, so no done answer overtakes the event.
+  // Only the first error response of a query raises an event. The event
+  // address is added in two registered halves and kept per query, and the
+  // query stays busy until it is kept, so no done answer overtakes it.
 
   logic                        err_stage_1;
   logic [           QID_W-1:0] err_query_1;
@@ -395,7 +397,7 @@ module tg_out_write
       err_stage_2 <= 1'b0;
       err_valid   <= 1'b0;
     end else begin
-      err_stage_1 <= b_valid && b_err && (b_id != RECORD_ID);
+      err_stage_1 <= b_valid && b_err && (b_id != RECORD_ID) && !write_err[resp_query];
       err_stage_2 <= err_stage_1;
       err_valid   <= err_stage_2;
     end
@@ -422,10 +424,26 @@ module tg_out_write
     };
   end
 
+  // First failing line of each query
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_err_addr <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        if (start[q]) begin
+          write_err_addr[q] <= '0;
+        end else if (err_valid && (err_ev.query == QID_W'(q))) begin
+          write_err_addr[q] <= err_ev.addr;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       err_busy[q] = (err_stage_1 && (err_query_1 == QID_W'(q))) ||
-          (err_stage_2 && (err_query_2 == QID_W'(q)));
+          (err_stage_2 && (err_query_2 == QID_W'(q))) ||
+          (err_valid && (err_ev.query == QID_W'(q)));
     end
   end
 
