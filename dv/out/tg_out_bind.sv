@@ -78,7 +78,11 @@ bind tg_out tg_out_chk u_chk (
     .drain_pop      (drain_pop),
     .drain_query    (drain_query),
     .order_appended (u_order.appended),
-    .order_root_next(u_order.root_next)
+    .order_root_next(u_order.root_next),
+    .m_axi_bresp    (m_axi_bresp),
+    .out_base       (out_base),
+    .done_query     (tap_done_query),
+    .done           (tap_done)
 );
 
 bind tg_out tg_out_order_chk u_order_chk (

@@ -5,32 +5,35 @@
 module tg_cmd_chk
   import tg_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        req_valid,
-    input logic                        req_ready,
-    input cmd_rd_req_t                 req,
-    input logic                        rsp_valid,
-    input logic        [CMD_TAG_W-1:0] rsp_tag,
-    input logic                        plan_valid,
-    input logic        [    QID_W-1:0] plan_query,
-    input logic                        flush_valid,
-    input logic                        flush_ready,
-    input logic        [    QID_W-1:0] flush_query,
-    input logic                        done_valid,
-    input logic        [    QID_W-1:0] done_query,
-    input logic                        rec_valid,
-    input logic                        rec_ready,
-    input record_wr_t                  rec,
-    input logic                        rec_done_valid,
-    input logic        [  QUERIES-1:0] active,
-    input qstate_e     [  QUERIES-1:0] q_state,
-    input logic        [  QUERIES-1:0] quiet,
-    input logic        [         31:0] cmpl_prod,
-    input logic        [         31:0] cmpl_cons,
-    input logic        [          4:0] cmpl_log2,
-    input logic                        cmpl_event,
-    input logic                        fatal
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    req_valid,
+    input logic                                    req_ready,
+    input cmd_rd_req_t                             req,
+    input logic                                    rsp_valid,
+    input logic        [CMD_TAG_W-1:0]             rsp_tag,
+    input logic                                    plan_valid,
+    input logic        [    QID_W-1:0]             plan_query,
+    input logic                                    flush_valid,
+    input logic                                    flush_ready,
+    input logic        [    QID_W-1:0]             flush_query,
+    input logic                                    done_valid,
+    input logic        [    QID_W-1:0]             done_query,
+    input flush_rsp_t                              done,
+    input status_e     [  QUERIES-1:0]             end_code,
+    input logic        [  QUERIES-1:0][ADDR_W-1:0] end_addr,
+    input logic                                    rec_valid,
+    input logic                                    rec_ready,
+    input record_wr_t                              rec,
+    input logic                                    rec_done_valid,
+    input logic        [  QUERIES-1:0]             active,
+    input qstate_e     [  QUERIES-1:0]             q_state,
+    input logic        [  QUERIES-1:0]             quiet,
+    input logic        [         31:0]             cmpl_prod,
+    input logic        [         31:0]             cmpl_cons,
+    input logic        [          4:0]             cmpl_log2,
+    input logic                                    cmpl_event,
+    input logic                                    fatal
 );
 
   // ==========================================================================
@@ -136,6 +139,19 @@ module tg_cmd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     done_valid |-> q_state[done_query] == QS_FLUSH)
   else $error("flush done for a slot that is not flushing");
+
+  // A LIMIT caught at the end of the search is no error, so a write error
+  // reported by the flush answer must still decide the status and address.
+  for (genvar q = 0; q < QUERIES; q++) begin : g_write_err
+    a_write_err_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && (done_query == QID_W'(q)) && (q_state[q] == QS_FLUSH) && done.write_err &&
+      (end_code[q] inside {ST_OK, ST_LIMIT}) && !((end_code[q] == ST_LIMIT) && done.aborted) |=>
+      (end_code[q] == ST_WRITE_ERROR) && (end_addr[q] == $past(
+        done.err_addr
+    )))
+    else $error("write error of slot %0d lost or at the wrong address", q);
+  end
 
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -81,7 +81,11 @@ module tg_out_chk
     input logic                                                      drain_pop,
     input logic       [     QID_W-1:0]                               drain_query,
     input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              order_appended,
-    input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              order_root_next
+    input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              order_root_next,
+    input logic       [           1:0]                               m_axi_bresp,
+    input logic       [   QUERIES-1:0][     ADDR_W-1:0]              out_base,
+    input logic       [     QID_W-1:0]                               done_query,
+    input flush_rsp_t                                                done
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -534,6 +538,48 @@ module tg_out_chk
         sent[q] && !start[q] |->
         ((lines_made[q] - out_cons[q]) < (32'd1 << out_log2[q])))
     else $error("%m: query %0d line %0d written into a full ring", q, lines_made[q]);
+  end
+
+  // ==========================================================================
+  // First failing line
+  // ==========================================================================
+  // The n-th write response of a query answers its line n, so the address of
+  // the first failing line follows from the response count alone.
+  for (genvar q = 0; q < QUERIES; q++) begin : g_write_err
+    logic [      31:0] responses;
+    logic              failed;
+    logic [ADDR_W-1:0] failed_addr;
+    logic [      31:0] ring_mask;
+
+    assign ring_mask = ~(32'hFFFF_FFFF << out_log2[q]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start[q]) begin
+        responses   <= '0;
+        failed      <= 1'b0;
+        failed_addr <= '0;
+      end else if (m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_W'(q))) begin
+        responses <= responses + 32'd1;
+        if (m_axi_bresp[1] && !failed) begin
+          failed      <= 1'b1;
+          failed_addr <= out_base[q] + (ADDR_W'(responses & ring_mask) << 6);
+        end
+      end
+    end
+
+    a_done_write_err :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done_valid && (done_query == QID_W'(q)) |->
+        (done.write_err == failed) && (!failed || (done.err_addr == failed_addr)))
+    else
+      $error(
+          "%m: query %0d done with write error %0d at %0h, first failure %0d at %0h",
+          q,
+          done.write_err,
+          done.err_addr,
+          failed,
+          failed_addr
+      );
   end
 
 endmodule
