@@ -95,6 +95,7 @@ module tb_cmd;
     bit                         limit_hit;
     bit                         aborted;
     bit                         write_err;
+    logic [ADDR_W-1:0]          write_addr;
     status_e                    status;
     logic [ADDR_W-1:0]          err_addr;
     logic [63:0]                cycles;
@@ -611,6 +612,7 @@ module tb_cmd;
     d.count      = {$urandom, $urandom};
     d.limit_hit  = field(d, 1) == 0 && $urandom_range(3) == 0;
     d.write_err  = $urandom_range(7) == 0;
+    d.write_addr = d.write_err ? {16'($urandom), $urandom & ~32'h3F} : '0;
     d.aborted    = 1'b0;
     d.cycles     = {$urandom, $urandom};
     d.reads      = {$urandom, $urandom};
@@ -871,17 +873,20 @@ module tb_cmd;
         descs[index].err_addr = '0;
       end
       // The output unit reports whether the host aborted the query after
-      // its limit, and then the abort decides the status
+      // its limit before any write error, and then the abort decides the
+      // status. A write error otherwise wins over the LIMIT.
       SC_LIMIT_ABORT: begin
         descs[index].limit_hit = 1'b1;
         descs[index].aborted   = $urandom_range(1);
-        descs[index].status    = descs[index].aborted ? ST_ABORTED : ST_LIMIT;
-        descs[index].err_addr  = '0;
+        descs[index].status    = descs[index].aborted ? ST_ABORTED
+                                 : descs[index].write_err ? ST_WRITE_ERROR : ST_LIMIT;
+        descs[index].err_addr  = (descs[index].status == ST_WRITE_ERROR) ?
+                                 descs[index].write_addr : '0;
       end
       default: begin
         descs[index].status = descs[index].write_err ? ST_WRITE_ERROR
                               : descs[index].limit_hit ? ST_LIMIT : ST_OK;
-        descs[index].err_addr = '0;
+        descs[index].err_addr = descs[index].write_err ? descs[index].write_addr : '0;
       end
     endcase
 
@@ -969,6 +974,7 @@ module tb_cmd;
         flush.done.limit_hit <= d.limit_hit;
         flush.done.aborted   <= d.aborted;
         flush.done.write_err <= d.write_err;
+        flush.done.err_addr  <= d.write_addr;
         flushes.pop_front();
       end
 

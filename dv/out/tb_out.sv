@@ -1499,9 +1499,10 @@ module tb_out;
     end
     repeat (50) @(posedge clk);
     do_flush(1, rsp, 50000);
-    if (!rsp.write_err || err_events != 1 || err_line_addr != bad_addr) begin
-      $error("write error: flag %0d, %0d events, address %0h", rsp.write_err, err_events,
-             err_line_addr);
+    if (!rsp.write_err || err_events != 1 || err_line_addr != bad_addr ||
+        rsp.err_addr != bad_addr) begin
+      $error("write error: flag %0d, %0d events, address %0h, done address %0h", rsp.write_err,
+             err_events, err_line_addr, rsp.err_addr);
       errors++;
     end
     if (csr.out_prod[1] != 5 || rsp.count != COUNT_W'((5 * 16) / 2)) begin
@@ -1837,6 +1838,59 @@ module tb_out;
     end
     kill_on_limit = 1'b0;
     host_delay    = 2;
+
+    // ------------------------------------------------------------------------
+    // Write error on a line that holds the limited tuples
+    // ------------------------------------------------------------------------
+    // The cut comes ahead of the packer, so the failing response returns after
+    // the limit is reached. The last line is the one written at the flush.
+    $display("phase: write error after limit");
+    kill_on_limit = 1'b1;
+    for (int c = 0; c < 4; c++) begin
+      int                 q;
+      int                 bad_line;
+      int                 blocks;
+      int                 waited;
+      logic [COUNT_W-1:0] limit;
+      logic [COUNT_W-1:0] count;
+      q        = c % QUERIES;
+      limit    = (c < 2) ? COUNT_W'(27) : COUNT_W'(40);
+      bad_line = (c == 0) ? 5 : ((c == 1) ? 2 : ((c == 2) ? 7 : 0));
+      blocks   = int'(limit) / BLOCK_IDS + 2;
+      count    = COUNT_W'((16 * bad_line) / 3);
+      start_query(q, FORM_TUPLES, 3, 4, limit);
+      err_events = 0;
+      bad_addr   = RING_BASE[q] + 64 * bad_line;
+      bad_armed  = 1'b1;
+      for (int b = 0; b < blocks; b++) begin
+        send_chunk(q, b % LANES, 1, 100);
+      end
+      waited = 0;
+      while (limit_events[q] == 0 && waited < 50000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (20) @(posedge clk);
+      for (int l = 0; l < LANES; l++) begin
+        lane_queue[l][q].delete();
+      end
+      repeat (20) @(posedge clk);
+      do_flush(q, rsp, 50000);
+      if (!rsp.write_err || !rsp.limit_hit || rsp.aborted || rsp.err_addr != bad_addr ||
+          err_events != 1 || err_line_addr != bad_addr) begin
+        $error("write error on line %0d after limit %0d: flag %0d, limit_hit %0d, address %0h, %0d events",
+               bad_line, limit, rsp.write_err, rsp.limit_hit, rsp.err_addr, err_events);
+        errors++;
+      end
+      if (csr.out_prod[q] != 32'(bad_line) || rsp.count != count) begin
+        $error("write error on line %0d after limit %0d: OUT_PROD %0d, count %0d of %0d", bad_line,
+               limit, csr.out_prod[q], rsp.count, count);
+        errors++;
+      end
+      bad_armed = 1'b0;
+      end_query(q);
+    end
+    kill_on_limit = 1'b0;
 
 
     // ------------------------------------------------------------------------
