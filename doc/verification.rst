@@ -229,7 +229,9 @@ tg_fifo_chk       tg_fifo, tg_skid        Occupancy steps, no overflow or underf
 tg_ram_chk        tg_ram_1p, tg_ram_1r1w  Address known and in range while enabled
 tg_regs_chk       tg_regs                 AXI4-Lite responses, abort and invalidate pulses
 tg_cmd_chk        tg_cmd                  Read tags, plan broadcast, slot states, flush and
-                                          record handshakes, completion producer
+                                          record handshakes, completion producer, a write
+                                          error of the flush answer kept over LIMIT with its
+                                          address
 tg_err_chk        tg_err                  Kill and status of each slot, first error kept
 tg_lane_chk       tg_lane                 One operation per context, credits, result and line
                                           request handshakes, reads inside lists, keys rise

@@ -449,7 +449,8 @@ dv/cmd/tb_cmd.sv             tg_cmd and tg_err with a memory agent answering out
                              errors, every fault code alone and in pairs, random combinations,
                              the plan broadcast against records built from the image, the end
                              sequence through a flush stand-in, errors, aborts, error and abort in
-                             one cycle, two errors in a row, late aborts, events of free slots,
+                             one cycle, two errors in a row, late aborts, write errors after
+                             LIMIT with and without an abort, events of free slots,
                              a completion ring full stall, four slots running at once, reset in
                              traffic, a cache clear holding off the fetch, and a fatal
                              record error

@@ -874,7 +874,9 @@ tg_out_chk     AW and W held and stable until ready, single aligned beats
                cycles after it is taken, a shared group report only to a
                busy slot, no more tuples packed than the limit and exactly
                the limit when it is reached, one line a cycle, no line into
-               a full ring. In ordered mode: no window entry without an
+               a full ring, the write error flag and address of every done
+               answer those of the query's first failing response. In
+               ordered mode: no window entry without an
                unused grant of its lane and query, a grant only for an
                admitted node of a held request, one answer per request,
                the admitted nodes of a query a run of the order list from
@@ -933,7 +935,9 @@ dv/out         Packer alignment for one to six variables with random masks
                slot that uses all eight, LIMIT at
                1, inside a line, at BLOCK_IDS, one below, exactly at and
                one above the total, and above 2^32, with a slow host and
-               with another query streaming, in four builds. Ordered mode
+               with another query streaming, in four builds. A write error
+               after the limit on the last line, written at the flush, and
+               on a middle and the first line. Ordered mode
                with lane models that keep the head test, window credits on
                request and window entries: random chunk orders with splits
                registered after their donors, ordered tuples for one to six
