@@ -1035,13 +1035,15 @@ testbench, which is not part of the suite. Rows 55 to 66 are faults and rows
      - The checker of the second line of a pair also compares its first
        key with the last key of the first line, over plain and packed
        lists, and reports the fault at the second line (lane datasheet,
-       sections 11 and 17.7, and section 4.11 here). The keys are
+       sections 11 and 17.7, and Interface Datasheet, section 4.11). The keys are
        registered before the compare, which runs beside the compare with
        the iterator's last key.
      - The lane checker's a_pair_order in every lane and top-level run,
        and the pair case of lane_smoke over a plain list on the 16-ID and
-       4-ID builds. No lane test reads a packed pair with a fault, and a
-       top-level case at the ports is needed for both formats.
+       4-ID builds, and the top-level pair_dup and pair_dup_packed lines
+       on the lane1, block4, pnr and default builds, which read a plain and
+       a packed pair with a duplicate across its lines at the read ports
+       and expect LIST_ORDER at the second line.
    * - 59
      - Every list of rmat_s6 has at most 40 IDs, so every packed list is
        one line. The lengths in lines tie, and the driver is atom 0 at
