@@ -365,7 +365,7 @@ Signal      From       To      Meaning
 drained     tg_disp    tg_cmd  The query's cursor is used up and no chunk is live
 out_stalled tg_out     tg_disp The query's output is back-pressured
 root_base   tg_out     tg_disp Root chunks of the ordered query committed, CHUNK_W bits per query
-quiet       every unit tg_cmd  AND of the quiet flags of tg_disp, tg_out and every lane
+quiet       every unit tg_cmd  AND of the quiet flags of tg_disp, tg_out, tg_mem and every lane
 lane_busy   tg_lane    tg_regs Any context of the lane holds work
 =========== ========== ======= ========================================================
 
@@ -399,9 +399,11 @@ QS_RECORD 5     Completion record being written
 
 A query ends normally when tg_disp reports it drained. A killed query ends
 when every unit reports it quiet. In both cases tg_cmd latches the slot's
-error status, asks tg_out to flush the query, then writes the completion
-record through tg_out's write port and frees the slot once the record's write
-response has returned and the slot is quiet. Because the status is latched
+error status and asks tg_out to flush the query. It then waits until the slot
+is quiet, writes the completion record through tg_out's write port, and frees
+the slot once the record's write response has returned and the slot is still
+quiet. tg_mem reports a query quiet only when no counted read burst of it is
+outstanding, so the record follows the last beat of every read of the query. Because the status is latched
 when the flush starts, an abort or error that arrives later does not change
 it. Records are written one at a time, in the order in which slots reach
 QS_RECORD. An error response on a completion record write sets the fatal
@@ -694,7 +696,9 @@ Each stream has STREAM_LINES lines of buffer in four partitions, one per
 read port, so beats of one stream that arrive on several ports in one cycle
 never compete for a write port. An order FIFO of the issued bursts lets the
 reader return lines in list order, one per cycle per stream. A close drops
-the stream's lines in flight by advancing its generation.
+the stream's lines in flight by advancing its generation. tg_mem counts the
+outstanding bursts of each query, those of a closed stream included, and
+holds the query's quiet flag low until the count is zero.
 
 9 Work distribution
 ===================
@@ -1662,9 +1666,12 @@ returning their credits, and its packer slot entries, including a block in
 the middle of its steps. The flush of a killed query writes the partial line
 only if the ring has room and drops it otherwise, so it never waits for the
 host, and the completion record reports the number of tuples that lie wholly
-in lines written without error. When every unit reports the query quiet,
-tg_cmd asks tg_out to flush, tg_out waits for the query's write responses,
-and tg_cmd writes the completion record.
+in lines written without error. The bursts of a stream that the merge engine
+closes at the kill stay outstanding, and tg_mem drops their beats by
+generation, but it keeps the query from being quiet until the last beat of
+each has been accepted. When every unit reports the query quiet, tg_cmd asks
+tg_out to flush, tg_out waits for the query's write responses, and tg_cmd
+writes the completion record.
 
 13 Budgets
 ==========

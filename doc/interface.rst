@@ -84,6 +84,9 @@ m_axi_rlast    in    1     Last beat of the burst
 
 Each port keeps at most 64 bursts outstanding. No burst crosses a 4 KiB
 boundary. Beats of different bursts may interleave and return in any order.
+A query's completion record is written only after the last beat of every
+burst read for the query has been accepted, also when the query was ended by
+an error or an abort.
 RREADY is held low only when the port's landing buffer is full, which happens
 only when several ports return lines for one cache bank in the same cycle.
 

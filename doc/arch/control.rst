@@ -18,8 +18,9 @@ and tg_regs passes it to tg_cmd. tg_cmd reads the descriptor and the plan
 through tg_mem, checks every field, takes the lowest free slot, broadcasts the
 plan records and raises the slot's active bit. When tg_disp reports the slot
 drained, or when tg_err has killed it and every unit reports it quiet, tg_cmd
-asks tg_out to flush the query, writes the completion record through tg_out's
-write port, advances CMPL_PROD and frees the slot. tg_regs counts the slot's
+asks tg_out to flush the query. Once every unit reports the slot quiet, it
+writes the completion record through tg_out's write port, advances CMPL_PROD
+and frees the slot. tg_regs counts the slot's
 cycles and line reads for the whole time and raises IRQ_STATUS.COMPLETION.
 
 Every stage holds at most one 32-bit add or compare. Wider adds (the 64-bit
@@ -176,7 +177,7 @@ plan        tg_plan_if.cmd    modport Plan record broadcast
 ctl         tg_ctl_if.cmd     modport Active and epoch out, kill and first error in
 flush       tg_flush_if.cmd   modport Flush requests, flush answers, completion records
 drained     logic [QUERIES]   in      Root range used up and no live chunk, per slot
-quiet       logic [QUERIES]   in      Every unit holds nothing of the slot's query
+quiet       logic [QUERIES]   in      No unit holds anything of the slot's query, reads included
 =========== ================= ======= ==================================================
 
 3.2 Descriptor fetch
@@ -306,8 +307,11 @@ The status is written to Q_STATE when the slot enters RECORD.
 ----------------------
 
 One record is written at a time. When the record engine is idle it takes the
-lowest slot in RECORD whose record is not yet written, or else the pending
-descriptor fault. It waits five cycles, so that CYCLES has stopped and READS
+lowest slot in RECORD whose record is not yet written and whose quiet is high,
+or else the pending descriptor fault. A query's record therefore follows the
+last beat of every read burst of the query, after a normal end as after a
+kill, because a stream closed at the end of a merge can still have bursts in
+flight when the query drains. It waits five cycles, so that CYCLES has stopped and READS
 has settled in tg_regs, builds the record in one cycle, waits while the ring is
 full (``CMPL_PROD - CMPL_CONS = 2^CMPL_SIZE``, seen two cycles late, which is
 safe because CMPL_CONS only grows), presents it on flush.rec until rec_ready,
@@ -410,7 +414,9 @@ The control units rely on the rules below from the units around them.
 Signal                          Rule
 =============================== ================================================================
 drained[q]                      Low while ctl.active[q] is low and in the first cycle it is high
-quiet[q]                        Low while any unit holds work, results or transactions of the query
+quiet[q]                        Low while any unit holds work, results or transactions of the
+                                query, and while a counted read burst of the query is
+                                outstanding on a read port (read port datasheet, section 3.4)
 csr.invalidate_busy             High no later than the second cycle after csr.invalidate
 csr.q_count, csr.out_prod       Cleared by tg_out when the slot's query starts
 flush.done_valid                Only for a slot whose flush request was taken

@@ -26,7 +26,7 @@ The unit is split into the modules below.
 Module            Contents
 ================= =============================================================
 tg_mem            Input FIFOs, stream candidate choice, beat routing, open
-                  registers
+                  registers, bursts in flight per query
 tg_mem_alloc      Port ranking and the assignment of requests to ports
 tg_mem_port       Held request, tags, AR skid buffer, tag table, read data
                   pipeline, landing
@@ -40,8 +40,9 @@ tg_mem_stream_chk Bound checker of each stream, testbench only
 2 Ports and sizes
 =================
 
-The unit connects through the interfaces below and through the flat read
-master ports of tg_top, each an array over READ_PORTS ports.
+The unit connects through the interfaces below, through the flat read
+master ports of tg_top, each an array over READ_PORTS ports, and through a flat
+quiet flag per query.
 
 ==================== ========= ==============================================
 Port                 Modport   Use
@@ -52,6 +53,8 @@ cmd_rd               mem       Command line reads and their responses
 stream [LANES]       mem       Stream open and close, two data channels per
                                lane
 read_count           mem       One read count per port and cycle
+quiet [QUERIES]      -         No counted burst of the query in flight
+                               (section 3.4)
 m_axi_ar*, m_axi_r*  -         Four AXI4 read masters, 512-bit data
 ==================== ========= ==============================================
 
@@ -157,6 +160,40 @@ A miss presented at cycle t can be on ARVALID at t+3.
 In the cycle an AR is accepted, ``read_count.valid[p]`` is high and
 ``read_count.count[p]`` holds the query and the number of lines of the burst.
 A command read with ``counted`` low is not reported.
+
+3.4 Reads in flight
+-------------------
+
+``quiet[q]`` is low while a counted burst of query q is in flight, and tg_top
+ANDs it into the quiet flag that tg_cmd waits for before it writes the
+query's completion record. The bursts of a closed stream count until their
+last beat, although the beats are dropped by generation. A command read with
+``counted`` low belongs to no query and does not count.
+
+A count per query holds the bursts between their arrival at a port and their
+last beat. A port reports the query of a counted request in the cycle the
+request arrives from the assignment, and the query of a counted burst when its
+last beat leaves the first stage of the read data pipeline. The tag table
+holds the query and the counted flag beside the destination for this. The
+sums over the ports are registered before they reach the counts, and
+``quiet`` is a register formed from the counts, the registered sums, the
+requests arriving in that cycle and the stream candidate. The timing of
+``quiet[q]`` is listed below.
+
+======================================== ==========================================
+Event                                    quiet[q]
+======================================== ==========================================
+Stream candidate of q held (cycle t)     Low at t+1
+Counted request of q arrives at its port Low from t+1
+(cycle t)
+Last beat of q's last burst accepted     High at t+4 if nothing else of q is in
+(cycle t)                                flight
+======================================== ==========================================
+
+A stream burst can be placed in the cycle after its stream's close (section
+5.3), while its candidate is held. ``quiet`` of its query is then low from
+the second cycle after the close, when the lane's own quiet flag, which
+follows the return of the merge context, is still low.
 
 4 Read data path
 ================
@@ -288,7 +325,7 @@ The storage of the unit is listed below for the default build.
 Storage                          Size                          Built from
 ================================ ============================= ==============
 Stream partitions                16 streams x 4 x 32 x 513 bit tg_ram_1r1w
-Tag tables                       4 x 64 x 24 bit               tg_ram_1r1w
+Tag tables                       4 x 64 x 27 bit               tg_ram_1r1w
 Input FIFOs                      5 x 2 requests                Flops
 Requester head copies            4 misses, a command read and  Flops
                                  a stream burst, about 350 bit
@@ -303,6 +340,8 @@ Order FIFOs                      16 x 32 x 5 bit               tg_fifo
 Output FIFOs                     16 x 3 x 513 bit              tg_fifo
 Command landing slots            8 x 513 bit                   Flops, four
                                                                write ports
+Bursts in flight                 4 queries x 9 bit, with       Flops
+                                 4 x 2 x 3 bit of sums
 ================================ ============================= ==============
 
 9 Verification
@@ -328,6 +367,9 @@ a_fill_once,          Every fill answers a waiting miss, never two in a cycle
 a_fill_apart
 a_miss_answered       Every miss is answered within 4,096 cycles
 a_reset_quiet         Every VALID and READY output is low in reset
+a_quiet_reads         quiet[q] is low while a counted burst of q is outstanding
+                      on the AXI ports, counted from the cycle after its AR is
+                      accepted until its RLAST is accepted
 a_r_fields_known,     Accepted beats, misses and fills carry known IDs, banks,
 a_miss_known,         MSHRs and flags
 a_fill_known
