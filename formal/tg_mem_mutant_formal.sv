@@ -39,6 +39,9 @@ module tg_mem_mutant_formal
     output logic        [READ_PORTS-1:0] count_valid,
     output read_count_t [READ_PORTS-1:0] count,
 
+    // Reads in flight
+    output logic [QUERIES-1:0] quiet,
+
     // AXI4 read masters
     output logic [READ_PORTS-1:0]               m_axi_arvalid,
     input  logic [READ_PORTS-1:0]               m_axi_arready,
@@ -97,6 +100,7 @@ module tg_mem_mutant_formal
         .cmd_rd       (cmd_port),
         .stream       (stream),
         .read_count   (count_port),
+        .quiet        (quiet),
         .m_axi_arvalid(m_axi_arvalid),
         .m_axi_arready(m_axi_arready),
         .m_axi_arid   (m_axi_arid),
@@ -119,6 +123,7 @@ module tg_mem_mutant_formal
         .cmd_rd       (cmd_port),
         .stream       (stream),
         .read_count   (count_port),
+        .quiet        (quiet),
         .m_axi_arvalid(m_axi_arvalid),
         .m_axi_arready(m_axi_arready),
         .m_axi_arid   (m_axi_arid),

@@ -59,6 +59,10 @@ module tg_mem_port_formal
   logic                        fill_valid;
   fill_t                       fill;
   logic                        landing_full;
+  logic                        place_valid;
+  logic        [   QID_W-1:0]  place_query;
+  logic                        end_valid;
+  logic        [   QID_W-1:0]  end_query;
 
   assign take = take_in && ready;
 
@@ -86,6 +90,10 @@ module tg_mem_port_formal
       .rlast       (rlast),
       .beat_valid  (beat_valid),
       .beat        (beat),
+      .place_valid (place_valid),
+      .place_query (place_query),
+      .end_valid   (end_valid),
+      .end_query   (end_query),
       .fill_valid  (fill_valid),
       .fill_ready  (fill_ready),
       .fill        (fill),

@@ -29,6 +29,7 @@ module tb_mem;
   tg_cmd_rd_if cmd_rd ();
   tg_stream_if stream[LANES] ();
   tg_read_count_if read_count ();
+  logic [QUERIES-1:0] quiet;
 
   logic         [READ_PORTS-1:0]                           m_axi_arvalid;
   logic         [READ_PORTS-1:0]                           m_axi_arready;
@@ -77,6 +78,7 @@ module tb_mem;
       .cmd_rd       (cmd_rd.mem),
       .stream       (stream),
       .read_count   (read_count.mem),
+      .quiet        (quiet),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid   (m_axi_arid),
@@ -662,6 +664,17 @@ module tb_mem;
       waited++;
       if (waited > limit) begin
         fail($sformatf("%s did not drain in %0d cycles", name, limit));
+        return;
+      end
+    end
+
+    // Every burst has returned, so every query turns quiet
+    waited = 0;
+    while (quiet != '1) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 8) begin
+        fail($sformatf("%s left quiet at %b with every burst returned", name, quiet));
         return;
       end
     end

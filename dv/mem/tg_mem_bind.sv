@@ -26,7 +26,10 @@ bind tg_mem tg_mem_chk u_chk (
     .fill         (fill.fill),
     .cmd_req_ready(cmd_rd.req_ready),
     .cmd_rsp_valid(cmd_rd.rsp_valid),
-    .landing_full (landing_full)
+    .landing_full (landing_full),
+    .count_valid  (read_count.valid),
+    .count        (read_count.count),
+    .quiet        (quiet)
 );
 
 bind tg_mem_stream tg_mem_stream_chk u_stream_chk (

@@ -523,6 +523,7 @@ module tg_cmd
       .rst_n          (rst_n),
       .slot_state     (slot_state),
       .record_done    (record_done),
+      .quiet          (quiet),
       .slot_tag       (slot_tag),
       .slot_index     (slot_index),
       .end_code       (end_code),

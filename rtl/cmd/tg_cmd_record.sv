@@ -13,6 +13,7 @@ module tg_cmd_record
     // Slots waiting for their record
     input  qstate_e [QUERIES-1:0]              slot_state,
     input  logic    [QUERIES-1:0]              record_done,
+    input  logic    [QUERIES-1:0]              quiet,
     input  logic    [QUERIES-1:0][       15:0] slot_tag,
     input  logic    [QUERIES-1:0][       31:0] slot_index,
     input  status_e [QUERIES-1:0]              end_code,
@@ -72,7 +73,7 @@ module tg_cmd_record
   always_comb begin
     record_pick = '0;
     for (int q = QUERIES - 1; q >= 0; q--) begin
-      record_want[q] = slot_state[q] == QS_RECORD && !record_done[q];
+      record_want[q] = slot_state[q] == QS_RECORD && !record_done[q] && quiet[q];
       if (record_want[q]) begin
         record_pick = QID_W'(q);
       end

@@ -14,6 +14,9 @@ module tg_mem
     tg_stream_if.mem     stream    [LANES],
     tg_read_count_if.mem read_count,
 
+    // No counted burst of the query in flight
+    output logic [QUERIES-1:0] quiet,
+
     // AXI4 read masters
     output logic [READ_PORTS-1:0]               m_axi_arvalid,
     input  logic [READ_PORTS-1:0]               m_axi_arready,
@@ -96,6 +99,15 @@ module tg_mem
   logic                                          rsp_valid;
   logic        [  READ_PORTS-1:0]                stream_beat;
   logic        [  READ_PORTS-1:0][     LINE_W:0] stream_line;
+
+  // Bursts in flight per query
+  logic        [  READ_PORTS-1:0]                place_valid;
+  logic        [  READ_PORTS-1:0][    QID_W-1:0] place_query;
+  logic        [  READ_PORTS-1:0]                end_valid;
+  logic        [  READ_PORTS-1:0][    QID_W-1:0] end_query;
+  logic        [     QUERIES-1:0][     PORT_W:0] placed;
+  logic        [     QUERIES-1:0][     PORT_W:0] ended;
+  logic        [     QUERIES-1:0][ FLIGHT_W-1:0] flight;
 
   // ==========================================================================
   // Miss and command inputs
@@ -314,6 +326,10 @@ module tg_mem
         .rlast       (m_axi_rlast[p]),
         .beat_valid  (beat_valid[p]),
         .beat        (beat[p]),
+        .place_valid (place_valid[p]),
+        .place_query (place_query[p]),
+        .end_valid   (end_valid[p]),
+        .end_query   (end_query[p]),
         .fill_valid  (fill_valid_int[p]),
         .fill_ready  (fill.fill_ready[p]),
         .fill        (fill.fill[p]),
@@ -495,6 +511,40 @@ module tg_mem
           .data_err  (stream[lane].data_err[s]),
           .data      (stream[lane].data[s])
       );
+    end
+  end
+
+  // ==========================================================================
+  // Bursts in flight per query
+  // ==========================================================================
+  // The sums over the ports are registered before they reach the counts.
+  // quiet also looks at the stream candidate and the requests arriving at the
+  // ports, so that a stream burst placed in the cycle after its close is
+  // covered before the lane can report its query quiet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      placed <= '0;
+      ended  <= '0;
+      flight <= '0;
+      quiet  <= '1;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic [PORT_W:0] place_sum;
+        logic [PORT_W:0] end_sum;
+        logic            arriving;
+        place_sum = '0;
+        end_sum   = '0;
+        arriving  = cand_valid && (cand.query == QID_W'(q));
+        for (int p = 0; p < READ_PORTS; p++) begin
+          place_sum += (PORT_W + 1)'(place_valid[p] && (place_query[p] == QID_W'(q)));
+          end_sum   += (PORT_W + 1)'(end_valid[p] && (end_query[p] == QID_W'(q)));
+          arriving  |= place_valid[p] && (place_query[p] == QID_W'(q));
+        end
+        placed[q] <= place_sum;
+        ended[q]  <= end_sum;
+        flight[q] <= flight[q] + FLIGHT_W'(placed[q]) - FLIGHT_W'(ended[q]);
+        quiet[q]  <= (flight[q] == '0) && (placed[q] == '0) && !arriving;
+      end
     end
   end
 

@@ -38,18 +38,26 @@ module tg_mem_chk
     input logic cmd_rsp_valid,
 
     // Landing buffers
-    input logic [READ_PORTS-1:0] landing_full
+    input logic [READ_PORTS-1:0] landing_full,
+
+    // Read counts and reads in flight
+    input logic        [READ_PORTS-1:0] count_valid,
+    input read_count_t [READ_PORTS-1:0] count,
+    input logic        [   QUERIES-1:0] quiet
 );
 
   localparam int MISS_SLOTS = CACHE_BANKS * CACHE_MSHRS;
   localparam int AGE_W = $clog2(MISS_BOUND + 1);
 
-  logic [READ_PORTS-1:0][PORT_TAGS-1:0]      outstanding;
-  logic [READ_PORTS-1:0][PORT_TAGS-1:0][7:0] burst_len;
-  logic [READ_PORTS-1:0][PORT_TAGS-1:0][7:0] beats;
-  logic [READ_PORTS-1:0][   AXI_ID_W:0]      open_bursts;
-  logic [MISS_SLOTS-1:0]                     miss_open;
-  logic [MISS_SLOTS-1:0][    AGE_W-1:0]      miss_age;
+  logic [READ_PORTS-1:0][PORT_TAGS-1:0]            outstanding;
+  logic [READ_PORTS-1:0][PORT_TAGS-1:0][      7:0] burst_len;
+  logic [READ_PORTS-1:0][PORT_TAGS-1:0][      7:0] beats;
+  logic [READ_PORTS-1:0][   AXI_ID_W:0]            open_bursts;
+  logic [MISS_SLOTS-1:0]                           miss_open;
+  logic [MISS_SLOTS-1:0][    AGE_W-1:0]            miss_age;
+  logic [READ_PORTS-1:0][PORT_TAGS-1:0]            burst_counted;
+  logic [READ_PORTS-1:0][PORT_TAGS-1:0][QID_W-1:0] burst_query;
+  logic [   QUERIES-1:0][ AXI_ID_W+2:0]            query_bursts;
 
   // ==========================================================================
   // Outputs in reset
@@ -175,6 +183,48 @@ module tg_mem_chk
     a_rready :
     assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && !m_axi_rready[p] |-> landing_full[p]);
+  end
+
+  // ==========================================================================
+  // Reads in flight per query
+  // ==========================================================================
+  // A counted AR is the one that read_count reports in its cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_counted <= '0;
+      query_bursts  <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic [AXI_ID_W+2:0] bursts;
+        bursts = query_bursts[q];
+        for (int p = 0; p < READ_PORTS; p++) begin
+          if (m_axi_arvalid[p] && m_axi_arready[p] && count_valid[p] &&
+              (count[p].query == QID_W'(q))) begin
+            bursts += 1'b1;
+          end
+          if (m_axi_rvalid[p] && m_axi_rready[p] && m_axi_rlast[p] &&
+              burst_counted[p][m_axi_rid[p]] && (burst_query[p][m_axi_rid[p]] == QID_W'(q))) begin
+            bursts -= 1'b1;
+          end
+        end
+        query_bursts[q] <= bursts;
+      end
+      for (int p = 0; p < READ_PORTS; p++) begin
+        if (m_axi_rvalid[p] && m_axi_rready[p] && m_axi_rlast[p]) begin
+          burst_counted[p][m_axi_rid[p]] <= 1'b0;
+        end
+        if (m_axi_arvalid[p] && m_axi_arready[p]) begin
+          burst_counted[p][m_axi_arid[p]] <= count_valid[p];
+          burst_query[p][m_axi_arid[p]]   <= count[p].query;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_query
+    a_quiet_reads :
+    assert property (@(posedge clk) disable iff (!rst_n) (query_bursts[q] != '0) |-> !quiet[q])
+    else $error("query %0d quiet with %0d counted bursts outstanding", q, query_bursts[q]);
   end
 
   // ==========================================================================

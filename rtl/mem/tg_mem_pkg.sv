@@ -58,6 +58,12 @@ package tg_mem_pkg;
   } port_req_t;
 
   typedef struct packed {
+    logic [QID_W-1:0] query;
+    logic             counted;
+    dest_t            dest;
+  } tag_entry_t;
+
+  typedef struct packed {
     logic [AXI_ID_W-1:0]    id;
     logic [LINE_ADDR_W-1:0] line;
     logic [LEN_W-1:0]       len;

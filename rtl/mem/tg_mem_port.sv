@@ -43,6 +43,12 @@ module tg_mem_port
     output logic  beat_valid,
     output beat_t beat,
 
+    // Counted bursts placed and ended
+    output logic             place_valid,
+    output logic [QID_W-1:0] place_query,
+    output logic             end_valid,
+    output logic [QID_W-1:0] end_query,
+
     // Fill channel
     output logic  fill_valid,
     input  logic  fill_ready,
@@ -78,6 +84,8 @@ module tg_mem_port
   logic                                   s1_err;
   logic                                   s1_last;
   logic      [    LINE_W-1:0]             s1_data;
+  tag_entry_t                             entry_in;
+  tag_entry_t                             s1_entry;
   dest_t                                  s1_dest;
 
   logic                                   s2_valid;
@@ -103,6 +111,9 @@ module tg_mem_port
   assign req_now = take_copy ? req : held;
   assign issue   = pending && ar_in_ready;
   assign ready   = !(pending && !ar_in_ready) && tags_left;
+
+  assign place_valid = take_copy && req.counted;
+  assign place_query = req.query;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,18 +206,24 @@ module tg_mem_port
   // ==========================================================================
   assign r_fire      = rvalid && rready;
 
+  assign entry_in = '{query: req_now.query, counted: req_now.counted, dest: req_now.dest};
+
   tg_ram_1r1w #(
       .WORDS(PORT_TAGS),
-      .WIDTH($bits(dest_t))
+      .WIDTH($bits(tag_entry_t))
   ) u_tag_table (
       .clk  (clk),
       .we   (issue),
       .waddr(alloc_id),
-      .wdata(req_now.dest),
+      .wdata(entry_in),
       .re   (r_fire),
       .raddr(rid),
-      .rdata(s1_dest)
+      .rdata(s1_entry)
   );
+
+  assign s1_dest   = s1_entry.dest;
+  assign end_valid = s1_valid && s1_last && s1_entry.counted;
+  assign end_query = s1_entry.query;
 
   // ==========================================================================
   // Read data pipeline

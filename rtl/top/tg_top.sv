@@ -89,11 +89,12 @@ module tg_top
   logic [QUERIES-1:0][CHUNK_W-1:0] root_base;
   logic [QUERIES-1:0]            disp_quiet;
   logic [QUERIES-1:0]            out_quiet;
+  logic [QUERIES-1:0]            mem_quiet;
   logic [LANES-1:0][QUERIES-1:0] lane_quiet;
   logic [QUERIES-1:0]            quiet;
 
   always_comb begin
-    quiet = disp_quiet & out_quiet;
+    quiet = disp_quiet & out_quiet & mem_quiet;
     for (int lane = 0; lane < LANES; lane++) begin
       quiet &= lane_quiet[lane];
     end
@@ -219,6 +220,7 @@ module tg_top
     .cmd_rd        (cmd_rd.mem),
     .stream        (stream),
     .read_count    (read_count.mem),
+    .quiet         (mem_quiet),
     .m_axi_arvalid (m_axi_arvalid),
     .m_axi_arready (m_axi_arready),
     .m_axi_arid    (m_axi_arid),
