@@ -2421,16 +2421,16 @@ ID  Kind    Line                             Test                         State
 === ======= ================================ ============================ ==========================
 M01 control rtl/cmd/tg_cmd.sv:442            cmd_1                        Killed
 M03 control rtl/regs/tg_regs.sv:129          regs_map_1                   Killed
-M04 control rtl/mem/tg_mem.sv:187            mem_seed1                    Waived
+M04 control rtl/mem/tg_mem.sv:199            mem_seed1                    Waived
 M05 control rtl/regs/tg_regs.sv:338          regs_map_1                   Killed
 M06 control rtl/out/tg_out_pack.sv:261       out_seed1                    Killed (a_flush_once)
 M07 control rtl/cmd/tg_cmd_plan.sv:355       cmd_1                        Killed
-M09 control rtl/mem/tg_mem.sv:171            mem_seed1                    Killed
+M09 control rtl/mem/tg_mem.sv:183            mem_seed1                    Killed
 M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1                Proved equal
-M11 control rtl/mem/tg_mem.sv:143            mem_seed1                    Killed
+M11 control rtl/mem/tg_mem.sv:155            mem_seed1                    Killed
 M12 control rtl/out/tg_out_write.sv:242      out_seed1                    Killed
 M13 control rtl/lane/tg_step_wb.sv:692       top_lane1_mem_error          Killed
-M14 control rtl/mem/tg_mem.sv:175            mem_seed1                    Killed
+M14 control rtl/mem/tg_mem.sv:187            mem_seed1                    Killed
 M15 control rtl/out/tg_out_status.sv:52      out_seed1                    Killed
 M17 data    rtl/common/tg_ram_1r1w.sv:122    common_ram_1r1w_128x64       Killed
 M18 data    rtl/regs/tg_regs.sv:165          regs_map_1                   Killed
@@ -2446,7 +2446,7 @@ M31 data    rtl/cache/tg_cache.sv:487        cache_lane8_1                Killed
 M32 control rtl/lane/tg_step_wb.sv:316       top_block4_line_carry        Killed
 M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64       Waived
 M37 control rtl/cache/tg_cache_mshr.sv:408   cache_lane8_1                Proved equal
-M39 data    rtl/mem/tg_mem.sv:393            mem_seed1                    Proved equal
+M39 data    rtl/mem/tg_mem.sv:409            mem_seed1                    Proved equal
 M40 data    rtl/lane/tg_step_hand.sv:387     top_lane1_split_storm_s6     Killed (read region check)
 M41 data    rtl/lane/tg_step_hand.sv:213     lane_split                   Killed
 M42 control rtl/lane/tg_unpack_pick.sv:129   unpack_block16               Killed
@@ -2654,7 +2654,8 @@ mem:port               One read port (64 tags, 8-beat bursts): a tag is  k-induc
                        allocated once at a time; an ARID is never                              a_r_last, a_fill_once,
                        outstanding twice; every beat of a burst leaves                         a_miss_answered
                        once, in order, with its own destination, beat
-                       index and last flag; the landing buffer never
+                       index and last flag; the last beat ends a counted
+                       burst of its own query; the landing buffer never
                        overflows; the free tag count is exact
 mem:port_cover         The last beat of a tracked burst of two or more   cover         10      \-
                        beats leaves the port

@@ -144,6 +144,7 @@ module tg_mem_port_formal
   logic  [AXI_ID_W-1:0] mark;
   logic                 allocated;
   dest_t                mark_dest;
+  tag_entry_t           mark_entry;
   logic  [   LEN_W-1:0] mark_len;
   logic  [  LEFT_W-1:0] received;
   logic                 stage1;
@@ -169,6 +170,7 @@ module tg_mem_port_formal
       if (u_dut.issue && (u_dut.alloc_id == mark)) begin
         allocated <= 1'b1;
         mark_dest <= u_dut.req_now.dest;
+        mark_entry <= u_dut.entry_in;
         mark_len  <= u_dut.req_now.len;
         received  <= '0;
       end else if (r_fire && (rid == mark)) begin
@@ -210,6 +212,12 @@ module tg_mem_port_formal
         assert (u_dut.s2_beat.last == (stage2_beat == LEFT_W'(mark_len)));
       end
 
+      // The last beat of the tag ends a counted burst of its own query
+      if (stage1 && u_dut.s1_last) begin
+        assert (end_valid == mark_entry.counted);
+        assert (!end_valid || (end_query == mark_entry.query));
+      end
+
       // No fill beat is pushed into a full landing buffer
       assert (!u_dut.land_push || u_dut.u_landing.in_ready);
       assert (!ready || (u_dut.free_mask != '0));
@@ -230,7 +238,8 @@ module tg_mem_port_formal
       assert (u_dut.take_copy == u_dut.take_q);
       assert (u_dut.tags_left == (free_tags != '0));
       assert (allocated == !u_dut.free_mask[mark]);
-      assert (!allocated || (u_dut.u_tag_table.g_flops.mem[mark] == mark_dest));
+      assert (!allocated || (u_dut.u_tag_table.g_flops.mem[mark] == mark_entry));
+      assert (!allocated || (mark_entry.dest == mark_dest));
       assert (in_skid == (allocated && !outstanding[mark] && (received == '0)));
       assert (!(u_dut.arvalid && (u_dut.ar_out.id == mark) && u_dut.u_ar_skid.skid_valid &&
                 (skid_entry.id == mark)));
