@@ -253,6 +253,21 @@ tg_out_chk        tg_out                  AXI write shape and responses, flush a
 tg_tb_axi_chk     tb, at the block ports  VALID payload held, reset quiet, known controls
 ================= ======================= ====================================================
 
+The Interface Datasheet (section 2) sets no least reset length, so one cycle
+of reset is a complete reset, and a property that looks back holds only over
+history that lies after reset. This covers ``$past``, ``$stable``, ``$rose`` and ``$fell``, a sequence over
+more than one cycle, and a delay register of the checker's own. Each checker
+with such properties keeps a register ``past_valid`` that is low in the first
+cycle after reset, and the disable condition of each of these properties
+takes its sampled value, because ``disable iff`` reads current values and
+the register changes at the clock edge. A property that looks n cycles back
+is disabled by a bit of ``past_valid`` that stays low for the first n cycles.
+The first cycle after reset is therefore not the start of such a property.
+The properties of the reset cycles themselves have no disable condition. The
+handshake checker, the FIFO clear rule and the read port and stream holds
+keep reset as a term of their antecedent instead, which is false at the edge
+where a short reset ends.
+
 The checkers of tg_cmd, tg_err, tg_lane, tg_cache and tg_mem have ports bound
 to members of the unit's interfaces (``rd.req_valid``, ``fill.miss``,
 ``csr.invalidate``). An earlier simulator release read such a port as high
