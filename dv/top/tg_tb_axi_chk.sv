@@ -57,12 +57,22 @@ module tg_tb_axi_chk
 );
 
   // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
+  // ==========================================================================
   // Payload held while VALID waits for READY
   // ==========================================================================
   property hold_p(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
-        payload
-    );
+    @(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        valid && !ready |=> valid && $stable(payload);
   endproperty
 
   a_axil_aw_hold :
@@ -228,7 +238,7 @@ module tg_tb_axi_chk
   // Cover points
   // ==========================================================================
   c_r_interleave :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
     m_axi_rvalid[0] && m_axi_rready[0] && !m_axi_rlast[0] ##1
     m_axi_rvalid[0] && m_axi_rready[0] && m_axi_rid[0] != $past(
       m_axi_rid[0]

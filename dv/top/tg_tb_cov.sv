@@ -36,6 +36,17 @@ module tg_tb_cov
     input logic [         1:0] wr_resp
 );
 
+  // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
   localparam int RECORD_ID = 4;
   localparam int DECODE_STAGES = tg_lane_pkg::UNPACK_STAGES;
 
@@ -339,7 +350,7 @@ module tg_tb_cov
   cover property (@(posedge clk) disable iff (!rst_n) |stream_open);
 
   c_irq_rise :
-  cover property (@(posedge clk) disable iff (!rst_n) !irq ##1 irq);
+  cover property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid)) !irq ##1 irq);
 
   c_reset_in_traffic :
   cover property (@(posedge clk) rst_n && reads_open != 0 ##1 !rst_n);

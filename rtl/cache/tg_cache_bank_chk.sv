@@ -56,6 +56,17 @@ module tg_cache_bank_chk
     input logic [LANE_TAG_W-1:0] answer_tag
 );
 
+  // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
   localparam logic [1:0] M_FREE = 2'd0;
   localparam logic [1:0] M_PENDING = 2'd1;
 
@@ -129,7 +140,7 @@ module tg_cache_bank_chk
 
   // The output slots hold the head until the crossbar takes it
   a_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
       rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp_head
   ))
@@ -152,7 +163,8 @@ module tg_cache_bank_chk
   else $error("%m: fill offered while the fill register is busy");
 
   a_fill_read_write :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_read |=> fill_write)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+      fill_read |=> fill_write)
   else $error("%m: fill tag read not followed by its write");
 
   a_fill_pending :

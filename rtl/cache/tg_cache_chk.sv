@@ -51,11 +51,13 @@ module tg_cache_chk
   // ==========================================================================
   logic [      LANES-1:0][       TAGS-1:0] outstanding;
   logic [CACHE_BANKS-1:0][CACHE_MSHRS-1:0] miss_open;
-  logic                                    started;
+  logic                                    past_valid;
 
-  // The first cycle after reset has every ready low
+  // Low in the first cycle after reset, which has every ready low.
+  // disable iff reads current values, so the properties that look back take
+  // its sampled value.
   always_ff @(posedge clk) begin
-    started <= rst_n;
+    past_valid <= rst_n;
   end
 
   always_ff @(posedge clk) begin
@@ -131,7 +133,7 @@ module tg_cache_chk
 
     a_fill_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        head_valid[c] && !conflict && bank_fill_ready[head[c].bank] && started |-> head_ready[c])
+        head_valid[c] && !conflict && bank_fill_ready[head[c].bank] && past_valid |-> head_ready[c])
     else $error("%m: fill on channel %0d not taken by a free bank without a conflict", c);
 
     a_fill_expected :
@@ -158,7 +160,8 @@ module tg_cache_chk
   // A bank's fill register is busy for one cycle at most
   for (genvar b = 0; b < CACHE_BANKS; b++) begin : g_bank
     a_fill_register_frees :
-    assert property (@(posedge clk) disable iff (!rst_n) !bank_fill_ready[b] |=> bank_fill_ready[b])
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        !bank_fill_ready[b] |=> bank_fill_ready[b])
     else $error("%m: bank %0d refused fills for two cycles", b);
   end
 
@@ -174,7 +177,7 @@ module tg_cache_chk
         taken[head[c].bank] += 3'(head_ready[c]);
       end
     end
-    if (rst_n && started) begin
+    if (rst_n && past_valid) begin
       for (int b = 0; b < CACHE_BANKS; b++) begin
         a_fill_one :
         assert (!offered[b] || taken[b] == 3'(bank_fill_ready[b]))

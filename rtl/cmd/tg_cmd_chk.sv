@@ -34,6 +34,17 @@ module tg_cmd_chk
 );
 
   // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
+  // ==========================================================================
   // Read requests
   // ==========================================================================
   logic [CMD_READS-1:0] tag_busy;
@@ -53,7 +64,7 @@ module tg_cmd_chk
   end
 
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
     req_valid && !req_ready |=> req_valid && $stable(
       req
   ))
@@ -87,7 +98,8 @@ module tg_cmd_chk
     else $error("active of slot %0d disagrees with its state", q);
 
     a_state_step :
-    assert property (@(posedge clk) disable iff (!rst_n) q_state[q] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        q_state[q] != $past(
         q_state[q]
     ) |-> ($past(
         q_state[q]
@@ -109,7 +121,7 @@ module tg_cmd_chk
     else $error("illegal state step of slot %0d", q);
 
     a_free_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid)) $past(
         q_state[q]
     ) == QS_RECORD && q_state[q] == QS_FREE |-> $past(
         quiet[q]
@@ -121,7 +133,7 @@ module tg_cmd_chk
   // Flush and record ports
   // ==========================================================================
   a_flush_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
     flush_valid && !flush_ready |=> flush_valid && $stable(
       flush_query
   ))
@@ -138,7 +150,7 @@ module tg_cmd_chk
   else $error("flush done for a slot that is not flushing");
 
   a_rec_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
     rec_valid && !rec_ready |=> rec_valid && $stable(
       rec
   ))
@@ -150,7 +162,7 @@ module tg_cmd_chk
   else $error("record written into a full completion ring");
 
   a_prod_step :
-  assert property (@(posedge clk) disable iff (!rst_n) cmpl_prod != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid)) cmpl_prod != $past(
       cmpl_prod
   ) |-> cmpl_prod == $past(
       cmpl_prod
@@ -158,11 +170,12 @@ module tg_cmd_chk
   else $error("completion producer moved without a record");
 
   a_event_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) cmpl_event |-> $past(rec_done_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+      cmpl_event |-> $past(rec_done_valid))
   else $error("completion event without a written record");
 
   a_fatal_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) fatal |=> fatal)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid)) fatal |=> fatal)
   else $error("fatal status cleared without reset");
 
 endmodule

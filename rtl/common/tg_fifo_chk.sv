@@ -20,6 +20,17 @@ module tg_fifo_chk #(
     input logic [COUNT_W-1:0] count
 );
 
+  // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
   // Longest wait from a stored word to out_valid, in the RAM form
   localparam int FILL_CYCLES = 3;
   localparam int SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -92,7 +103,7 @@ module tg_fifo_chk #(
   end
 
   a_drains :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
+  assert property (@(posedge clk) disable iff (!rst_n || clear || !$sampled(past_valid))
       expected_count != '0 |-> ##[0:FILL_CYCLES] out_valid)
   else $error("%m: stored words never reach the output");
 

@@ -69,16 +69,27 @@ module tg_disp_chk
 );
 
   // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
+  // ==========================================================================
   // Work handshakes
   // ==========================================================================
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     a_item_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
         item_valid[l] && !item_ready[l] && !stop[item[l].query] |=> item_valid[l])
     else $error("%m: lane %0d item withdrawn before ready", l);
 
     a_item_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
         item_valid[l] && !item_ready[l] && !stop[item[l].query] |=> $stable(
         item[l]
     ))
@@ -105,7 +116,7 @@ module tg_disp_chk
     else $error("%m: lane %0d item, request or beat active in reset", l);
 
     a_item_epoch :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid)) $rose(
         item_valid[l]
     ) |-> (item[l].epoch == epoch[item[l].query]))
     else $error("%m: lane %0d item carries an old epoch", l);
@@ -136,7 +147,7 @@ module tg_disp_chk
 
   for (genvar l = 0; l < LANES; l++) begin : g_request
     a_req_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
         req_valid[l] && !req_ready[l] && !stop[req[l].query] |=> req_valid[l] && $stable(
         req[l]
     ))
@@ -205,7 +216,7 @@ module tg_disp_chk
     else $error("%m: lane %0d beat with no split item taken", t);
 
     a_beat_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
         beat_valid[t] && !beat_ready[t] |=> beat_valid[t] && $stable(
         {beat_last[t], beat_data[t]}
     ))
@@ -376,7 +387,8 @@ module tg_disp_chk
       );
 
     a_base_rises :
-    assert property (@(posedge clk) disable iff (!rst_n) cur_run[q] && $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        cur_run[q] && $past(
         cur_run[q]
     ) && !start[q] && !$past(
         start[q]

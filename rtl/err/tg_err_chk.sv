@@ -13,9 +13,21 @@ module tg_err_chk
     input logic    [QUERIES-1:0][ADDR_W-1:0] err_addr
 );
 
+  // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
   for (genvar q = 0; q < QUERIES; q++) begin : g_query
     a_kill_active :
-    assert property (@(posedge clk) disable iff (!rst_n) kill[q] |-> $past(active[q]))
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        kill[q] |-> $past(active[q]))
     else $error("kill of slot %0d without an active query", q);
 
     a_kill_code :
@@ -23,11 +35,13 @@ module tg_err_chk
     else $error("kill and status of slot %0d disagree", q);
 
     a_kill_held :
-    assert property (@(posedge clk) disable iff (!rst_n) kill[q] && active[q] |=> kill[q])
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        kill[q] && active[q] |=> kill[q])
     else $error("kill of slot %0d dropped while active", q);
 
     a_first_wins :
-    assert property (@(posedge clk) disable iff (!rst_n) kill[q] && active[q] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        kill[q] && active[q] |=> $stable(
         err_code[q]
     ) && $stable(
         err_addr[q]
@@ -35,7 +49,8 @@ module tg_err_chk
     else $error("status of slot %0d changed after the first event", q);
 
     a_inactive_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) !active[q] |=> !kill[q])
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        !active[q] |=> !kill[q])
     else $error("kill of slot %0d held after the query ended", q);
   end
 

@@ -154,6 +154,17 @@ module tg_lane_chk
 );
 
   // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Bit n is low in the first n + 1 cycles after reset. disable iff reads
+  // current values, so the properties that look back take its sampled value.
+  logic [1:0] past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n ? {past_valid[0], 1'b1} : '0;
+  end
+
+  // ==========================================================================
   // One operation in flight per context
   // ==========================================================================
   a_local_alone :
@@ -212,7 +223,7 @@ module tg_lane_chk
   else $error("window entry from an unordered query");
 
   a_head_credit_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
       credit_take && !take_window && qry[take_query].ordered |->
       head_valid_d[take_query] && (head_chunk_d[take_query] == take_chunk))
   else $error("head credit taken by a chunk that is not the head");
@@ -224,7 +235,7 @@ module tg_lane_chk
   else $error("merge block sent as a window entry of an unordered query");
 
   a_merge_head_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[1]))
       merge_take && !merge_window && qry[merge_query].ordered |->
       head_valid_dd[merge_query] && (head_chunk_dd[merge_query] == merge_chunk))
   else $error("merge block took a head credit for a chunk that is not the head");
@@ -234,7 +245,7 @@ module tg_lane_chk
   // ==========================================================================
   a_result_hold :
   assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
     res_valid && !res_ready |=> res_valid && $stable(
       res
   ))
@@ -242,7 +253,7 @@ module tg_lane_chk
 
   a_request_hold :
   assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
     req_valid && !req_ready |=> req_valid && $stable(
       req
   ))
@@ -420,12 +431,12 @@ module tg_lane_chk
   // its handshake until it leaves the intake register.
   for (genvar q = 0; q < QUERIES; q++) begin : g_quiet
     a_quiet_item :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
         item_take && (item_query == QID_W'(q)) |=> !quiet[q])
     else $error("query %0d quiet in the cycle after the lane took an item of it", q);
 
     a_quiet_intake :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
         intake_valid && (intake_query == QID_W'(q)) |=> !quiet[q])
     else $error("query %0d quiet while its item waits in the intake register", q);
 
@@ -510,7 +521,7 @@ module tg_lane_chk
 
   a_split_beat_hold :
   assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
     split_beat_valid && !split_beat_ready |=> split_beat_valid
   )
   else $error("hand-over beat withdrawn before it was taken");
@@ -588,7 +599,7 @@ module tg_lane_chk
 
   a_split_copy_next :
   assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
     rst_n && (copy_sel != '0) |-> $past(copy_take) && ((copy_sel & ~ctx_idle) == '0)
   )
   else $error("split within the lane took a context outside the cycle after its take");

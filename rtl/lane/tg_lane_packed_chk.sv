@@ -78,6 +78,17 @@ module tg_lane_packed_chk
     input logic         [  CTX_W-1:0] wr_ctx
 );
 
+  // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
   localparam int LINE_POS_W = POS_W - 6;
 
   // ==========================================================================
@@ -93,7 +104,7 @@ module tg_lane_packed_chk
 
   a_unpack_join_p0 :
   assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
     dec_out_valid |=> p0_valid && !p0_local && (p0_ctx == $past(
       dec_out_ctx
   )) && (p0_half == $past(
@@ -129,7 +140,8 @@ module tg_lane_packed_chk
 
   for (genvar c = 0; c < CTX_PER_LANE; c++) begin : g_request
     a_unpack_request :
-    assert property (@(posedge clk) disable iff (!rst_n) line_out[c] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        line_out[c] |=> $stable(
         packed_read[c]
     ) && (!packed_read[c] || $stable(
         request[c]

@@ -54,6 +54,17 @@ module tg_lane_window_chk
 );
 
   // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
+  // ==========================================================================
   // Requests out, as seen at the port
   // ==========================================================================
   logic [CTX_PER_LANE-1:0]            pending;
@@ -138,7 +149,8 @@ module tg_lane_window_chk
     else $error("context %0d holds a window credit and a refusal", c);
 
     a_idle_no_credit :
-    assert property (@(posedge clk) disable iff (!rst_n) (ctx_state[c] == CTX_IDLE) && $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
+        (ctx_state[c] == CTX_IDLE) && $past(
         ctx_state[c] == CTX_IDLE
     ) |-> !granted[c])
     else $error("idle context %0d of query %0d holds a window credit", c, ctx_query[c]);
@@ -160,7 +172,7 @@ module tg_lane_window_chk
   end
 
   a_donor_near :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
       pick_any |-> (donor_near_d[pick_ctx] >= advertised_d[donor_query_d]))
   else
     $error(

@@ -42,6 +42,17 @@ module tg_merge_chk
 );
 
   // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
+  // ==========================================================================
   // Hand-off
   // ==========================================================================
   a_offer_idle :
@@ -65,7 +76,7 @@ module tg_merge_chk
   // Stream rules
   // ==========================================================================
   a_open_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
     open_valid && !open_ready |=> open_valid && $stable(open))
   else $error("stream open changed before it was taken");
 

@@ -84,13 +84,24 @@ module tg_out_chk
     input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              order_root_next
 );
 
+  // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Bit n is low in the first n + 1 cycles after reset. disable iff reads
+  // current values, so the properties that look back take its sampled value.
+  logic [2:0] past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n ? {past_valid[1:0], 1'b1} : '0;
+  end
+
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
 
   // ==========================================================================
   // Write channels
   // ==========================================================================
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen}
@@ -98,7 +109,7 @@ module tg_out_chk
   else $error("%m: AW changed before AWREADY");
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
       $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
@@ -145,7 +156,7 @@ module tg_out_chk
   else $error("%m: write response %0d with no write open", m_axi_bid);
 
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
       m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
       m_axi_bid
   ))
@@ -155,14 +166,14 @@ module tg_out_chk
   // Flush and record requests
   // ==========================================================================
   a_flush_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
       flush_valid && !flush_ready |=> flush_valid && $stable(
       flush_query
   ))
   else $error("%m: flush request withdrawn before ready");
 
   a_rec_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
       rec_valid && !rec_ready |=> rec_valid && $stable(
       rec
   ))
@@ -201,7 +212,7 @@ module tg_out_chk
       logic [HELD_W-1:0] held;
 
       a_result_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
           (q == 0) && lane_valid[l] && !lane_ready[l] |=> lane_valid[l] && $stable(
           lane_entry[l]
       ))
@@ -317,7 +328,8 @@ module tg_out_chk
       else $error("%m: lane %0d query %0d request of a gone query not refused", l, q);
 
       a_gone_refused :
-      assert property (@(posedge clk) disable iff (!rst_n) answered && $past(
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[2]))
+          answered && $past(
           killed[q] || !active[q], 3
       ) && (killed[q] || !active[q]) |-> !answer_granted[l])
       else $error("%m: lane %0d query %0d grant to a gone query", l, q);
@@ -347,7 +359,7 @@ module tg_out_chk
 
       // No unused grant is left at the normal end of a query
       a_grants_spent :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0])) $fell(
           active[q]
       ) && !$past(
           killed[q]
@@ -451,7 +463,8 @@ module tg_out_chk
     else $error("%m: query %0d reserves %0d window words", q, window_reserved[q]);
 
     a_head_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) head_valid[q] && $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
+        head_valid[q] && $past(
         head_valid[q]
     ) && !start[q] |-> $stable(
         head_chunk[q]
@@ -473,11 +486,13 @@ module tg_out_chk
   // ==========================================================================
   for (genvar l = 0; l < LANES; l++) begin : g_reg
     a_reg_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) split_valid[l] |-> ##2 reg_ack[l])
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
+        split_valid[l] |-> ##2 reg_ack[l])
     else $error("%m: lane %0d registration not acknowledged", l);
 
     a_reg_ack_sent :
-    assert property (@(posedge clk) disable iff (!rst_n) reg_ack[l] |-> $past(split_valid[l], 2))
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[1]))
+        reg_ack[l] |-> $past(split_valid[l], 2))
     else $error("%m: lane %0d acknowledge without a registration", l);
   end
 
@@ -515,7 +530,7 @@ module tg_out_chk
     else $error("%m: query %0d packed %0d tuples over its limit %0d", q, packed_tuples, limit[q]);
 
     a_limit_exact :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0])) $rose(
         limit_hit[q]
     ) |-> ##5 (packed_tuples == limit[q]))
     else $error("%m: query %0d limit reached at %0d tuples of %0d", q, packed_tuples, limit[q]);

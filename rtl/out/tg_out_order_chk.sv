@@ -70,6 +70,17 @@ module tg_out_order_chk
     input logic [     QUERIES-1:0]                releasing
 );
 
+  // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Low in the first cycle after reset. disable iff reads current values, so
+  // the properties that look back take its sampled value.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
   typedef logic [NODE_W-1:0] node_list_t[$];
 
   localparam int ORDER_BOUND = 4 * INSERT_DEPTH + 3 * QUERIES + 4;
@@ -134,7 +145,7 @@ module tg_out_order_chk
     else $error("%m: query %0d without a head holds %0d admitted nodes", q, flags);
 
     a_horizon_start :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid)) $past(
         start[q]
     ) |-> (admitted[q] == '0) && (horizon_count[q] == '0))
     else $error("%m: query %0d admitted nodes after its start", q);
@@ -151,7 +162,7 @@ module tg_out_order_chk
     else $error("%m: query %0d last admitted node %0h not admitted", q, horizon_last[q]);
 
     a_horizon_insert :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
         link_donor && (seq_query == QID_W'(q)) && admitted[q][seq_donor] && !start[q] |=>
         admitted[q][$past(
         seq_chunk
@@ -229,7 +240,7 @@ module tg_out_order_chk
     end
 
     a_horizon_run :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
         head_reg[q] && !remove_pend[q] && !(seq_busy && seq_remove && (seq_query == QID_W'(q))) &&
         $past(
         head_reg[q]
@@ -369,7 +380,7 @@ module tg_out_order_chk
     else $error("%m: query %0d head chunk words not seen by the intake", q);
 
     a_walk_done :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid)) $fell(
         releasing[q]
     ) |-> ##1 (held[q] == '0))
     else $error("%m: query %0d holds %0d words after its kill walk", q, held[q]);

@@ -26,6 +26,17 @@ module tg_regs_chk
 );
 
   // ==========================================================================
+  // History after reset
+  // ==========================================================================
+  // Bit n is low in the first n + 1 cycles after reset. disable iff reads
+  // current values, so the properties that look back take its sampled value.
+  logic [1:0] past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n ? {past_valid[0], 1'b1} : '0;
+  end
+
+  // ==========================================================================
   // Reset
   // ==========================================================================
   always_comb begin
@@ -40,13 +51,15 @@ module tg_regs_chk
   // Responses
   // ==========================================================================
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
+      bvalid && !bready |=> bvalid && $stable(
       bresp
   ))
   else $error("B response dropped or changed before ready");
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
+      rvalid && !rready |=> rvalid && $stable(
       rdata
   ) && $stable(
       rresp
@@ -66,23 +79,27 @@ module tg_regs_chk
   // ==========================================================================
   for (genvar q = 0; q < QUERIES; q++) begin : g_slot
     a_abort_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) abort_pulse[q] |=> !abort_pulse[q])
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
+        abort_pulse[q] |=> !abort_pulse[q])
     else $error("abort of slot %0d longer than one cycle", q);
 
     a_abort_running :
     // The register unit takes the slot state through an entry register
-    assert property (@(posedge clk) disable iff (!rst_n) abort_pulse[q] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[1]))
+        abort_pulse[q] |-> $past(
         q_state[q] == QS_RUN || q_state[q] == QS_DRAIN, 2
     ))
     else $error("abort of slot %0d outside a running query", q);
   end
 
   a_invalidate_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) invalidate |=> !invalidate)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
+      invalidate |=> !invalidate)
   else $error("invalidate longer than one cycle");
 
   a_invalidate_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) invalidate |-> $past(q_state == '0, 2))
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[1]))
+      invalidate |-> $past(q_state == '0, 2))
   else $error("invalidate while a slot is busy");
 
   // The request valids are part of the port list for waveform probing only
