@@ -116,12 +116,26 @@ appearing from cycle t+2 on.
 ----------------
 
 The dispatcher keeps one idle context in the block for each query slot that
-is free and for each active slot that holds no live chunk and still has root
-work. A query may take a context, for a root chunk or as a split target, only
+is free, for each active slot that holds no live chunk and still has root
+work, and for each active slot with root work whose last chunks are ending.
+A query may take a context, for a root chunk or as a split target, only
 if the free contexts left afterwards still cover every such slot other than
 itself. Free contexts are the sum of the lanes' idle counts less the contexts
 reserved for splits, less the root items waiting in item registers and less
 the items taken in the last cycle.
+
+A query's last chunks are ending while it is held back by the hand-out bound
+of section 1.8 and its ``out_stalled`` bit is low. A held-back query can free
+every context while its chunks still count as live, because a finished chunk
+of an ordered query stays live until its finish is committed in order. The
+slot keeps the reserve from then until the query's next item or split
+request, so it also covers the cycles in which the bound has moved on but
+the query has not yet taken a context. A kill, the end of the root work or a
+stalled output ends it, because a query whose output is back-pressured may
+never free its contexts. The flag is a register per query. It is set in
+the cycle after the query is held back with its registered ``out_stalled``
+bit low, and it is cleared two cycles after a hand-out to the query and one
+cycle after a registered stall or a kill.
 
 As a result a query alone in the block holds at most CTX_TOTAL - 3 contexts,
 and a query whose ring is full can never hold the last context, so a query
@@ -499,9 +513,12 @@ per-query phase register tracks (16 mod nvars words carry over per line).
 Such a line is sent only while the ring has room for line j+1 as well, so
 the line that completes the cut tuple always finds room, even after a kill.
 A ring of one line cannot hold both, and there the line is sent with room
-for itself alone. ``stalled[q]`` is high while a tuple-form query has no
-room for its next line, and while an ordered query's run of root chunks has
-reached its bound (section 2.7).
+for itself alone. ``stalled[q]`` is high while a query in tuple or grouped
+form has no room for its next line, and while an ordered query's run of root
+chunks has reached its bound (section 2.7). A grouped line holds four whole
+records, so it never needs room for a second line. A count-form query writes
+no line and is never stalled by its ring. ``stalled[q]`` follows the room one
+cycle later, so it rises at most six cycles after the ring fills.
 
 2.5 Write port
 --------------
@@ -853,7 +870,11 @@ tg_disp_chk    Work items and split requests held and stable until taken
                chunks handed out and never falling while the cursor runs,
                the donor choice of the highest ``donor_class`` among the
                candidate lanes, ``donor_class`` clear for a query that is not
-               ordered, and no split of a query while its pass block is set
+               ordered, and no split of a query while its pass block is set.
+               Reserve rule: a held-back query that is not stalled has its
+               last chunks ending from the next cycle, such a slot is
+               counted in the reserve, and every hand-out leaves at least
+               one free context for each other slot counted there
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response
@@ -863,7 +884,9 @@ tg_out_chk     AW and W held and stable until ready, single aligned beats
                cycles after it is taken, a shared group report only to a
                busy slot, no more tuples packed than the limit and exactly
                the limit when it is reached, one line a cycle, no line into
-               a full ring. In ordered mode: no window entry without an
+               a full ring, ``stalled`` high once the ring of a tuple or
+               grouped query has been full for seven cycles, and no ring
+               stall in count form. In ordered mode: no window entry without an
                unused grant of its lane and query, a grant only for an
                admitted node of a held request, one answer per request,
                the admitted nodes of a query a run of the order list from
