@@ -78,7 +78,9 @@ bind tg_out tg_out_chk u_chk (
     .drain_pop      (drain_pop),
     .drain_query    (drain_query),
     .order_appended (u_order.appended),
-    .order_root_next(u_order.root_next)
+    .order_root_next(u_order.root_next),
+    .group_form     (group_form),
+    .ring_stall     (ring_stall)
 );
 
 bind tg_out tg_out_order_chk u_order_chk (

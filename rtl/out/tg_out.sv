@@ -77,6 +77,7 @@ module tg_out
   logic [QUERIES-1:0]              tuple_form;
   logic [QUERIES-1:0]              count_form;
   logic [QUERIES-1:0]              group_form;
+  logic [QUERIES-1:0]              ring_form;
   logic [QUERIES-1:0]              ordered;
   logic [QUERIES-1:0]              aborted;
   logic [QUERIES-1:0][        2:0] nvars;
@@ -104,6 +105,7 @@ module tg_out
       tuple_form[q] <= (qry[q].form == FORM_TUPLES);
       count_form[q] <= (qry[q].form == FORM_COUNT);
       group_form[q] <= (qry[q].form == FORM_GROUPED);
+      ring_form[q]  <= (qry[q].form != FORM_COUNT);
       ordered[q]    <= qry[q].ordered;
       nvars[q]      <= (qry[q].form == FORM_GROUPED) ? 3'(RECORD_WORDS) : qry[q].nvars;
       limit[q]      <= (qry[q].form == FORM_TUPLES) ? qry[q].limit : '0;
@@ -448,7 +450,7 @@ module tg_out
       .rst_n     (rst_n),
       .active    (active),
       .start     (start),
-      .tuple_form(tuple_form),
+      .ring_form (ring_form),
       .nvars     (nvars),
       .out_log2  (out_log2),
       .out_cons  (csr.out_cons),

@@ -81,7 +81,9 @@ module tg_out_chk
     input logic                                                      drain_pop,
     input logic       [     QID_W-1:0]                               drain_query,
     input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              order_appended,
-    input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              order_root_next
+    input logic       [   QUERIES-1:0][    CHUNK_W-1:0]              order_root_next,
+    input logic       [   QUERIES-1:0]                               group_form,
+    input logic       [   QUERIES-1:0]                               ring_stall
 );
 
   localparam int HELD_W = $clog2(RESULT_CREDITS + 2) + 1;
@@ -534,6 +536,33 @@ module tg_out_chk
         sent[q] && !start[q] |->
         ((lines_made[q] - out_cons[q]) < (32'd1 << out_log2[q])))
     else $error("%m: query %0d line %0d written into a full ring", q, lines_made[q]);
+
+    // The room reaches the stall six cycles after OUT_CONS, so a ring that
+    // stays full for seven cycles must stall its query in both forms that
+    // write lines. Count form writes none and never stalls on its ring.
+    logic       full;
+    logic [2:0] full_age;
+
+    assign full = active[q] && !start[q] &&
+        ((lines_made[q] - out_cons[q]) >= (32'd1 << out_log2[q]));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !full) begin
+        full_age <= '0;
+      end else if (full_age != 3'd7) begin
+        full_age <= full_age + 3'd1;
+      end
+    end
+
+    a_ring_stall :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        full && (full_age >= 3'd6) && (tuple_form[q] || group_form[q]) |-> ring_stall[q])
+    else $error("%m: query %0d ring full for seven cycles and not stalled", q);
+
+    a_ring_stall_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[q] && !tuple_form[q] && !group_form[q] |-> !ring_stall[q])
+    else $error("%m: query %0d in count form stalled on its ring", q);
   end
 
 endmodule

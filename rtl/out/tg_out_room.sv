@@ -10,7 +10,7 @@ module tg_out_room
     input  logic                           rst_n,
     input  logic [QUERIES-1:0]             active,
     input  logic [QUERIES-1:0]             start,
-    input  logic [QUERIES-1:0]             tuple_form,
+    input  logic [QUERIES-1:0]             ring_form,
     input  logic [QUERIES-1:0][       2:0] nvars,
     input  logic [QUERIES-1:0][       4:0] out_log2,
     input  logic [QUERIES-1:0][      31:0] out_cons,
@@ -124,12 +124,13 @@ module tg_out_room
     end
   end
 
+  // Ring stall in tuple and grouped form
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stalled <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        stalled[q] <= active[q] && tuple_form[q] &&
+        stalled[q] <= active[q] && ring_form[q] &&
             ((room[q] == '0) || (need_two[q] && (room[q] == 3'd1)));
       end
     end
