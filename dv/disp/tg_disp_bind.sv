@@ -5,7 +5,8 @@
 bind tg_disp tg_disp_chk #(
     .LIVE_W(LIVE_W),
     .IDLE_W(IDLE_W),
-    .ID_W  (SPLIT_ID_W)
+    .ID_W  (SPLIT_ID_W),
+    .LEFT_W(LEFT_W)
 ) u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -61,5 +62,9 @@ bind tg_disp tg_disp_chk #(
     .work_rank         (work_rank),
     .rec_busy          (rec_busy),
     .best_near         (best_near),
-    .pass_block        (pass_block)
+    .pass_block        (pass_block),
+    .cur_left          (cur_left),
+    .ending            (ending),
+    .reserve_want      (u_free.wants),
+    .reserve_free      (u_free.free_now)
 );

@@ -254,6 +254,9 @@ module tg_disp
   logic [QUERIES-1:0]              root_handout_r;
   logic [QUERIES-1:0]              bound_ok;
   logic [QUERIES-1:0]              split_mode;
+  logic [QUERIES-1:0]              held;
+  logic [QUERIES-1:0]              handout_r;
+  logic [QUERIES-1:0]              ending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -277,6 +280,25 @@ module tg_disp
     for (int q = 0; q < QUERIES; q++) begin
       bound_ok[q]   = !ordered[q] || (root_handout_r[q] ? room_two[q] : room_one[q]);
       split_mode[q] = (cur_left[q] == '0) || !bound_ok[q];
+      held[q]       = cur_run[q] && (cur_left[q] != '0) && !bound_ok[q];
+    end
+  end
+
+  // A held-back query can free every context while its chunks wait to be
+  // committed, so its slot keeps a reserve until its next hand-out. A stalled
+  // query keeps none, because its contexts may never free. The flag is a
+  // register and is cleared from the registered hand-out, which keeps it off
+  // the hand-out decision.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handout_r <= '0;
+      ending    <= '0;
+    end else begin
+      handout_r <= handout;
+      for (int q = 0; q < QUERIES; q++) begin
+        ending[q] <= active[q] && !stop[q] && !stalled_r[q] && (cur_left[q] != '0) &&
+            (held[q] || (ending[q] && !handout_r[q]));
+      end
     end
   end
 
@@ -516,6 +538,7 @@ module tg_disp
       .active     (active),
       .killed     (killed),
       .live       (live),
+      .ending     (ending),
       .cur_run    (cur_run),
       .cur_left   (cur_left),
       .resv       (resv),

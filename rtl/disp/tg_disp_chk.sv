@@ -7,7 +7,8 @@ module tg_disp_chk
 #(
     parameter int LIVE_W = CTX_TOTAL_W + 2,
     parameter int IDLE_W = CTX_CNT_W,
-    parameter int ID_W   = $clog2(CTX_TOTAL)
+    parameter int ID_W   = $clog2(CTX_TOTAL),
+    parameter int LEFT_W = $clog2(4 * CTX_TOTAL) + 2
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -65,7 +66,13 @@ module tg_disp_chk
     input logic [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_rank,
     input logic [  LANES-1:0]                              rec_busy,
     input logic [QUERIES-1:0][        1:0]                 best_near,
-    input logic [QUERIES-1:0]                              pass_block
+    input logic [QUERIES-1:0]                              pass_block,
+
+    // Reserve rule
+    input logic [QUERIES-1:0][          LEFT_W-1:0]        cur_left,
+    input logic [QUERIES-1:0]                              ending,
+    input logic [QUERIES-1:0]                              reserve_want,
+    input logic [ CTX_TOTAL_W+1:0]                         reserve_free
 );
 
   // ==========================================================================
@@ -402,6 +409,41 @@ module tg_disp_chk
     a_pass_split :
     assert property (@(posedge clk) disable iff (!rst_n) split_handout[q] |-> !pass_block[q])
     else $error("%m: query %0d split while passed to another query", q);
+
+    // Held at the bound with the output free, the slot's last chunks are
+    // ending from the next cycle. The registered base is never above the
+    // one the dispatcher's limit was made from, so this hold implies its own.
+    a_ending_set :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[q] && !stop[q] && !stalled_r[q] && ordered[q] && cur_run[q] && (cur_left[q] != '0) &&
+        ({1'b0, cur_chunk[q]} >= limit) |=> ending[q])
+    else $error("%m: query %0d held back with its output free and no reserve kept", q);
+
+    a_ending_stalled :
+    assert property (@(posedge clk) disable iff (!rst_n) stalled_r[q] |=> !ending[q])
+    else $error("%m: query %0d keeps a reserve while its output is stalled", q);
+
+    a_ending_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ending[q] && active[q] && !stop[q] && (cur_left[q] != '0) |-> reserve_want[q])
+    else $error("%m: query %0d ends its last chunks outside the reserve", q);
+  end
+
+  // Every hand-out leaves a free context for each other slot in the reserve
+  for (genvar q = 0; q < QUERIES; q++) begin : g_reserve
+    logic [CTX_TOTAL_W+1:0] others;
+
+    always_comb begin
+      others = '0;
+      for (int b = 0; b < QUERIES; b++) begin
+        if ((b != q) && reserve_want[b]) others = others + 1'b1;
+      end
+    end
+
+    a_reserve_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        handout[q] |-> !reserve_free[CTX_TOTAL_W+1] && (reserve_free > others))
+    else $error("%m: query %0d takes a context kept for another slot", q);
   end
 
 endmodule

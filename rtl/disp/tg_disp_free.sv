@@ -34,6 +34,7 @@ module tg_disp_free
     input  logic       [QUERIES-1:0]                             active,
     input  logic       [QUERIES-1:0]                             killed,
     input  logic       [QUERIES-1:0][    LIVE_W-1:0]             live,
+    input  logic       [QUERIES-1:0]                             ending,
     input  logic       [QUERIES-1:0]                             cur_run,
     input  logic       [QUERIES-1:0][    LEFT_W-1:0]             cur_left,
     input  logic       [  LANES-1:0][   QUERIES-1:0][WORK_LOG_W-1:0] work_left_r,
@@ -144,14 +145,15 @@ module tg_disp_free
     end
   end
 
-  // Slots that are free or active without a context each keep one context
-  // back, so a query that holds every context cannot starve a later one.
+  // Slots that are free, active without a context or ending their last
+  // chunks each keep one context back, so a query that holds every context
+  // cannot starve a later or a held-back one.
   always_comb begin
     free_now = free_r - FREE_W'(issue_r);
     reserve  = '0;
     for (int q = 0; q < QUERIES; q++) begin
-      wants[q] = !active[q] ||
-          (!killed[q] && (live[q] == '0) && (!cur_run[q] || (cur_left[q] != '0)));
+      wants[q] = !active[q] || (!killed[q] && ((live[q] == '0) || ending[q]) &&
+          (!cur_run[q] || (cur_left[q] != '0)));
       reserve = reserve + (QSEL_W + 2)'(wants[q]);
     end
     for (int q = 0; q < QUERIES; q++) begin
