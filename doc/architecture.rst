@@ -721,10 +721,11 @@ is free, and for each active slot that holds no live chunk and still has
 root work, so a later query can always start even when an earlier one has
 filled its ring. A finished chunk of an ordered query stays live until its
 finish is committed, so a query held back by the bound of section 9.4 can
-free every context while its chunks still count as live. Its last chunks are
-then ending, and the slot keeps its idle context from the time it is held
-back until its next item or split request, unless its own output is
-back-pressured, because such a query may never free its contexts. A query
+free every context while its chunks still count as live. Once no lane
+advertises it for a split, its last chunks are ending, and the slot keeps
+its idle context from then until its next item or split request, unless its
+own output is back-pressured, because such a query may never free its
+contexts. A query
 alone in the block therefore holds at most CTX_TOTAL - 3 contexts, which in
 the ctx4 build is a single context.
 
@@ -1565,8 +1566,8 @@ not built yet.
      - A held-back query never keeps an idle context from another query
      - Built
    * - One idle context is kept for each query slot that holds none, and
-       for each held-back ordered query that is not back-pressured, until
-       its next item or split request
+       for each held-back ordered query that no lane advertises and that
+       is not back-pressured, until its next item or split request
      - A query that holds every context cannot keep a later query from
        starting when its ring fills, nor starve a held-back query whose
        chunks end while they still count as live

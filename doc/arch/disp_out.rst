@@ -125,17 +125,19 @@ reserved for splits, less the root items waiting in item registers and less
 the items taken in the last cycle.
 
 A query's last chunks are ending while it is held back by the hand-out bound
-of section 1.8 and its ``out_stalled`` bit is low. A held-back query can free
-every context while its chunks still count as live, because a finished chunk
-of an ordered query stays live until its finish is committed in order. The
-slot keeps the reserve from then until the query's next item or split
-request, so it also covers the cycles in which the bound has moved on but
-the query has not yet taken a context. A kill, the end of the root work or a
-stalled output ends it, because a query whose output is back-pressured may
-never free its contexts. The flag is a register per query. It is set in
-the cycle after the query is held back with its registered ``out_stalled``
-bit low, and it is cleared two cycles after a hand-out to the query and one
-cycle after a registered stall or a kill.
+of section 1.8, no lane advertises it as ``splittable`` and its
+``out_stalled`` bit is low. Such a query can free every context while its
+chunks still count as live, because a finished chunk of an ordered query
+stays live until its finish is committed in order. The slot keeps the
+reserve from then until the query's next item or split request, so it also
+covers the cycles in which the bound has moved on but the query has not yet
+taken a context. A held-back query that lanes still advertise is left out,
+because it could take the reserved context for its own splits. A kill, the
+end of the root work or a stalled output ends the reserve, because a query
+whose output is back-pressured may never free its contexts. The flag is a
+register per query. It is set in the cycle after these conditions hold on
+the registered inputs, and it is cleared two cycles after a hand-out to the
+query and one cycle after a registered stall or a kill.
 
 As a result a query alone in the block holds at most CTX_TOTAL - 3 contexts,
 and a query whose ring is full can never hold the last context, so a query
@@ -871,8 +873,9 @@ tg_disp_chk    Work items and split requests held and stable until taken
                the donor choice of the highest ``donor_class`` among the
                candidate lanes, ``donor_class`` clear for a query that is not
                ordered, and no split of a query while its pass block is set.
-               Reserve rule: a held-back query that is not stalled has its
-               last chunks ending from the next cycle, such a slot is
+               Reserve rule: a held-back query that is not stalled and that
+               no lane advertises has its last chunks ending from the next
+               cycle, such a slot is
                counted in the reserve, and every hand-out leaves at least
                one free context for each other slot counted there
 tg_out_chk     AW and W held and stable until ready, single aligned beats
