@@ -284,8 +284,10 @@ module tg_disp
     end
   end
 
-  // A held-back query can free every context while its chunks wait to be
-  // committed, so its slot keeps a reserve until its next hand-out. A stalled
+  // A held-back query that no lane advertises for a split can free every
+  // context while its chunks wait to be committed, so its slot keeps a
+  // reserve until its next hand-out. A held-back query with donors is left
+  // out, because it would take the reserve for its own splits. A stalled
   // query keeps none, because its contexts may never free. The flag is a
   // register and is cleared from the registered hand-out, which keeps it off
   // the hand-out decision.
@@ -296,8 +298,11 @@ module tg_disp
     end else begin
       handout_r <= handout;
       for (int q = 0; q < QUERIES; q++) begin
+        logic advertised;
+        advertised = 1'b0;
+        for (int l = 0; l < LANES; l++) advertised |= splittable_r[l][q];
         ending[q] <= active[q] && !stop[q] && !stalled_r[q] && (cur_left[q] != '0) &&
-            (held[q] || (ending[q] && !handout_r[q]));
+            ((held[q] && !advertised) || (ending[q] && !handout_r[q]));
       end
     end
   end

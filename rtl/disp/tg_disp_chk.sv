@@ -410,13 +410,21 @@ module tg_disp_chk
     assert property (@(posedge clk) disable iff (!rst_n) split_handout[q] |-> !pass_block[q])
     else $error("%m: query %0d split while passed to another query", q);
 
-    // Held at the bound with the output free, the slot's last chunks are
-    // ending from the next cycle. The registered base is never above the
-    // one the dispatcher's limit was made from, so this hold implies its own.
+    // Held at the bound with the output free and no lane advertising it, the
+    // slot's last chunks are ending from the next cycle. The registered base
+    // is never above the one the dispatcher's limit was made from, so this
+    // hold implies its own.
+    logic advertised;
+
+    always_comb begin
+      advertised = 1'b0;
+      for (int l = 0; l < LANES; l++) advertised |= splittable_r[l][q];
+    end
+
     a_ending_set :
     assert property (@(posedge clk) disable iff (!rst_n)
         active[q] && !stop[q] && !stalled_r[q] && ordered[q] && cur_run[q] && (cur_left[q] != '0) &&
-        ({1'b0, cur_chunk[q]} >= limit) |=> ending[q])
+        !advertised && ({1'b0, cur_chunk[q]} >= limit) |=> ending[q])
     else $error("%m: query %0d held back with its output free and no reserve kept", q);
 
     a_ending_stalled :
