@@ -82,7 +82,9 @@ bind tg_out tg_out_chk u_chk (
     .m_axi_bresp    (m_axi_bresp),
     .out_base       (out_base),
     .done_query     (tap_done_query),
-    .done           (tap_done)
+    .done           (tap_done),
+    .group_form     (group_form),
+    .ring_stall     (ring_stall)
 );
 
 bind tg_out tg_out_order_chk u_order_chk (
