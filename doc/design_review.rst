@@ -1433,3 +1433,145 @@ cases found sound.
      - Low, stale text
      - Say P2 in section 17.7.
      - Read only.
+
+10 Faults shown at the ports
+============================
+
+The five faults of rows 88 to 92 were shown at the ports of tg_top by
+directed tests, each against a rule of the Interface Datasheet, the
+Microarchitecture or a unit datasheet. Each mend changed the specification
+first and was then reviewed by working the fault's case and its neighbours
+through the changed specification and RTL. Rows 93 to 96 are the review's
+results. The review read the RTL and ran five top-level simulations of the
+stall case on the pnr build, and no synthesis, so its timing notes are
+argued from the worst paths of each unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 88
+     - On the pnr build, a grouped unordered listing with a ring of 4
+       lines that the host never drains, and an ordered listing started
+       after its third line. The output unit raised ``stalled`` for tuple
+       form only, so the dispatcher kept handing the grouped query work.
+       The ordered query, held at its hand-out bound, freed its contexts
+       while its chunks still counted as live, so no context was reserved
+       for it, and the grouped query held every context. The ordered
+       query wrote one line in over 1,000,000 cycles.
+     - High, hang
+     - A full ring stalls a query in tuple and grouped form, and count
+       form is never stalled by its ring (output unit datasheet, section
+       2.4). A held-back query that no lane advertises and whose output is
+       not stalled keeps its reserved context until its next hand-out
+       (dispatcher datasheet, section 1.3, and Microarchitecture, sections
+       9.1 and 11).
+     - top_pnr_ring_starve, top_pnr_ring_starve_grouped,
+       top_lane1_ring_starve and top_lane1_ring_starve_grouped, which hung
+       before the mend. The checker properties a_ring_stall,
+       a_ring_stall_count, a_ending_set, a_ending_stalled,
+       a_ending_counted and a_reserve_kept.
+   * - 89
+     - A tuple listing whose last line, written at the flush, is answered
+       SLVERR ended WRITE_ERROR with err_addr 0, because the flush answer
+       reached the command unit a cycle before the error code. With a
+       LIMIT below the result and SLVERR on a line holding the L tuples,
+       the latched LIMIT won and the query ended LIMIT.
+     - Medium, wrong status and address
+     - The output unit keeps the address of a query's first failing line
+       and returns it in the flush answer, the query stays busy until it
+       is kept, and a write error in the flush answer gives WRITE_ERROR
+       over a latched LIMIT unless an abort came first (control units
+       datasheet, section 3.5, output unit datasheet, sections 2.5 and
+       2.6).
+     - top_*_write_error_flush and top_*_write_error_limit on the pnr,
+       lane1 and default builds, out_seed1's write error phases and cmd_1,
+       with the checker properties a_done_write_err and a_write_err_kept.
+   * - 90
+     - A count query whose leaf the merge stream engine takes, with a read
+       error on one list and the lines of the other list answered 600
+       cycles late. The completion record was written while 6 to 28 read
+       bursts of the query were outstanding, because quiet did not cover
+       the bursts of a stream closed at the kill.
+     - Medium, record before the query's reads end
+     - Each read port counts the counted bursts of each query from request
+       to last beat, and tg_mem's registered quiet joins the quiet of the
+       other units. The record engine takes a slot only while its quiet is
+       high (control units datasheet, sections 3.6 and 6, read port
+       datasheet, section 3.4).
+     - top_pnr_record_late_reads and top_default_record_late_reads, which
+       failed before the mend (the lane1 line passes on either RTL), the
+       read port checker's a_quiet_reads and the read port proof.
+   * - 91
+     - Relation L with line 1 ending in 31 and line 2 beginning with 31,
+       and a seek to 37 that reads lines 1 and 2 as one pair. The second
+       line was compared with the iterator's last key only, so the query
+       ended OK.
+     - Medium, a duplicate not reported
+     - Row 58. The checker of the pair's second line compares its first
+       key with the first line's last key, plain and packed.
+     - top_*_pair_dup and top_*_pair_dup_packed on the lane1, block4, pnr
+       and default builds, lane_smoke's pair cases, and a_pair_order.
+   * - 92
+     - One cycle of rst_n low after a completed query, or with four
+       queries running. In the first cycle after it, tg_cmd_chk's
+       a_prod_step and a_state_step, tg_out_chk's a_grants_spent and, on
+       the default build, hold properties of the cache, output unit and
+       lane fired, because properties over history compared with values
+       from before the reset.
+     - Low, false checker failures
+     - Every checker property that looks back is disabled while its
+       history reaches into reset, by a register that is low in the first
+       cycles after reset (Top-Level Verification Plan, section 2.1).
+     - top_*_reset_one_idle, top_*_reset_one_busy and
+       top_*_reset_one_ordered on the lane1, block4, pnr and default
+       builds, and the 19 checker bugs, all still caught.
+   * - 93
+     - The reserve of row 88 still lapses while the held-back query's own
+       output is stalled, while it has live chunks but holds no context
+       and is not held back, and for the one or two cycles between its
+       last context freeing and the lanes' advertisement falling. A query
+       that takes the freed context and then stalls on a ring that is
+       never drained could keep it.
+     - Not shown
+     - None. Three runs with the held-back query's ring of two lines
+       drained slowly beside a filling tuple or grouped ring completed.
+       Closing it needs a per-query count of the contexts held, which the
+       dispatcher does not keep.
+     - Listed as a known weakness.
+   * - 94
+     - The non-adjacent pair of row 91, and a fault in the first line of a
+       4-ID pair beyond block probe_a. The lane reports the pair's second
+       line, while the reference model reports the line of the first key
+       out of order, which may lie in a line that no probe read.
+     - Low, two addresses
+     - None. The Interface Datasheet, section 4.6, gives the line that
+       showed the fault, which is the one that the lane reports.
+     - The top-level pair tests use adjacent lines only. Listed as a
+       known weakness.
+   * - 95
+     - Write error and abort in one cycle on a query past its LIMIT, a
+       read error and a write error together, two failing responses of one
+       query in consecutive cycles, and a new query in the slot after a
+       write error.
+     - Sound
+     - None needed. The error wins over an abort in the same cycle, the
+       first event reaching the error unit wins between a read and a
+       write error, one event is raised per query and the kept address is
+       cleared at the query's start.
+     - Read only.
+   * - 96
+     - A stream burst placed in the cycle after its close, a slot reused
+       while old beats arrive, cache misses and plan reads in flight at a
+       kill, and the width of the in-flight counts.
+     - Sound
+     - None needed. tg_mem's quiet is low from the second cycle after the
+       close, the slot frees only on the whole block's quiet, cache misses
+       and plan reads are counted or waited for, and nine bits hold 260
+       bursts.
+     - Read only.
