@@ -24,7 +24,8 @@ While ``rst_n`` is low, every VALID and READY output of the block is low, and
 no port accepts a transfer. This holds from the first cycle of reset, in which
 the registers still hold their old values. Reset returns every register to
 its reset value, abandons every query and every transaction in flight, and
-clears the cache.
+clears the cache. One cycle of ``rst_n`` low is a complete reset.
+
 Because the AXI peers are reset with the block, no response to a transaction
 issued before reset is expected after it. A register access in the first cycle
 after ``rst_n`` rises completes normally.
