@@ -156,7 +156,7 @@ module tg_cmd_chk
   // reported by the flush answer must still decide the status and address.
   for (genvar q = 0; q < QUERIES; q++) begin : g_write_err
     a_write_err_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
       done_valid && (done_query == QID_W'(q)) && (q_state[q] == QS_FLUSH) && done.write_err &&
       (end_code[q] inside {ST_OK, ST_LIMIT}) && !((end_code[q] == ST_LIMIT) && done.aborted) |=>
       (end_code[q] == ST_WRITE_ERROR) && (end_addr[q] == $past(

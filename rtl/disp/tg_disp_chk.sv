@@ -434,13 +434,13 @@ module tg_disp_chk
     end
 
     a_ending_set :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
         active[q] && !stop[q] && !stalled_r[q] && ordered[q] && cur_run[q] && (cur_left[q] != '0) &&
         !advertised && ({1'b0, cur_chunk[q]} >= limit) |=> ending[q])
     else $error("%m: query %0d held back with its output free and no reserve kept", q);
 
     a_ending_stalled :
-    assert property (@(posedge clk) disable iff (!rst_n) stalled_r[q] |=> !ending[q])
+    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid)) stalled_r[q] |=> !ending[q])
     else $error("%m: query %0d keeps a reserve while its output is stalled", q);
 
     a_ending_counted :

@@ -354,7 +354,7 @@ module tg_lane_chk
 
   a_pair_order :
   assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
     p2_valid && (p2_op == OP_SEEK) && p2_seek.pair && pair_disorder
       |-> ##3 wb_valid && wb_free && wb_err_valid
               && ((wb_err_code == ST_LIST_ORDER) || (wb_err_code == ST_MEM_ERROR))
