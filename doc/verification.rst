@@ -2510,42 +2510,42 @@ M01 control rtl/cmd/tg_cmd.sv:442            cmd_1                        Killed
 M03 control rtl/regs/tg_regs.sv:129          regs_map_1                   Killed
 M04 control rtl/mem/tg_mem.sv:199            mem_seed1                    Waived
 M05 control rtl/regs/tg_regs.sv:338          regs_map_1                   Killed
-M06 control rtl/out/tg_out_pack.sv:261       out_seed1                    Killed (a_flush_once)
-M07 control rtl/cmd/tg_cmd_plan.sv:355       cmd_1                        Killed
+M06 control rtl/out/tg_out_pack.sv:256       out_seed1                    Killed (a_flush_once)
+M07 control rtl/cmd/tg_cmd_plan.sv:374       cmd_1                        Killed
 M09 control rtl/mem/tg_mem.sv:183            mem_seed1                    Killed
 M10 control rtl/cache/tg_cache_mshr.sv:148   cache_lane8_1                Proved equal
 M11 control rtl/mem/tg_mem.sv:155            mem_seed1                    Killed
-M12 control rtl/out/tg_out_write.sv:242      out_seed1                    Killed
+M12 control rtl/out/tg_out_write.sv:243      out_seed1                    Killed
 M13 control rtl/lane/tg_step_wb.sv:692       top_lane1_mem_error          Killed
 M14 control rtl/mem/tg_mem.sv:187            mem_seed1                    Killed
-M15 control rtl/out/tg_out_status.sv:52      out_seed1                    Killed
+M15 control rtl/out/tg_out_status.sv:53      out_seed1                    Killed
 M17 data    rtl/common/tg_ram_1r1w.sv:122    common_ram_1r1w_128x64       Killed
 M18 data    rtl/regs/tg_regs.sv:165          regs_map_1                   Killed
-M19 data    rtl/lane/tg_step_wb.sv:462       top_lane1_triangle_s6        Killed
-M21 data    rtl/lane/tg_step_wb.sv:230       top_lane1_triangle_s6        Killed
-M23 data    rtl/out/tg_out_write.sv:113      out_seed1                    Killed
-M26 data    rtl/lane/tg_step_wb.sv:152       top_lane1_triangle_s6        Killed
+M19 data    rtl/lane/tg_step_wb.sv:557       top_lane1_triangle_s6        Killed
+M21 data    rtl/lane/tg_step_wb.sv:246       top_lane1_triangle_s6        Killed
+M23 data    rtl/out/tg_out_write.sv:114      out_seed1                    Killed
+M26 data    rtl/lane/tg_step_wb.sv:157       top_lane1_triangle_s6        Killed
 M27 data    rtl/mem/tg_mem_alloc.sv:164      mem_seed1                    Killed
-M28 data    rtl/lane/tg_ctx_res.sv:235       top_lane1_triangle_s6        Killed
+M28 data    rtl/lane/tg_ctx_res.sv:237       top_lane1_triangle_s6        Killed
 M29 data    rtl/mem/tg_mem_alloc.sv:74       mem_seed1                    Killed
 M30 data    rtl/regs/tg_regs.sv:281          regs_map_1                   Killed
 M31 data    rtl/cache/tg_cache.sv:487        cache_lane8_1                Killed
-M32 control rtl/lane/tg_step_wb.sv:316       top_block4_line_carry        Killed
+M32 control rtl/lane/tg_step_wb.sv:348       top_block4_line_carry        Killed
 M34 data    rtl/common/tg_ram_1r1w.sv:121    common_ram_1r1w_128x64       Waived
 M37 control rtl/cache/tg_cache_mshr.sv:408   cache_lane8_1                Proved equal
 M39 data    rtl/mem/tg_mem.sv:409            mem_seed1                    Proved equal
 M40 data    rtl/lane/tg_step_hand.sv:387     top_lane1_split_storm_s6     Killed (read region check)
-M41 data    rtl/lane/tg_step_hand.sv:213     lane_split                   Killed
+M41 data    rtl/lane/tg_step_hand.sv:231     lane_split                   Killed
 M42 control rtl/lane/tg_unpack_pick.sv:129   unpack_block16               Killed
 M43 control rtl/lane/tg_seek.sv:223          seek_packed_block16          Killed
 M44 control rtl/lane/tg_seek.sv:97           seek_packed_block4           Killed
 M45 control rtl/lane/tg_ctx_decode.sv:93     top_lane1_packed_corner      Killed (a_key_rises)
-M46 control rtl/lane/tg_err_lane.sv:85       top_lane1_packed_triangle_s6 Killed
+M46 control rtl/lane/tg_err_lane.sv:121      top_lane1_packed_triangle_s6 Killed
 M47 control rtl/lane/tg_unpack_join.sv:46    top_lane1_packed_corner      Killed (cycle watchdog)
 M48 data    rtl/lane/tg_unpack_head.sv:55    unpack_block16               Proved equal
 M49 data    rtl/lane/tg_seek.sv:67           seek_packed_top_block16      Killed
-M50 data    rtl/lane/tg_err_lane.sv:84       top_lane1_packed_errors      Killed
-M51 data    rtl/lane/tg_err_lane.sv:107      top_lane1_mixed_triangle_s6  Killed
+M50 data    rtl/lane/tg_err_lane.sv:120      top_lane1_packed_errors      Killed
+M51 data    rtl/lane/tg_err_lane.sv:144      top_lane1_mixed_triangle_s6  Killed
 M52 data    rtl/lane/tg_unpack_sum.sv:113    unpack_block16               Killed
 M53 data    rtl/lane/tg_unpack_keys.sv:57    unpack_block16               Killed
 === ======= ================================ ============================ ==========================
