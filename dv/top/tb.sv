@@ -1448,9 +1448,6 @@ module tb;
   `include "tg_tb_window_tests.svh"
   `include "tg_tb_packed_tests.svh"
   `include "tg_tb_ahead_tests.svh"
-  `include "tg_tb_status_tests.svh"
-  `include "tg_tb_pair_tests.svh"
-  `include "tg_tb_reset_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1514,5 +1511,11 @@ module tb;
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
+
+  // Tests added after the selection block, so that their monitors come after
+  // it and leave the random streams of the earlier processes as they were
+  `include "tg_tb_status_tests.svh"
+  `include "tg_tb_pair_tests.svh"
+  `include "tg_tb_reset_tests.svh"
 
 endmodule
