@@ -491,7 +491,12 @@ module tb_cmd;
             2
         ))
           0: plan_put(d, 32 * r + FORMAT_OFFSET, 1, 64'($urandom_range(255, 2)));
-          1: plan_put(d, 32 * r + FORMAT_OFFSET, 1, 64'd1);
+          // A packed relation is a fault only while packed lists are refused
+          // or its line count reaches the limit
+          1: begin
+            plan_put(d, 32 * r + FORMAT_OFFSET, 1, 64'd1);
+            if (PACKED_ACCEPTED) plan_put(d, 32 * r + 24, 5, PACKED_E_LIMIT + 64'({$urandom} % 32'h3_0000));
+          end
           default: begin
             plan_put(d, 32 * r + FORMAT_OFFSET, 1, 64'd1);
             plan_put(d, 32 * r + 24, 5, PACKED_E_LIMIT + 64'({$urandom} % 32'h3_0000));
