@@ -246,11 +246,11 @@ always @(posedge clk) begin
     if (m_axi_awvalid && m_axi_awready && m_axi_awid == 4) begin
       automatic int     open = 0;
       automatic longint first = -1;
-      foreach (status_open[p])
-        foreach (status_open[p, id]) begin
-          if (first < 0) first = status_open[p][id];
-          open++;
-        end
+      for (int p = 0; p < READ_PORTS; p++) begin
+        int id;
+        open += status_open[p].num();
+        if (first < 0 && status_open[p].first(id)) first = status_open[p][id];
+      end
       status_open_at_record.push_back(open);
       status_first_at_record.push_back(first);
     end
