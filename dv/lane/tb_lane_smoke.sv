@@ -667,12 +667,7 @@ module tb_lane_smoke #(
       item.chunk = k;
       item.lo    = SEEK_ROOT + k;
       item.hi    = SEEK_ROOT + k + 1;
-      @(negedge clk);
-      work.item_valid = 1'b1;
-      work.item       = item;
-      while (!work.item_ready) @(negedge clk);
-      @(negedge clk);
-      work.item_valid = 1'b0;
+      send_item(item);
     end
     while (finishes < SEEK_KEYS) @(posedge clk);
     if (form == FORM_COUNT) begin
@@ -769,6 +764,16 @@ module tb_lane_smoke #(
     end
   endfunction
 
+  // Drive and sample on the falling edge, away from the lane's own updates
+  task automatic send_item(work_t item);
+    @(negedge clk);
+    work.item_valid = 1'b1;
+    work.item       = item;
+    while (!work.item_ready) @(negedge clk);
+    @(negedge clk);
+    work.item_valid = 1'b0;
+  endtask
+
   task automatic send_seek_keys(int first_gap = 0);
     for (int k = 0; k < SEEK_KEYS; k++) begin
       work_t item;
@@ -778,12 +783,7 @@ module tb_lane_smoke #(
       item.chunk = k;
       item.lo    = SEEK_ROOT + k;
       item.hi    = SEEK_ROOT + k + 1;
-      @(negedge clk);
-      work.item_valid = 1'b1;
-      work.item       = item;
-      while (!work.item_ready) @(negedge clk);
-      @(negedge clk);
-      work.item_valid = 1'b0;
+      send_item(item);
     end
   endtask
 
@@ -944,12 +944,7 @@ module tb_lane_smoke #(
       item.epoch = ctl.epoch[0];
       item.lo    = SEEK_ROOT;
       item.hi    = SEEK_ROOT + 1;
-      @(negedge clk);
-      work.item_valid = 1'b1;
-      work.item       = item;
-      while (!work.item_ready) @(negedge clk);
-      @(negedge clk);
-      work.item_valid = 1'b0;
+      send_item(item);
     end
     waited = 0;
     while (!ctl.kill[0] && (finishes == 0) && (waited < 100000)) begin
@@ -986,13 +981,7 @@ module tb_lane_smoke #(
       item.chunk = sent;
       item.lo    = lo;
       item.hi    = (lo + chunk_size < NV) ? lo + chunk_size : NV;
-      // Drive and sample on the falling edge, away from the lane's own updates.
-      @(negedge clk);
-      work.item_valid = 1'b1;
-      work.item       = item;
-      while (!work.item_ready) @(negedge clk);
-      @(negedge clk);
-      work.item_valid = 1'b0;
+      send_item(item);
       sent++;
       repeat ($urandom_range(0, 5)) @(posedge clk);
     end
@@ -1014,12 +1003,7 @@ module tb_lane_smoke #(
       item.chunk = sent;
       item.lo    = lo;
       item.hi    = (lo + chunk_size < NV) ? lo + chunk_size : NV;
-      @(negedge clk);
-      work.item_valid = 1'b1;
-      work.item       = item;
-      while (!work.item_ready) @(negedge clk);
-      @(negedge clk);
-      work.item_valid = 1'b0;
+      send_item(item);
       sent++;
     end
   endtask
