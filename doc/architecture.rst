@@ -316,8 +316,8 @@ below.
      - disp, lane, mon
      - Work items to one lane (query, epoch, chunk, root key range
        [lo, hi), or a split item with its group slot), the hand-over beats
-       that follow a split item, and the lane's idle context count and busy
-       flag
+       that follow a split item, and the lane's idle context count, busy
+       flag and per-query holding flags
    * - tg_split_if
      - disp, lane, mon
      - Split requests to one lane (query, epoch, new chunk, group slot,
@@ -717,24 +717,26 @@ power of two divided by 4 x CTX_TOTAL, and at least one key. A range of
 and a smaller one gives one chunk per key. Each chunk goes to the lane with
 the most idle contexts, which the lane reports on its work interface, and the
 lower lane wins a tie. New work goes to the active query with the fewest live
-chunks, which is the number of contexts it holds, and never to a query whose
-output is back-pressured, so a stalled query cannot take over the contexts.
+chunks, and never to a query whose output is back-pressured, so a stalled
+query cannot take over the contexts.
 Because the dispatcher's inputs are registered, a query whose out_stalled
 bit rises in cycle t gets no new item from cycle t+2 on. A root chunk of an
 ordered query is further held to the bound of section 9.4.
 
 The dispatcher keeps one idle context in the block for each query slot that
-is free, and for each active slot that holds no live chunk and still has
-root work, so a later query can always start even when an earlier one has
-filled its ring. A finished chunk of an ordered query stays live until its
-finish is committed, so a query held back by the bound of section 9.4 can
-free every context while its chunks still count as live. Once no lane
-advertises it for a split, its last chunks are ending, and the slot keeps
-its idle context from then until its next item or split request, unless its
-own output is back-pressured, because such a query may never free its
-contexts. A query
-alone in the block therefore holds at most CTX_TOTAL - 3 contexts, which in
-the ctx4 build is a single context.
+is free, and for each active slot that is not killed, holds no context and
+still has root chunks to hand out, so a later query can always start even
+when an earlier one has filled its ring. Each lane reports per query a
+``holding`` flag, loaded in the same cycle as its idle count, so a slot whose
+last context turns idle is counted in the reserve before that context
+counts as free. The reserve does not depend on the slot's live chunks or on
+its own back-pressure. A finished chunk of an ordered query stays live until
+its finish is committed, and a query whose ring is full may have no context
+left, so such a query holds live chunks and no context, and it finds its
+idle context when the bound of section 9.4 or the host lets it run again. A
+query that holds a context keeps no reserve, because its own contexts serve
+it. A query alone in the block therefore holds at most CTX_TOTAL - 3
+contexts, which in the ctx4 build is a single context.
 
 tg_disp counts the live chunks of each query. A chunk is live from its
 hand-out until tg_out forwards its finish entry, which happens when the entry
@@ -1575,12 +1577,12 @@ not built yet.
        leaves the hand-out to the other queries
      - A held-back query never keeps an idle context from another query
      - Built
-   * - One idle context is kept for each query slot that holds none, and
-       for each held-back ordered query that no lane advertises and that
-       is not back-pressured, until its next item or split request
-     - A query that holds every context cannot keep a later query from
-       starting when its ring fills, nor starve a held-back query whose
-       chunks end while they still count as live
+   * - One idle context is kept for each query slot that is free, and for
+       each active slot that holds no context and still has root chunks,
+       whatever its live chunks and its own back-pressure
+     - A query that holds contexts, or stalls on its ring while holding
+       them, cannot keep a later query, a held-back ordered query or a
+       query whose own ring has been drained from getting a context
      - Built
    * - A chunk's finish entry follows its last result on the same channel,
        and tg_out forwards the finish to tg_disp

@@ -12,7 +12,8 @@ to give part of a context's work to an idle context of another lane, and the
 dispatcher routes the donor's hand-over beats to that lane. Each lane has one
 item register, and an item stays in it until the lane takes it with
 ``item_ready``. Inputs from other units (the slot controls, the lanes' idle
-counts and split advertisements, split replies, ``out_stalled``,
+counts, holding flags and split advertisements, split replies,
+``out_stalled``,
 ``root_base``, finish notices and group slot returns) are registered on entry, so a slot start, end
 or kill acts one cycle after it is raised.
 
@@ -116,36 +117,40 @@ appearing from cycle t+2 on.
 ----------------
 
 The dispatcher keeps one idle context in the block for each query slot that
-is free, for each active slot that holds no live chunk and still has root
-work, and for each active slot with root work whose last chunks are ending.
-A query may take a context, for a root chunk or as a split target, only
-if the free contexts left afterwards still cover every such slot other than
-itself. Free contexts are the sum of the lanes' idle counts less the contexts
-reserved for splits, less the root items waiting in item registers and less
-the items taken in the last cycle.
+is free, and for each active slot that is not killed, holds no context and
+still has root work (its cursor not yet set up, or root chunks left). A query
+may take a context, for a root chunk or as a split target, only if the free
+contexts left afterwards still cover every such slot other than itself. Free
+contexts are the sum of the lanes' idle counts less the contexts reserved for
+splits, less the root items waiting in item registers and less the items
+taken in the last cycle.
 
-A query's last chunks are ending while it is held back by the hand-out bound
-of section 1.8, no lane advertises it as ``splittable`` and its
-``out_stalled`` bit is low. Such a query can free every context while its
-chunks still count as live, because a finished chunk of an ordered query
-stays live until its finish is committed in order. The slot keeps the
-reserve from then until the query's next item or split request, so it also
-covers the cycles in which the bound has moved on but the query has not yet
-taken a context. A held-back query that lanes still advertise is left out,
-because it could take the reserved context for its own splits. A kill, the
-end of the root work or a stalled output ends the reserve, because a query
-whose output is back-pressured may never free its contexts. The flag is a
-register per query. It is set in the cycle after these conditions hold on
-the registered inputs, and it is cleared two cycles after a hand-out to the
-query and one cycle after a registered stall or a kill.
+A slot holds a context while a lane's ``holding`` bit for it is high or a
+root item of it waits in an item register. The dispatcher registers the OR
+of these per query. A lane loads ``holding`` in the same cycle as ``idle``
+(Lane datasheet, section 11), and the free count follows ``idle`` through two
+registers, so a slot whose last context turns idle is counted in the reserve
+one cycle before that context counts as free. A context is therefore never
+free while the reserve of the slot that gave it up is missing. In the cycle
+after a root hand-out the slot is still in the reserve while its item is
+already counted, which keeps one context more than the rule needs and never
+one less.
+
+The reserve does not depend on the slot's live count or on its own
+``out_stalled`` bit. An ordered query held back by the bound of section 1.8
+can free every context while its finished chunks wait to be committed, and a
+query whose ring is full can lose its last context while its chunks still
+count as live. Either finds its idle context when it may take work again. A
+query that holds a context keeps no reserve, because that context serves it.
 
 As a result a query alone in the block holds at most CTX_TOTAL - 3 contexts,
 and a query whose ring is full can never hold the last context, so a query
-started later always gets one and completes. In the ctx4 build this leaves a
-single query with one context, so such a query is never split. With every
-slot active and holding a live chunk or root work, a split target is free
-only while another slot is drained but still active (its flush or record
-under way), because such a slot is neither free nor reserved.
+started later, or one that gave up its last context while its ring was full,
+always gets one and completes. In the ctx4 build this leaves a single query
+with one context, so such a query is never split. A slot that holds no
+context and has no root work left, such as one whose last line waits for
+ring space, is neither free nor reserved, so its context is free for the
+other queries.
 
 1.4 Split requests
 ------------------
@@ -884,11 +889,12 @@ tg_disp_chk    Work items and split requests held and stable until taken
                the donor choice of the highest ``donor_class`` among the
                candidate lanes, ``donor_class`` clear for a query that is not
                ordered, and no split of a query while its pass block is set.
-               Reserve rule: a held-back query that is not stalled and that
-               no lane advertises has its last chunks ending from the next
-               cycle, such a slot is
-               counted in the reserve, and every hand-out leaves at least
-               one free context for each other slot counted there
+               Reserve rule: an active slot that is not killed, has root
+               work and held no context in the last cycle, by the lanes'
+               ``holding`` bits and the item registers, is counted in the
+               reserve, a slot that held one is not, and every hand-out
+               leaves at least one free context for each other slot counted
+               there
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response

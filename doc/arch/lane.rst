@@ -297,7 +297,7 @@ Port     Type               Use
 ======== ================== ==================================================
 plan     tg_plan_if.unit    Plan records, copied into the lane's plan table
 ctl      tg_ctl_if.unit     Slot active, epoch and kill per query
-work     tg_work_if.lane    Work items in, idle context count and busy out
+work     tg_work_if.lane    Work items in, idle context count, busy flag and per-query holding flags out
 line     tg_line_if.lane    Line reads to the cache and their responses
 stream   tg_stream_if.lane  Stream opens, closes and lines of the merge engine
 result   tg_result_if.lane  Result messages, head credits, head chunk, window answers and horizon in, window requests out
@@ -406,7 +406,7 @@ is not taken to synthesis.
 Rule        Statement
 =========== ==================================================================
 Inputs      An input from another unit loads a register of tg_lane_port, the intake register or the split unit's request register before it reaches anything else. A ready input loads only the output register that it answers and that port's own handshake state. The item handshake also counts into the ``idle`` and ``quiet`` output registers.
-Outputs     Every output is driven from a register: the request buffer, the result queue's output register, the window request, ``idle``, ``busy``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
+Outputs     Every output is driven from a register: the request buffer, the result queue's output register, the window request, ``idle``, ``busy``, ``holding``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
 Kill        Every reaction to a kill reads the registered kill vector of tg_lane_port, never ``ctl.kill``. No pick, charge or allocation depends on a kill of its own cycle. An operation picked for a query whose kill the context has not yet seen runs to its write-back and is dropped there, as one in flight is.
 Picks       A 32-way pick (line pick, local pick, donor pick, idle context) loads only registers: its result, its round-robin pointer and a one-hot copy. The picked context is checked again against registered state in the cycle after, before it acts.
 Charges     No counter, credit or reservation is updated from a pick of its own cycle. The pick is registered and charged in the next cycle, and the pending charge counts as taken in every check until then.
@@ -889,7 +889,17 @@ and dropped without taking a context when its slot is not active, its query
 is killed or its epoch is not current. An accepted item counts as a busy
 context in ``idle`` from the cycle after the handshake, and its context takes
 it at W2. ``quiet[q]`` is likewise low from the cycle after the handshake of
-an item of q until a context holds it or it is dropped. A hand-over beat in
+an item of q until a context holds it or it is dropped.
+
+``holding[q]`` is loaded in the same cycle as ``idle``. It is high in the
+cycle after one in which a context that is not idle has q as its query, the
+lane takes an item of q, or an item of q waits in the intake register. A
+context that turns idle therefore leaves ``holding`` in the same cycle in
+which it enters ``idle``, and the dispatcher's reserve rule relies on that
+order (dispatcher datasheet, section 1.3). A recipient filled within the
+lane counts as idle until its donor is released, but it is not idle in this
+sense and counts in ``holding``, which is harmless because the dispatcher
+keeps it reserved until then. A hand-over beat in
 the boundary buffer belongs to a split item that has passed W1, and the lane
 counts it against ``quiet`` until the last beat leaves the buffer.
 
@@ -1399,6 +1409,7 @@ a_found_kept           The operation after a FOUND reads its line from the pair 
 a_quiet_item           ``quiet[q]`` is low in the cycle after the lane took an item of q
 a_quiet_intake         ``quiet[q]`` is low in the cycle after an item of q waited in the intake register
 a_plan_quiet           No plan record of a query arrives while the lane holds work of it
+a_holding              ``holding[q]`` is high exactly in the cycle after one in which a context that is not idle had q as its query, the lane took an item of q or an item of q waited in the intake register
 a_queue_range          The result queue is never reserved past RES_QUEUE entries
 ====================== ========================================================
 
