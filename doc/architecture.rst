@@ -724,19 +724,12 @@ bit rises in cycle t gets no new item from cycle t+2 on. A root chunk of an
 ordered query is further held to the bound of section 9.4.
 
 The dispatcher keeps one idle context in the block for each query slot that
-is free, and for each active slot that is not killed, holds no context and
-still has root chunks to hand out, so a later query can always start even
-when an earlier one has filled its ring. Each lane reports per query a
-``holding`` flag, loaded in the same cycle as its idle count, so a slot whose
-last context turns idle is counted in the reserve before that context
-counts as free. The reserve does not depend on the slot's live chunks or on
-its own back-pressure. A finished chunk of an ordered query stays live until
-its finish is committed, and a query whose ring is full may have no context
-left, so such a query holds live chunks and no context, and it finds its
-idle context when the bound of section 9.4 or the host lets it run again. A
-query that holds a context keeps no reserve, because its own contexts serve
-it. A query alone in the block therefore holds at most CTX_TOTAL - 3
-contexts, which in the ctx4 build is a single context.
+holds no context, whatever the slot's state, so a later query can always
+start and a query that gave up its last context can always go on, even when
+another query holds every other context on a ring that is never drained.
+Each lane reports per query a ``holding`` flag for this (dispatcher
+datasheet, section 1.3). A query alone in the block therefore holds at most
+CTX_TOTAL - 3 contexts, which in the ctx4 build is a single context.
 
 tg_disp counts the live chunks of each query. A chunk is live from its
 hand-out until tg_out forwards its finish entry, which happens when the entry
@@ -1563,7 +1556,7 @@ not built yet.
        lane's result path stays free for the others
      - Built
    * - No new chunk goes to a back-pressured query, and new work goes to the
-       active query with the fewest contexts
+       active query with the fewest live chunks
      - A stalled query cannot take over the contexts
      - Built
    * - A root chunk of an ordered query is handed out only within ROOT_AHEAD
@@ -1575,11 +1568,10 @@ not built yet.
      - Built
    * - A held-back query that no donor can serve, or whose split is refused,
        leaves the hand-out to the other queries
-     - A held-back query never keeps an idle context from another query
+     - A held-back query never takes the hand-out from another query
      - Built
-   * - One idle context is kept for each query slot that is free, and for
-       each active slot that holds no context and still has root chunks,
-       whatever its live chunks and its own back-pressure
+   * - One idle context is kept for each query slot that holds no
+       context, whatever the slot's state
      - A query that holds contexts, or stalls on its ring while holding
        them, cannot keep a later query, a held-back ordered query or a
        query whose own ring has been drained from getting a context

@@ -750,7 +750,7 @@ Abort or error with the ring full       The query completes without the host adv
 Abort after the limit is reached        Status ABORTED while Q_STATE reads 2 or 3, and LIMIT from state 4 on, as section 4.7 gives. Output that finds no ring space after the abort is dropped, and the count is the number of tuples completely written
 Write error and LIMIT                   Status WRITE_ERROR with the address of the first failing line, whether its response comes before or after the limit is reached, unless a host abort came first. Output that finds no ring space after the error is dropped
 OUT_CONS write after the query ended    Kept while the slot is free and cleared when the next descriptor takes it. The next query never sees it
-Ring full in a query holding all work   A query started later, or one whose own ring was full and is drained, still gets a context and completes, because one idle context is kept for each slot that holds none and still has root work
+Ring full in a query holding all work   A query started later, or one whose own ring was full and is drained, still gets a context and completes, because one idle context is kept for each slot that holds none
 Work of one chunk split between lanes   Not visible: every tuple is written exactly once, the count is exact, and the order of section 4.7 holds. A split's work starts only after the output unit has registered the split
 List disorder at a split boundary       The query ends with LIST_ORDER, as it would without the split, because the receiving side also checks the ID just before its start
 Abort or error while work is split      The query completes as any killed query does. Its open split requests are refused or withdrawn, work in transit between lanes is dropped, and the contexts reserved for it are freed

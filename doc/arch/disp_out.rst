@@ -13,9 +13,9 @@ dispatcher routes the donor's hand-over beats to that lane. Each lane has one
 item register, and an item stays in it until the lane takes it with
 ``item_ready``. Inputs from other units (the slot controls, the lanes' idle
 counts, holding flags and split advertisements, split replies,
-``out_stalled``,
-``root_base``, finish notices and group slot returns) are registered on entry, so a slot start, end
-or kill acts one cycle after it is raised.
+``out_stalled``, ``root_base``, finish notices and group slot returns) are
+registered on entry, so a slot start, end or kill acts one cycle after it is
+raised.
 
 The dispatcher is built from the modules listed below.
 
@@ -117,40 +117,38 @@ appearing from cycle t+2 on.
 ----------------
 
 The dispatcher keeps one idle context in the block for each query slot that
-is free, and for each active slot that is not killed, holds no context and
-still has root work (its cursor not yet set up, or root chunks left). A query
-may take a context, for a root chunk or as a split target, only if the free
-contexts left afterwards still cover every such slot other than itself. Free
-contexts are the sum of the lanes' idle counts less the contexts reserved for
-splits, less the root items waiting in item registers and less the items
-taken in the last cycle.
+holds no context, whatever the slot's state: free, active, killed, with or
+without root work, live chunks or back-pressure. A query may take a context,
+for a root chunk or as a split target, only if the free contexts left
+afterwards still cover every such slot other than itself. Free contexts are
+the sum of the lanes' idle counts less the contexts reserved for splits, less
+the root items waiting in item registers and less the items taken in the last
+cycle.
 
-A slot holds a context while a lane's ``holding`` bit for it is high or a
-root item of it waits in an item register. The dispatcher registers the OR
-of these per query. A lane loads ``holding`` in the same cycle as ``idle``
-(Lane datasheet, section 11), and the free count follows ``idle`` through two
-registers, so a slot whose last context turns idle is counted in the reserve
-one cycle before that context counts as free. A context is therefore never
-free while the reserve of the slot that gave it up is missing. In the cycle
-after a root hand-out the slot is still in the reserve while its item is
-already counted, which keeps one context more than the rule needs and never
-one less.
+A slot holds a context while a lane's ``holding`` bit for it is high or an
+item of it waits in an item register. The dispatcher registers the OR of
+these per query, and the reserve is the number of slots whose register is
+low. A lane loads ``holding`` in the same cycle and from the same state as
+``idle`` (Lane datasheet, section 11). The free count follows ``idle``
+through two registers, so a slot whose last context turns idle is counted in
+the reserve one cycle before that context counts as free. Only a change of ``holding``
+or of the item registers moves the reserve, never a slot's start, kill or
+end, so the free contexts always cover it.
 
-The reserve does not depend on the slot's live count or on its own
-``out_stalled`` bit. An ordered query held back by the bound of section 1.8
-can free every context while its finished chunks wait to be committed, and a
-query whose ring is full can lose its last context while its chunks still
-count as live. Either finds its idle context when it may take work again. A
-query that holds a context keeps no reserve, because that context serves it.
+For a short time a slot can be counted in the reserve while a context is
+already set aside for it: in the cycle after a root hand-out, while the item
+is counted and the register is still low, and while a slot whose donor has
+finished still has its split target reserved, until the target takes the
+split item. Both keep one context more than the rule needs and never one
+less.
 
-As a result a query alone in the block holds at most CTX_TOTAL - 3 contexts,
-and a query whose ring is full can never hold the last context, so a query
-started later, or one that gave up its last context while its ring was full,
-always gets one and completes. In the ctx4 build this leaves a single query
-with one context, so such a query is never split. A slot that holds no
-context and has no root work left, such as one whose last line waits for
-ring space, is neither free nor reserved, so its context is free for the
-other queries.
+A query alone in the block therefore holds at most CTX_TOTAL - 3 contexts,
+and a query whose ring is never drained can never hold the last context, so
+a query started later, or one that gave up its last context while its
+chunks still count as live (an ordered query held back by the bound of
+section 1.8, or a query whose ring was full), always gets one and
+completes. In the ctx4 build a query alone holds a single context and is
+never split.
 
 1.4 Split requests
 ------------------
@@ -889,12 +887,13 @@ tg_disp_chk    Work items and split requests held and stable until taken
                the donor choice of the highest ``donor_class`` among the
                candidate lanes, ``donor_class`` clear for a query that is not
                ordered, and no split of a query while its pass block is set.
-               Reserve rule: an active slot that is not killed, has root
-               work and held no context in the last cycle, by the lanes'
-               ``holding`` bits and the item registers, is counted in the
-               reserve, a slot that held one is not, and every hand-out
+               Reserve rule: a slot is counted in the reserve exactly when
+               it held no context in the last cycle, by the lanes'
+               ``holding`` bits and the item registers, every hand-out
                leaves at least one free context for each other slot counted
-               there
+               there, and the free contexts cover the reserve less the
+               slots with a root item handed out in the last cycle or a
+               reserved split target
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response

@@ -891,15 +891,16 @@ context in ``idle`` from the cycle after the handshake, and its context takes
 it at W2. ``quiet[q]`` is likewise low from the cycle after the handshake of
 an item of q until a context holds it or it is dropped.
 
-``holding[q]`` is loaded in the same cycle as ``idle``. It is high in the
-cycle after one in which a context that is not idle has q as its query, the
-lane takes an item of q, or an item of q waits in the intake register. A
-context that turns idle therefore leaves ``holding`` in the same cycle in
-which it enters ``idle``, and the dispatcher's reserve rule relies on that
-order (dispatcher datasheet, section 1.3). A recipient filled within the
-lane counts as idle until its donor is released, but it is not idle in this
-sense and counts in ``holding``, which is harmless because the dispatcher
-keeps it reserved until then. A hand-over beat in
+``holding[q]`` is loaded in the same cycle as ``idle`` and from the same
+state. It is high when a context that is not idle has q as its query, or an
+item of q is counted as a busy context in ``idle``, which runs from the cycle
+after its handshake until its context takes it or it is dropped at W1. A
+context or item of q that enters ``idle`` therefore leaves ``holding`` in
+the same cycle. A recipient filled within the lane counts as idle until its
+donor is released but counts in ``holding``, which is harmless because the
+dispatcher keeps it reserved until then.
+
+A hand-over beat in
 the boundary buffer belongs to a split item that has passed W1, and the lane
 counts it against ``quiet`` until the last beat leaves the buffer.
 
@@ -1409,7 +1410,7 @@ a_found_kept           The operation after a FOUND reads its line from the pair 
 a_quiet_item           ``quiet[q]`` is low in the cycle after the lane took an item of q
 a_quiet_intake         ``quiet[q]`` is low in the cycle after an item of q waited in the intake register
 a_plan_quiet           No plan record of a query arrives while the lane holds work of it
-a_holding              ``holding[q]`` is high exactly in the cycle after one in which a context that is not idle had q as its query, the lane took an item of q or an item of q waited in the intake register
+a_holding              ``holding[q]`` is high exactly when, in the cycle before, a context that is not idle had q as its query or an item of q was counted busy in ``idle``
 a_queue_range          The result queue is never reserved past RES_QUEUE entries
 ====================== ========================================================
 
