@@ -1538,12 +1538,10 @@ argued from the worst paths of each unit.
        last context freeing and the lanes' advertisement falling. A query
        that takes the freed context and then stalls on a ring that is
        never drained could keep it.
-     - Not shown
-     - None. Three runs with the held-back query's ring of two lines
-       drained slowly beside a filling tuple or grouped ring completed.
-       Closing it needs a per-query count of the contexts held, which the
-       dispatcher does not keep.
-     - Listed as a known weakness.
+     - High, hang, shown as row 97
+     - Closed by row 97, where the reserve follows the contexts that each
+       slot holds.
+     - The tests of rows 97 and 98.
    * - 94
      - The non-adjacent pair of row 91, and a fault in the first line of a
        4-ID pair beyond block probe_a. The lane reports the pair's second
@@ -1574,4 +1572,104 @@ argued from the worst paths of each unit.
        close, the slot frees only on the whole block's quiet, cache misses
        and plan reads are counted or waited for, and nine bits hold 260
        bursts.
+     - Read only.
+
+11 Reserve held by context
+==========================
+
+Row 97 is a hang shown at the ports of tg_top against the Interface
+Datasheet, section 7, which the reserve of row 88 left open (row 93). The
+specification was changed first (dispatcher datasheet, section 1.3, lane
+datasheet, section 11, Microarchitecture, sections 9.1 and 11) and then
+reviewed before the RTL by working the case and its neighbours through it.
+The review read the RTL, ran top-level probes of the case and of row 98 on
+the pnr and ctx4 builds against the old RTL and against two throwaway
+prototypes of the rule, and synthesized one prototype of tg_disp. Rows 98
+to 103 are its results, and the rule was changed again after row 98.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 97
+     - On the pnr build, an ordered triangle listing B, grouped or tuple,
+       with a ring of 4 lines that the host leaves full, and then an
+       unordered tuple listing A whose ring is never drained. B held no
+       context and one live chunk waiting to be committed, so it kept no
+       reserve while its output was stalled, and A took every context but
+       the two of the free slots. When B's ring was drained, B needed a
+       third free context that never came and wrote nothing for 100,000
+       cycles.
+     - High, hang
+     - The dispatcher keeps one idle context for each slot that holds no
+       context, whatever its live chunks and its back-pressure. Each lane
+       reports per query a ``holding`` flag in step with its idle count,
+       and the dispatcher registers their OR with its item registers.
+     - top_pnr_reserve_drain_grouped and top_pnr_reserve_drain_tuple,
+       which hung before the mend, and the checker properties a_holding,
+       a_reserve_counted and a_reserve_cover.
+   * - 98
+     - The rule as first written kept the reserve only for a slot with
+       root work. Three slots hold queries whose last line waits for ring
+       space and hold no context, so a dense listing H takes every context
+       and stalls on a ring that is never drained. One held slot is
+       drained or aborted, turns free and raises the reserve by one with
+       no free context behind it, and a query C started there gets none.
+     - High, hang
+     - Every slot that holds no context is counted, whatever its state, so
+       only a change of ``holding`` or of the item registers moves the
+       reserve. A query alone on ctx4 then holds one context and is never
+       split, and the ctx4 lines of the split tests that relied on held
+       slots needing no reserve now check that no split happens.
+     - top_pnr_reserve_free_slot, top_ctx4_reserve_free_slot and
+       top_pnr_reserve_free_slot_abort, which hung before the mend.
+   * - 99
+     - Cycle offsets between a context turning idle, the lane's ``idle``
+       and ``holding`` registers, the dispatcher's base and free registers
+       and its holding register, and an item dropped at the lane's W1
+       check.
+     - Sound
+     - None needed once ``holding`` is defined by the idle count's own
+       terms. A context idle in cycle t raises ``idle`` and lowers
+       ``holding`` at t+1, the dispatcher's holding register falls at t+2
+       and the free count rises at t+3.
+     - a_holding and a_reserve_cover.
+   * - 100
+     - A slot counted in the reserve while a context is already set aside
+       for it: the cycle after a root hand-out, and a split target still
+       reserved after the donor has finished.
+     - Sound
+     - None needed. Each keeps one context more than needed for a bounded
+       time, and the dispatcher datasheet, section 1.3, says so.
+     - a_reserve_cover allows both.
+   * - 101
+     - Splits, a refused split, a kill during a hand-over, slot reuse with
+       a new epoch, the pass flag and a query whose cursor is used up but
+       whose chunks are live.
+     - Sound
+     - None needed. A query with no context has no donor, so a stale
+       advertisement brings at worst a refused split, which releases its
+       reservation.
+     - Read only.
+   * - 102
+     - The checker's reserve properties compared hand-outs with the
+       design's own count, so they could not catch a slot left out of it.
+     - Low, weak check
+     - An invariant that the free contexts cover the slots holding no
+       context, less the allowances of row 100.
+     - a_reserve_cover.
+   * - 103
+     - The rule and its timing were stated in four documents, section 11
+       of the Microarchitecture spoke of the fewest contexts where section
+       9.1 spoke of live chunks, and a held-back query was said never to
+       keep an idle context from another.
+     - Low, wording
+     - The rule is given once, in the dispatcher datasheet, section 1.3,
+       and cited elsewhere. Section 11 speaks of live chunks and says that
+       a held-back query never takes the hand-out from another.
      - Read only.
