@@ -7,8 +7,9 @@
 #
 # The reference is written from the build list LIST with TOP as top and the
 # macros as black boxes. eqcheck compares NETLIST with it in mode replace,
-# guided by the synthesis stages in STAGES. Only its exit 0 passes, so a
-# difference, no answer or a refused input fails.
+# guided by the synthesis stages in STAGES, with the macros taken from their
+# Liberty files. Only its exit 0 passes, so a difference, no answer or a
+# refused input fails.
 
 set -uo pipefail
 top=${1:?top module}
@@ -33,15 +34,24 @@ done
 # ============================================================================
 boxes=()
 macros=()
-for model in "$root"/rtl/macros/*.sv; do
-  boxes+=(--blackbox "$(basename "$model" .sv)")
-  macros+=("$model")
-done
 job_libs=()
 for cell in "${cells[@]}"; do
   plain="$dir/in/lib/${cell%.gz}"
   if [[ $cell == *.gz ]]; then zcat "$lib_dir/asap7sc7p5t_$cell" >"$plain"; else cp "$lib_dir/asap7sc7p5t_$cell" "$plain"; fi
   job_libs+=("'in/lib/${cell%.gz}'")
+done
+
+# The stage netlists instantiate the macros and do not define them, and the
+# boxes file of the reference is not read for them, so the stages are read
+# only when the macros come from their Liberty files. The boxes file then
+# stays out of the job, because a module of it would shadow the library cell.
+for model in "$root"/rtl/macros/*.sv; do
+  name=$(basename "$model" .sv)
+  boxes+=(--blackbox "$name")
+  macros+=("$model")
+  [[ -f $lib_dir/$name.lib ]] || { echo "EQUIV $top: missing $lib_dir/$name.lib"; exit 2; }
+  cp "$lib_dir/$name.lib" "$dir/in/lib/$name.lib"
+  job_libs+=("'in/lib/$name.lib'")
 done
 cp "$netlist" "$dir/in/net.v"
 cp -r "$stages" "$dir/in/stages"
@@ -94,8 +104,8 @@ echo "EQUIV $top: $(wc -l <"$dir/x_findings.txt") x findings, $unlisted not list
 # registers and gave no answer.
 cat >"$dir/job.yaml" <<JOB
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
+  - ['in/ref.v']
+  - ['in/net.v']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$(
@@ -118,6 +128,9 @@ JOB
 (cd "$dir" && eqcheck --config job.yaml >run.log 2>&1)
 rc=$?
 verdict=$(grep -m 1 'Verdict' "$dir/run.log" | sed 's/.*Verdict: //' | cut -c1-160)
+# The report tells whether the stages served or were left out, and why
+hints=$(grep -o '"hints":"[^"]*"' "$dir/report.json" 2>/dev/null | sed 's/.*With them: //; s/"$//' | cut -c1-160)
+echo "EQUIV $top: stages: ${hints:-not reported}"
 # pnr/report.py reads the verdict from verdict.txt
 case $rc in
   0) echo "EQUIV $top: equivalent ($verdict)"; echo "equal" >"$dir/verdict.txt" ;;
