@@ -82,7 +82,8 @@ LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              -o $(abspath $(dir $(3)))/1_2_yosys.v -o $(abspath $(dir $(3)))/1_2_yosys.sdc
 
 # $(PNR_EQUIV) TOP LIST NETLIST STAGES DIR proves a routed netlist equal to
-# the RTL of the build list, register by register.
+# the RTL of the build list, guided by the synthesis stages. The macros come
+# from their Liberty files, because the stages do not define them.
 PNR_EQUIV = tools/pnr_equiv.sh
 
 # $(call GATE_SIM,TOP,TESTBENCH_LIST,FILES)
