@@ -57,33 +57,48 @@ module tg_disp_cursor
     return index;
   endfunction
 
-  // A ripple over all 33 bits misses the clock, so the sums are split at
-  // bit 17. The step is a power of two: either the low bits add and the
-  // upper bits take the carry, or the low bits stay and the upper bits add,
-  // and both upper results are formed beside the low sum.
-  localparam int LOW_W = 17;
-  localparam int HIGH_W = BOUND_W - LOW_W;
-
-  function automatic logic [BOUND_W-1:0] step_add(input logic [BOUND_W-1:0] value,
-                                                  input logic [BOUND_W-1:0] amount);
-    logic [LOW_W:0] low;
-    logic [HIGH_W-1:0] high_add;
-    logic [HIGH_W-1:0] high_inc;
-    low      = {1'b0, value[LOW_W-1:0]} + {1'b0, amount[LOW_W-1:0]};
-    high_add = value[BOUND_W-1:LOW_W] + amount[BOUND_W-1:LOW_W];
-    high_inc = value[BOUND_W-1:LOW_W] + HIGH_W'(1);
-    if (amount[BOUND_W-1:LOW_W] != '0) begin
-      return {high_add, value[LOW_W-1:0]};
+  // The step is zero or a power of two and the mask holds the bits below
+  // it, so the sum flips the bits from the step up to the first zero of the
+  // key above it. Each carry is a prefix AND in log2(BOUND_W) levels,
+  // because an adder built as a ripple chain misses the clock.
+  function automatic logic [BOUND_W-1:0] prefix_and(input logic [BOUND_W-1:0] value);
+    logic [BOUND_W-1:0] result;
+    result = value;
+    for (int span = 1; span < BOUND_W; span = span * 2) begin
+      for (int b = BOUND_W - 1; b >= span; b--) begin
+        result[b] = result[b] & result[b-span];
+      end
     end
-    return {low[LOW_W] ? high_inc : value[BOUND_W-1:LOW_W], low[LOW_W-1:0]};
+    return result;
   endfunction
+
+  function automatic logic [BOUND_W-1:0] prefix_or(input logic [BOUND_W-1:0] value);
+    logic [BOUND_W-1:0] result;
+    result = value;
+    for (int span = 1; span < BOUND_W; span = span * 2) begin
+      for (int b = BOUND_W - 1; b >= span; b--) begin
+        result[b] = result[b] | result[b-span];
+      end
+    end
+    return result;
+  endfunction
+
+  logic [BOUND_W-1:0] ones_below;
+  logic [BOUND_W-1:0] carry;
 
   // Both chunk-end updates take this one sum of flops, so the add has no
   // select in front of it.
-  assign last  = (left == LEFT_W'(1));
-  assign after = step_add(next, step);
-  assign state = cur_state;
-  assign run   = (cur_state == CUR_RUN);
+  assign ones_below = prefix_and({next[BOUND_W-2:0] | mask[BOUND_W-2:0], 1'b1});
+  assign carry      = prefix_or(step) & ones_below;
+  assign after      = next ^ carry;
+  assign last       = (left == LEFT_W'(1));
+  assign state      = cur_state;
+  assign run        = (cur_state == CUR_RUN);
+
+  // The range size is formed in halves split at bit 17 over two cycles,
+  // because a ripple over all 33 bits misses the clock.
+  localparam int LOW_W = 17;
+  localparam int HIGH_W = BOUND_W - LOW_W;
 
   logic [HIGH_W:0] high_diff;
 
