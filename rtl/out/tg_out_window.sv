@@ -195,36 +195,32 @@ module tg_out_window
   // A chunk's words form two lists, the even and the odd places of its
   // arrival order, so that the drain reads each list every second cycle and
   // no link read drives the next read address in its own cycle.
+
+  // Each field of the tail record takes one select, set by the stored flag
+  // and the list of the word, in place of a chain of selects per case,
+  // because the record drives both tail tables at a wide fan-out. A node's
+  // first word and every later word at an even place go to the even list.
+  logic even_store;
+
   always_comb begin
-    tail_now    = two_forward ? two_forward_tail : tail_read;
-    table_we    = two_valid && !two_head;
-    first_we    = 1'b0;
+    tail_now   = two_forward ? two_forward_tail : tail_read;
+    table_we   = two_valid && !two_head;
+    even_store = !two_flag || (tail_now.second && !tail_now.parity);
+
+    // First record for the first two words, links for the later ones
+    first_we    = table_we && !(two_flag && tail_now.second);
     first_wdata = {WIN_W'(0), two_word};
-    link_we     = 1'b0;
-    link_waddr  = tail_now.last0;
-    tail_write  = tail_now;
-    if (!two_flag) begin
-      first_we          = table_we;
-      tail_write.second = 1'b0;
-      tail_write.parity = 1'b1;
-      tail_write.last0  = two_word;
-      tail_write.last1  = '0;
-    end else if (!tail_now.second) begin
-      first_we          = table_we;
-      first_wdata       = {two_word, tail_now.last0};
-      tail_write.second = 1'b1;
-      tail_write.parity = 1'b0;
-      tail_write.last1  = two_word;
-    end else begin
-      link_we           = table_we;
-      tail_write.parity = !tail_now.parity;
-      if (tail_now.parity) begin
-        link_waddr       = tail_now.last1;
-        tail_write.last1 = two_word;
-      end else begin
-        tail_write.last0 = two_word;
-      end
+    if (two_flag && !tail_now.second) begin
+      first_wdata = {two_word, tail_now.last0};
     end
+    link_we    = table_we && two_flag && tail_now.second;
+    link_waddr = tail_now.parity ? tail_now.last1 : tail_now.last0;
+
+    // Tail record
+    tail_write.second = two_flag;
+    tail_write.parity = even_store;
+    tail_write.last0  = even_store ? two_word : tail_now.last0;
+    tail_write.last1  = !two_flag ? '0 : even_store ? tail_now.last1 : two_word;
   end
 
   logic                    load_now;
