@@ -67,7 +67,8 @@ host process follows every query, and tests hand it queries and wait for them.
 
 The host finds a query's slot by its tag in Q_STATE and consumes the output
 ring by OUT_PROD and OUT_CONS, normally, slowly (one line every 50 to 200
-cycles) or not at all, as the test sets per query. It reads completion records
+cycles), with a write of OUT_CONS at every poll even when no line is new, or
+not at all, as the test sets per query. It reads completion records
 from CMPL_PROD, advances CMPL_CONS and clears IRQ_STATUS. It checks that irq
 was raised for each record and that it falls once the status bit is cleared.
 
@@ -648,6 +649,21 @@ ring_starve        The sorted triangle listing of a random 50-vertex graph of 28
                    must equal the model within CTX_TOTAL times its run alone, doorbell to
                    record. The grouped query is then aborted and must end ABORTED, and the
                    next descriptor must take its slot
+reserve_drain      Rounds of two queries on a fresh random 50-vertex graph of 280 edges, whose
+                   listing below must take 8 lines or more, and a fresh relation of 3,000
+                   sources and 30,000 random edges, each round with a memory latency range
+                   drawn within 120 to 200 cycles, the slots reused. The ordered sorted
+                   triangle listing of the graph (reserve_drain_grouped: grouped form,
+                   reserve_drain_tuple: tuple form) fills its ring of 4 lines and waits there
+                   4,000 cycles. The pairs of the relation are then listed unordered in tuple
+                   form on a ring of 4 lines that the host never drains, and 6,000 cycles after
+                   their third line the host drains the first ring, writing its OUT_CONS with
+                   its OUT_PROD at every poll. The ordered listing must equal the model, in
+                   order, within 150,000 cycles of the drain, or the round fails with its
+                   slot's Q_STATE, its lines and the cycles since its last line. The pair
+                   listing is then aborted and must end ABORTED with the count of the tuples it
+                   wrote completely, each a result of the model. The test runs twelve rounds,
+                   or the number that ``+ROUNDS`` gives
 write_error_flush  The sorted triangle listing of a random 30-vertex graph in tuple form, of
                    five to eight lines ending on a partial one, with SLVERR on the last line,
                    written at the flush, and on line 2. Each must end WRITE_ERROR with
@@ -684,8 +700,8 @@ lane1     Every test above balance except grouped_hub and forms4, regs with
           ordered_splits, ordered_count, ordered_fair, ordered_held_kill,
           ordered_splits, ordered_count, ordered and window_kill with ROOT_AHEAD
           set to 1, ring_carry, merge_return, ring_starve (also grouped),
-          write_error_flush, write_error_limit, record_late_reads, pair_dup
-          (also packed) and the reset_one tests
+          reserve_drain (grouped and tuple), write_error_flush, write_error_limit,
+          record_late_reads, pair_dup (also packed) and the reset_one tests
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
           ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
           split_last_key (also ordered), split_clique_line, split_register,
@@ -713,9 +729,9 @@ ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_splits, ordered_count and ordered_held_kill
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry,
           reset with ``+STRICT_RESET``, pair_dup (also packed) and the reset_one tests
-pnr       from_x, ring_starve (also grouped), write_error_flush, write_error_limit,
-          record_late_reads, pair_dup (also packed) and the reset_one tests, the
-          build of the layout run in RTL
+pnr       from_x, ring_starve (also grouped), reserve_drain (grouped and tuple),
+          write_error_flush, write_error_limit, record_late_reads, pair_dup (also
+          packed) and the reset_one tests, the build of the layout run in RTL
 ========= ==================================================================================
 
 The lines of the hand-over, stream port, read port, datasheet, reorder
@@ -762,6 +778,9 @@ ring_carry        dv/top/tests.list top_lane1_ring_carry, top_default_ring_carry
 merge_return      dv/top/tests.list top_lane1_merge_return, top_lane2_merge_return
 ring_starve       dv/top/tests.list top_pnr_ring_starve, top_pnr_ring_starve_grouped,
                                     top_lane1_ring_starve, top_lane1_ring_starve_grouped
+reserve_drain     dv/top/tests.list top_pnr_reserve_drain_grouped, top_pnr_reserve_drain_tuple,
+                                    top_lane1_reserve_drain_grouped,
+                                    top_lane1_reserve_drain_tuple, all four known failures
 write_error_flush dv/top/tests.list top_pnr_write_error_flush, top_lane1_write_error_flush,
                                     top_default_write_error_flush
 write_error_limit dv/top/tests.list top_pnr_write_error_limit, top_lane1_write_error_limit,

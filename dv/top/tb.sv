@@ -129,6 +129,7 @@ module tb;
   localparam int CONSUME_NORMAL = 0;
   localparam int CONSUME_SLOW = 1;
   localparam int CONSUME_NONE = 2;
+  localparam int CONSUME_EVERY = 3;
 
   // ==========================================================================
   // Clock, reset and the block
@@ -1027,7 +1028,7 @@ module tb;
       upto = queries[index].cons + 1;
       repeat ($urandom_range(200, 50)) @(posedge clk);
     end
-    if (upto == queries[index].cons) return;
+    if (upto == queries[index].cons && queries[index].consume != CONSUME_EVERY) return;
     take_lines(index, upto);
     reg_write(slot_reg(slot, SLOT_OUT_CONS), queries[index].cons[31:0]);
   endtask
@@ -1502,6 +1503,7 @@ module tb;
         else if (status_test(test)) run_status_test(test);
         else if (pair_test(test)) run_pair_test(test);
         else if (reset_test(test)) run_reset_test(test);
+        else if (reserve_test(test)) run_reserve_test(test);
         else run_sequence(test);
     endcase
 
@@ -1517,5 +1519,6 @@ module tb;
   `include "tg_tb_status_tests.svh"
   `include "tg_tb_pair_tests.svh"
   `include "tg_tb_reset_tests.svh"
+  `include "tg_tb_reserve_tests.svh"
 
 endmodule
