@@ -2424,6 +2424,41 @@ top_lane1_stream_port3          Pass   One burst of two to seven lines on port 3
                                        round
 =============================== ====== ======================================================
 
+The reserve_drain tests of section 3 were added on this tree, whose
+dispatcher keeps an idle context for each active slot that holds no context
+and still has root work. Each line was run once in the simulator on its own
+seed, and all four fail. They are listed as known failures. In every round
+that fails, the ordered listing writes no line or a few lines after the
+drain and then none for 150,000 cycles, with Q_STATE at 2. Once the pair
+listing is aborted it completes OK with the model's results. The pair
+listing ended ABORTED with 32 tuples in four lines in every round. The
+results are given below, with cycles counted from the drain.
+
+================================ ======== =============================================
+Test                             Rounds   Measured
+                                 missed
+================================ ======== =============================================
+top_pnr_reserve_drain_grouped    12 of 12 No line after the drain. Completed 9,747 to
+                                          11,962 cycles after the abort (290 s)
+top_pnr_reserve_drain_tuple      5 of 12  2 to 7 lines after the drain (rounds 2, 4,
+                                          8, 10 and 11). The other rounds completed
+                                          22,587 to 35,788 cycles after the drain
+                                          (217 s)
+top_lane1_reserve_drain_grouped  11 of 12 No line after the drain. Round 3 completed
+                                          16,656 cycles after the drain (221 s)
+top_lane1_reserve_drain_tuple    10 of 12 0 to 6 lines after the drain. Rounds 1 and
+                                          11 completed 37,222 and 36,944 cycles after
+                                          the drain (204 s)
+================================ ======== =============================================
+
+The two pnr lines also built and ran in Verilator with ``make
+test-verilator``, and each stopped at the error of its first round. The
+same tests were run on the default build outside the lists, with three
+rounds each, and missed all three (the grouped listing wrote one line after
+the drain, the tuple listing 6 to 12). If a round of
+top_pnr_reserve_drain_tuple fails as often as in this run, the line passes
+with the fault present in fewer than one run in a hundred.
+
 11 Mutants
 ==========
 
