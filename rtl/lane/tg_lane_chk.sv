@@ -66,6 +66,24 @@ module tg_lane_chk
     input logic [ KEY_W-1:0] p2_last_a,
     input logic [ KEY_W-1:0] p2_first_b,
 
+    // bound check of a binding at P3
+    input logic                                                        p3_valid,
+    input op_e                                                         p3_op,
+    input logic   [    QID_W-1:0]                                      p3_query,
+    input logic   [  LEVEL_W-1:0]                                      p3_depth,
+    input logic   [MAX_OPENS-1:0]                                      p3_open_live,
+    input logic   [MAX_OPENS-1:0][   BOUND_W-1:0]                      p3_open_n,
+    input logic   [  LEVEL_W-1:0]                                      p3_target_depth,
+    input logic   [   ATOM_W-1:0]                                      p3_target_atom,
+    input logic   [    POS_W-1:0]                                      p3_target_e,
+    // Only the relation fields of the variable records are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input var_t   [  QUERIES-1:0][    DEPTHS-1:0]                      plan_var,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic   [  QUERIES-1:0][    DEPTHS-1:0][OPEN_CNT_W-1:0]      open_n,
+    input logic   [  QUERIES-1:0][    DEPTHS-1:0][ MAX_OPENS-1:0][LEVEL_W-1:0] open_depth,
+    input logic   [  QUERIES-1:0][    DEPTHS-1:0][ MAX_OPENS-1:0][ ATOM_W-1:0] open_atom,
+
     // step datapath at write-back
     input logic                       p5_valid,
     input op_e                        p5_op,
@@ -283,6 +301,41 @@ module tg_lane_chk
   else $error("hand-over beat of kind %0d at depth %0d atom %0d holds unknown bits: %h",
               $sampled(hand_beat.kind), $sampled(hand_beat.depth), $sampled(hand_beat.atom),
               $sampled(hand_beat.body));
+
+  // ==========================================================================
+  // Bound checks of a binding and of an opened list
+  // ==========================================================================
+  // The sizes and ends of the relations that a binding opens are looked up at
+  // P1 and compared at P3, so at P3 they must still be those of the plan.
+  for (genvar i = 0; i < MAX_OPENS; i++) begin : g_open
+    logic               live;
+    logic [REL_W-1:0]   r;
+    logic [BOUND_W-1:0] n;
+
+    always_comb begin
+      live = (OPEN_CNT_W'(i) < open_n[p3_query][p3_depth]);
+      r    = plan_var[p3_query][open_depth[p3_query][p3_depth][i]]
+                 .atoms[open_atom[p3_query][p3_depth][i]].rel;
+      n    = rel[p3_query][r].n;
+    end
+
+    a_open_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        p3_valid && (p3_op == OP_BIND) |-> (p3_open_live[i] == live)
+                                           && (!live || (p3_open_n[i] == n)))
+    else $error("bound of open %0d at P3 is %0d against %0d of relation %0d", i,
+                $sampled(p3_open_n[i]), $sampled(n), $sampled(r));
+  end
+
+  logic [REL_W-1:0] target_rel;
+
+  assign target_rel = plan_var[p3_query][p3_target_depth].atoms[p3_target_atom].rel;
+
+  a_open_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p3_valid && (p3_op == OP_OPEN) |-> (p3_target_e == rel[p3_query][target_rel].e))
+  else $error("end of the opened list at P3 is %0d against %0d of relation %0d",
+              $sampled(p3_target_e), $sampled(rel[p3_query][target_rel].e), $sampled(target_rel));
 
   // ==========================================================================
   // Reads stay inside their list

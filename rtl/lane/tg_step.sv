@@ -95,6 +95,9 @@ module tg_step
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [ LINE_W-1:0]                                             p2_line_b;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       [MAX_OPENS-1:0]                                           p2_open_live;
+  logic       [MAX_OPENS-1:0][BOUND_W-1:0]                              p2_open_n;
+  logic       [MAX_OPENS-1:0][  POS_W-1:0]                              p2_open_e;
   seek_out_t                                                            seek_out;
   isect_out_t                                                           isect_out;
   logic                                                                 check_a_valid;
@@ -136,6 +139,9 @@ module tg_step
       .p2_target_depth(p2_target_depth),
       .p2_target_atom (p2_target_atom),
       .p2_line_b      (p2_line_b),
+      .p2_open_live   (p2_open_live),
+      .p2_open_n      (p2_open_n),
+      .p2_open_e      (p2_open_e),
       .seek_out       (seek_out),
       .isect_out      (isect_out),
       .check_a_valid  (check_a_valid),
@@ -276,6 +282,9 @@ module tg_step
   logic                                           p3_has_gt;
   logic     [     SLOT_W-1:0]                     p3_bind_slot;
   logic     [      KEY_W-1:0]                     p3_bind_key;
+  logic     [  MAX_OPENS-1:0]                     p3_open_live;
+  logic     [  MAX_OPENS-1:0][       BOUND_W-1:0] p3_open_n;
+  logic     [      POS_W-1:0]                     p3_target_e;
   logic     [           63:0]                     p3_off_lo;
   logic     [           63:0]                     p3_off_hi;
   logic     [LINE_ADDR_W-1:0]                     p3_open_line;
@@ -390,6 +399,9 @@ module tg_step
     // binding
     p3_bind_slot  <= bind_slot;
     p3_bind_key   <= p2_fr.cand[bind_slot];
+    p3_open_live  <= p2_open_live;
+    p3_open_n     <= p2_open_n;
+    p3_target_e   <= p2_open_e[p2.sub];
 
     // offsets
     p3_off_lo     <= p2.data[64*int'(open_slot)+:64];
@@ -457,12 +469,6 @@ module tg_step
   logic     [    BOUND_W-1:0]              p4_start_ub;
   logic                                    p4_merge_ok;
   logic     [      KEY_W-1:0]              p4_prior_key;
-
-  logic     [      QID_W-1:0]              p3_q;
-  logic     [    LEVEL_W-1:0]              p3_d;
-
-  assign p3_q = p3.query;
-  assign p3_d = p3.depth;
 
   // List lengths and positions left, high half chosen by the borrow of the
   // low half
@@ -577,22 +583,16 @@ module tg_step
     p4_bind_line <= LINE_ADDR_W'(p3_bind_key[KEY_W-1:3]);
     p4_bind_line1 <= LINE_ADDR_W'(p3_bind_key[KEY_W-1:3]) + LINE_ADDR_W'(1);
     for (int i = 0; i < MAX_OPENS; i++) begin
-      logic [REL_W-1:0] r;
-      r = plan_var[p3_q][open_depth[p3_q][p3_d][i]].atoms[open_atom[p3_q][p3_d][i]].rel;
-      p4_bind_out[i] <= (OPEN_CNT_W'(i) < open_n[p3_q][p3_d]) && ({1'b0, p3_bind_key} >= rel[p3_q][r].n);
+      p4_bind_out[i] <= p3_open_live[i] && ({1'b0, p3_bind_key} >= p3_open_n[i]);
     end
     p4_open_line  <= p3_open_line;
     p4_open_line1 <= p3_open_line1;
 
-    begin
-      logic [REL_W-1:0] r;
-      r = plan_var[p3_q][p3_target_depth].atoms[p3_target_atom].rel;
-      p4_off_lo <= p3_off_lo[POS_W-1:0];
-      p4_off_hi <= p3_off_hi[POS_W-1:0];
-      p4_off_bad   <= (p3_off_lo[63:POS_W] != '0) || (p3_off_hi[63:POS_W] != '0)
-                   || (p3_off_lo[POS_W-1:0] > p3_off_hi[POS_W-1:0]) || (p3_off_hi[POS_W-1:0] > rel[p3_q][r].e);
-      p4_off_empty <= (p3_off_lo[POS_W-1:0] == p3_off_hi[POS_W-1:0]);
-    end
+    p4_off_lo    <= p3_off_lo[POS_W-1:0];
+    p4_off_hi    <= p3_off_hi[POS_W-1:0];
+    p4_off_bad   <= (p3_off_lo[63:POS_W] != '0) || (p3_off_hi[63:POS_W] != '0)
+                 || (p3_off_lo[POS_W-1:0] > p3_off_hi[POS_W-1:0]) || (p3_off_hi[POS_W-1:0] > p3_target_e);
+    p4_off_empty <= (p3_off_lo[POS_W-1:0] == p3_off_hi[POS_W-1:0]);
 
     for (int i = 0; i < BLOCK_IDS; i++) begin
       p4_label_hit[i] <= p3_fr.lpend[i] && (p3_fr.cand[i][KEY_W-1:9] == p3_label_key);

@@ -32,6 +32,11 @@ module tg_step_frames
     output logic     [ ATOM_W-1:0] p2_target_atom,
     output logic     [ LINE_W-1:0] p2_line_b,
 
+    // relation sizes and ends of the lists that a binding opens
+    output logic [MAX_OPENS-1:0]              p2_open_live,
+    output logic [MAX_OPENS-1:0][BOUND_W-1:0] p2_open_n,
+    output logic [MAX_OPENS-1:0][  POS_W-1:0] p2_open_e,
+
     // compare units at P5
     output seek_out_t  seek_out,
     output isect_out_t isect_out,
@@ -297,6 +302,24 @@ module tg_step_frames
     p2_target_atom  <= p1_target_atom;
     p2_seek         <= p1_seek;
     p2_isect        <= p1_isect;
+  end
+
+  // Bounds of every opened list
+  // The relation size and end are looked up here, two stages ahead of their
+  // compares at P3, because the query and depth selects fan out over the
+  // whole plan.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < MAX_OPENS; i++) begin
+      logic [LEVEL_W-1:0] depth;
+      logic [ ATOM_W-1:0] atom;
+      logic [  REL_W-1:0] r;
+      depth = open_depth[p1.query][p1.depth][i];
+      atom  = open_atom[p1.query][p1.depth][i];
+      r     = plan_var[p1.query][depth].atoms[atom].rel;
+      p2_open_live[i] <= (OPEN_CNT_W'(i) < open_n[p1.query][p1.depth]);
+      p2_open_n[i]    <= rel[p1.query][r].n;
+      p2_open_e[i]    <= rel[p1.query][r].e;
+    end
   end
 
   // ==========================================================================
