@@ -237,6 +237,7 @@ module tg_ctx_sched
   logic                          donor_ready;
   logic                          fill_start;
   logic                          fill_keep;
+  logic       [CTX_PER_LANE-1:0] fill_hot;
 
   // W0 takes the item into the intake register. W1 checks it against the
   // registered controls and picks its context into alloc_sel, and the
@@ -290,10 +291,17 @@ module tg_ctx_sched
     if (intake_check) intake_ctx <= idle_index;
   end
 
-  assign fill_dead = (state[fill_ctx] == CTX_IDLE) || killed[fill_ctx];
+  // The recipient is tested through a one-hot copy of fill_ctx, which also
+  // drives a decoder in every context and would load this path.
+  always_comb begin
+    logic [CTX_PER_LANE-1:0] dead;
+    for (int c = 0; c < CTX_PER_LANE; c++) dead[c] = (state[c] == CTX_IDLE) || killed[c];
+    fill_dead = |(fill_hot & dead);
+  end
+
   // A beat waits for an empty slot rather than one that drains in this
   // cycle, so beat_ready does not depend on the line response.
-  assign beat_slot = !fill_drop && !fill_dead && !in_pipe[fill_ctx] && !slot_valid;
+  assign beat_slot = !fill_drop && !fill_dead && !(|(fill_hot & in_pipe)) && !slot_valid;
   assign work.beat_ready = running && fill_busy && (fill_drop || fill_dead || beat_slot);
   assign beat_take = work.beat_valid && work.beat_ready;
   assign beat_keep = beat_take && beat_slot;
@@ -378,6 +386,7 @@ module tg_ctx_sched
   always_ff @(posedge clk) begin
     if (intake_check) begin
       fill_ctx   <= idle_index;
+      fill_hot   <= idle_onehot;
       fill_query <= intake_item.query;
     end
     if (start_go) begin

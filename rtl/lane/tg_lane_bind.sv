@@ -95,6 +95,8 @@ bind tg_lane tg_lane_chk #(
     .send_go         (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SEND)),
     .work_beat_take  (u_ctx.u_sched.beat_take),
     .fill_busy       (u_ctx.fill_busy),
+    .fill_ctx        (u_ctx.fill_ctx),
+    .fill_hot        (u_ctx.u_sched.fill_hot),
     .split_go        (u_ctx.inj_go && (u_ctx.inj_op == tg_lane_pkg::OP_SPLIT)),
     .split_want      (u_ctx.inj_valid && (u_ctx.inj_op == tg_lane_pkg::OP_SPLIT)),
     .split_hold      (u_ctx.split_hold),

@@ -129,6 +129,8 @@ module tg_lane_chk
     input logic                               send_go,
     input logic                               work_beat_take,
     input logic                               fill_busy,
+    input logic       [       CTX_W-1:0]      fill_ctx,
+    input logic       [CTX_PER_LANE-1:0]      fill_hot,
     input logic                               split_go,
     input logic                               split_want,
     input logic       [CTX_PER_LANE-1:0]      split_hold,
@@ -638,6 +640,12 @@ module tg_lane_chk
   a_fill_beats :
   assert property (@(posedge clk) disable iff (!rst_n) work_beat_take |-> fill_busy)
   else $error("hand-over beat taken with no split item");
+
+  a_fill_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_busy |-> (fill_hot == (CTX_PER_LANE'(1) << fill_ctx)))
+  else $error("one-hot recipient %h does not match recipient %0d", $sampled(fill_hot),
+              $sampled(fill_ctx));
 
   a_split_donor_between :
   assert property (
