@@ -349,6 +349,11 @@ remainder, counted from the first position of the driver's current block),
 the first probes of a gallop, the relation size compares of a binding, the
 offset checks and the label bit selects. Each stage holds at most
 one 32-bit add or compare in series, apart from the 40-bit position adds.
+The relation size and end of every list that a binding opens are looked up
+at P1 and registered, so that the query and depth selects, which fan out over
+the whole plan, end two stages before their compares at P3. A plan does not
+change while the lane holds work of its query (a_plan_quiet), so the early
+lookup reads the same records as one at P3 would.
 
 Because every frame RAM is read at PR and written at P6, and a context has one
 operation in flight, a read never meets a write of the same context. The
@@ -1404,6 +1409,9 @@ a_split_fill_kill      A recipient filled within the lane is not stopped before 
 a_hand_last_key        At a recipient's start, every handed position that it compares again (section 12.4) lies at its list's begin, carries its last key, or is the atom of the PRIOR that the start issues, and every other atom of a HALF or REST that has no last key sits at a two-atom leaf at the position of its donor's last merge return
 a_hand_returned        Every iterator beat of a HALF or REST sent to another lane without its last key is of the other atom of a two-atom leaf, at the position of the donor's last merge return
 a_fill_beats           A work beat is taken only after a split item
+a_fill_onehot          While a split item is filling, the scheduler's one-hot copy of the recipient names the same context as ``fill_ctx``
+a_open_bound           At P3 of a BIND, the open flag and relation size of every list that the binding opens equal those of the plan
+a_open_end             At P3 of an OPEN, the end registered for the opened list equals its relation's end in the plan
 a_seek_cost            With BLOCK_IDS = 16, the SEEK steps of one search read at most ``2*max(0, ceil(log2(g/16))) + 2`` lines
 a_found_kept           The operation after a FOUND reads its line from the pair buffer
 a_quiet_item           ``quiet[q]`` is low in the cycle after the lane took an item of q
@@ -1436,27 +1444,36 @@ unbuffered delay. The run gives the figures below.
 ============ ======= ========= ======= =============== ===============
 Top          Cells   Registers Macros  Estimate        Netlist
 ============ ======= ========= ======= =============== ===============
-tg_lane      271,700 63,490    138     54 ps           -178 ps
+tg_lane      378,856 86,508    152     56 ps           -133 ps
 ============ ======= ========= ======= =============== ===============
 
-The frame, scratch and pair buffer RAMs map to 138 register file macros of 64
-words by 64 bits: 21 for each of the six frame RAMs, 4 for the scratch RAM
-and 8 for the pair buffer. Every RAM has its own read enable and read address
+The frame, scratch and pair buffer RAMs map to 152 register file macros of 64
+words by 64 bits: 23 for each of the six frame RAMs, 4 for the scratch RAM
+and 10 for the pair buffer. Every RAM has its own read enable and read address
 register at PR and its own write enable and write address register at P6, so
-no register drives the pins of more than 21 macros.
+no register drives the pins of more than 23 macros.
 
-The estimate's latest path runs from the P3 record into the offset check at
-P4 in tg_step, with 54 ps to spare. The two worst register paths of the
-netlist report are listed below. Neither passes a pick, a charge or the kill.
+The estimate's latest path runs through the sum stage of the packed list
+decoder (tg_unpack_sum), with 56 ps to spare. The two worst register paths of
+the netlist report are listed below. Neither passes a pick, a charge or the
+kill.
 
 =============================================== ======== =====================================
 Path                                            Netlist  Unit
 =============================================== ======== =====================================
-P3 record into the offset check and binding     -178 ps  tg_step
-result at P4
-Query record of the plan table into the open    -170 ps  tg_step_frames
-depth and atom registers
+Depth of the P2 record into the bound trees of  -133 ps  tg_step
+a depth entry at P3
+Query of a context into the best donor of each  -130 ps  tg_lane_split
+query
 =============================================== ======== =====================================
+
+The run before the relation sizes and ends were looked up at P1 gave 24 ps
+by the estimate and -304 ps in the netlist. Its worst path ran from the query
+select of the P3 record, through 243 loads, into the relation size compare of
+a binding, and its next one from the hand-over recipient's index in the
+context scheduler, through the decoders of every context, into the local
+slot (-146 ps). The scheduler now reads the recipient's state through a
+one-hot copy of that index.
 
 Synthesis builds a sum only as fast as its estimate needs, so a 36-bit or
 40-bit sum left whole in one stage becomes a ripple of full adders close to
@@ -1466,9 +1483,12 @@ positions left of the iterator and the driver in tg_step are therefore formed
 in registered halves of 18 or 20 bits. No path of tg_seek, of the split scan
 or of the write-back is among the 30 worst endpoints of the netlist, the last
 of which has -129 ps. The netlist figures of the step datapath move by 100 ps
-and more from run to run. In the netlist the worst input path (the stream
-line valid into the boundary buffer) has 116 ps to spare, and the worst
-output path (the result queue to ``result.result``) has 270 ps.
+and more from run to run. In the netlist the worst input path misses by
+23 ps: the hand-over beat valid into the data register of the boundary skid
+buffer, whose load enable drives every bit of the beat through one
+unbuffered net of 259 loads. It had at least 96 ps to spare in the two runs
+before, with the same RTL of tg_lane_port and tg_skid. The worst output path
+(the result queue to ``result.result``) has 225 ps.
 
 The equivalence reference that synthesis writes for tg_lane from the default
 and the pnr build lists holds no x. Every case and select has a defined value
