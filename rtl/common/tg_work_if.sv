@@ -14,11 +14,12 @@ interface tg_work_if
   logic [SPLIT_BEAT_W-1:0] beat_data;
   logic [CTX_CNT_W-1:0]    idle;
   logic                    busy;
+  logic [QUERIES-1:0]      holding;
 
   modport disp (output item_valid, item, beat_valid, beat_last, beat_data,
-                input  item_ready, beat_ready, idle, busy);
+                input  item_ready, beat_ready, idle, busy, holding);
   modport lane (input  item_valid, item, beat_valid, beat_last, beat_data,
-                output item_ready, beat_ready, idle, busy);
+                output item_ready, beat_ready, idle, busy, holding);
   modport mon  (input  item_valid, item, item_ready, beat_valid, beat_ready, beat_last, beat_data,
-                idle, busy);
+                idle, busy, holding);
 endinterface

@@ -648,25 +648,32 @@ module tg_ctx
   end
 
   logic [CTX_CNT_W-1:0] idle_count;
+  logic                 item_take;
+  logic                 item_held;
 
   always_comb begin
     idle_count = '0;
     for (int c = 0; c < CTX_PER_LANE; c++) idle_count += CTX_CNT_W'(state[c] == CTX_IDLE);
   end
 
+  // Items counted busy
+  assign item_take = work.item_valid && work.item_ready;
+  assign item_held = intake_wait || (|alloc_sel);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      work.idle <= '0;
-      work.busy <= 1'b0;
-      quiet     <= '1;
+      work.idle    <= '0;
+      work.busy    <= 1'b0;
+      work.holding <= '0;
+      quiet        <= '1;
     end else begin
       // An item counts as a busy context from the cycle after it is taken,
       // while it waits in the intake register, as the dispatcher's reserve
       // accounting expects. A recipient filled within the lane counts as idle
       // until its donor is released, because the dispatcher holds it reserved
       // until the reply.
-      work.idle <= idle_count - CTX_CNT_W'(work.item_valid && work.item_ready)
-                 - CTX_CNT_W'(intake_wait) - CTX_CNT_W'(|alloc_sel) + CTX_CNT_W'(|copying);
+      work.idle <= idle_count - CTX_CNT_W'(item_take) - CTX_CNT_W'(intake_wait)
+                 - CTX_CNT_W'(|alloc_sel) + CTX_CNT_W'(|copying);
       work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
       for (int q = 0; q < QUERIES; q++) begin
         logic holds;
@@ -674,6 +681,10 @@ module tg_ctx
         for (int c = 0; c < CTX_PER_LANE; c++) begin
           holds |= (state[c] != CTX_IDLE) && (query[c] == QID_W'(q));
         end
+        // Holding reads the same contexts and items as idle, because the
+        // dispatcher's reserve relies on both moving in the same cycle.
+        work.holding[q] <= holds || (item_take && (work.item.query == QID_W'(q)))
+                        || (item_held && (intake_item.query == QID_W'(q)));
         quiet[q] <= !holds && !res_queued[q] && !window_busy[q]
                  && !(work.item_valid && work.item_ready && (work.item.query == QID_W'(q)))
                  && !(intake_valid && (intake_item.query == QID_W'(q)))

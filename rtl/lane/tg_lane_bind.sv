@@ -127,7 +127,9 @@ bind tg_lane tg_lane_chk #(
     .req             (line.req),
     .res_valid       (result.valid),
     .res_ready       (result.ready),
-    .res             (result.result)
+    .res             (result.result),
+    .holding         (work.holding),
+    .intake_wait     (u_ctx.intake_wait)
 );
 
 bind tg_lane tg_lane_window_chk u_window_chk (

@@ -159,7 +159,11 @@ module tg_lane_chk
     input line_req_t req,
     input logic      res_valid,
     input logic      res_ready,
-    input result_t   res
+    input result_t   res,
+
+    // holding flags
+    input logic [QUERIES-1:0] holding,
+    input logic               intake_wait
 );
 
   // ==========================================================================
@@ -772,5 +776,30 @@ module tg_lane_chk
   cover property (
     @(posedge clk) disable iff (!rst_n) send_passed || (start_valid && (start_passed != '0))
   );
+
+  // ==========================================================================
+  // Holding flags
+  // ==========================================================================
+  // An item counts busy in idle from the cycle after its handshake, through
+  // its wait and check in the intake register, until its context takes it.
+  logic [QUERIES-1:0] holding_expect;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUERIES; q++) begin
+      logic holds;
+      holds = (item_take && (item_query == QID_W'(q)))
+           || ((intake_wait || (alloc_sel != '0)) && (intake_query == QID_W'(q)));
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        holds |= (ctx_state[c] != CTX_IDLE) && (ctx_query[c] == QID_W'(q));
+      end
+      holding_expect[q] <= holds;
+    end
+  end
+
+  a_holding :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
+      holding == holding_expect)
+  else $error("holding %b, expected %b from the contexts and items of the cycle before", holding,
+              holding_expect);
 
 endmodule

@@ -147,6 +147,7 @@ module tg_lane_port
   assign work.item_ready    = work_in.item_ready;
   assign work.idle          = work_in.idle;
   assign work.busy          = work_in.busy;
+  assign work.holding       = work_in.holding;
 
   tg_skid #(
       .WIDTH(1 + SPLIT_BEAT_W)
