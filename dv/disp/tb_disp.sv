@@ -52,9 +52,11 @@ module tb_disp;
   // A context runs one unit of work a cycle, unless its query is held, and
   // sends its finish when the work is done. A donor context gives half of
   // what it has left to a split. A lane counts a context busy from the cycle
-  // after the handshake. A split within the donor's lane takes an idle
-  // context at once and sends no beats, and the lane counts that context as
-  // idle until the second cycle after its reply, as tg_lane does.
+  // after the handshake, and holding shows the context's query from the same
+  // cycle until the context is idle again. A split within the donor's lane
+  // takes an idle context at once and sends no beats, and the lane counts
+  // that context as idle until the second cycle after its reply, as tg_lane
+  // does, while holding shows it from the start.
   typedef enum int {
     CTX_IDLE,
     CTX_RUN,
@@ -90,6 +92,7 @@ module tb_disp;
   int ctx_left[LANES][CTX_PER_LANE];
   work_t ctx_item[LANES][CTX_PER_LANE];
   int idle_count[LANES];
+  logic [LANES-1:0][QUERIES-1:0] holding;
   donor_state_e don_state[LANES];
   split_req_t don_req[LANES];
   int don_timer[LANES];
@@ -126,6 +129,7 @@ module tb_disp;
     assign work[l].item_ready   = lane_ready[l];
     assign work[l].idle         = CTX_CNT_W'(idle_count[l]);
     assign work[l].busy         = (idle_count[l] != CTX_PER_LANE);
+    assign work[l].holding      = holding[l];
     assign work[l].beat_ready   = lane_beat_ready[l];
     assign lane_valid[l]        = work[l].item_valid;
     assign lane_item[l]         = work[l].item;
@@ -415,6 +419,7 @@ module tb_disp;
       end
       finish_queue.delete();
       group_queue.delete();
+      holding         <= '0;
       lane_ready      <= '0;
       lane_beat_ready <= '0;
       req_ready       <= '0;
@@ -533,13 +538,17 @@ module tb_disp;
         req_ready[l]       <= (don_state[l] == DON_IDLE) && ($urandom_range(99) < req_ready_pct);
         for (int q = 0; q < QUERIES; q++) begin
           int most;
-          most = 0;
+          bit holds;
+          most  = 0;
+          holds = 1'b0;
           for (int c = 0; c < CTX_PER_LANE; c++) begin
             if (ctx_state[l][c] == CTX_RUN && int'(ctx_item[l][c].query) == q &&
                 ctx_left[l][c] > most) begin
               most = ctx_left[l][c];
             end
+            if (ctx_state[l][c] != CTX_IDLE && int'(ctx_item[l][c].query) == q) holds = 1'b1;
           end
+          holding[l][q] <= holds;
           splittable[l][q] <= !hold[q] && (most >= 2) && ($urandom_range(99) < advertise_pct);
           work_left[l][q] <= WORK_LOG_W'(floor_log2((most > 0) ? most : 1));
           donor_class[l][q] <= (ordered_q[q] && ($urandom_range(
