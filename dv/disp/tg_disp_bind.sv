@@ -5,8 +5,7 @@
 bind tg_disp tg_disp_chk #(
     .LIVE_W(LIVE_W),
     .IDLE_W(IDLE_W),
-    .ID_W  (SPLIT_ID_W),
-    .LEFT_W(LEFT_W)
+    .ID_W  (SPLIT_ID_W)
 ) u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -63,8 +62,14 @@ bind tg_disp tg_disp_chk #(
     .rec_busy          (rec_busy),
     .best_near         (best_near),
     .pass_block        (pass_block),
-    .cur_left          (cur_left),
-    .ending            (ending),
+    .holding_in        (holding_in),
     .reserve_want      (u_free.wants),
-    .reserve_free      (u_free.free_now)
+    .reserve_free      (u_free.free_now),
+    .free_sum          (u_free.free_sum),
+    .drop              (drop),
+    .discard           (discard),
+    .handover_query    (handover_query),
+    .rel_back          (rel_back),
+    .rel_query         (rel_query),
+    .own_back          (own_back)
 );

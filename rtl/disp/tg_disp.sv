@@ -72,10 +72,12 @@ module tg_disp
   logic        [LANES-1:0][     QUERIES-1:0]                 splittable_in;
   logic        [LANES-1:0][     QUERIES-1:0][WORK_LOG_W-1:0] work_left_in;
   logic        [LANES-1:0][     QUERIES-1:0][           1:0] near_in;
+  logic        [LANES-1:0][     QUERIES-1:0]                 holding_in;
 
   for (genvar l = 0; l < LANES; l++) begin : g_port
     assign item_ready[l]       = work[l].item_ready;
     assign idle_in[l]          = work[l].idle;
+    assign holding_in[l]       = work[l].holding;
     assign beat_ready[l]       = work[l].beat_ready;
     assign work[l].item_valid  = item_valid[l];
     assign work[l].item        = item[l];
@@ -254,9 +256,6 @@ module tg_disp
   logic [QUERIES-1:0]              root_handout_r;
   logic [QUERIES-1:0]              bound_ok;
   logic [QUERIES-1:0]              split_mode;
-  logic [QUERIES-1:0]              held;
-  logic [QUERIES-1:0]              handout_r;
-  logic [QUERIES-1:0]              ending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -280,30 +279,6 @@ module tg_disp
     for (int q = 0; q < QUERIES; q++) begin
       bound_ok[q]   = !ordered[q] || (root_handout_r[q] ? room_two[q] : room_one[q]);
       split_mode[q] = (cur_left[q] == '0) || !bound_ok[q];
-      held[q]       = cur_run[q] && (cur_left[q] != '0) && !bound_ok[q];
-    end
-  end
-
-  // A held-back query that no lane advertises for a split can free every
-  // context while its chunks wait to be committed, so its slot keeps a
-  // reserve until its next hand-out. A held-back query with donors is left
-  // out, because it would take the reserve for its own splits. A stalled
-  // query keeps none, because its contexts may never free. The flag is a
-  // register and is cleared from the registered hand-out, which keeps it off
-  // the hand-out decision.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      handout_r <= '0;
-      ending    <= '0;
-    end else begin
-      handout_r <= handout;
-      for (int q = 0; q < QUERIES; q++) begin
-        logic advertised;
-        advertised = 1'b0;
-        for (int l = 0; l < LANES; l++) advertised |= splittable_r[l][q];
-        ending[q] <= active[q] && !stop[q] && !stalled_r[q] && (cur_left[q] != '0) &&
-            ((held[q] && !advertised) || (ending[q] && !handout_r[q]));
-      end
     end
   end
 
@@ -509,6 +484,25 @@ module tg_disp
   logic [  LANES-1:0]             target_hot;
   logic [QUERIES-1:0][LANES-1:0]  donor_hot;
   logic [QUERIES-1:0]             own_query;
+  logic [QUERIES-1:0]             holding_r;
+
+  // Slots holding a context, in a lane or an item register. The OR is
+  // registered once and the free count twice, so a slot whose last context
+  // turns idle enters the reserve a cycle before that context counts as free.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holding_r <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic holds;
+        holds = 1'b0;
+        for (int l = 0; l < LANES; l++) begin
+          holds |= holding_in[l][q] || (item_valid[l] && (item[l].query == QID_W'(q)));
+        end
+        holding_r[q] <= holds;
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -522,9 +516,7 @@ module tg_disp
   tg_disp_free #(
       .IDLE_W(IDLE_W),
       .FREE_W(FREE_W),
-      .QSEL_W(QSEL_W),
-      .LIVE_W(LIVE_W),
-      .LEFT_W(LEFT_W)
+      .QSEL_W(QSEL_W)
   ) u_free (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -540,12 +532,7 @@ module tg_disp
       .item_root  (item_root),
       .rel_back   (rel_back),
       .own_back   (own_back),
-      .active     (active),
-      .killed     (killed),
-      .live       (live),
-      .ending     (ending),
-      .cur_run    (cur_run),
-      .cur_left   (cur_left),
+      .holding    (holding_r),
       .resv       (resv),
       .avail      (avail),
       .reserve_ok (reserve_ok),

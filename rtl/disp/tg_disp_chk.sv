@@ -7,8 +7,7 @@ module tg_disp_chk
 #(
     parameter int LIVE_W = CTX_TOTAL_W + 2,
     parameter int IDLE_W = CTX_CNT_W,
-    parameter int ID_W   = $clog2(CTX_TOTAL),
-    parameter int LEFT_W = $clog2(4 * CTX_TOTAL) + 2
+    parameter int ID_W   = $clog2(CTX_TOTAL)
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -69,10 +68,16 @@ module tg_disp_chk
     input logic [QUERIES-1:0]                              pass_block,
 
     // Reserve rule
-    input logic [QUERIES-1:0][          LEFT_W-1:0]        cur_left,
-    input logic [QUERIES-1:0]                              ending,
+    input logic [  LANES-1:0][QUERIES-1:0]                 holding_in,
     input logic [QUERIES-1:0]                              reserve_want,
-    input logic [ CTX_TOTAL_W+1:0]                         reserve_free
+    input logic [ CTX_TOTAL_W+1:0]                         reserve_free,
+    input logic [ CTX_TOTAL_W+1:0]                         free_sum,
+    input logic [  LANES-1:0]                              drop,
+    input logic [  LANES-1:0]                              discard,
+    input logic [  LANES-1:0][  QID_W-1:0]                 handover_query,
+    input logic [  LANES-1:0]                              rel_back,
+    input logic [    QID_W-1:0]                            rel_query,
+    input logic [  LANES-1:0]                              own_back
 );
 
   // ==========================================================================
@@ -421,33 +426,130 @@ module tg_disp_chk
     a_pass_split :
     assert property (@(posedge clk) disable iff (!rst_n) split_handout[q] |-> !pass_block[q])
     else $error("%m: query %0d split while passed to another query", q);
-
-    // Held at the bound with the output free and no lane advertising it, the
-    // slot's last chunks are ending from the next cycle. The registered base
-    // is never above the one the dispatcher's limit was made from, so this
-    // hold implies its own.
-    logic advertised;
-
-    always_comb begin
-      advertised = 1'b0;
-      for (int l = 0; l < LANES; l++) advertised |= splittable_r[l][q];
-    end
-
-    a_ending_set :
-    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
-        active[q] && !stop[q] && !stalled_r[q] && ordered[q] && cur_run[q] && (cur_left[q] != '0) &&
-        !advertised && ({1'b0, cur_chunk[q]} >= limit) |=> ending[q])
-    else $error("%m: query %0d held back with its output free and no reserve kept", q);
-
-    a_ending_stalled :
-    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid)) stalled_r[q] |=> !ending[q])
-    else $error("%m: query %0d keeps a reserve while its output is stalled", q);
-
-    a_ending_counted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ending[q] && active[q] && !stop[q] && (cur_left[q] != '0) |-> reserve_want[q])
-    else $error("%m: query %0d ends its last chunks outside the reserve", q);
   end
+
+  // ==========================================================================
+  // Reserve rule
+  // ==========================================================================
+  // Bit n of settled is low in the first n + 1 cycles after reset. The free
+  // count starts from zero and follows the lanes' idle counts two cycles
+  // late, so the cover check waits for bit 2.
+  logic [2:0] settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n ? {settled[1:0], 1'b1} : '0;
+  end
+
+  // Slots that held a context in the last cycle
+  logic [QUERIES-1:0] held_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_last <= '0;
+    end else begin
+      for (int q = 0; q < QUERIES; q++) begin
+        logic holds;
+        holds = 1'b0;
+        for (int l = 0; l < LANES; l++) begin
+          holds |= holding_in[l][q] || (item_valid[l] && (item[l].query == QID_W'(q)));
+        end
+        held_last[q] <= holds;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_reserve_exact
+    a_reserve_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) reserve_want[q] == !held_last[q])
+    else
+      $error(
+          "%m: query %0d counted in the reserve %0b, held a context %0b",
+          q,
+          $sampled(reserve_want[q]),
+          $sampled(held_last[q])
+      );
+  end
+
+  // Reserved split targets per query, counted as the lanes' reserved counts
+  // are: a request adds one from the next cycle, and the split item's take,
+  // drop or discard, a refusal's release and the own-lane return of the
+  // cycle before each remove one.
+  logic [      LANES-1:0]                  own_back_r;
+  logic [      LANES-1:0][      QID_W-1:0] own_query_r;
+  logic [    QUERIES-1:0][CTX_TOTAL_W+1:0] targets;
+  logic [CTX_TOTAL_W+1:0]                  targets_all;
+  logic [CTX_TOTAL_W+1:0]                  resv_all;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_back_r <= '0;
+      targets    <= '0;
+    end else begin
+      own_back_r <= own_back;
+      for (int l = 0; l < LANES; l++) own_query_r[l] <= req[l].query;
+      for (int q = 0; q < QUERIES; q++) begin
+        logic [CTX_TOTAL_W+1:0] used;
+        used = '0;
+        for (int l = 0; l < LANES; l++) begin
+          used += (CTX_TOTAL_W + 2)'(item_valid[l] && (item_ready[l] || drop[l]) &&
+                                     item[l].split && (item[l].query == QID_W'(q)));
+          used += (CTX_TOTAL_W + 2)'(discard[l] && (handover_query[l] == QID_W'(q)));
+          used += (CTX_TOTAL_W + 2)'(rel_back[l] && (rel_query == QID_W'(q)));
+          used += (CTX_TOTAL_W + 2)'(own_back_r[l] && (own_query_r[l] == QID_W'(q)));
+        end
+        targets[q] <= targets[q] + (CTX_TOTAL_W + 2)'(split_handout[q]) - used;
+      end
+    end
+  end
+
+  always_comb begin
+    targets_all = '0;
+    resv_all    = '0;
+    for (int q = 0; q < QUERIES; q++) targets_all += targets[q];
+    for (int l = 0; l < LANES; l++) resv_all += (CTX_TOTAL_W + 2)'(resv[l]);
+  end
+
+  a_reserve_targets :
+  assert property (@(posedge clk) disable iff (!rst_n) targets_all == resv_all)
+  else
+    $error(
+        "%m: %0d split targets counted per query, %0d reserved in the lanes",
+        $sampled(targets_all),
+        $sampled(resv_all)
+    );
+
+  // The free contexts cover every slot that held no context in the last
+  // cycle, except a slot whose root item was handed out in the last cycle or
+  // whose split target is reserved, because a context is already set aside
+  // for it.
+  logic [    QUERIES-1:0] root_handout_r;
+  logic [CTX_TOTAL_W+1:0] reserve_need;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      root_handout_r <= '0;
+    end else begin
+      root_handout_r <= root_handout;
+    end
+  end
+
+  always_comb begin
+    reserve_need = '0;
+    for (int q = 0; q < QUERIES; q++) begin
+      if (!held_last[q] && !root_handout_r[q] && (targets[q] == '0)) begin
+        reserve_need += 1'b1;
+      end
+    end
+  end
+
+  a_reserve_covered :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(settled[2]))
+      !free_sum[CTX_TOTAL_W+1] && (free_sum >= reserve_need))
+  else
+    $error(
+        "%m: %0d free contexts for %0d slots in the reserve", $signed($sampled(free_sum)),
+        $sampled(reserve_need)
+    );
 
   // Every hand-out leaves a free context for each other slot in the reserve
   for (genvar q = 0; q < QUERIES; q++) begin : g_reserve

@@ -7,9 +7,7 @@ module tg_disp_free
 #(
     parameter int IDLE_W = 6,
     parameter int FREE_W = 10,
-    parameter int QSEL_W = 2,
-    parameter int LIVE_W = 10,
-    parameter int LEFT_W = 12
+    parameter int QSEL_W = 2
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
@@ -31,12 +29,7 @@ module tg_disp_free
     input  logic       [  LANES-1:0]                             own_back,
 
     // Query state
-    input  logic       [QUERIES-1:0]                             active,
-    input  logic       [QUERIES-1:0]                             killed,
-    input  logic       [QUERIES-1:0][    LIVE_W-1:0]             live,
-    input  logic       [QUERIES-1:0]                             ending,
-    input  logic       [QUERIES-1:0]                             cur_run,
-    input  logic       [QUERIES-1:0][    LEFT_W-1:0]             cur_left,
+    input  logic       [QUERIES-1:0]                             holding,
     input  logic       [  LANES-1:0][   QUERIES-1:0][WORK_LOG_W-1:0] work_left_r,
     input  logic       [QUERIES-1:0][    LANE_W-1:0]             best_donor,
 
@@ -145,16 +138,15 @@ module tg_disp_free
     end
   end
 
-  // Slots that are free, active without a context or ending their last
-  // chunks each keep one context back, so a query that holds every context
-  // cannot starve a later or a held-back one.
+  // Every slot that holds no context keeps one back, whatever its state, so
+  // a query that holds every other context cannot starve a later query or
+  // one that gave up its last context.
   always_comb begin
     free_now = free_r - FREE_W'(issue_r);
     reserve  = '0;
     for (int q = 0; q < QUERIES; q++) begin
-      wants[q] = !active[q] || (!killed[q] && ((live[q] == '0) || ending[q]) &&
-          (!cur_run[q] || (cur_left[q] != '0)));
-      reserve = reserve + (QSEL_W + 2)'(wants[q]);
+      wants[q] = !holding[q];
+      reserve  = reserve + (QSEL_W + 2)'(wants[q]);
     end
     for (int q = 0; q < QUERIES; q++) begin
       reserve_ok[q] = !free_now[FREE_W-1] && (free_now > FREE_W'(reserve) - FREE_W'(wants[q]));
