@@ -88,6 +88,7 @@ module tb_disp;
   int req_ready_pct;
   int beat_ready_pct;
   bit hold[QUERIES];
+  bit finish_hold[QUERIES];
   ctx_state_e ctx_state[LANES][CTX_PER_LANE];
   int ctx_left[LANES][CTX_PER_LANE];
   work_t ctx_item[LANES][CTX_PER_LANE];
@@ -164,6 +165,7 @@ module tb_disp;
   int                       splits_asked [QUERIES];
   int                       splits_taken [QUERIES];
   int                       root_items   [QUERIES];
+  int                       held_peak    [QUERIES];
   bit                       split_live   [QUERIES] [int];
   bit     [GROUP_SLOTS-1:0] group_busy   [QUERIES];
   int                       lane_items   [  LANES];
@@ -245,6 +247,7 @@ module tb_disp;
     end
     lane_items[l]++;
     held[q]++;
+    if (held[q] > held_peak[q]) held_peak[q] = held[q];
     ctx_item[l][c] = it;
     if (kill_seen[q]) begin
       $error("query %0d item taken after kill", q);
@@ -561,13 +564,21 @@ module tb_disp;
     end
   end
 
-  // One finish notice and one group slot return per cycle
+  // One finish notice and one group slot return per cycle. The notices of a
+  // query in finish_hold wait, as tg_out holds back a finish entry behind
+  // lines that wait for ring space.
   always @(posedge clk) begin
+    int pick;
     finish.valid            <= 1'b0;
     finish.group_free_valid <= 1'b0;
-    if (rst_n && finish_queue.size() != 0 && $urandom_range(3) != 0) begin
+    pick = -1;
+    foreach (finish_queue[i]) begin
+      if (pick < 0 && !finish_hold[finish_queue[i].query]) pick = i;
+    end
+    if (rst_n && pick >= 0 && $urandom_range(3) != 0) begin
       finish_t notice;
-      notice = finish_queue.pop_front();
+      notice = finish_queue[pick];
+      finish_queue.delete(pick);
       if (!killed_model[notice.query]) begin
         int q;
         q = int'(notice.query);
@@ -888,6 +899,29 @@ module tb_disp;
     end
   endtask
 
+  task automatic wait_held(int q, int contexts, int limit);
+    int waited;
+    waited = 0;
+    while (held[q] != contexts && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (held[q] != contexts) begin
+      $error("query %0d holds %0d contexts after %0d cycles, expected %0d", q, held[q], limit,
+             contexts);
+      errors++;
+    end
+  endtask
+
+  // The query reached exactly the given number of contexts and never more
+  task automatic check_peak(int q, int contexts, string what);
+    if (held_peak[q] != contexts || held[q] != contexts) begin
+      $error("query %0d holds %0d contexts, at most %0d, %s, expected %0d", q, held[q],
+             held_peak[q], what, contexts);
+      errors++;
+    end
+  endtask
+
   task automatic check_covered(int q);
     if (expect_lo[q] != ((root_hi[q] > root_lo[q]) ? root_hi[q] : root_lo[q])) begin
       $error("query %0d range covered to %0h, expected %0h", q, expect_lo[q], root_hi[q]);
@@ -972,6 +1006,8 @@ module tb_disp;
     near_pct       = 0;
     for (int q = 0; q < QUERIES; q++) begin
       hold[q]             = 1'b0;
+      finish_hold[q]      = 1'b0;
+      held_peak[q]        = 0;
       ordered_q[q]        = 1'b0;
       refuse_query_pct[q] = -1;
       base_model[q]       = 0;
@@ -1091,6 +1127,65 @@ module tb_disp;
     wait_drained(0, 100000);
     check_covered(0);
     end_query(0);
+
+    // ------------------------------------------------------------------------
+    // Reserve of a slot that holds no context, whatever its state
+    // ------------------------------------------------------------------------
+    // Query 1 loses its last context while its output is stalled and its
+    // chunks are live. Query 0 then takes every context but the three kept
+    // for slots 1 to 3, and never one more while query 2 runs and drains,
+    // slot 2 turns free, query 1 resumes, and a new query 1 is killed.
+    $display("phase: stalled reserve");
+    do_reset();
+    ready_pct = 100;
+    min_run   = 2;
+    max_run   = 10;
+    start_query(1, 33'd0, 33'(4 * CTX_TOTAL));
+    repeat (20) @(posedge clk);
+    stall_force[1] = 1'b1;
+    finish_hold[1] = 1'b1;
+    wait_held(1, 0, 2000);
+    if (live_tb[1] == 0 || expect_lo[1] >= root_hi[1]) begin
+      $error("query 1 has %0d live chunks and root keys from %0h to %0h", live_tb[1], expect_lo[1],
+             root_hi[1]);
+      errors++;
+    end
+    hold[0]      = 1'b1;
+    held_peak[0] = 0;
+    start_query(0, 33'd0, 33'(4 * CTX_TOTAL * 4));
+    repeat (CTX_TOTAL * 4 + 100) @(posedge clk);
+    check_peak(0, CTX_TOTAL - (QUERIES - 1), "beside a stalled query without a context");
+
+    start_query(2, 33'd0, 33'd6);
+    wait_drained(2, 20000);
+    check_covered(2);
+    repeat (200) @(posedge clk);
+    check_peak(0, CTX_TOTAL - (QUERIES - 1), "beside a drained slot");
+    end_query(2);
+    repeat (200) @(posedge clk);
+    check_peak(0, CTX_TOTAL - (QUERIES - 1), "beside a slot that turned free");
+
+    stall_force[1] = 1'b0;
+    finish_hold[1] = 1'b0;
+    wait_drained(1, 100000);
+    check_covered(1);
+    end_query(1);
+    repeat (200) @(posedge clk);
+    check_peak(0, CTX_TOTAL - (QUERIES - 1), "beside a query that resumed");
+
+    hold[1] = 1'b1;
+    start_query(1, 33'd0, 33'(4 * CTX_TOTAL));
+    wait_held(1, 1, 2000);
+    kill_query(1);
+    wait_lanes_quiet(1, 20000);
+    end_query(1);
+    repeat (200) @(posedge clk);
+    check_peak(0, CTX_TOTAL - (QUERIES - 1), "beside a killed slot");
+    hold[1] = 1'b0;
+    kill_query(0);
+    wait_lanes_quiet(0, 20000);
+    end_query(0);
+    hold[0] = 1'b0;
 
     // ------------------------------------------------------------------------
     // Kill in mid-run, slot reuse, and reset under traffic
