@@ -799,7 +799,11 @@ module tg_lane_chk
   a_holding :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
       holding == holding_expect)
-  else $error("holding %b, expected %b from the contexts and items of the cycle before", holding,
-              holding_expect);
+  else
+    $error(
+        "holding %b, expected %b from the contexts and items of the cycle before",
+        $sampled(holding),
+        $sampled(holding_expect)
+    );
 
 endmodule
