@@ -100,6 +100,7 @@ module tg_disp_free
   // decision never feeds a subtract in its own cycle.
   logic [  LANES-1:0][  IDLE_W:0] base;
   logic [  LANES-1:0][IDLE_W-1:0] room;
+  logic [  LANES-1:0][FREE_W-1:0] lane_free;
   logic [ FREE_W-1:0]             free_sum;
   logic [ FREE_W-1:0]             free_r;
   logic                           issue_r;
@@ -117,15 +118,29 @@ module tg_disp_free
     end
   end
 
-  // Root items waiting in a register are not free either
+  // Root items waiting in a register are not free either. The lanes are
+  // summed in a tree of pairs, because a chain of eight adds misses the
+  // clock behind the clamp.
+  function automatic logic [FREE_W-1:0] pair_sum(input logic [LANES-1:0][FREE_W-1:0] terms);
+    logic [(1 << LANE_W)-1:0][FREE_W-1:0] part;
+    part = '0;
+    for (int n = 0; n < LANES; n++) part[n] = terms[n];
+    for (int span = 1; span < (1 << LANE_W); span = span * 2) begin
+      for (int n = 0; n + span < (1 << LANE_W); n = n + 2 * span) begin
+        part[n] = part[n] + part[n+span];
+      end
+    end
+    return part[0];
+  endfunction
+
   always_comb begin
-    free_sum = '0;
     for (int l = 0; l < LANES; l++) begin
       avail[l] = base[l] - (IDLE_W + 1)'(resv_add_r[l]) + (IDLE_W + 1)'(resv_used_r[l]) -
           (IDLE_W + 1)'(taken_r[l]);
       room[l] = avail[l][IDLE_W] ? '0 : avail[l][IDLE_W-1:0];
-      free_sum = free_sum + FREE_W'(room[l]) - FREE_W'(item_root[l]);
+      lane_free[l] = FREE_W'(room[l]) - FREE_W'(item_root[l]);
     end
+    free_sum = pair_sum(lane_free);
   end
 
   always_ff @(posedge clk) begin
