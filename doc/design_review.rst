@@ -1467,15 +1467,13 @@ argued from the worst paths of each unit.
      - High, hang
      - A full ring stalls a query in tuple and grouped form, and count
        form is never stalled by its ring (output unit datasheet, section
-       2.4). A held-back query that no lane advertises and whose output is
-       not stalled keeps its reserved context until its next hand-out
-       (dispatcher datasheet, section 1.3, and Microarchitecture, sections
-       9.1 and 11).
+       2.4). The reserve of the held-back query, first kept by a flag
+       while its last chunks ended, now follows the contexts that each
+       slot holds (row 97).
      - top_pnr_ring_starve, top_pnr_ring_starve_grouped,
        top_lane1_ring_starve and top_lane1_ring_starve_grouped, which hung
        before the mend. The checker properties a_ring_stall,
-       a_ring_stall_count, a_ending_set, a_ending_stalled,
-       a_ending_counted and a_reserve_kept.
+       a_ring_stall_count and a_reserve_kept.
    * - 89
      - A tuple listing whose last line, written at the flush, is answered
        SLVERR ended WRITE_ERROR with err_addr 0, because the flush answer
@@ -1612,7 +1610,8 @@ to 103 are its results, and the rule was changed again after row 98.
        and the dispatcher registers their OR with its item registers.
      - top_pnr_reserve_drain_grouped and top_pnr_reserve_drain_tuple,
        which hung before the mend, and the checker properties a_holding,
-       a_reserve_counted and a_reserve_cover.
+       a_reserve_exact and a_reserve_covered, and the dispatcher
+       testbench's stalled reserve case.
    * - 98
      - The rule as first written kept the reserve only for a slot with
        root work. Three slots hold queries whose last line waits for ring
@@ -1638,7 +1637,7 @@ to 103 are its results, and the rule was changed again after row 98.
        terms. A context idle in cycle t raises ``idle`` and lowers
        ``holding`` at t+1, the dispatcher's holding register falls at t+2
        and the free count rises at t+3.
-     - a_holding and a_reserve_cover.
+     - a_holding and a_reserve_covered.
    * - 100
      - A slot counted in the reserve while a context is already set aside
        for it: the cycle after a root hand-out, and a split target still
@@ -1646,7 +1645,9 @@ to 103 are its results, and the rule was changed again after row 98.
      - Sound
      - None needed. Each keeps one context more than needed for a bounded
        time, and the dispatcher datasheet, section 1.3, says so.
-     - a_reserve_cover allows both.
+     - a_reserve_covered allows both. No test reaches the second: the
+       dispatcher tests and two ring_starve tests pass with its
+       allowance taken out of the property.
    * - 101
      - Splits, a refused split, a kill during a hand-over, slot reuse with
        a new epoch, the pass flag and a query whose cursor is used up but
@@ -1661,8 +1662,10 @@ to 103 are its results, and the rule was changed again after row 98.
        design's own count, so they could not catch a slot left out of it.
      - Low, weak check
      - An invariant that the free contexts cover the slots holding no
-       context, less the allowances of row 100.
-     - a_reserve_cover.
+       context, less the allowances of row 100, compared with the free
+       count before its register.
+     - a_reserve_covered, which fails on copies that leave a free or a
+       killed slot out of the reserve.
    * - 103
      - The rule and its timing were stated in four documents, section 11
        of the Microarchitecture spoke of the fewest contexts where section

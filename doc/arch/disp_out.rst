@@ -893,7 +893,8 @@ tg_disp_chk    Work items and split requests held and stable until taken
                leaves at least one free context for each other slot counted
                there, and the free contexts cover the reserve less the
                slots with a root item handed out in the last cycle or a
-               reserved split target
+               reserved split target, whose count per query adds up to the
+               lanes' reserved counts
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response

@@ -410,7 +410,7 @@ is not taken to synthesis.
 =========== ==================================================================
 Rule        Statement
 =========== ==================================================================
-Inputs      An input from another unit loads a register of tg_lane_port, the intake register or the split unit's request register before it reaches anything else. A ready input loads only the output register that it answers and that port's own handshake state. The item handshake also counts into the ``idle`` and ``quiet`` output registers.
+Inputs      An input from another unit loads a register of tg_lane_port, the intake register or the split unit's request register before it reaches anything else. A ready input loads only the output register that it answers and that port's own handshake state. The item handshake also counts into the ``idle``, ``holding`` and ``quiet`` output registers.
 Outputs     Every output is driven from a register: the request buffer, the result queue's output register, the window request, ``idle``, ``busy``, ``holding``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
 Kill        Every reaction to a kill reads the registered kill vector of tg_lane_port, never ``ctl.kill``. No pick, charge or allocation depends on a kill of its own cycle. An operation picked for a query whose kill the context has not yet seen runs to its write-back and is dropped there, as one in flight is.
 Picks       A 32-way pick (line pick, local pick, donor pick, idle context) loads only registers: its result, its round-robin pointer and a one-hot copy. The picked context is checked again against registered state in the cycle after, before it acts.
