@@ -1502,6 +1502,7 @@ module tb;
         else if (status_test(test)) run_status_test(test);
         else if (pair_test(test)) run_pair_test(test);
         else if (reset_test(test)) run_reset_test(test);
+        else if (free_slot_test(test)) run_free_slot_test(test);
         else run_sequence(test);
     endcase
 
@@ -1517,5 +1518,6 @@ module tb;
   `include "tg_tb_status_tests.svh"
   `include "tg_tb_pair_tests.svh"
   `include "tg_tb_reset_tests.svh"
+  `include "tg_tb_free_slot_tests.svh"
 
 endmodule

@@ -168,7 +168,8 @@ endfunction
 // ordered over the whole root range, each alone with the other slots held as
 // in hand_storm. Both must be split, and where the query has more root items
 // than ROOT_AHEAD, splits must also come while root items are still held
-// back. The tuples are checked exactly in order.
+// back. On ctx4 a query alone holds one context, so there neither may be
+// split. The tuples are checked exactly in order.
 task automatic test_ordered_splits();
   tb_rel_t edges = load_graph(case_name);
   int      q, splits, held;
@@ -178,6 +179,7 @@ task automatic test_ordered_splits();
 
   for (int shape = 0; shape < 2; shape++) begin
     ahead_clear();
+    hand_clear();
     if (shape == 0) q = window_dense(edges, 1'b1, 6);
     else begin
       plan_triangle(edges, 1'b0);
@@ -187,6 +189,10 @@ task automatic test_ordered_splits();
     what   = $sformatf("query %0d, ordered %s", q, shape == 0 ? "4-cycle listing" : "triangles");
     splits = ahead_report(q, edges.n, what, held);
     if (!queries[q].done) continue;
+    if (LONE_CONTEXTS == 1) begin
+      hand_check_alone(q, what);
+      continue;
+    end
     if (splits == 0) fail($sformatf("%s: the ordered query was never split", what));
     if (ahead_root_time[queries[q].slot].size() > AHEAD_BOUND && held == 0)
       fail($sformatf("%s: no split while %0d root items were held back", what,
@@ -200,11 +206,12 @@ endtask
 // Count form with the ordered flag
 // ==========================================================================
 // The Interface Datasheet ignores the ordered flag in count form. Each count
-// runs with and without the flag, alone, then with the other slots held so
-// that it may take every context, then with the flag beside an ordered
-// listing and an ordered group. Every count comes from the reference model,
-// the whole-range ones also from the sparse matrix counts. The test line's
-// watchdog ends a hang.
+// runs with and without the flag, alone, then beside three slots held in
+// their flush, which keep their reserve as free slots do, then with the flag
+// beside an ordered listing and an ordered group. Every count comes from the
+// reference model, the whole-range ones also from the sparse matrix counts.
+// On ctx4 no count that runs alone or beside the held slots may be split. The
+// test line's watchdog ends a hang.
 task automatic test_ordered_count();
   tb_rel_t edges = load_graph(case_name);
   string   kinds [3] = '{"closed_walks4", "triangles_sorted", "cliques4_sorted"};
@@ -221,17 +228,21 @@ task automatic test_ordered_count();
         else plan_clique4(edges);
         pair[flag] = query_new(1, k == 1 ? 3 : 4, 1, .ordered(flag));
         if (!hold) invalidate_cache();
+        hand_clear();
         hand_run(pair[flag], 4 * budget_base);
         if (queries[pair[flag]].done) check_scipy(pair[flag], kinds[k]);
+        hand_check_alone(pair[flag], $sformatf("%s count", kinds[k]));
       end
       $display("ordered count: %s%s, %0d cycles without the flag, %0d with it", kinds[k],
                hold ? " with three slots held" : "", queries[pair[0]].cycles,
                queries[pair[1]].cycles);
     end
-    // one root key, so the count lives on splits alone
+    // one root key, so beyond ctx4 the count lives on splits
     plan_clique4(edges);
     pair[0] = query_new(1, 4, 1, .ordered(1), .root_lo(0), .root_hi(1));
+    hand_clear();
     hand_run(pair[0], 4 * budget_base);
+    hand_check_alone(pair[0], "4-clique count over root key 0");
     if (hold) hand_release_slots();
   end
 
@@ -341,7 +352,10 @@ endtask
 // that its hand-out is held back. Each must complete with ABORTED and a
 // prefix of the order with its count, and an ordered listing then runs in the
 // freed slot. A round that never finds its moment while root items remain
-// fails. The other slots are held as in window_kill.
+// fails. The other slots are held as in window_kill. On ctx4 the query holds
+// one context and is never split, so its rounds come once 100 lines are
+// written, within 20 cycles of a root item after its first, and while it
+// holds no context, its last chunk finished and the next held back.
 task automatic test_ordered_held_kill();
   tb_rel_t edges = load_graph(case_name);
   int      q, slot, after;
@@ -351,9 +365,12 @@ task automatic test_ordered_held_kill();
   string   rounds[3] = '{"after a split", "after a later root item", "with a split request open"};
   setup_rings();
   hand_hold_slots();
+  if (LONE_CONTEXTS == 1)
+    rounds = '{"after 100 lines", "after a later root item", "with no context"};
 
   foreach (rounds[r]) begin
     ahead_clear();
+    hand_clear();
     q = window_dense(edges, 1'b1, 6);
     window_expect_abort(q);
     pending.push_back(q);
@@ -365,13 +382,23 @@ task automatic test_ordered_held_kill();
       while (!found && !queries[q].done && cycle - start < 400_000) begin
         @(posedge clk);
         if (ahead_last_root(slot, edges.n) >= 0) break;
-        case (r)
-          0: found = ahead_split_time[slot].size() > 0 && queries[q].ring_writes >= 100;
-          1: found = ahead_split_time[slot].size() > 0 &&
-              ahead_root_time[slot][$] > ahead_split_time[slot][0] &&
-              cycle - ahead_root_time[slot][$] <= longint'($urandom_range(20));
-          default: found = ahead_open_requests(slot) > 0;
-        endcase
+        if (LONE_CONTEXTS == 1)
+          case (r)
+            0: found = queries[q].ring_writes >= 100;
+            1: found = ahead_root_time[slot].size() > 1 &&
+                cycle - ahead_root_time[slot][$] <= longint'($urandom_range(20));
+            default: found = ahead_root_time[slot].size() > 0 &&
+                cycle - ahead_root_time[slot][$] > 50 &&
+                tg_tb_hand_pkg::contexts_running(slot) == 0;
+          endcase
+        else
+          case (r)
+            0: found = ahead_split_time[slot].size() > 0 && queries[q].ring_writes >= 100;
+            1: found = ahead_split_time[slot].size() > 0 &&
+                ahead_root_time[slot][$] > ahead_split_time[slot][0] &&
+                cycle - ahead_root_time[slot][$] <= longint'($urandom_range(20));
+            default: found = ahead_open_requests(slot) > 0;
+          endcase
       end
     roots = slot >= 0 ? ahead_root_time[slot].size() : 0;
     if (!found)
@@ -381,6 +408,7 @@ task automatic test_ordered_held_kill();
     if (!queries[q].done) abort_query(q);
     waited = {q};
     wait_done(waited, 100_000, $sformatf("ordered listing killed %s", rounds[r]));
+    hand_check_alone(q, $sformatf("ordered listing killed %s", rounds[r]));
     $display("held kill: %s, %0d root items handed out, %0d splits, %0d tuples in %0d lines",
              rounds[r], roots, slot >= 0 ? ahead_split_time[slot].size() : 0, queries[q].count,
              queries[q].ring_writes);
@@ -389,7 +417,9 @@ task automatic test_ordered_held_kill();
   hand_release_slots();
   plan_triangle(edges, 1'b0);
   after = query_new(0, 3, 1, .ordered(1), .ring_log2(4));
+  hand_clear();
   run_one(after, 4 * budget_base);
+  hand_check_alone(after, "ordered listing in a freed slot");
 endtask
 
 // ==========================================================================

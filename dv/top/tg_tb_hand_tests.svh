@@ -77,11 +77,12 @@ endtask
 // ==========================================================================
 // Slots held in their flush
 // ==========================================================================
-// The reserve rule leaves a query alone on a build of four contexts a single
-// context, so it never splits. Each other slot is therefore given a query
-// whose search has ended but whose last line waits for ring space: 17 pairs
-// are two full lines and 8 bytes, on a ring of two lines that the host leaves.
-// Such a slot holds no context and needs no reserve.
+// Each other slot is given a query whose search has ended but whose last line
+// waits for ring space: 17 pairs are two full lines and 8 bytes, on a ring of
+// two lines that the host leaves. Such a slot holds no context, so the
+// dispatcher keeps an idle context for it as for a free slot. On ctx4 the
+// query under test therefore runs on one context beside three active slots,
+// and a dispatcher that skipped their reserve would split it.
 int hand_held[$];
 
 task automatic hand_hold_slots(bit always_hold = 0);
@@ -105,6 +106,25 @@ task automatic hand_hold_slots(bit always_hold = 0);
   foreach (hand_held[i]) check_held(hand_held[i]);
 endtask
 
+// Contexts that a query alone in the block may hold
+localparam int LONE_CONTEXTS = CTX_TOTAL - (QUERIES - 1);
+
+// On a build where a query alone holds one context, no lane may take a split
+// request of the query's slot since the last hand_clear.
+function automatic void hand_check_alone(int index, string what);
+  int slot = queries[index].slot;
+  int requests = 0;
+  if (LONE_CONTEXTS != 1) return;
+  if (slot < 0 || slot >= QUERIES) begin
+    fail($sformatf("%s: query %0d was never seen in a slot", what, index));
+    return;
+  end
+  foreach (tg_tb_hand_pkg::hands[key]) requests += int'(tg_tb_hand_pkg::hands[key].query == slot);
+  if (requests != 0 || tg_tb_hand_pkg::items != 0)
+    fail($sformatf("%s: %0d split requests and %0d split items, with one context for a query alone",
+                   what, requests, tg_tb_hand_pkg::items));
+endfunction
+
 task automatic hand_release_slots();
   foreach (hand_held[i]) queries[hand_held[i]].consume = CONSUME_NORMAL;
   host_until_done(budget_base);
@@ -121,11 +141,13 @@ endtask
 // Every query runs alone. Root key 0 of the case is the densest, so idle
 // contexts of the lane split its work throughout. On a build of one lane
 // every split must stay within the lane, with no split item and no beats.
+// On ctx4 a query alone holds one context, so none may be split at all.
 // +ORDERED runs the listings in ordered mode and adds ordered groups.
 task automatic test_hand_storm();
   tb_rel_t edges = load_graph(case_name);
   bit      ordered = $test$plusargs("ORDERED");
   int      q;
+  longint  splits;
   string   what;
   setup_rings();
   hand_hold_slots();
@@ -144,8 +166,9 @@ task automatic test_hand_storm();
       hand_run(q, 8 * budget_base);
       what = $sformatf("query %0d, form %0d%s, %0d variables, root keys 0 to %0d", q, form,
                        in_order ? " ordered" : "", nvars, root_hi - 1);
-      if (hand_report(what) == 0 && shape < 2)
-        fail($sformatf("%s: no split within the lane", what));
+      splits = hand_report(what);
+      if (LONE_CONTEXTS == 1) hand_check_alone(q, what);
+      else if (splits == 0 && shape < 2) fail($sformatf("%s: no split within the lane", what));
       if (LANES == 1 && hand_sum(tg_tb_hand_pkg::other_lane) != 0)
         fail($sformatf("%s: %0d splits left the only lane as beats", what,
                        hand_sum(tg_tb_hand_pkg::other_lane)));
@@ -200,7 +223,9 @@ endtask
 // monitor names the phase that the kill met in every open split: before
 // reg_ack, between reg_ack and the CUT's write-back, or after it. The aim of
 // each round follows the offsets of reg_ack and of the CUT measured in the
-// rounds before, and the run fails if a phase is never met.
+// rounds before, and the run fails if a phase is never met. On ctx4 a query
+// alone holds one context and is never split, so six rounds each abort the
+// storm a random 500 to 4,000 cycles after it takes its slot.
 longint hand_ack_offsets [$];
 longint hand_cut_offsets [$];
 longint hand_latencies   [$];
@@ -268,6 +293,7 @@ task automatic test_hand_kill();
     bit in_order = round % 4 == 3;
     int form = round % 2;
     if (reached[0] > 0 && reached[1] > 0 && reached[2] > 0 && round >= 6) break;
+    if (LONE_CONTEXTS == 1 && round >= 6) break;
 
     // aim at a phase not yet met, from the measured offsets and latency
     ack = median(hand_ack_offsets, 20);
@@ -286,7 +312,22 @@ task automatic test_hand_kill();
     queries[q].allow_ok      = 1;
     pending.push_back(q);
     wait_slot(q);
-    slot  = queries[q].slot;
+    slot = queries[q].slot;
+
+    // one context, no split to aim at
+    if (LONE_CONTEXTS == 1) begin
+      repeat ($urandom_range(4000, 500)) @(posedge clk);
+      if (!queries[q].done) abort_query(q);
+      hand_run(q, budget_base);
+      $display("hand-over kill: round %0d, form %0d%s, query alone on one context", round, form,
+               in_order ? " ordered" : "");
+      hand_check_alone(q, $sformatf("round %0d", round));
+      if (slot >= 0 && tg_tb_hand_pkg::contexts_running(slot) != 0)
+        fail($sformatf("round %0d: %0d contexts hold work of slot %0d after its record", round,
+                       tg_tb_hand_pkg::contexts_running(slot), slot));
+      continue;
+    end
+
     start = cycle;
     while (!queries[q].done && slot >= 0 && tg_tb_hand_pkg::same_lane[slot] < 2 &&
            cycle - start < 200_000)
@@ -323,7 +364,7 @@ task automatic test_hand_kill();
   end
 
   missing = "";
-  for (int p = 0; p < 3; p++) begin
+  for (int p = 0; p < 3 && LONE_CONTEXTS != 1; p++) begin
     $display("hand-over kill: %0d kills met a split %s", reached[p],
              tg_tb_hand_pkg::phase_name(tg_tb_hand_pkg::kill_phase_e'(p)));
     if (reached[p] == 0)
@@ -333,8 +374,10 @@ task automatic test_hand_kill();
   if (missing != "") fail($sformatf("no kill met a split within the lane %s", missing));
 
   // the freed slot and contexts serve a new listing
+  hand_clear();
   after = split_query(edges, 0, 3, 0, 4);
   hand_run(after, 8 * budget_base);
+  hand_check_alone(after, "listing after the kills");
   hand_release_slots();
   hand_check_quiet("after the kills");
 endtask

@@ -88,9 +88,9 @@ endtask
 // then 20,000 cycles more, so that its other contexts finish results of later
 // chunks. It is then drained and must complete exactly in order. A line whose
 // last triangle runs into the next line may wait for that line's room, so the
-// 12-byte listing counts as full after one line. On a build of four contexts
-// the other slots are held in their flush first, so that the query gets more
-// than its one reserved context and later chunks exist at all.
+// 12-byte listing counts as full after one line. On ctx4 the other slots are
+// held in their flush first. They keep their reserve, so each query runs on
+// one context, must never be split and holds results of its head chunk only.
 task automatic test_window_hold();
   tb_rel_t edges = load_graph(case_name);
   int      held[$];
@@ -112,6 +112,7 @@ task automatic test_window_hold();
 
   foreach (held[i]) begin
     q = held[i];
+    hand_clear();
     queries[q].consume = CONSUME_NONE;
     pending.push_back(q);
     wait_slot(q);
@@ -128,6 +129,7 @@ task automatic test_window_hold();
     $display("window hold: query %0d held with %0d lines written", q, queries[q].ring_writes);
     queries[q].consume = i == 1 ? CONSUME_SLOW : CONSUME_NORMAL;
     hand_run(q, 8 * budget_base);
+    hand_check_alone(q, $sformatf("window hold: query %0d", q));
   end
 
   hand_release_slots();
@@ -142,7 +144,8 @@ endtask
 // a full ring (ABORTED, two lines), and another once its search has ended
 // (ignored, LIMIT). Each must leave a prefix of the order with the count of
 // the tuples written, and a new ordered listing must then run in a freed slot.
-// The other slots are held as in test_window_hold.
+// The other slots are held as in test_window_hold, and on ctx4 no query may be
+// split.
 task automatic test_window_kill();
   tb_rel_t edges = load_graph(case_name);
   int      waited[$];
@@ -153,6 +156,7 @@ task automatic test_window_kill();
   hand_hold_slots();
 
   // before the first result
+  hand_clear();
   q = window_dense(edges, 1'b1, 6);
   window_expect_abort(q);
   pending.push_back(q);
@@ -165,10 +169,12 @@ task automatic test_window_kill();
   abort_query(q);
   waited.push_back(q);
   wait_done(waited, 100_000, "ordered listing aborted before its first line");
+  hand_check_alone(q, "ordered listing aborted before its first line");
   $display("window kill: before the first line, %0d tuples in %0d lines", queries[q].count,
            queries[q].ring_writes);
 
   // in mid-run, the host taking every line
+  hand_clear();
   q = window_dense(edges, 1'b1, 6);
   window_expect_abort(q);
   pending.push_back(q);
@@ -181,10 +187,12 @@ task automatic test_window_kill();
   abort_query(q);
   waited = {q};
   wait_done(waited, 100_000, "ordered listing aborted in mid-run");
+  hand_check_alone(q, "ordered listing aborted in mid-run");
   $display("window kill: in mid-run, %0d tuples in %0d lines", queries[q].count,
            queries[q].ring_writes);
 
   // while the head drains what was held behind a full ring
+  hand_clear();
   q = window_dense(edges, 1'b1, 2);
   window_expect_abort(q);
   queries[q].consume = CONSUME_NONE;
@@ -204,11 +212,13 @@ task automatic test_window_kill();
   abort_query(q);
   waited = {q};
   wait_done(waited, 100_000, "ordered listing aborted while its head drains");
+  hand_check_alone(q, "ordered listing aborted while its head drains");
   $display("window kill: while draining, %0d tuples in %0d lines", queries[q].count,
            queries[q].ring_writes);
 
   // Limit of 12 behind a ring of 8 tuples, so the abort finds the limit's
   // last line without ring space and drops it.
+  hand_clear();
   q = window_dense(edges, 1'b1, 1, 12);
   window_expect_abort(q);
   queries[q].consume = CONSUME_NONE;
@@ -221,11 +231,13 @@ task automatic test_window_kill();
   abort_query(q);
   waited = {q};
   wait_done(waited, 100_000, "ordered limited listing aborted on its full ring");
+  hand_check_alone(q, "ordered limited listing aborted on its full ring");
   if (queries[q].done && queries[q].count != 8)
     fail($sformatf("limit kill: %0d tuples counted, its ring held 8", queries[q].count));
 
   // ignored once the search has ended
   for (int round = 0; round < 8 && late == 0; round++) begin
+    hand_clear();
     q = window_dense(edges, 1'b1, 4, 20);
     queries[q].consume = CONSUME_NONE;
     pending.push_back(q);
@@ -239,6 +251,7 @@ task automatic test_window_kill();
     host_run = 1;
     waited = {q};
     wait_done(waited, 100_000, "ordered limited listing aborted after its search");
+    hand_check_alone(q, "ordered limited listing aborted after its search");
     if (queries[q].status != ST_LIMIT || queries[q].count != 20)
       fail($sformatf("abort after the search: status %0d, count %0d, expected LIMIT and 20",
                      queries[q].status, queries[q].count));
@@ -248,7 +261,9 @@ task automatic test_window_kill();
   hand_release_slots();
   plan_triangle(edges, 1'b0);
   after = query_new(0, 3, 1, .ordered(1), .ring_log2(4));
+  hand_clear();
   run_one(after, 4 * budget_base);
+  hand_check_alone(after, "ordered listing in a freed slot");
 endtask
 
 // ==========================================================================
