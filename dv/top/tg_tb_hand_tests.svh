@@ -112,14 +112,17 @@ localparam int LONE_CONTEXTS = CTX_TOTAL - (QUERIES - 1);
 // On a build where a query alone holds one context, no lane may take a split
 // request of the query's slot since the last hand_clear.
 function automatic void hand_check_alone(int index, string what);
-  int slot = queries[index].slot;
-  int requests = 0;
+  int     slot = queries[index].slot;
+  longint requests;
   if (LONE_CONTEXTS != 1) return;
   if (slot < 0 || slot >= QUERIES) begin
     fail($sformatf("%s: query %0d was never seen in a slot", what, index));
     return;
   end
-  foreach (tg_tb_hand_pkg::hands[key]) requests += int'(tg_tb_hand_pkg::hands[key].query == slot);
+  requests = tg_tb_hand_pkg::same_lane[slot] + tg_tb_hand_pkg::other_lane[slot] +
+      tg_tb_hand_pkg::refused[slot];
+  foreach (tg_tb_hand_pkg::hands[key])
+    if (tg_tb_hand_pkg::hands[key].query == slot && !tg_tb_hand_pkg::hands[key].replied) requests++;
   if (requests != 0 || tg_tb_hand_pkg::items != 0)
     fail($sformatf("%s: %0d split requests and %0d split items, with one context for a query alone",
                    what, requests, tg_tb_hand_pkg::items));
