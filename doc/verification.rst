@@ -525,8 +525,10 @@ hand_storm         Sorted 4-cliques over root key 0 and triangles over keys 0 to
                    the lane as beats. The lane must take a context for every split within
                    the lane that it accepts and for every split item, and for nothing else,
                    and LANE_BUSY must stop once the queries are done. On ctx4 the other three
-                   slots hold queries whose last line waits for ring space, which hold no
-                   context and need no reserve, so the query under test may take all four
+                   slots hold queries whose last line waits for ring space. Such a slot holds
+                   no context and keeps its idle context as a free slot does, so the query
+                   under test runs on one context, and no lane may take a split request of
+                   it
 hand_mixed         Sorted triangles over root key 0 of rmat_hub as a count, a listing with a
                    limit of 6,000 and a group (with ``+ORDERED`` the listing and the group
                    ordered), each of which must be handed over both within the donor's lane
@@ -539,7 +541,9 @@ hand_kill          Rounds of a 4-clique storm over root keys 0 and 1, each abort
                    must be accepted and the recipient released at its CUT) or after the
                    write-back. The aim follows the offsets that earlier rounds measured, the
                    run fails if any phase is never met, and a listing then runs in the
-                   freed slot
+                   freed slot. On ctx4, where the slots are held as in hand_storm, six rounds
+                   abort the storm 500 to 4,000 cycles after it takes its slot, and no query
+                   may be split
 stream_ports       Rounds of two-atom merges over lists of 500 to 3,000 IDs at random line
                    offsets, until read port 0, or the port of ``+STREAM_PORT``, has taken a
                    stream burst of two to seven lines (cover point cg_read x_port_len). For
@@ -611,24 +615,28 @@ window_hold        Ordered unsorted triangles, ordered grouped sorted triangles 
                    until the ring is full and for 20,000 cycles more, with no line written
                    meanwhile, then drained (one slowly) and checked exactly in order. A line
                    whose last triangle runs into the next line may wait for that line's
-                   room, so the triangle listing counts as full after one line
+                   room, so the triangle listing counts as full after one line. On ctx4 the
+                   other slots are held as in hand_storm, and no query may be split
 window_kill        The ordered 4-cycle listing aborted while Q_STATE reads 2 and no line is
                    written, after 200 lines with the host taking every line, and while lines
                    flow again after 30,000 cycles on a full four-line ring. Then a limit of
                    12 held behind a two-line ring and aborted (ABORTED, 8 tuples in two
                    lines), and a limit of 20 aborted once Q_STATE reads 4 or 5 (LIMIT, 20
                    tuples). Each must leave a prefix of the order with its count, and an
-                   ordered listing then runs in the freed slot
+                   ordered listing then runs in the freed slot. On ctx4 the other slots are
+                   held as in hand_storm, and no query may be split
 ordered_splits     The ordered 4-cycle listing and the ordered unsorted triangle listing of
                    rmat_s6 over the whole root range, each alone with the other slots held
                    in their flush, checked exactly in order. Each fails when the query is
                    never split, and, where it has more root chunks than ROOT_AHEAD, when
-                   no split is accepted before its last root chunk is handed out
+                   no split is accepted before its last root chunk is handed out. On ctx4,
+                   where a query alone holds one context, each fails when it is split
 ordered_count      The closed 4-walk, sorted triangle and 4-clique counts, each with and
                    without the ordered flag, alone and then with three slots held, a
                    4-clique count with the flag over one root key, and counts with the
                    flag beside an ordered listing and an ordered group, each against the
-                   model, the whole-range ones also against SciPy, under the watchdog
+                   model, the whole-range ones also against SciPy, under the watchdog. On
+                   ctx4 no count that runs alone or beside the held slots may be split
 ordered_fair       The dense 4-cycle listing, unordered in a first run and ordered in a
                    second, each on a cold cache, joined after 2,000 cycles by three
                    unordered queries (closed 4-walk count, sorted triangle listing,
@@ -638,9 +646,14 @@ ordered_fair       The dense 4-cycle listing, unordered in a first run and order
 ordered_held_kill  The ordered 4-cycle listing aborted while the dispatcher still holds
                    some of its root chunks, in three rounds: once it has a split and 100
                    lines, within 20 cycles of a root chunk handed out after its first
-                   split, and while one of its split requests is open. A round fails when that moment does not come
-                   before its last root chunk is handed out. Each leaves a prefix of the
-                   order with its count, and an ordered listing then runs in the freed slot
+                   split, and while one of its split requests is open. A round fails when
+                   that moment does not come before its last root chunk is handed out. Each
+                   leaves a prefix of the order with its count, and an ordered listing then
+                   runs in the freed slot. On ctx4 the query holds one context and must
+                   never be split, and the rounds come once it has 100 lines, within 20
+                   cycles of a root chunk handed out after its first, and while it holds no
+                   context more than 50 cycles after its last root chunk, its next one held
+                   back
 ring_starve        The sorted triangle listing of a random 50-vertex graph of 280 edges in
                    grouped form, unordered, on a ring of 4 lines that the host never drains.
                    After its third line the same listing is rung ordered in tuple form
@@ -648,6 +661,18 @@ ring_starve        The sorted triangle listing of a random 50-vertex graph of 28
                    must equal the model within CTX_TOTAL times its run alone, doorbell to
                    record. The grouped query is then aborted and must end ABORTED, and the
                    next descriptor must take its slot
+reserve_free_slot  Three slots hold queries whose last line waits for ring space, as in
+                   hand_storm, and a listing of 4,096 pairs (64 keys, each joined to all
+                   64) runs in the fourth on a four-line ring that the host never drains.
+                   20,000 cycles later it must have written exactly four lines and have
+                   taken CTX_TOTAL - 3 contexts. One held slot is then drained and
+                   completes with its 17 pairs (with ``+ABORT_HELD`` it is aborted and
+                   ends ABORTED with 16), and the sorted triangle listing of the case is
+                   rung. It must start in the freed slot and complete against the model
+                   and SciPy within the query budget (400,000 cycles), while the dense
+                   listing is still running with no line written. No slot may hold more
+                   than CTX_TOTAL - 3 contexts in the whole run. The dense listing and the
+                   held slots are then drained and checked against the model
 write_error_flush  The sorted triangle listing of a random 30-vertex graph in tuple form, of
                    five to eight lines ending on a partial one, with SLVERR on the last line,
                    written at the flush, and on line 2. Each must end WRITE_ERROR with
@@ -710,12 +735,13 @@ ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_hold, limit_abort (ordered), split_block, split_block_error,
           hand_storm (also ordered), hand_kill, reset with ``+STRICT_RESET``,
           window_hold, window_kill, split_block (ordered), grouped_single,
-          ordered_splits, ordered_count and ordered_held_kill
+          ordered_splits, ordered_count, ordered_held_kill and reserve_free_slot
+          (also with ``+ABORT_HELD``)
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry,
           reset with ``+STRICT_RESET``, pair_dup (also packed) and the reset_one tests
 pnr       from_x, ring_starve (also grouped), write_error_flush, write_error_limit,
-          record_late_reads, pair_dup (also packed) and the reset_one tests, the
-          build of the layout run in RTL
+          record_late_reads, reserve_free_slot (also with ``+ABORT_HELD``), pair_dup
+          (also packed) and the reset_one tests, the build of the layout run in RTL
 ========= ==================================================================================
 
 The lines of the hand-over, stream port, read port, datasheet, reorder
@@ -762,6 +788,10 @@ ring_carry        dv/top/tests.list top_lane1_ring_carry, top_default_ring_carry
 merge_return      dv/top/tests.list top_lane1_merge_return, top_lane2_merge_return
 ring_starve       dv/top/tests.list top_pnr_ring_starve, top_pnr_ring_starve_grouped,
                                     top_lane1_ring_starve, top_lane1_ring_starve_grouped
+reserve_free_slot dv/top/tests.list top_pnr_reserve_free_slot, top_ctx4_reserve_free_slot,
+                                    top_pnr_reserve_free_slot_abort,
+                                    top_ctx4_reserve_free_slot_abort, all known failures
+                                    (section 15)
 write_error_flush dv/top/tests.list top_pnr_write_error_flush, top_lane1_write_error_flush,
                                     top_default_write_error_flush
 write_error_limit dv/top/tests.list top_pnr_write_error_limit, top_lane1_write_error_limit,
@@ -779,6 +809,10 @@ reset_one_busy    dv/top/tests.list top_lane1_reset_one_busy, top_block4_reset_o
 reset_one_ordered dv/top/tests.list top_lane1_reset_one_ordered, top_block4_reset_one_ordered,
                                     top_default_reset_one_ordered, top_pnr_reset_one_ordered
 ================= ================= ==============================================================
+
+The ctx4 lines of hand_storm, hand_kill, window_hold, window_kill,
+ordered_splits, ordered_count and ordered_held_kill are listed known failures
+on the RTL of this tree, for the reason given in section 15.
 
 3.1 Lane testbench
 ------------------
@@ -903,19 +937,25 @@ Kill after LIMIT             top_*_limit_abort_ordered on lane1, ctx4 and defaul
 Split storms                 top_lane1_split_storm_ordered_s6, top_ctx4_split_storm_ordered_s6,
                              top_default_split_storm_ordered_s8,
                              top_lane2_split_storm_ordered_s8, and hand_storm ordered on lane1
-                             and ctx4
-Splits of an ordered query   top_*_ordered_splits on lane1, ctx4 and default
+                             and ctx4 (on ctx4 with no split)
+Splits of an ordered query   top_*_ordered_splits on lane1 and default, and on ctx4 that a
+                             query alone is never split
 Grouped ordered              top_*_grouped_s6 and top_*_grouped_single on lane1, ctx4 and
                              default
 Count with the ordered flag  top_*_ordered_count on lane1, ctx4 and default
 ============================ ===================================================================
 
 On ctx4 a query alone gets a single context, because one idle context is kept
-for each slot that holds none, and then only the head chunk has results
-(design review, finding 4). ordered_hold and ordered_ring_full start their
-held query alone, so on that build they may put nothing in the window.
-window_hold and window_kill first hold the other three slots in their flush,
-as hand_storm does, so that the query under test may take all four contexts.
+for each slot that holds none, whatever the slot's state, and then only the
+head chunk has results (design review, finding 4). ordered_hold and
+ordered_ring_full start their held query alone, so on that build they may put
+nothing in the window. window_hold, window_kill, ordered_splits and
+ordered_held_kill first hold the other three slots in their flush, as
+hand_storm does, and ordered_count does so in its second pass. Such a slot
+holds no context and keeps its idle context, so on ctx4 the query under test
+still runs on one context, and these tests check there that it is never
+split. The later chunks that the window holds on lane1 and default do not
+form on ctx4.
 
 An ordered query must take at most twice the cycles of the same query
 unordered (Microarchitecture, section 10.3). top_default_ordered_dense
@@ -1246,10 +1286,10 @@ Finding Top-level test
         default, where the only work left is the rest of one candidate block
 4       top_ctx4_ordered and top_ctx4_ordered_credit: ordered tuples and groups on
         ctx4 with two-line rings, slow hosts and a watchdog, and
-        top_lane1_ordered_credit. On ctx4 the reserve of one idle context per free
-        slot leaves an ordered query a single context, so no non-head chunk forms
-        there, and the lane1 run, where a query alone holds 29 contexts of one lane,
-        carries the case. All pass
+        top_lane1_ordered_credit. On ctx4 the reserve of one idle context per slot
+        that holds none leaves an ordered query a single context, so no non-head
+        chunk forms there, and the lane1 run, where a query alone holds 29 contexts
+        of one lane, carries the case. All pass
 5       Partly. split_register on lane2, ctx4 and default makes donors leave a
         shared key right after their splits, top_default_grouped_hub shares the hub
         key's group between split work, top_default_forms4 runs ordered and grouped
@@ -3253,3 +3293,131 @@ split_last_key_ordered and split_register on lane1, hand_storm_ordered_s6,
 split_last_key_ordered, split_block_ordered and grouped_single on ctx4, and
 ordered, ordered_ring_full, ordered_credit, window_kill, limit_ordered,
 limit_abort_ordered and grouped_s6 on default.
+
+15 Reserve of every slot without a context
+==========================================
+
+The dispatcher keeps one idle context for each query slot that holds no
+context, whatever the slot's state (Dispatcher and Output Datasheet, section
+1.3). Under the rule before it, a slot that was active, held no context and
+had no root work left kept no idle context. Such a slot is one whose search
+has ended while its last line waits for ring space. A query stalled on its
+ring could then take every context, and a query rung into such a slot after
+it was freed never got one. A query alone in the block now holds at most
+CTX_TOTAL - 3 contexts, which on ctx4 is one, so there it is never split.
+
+15.1 Tests
+----------
+
+reserve_free_slot (section 3) runs the case on pnr and ctx4, with the held
+slot drained and, in the ``_abort`` lines, aborted. The tests that held
+three slots in their flush on ctx4 so that the query under test could take
+all four contexts keep those slots, which now keep their reserve, and check
+there that the query is never split. The checks that changed on ctx4 are
+listed below. The split checks of these tests run unchanged on their lane1
+and default lines.
+
+================= ============================================ ==========================================
+Test              Check on ctx4 before                         Check on ctx4 now
+================= ============================================ ==========================================
+hand_storm        The first two shapes split within the lane   No split request of any query and no
+                                                               split item
+hand_kill         Two splits within the lane before each       Six rounds, each aborted 500 to 4,000
+                  kill, and every kill phase met               cycles after the storm takes its slot,
+                                                               with no split
+window_hold       None on splits                               No split
+window_kill       None on splits                               No split
+ordered_splits    A split of each query, and one before its    No split
+                  last root chunk
+ordered_count     None on splits                               No split of a count run alone or beside
+                                                               the held slots
+ordered_held_kill Kills after a split, after a root chunk      Kills after 100 lines, within 20 cycles
+                  that followed a split, and with a split      of a root chunk after the first, and
+                  request open                                 with no context held more than 50 cycles
+                                                               after the last root chunk, with no split
+================= ============================================ ==========================================
+
+A split counts from the take of its request at a lane's split interface
+(``tg_split_if``), so a refused split and one still open at a kill count as
+well.
+
+15.2 Results on this tree's RTL
+-------------------------------
+
+The new and changed lines were run with ``make test`` on the RTL of this
+tree, whose dispatcher still leaves such a slot without an idle context, at
+most two simulations at a time. Every one fails, as listed below, and the
+lines carry the ``known`` prefix until the dispatcher keeps the new reserve.
+Every query beside the held slots on ctx4 was split, which takes more than
+one context.
+
+================================ ====== ====== ==========================================
+Line                             Result Time   Seen
+================================ ====== ====== ==========================================
+top_pnr_reserve_free_slot        Fail   42 s   The dense listing took 16 of 16 contexts,
+                                               and the triangle listing did not complete
+                                               in 400,000 cycles
+top_ctx4_reserve_free_slot       Fail   38 s   The same with 4 of 4 contexts
+top_pnr_reserve_free_slot_abort  Fail   41 s   As top_pnr_reserve_free_slot
+top_ctx4_reserve_free_slot_abort Fail   36 s   As top_ctx4_reserve_free_slot
+top_ctx4_hand_storm_s6           Fail   19 s   Every query split (11 to 70 requests)
+top_ctx4_hand_storm_ordered_s6   Fail   23 s   Every query split (11 to 103 requests)
+top_ctx4_hand_kill_s8            Fail   14 s   Every round and the listing after them
+                                               split
+top_ctx4_window_hold             Fail   30 s   Every query split
+top_ctx4_window_kill             Fail   24 s   Every query beside the held slots split
+top_ctx4_ordered_splits          Fail   80 s   Both queries split
+top_ctx4_ordered_held_kill       Fail   53 s   Every round split, and the round with
+                                               no context found no moment before the
+                                               last root chunk
+top_ctx4_ordered_count           Fail   219 s  The counts beside the held slots split
+================================ ====== ====== ==========================================
+
+15.3 Results with the new reserve
+---------------------------------
+
+The same lines were run with ``make test`` on a merge of this tree with the
+lane and dispatcher change of the rule (``3031059`` to ``0ddfed6``), at most
+two simulations at a time, and all passed, as listed below. The triangle
+listing in the freed slot took 41,422 to 43,899 cycles, so its budget of
+400,000 cycles is about nine times its run.
+
+================================ ====== ====== ==========================================
+Line                             Result Time   Seen
+================================ ====== ====== ==========================================
+top_pnr_reserve_free_slot        Pass   46 s   The dense listing took 13 of 16 contexts,
+                                               and the triangle listing completed in
+                                               43,671 cycles
+top_ctx4_reserve_free_slot       Pass   44 s   1 of 4 contexts, 41,422 cycles
+top_pnr_reserve_free_slot_abort  Pass   46 s   13 of 16 contexts, 43,899 cycles, the
+                                               held query ABORTED with 16 pairs
+top_ctx4_reserve_free_slot_abort Pass   46 s   1 of 4 contexts, 41,860 cycles
+top_ctx4_hand_storm_s6           Pass   43 s   No split
+top_ctx4_hand_storm_ordered_s6   Pass   51 s   No split
+top_ctx4_hand_kill_s8            Pass   29 s   No split
+top_ctx4_window_hold             Pass   59 s   No split
+top_ctx4_window_kill             Pass   39 s   No split
+top_ctx4_ordered_splits          Pass   124 s  No split
+top_ctx4_ordered_held_kill       Pass   63 s   Every round found its moment, the one
+                                               with no context after the first root
+                                               chunk
+top_ctx4_ordered_count           Pass   509 s  The closed 4-walk count took about
+                                               1,000,000 cycles of its budget of
+                                               1,600,000, alone and beside the held
+                                               slots
+================================ ====== ====== ==========================================
+
+The lane1 and default lines of the changed tests passed on the same merge:
+top_lane1_hand_storm_s6 (21 s), top_lane1_hand_storm_ordered_s6 (33 s),
+top_lane1_hand_kill_s8 (19 s), top_lane1_window_hold (37 s),
+top_default_window_hold (91 s), top_lane1_window_kill (19 s),
+top_default_window_kill (75 s), top_lane1_ordered_splits (82 s),
+top_default_ordered_splits (235 s), top_lane1_ordered_count (62 s),
+top_lane1_ordered_held_kill (22 s), top_default_ordered_held_kill (53 s) and
+top_lane1_group_kill_s8 (27 s), whose held slots now keep their reserve. The
+ordered 4-cycle listing was split 4,568 times on lane1 (4,553 before its last
+root chunk) and 8,098 times on default (8,067). The other lines of these
+tests (top_default_ordered_count, top_default_group_kill_s8 and the
+``_ahead1`` lines) were not run.
+The new lines were not run in Verilator. The testbench with them passed
+Verilator's lint (``--lint-only``) on the ctx4 build.
