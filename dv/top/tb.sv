@@ -1504,6 +1504,7 @@ module tb;
         else if (pair_test(test)) run_pair_test(test);
         else if (reset_test(test)) run_reset_test(test);
         else if (reserve_test(test)) run_reserve_test(test);
+        else if (free_slot_test(test)) run_free_slot_test(test);
         else run_sequence(test);
     endcase
 
@@ -1520,5 +1521,6 @@ module tb;
   `include "tg_tb_pair_tests.svh"
   `include "tg_tb_reset_tests.svh"
   `include "tg_tb_reserve_tests.svh"
+  `include "tg_tb_free_slot_tests.svh"
 
 endmodule
