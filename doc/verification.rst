@@ -2474,24 +2474,33 @@ completed OK with the model's results. The pair listing ended ABORTED with
 32 tuples in four lines in every round. The results are given below, with
 cycles counted from the drain.
 
-================================ ======== =============================================
-Test                             Rounds   Measured
-                                 missed
-================================ ======== =============================================
-top_pnr_reserve_drain_grouped    12 of 12 No line after the drain. Completed 9,747 to
-                                          11,962 cycles after the abort (290 s)
-top_pnr_reserve_drain_tuple      5 of 12  2 to 7 lines after the drain (rounds 2, 4,
-                                          8, 10 and 11). The other rounds completed
-                                          22,587 to 35,788 cycles after the drain
-                                          (217 s)
-top_lane1_reserve_drain_grouped  11 of 12 No line after the drain. Round 3 completed
-                                          16,656 cycles after the drain (221 s)
-top_lane1_reserve_drain_tuple    10 of 12 0 to 6 lines after the drain. Rounds 1 and
-                                          11 completed 37,222 and 36,944 cycles after
-                                          the drain (204 s)
-================================ ======== =============================================
+================================== ======== =============================================
+Test                               Rounds   Measured
+                                   missed
+================================== ======== =============================================
+top_pnr_reserve_drain_grouped      12 of 12 No line after the drain. Completed 9,747 to
+                                            11,962 cycles after the abort (290 s)
+top_pnr_reserve_drain_tuple        5 of 12  2 to 7 lines after the drain (rounds 2, 4,
+                                            8, 10 and 11). The other rounds completed
+                                            22,587 to 35,788 cycles after the drain
+                                            (217 s)
+top_lane1_reserve_drain_grouped    11 of 12 No line after the drain. Round 3 completed
+                                            16,656 cycles after the drain (221 s)
+top_lane1_reserve_drain_tuple      10 of 12 0 to 6 lines after the drain. Rounds 1 and
+                                            11 completed 37,222 and 36,944 cycles after
+                                            the drain (204 s)
+top_default_reserve_drain_grouped  4 of 4   One line after the drain. Completed 4,863
+                                            to 5,866 cycles after the abort. Stopped
+                                            by the wall-clock limit of 600 s in round 4
+top_default_reserve_drain_tuple    4 of 4   7 to 10 lines after the drain. Completed
+                                            9,171 to 10,578 cycles after the abort.
+                                            Stopped by the wall-clock limit of 600 s
+                                            in round 4
+================================== ======== =============================================
 
-The two pnr lines also built and ran in Verilator with ``make
+The two default lines ran on that RTL with the testbench of ``73f78f2``, and
+each missed every round it reached before the runner's wall-clock limit
+stopped it. The two pnr lines also built and ran in Verilator with ``make
 test-verilator``, and each stopped at the error of its first round. If a
 round of top_pnr_reserve_drain_tuple fails as often as in this run, the line
 passes with the fault present in fewer than one run in a hundred. On the RTL
