@@ -1676,3 +1676,15 @@ to 103 are its results, and the rule was changed again after row 98.
        and cited elsewhere. Section 11 speaks of live chunks and says that
        a held-back query never takes the hand-out from another.
      - Read only.
+   * - 104
+     - top_default_ordered_fair, three unordered queries beside an ordered
+       dense listing held back by its bound, on the RTL with the reserve of
+       row 98.
+     - Medium, other queries slowed
+     - None yet. The run measured 1.19, 1.43 and 1.79 times the cycles
+       beside an unordered listing, against 0.95, 1.23 and 1.19 on the RTL
+       before, over the limit of 1.25 of row 37. The held-back listing now
+       keeps an idle context whenever it holds none, and with its few live
+       chunks wins the hand-out, which is the likely cause but has not
+       been shown. The lane1 line passes.
+     - top_default_ordered_fair, a listed known failure.
