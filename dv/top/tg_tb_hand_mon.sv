@@ -3,7 +3,7 @@
 // ============================================================================
 
 // ============================================================================
-// Requests, split items, replies and kills at the dispatcher's buses
+// Requests, split items, replies, finishes and kills at the dispatcher's buses
 // ============================================================================
 module tg_tb_hand_mon
   import tg_pkg::*;
@@ -20,6 +20,8 @@ module tg_tb_hand_mon
   logic       [LANES-1:0] item_take;
   work_t      [LANES-1:0] item;
   logic     [QUERIES-1:0] kill;
+  logic                   finish_valid;
+  finish_t                finish;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign req_take[l]  = tb.dut.split_bus[l].req_valid && tb.dut.split_bus[l].req_ready;
@@ -30,24 +32,22 @@ module tg_tb_hand_mon
     assign item[l]      = tb.dut.work[l].item;
   end
 
-  assign kill = tb.dut.ctl.kill;
+  assign kill         = tb.dut.ctl.kill;
+  assign finish_valid = tb.dut.finish_bus.valid;
+  assign finish       = tb.dut.finish_bus.finish;
 
   longint             now = 0;
-  int                 open_chunk [LANES];
   logic [QUERIES-1:0] kill_r = '0;
 
   always @(posedge clk) begin
     now++;
     if (!rst_n) kill_r <= '0;
     else begin
+      if (finish_valid) finished(int'(finish.query), int'(finish.chunk), now);
       for (int l = 0; l < LANES; l++) begin
         if (item_take[l] && item[l].split) item_taken(int'(item[l].query), int'(item[l].chunk));
-        if (rep_valid[l])
-          reply(int'(rep[l].query), open_chunk[l], rep[l].accepted, now);
-        if (req_take[l]) begin
-          open_chunk[l] = int'(req[l].chunk);
-          take(int'(req[l].query), int'(req[l].chunk), l, int'(req[l].target), now);
-        end
+        if (rep_valid[l]) reply(int'(rep[l].query), l, rep[l].accepted, now);
+        if (req_take[l]) take(int'(req[l].query), int'(req[l].chunk), l, int'(req[l].target), now);
       end
       for (int q = 0; q < QUERIES; q++) if (kill[q] && !kill_r[q]) tg_tb_hand_pkg::kill(q, now);
       kill_r <= kill;

@@ -17,9 +17,11 @@ package tg_tb_hand_pkg;
   // meets a recipient that has only just started.
   localparam int AFTER_CUT_SPAN = 64;
 
-  // One split request, from its take by the donor lane to its reply
+  // One split request, from its take by the donor lane to the finish notice
+  // of its chunk
   typedef struct {
     int     query;
+    int     chunk;
     int     lane;
     int     target;
     bit     item;
@@ -29,11 +31,18 @@ package tg_tb_hand_pkg;
     longint t_reply;
     bit     replied;
     bit     accepted;
+    longint t_finish;
     longint t_kill;
     bit     settled;
   } hand_t;
 
-  hand_t  hands        [int];
+  // Every request taken since the last clear, in order. An identifier returns
+  // to the pool at its chunk's finish notice or at a refusal and then names a
+  // new record, so events of a chunk go to the latest record of its
+  // identifier, and a reply goes to the open request of its lane.
+  hand_t  hands        [$];
+  int     latest       [int];
+  int     asking       [int];
 
   // Per query slot, since the last clear
   longint same_lane  [4];
@@ -54,6 +63,19 @@ package tg_tb_hand_pkg;
 
   function automatic int key_of(int query, int chunk);
     return (query << 16) | chunk;
+  endfunction
+
+  function automatic void clear_hands();
+    hands.delete();
+    latest.delete();
+    asking.delete();
+  endfunction
+
+  // Chunk identifiers named by the records, each counted once
+  function automatic int identifiers();
+    bit seen[int];
+    foreach (hands[i]) seen[key_of(hands[i].query, hands[i].chunk)] = 1;
+    return seen.size();
   endfunction
 
   function automatic void clear_counts();
@@ -92,6 +114,7 @@ package tg_tb_hand_pkg;
   function automatic void take(int query, int chunk, int lane, int target, longint now);
     hand_t hand;
     hand.query    = query;
+    hand.chunk    = chunk;
     hand.lane     = lane;
     hand.target   = target;
     hand.item     = 0;
@@ -101,9 +124,12 @@ package tg_tb_hand_pkg;
     hand.t_reply  = -1;
     hand.replied  = 0;
     hand.accepted = 0;
+    hand.t_finish = -1;
     hand.t_kill   = -1;
     hand.settled  = 0;
-    hands[key_of(query, chunk)] = hand;
+    hands.push_back(hand);
+    latest[key_of(query, chunk)] = hands.size() - 1;
+    asking[lane] = hands.size() - 1;
     if (target == lane) begin
       takes_same[query]++;
       last_take[query] = now;
@@ -112,46 +138,60 @@ package tg_tb_hand_pkg;
 
   function automatic void acked(int query, int chunk, longint now);
     int key = key_of(query, chunk);
-    if (hands.exists(key) && hands[key].t_ack < 0) hands[key].t_ack = now;
+    if (latest.exists(key) && hands[latest[key]].t_ack < 0) hands[latest[key]].t_ack = now;
   endfunction
 
   function automatic void item_taken(int query, int chunk);
     int key = key_of(query, chunk);
     items++;
-    if (hands.exists(key)) hands[key].item = 1;
+    if (latest.exists(key)) hands[latest[key]].item = 1;
   endfunction
 
   // The recipient leaves filling at the write-back of its CUT, or of its
   // last beat when handed over between lanes.
   function automatic void cut(int query, int chunk, longint now);
     int key = key_of(query, chunk);
-    if (hands.exists(key) && hands[key].t_cut < 0) hands[key].t_cut = now;
+    if (latest.exists(key) && hands[latest[key]].t_cut < 0) hands[latest[key]].t_cut = now;
   endfunction
 
-  function automatic void reply(int query, int chunk, bit accepted, longint now);
-    int key = key_of(query, chunk);
-    if (!hands.exists(key)) return;
-    hands[key].replied  = 1;
-    hands[key].accepted = accepted;
-    hands[key].t_reply  = now;
+  // A refused record keeps its identifier until the next take of it, so that
+  // a recipient filled in error is still seen.
+  function automatic void reply(int query, int lane, bit accepted, longint now);
+    int index;
+    if (!asking.exists(lane)) return;
+    index = asking[lane];
+    asking.delete(lane);
+    hands[index].replied  = 1;
+    hands[index].accepted = accepted;
+    hands[index].t_reply  = now;
     if (!accepted) refused[query]++;
-    else if (hands[key].target == hands[key].lane && !hands[key].item) begin
+    else if (hands[index].target == lane && !hands[index].item) begin
       same_lane[query]++;
-      same_wait[query] += now - hands[key].t_take;
+      same_wait[query] += now - hands[index].t_take;
     end else begin
       other_lane[query]++;
-      other_wait[query] += now - hands[key].t_take;
+      other_wait[query] += now - hands[index].t_take;
     end
   endfunction
 
+  // The finish notice ends the chunk, and the identifier may then be taken
+  // again.
+  function automatic void finished(int query, int chunk, longint now);
+    int key = key_of(query, chunk);
+    if (!latest.exists(key)) return;
+    hands[latest[key]].t_finish = now;
+    latest.delete(key);
+  endfunction
+
   // Every split of the query still open, or whose recipient has only just
-  // started, is met by a kill that rises now.
+  // started and not yet finished, is met by a kill that rises now.
   function automatic void kill(int query, longint now);
     kill_time[query] = now;
-    foreach (hands[key]) begin
-      if (hands[key].query != query || hands[key].t_kill >= 0 || hands[key].settled) continue;
-      if (!hands[key].replied || (hands[key].t_cut >= 0 && now - hands[key].t_cut <= AFTER_CUT_SPAN))
-        hands[key].t_kill = now;
+    foreach (hands[i]) begin
+      if (hands[i].query != query || hands[i].t_kill >= 0 || hands[i].settled) continue;
+      if (hands[i].t_finish >= 0) continue;
+      if (!hands[i].replied || (hands[i].t_cut >= 0 && now - hands[i].t_cut <= AFTER_CUT_SPAN))
+        hands[i].t_kill = now;
     end
   endfunction
 

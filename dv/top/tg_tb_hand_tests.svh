@@ -15,7 +15,7 @@ function automatic longint hand_sum(ref longint counts[4]);
 endfunction
 
 function automatic void hand_clear();
-  tg_tb_hand_pkg::hands.delete();
+  tg_tb_hand_pkg::clear_hands();
   tg_tb_hand_pkg::clear_counts();
 endfunction
 
@@ -31,6 +31,8 @@ function automatic longint hand_report(string what);
            other,
            other > 0 ? real'(hand_sum(tg_tb_hand_pkg::other_wait)) / real'(other) : 0.0,
            refused);
+  $display("hand-over: %s: %0d requests recorded under %0d chunk identifiers", what,
+           tg_tb_hand_pkg::hands.size(), tg_tb_hand_pkg::identifiers());
   hand_within_total += same;
   hand_between_total += other;
   return same;
@@ -242,13 +244,15 @@ endfunction
 
 // Checks the splits that the kill of the slot met and counts their phases.
 function automatic void hand_settle(int slot, ref int reached[tg_tb_hand_pkg::KILL_PHASES]);
-  foreach (tg_tb_hand_pkg::hands[key]) begin
-    tg_tb_hand_pkg::hand_t       hand = tg_tb_hand_pkg::hands[key];
+  foreach (tg_tb_hand_pkg::hands[i]) begin
+    tg_tb_hand_pkg::hand_t       hand = tg_tb_hand_pkg::hands[i];
     tg_tb_hand_pkg::kill_phase_e phase;
+    string                       name;
     bit                          own_lane;
     if (hand.query != slot || hand.settled) continue;
-    tg_tb_hand_pkg::hands[key].settled = 1;
-    if (!hand.replied) fail($sformatf("split %0h of slot %0d never answered", key, slot));
+    tg_tb_hand_pkg::hands[i].settled = 1;
+    name = $sformatf("split %0h (record %0d)", hand.chunk, i);
+    if (!hand.replied) fail($sformatf("%s of slot %0d never answered", name, slot));
     own_lane = hand.target == hand.lane && !hand.item;
     if (own_lane && hand.accepted && hand.t_ack >= 0 && hand.t_cut > hand.t_ack) begin
       hand_ack_offsets.push_back(hand.t_ack - hand.t_take);
@@ -257,23 +261,23 @@ function automatic void hand_settle(int slot, ref int reached[tg_tb_hand_pkg::KI
     if (hand.t_kill < 0 || hand.target != hand.lane) continue;
     phase = tg_tb_hand_pkg::phase_of(hand);
     if (phase != tg_tb_hand_pkg::KILL_BEFORE_ACK && !own_lane) continue;
-    $display("hand-over kill: split %0h taken at %0d, reg_ack %0d, cut %0d, kill %0d, reply %0d (%s): %s",
-             key, hand.t_take, hand.t_ack, hand.t_cut, hand.t_kill, hand.t_reply,
+    $display("hand-over kill: %s taken at %0d, reg_ack %0d, cut %0d, kill %0d, reply %0d (%s): %s",
+             name, hand.t_take, hand.t_ack, hand.t_cut, hand.t_kill, hand.t_reply,
              hand.accepted ? "accepted" : "refused", tg_tb_hand_pkg::phase_name(phase));
     reached[phase]++;
     case (phase)
       tg_tb_hand_pkg::KILL_BEFORE_ACK: begin
-        if (hand.accepted) fail($sformatf("split %0h killed before reg_ack was accepted", key));
-        if (hand.t_cut >= 0) fail($sformatf("split %0h killed before reg_ack filled a recipient", key));
+        if (hand.accepted) fail($sformatf("%s killed before reg_ack was accepted", name));
+        if (hand.t_cut >= 0) fail($sformatf("%s killed before reg_ack filled a recipient", name));
       end
       tg_tb_hand_pkg::KILL_BEFORE_CUT: begin
         if (!hand.accepted)
-          fail($sformatf("split %0h killed after reg_ack was refused, its copies cut short", key));
+          fail($sformatf("%s killed after reg_ack was refused, its copies cut short", name));
         if (hand.t_cut < 0)
-          fail($sformatf("split %0h killed after reg_ack left its recipient filling", key));
+          fail($sformatf("%s killed after reg_ack left its recipient filling", name));
       end
       tg_tb_hand_pkg::KILL_AFTER_CUT:
-        if (!hand.accepted) fail($sformatf("split %0h refused after its CUT", key));
+        if (!hand.accepted) fail($sformatf("%s refused after its CUT", name));
       default: ;
     endcase
   end
@@ -357,8 +361,9 @@ task automatic test_hand_kill();
     // latency from the abort write to the kill
     if (tg_tb_hand_pkg::kill_time[slot] - trigger > delay)
       hand_latencies.push_back(tg_tb_hand_pkg::kill_time[slot] - trigger - delay);
-    $display("hand-over kill: round %0d, form %0d%s, kill aimed %0d cycles after a take, delay %0d",
-             round, form, in_order ? " ordered" : "", aim, delay);
+    $display("hand-over kill: round %0d, form %0d%s, kill aimed %0d cycles after a take, delay %0d, %0d requests recorded under %0d chunk identifiers",
+             round, form, in_order ? " ordered" : "", aim, delay, tg_tb_hand_pkg::hands.size(),
+             tg_tb_hand_pkg::identifiers());
     hand_settle(slot, reached);
     hand_check_fills($sformatf("round %0d", round));
     if (tg_tb_hand_pkg::contexts_running(slot) != 0)
