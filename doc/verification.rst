@@ -13,19 +13,20 @@ design. The same sources build in the simulator and in Verilator
 
 The testbench holds the parts below.
 
-================ ========================= ==========================================================
-Part             File                      Job
-================ ========================= ==========================================================
-Top              dv/top/tb.sv              Clock, reset, host model, write monitor, scoreboard calls
-Tests            dv/top/tg_tb_tests.svh    Test sequences, selected by ``+TEST``
-Memory model     dv/top/tg_tb_axi_mem.sv   512-bit AXI4 slave on four read ports and the write port
-Register master  dv/top/tg_tb_axil_host.sv AXI4-Lite master with random channel order and stalls
-Protocol checker dv/top/tg_tb_axi_chk.sv   Concurrent assertions and cover points on every port
-Memory image     dv/model/tg_image.c       Sparse byte-addressed image, CSR builder, case file reader
-Reference model  dv/model/tg_ref.c         Descriptor validation, leapfrog join, tuple and group scoreboard
-Case generator   dv/scripts/rmat.py        R-MAT graphs with fixed seeds into dv/tests/cases
-Count reference  dv/scripts/ref_counts.py  Pattern counts by sparse matrix products
-================ ========================= ==========================================================
+================= ========================= ==========================================================
+Part              File                      Job
+================= ========================= ==========================================================
+Top               dv/top/tb.sv              Clock, reset, host model, write monitor, scoreboard calls
+Tests             dv/top/tg_tb_tests.svh    Test sequences, selected by ``+TEST``
+Memory model      dv/top/tg_tb_axi_mem.sv   512-bit AXI4 slave on four read ports and the write port
+Register master   dv/top/tg_tb_axil_host.sv AXI4-Lite master with random channel order and stalls
+Protocol checker  dv/top/tg_tb_axi_chk.sv   Concurrent assertions and cover points on every port
+Hand-over monitor dv/top/tg_tb_hand_mon.sv  One record per split request, with its events and kills
+Memory image      dv/model/tg_image.c       Sparse byte-addressed image, CSR builder, case file reader
+Reference model   dv/model/tg_ref.c         Descriptor validation, leapfrog join, tuple and group scoreboard
+Case generator    dv/scripts/rmat.py        R-MAT graphs with fixed seeds into dv/tests/cases
+Count reference   dv/scripts/ref_counts.py  Pattern counts by sparse matrix products
+================= ========================= ==========================================================
 
 1.1 Memory model
 ----------------
@@ -213,6 +214,22 @@ the clear. The check is on in every top-level test, with or without
 section 2.2, whose script takes a catch only from a ``*_chk.sv`` file.
 It was run instead on a copy of the tree with the clear taken out, where
 top_default_ordered_split_hint failed with the check's error (section 10).
+
+The hand-over monitor (``tg_tb_hand_mon``) keeps one record for every split
+request that a lane takes, in the order of the takes. A record collects the
+events of its chunk (``reg_ack`` of the donor's split unit, the split item,
+the recipient's write-back at the end of filling and the finish notice), and
+the reply to the open request of its lane. The dispatcher returns a chunk
+identifier to its pool at the finish notice or at a refusal, so one
+identifier names several records in turn. The next take of an identifier
+starts a new record and leaves the earlier one as it was. A record therefore
+collects events from its take until the finish notice of its chunk, and a
+refused record until its identifier is taken again, so that a recipient
+filled in error is still seen. A kill meets every record of its query whose
+chunk has not finished and whose request is still unanswered, or whose
+recipient left filling at most 64 cycles before the kill. hand_kill counts
+the phase of every record that a kill met, and the hand-over tests print the
+requests recorded beside the chunk identifiers that they used.
 
 2.1 Unit checkers
 -----------------
@@ -536,13 +553,14 @@ hand_mixed         Sorted triangles over root key 0 of rmat_hub as a count, a li
                    and between lanes. The key's work fills the donor's lane, and only then
                    goes to the other lanes
 hand_kill          Rounds of a 4-clique storm over root keys 0 and 1, each aborted a chosen
-                   time after a lane takes a split request for its own contexts. The kill
-                   met each open split before ``reg_ack`` (the reply must be refused and no
-                   context taken), between ``reg_ack`` and the CUT's write-back (the reply
-                   must be accepted and the recipient released at its CUT) or after the
-                   write-back. The aim follows the offsets that earlier rounds measured, the
-                   run fails if any phase is never met, and a listing then runs in the
-                   freed slot. On ctx4, where the slots are held as in hand_storm, six rounds
+                   time after a lane takes a split request for its own contexts. Every
+                   split request that the kill met is counted, also one under a reused
+                   chunk identifier (section 2), in its phase: before ``reg_ack`` (the
+                   reply must be refused and no context taken), between ``reg_ack`` and
+                   the CUT's write-back (the reply must be accepted and the recipient
+                   released at its CUT) or after the write-back. The aim follows the
+                   offsets that earlier rounds measured, the run fails if any phase is
+                   never met, and a listing then runs in the freed slot. On ctx4, where the slots are held as in hand_storm, six rounds
                    abort the storm 500 to 4,000 cycles after it takes its slot, and no query
                    may be split
 stream_ports       Rounds of two-atom merges over lists of 500 to 3,000 IDs at random line
@@ -3486,3 +3504,112 @@ tests (top_default_ordered_count, top_default_group_kill_s8 and the
 ``_ahead1`` lines) were not run.
 The new lines were not run in Verilator. The testbench with them passed
 Verilator's lint (``--lint-only``) on the ctx4 build.
+
+16 Hand-over records under reused chunk identifiers
+===================================================
+
+The dispatcher takes split chunk identifiers lowest first from a pool of
+CTX_TOTAL per query, and an identifier returns to the pool at its chunk's
+finish notice or at a refusal (dispatcher datasheet, section 1.5), so one
+identifier serves many splits of a query. The hand-over monitor kept its
+records keyed by query slot and identifier, and a take of an identifier
+already in use overwrote the earlier record. It now keeps one record for
+every request taken (section 2), and a kill no longer meets a record whose
+finish notice has arrived.
+
+16.1 Results
+------------
+
+The hand-over lines were run with ``make test`` on the tree before the
+change (``20c0c57``) and with it, at most two simulations at a time, and
+every line passed both times. The reply counts of every line and the kill
+lines of top_lane1_hand_kill_s8 (aims, delays, the times of every split met
+and its phase) are the same in both runs, so the two runs took the same
+course. The table below gives for each line the split requests taken, which
+the monitor now keeps, and the records that the keying by identifier held,
+one for each identifier used.
+
+================================== ======== ======= ======================
+Line                               Requests Records Kill phases, before
+                                   taken    before  and now
+================================== ======== ======= ======================
+top_lane1_hand_kill_s8             31       25      4, 2, 10 and 4, 2, 10
+top_lane1_hand_storm_s6            535      95
+top_lane1_hand_storm_ordered_s6    1,671    199
+top_default_hand_mixed_hub         9,830    717
+top_default_hand_mixed_ordered_hub 6,323    730
+top_ctx4_hand_storm_s6             0        0
+top_ctx4_hand_storm_ordered_s6     0        0
+top_ctx4_hand_kill_s8              0        0
+================================== ======== ======= ======================
+
+The kill phases are counted before ``reg_ack``, between ``reg_ack`` and the
+CUT's write-back, and after it. The keying by identifier lost most records
+of the storms but no phase count of hand_kill. The six records that it lost
+there, one a round, were refused requests whose identifier a later request
+took, and no kill met them. A request still unanswered at a kill holds its
+identifier, so the keying by identifier could lose a met record only through
+the 64 cycles allowed after the CUT, for a chunk that had finished before
+the kill and whose identifier a later request took. The monitor no longer
+counts such a chunk as met. No split chunk of hand_kill finished before its
+kill, and no finish notice of a killed query's open chunks was seen after
+it, so every identifier reused there had returned at a refusal. The
+undercount of kill phases described for the earlier monitor therefore did
+not occur in any run seen.
+
+A copy of hand_kill that printed every record (not committed) was also run
+on lane1 with seeds 805 and 1811 on rmat_s8 and 1812 on rmat_s6, and on
+lane2 with seed 1813 on rmat_s8. It found 6, 6, 7 and 17 records under a
+reused identifier, all refused and none met by a kill, and the same phase
+counts under both keyings (4, 2, 10, then 4, 2, 10, then 4, 2, 8, then 8, 4,
+15). In the same copy, every accepted split of top_lane1_hand_storm_s6 and
+top_default_hand_mixed_hub took exactly one finish notice, except in the
+limited listing of hand_mixed, where 287 of 537 did before the query ended
+on its LIMIT. The rule that a kill does not meet a finished chunk is reached
+by no run.
+
+Every line on lane1, ctx4 and default that reads the monitor's records or
+counts (the hand-over lines and group_kill, window_hold, window_kill,
+ordered_splits, ordered_count, ordered_held_kill and reserve_free_slot) was
+then run with ``make test`` on ``5a06c0c``, at most two simulations at a
+time. All passed, as listed below.
+
+================================== ====== ======
+Line                               Result Time
+================================== ====== ======
+top_lane1_hand_kill_s8             Pass   31 s
+top_lane1_hand_storm_s6            Pass   32 s
+top_lane1_hand_storm_ordered_s6    Pass   39 s
+top_ctx4_hand_storm_s6             Pass   43 s
+top_ctx4_hand_storm_ordered_s6     Pass   68 s
+top_ctx4_hand_kill_s8              Pass   36 s
+top_default_hand_mixed_hub         Pass   160 s
+top_default_hand_mixed_ordered_hub Pass   432 s
+top_lane1_group_kill_s8            Pass   30 s
+top_default_group_kill_s8          Pass   71 s
+top_lane1_window_hold              Pass   47 s
+top_ctx4_window_hold               Pass   99 s
+top_default_window_hold            Pass   125 s
+top_lane1_window_kill              Pass   40 s
+top_ctx4_window_kill               Pass   32 s
+top_default_window_kill            Pass   122 s
+top_lane1_ahead1_window_kill       Pass   52 s
+top_lane1_ordered_held_kill        Pass   21 s
+top_ctx4_ordered_held_kill         Pass   64 s
+top_default_ordered_held_kill      Pass   39 s
+top_ctx4_reserve_free_slot         Pass   23 s
+top_ctx4_reserve_free_slot_abort   Pass   33 s
+top_lane1_ordered_splits           Pass   125 s
+top_ctx4_ordered_splits            Pass   159 s
+top_default_ordered_splits         Pass   339 s
+top_lane1_ahead1_ordered_splits    Pass   86 s
+top_lane1_ordered_count            Pass   77 s
+top_ctx4_ordered_count             Pass   360 s
+top_default_ordered_count          Pass   195 s
+top_lane1_ahead1_ordered_count     Pass   56 s
+================================== ====== ======
+
+The pnr lines of reserve_free_slot were not run, and no line was run in
+Verilator. Verilator read the changed package alone with ``--lint-only``
+without an error, and a lint of the whole testbench on lane1 was stopped
+unfinished after 20 minutes.
