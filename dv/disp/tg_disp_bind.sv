@@ -62,6 +62,19 @@ bind tg_disp tg_disp_chk #(
     .rec_busy          (rec_busy),
     .best_near         (best_near),
     .pass_block        (pass_block),
+    // QUERIES is four in every build, so each cursor is named
+    .cur_step          ({
+        g_cursor[3].u_cursor.step,
+        g_cursor[2].u_cursor.step,
+        g_cursor[1].u_cursor.step,
+        g_cursor[0].u_cursor.step
+    }),
+    .cur_mask          ({
+        g_cursor[3].u_cursor.mask,
+        g_cursor[2].u_cursor.mask,
+        g_cursor[1].u_cursor.mask,
+        g_cursor[0].u_cursor.mask
+    }),
     .holding_in        (holding_in),
     .reserve_want      (u_free.wants),
     .reserve_free      (u_free.free_now),

@@ -67,6 +67,10 @@ module tg_disp_chk
     input logic [QUERIES-1:0][        1:0]                 best_near,
     input logic [QUERIES-1:0]                              pass_block,
 
+    // Root cursors
+    input logic [QUERIES-1:0][BOUND_W-1:0]                 cur_step,
+    input logic [QUERIES-1:0][BOUND_W-1:0]                 cur_mask,
+
     // Reserve rule
     input logic [  LANES-1:0][QUERIES-1:0]                 holding_in,
     input logic [QUERIES-1:0]                              reserve_want,
@@ -429,6 +433,20 @@ module tg_disp_chk
   end
 
   // ==========================================================================
+  // Root cursors
+  // ==========================================================================
+  // The chunk end flips the bits of the key from the step up to the first
+  // zero above it, which adds the step only while the mask holds exactly the
+  // bits below a one-hot step. The cursor writes both only in its log cycle,
+  // so the values seen while it runs are those of every chunk end.
+  for (genvar q = 0; q < QUERIES; q++) begin : g_cursor
+    a_cursor_mask :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cur_run[q] |-> $onehot(cur_step[q]) && (cur_mask[q] == cur_step[q] - BOUND_W'(1)))
+    else $error("%m: query %0d cursor step %0h with mask %0h", q, cur_step[q], cur_mask[q]);
+  end
+
+  // ==========================================================================
   // Reserve rule
   // ==========================================================================
   // Bit n of settled is low in the first n + 1 cycles after reset. The free
@@ -550,6 +568,26 @@ module tg_disp_chk
         "%m: %0d free contexts for %0d slots in the reserve", $signed($sampled(free_sum)),
         $sampled(reserve_need)
     );
+
+  // Hit when only the allowance for a reserved split target passes the check.
+  // A split asked on a stale advertisement after the slot's last context
+  // ended takes the context kept for that slot as its target, until the
+  // refusal is released.
+  logic [CTX_TOTAL_W+1:0] target_kept;
+
+  always_comb begin
+    target_kept = '0;
+    for (int q = 0; q < QUERIES; q++) begin
+      if (!held_last[q] && !root_handout_r[q] && (targets[q] != '0)) begin
+        target_kept += 1'b1;
+      end
+    end
+  end
+
+  c_reserve_target :
+  cover property (@(posedge clk) disable iff (!rst_n || !$sampled(settled[2]))
+      !free_sum[CTX_TOTAL_W+1] && (free_sum >= reserve_need) &&
+      (free_sum < reserve_need + target_kept));
 
   // Every hand-out leaves a free context for each other slot in the reserve
   for (genvar q = 0; q < QUERIES; q++) begin : g_reserve
