@@ -83,6 +83,7 @@ module tb_disp;
   int refuse_pct;
   int refuse_query_pct[QUERIES];
   int near_pct;
+  int advertise_lag;
   bit ordered_q[QUERIES];
   int late_pct;
   int req_ready_pct;
@@ -125,6 +126,14 @@ module tb_disp;
   logic [LANES-1:0][QUERIES-1:0] splittable;
   logic [LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left;
   logic [LANES-1:0][QUERIES-1:0][1:0] donor_class;
+
+  // The advertisement of each of the last LAG_MAX cycles, newest first. A
+  // lane sends the one of advertise_lag cycles before, as the two summary
+  // stages of tg_lane can leave it stale after a query's last context ends.
+  localparam int LAG_MAX = 3;
+  logic [LAG_MAX:0][LANES-1:0][QUERIES-1:0]                 split_hist;
+  logic [LAG_MAX:0][LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_hist;
+  logic [LAG_MAX:0][LANES-1:0][QUERIES-1:0][           1:0] class_hist;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign work[l].item_ready   = lane_ready[l];
@@ -196,6 +205,7 @@ module tb_disp;
   int                       held_splits  [QUERIES];
   int                       most_ahead   [QUERIES];
   int                       refusals     [QUERIES];
+  int                       asked_empty  [QUERIES];
   logic   [    QUERIES-1:0] drained_h1;
 
   function automatic logic [BOUND_W-1:0] expected_chunk(logic [BOUND_W-1:0] size);
@@ -422,6 +432,9 @@ module tb_disp;
       end
       finish_queue.delete();
       group_queue.delete();
+      split_hist = '0;
+      work_hist  = '0;
+      class_hist = '0;
       holding         <= '0;
       lane_ready      <= '0;
       lane_beat_ready <= '0;
@@ -522,6 +535,11 @@ module tb_disp;
       end
 
       // Lane outputs for the next cycle
+      for (int k = LAG_MAX; k > 0; k--) begin
+        split_hist[k] = split_hist[k-1];
+        work_hist[k]  = work_hist[k-1];
+        class_hist[k] = class_hist[k-1];
+      end
       for (int l = 0; l < LANES; l++) begin
         int idle_now;
         int free_now;
@@ -552,13 +570,13 @@ module tb_disp;
             if (ctx_state[l][c] != CTX_IDLE && int'(ctx_item[l][c].query) == q) holds = 1'b1;
           end
           holding[l][q] <= holds;
-          splittable[l][q] <= !hold[q] && (most >= 2) && ($urandom_range(99) < advertise_pct);
-          work_left[l][q] <= WORK_LOG_W'(floor_log2((most > 0) ? most : 1));
-          donor_class[l][q] <= (ordered_q[q] && ($urandom_range(
-              99
-          ) < near_pct)) ? 2'($urandom_range(
-              2, 1
-          )) : 2'd0;
+          split_hist[0][l][q] = !hold[q] && (most >= 2) && ($urandom_range(99) < advertise_pct);
+          work_hist[0][l][q] = WORK_LOG_W'(floor_log2((most > 0) ? most : 1));
+          class_hist[0][l][q] = (ordered_q[q] && ($urandom_range(99) < near_pct)) ?
+              2'($urandom_range(2, 1)) : 2'd0;
+          splittable[l][q]  <= split_hist[advertise_lag][l][q];
+          work_left[l][q]   <= work_hist[advertise_lag][l][q];
+          donor_class[l][q] <= class_hist[advertise_lag][l][q];
         end
       end
     end
@@ -677,6 +695,7 @@ module tb_disp;
     check_share(q, "split");
     live_tb[q]++;
     splits_asked[q]++;
+    if (held[q] == 0) asked_empty[q]++;
     if (stalled_d2[q]) begin
       $error("lane %0d asked to split query %0d while its output was stalled", l, q);
       errors++;
@@ -830,6 +849,7 @@ module tb_disp;
     held_splits[q] = 0;
     most_ahead[q]  = 0;
     refusals[q]    = 0;
+    asked_empty[q] = 0;
     for (int k = 0; k < 8; k++) base_hist[q][k] = 0;
     group_queue   = group_queue.find(note) with (int'(note.slot.query) != q);
     chunk_size[q] = expected_chunk((hi > lo) ? hi - lo : '0);
@@ -972,6 +992,73 @@ module tb_disp;
     end
   end
 
+  task automatic end_test();
+    if (errors == 0) begin
+      $display("cycles: %0d", cycle);
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", errors);
+    end
+    $finish;
+  endtask
+
+  // Query 0 holds every context it may, and each round query 1 runs one
+  // chunk in one context with its finish notice held back. Its lane's
+  // advertisement falls one or two cycles after its holding flag, so a split
+  // is asked while slot 1 holds no context, takes the free context kept for
+  // slot 1 itself as its target, and is refused by the donor.
+  task automatic stale_split(int rounds);
+    int asked;
+    int refused;
+
+    $display("phase: stale split");
+    check_lanes   = 1'b0;
+    ready_pct     = 100;
+    req_ready_pct = 100;
+    advertise_pct = 100;
+    refuse_pct    = 0;
+    late_pct      = 0;
+    hold[0]       = 1'b1;
+    held_peak[0]  = 0;
+    start_query(0, 33'd0, 33'(4 * CTX_TOTAL * 4));
+    repeat (CTX_TOTAL * 4 + 100) @(posedge clk);
+    check_peak(0, CTX_TOTAL - (QUERIES - 1), "alone");
+
+    for (int r = 0; r < rounds; r++) begin
+      advertise_lag  = 2 + (r % 2);
+      min_run        = 20;
+      max_run        = 60;
+      finish_hold[1] = 1'b1;
+      start_query(1, 33'(r), 33'(r + 1));
+      wait_held(1, 1, 2000);
+      wait_held(1, 0, 2000);
+      repeat (60) @(posedge clk);
+      asked   = asked_empty[1];
+      refused = refusals[1];
+      $display("round %0d, lag %0d: %0d splits asked with no context, %0d refused", r,
+               advertise_lag, asked, refused);
+      if (asked == 0 || refused != splits_asked[1]) begin
+        $error("query 1 split %0d times with no context and %0d of %0d refused", asked, refused,
+               splits_asked[1]);
+        errors++;
+      end
+      finish_hold[1] = 1'b0;
+      wait_drained(1, 2000);
+      check_covered(1);
+      end_query(1);
+      repeat (20) @(posedge clk);
+      check_peak(0, CTX_TOTAL - (QUERIES - 1), "beside a stale split");
+    end
+
+    advertise_lag = 0;
+    kill_query(0);
+    wait_lanes_quiet(0, 20000);
+    end_query(0);
+    hold[0] = 1'b0;
+    repeat (20) @(posedge clk);
+    check_released();
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -1004,6 +1091,7 @@ module tb_disp;
     // Splits need a context beyond the reserve of the three other slots
     split_floor    = (CTX_TOTAL > 8) ? 1 : 0;
     near_pct       = 0;
+    advertise_lag  = 0;
     for (int q = 0; q < QUERIES; q++) begin
       hold[q]             = 1'b0;
       finish_hold[q]      = 1'b0;
@@ -1022,6 +1110,11 @@ module tb_disp;
       lane_items[l] = 0;
     end
     do_reset();
+
+    if ($test$plusargs("STALE_SPLIT")) begin
+      stale_split(8);
+      end_test();
+    end
 
     // ------------------------------------------------------------------------
     // Chunking, order, empty range and the top of the key space
@@ -1458,14 +1551,7 @@ module tb_disp;
     ordered_q[0] = 1'b0;
     repeat (20) @(posedge clk);
     check_released();
-
-    if (errors == 0) begin
-      $display("cycles: %0d", cycle);
-      $display("TEST PASSED");
-    end else begin
-      $error("%0d errors", errors);
-    end
-    $finish;
+    end_test();
   end
 
 endmodule
