@@ -1645,9 +1645,16 @@ to 103 are its results, and the rule was changed again after row 98.
      - Sound
      - None needed. Each keeps one context more than needed for a bounded
        time, and the dispatcher datasheet, section 1.3, says so.
-     - a_reserve_covered allows both. No test reaches the second: the
-       dispatcher tests and two ring_starve tests pass with its
-       allowance taken out of the property.
+     - a_reserve_covered allows both. The second decides the check only
+       for a split asked on an advertisement still high after the slot's
+       last context ended, which takes the context kept for the slot itself
+       as its target until the refusal is released. A split asked while the
+       slot held a context needs no allowance, because the donor's context
+       turns free as the slot enters the reserve. The disp_stale_split
+       tests make the stale case in every round and fail on
+       a_reserve_covered with the allowance taken out, where the other
+       dispatcher tests pass. Its cover point is c_reserve_target, which no
+       top-level test is known to reach.
    * - 101
      - Splits, a refused split, a kill during a hand-over, slot reuse with
        a new epoch, the pass flag and a query whose cursor is used up but

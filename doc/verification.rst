@@ -250,7 +250,8 @@ tg_mem_chk        tg_mem                  AXI read shape, page, IDs, open bursts
 tg_mem_stream_chk tg_mem_stream           Stream delivery, idle state, occupancy
 tg_disp_chk       tg_disp                 Work item handshakes, epochs, hand-out rules, live
                                           counts, splits, one holder per split identifier,
-                                          requests only to free records
+                                          requests only to free records, the reserve rule,
+                                          root cursor step and mask
 tg_out_chk        tg_out                  AXI write shape and responses, flush and record
                                           handshakes, one flush step per request, result
                                           credits, ring space, LIMIT, window credits, ordered
@@ -1383,7 +1384,8 @@ root item, so cg_item does not cross the two. RES_COUNT is used inside the
 output unit only and is not a bin of cg_result.
 
 The cover properties are listed below. The first three are in the protocol
-checker, the others in ``dv/top/tg_tb_cov.sv``.
+checker, c_reserve_target in the dispatcher checker, and the others in
+``dv/top/tg_tb_cov.sv``.
 
 ==================== ===================================================================
 Cover property       Event
@@ -1405,6 +1407,8 @@ c_packed_by_position A decoded line hands on a block other than block 0, chosen 
                      the position
 c_packed_by_target   A decoded line hands on a block other than block 0, chosen by
                      the target
+c_reserve_target     The free contexts cover the reserve of a_reserve_covered only
+                     through its allowance for a reserved split target (section 16)
 ==================== ===================================================================
 
 6 Measured targets
@@ -1748,10 +1752,12 @@ lane2        top_lane2_split_register, whose grouped and tuple queries over one 
              with and without a group slot, reach a lane (cover group cg_item), and
              top_lane2_merge_return, which hands a position left by a merge return
              from one lane to the other (c_hand_returned)
-Unit         cache_lane8_1, out_seed1, mem_seed1, disp_seed1, regs_map_1, cmd_1,
-testbenches  lane_smoke, seek_block16_seed1 and seek_packed_block16, which run
-             their units at the parameters of the default build (8 lanes, 32
-             contexts, 16-ID blocks, a 512 KiB cache). seek_packed_block16
+Unit         cache_lane8_1, out_seed1, mem_seed1, disp_seed1, disp_stale_split,
+testbenches  regs_map_1, cmd_1, lane_smoke, seek_block16_seed1 and
+             seek_packed_block16, which run their units at the parameters of
+             the default build (8 lanes, 32 contexts, 16-ID blocks, a 512 KiB
+             cache). disp_stale_split reaches the dispatcher checker's
+             c_reserve_target (section 16). seek_packed_block16
              reaches the packed rules of tg_seek, which no top-level test takes
              while the lanes do not decode packed lines
 ============ ========================================================================
@@ -3214,7 +3220,8 @@ The dispatcher testbench models the output unit's ``root_base`` itself: a
 root chunk of an ordered query commits once it and every lower root chunk
 have sent their finish notices, which is never later than the output unit
 commits it. Its lane models advertise a random class for the ordered
-query. The phases are listed below. They run in all seven dv/disp tests.
+query. The phases are listed below. They run in the seven dv/disp tests of
+the whole sequence, every line but the disp_stale_split lines (section 16).
 
 ======================== ======================================================================
 Phase                    Sequence and checks
@@ -3486,3 +3493,130 @@ tests (top_default_ordered_count, top_default_group_kill_s8 and the
 ``_ahead1`` lines) were not run.
 The new lines were not run in Verilator. The testbench with them passed
 Verilator's lint (``--lint-only``) on the ctx4 build.
+
+16 Reserve allowance and root cursor
+====================================
+
+The dispatcher checker's a_reserve_covered lets the free contexts fall
+short of the reserve by a slot whose root item was handed out in the last
+cycle or whose split target is still reserved while it holds no context
+(Dispatcher and Output Datasheet, section 1.3, Design Review, row 100). The
+second allowance decides the check only for a split asked on an
+advertisement that is still high after the slot's last context ended,
+because that split takes the context kept for the slot itself as its
+target. A split asked while the slot still held a context needs no
+allowance, because the donor's context turns free in the cycle in which the
+slot enters the reserve. The root cursor forms each chunk end by flipping
+the bits of the key from its step up, which adds the step only while its
+mask holds exactly the bits below a one-hot step (Dispatcher and Output
+Datasheet, section 1.1).
+
+16.1 Tests
+----------
+
+The lane model of the dispatcher testbench can send its advertisement
+(``splittable``, ``work_left`` and ``donor_class``) a set number of cycles
+late, as the lane datasheet, section 12, allows for a stale hint. The model
+leaves a context out of the advertisement once it has one unit of work
+left, so a lag of two or three cycles keeps the advertisement high one or
+two cycles after the lane's ``holding`` flag falls. With a lag of zero or
+one no split is asked for a slot without a context. The directed case runs
+alone under ``+STALE_SPLIT`` on the parameters listed below.
+
+===================== ========================== ====
+Test                  Parameters                 Seed
+===================== ========================== ====
+disp_stale_split      8 lanes of 32 contexts     8
+disp_stale_split_pnr  2 lanes of 8 contexts      9
+disp_stale_split_ctx4 1 lane of 4 contexts       10
+===================== ========================== ====
+
+Query 0, whose contexts never end, first takes every context it may,
+CTX_TOTAL - 3. Eight rounds then each start query 1 on one key with its
+finish notice held back, at a lag of two and three cycles in turn. Each
+round must see a split request of query 1 appear while it holds no context,
+every split of it refused by the donor, query 1 drained with its range
+covered once its finish notice is let through, and query 0 never above
+CTX_TOTAL - 3 contexts. Every reservation and request record must be
+released at the end. The split stays in the donor's lane in these runs,
+because the context that has just ended there is a free one, and its
+refusal returns the reservation through the release stage, as the refusal
+of a split to another lane does.
+
+16.2 Properties
+---------------
+
+The property and the cover point below are in tg_disp_chk, bound in every
+dispatcher and top-level test.
+
+================ ======================================================================
+Name             Meaning
+================ ======================================================================
+a_cursor_mask    While a root cursor runs, its step is one-hot and its mask holds
+                 exactly the bits below it. The cursor writes both only in its log
+                 cycle, before its first chunk end, so the values checked are those
+                 that every chunk end used
+c_reserve_target The free contexts cover the reserve of a_reserve_covered only through
+                 its allowance for a reserved split target
+================ ======================================================================
+
+a_cursor_mask has no cover point, because its antecedent holds whenever a
+cursor hands out root chunks, as for the other invariants of the checker.
+The unit instance of c_reserve_target is hit by disp_stale_split, which
+``dv/coverage.list`` now holds. Its top-level instance is listed in
+``dv/coverage.known`` as a known miss, because no top-level test is known to
+reach it.
+
+16.3 Runs
+---------
+
+The runs below were made with ``make test`` and, where named,
+``make test-verilator``, at most two simulations at a time, on the checker
+and testbench of ``e4f431a``, and on scratch copies of them for the planted
+faults and the probes, none of which is part of the product. The top-level
+and Verilator runs were made before the checker's comments were last
+reworded.
+
+=================================== ====================================================
+Run                                 Seen
+=================================== ====================================================
+dv/disp/tests.list, all 10 lines    Pass. Each round of the three new lines asked one
+                                    split with no context, which was refused, in 2,214
+                                    cycles (default), 1,242 (pnr) and 1,298 (ctx4).
+                                    disp_seed1 took 83,131 cycles, as before the change
+Allowance taken out of              The three new lines fail on a_reserve_covered (2
+a_reserve_covered                   free contexts for 3 slots in the reserve) in 128,
+                                    150 and 144 cycles, the seven other lines pass
+Probe of the allowance in the       The allowance is taken in 697 to 1,629 cycles of
+dispatcher tests                    each of the seven other lines but disp_ctx4, where
+                                    it is never taken, and decides the check in none.
+                                    In the three new lines it decides it in every cycle
+                                    that it is taken
+Lag of zero and one cycle           No split asked for a slot without a context, so
+                                    the default and ctx4 lines fail on their own check
+Verilator, disp_stale_split and     Pass. c_reserve_target hit in 74 cycles of
+disp_seed1                          disp_stale_split and none of disp_seed1
+Cursor mask one bit wider than the  a_cursor_mask is the first error of disp_seed1,
+bits below its step                 disp_ctx4 and top_lane1_triangle_s8. The top-level
+                                    scoreboard passed, and a_item_range failed too, on
+                                    root items with an empty range
+Top level with the new checks       Pass: top_lane1_triangle_s8 (14 s),
+                                    top_lane1_multi4 (19 s), top_lane1_cycle4_s8
+                                    (71 s), top_default_forms4 (188 s) and
+                                    top_default_balance (224 s)
+Probe of c_reserve_target at the    Not hit in top_lane1_ring_starve,
+top level                           top_pnr_ring_starve, top_lane1_hand_storm_s6,
+                                    top_lane1_hand_kill_s8, top_lane2_split_register,
+                                    top_ctx4_reserve_free_slot,
+                                    top_pnr_reserve_free_slot and
+                                    top_pnr_reserve_drain_tuple, all passing. In
+                                    top_pnr_ring_starve and top_lane1_hand_storm_s6 the
+                                    allowance was never taken
+=================================== ====================================================
+
+The planted cursor fault has no row in ``dv/mutants/checker_bugs.tsv``,
+which keeps one bug for each checker (section 2.2), C13 for tg_disp_chk,
+and ``make checker-bugs`` was not run. ``make coverage`` was not run with the new cover point or the added
+run, so the figures of section 9.2 do not hold them. Whether tg_lane can
+advertise a query after its last context has ended, as the lane model of
+these tests does, has not been shown.

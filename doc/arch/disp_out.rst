@@ -139,8 +139,12 @@ For a short time a slot can be counted in the reserve while a context is
 already set aside for it: in the cycle after a root hand-out, while the item
 is counted and the register is still low, and while a slot whose donor has
 finished still has its split target reserved, until the target takes the
-split item. Both keep one context more than the rule needs and never one
-less.
+split item or the refusal is released. Both keep one context more than the
+rule needs and never one less. In the second case the free contexts alone
+fall one short of the reserve only when the split was asked on an
+advertisement still high after the slot's last context ended (lane
+datasheet, section 12), because the split then took the context kept for
+the slot itself as its target.
 
 A query alone in the block therefore holds at most CTX_TOTAL - 3 contexts,
 and a query whose ring is never drained can never hold the last context, so
@@ -894,7 +898,8 @@ tg_disp_chk    Work items and split requests held and stable until taken
                there, and the free contexts cover the reserve less the
                slots with a root item handed out in the last cycle or a
                reserved split target, whose count per query adds up to the
-               lanes' reserved counts
+               lanes' reserved counts. Root cursor: while it runs, its step
+               is one-hot and its mask holds exactly the bits below it
 tg_out_chk     AW and W held and stable until ready, single aligned beats
                with a slot or record ID, WLAST, quiet from the first cycle
                of reset, no response
@@ -950,7 +955,12 @@ dv/disp        Chunks cover each range exactly once in order (including the
                splits, a kill in a split storm followed by a new query in
                the same slot, and a reset in a split storm, and that every
                reservation and request record is released afterwards. Seven
-               tests in five builds
+               tests in five builds. Three more, on the default, pnr and
+               ctx4 parameters, run a query holding every context it may
+               beside a one-chunk query whose lane advertises it one or two
+               cycles after its holding flag falls, so that each round asks
+               one split of a slot without a context, which the donor
+               refuses, and the first query never grows
 dv/out         Packer alignment for one to six variables with random masks
                and ring wrap down to a one-line ring, a full ring of one
                query while another streams, the strobes of the last line,
