@@ -3612,11 +3612,24 @@ top level                           top_pnr_ring_starve, top_lane1_hand_storm_s6
                                     top_pnr_reserve_drain_tuple, all passing. In
                                     top_pnr_ring_starve and top_lane1_hand_storm_s6 the
                                     allowance was never taken
+Probe of the allowance at the top   Taken in 8 cycles of top_lane1_list_order and 6 of
+level with list and memory errors   top_default_list_order, where the slots had lost
+                                    their contexts with a split target still
+                                    reserved, and never in top_lane1_mem_error or
+                                    top_lane1_split_block_error. No split was asked
+                                    for a slot in the reserve, and the allowance
+                                    decided none
+Verilator, top_lane1_regs           Pass. The top-level instance is named
+                                    tb.dut.u_disp.u_chk.c_reserve_target, as
+                                    ``dv/coverage.known`` gives it, and was not hit
 =================================== ====================================================
 
 The planted cursor fault has no row in ``dv/mutants/checker_bugs.tsv``,
 which keeps one bug for each checker (section 2.2), C13 for tg_disp_chk,
 and ``make checker-bugs`` was not run. ``make coverage`` was not run with the new cover point or the added
-run, so the figures of section 9.2 do not hold them. Whether tg_lane can
-advertise a query after its last context has ended, as the lane model of
-these tests does, has not been shown.
+run, so the figures of section 9.2 do not hold them. tg_lane takes a
+context's run state into its advertisement through two registers and into
+``holding`` through one. A context stopped by a list, bounds or memory
+error at write-back is still running in the cycle before, so its query can
+stay advertised for a cycle after its flag falls, as in these tests, but no
+run has shown a top-level test reach the allowance on that path.
