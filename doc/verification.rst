@@ -3573,8 +3573,9 @@ reach it.
 The runs below were made with ``make test`` and, where named,
 ``make test-verilator``, at most two simulations at a time, on the checker
 and testbench of ``e4f431a``, and on scratch copies of them for the planted
-faults and the probes, none of which is part of the product. The top-level
-and Verilator runs were made before the checker's comments were last
+faults and the probes, none of which is part of the product. The runs of
+the row "Top level with the new checks" and the Verilator runs of the
+dispatcher tests were made before the checker's comments were last
 reworded.
 
 =================================== ====================================================
