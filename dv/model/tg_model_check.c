@@ -24,6 +24,7 @@ long long tg_rel_packed_lines(long long n, int sorted);
 long long tg_rel_store_packed(long long off_base, long long nbr_base, long long n, int sorted);
 int       tg_graph_load(const char *path);
 int       tg_ref_run(long long desc, int read_error);
+void      tg_ref_block_ids(int ids);
 void      tg_ref_reset(void);
 int       tg_ref_status(int h);
 int       tg_ref_fault(int h);
@@ -488,12 +489,101 @@ static void check_faults(void) {
 }
 
 /* ============================================================================
+ * Faults across a gallop pair
+ * ============================================================================ */
+/* A plain driver {key, target} and a list L of source 0, joined by one
+ * variable, so that L is galloped in seek mode. The fault must be given at
+ * the line of L that the lane sees it in. Shapes of L:
+ *   0  IDs 0 to 127, with 31 again at position 32
+ *   1  IDs 0 to 95, then 36 to 195, so lines 4 and 8 meet out of order
+ *   2  IDs 0 to 127, with 23 again at position 24 and 1000 at position 31
+ *   3  packed, 64 lines of 64 consecutive IDs from 64l, or 64l - 200 from
+ *      line 6 on */
+typedef struct {
+  const char *name;
+  int         block_ids;
+  int         shape;
+  uint32_t    key, target;
+  int         line;
+} pair_case_t;
+
+static const pair_case_t pair_cases[] = {
+    {"duplicate across lines 1 and 2", 16, 0, 0, 37, 2},
+    {"duplicate across lines 1 and 2", 4, 0, 24, 34, 2},
+    {"lines 4 and 8, first disorder in line 6", 16, 1, 0, 100, 8},
+    {"lines 4 and 8, first disorder in line 6", 4, 1, 0, 100, 8},
+    {"disorder in line 1 beyond its probed block", 16, 2, 0, 37, 1},
+    {"disorder in line 1 beyond its probed block", 4, 2, 0, 37, 2},
+    {"packed lines 4 and 8, first disorder in line 6", 16, 3, 0, 600, 8},
+    {"packed lines 4 and 8, first disorder in line 6", 4, 3, 0, 600, 8},
+};
+
+static rel_t store_list(int shape) {
+  rel_t rel;
+  memset(&rel, 0, sizeof(rel));
+  rel.n        = 1;
+  rel.off_base = alloc(64);
+  if (shape == 3) {
+    uint32_t keys[64];
+    rel.format   = FORMAT_PACKED;
+    rel.e        = 64;
+    rel.nbr_base = alloc(64 * 64);
+    for (int l = 0; l < 64; l++) {
+      for (int i = 0; i < 64; i++) keys[i] = (uint32_t)(64 * l + i - (l >= 6 ? 200 : 0));
+      tg_pack_list(keys, 64, rel.nbr_base, (uint64_t)l, 1);
+    }
+    tg_mem_write64((long long)rel.off_base, 0);
+    tg_mem_write64((long long)rel.off_base + 8, 64);
+    return rel;
+  }
+  tg_rel_clear();
+  for (int p = 0; p < (shape == 1 ? 256 : 128); p++) {
+    int key = p;
+    if (shape == 0 && p == 32) key = 31;
+    if (shape == 1 && p >= 96) key = p - 60;
+    if (shape == 2 && p == 24) key = 23;
+    if (shape == 2 && p == 31) key = 1000;
+    tg_rel_edge(0, key);
+  }
+  rel.nbr_base = alloc(4 * (uint64_t)tg_rel_staged() + 64);
+  rel.e        = (uint64_t)tg_rel_store((long long)rel.off_base, (long long)rel.nbr_base, 1, 0);
+  tg_rel_clear();
+  return rel;
+}
+
+static void check_pairs(void) {
+  char what[160];
+  for (size_t c = 0; c < sizeof(pair_cases) / sizeof(pair_cases[0]); c++) {
+    const pair_case_t *pc = &pair_cases[c];
+    layout_reset();
+    plan_clear();
+    tg_ref_block_ids(pc->block_ids);
+    tg_rel_clear();
+    tg_rel_edge(0, (int)pc->key);
+    tg_rel_edge(0, (int)pc->target);
+    plan_rel[0] = store(1, FORMAT_PLAIN);
+    tg_rel_clear();
+    plan_rel[1] = store_list(pc->shape);
+    atom(1, 0, 0);
+    atom(1, 1, 0);
+    int      h    = tg_ref_run((long long)write_query(1, 2, 2), 0);
+    uint64_t line = plan_rel[1].nbr_base + 64 * (uint64_t)pc->line;
+    snprintf(what, sizeof(what), "%s, %d-ID blocks: status %d at 0x%llx, expected line %d", pc->name, pc->block_ids,
+             tg_ref_status(h), (unsigned long long)tg_ref_err_addr(h), pc->line);
+    if (tg_ref_status(h) != ST_LIST_ORDER || (uint64_t)tg_ref_err_addr(h) != line) error("pair fault", what);
+    else printf("pair fault: %s\n", what);
+  }
+  tg_ref_block_ids(16);
+}
+
+/* ============================================================================
  * Entry
  * ============================================================================ */
 int tg_model_check(const char *dir) {
   errors = 0;
   check_examples();
   check_faults();
+  check_pairs();
   check_random(200);
 
   DIR *folder = opendir(dir);

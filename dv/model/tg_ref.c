@@ -19,6 +19,8 @@ extern "C" {
 #define POS_MASK    ((1ull << 40) - 1)
 #define PACKED_E    (1ull << 34)
 #define LINE_BITS   512
+#define LINE_IDS    16
+#define SEEK_RATIO  16
 
 enum { ST_OK, ST_LIMIT, ST_ABORTED, ST_MEM_ERROR, ST_WRITE_ERROR, ST_LIST_ORDER, ST_BOUNDS, ST_DESC_FAULT };
 
@@ -215,8 +217,9 @@ static int decode_line(uint64_t line, uint32_t keys[64], uint64_t *first, uint64
 }
 
 /* Decode the lines of a packed list, checking each line and each line's
- * first key against the key before it. Returns 0, or faults the query. */
-static int decode_list(query_t *q, int r, list_t *list) {
+ * first key against the key before it. Returns 0, or -1 with the address of
+ * the first faulty line in fault. */
+static int decode_list(query_t *q, int r, list_t *list, uint64_t *fault) {
   relation_t *rel    = &q->rel[r];
   uint64_t    base   = rel->nbr_base;
   uint64_t    lines  = list->end - list->begin;
@@ -238,7 +241,7 @@ static int decode_list(query_t *q, int r, list_t *list) {
     uint64_t first = 0, last = 0;
     int      count = decode_line(addr, list->keys + list->high, &first, &last);
     if (count < 0 || (l > list->begin && first <= before)) {
-      fail(q, ST_LIST_ORDER, addr);
+      *fault = addr;
       return -1;
     }
     list->high += (uint64_t)count;
@@ -334,21 +337,334 @@ static uint64_t seek(query_t *q, int v, int i, uint64_t position, uint32_t targe
   return low;
 }
 
+/* ============================================================================
+ * Lane read order
+ * ============================================================================ */
+/* A fault is reported at the line that showed it, which depends on the lines
+ * that the lane reads. A depth whose lists hold a fault is therefore walked
+ * again in the lane's order: a plain list in blocks of block_ids IDs, a
+ * packed list in lines. Each unit read is checked on its own, and the second
+ * unit of a gallop pair is also checked against the first across their two
+ * lines, with a fault there given at the second. */
+static int block_ids = LINE_IDS;
+
+void tg_ref_block_ids(int ids) { block_ids = ids; }
+
+enum { READ_FOUND, READ_END, READ_FAULT };
+
+typedef struct {
+  query_t  *q;
+  int       rel, packed;
+  uint64_t  first, last;
+  uint64_t  begin, end;
+  uint64_t *start;
+  uint8_t  *broken;
+  uint32_t *keys;
+  uint64_t  unit, pos;
+  uint32_t  last_key;
+  int       has_last;
+} reader_t;
+
+static uint32_t read_key(const reader_t *r, uint64_t i) {
+  return r->packed ? r->keys[i] : list_key(r->q, r->rel, i);
+}
+
+static uint64_t read_low(const reader_t *r, uint64_t unit) {
+  if (r->packed) return r->start[unit - r->first];
+  uint64_t low = unit * block_ids;
+  return low > r->begin ? low : r->begin;
+}
+
+static uint64_t read_high(const reader_t *r, uint64_t unit) {
+  if (r->packed) return r->start[unit - r->first + 1];
+  uint64_t high = (unit + 1) * block_ids;
+  return high < r->end ? high : r->end;
+}
+
+static uint64_t read_line(const reader_t *r, uint64_t unit) {
+  uint64_t line = r->packed ? unit : unit * block_ids / LINE_IDS;
+  return r->q->rel[r->rel].nbr_base + 64 * line;
+}
+
+static uint64_t read_first_at(const reader_t *r, uint64_t unit, uint64_t from, uint32_t target) {
+  uint64_t i = read_low(r, unit) > from ? read_low(r, unit) : from;
+  while (i < read_high(r, unit) && read_key(r, i) < target) i++;
+  return i;
+}
+
+static int read_reaches(const reader_t *r, uint64_t unit, uint32_t target) {
+  return read_first_at(r, unit, 0, target) < read_high(r, unit);
+}
+
+/* Own check of a unit read from index from */
+static int read_bad(const reader_t *r, uint64_t unit, uint64_t from) {
+  if (r->packed && r->broken[unit - r->first]) return 1;
+  uint64_t low = read_low(r, unit) > from ? read_low(r, unit) : from;
+  uint64_t high = read_high(r, unit);
+  for (uint64_t i = low + 1; i < high; i++)
+    if (read_key(r, i) <= read_key(r, i - 1)) return 1;
+  return low < high && r->has_last && read_key(r, low) <= r->last_key;
+}
+
+/* Second unit of a pair against the first. Two 4-ID blocks in one line
+ * compare the second block's first key with the key just before it. */
+static int read_pair_bad(const reader_t *r, uint64_t a, uint64_t b) {
+  uint64_t before, after;
+  if (r->packed) {
+    before = read_high(r, a) - 1;
+    after  = read_low(r, b);
+  } else {
+    uint64_t line_a = a * block_ids / LINE_IDS, line_b = b * block_ids / LINE_IDS;
+    after  = line_a == line_b ? b * block_ids : line_b * LINE_IDS;
+    before = line_a == line_b ? after - 1 : line_a * LINE_IDS + LINE_IDS - 1;
+  }
+  return read_key(r, after) <= read_key(r, before);
+}
+
+/* IDs left from index from, or lines when a packed list takes part */
+static uint64_t read_left(const reader_t *r, uint64_t from, int lines) {
+  if (!lines) return r->end - from;
+  if (r->packed) return r->last + 1 - r->unit;
+  return (r->end - from + LINE_IDS - 1) / LINE_IDS;
+}
+
+/* The key found becomes the last key only when the unit holds the key
+ * before it, as the seek's prior key. */
+static int read_found(reader_t *r, uint64_t unit, uint32_t target) {
+  uint64_t i = read_first_at(r, unit, 0, target);
+  if (i == read_high(r, unit)) i = read_low(r, unit);
+  if (i > read_low(r, unit)) {
+    r->last_key = read_key(r, i - 1);
+    r->has_last = 1;
+  }
+  r->unit = unit;
+  r->pos  = i;
+  return READ_FOUND;
+}
+
+static int read_gallop(reader_t *r, uint64_t origin, uint32_t target, uint64_t *fault) {
+  for (uint64_t reach = 1;; reach *= 4) {
+    uint64_t a    = origin + reach < r->last ? origin + reach : r->last;
+    uint64_t b    = origin + 2 * reach < r->last ? origin + 2 * reach : r->last;
+    int      pair = origin + reach < r->last;
+    uint64_t x, w;
+
+    /* probe checks */
+    if (read_bad(r, a, 0)) {
+      *fault = read_line(r, a);
+      return READ_FAULT;
+    }
+    if (pair && (read_bad(r, b, 0) || read_pair_bad(r, a, b))) {
+      *fault = read_line(r, b);
+      return READ_FAULT;
+    }
+
+    if (read_reaches(r, a, target)) {
+      x = a;
+      w = reach == 1 ? origin : origin + reach / 2;
+    } else if (pair && read_reaches(r, b, target)) {
+      x = b;
+      w = a;
+    } else if ((pair ? b : a) == r->last) {
+      r->unit = r->last;
+      r->pos  = r->end;
+      return READ_END;
+    } else continue;
+
+    /* binary phase between the last two probes */
+    if (read_key(r, read_low(r, x)) < target || x - w == 1) return read_found(r, x, target);
+    uint64_t low = w, span = x - w;
+    while (span > 1) {
+      uint64_t probe = low + span / 2;
+      if (read_bad(r, probe, 0)) {
+        *fault = read_line(r, probe);
+        return READ_FAULT;
+      }
+      if (!read_reaches(r, probe, target)) {
+        low = probe;
+        span -= span / 2;
+      } else if (read_key(r, read_low(r, probe)) >= target) span /= 2;
+      else return read_found(r, probe, target);
+    }
+    return read_found(r, low + 1, target);
+  }
+}
+
+/* One target against the list of an atom other than the driver: the
+ * compare of its current unit, then a gallop in seek mode or the next unit
+ * in merge mode. */
+static int read_seek(reader_t *r, uint32_t target, uint64_t driver_left, int lines, uint64_t *fault) {
+  for (;;) {
+    uint64_t unit = r->unit, high = read_high(r, unit);
+    if (read_bad(r, unit, r->pos)) {
+      *fault = read_line(r, unit);
+      return READ_FAULT;
+    }
+    uint64_t i = read_first_at(r, unit, r->pos, target);
+    if (i < high) {
+      if (i > r->pos) {
+        r->last_key = read_key(r, i - 1);
+        r->has_last = 1;
+      }
+      r->pos = i;
+      return READ_FOUND;
+    }
+    r->last_key = read_key(r, high - 1);
+    r->has_last = 1;
+    if (unit == r->last) {
+      r->pos = r->end;
+      return READ_END;
+    }
+    if (read_left(r, r->pos, lines) > SEEK_RATIO * driver_left) {
+      int result = read_gallop(r, unit, target, fault);
+      if (result == READ_FOUND && read_bad(r, r->unit, r->pos)) {
+        *fault = read_line(r, r->unit);
+        return READ_FAULT;
+      }
+      return result;
+    }
+    r->unit = unit + 1;
+    r->pos  = read_low(r, unit + 1);
+  }
+}
+
+static void read_open(query_t *q, int rel, const list_t *list, reader_t *r) {
+  memset(r, 0, sizeof(*r));
+  r->q      = q;
+  r->rel    = rel;
+  r->packed = list->packed;
+  if (!r->packed) {
+    r->begin = list->begin;
+    r->end   = list->end;
+    r->first = list->begin / block_ids;
+    r->last  = (list->end - 1) / block_ids;
+  } else {
+    uint64_t lines = list->end - list->begin, count = 0;
+    r->first  = list->begin;
+    r->last   = list->end - 1;
+    r->start  = (uint64_t *)calloc(lines + 1, sizeof(uint64_t));
+    r->broken = (uint8_t *)calloc(lines, 1);
+    r->keys   = (uint32_t *)malloc((64 * lines + 64) * sizeof(uint32_t));
+    for (uint64_t l = 0; l < lines; l++) {
+      uint64_t first = 0, last = 0;
+      int      n     = decode_line(q->rel[rel].nbr_base + 64 * (list->begin + l), r->keys + count, &first, &last);
+      r->start[l] = count;
+      if (n < 0) r->broken[l] = 1;
+      else count += (uint64_t)n;
+    }
+    r->start[lines] = count;
+    r->end          = count;
+  }
+  r->unit = r->first;
+  r->pos  = read_low(r, r->first);
+}
+
+static uint64_t read_length(const reader_t *r, int lines) {
+  if (r->packed) return r->last + 1 - r->first;
+  return lines ? (r->end - r->begin + LINE_IDS - 1) / LINE_IDS : r->end - r->begin;
+}
+
+/* 0 inside the bounds of the masks, 1 outside, 2 at or above the upper bound */
+static int outside_bounds(query_t *q, int v, uint32_t k) {
+  variable_t *var    = &q->var[v];
+  int         result = 0;
+  for (int j = 0; j < v; j++) {
+    if (((var->lt_mask >> j) & 1) && k >= q->key[j]) return 2;
+    if (((var->gt_mask >> j) & 1) && k <= q->key[j]) result = 1;
+    if (((var->ne_mask >> j) & 1) && k == q->key[j]) result = 1;
+  }
+  return result;
+}
+
+/* The line at which the lane sees the first fault of depth v, or 0. The
+ * driver loads one unit after another, and each unit's candidates are
+ * resolved against every other atom in turn. */
+static uint64_t lane_fault(query_t *q, int v) {
+  variable_t *var = &q->var[v];
+  reader_t    read[MAX_ATOMS];
+  int         ended[MAX_ATOMS] = {0};
+  int         driver = 0, stop = 0;
+  uint64_t    fault = 0;
+
+  for (int i = 0; i < var->natoms; i++) read_open(q, var->rel[i], &q->open[v][i], &read[i]);
+  for (int i = 1; i < var->natoms; i++) {
+    int lines = read[i].packed || read[driver].packed;
+    if (read_length(&read[i], lines) < read_length(&read[driver], lines)) driver = i;
+  }
+
+  reader_t *d = &read[driver];
+  while (!fault && !stop && d->unit <= d->last) {
+    uint64_t unit = d->unit, high = read_high(d, unit);
+    uint32_t candidate[64];
+    int      open[64], count = 0;
+
+    /* load */
+    if (read_bad(d, unit, d->pos)) {
+      fault = read_line(d, unit);
+      break;
+    }
+    for (uint64_t i = d->pos; i < high && !stop; i++) {
+      int outside = outside_bounds(q, v, read_key(d, i));
+      if (outside == 2) stop = 1;
+      else if (!outside) {
+        candidate[count] = read_key(d, i);
+        open[count++]    = 1;
+      }
+    }
+
+    /* resolve */
+    for (int i = 0; i < var->natoms && !fault; i++) {
+      if (i == driver) continue;
+      int      lines = read[i].packed || d->packed;
+      uint64_t left  = read_left(d, read_low(d, unit), lines);
+      for (int c = 0; c < count && !fault; c++) {
+        if (!open[c]) continue;
+        if (ended[i]) {
+          open[c] = 0;
+          continue;
+        }
+        int result = read_seek(&read[i], candidate[c], left, lines, &fault);
+        if (result == READ_END) {
+          ended[i] = 1;
+          stop     = 1;
+          open[c]  = 0;
+        } else if (result == READ_FOUND) open[c] = read_key(&read[i], read[i].pos) == candidate[c];
+      }
+    }
+
+    d->last_key = read_key(d, high - 1);
+    d->has_last = 1;
+    d->unit     = unit + 1;
+    if (d->unit <= d->last) d->pos = read_low(d, d->unit);
+  }
+
+  for (int i = 0; i < var->natoms; i++) {
+    free(read[i].start);
+    free(read[i].broken);
+    free(read[i].keys);
+  }
+  return fault;
+}
+
 static void descend(query_t *q, int v) {
   variable_t *var = &q->var[v];
 
   /* order check over every list of this depth, packed lists decoded */
-  for (int i = 0; i < var->natoms; i++) {
+  uint64_t fault = 0;
+  for (int i = 0; i < var->natoms && !fault; i++) {
     list_t *list = &q->open[v][i];
     if (list->packed) {
-      if (decode_list(q, var->rel[i], list)) return;
+      decode_list(q, var->rel[i], list, &fault);
       continue;
     }
-    for (uint64_t p = list->begin + 1; p < list->end; p++)
-      if (list_key(q, var->rel[i], p) <= list_key(q, var->rel[i], p - 1)) {
-        fail(q, ST_LIST_ORDER, q->rel[var->rel[i]].nbr_base + 4 * p);
-        return;
-      }
+    for (uint64_t p = list->begin + 1; p < list->end && !fault; p++)
+      if (list_key(q, var->rel[i], p) <= list_key(q, var->rel[i], p - 1))
+        fault = q->rel[var->rel[i]].nbr_base + 64 * (p / LINE_IDS);
+  }
+  if (fault) {
+    uint64_t seen = lane_fault(q, v);
+    fail(q, ST_LIST_ORDER, seen ? seen : fault);
+    return;
   }
 
   /* driver is the shortest list */

@@ -64,6 +64,7 @@ module tb;
     input int read_error
   );
   import "DPI-C" function void tg_ref_reset();
+  import "DPI-C" function void tg_ref_block_ids(input int ids);
   import "DPI-C" function int tg_ref_status(input int h);
   import "DPI-C" function int tg_ref_fault(input int h);
   import "DPI-C" function int tg_ref_nvars(input int h);
@@ -1468,6 +1469,7 @@ module tb;
     if (pack_mode != "none") $display("relations stored %s", pack_mode == "all" ? "packed" : "plain and packed");
     $display("test %s, case %s, LANES %0d, CTX_PER_LANE %0d, BLOCK_IDS %0d, CACHE_KIB %0d", test,
              case_name, LANES, CTX_PER_LANE, BLOCK_IDS, CACHE_KIB);
+    tg_ref_block_ids(BLOCK_IDS);
     reset_layout();
     apply_reset();
     @(posedge clk);
