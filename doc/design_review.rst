@@ -1546,10 +1546,18 @@ argued from the worst paths of each unit.
        line, while the reference model reports the line of the first key
        out of order, which may lie in a line that no probe read.
      - Low, two addresses
-     - None. The Interface Datasheet, section 4.6, gives the line that
-       showed the fault, which is the one that the lane reports.
-     - The top-level pair tests use adjacent lines only. Listed as a
-       known weakness.
+     - None in the design. The Interface Datasheet, sections 4.6 and
+       4.11, gives the line that showed the fault, and the later line of
+       a pair whose compare fails, adjacent or not, and the lane datasheet,
+       section 11, checks only block probe_a as line A's own check. The
+       lane's address is therefore the specified one. The reference model
+       now walks a depth that holds a fault in the lane's read order and
+       gives the line at which that walk sees it (Top-Level Verification
+       Plan, section 1.3).
+     - top_*_pair_far, top_*_pair_far_packed and top_*_pair_first on the
+       lane1, block4, pnr and default builds, and model_packed's pair
+       cases. top_lane1_pair_far and top_block4_pair_first failed
+       against the model's former rule.
    * - 95
      - Write error and abort in one cycle on a query past its LIMIT, a
        read error and a write error together, two failing responses of one

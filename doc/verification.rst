@@ -94,9 +94,54 @@ the result holds at least that many tuples. The scoreboard then takes the
 written tuples as a sub-multiset of the result, exactly LIMIT of them, and in
 ordered mode as its first LIMIT tuples.
 
-The model checks a whole list for order when the list is entered. The design
-may gallop past a bad entry and never read it, so a test that expects
-LIST_ORDER uses a list that must be read in full (a single-atom variable).
+The model checks every list of a depth for order when the depth is entered.
+The design may gallop past a bad entry and never read it, so a test that
+expects LIST_ORDER uses a list whose fault lies in a line that the search
+reads, or a list that must be read in full (a single-atom variable).
+
+The error address of LIST_ORDER is the line that showed the fault (Interface
+Datasheet, sections 4.6 and 4.11), which depends on the lines that the lane
+reads. A depth that holds a fault is therefore walked again in the lane's
+read order (lane datasheet, sections 3.4, 8 and 11, and Microarchitecture,
+sections 7.2 and 7.5), and the first fault that this walk sees gives the
+line. The testbench passes BLOCK_IDS to the model for the walk. Its rules
+are listed below.
+
+================== =========================================================
+Step               Walk
+================== =========================================================
+Unit               A block of BLOCK_IDS IDs of a plain list, or one packed
+                   line
+Driver             The shortest list, in lines when a packed list is
+                   compared, loads its units one after another. Keys outside
+                   the bounds of the masks are no candidates, and a key at
+                   or above the upper bound ends the driver after its unit
+Other atoms        In atom order, each resolves the open candidates of the
+                   unit in key order. It compares its current unit, then
+                   gallops from it in seek mode (remainder above SEEK_RATIO
+                   times the driver's) or compares the next unit in merge
+                   mode. An atom that reaches its end ends the depth after
+                   the unit
+Gallop             Probes, pairs and binary phase of the lane datasheet,
+                   section 3.4
+Own check of a     Keys rising from the position read, a packed line
+unit               decoded without fault, and the first key above the
+                   iterator's last key. The fault is given at the unit's
+                   line
+Pair check         The first key of the second line against the last key of
+                   the first, or of the second block against the key before
+                   it when both 4-ID blocks lie in one line. The fault is
+                   given at the second line, unless the first unit fails its
+                   own check
+Last key           The last key of the compared unit during a gallop, and
+                   the key before a found position when its unit holds it
+================== =========================================================
+
+The walk leaves out the merge stream engine, which reads both lists line by
+line, splits, the driver's gallop to its lower bound, and the order in time
+between depths and lanes. When the walk sees no fault, the model gives the
+line that holds the first key out of order, although the lane may never read
+it.
 
 The model takes the format byte of each relation record and checks it as
 FORMAT, the last check of the fault table. A packed list is decoded from the
@@ -390,10 +435,22 @@ pair_dup           A plain list of 128 IDs whose line 2 begins with the last key
                    and 2 as one pair. On 4-ID blocks the driver {24, 34} reads them in the
                    pair of blocks 4 and 8, and then pairs blocks 7 and 8 across the line
                    boundary. Each query must end with LIST_ORDER and err_addr at line 2,
-                   and the test fails unless both lines were requested on the read ports
-                   within 8 cycles of each other
+                   which the model must give, and the test fails unless both lines were
+                   requested on the read ports within 8 cycles of each other
 pair_dup_packed    The same over a packed list of 64 lines of 64 IDs whose line 2 begins
                    with the last key of line 1, with the driver {0, 150}
+pair_far           As pair_dup over a plain list of 0 to 95 and then 36 to 195, with the
+                   driver {0, 100}. Lines 4 and 8 are read as one pair (blocks 4 and 8, or
+                   16 and 32 on 4-ID blocks), and line 8 begins below the end of line 4.
+                   The first key out of order lies in line 6, which no probe reads, and
+                   err_addr must be line 8
+pair_far_packed    The same over the packed list of pair_dup_packed with line l running
+                   from 64l - 200 from line 6 on, and the driver {0, 600}
+pair_first         As pair_dup over a plain list of 0 to 127 with 23 again at position 24
+                   and 1000 at position 31, with the driver {0, 37}, so lines 1 and 2 are
+                   read as one pair. On 16-ID blocks line 1 fails its own check and
+                   err_addr must be line 1. On 4-ID blocks only block 4 of line 1 is
+                   checked, the pair check fails, and err_addr must be line 2
 line_carry         A list intersected line by line whose second line starts below the
                    end of its first, reached because a driver key lies above the first
                    line, in count and tuple form and at two line offsets, then the same
@@ -726,7 +783,8 @@ lane1     Every test above balance except grouped_hub and forms4, regs with
           ordered_splits, ordered_count, ordered and window_kill with ROOT_AHEAD
           set to 1, ring_carry, merge_return, ring_starve (also grouped),
           reserve_drain (grouped and tuple), write_error_flush, write_error_limit,
-          record_late_reads, pair_dup (also packed) and the reset_one tests
+          record_late_reads, pair_dup and pair_far (both also packed), pair_first
+          and the reset_one tests
 lane2     regs, triangle, cycle4, lane_reuse, corner, multi, reset (also with
           ``+STRICT_RESET``), clique4, labels, grouped, split_storm (also ordered),
           split_last_key (also ordered), split_clique_line, split_register,
@@ -743,7 +801,8 @@ default   regs, triangle, lane_reuse, multi, list_order, ring_full, seek_rate, c
           (a known failure), ordered_credit, grouped_single (also ordered),
           ordered_splits, ordered_count, ordered_fair, ordered_held_kill,
           write_error_flush, write_error_limit, record_late_reads, reserve_drain
-          (grouped and tuple), pair_dup (also packed), the reset_one tests, and
+          (grouped and tuple), pair_dup and pair_far (both also packed),
+          pair_first, the reset_one tests, and
           target_balance in the
           targets list
 ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
@@ -755,11 +814,13 @@ ctx4      triangle, ordered, abort, multi, ring_full, clique4, labels, corner,
           ordered_splits, ordered_count, ordered_held_kill and reserve_free_slot
           (also with ``+ABORT_HELD``)
 block4    triangle, cycle4, lane_reuse, corner, clique4, labels, grouped, line_carry,
-          reset with ``+STRICT_RESET``, pair_dup (also packed) and the reset_one tests
+          reset with ``+STRICT_RESET``, pair_dup and pair_far (both also packed),
+          pair_first and the reset_one tests
 pnr       from_x, ring_starve (also grouped), reserve_drain (grouped and tuple),
           write_error_flush, write_error_limit, record_late_reads,
-          reserve_free_slot (also with ``+ABORT_HELD``), pair_dup (also packed) and
-          the reset_one tests, the build of the layout run in RTL
+          reserve_free_slot (also with ``+ABORT_HELD``), pair_dup and pair_far
+          (both also packed), pair_first and the reset_one tests, the build of the
+          layout run in RTL
 ========= ==================================================================================
 
 The lines of the hand-over, stream port, read port, datasheet, reorder
@@ -824,6 +885,12 @@ pair_dup          dv/top/tests.list top_lane1_pair_dup, top_block4_pair_dup,
                                     top_default_pair_dup, top_pnr_pair_dup
 pair_dup_packed   dv/top/tests.list top_lane1_pair_dup_packed, top_block4_pair_dup_packed,
                                     top_default_pair_dup_packed, top_pnr_pair_dup_packed
+pair_far          dv/top/tests.list top_lane1_pair_far, top_block4_pair_far,
+                                    top_default_pair_far, top_pnr_pair_far
+pair_far_packed   dv/top/tests.list top_lane1_pair_far_packed, top_block4_pair_far_packed,
+                                    top_default_pair_far_packed, top_pnr_pair_far_packed
+pair_first        dv/top/tests.list top_lane1_pair_first, top_block4_pair_first,
+                                    top_default_pair_first, top_pnr_pair_first
 reset_one_idle    dv/top/tests.list top_lane1_reset_one_idle, top_block4_reset_one_idle,
                                     top_default_reset_one_idle, top_pnr_reset_one_idle
 reset_one_busy    dv/top/tests.list top_lane1_reset_one_busy, top_block4_reset_one_busy,
@@ -1037,7 +1104,10 @@ model_packed        dv/model/tests.list No RTL. Over every case file, the counts
                                         The three worked example lines of the line layout encode to
                                         exactly the given bits, 200 rounds of random lists with
                                         steps of up to 2^32 - 1 list the same in both forms, and
-                                        raw lines give the model's faults
+                                        raw lines give the model's faults. The lists of the
+                                        pair_dup, pair_far and pair_first tests, searched from their
+                                        drivers, give LIST_ORDER at the lines those tests expect,
+                                        with 16-ID and with 4-ID blocks
 unpack_block16      dv/pack/tests.list  tg_unpack against a decoder of the testbench: the example
                                         lines, every block count 1 to 4 at every width 0 to 32,
                                         headers of 0 and 5 to 7 blocks, widths 33 to 63 inside and
@@ -1500,6 +1570,7 @@ during the window.
 The Interface Datasheet decides every point on which the testbench once had to
 take a reading of its own. One point remains open, because the ports cannot
 show it. A second, in the Lane Datasheet, concerns the seek testbench alone.
+A third is decided only outside the Interface Datasheet.
 
 * Whether a split happens inside a block, or at all, cannot be seen at the
   ports, and the datasheet promises none. split_block on the default build
@@ -1515,6 +1586,11 @@ show it. A second, in the Lane Datasheet, concerns the seek testbench alone.
   line reaches the target. The seek testbench hands on the one that holds
   the last ID of block B - 1, so that keys_a shows the line's last key. A
   unit that cuts its keys by ``dec.sub`` passes with any choice.
+* With BLOCK_IDS = 4, the Interface Datasheet does not say that the lane
+  checks only the blocks of a plain line that it compares, so a disorder
+  elsewhere in a line that it reads is seen only through the compare of a
+  gallop pair. The lane datasheet, section 11, says so, and pair_first
+  takes its address from there (section 16).
 
 8 Running
 =========
@@ -3486,3 +3562,55 @@ tests (top_default_ordered_count, top_default_group_kill_s8 and the
 ``_ahead1`` lines) were not run.
 The new lines were not run in Verilator. The testbench with them passed
 Verilator's lint (``--lint-only``) on the ctx4 build.
+
+16 Gallop pair addresses
+========================
+
+A LIST_ORDER record gives the line that showed the fault, and a gallop pair
+whose compare fails gives its later line, adjacent or not (Interface
+Datasheet, sections 4.6 and 4.11). Line A's own check is that of block
+probe_a (lane datasheet, section 11), which is the whole line with 16-ID
+blocks and a quarter of it with 4-ID blocks. The reference model gives
+these lines by the walk of section 1.3. Before that walk it gave the line
+of the first key out of order, which for pair_far lies in line 6 and for
+pair_first on 4-ID blocks in line 1.
+
+The pair lines below were run with ``make test`` on the tree with the new
+model and tests, at most two simulations at a time, and all passed. Every
+query ended LIST_ORDER with err_addr equal to the model's line, and both
+lines of its pair were requested within 8 cycles of each other.
+
+=========================== ====== ====== ====================================
+Line                        Result Time   err_addr
+=========================== ====== ====== ====================================
+model_packed                Pass   58 s   Every pair case at both block sizes
+top_lane1_pair_far          Pass   6 s    Line 8
+top_lane1_pair_far_packed   Pass   4 s    Line 8
+top_lane1_pair_first        Pass   5 s    Line 1
+top_block4_pair_far         Pass   5 s    Line 8
+top_block4_pair_far_packed  Pass   5 s    Line 8
+top_block4_pair_first       Pass   5 s    Line 2
+top_default_pair_far        Pass   31 s   Line 8
+top_default_pair_far_packed Pass   33 s   Line 8
+top_default_pair_first      Pass   22 s   Line 1
+top_pnr_pair_far            Pass   13 s   Line 8
+top_pnr_pair_far_packed     Pass   16 s   Line 8
+top_pnr_pair_first          Pass   15 s   Line 1
+=========================== ====== ====== ====================================
+
+The pair_dup and pair_dup_packed lines of the four builds, which now take
+their check through the same task, passed in the same run, in 4 to 28 s. The
+other tests whose queries end with LIST_ORDER passed with the new model:
+top_lane1_list_order, top_default_list_order, top_lane1_line_carry,
+top_block4_line_carry, top_lane1_merge_error, top_default_merge_error,
+top_default_split_boundary_dup, and the packed_dup_seek, packed_dup_step
+and packed_errors lines of lane1 and default, with
+top_default_packed_errors_all.
+With the walk turned off, so that the model gave its former line,
+top_lane1_pair_far and top_block4_pair_first failed on every query, with
+the record at lines 8 and 2 and the model at lines 6 and 1.
+top_lane1_pair_far and top_block4_pair_first also passed in Verilator
+(``make test-verilator``, 384 s and 382 s with their models built). The
+other new lines have not run in Verilator, and no new line is in the
+coverage list.
+
