@@ -124,8 +124,8 @@ Other atoms        In atom order, each resolves the open candidates of the
                    the unit
 Gallop             Probes, pairs and binary phase of the lane datasheet,
                    section 3.4
-Own check of a     Keys rising from the position read, a packed line
-unit               decoded without fault, and the first key above the
+Own check          Keys of a unit rising from the position read, a packed
+                   line decoded without fault, and the first key above the
                    iterator's last key. The fault is given at the unit's
                    line
 Pair check         The first key of the second line against the last key of
