@@ -322,7 +322,8 @@ below.
      - disp, lane, mon
      - Split requests to one lane (query, epoch, new chunk, group slot,
        target lane) and their replies, the lane's hand-over beats, and its
-       per-query splittable flags and remaining work
+       per-query splittable flags, remaining work, donor classes and
+       waiting flags
    * - tg_line_if
      - lane, cache, mon
      - One line read per lane per cycle (line, query, tag), and one response
@@ -1096,6 +1097,19 @@ another query. Every refusal therefore lets the other queries take work
 before the held-back query asks again, and an idle context of the block is
 never kept from another query by a query that only collects refusals.
 
+An ordered query is also not eligible for a split while one of its contexts
+waits for a window credit, which each lane reports per query with a
+``waiting`` flag (dispatcher datasheet, section 1.4). The window share and
+the horizon bound how many of the query's chunks can send, and a context
+beyond that bound waits in WAIT while it holds its context. Without the
+rule, a held-back query alone in the block is split into nearly every idle
+context, most of the recipients wait until the head moves, and a query
+started later gets only the contexts that are left, since a context is
+never taken back. With it, the query grows only until its window share is
+taken, and its own rate, which the head and the window set, changes
+little. Root chunks are not held back by the rule, so the completion
+argument below is unchanged.
+
 Unordered queries, and count queries with the ordered flag, are never held
 back. The head's path is unchanged: the head chunk takes head credits, its
 entries meet PROGRESS_BOUND of section 10.3, and the first root chunk not
@@ -1570,6 +1584,11 @@ not built yet.
        leaves the hand-out to the other queries
      - A held-back query never takes the hand-out from another query
      - Built
+   * - An ordered query takes no split request while one of its contexts
+       waits for a window credit
+     - A query whose window share is taken cannot park the idle contexts
+       of the block in WAIT and keep them from queries started later
+     - Not built
    * - One idle context is kept for each query slot that holds no
        context, whatever the slot's state
      - A query that holds contexts, or stalls on its ring while holding

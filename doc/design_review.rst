@@ -1679,12 +1679,44 @@ to 103 are its results, and the rule was changed again after row 98.
    * - 104
      - top_default_ordered_fair, three unordered queries beside an ordered
        dense listing held back by its bound, on the RTL with the reserve of
-       row 98.
+       row 98, measured 1.19, 1.43 and 1.79 times the cycles beside an
+       unordered listing, over the limit of 1.25 of row 37. Probes of the
+       dispatcher and the contexts showed the cause. In its first 2,000
+       cycles, alone in the block, the listing was split into nearly every
+       idle context, its window share filled, and the recipients went to
+       WAIT. While the other three ran it held 193 of the 256 contexts on
+       average, 191 of them in WAIT and one or two running, and the three
+       shared 47, against 59 beside the unordered listing, whose contexts
+       turn over. It held a context in every cycle in which they ran, so
+       its slot never took a place in the reserve. The RTL before the
+       reserve change (``6975ed8``) parked 185 contexts in the same way and
+       passed with 0.95, 1.23 and 1.19, but failed on seeds 858 and 859
+       (1.54 and 1.77 at worst). The present RTL failed on seeds 858 and
+       860 (1.56 and 1.59 at worst) and passed on 859. On all seven runs
+       the listing parked 183 to 193 contexts, and the limit was met or
+       missed by a few of them.
      - Medium, other queries slowed
-     - None yet. The run measured 1.19, 1.43 and 1.79 times the cycles
-       beside an unordered listing, against 0.95, 1.23 and 1.19 on the RTL
-       before, over the limit of 1.25 of row 37. The held-back listing now
-       keeps an idle context whenever it holds none, and with its few live
-       chunks wins the hand-out, which is the likely cause but has not
-       been shown. The lane1 line passes.
-     - top_default_ordered_fair, a listed known failure.
+     - An ordered query is not eligible for a split request while one of
+       its contexts waits for a window credit. Each lane reports a
+       per-query ``waiting`` flag, and the dispatcher registers their OR
+       and then finds no donor for the query (dispatcher datasheet, section
+       1.4, and lane datasheet, section 10.2). Root chunks and the reserve
+       rule are unchanged. A throwaway prototype of the rule held the
+       listing to 36 to 40 contexts and gave the other three 75 to 95. On
+       seeds 857 to 861 it measured at most 0.94 for the 4-walk count and
+       0.70 for the 4-clique listing. The sorted triangle listing measured
+       0.76 to 0.86 but 1.37 on seed 858, where its last 2,800 cycles ran
+       on one or two contexts with no donor while 50 to 68 contexts stood
+       idle, so that measure of a 5,600-cycle query also moves with the
+       tail of one context. The listing wrote about as many tuples before
+       its abort as without the rule (13,046 to 13,321 against 12,640 to
+       13,658). Alone, the dense listing took 457,713 cycles against
+       441,068 (top_default_ordered_dense, 8.77 against 8.46 times). The
+       RTL is not written yet.
+     - top_default_ordered_fair, a listed known failure until the RTL is
+       written. The lane property a_waiting and the dispatcher's check
+       that no split leaves while the query's ``waiting`` register is set
+       are to be written with it. With the prototype, the reserve_drain
+       lines of pnr, lane1 and default, the reserve_free_slot lines of pnr
+       and ctx4, top_default_ordered_splits, top_default_ordered_held_kill,
+       top_default_ordered_credit and top_lane1_ordered_fair passed.

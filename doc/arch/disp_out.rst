@@ -12,7 +12,7 @@ to give part of a context's work to an idle context of another lane, and the
 dispatcher routes the donor's hand-over beats to that lane. Each lane has one
 item register, and an item stays in it until the lane takes it with
 ``item_ready``. Inputs from other units (the slot controls, the lanes' idle
-counts, holding flags and split advertisements, split replies,
+counts, holding flags, split advertisements and waiting flags, split replies,
 ``out_stalled``, ``root_base``, finish notices and group slot returns) are
 registered on entry, so a slot start, end or kill acts one cycle after it is
 raised.
@@ -165,14 +165,43 @@ query, hold no request of the dispatcher and show ``work_left`` of at least
 itself (section 1.2) is ranked with its ``work_left`` raised by 2,
 saturated, because its hand-over needs no beats. The rank is a register
 stage of its own in front of the choice. ``donor_class`` is zero for an unordered
-query, so the choice among its lanes is as before. A query is eligible for
-a split request when its cursor is used up or it is held back (section
-1.8), it has at least one live chunk, it has no pass flag set while another
-query is eligible, that donor is still free of requests,
-the query's spare chunk identifier is ready, a group slot is free in grouped
-form, and the rules for root chunks (active, not killed, not stalled, reserve
-rule) also hold. No split request is sent in the cycle after another, so the
-root chunks of other queries keep at least every second cycle.
+query, so the choice among its lanes is as before.
+
+Every lane also advertises per query a registered ``waiting`` bit, which is
+high while a context of the query waits in WAIT for a window credit (Lane
+datasheet, section 10.2). The dispatcher registers the OR of these bits per
+query on entry, and the donor choice finds no donor for a query whose
+register is set. A waiting context shows that the query's window share or
+its horizon, not its contexts, holds it back. A recipient split from the
+query then could send no result before the contexts already waiting, and it
+would hold its context until the head moves, which may take tens of
+thousands of cycles. Contexts are never taken back, so a query that
+collected them while it was alone would keep them from every query started
+later. Only an ordered query can have a waiting context, so the choice for
+an unordered or count query is as before.
+
+A query is eligible for a split request when its cursor is used up or it is
+held back (section 1.8), it has at least one live chunk, it has no pass
+flag set while another query is eligible, it has a donor that is still free
+of requests, the query's spare chunk identifier is ready, a group slot is
+free in grouped form, and the rules for root chunks (active, not killed,
+not stalled, reserve rule) also hold. No split request is sent in the cycle
+after another, so the root chunks of other queries keep at least every
+second cycle.
+
+The ``waiting`` bits stop split requests only. They never stop a root chunk
+and take no part in the reserve rule of section 1.3. A query that holds no
+context has no waiting context, so they never hold back a query that the
+reserve serves. Nor does a waiting query need a split to progress. Its head
+chunk runs on head credits, or it is the cursor's next root chunk, which
+the bound always admits (section 1.8), and each commit of the head frees
+window space for the contexts that wait. A context that enters WAIT in
+cycle t raises the lane's bit at t+1 and the dispatcher's register at t+2,
+and the query shows no donor from t+3, so split requests of the query can
+still leave up to t+2. Each of those takes a free context under the reserve
+rule as any split does, which keeps the reserve whole. The gate acts on the
+donor choice's register rather than on the query choice, so the query
+choice gains no term.
 
 When the request is sent, in the cycle of the hand-out decision, the target
 lane's reserved count rises by one, the spare identifier becomes the new
@@ -300,9 +329,12 @@ the query back longer. Before the cursor runs, the limit ignores
 A query is held back while it is ordered, its cursor runs with root chunks
 left, and the flag in use shows no room. The query then takes split
 requests as a used-up query does (section 1.4), and the hand-out picks the
-split side for it. Its pass flag is set when the release stage returns a
-refused split request of the query, and is cleared when an item or a split
-request goes to another query and at the slot's start. A second register
+split side for it. A split is therefore requested only while none of the
+query's contexts waits for a window credit, so the query grows its contexts
+only as far as its window share can feed them. Its pass flag is set when
+the release stage returns a refused split request of the query, and is
+cleared when an item or a split request goes to another query and at the
+slot's start. A second register
 per query, the block, is written at the same edge from the flag's next
 value and from whether another query without a pass flag is eligible in
 that cycle, and it keeps the query out of the split side of the choice. The
@@ -327,6 +359,12 @@ Held back, donor lanes            The split request goes to a lane of the
                                   advertise the query with work
 Held back, no donor               Not eligible, and the choice goes to the
                                   other queries by the fewest-live-chunks rule
+Held back or used up, a context   No donor, so no split request of the
+waiting for a window credit       query, from the second cycle after one in
+                                  which any lane's ``waiting`` bit of it is
+                                  high until the second cycle after the last
+                                  such cycle. Root chunks inside the bound
+                                  still leave
 Refused split of an ordered query No split of that query from the cycle after
                                   the release while another query without a
                                   pass flag was eligible in the cycle before,
@@ -886,7 +924,9 @@ tg_disp_chk    Work items and split requests held and stable until taken
                chunks handed out and never falling while the cursor runs,
                the donor choice of the highest ``donor_class`` among the
                candidate lanes, ``donor_class`` clear for a query that is not
-               ordered, and no split of a query while its pass block is set.
+               ordered, no split of a query while its pass block is set, and
+               no donor for a query whose registered ``waiting`` flag was set
+               in the cycle before.
                Reserve rule: a slot is counted in the reserve exactly when
                it held no context in the last cycle, by the lanes'
                ``holding`` bits and the item registers, every hand-out

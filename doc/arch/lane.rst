@@ -411,7 +411,7 @@ is not taken to synthesis.
 Rule        Statement
 =========== ==================================================================
 Inputs      An input from another unit loads a register of tg_lane_port, the intake register or the split unit's request register before it reaches anything else. A ready input loads only the output register that it answers and that port's own handshake state. The item handshake also counts into the ``idle``, ``holding`` and ``quiet`` output registers.
-Outputs     Every output is driven from a register: the request buffer, the result queue's output register, the window request, ``idle``, ``busy``, ``holding``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
+Outputs     Every output is driven from a register: the request buffer, the result queue's output register, the window request, ``idle``, ``busy``, ``holding``, ``waiting``, ``item_ready``, ``beat_ready``, ``quiet``, the error event, the split unit's reply and beat and the merge engine's stream controls.
 Kill        Every reaction to a kill reads the registered kill vector of tg_lane_port, never ``ctl.kill``. No pick, charge or allocation depends on a kill of its own cycle. An operation picked for a query whose kill the context has not yet seen runs to its write-back and is dropped there, as one in flight is.
 Picks       A 32-way pick (line pick, local pick, donor pick, idle context) loads only registers: its result, its round-robin pointer and a one-hot copy. The picked context is checked again against registered state in the cycle after, before it acts.
 Charges     No counter, credit or reservation is updated from a pick of its own cycle. The pick is registered and charged in the next cycle, and the pending charge counts as taken in every check until then.
@@ -735,6 +735,15 @@ LANES x QUERIES + 4 cycles, with the boundary registers, because it refuses
 a request for the head. The context therefore never ends its chunk with a
 grant still on the way.
 
+The lane reports per query on tg_split_if a ``waiting`` bit, which is
+registered and high when, in the cycle before, a context of the query was
+in WAIT. From two cycles after the bit rises, the dispatcher sends no
+split request for the query (dispatcher datasheet, section 1.4), because a
+recipient would wait behind the contexts already waiting while it holds a
+context. Only a
+context of an ordered query enters WAIT, so the bit is always low for any
+other query.
+
 The window request register keeps one request outstanding per query. A
 request is sent for a waiting context that holds no credit, is not refused,
 has no request out and belongs to a query with no request outstanding. The
@@ -989,7 +998,9 @@ tg_split_if. It advertises per query ``splittable``, ``work_left`` and
 ``donor_class`` from the context summaries in two registered stages (a per-context
 select of the shallowest depth with work, then a 32-way pick of the context
 with the largest pair of class and log, class first). ``donor_class`` is the class
-of that context (section 10.2). A request is refused at once when the query has no splittable context,
+of that context (section 10.2). The ``waiting`` bits on the same interface
+are loaded in tg_ctx, in the same cycle as ``holding`` (sections 10.2 and
+11). A request is refused at once when the query has no splittable context,
 is killed or inactive, or its epoch is not current, each as the lane boundary
 registered it a cycle before. SPLIT enters the local slot only in a cycle in
 which the unit's registered kill of the query is clear, and a request refused
@@ -1419,6 +1430,7 @@ a_quiet_item           ``quiet[q]`` is low in the cycle after the lane took an i
 a_quiet_intake         ``quiet[q]`` is low in the cycle after an item of q waited in the intake register
 a_plan_quiet           No plan record of a query arrives while the lane holds work of it
 a_holding              ``holding[q]`` is high exactly when, in the cycle before, a context that is not idle had q as its query or an item of q was counted busy in ``idle``
+a_waiting              ``waiting[q]`` is high exactly when, in the cycle before, a context of q was in WAIT
 a_queue_range          The result queue is never reserved past RES_QUEUE entries
 ====================== ========================================================
 
