@@ -1105,10 +1105,13 @@ beyond that bound waits in WAIT while it holds its context. Without the
 rule, a held-back query alone in the block is split into nearly every idle
 context, most of the recipients wait until the head moves, and a query
 started later gets only the contexts that are left, since a context is
-never taken back. With it, the query grows only until its window share is
-taken, and its own rate, which the head and the window set, changes
-little. Root chunks are not held back by the rule, so the completion
-argument below is unchanged.
+never taken back. With it, the query is split only in cycles in which
+none of its contexts waits. A context that is not the head waits for every
+window credit, also while the window has room, so such cycles are few once
+the query sends results outside its head, and the query holds far fewer
+contexts. Its own rate, which the head and the window set, falls by a few
+percent (Design Review, section 12). Root chunks are not held back by the
+rule, so the completion argument below is unchanged.
 
 Unordered queries, and count queries with the ordered flag, are never held
 back. The head's path is unchanged: the head chunk takes head credits, its

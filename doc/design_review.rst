@@ -1714,9 +1714,177 @@ to 103 are its results, and the rule was changed again after row 98.
        441,068 (top_default_ordered_dense, 8.77 against 8.46 times). The
        RTL is not written yet.
      - top_default_ordered_fair, a listed known failure until the RTL is
-       written. The lane property a_waiting and the dispatcher's check
-       that no split leaves while the query's ``waiting`` register is set
-       are to be written with it. With the prototype, the reserve_drain
+       written. The lane property a_waiting and the dispatcher's checks
+       of the gate (dispatcher datasheet, section 3, and row 111) are to
+       be written with it. With the prototype, the reserve_drain
        lines of pnr, lane1 and default, the reserve_free_slot lines of pnr
        and ctx4, top_default_ordered_splits, top_default_ordered_held_kill,
        top_default_ordered_credit and top_lane1_ordered_fair passed.
+
+12 Split gate on waiting contexts
+=================================
+
+Row 104 specified a mend that is not built yet: an ordered query takes no
+split request while one of its contexts waits in WAIT for a window credit
+(dispatcher datasheet, section 1.4). Before the RTL is written, the rule,
+its timing and its neighbours were worked through the specification and the
+present RTL of the dispatcher, the contexts, the split interface and the
+output unit's window grants. The review ran the throwaway prototype of row
+104 and three variants of it on top_default_ordered_dense (seed 840), with
+a probe that counts the contexts of the ordered query and why they wait,
+one variant on top_default_ordered_fair (seed 858), and six top-level lines
+of the lane1, ctx4 and block4 builds on the prototype, one of them also
+without the rule. It ran no synthesis
+and no formal proof, and the pnr and lane2 builds were not run. Rows 105 to
+112 are its results. The specification was changed for rows 107, 108, 110
+and 111.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 105
+     - The reserve rule beside the gate: a slot that holds no context, a
+       kill or abort while contexts wait, a ring that fills while they
+       wait, and slot reuse.
+     - Sound
+     - None needed. A context in WAIT is not idle, and ``waiting`` is
+       loaded from the same state register in the same cycle as
+       ``holding``, so a query with a waiting context always holds one and
+       is never one that the reserve serves. The gate only takes split
+       requests away, and every split that still leaves takes a free
+       context under the reserve rule. A killed context in WAIT stops once
+       quiescent and leaves ``waiting`` with ``holding``, and a kill stops
+       the query's split requests by itself. A full ring holds the head,
+       so the contexts behind it keep waiting and the query gains no
+       contexts by splits, which helps the case of row 97. A slot is reused only once the lanes are quiet
+       for it, so no ``waiting`` bit outlives its query.
+     - Read only. The prototype passed the reserve_drain and
+       reserve_free_slot lines listed in row 104.
+   * - 106
+     - Ordered progress with the gate shut: the head chunk in a context
+       that does not wait while others do, a query whose cursor is used up
+       and whose remaining work lies in waiting contexts, and a head that
+       cannot be split. In the prototype's run of the dense listing alone,
+       near its end, one context ran while seven waited and 248 stood idle
+       for thousands of cycles.
+     - Sound
+     - None needed. The head never enters WAIT, because ``window_need`` is
+       clear for it, and a context whose chunk becomes the head leaves
+       WAIT with the answer to its request within LANES x QUERIES + 4
+       cycles. The first root chunk not committed is out or is the
+       cursor's next chunk, which the bound admits, so every chunk reaches
+       the head and commits. A head that cannot be split runs on one
+       context, which costs rate and never progress. A recipient split
+       from the head is inserted behind it and, unless the window has
+       room, waits like the others.
+     - Read only, and top_default_ordered_dense, which completed on the
+       prototype.
+   * - 107
+     - The cycles between WAIT and the gate. The text bounded the split
+       requests that still leave by the cycles t to t+2 only. A request
+       sent before t is not withdrawn, and its donor lane may wait for a
+       donor between operations for a miss's round trip, about 169
+       cycles, before it accepts.
+     - Low, wording
+     - The dispatcher datasheet, section 1.4, now says that at most two
+       requests leave in those cycles, that earlier requests are answered
+       as usual, and that a query can gain up to LANES + 2 recipients
+       after its first context waits, each under the reserve rule.
+     - Read only.
+   * - 108
+     - The text said that a waiting context shows that the window share
+       or the horizon holds the query back, and that the query grows only
+       until its share is taken. A context that is not the head holds at
+       most one window credit, asks only once it waits, and its lane keeps
+       one request out per query, so it passes through WAIT for every
+       result. In the dense listing alone, without the rule, some context
+       of the query waited in 98.8% of its cycles and 151 waited on
+       average, of which 7.0 had a request out, 7.9 were refused and the
+       rest were queued in their lane. With the prototype it was 97.5% and
+       17.5.
+     - Low, wording
+     - The dispatcher datasheet, sections 1.4 and 1.8, and the
+       Microarchitecture, section 9.4, now say that the bit is high in
+       nearly every cycle in which contexts send results outside the head,
+       whether or not the share is taken, and that the query is split only
+       in cycles in which none of its contexts waits.
+     - The probe of this review (top_default_ordered_dense, seed 840).
+   * - 109
+     - The cost, and whether a variant gives the same benefit for less.
+       On the dense listing alone (seed 840) the prototype took 457,713
+       cycles (8.77 times the unordered run) and held 20.4 contexts on
+       average, against 441,068 (8.46) and 155.8 without the rule. A gate
+       on the output unit's registered admission flag (reservation at
+       WIN_ADMIT) gave 456,393 (8.75) with 27.2 contexts. A gate on
+       waiting contexts whose request was refused gave 463,162 (8.88) and
+       kept 111.2, so it loses the benefit. The rule with a donor of class
+       2 let through gave 683,040 (13.09), and 1.59 for the sorted triangle
+       listing of top_default_ordered_fair on seed 858. On lane1 with
+       ROOT_AHEAD = 1 (top_lane1_ahead1_ordered_splits, seed 861) the
+       4-cycle listing took 610,669 cycles with the prototype against
+       581,659 without, and held 7.3 contexts against 16.3.
+     - Sound
+     - None needed. The cost follows the contexts that the query keeps
+       working ahead of its head, not the coarseness of the bit, and no
+       variant tried was cheaper with the same benefit. A gate from the
+       output unit would need only QUERIES wires but cost the same, and
+       letting the head be split costs far more. The ordered dense
+       figure in the README's known issues is to be updated when the RTL
+       lands.
+     - The probes of this review, not committed.
+   * - 110
+     - top_default_ordered_fair with the prototype met the limit of 1.25
+       on seeds 857, 859, 860 and 861 and missed it on seed 858 (1.37 for
+       the sorted triangle listing), whose last 2,800 cycles ran on one or
+       two contexts with no donor (row 104). That tail belongs to the
+       unordered listing's own splits, which the rule does not touch, so
+       the listed seed passing does not show that the goal is held.
+     - Medium, goal not held with margin
+     - README, known issues, item 3, now gives the prototype's results per
+       seed. When the RTL lands, the line may leave the known failures on
+       its seed only with the seed 858 miss written down as a weakness.
+     - top_default_ordered_fair, a listed known failure, and its runs on
+       seeds 857 to 861.
+   * - 111
+     - The checks named in row 104. a_waiting did not say whether the
+       one cycle in which a context taken as a split donor reads WAIT with
+       its SPLIT in flight counts, nor whether a merge block waiting for
+       its owner's credit does. The dispatcher's check compared the gate
+       with the design's own ``waiting`` register, so a lane left out of
+       the OR or a missing entry register could not be caught (row 102),
+       and row 104 said that no split leaves while that register is set,
+       which is one cycle off, because a split can leave in its first
+       cycle. The dispatcher testbench's lane models drive no ``waiting``
+       bit.
+     - Low, weak check
+     - The lane datasheet, section 10.2 and a_waiting, now defines the bit
+       by the state register, that cycle included and the merge engine
+       excluded. tg_disp_chk also checks at the inputs that no split
+       request of a query is handed out two cycles after a cycle in which
+       any lane's ``waiting`` bit of it was high (dispatcher datasheet,
+       section 3), and row 104 cites it. The lane models of the dispatcher
+       testbench are to drive ``waiting`` at random for ordered queries,
+       with a cover of a split handed out in the cycles between WAIT and
+       the gate.
+     - To be written with the RTL.
+   * - 112
+     - The builds. lane1 keeps split work in its lane, ctx4 never splits a
+       query alone, and every build but default derives ROOT_AHEAD = 1
+       from its window of 64 or 128 words, where a held-back query gains
+       contexts by splits alone. The lane1 ahead1 lines therefore run the
+       same bound as the plain lane1 lines, on other seeds.
+     - Sound
+     - None needed. A query starts with its head and no waiting context,
+       so its first splits leave as before, and one lane or one context
+       changes neither the OR nor the gate. On the prototype
+       top_lane1_ordered_splits, top_lane1_ahead1_ordered_splits,
+       top_lane1_ahead1_ordered, top_lane1_ahead1_window_kill,
+       top_ctx4_ordered_splits (no split, as required) and
+       top_block4_grouped_s6 passed.
+     - The lines named, and the prototype runs listed in row 104.

@@ -171,9 +171,14 @@ Every lane also advertises per query a registered ``waiting`` bit, which is
 high while a context of the query waits in WAIT for a window credit (Lane
 datasheet, section 10.2). The dispatcher registers the OR of these bits per
 query on entry, and the donor choice finds no donor for a query whose
-register is set. A waiting context shows that the query's window share or
-its horizon, not its contexts, holds it back. A recipient split from the
-query then could send no result before the contexts already waiting, and it
+register is set. A context of an ordered query that is not the head waits
+in WAIT for each of its results, because it holds at most one window credit
+and asks for the next only when it needs it, and the lane keeps one request
+outstanding per query. The bit is therefore high in nearly every cycle in
+which more than a few contexts of the query send results outside the head,
+whether or not the query's window share is taken, and the query is split
+only in cycles in which none of its contexts waits. A recipient split from
+the query while its contexts wait could send no result before them, and it
 would hold its context until the head moves, which may take tens of
 thousands of cycles. Contexts are never taken back, so a query that
 collected them while it was alone would keep them from every query started
@@ -198,8 +203,12 @@ the bound always admits (section 1.8), and each commit of the head frees
 window space for the contexts that wait. A context that enters WAIT in
 cycle t raises the lane's bit at t+1 and the dispatcher's register at t+2,
 and the query shows no donor from t+3, so split requests of the query can
-still leave up to t+2. Each of those takes a free context under the reserve
-rule as any split does, which keeps the reserve whole. The gate acts on the
+still leave up to t+2, at most two of them because no split request follows
+another. Requests sent earlier are not withdrawn. A donor lane may still be
+waiting for a donor between operations, and it accepts or refuses as usual,
+so after its first context waits a query can still gain up to LANES + 2
+recipients. Each of those takes a free context under the reserve rule as
+any split does, which keeps the reserve whole. The gate acts on the
 donor choice's register rather than on the query choice, so the query
 choice gains no term.
 
@@ -330,8 +339,8 @@ A query is held back while it is ordered, its cursor runs with root chunks
 left, and the flag in use shows no room. The query then takes split
 requests as a used-up query does (section 1.4), and the hand-out picks the
 split side for it. A split is therefore requested only while none of the
-query's contexts waits for a window credit, so the query grows its contexts
-only as far as its window share can feed them. Its pass flag is set when
+query's contexts waits for a window credit, and the query gains contexts
+by splits only in cycles in which none of them waits. Its pass flag is set when
 the release stage returns a refused split request of the query, and is
 cleared when an item or a split request goes to another query and at the
 slot's start. A second register
@@ -924,9 +933,11 @@ tg_disp_chk    Work items and split requests held and stable until taken
                chunks handed out and never falling while the cursor runs,
                the donor choice of the highest ``donor_class`` among the
                candidate lanes, ``donor_class`` clear for a query that is not
-               ordered, no split of a query while its pass block is set, and
+               ordered, no split of a query while its pass block is set,
                no donor for a query whose registered ``waiting`` flag was set
-               in the cycle before.
+               in the cycle before, and no split request of a query handed
+               out two cycles after a cycle in which any lane's ``waiting``
+               bit of it was high at the dispatcher's inputs.
                Reserve rule: a slot is counted in the reserve exactly when
                it held no context in the last cycle, by the lanes'
                ``holding`` bits and the item registers, every hand-out

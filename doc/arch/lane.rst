@@ -736,13 +736,16 @@ a request for the head. The context therefore never ends its chunk with a
 grant still on the way.
 
 The lane reports per query on tg_split_if a ``waiting`` bit, which is
-registered and high when, in the cycle before, a context of the query was
-in WAIT. From two cycles after the bit rises, the dispatcher sends no
-split request for the query (dispatcher datasheet, section 1.4), because a
-recipient would wait behind the contexts already waiting while it holds a
-context. Only a
-context of an ordered query enters WAIT, so the bit is always low for any
-other query.
+registered and high when, in the cycle before, the state register of a
+context of the query read WAIT. That includes the one cycle in which a
+context taken as a split donor as it enters WAIT still reads WAIT with its
+SPLIT in flight, which the window request pick passes over. A merge block
+that waits in the merge engine for its owner's window credit does not set
+the bit, because its owner is not in WAIT. From two cycles after the bit
+rises, the dispatcher sends no split request for the query (dispatcher
+datasheet, section 1.4), because a recipient would wait behind the contexts
+already waiting while it holds a context. Only a context of an ordered
+query enters WAIT, so the bit is always low for any other query.
 
 The window request register keeps one request outstanding per query. A
 request is sent for a waiting context that holds no credit, is not refused,
@@ -1430,7 +1433,7 @@ a_quiet_item           ``quiet[q]`` is low in the cycle after the lane took an i
 a_quiet_intake         ``quiet[q]`` is low in the cycle after an item of q waited in the intake register
 a_plan_quiet           No plan record of a query arrives while the lane holds work of it
 a_holding              ``holding[q]`` is high exactly when, in the cycle before, a context that is not idle had q as its query or an item of q was counted busy in ``idle``
-a_waiting              ``waiting[q]`` is high exactly when, in the cycle before, a context of q was in WAIT
+a_waiting              ``waiting[q]`` is high exactly when, in the cycle before, the state register of a context of q read WAIT, whatever its operation in flight
 a_queue_range          The result queue is never reserved past RES_QUEUE entries
 ====================== ========================================================
 
