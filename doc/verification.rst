@@ -2182,41 +2182,167 @@ ahead1    3,042 s  lane1 with ROOT_AHEAD of 1, two compile jobs
 block4    3,017 s  Two compile jobs
 ========= ======== =================================================
 
-The top-level lines below, listed by build, have not run in Verilator on the
-current tree. Every one is a packed or mixed line listed as a known failure,
-and they were not run for lack of time on this tree. The three packed and
-mixed lines that were run failed at their first query on the FORMAT refusal
-(above).
+The packed and mixed lines were then run in Verilator on ``20c0c57``, where
+the lanes decode packed lists, with ``make test-verilator`` and a
+``TEST_SELECT`` file for each build or list. One simulation ran at a time
+while a layout held the shared machine, and two at a time after it ended,
+at a load average of 3 to 43 on 8 cores. Every model was built first with
+``VERILATOR_BUILD_ONLY=1``, so no time below includes a build. The table
+below gives every packed and mixed line of the lane1, ctx4 and block4
+top-level lists that had not run in Verilator on packed lanes, the packed
+seek lines but seek_packed_block16, the lane list but lane_smoke, and the
+default-build lines that the time allowed. It gives the wall time of each
+run and the processor time that Verilator reported for it.
 
-============= ============================================================
-Build         Tests not run
-============= ============================================================
-lane1         packed_cycle4_s6, packed_clique4_s6, packed_labels,
-              packed_grouped_s6, packed_ordered, packed_limit,
-              packed_abort, mixed_cycle4_s6, mixed_clique4_s6,
-              mixed_limit_ordered, packed_split_storm_s6, packed_corner,
-              packed_dup_seek, packed_dup_step, packed_errors,
-              packed_seek_cost (16)
-ctx4          packed_triangle_s6, packed_clique4_s6, packed_labels,
-              packed_grouped_s6, packed_ordered, packed_limit,
-              packed_abort, mixed_triangle_s6, packed_split_storm_s6,
-              packed_split_storm_ordered_s6 (10)
-block4        packed_triangle_s6, packed_cycle4_s6, packed_clique4_s6,
-              packed_labels, packed_grouped_s6, mixed_cycle4_s6,
-              packed_corner (7)
-default       packed_triangle_s6, packed_clique4_s6, packed_labels,
-              packed_grouped_s6, packed_ordered, packed_limit,
-              mixed_clique4_s6, packed_split_storm_s8,
-              mixed_split_storm_ordered_s8, packed_corner,
-              packed_dup_seek, packed_errors, packed_seek_cost,
-              packed_goal (14)
-============= ============================================================
+======================================== ======= =========== ======= =========
+Test                                     Build   Result      Wall    Processor
+======================================== ======= =========== ======= =========
+top_lane1_packed_cycle4_s6               lane1   Pass        68 s    67 s
+top_lane1_packed_clique4_s6              lane1   Pass        9 s     9 s
+top_lane1_packed_labels                  lane1   Pass        7 s     7 s
+top_lane1_packed_grouped_s6              lane1   Pass        189 s   187 s
+top_lane1_packed_ordered                 lane1   Pass        33 s    33 s
+top_lane1_packed_limit                   lane1   Pass        45 s    45 s
+top_lane1_packed_abort                   lane1   Pass        18 s    17 s
+top_lane1_mixed_triangle_s6              lane1   Pass        9 s     9 s
+top_lane1_mixed_cycle4_s6                lane1   Pass        67 s    67 s
+top_lane1_mixed_clique4_s6               lane1   Pass        11 s    10 s
+top_lane1_mixed_limit_ordered            lane1   Pass        31 s    30 s
+top_lane1_packed_split_storm_s6          lane1   Pass        24 s    24 s
+top_lane1_packed_dup_seek                lane1   Pass        5 s     5 s
+top_lane1_packed_dup_step                lane1   Pass        5 s     4 s
+top_lane1_packed_errors                  lane1   Pass        4 s     5 s
+top_lane1_packed_seek_cost               lane1   Pass        19 s    18 s
+top_lane1_packed_split                   lane1   Pass        100 s   100 s
+top_lane1_packed_kill                    lane1   Pass        26 s    25 s
+top_lane1_pair_dup_packed                lane1   Pass        6 s     5 s
+top_ctx4_packed_triangle_s6              ctx4    Pass        73 s    71 s
+top_ctx4_packed_clique4_s6               ctx4    Pass        89 s    84 s
+top_ctx4_packed_labels                   ctx4    Pass        28 s    27 s
+top_ctx4_packed_grouped_s6               ctx4    Pass        292 s   285 s
+top_ctx4_packed_ordered                  ctx4    Pass        41 s    40 s
+top_ctx4_packed_limit                    ctx4    Pass        354 s   349 s
+top_ctx4_packed_abort                    ctx4    Pass        68 s    67 s
+top_ctx4_mixed_triangle_s6               ctx4    Pass        64 s    62 s
+top_ctx4_packed_split_storm_s6           ctx4    Pass        37 s    37 s
+top_ctx4_packed_split_storm_ordered_s6   ctx4    Pass        55 s    54 s
+top_ctx4_packed_corner                   ctx4    Pass        2 s     2 s
+top_ctx4_packed_split                    ctx4    Pass        1,521 s 1,473 s
+top_ctx4_packed_kill                     ctx4    Pass        49 s    48 s
+top_block4_packed_triangle_s6            block4  Pass        17 s    17 s
+top_block4_packed_cycle4_s6              block4  Pass        121 s   120 s
+top_block4_packed_clique4_s6             block4  Pass        17 s    17 s
+top_block4_packed_labels                 block4  Pass        12 s    12 s
+top_block4_packed_grouped_s6             block4  Fail, known 509 s   not given
+top_block4_mixed_cycle4_s6               block4  Pass        148 s   125 s
+top_block4_packed_corner                 block4  Pass        2 s     2 s
+top_block4_pair_dup_packed               block4  Pass        5 s     4 s
+seek_packed_block16_seed12               seek    Pass        125 s   125 s
+seek_packed_block4                       seek    Pass        70 s    70 s
+seek_packed_block4_seed14                seek    Pass        95 s    95 s
+seek_packed_top_block16                  seek    Pass        86 s    86 s
+seek_packed_top_block4                   seek    Pass        72 s    71 s
+seek_packed_gaps_block16_a               seek    Pass        836 s   834 s
+seek_packed_gaps_block16_b               seek    Pass        1,009 s 983 s
+seek_packed_gaps_block4_a                seek    Pass        637 s   630 s
+seek_packed_gaps_block4_b                seek    Pass        690 s   688 s
+lane_smoke_seed2                         lane    Pass        86 s    85 s
+lane_smoke_block4                        lane    Pass        296 s   296 s
+lane_smoke_ctx4                          lane    Pass        23 s    22 s
+lane_smoke_large                         lane    Pass        274 s   274 s
+lane_smoke_seed6                         lane    Pass        84 s    83 s
+lane_smoke_seed7                         lane    Pass        270 s   269 s
+lane_smoke_seed8                         lane    Pass        22 s    22 s
+lane_split                               lane    Pass        46 s    46 s
+lane_split_block4                        lane    Pass        147 s   146 s
+lane_split_ctx4                          lane    Pass        54 s    54 s
+lane_split_block_cover                   lane    Pass        17 s    17 s
+lane_split_block_dup                     lane    Pass        16 s    15 s
+lane_split_line_up                       lane    Pass        18 s    18 s
+lane_split_block_cover_block4            lane    Pass        10 s    10 s
+lane_split_block_dup_block4              lane    Pass        19 s    18 s
+lane_split_line_up_ctx4                  lane    Pass        12 s    12 s
+lane_split_within                        lane    Pass        75 s    75 s
+lane_split_within_ctx4                   lane    Pass        61 s    60 s
+lane_split_block_cover_within            lane    Pass        14 s    13 s
+lane_split_block_dup_within              lane    Pass        7 s     8 s
+lane_split_line_up_within                lane    Pass        14 s    13 s
+lane_split_block_label                   lane    Pass        19 s    19 s
+lane_split_block_label_within            lane    Pass        17 s    17 s
+lane_split_kill_pick                     lane    Pass        8 s     7 s
+lane_split_take_pick                     lane    Pass        15 s    15 s
+lane_split_merge_return                  lane    Pass        4 s     3 s
+lane_split_merge_return_within           lane    Pass        4 s     4 s
+top_default_packed_corner                default Pass        7 s     6 s
+top_default_packed_errors                default Pass        21 s    20 s
+top_default_packed_errors_all            default Pass        15 s    14 s
+top_default_packed_dup_seek              default Pass        16 s    16 s
+top_default_packed_dup_step              default Pass        15 s    14 s
+top_default_packed_labels                default Pass        10 s    10 s
+top_default_mixed_labels                 default Pass        11 s    10 s
+top_default_packed_triangle_s6           default Pass        15 s    14 s
+top_default_mixed_triangle_s6            default Pass        30 s    29 s
+top_default_packed_clique4_s6            default Pass        16 s    15 s
+top_default_mixed_clique4_s6             default Pass        15 s    14 s
+top_default_packed_split_last_key        default Pass        11 s    11 s
+top_default_pair_dup_packed              default Pass        16 s    16 s
+top_default_packed_seek_cost             default Pass        50 s    49 s
+top_default_packed_ordered               default Pass        89 s    89 s
+top_default_mixed_ordered                default Pass        81 s    81 s
+top_default_packed_split_storm_s8        default Pass        571 s   568 s
+top_default_mixed_split_storm_ordered_s8 default Pass        784 s   780 s
+top_default_packed_kill                  default Pass        63 s    62 s
+top_default_packed_limit                 default Pass        64 s    62 s
+top_default_mixed_limit                  default Pass        72 s    70 s
+top_default_packed_cycle4_s6             default Pass        66 s    65 s
+top_default_mixed_cycle4_s6              default Pass        77 s    76 s
+======================================== ======= =========== ======= =========
 
-The unit lists of common, regs, cmd, seek, mem, out and disp, the lane_smoke
-tests, cache_lane8_1, lane_split, lane_split_merge_return,
-lane_split_merge_return_within and the lane2 tests ran on the earlier state
-given below and were not run again on the current tree, except for the unit
-and lane2 runs of ``make coverage`` (section 9.2).
+Every run passed but one. top_block4_packed_grouped_s6, a listed known
+failure, fails in Verilator as it does in the simulator. Its ordered grouped
+4-cycle query was still running at the budget of 1,600,000 cycles, after six
+of its queries had completed, and Verilator stopped at that first
+``$error``, so the run gave no processor time. No run showed a testbench form that Verilator runs differently
+or a difference between the two simulators, so no testbench file was changed
+and no line was added to ``dv/verilator.skip``. The longest runs were
+top_ctx4_packed_split at 1,521 s, whose 4-clique count over root key 0 takes
+about 3,350,000 cycles on four contexts, and the four gap lines of the seek
+list at 637 to 1,009 s each. Two default runs were stopped by hand when the
+order of the lists was changed, and each was then run again in full, as the
+table gives.
+
+The models were built in the wall times below, with three compile jobs for
+the top-level builds and two for the unit testbenches.
+
+======= ======= =============================================================
+Model   Time    Note
+======= ======= =============================================================
+lane1   177 s
+ctx4    267 s
+block4  196 s
+default 477 s   Under the synthesis lock
+seek    59 s    Two models, at BLOCK_IDS of 16 and of 4
+lane    689 s   Seven models, smoke and split at the default, block4 and ctx4
+                parameters and smoke at NV of 200
+======= ======= =============================================================
+
+The default-build lines below were not run in Verilator, for lack of time,
+and neither were top_default_packed_goal_seek and _hub of the targets list,
+the four lane2 packed lines and top_pnr_pair_dup_packed.
+
+======= =======================================================
+Build   Tests not run
+======= =======================================================
+default packed_grouped_s6, mixed_grouped_s6, packed_split,
+        mixed_split, packed_limit_ordered, mixed_limit_ordered,
+        packed_triangle_s10 (7)
+======= =======================================================
+
+The unit lists of common, regs, cmd, mem, out and disp, the plain seek
+lines, cache_lane8_1 and the lane2 tests ran on the earlier state given
+below and were not run again on packed lanes, except for the unit and lane2
+runs of ``make coverage`` (section 9.2). The lane list and the packed seek
+lines ran on ``20c0c57`` (above).
 
 Before that, ``make test-verilator`` was run on this release's RTL list by list, the unit
 lists first, with ``TEST_JOBS`` of 1 or 2, at most three simulations at once
