@@ -1832,7 +1832,8 @@ Build        Tests
 ============ ========================================================================
 lane1        Every lane1 top-level test, 73 in all, but top_lane1_from_x, which
              Verilator cannot start from X, and the packed and mixed lines
-             listed as known failures. The four ahead1 lines build lane1 with a
+             but two, which were left out while they failed in Verilator and
+             pass there now (section 10). The four ahead1 lines build lane1 with a
              ROOT_AHEAD of 1, a model of their own. The 40 added since release
              1.0 passed in Verilator before they were added (section 10), the
              longest, top_lane1_limit_ordered, in 1,167 s against the coverage
