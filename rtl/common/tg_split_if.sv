@@ -16,11 +16,14 @@ interface tg_split_if
   logic [QUERIES-1:0]                  splittable;
   logic [QUERIES-1:0][WORK_LOG_W-1:0]  work_left;
   logic [QUERIES-1:0][1:0]             donor_class;
+  logic [QUERIES-1:0]                  waiting;
 
   modport disp (output req_valid, req, beat_ready,
-                input  req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, donor_class);
+                input  req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, donor_class,
+                       waiting);
   modport lane (input  req_valid, req, beat_ready,
-                output req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, donor_class);
+                output req_ready, rep_valid, rep, beat_valid, beat, splittable, work_left, donor_class,
+                       waiting);
   modport mon  (input  req_valid, req, req_ready, rep_valid, rep, beat_valid, beat, beat_ready,
-                splittable, work_left, donor_class);
+                splittable, work_left, donor_class, waiting);
 endinterface

@@ -73,6 +73,7 @@ module tg_disp
   logic        [LANES-1:0][     QUERIES-1:0][WORK_LOG_W-1:0] work_left_in;
   logic        [LANES-1:0][     QUERIES-1:0][           1:0] near_in;
   logic        [LANES-1:0][     QUERIES-1:0]                 holding_in;
+  logic        [LANES-1:0][     QUERIES-1:0]                 waiting_in;
 
   for (genvar l = 0; l < LANES; l++) begin : g_port
     assign item_ready[l]       = work[l].item_ready;
@@ -92,6 +93,7 @@ module tg_disp
     assign splittable_in[l]    = split[l].splittable;
     assign work_left_in[l]     = split[l].work_left;
     assign near_in[l]          = split[l].donor_class;
+    assign waiting_in[l]       = split[l].waiting;
     assign split[l].req_valid  = req_valid[l];
     assign split[l].req        = req[l];
     assign split[l].beat_ready = donor_ready[l];
@@ -113,6 +115,7 @@ module tg_disp
   logic        [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left_r;
   logic        [  LANES-1:0][QUERIES-1:0][           1:0] near_r;
   logic        [QUERIES-1:0][CHUNK_W-1:0]                 root_base_r;
+  logic        [QUERIES-1:0]                              waiting_r;
   logic        [  LANES-1:0]                              taken;
 
   assign taken = item_valid & item_ready;
@@ -132,6 +135,7 @@ module tg_disp
       work_left_r        <= '0;
       near_r             <= '0;
       root_base_r        <= '0;
+      waiting_r          <= '0;
     end else begin
       taken_r            <= taken;
       stalled_r          <= out_stalled;
@@ -146,6 +150,13 @@ module tg_disp
       work_left_r        <= work_left_in;
       near_r             <= near_in;
       root_base_r        <= root_base;
+      // Waiting contexts, OR over the lanes
+      for (int q = 0; q < QUERIES; q++) begin
+        logic waits;
+        waits = 1'b0;
+        for (int l = 0; l < LANES; l++) waits |= waiting_in[l][q];
+        waiting_r[q] <= waits;
+      end
     end
   end
 
@@ -335,6 +346,7 @@ module tg_disp
       .splittable     (splittable_r),
       .work_left      (work_rank),
       .donor_class    (near_r),
+      .waiting        (waiting_r),
       .donor_ok       (donor_ok),
       .best_donor     (best_donor),
       .best_near      (best_near),

@@ -17,6 +17,7 @@ module tg_disp_split
     input  logic       [  LANES-1:0][QUERIES-1:0]                 splittable,
     input  logic       [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left,
     input  logic       [  LANES-1:0][QUERIES-1:0][           1:0] donor_class,
+    input  logic       [QUERIES-1:0]                              waiting,
     output logic       [QUERIES-1:0]                              donor_ok,
     output logic       [QUERIES-1:0][ LANE_W-1:0]                 best_donor,
     output logic       [QUERIES-1:0][        1:0]                 best_near,
@@ -205,7 +206,9 @@ module tg_disp_split
   // chunk, then an admitted chunk), then the lane advertising the most
   // remaining work, and the lower lane wins a tie. The class is the top of
   // the rank. The choice is registered, and a
-  // donor that took a request since is skipped at the hand-out.
+  // donor that took a request since is skipped at the hand-out. A query with
+  // a context waiting for a window credit is given no donor at the register,
+  // so the query choice gains no term.
   localparam int LANE_POW = 1 << LANE_W;
 
   logic [QUERIES-1:0][2*LANE_POW-2:0]                 donor_node_valid;
@@ -247,7 +250,7 @@ module tg_disp_split
       best_near  <= '0;
     end else begin
       for (int q = 0; q < QUERIES; q++) begin
-        best_valid[q] <= donor_node_valid[q][0];
+        best_valid[q] <= donor_node_valid[q][0] && !waiting[q];
         best_donor[q] <= donor_node_lane[q][0];
         best_near[q]  <= donor_node_valid[q][0] ? donor_node_work[q][0][WORK_LOG_W+1:WORK_LOG_W] : 2'd0;
       end

@@ -169,6 +169,7 @@ module tg_lane
       .result           (result_in),
       .err              (err),
       .quiet            (quiet),
+      .waiting          (split.waiting),
       .step_valid       (step_valid),
       .step             (step),
       .wb               (wb),
