@@ -156,11 +156,23 @@ module tg_disp_split_formal
     end
   end
 
+  // A query with a waiting context in the cycle before has no donor
+  logic [QUERIES-1:0] waiting_last = '0;
+
+  always_ff @(posedge clk) begin
+    waiting_last <= waiting;
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
   always_comb begin
     if (checking) begin
+      // No donor while a context of the query waits
+      for (int q = 0; q < QUERIES; q++) begin
+        assert (!waiting_last[q] || !donor_ok[q]);
+      end
+
       // One open request per lane
       assert (!(issue && (donor_pick == mark)) || !open);
       assert (!(issue && (donor_pick == mark)) || (u_dut.rec_state[mark] == REC_IDLE));

@@ -62,6 +62,9 @@ bind tg_disp tg_disp_chk #(
     .rec_busy          (rec_busy),
     .best_near         (best_near),
     .pass_block        (pass_block),
+    .waiting_in        (waiting_in),
+    .waiting_r         (waiting_r),
+    .best_valid        (u_split.best_valid),
     // QUERIES is four in every build, so each cursor is named
     .cur_step          ({
         g_cursor[3].u_cursor.step,

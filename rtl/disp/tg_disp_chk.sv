@@ -67,6 +67,11 @@ module tg_disp_chk
     input logic [QUERIES-1:0][        1:0]                 best_near,
     input logic [QUERIES-1:0]                              pass_block,
 
+    // Split gate on waiting contexts
+    input logic [  LANES-1:0][QUERIES-1:0]                 waiting_in,
+    input logic [QUERIES-1:0]                              waiting_r,
+    input logic [QUERIES-1:0]                              best_valid,
+
     // Root cursors
     input logic [QUERIES-1:0][BOUND_W-1:0]                 cur_step,
     input logic [QUERIES-1:0][BOUND_W-1:0]                 cur_mask,
@@ -430,6 +435,44 @@ module tg_disp_chk
     a_pass_split :
     assert property (@(posedge clk) disable iff (!rst_n) split_handout[q] |-> !pass_block[q])
     else $error("%m: query %0d split while passed to another query", q);
+  end
+
+  // ==========================================================================
+  // Split gate on waiting contexts
+  // ==========================================================================
+  // The history is kept in registers here, as for a_donor_near. The check at
+  // the inputs also catches a lane left out of the OR or a missing entry
+  // register, which the check of the donor register against the unit's own
+  // flag cannot.
+  logic [QUERIES-1:0] waiting_last;
+  logic [QUERIES-1:0] waiting_seen_1;
+  logic [QUERIES-1:0] waiting_seen_2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_last   <= '0;
+      waiting_seen_1 <= '0;
+      waiting_seen_2 <= '0;
+    end else begin
+      waiting_last <= waiting_r;
+      for (int q = 0; q < QUERIES; q++) begin
+        logic waits;
+        waits = 1'b0;
+        for (int l = 0; l < LANES; l++) waits |= waiting_in[l][q];
+        waiting_seen_1[q] <= waits;
+      end
+      waiting_seen_2 <= waiting_seen_1;
+    end
+  end
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_waiting
+    a_waiting_donor :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting_last[q] |-> !best_valid[q])
+    else $error("%m: query %0d shows a donor while a context of it waits", q);
+
+    a_waiting_split :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting_seen_2[q] |-> !split_handout[q])
+    else $error("%m: query %0d split two cycles after a lane showed a waiting context", q);
   end
 
   // ==========================================================================

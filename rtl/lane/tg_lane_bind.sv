@@ -144,7 +144,8 @@ bind tg_lane tg_lane_chk #(
     .res_ready       (result.ready),
     .res             (result.result),
     .holding         (work.holding),
-    .intake_wait     (u_ctx.intake_wait)
+    .intake_wait     (u_ctx.intake_wait),
+    .waiting         (split.waiting)
 );
 
 bind tg_lane tg_lane_window_chk u_window_chk (

@@ -181,9 +181,10 @@ module tg_lane_chk
     input logic      res_ready,
     input result_t   res,
 
-    // holding flags
+    // holding and waiting flags
     input logic [QUERIES-1:0] holding,
-    input logic               intake_wait
+    input logic               intake_wait,
+    input logic [QUERIES-1:0] waiting
 );
 
   // ==========================================================================
@@ -865,6 +866,34 @@ module tg_lane_chk
         "holding %b, expected %b from the contexts and items of the cycle before",
         $sampled(holding),
         $sampled(holding_expect)
+    );
+
+  // ==========================================================================
+  // Waiting flags
+  // ==========================================================================
+  // Read from the state register alone, so a donor taken as it enters WAIT
+  // counts and a merge block waiting for its owner's credit does not.
+  logic [QUERIES-1:0] waiting_expect;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUERIES; q++) begin
+      logic waits;
+      waits = 1'b0;
+      for (int c = 0; c < CTX_PER_LANE; c++) begin
+        waits |= (ctx_state[c] == CTX_WAIT) && (ctx_query[c] == QID_W'(q));
+      end
+      waiting_expect[q] <= waits;
+    end
+  end
+
+  a_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid[0]))
+      waiting == waiting_expect)
+  else
+    $error(
+        "waiting %b, expected %b from the context states of the cycle before",
+        $sampled(waiting),
+        $sampled(waiting_expect)
     );
 
 endmodule
