@@ -84,6 +84,8 @@ module tb_disp;
   int refuse_query_pct[QUERIES];
   int near_pct;
   int advertise_lag;
+  int wait_pct;
+  bit wait_force[QUERIES];
   bit ordered_q[QUERIES];
   int late_pct;
   int req_ready_pct;
@@ -126,6 +128,7 @@ module tb_disp;
   logic [LANES-1:0][QUERIES-1:0] splittable;
   logic [LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left;
   logic [LANES-1:0][QUERIES-1:0][1:0] donor_class;
+  logic [LANES-1:0][QUERIES-1:0] waiting;
 
   // The advertisement of each of the last LAG_MAX cycles, newest first. A
   // lane sends the one of advertise_lag cycles before, as the two summary
@@ -157,6 +160,7 @@ module tb_disp;
     assign split[l].splittable  = splittable[l];
     assign split[l].work_left   = work_left[l];
     assign split[l].donor_class = donor_class[l];
+    assign split[l].waiting     = waiting[l];
   end
 
   // ==========================================================================
@@ -208,6 +212,11 @@ module tb_disp;
   int                       asked_empty  [QUERIES];
   logic   [    QUERIES-1:0] drained_h1;
 
+  // Any lane's waiting bit per query at the unit's inputs, newest first, and
+  // the splits that left in the two cycles before the gate closes
+  logic   [            3:0][QUERIES-1:0] wait_hist;
+  int                       gap_splits   [QUERIES];
+
   function automatic logic [BOUND_W-1:0] expected_chunk(logic [BOUND_W-1:0] size);
     int msb;
     msb = 0;
@@ -230,6 +239,13 @@ module tb_disp;
     return {
       beat_hash(r.chunk, index), 8'(r.target), 8'(index), 8'(beats), 8'(r.query), r.chunk, 32'(give)
     };
+  endfunction
+
+  function automatic logic [QUERIES-1:0] split_waiting_any();
+    logic [QUERIES-1:0] any;
+    any = '0;
+    for (int l = 0; l < LANES; l++) any |= waiting[l];
+    return any;
   endfunction
 
   function automatic int floor_log2(int value);
@@ -446,6 +462,7 @@ module tb_disp;
       splittable      <= '0;
       work_left       <= '0;
       donor_class     <= '0;
+      waiting         <= '0;
     end else begin
       rep_valid <= '0;
 
@@ -560,16 +577,23 @@ module tb_disp;
         for (int q = 0; q < QUERIES; q++) begin
           int most;
           bit holds;
+          bit runs;
           most  = 0;
           holds = 1'b0;
+          runs  = 1'b0;
           for (int c = 0; c < CTX_PER_LANE; c++) begin
             if (ctx_state[l][c] == CTX_RUN && int'(ctx_item[l][c].query) == q &&
                 ctx_left[l][c] > most) begin
               most = ctx_left[l][c];
             end
             if (ctx_state[l][c] != CTX_IDLE && int'(ctx_item[l][c].query) == q) holds = 1'b1;
+            if (ctx_state[l][c] == CTX_RUN && int'(ctx_item[l][c].query) == q) runs = 1'b1;
           end
           holding[l][q] <= holds;
+          // Only a running context of an ordered query can wait for a window
+          // credit
+          waiting[l][q] <= ordered_q[q] && runs &&
+              (wait_force[q] || ($urandom_range(99) < wait_pct));
           split_hist[0][l][q] = !hold[q] && (most >= 2) && ($urandom_range(99) < advertise_pct);
           work_hist[0][l][q] = WORK_LOG_W'(floor_log2((most > 0) ? most : 1));
           class_hist[0][l][q] = (ordered_q[q] && ($urandom_range(99) < near_pct)) ?
@@ -700,6 +724,14 @@ module tb_disp;
       $error("lane %0d asked to split query %0d while its output was stalled", l, q);
       errors++;
     end
+    // The request was handed out in the cycle before it appears here, and
+    // the gate is closed two cycles after a waiting bit.
+    if (wait_hist[2][q]) begin
+      $error("lane %0d asked to split query %0d two cycles after a context of it waited", l, q);
+      errors++;
+    end else if (wait_hist[1][q] || wait_hist[0][q]) begin
+      gap_splits[q]++;
+    end
     if (!ctl.active[q] || kill_seen[q] || r.epoch != ctl.epoch[q]) begin
       $error("lane %0d asked to split query %0d, which is killed, free or of an old epoch", l, q);
       errors++;
@@ -771,6 +803,7 @@ module tb_disp;
     end
     stalled_d1 <= out_stalled;
     stalled_d2 <= stalled_d1;
+    wait_hist  <= {wait_hist[2:0], split_waiting_any()};
     valid_h1   <= lane_valid;
     req_h1     <= req_valid;
     taken_h1   <= lane_valid & lane_ready;
@@ -784,6 +817,20 @@ module tb_disp;
       idle_h2[l] <= idle_h1[l];
     end
   end
+
+  // A split handed out after a waiting bit rose, in the two cycles before
+  // the gate closes
+  logic [LANES-1:0] gap_request;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      gap_request[l] = req_valid[l] && !req_h1[l] && !wait_hist[2][req[l].query] &&
+          (wait_hist[1][req[l].query] || wait_hist[0][req[l].query]);
+    end
+  end
+
+  c_split_before_gate :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_h3) gap_request != '0);
 
   // A drained query has nothing left anywhere: no request, no hand-over, no
   // live chunk, and every unit of work it was given has run. A killed query
@@ -850,6 +897,7 @@ module tb_disp;
     most_ahead[q]  = 0;
     refusals[q]    = 0;
     asked_empty[q] = 0;
+    gap_splits[q]  = 0;
     for (int k = 0; k < 8; k++) base_hist[q][k] = 0;
     group_queue   = group_queue.find(note) with (int'(note.slot.query) != q);
     chunk_size[q] = expected_chunk((hi > lo) ? hi - lo : '0);
@@ -1064,6 +1112,8 @@ module tb_disp;
   // ==========================================================================
   int total_before;
   int split_floor;
+  int asked_before;
+  int items_before;
 
   initial begin
     errors         = 0;
@@ -1092,7 +1142,11 @@ module tb_disp;
     split_floor    = (CTX_TOTAL > 8) ? 1 : 0;
     near_pct       = 0;
     advertise_lag  = 0;
+    wait_pct       = 0;
+    wait_hist      = '0;
     for (int q = 0; q < QUERIES; q++) begin
+      wait_force[q]       = 1'b0;
+      gap_splits[q]       = 0;
       hold[q]             = 1'b0;
       finish_hold[q]      = 1'b0;
       held_peak[q]        = 0;
@@ -1233,10 +1287,12 @@ module tb_disp;
     ready_pct = 100;
     min_run   = 2;
     max_run   = 10;
+    // Its finish notices are held from the start, so that its chunks are
+    // still live however soon its first ones end.
+    finish_hold[1] = 1'b1;
     start_query(1, 33'd0, 33'(4 * CTX_TOTAL));
     repeat (20) @(posedge clk);
     stall_force[1] = 1'b1;
-    finish_hold[1] = 1'b1;
     wait_held(1, 0, 2000);
     if (live_tb[1] == 0 || expect_lo[1] >= root_hi[1]) begin
       $error("query 1 has %0d live chunks and root keys from %0h to %0h", live_tb[1], expect_lo[1],
@@ -1482,6 +1538,7 @@ module tb_disp;
     near_pct       = 50;
     min_run        = 50;
     max_run        = 600;
+    wait_pct       = 20;
     ordered_q[0]   = 1'b1;
     start_query(0, 33'd0, 33'(2 * CTX_TOTAL));
     start_query(1, 33'd0, 33'd3000);
@@ -1492,12 +1549,61 @@ module tb_disp;
     report_splits(0);
     $display("query 0: bound %0d, at most %0d root chunks ahead, %0d splits while held back",
              ROOT_AHEAD, most_ahead[0], held_splits[0]);
+    $display("query 0: %0d splits in the two cycles before the gate closed", gap_splits[0]);
     if (held_splits[0] < split_floor) begin
       $error("ordered query 0 never split while held back");
       errors++;
     end
     end_query(0);
     end_query(1);
+    check_released();
+
+    // ------------------------------------------------------------------------
+    // Split gate: a held-back query with a waiting context
+    // ------------------------------------------------------------------------
+    // Every lane that runs a context of query 0 shows it waiting for a while.
+    // The query then takes no split request and still takes the root chunks
+    // that its commits admit, and it splits again once nothing waits.
+    $display("phase: ordered gate");
+    refuse_pct    = 0;
+    late_pct      = 0;
+    advertise_pct = 90;
+    near_pct      = 50;
+    wait_pct      = 0;
+    ready_pct     = 100;
+    min_run       = 100;
+    max_run       = 400;
+    start_query(0, 33'd0, 33'd256);
+    repeat (1000) @(posedge clk);
+    if (held_splits[0] < split_floor) begin
+      $error("ordered query 0 never split before its contexts waited");
+      errors++;
+    end
+    wait_force[0] = 1'b1;
+    repeat (4) @(posedge clk);
+    asked_before = splits_asked[0];
+    items_before = root_items[0];
+    repeat (3000) @(posedge clk);
+    $display("query 0 waiting: %0d root items, %0d splits in 3000 cycles",
+             root_items[0] - items_before, splits_asked[0] - asked_before);
+    if (splits_asked[0] != asked_before) begin
+      $error("query 0 split %0d times while its contexts waited", splits_asked[0] - asked_before);
+      errors++;
+    end
+    if (root_items[0] == items_before) begin
+      $error("query 0 got no root chunk while its contexts waited");
+      errors++;
+    end
+    wait_force[0] = 1'b0;
+    asked_before  = splits_asked[0];
+    wait_drained(0, 1000000);
+    check_covered(0);
+    report_splits(0);
+    if (splits_asked[0] - asked_before < split_floor) begin
+      $error("query 0 never split again once its contexts stopped waiting");
+      errors++;
+    end
+    end_query(0);
     check_released();
 
     // ------------------------------------------------------------------------
@@ -1517,6 +1623,7 @@ module tb_disp;
     // Pass rule: every split of the held-back query is refused
     // ------------------------------------------------------------------------
     $display("phase: ordered pass");
+    wait_pct            = 20;
     advertise_pct       = 90;
     near_pct            = 50;
     refuse_pct          = 0;
@@ -1549,6 +1656,7 @@ module tb_disp;
     end_query(0);
     end_query(1);
     ordered_q[0] = 1'b0;
+    wait_pct     = 0;
     repeat (20) @(posedge clk);
     check_released();
     end_test();
