@@ -661,22 +661,6 @@ module tg_ctx
   assign item_take = work.item_valid && work.item_ready;
   assign item_held = intake_wait || (|alloc_sel);
 
-  // Contexts of each query, one compare shared by holding and waiting. A
-  // context taken as a split donor while it enters WAIT counts as waiting.
-  logic [QUERIES-1:0][CTX_PER_LANE-1:0] of_query;
-  logic [QUERIES-1:0][CTX_PER_LANE-1:0] holds;
-  logic [QUERIES-1:0][CTX_PER_LANE-1:0] waits;
-
-  always_comb begin
-    for (int q = 0; q < QUERIES; q++) begin
-      for (int c = 0; c < CTX_PER_LANE; c++) begin
-        of_query[q][c] = (query[c] == QID_W'(q));
-        holds[q][c]    = of_query[q][c] && (state[c] != CTX_IDLE);
-        waits[q][c]    = of_query[q][c] && (state[c] == CTX_WAIT);
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       work.idle    <= '0;
@@ -694,12 +678,24 @@ module tg_ctx
                  - CTX_CNT_W'(|alloc_sel) + CTX_CNT_W'(|copying);
       work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
       for (int q = 0; q < QUERIES; q++) begin
+        logic holds;
+        logic waits;
+        holds = 1'b0;
+        waits = 1'b0;
+        // One query compare per context, shared by holding and waiting. A
+        // context taken as a split donor as it enters WAIT counts as waiting.
+        for (int c = 0; c < CTX_PER_LANE; c++) begin
+          logic of_query;
+          of_query = (query[c] == QID_W'(q));
+          holds |= of_query && (state[c] != CTX_IDLE);
+          waits |= of_query && (state[c] == CTX_WAIT);
+        end
         // Holding reads the same contexts and items as idle, because the
         // dispatcher's reserve relies on both moving in the same cycle.
-        work.holding[q] <= (|holds[q]) || (item_take && (work.item.query == QID_W'(q)))
+        work.holding[q] <= holds || (item_take && (work.item.query == QID_W'(q)))
                         || (item_held && (intake_item.query == QID_W'(q)));
-        waiting[q] <= |waits[q];
-        quiet[q] <= !(|holds[q]) && !res_queued[q] && !window_busy[q]
+        waiting[q] <= waits;
+        quiet[q] <= !holds && !res_queued[q] && !window_busy[q]
                  && !(work.item_valid && work.item_ready && (work.item.query == QID_W'(q)))
                  && !(intake_valid && (intake_item.query == QID_W'(q)))
                  && !split_busy[q] && !(fill_busy && (fill_query == QID_W'(q)));
