@@ -191,7 +191,8 @@ hand-out tests were added, the ordered listing took 5.23 times the unordered
 cycles at ROOT_AHEAD = 1 and 6.11 at 4, while the first ordered query of
 top_default_ordered took twice as long at 1 as at 4, so 4 was kept. The
 present testbench draws other random streams for the host and the memory,
-and gives 8.46 times at 4 (README, section 2). A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
+and gives 8.77 times at 4 with the split gate of section 9.4 (README,
+section 2). A testbench can set the define ``TG_ROOT_AHEAD`` to replace the
 derived value. No build file list sets it. The values per build are listed
 below.
 
@@ -1591,7 +1592,7 @@ not built yet.
        waits for a window credit
      - A query whose window share is taken cannot park the idle contexts
        of the block in WAIT and keep them from queries started later
-     - Not built
+     - Built
    * - One idle context is kept for each query slot that holds no
        context, whatever the slot's state
      - A query that holds contexts, or stalls on its ring while holding

@@ -1727,24 +1727,28 @@ to 103 are its results, and the rule was changed again after row 98.
        its abort as without the rule (13,046 to 13,321 against 12,640 to
        13,658). Alone, the dense listing took 457,713 cycles against
        441,068 (top_default_ordered_dense, 8.77 against 8.46 times). The
-       RTL is not written yet.
-     - top_default_ordered_fair, a listed known failure until the RTL is
-       written. The lane property a_waiting and the dispatcher's checks
-       of the gate (dispatcher datasheet, section 3, and row 111) are to
-       be written with it. With the prototype, the reserve_drain
-       lines of pnr, lane1 and default, the reserve_free_slot lines of pnr
-       and ctx4, top_default_ordered_splits, top_default_ordered_held_kill,
-       top_default_ordered_credit and top_lane1_ordered_fair passed.
+       built RTL measures 0.88, 0.79 and 0.57 on the test's seed, and
+       the same figures as the prototype on seeds 858 to 861 (1.37 for
+       the sorted triangle listing on seed 858) and for the dense listing
+       alone (457,713 cycles).
+     - top_default_ordered_fair, which passes on its seed, and its runs on
+       seeds 858 to 861. The lane property a_waiting, and a_waiting_donor
+       and a_waiting_split of the dispatcher checker (dispatcher
+       datasheet, section 3, and row 111). The reserve_drain lines of
+       pnr, lane1 and default, the reserve_free_slot lines of pnr and ctx4,
+       top_default_ordered_splits, top_default_ordered_held_kill,
+       top_default_ordered_credit and top_lane1_ordered_fair passed with
+       the prototype and with the built RTL.
 
 12 Split gate on waiting contexts
 =================================
 
-Row 104 specified a mend that is not built yet: an ordered query takes no
-split request while one of its contexts waits in WAIT for a window credit
-(dispatcher datasheet, section 1.4). Before the RTL is written, the rule,
-its timing and its neighbours were worked through the specification and the
-present RTL of the dispatcher, the contexts, the split interface and the
-output unit's window grants. The review ran the throwaway prototype of row
+Row 104 specified a mend before its RTL was written: an ordered query takes
+no split request while one of its contexts waits in WAIT for a window
+credit (dispatcher datasheet, section 1.4). Before the RTL was written, the
+rule, its timing and its neighbours were worked through the specification
+and the RTL of the dispatcher, the contexts, the split interface and the
+output unit's window grants as they then stood. The review ran the throwaway prototype of row
 104 and three variants of it on top_default_ordered_dense (seed 840), with
 a probe that counts the contexts of the ordered query and why they wait,
 one variant on top_default_ordered_fair (seed 858), and six top-level lines
@@ -1864,8 +1868,8 @@ and 111.
      - README, known issues, item 3, now gives the prototype's results per
        seed. When the RTL lands, the line may leave the known failures on
        its seed only with the seed 858 miss written down as a weakness.
-     - top_default_ordered_fair, a listed known failure, and its runs on
-       seeds 857 to 861.
+     - top_default_ordered_fair, and its runs on seeds 857 to 861 with
+       the prototype and with the built RTL.
    * - 111
      - The checks named in row 104. a_waiting did not say whether the
        one cycle in which a context taken as a split donor reads WAIT with
@@ -1887,7 +1891,10 @@ and 111.
        testbench are to drive ``waiting`` at random for ordered queries,
        with a cover of a split handed out in the cycles between WAIT and
        the gate.
-     - To be written with the RTL.
+     - a_waiting (tg_lane_chk), a_waiting_donor and a_waiting_split
+       (tg_disp_chk), the dispatcher testbench's ordered gate phase and
+       its cover c_split_before_gate (Top-Level Verification Plan,
+       section 19).
    * - 112
      - The builds. lane1 keeps split work in its lane, ctx4 never splits a
        query alone, and every build but default derives ROOT_AHEAD = 1

@@ -299,7 +299,8 @@ tg_cmd_chk        tg_cmd                  Read tags, plan broadcast, slot states
                                           address
 tg_err_chk        tg_err                  Kill and status of each slot, first error kept
 tg_lane_chk       tg_lane                 One operation per context, credits, result and line
-                                          request handshakes, reads inside lists, keys rise
+                                          request handshakes, reads inside lists, keys rise,
+                                          the holding and waiting flags
 tg_seek_chk       tg_seek                 No seek moves back, probe and span shapes
 tg_merge_chk      tg_lane (merge engine)  Offers and steps, stream opens held, no read past
                                           the opened lines, result keys inside their bounds
@@ -313,7 +314,8 @@ tg_mem_stream_chk tg_mem_stream           Stream delivery, idle state, occupancy
 tg_disp_chk       tg_disp                 Work item handshakes, epochs, hand-out rules, live
                                           counts, splits, one holder per split identifier,
                                           requests only to free records, the reserve rule,
-                                          root cursor step and mask
+                                          root cursor step and mask, no donor and no split
+                                          while a context of the query waits
 tg_out_chk        tg_out                  AXI write shape and responses, flush and record
                                           handshakes, one flush step per request, result
                                           credits, ring space, LIMIT, window credits, ordered
@@ -1472,8 +1474,8 @@ root item, so cg_item does not cross the two. RES_COUNT is used inside the
 output unit only and is not a bin of cg_result.
 
 The cover properties are listed below. The first three are in the protocol
-checker, c_reserve_target in the dispatcher checker, and the others in
-``dv/top/tg_tb_cov.sv``.
+checker, c_reserve_target in the dispatcher checker, c_split_before_gate in
+the dispatcher testbench, and the others in ``dv/top/tg_tb_cov.sv``.
 
 ==================== ===================================================================
 Cover property       Event
@@ -1497,6 +1499,9 @@ c_packed_by_target   A decoded line hands on a block other than block 0, chosen 
                      the target
 c_reserve_target     The free contexts cover the reserve of a_reserve_covered only
                      through its allowance for a reserved split target (section 17)
+c_split_before_gate  A split request of a query handed out in one of the two cycles
+                     after a lane showed a waiting context of it, before the gate
+                     closes (section 19)
 ==================== ===================================================================
 
 6 Measured targets
@@ -3311,23 +3316,28 @@ The dispatcher testbench models the output unit's ``root_base`` itself: a
 root chunk of an ordered query commits once it and every lower root chunk
 have sent their finish notices, which is never later than the output unit
 commits it. Its lane models advertise a random class for the ordered
-query. The phases are listed below. They run in the seven dv/disp tests of
+query, and each lane that runs a context of it shows a waiting bit at
+random. The phases are listed below. They run in the seven dv/disp tests of
 the whole sequence, every line but the disp_stale_split lines (section 17).
 
 ======================== ======================================================================
 Phase                    Sequence and checks
 ======================== ======================================================================
 ordered bound            An ordered query of 2 x CTX_TOTAL one-key chunks beside an unordered
-                         query, with splits, refusals and late replies. Every root item lies
+                         query, with splits, refusals and late replies, and a waiting bit in 20%
+                         of the cycles of each lane that runs it. Every root item lies
                          below the committed count plus ROOT_AHEAD, every split request of the
                          ordered query before its range is used up finds the query at the bound
                          a few cycles before, the range is covered once, and on builds of more
                          than eight contexts the query splits while held back
+ordered gate             An ordered query held back by the bound, whose every lane that runs
+                         it shows it waiting for 3,000 cycles (section 19)
 ordered without donors   An ordered query whose lanes advertise no work and run each chunk for
                          one to six cycles. The bound must follow the commits alone, so the
                          query drains within the cycle limit
 ordered pass             An ordered query held back whose every split is refused, beside an
-                         unordered query of short chunks. The unordered query must take at
+                         unordered query of short chunks, with waiting bits as in the ordered
+                         bound phase. The unordered query must take at
                          least CTX_TOTAL / 2 root items in 3,000 cycles
 ======================== ======================================================================
 
@@ -3886,3 +3896,143 @@ top_lane1_pair_far and top_block4_pair_first also passed in Verilator
 other new lines have not run in Verilator, and no new line is in the
 coverage list.
 
+19 Split gate on waiting contexts
+=================================
+
+An ordered query takes no split request while one of its contexts waits in
+WAIT for a window credit (Dispatcher and Output Datasheet, section 1.4).
+Each lane loads a per-query ``waiting`` bit from its contexts' state
+registers in the cycle in which it loads ``holding`` (lane datasheet,
+section 10.2). The dispatcher registers the OR of the lanes' bits on entry,
+and its donor choice register then shows no donor for the query. A context
+that enters WAIT in cycle t stops the query's split requests from cycle
+t+3, and root chunks are never held back by the rule.
+
+19.1 Tests
+----------
+
+The lane models of the dispatcher testbench drive ``waiting`` for every
+query. The bit is low for a query that is not ordered and in a lane that
+runs no context of the query. For an ordered query it is high in 20% of the
+cycles of each lane that runs the query, in the ordered bound and ordered
+pass phases, and in every such cycle while the ordered gate phase holds it
+(section 14.3). The testbench keeps the OR of the lanes' bits at the unit's
+inputs for the last four cycles. A split request handed out two cycles
+after a cycle in which a bit of its query was high fails the run. One
+handed out in the cycle of such a bit or in the cycle after it, before the
+gate closes, is counted and covered by c_split_before_gate.
+
+The ordered gate phase runs an ordered query of 256 keys whose chunks take
+100 to 400 units of work and whose lanes advertise it in 90% of the cycles,
+alone. After 1,000 cycles without waiting bits it must have split while
+held back, on builds of more than eight contexts. Every lane that runs it
+then shows it waiting for 3,000 cycles. From the fourth of those cycles the
+query must take no split request and at least one root chunk, and every
+root chunk must lie inside the bound. Once the bits fall, it must split
+again on those builds, drain and cover its range exactly once.
+
+Processes added to the testbench move the random streams of its other
+processes. In disp_ctx4 the first chunk of the stalled reserve phase then
+ended and sent its finish notice before the phase held the notices back,
+and the phase failed on its own precondition that query 1 still has live
+chunks. The phase now holds query 1's finish notices from its start.
+
+19.2 Properties
+---------------
+
+The properties and the cover point below are bound in every lane,
+dispatcher and top-level test, except c_split_before_gate, which is in the
+dispatcher testbench.
+
+=================== ============ ==================================================
+Name                Module       Meaning
+=================== ============ ==================================================
+a_waiting           tg_lane_chk  ``waiting[q]`` is high exactly when, in the cycle
+                                 before, the state register of a context of q read
+                                 WAIT, whatever its operation in flight
+a_waiting_donor     tg_disp_chk  No donor is shown for a query whose registered
+                                 ``waiting`` flag was set in the cycle before
+a_waiting_split     tg_disp_chk  No split request of a query is handed out two
+                                 cycles after a cycle in which any lane's
+                                 ``waiting`` bit of it was high at the inputs
+c_split_before_gate tb_disp      A split request of a query handed out in one of
+                                 the two cycles after a lane showed a waiting
+                                 context of it
+=================== ============ ==================================================
+
+a_waiting reads the state register alone, so a context taken as a split
+donor as it enters WAIT counts in its one cycle there, and a merge block
+that waits for its owner's credit does not. a_waiting_split is taken at the
+inputs, so that a lane left out of the OR or a missing entry register fails
+it, which a_waiting_donor, taken against the unit's own register, would not
+catch (Design Review, row 111). The proof harness of the split records
+(``disp:split``, section 12) also asserts that no donor is ready for a query
+whose ``waiting`` input was high in the cycle before.
+
+19.3 Runs
+---------
+
+The runs below were made with ``make test`` on the RTL, checkers and
+testbench of this change, at most two simulations at a time, and the
+planted faults on scratch edits of the RTL that were not kept. The wall
+times include each test's build. The lane loaded ``waiting`` from the same
+compares in another form of the same logic in the first runs of the
+top-level lines (``c5d32b6``). The lane lines, both ordered_fair lines,
+top_default_ordered_splits, top_default_ordered_held_kill,
+top_pnr_reserve_drain_tuple and top_default_window_kill were run again on
+the final form and passed with the same figures. ``make lint`` passed on
+the six builds.
+
+=================================== ====================================================
+Run                                 Seen
+=================================== ====================================================
+dv/disp/tests.list, all 10 lines    Pass, 0 to 3 s each. With its lanes waiting, the
+                                    ordered query took 37 root items and no split in
+                                    3,000 cycles on disp_seed1, 10 to 44 on the other
+                                    lines. disp_seed1 took 90,090 cycles. In the
+                                    ordered bound phase of disp_seed1, 2,430 of the
+                                    2,725 split requests left in the two cycles before
+                                    the gate closed
+One lane left out of the OR         disp_seed1 fails a_waiting_split and the
+                                    testbench's check, and passes a_waiting_donor
+Gate one cycle late                 disp_seed1 fails a_waiting_donor,
+                                    a_waiting_split and the testbench's check
+Gate removed                        The disp:split proof fails its new assertion.
+                                    With the gate it passes by induction at depth 4
+                                    in 1 s
+Verilator, disp_seed1               Pass in 46 s with the model's build.
+                                    c_split_before_gate hit 5,323 times
+Lane lines that run ordered queries Pass: lane_smoke (39 s), lane_smoke_block4 (55 s),
+and splits                          lane_smoke_ctx4 (22 s), lane_split (47 s),
+                                    lane_split_block4 (52 s), lane_split_ctx4 (25 s),
+                                    lane_split_within (35 s), lane_split_within_ctx4
+                                    (32 s)
+ordered_fair                        top_default_ordered_fair passes (94 s) with
+                                    ratios 0.88, 0.79 and 0.57, and
+                                    top_lane1_ordered_fair (67 s) with 0.52, 0.53 and
+                                    0.64. On seeds 859 to 861 the default line passes
+                                    (99 to 148 s) with at most 0.94, and on seed 858
+                                    it fails (107 s), the sorted triangle listing at
+                                    1.37
+top_default_ordered_dense           Fail, as listed (167 s): 457,713 cycles ordered
+                                    against 52,163 unordered, 8.77 times
+Reserve lines                       Pass: reserve_drain grouped and tuple on pnr (41 s,
+                                    49 s), lane1 (31 s, 43 s) and default (83 s,
+                                    98 s), reserve_free_slot and its abort line on pnr
+                                    (11 s, 10 s) and ctx4 (11 s, 9 s)
+Ordered lines                       Pass: ordered on lane1, ctx4 and default (12, 15
+                                    and 26 s), ordered_ring_full (13, 19 and 53 s),
+                                    window_hold (19, 19 and 33 s), window_kill (16, 12
+                                    and 29 s), ordered_splits (37, 45 and 91 s),
+                                    ordered_count (44, 213 and 82 s),
+                                    ordered_held_kill (7, 22 and 19 s), and
+                                    ordered_credit on lane1, ctx4 and default (38, 86
+                                    and 88 s). The pnr build has none of these lines
+ahead1 lines                        Pass: ordered_splits (40 s), ordered_count (42 s),
+                                    ordered (11 s) and window_kill (16 s)
+=================================== ====================================================
+
+``make coverage``, ``make formal`` in full, ``make mutants`` and ``make
+checker-bugs`` were not run, and no top-level line ran in Verilator, so
+the figures of section 9.2 do not hold the new cover point. The lane2 and
+block4 builds ran no top-level line of this change.

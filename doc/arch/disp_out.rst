@@ -992,19 +992,24 @@ dv/disp        Chunks cover each range exactly once in order (including the
                back-pressure rule, the reserve rule with a query holding
                every context it may, drain, kill with item withdrawal, slot
                reuse and reset under traffic. Lane models then advertise
-               work and answer split requests (accept with one to four
-               beats, or with none and an idle context taken at once when
-               the target is the donor's lane, refuse, answer up to 300
-               cycles late, with random request and beat back-pressure) in
-               tuple, count and grouped form. The testbench checks that
-               every request comes after
-               the root range, from a live query, with a split identifier
+               work, show a waiting bit at random for an ordered query
+               that they run, and answer split requests (accept with one
+               to four beats, or with none and an idle context taken at
+               once when the target is the donor's lane, refuse, answer up
+               to 300 cycles late, with random request and beat
+               back-pressure) in tuple, count and grouped form. The
+               testbench checks that every request comes after the root
+               range, from a live query that no lane showed waiting two
+               cycles before its hand-out, with a split identifier
                unique among the live chunks and a free group slot, that
                every split item and beat reaches the reserved lane in order
                with its data, that the units of work given out all run
                before the query drains, fairness and back-pressure with
                splits, a kill in a split storm followed by a new query in
-               the same slot, and a reset in a split storm, and that every
+               the same slot, a reset in a split storm, and an ordered
+               query held back by its bound whose every lane shows it
+               waiting, which must take no split request and still take the
+               root chunks that its commits admit, and that every
                reservation and request record is released afterwards. Seven
                tests in five builds. Three more, on the default, pnr and
                ctx4 parameters, run a query holding every context it may
