@@ -13,6 +13,7 @@ module tg_disp_split_formal
     input logic       [QUERIES-1:0][EPOCH_W-1:0]                 epoch,
     input logic       [  LANES-1:0][QUERIES-1:0]                 splittable,
     input logic       [  LANES-1:0][QUERIES-1:0][WORK_LOG_W-1:0] work_left,
+    input logic       [QUERIES-1:0]                              waiting,
     input logic                                                  issue_in,
     input logic       [  QID_W-1:0]                              issue_query,
     input split_req_t                                            next_req,
@@ -86,6 +87,7 @@ module tg_disp_split_formal
       .epoch          (epoch),
       .splittable     (splittable),
       .work_left      (work_left),
+      .waiting        (waiting),
       .donor_ok       (donor_ok),
       .best_donor     (best_donor),
       .issue          (issue),
@@ -154,11 +156,23 @@ module tg_disp_split_formal
     end
   end
 
+  // A query with a waiting context in the cycle before has no donor
+  logic [QUERIES-1:0] waiting_last = '0;
+
+  always_ff @(posedge clk) begin
+    waiting_last <= waiting;
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
   always_comb begin
     if (checking) begin
+      // No donor while a context of the query waits
+      for (int q = 0; q < QUERIES; q++) begin
+        assert (!waiting_last[q] || !donor_ok[q]);
+      end
+
       // One open request per lane
       assert (!(issue && (donor_pick == mark)) || !open);
       assert (!(issue && (donor_pick == mark)) || (u_dut.rec_state[mark] == REC_IDLE));

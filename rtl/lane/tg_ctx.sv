@@ -15,6 +15,7 @@ module tg_ctx
            tg_result_if.lane               result,
            tg_err_if.src                   err,
     output logic             [QUERIES-1:0] quiet,
+    output logic             [QUERIES-1:0] waiting,
     output logic                           step_valid,
     output step_t                          step,
     input  wb_t                            wb,
@@ -665,6 +666,7 @@ module tg_ctx
       work.idle    <= '0;
       work.busy    <= 1'b0;
       work.holding <= '0;
+      waiting      <= '0;
       quiet        <= '1;
     end else begin
       // An item counts as a busy context from the cycle after it is taken,
@@ -677,14 +679,22 @@ module tg_ctx
       work.busy <= (idle_count != CTX_CNT_W'(CTX_PER_LANE));
       for (int q = 0; q < QUERIES; q++) begin
         logic holds;
+        logic waits;
         holds = 1'b0;
+        waits = 1'b0;
+        // One query compare per context, shared by holding and waiting. A
+        // context taken as a split donor as it enters WAIT counts as waiting.
         for (int c = 0; c < CTX_PER_LANE; c++) begin
-          holds |= (state[c] != CTX_IDLE) && (query[c] == QID_W'(q));
+          logic of_query;
+          of_query = (query[c] == QID_W'(q));
+          holds |= of_query && (state[c] != CTX_IDLE);
+          waits |= of_query && (state[c] == CTX_WAIT);
         end
         // Holding reads the same contexts and items as idle, because the
         // dispatcher's reserve relies on both moving in the same cycle.
         work.holding[q] <= holds || (item_take && (work.item.query == QID_W'(q)))
                         || (item_held && (intake_item.query == QID_W'(q)));
+        waiting[q] <= waits;
         quiet[q] <= !holds && !res_queued[q] && !window_busy[q]
                  && !(work.item_valid && work.item_ready && (work.item.query == QID_W'(q)))
                  && !(intake_valid && (intake_item.query == QID_W'(q)))
