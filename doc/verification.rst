@@ -3848,7 +3848,7 @@ the bits of the key from its step up, which adds the step only while its
 mask holds exactly the bits below a one-hot step (Dispatcher and Output
 Datasheet, section 1.1).
 
-16.1 Tests
+17.1 Tests
 ----------
 
 The lane model of the dispatcher testbench can send its advertisement
@@ -3880,7 +3880,7 @@ because the context that has just ended there is a free one, and its
 refusal returns the reservation through the release stage, as the refusal
 of a split to another lane does.
 
-16.2 Properties
+17.2 Properties
 ---------------
 
 The property and the cover point below are in tg_disp_chk, bound in every
@@ -3904,7 +3904,7 @@ The unit instance of c_reserve_target is hit by disp_stale_split, which
 ``dv/coverage.known`` as a known miss, because no top-level test is known to
 reach it.
 
-16.3 Runs
+17.3 Runs
 ---------
 
 The runs below were made with ``make test`` and, where named,
