@@ -1499,9 +1499,9 @@ c_packed_by_target   A decoded line hands on a block other than block 0, chosen 
                      the target
 c_reserve_target     The free contexts cover the reserve of a_reserve_covered only
                      through its allowance for a reserved split target (section 17)
-c_split_before_gate  A split request of a query handed out in one of the two cycles
-                     after a lane showed a waiting context of it, before the gate
-                     closes (section 19)
+c_split_before_gate  A split request of a query handed out in a cycle in which a
+                     lane's ``waiting`` bit of it is high or in the cycle after,
+                     before the gate closes (section 19)
 ==================== ===================================================================
 
 6 Measured targets
@@ -1774,13 +1774,14 @@ tail in which one step runs alone, which the steps beside each other keep
 to a few minutes. That gives about 119 minutes before these changes and
 about 97 after them. The CI command on ``7b6bc62`` took 69 minutes on two
 cores to the end of its tests. The coverage runs of the lane1 tests that
-are not yet among them (the ordered splits, counts, fairness and held
+were not yet among them then (the ordered splits, counts, fairness and held
 kills, and the ROOT_AHEAD=1 runs, whose define needs a model of its own)
-would add about 17 minutes of processor time for the runs and 6 for that
-model, so about 12 minutes on two cores, which brings the CI command near
-109 minutes against the two hours of CI. These figures are estimates from
-the processor times above. The two-core time of this tree has not been
-measured.
+add about 17 minutes of processor time for the runs and 6 for that model,
+so about 12 minutes on two cores, which brings the estimate near 109
+minutes against the two hours of CI. These figures are estimates from the
+processor times above, made before packed lists were built. With packed
+lists, ``3a26deb`` ran its tests alone in 98 min 54 s on two cores, so the
+CI command does not fit in two hours there (README, section 5, item 24).
 
 9 Coverage
 ==========
@@ -1835,13 +1836,17 @@ cores, and the default build's conversion 118 s against 315 s.
 ============ ========================================================================
 Build        Tests
 ============ ========================================================================
-lane1        Every lane1 top-level test, 73 in all, but top_lane1_from_x, which
-             Verilator cannot start from X, and the packed and mixed lines
-             but two, which were left out while they failed in Verilator and
-             pass there now (section 10). The four ahead1 lines build lane1 with a
-             ROOT_AHEAD of 1, a model of their own. The 40 added since release
-             1.0 passed in Verilator before they were added (section 10), the
-             longest, top_lane1_limit_ordered, in 1,167 s against the coverage
+lane1        Every lane1 top-level test, 75 lines in all, but top_lane1_from_x,
+             which Verilator cannot start from X, the packed and mixed lines
+             but top_lane1_packed_format, top_lane1_packed_corner and
+             top_lane1_packed_triangle_s6, which were left out while they
+             failed in Verilator and pass there now (section 10), and the 13
+             plain lines of ring_starve, write_error, record_late_reads,
+             reserve_drain, pair_dup, pair_far, pair_first and reset_one,
+             which have not run in full in Verilator. The four ahead1 lines
+             build lane1 with a ROOT_AHEAD of 1, a model of their own. The 40
+             added since release 1.0 passed in Verilator before they were
+             added (section 10), the longest, top_lane1_limit_ordered, in 1,167 s against the coverage
              run's limit of 1,800 s.
              top_lane1_merge_return reaches the lane checker's c_hand_returned
 lane2        top_lane2_split_register, whose grouped and tuple queries over one hub
@@ -1849,14 +1854,13 @@ lane2        top_lane2_split_register, whose grouped and tuple queries over one 
              with and without a group slot, reach a lane (cover group cg_item), and
              top_lane2_merge_return, which hands a position left by a merge return
              from one lane to the other (c_hand_returned)
-Unit         cache_lane8_1, out_seed1, mem_seed1, disp_seed1, disp_stale_split,
-testbenches  regs_map_1, cmd_1, lane_smoke, seek_block16_seed1 and
+Units        cache_lane8_1, out_seed1, mem_seed1, disp_seed1, disp_stale_split,
+             regs_map_1, cmd_1, lane_smoke, seek_block16_seed1 and
              seek_packed_block16, which run their units at the parameters of
              the default build (8 lanes, 32 contexts, 16-ID blocks, a 512 KiB
              cache). disp_stale_split reaches the dispatcher checker's
              c_reserve_target (section 17). seek_packed_block16
-             reaches the packed rules of tg_seek, which no top-level test takes
-             while the lanes do not decode packed lines
+             reaches the packed rules of tg_seek at those parameters
 ============ ========================================================================
 
 To show that every module and generate branch of the default build is
@@ -1870,8 +1874,10 @@ their own, and their logic is counted in the modules they hold.
 9.2 Figures
 -----------
 
-The figures of the last run of ``make coverage``, on the current tree with
-the 79 tests of ``dv/coverage.list``, are given below. It passed.
+The figures below are those of a run of ``make coverage`` on an earlier
+state of this tree, before the lanes decoded packed lists, with the 79
+tests then in ``dv/coverage.list``. It passed. The figures of the last CI
+run are given in the README, section 5.
 
 ============================== ============== ==========================================
 Figure                         Required       Measured
@@ -1912,18 +1918,17 @@ top_lane1_packed_format           0.5 s
 ================================= ================
 
 The four ahead1 lines were added after that run, once they had passed in
-``make test-verilator``, so ``make coverage`` has not run with them and
-the figures above do not hold them. Their ROOT_AHEAD of 1 is a build option,
-so they add a lane1 model of their own, which took 3,042 s to build on the
+``make test-verilator``, so the figures above do not hold them. Their
+ROOT_AHEAD of 1 is a build option, so they add a lane1 model of their own, which took 3,042 s to build on the
 shared machine (the lane1 model took 539 s of processor time in an earlier
 build). Their runs took 357 s of processor time in ``make test-verilator``:
 top_lane1_ahead1_ordered_splits 167 s, top_lane1_ahead1_ordered_count 131
 s, top_lane1_ahead1_window_kill 31 s and top_lane1_ahead1_ordered 28 s. With
 the seven runs above, the added runs and model grow the coverage step by
-about 23 minutes of processor time. The packed and mixed lines fail at the
-FORMAT fault until the lanes decode packed lists, so they are left out. No coverage run holds the decode pipeline (tg_unpack and its
-stages), which no lane instantiates yet, so its files have no points in
-the figures.
+about 23 minutes of processor time. The packed and mixed lines failed at
+the FORMAT fault then, because the lanes did not yet decode packed lists,
+so they were left out, and no run held the decode pipeline (tg_unpack and
+its stages), whose files therefore have no points in the figures above.
 
 The run before, on an earlier state of this tree with 72 runs, gave 97.9%
 of lines (1,398 of 1,428) and 99.0% of branches (1,731 of 1,748) with 119
@@ -2410,8 +2415,8 @@ or a difference between the two simulators, so no testbench file was changed
 and no line was added to ``dv/verilator.skip``. The longest runs were
 top_ctx4_packed_split at 1,521 s, whose 4-clique count over root key 0 takes
 about 3,350,000 cycles on four contexts, and the four gap lines of the seek
-list at 637 to 1,009 s each. Two default runs were stopped by hand when the
-order of the lists was changed, and each was then run again in full, as the
+list at 637 to 1,009 s each. Two default runs were stopped when the order
+of the lists was changed, and each was then run again in full, as the
 table gives.
 
 The models were built in the wall times below, with three compile jobs for
@@ -2445,7 +2450,8 @@ The unit lists of common, regs, cmd, mem, out and disp, the plain seek
 lines, cache_lane8_1 and the lane2 tests ran on the earlier state given
 below and were not run again on packed lanes, except for the unit and lane2
 runs of ``make coverage`` (section 9.2). The lane list and the packed seek
-lines ran on ``20c0c57`` (above).
+lines ran on ``20c0c57`` (above), and disp_seed1 and disp_stale_split ran
+later (sections 17.3 and 19.3).
 
 Before that, ``make test-verilator`` was run on this release's RTL list by list, the unit
 lists first, with ``TEST_JOBS`` of 1 or 2, at most three simulations at once
@@ -2748,9 +2754,9 @@ each, and none of them is ever applied to the product. ``dv/mutants/run.sh``
 applies a row to its own copy of the tree and runs the row's one test there.
 ``make mutants`` runs every row, several at a time, and starts no further
 row once a row is neither killed, waived nor proved equal. It then runs the
-two planted window faults of section 13.3 from their own table in the same
-way. CI runs the same target, and ``make mutants-ci`` is another name for it.
-Each run stops at its 50th error, and a wall-clock time-out is no kill and
+five planted window faults of sections 13.3 and 14.4 from their own table in
+the same way. CI runs the same target, and ``make mutants-ci`` is another
+name for it. Each run stops at its 50th error, and a wall-clock time-out is no kill and
 fails the target. Before its test runs, each copy's lane1 build must parse
 and elaborate in the simulator, or the row is reported as not building,
 because a test that fails to compile would otherwise count as a kill. The checker bugs of section 2.2 use the same script, and so
@@ -3922,36 +3928,38 @@ dv/disp/tests.list, all 10 lines    Pass. Each round of the three new lines aske
                                     split with no context, which was refused, in 2,214
                                     cycles (default), 1,242 (pnr) and 1,298 (ctx4).
                                     disp_seed1 took 83,131 cycles, as before the change
-Allowance taken out of              The three new lines fail on a_reserve_covered (2
-a_reserve_covered                   free contexts for 3 slots in the reserve) in 128,
+Allowance taken out                 The three new lines fail on a_reserve_covered (2
+                                    free contexts for 3 slots in the reserve) in 128,
                                     150 and 144 cycles, the seven other lines pass
-Probe of the allowance in the       The allowance is taken in 697 to 1,629 cycles of
-dispatcher tests                    each of the seven other lines but disp_ctx4, where
+Allowance probe, dispatcher tests   The allowance is taken in 697 to 1,629 cycles of
+                                    each of the seven other lines but disp_ctx4, where
                                     it is never taken, and decides the check in none.
                                     In the three new lines it decides it in every cycle
                                     that it is taken
 Lag of zero and one cycle           No split asked for a slot without a context, so
                                     the default and ctx4 lines fail on their own check
-Verilator, disp_stale_split and     Pass. c_reserve_target hit in 74 cycles of
-disp_seed1                          disp_stale_split and none of disp_seed1
-Cursor mask one bit wider than the  a_cursor_mask is the first error of disp_seed1,
-bits below its step                 disp_ctx4 and top_lane1_triangle_s8. The top-level
-                                    scoreboard passed, and a_item_range failed too, on
-                                    root items with an empty range
+Verilator, two dispatcher lines     Pass on disp_stale_split and disp_seed1.
+                                    c_reserve_target hit in 74 cycles of
+                                    disp_stale_split and none of disp_seed1
+Cursor mask one bit too wide        With the mask one bit wider than the bits below
+                                    its step, a_cursor_mask is the first error of
+                                    disp_seed1, disp_ctx4 and top_lane1_triangle_s8.
+                                    The top-level scoreboard passed, and a_item_range
+                                    failed too, on root items with an empty range
 Top level with the new checks       Pass: top_lane1_triangle_s8 (14 s),
                                     top_lane1_multi4 (19 s), top_lane1_cycle4_s8
                                     (71 s), top_default_forms4 (188 s) and
                                     top_default_balance (224 s)
-Probe of c_reserve_target at the    Not hit in top_lane1_ring_starve,
-top level                           top_pnr_ring_starve, top_lane1_hand_storm_s6,
+c_reserve_target probe, top level   Not hit in top_lane1_ring_starve,
+                                    top_pnr_ring_starve, top_lane1_hand_storm_s6,
                                     top_lane1_hand_kill_s8, top_lane2_split_register,
                                     top_ctx4_reserve_free_slot,
                                     top_pnr_reserve_free_slot and
                                     top_pnr_reserve_drain_tuple, all passing. In
                                     top_pnr_ring_starve and top_lane1_hand_storm_s6 the
                                     allowance was never taken
-Probe of the allowance at the top   Taken in 8 cycles of top_lane1_list_order and 6 of
-level with list and memory errors   top_default_list_order, where the slots had lost
+Allowance probe, top-level errors   Taken in 8 cycles of top_lane1_list_order and 6 of
+                                    top_default_list_order, where the slots had lost
                                     their contexts with a split target still
                                     reserved, and never in top_lane1_mem_error or
                                     top_lane1_split_block_error. No split was asked
@@ -4082,9 +4090,9 @@ a_waiting_donor     tg_disp_chk  No donor is shown for a query whose registered
 a_waiting_split     tg_disp_chk  No split request of a query is handed out two
                                  cycles after a cycle in which any lane's
                                  ``waiting`` bit of it was high at the inputs
-c_split_before_gate tb_disp      A split request of a query handed out in one of
-                                 the two cycles after a lane showed a waiting
-                                 context of it
+c_split_before_gate tb_disp      A split request of a query handed out in a cycle
+                                 in which a lane's ``waiting`` bit of it is high
+                                 or in the cycle after
 =================== ============ ==================================================
 
 a_waiting reads the state register alone, so a context taken as a split
@@ -4129,8 +4137,9 @@ Gate removed                        The disp:split proof fails its new assertion
                                     in 1 s
 Verilator, disp_seed1               Pass in 46 s with the model's build.
                                     c_split_before_gate hit 5,323 times
-Lane lines that run ordered queries Pass: lane_smoke (39 s), lane_smoke_block4 (55 s),
-and splits                          lane_smoke_ctx4 (22 s), lane_split (47 s),
+Lane lines                          Pass, each with ordered queries and splits:
+                                    lane_smoke (39 s), lane_smoke_block4 (55 s),
+                                    lane_smoke_ctx4 (22 s), lane_split (47 s),
                                     lane_split_block4 (52 s), lane_split_ctx4 (25 s),
                                     lane_split_within (35 s), lane_split_within_ctx4
                                     (32 s)

@@ -372,12 +372,12 @@ Held back, donor lanes            The split request goes to a lane of the
                                   advertise the query with work
 Held back, no donor               Not eligible, and the choice goes to the
                                   other queries by the fewest-live-chunks rule
-Held back or used up, a context   No donor, so no split request of the
-waiting for a window credit       query, from the second cycle after one in
-                                  which any lane's ``waiting`` bit of it is
-                                  high until the second cycle after the last
-                                  such cycle. Root chunks inside the bound
-                                  still leave
+A context of the query in WAIT    No donor, so no split request of the
+                                  query, held back or used up, from the
+                                  second cycle after one in which any lane's
+                                  ``waiting`` bit of it is high until the
+                                  second cycle after the last such cycle.
+                                  Root chunks inside the bound still leave
 Refused split of an ordered query No split of that query from the cycle after
                                   the release while another query without a
                                   pass flag was eligible in the cycle before,
