@@ -56,12 +56,11 @@ from tg_out are left out of the drawing.
                              |                   |
                      AXI4 write master   4 x AXI4 read masters
 
-1.1 Built and planned features
-------------------------------
+1.1 Feature state
+-----------------
 
-The specification covers the full feature set of the requirements. This
-release builds part of it, and the sections below mark every planned part
-with *(not built)*. The table below gives the state of each feature.
+The specification covers the full feature set of the requirements. The
+table below gives the state of each feature.
 
 .. list-table::
    :header-rows: 1
@@ -1552,8 +1551,7 @@ Grant counts      Flops                          Unused grants per lane and quer
 =====================
 
 The rules below keep the block free of deadlock and keep one query from
-blocking another. The last column marks the rules that belong to features
-not built yet.
+blocking another. The last column gives the state of each rule.
 
 .. list-table::
    :header-rows: 1
@@ -1590,8 +1588,8 @@ not built yet.
      - Built
    * - An ordered query takes no split request while one of its contexts
        waits for a window credit
-     - A query whose window share is taken cannot park the idle contexts
-       of the block in WAIT and keep them from queries started later
+     - An ordered query cannot park the idle contexts of the block in WAIT
+       and keep them from queries started later
      - Built
    * - One idle context is kept for each query slot that holds no
        context, whatever the slot's state

@@ -823,7 +823,8 @@ in 37,065 cycles, 1.177 per cycle. From cycle 32,500 to 35,000 it reads
 1.177 per cycle with 132 splits accepted, and in its last 2,200 cycles 0.32,
 with 195 contexts idle and no donor advertised in 2,075 of them. The
 hand-overs then take 151 cycles on average (hold 29, register 14, send 81,
-fill 29, first read 4). The hand-over within the donor's lane is not built.
+fill 29, first read 4). The hand-over within the donor's lane was not built
+then.
 
 The hand-over time of accepted splits was taken from
 ``top_default_split_storm_s8`` with ``+SPLIT_MONITOR``, where the lines

@@ -19,7 +19,7 @@ neighbor array. A block is an aligned group of BLOCK_IDS positions, so block
 ``P`` holds positions ``P*BLOCK_IDS`` to ``P*BLOCK_IDS + BLOCK_IDS - 1``. With
 BLOCK_IDS = 16 a block is a whole 64-byte line. With BLOCK_IDS = 4 block ``P``
 sits in line ``P / 4`` at slots ``4*(P mod 4)`` to ``4*(P mod 4) + 3``.
-A packed list (section 17, not built) numbers its IDs by the position
+A packed list (section 17) numbers its IDs by the position
 ``line x 64 + block x 16 + slot`` instead.
 
 2 Common rules for tg_seek and tg_isect
