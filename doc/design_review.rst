@@ -1591,7 +1591,9 @@ reviewed before the RTL by working the case and its neighbours through it.
 The review read the RTL, ran top-level probes of the case and of row 98 on
 the pnr and ctx4 builds against the old RTL and against two throwaway
 prototypes of the rule, and synthesized one prototype of tg_disp. Rows 98
-to 103 are its results, and the rule was changed again after row 98.
+to 103 are its results, and the rule was changed again after row 98. Row
+104 is a failure that the CI run of ``d8131ba`` then showed on the built
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1743,9 +1745,9 @@ to 103 are its results, and the rule was changed again after row 98.
 12 Split gate on waiting contexts
 =================================
 
-Row 104 specified a mend before its RTL was written: an ordered query takes
-no split request while one of its contexts waits in WAIT for a window
-credit (dispatcher datasheet, section 1.4). Before the RTL was written, the
+Row 104 specified a mend before its RTL was written, under which an ordered
+query takes no split request while one of its contexts waits in WAIT for a
+window credit (dispatcher datasheet, section 1.4). Before the RTL was written, the
 rule, its timing and its neighbours were worked through the specification
 and the RTL of the dispatcher, the contexts, the split interface and the
 output unit's window grants as they then stood. The review ran the throwaway prototype of row
@@ -1755,8 +1757,8 @@ one variant on top_default_ordered_fair (seed 858), and six top-level lines
 of the lane1, ctx4 and block4 builds on the prototype, one of them also
 without the rule. It ran no synthesis
 and no formal proof, and the pnr and lane2 builds were not run. Rows 105 to
-112 are its results. The specification was changed for rows 107, 108, 110
-and 111.
+112 are its results. The specification was changed for rows 107, 108 and
+111, and the README for row 110.
 
 .. list-table::
    :header-rows: 1
@@ -1853,9 +1855,9 @@ and 111.
        working ahead of its head, not the coarseness of the bit, and no
        variant tried was cheaper with the same benefit. A gate from the
        output unit would need only QUERIES wires but cost the same, and
-       letting the head be split costs far more. The ordered dense
-       figure in the README's known issues is to be updated when the RTL
-       lands.
+       letting the head be split costs far more. The README's known
+       issues give the ordered dense figure of the built RTL, which is
+       that of the prototype.
      - The probes of this review, not committed.
    * - 110
      - top_default_ordered_fair with the prototype met the limit of 1.25
@@ -1865,9 +1867,9 @@ and 111.
        unordered listing's own splits, which the rule does not touch, so
        the listed seed passing does not show that the goal is held.
      - Medium, goal not held with margin
-     - README, known issues, item 3, now gives the prototype's results per
-       seed. When the RTL lands, the line may leave the known failures on
-       its seed only with the seed 858 miss written down as a weakness.
+     - README, known issues, item 3, gives the results per seed. The line
+       left the known failures on its seed once the RTL was built, with the
+       seed 858 miss written down there as a weakness.
      - top_default_ordered_fair, and its runs on seeds 857 to 861 with
        the prototype and with the built RTL.
    * - 111
@@ -1888,9 +1890,9 @@ and 111.
        request of a query is handed out two cycles after a cycle in which
        any lane's ``waiting`` bit of it was high (dispatcher datasheet,
        section 3), and row 104 cites it. The lane models of the dispatcher
-       testbench are to drive ``waiting`` at random for ordered queries,
-       with a cover of a split handed out in the cycles between WAIT and
-       the gate.
+       testbench now drive ``waiting`` at random for ordered queries, with
+       a cover of a split handed out in the cycles between WAIT and the
+       gate.
      - a_waiting (tg_lane_chk), a_waiting_donor and a_waiting_split
        (tg_disp_chk), the dispatcher testbench's ordered gate phase and
        its cover c_split_before_gate (Top-Level Verification Plan,
