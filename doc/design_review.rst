@@ -1747,18 +1747,18 @@ RTL.
 
 Row 104 specified a mend before its RTL was written, under which an ordered
 query takes no split request while one of its contexts waits in WAIT for a
-window credit (dispatcher datasheet, section 1.4). Before the RTL was written, the
-rule, its timing and its neighbours were worked through the specification
+window credit (dispatcher datasheet, section 1.4). Before the RTL was written,
+the rule, its timing and its neighbours were worked through the specification
 and the RTL of the dispatcher, the contexts, the split interface and the
-output unit's window grants as they then stood. The review ran the throwaway prototype of row
-104 and three variants of it on top_default_ordered_dense (seed 840), with
-a probe that counts the contexts of the ordered query and why they wait,
-one variant on top_default_ordered_fair (seed 858), and six top-level lines
-of the lane1, ctx4 and block4 builds on the prototype, one of them also
-without the rule. It ran no synthesis
-and no formal proof, and the pnr and lane2 builds were not run. Rows 105 to
-112 are its results. The specification was changed for rows 107, 108 and
-111, and the README for row 110.
+output unit's window grants as they then stood. The review ran the throwaway
+prototype of row 104 and three variants of it on top_default_ordered_dense
+(seed 840), with a probe that counts the contexts of the ordered query and why
+they wait, one variant on top_default_ordered_fair (seed 858), and six
+top-level lines of the lane1, ctx4 and block4 builds on the prototype, one of
+them also without the rule. It ran no synthesis and no formal proof, and the
+pnr and lane2 builds were not run. Rows 105 to 112 are its results. The
+specification was changed for rows 107, 108 and 111, and the README for row
+110.
 
 .. list-table::
    :header-rows: 1
@@ -1783,8 +1783,9 @@ and no formal proof, and the pnr and lane2 builds were not run. Rows 105 to
        quiescent and leaves ``waiting`` with ``holding``, and a kill stops
        the query's split requests by itself. A full ring holds the head,
        so the contexts behind it keep waiting and the query gains no
-       contexts by splits, which helps the case of row 97. A slot is reused only once the lanes are quiet
-       for it, so no ``waiting`` bit outlives its query.
+       contexts by splits, which helps the case of row 97. A slot is
+       reused only once the lanes are quiet for it, so no ``waiting`` bit
+       outlives its query.
      - Read only. The prototype passed the reserve_drain and
        reserve_free_slot lines listed in row 104.
    * - 106

@@ -512,8 +512,9 @@ a plain list as well, whether or not they are adjacent, and the error address
 is then that of the later line. With BLOCK_IDS = 4 the lane checks only the
 blocks of a plain line that it compares, so a disorder elsewhere in a line
 that it reads is seen only when the compare of a gallop pair fails, and the
-address is then that of the pair's later line. The offsets of a list are checked before any
-of its lines is read, so no line outside ``[off[k], off[k+1])`` is ever read.
+address is then that of the pair's later line. The offsets of a list are
+checked before any of its lines is read, so no line outside
+``[off[k], off[k+1])`` is ever read.
 
 4.12 Seek cost over packed lists
 --------------------------------

@@ -1725,13 +1725,13 @@ coverage ends, so that no core waits between the tests and coverage while a
 proof is still running. The tests, the mutants and coverage run at a nice
 value of 10, so that the two proofs keep their cores. At equal priority,
 beside eight simulations, the ordered commit proof ran past its limit of
-3,600 s, where it takes 868 s alone. The proofs start with the longest (out_order:commit,
-out_order:commit_cover, out:intake and mem:port), and the short ones fill in
-beside them. Coverage compiles one model per build, and the other runs of
-that build wait on the model's lock meanwhile, so the mutant runs beside it
-keep the cores busy. Every mutant, window fault, test bug and checker bug
-copy must first parse and elaborate in the simulator (section 11), which
-takes about 0.5 s of processor time a row, where the Verilator lint used
+3,600 s, where it takes 868 s alone. The proofs start with the longest
+(out_order:commit, out_order:commit_cover, out:intake and mem:port), and the
+short ones fill in beside them. Coverage compiles one model per build, and the
+other runs of that build wait on the model's lock meanwhile, so the mutant
+runs beside it keep the cores busy. Every mutant, window fault, test bug and
+checker bug copy must first parse and elaborate in the simulator (section 11),
+which takes about 0.5 s of processor time a row, where the Verilator lint used
 before took about 14 s.
 
 The processor time of each step is given below, in minutes, for the tree
@@ -2409,15 +2409,15 @@ top_default_mixed_cycle4_s6              default Pass        77 s    76 s
 Every run passed but one. top_block4_packed_grouped_s6, a listed known
 failure, fails in Verilator as it does in the simulator. Its ordered grouped
 4-cycle query was still running at the budget of 1,600,000 cycles, after six
-of its queries had completed, and Verilator stopped at that first
-``$error``, so the run gave no processor time. No run showed a testbench form that Verilator runs differently
-or a difference between the two simulators, so no testbench file was changed
-and no line was added to ``dv/verilator.skip``. The longest runs were
-top_ctx4_packed_split at 1,521 s, whose 4-clique count over root key 0 takes
-about 3,350,000 cycles on four contexts, and the four gap lines of the seek
-list at 637 to 1,009 s each. Two default runs were stopped when the order
-of the lists was changed, and each was then run again in full, as the
-table gives.
+of its queries had completed, and Verilator stopped at that first ``$error``,
+so the run gave no processor time. No run showed a testbench form that
+Verilator runs differently or a difference between the two simulators, so no
+testbench file was changed and no line was added to ``dv/verilator.skip``. The
+longest runs were top_ctx4_packed_split at 1,521 s, whose 4-clique count over
+root key 0 takes about 3,350,000 cycles on four contexts, and the four gap
+lines of the seek list at 637 to 1,009 s each. Two default runs were stopped
+when the order of the lists was changed, and each was then run again in full,
+as the table gives.
 
 The models were built in the wall times below, with three compile jobs for
 the top-level builds and two for the unit testbenches.
@@ -3970,15 +3970,15 @@ Verilator, top_lane1_regs           Pass. The top-level instance is named
                                     ``dv/coverage.known`` gives it, and was not hit
 =================================== ====================================================
 
-The planted cursor fault has no row in ``dv/mutants/checker_bugs.tsv``,
-which keeps one bug for each checker (section 2.2), C13 for tg_disp_chk,
-and ``make checker-bugs`` was not run. ``make coverage`` was not run with the new cover point or the added
-run, so the figures of section 9.2 do not hold them. tg_lane takes a
-context's run state into its advertisement through two registers and into
-``holding`` through one. A context stopped by a list, bounds or memory
-error at write-back is still running in the cycle before, so its query can
-stay advertised for a cycle after its flag falls, as in these tests, but no
-run has shown a top-level test reach the allowance on that path.
+The planted cursor fault has no row in ``dv/mutants/checker_bugs.tsv``, which
+keeps one bug for each checker (section 2.2), C13 for tg_disp_chk, and ``make
+checker-bugs`` was not run. ``make coverage`` was not run with the new cover
+point or the added run, so the figures of section 9.2 do not hold them.
+tg_lane takes a context's run state into its advertisement through two
+registers and into ``holding`` through one. A context stopped by a list,
+bounds or memory error at write-back is still running in the cycle before, so
+its query can stay advertised for a cycle after its flag falls, as in these
+tests, but no run has shown a top-level test reach the allowance on that path.
 
 18 Gallop pair addresses
 ========================
