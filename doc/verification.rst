@@ -3095,9 +3095,11 @@ disp:pool              Split identifier pool (32 identifiers, 2 rows):   PDR    
                        one; a group slot is handed out once                                    a_id_released_once,
                                                                                                a_group_free_used
 disp:split             Split request records (2 lanes): one open request k-induction   4       a_req_single,
-                       per lane; the request sent is the one issued;                           a_issue_idle
-                       every request ends handed over or with exactly
-                       one release, which carries its own fields
+                       per lane; the request sent is the one issued;                           a_issue_idle,
+                       every request ends handed over or with exactly                          a_waiting_donor
+                       one release, which carries its own fields; no
+                       donor for a query whose ``waiting`` input was
+                       high in the cycle before
 out:intake             Output intake (2 lanes, 4-ID blocks): the entries bounded       13      tg_out_chk a_credit_bound,
                        of a lane and query reach the packer in order,                          a_credit_return
                        each once, with their fields; reserved slots in
