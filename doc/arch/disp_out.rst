@@ -47,9 +47,11 @@ cut at ``root_hi``.
 
 Setting up a cursor takes five cycles (the range size in two halves, leading
 one, step and mask, chunk count), after which chunks leave in root-key order.
-The chunk end is formed from the power-of-two step in two halves split at
-bit 17, because a ripple over 33 bits does not fit in the cycle. Chunk identifiers count
-from zero per query in the same order. Each root chunk is announced on
+The range size is formed in halves split at bit 17, because a ripple over 33
+bits does not fit in the cycle. The chunk end adds the power-of-two step by
+flipping the bits of the key from the step up to the first zero above it,
+each carry a prefix AND over the key and the mask, so no ripple chain is
+built. Chunk identifiers count from zero per query in the same order. Each root chunk is announced on
 ``finish.append`` (query, chunk) in the cycle in which it enters an item
 register. The values of S per build are listed below.
 
@@ -1103,7 +1105,10 @@ worst netlist endpoints are the cursors' ``next`` registers (-25.9 to
 the earlier run, so it is one of the adds whose netlist build changes from
 run to run (below). The cursors' ``size`` registers miss by up to 4.6 ps
 from ``rst_n`` in the same report. None of the bound's logic is among the
-30 worst endpoints, which all lie in the cursors.
+30 worst endpoints, which all lie in the cursors. The cursor's chunk end has
+since been built from a prefix carry (section 1.1), and the later figures
+of both units, in which tg_disp meets the clock in its netlist, are given in
+the README, section 2.1.
 
 The netlist report is taken before buffering, and synthesis sizes its adders
 for the layout estimate. In the runs made while the unit was retimed, adds
