@@ -1455,7 +1455,9 @@ unit, the merge engine and ordered mode in it, against the ASAP7 RVT
 slow-corner cells at 1739 ps. The estimate is the synthesis tool's estimate
 of the layout, buffers included. The netlist figure times the written netlist
 before any buffering, so a net with many loads counts there at its full
-unbuffered delay. The run gives the figures below.
+unbuffered delay. The run of the RTL of ``5b58dc1``, before the holding
+flags and the split gate, gives the figures below. The figures of later runs
+are given in the README, section 2.1.
 
 ============ ======= ========= ======= =============== ===============
 Top          Cells   Registers Macros  Estimate        Netlist
