@@ -2436,9 +2436,11 @@ lane    689 s   Seven models, smoke and split at the default, block4 and ctx4
                 parameters and smoke at NV of 200
 ======= ======= =============================================================
 
-The default-build lines below were not run in Verilator, for lack of time,
-and neither were top_default_packed_goal_seek and _hub of the targets list,
-the four lane2 packed lines and top_pnr_pair_dup_packed.
+The default-build lines below were not run in Verilator on ``20c0c57``, for
+lack of time, and neither were top_default_packed_goal_seek and _hub of the
+targets list, the four lane2 packed lines and top_pnr_pair_dup_packed. The
+seven default-build lines ran later, on the RTL with the split gate (end of
+this section).
 
 ======= =======================================================
 Build   Tests not run
@@ -2747,6 +2749,64 @@ top_pnr_reserve_drain_tuple in 96 s, top_lane1_reserve_drain_grouped in
 73 s, top_lane1_reserve_drain_tuple in 81 s,
 top_default_reserve_drain_grouped in 218 s and
 top_default_reserve_drain_tuple in 201 s.
+
+The lines below were then run in Verilator on ``d1c9f29``, whose RTL and
+testbench are those of the CI run of ``7de1bdc``, with the split gate on
+waiting contexts (section 19). Before these runs, the split gate had run
+in Verilator only in the ``make coverage`` runs of that CI run and in
+disp_seed1 (section 19.3). They were run with ``make test-verilator`` and a
+``TEST_SELECT`` file of one name a run, at most two simulations at a time,
+on the shared machine at a load average of 1 to 3 on 8 cores. The lane1
+model was built first in 181 s and the default model in 395 s under the
+synthesis lock, each with three compile jobs and ``VERILATOR_BUILD_ONLY=1``,
+so no time below includes a build. Every run was allowed to run up to its
+end, and each took within 2 s of its wall time in processor time. All 15
+passed, with the wall times and figures below.
+
+================================= ======= ====== ===== ==========================================
+Test                              Build   Result Wall  Seen
+================================= ======= ====== ===== ==========================================
+top_default_ordered_fair          default Pass   196 s Ratios 0.76, 0.98 and 0.59
+top_lane1_ordered_fair            lane1   Pass   193 s Ratios 0.53, 0.58 and 0.65
+top_lane1_ordered_splits          lane1   Pass   191 s 1,670 splits of the 4-cycle listing,
+                                                       1,652 before its last root item, and
+                                                       at most 2 root items past the finish
+                                                       notices at a ROOT_AHEAD of 1
+top_lane1_ordered_held_kill       lane1   Pass   13 s  2 root items out and 27 splits
+                                                       accepted at the kill after a split
+top_lane1_reserve_drain_grouped   lane1   Pass   153 s 12 of 12 rounds, each completed 15,085
+                                                       to 19,033 cycles after the drain
+top_lane1_reserve_drain_tuple     lane1   Pass   172 s 12 of 12 rounds, 33,886 to 38,146
+                                                       cycles after the drain
+top_default_reserve_drain_grouped default Pass   350 s 12 of 12 rounds, 12,581 to 15,622
+                                                       cycles after the drain
+top_default_reserve_drain_tuple   default Pass   463 s 12 of 12 rounds, 28,451 to 31,912
+                                                       cycles after the drain
+top_default_packed_grouped_s6     default Pass   257 s
+top_default_mixed_grouped_s6      default Pass   223 s
+top_default_packed_split          default Pass   127 s Root key 0 kept 8 of 8 lanes busy
+top_default_mixed_split           default Pass   137 s Root key 0 kept 8 of 8 lanes busy
+top_default_packed_limit_ordered  default Pass   54 s
+top_default_mixed_limit_ordered   default Pass   56 s
+top_default_packed_triangle_s10   default Pass   103 s
+================================= ======= ====== ===== ==========================================
+
+The ratios of ordered_fair are those of the 4-walk count, the sorted
+triangle listing and the 4-clique listing, each in cycles beside the
+held-back ordered dense listing over its cycles beside the unordered one,
+against the limit of 1.25. On the same seeds the simulator gives 0.88,
+0.79 and 0.57 on the default build and 0.52, 0.53 and 0.64 on lane1
+(section 19.3). The two simulators draw other random streams for the host
+and memory models and another random start state, which move these
+ratios, and the default build's sorted triangle listing came within 0.27
+of the limit. On the RTL
+before the split gate the default line failed in Verilator with its
+4-clique listing at 1.44 (above). The split counts of ordered_splits
+follow the split gate, so they are not comparable with those of section
+14.6, which were measured before it. No run showed a testbench form that
+Verilator runs differently or a difference in results between the two
+simulators, so no testbench file was changed and no line was added to
+``dv/verilator.skip``.
 
 11 Mutants
 ==========
@@ -4174,5 +4234,7 @@ ahead1 lines                        Pass: ordered_splits (40 s), ordered_count (
 
 ``make coverage``, ``make formal`` in full, ``make mutants`` and ``make
 checker-bugs`` were not run, and no top-level line ran in Verilator, so
-the figures of section 9.2 do not hold the new cover point. The lane2 and
+the figures of section 9.2 do not hold the new cover point. Both
+ordered_fair lines and the lane1 ordered and reserve lines ran in
+Verilator later (section 10). The lane2 and
 block4 builds ran no top-level line of this change.
