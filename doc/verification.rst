@@ -158,10 +158,11 @@ rest of the query, so a list opened again is not decoded again.
 1.4 Case files and sparse matrix counts
 ---------------------------------------
 
-The R-MAT generator draws undirected edges with quadrant weights 0.57, 0.19,
-0.19 and 0.05 until the requested number of distinct edges without self loops
-is reached, then joins vertex 0 to a random set of vertices when a hub is
-asked for. The testbench stores each case as a symmetric adjacency with sorted
+The R-MAT generator draws edges with quadrant weights 0.57, 0.19, 0.19 and
+0.05 until the requested number of distinct edges without self loops is
+reached, then joins vertex 0 to a random set of vertices when a hub is asked
+for. It counts undirected edges, or directed pairs with ``--directed``, and
+keeps each edge once in either case. The testbench stores each case as a symmetric adjacency with sorted
 lists. The case files below are committed with the generator, which is named in
 their first line.
 
@@ -169,6 +170,7 @@ their first line.
 Case         Vertices Edges  Seed Hub   Use
 ============ ======== ====== ==== ===== =============================================
 rmat_s6      64       256    1    0     Tuple output and every build
+rmat_s6d     64       311    5    0     Dense ordered listing, 384 directed pairs drawn
 rmat_s8      256      1,024  2    0     Counts and long-running queries on small builds
 rmat_s10     1,024    4,096  3    0     Spare case for longer runs
 rmat_hub     4,096    65,536 4    1,024 Lane balance measurement
@@ -1623,7 +1625,7 @@ for hours of simulated traffic on the default build, so it is kept in
 ``TEST_TIMEOUT=14400 make test TEST_LISTS=dv/top/targets.list``. The count
 file is checked with ``python3 dv/scripts/ref_counts.py --check`` from the
 repository root. A case is regenerated with ``python3 dv/scripts/rmat.py NAME
---scale S --edges E --seed N --hub H``, followed by
+--scale S --edges E --seed N --hub H`` (with ``--directed`` for rmat_s6d), followed by
 ``python3 dv/scripts/ref_counts.py``.
 
 Every run of a test writes into a folder of its own,
