@@ -649,14 +649,19 @@ module tb;
     end
   endfunction
 
-  // Closed 4-walk a, b, c, d over E(a,b), E(b,c), E(c,d), E(a,d).
-  function automatic void plan_cycle4(tb_rel_t edges);
+  // Closed 4-walk a, b, c, d over E(a,b), E(b,c), E(c,d), E(a,d), optionally
+  // with c != a and d != b, which leaves the 4-cycles, each listed 8 times.
+  function automatic void plan_cycle4(tb_rel_t edges, bit distinct = 0);
     plan_clear();
     plan_rel[0] = edges;
     plan_atom(1, 0, 0);
     plan_atom(2, 0, 1);
     plan_atom(3, 0, 2);
     plan_atom(3, 0, 0);
+    if (distinct) begin
+      plan_var[2].ne_mask = 1;
+      plan_var[3].ne_mask = 2;
+    end
   endfunction
 
   // 4-clique a < b < c < d.
