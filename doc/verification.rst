@@ -690,7 +690,11 @@ ordered_dense      The 4-cycle listing of rmat_s6 (55,996 tuples) alone, unorder
                    ordered, each after INVALIDATE on a ring of 64 lines with the same host,
                    and each checked against the model, the ordered one exactly in order.
                    Both runs are timed from the doorbell to the completion record, and the
-                   test fails when the ordered run takes more than twice the cycles
+                   test fails when the ordered run takes more than twice the cycles.
+                   ``+DISTINCT`` adds k2 != k0 and k3 != k1, so that the four keys differ,
+                   ``+OUT_LOG2=N`` gives both runs a ring of 2^N lines, and
+                   ``+RATIO_LIMIT=R`` compares the ratio with R in place of the goal. The
+                   messages name the goal or the ratio limit, whichever is compared
 window_hold        Ordered unsorted triangles, ordered grouped sorted triangles and an
                    ordered 4-clique listing, one at a time, each left on a two-line ring
                    until the ring is full and for 20,000 cycles more, with no line written
@@ -874,7 +878,8 @@ iface_limit_abort dv/top/tests.list top_lane1_iface_limit_abort, top_default_ifa
 group_kill        dv/top/tests.list top_lane1_group_kill_s8, top_default_group_kill_s8
 reset             dv/top/tests.list top_lane2_reset_strict, top_default_reset_strict,
                                     top_ctx4_reset_strict, top_block4_reset_strict
-ordered_dense     dv/top/tests.list top_default_ordered_dense, a known failure
+ordered_dense     dv/top/tests.list top_default_ordered_dense, top_default_ordered_dense_s6d,
+                                    both known failures
 window_hold       dv/top/tests.list top_lane1_window_hold, top_ctx4_window_hold,
                                     top_default_window_hold
 window_kill       dv/top/tests.list top_lane1_window_kill, top_ctx4_window_kill,
@@ -1106,6 +1111,14 @@ tuples) wrote one line of its two-line ring in 30,000 cycles on lane1 and
 ctx4. The second line of that ring ends inside the eleventh triangle. The
 datasheet bounds the lines written and does not promise a line as soon as it
 has room, so the test takes one line as full for that listing.
+
+top_default_ordered_dense_s6d runs the same test on rmat_s6d with
+``+DISTINCT`` (65,640 tuples, each cycle of four distinct vertices listed
+eight times), on a ring of 2^16 lines that never fills and at 2 to 8 cycles
+of read latency without backpressure, so that neither the host nor the
+memory paces the runs. It is compared with the goal and is a listed known
+failure while the goal is missed. Its budget of 2,000,000 cycles per query
+lets the ordered run finish. Its figures are given in section 19.4.
 
 3.3 Packed relations
 --------------------
@@ -4240,3 +4253,27 @@ the figures of section 9.2 do not hold the new cover point. Both
 ordered_fair lines and the lane1 ordered and reserve lines ran in
 Verilator later (section 10). The lane2 and
 block4 builds ran no top-level line of this change.
+
+19.4 Dense listing of rmat_s6d
+------------------------------
+
+top_default_ordered_dense_s6d (section 3.2) was run with ``make test`` on
+the RTL of this change and on the RTL before the gate (``b9330f5``), with
+the same testbench and case file, at most two simulations at a time on a
+shared machine. The wall times include each test's build. Every run matched
+the model, with 65,640 tuples in 16,410 lines and 54 lines read (READS), the
+ordered one exactly in order. The cycles from doorbell to completion record
+are given below.
+
+==================== ========== ======= ===== =========
+RTL                  Unordered  Ordered Ratio Wall time
+==================== ========== ======= ===== =========
+Before the gate      62,934     574,033 9.12  832 s
+With the gate        62,934     676,922 10.76 811 s
+==================== ========== ======= ===== =========
+
+The gate adds 18% to the ordered run of this listing, against 4% on
+top_default_ordered_dense (441,068 cycles before the gate and 457,713 with
+it, 52,163 unordered on both). The same line on seed 837 with
+``+RATIO_LIMIT=12.0``, which is not in the tests list, passed with 62,593
+cycles unordered and 688,188 ordered (10.99 times).
