@@ -692,9 +692,7 @@ ordered_dense      The 4-cycle listing of rmat_s6 (55,996 tuples) alone, unorder
                    Both runs are timed from the doorbell to the completion record, and the
                    test fails when the ordered run takes more than twice the cycles.
                    ``+DISTINCT`` adds k2 != k0 and k3 != k1, so that the four keys differ,
-                   ``+OUT_LOG2=N`` gives both runs a ring of 2^N lines, and
-                   ``+RATIO_LIMIT=R`` compares the ratio with R in place of the goal. The
-                   messages name the goal or the ratio limit, whichever is compared
+                   and ``+OUT_LOG2=N`` gives both runs a ring of 2^N lines
 window_hold        Ordered unsorted triangles, ordered grouped sorted triangles and an
                    ordered 4-clique listing, one at a time, each left on a two-line ring
                    until the ring is full and for 20,000 cycles more, with no line written

@@ -46,18 +46,13 @@ endfunction
 // completion record. The goal is an ordered run within twice the unordered
 // one. The test line's +BUDGET must let the ordered run finish, so that a
 // slow run fails here on its ratio and not on the budget. +DISTINCT lists
-// 4-cycles only, +OUT_LOG2 sets the ring of both runs (6 unless given) and
-// +RATIO_LIMIT replaces the goal, so that a line can be held to a measured
-// ratio.
+// 4-cycles only, and +OUT_LOG2 sets the ring of both runs (6 unless given).
 localparam real WINDOW_RATIO_GOAL = 2.0;
 
 task automatic test_ordered_dense();
-  tb_rel_t edges      = load_graph(case_name);
-  bit      distinct   = $test$plusargs("DISTINCT");
-  int      ring_log2  = 6;
-  real     bound      = WINDOW_RATIO_GOAL;
-  string   bound_name = "goal";
-  string   bound_text;
+  tb_rel_t edges     = load_graph(case_name);
+  bit      distinct  = $test$plusargs("DISTINCT");
+  int      ring_log2 = 6;
   int      runs  [2];
   longint  spans [2];
   real     ratio;
@@ -68,18 +63,9 @@ task automatic test_ordered_dense();
     fail($sformatf("+OUT_LOG2=%0d is outside 1 to 24", ring_log2));
     return;
   end
-  if ($value$plusargs("RATIO_LIMIT=%f", bound)) begin
-    bound_name = "ratio limit";
-    bound_text = $sformatf("%.2f", bound);
-    if (bound <= 0.0) begin
-      fail($sformatf("+RATIO_LIMIT=%s is not a positive ratio", bound_text));
-      return;
-    end
-  end else bound_text = $sformatf("%.1f", bound);
-  if (distinct || ring_log2 != 6 || bound_name != "goal")
-    $display("dense listing: %s, ring of 2^%0d lines, %s %s",
-             distinct ? "4-cycles with v2 != v0 and v3 != v1" : "closed 4-walks", ring_log2,
-             bound_name, bound_text);
+  if (distinct || ring_log2 != 6)
+    $display("dense listing: %s, ring of 2^%0d lines",
+             distinct ? "4-cycles with v2 != v0 and v3 != v1" : "closed 4-walks", ring_log2);
   setup_rings();
 
   runs[0] = window_dense(edges, 1'b0, ring_log2, .distinct(distinct));
@@ -102,10 +88,10 @@ task automatic test_ordered_dense();
   end
 
   ratio = real'(spans[1]) / real'(spans[0]);
-  $display("measure: ordered over unordered %.2f, %s at most %s", ratio, bound_name, bound_text);
-  if (ratio > bound)
-    fail($sformatf("ordered dense listing takes %.2f times the unordered cycles, %s %s",
-                   ratio, bound_name, bound_text));
+  $display("measure: ordered over unordered %.2f, goal at most %.1f", ratio, WINDOW_RATIO_GOAL);
+  if (ratio > WINDOW_RATIO_GOAL)
+    fail($sformatf("ordered dense listing takes %.2f times the unordered cycles, goal %.1f",
+                   ratio, WINDOW_RATIO_GOAL));
 endtask
 
 // ==========================================================================
