@@ -1109,9 +1109,16 @@ never taken back. With it, the query is split only in cycles in which
 none of its contexts waits. A context that is not the head waits for every
 window credit, also while the window has room, so such cycles are few once
 the query sends results outside its head, and the query holds far fewer
-contexts. Its own rate, which the head and the window set, falls by a few
-percent (Design Review, section 12). Root chunks are not held back by the
-rule, so the completion argument below is unchanged.
+contexts. The query's own rate falls, and by an amount that depends on the
+graph. Through most of a dense listing the head is a large root chunk that
+runs alone, with or without the rule. Near the end the root chunks are small
+and the head moves every few thousand cycles. Without the rule, the chunks
+that follow the head there have been worked ahead by many waiting contexts,
+and each new head has little left to do. With it, fewer contexts work
+ahead, and the last root chunks take longer. The README, section 2, gives
+the cost measured on two dense listings (Design Review, section 13). Root
+chunks are not held back by the rule, so the completion argument below is
+unchanged.
 
 Unordered queries, and count queries with the ordered flag, are never held
 back. The head's path is unchanged: the head chunk takes head credits, its

@@ -1913,3 +1913,94 @@ specification was changed for rows 107, 108 and 111, and the README for row
        top_ctx4_ordered_splits (no split, as required) and
        top_block4_grouped_s6 passed.
      - The lines named, and the prototype runs listed in row 104.
+
+13 Cost of the split gate
+=========================
+
+Row 109 measured the cost of the split gate of section 12 on one dense
+listing. It was measured again on a second listing, the 4-cycles of
+distinct vertices of rmat_s6d, at 2 to 8 cycles of read latency on a ring
+that never fills, against the RTL before the gate (``b9330f5``) with the
+same testbench. Throwaway variants of the rule were then run on both
+listings and on top_default_ordered_fair, with testbench probes that count
+the contexts of the ordered query and the root chunks it commits. The
+variants ran on the default build alone, with the dispatcher checker's two
+gate assertions switched off where a variant breaks them by design, and no
+synthesis or proof was run on them. Rows 113 to 115 are the results. The
+Microarchitecture, section 9.4, and the README were changed for rows 113
+and 115.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 11 30 27
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 113
+     - The Microarchitecture, section 9.4, gave the gate's cost to the
+       ordered query's own rate as a few percent, from rmat_s6 alone
+       (457,713 cycles against 441,068, 3.8%). On rmat_s6d the ordered
+       run took 676,922 cycles with the gate against 574,033 before it
+       (17.9%), 10.76 times the unordered run against 9.12. On rmat_s6
+       both runs handed out root chunks at the same times up to root
+       chunk 38, at about 390,000 cycles, because a large head chunk runs
+       alone either way. The difference arose in the last 26 root chunks,
+       which are small, so that the head moved every 1,000 to 3,000
+       cycles, while the query held 7 to 20 contexts with the gate against
+       25 to 180 without it.
+     - Medium, figure wrong
+     - The Microarchitecture, section 9.4, says where the loss arises and
+       that it depends on the graph. The README, section 2 and known
+       issue 3, gives the cost measured on both listings over several
+       seeds.
+     - top_default_ordered_dense_s6d, a known failure against the goal of
+       twice the unordered cycles, and its runs with the gate and at
+       ``b9330f5`` (Top-Level Verification Plan, section 20).
+   * - 114
+     - Whether a rule gives the ordered query alone its rate without the
+       gate and still leaves contexts to a query started later. Gate only
+       while the cursor has root chunks left: 457,723 cycles on rmat_s6,
+       no gain. Gate while another slot is active or no root chunk was
+       committed in the last 4,095 cycles: 381,946 on rmat_s6, but
+       top_default_ordered_fair failed on seeds 857 and 858 (1.62 and 1.35
+       at worst), because the listing holds about 160 contexts before the
+       other queries start. The same with a second commit within 4,095
+       cycles: 459,560. Gate while another slot is active or the query
+       has CTX_TOTAL / 2 live chunks: 16% of the loss recovered on the
+       closed 4-walks of rmat_s6d.
+       A waiting query still split while the block keeps IDLE_KEEP free
+       contexts: at CTX_TOTAL / 2, 394,473 on rmat_s6 and 528,440 on
+       rmat_s6d, and ordered_fair failed on seed 857 (1.67 for the sorted
+       triangle listing); at CTX_TOTAL / 4 it failed there with 2.48; at
+       3 x CTX_TOTAL / 4, 448,499 and 596,326, and ordered_fair passed on
+       seeds 857 to 861 with at most 0.98.
+     - Low, rate
+     - None adopted. The rate without the gate comes from contexts parked
+       ahead of a head that moves fast, which is what the gate prevents,
+       and a context is never taken back. The rules that park while the
+       query is alone fail the fairness test, and those that bound the
+       parking keep part of the loss. No requirement sets a rate for
+       ordered mode. The free-context rule at 3 x CTX_TOTAL / 4 kept 45%
+       and 22% of the loss on the two listings and held the fairness
+       limit on every seed tried, and the README, known issue 3, lists it
+       as the candidate. It would need runs over several seeds of both
+       listings and changes to the dispatcher checker and datasheet.
+     - The probes of this review, not committed.
+   * - 115
+     - Single seeds. With the RTL and the seed unchanged, a testbench
+       change that only shifted the random draws moved the ordered dense
+       run from 441,068 to 448,843 cycles (rmat_s6, no gate), from
+       574,033 to 582,822 (rmat_s6d, no gate) and from 528,440 to 600,532
+       (rmat_s6d, the free-context rule at CTX_TOTAL / 2), and turned
+       ordered_fair on seed 857 with that rule from a failure into a pass.
+       ordered_fair also starts the three other queries at one time, 2,000
+       cycles after the ordered listing, so a rule that parks contexts
+       only later while the query is alone would pass it.
+     - Low, weak check
+     - The README, known issue 3, gives the gate's cost over several seeds
+       of both listings, and lists the single start time of ordered_fair
+       as a weakness.
+     - The seed runs of the Top-Level Verification Plan, section 20.

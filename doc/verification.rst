@@ -1073,8 +1073,9 @@ unordered (Microarchitecture, section 10.3). top_default_ordered_dense
 checks this on the densest result of the cases, the 4-cycle listing of
 rmat_s6. Its budget of 1,500,000 cycles per query lets the present ordered
 run finish, so that it fails on the ratio and not on the budget, and it is a
-listed known failure while the ratio is missed. The run on this release
-gave the figures below.
+listed known failure while the ratio is missed. The figures below are
+those of release 1.0. The README, section 2, gives those of the present
+RTL.
 
 ============================== ==============================================
 Figure                         Measured
@@ -1116,7 +1117,7 @@ eight times), on a ring of 2^16 lines that never fills and at 2 to 8 cycles
 of read latency without backpressure, so that neither the host nor the
 memory paces the runs. It is compared with the goal and is a listed known
 failure while the goal is missed. Its budget of 2,000,000 cycles per query
-lets the ordered run finish. Its figures are given in section 19.4.
+lets the ordered run finish. Its figures are given in section 20.
 
 3.3 Packed relations
 --------------------
@@ -4252,26 +4253,39 @@ ordered_fair lines and the lane1 ordered and reserve lines ran in
 Verilator later (section 10). The lane2 and
 block4 builds ran no top-level line of this change.
 
-19.4 Dense listing of rmat_s6d
-------------------------------
 
-top_default_ordered_dense_s6d (section 3.2) was run with ``make test`` on
-the RTL of this change and on the RTL before the gate (``b9330f5``), with
-the same testbench and case file, at most two simulations at a time on a
-shared machine. The wall times include each test's build. Every run matched
-the model, with 65,640 tuples in 16,410 lines and 54 lines read (READS), the
-ordered one exactly in order. The cycles from doorbell to completion record
-are given below.
+20 Cost of the split gate
+=========================
 
-==================== ========== ======= ===== =========
-RTL                  Unordered  Ordered Ratio Wall time
-==================== ========== ======= ===== =========
-Before the gate      62,934     574,033 9.12  832 s
-With the gate        62,934     676,922 10.76 811 s
-==================== ========== ======= ===== =========
+top_default_ordered_dense_s6d (section 3.2) measures the dense ordered
+listing where neither the host nor the memory paces it. The cost of the
+split gate (Microarchitecture, section 9.4) to the ordered run of both dense
+lines was measured against the RTL before the gate (``b9330f5``), run with
+the testbench, case file and reference counts of the present tree copied in,
+so that both trees draw the same random streams. Seeds 841, 842, 837 and
+838 ran as copies of the two lines with their arguments unchanged, from a
+list outside ``dv/top/tests.list``, with ``make test`` on each tree, four
+simulations at a time. Seed 837 with the gate ran twice and gave the same
+cycles both times. Every run completed with OK and matched the model, with
+55,996 tuples on rmat_s6 and 65,640 on rmat_s6d (8,205 cycles of four
+distinct vertices, each listed eight times, which a separate count over the
+case file also gives), and failed only on the goal of twice the unordered
+cycles. The unordered runs took the same cycles on both trees. The cycles
+from doorbell to completion record are given below, ordered with the ratio
+to the unordered run, and the cost is the rise of the ordered cycles.
 
-The gate adds 18% to the ordered run of this listing, against 4% on
-top_default_ordered_dense (441,068 cycles before the gate and 457,713 with
-it, 52,163 unordered on both). The same line on seed 837 with
-``+RATIO_LIMIT=12.0``, which is not in the tests list, passed with 62,593
-cycles unordered and 688,188 ordered (10.99 times).
+==== ======== ========= =============== =============== ======
+Seed Case     Unordered Before the gate With the gate   Cost
+==== ======== ========= =============== =============== ======
+840  rmat_s6  52,163    441,068 (8.46)  457,713 (8.77)  +3.8%
+841  rmat_s6  51,460    431,453 (8.38)  462,115 (8.98)  +7.1%
+842  rmat_s6  52,343    348,381 (6.66)  469,832 (8.98)  +34.9%
+836  rmat_s6d 62,934    574,033 (9.12)  676,922 (10.76) +17.9%
+837  rmat_s6d 62,593    579,819 (9.26)  688,188 (10.99) +18.7%
+838  rmat_s6d 62,838    643,349 (10.24) 659,925 (10.50) +2.6%
+==== ======== ========= =============== =============== ======
+
+With the gate the ordered runs stay within 2.6% of each other on rmat_s6
+and 4.3% on rmat_s6d. Before it they spread by 27% and 12%, and the cost
+moves with them. The runs of seeds 841, 842, 837 and 838 took 483 s to
+664 s of wall time each, build included, with the load average near 13.
