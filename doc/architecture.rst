@@ -1109,16 +1109,18 @@ never taken back. With it, the query is split only in cycles in which
 none of its contexts waits. A context that is not the head waits for every
 window credit, also while the window has room, so such cycles are few once
 the query sends results outside its head, and the query holds far fewer
-contexts. The query's own rate falls, and by an amount that depends on the
-graph. Through most of a dense listing the head is a large root chunk that
-runs alone, with or without the rule. Near the end the root chunks are small
-and the head moves every few thousand cycles. Without the rule, the chunks
-that follow the head there have been worked ahead by many waiting contexts,
-and each new head has little left to do. With it, fewer contexts work
-ahead, and the last root chunks take longer. The README, section 2, gives
-the cost measured on two dense listings (Design Review, section 13). Root
-chunks are not held back by the rule, so the completion argument below is
-unchanged.
+contexts. The query's own rate falls. On the two dense listings measured
+the rule adds 2.6% to 34.9% to the ordered cycles, over three seeds of each
+(README, section 2, and Design Review, section 13). The figure moves with
+the timing of the host and the memory, because the ordered run without the
+rule varies by up to 27% from seed to seed and the run with it by at most
+4.3%. In a probe of one run of the closed 4-walks of rmat_s6, the head was
+a large root chunk running alone through most of the listing, with or
+without the rule, and the difference arose in the last small root chunks,
+where the head moved every few thousand cycles. Without the rule, many
+waiting contexts had worked ahead on the chunks that follow the head there.
+Root chunks are not held back by the rule, so the completion argument below
+is unchanged.
 
 Unordered queries, and count queries with the ordered flag, are never held
 back. The head's path is unchanged: the head chunk takes head credits, its

@@ -1924,11 +1924,14 @@ that never fills, against the RTL before the gate (``b9330f5``) with the
 same testbench. Throwaway variants of the rule were then run on both
 listings and on top_default_ordered_fair, with testbench probes that count
 the contexts of the ordered query and the root chunks it commits. The
-variants ran on the default build alone, with the dispatcher checker's two
-gate assertions switched off where a variant breaks them by design, and no
-synthesis or proof was run on them. Rows 113 to 115 are the results. The
-Microarchitecture, section 9.4, and the README were changed for rows 113
-and 115.
+variants ran on the default build, and the free-context rule at
+3 x CTX_TOTAL / 4 also ran the reserve_drain and reserve_free_slot lines of
+the pnr build, which passed. The dispatcher checker's two gate assertions
+were switched off for the run without the gate and for the free-context
+rules, which break them by design, and kept, qualified by each rule, for
+the others. No synthesis or proof was run on any variant. Rows 113 to 115
+are the results. The Microarchitecture, section 9.4, and the README were
+changed for rows 113 and 115.
 
 .. list-table::
    :header-rows: 1
@@ -1944,18 +1947,24 @@ and 115.
        ordered query's own rate as a few percent, from rmat_s6 alone
        (457,713 cycles against 441,068, 3.8%). On rmat_s6d the ordered
        run took 676,922 cycles with the gate against 574,033 before it
-       (17.9%), 10.76 times the unordered run against 9.12. On rmat_s6
-       both runs handed out root chunks at the same times up to root
-       chunk 38, at about 390,000 cycles, because a large head chunk runs
-       alone either way. The difference arose in the last 26 root chunks,
-       which are small, so that the head moved every 1,000 to 3,000
-       cycles, while the query held 7 to 20 contexts with the gate against
-       25 to 180 without it.
+       (17.9%), 10.76 times the unordered run against 9.12. On seed 840 of
+       rmat_s6, a probe in 10,000-cycle windows of the run without the gate
+       and of the first variant of row 114 (457,723 cycles, the gate's
+       behaviour while root chunks are held back) saw root chunks handed
+       out within one window of each other up to root chunk 38, at about
+       390,000 cycles, because a large head chunk runs alone either way.
+       The difference arose in the last 26 root chunks, which are small, so
+       that the head moved every 1,000 to 3,000 cycles, while the query
+       held 7 to 20 contexts with the gate against 25 to 180 without it.
+       Seeds 841 and 842 and rmat_s6d were not probed, and on seed 842 the
+       runs are 121,451 cycles apart, more than the tail of seed 840
+       lasts.
      - Medium, figure wrong
-     - The Microarchitecture, section 9.4, says where the loss arises and
-       that it depends on the graph. The README, section 2 and known
-       issue 3, gives the cost measured on both listings over several
-       seeds.
+     - The Microarchitecture, section 9.4, gives the range of the loss
+       measured, says that it moves with the timing of the host and the
+       memory, and gives the probe's reading as that of one run. The
+       README, section 2 and known issue 3, gives the cost measured on
+       both listings over three seeds each.
      - top_default_ordered_dense_s6d, a known failure against the goal of
        twice the unordered cycles, and its runs with the gate and at
        ``b9330f5`` (Top-Level Verification Plan, section 20).
@@ -1985,9 +1994,10 @@ and 115.
        parking keep part of the loss. No requirement sets a rate for
        ordered mode. The free-context rule at 3 x CTX_TOTAL / 4 kept 45%
        and 22% of the loss on the two listings and held the fairness
-       limit on every seed tried, and the README, known issue 3, lists it
-       as the candidate. It would need runs over several seeds of both
-       listings and changes to the dispatcher checker and datasheet.
+       limit on every seed tried. The README, known issue 3, lists it as
+       the nearest rule, not built. It would need runs over several seeds
+       of both listings and changes to the dispatcher checker and
+       datasheet.
      - The probes of this review, not committed.
    * - 115
      - Single seeds. With the RTL and the seed unchanged, a testbench
@@ -1998,9 +2008,13 @@ and 115.
        ordered_fair on seed 857 with that rule from a failure into a pass.
        ordered_fair also starts the three other queries at one time, 2,000
        cycles after the ordered listing, so a rule that parks contexts
-       only later while the query is alone would pass it.
+       only later while the query is alone would pass it. The variants of
+       row 109, 456,393 to 463,162 cycles, differ by less than the gated
+       run's spread of 2.6% over seeds, and the choice of ROOT_AHEAD in
+       the Microarchitecture, section 3, rests on one seed too.
      - Low, weak check
-     - The README, known issue 3, gives the gate's cost over several seeds
+     - The README, known issue 3, gives the gate's cost over three seeds
        of both listings, and lists the single start time of ordered_fair
-       as a weakness.
+       and the single-seed comparisons of row 109 and of ROOT_AHEAD as
+       weaknesses.
      - The seed runs of the Top-Level Verification Plan, section 20.

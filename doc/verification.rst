@@ -686,13 +686,13 @@ group_kill         Three slots held, then four grouped triangle queries over roo
                    1, ordered and unordered, each aborted once its splits share group slots.
                    The next grouped query is written before the kill, so it starts in the
                    freed slot, and it must be split and equal the model
-ordered_dense      The 4-cycle listing of rmat_s6 (55,996 tuples) alone, unordered and then
+ordered_dense      The closed 4-walks of rmat_s6 (55,996 tuples) alone, unordered and then
                    ordered, each after INVALIDATE on a ring of 64 lines with the same host,
                    and each checked against the model, the ordered one exactly in order.
                    Both runs are timed from the doorbell to the completion record, and the
                    test fails when the ordered run takes more than twice the cycles.
                    ``+DISTINCT`` adds k2 != k0 and k3 != k1, so that the four keys differ,
-                   and ``+OUT_LOG2=N`` gives both runs a ring of 2^N lines
+                   and ``+OUT_LOG2=N`` gives both runs a ring of 2^N lines.
 window_hold        Ordered unsorted triangles, ordered grouped sorted triangles and an
                    ordered 4-clique listing, one at a time, each left on a two-line ring
                    until the ring is full and for 20,000 cycles more, with no line written
@@ -1117,7 +1117,11 @@ eight times), on a ring of 2^16 lines that never fills and at 2 to 8 cycles
 of read latency without backpressure, so that neither the host nor the
 memory paces the runs. It is compared with the goal and is a listed known
 failure while the goal is missed. Its budget of 2,000,000 cycles per query
-lets the ordered run finish. Its figures are given in section 20.
+lets the ordered run finish. It takes about 230,000 cycles more than
+top_default_ordered_dense, and both took up to 830 s of wall time beside
+other simulations, so a plain ``make test`` on a loaded machine needs
+``TEST_TIMEOUT=1200`` for them, or it reports them as known failures on
+the time limit with no figure. Its figures are given in section 20.
 
 3.3 Packed relations
 --------------------
@@ -4262,9 +4266,13 @@ listing where neither the host nor the memory paces it. The cost of the
 split gate (Microarchitecture, section 9.4) to the ordered run of both dense
 lines was measured against the RTL before the gate (``b9330f5``), run with
 the testbench, case file and reference counts of the present tree copied in,
-so that both trees draw the same random streams. Seeds 841, 842, 837 and
-838 ran as copies of the two lines with their arguments unchanged, from a
-list outside ``dv/top/tests.list``, with ``make test`` on each tree, four
+so that both trees draw the same random streams. The files copied into a
+checkout of ``b9330f5`` were ``dv/top/tb.sv``,
+``dv/top/tg_tb_window_tests.svh``, ``dv/top/tests.list``,
+``dv/tests/cases/rmat_s6d.txt`` and ``dv/tests/cases/ref_counts.txt``.
+Seeds 841, 842, 837 and 838 ran as copies of the two lines with only the
+seed changed, in a list file outside ``dv/top/tests.list``, with
+``TEST_TIMEOUT=3600 make test TEST_LISTS=LIST`` on each tree, four
 simulations at a time. Seed 837 with the gate ran twice and gave the same
 cycles both times. Every run completed with OK and matched the model, with
 55,996 tuples on rmat_s6 and 65,640 on rmat_s6d (8,205 cycles of four
