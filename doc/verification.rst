@@ -1745,7 +1745,9 @@ value of 10, so that the two proofs keep their cores. At equal priority,
 beside eight simulations, the ordered commit proof ran past its limit of
 3,600 s, where it takes 868 s alone. With the simulations at the lower
 priority it passed in 611 s in the CI run of ``7de1bdc``, which took 68 min
-30 s on 8 cores. The proofs start with the longest
+30 s on 8 cores, and in 1,207 s in that of ``7161b8f``, which took 144 min
+6 s on 8 cores that a Verilator run shared for its first hour. The proofs
+start with the longest
 (out_order:commit, out_order:commit_cover, out:intake and mem:port), and the
 short ones fill in beside them. Coverage compiles one model per build, and the
 other runs of that build wait on the model's lock meanwhile, so the mutant
