@@ -1717,7 +1717,6 @@ top_pnr_from_x            The same
 top_default_limit_ordered It runs about 1,090,000 cycles, which the default model
                           simulates at about 360 cycles per second of processor time,
                           past the limit of 3,600 s
-top_default_ordered_dense The same, at about 1,130,000 cycles
 ========================= ==============================================================
 
 8.2 Continuous integration
@@ -4299,3 +4298,21 @@ With the gate the ordered runs stay within 2.6% of each other on rmat_s6
 and 4.3% on rmat_s6d. Before it they spread by 27% and 12%, and the cost
 moves with them. The runs of seeds 841, 842, 837 and 838 took 483 s to
 664 s of wall time each, build included, with the load average near 13.
+
+Both lines then ran in Verilator on ``7161b8f``, two at a time on an
+otherwise idle machine, with the test runner and the skip list less
+top_default_ordered_dense, which had been skipped for a run of about
+1,120,000 cycles and now runs about 510,000. Each completed both listings,
+matched the model and stopped on the goal alone, as listed. Verilator draws
+other random streams, so the cycles differ from the simulator's.
+
+============================= ========= ======= ===== =========
+Line                          Unordered Ordered Ratio Wall time
+============================= ========= ======= ===== =========
+top_default_ordered_dense     51,064    442,192 8.66  1,090 s
+top_default_ordered_dense_s6d 63,593    680,211 10.70 1,624 s
+============================= ========= ======= ===== =========
+
+An earlier Verilator run of top_default_ordered_dense_s6d, beside the CI
+run of ``7161b8f``, reached its limit of 3,600 s before it ended.
+top_default_ordered_dense is no longer in ``dv/verilator.skip``.
